@@ -1,0 +1,448 @@
+// ==========================================================================
+// jsn_pkg.sv : configuration, register map and inter-unit structs
+// ==========================================================================
+
+package jsn_pkg;
+
+  // ------------------------------------------------------------------------
+  // Configuration
+  // ------------------------------------------------------------------------
+
+  typedef struct packed {
+    int unsigned num_streams;
+    int unsigned num_paths;
+    int unsigned num_ports;
+    int unsigned num_read_ids;
+    int unsigned num_parity_ctx;
+    int unsigned window_packets;
+    int unsigned egress_buf_beats;
+    int unsigned retx_area_beats;
+    int unsigned num_checkpoints;
+    int unsigned num_reads_tracked;
+    int unsigned wheel_slots;
+    int unsigned num_templates;
+    int unsigned stage_beats;
+    int unsigned event_depth;
+  } jsn_cfg_t;
+
+  localparam jsn_cfg_t JsnCfgFull = '{
+    num_streams:       128,
+    num_paths:         32,
+    num_ports:         2,
+    num_read_ids:      16,
+    num_parity_ctx:    32,
+    window_packets:    1024,
+    egress_buf_beats:  128,
+    retx_area_beats:   16,
+    num_checkpoints:   5,
+    num_reads_tracked: 8,
+    wheel_slots:       1024,
+    num_templates:     256,
+    stage_beats:       32,
+    event_depth:       64
+  };
+
+  localparam jsn_cfg_t JsnCfgSmall = '{
+    num_streams:       8,
+    num_paths:         4,
+    num_ports:         2,
+    num_read_ids:      16,
+    num_parity_ctx:    4,
+    window_packets:    1024,
+    egress_buf_beats:  128,
+    retx_area_beats:   16,
+    num_checkpoints:   5,
+    num_reads_tracked: 8,
+    wheel_slots:       256,
+    num_templates:     16,
+    stage_beats:       32,
+    event_depth:       16
+  };
+
+  localparam jsn_cfg_t JsnCfgDefault = JsnCfgFull;
+
+  // ------------------------------------------------------------------------
+  // Fixed widths
+  // ------------------------------------------------------------------------
+
+  localparam int unsigned StreamW      = 7;
+  localparam int unsigned PathW        = 5;
+  localparam int unsigned PortW        = 1;
+  localparam int unsigned CtxW         = 5;
+  localparam int unsigned TemplateW    = 8;
+  localparam int unsigned SlotW        = 32;
+  localparam int unsigned SeqW         = 32;
+  localparam int unsigned LenW         = 14;
+  localparam int unsigned TimeW        = 64;
+  localparam int unsigned TickW        = 32;
+  localparam int unsigned CsumW        = 16;
+  localparam int unsigned ReadTagW     = 4;
+  localparam int unsigned GroupW       = 16;
+  localparam int unsigned GroupIndexW  = 6;
+  localparam int unsigned KW           = 6;
+  localparam int unsigned RW           = 3;
+  localparam int unsigned RateW        = 32;
+  localparam int unsigned RetentionW   = 24;
+  localparam int unsigned SegUnitsW    = 8;
+  localparam int unsigned SlotsLog2W   = 5;
+  localparam int unsigned StrideW      = 12;
+
+  localparam int unsigned AxiAddrW     = 40;
+  localparam int unsigned AxiDataW     = 512;
+  localparam int unsigned AxiStrbW     = AxiDataW / 8;
+  localparam int unsigned AxiIdW       = 4;
+  localparam int unsigned AxiLenW      = 8;
+  localparam int unsigned IngestDataW  = 512;
+  localparam int unsigned IngestKeepW  = IngestDataW / 8;
+  localparam int unsigned EgressDataW  = 256;
+  localparam int unsigned EgressKeepW  = EgressDataW / 8;
+  localparam int unsigned ApbAddrW     = 20;
+  localparam int unsigned ApbDataW     = 32;
+
+  localparam int unsigned BeatBytes    = AxiDataW / 8;
+  localparam int unsigned MaxPayload   = 8192;
+  localparam int unsigned MaxBurstBeats = 16;
+  localparam int unsigned BurstBoundary = 1024;
+  localparam int unsigned AppHeaderBytes = 32;
+
+  // ------------------------------------------------------------------------
+  // Register map (byte addresses on APB)
+  // ------------------------------------------------------------------------
+
+  // Global block
+  localparam logic [ApbAddrW-1:0] RegId           = 20'h0_0000;
+  localparam logic [ApbAddrW-1:0] RegConfig       = 20'h0_0004;
+  localparam logic [ApbAddrW-1:0] RegClockEnable  = 20'h0_000C;
+  localparam logic [ApbAddrW-1:0] RegIntStatus    = 20'h0_0010;
+  localparam logic [ApbAddrW-1:0] RegIntMask      = 20'h0_0014;
+  localparam logic [ApbAddrW-1:0] RegTickDiv      = 20'h0_0018;
+  localparam logic [ApbAddrW-1:0] RegPacerLead    = 20'h0_001C;
+  localparam logic [ApbAddrW-1:0] RegTodLo        = 20'h0_0020;
+  localparam logic [ApbAddrW-1:0] RegTodHi        = 20'h0_0024;
+  localparam logic [ApbAddrW-1:0] RegEventLo      = 20'h0_0030;
+  localparam logic [ApbAddrW-1:0] RegEventHi      = 20'h0_0034;
+  localparam logic [ApbAddrW-1:0] RegEventStatus  = 20'h0_0038;
+  localparam logic [ApbAddrW-1:0] RegReportPort   = 20'h0_0040;
+  localparam logic [ApbAddrW-1:0] RegGroupTimeout = 20'h0_0044;
+  localparam logic [ApbAddrW-1:0] RegCountBase    = 20'h0_0100;
+
+  // Global counters, index from RegCountBase in 32-bit words
+  typedef enum logic [3:0] {
+    CntIngestDisabled  = 4'd0,
+    CntIngestProtocol  = 4'd1,
+    CntWriteError      = 4'd2,
+    CntDropOldest      = 4'd3,
+    CntStrayWriteResp  = 4'd4,
+    CntStrayReadResp   = 4'd5,
+    CntReadError       = 4'd6,
+    CntPacketsIngested = 4'd7,
+    CntPacketsGranted  = 4'd8,
+    CntEventsLost      = 4'd9,
+    CntEarlyReclaim    = 4'd10
+  } global_count_e;
+
+  localparam int unsigned NumGlobalCounts = 11;
+
+  // Per-path block: base + path * PathBlockBytes
+  localparam logic [ApbAddrW-1:0] RegPathBase     = 20'h0_1000;
+  localparam int unsigned         PathBlockBytes  = 'h80;
+  localparam logic [6:0]          PathPort        = 7'h00;
+  localparam logic [6:0]          PathRate        = 7'h04;
+  localparam logic [6:0]          PathDepth       = 7'h08;
+  localparam logic [6:0]          PathRetxFrac    = 7'h0C;
+
+  // Per-stream block: base + stream * StreamBlockBytes
+  localparam logic [ApbAddrW-1:0] RegStreamBase   = 20'h0_4000;
+  localparam int unsigned         StreamBlockBytes = 'h40;
+  localparam logic [5:0]          StrCtrl         = 6'h00;
+  localparam logic [5:0]          StrSegment      = 6'h04;
+  localparam logic [5:0]          StrRingBaseLo   = 6'h08;
+  localparam logic [5:0]          StrRingBaseHi   = 6'h0C;
+  localparam logic [5:0]          StrRingSlots    = 6'h10;
+  localparam logic [5:0]          StrRingStride   = 6'h14;
+  localparam logic [5:0]          StrRate         = 6'h18;
+  localparam logic [5:0]          StrRetention    = 6'h1C;
+  localparam logic [5:0]          StrMode         = 6'h20;
+  localparam logic [5:0]          StrModeParity   = 6'h24;
+  localparam logic [5:0]          StrModeActive   = 6'h28;
+  localparam logic [5:0]          StrParityActive = 6'h2C;
+  localparam logic [5:0]          StrStatus       = 6'h30;
+  localparam logic [5:0]          StrNextSeq      = 6'h34;
+  localparam logic [5:0]          StrSendSlot     = 6'h38;
+  localparam logic [5:0]          StrTailSlot     = 6'h3C;
+
+  // Template RAM window
+  localparam logic [ApbAddrW-1:0] RegTemplateBase = 20'h0_8000;
+  localparam int unsigned         TemplateBytes   = 128;
+
+  localparam logic [31:0]         JsnIdValue      = 32'h4A53_0100;
+
+  // ------------------------------------------------------------------------
+  // Stream mode
+  // ------------------------------------------------------------------------
+
+  typedef enum logic {
+    IpV4 = 1'b0,
+    IpV6 = 1'b1
+  } ip_version_e;
+
+  typedef enum logic {
+    OvfDropOldest  = 1'b0,
+    OvfBackpressure = 1'b1
+  } overflow_e;
+
+  typedef struct packed {
+    ip_version_e          ip_version;
+    logic                 vlan;
+    logic                 two_path;
+    overflow_e            overflow;
+    logic [TemplateW-1:0] template_index;
+    logic [PathW-1:0]     path_a;
+    logic [PathW-1:0]     path_b;
+    logic [KW-1:0]        k;
+    logic [RW-1:0]        r;
+    logic [CtxW-1:0]      ctx_a;
+    logic [CtxW-1:0]      ctx_b;
+  } mode_t;
+
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    mode_t              mode;
+  } mode_commit_t;
+
+  // ------------------------------------------------------------------------
+  // Configuration bus (register unit to the units)
+  // ------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [ApbAddrW-1:0] addr;
+    logic [ApbDataW-1:0] data;
+  } cfg_write_t;
+
+  // ------------------------------------------------------------------------
+  // Time base
+  // ------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [TimeW-1:0] tod;
+    logic [31:0]      cycle;
+    logic             tick;
+    logic [TickW-1:0] ticks;
+  } time_t;
+
+  // ------------------------------------------------------------------------
+  // AXI4 channels
+  // ------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [AxiIdW-1:0]   id;
+    logic [AxiAddrW-1:0] addr;
+    logic [AxiLenW-1:0]  len;
+  } axi_addr_t;
+
+  typedef struct packed {
+    logic [AxiDataW-1:0] data;
+    logic [AxiStrbW-1:0] strb;
+    logic                last;
+  } axi_wdata_t;
+
+  typedef struct packed {
+    logic [AxiIdW-1:0] id;
+    logic [1:0]        resp;
+  } axi_bresp_t;
+
+  typedef struct packed {
+    logic [AxiIdW-1:0]   id;
+    logic [AxiDataW-1:0] data;
+    logic [1:0]          resp;
+    logic                last;
+  } axi_rdata_t;
+
+  localparam logic [1:0] AxiRespOkay   = 2'b00;
+  localparam logic [1:0] AxiRespSlvErr = 2'b10;
+
+  // ------------------------------------------------------------------------
+  // DRAM slot descriptor (beat 0 of every slot, little-endian bytes)
+  // ------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [AxiDataW-1:176] reserved;
+    logic [7:0]            flags;
+    logic [7:0]            stream;
+    logic [31:0]           packet_number;
+    logic [15:0]           csum;
+    logic [15:0]           length;
+    logic [63:0]           sample_time;
+  } descriptor_t;
+
+  // ------------------------------------------------------------------------
+  // Ingest to buffer manager
+  // ------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+  } alloc_req_t;
+
+  typedef struct packed {
+    logic [StreamW-1:0]  stream;
+    logic [SlotW-1:0]    slot;
+    logic [AxiAddrW-1:0] addr;
+  } alloc_rsp_t;
+
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic [SlotW-1:0]   slot;
+    logic               write_error;
+  } commit_req_t;
+
+  // ------------------------------------------------------------------------
+  // Departure grants
+  // ------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    KindData   = 2'd0,
+    KindRetx   = 2'd1,
+    KindParity = 2'd2
+  } frame_kind_e;
+
+  typedef enum logic [1:0] {
+    GrantOk        = 2'd0,
+    GrantEmpty     = 2'd1,
+    GrantBelowAck  = 2'd2,
+    GrantLeftRing  = 2'd3
+  } grant_status_e;
+
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic [PortW-1:0]   port;
+    frame_kind_e        kind;
+    logic [SeqW-1:0]    seq;
+  } grant_req_t;
+
+  typedef struct packed {
+    logic [PortW-1:0]    port;
+    frame_kind_e         kind;
+    logic [StreamW-1:0]  stream;
+    logic [PathW-1:0]    path;
+    logic [SeqW-1:0]     seq;
+    logic [15:0]         release_dist;
+    mode_t               mode;
+    logic [SlotW-1:0]    slot;
+    logic [AxiAddrW-1:0] addr;
+    logic [ReadTagW-1:0] read_tag;
+    logic [GroupW-1:0]   group;
+    logic [GroupIndexW-1:0] group_index;
+    logic                group_last;
+  } frame_req_t;
+
+  typedef struct packed {
+    grant_status_e status;
+    frame_req_t    frame;
+  } grant_rsp_t;
+
+  typedef struct packed {
+    logic [ReadTagW-1:0] read_tag;
+    logic                error;
+  } read_done_t;
+
+  // Change of a stream's sendable packet count, to the pacer
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic               dropped;
+  } sendable_note_t;
+
+  // ACK point from the retransmit scheduler
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic [SeqW-1:0]    ack_point;
+  } ack_t;
+
+  // Pointer readback for the stream status registers
+  typedef struct packed {
+    logic [SlotW-1:0] head;
+    logic [SlotW-1:0] commit;
+    logic [SlotW-1:0] send;
+    logic [SlotW-1:0] tail;
+    logic [SeqW-1:0]  next_seq;
+  } stream_state_t;
+
+  // ------------------------------------------------------------------------
+  // Read engine to pacer, path rate and framer
+  // ------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [PortW-1:0]   port;
+    frame_kind_e        kind;
+    logic [StreamW-1:0] stream;
+    logic [PathW-1:0]   path;
+    logic [LenW-1:0]    length;
+  } desc_info_t;
+
+  typedef struct packed {
+    frame_req_t         frame;
+    logic [TimeW-1:0]   sample_time;
+    logic [LenW-1:0]    length;
+    logic [CsumW-1:0]   csum;
+    logic [SlotW-1:0]   packet_number;
+  } frame_desc_t;
+
+  typedef struct packed {
+    logic [EgressDataW-1:0] data;
+    logic [EgressKeepW-1:0] keep;
+    logic                   last;
+    logic                   aborted;
+  } egress_beat_t;
+
+  // ------------------------------------------------------------------------
+  // Pacer and path rate
+  // ------------------------------------------------------------------------
+
+  // Whole bytes taken from or returned to a path's token bucket
+  typedef struct packed {
+    logic [PathW-1:0] path;
+    logic [LenW-1:0]  bytes;
+  } path_debit_t;
+
+  // ------------------------------------------------------------------------
+  // Framer
+  // ------------------------------------------------------------------------
+
+  // ------------------------------------------------------------------------
+  // Events for software
+  // ------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    EvNone          = 3'd0,
+    EvDropOldest    = 3'd1,
+    EvDropWrite     = 3'd2,
+    EvUnrecoverable = 3'd3
+  } event_kind_e;
+
+  typedef struct packed {
+    event_kind_e        kind;
+    logic [StreamW-1:0] stream;
+    logic [31:0]        number;
+  } event_t;
+
+  // Global counter increments, one bit per global_count_e entry
+  typedef logic [NumGlobalCounts-1:0] count_pulse_t;
+
+  // ------------------------------------------------------------------------
+  // Helpers
+  // ------------------------------------------------------------------------
+
+  function automatic logic [ApbAddrW-1:0] stream_reg(
+      input logic [StreamW-1:0] stream,
+      input logic [5:0]         offset);
+    return RegStreamBase + ApbAddrW'(stream) * ApbAddrW'(StreamBlockBytes) + ApbAddrW'(offset);
+  endfunction
+
+  function automatic logic [15:0] csum_add(
+      input logic [15:0] a,
+      input logic [15:0] b);
+    logic [16:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[15:0] + 16'(sum[16]);
+  endfunction
+
+endpackage
