@@ -1,0 +1,436 @@
+=======================================
+jsn_ingest ingest segmenter
+=======================================
+
+1 Design
+========
+
+``jsn_ingest`` accepts the 512-bit ingest stream, cuts every transfer into
+packets of its stream's segment size and writes each packet to its ring slot
+in DRAM. A packet's payload beats wait in a 2 KB staging buffer until the
+buffer manager has answered its slot allocation and a whole burst is present.
+The payload is then written at the slot address plus 64 in INCR bursts, and
+the descriptor beat follows as a one-beat burst at the slot address. The
+packet is committed to the buffer manager once the write response of its
+descriptor has returned, which with a single AXI ID means that every burst of
+the packet has its response.
+
+The unit is one module with the datapath below. The numbers in brackets are
+the cycles, counted from the cycle a beat is accepted, in which each step
+acts on it.
+
+.. code-block:: text
+
+   s_t*  --> classify (0) --+--> staging RAM 32 x 576 --> W register --> w_o
+                            |                                ^
+                            |                                | descriptor beat
+                            +--> checksum tree (1, 2) --> accumulator
+                            |                                |
+                            +--> record open (0) --> close delay (3) --> record
+                                      |                              |
+                                      v                              v
+                              alloc_req_o (1)     alloc_rsp_i --> burst scheduler --> aw_o
+                                                                     |
+   b_i --> response tracker --> record --> commit_o             burst queue
+
+Several packets are in flight at once. A packet holds one of 16 packet
+records from its first beat until its commit is taken, so the records are
+also the commit queue.
+
+2 Ports
+=======
+
+The ports are listed in the table below. Types are those of ``jsn_pkg``.
+
+===================== ===== ================= =============================================
+Port                  Dir   Type              Function
+===================== ===== ================= =============================================
+``clk``               in    logic             Clock
+``rst_n``             in    logic             Asynchronous reset, active low
+``time_i``            in    ``time_t``        Time base, only ``tod`` is used
+``cfg_wr_valid_i``    in    logic             Configuration write strobe
+``cfg_wr_i``          in    ``cfg_write_t``   Configuration write address and data
+``s_tvalid_i``        in    logic             Ingest AXI4-Stream
+``s_tready_o``        out   logic
+``s_tdata_i``         in    512 bits
+``s_tkeep_i``         in    64 bits
+``s_tlast_i``         in    logic
+``s_tdest_i``         in    7 bits            Stream
+``alloc_req_valid_o`` out   logic             Slot allocation request, one per packet
+``alloc_req_ready_i`` in    logic
+``alloc_req_o``       out   ``alloc_req_t``
+``alloc_rsp_valid_i`` in    logic             Allocation response, in request order
+``alloc_rsp_i``       in    ``alloc_rsp_t``   Stream, absolute slot and slot address
+``commit_valid_o``    out   logic             Commit request, in packet order
+``commit_ready_i``    in    logic
+``commit_o``          out   ``commit_req_t``  Stream, slot and write error
+``aw_valid_o``        out   logic             AXI write address
+``aw_ready_i``        in    logic
+``aw_o``              out   ``axi_addr_t``    ID always 0, length at most 15
+``w_valid_o``         out   logic             AXI write data
+``w_ready_i``         in    logic
+``w_o``               out   ``axi_wdata_t``
+``b_valid_i``         in    logic             AXI write response
+``b_ready_o``         out   logic             High except in reset
+``b_i``               in    ``axi_bresp_t``   ID ignored
+``count_o``           out   ``count_pulse_t`` Counter increments, one cycle after the event
+===================== ===== ================= =============================================
+
+The parameters are ``Cfg`` (``jsn_cfg_t``, sizes from ``num_streams`` and
+``stage_beats``) and the type parameters ``alloc_req_t``, ``alloc_rsp_t`` and
+``commit_req_t``.
+
+3 Configuration
+===============
+
+The unit decodes configuration writes to the stream block and keeps the two
+fields below in flops for each of ``Cfg.num_streams`` streams. Writes to other
+offsets and to streams beyond ``Cfg.num_streams`` are ignored.
+
+========== ======== ======= ================================================
+Register   Field    Reset   Use
+========== ======== ======= ================================================
+CTRL       bit 0    0       Enable, looked up at the first beat of a transfer
+SEGMENT    bits 7:0 128     Segment size in beats, looked up at a packet's first beat
+========== ======== ======= ================================================
+
+Both lookups read the flops before the write of the same cycle, so a write
+that meets a first beat applies from the next transfer or packet. The register
+unit refuses SEGMENT values outside 1 to 128, and an assertion checks that
+none arrives.
+
+4 Accept stage
+==============
+
+4.1 Beat classification
+-----------------------
+
+Every accepted beat is classified in the cycle it is accepted, from the ports
+and from the transfer state (in transfer, stream, discard, packet open, beats
+in the packet, segment and record of the open packet). The outcomes are given
+in the table below, in order of precedence.
+
+=============================================== =========================================================
+Beat                                            Outcome
+=============================================== =========================================================
+First beat, stream disabled or beyond the table Transfer discarded up to ``tlast``, ``CntIngestDisabled``
+Later beat of a discarded transfer              Discarded
+Protocol error                                  Beat discarded, open packet closed at the previous beat,
+                                                rest of the transfer discarded, ``CntIngestProtocol``
+Any other beat                                  Written to staging, opens a packet when none is open,
+                                                closes it at ``tlast`` or at the segment size
+=============================================== =========================================================
+
+A protocol error is a ``tkeep`` that does not start at byte 0 or has a gap, a
+``tkeep`` other than all ones without ``tlast``, or a ``tdest`` that differs
+from the first beat. Protocol errors are not checked inside a discarded
+transfer, so a disabled transfer is counted once, as disabled only. A
+transfer with several errors is counted once.
+
+The classification is combinational from the ingest ports to the staging
+RAM write enable, the checksum input register and the record writes, so the
+input delay of the ingest port counts against this path.
+
+A beat that opens a packet takes the next free record, stores the stream and
+``time_i.tod`` of that cycle as the sample time, and raises the allocation
+request from the next cycle.
+
+4.2 Payload checksum
+--------------------
+
+The beat's 32 big-endian words, with dropped bytes forced to zero, enter
+``jsn_csum_tree`` (``NUM_WORDS`` 32, ``PIPELINE`` 1). Its input register loads
+only for written beats, so the tree holds still while no beat passes. The sum
+appears two cycles later and is added into a 16-bit accumulator with
+end-around carry. A first-beat tag travels beside the tree and restarts the
+accumulator for each packet.
+
+4.3 Packet close
+----------------
+
+A packet closes on the beat that ends it (``tlast`` or the segment size) or
+on the error beat that follows it. The close carries the record and the
+length, which is 64 bytes per full beat plus the kept bytes of the last one.
+It passes a three-cycle delay line, by which time the accumulator holds the
+packet's total, and then writes length and checksum into the record and marks
+it closed. The next packet's first sum reaches the accumulator one cycle after
+that read, so back-to-back packets need no stall.
+
+5 Buffers and tables
+====================
+
+The storage of the unit is listed in the table below. Sizes are for
+``JsnCfgFull``.
+
+================= =================== ================ ==========================================
+Storage           Size                Kind             Content
+================= =================== ================ ==========================================
+Stream copy       128 x 9 bits        Flops            Enable and segment size
+Staging buffer    32 x 576 bits       ``jsn_ram_1r1w`` Payload beats with their ``tkeep``
+Packet records    16 x 187 bits       Flops            See section 6
+Burst queue       4 x 13 bits         ``jsn_fifo``     Bursts loaded on AW, waiting for W
+Close delay line  3 x 19 bits         Flops            Record and length of a closing packet
+================= =================== ================ ==========================================
+
+The staging buffer is written in the accept cycle and read one beat at a time
+by the W stage. Its read data register is the W data register, so a beat is
+read only when the bus takes the previous one or is idle.
+
+6 Packet records
+================
+
+Six pointers of five bits (record index and wrap) walk the 16 records in the
+same order: open, allocation request, allocation response, burst schedule,
+write response and commit. A record is free when commit has passed it. The
+fields of a record are given in the table below.
+
+============= ====== ======================== ==========================================
+Field         Bits   Written at               Read by
+============= ====== ======================== ==========================================
+stream        7      Open                     Allocation request, descriptor, commit
+sample time   64     Open                     Descriptor
+beats         8      Every written beat       Burst scheduler
+slot          32     Allocation response      Descriptor (packet number), commit
+address       40     Allocation response      Burst scheduler
+length        14     Close                    Descriptor
+checksum      16     Close                    Descriptor
+closed        1      Open (clear), close      Burst scheduler
+bursts        4      Descriptor burst loaded  Response tracker
+write error   1      Last write response      Commit
+============= ====== ======================== ==========================================
+
+At most 16 allocation requests are outstanding. The buffer manager must
+answer each in request order and at least one cycle after it was taken. The
+response is written into the record at the response pointer, and an
+assertion checks that its stream matches.
+
+7 Write bursts
+==============
+
+The burst scheduler works on the record at the schedule pointer once that
+record has its slot address. It keeps the number of payload beats already
+issued and computes the next payload address as slot address plus 64 plus 64
+per issued beat. The room to the next 1 KB boundary is 16 minus address bits
+9:6, between 1 and 16 beats.
+
+* When the beats written but not issued reach the room, a burst of the room's
+  length is loaded.
+* When the packet is closed and fewer beats remain, a burst of the remainder
+  is loaded.
+* When the packet is closed and every beat is issued, the descriptor burst
+  (one beat at the slot address) is loaded and the scheduler moves on.
+
+Every burst therefore has all its beats in the staging buffer before its AW
+is loaded, and W never waits for the ingest source. AW is a register loaded
+when it is empty or taken. Each load also queues the burst for the W stage,
+so W is presented from the cycle the AW is presented and never waits for
+``aw_ready_i``, as the AXI dependency rules require of a master. ``wstrb`` is
+the beat's ``tkeep``, and all ones for the descriptor.
+
+The descriptor beat is built from the record, little-endian: sample time in
+bytes 0 to 7, length in 8 and 9, checksum in 10 and 11, slot in 12 to 15,
+stream in 16, flags in 17 zero, and every other byte zero.
+
+8 Write responses and commit
+============================
+
+Write responses come back in order because every burst uses ID 0. The
+response tracker counts the responses of the record at the response pointer.
+The last response of a packet is that of its descriptor, which is recognised
+when the descriptor burst has been loaded and the count reaches the record's
+burst count. Any response other than OKAY on any burst of the packet marks it
+with a write error. After the last response the tracker moves on, and the
+record becomes ready to commit.
+
+Commits are presented in record order with stream, slot and write error. A
+commit without error pulses ``CntPacketsIngested`` and one with error pulses
+``CntWriteError``, once per packet. The buffer manager drops a packet with a
+write error and reports the drop event.
+
+A count of bursts whose AW was taken and whose response has not come back
+detects stray responses. A response that arrives while the count is zero is
+accepted, discarded and counted (``CntStrayWriteResp``).
+
+9 Flow control and throughput
+=============================
+
+``s_tready_o`` is low in reset, when the staging buffer holds 32 beats, and
+when all 16 records are in use while the next beat could open a packet (no
+packet open and no discarded transfer in progress). It depends on flops and
+``rst_n`` only. A slow allocation, a slow commit, AXI backpressure and slow
+write responses all reach the source only through these two conditions.
+
+The W channel carries one descriptor beat per packet besides the payload, so
+the sustained ingest rate is ``S / (S + 64)`` beats per cycle for segment size
+``S``, as the specification's limits state. With 8,192-byte segments each
+record is held from the first beat until about 30 cycles after the packet's
+last W beat, at a 26-cycle write response latency (400 ns at 64 MHz), so two
+to three records are in use. By the same reckoning about eight records are in
+use with 512-byte segments at full rate. That case is not measured.
+
+The results below were measured by ``make test-ingest`` (seeds 1 to 3, the
+same figures on each).
+
+.. list-table:: Ingest throughput
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Case
+     - Target
+     - Measured
+   * - 8,192-byte segments, no backpressure, 26-cycle responses, beats
+       accepted in 10,000 cycles after 6,000 cycles
+     - 128/129 - 0.002 (0.99025) beats per cycle
+     - 0.99230 beats per cycle
+   * - 8,192-byte segments, source valid 61% of cycles (about 20 Gb/s),
+       26-cycle responses
+     - No cycle with ``s_tready_o`` low
+     - None
+
+The margin of 0.002 is 20 beats in the window. The window holds 77 or 78
+descriptor beats depending on its position, which moves the figure by 0.0001.
+
+10 Reset and errors
+===================
+
+Reset clears every pointer, the transfer state, the stream copy, the
+accumulator, the AW and W valid flags and the counter pulses. Packets in flight
+are lost and the staging contents are left as they are. ``s_tready_o`` and
+``b_ready_o`` follow ``rst_n``, so both are low during reset and high in the
+first cycle after it. A beat accepted in that cycle meets the reset value of
+CTRL and is discarded as a disabled transfer.
+
+Responses to writes issued before the reset arrive with no burst outstanding
+and are counted as stray. A response from before the reset that arrives after
+a new burst has been taken cannot be told apart from that burst's response,
+because both use ID 0, and is taken as its response.
+
+11 Counters
+===========
+
+The unit pulses the counter bits in the table below, each at most once per
+cycle and one cycle after the event.
+
+====================== ======================================================
+Counter                Pulse
+====================== ======================================================
+``CntIngestDisabled``  First beat of a transfer to a disabled stream
+``CntIngestProtocol``  First protocol error of a transfer
+``CntWriteError``      Commit taken with write error
+``CntStrayWriteResp``  Write response with no burst outstanding
+``CntPacketsIngested`` Commit taken without error
+====================== ======================================================
+
+12 Power
+========
+
+Wide registers and RAMs are enabled only when their data changes. The
+checksum tree input loads only for written beats, the accumulator only when
+a sum arrives, the record fields only at their events and the AW register
+only on a load. The staging RAM is enabled only for a written beat or a W
+read.
+
+13 Assertions
+=============
+
+The concurrent assertions at the end of the module are listed in the table
+below. They are compiled out under ``SYNTHESIS``.
+
+========================== ==================================================================
+Assertion                  Check
+========================== ==================================================================
+``a_aw_stable``            AW valid and payload held until taken
+``a_w_stable``             W valid and payload held until taken
+``a_alloc_stable``         Allocation request held until taken
+``a_commit_stable``        Commit request held until taken
+``a_stage_overflow``       No beat written into a full staging buffer
+``a_stage_underflow``      No staging read while it is empty
+``a_record_overflow``      No packet opened while all records are in use
+``a_burst_queue_overflow`` No burst loaded while the burst queue is full
+``a_response_expected``    No allocation response without a request outstanding
+``a_response_stream``      Allocation response is for the stream of the record it fills
+``a_response_aligned``     Slot address is 64-byte aligned
+``a_outstanding_bound``    Outstanding bursts within 16 packets of at most 10 bursts
+``a_aw_len``               AWLEN at most 15
+``a_aw_boundary``          No burst crosses a 1 KB boundary
+``a_aw_id``                AWID is 0
+``a_bursts_per_packet``    Burst count of a packet does not wrap
+``a_segment_range``        SEGMENT writes are between 1 and 128
+(initial)                  ``Cfg.stage_beats`` is a power of two and at least 16
+========================== ==================================================================
+
+14 Verification
+===============
+
+14.1 Testbench
+--------------
+
+``dv/ingest/tb_ingest.sv`` runs the unit in ``JsnCfgSmall`` with an AXI4-Stream
+source (random ``tvalid`` gaps, protocol faults on chosen beats), a buffer
+manager stand-in (allocation answers in request order after a random delay,
+a hold switch, small rings that wait for commits, random ``ready`` on
+requests and commits), an AXI write slave (random AWREADY and WREADY, write
+responses after a random latency in order, error responses on chosen or
+random bursts, stray responses after reset) and a sparse memory. The
+reference model (``dv/ingest/tb_ingest_pkg.sv`` and the model functions of
+the testbench) applies the rules of the interface specification to the beats
+the unit accepts. It predicts every allocation request, every payload byte and strobe, every
+descriptor, the order of bursts, every commit and every counter pulse. It
+also checks that ``s_tready_o`` is low only with 32 beats staged or 16
+packets open, and that every burst's beats had been accepted before its AW.
+
+``make test-ingest`` builds with Verilator (``--binary --timing -Wall
+--assert``) and runs seeds 1, 2 and 3. Each run passes only with no check
+failed, no assertion fired and every cover count reached, and prints
+``PASS tb_ingest`` or ``FAIL tb_ingest``.
+
+14.2 Phases
+-----------
+
+Each phase starts from a reset and ends when every packet is committed, with
+a cycle watchdog. The phases are listed in the table below.
+
+============== ===================================================================================
+Phase          Content
+============== ===================================================================================
+stray          Two stray responses right after reset
+segments       Segments of 64, 576 and 8,192 bytes on rings whose bursts split at 1 KB, transfers
+               of 1 byte, one segment, one segment plus one beat and plus one byte, odd lengths
+segments_bp    The same with backpressure on every channel and random latencies
+disabled       Disabled and out-of-range streams, errors inside a disabled transfer, enable
+               written in the cycle of a first beat, disable and a new segment size in mid-transfer
+protocol       Every protocol error kind on first beats, middle beats, last beats and the first
+               beat after a segment boundary, several errors in one transfer
+write_error    Error responses on a payload burst, on a descriptor, on both and on two bursts of
+               one packet, then 8% random errors under backpressure
+alloc_hold     Allocation held until staging fills and TREADY drops, two-slot ring with slow commits
+random         400 transfers on six streams with random segment sizes, lengths, faults, errors,
+               backpressure, and segment changes of a disabled stream
+reset          Reset with writes outstanding and a beat waiting, three stray responses, the beat
+               accepted in the first cycle after reset, then reset with the staging buffer full
+rate_20g       8,192-byte segments at 61% source rate with 26-cycle responses
+throughput     8,192-byte segments with no backpressure, measured over 10,000 cycles
+============== ===================================================================================
+
+14.3 Results
+------------
+
+All three seeds pass. The cover counts of seed 1 are in the table below.
+
+================================================ ===========
+Cover count                                      Seed 1
+================================================ ===========
+Cycles with 16 packets open                      5,438
+W beats taken before their AW                    370
+Payload bursts cut short at a 1 KB boundary      788
+Payload bursts with an error response            73
+Descriptor bursts with an error response         61
+Packets closed by a protocol error               18
+Beats accepted in the first cycle after reset    2
+Enable writes in the cycle of a first beat       2
+================================================ ===========
+
+The testbench does not run the full-size configuration, which is only linted,
+and sends no write response with an ID other than 0. Stray responses are
+sent only before the first burst after a reset, because a later one is taken
+as a real response (section 10).

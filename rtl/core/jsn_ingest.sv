@@ -1,0 +1,742 @@
+// ==========================================================================
+// jsn_ingest.sv : ingest segmenter and DRAM write master
+// ==========================================================================
+
+module jsn_ingest
+  import jsn_pkg::*;
+#(
+    parameter jsn_cfg_t Cfg          = JsnCfgDefault,
+    parameter type      alloc_req_t  = jsn_pkg::alloc_req_t,
+    parameter type      alloc_rsp_t  = jsn_pkg::alloc_rsp_t,
+    parameter type      commit_req_t = jsn_pkg::commit_req_t
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  time_t                          time_i,
+    input  logic                           cfg_wr_valid_i,
+    input  cfg_write_t                     cfg_wr_i,
+    input  logic                           s_tvalid_i,
+    output logic                           s_tready_o,
+    input  logic         [IngestDataW-1:0] s_tdata_i,
+    input  logic         [IngestKeepW-1:0] s_tkeep_i,
+    input  logic                           s_tlast_i,
+    input  logic         [    StreamW-1:0] s_tdest_i,
+    output logic                           alloc_req_valid_o,
+    input  logic                           alloc_req_ready_i,
+    output alloc_req_t                     alloc_req_o,
+    input  logic                           alloc_rsp_valid_i,
+    input  alloc_rsp_t                     alloc_rsp_i,
+    output logic                           commit_valid_o,
+    input  logic                           commit_ready_i,
+    output commit_req_t                    commit_o,
+    output logic                           aw_valid_o,
+    input  logic                           aw_ready_i,
+    output axi_addr_t                      aw_o,
+    output logic                           w_valid_o,
+    input  logic                           w_ready_i,
+    output axi_wdata_t                     w_o,
+    input  logic                           b_valid_i,
+    output logic                           b_ready_o,
+    input  axi_bresp_t                     b_i,
+    output count_pulse_t                   count_o
+);
+
+  // ========================================================================
+  // Sizes
+  // ========================================================================
+
+  localparam int unsigned NumStreams = Cfg.num_streams;
+  localparam int unsigned StreamIdxW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
+  localparam int unsigned StageBeats = Cfg.stage_beats;
+  localparam int unsigned StageIdxW = $clog2(StageBeats);
+  localparam int unsigned StageWidth = IngestDataW + IngestKeepW;
+  localparam int unsigned NumRecords = 16;
+  localparam int unsigned RecIdxW = $clog2(NumRecords);
+  localparam int unsigned MaxBeats = MaxPayload / BeatBytes;
+  localparam int unsigned BeatCountW = $clog2(MaxBeats + 1);
+  localparam int unsigned BurstCountW = 4;
+  localparam int unsigned MaxBursts = NumRecords * (MaxPayload / BurstBoundary + 2);
+  localparam int unsigned OutstandingW = $clog2(MaxBursts + 1);
+  localparam int unsigned BurstLenW = $clog2(MaxBurstBeats + 1);
+  localparam int unsigned BoundaryBits = $clog2(BurstBoundary);
+  localparam int unsigned BeatBits = $clog2(BeatBytes);
+  localparam int unsigned ByteCountW = $clog2(BeatBytes + 1);
+  localparam int unsigned CsumWords = IngestDataW / 16;
+  localparam int unsigned CsumPipeline = 1;
+  localparam int unsigned CsumLatency = CsumPipeline + 1;
+  localparam int unsigned CloseDelay = CsumLatency + 1;
+  localparam int unsigned BurstQueue = 4;
+  localparam int unsigned SegmentReset = 128;
+
+  typedef logic [RecIdxW:0] rec_ptr_t;
+  typedef logic [StageIdxW:0] stage_ptr_t;
+
+  typedef struct packed {
+    logic               descriptor;
+    logic [AxiLenW-1:0] len;
+    logic [RecIdxW-1:0] index;
+  } burst_t;
+
+  // ========================================================================
+  // Record pointers
+  // ========================================================================
+
+  // Records are opened at the first beat and freed at commit. The pointers
+  // follow one another: commit, write response, write schedule, allocation
+  // response, allocation request and open.
+  rec_ptr_t                   open_ptr;
+  rec_ptr_t                   request_ptr;
+  rec_ptr_t                   response_ptr;
+  rec_ptr_t                   schedule_ptr;
+  rec_ptr_t                   bresp_ptr;
+  rec_ptr_t                   commit_ptr;
+  logic     [BurstCountW-1:0] schedule_bursts;
+
+  // ========================================================================
+  // Stream configuration copy
+  // ========================================================================
+
+  logic                       stream_enable   [NumStreams];
+  logic     [  SegUnitsW-1:0] stream_segment  [NumStreams];
+  logic                       cfg_stream_hit;
+  logic     [ StreamIdxW-1:0] cfg_stream;
+  logic     [            5:0] cfg_offset;
+
+  assign cfg_stream = StreamIdxW'(cfg_wr_i.addr[6+:StreamW]);
+  assign cfg_offset = cfg_wr_i.addr[5:0];
+  assign cfg_stream_hit = cfg_wr_valid_i &&
+      (cfg_wr_i.addr[ApbAddrW-1:6+StreamW] == RegStreamBase[ApbAddrW-1:6+StreamW]) &&
+      (32'(cfg_wr_i.addr[6+:StreamW]) < NumStreams);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NumStreams; s++) begin
+        stream_enable[s]  <= 1'b0;
+        stream_segment[s] <= SegUnitsW'(SegmentReset);
+      end
+    end else if (cfg_stream_hit) begin
+      if (cfg_offset == StrCtrl) stream_enable[cfg_stream] <= cfg_wr_i.data[0];
+      if (cfg_offset == StrSegment) stream_segment[cfg_stream] <= cfg_wr_i.data[SegUnitsW-1:0];
+    end
+  end
+
+  // ========================================================================
+  // Beat classification
+  // ========================================================================
+
+  logic                  in_transfer_q;
+  logic                  discard_q;
+  logic [   StreamW-1:0] transfer_stream_q;
+  logic                  packet_open_q;
+  logic [BeatCountW-1:0] packet_beats_q;
+  logic [ SegUnitsW-1:0] packet_segment_q;
+  logic [   RecIdxW-1:0] packet_index_q;
+
+  logic                  accept;
+  logic                  first_beat;
+  logic                  dest_in_range;
+  logic                  dest_enabled;
+  logic [   StreamW-1:0] beat_stream;
+  logic                  keep_full;
+  logic                  keep_contiguous;
+  logic                  discard_beat;
+  logic                  protocol_error;
+  logic                  write_beat;
+  logic                  open_packet;
+  logic [BeatCountW-1:0] beats_next;
+  logic [ SegUnitsW-1:0] segment_now;
+  logic                  close_with_beat;
+  logic                  close_on_error;
+  logic [ByteCountW-1:0] keep_bytes;
+  logic [      LenW-1:0] close_length;
+  logic [   RecIdxW-1:0] beat_index;
+
+  assign accept = s_tvalid_i && s_tready_o;
+  assign first_beat = !in_transfer_q;
+  assign dest_in_range = 32'(s_tdest_i) < NumStreams;
+  assign dest_enabled = dest_in_range && stream_enable[StreamIdxW'(s_tdest_i)];
+  assign beat_stream = first_beat ? s_tdest_i : transfer_stream_q;
+
+  // Contiguous from byte 0: no kept byte above a dropped one
+  assign keep_full = &s_tkeep_i;
+  assign keep_contiguous = s_tkeep_i[0] &&
+      ((s_tkeep_i[IngestKeepW-1:1] & ~s_tkeep_i[IngestKeepW-2:0]) == '0);
+
+  assign discard_beat = first_beat ? !dest_enabled : discard_q;
+  assign protocol_error = !discard_beat && (!keep_contiguous || (!s_tlast_i && !keep_full) ||
+                                            (!first_beat && (s_tdest_i != transfer_stream_q)));
+  assign write_beat = accept && !discard_beat && !protocol_error;
+  assign open_packet = write_beat && !packet_open_q;
+  assign beats_next = packet_open_q ? packet_beats_q + 1'b1 : BeatCountW'(1);
+  assign segment_now = packet_open_q ? packet_segment_q : stream_segment[StreamIdxW'(beat_stream)];
+  assign close_with_beat = write_beat && (s_tlast_i || (BeatCountW'(segment_now) == beats_next));
+  assign close_on_error = accept && protocol_error && packet_open_q;
+
+  always_comb begin
+    keep_bytes = '0;
+    for (int i = 0; i < IngestKeepW; i++) keep_bytes = keep_bytes + ByteCountW'(s_tkeep_i[i]);
+  end
+
+  // An error ends the packet after its last full beat
+  always_comb begin
+    if (close_on_error) begin
+      close_length = LenW'(packet_beats_q) << BeatBits;
+    end else begin
+      close_length = (LenW'(beats_next - 1'b1) << BeatBits) + LenW'(keep_bytes);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_transfer_q     <= 1'b0;
+      discard_q         <= 1'b0;
+      transfer_stream_q <= '0;
+      packet_open_q     <= 1'b0;
+      packet_beats_q    <= '0;
+      packet_segment_q  <= '0;
+      packet_index_q    <= '0;
+    end else if (accept) begin
+      in_transfer_q <= !s_tlast_i;
+      discard_q     <= !s_tlast_i && (discard_beat || protocol_error);
+      if (first_beat) transfer_stream_q <= s_tdest_i;
+      packet_open_q <= write_beat && !close_with_beat;
+      if (write_beat) packet_beats_q <= beats_next;
+      if (open_packet) begin
+        packet_segment_q <= segment_now;
+        packet_index_q   <= open_ptr[RecIdxW-1:0];
+      end
+    end
+  end
+
+  assign beat_index = packet_open_q ? packet_index_q : open_ptr[RecIdxW-1:0];
+
+  // ========================================================================
+  // Packet records
+  // ========================================================================
+
+  logic [    StreamW-1:0] rec_stream          [NumRecords];
+  logic [      TimeW-1:0] rec_time            [NumRecords];
+  logic [      SlotW-1:0] rec_slot            [NumRecords];
+  logic [   AxiAddrW-1:0] rec_addr            [NumRecords];
+  logic [ BeatCountW-1:0] rec_beats           [NumRecords];
+  logic [       LenW-1:0] rec_length          [NumRecords];
+  logic [      CsumW-1:0] rec_csum            [NumRecords];
+  logic [BurstCountW-1:0] rec_bursts          [NumRecords];
+  logic                   rec_closed          [NumRecords];
+  logic                   rec_error           [NumRecords];
+
+  logic                   records_full;
+  logic                   need_record;
+  logic                   request_take;
+  logic                   finalize;
+  logic [    RecIdxW-1:0] finalize_index;
+  logic [       LenW-1:0] finalize_length;
+  logic [      CsumW-1:0] csum_total;
+  logic                   schedule_descriptor;
+  logic                   bresp_last;
+  logic                   bresp_take;
+  logic                   bresp_failed;
+  logic                   commit_take;
+  logic [    RecIdxW-1:0] response_index;
+
+  assign response_index = response_ptr[RecIdxW-1:0];
+  assign records_full = (open_ptr - commit_ptr) == rec_ptr_t'(NumRecords);
+  assign need_record = !packet_open_q && !(in_transfer_q && discard_q);
+
+  always_ff @(posedge clk) begin
+    if (open_packet) begin
+      rec_stream[open_ptr[RecIdxW-1:0]] <= beat_stream;
+      rec_time[open_ptr[RecIdxW-1:0]]   <= time_i.tod;
+    end
+    if (write_beat) rec_beats[beat_index] <= beats_next;
+    if (alloc_rsp_valid_i) begin
+      rec_slot[response_index] <= alloc_rsp_i.slot;
+      rec_addr[response_index] <= alloc_rsp_i.addr;
+    end
+    if (finalize) begin
+      rec_length[finalize_index] <= finalize_length;
+      rec_csum[finalize_index]   <= csum_total;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int r = 0; r < NumRecords; r++) begin
+        rec_closed[r] <= 1'b0;
+        rec_error[r]  <= 1'b0;
+        rec_bursts[r] <= '0;
+      end
+    end else begin
+      if (open_packet) rec_closed[open_ptr[RecIdxW-1:0]] <= 1'b0;
+      if (finalize) rec_closed[finalize_index] <= 1'b1;
+      if (schedule_descriptor) rec_bursts[schedule_ptr[RecIdxW-1:0]] <= schedule_bursts + 1'b1;
+      if (bresp_take && bresp_last) rec_error[bresp_ptr[RecIdxW-1:0]] <= bresp_failed;
+    end
+  end
+
+  // Pointers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_ptr     <= '0;
+      request_ptr  <= '0;
+      response_ptr <= '0;
+      schedule_ptr <= '0;
+      bresp_ptr    <= '0;
+      commit_ptr   <= '0;
+    end else begin
+      if (open_packet) open_ptr <= open_ptr + 1'b1;
+      if (request_take) request_ptr <= request_ptr + 1'b1;
+      if (alloc_rsp_valid_i) response_ptr <= response_ptr + 1'b1;
+      if (schedule_descriptor) schedule_ptr <= schedule_ptr + 1'b1;
+      if (bresp_take && bresp_last) bresp_ptr <= bresp_ptr + 1'b1;
+      if (commit_take) commit_ptr <= commit_ptr + 1'b1;
+    end
+  end
+
+  // ========================================================================
+  // Allocation requests
+  // ========================================================================
+
+  assign alloc_req_valid_o  = request_ptr != open_ptr;
+  assign alloc_req_o.stream = rec_stream[request_ptr[RecIdxW-1:0]];
+  assign request_take       = alloc_req_valid_o && alloc_req_ready_i;
+
+  // ========================================================================
+  // Payload checksum
+  // ========================================================================
+
+  logic [  CsumWords-1:0][15:0] csum_words;
+  logic                         csum_valid;
+  logic [           15:0]       csum_sum;
+  logic [CsumLatency-1:0]       first_tag;
+  logic [           15:0]       csum_acc;
+
+  // Big-endian words, dropped bytes read as zero
+  always_comb begin
+    for (int w = 0; w < CsumWords; w++) begin
+      csum_words[w][15:8] = s_tdata_i[16*w+:8] & {8{s_tkeep_i[2*w]}};
+      csum_words[w][7:0]  = s_tdata_i[16*w+8+:8] & {8{s_tkeep_i[2*w+1]}};
+    end
+  end
+
+  jsn_csum_tree #(
+      .NUM_WORDS(CsumWords),
+      .PIPELINE (CsumPipeline)
+  ) u_csum_tree (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (write_beat),
+      .in_words (csum_words),
+      .out_valid(csum_valid),
+      .out_sum  (csum_sum)
+  );
+
+  // First-beat tags travel beside the tree
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_tag <= '0;
+    end else begin
+      first_tag <= {first_tag[CsumLatency-2:0], open_packet};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csum_acc <= '0;
+    end else if (csum_valid) begin
+      csum_acc <= first_tag[CsumLatency-1] ? csum_sum : csum_add(csum_acc, csum_sum);
+    end
+  end
+
+  assign csum_total = csum_acc;
+
+  // ========================================================================
+  // Packet close
+  // ========================================================================
+
+  // A close waits until the tree has summed the packet's last beat. The next
+  // packet's first sum lands one cycle later, so the total is read in time.
+  logic               close_valid[CloseDelay];
+  logic [RecIdxW-1:0] close_index[CloseDelay];
+  logic [   LenW-1:0] close_len  [CloseDelay];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int d = 0; d < CloseDelay; d++) close_valid[d] <= 1'b0;
+    end else begin
+      close_valid[0] <= close_with_beat || close_on_error;
+      for (int d = 1; d < CloseDelay; d++) close_valid[d] <= close_valid[d-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close_with_beat || close_on_error) begin
+      close_index[0] <= beat_index;
+      close_len[0]   <= close_length;
+    end
+    for (int d = 1; d < CloseDelay; d++) begin
+      if (close_valid[d-1]) begin
+        close_index[d] <= close_index[d-1];
+        close_len[d]   <= close_len[d-1];
+      end
+    end
+  end
+
+  assign finalize        = close_valid[CloseDelay-1];
+  assign finalize_index  = close_index[CloseDelay-1];
+  assign finalize_length = close_len[CloseDelay-1];
+
+  // ========================================================================
+  // Staging buffer
+  // ========================================================================
+
+  stage_ptr_t                  stage_wr_ptr;
+  stage_ptr_t                  stage_rd_ptr;
+  logic                        stage_full;
+  logic                        stage_read;
+  logic       [StageWidth-1:0] stage_rd_data;
+
+  assign stage_full = (stage_wr_ptr - stage_rd_ptr) == stage_ptr_t'(StageBeats);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_wr_ptr <= '0;
+      stage_rd_ptr <= '0;
+    end else begin
+      if (write_beat) stage_wr_ptr <= stage_wr_ptr + 1'b1;
+      if (stage_read) stage_rd_ptr <= stage_rd_ptr + 1'b1;
+    end
+  end
+
+  jsn_ram_1r1w #(
+      .WIDTH(StageWidth),
+      .DEPTH(StageBeats)
+  ) u_stage (
+      .clk    (clk),
+      .wr_en  (write_beat),
+      .wr_addr(stage_wr_ptr[StageIdxW-1:0]),
+      .wr_mask({StageWidth{1'b1}}),
+      .wr_data({s_tkeep_i, s_tdata_i}),
+      .rd_en  (stage_read),
+      .rd_addr(stage_rd_ptr[StageIdxW-1:0]),
+      .rd_data(stage_rd_data)
+  );
+
+  // Held low in reset. A full staging buffer, or a full record table when
+  // the next beat may open a packet, are the only other reasons.
+  assign s_tready_o = rst_n && !stage_full && !(records_full && need_record);
+
+  // ========================================================================
+  // Write burst scheduler
+  // ========================================================================
+
+  logic [BeatCountW-1:0] schedule_issued;
+  logic [   RecIdxW-1:0] schedule_index;
+  logic                  schedule_live;
+  logic [BeatCountW-1:0] schedule_pending;
+  logic [  AxiAddrW-1:0] payload_addr;
+  logic [ BurstLenW-1:0] boundary_room;
+  logic                  full_burst;
+  logic                  aw_free;
+  logic                  aw_load;
+  logic [ BurstLenW-1:0] burst_beats;
+  logic                  burst_queue_ready;
+  logic                  aw_take;
+
+  assign schedule_index = schedule_ptr[RecIdxW-1:0];
+  assign schedule_live = schedule_ptr != response_ptr;
+  assign schedule_pending = rec_beats[schedule_index] - schedule_issued;
+  assign payload_addr = rec_addr[schedule_index] + (AxiAddrW'(schedule_issued + 1'b1) << BeatBits);
+  assign boundary_room =
+      BurstLenW'(MaxBurstBeats) - BurstLenW'(payload_addr[BoundaryBits-1:BeatBits]);
+
+  // Full bursts go out as soon as their beats are staged, the last one at close
+  assign full_burst = schedule_pending >= BeatCountW'(boundary_room);
+  assign burst_beats = full_burst ? boundary_room : BurstLenW'(schedule_pending);
+  assign aw_free = !aw_valid_o || aw_ready_i;
+  assign aw_load = aw_free && burst_queue_ready && schedule_live &&
+      (full_burst || rec_closed[schedule_index]);
+  assign schedule_descriptor = aw_load && !full_burst && (schedule_pending == '0);
+  assign aw_take = aw_valid_o && aw_ready_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      schedule_issued <= '0;
+      schedule_bursts <= '0;
+      aw_valid_o      <= 1'b0;
+    end else begin
+      if (schedule_descriptor) begin
+        schedule_issued <= '0;
+        schedule_bursts <= '0;
+      end else if (aw_load) begin
+        schedule_issued <= schedule_issued + BeatCountW'(burst_beats);
+        schedule_bursts <= schedule_bursts + 1'b1;
+      end
+      if (aw_load) aw_valid_o <= 1'b1;
+      else if (aw_ready_i) aw_valid_o <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_load) begin
+      aw_o.id   <= '0;
+      aw_o.addr <= schedule_descriptor ? rec_addr[schedule_index] : payload_addr;
+      aw_o.len  <= schedule_descriptor ? '0 : AxiLenW'(burst_beats - 1'b1);
+    end
+  end
+
+  // ========================================================================
+  // Write data
+  // ========================================================================
+
+  burst_t                                 burst_in;
+  burst_t                                 burst_head;
+  logic                                   burst_valid;
+  logic                                   burst_pop;
+  logic        [$clog2(BurstQueue+1)-1:0] burst_queue_level;
+  logic        [             AxiLenW-1:0] burst_beat;
+  logic                                   w_advance;
+  logic                                   w_descriptor_q;
+  logic                                   w_last_q;
+  logic        [             RecIdxW-1:0] w_index_q;
+  descriptor_t                            descriptor;
+
+  assign burst_in.descriptor = schedule_descriptor;
+  assign burst_in.len        = schedule_descriptor ? '0 : AxiLenW'(burst_beats - 1'b1);
+  assign burst_in.index      = schedule_index;
+
+  // Queued when the AW is loaded, not when it is taken, because a master
+  // must not hold W back waiting for AWREADY
+  jsn_fifo #(
+      .T           (burst_t),
+      .DEPTH       (BurstQueue),
+      .FALL_THROUGH(1'b1)
+  ) u_burst_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (aw_load),
+      .in_ready (burst_queue_ready),
+      .in_data  (burst_in),
+      .out_valid(burst_valid),
+      .out_ready(burst_pop),
+      .out_data (burst_head),
+      .level    (burst_queue_level)
+  );
+
+  // The staging RAM output is the W register, read only when the beat is
+  // taken or the bus is idle.
+  assign w_advance = !w_valid_o || w_ready_i;
+  assign stage_read = w_advance && burst_valid && !burst_head.descriptor;
+  assign burst_pop = w_advance && burst_valid &&
+      (burst_head.descriptor || (burst_beat == burst_head.len));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_valid_o      <= 1'b0;
+      w_descriptor_q <= 1'b0;
+      w_index_q      <= '0;
+      burst_beat     <= '0;
+      w_last_q       <= 1'b0;
+    end else if (w_advance) begin
+      w_valid_o <= burst_valid;
+      if (burst_valid) begin
+        w_descriptor_q <= burst_head.descriptor;
+        w_index_q      <= burst_head.index;
+        w_last_q       <= burst_pop;
+        burst_beat     <= burst_pop ? '0 : burst_beat + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    descriptor               = '0;
+    descriptor.sample_time   = rec_time[w_index_q];
+    descriptor.length        = 16'(rec_length[w_index_q]);
+    descriptor.csum          = rec_csum[w_index_q];
+    descriptor.packet_number = rec_slot[w_index_q];
+    descriptor.stream        = 8'(rec_stream[w_index_q]);
+  end
+
+  assign w_o.data = w_descriptor_q ? AxiDataW'(descriptor) : stage_rd_data[IngestDataW-1:0];
+  assign w_o.strb = w_descriptor_q ? '1 : stage_rd_data[StageWidth-1:IngestDataW];
+  assign w_o.last = w_last_q;
+
+  // ========================================================================
+  // Write responses
+  // ========================================================================
+
+  logic [OutstandingW-1:0] outstanding;
+  logic [ BurstCountW-1:0] bresp_count;
+  logic                    bresp_error;
+  logic                    bresp_stray;
+  logic                    bresp_bad;
+
+  assign b_ready_o = rst_n;
+  assign bresp_stray = b_valid_i && b_ready_o && (outstanding == '0);
+  assign bresp_take = b_valid_i && b_ready_o && !bresp_stray;
+  assign bresp_bad = b_i.resp != AxiRespOkay;
+  assign bresp_failed = bresp_error || bresp_bad;
+
+  // The descriptor's response is the packet's last, because the ID is shared
+  assign bresp_last = (bresp_ptr != schedule_ptr) &&
+                      (bresp_count + 1'b1 == rec_bursts[bresp_ptr[RecIdxW-1:0]]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+      bresp_count <= '0;
+      bresp_error <= 1'b0;
+    end else begin
+      outstanding <= outstanding + OutstandingW'(aw_take) - OutstandingW'(bresp_take);
+      if (bresp_take) begin
+        bresp_count <= bresp_last ? '0 : bresp_count + 1'b1;
+        bresp_error <= !bresp_last && bresp_failed;
+      end
+    end
+  end
+
+  // ========================================================================
+  // Commit
+  // ========================================================================
+
+  logic [RecIdxW-1:0] commit_index;
+
+  assign commit_index         = commit_ptr[RecIdxW-1:0];
+  assign commit_valid_o       = commit_ptr != bresp_ptr;
+  assign commit_o.stream      = rec_stream[commit_index];
+  assign commit_o.slot        = rec_slot[commit_index];
+  assign commit_o.write_error = rec_error[commit_index];
+  assign commit_take          = commit_valid_o && commit_ready_i;
+
+  // ========================================================================
+  // Counters
+  // ========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_o <= '0;
+    end else begin
+      count_o                     <= '0;
+      count_o[CntIngestDisabled]  <= accept && first_beat && !dest_enabled;
+      count_o[CntIngestProtocol]  <= accept && protocol_error;
+      count_o[CntWriteError]      <= commit_take && commit_o.write_error;
+      count_o[CntStrayWriteResp]  <= bresp_stray;
+      count_o[CntPacketsIngested] <= commit_take && !commit_o.write_error;
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{time_i.cycle, time_i.tick, time_i.ticks, cfg_wr_i.data, b_i.id,
+                           alloc_rsp_i.stream, burst_queue_level};
+
+  // ========================================================================
+  // Assertions
+  // ========================================================================
+
+`ifndef SYNTHESIS
+  // Pointer wrap needs a power of two, and a full burst must fit
+  initial begin
+    assert ((StageBeats & (StageBeats - 1)) == 0 && StageBeats >= MaxBurstBeats)
+    else $fatal(1, "jsn_ingest: stage_beats %0d unusable", StageBeats);
+  end
+
+  /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
+
+  // Handshakes
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
+      aw_o
+  ))
+  else $error("jsn_ingest: AW changed before it was taken");
+
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   w_valid_o && !w_ready_i |=> w_valid_o && $stable(
+      w_o
+  ))
+  else $error("jsn_ingest: W changed before it was taken");
+
+  a_alloc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   alloc_req_valid_o && !alloc_req_ready_i |=>
+                   alloc_req_valid_o && $stable(
+      alloc_req_o
+  ))
+  else $error("jsn_ingest: allocation request changed before it was taken");
+
+  a_commit_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   commit_valid_o && !commit_ready_i |=> commit_valid_o && $stable(
+      commit_o
+  ))
+  else $error("jsn_ingest: commit changed before it was taken");
+
+  // Buffers
+  a_stage_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) write_beat |-> !stage_full)
+  else $error("jsn_ingest: beat written into a full staging buffer");
+
+  a_stage_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_read |-> stage_rd_ptr != stage_wr_ptr)
+  else $error("jsn_ingest: staging buffer read while empty");
+
+  a_record_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) open_packet |-> !records_full)
+  else $error("jsn_ingest: packet opened with every record in use");
+
+  a_burst_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_load |-> burst_queue_ready)
+  else $error("jsn_ingest: burst queued into a full queue");
+
+  a_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   alloc_rsp_valid_i |-> response_ptr != request_ptr)
+  else $error("jsn_ingest: allocation response with no request outstanding");
+
+  a_response_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   alloc_rsp_valid_i |-> alloc_rsp_i.stream == rec_stream[response_index])
+  else $error("jsn_ingest: allocation response for another stream");
+
+  a_response_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   alloc_rsp_valid_i |-> alloc_rsp_i.addr[BeatBits-1:0] == '0)
+  else $error("jsn_ingest: slot address not 64-byte aligned");
+
+  a_outstanding_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(outstanding) <= MaxBursts)
+  else $error("jsn_ingest: more write bursts outstanding than records allow");
+
+  // Bursts
+  a_aw_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   aw_valid_o |-> aw_o.len < AxiLenW'(MaxBurstBeats))
+  else $error("jsn_ingest: burst of more than %0d beats", MaxBurstBeats);
+
+  a_aw_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   aw_valid_o |-> (32'(aw_o.addr[BoundaryBits-1:0]) +
+                                   ((32'(aw_o.len) + 1) << BeatBits)) <= BurstBoundary)
+  else $error("jsn_ingest: burst at %h crosses a 1 KB boundary", aw_o.addr);
+
+  a_aw_id :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_valid_o |-> aw_o.id == '0)
+  else $error("jsn_ingest: write ID other than 0");
+
+  a_bursts_per_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   aw_load |-> schedule_bursts < BurstCountW'((1 << BurstCountW) - 1))
+  else $error("jsn_ingest: burst count of a packet overflowed");
+
+  // Configuration
+  a_segment_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cfg_stream_hit && (cfg_offset == StrSegment) |->
+                   (cfg_wr_i.data >= 1) && (cfg_wr_i.data <= MaxBeats))
+  else $error("jsn_ingest: SEGMENT write of %0d out of range", cfg_wr_i.data);
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
