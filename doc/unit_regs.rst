@@ -1,0 +1,501 @@
+=============================================
+jsn_regs register unit and jsn_timebase
+=============================================
+
+1 Design
+========
+
+``jsn_regs`` is the APB4 slave of the block. It decodes every access, keeps a
+copy of every writable register for readback, forwards each accepted write to
+the other units on the configuration bus, commits stream modes to the buffer
+manager, reads stream pointers from it, and holds the event queue, the global
+counters and the interrupt. ``jsn_timebase`` registers the time of day and
+supplies the cycle counter and the timer tick to every unit.
+
+The register unit is split into three modules, as shown below.
+
+.. code-block:: text
+
+   APB --> setup decode --> access sequencer --+--> jsn_regs_global (global and path registers)
+                                               +--> jsn_regs_events (events, counters, interrupt)
+                                               +--> stream copy RAM (jsn_ram_sp)
+                                               +--> mode commit and status handshakes
+                                               +--> configuration bus register
+
+The address is decoded, and the access checked, in the setup phase, and the
+result is registered. The first cycle of the access phase is the execute
+cycle. Every side effect of an access (a register write, the pop of an event,
+the TOD latch, the start of a handshake) happens in the execute cycle or
+later, and every read returns the state before the execute cycle.
+
+2 Ports
+=======
+
+2.1 jsn_regs
+------------
+
+The ports of ``jsn_regs`` are listed in the table below. Types are those of
+``jsn_pkg``.
+
+======================= ===== ==================== ==========================================
+Port                    Dir   Type                 Function
+======================= ===== ==================== ==========================================
+``clk``                 in    logic                Clock
+``rst_n``               in    logic                Asynchronous reset, active low
+``psel_i``              in    logic                APB4 slave
+``penable_i``           in    logic
+``pwrite_i``            in    logic
+``paddr_i``             in    20 bits              Byte address, bits 1:0 ignored
+``pwdata_i``            in    32 bits
+``pstrb_i``             in    4 bits               Must be 4'b1111 on writes
+``pprot_i``             in    3 bits               Ignored
+``pready_o``            out   logic                Registered, high at rest and in reset
+``prdata_o``            out   32 bits              Registered
+``pslverr_o``           out   logic                Registered
+``irq_o``               out   logic                Interrupt, registered, level
+``time_i``              in    ``time_t``           Time base, only ``tod`` is used
+``cfg_wr_valid_o``      out   logic                Configuration write strobe
+``cfg_wr_o``            out   ``cfg_write_t``      Word address and data of the write
+``mode_commit_valid_o`` out   logic                Mode commit to the buffer manager
+``mode_commit_ready_i`` in    logic                High once the buffer manager holds the mode
+``mode_commit_o``       out   ``mode_commit_t``    Stream and decoded mode
+``status_req_valid_o``  out   logic                Stream status request
+``status_req_ready_i``  in    logic
+``status_req_stream_o`` out   7 bits               Stream
+``status_rsp_valid_i``  in    logic                Status response, valid only
+``status_rsp_i``        in    ``stream_state_t``   Pointers and next sequence number
+``event_valid_i``       in    logic                Event from the buffer manager, never held
+``event_i``             in    ``event_t``
+``count_i``             in    ``count_pulse_t``    OR of the units' counter pulses
+======================= ===== ==================== ==========================================
+
+The parameters are ``Cfg`` (``jsn_cfg_t``, sizes from ``num_streams``,
+``num_paths``, ``num_parity_ctx``, ``num_templates`` and ``event_depth``) and
+the type parameters ``cfg_write_t``, ``time_t``, ``mode_commit_t``,
+``stream_state_t``, ``event_t`` and ``count_pulse_t``, all defaulting to the
+``jsn_pkg`` types.
+
+2.2 jsn_timebase
+----------------
+
+The ports of ``jsn_timebase`` are listed in the table below.
+
+================== ===== =============== ===============================================
+Port               Dir   Type            Function
+================== ===== =============== ===============================================
+``clk``            in    logic           Clock
+``rst_n``          in    logic           Asynchronous reset, active low
+``tod_ns_i``       in    64 bits         Time of day in nanoseconds
+``cfg_wr_valid_i`` in    logic           Configuration write strobe
+``cfg_wr_i``       in    ``cfg_write_t`` Only ``TICK_DIV`` is decoded
+``time_o``         out   ``time_t``      Time of day, cycle counter, tick, tick counter
+================== ===== =============== ===============================================
+
+The parameters are ``Cfg`` (not used for sizing) and the type parameters
+``cfg_write_t`` and ``time_t``.
+
+3 APB access
+============
+
+3.1 Timing
+----------
+
+``pready_o`` is high at rest and while ``rst_n`` is low. A setup phase seen
+at rest drops it for the following cycle, so every access has at least one
+wait state, and it rises again for one cycle when the access completes. The
+number of wait states of each kind of access is given in the table below.
+
+================================================== ===============================
+Access                                             Wait states
+================================================== ===============================
+Global, path, counter, event and TOD registers     1
+Any access that completes with ``pslverr``         1
+Stream register, stream not written since reset    1 (read)
+Stream register read from the stream copy RAM      2
+``STATUS`` read                                    1
+Stream register write                              1
+First write to a stream since reset                14 (13 more for the fill)
+``CTRL`` write with the commit bit                 7 + n, 13 more on a first write
+``NEXT_SEQ``, ``SEND_SLOT``, ``TAIL_SLOT`` read    2 + r + d
+================================================== ===============================
+
+Here ``n`` is the number of cycles that ``mode_commit_valid_o`` waits for
+``mode_commit_ready_i``, ``r`` the number of cycles that
+``status_req_valid_o`` waits for ``status_req_ready_i``, and ``d`` the number
+of cycles from the request handshake to ``status_rsp_valid_i`` (0 when the
+response comes in the cycle of the handshake).
+
+3.2 Reset
+---------
+
+While ``rst_n`` is low, ``pready_o`` is high and ``pslverr_o``, ``irq_o``,
+``cfg_wr_valid_o``, ``mode_commit_valid_o`` and ``status_req_valid_o`` are
+low. An access in progress when the reset arrives is dropped with no further
+effect. The unit starts on a setup phase, so an access that began during the
+reset completes with ``pready_o`` high and has no effect. An access whose
+setup phase is in the first cycle after the reset is served normally.
+
+4 Decode and errors
+===================
+
+4.1 Address map
+---------------
+
+The regions of the address map are given in the table below. Sizes follow
+``Cfg``, and any address outside them is unmapped.
+
+=========== ======================================== ========================================
+Region      Addresses                                Contents
+=========== ======================================== ========================================
+Global      0x00000 to 0x00044                       14 registers at fixed addresses
+Counters    0x00100 + 4 n, n below 11                ``COUNT[n]``, read only
+Paths       0x01000 + 0x80 p, p below num_paths      Offsets 0x00 to 0x0C, others unmapped
+Streams     0x04000 + 0x40 s, s below num_streams    16 words
+Templates   0x08000 + 128 t, t below num_templates   32 words, write only
+=========== ======================================== ========================================
+
+The template window is write only in this release. Its words go only to the
+configuration bus, where the template RAM takes them, and a read of it
+completes with ``pslverr``.
+
+4.2 Error rules
+---------------
+
+An access completes with ``pslverr`` and has no effect (no register change,
+no configuration bus write, no handshake, no pop) in the cases of the table
+below. Range checks compare the whole 32-bit write data, so a value with a bit
+set above the field is out of range.
+
+================================================ ========================================
+Case                                             Access
+================================================ ========================================
+Unmapped address                                 Read and write
+Template window                                  Read
+``pstrb`` other than 4'b1111                     Write to any address
+Read-only register                               Write
+Ring geometry while the stream is enabled        Write
+``SEGMENT`` of 0 or over 128                     Write
+``RING_SLOTS`` over 16                           Write
+``RING_STRIDE`` of 0 or over 4,095               Write
+``TICK_DIV`` of 0 or over 65,535                 Write
+``MODE`` path or template out of range           Write
+``MODE_PARITY`` k, r or context out of range     Write
+================================================ ========================================
+
+A path, stream or template beyond the configured number is unmapped. The
+read-only registers are ``ID``, ``CONFIG``, ``TOD_LO``, ``TOD_HI``,
+``EVENT_LO``, ``EVENT_HI``, ``COUNT[n]``, and of each stream ``MODE_ACTIVE``,
+``PARITY_ACTIVE``, ``STATUS``, ``NEXT_SEQ``, ``SEND_SLOT`` and
+``TAIL_SLOT``. The ring geometry is ``SEGMENT``, ``RING_BASE_LO``,
+``RING_BASE_HI``, ``RING_SLOTS`` and ``RING_STRIDE``, and a stream is enabled
+while its ``CTRL`` bit 0 is set. In ``MODE`` path A and path B must be below
+``num_paths`` and the template below ``num_templates``. In ``MODE_PARITY`` k
+must be at most 32, r at most 4, and context A and context B below
+``num_parity_ctx``.
+
+The rule that ``RING_STRIDE`` must be at least ``1 + SEGMENT / 64`` is not
+checked, because it spans two registers.
+
+4.3 Register fields
+-------------------
+
+Registers keep only their fields, and reserved bits read as zero. The fields
+of the registers kept in this unit are given in the table below.
+
+========================== ============================== ==========
+Register                   Stored bits                    Reset
+========================== ============================== ==========
+``CLOCK_ENABLE``           31:0                           0
+``INT_MASK``               2:0                            0
+``TICK_DIV``               15:0                           64
+``PACER_LEAD``             15:0                           240
+``REPORT_PORT``            15:0                           0x4A53
+``GROUP_TIMEOUT``          23:0                           0
+Path ``PORT``              0                              0
+Path ``RATE``              31:0                           0
+Path ``DEPTH``             31:0                           0
+Path ``RETX_FRACTION``     15:0                           0
+``CTRL``                   15:8 and 0, bit 1 reads 0      0
+``SEGMENT``                7:0                            128
+``RING_BASE_LO``           31:6                           0
+``RING_BASE_HI``           7:0                            0
+``RING_SLOTS``             4:0                            0
+``RING_STRIDE``            11:0                           129
+``RATE``                   31:0                           0
+``RETENTION``              23:0                           0
+``MODE``                   28:24, 20:16, 15:8, 3:0        0
+``MODE_PARITY``            28:24, 20:16, 10:8, 5:0        0
+========================== ============================== ==========
+
+``CLOCK_ENABLE`` keeps all 32 bits until the clock gates of the units are
+assigned bits. ``STATUS`` bit 0 reads ``CTRL`` bit 0 of the stream.
+
+5 Configuration bus
+===================
+
+Every write that completes without ``pslverr`` to a global, path, stream or
+template address is sent on the configuration bus, with ``cfg_wr_o.addr`` the
+word address (``paddr`` with bits 1:0 cleared) and ``cfg_wr_o.data`` the
+write data as written, reserved bits and the commit bit included. The bus
+write is one cycle long and falls in the cycle in which ``pready_o`` is high.
+Receivers decode the fields they use. W1C writes to ``INT_STATUS`` and
+``EVENT_STATUS`` are sent as well.
+
+A ``CTRL`` write with the commit bit is sent after the mode commit handshake,
+so an enable in the same write reaches the other units only once the buffer
+manager holds the new mode.
+
+6 Stream copy RAM
+=================
+
+The writable stream registers and the committed mode are kept in a
+``jsn_ram_sp`` of ``num_streams`` x 16 words of 32 bits, addressed by stream
+and word (register offset / 4). Words 0 to 9 hold ``CTRL`` to
+``MODE_PARITY``, words 10 and 11 hold ``MODE_ACTIVE`` and ``PARITY_ACTIVE``,
+and words 12 to 15 are not used. The full-size RAM (2,048 x 32) maps to SRAM
+macros in the wrapper, and the reduced one (128 x 32) stays in flops.
+
+The RAM has no reset, so a written flag per stream is kept in flops and
+cleared by reset. A read of a stream whose flag is clear returns the reset
+value from a table. The first write to a stream after reset first writes the
+reset values into words 0 to 11 (12 cycles) and then sets the flag, so later
+reads come from the RAM. The enable bit of each stream is also kept in flops,
+for the ``STATUS`` read and for the ring write check, so neither needs a RAM
+read.
+
+7 Mode commit
+=============
+
+A ``CTRL`` write with bit 1 set reads ``MODE`` and ``MODE_PARITY`` from the
+RAM and raises ``mode_commit_valid_o`` with the stream and the decoded mode
+from registers, held until ``mode_commit_ready_i``. After the handshake the
+unit writes the two words to ``MODE_ACTIVE`` and ``PARITY_ACTIVE``, writes
+``CTRL`` without the commit bit, updates the enable flag, sends ``CTRL`` on
+the configuration bus and completes the access. The fields of ``mode_t`` are
+taken from the shadow words as in the table below.
+
+================== ===================
+``mode_t`` field   Source
+================== ===================
+``ip_version``     ``MODE`` bit 0
+``vlan``           ``MODE`` bit 1
+``two_path``       ``MODE`` bit 2
+``overflow``       ``MODE`` bit 3
+``template_index`` ``MODE`` bits 15:8
+``path_a``         ``MODE`` bits 20:16
+``path_b``         ``MODE`` bits 28:24
+``k``              ``MODE_PARITY`` bits 5:0
+``r``              ``MODE_PARITY`` bits 10:8
+``ctx_a``          ``MODE_PARITY`` bits 20:16
+``ctx_b``          ``MODE_PARITY`` bits 28:24
+================== ===================
+
+A commit to a stream never written commits the reset mode (all zero). A
+``CTRL`` write without bit 1 sends no commit.
+
+8 Stream status
+===============
+
+A read of ``NEXT_SEQ``, ``SEND_SLOT`` or ``TAIL_SLOT`` raises
+``status_req_valid_o`` with the stream until ``status_req_ready_i``, then
+waits for ``status_rsp_valid_i`` and returns ``next_seq``, ``send`` or
+``tail``. A response in the cycle of the request handshake is taken. There is
+no time-out, so the access waits as long as the buffer manager does.
+
+9 Time of day
+=============
+
+A read of ``TOD_LO`` returns ``time_i.tod[31:0]`` of the execute cycle and
+latches ``time_i.tod[63:32]`` of the same cycle, which ``TOD_HI`` returns
+until the next ``TOD_LO`` read. Software reads ``TOD_LO`` first.
+
+10 Event queue
+==============
+
+Events enter a queue of ``event_depth`` entries (64 at full size, 16 reduced)
+in the cycle after ``event_valid_i``, from which ``EVENT_LO``,
+``EVENT_HI``, ``EVENT_STATUS`` and ``INT_STATUS`` bit 0 show them. ``EVENT_LO``
+returns the number of the oldest event. ``EVENT_HI`` returns bit 31 set, the
+kind in bits 18:16 and the stream in bits 6:0, and a read of it pops the
+event. Both read as zero when the queue is empty, and a read of ``EVENT_HI``
+then pops nothing. Software reads ``EVENT_LO`` before ``EVENT_HI``.
+
+An event that arrives while the queue holds ``event_depth`` entries is lost,
+unless an ``EVENT_HI`` read pops the queue in the same cycle. A lost event
+pulses ``EVENTS_LOST`` and sets the overflow bit of ``EVENT_STATUS`` (bit 31)
+and the overflow cause of ``INT_STATUS`` (bit 1). These two are separate
+flags, each cleared by writing 1 to its own bit. ``EVENT_STATUS`` bits 15:0
+show the level.
+
+The queue is a ``jsn_fifo`` of ``event_depth + 1`` entries. The FIFO registers
+its ``in_ready`` and so refuses a push when full even if popped in the same
+cycle. The spare entry, with the level limit kept here, lets a pop and a push
+meet on a full queue.
+
+11 Global counters
+==================
+
+The 11 global counters are 32-bit flops that wrap. Counter ``n`` adds one in
+the cycle after ``count_i[n]`` is high, at most one per cycle. ``EVENTS_LOST``
+is also pulsed by a lost event inside this unit, and a pulse from both in one
+cycle adds one. A counter loads only when it counts. The statistics counter
+RAM with per-stream counters is not part of this release.
+
+12 Interrupt
+============
+
+The interrupt causes are given in the table below. ``irq_o`` is the register
+of ``|(INT_STATUS & INT_MASK)``, so it follows a cause by one cycle.
+
+=== ======================== ======== ==================================================
+Bit Cause                    Kind     Clear
+=== ======================== ======== ==================================================
+0   Event queue not empty    Level    None, it falls when the queue is empty
+1   Event lost               Sticky   Write 1 to bit 1
+2   DRAM error counted       Sticky   Write 1 to bit 2
+=== ======================== ======== ==================================================
+
+Bit 2 is set by a pulse of ``WRITE_ERROR`` or ``READ_ERROR`` on ``count_i``.
+
+13 Requests that meet
+=====================
+
+The outcome wherever two requests meet in the register unit is given in the
+table below. Except for the last two rows, the two meet when the second
+arrives in the execute cycle of the access.
+
+================================================ ==================================================
+Requests                                         Outcome
+================================================ ==================================================
+``EVENT_HI`` read and a new event                The read pops the oldest event and returns it. The
+                                                 new event is queued behind it, also on a full
+                                                 queue.
+Other event register read and a new event        The read shows the queue without the new event.
+Counter read and a pulse of that counter         The read returns the value before the pulse. The
+                                                 pulse is counted.
+W1C of a sticky bit and a new cause              The bit stays set.
+Lost event and an ``EVENTS_LOST`` pulse          One increment.
+``CTRL`` write with enable and commit            The enable reaches the other units after the
+                                                 buffer manager holds the new mode.
+Reset and an access in progress                  The access is dropped (section 3.2).
+================================================ ==================================================
+
+14 Time base
+============
+
+The time-of-day register loads ``tod_ns_i`` every cycle, so ``time_o.tod`` is
+``tod_ns_i`` one cycle earlier. ``time_o.cycle`` is a 32-bit counter that
+is 0 in reset and counts the clock edges after it. A down counter gives
+``time_o.tick`` for one cycle every ``TICK_DIV`` cycles, and
+``time_o.ticks`` adds one in the cycle of each tick. After reset the first
+tick comes with the 64th clock edge, in the cycle in which ``time_o.cycle``
+reads 64.
+
+The time base decodes ``TICK_DIV`` from the configuration bus and keeps its
+own copy (reset 64). A write applies from the first tick after the cycle of
+the bus write, so the period that starts with that tick has the new length. A
+write of 0 is ignored, and the register unit never sends one. With
+``TICK_DIV`` of 1 the tick is high in every cycle.
+
+15 Power
+========
+
+Only ``tod`` and the cycle and tick down counters change every cycle. The
+other registers load only when their data changes: the configuration copies
+on a write, the response registers on a read, the counters on a pulse and
+the tick counter on a tick. The stream copy RAM is enabled only for an
+access.
+
+16 Assertions
+=============
+
+The modules end with the concurrent assertions below.
+
+=================================== ============================================================
+Assertion                           Checks
+=================================== ============================================================
+``a_commit_stable``                 Mode commit valid and data held until ready
+``a_status_stable``                 Status request valid and stream held until ready
+``a_status_expected``               A status response comes only while one is awaited
+``a_apb_stable``                    APB request held until ``pready``
+``a_apb_access_follows_setup``      The execute cycle is an access phase
+``a_pready_low_in_access``          ``pready`` low while an access is in progress
+``a_cfg_on_success``                A bus write only with a response without error
+``a_level_bound``                   Event queue level at most ``event_depth``
+``a_push_taken``                    Every accepted event is taken by the FIFO
+``a_lost_only_full``                Events are lost only on a full queue
+``a_tick_counts``                   The tick counter changes exactly with a tick
+``a_tick_period``                   A tick comes only at the end of a period
+=================================== ============================================================
+
+17 Verification
+===============
+
+17.1 Testbenches
+----------------
+
+``make test-regs`` compiles ``sw/jsn_regs.h`` with
+``cc -std=c11 -Wall -Werror -fsyntax-only``, builds and runs
+``dv/regs/header_dump.c``, and builds and runs ``tb_regs`` twice (reduced
+configuration with seed 1, full configuration with seed 2) and ``tb_timebase``
+(seed 3). The testbenches are built by Verilator with assertions on, from a
+random initial state.
+
+``tb_regs`` drives the unit with an APB master task set (write, read,
+expected error, with a cycle watchdog per access), stand-ins for the buffer
+manager's commit and status handshakes with random delays (0 included), and
+a generator of events and counter pulses. A reference model written from the
+specification predicts, in every execute cycle, the error and read data of
+the access and the configuration bus write, and follows the event queue, the
+counters, the sticky causes and ``irq_o`` cycle by cycle. ``tb_timebase``
+checks every output in every cycle against a model of the tick period rule.
+
+The test cases are listed in the table below.
+
+====================== ==================================================================
+Test                   Covers
+====================== ==================================================================
+``reset_values``       Reset value of every register of every path and stream
+``access_types``       Read-write readback with random and all-ones data, read-only
+                       writes, template writes and reads, ignored address bits 1:0
+``pslverr``            Every case of section 4.2 with the limits on both sides, no effect
+                       and no bus write on an error, ring writes while enabled
+``stream_readback``    First write and fill, random writes to every word of every stream
+``mode_commit``        Decoded mode, access held until the handshake, bus write after it,
+                       active words, enable by a commit, commit of an unwritten stream
+``status_read``        Request stream and response data with delays 0, 3 and 25
+``tod_latch``          ``TOD_HI`` holds the word latched by ``TOD_LO``
+``event_order``        Order, empty reads, random events with reads and counter pulses
+``event_overflow``     Loss, ``EVENTS_LOST``, both overflow flags, clear and loss in one
+                       cycle, pop and push on a full queue
+``counters``           Random pulses, pulse in the access cycle of a read, wrap
+``interrupt``          Every cause raised, masked and cleared, cause and clear in one cycle
+``reset_mid_access``   Reset during a commit, a status read, a write, a fill and an event
+                       read, each followed by an access in the first cycle after reset
+``wait_states``        The wait states of section 3.1
+``header``             Header addresses, indices, kinds and masks against ``jsn_pkg``,
+                       and a mode built from the header fields
+``reset_and_count``    Time base reset values, default period
+``period_change``      Writes before, on and after a tick, periods 1 and 65,535, zero and
+                       other addresses ignored, random periods
+``reset_mid_run``      Time base reset while running, first cycle after reset
+====================== ==================================================================
+
+The counter wrap test presets a counter to all ones with a ``force`` on the
+counter register, because 2^32 pulses cannot be simulated.
+
+17.2 Results
+------------
+
+``make test-regs`` reported 32 PASS lines and no FAIL: the header compile,
+14 tests in each of the two configurations and 3 time base tests.
+
+18 Limitations
+==============
+
+The items below are not part of this release.
+
+* The statistics counter RAM and the per-stream loss counters.
+* The per-unit clock gates. ``CLOCK_ENABLE`` is stored and broadcast only.
+* Template readback.
+* A time-out on the status and commit handshakes.

@@ -1,0 +1,101 @@
+/* ==========================================================================
+ * header_dump.c : print jsn_regs.h values for the register testbench
+ * ========================================================================== */
+
+#include <stdio.h>
+
+#include "jsn_regs.h"
+
+#define DUMP(name, value) printf("%s %08x\n", name, (unsigned)(value))
+
+int main(void) {
+  /* Global registers */
+  DUMP("RegId", JSN_REG_ID);
+  DUMP("RegConfig", JSN_REG_CONFIG);
+  DUMP("RegClockEnable", JSN_REG_CLOCK_ENABLE);
+  DUMP("RegIntStatus", JSN_REG_INT_STATUS);
+  DUMP("RegIntMask", JSN_REG_INT_MASK);
+  DUMP("RegTickDiv", JSN_REG_TICK_DIV);
+  DUMP("RegPacerLead", JSN_REG_PACER_LEAD);
+  DUMP("RegTodLo", JSN_REG_TOD_LO);
+  DUMP("RegTodHi", JSN_REG_TOD_HI);
+  DUMP("RegEventLo", JSN_REG_EVENT_LO);
+  DUMP("RegEventHi", JSN_REG_EVENT_HI);
+  DUMP("RegEventStatus", JSN_REG_EVENT_STATUS);
+  DUMP("RegReportPort", JSN_REG_REPORT_PORT);
+  DUMP("RegGroupTimeout", JSN_REG_GROUP_TIMEOUT);
+  DUMP("RegCountBase", JSN_REG_COUNT_BASE);
+  DUMP("JsnIdValue", JSN_ID_VALUE);
+
+  /* Counters */
+  DUMP("NumGlobalCounts", JSN_NUM_GLOBAL_COUNTS);
+  DUMP("CntIngestDisabled", JSN_COUNT_INGEST_DISABLED);
+  DUMP("CntIngestProtocol", JSN_COUNT_INGEST_PROTOCOL);
+  DUMP("CntWriteError", JSN_COUNT_WRITE_ERROR);
+  DUMP("CntDropOldest", JSN_COUNT_DROP_OLDEST);
+  DUMP("CntStrayWriteResp", JSN_COUNT_STRAY_WRITE_RESP);
+  DUMP("CntStrayReadResp", JSN_COUNT_STRAY_READ_RESP);
+  DUMP("CntReadError", JSN_COUNT_READ_ERROR);
+  DUMP("CntPacketsIngested", JSN_COUNT_PACKETS_INGESTED);
+  DUMP("CntPacketsGranted", JSN_COUNT_PACKETS_GRANTED);
+  DUMP("CntEventsLost", JSN_COUNT_EVENTS_LOST);
+  DUMP("CntEarlyReclaim", JSN_COUNT_EARLY_RECLAIM);
+
+  /* Event kinds */
+  DUMP("EvNone", JSN_EVENT_NONE);
+  DUMP("EvDropOldest", JSN_EVENT_DROP_OLDEST);
+  DUMP("EvDropWrite", JSN_EVENT_DROP_WRITE);
+  DUMP("EvUnrecoverable", JSN_EVENT_UNRECOVERABLE);
+
+  /* Path block */
+  DUMP("RegPathBase", JSN_REG_PATH_BASE);
+  DUMP("PathBlockBytes", JSN_PATH_BLOCK_BYTES);
+  DUMP("PathPort", JSN_PATH_PORT);
+  DUMP("PathRate", JSN_PATH_RATE);
+  DUMP("PathDepth", JSN_PATH_DEPTH);
+  DUMP("PathRetxFrac", JSN_PATH_RETX_FRACTION);
+  DUMP("PathReg3Rate", JSN_REG_PATH(3, JSN_PATH_RATE));
+
+  /* Stream block */
+  DUMP("RegStreamBase", JSN_REG_STREAM_BASE);
+  DUMP("StreamBlockBytes", JSN_STREAM_BLOCK_BYTES);
+  DUMP("StrCtrl", JSN_STREAM_CTRL);
+  DUMP("StrSegment", JSN_STREAM_SEGMENT);
+  DUMP("StrRingBaseLo", JSN_STREAM_RING_BASE_LO);
+  DUMP("StrRingBaseHi", JSN_STREAM_RING_BASE_HI);
+  DUMP("StrRingSlots", JSN_STREAM_RING_SLOTS);
+  DUMP("StrRingStride", JSN_STREAM_RING_STRIDE);
+  DUMP("StrRate", JSN_STREAM_RATE);
+  DUMP("StrRetention", JSN_STREAM_RETENTION);
+  DUMP("StrMode", JSN_STREAM_MODE);
+  DUMP("StrModeParity", JSN_STREAM_MODE_PARITY);
+  DUMP("StrModeActive", JSN_STREAM_MODE_ACTIVE);
+  DUMP("StrParityActive", JSN_STREAM_PARITY_ACTIVE);
+  DUMP("StrStatus", JSN_STREAM_STATUS);
+  DUMP("StrNextSeq", JSN_STREAM_NEXT_SEQ);
+  DUMP("StrSendSlot", JSN_STREAM_SEND_SLOT);
+  DUMP("StrTailSlot", JSN_STREAM_TAIL_SLOT);
+  DUMP("StreamReg5Mode", JSN_REG_STREAM(5, JSN_STREAM_MODE));
+
+  /* Template window */
+  DUMP("RegTemplateBase", JSN_REG_TEMPLATE_BASE);
+  DUMP("TemplateBytes", JSN_TEMPLATE_BYTES);
+  DUMP("TemplateWord2w7", JSN_REG_TEMPLATE(2, 7));
+
+  /* A mode built from the header's fields: IPv6, 802.1Q, two paths,
+     backpressure, template 9, path A 1, path B 2, k 12, r 3, contexts 2, 3 */
+  DUMP("ModeWord", JSN_MODE_IPV6 | JSN_MODE_VLAN | JSN_MODE_TWO_PATH | JSN_MODE_BACKPRESSURE |
+                       (9u << JSN_MODE_TEMPLATE_SHIFT) | (1u << JSN_MODE_PATH_A_SHIFT) |
+                       (2u << JSN_MODE_PATH_B_SHIFT));
+  DUMP("ParityWord", (12u << JSN_PARITY_K_SHIFT) | (3u << JSN_PARITY_R_SHIFT) |
+                         (2u << JSN_PARITY_CTX_A_SHIFT) | (3u << JSN_PARITY_CTX_B_SHIFT));
+  DUMP("ModeFieldMask", JSN_MODE_IPV6 | JSN_MODE_VLAN | JSN_MODE_TWO_PATH |
+                            JSN_MODE_BACKPRESSURE | JSN_MODE_TEMPLATE_MASK |
+                            JSN_MODE_PATH_A_MASK | JSN_MODE_PATH_B_MASK);
+  DUMP("ParityFieldMask", JSN_PARITY_K_MASK | JSN_PARITY_R_MASK | JSN_PARITY_CTX_A_MASK |
+                              JSN_PARITY_CTX_B_MASK);
+  DUMP("CtrlFieldMask", JSN_CTRL_ENABLE | JSN_CTRL_SESSION_MASK);
+  DUMP("RingBaseLoMask", JSN_RING_BASE_LO_MASK);
+  DUMP("EventHiMask", JSN_EVENT_HI_VALID | JSN_EVENT_HI_KIND_MASK | JSN_EVENT_HI_STREAM_MASK);
+  return 0;
+}

@@ -1,0 +1,11 @@
+`verilator_config
+// ==========================================================================
+// regs.vlt : Verilator waivers for the register unit testbenches
+// ==========================================================================
+
+// jsn_pkg holds the constants of every unit, and one unit uses only some
+lint_off -rule UNUSEDPARAM -file "*jsn_pkg.sv"
+
+// Testbench tasks take whole-word arguments and callers drop outputs they
+// do not check
+lint_off -rule UNUSEDSIGNAL -file "*dv/regs/tb_*.sv"

@@ -1,0 +1,1751 @@
+// ==========================================================================
+// tb_regs.sv : register unit testbench
+// ==========================================================================
+
+`timescale 1ns / 1ps
+
+module tb_regs;
+
+  import jsn_pkg::*;
+
+`ifdef TB_CFG_FULL
+  localparam jsn_cfg_t Cfg = JsnCfgFull;
+  localparam string Prefix = "regs_full_";
+`else
+  localparam jsn_cfg_t Cfg = JsnCfgSmall;
+  localparam string Prefix = "regs_small_";
+`endif
+
+  localparam int NumStreams = Cfg.num_streams;
+  localparam int NumPaths = Cfg.num_paths;
+  localparam int NumContexts = Cfg.num_parity_ctx;
+  localparam int NumTemplates = Cfg.num_templates;
+  localparam int EventDepth = Cfg.event_depth;
+  localparam int StoredWords = 12;
+  localparam int AccessLimit = 2000;
+  localparam longint CycleLimit = 2_000_000;
+
+  // ========================================================================
+  // Clock, reset and DUT
+  // ========================================================================
+
+  logic                         clk;
+  logic                         rst_n;
+  logic                         psel;
+  logic                         penable;
+  logic                         pwrite;
+  logic          [ApbAddrW-1:0] paddr;
+  logic          [ApbDataW-1:0] pwdata;
+  logic          [         3:0] pstrb;
+  logic          [         2:0] pprot;
+  logic                         pready;
+  logic          [ApbDataW-1:0] prdata;
+  logic                         pslverr;
+  logic                         irq;
+  time_t                        time_now;
+  logic                         cfg_wr_valid;
+  cfg_write_t                   cfg_wr;
+  logic                         mode_commit_valid;
+  logic                         mode_commit_ready;
+  mode_commit_t                 mode_commit;
+  logic                         status_req_valid;
+  logic                         status_req_ready;
+  logic          [ StreamW-1:0] status_req_stream;
+  logic                         status_rsp_valid;
+  stream_state_t                status_rsp;
+  logic                         event_valid;
+  event_t                       event_data;
+  count_pulse_t                 count_pulse;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  jsn_regs #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .psel_i             (psel),
+      .penable_i          (penable),
+      .pwrite_i           (pwrite),
+      .paddr_i            (paddr),
+      .pwdata_i           (pwdata),
+      .pstrb_i            (pstrb),
+      .pprot_i            (pprot),
+      .pready_o           (pready),
+      .prdata_o           (prdata),
+      .pslverr_o          (pslverr),
+      .irq_o              (irq),
+      .time_i             (time_now),
+      .cfg_wr_valid_o     (cfg_wr_valid),
+      .cfg_wr_o           (cfg_wr),
+      .mode_commit_valid_o(mode_commit_valid),
+      .mode_commit_ready_i(mode_commit_ready),
+      .mode_commit_o      (mode_commit),
+      .status_req_valid_o (status_req_valid),
+      .status_req_ready_i (status_req_ready),
+      .status_req_stream_o(status_req_stream),
+      .status_rsp_valid_i (status_rsp_valid),
+      .status_rsp_i       (status_rsp),
+      .event_valid_i      (event_valid),
+      .event_i            (event_data),
+      .count_i            (count_pulse)
+  );
+
+  longint cycle;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CycleLimit) begin
+      $display("FAIL %swatchdog: %0d cycles", Prefix, cycle);
+      $fatal(1);
+    end
+  end
+
+  // ========================================================================
+  // Error bookkeeping
+  // ========================================================================
+
+  int    errors;
+  int    checks;
+  string first_error;
+
+  function automatic void check(input bit condition, input string message);
+    checks++;
+    if (!condition) begin
+      if (errors == 0) first_error = message;
+      errors++;
+      $display("  error at cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  int tests_failed;
+
+  task automatic finish_test(input string name);
+    if (checks == 0) check(1'b0, "no checks ran");
+    if (errors == 0) begin
+      $display("PASS %s%s (%0d checks)", Prefix, name, checks);
+    end else begin
+      $display("FAIL %s%s: %0d errors, first: %s", Prefix, name, errors, first_error);
+      tests_failed++;
+    end
+    errors      = 0;
+    checks      = 0;
+    first_error = "";
+  endtask
+
+  // ========================================================================
+  // Specification tables
+  // ========================================================================
+
+  function automatic logic [31:0] spec_stream_mask(input int word);
+    case (word)
+      0:       return 32'h0000_FF01;
+      1:       return 32'h0000_00FF;
+      2:       return 32'hFFFF_FFC0;
+      3:       return 32'h0000_00FF;
+      4:       return 32'h0000_001F;
+      5:       return 32'h0000_0FFF;
+      6:       return 32'hFFFF_FFFF;
+      7:       return 32'h00FF_FFFF;
+      8, 10:   return 32'h1F1F_FF0F;
+      9, 11:   return 32'h1F1F_073F;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] spec_stream_reset(input int word);
+    case (word)
+      1:       return 32'd128;
+      5:       return 32'd129;
+      default: return 32'd0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] spec_path_mask(input int offset);
+    case (offset)
+      'h0:     return 32'h0000_0001;
+      'h4:     return 32'hFFFF_FFFF;
+      'h8:     return 32'hFFFF_FFFF;
+      default: return 32'h0000_FFFF;
+    endcase
+  endfunction
+
+  typedef enum {
+    AccUnmapped,
+    AccRw,
+    AccRo,
+    AccW1c,
+    AccCount,
+    AccPath,
+    AccStream,
+    AccTemplate
+  } access_e;
+
+  // Independent decode of the address map
+  function automatic access_e spec_access(input logic [19:0] byte_addr);
+    logic [19:0] addr;
+    int          value;
+    addr = {byte_addr[19:2], 2'b00};
+    case (addr)
+      20'h00000, 20'h00004, 20'h00020, 20'h00024, 20'h00030, 20'h00034: return AccRo;
+      20'h0000C, 20'h00014, 20'h00018, 20'h0001C, 20'h00040, 20'h00044: return AccRw;
+      20'h00010, 20'h00038:                                             return AccW1c;
+      default:                                                          ;
+    endcase
+    value = int'(addr);
+    if (value >= 'h00100 && value < 'h00100 + 4 * 11) return AccCount;
+    if (value >= 'h01000 && value < 'h01000 + 'h80 * NumPaths && addr[6:0] <= 7'h0C) return AccPath;
+    if (value >= 'h04000 && value < 'h04000 + 'h40 * NumStreams) return AccStream;
+    if (value >= 'h08000 && value < 'h08000 + 128 * NumTemplates) return AccTemplate;
+    return AccUnmapped;
+  endfunction
+
+  function automatic logic [31:0] spec_global_mask(input logic [19:0] addr);
+    case (addr)
+      20'h0000C: return 32'hFFFF_FFFF;
+      20'h00014: return 32'h0000_0007;
+      20'h00018: return 32'h0000_FFFF;
+      20'h0001C: return 32'h0000_FFFF;
+      20'h00040: return 32'h0000_FFFF;
+      default:   return 32'h00FF_FFFF;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] spec_global_reset(input logic [19:0] addr);
+    case (addr)
+      20'h00018: return 32'd64;
+      20'h0001C: return 32'd240;
+      20'h00040: return 32'h4A53;
+      default:   return 32'd0;
+    endcase
+  endfunction
+
+  // ========================================================================
+  // Address and value lists
+  // ========================================================================
+
+  logic [19:0] rw_addrs[6] = '{20'h0000C, 20'h00014, 20'h00018, 20'h0001C, 20'h00040, 20'h00044};
+  logic [19:0] ro_addrs[6] = '{20'h00000, 20'h00004, 20'h00020, 20'h00024, 20'h00030, 20'h00034};
+  logic [19:0] unmapped_addrs[12] = '{
+      20'h00008,
+      20'h0002C,
+      20'h00028,
+      20'h0003C,
+      20'h00048,
+      20'h000FC,
+      20'h00800,
+      20'h02000,
+      20'h03FFC,
+      20'h10000,
+      20'h80000,
+      20'hFFFFC
+  };
+  logic [3:0] partial_strobes[5] = '{4'h0, 4'h1, 4'h3, 4'h7, 4'hE};
+  int status_delays[3] = '{0, 3, 25};
+
+  // ========================================================================
+  // Reference model state
+  // ========================================================================
+
+  logic [31:0] m_global[logic [19:0]];
+  logic [31:0] m_path[NumPaths][4];
+  logic [31:0] m_stream[NumStreams][StoredWords];
+  bit m_enabled[NumStreams];
+  bit m_written[NumStreams];
+  event_t m_events[$];
+  logic [31:0] m_count[NumGlobalCounts];
+  bit m_overflow;
+  bit m_int_overflow;
+  bit m_int_dram;
+  logic [31:0] m_tod_high;
+  bit m_irq;
+  stream_state_t m_status_table[NumStreams];
+  cfg_write_t m_cfg_expected[$];
+
+  bit m_prev_setup;
+  bit m_exec_error;
+  logic [31:0] m_exec_rdata;
+  longint m_exec_cycle;
+
+  function automatic void model_reset();
+    m_global.delete();
+    foreach (rw_addrs[i]) m_global[rw_addrs[i]] = spec_global_reset(rw_addrs[i]);
+    for (int path = 0; path < NumPaths; path++) begin
+      for (int offset = 0; offset < 4; offset++) m_path[path][offset] = '0;
+    end
+    for (int stream = 0; stream < NumStreams; stream++) begin
+      for (int word = 0; word < StoredWords; word++)
+      m_stream[stream][word] = spec_stream_reset(word);
+      m_enabled[stream] = 1'b0;
+      m_written[stream] = 1'b0;
+    end
+    m_events.delete();
+    for (int index = 0; index < NumGlobalCounts; index++) m_count[index] = '0;
+    m_overflow     = 1'b0;
+    m_int_overflow = 1'b0;
+    m_int_dram     = 1'b0;
+    m_tod_high     = '0;
+    m_irq          = 1'b0;
+    m_cfg_expected.delete();
+  endfunction
+
+  function automatic bit spec_error(input bit write, input logic [19:0] byte_addr,
+                                    input logic [31:0] data, input logic [3:0] strb);
+    access_e        access;
+    logic    [19:0] addr;
+    int             stream;
+    int             word;
+    addr   = {byte_addr[19:2], 2'b00};
+    access = spec_access(byte_addr);
+    if (access == AccUnmapped) return 1'b1;
+    if (!write) return access == AccTemplate;
+    if (strb != 4'hF) return 1'b1;
+    if (access == AccRo || access == AccCount) return 1'b1;
+    if (addr == 20'h00018) return (data == 0) || (data > 65535);
+    if (access != AccStream) return 1'b0;
+    stream = (int'(addr) - 'h04000) >> 6;
+    word   = int'(addr[5:2]);
+    if (word >= 10) return 1'b1;
+    if (word >= 1 && word <= 5 && m_enabled[stream]) return 1'b1;
+    case (word)
+      1: return (data == 0) || (data > 128);
+      4: return data > 16;
+      5: return (data == 0) || (data > 4095);
+      8:
+      return (int'(data[20:16]) >= NumPaths) || (int'(data[28:24]) >= NumPaths) ||
+                (int'(data[15:8]) >= NumTemplates);
+      9:
+      return (data[5:0] > 32) || (data[10:8] > 4) || (int'(data[20:16]) >= NumContexts) ||
+                (int'(data[28:24]) >= NumContexts);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic [2:0] model_int_status();
+    return {m_int_dram, m_int_overflow, m_events.size() != 0};
+  endfunction
+
+  // Value a read returns, from the state before the access cycle
+  function automatic logic [31:0] model_read(input logic [19:0] byte_addr);
+    logic [19:0] addr;
+    int          stream;
+    int          word;
+    int          path;
+    addr = {byte_addr[19:2], 2'b00};
+    case (spec_access(
+        byte_addr
+    ))
+      AccRw:    return m_global[addr];
+      AccCount: return m_count[(int'(addr)-'h00100)>>2];
+      AccPath: begin
+        path = (int'(addr) - 'h01000) >> 7;
+        return m_path[path][addr[3:2]];
+      end
+      AccStream: begin
+        stream = (int'(addr) - 'h04000) >> 6;
+        word   = int'(addr[5:2]);
+        case (word)
+          12:      return {31'd0, m_enabled[stream]};
+          13:      return m_status_table[stream].next_seq;
+          14:      return m_status_table[stream].send;
+          15:      return m_status_table[stream].tail;
+          default: return m_stream[stream][word];
+        endcase
+      end
+      default:  ;
+    endcase
+    case (addr)
+      20'h00000: return 32'h4A53_0100;
+      20'h00004: return {8'd0, 8'(NumContexts), 8'(NumPaths), 8'(NumStreams)};
+      20'h00010: return {29'd0, model_int_status()};
+      20'h00020: return time_now.tod[31:0];
+      20'h00024: return m_tod_high;
+      20'h00030: return (m_events.size() != 0) ? m_events[0].number : 32'd0;
+      20'h00034: begin
+        if (m_events.size() == 0) return 32'd0;
+        return {1'b1, 12'd0, 3'(m_events[0].kind), 9'd0, m_events[0].stream};
+      end
+      20'h00038: return {m_overflow, 15'd0, 16'(m_events.size())};
+      default:   return 32'd0;
+    endcase
+  endfunction
+
+  function automatic void model_write(input logic [19:0] byte_addr, input logic [31:0] data);
+    logic       [19:0] addr;
+    int                stream;
+    int                word;
+    int                path;
+    cfg_write_t        expected;
+    addr          = {byte_addr[19:2], 2'b00};
+    expected.addr = addr;
+    expected.data = data;
+    m_cfg_expected.push_back(expected);
+    case (spec_access(
+        byte_addr
+    ))
+      AccRw:   m_global[addr] = data & spec_global_mask(addr);
+      AccPath: begin
+        path                    = (int'(addr) - 'h01000) >> 7;
+        m_path[path][addr[3:2]] = data & spec_path_mask(int'(addr[6:0]));
+      end
+      AccStream: begin
+        stream                 = (int'(addr) - 'h04000) >> 6;
+        word                   = int'(addr[5:2]);
+        m_stream[stream][word] = data & spec_stream_mask(word);
+        m_written[stream]      = 1'b1;
+        if (word == 0) begin
+          m_enabled[stream] = data[0];
+          if (data[1]) begin
+            m_stream[stream][10] = m_stream[stream][8];
+            m_stream[stream][11] = m_stream[stream][9];
+          end
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // ========================================================================
+  // Reference model, updated at every clock edge
+  // ========================================================================
+
+  bit     force_event;
+  event_t force_event_data;
+  bit     force_count;
+  int     force_count_index;
+
+  initial
+    forever begin
+      @(posedge clk or negedge rst_n);
+      if (!rst_n) begin
+        m_prev_setup = 1'b0;
+        model_reset();
+      end else begin
+        bit          exec;
+        bit          pop;
+        bit          lost;
+        logic [19:0] addr;
+        logic [ 2:0] status_before;
+
+        exec          = psel && penable && m_prev_setup;
+        addr          = {paddr[19:2], 2'b00};
+        status_before = model_int_status();
+        pop           = 1'b0;
+
+        // Irq is a register of the status and mask before this edge
+        m_irq         = |(status_before & m_global[20'h00014][2:0]);
+
+        if (exec) begin
+          m_exec_cycle = cycle;
+          m_exec_error = spec_error(pwrite, paddr, pwdata, pstrb);
+          m_exec_rdata = model_read(paddr);
+          if (!m_exec_error && !pwrite) begin
+            if (addr == 20'h00020) m_tod_high = time_now.tod[63:32];
+            pop = (addr == 20'h00034) && (m_events.size() != 0);
+          end
+        end
+
+        // Event queue
+        lost = 1'b0;
+        if (pop) void'(m_events.pop_front());
+        if (event_valid) begin
+          if (m_events.size() < EventDepth) begin
+            m_events.push_back(event_data);
+          end else begin
+            lost = 1'b1;
+          end
+        end
+
+        // Counters
+        for (int index = 0; index < NumGlobalCounts; index++) begin
+          if (count_pulse[index] || (index == int'(CntEventsLost) && lost)) m_count[index]++;
+        end
+
+        // Sticky causes, a new cause wins over its clear
+        if (exec && !m_exec_error && pwrite && addr == 20'h00010) begin
+          if (pwdata[1]) m_int_overflow = 1'b0;
+          if (pwdata[2]) m_int_dram = 1'b0;
+        end
+        if (exec && !m_exec_error && pwrite && addr == 20'h00038 && pwdata[31]) m_overflow = 1'b0;
+        if (lost) begin
+          m_overflow     = 1'b1;
+          m_int_overflow = 1'b1;
+        end
+        if (count_pulse[CntWriteError] || count_pulse[CntReadError]) m_int_dram = 1'b1;
+
+        if (exec && !m_exec_error && pwrite) model_write(paddr, pwdata);
+
+        m_prev_setup = psel && !penable;
+      end
+    end
+
+  // ========================================================================
+  // Output monitors
+  // ========================================================================
+
+  bit     monitor_enable;
+  longint cfg_cycle_log  [$];
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (rst_n && monitor_enable) begin
+        check(irq == m_irq, $sformatf("irq %0b, expected %0b", irq, m_irq));
+        if (cfg_wr_valid) begin
+          cfg_cycle_log.push_back(cycle);
+          if (m_cfg_expected.size() == 0) begin
+            check(1'b0, $sformatf(
+                  "unexpected configuration write %05h %08h", cfg_wr.addr, cfg_wr.data));
+          end else begin
+            cfg_write_t expected;
+            expected = m_cfg_expected.pop_front();
+            check(cfg_wr == expected, $sformatf(
+                  "configuration write %05h %08h, expected %05h %08h",
+                  cfg_wr.addr,
+                  cfg_wr.data,
+                  expected.addr,
+                  expected.data
+                  ));
+          end
+        end
+      end
+    end
+
+  // ========================================================================
+  // Time of day
+  // ========================================================================
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      time_now <= '0;
+    end else begin
+      time_now.tod   <= time_now.tod + 64'($urandom_range(40, 1)) * 64'h0100_0001;
+      time_now.cycle <= time_now.cycle + 1;
+    end
+  end
+
+  // ========================================================================
+  // Buffer manager stand-ins
+  // ========================================================================
+
+  int           commit_delay_max;
+  bit           commit_pending;
+  int           commit_wait;
+  mode_commit_t commit_first;
+  mode_commit_t commit_log       [$];
+  longint       commit_cycle_log [$];
+  int           commit_delay_log [$];
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        mode_commit_ready = 1'b0;
+        commit_pending    = 1'b0;
+      end else begin
+        if (mode_commit_valid && !commit_pending) begin
+          commit_pending = 1'b1;
+          commit_wait    = $urandom_range(commit_delay_max);
+          commit_first   = mode_commit;
+          commit_delay_log.push_back(commit_wait);
+        end
+        if (commit_pending) begin
+          check(mode_commit_valid && mode_commit == commit_first, "mode commit dropped or changed");
+          if (commit_wait == 0) begin
+            mode_commit_ready = 1'b1;
+            commit_pending    = 1'b0;
+            commit_log.push_back(mode_commit);
+            commit_cycle_log.push_back(cycle);
+          end else begin
+            mode_commit_ready = 1'b0;
+            commit_wait--;
+          end
+        end else begin
+          // Ready may also rest high while no commit waits
+          mode_commit_ready = 1'($urandom_range(1));
+        end
+      end
+    end
+
+  int status_delay_max;
+  bit status_pending;
+  bit status_taken;
+  int status_wait;
+  int status_stream;
+  int status_log       [$];
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        status_req_ready = 1'b0;
+        status_rsp_valid = 1'b0;
+        status_pending   = 1'b0;
+        status_taken     = 1'b0;
+      end else begin
+        status_req_ready = 1'b0;
+        status_rsp_valid = 1'b0;
+        if (status_req_valid && !status_pending && !status_taken) begin
+          status_pending = 1'b1;
+          status_wait    = $urandom_range(status_delay_max);
+          status_stream  = int'(status_req_stream);
+        end
+        if (status_pending) begin
+          check(status_req_valid && int'(status_req_stream) == status_stream,
+                "status request dropped or changed");
+          if (status_wait == 0) begin
+            status_req_ready = 1'b1;
+            status_pending   = 1'b0;
+            status_taken     = 1'b1;
+            status_wait      = $urandom_range(status_delay_max);
+            status_log.push_back(status_stream);
+          end else begin
+            status_wait--;
+          end
+        end
+        // A response may come in the cycle of the request handshake
+        if (status_taken) begin
+          if (status_wait == 0) begin
+            status_rsp_valid = 1'b1;
+            status_rsp       = m_status_table[status_stream];
+            status_taken     = 1'b0;
+          end else begin
+            status_wait--;
+          end
+        end
+      end
+    end
+
+  // ========================================================================
+  // Event and counter pulse generator
+  // ========================================================================
+
+  int event_rate;
+  int count_rate;
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        event_valid = 1'b0;
+        event_data  = '0;
+        count_pulse = '0;
+      end else begin
+        event_valid = force_event || (int'($urandom_range(99)) < event_rate);
+        if (force_event) begin
+          event_data = force_event_data;
+        end else begin
+          event_data.kind   = event_kind_e'($urandom_range(3, 1));
+          event_data.stream = StreamW'($urandom_range(NumStreams - 1));
+          event_data.number = $urandom;
+        end
+        for (int index = 0; index < NumGlobalCounts; index++) begin
+          count_pulse[index] = (int'($urandom_range(99)) < count_rate) ||
+              (force_count && index == force_count_index);
+        end
+        // The register unit owns EVENTS_LOST, so no other unit pulses it
+        count_pulse[CntEventsLost] = 1'b0;
+      end
+    end
+
+  // Pulses for the access cycle of a transfer started at this negedge
+  task automatic inject_event_in_access(input event_t data);
+    @(posedge clk);
+    force_event      = 1'b1;
+    force_event_data = data;
+    @(posedge clk);
+    force_event = 1'b0;
+  endtask
+
+  task automatic inject_count_in_access(input int index);
+    @(posedge clk);
+    force_count       = 1'b1;
+    force_count_index = index;
+    @(posedge clk);
+    force_count = 1'b0;
+  endtask
+
+  // ========================================================================
+  // APB master
+  // ========================================================================
+
+  longint last_complete_cycle;
+  int     last_wait_states;
+  bit     abort_access;
+
+  // Runs from one negedge to the negedge after the transfer completes
+  task automatic apb_transfer(input bit write, input logic [19:0] addr, input logic [31:0] data,
+                              input logic [3:0] strb, output logic [31:0] rdata, output bit error);
+    int waits;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = write ? data : $urandom;
+    pstrb   = write ? strb : 4'h0;
+    pprot   = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    while (!pready && !abort_access) begin
+      @(negedge clk);
+      waits++;
+      if (waits > AccessLimit) begin
+        $display("FAIL %swatchdog: access to %05h did not complete", Prefix, addr);
+        $fatal(1);
+      end
+    end
+    rdata               = prdata;
+    error               = pslverr;
+    last_wait_states    = waits;
+    last_complete_cycle = cycle;
+    if (abort_access) begin
+      psel    = 1'b0;
+      penable = 1'b0;
+    end else begin
+      check(waits >= 1, $sformatf("access to %05h without a wait state", addr));
+      check(
+          error == m_exec_error, $sformatf(
+          "%s %05h: pslverr %0b, expected %0b", write ? "write" : "read", addr, error, m_exec_error
+          ));
+      if (!write && !error) begin
+        check(rdata == m_exec_rdata, $sformatf(
+              "read %05h: %08h, expected %08h", addr, rdata, m_exec_rdata));
+      end
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+    end
+  endtask
+
+  task automatic apb_write(input logic [19:0] addr, input logic [31:0] data);
+    logic [31:0] rdata;
+    bit          error;
+    apb_transfer(1'b1, addr, data, 4'hF, rdata, error);
+  endtask
+
+  task automatic apb_read(input logic [19:0] addr, output logic [31:0] rdata);
+    bit error;
+    apb_transfer(1'b0, addr, 32'd0, 4'h0, rdata, error);
+  endtask
+
+  task automatic apb_check(input logic [19:0] addr);
+    logic [31:0] rdata;
+    apb_read(addr, rdata);
+  endtask
+
+  // The model predicts the error, and the case list states it again
+  task automatic expect_error(input bit write, input logic [19:0] addr, input logic [31:0] data,
+                              input logic [3:0] strb, input string what);
+    logic [31:0] rdata;
+    bit          error;
+    apb_transfer(write, addr, data, strb, rdata, error);
+    check(error, $sformatf("%s: no pslverr", what));
+  endtask
+
+  task automatic expect_ok(input logic [19:0] addr, input logic [31:0] data, input string what);
+    logic [31:0] rdata;
+    bit          error;
+    apb_transfer(1'b1, addr, data, 4'hF, rdata, error);
+    check(!error, $sformatf("%s: unexpected pslverr", what));
+  endtask
+
+  // ========================================================================
+  // Helpers
+  // ========================================================================
+
+  function automatic logic [19:0] stream_addr(input int stream, input int word);
+    return 20'h04000 + 20'(stream) * 20'h40 + 20'(word) * 20'd4;
+  endfunction
+
+  function automatic logic [19:0] path_addr(input int path, input int offset);
+    return 20'h01000 + 20'(path) * 20'h80 + 20'(offset);
+  endfunction
+
+  function automatic logic [31:0] random_mode();
+    logic [31:0] value;
+    value        = $urandom & 32'h1F1F_FF0F;
+    value[20:16] = 5'($urandom_range(NumPaths - 1));
+    value[28:24] = 5'($urandom_range(NumPaths - 1));
+    value[15:8]  = 8'($urandom_range(NumTemplates - 1));
+    return value;
+  endfunction
+
+  function automatic logic [31:0] random_parity();
+    logic [31:0] value;
+    value        = '0;
+    value[5:0]   = 6'($urandom_range(32));
+    value[10:8]  = 3'($urandom_range(4));
+    value[20:16] = 5'($urandom_range(NumContexts - 1));
+    value[28:24] = 5'($urandom_range(NumContexts - 1));
+    return value;
+  endfunction
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic do_reset();
+    monitor_enable = 1'b0;
+    rst_n          = 1'b0;
+    psel           = 1'b0;
+    penable        = 1'b0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    @(negedge clk);
+    commit_log.delete();
+    commit_cycle_log.delete();
+    commit_delay_log.delete();
+    status_log.delete();
+    cfg_cycle_log.delete();
+    monitor_enable = 1'b1;
+  endtask
+
+  task automatic drain_cfg_check();
+    wait_cycles(2);
+    check(m_cfg_expected.size() == 0, $sformatf(
+          "%0d configuration writes missing", m_cfg_expected.size()));
+  endtask
+
+  // ========================================================================
+  // Tests
+  // ========================================================================
+
+  task automatic test_reset_values();
+    do_reset();
+    foreach (rw_addrs[i]) apb_check(rw_addrs[i]);
+    for (logic [19:0] addr = 20'h0; addr <= 20'h00044; addr += 4) begin
+      if (spec_access(addr) != AccUnmapped) apb_check(addr);
+    end
+    for (int index = 0; index < NumGlobalCounts; index++) apb_check(20'h00100 + 20'(4 * index));
+    for (int path = 0; path < NumPaths; path++) begin
+      for (int offset = 0; offset < 16; offset += 4) apb_check(path_addr(path, offset));
+    end
+    for (int stream = 0; stream < NumStreams; stream++) begin
+      for (int word = 0; word < 16; word++) apb_check(stream_addr(stream, word));
+    end
+    check(commit_log.size() == 0, "mode commit without a commit write");
+    drain_cfg_check();
+    finish_test("reset_values");
+  endtask
+
+  task automatic test_access_types();
+    do_reset();
+
+    // Read-write globals
+    foreach (rw_addrs[i]) begin
+      if (rw_addrs[i] == 20'h00018) begin
+        apb_write(rw_addrs[i], 32'($urandom_range(65535, 1)));
+      end else begin
+        apb_write(rw_addrs[i], $urandom);
+      end
+      apb_check(rw_addrs[i]);
+      apb_write(rw_addrs[i], 32'hFFFF_FFFF);
+      apb_check(rw_addrs[i]);
+    end
+
+    // Read-only globals and counters
+    foreach (ro_addrs[i]) begin
+      expect_error(1'b1, ro_addrs[i], $urandom, 4'hF, $sformatf("write to RO %05h", ro_addrs[i]));
+      apb_check(ro_addrs[i]);
+    end
+    for (int index = 0; index < NumGlobalCounts; index++) begin
+      expect_error(1'b1, 20'h00100 + 20'(4 * index), $urandom, 4'hF, "write to a counter");
+    end
+
+    // Path registers of every path
+    for (int path = 0; path < NumPaths; path++) begin
+      for (int offset = 0; offset < 16; offset += 4) begin
+        apb_write(path_addr(path, offset), $urandom);
+      end
+    end
+    for (int path = 0; path < NumPaths; path++) begin
+      for (int offset = 0; offset < 16; offset += 4) apb_check(path_addr(path, offset));
+    end
+
+    // Stream registers, read-write and read-only words
+    for (int stream = 0; stream < NumStreams; stream++) begin
+      apb_write(stream_addr(stream, 6), $urandom);
+      apb_write(stream_addr(stream, 7), 32'hFFFF_FFFF);
+      apb_write(stream_addr(stream, 2), 32'hFFFF_FFFF);
+      for (int word = 10; word < 16; word++) begin
+        expect_error(1'b1, stream_addr(stream, word), $urandom, 4'hF, "write to RO stream word");
+      end
+    end
+    for (int stream = 0; stream < NumStreams; stream++) begin
+      for (int word = 0; word < 13; word++) apb_check(stream_addr(stream, word));
+    end
+
+    // Template window is write only
+    for (int index = 0; index < 40; index++) begin
+      logic [19:0] addr;
+      addr = 20'h08000 + 20'($urandom_range(NumTemplates * 32 - 1)) * 20'd4;
+      apb_write(addr, $urandom);
+      expect_error(1'b0, addr, 32'd0, 4'h0, "template read");
+    end
+    apb_write(20'h08000, $urandom);
+    apb_write(20'h08000 + 20'(NumTemplates * 128 - 4), $urandom);
+
+    // Address bits 1:0 are ignored
+    apb_write(20'h0001C + 20'd3, 32'h0000_1234);
+    apb_check(20'h0001C + 20'd2);
+
+    drain_cfg_check();
+    finish_test("access_types");
+  endtask
+
+  task automatic test_pslverr();
+    int stream;
+    do_reset();
+    stream = NumStreams - 1;
+
+    // Unmapped addresses
+    foreach (unmapped_addrs[i]) begin
+      expect_error(1'b0, unmapped_addrs[i], 32'd0, 4'h0, $sformatf(
+                   "read of unmapped %05h", unmapped_addrs[i]));
+      expect_error(1'b1, unmapped_addrs[i], 32'd0, 4'hF, $sformatf(
+                   "write of unmapped %05h", unmapped_addrs[i]));
+    end
+    expect_error(1'b0, 20'h00100 + 20'(4 * NumGlobalCounts), 32'd0, 4'h0, "counter beyond");
+    expect_error(1'b0, path_addr(0, 'h10), 32'd0, 4'h0, "path offset 0x10");
+    expect_error(1'b1, path_addr(0, 'h7C), 32'd1, 4'hF, "path offset 0x7C");
+    expect_error(1'b1, path_addr(NumPaths, 'h4), 32'd1, 4'hF, "path beyond num_paths");
+    expect_error(1'b0, path_addr(NumPaths, 'h0), 32'd1, 4'h0, "path read beyond num_paths");
+    if (NumStreams * 'h40 < 'h4000) begin
+      expect_error(1'b1, stream_addr(NumStreams, 1), 32'd1, 4'hF, "stream beyond num_streams");
+      expect_error(1'b0, stream_addr(NumStreams, 0), 32'd0, 4'h0, "stream read beyond");
+    end
+    if (NumTemplates * 128 < 'h8000) begin
+      expect_error(1'b1, 20'h08000 + 20'(NumTemplates * 128), 32'd1, 4'hF, "template beyond");
+    end
+    expect_error(1'b0, 20'h08000, 32'd0, 4'h0, "template read");
+
+    // Byte strobes
+    foreach (partial_strobes[i]) begin
+      expect_error(1'b1, 20'h0001C, 32'h0000_0077, partial_strobes[i],
+                   "partial strobe on PACER_LEAD");
+      expect_error(1'b1, stream_addr(0, 6), 32'h0000_0077, partial_strobes[i],
+                   "partial strobe on RATE");
+      expect_error(1'b1, 20'h08004, 32'h0000_0077, partial_strobes[i],
+                   "partial strobe on a template");
+      expect_error(1'b1, path_addr(0, 4), 32'h0000_0077, partial_strobes[i],
+                   "partial strobe on a path");
+    end
+    expect_error(1'b1, 20'h00010, 32'hFFFF_FFFF, 4'h1, "partial strobe on INT_STATUS");
+    apb_check(20'h0001C);
+    apb_check(stream_addr(0, 6));
+
+    // Out-of-range values, whole word
+    expect_error(1'b1, 20'h00018, 32'd0, 4'hF, "TICK_DIV 0");
+    expect_error(1'b1, 20'h00018, 32'd65536, 4'hF, "TICK_DIV 65536");
+    expect_error(1'b1, 20'h00018, 32'h8000_0001, 4'hF, "TICK_DIV with bit 31");
+    expect_ok(20'h00018, 32'd1, "TICK_DIV 1");
+    expect_ok(20'h00018, 32'd65535, "TICK_DIV 65535");
+    apb_check(20'h00018);
+    expect_error(1'b1, stream_addr(stream, 1), 32'd0, 4'hF, "SEGMENT 0");
+    expect_error(1'b1, stream_addr(stream, 1), 32'd129, 4'hF, "SEGMENT 129");
+    expect_error(1'b1, stream_addr(stream, 1), 32'h0000_0101, 4'hF, "SEGMENT 0x101");
+    expect_ok(stream_addr(stream, 1), 32'd1, "SEGMENT 1");
+    expect_ok(stream_addr(stream, 1), 32'd128, "SEGMENT 128");
+    expect_error(1'b1, stream_addr(stream, 4), 32'd17, 4'hF, "RING_SLOTS 17");
+    expect_ok(stream_addr(stream, 4), 32'd16, "RING_SLOTS 16");
+    expect_error(1'b1, stream_addr(stream, 5), 32'd0, 4'hF, "RING_STRIDE 0");
+    expect_error(1'b1, stream_addr(stream, 5), 32'd4096, 4'hF, "RING_STRIDE 4096");
+    expect_ok(stream_addr(stream, 5), 32'd4095, "RING_STRIDE 4095");
+    expect_ok(stream_addr(stream, 5), 32'd1, "RING_STRIDE 1");
+    if (NumPaths < 32) begin
+      expect_error(1'b1, stream_addr(stream, 8), 32'(NumPaths) << 16, 4'hF, "MODE path A");
+      expect_error(1'b1, stream_addr(stream, 8), 32'(NumPaths) << 24, 4'hF, "MODE path B");
+    end
+    if (NumTemplates < 256) begin
+      expect_error(1'b1, stream_addr(stream, 8), 32'(NumTemplates) << 8, 4'hF, "MODE template");
+    end
+    expect_ok(stream_addr(stream, 8), (32'(NumPaths - 1) << 16) | (32'(NumPaths - 1) << 24),
+              "MODE last path");
+    expect_error(1'b1, stream_addr(stream, 9), 32'd33, 4'hF, "MODE_PARITY k 33");
+    expect_error(1'b1, stream_addr(stream, 9), 32'd5 << 8, 4'hF, "MODE_PARITY r 5");
+    if (NumContexts < 32) begin
+      expect_error(1'b1, stream_addr(stream, 9), 32'(NumContexts) << 16, 4'hF, "context A");
+      expect_error(1'b1, stream_addr(stream, 9), 32'(NumContexts) << 24, 4'hF, "context B");
+    end
+    expect_ok(stream_addr(stream, 9), 32'd32 | (32'd4 << 8), "MODE_PARITY k 32, r 4");
+    for (int word = 0; word < 12; word++) apb_check(stream_addr(stream, word));
+
+    // Ring geometry while the stream is enabled
+    expect_ok(stream_addr(stream, 0), 32'h0000_5501, "enable");
+    for (int word = 1; word <= 5; word++) begin
+      expect_error(1'b1, stream_addr(stream, word), 32'd2, 4'hF, "ring write while enabled");
+    end
+    expect_ok(stream_addr(stream, 6), 32'h1234_5678, "RATE while enabled");
+    expect_ok(stream_addr(stream, 7), 32'h0000_0100, "RETENTION while enabled");
+    expect_ok(stream_addr(stream, 8), 32'h0000_0001, "MODE while enabled");
+    expect_ok(stream_addr(stream, 0), 32'h0000_5500, "disable");
+    expect_ok(stream_addr(stream, 1), 32'd64, "SEGMENT after disable");
+    for (int word = 0; word < 13; word++) apb_check(stream_addr(stream, word));
+
+    drain_cfg_check();
+    finish_test("pslverr");
+  endtask
+
+  task automatic test_stream_readback();
+    do_reset();
+
+    // A first write leaves the other words at their reset values
+    apb_write(stream_addr(1, 7), 32'hFFFF_FFFF);
+    for (int word = 0; word < 13; word++) apb_check(stream_addr(1, word));
+
+    for (int index = 0; index < 30 * NumStreams; index++) begin
+      int          stream;
+      int          word;
+      logic [31:0] value;
+      stream = $urandom_range(NumStreams - 1);
+      word   = $urandom_range(9);
+      value  = $urandom;
+      case (word)
+        0:       value[1] = 1'b0;
+        1:       value = 32'($urandom_range(128, 1));
+        4:       value = 32'($urandom_range(16));
+        5:       value = 32'($urandom_range(4095, 1));
+        8:       value = random_mode();
+        9:       value = random_parity();
+        default: ;
+      endcase
+      apb_write(stream_addr(stream, word), value);
+      if ($urandom_range(3) == 0)
+        apb_check(stream_addr($urandom_range(NumStreams - 1), $urandom_range(12)));
+    end
+    for (int stream = 0; stream < NumStreams; stream++) begin
+      for (int word = 0; word < 13; word++) apb_check(stream_addr(stream, word));
+    end
+    drain_cfg_check();
+    finish_test("stream_readback");
+  endtask
+
+  function automatic mode_commit_t spec_commit(input int stream, input logic [31:0] mode,
+                                               input logic [31:0] parity);
+    mode_commit_t expected;
+    expected                     = '0;
+    expected.stream              = StreamW'(stream);
+    expected.mode.ip_version     = mode[0] ? IpV6 : IpV4;
+    expected.mode.vlan           = mode[1];
+    expected.mode.two_path       = mode[2];
+    expected.mode.overflow       = mode[3] ? OvfBackpressure : OvfDropOldest;
+    expected.mode.template_index = mode[15:8];
+    expected.mode.path_a         = mode[20:16];
+    expected.mode.path_b         = mode[28:24];
+    expected.mode.k              = parity[5:0];
+    expected.mode.r              = parity[10:8];
+    expected.mode.ctx_a          = parity[20:16];
+    expected.mode.ctx_b          = parity[28:24];
+    return expected;
+  endfunction
+
+  task automatic commit_and_check(input int stream, input logic [31:0] ctrl, input int delay);
+    mode_commit_t expected;
+    int           commits;
+    int           cfg_writes;
+    bit           written;
+    expected         = spec_commit(stream, m_stream[stream][8], m_stream[stream][9]);
+    written          = m_written[stream];
+    commit_delay_max = delay;
+    commits          = commit_log.size();
+    cfg_writes       = cfg_cycle_log.size();
+    apb_write(stream_addr(stream, 0), ctrl | 32'h2);
+    check(commit_log.size() == commits + 1, "commit write without one mode commit");
+    if (commit_log.size() == commits + 1) begin
+      // The access is held exactly as long as the handshake waits
+      check(last_wait_states == 7 + commit_delay_log[commits] + (written ? 0 : 13), $sformatf(
+            "commit with a wait of %0d took %0d wait states",
+            commit_delay_log[commits],
+            last_wait_states
+            ));
+      check(commit_log[commits] == expected, $sformatf(
+            "stream %0d committed %h, expected %h", stream, commit_log[commits], expected));
+      check(last_complete_cycle > commit_cycle_log[commits],
+            "commit write completed before the handshake");
+      check(cfg_cycle_log.size() == cfg_writes + 1, "commit write without one CTRL bus write");
+      if (cfg_cycle_log.size() == cfg_writes + 1) begin
+        check(cfg_cycle_log[cfg_writes] > commit_cycle_log[commits],
+              "CTRL bus write before the commit handshake");
+      end
+    end
+    for (int word = 0; word < 13; word++) apb_check(stream_addr(stream, word));
+  endtask
+
+  task automatic test_mode_commit();
+    do_reset();
+
+    // Commit on a stream never written commits the reset mode
+    commit_and_check(0, 32'h0000_0000, 0);
+
+    // Long hold: the access waits for the handshake
+    apb_write(stream_addr(1, 8), random_mode());
+    apb_write(stream_addr(1, 9), random_parity());
+    commit_delay_max = 0;
+    commit_and_check(1, 32'h0000_A101, 0);
+    for (int delay = 1; delay < 40; delay += 13) begin
+      apb_write(stream_addr(1, 8), random_mode());
+      commit_and_check(1, 32'h0000_0001, delay);
+    end
+
+    // A CTRL write without the commit bit sends no commit
+    begin
+      int commits;
+      commits = commit_log.size();
+      apb_write(stream_addr(1, 0), 32'h0000_3300);
+      check(commit_log.size() == commits, "mode commit without the commit bit");
+      apb_check(stream_addr(1, 0));
+      apb_check(stream_addr(1, 10));
+    end
+
+    // Random streams, modes and delays
+    for (int index = 0; index < 40; index++) begin
+      int stream;
+      stream = $urandom_range(NumStreams - 1);
+      if ($urandom_range(1) != 0) apb_write(stream_addr(stream, 8), random_mode());
+      if ($urandom_range(1) != 0) apb_write(stream_addr(stream, 9), random_parity());
+      commit_and_check(stream, {16'd0, 8'($urandom), 7'd0, 1'($urandom)}, $urandom_range(12));
+    end
+
+    // Enabled by a commit, so ring writes are refused after it
+    commit_and_check(2, 32'h0000_0001, 3);
+    expect_error(1'b1, stream_addr(2, 4), 32'd3, 4'hF, "RING_SLOTS after enabling commit");
+    commit_and_check(2, 32'h0000_0000, 3);
+    expect_ok(stream_addr(2, 4), 32'd3, "RING_SLOTS after disabling commit");
+
+    drain_cfg_check();
+    finish_test("mode_commit");
+  endtask
+
+  task automatic test_status_read();
+    do_reset();
+    for (int stream = 0; stream < NumStreams; stream++) begin
+      m_status_table[stream] = {$urandom, $urandom, $urandom, $urandom, $urandom};
+    end
+    foreach (status_delays[i]) begin
+      status_delay_max = status_delays[i];
+      for (int index = 0; index < 30; index++) begin
+        int stream;
+        int word;
+        int requests;
+        stream   = $urandom_range(NumStreams - 1);
+        word     = $urandom_range(15, 13);
+        requests = status_log.size();
+        apb_check(stream_addr(stream, word));
+        check(status_log.size() == requests + 1, "status read without one request");
+        if (status_log.size() == requests + 1) begin
+          check(status_log[requests] == stream, "status request for the wrong stream");
+        end
+      end
+    end
+    // STATUS itself needs no request
+    begin
+      int requests;
+      requests = status_log.size();
+      apb_check(stream_addr(0, 12));
+      check(status_log.size() == requests, "STATUS read sent a status request");
+    end
+    finish_test("status_read");
+  endtask
+
+  task automatic test_tod_latch();
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [31:0] high_now;
+    do_reset();
+    apb_check(20'h00024);
+    for (int index = 0; index < 20; index++) begin
+      apb_read(20'h00020, low);
+      wait_cycles($urandom_range(20));
+      apb_read(20'h00024, high);
+      check(high == m_tod_high, "TOD_HI differs from the latched word");
+    end
+
+    // The latch holds while the time moves on
+    apb_read(20'h00020, low);
+    high_now = m_tod_high;
+    wait_cycles(300);
+    check(time_now.tod[63:32] != high_now, "time of day did not move past the latched word");
+    apb_read(20'h00024, high);
+    check(high == high_now, "TOD_HI followed the time of day");
+    finish_test("tod_latch");
+  endtask
+
+  task automatic test_event_order();
+    logic [31:0] value;
+    do_reset();
+
+    // Empty queue
+    apb_check(20'h00030);
+    apb_check(20'h00034);
+    apb_check(20'h00038);
+
+    // Directed fill below full, then drain in order
+    event_rate = 100;
+    wait_cycles(EventDepth - 3);
+    event_rate = 0;
+    wait_cycles(2);
+    apb_check(20'h00038);
+    while (m_events.size() != 0) begin
+      apb_check(20'h00030);
+      apb_check(20'h00034);
+    end
+    apb_read(20'h00034, value);
+    check(value == 32'd0, "EVENT_HI of an empty queue");
+    apb_check(20'h00038);
+
+    // Random events, counter pulses and reads
+    event_rate = 10;
+    count_rate = 10;
+    for (int index = 0; index < 400; index++) begin
+      case ($urandom_range(
+          4
+      ))
+        0:       apb_check(20'h00030);
+        1, 2:    apb_check(20'h00034);
+        3:       apb_check(20'h00100 + 20'(4 * $urandom_range(NumGlobalCounts - 1)));
+        default: apb_check(20'h00038);
+      endcase
+    end
+    event_rate = 0;
+    count_rate = 0;
+    wait_cycles(2);
+    for (int index = 0; index < NumGlobalCounts; index++) apb_check(20'h00100 + 20'(4 * index));
+    while (m_events.size() != 0) apb_check(20'h00034);
+    apb_check(20'h00038);
+    finish_test("event_order");
+  endtask
+
+  task automatic test_event_overflow();
+    event_t        extra;
+    logic   [31:0] value;
+    logic   [31:0] lost_before;
+    do_reset();
+
+    // Overfill by five
+    event_rate = 100;
+    wait_cycles(EventDepth + 5);
+    event_rate = 0;
+    wait_cycles(2);
+    apb_read(20'h00038, value);
+    check(value == (32'h8000_0000 | 32'(EventDepth)), "EVENT_STATUS after overflow");
+    apb_read(20'h00100 + 20'(4 * int'(CntEventsLost)), value);
+    check(value == 32'd5, "EVENTS_LOST after five lost events");
+    apb_check(20'h00010);
+
+    // Overflow flags clear separately
+    apb_write(20'h00038, 32'h8000_0000);
+    apb_check(20'h00038);
+    apb_check(20'h00010);
+    apb_write(20'h00010, 32'h0000_0003);
+    apb_check(20'h00010);
+
+    // A loss in the cycle of a clear sets the flag again
+    extra.kind   = EvDropWrite;
+    extra.stream = '0;
+    extra.number = 32'hDEAD_0001;
+    fork
+      apb_write(20'h00010, 32'h0000_0002);
+      inject_event_in_access(extra);
+    join
+    apb_read(20'h00010, value);
+    check(value[1], "INT_STATUS overflow cleared in the cycle of a loss");
+    fork
+      apb_write(20'h00038, 32'h8000_0000);
+      inject_event_in_access(extra);
+    join
+    apb_read(20'h00038, value);
+    check(value[31], "EVENT_STATUS overflow cleared in the cycle of a loss");
+    apb_write(20'h00038, 32'h8000_0000);
+    apb_write(20'h00010, 32'h0000_0002);
+    apb_check(20'h00038);
+    apb_check(20'h00010);
+
+    // A pop of a full queue makes room for an event of the same cycle
+    lost_before  = m_count[CntEventsLost];
+    extra.kind   = EvUnrecoverable;
+    extra.stream = StreamW'(NumStreams - 1);
+    extra.number = 32'hCAFE_0001;
+    fork
+      apb_check(20'h00034);
+      inject_event_in_access(extra);
+    join
+    wait_cycles(2);
+    apb_check(20'h00038);
+    apb_read(20'h00100 + 20'(4 * int'(CntEventsLost)), value);
+    check(value == lost_before, "event lost although the same cycle popped the queue");
+
+    // A full queue without a pop loses it
+    fork
+      apb_check(20'h00030);
+      inject_event_in_access(extra);
+    join
+    apb_check(20'h00100 + 20'(4 * int'(CntEventsLost)));
+
+    // Drain and check order, the extra event is last
+    while (m_events.size() > 1) begin
+      apb_check(20'h00030);
+      apb_check(20'h00034);
+    end
+    apb_read(20'h00030, value);
+    check(value == 32'hCAFE_0001, "extra event not at the tail");
+    apb_check(20'h00034);
+    apb_check(20'h00038);
+    finish_test("event_overflow");
+  endtask
+
+  task automatic test_counters();
+    logic [31:0] value;
+    do_reset();
+    count_rate = 30;
+    for (int index = 0; index < 300; index++) begin
+      apb_check(20'h00100 + 20'(4 * $urandom_range(NumGlobalCounts - 1)));
+    end
+    count_rate = 0;
+    wait_cycles(2);
+    for (int index = 0; index < NumGlobalCounts; index++) apb_check(20'h00100 + 20'(4 * index));
+
+    // A pulse in the access cycle is counted after the read
+    for (int index = 0; index < NumGlobalCounts; index++) begin
+      if (index == int'(CntEventsLost)) continue;
+      fork
+        apb_read(20'h00100 + 20'(4 * index), value);
+        inject_count_in_access(index);
+      join
+      apb_check(20'h00100 + 20'(4 * index));
+    end
+
+    // Wrap from all ones. Verilator 5.052 fails on a force of a whole
+    // unpacked array, and the standard allows no force of one element, so
+    // the preset differs by tool.
+    m_count[CntStrayReadResp] = 32'hFFFF_FFFF;
+`ifdef VERILATOR
+    force u_dut.u_events.counts_q[CntStrayReadResp] = 32'hFFFF_FFFF;
+    @(negedge clk);
+    release u_dut.u_events.counts_q[CntStrayReadResp];
+`else
+    force u_dut.u_events.counts_q = m_count;
+    @(negedge clk);
+    release u_dut.u_events.counts_q;
+`endif
+    apb_check(20'h00100 + 20'(4 * int'(CntStrayReadResp)));
+    fork
+      begin
+        @(posedge clk);
+        force_count       = 1'b1;
+        force_count_index = int'(CntStrayReadResp);
+        @(posedge clk);
+        force_count = 1'b0;
+      end
+    join
+    wait_cycles(2);
+    apb_read(20'h00100 + 20'(4 * int'(CntStrayReadResp)), value);
+    check(value == 32'd0, "counter did not wrap to zero");
+    finish_test("counters");
+  endtask
+
+  task automatic test_interrupt();
+    logic   [31:0] value;
+    event_t        single;
+    do_reset();
+
+    // Causes without mask leave irq low
+    single.kind   = EvDropOldest;
+    single.stream = '0;
+    single.number = 32'd7;
+    fork
+      apb_check(20'h00000);
+      inject_event_in_access(single);
+    join
+    wait_cycles(3);
+    apb_check(20'h00010);
+    check(irq == 1'b0, "irq without mask");
+
+    // Pending event raises irq through the mask
+    apb_write(20'h00014, 32'h1);
+    wait_cycles(3);
+    check(irq == 1'b1, "irq for a pending event");
+    apb_write(20'h00010, 32'h1);
+    apb_check(20'h00010);
+    check(irq == 1'b1, "level cause cleared while the queue is not empty");
+    apb_check(20'h00034);
+    wait_cycles(3);
+    check(irq == 1'b0, "irq after the queue drained");
+
+    // DRAM error cause from either counter
+    apb_write(20'h00014, 32'h4);
+    fork
+      apb_check(20'h00000);
+      inject_count_in_access(int'(CntWriteError));
+    join
+    wait_cycles(3);
+    check(irq == 1'b1, "irq for a write error");
+    apb_write(20'h00010, 32'h4);
+    wait_cycles(3);
+    check(irq == 1'b0, "irq after W1C of the DRAM error cause");
+    fork
+      apb_check(20'h00000);
+      inject_count_in_access(int'(CntReadError));
+    join
+    wait_cycles(3);
+    check(irq == 1'b1, "irq for a read error");
+
+    // A cause in the cycle of its clear stays set
+    fork
+      apb_write(20'h00010, 32'h4);
+      inject_count_in_access(int'(CntReadError));
+    join
+    apb_read(20'h00010, value);
+    check(value[2] == 1'b1, "cause cleared in the cycle it was set");
+    apb_write(20'h00010, 32'h4);
+    apb_check(20'h00010);
+
+    // Overflow cause
+    apb_write(20'h00014, 32'h2);
+    event_rate = 100;
+    wait_cycles(EventDepth + 2);
+    event_rate = 0;
+    wait_cycles(3);
+    check(irq == 1'b1, "irq for an overflow");
+    apb_write(20'h00010, 32'h2);
+    wait_cycles(3);
+    check(irq == 1'b0, "irq after W1C of the overflow cause");
+
+    // Random traffic with every cause masked in and out
+    event_rate = 5;
+    count_rate = 2;
+    for (int index = 0; index < 300; index++) begin
+      case ($urandom_range(
+          5
+      ))
+        0:       apb_write(20'h00014, 32'($urandom_range(7)));
+        1:       apb_write(20'h00010, 32'($urandom_range(7)));
+        2:       apb_check(20'h00034);
+        3:       apb_write(20'h00038, $urandom);
+        default: apb_check(20'h00010);
+      endcase
+    end
+    event_rate = 0;
+    count_rate = 0;
+    wait_cycles(3);
+    for (int index = 0; index < NumGlobalCounts; index++) apb_check(20'h00100 + 20'(4 * index));
+    finish_test("interrupt");
+  endtask
+
+  task automatic check_reset_outputs(input string where);
+    check(pready == 1'b1 && pslverr == 1'b0, $sformatf("%s: APB outputs in reset", where));
+    check(irq == 1'b0, $sformatf("%s: irq in reset", where));
+    check(!mode_commit_valid && !status_req_valid && !cfg_wr_valid, $sformatf(
+          "%s: valid outputs in reset", where));
+  endtask
+
+  // Reset arrives in the middle of a cycle, the access is dropped, and the
+  // next access starts its setup phase in the first cycle after reset.
+  task automatic reset_during(input string where);
+    #2;
+    rst_n          = 1'b0;
+    monitor_enable = 1'b0;
+    #1;
+    check_reset_outputs(where);
+    abort_access = 1'b1;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    check_reset_outputs(where);
+    @(negedge clk);
+    check_reset_outputs(where);
+    commit_log.delete();
+    commit_cycle_log.delete();
+    commit_delay_log.delete();
+    status_log.delete();
+    cfg_cycle_log.delete();
+    rst_n          = 1'b1;
+    monitor_enable = 1'b1;
+  endtask
+
+  task automatic test_reset_mid_access();
+    logic [31:0] value;
+    do_reset();
+    apb_write(20'h00014, 32'h7);
+    apb_write(stream_addr(3, 8), random_mode());
+
+    // During a mode commit handshake
+    commit_delay_max = 1000;
+    fork
+      apb_write(stream_addr(3, 0), 32'h0000_0003);
+      begin
+        wait_cycles(6);
+        check(mode_commit_valid, "commit not waiting before reset");
+        reset_during("commit");
+      end
+    join
+    abort_access = 1'b0;
+    apb_read(20'h00000, value);
+    check(value == 32'h4A53_0100, "ID in the first access after reset");
+    for (int word = 0; word < 13; word++) apb_check(stream_addr(3, word));
+    apb_check(20'h00014);
+    commit_delay_max = 2;
+    commit_and_check(3, 32'h1, 2);
+
+    // During a status read
+    status_delay_max = 1000;
+    fork
+      apb_check(stream_addr(4, 13));
+      begin
+        wait_cycles(4);
+        check(status_req_valid, "status request not waiting before reset");
+        reset_during("status read");
+      end
+    join
+    abort_access     = 1'b0;
+    status_delay_max = 0;
+    apb_write(20'h0001C, 32'h0000_0123);
+    apb_check(20'h0001C);
+
+    // During the wait state of a plain write, then a write first
+    fork
+      apb_write(20'h0000C, 32'h5555_AAAA);
+      begin
+        @(negedge clk);
+        reset_during("plain write");
+      end
+    join
+    abort_access = 1'b0;
+    apb_write(20'h0000C, 32'h0F0F_0F0F);
+    apb_check(20'h0000C);
+
+    // During a stream fill
+    fork
+      apb_write(stream_addr(5, 6), 32'h1111_2222);
+      begin
+        wait_cycles(5);
+        reset_during("stream fill");
+      end
+    join
+    abort_access = 1'b0;
+    for (int word = 0; word < 13; word++) apb_check(stream_addr(5, word));
+
+    // With events queued and causes set
+    event_rate = 100;
+    wait_cycles(5);
+    event_rate = 0;
+    fork
+      apb_check(20'h00034);
+      begin
+        @(negedge clk);
+        reset_during("event read");
+      end
+    join
+    abort_access = 1'b0;
+    apb_check(20'h00038);
+    apb_check(20'h00010);
+    apb_check(20'h00100 + 20'(4 * int'(CntEventsLost)));
+    drain_cfg_check();
+    finish_test("reset_mid_access");
+  endtask
+
+  task automatic expect_waits(input int expected, input string what);
+    check(last_wait_states == expected, $sformatf(
+          "%s: %0d wait states, expected %0d", what, last_wait_states, expected));
+  endtask
+
+  task automatic test_wait_states();
+    do_reset();
+    commit_delay_max = 0;
+    status_delay_max = 0;
+    apb_check(20'h00000);
+    expect_waits(1, "global read");
+    apb_write(20'h0001C, 32'd100);
+    expect_waits(1, "global write");
+    expect_error(1'b0, 20'h00008, 32'd0, 4'h0, "unmapped read");
+    expect_waits(1, "error");
+    apb_check(stream_addr(2, 6));
+    expect_waits(1, "stream read before the first write");
+    apb_write(stream_addr(2, 6), 32'd5);
+    expect_waits(14, "first stream write");
+    apb_write(stream_addr(2, 7), 32'd5);
+    expect_waits(1, "stream write");
+    apb_check(stream_addr(2, 7));
+    expect_waits(2, "stream read");
+    apb_check(stream_addr(2, 12));
+    expect_waits(1, "STATUS read");
+    apb_write(stream_addr(2, 0), 32'h2);
+    expect_waits(7, "commit with ready at once");
+    apb_check(stream_addr(2, 13));
+    expect_waits(2, "status read with ready and response at once");
+    finish_test("wait_states");
+  endtask
+
+  // The C program prints the header's values, which must match jsn_pkg
+  task automatic test_header();
+    string        path;
+    int           file;
+    string        name;
+    logic  [31:0] value;
+    logic  [31:0] expected[string];
+    int           seen;
+    do_reset();
+
+    expected["RegId"]              = 32'(RegId);
+    expected["RegConfig"]          = 32'(RegConfig);
+    expected["RegClockEnable"]     = 32'(RegClockEnable);
+    expected["RegIntStatus"]       = 32'(RegIntStatus);
+    expected["RegIntMask"]         = 32'(RegIntMask);
+    expected["RegTickDiv"]         = 32'(RegTickDiv);
+    expected["RegPacerLead"]       = 32'(RegPacerLead);
+    expected["RegTodLo"]           = 32'(RegTodLo);
+    expected["RegTodHi"]           = 32'(RegTodHi);
+    expected["RegEventLo"]         = 32'(RegEventLo);
+    expected["RegEventHi"]         = 32'(RegEventHi);
+    expected["RegEventStatus"]     = 32'(RegEventStatus);
+    expected["RegReportPort"]      = 32'(RegReportPort);
+    expected["RegGroupTimeout"]    = 32'(RegGroupTimeout);
+    expected["RegCountBase"]       = 32'(RegCountBase);
+    expected["JsnIdValue"]         = JsnIdValue;
+    expected["NumGlobalCounts"]    = 32'(NumGlobalCounts);
+    expected["CntIngestDisabled"]  = 32'(CntIngestDisabled);
+    expected["CntIngestProtocol"]  = 32'(CntIngestProtocol);
+    expected["CntWriteError"]      = 32'(CntWriteError);
+    expected["CntDropOldest"]      = 32'(CntDropOldest);
+    expected["CntStrayWriteResp"]  = 32'(CntStrayWriteResp);
+    expected["CntStrayReadResp"]   = 32'(CntStrayReadResp);
+    expected["CntReadError"]       = 32'(CntReadError);
+    expected["CntPacketsIngested"] = 32'(CntPacketsIngested);
+    expected["CntPacketsGranted"]  = 32'(CntPacketsGranted);
+    expected["CntEventsLost"]      = 32'(CntEventsLost);
+    expected["CntEarlyReclaim"]    = 32'(CntEarlyReclaim);
+    expected["EvNone"]             = 32'(EvNone);
+    expected["EvDropOldest"]       = 32'(EvDropOldest);
+    expected["EvDropWrite"]        = 32'(EvDropWrite);
+    expected["EvUnrecoverable"]    = 32'(EvUnrecoverable);
+    expected["RegPathBase"]        = 32'(RegPathBase);
+    expected["PathBlockBytes"]     = 32'(PathBlockBytes);
+    expected["PathPort"]           = 32'(PathPort);
+    expected["PathRate"]           = 32'(PathRate);
+    expected["PathDepth"]          = 32'(PathDepth);
+    expected["PathRetxFrac"]       = 32'(PathRetxFrac);
+    expected["PathReg3Rate"]       = 32'(RegPathBase) + 3 * PathBlockBytes + 32'(PathRate);
+    expected["RegStreamBase"]      = 32'(RegStreamBase);
+    expected["StreamBlockBytes"]   = 32'(StreamBlockBytes);
+    expected["StrCtrl"]            = 32'(StrCtrl);
+    expected["StrSegment"]         = 32'(StrSegment);
+    expected["StrRingBaseLo"]      = 32'(StrRingBaseLo);
+    expected["StrRingBaseHi"]      = 32'(StrRingBaseHi);
+    expected["StrRingSlots"]       = 32'(StrRingSlots);
+    expected["StrRingStride"]      = 32'(StrRingStride);
+    expected["StrRate"]            = 32'(StrRate);
+    expected["StrRetention"]       = 32'(StrRetention);
+    expected["StrMode"]            = 32'(StrMode);
+    expected["StrModeParity"]      = 32'(StrModeParity);
+    expected["StrModeActive"]      = 32'(StrModeActive);
+    expected["StrParityActive"]    = 32'(StrParityActive);
+    expected["StrStatus"]          = 32'(StrStatus);
+    expected["StrNextSeq"]         = 32'(StrNextSeq);
+    expected["StrSendSlot"]        = 32'(StrSendSlot);
+    expected["StrTailSlot"]        = 32'(StrTailSlot);
+    expected["StreamReg5Mode"]     = 32'(stream_reg(7'd5, StrMode));
+    expected["RegTemplateBase"]    = 32'(RegTemplateBase);
+    expected["TemplateBytes"]      = 32'(TemplateBytes);
+    expected["TemplateWord2w7"]    = 32'(RegTemplateBase) + 2 * TemplateBytes + 4 * 7;
+    expected["ModeFieldMask"]      = spec_stream_mask(8);
+    expected["ParityFieldMask"]    = spec_stream_mask(9);
+    expected["CtrlFieldMask"]      = spec_stream_mask(0);
+    expected["RingBaseLoMask"]     = spec_stream_mask(2);
+    expected["EventHiMask"]        = 32'h8007_007F;
+
+    if (!$value$plusargs("HEADER=%s", path)) begin
+      check(1'b0, "no +HEADER file given");
+    end else begin
+      file = $fopen(path, "r");
+      check(file != 0, $sformatf("cannot open %s", path));
+      seen = 0;
+      while (file != 0 && $fscanf(
+          file, "%s %h\n", name, value
+      ) == 2) begin
+        seen++;
+        if (name == "ModeWord") begin
+          apb_write(stream_addr(5, 8), value);
+        end else if (name == "ParityWord") begin
+          apb_write(stream_addr(5, 9), value);
+        end else if (!expected.exists(name)) begin
+          check(1'b0, $sformatf("header value %s has no package constant", name));
+        end else begin
+          check(value == expected[name], $sformatf(
+                "header %s = %08h, jsn_pkg has %08h", name, value, expected[name]));
+          expected.delete(name);
+        end
+      end
+      if (file != 0) $fclose(file);
+      check(seen > 0, "header value file is empty");
+      check(expected.size() == 0, $sformatf("%0d header values missing", expected.size()));
+
+      // The mode built from header fields decodes to the intended fields
+      commit_delay_max = 0;
+      apb_write(stream_addr(5, 0), 32'h2);
+      if (commit_log.size() == 1) begin
+        mode_commit_t mode;
+        mode = commit_log[0];
+        check(
+            mode.stream == 7'd5 && mode.mode.ip_version == IpV6 && mode.mode.vlan &&
+              mode.mode.two_path && mode.mode.overflow == OvfBackpressure &&
+              mode.mode.template_index == 8'd9 && mode.mode.path_a == 5'd1 &&
+              mode.mode.path_b == 5'd2 && mode.mode.k == 6'd12 && mode.mode.r == 3'd3 &&
+              mode.mode.ctx_a == 5'd2 && mode.mode.ctx_b == 5'd3,
+            $sformatf("mode from header fields decoded as %h", mode));
+      end else begin
+        check(1'b0, "no mode commit for the header mode");
+      end
+    end
+    drain_cfg_check();
+    finish_test("header");
+  endtask
+
+  // ========================================================================
+  // Sequence
+  // ========================================================================
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle            = 0;
+    errors           = 0;
+    checks           = 0;
+    tests_failed     = 0;
+    abort_access     = 1'b0;
+    event_rate       = 0;
+    count_rate       = 0;
+    force_event      = 1'b0;
+    force_count      = 1'b0;
+    commit_delay_max = 4;
+    status_delay_max = 4;
+    psel             = 1'b0;
+    penable          = 1'b0;
+    pwrite           = 1'b0;
+    paddr            = '0;
+    pwdata           = '0;
+    pstrb            = '0;
+    pprot            = '0;
+    for (int stream = 0; stream < NumStreams; stream++) m_status_table[stream] = '0;
+
+    test_reset_values();
+    test_access_types();
+    test_pslverr();
+    test_stream_readback();
+    test_mode_commit();
+    test_status_read();
+    test_tod_latch();
+    test_event_order();
+    test_event_overflow();
+    test_counters();
+    test_interrupt();
+    test_reset_mid_access();
+    test_wait_states();
+    test_header();
+
+    $display("%s: %0d tests failed, %0d cycles", Prefix, tests_failed, cycle);
+    $finish;
+  end
+
+endmodule

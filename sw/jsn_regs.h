@@ -1,0 +1,186 @@
+/* ==========================================================================
+ * jsn_regs.h : Jacksnipe-CC register map for software
+ * ========================================================================== */
+
+#ifndef JSN_REGS_H
+#define JSN_REGS_H
+
+/* --------------------------------------------------------------------------
+ * Global registers (byte addresses from the block base)
+ * -------------------------------------------------------------------------- */
+
+#define JSN_REG_ID               0x00000u
+#define JSN_REG_CONFIG           0x00004u
+#define JSN_REG_CLOCK_ENABLE     0x0000Cu
+#define JSN_REG_INT_STATUS       0x00010u
+#define JSN_REG_INT_MASK         0x00014u
+#define JSN_REG_TICK_DIV         0x00018u
+#define JSN_REG_PACER_LEAD       0x0001Cu
+#define JSN_REG_TOD_LO           0x00020u
+#define JSN_REG_TOD_HI           0x00024u
+#define JSN_REG_EVENT_LO         0x00030u
+#define JSN_REG_EVENT_HI         0x00034u
+#define JSN_REG_EVENT_STATUS     0x00038u
+#define JSN_REG_REPORT_PORT      0x00040u
+#define JSN_REG_GROUP_TIMEOUT    0x00044u
+#define JSN_REG_COUNT_BASE       0x00100u
+
+#define JSN_REG_COUNT(n)         (JSN_REG_COUNT_BASE + 4u * (unsigned)(n))
+
+#define JSN_ID_VALUE             0x4A530100u
+
+/* Reset values */
+#define JSN_TICK_DIV_RESET       64u
+#define JSN_PACER_LEAD_RESET     240u
+#define JSN_REPORT_PORT_RESET    0x4A53u
+
+/* CONFIG */
+#define JSN_CONFIG_STREAMS_SHIFT   0u
+#define JSN_CONFIG_STREAMS_MASK    0x000000FFu
+#define JSN_CONFIG_PATHS_SHIFT     8u
+#define JSN_CONFIG_PATHS_MASK      0x0000FF00u
+#define JSN_CONFIG_CONTEXTS_SHIFT  16u
+#define JSN_CONFIG_CONTEXTS_MASK   0x00FF0000u
+
+/* INT_STATUS and INT_MASK causes */
+#define JSN_INT_EVENT_PENDING    (1u << 0)
+#define JSN_INT_EVENT_OVERFLOW   (1u << 1)
+#define JSN_INT_DRAM_ERROR       (1u << 2)
+
+/* TICK_DIV */
+#define JSN_TICK_DIV_MIN         1u
+#define JSN_TICK_DIV_MAX         65535u
+
+/* EVENT_HI */
+#define JSN_EVENT_HI_VALID         (1u << 31)
+#define JSN_EVENT_HI_KIND_SHIFT    16u
+#define JSN_EVENT_HI_KIND_MASK     0x00070000u
+#define JSN_EVENT_HI_STREAM_SHIFT  0u
+#define JSN_EVENT_HI_STREAM_MASK   0x0000007Fu
+
+/* EVENT_STATUS */
+#define JSN_EVENT_STATUS_OVERFLOW     (1u << 31)
+#define JSN_EVENT_STATUS_LEVEL_SHIFT  0u
+#define JSN_EVENT_STATUS_LEVEL_MASK   0x0000FFFFu
+
+/* Event kinds */
+#define JSN_EVENT_NONE           0u
+#define JSN_EVENT_DROP_OLDEST    1u
+#define JSN_EVENT_DROP_WRITE     2u
+#define JSN_EVENT_UNRECOVERABLE  3u
+
+/* Global counter indices */
+#define JSN_COUNT_INGEST_DISABLED   0u
+#define JSN_COUNT_INGEST_PROTOCOL   1u
+#define JSN_COUNT_WRITE_ERROR       2u
+#define JSN_COUNT_DROP_OLDEST       3u
+#define JSN_COUNT_STRAY_WRITE_RESP  4u
+#define JSN_COUNT_STRAY_READ_RESP   5u
+#define JSN_COUNT_READ_ERROR        6u
+#define JSN_COUNT_PACKETS_INGESTED  7u
+#define JSN_COUNT_PACKETS_GRANTED   8u
+#define JSN_COUNT_EVENTS_LOST       9u
+#define JSN_COUNT_EARLY_RECLAIM     10u
+#define JSN_NUM_GLOBAL_COUNTS       11u
+
+/* --------------------------------------------------------------------------
+ * Path registers
+ * -------------------------------------------------------------------------- */
+
+#define JSN_REG_PATH_BASE        0x01000u
+#define JSN_PATH_BLOCK_BYTES     0x80u
+
+#define JSN_PATH_PORT            0x00u
+#define JSN_PATH_RATE            0x04u
+#define JSN_PATH_DEPTH           0x08u
+#define JSN_PATH_RETX_FRACTION   0x0Cu
+
+#define JSN_REG_PATH(p, offset) \
+  (JSN_REG_PATH_BASE + JSN_PATH_BLOCK_BYTES * (unsigned)(p) + (offset))
+
+#define JSN_PATH_PORT_MASK           0x00000001u
+#define JSN_PATH_RETX_FRACTION_MASK  0x0000FFFFu
+
+/* --------------------------------------------------------------------------
+ * Stream registers
+ * -------------------------------------------------------------------------- */
+
+#define JSN_REG_STREAM_BASE      0x04000u
+#define JSN_STREAM_BLOCK_BYTES   0x40u
+
+#define JSN_STREAM_CTRL          0x00u
+#define JSN_STREAM_SEGMENT       0x04u
+#define JSN_STREAM_RING_BASE_LO  0x08u
+#define JSN_STREAM_RING_BASE_HI  0x0Cu
+#define JSN_STREAM_RING_SLOTS    0x10u
+#define JSN_STREAM_RING_STRIDE   0x14u
+#define JSN_STREAM_RATE          0x18u
+#define JSN_STREAM_RETENTION     0x1Cu
+#define JSN_STREAM_MODE          0x20u
+#define JSN_STREAM_MODE_PARITY   0x24u
+#define JSN_STREAM_MODE_ACTIVE   0x28u
+#define JSN_STREAM_PARITY_ACTIVE 0x2Cu
+#define JSN_STREAM_STATUS        0x30u
+#define JSN_STREAM_NEXT_SEQ      0x34u
+#define JSN_STREAM_SEND_SLOT     0x38u
+#define JSN_STREAM_TAIL_SLOT     0x3Cu
+
+#define JSN_REG_STREAM(s, offset) \
+  (JSN_REG_STREAM_BASE + JSN_STREAM_BLOCK_BYTES * (unsigned)(s) + (offset))
+
+/* CTRL */
+#define JSN_CTRL_ENABLE          (1u << 0)
+#define JSN_CTRL_COMMIT          (1u << 1)
+#define JSN_CTRL_SESSION_SHIFT   8u
+#define JSN_CTRL_SESSION_MASK    0x0000FF00u
+
+/* SEGMENT, RING_* and RETENTION */
+#define JSN_SEGMENT_MIN          1u
+#define JSN_SEGMENT_MAX          128u
+#define JSN_SEGMENT_RESET        128u
+#define JSN_RING_BASE_LO_MASK    0xFFFFFFC0u
+#define JSN_RING_BASE_HI_MASK    0x000000FFu
+#define JSN_RING_SLOTS_MAX       16u
+#define JSN_RING_STRIDE_MIN      1u
+#define JSN_RING_STRIDE_MAX      4095u
+#define JSN_RING_STRIDE_RESET    129u
+#define JSN_RETENTION_MASK       0x00FFFFFFu
+
+/* MODE and MODE_ACTIVE */
+#define JSN_MODE_IPV6            (1u << 0)
+#define JSN_MODE_VLAN            (1u << 1)
+#define JSN_MODE_TWO_PATH        (1u << 2)
+#define JSN_MODE_BACKPRESSURE    (1u << 3)
+#define JSN_MODE_TEMPLATE_SHIFT  8u
+#define JSN_MODE_TEMPLATE_MASK   0x0000FF00u
+#define JSN_MODE_PATH_A_SHIFT    16u
+#define JSN_MODE_PATH_A_MASK     0x001F0000u
+#define JSN_MODE_PATH_B_SHIFT    24u
+#define JSN_MODE_PATH_B_MASK     0x1F000000u
+
+/* MODE_PARITY and PARITY_ACTIVE */
+#define JSN_PARITY_K_SHIFT       0u
+#define JSN_PARITY_K_MASK        0x0000003Fu
+#define JSN_PARITY_R_SHIFT       8u
+#define JSN_PARITY_R_MASK        0x00000700u
+#define JSN_PARITY_CTX_A_SHIFT   16u
+#define JSN_PARITY_CTX_A_MASK    0x001F0000u
+#define JSN_PARITY_CTX_B_SHIFT   24u
+#define JSN_PARITY_CTX_B_MASK    0x1F000000u
+#define JSN_PARITY_K_MAX         32u
+#define JSN_PARITY_R_MAX         4u
+
+/* STATUS */
+#define JSN_STATUS_ENABLED       (1u << 0)
+
+/* --------------------------------------------------------------------------
+ * Template window (write only)
+ * -------------------------------------------------------------------------- */
+
+#define JSN_REG_TEMPLATE_BASE    0x08000u
+#define JSN_TEMPLATE_BYTES       128u
+
+#define JSN_REG_TEMPLATE(t, word) \
+  (JSN_REG_TEMPLATE_BASE + JSN_TEMPLATE_BYTES * (unsigned)(t) + 4u * (unsigned)(word))
+
+#endif /* JSN_REGS_H */
