@@ -412,36 +412,67 @@ closed packets directly above it.
 8.1 Access
 ----------
 
-Registers are 32 bits wide at word addresses. An access to an unmapped
-address, a write to a read-only register and a write with ``pstrb`` other
-than 4'b1111 complete with ``pslverr`` and have no effect. Reserved bits read
-as zero. A write whose effect passes through another unit (stream mode
-commit, stream status read) holds ``pready`` low until it has taken effect.
+Registers are 32 bits wide at word addresses. Reserved bits read as zero. A
+write whose effect passes through another unit (stream mode commit, stream
+status read) holds ``pready`` low until it has taken effect. An access
+completes with ``pslverr`` and has no effect in the cases of the table below.
+Range checks compare the whole 32-bit write data.
+
+================================================ ========================================
+Case                                             Access
+================================================ ========================================
+Unmapped address                                 Read and write
+Template window                                  Read (write only in this release)
+``pstrb`` other than 4'b1111                     Write to any address
+Read-only register                               Write
+``SEGMENT`` or ``RING_*`` of an enabled stream   Write
+``SEGMENT`` of 0 or over 128                     Write
+``RING_SLOTS`` over 16                           Write
+``RING_STRIDE`` of 0 or over 4,095               Write
+``TICK_DIV`` of 0 or over 65,535                 Write
+``MODE`` path or template out of range           Write
+``MODE_PARITY`` k, r or context out of range     Write
+================================================ ========================================
+
+A path, stream or template beyond the configured number is unmapped. The rule
+that ``RING_STRIDE`` must be at least ``1 + SEGMENT / 64`` is not checked,
+because it spans two registers.
+
+The interrupt causes in ``INT_STATUS`` are listed in the table below.
+``irq`` is high while any cause is set whose ``INT_MASK`` bit is set.
+
+=== ======================== ======== ==================================================
+Bit Cause                    Kind     Clear
+=== ======================== ======== ==================================================
+0   Event queue not empty    Level    Falls when the queue is empty
+1   Event lost               Sticky   Write 1 to bit 1
+2   DRAM error counted       Sticky   Write 1 to bit 2
+=== ======================== ======== ==================================================
 
 8.2 Global registers
 --------------------
 
 The global registers are listed in the table below.
 
-========= ================= ====== ======= ===========================================
-Address   Name              Access Reset   Function
-========= ================= ====== ======= ===========================================
+========= ================= ====== ========== ===========================================
+Address   Name              Access Reset      Function
+========= ================= ====== ========== ===========================================
 0x00000   ID                RO     0x4A530100 Block identifier and version
-0x00004   CONFIG            RO     size    Bits 7:0 streams, 15:8 paths, 23:16 parity contexts per port
-0x0000C   CLOCK_ENABLE      RW     0       Per-unit clock-enable override (1 keeps the clock on)
-0x00010   INT_STATUS        W1C    0       Interrupt causes
-0x00014   INT_MASK          RW     0       1 enables the cause
-0x00018   TICK_DIV          RW     64      Timer tick period in cycles (1 to 65,535)
-0x0001C   PACER_LEAD        RW     240     Pacing release lead in cycles
-0x00020   TOD_LO            RO     0       Time-of-day register, low word (reading it latches TOD_HI)
-0x00024   TOD_HI            RO     0       Latched high word
-0x00030   EVENT_LO          RO     0       Oldest event: number
-0x00034   EVENT_HI          RO     0       Oldest event: bit 31 valid, bits 18:16 kind, bits 6:0 stream. Reading pops it
-0x00038   EVENT_STATUS      W1C    0       Bits 15:0 level, bit 31 overflow (sticky)
-0x00040   REPORT_PORT       RW     0x4A53  UDP destination port of reports
-0x00044   GROUP_TIMEOUT     RW     0       Parity group timeout in ticks
-0x00100   COUNT[n]          RO     0       Global counters (table 8.5), at 0x100 + 4n
-========= ================= ====== ======= ===========================================
+0x00004   CONFIG            RO     size       Bits 7:0 streams, 15:8 paths, 23:16 parity contexts per port
+0x0000C   CLOCK_ENABLE      RW     0          Per-unit clock-enable override (1 keeps the clock on)
+0x00010   INT_STATUS        W1C    0          Interrupt causes
+0x00014   INT_MASK          RW     0          1 enables the cause
+0x00018   TICK_DIV          RW     64         Timer tick period in cycles (1 to 65,535)
+0x0001C   PACER_LEAD        RW     240        Pacing release lead in cycles
+0x00020   TOD_LO            RO     0          Time-of-day register, low word (reading it latches TOD_HI)
+0x00024   TOD_HI            RO     0          Latched high word
+0x00030   EVENT_LO          RO     0          Oldest event: number
+0x00034   EVENT_HI          RO     0          Oldest event: bit 31 valid, bits 18:16 kind, bits 6:0 stream. Reading pops it
+0x00038   EVENT_STATUS      W1C    0          Bits 15:0 level, bit 31 overflow (sticky)
+0x00040   REPORT_PORT       RW     0x4A53     UDP destination port of reports
+0x00044   GROUP_TIMEOUT     RW     0          Parity group timeout in ticks
+0x00100   COUNT[n]          RO     0          Global counters (table 8.5), at 0x100 + 4n
+========= ================= ====== ========== ===========================================
 
 8.3 Stream registers
 --------------------

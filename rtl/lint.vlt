@@ -1,0 +1,8 @@
+`verilator_config
+// ==========================================================================
+// lint.vlt : Verilator lint waivers, each with its reason
+// ==========================================================================
+
+// jsn_pkg holds the constants of every unit and of software, and one build
+// uses only some of them
+lint_off -rule UNUSEDPARAM -file "*jsn_pkg.sv"
