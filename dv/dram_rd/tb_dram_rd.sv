@@ -1,0 +1,1438 @@
+// ==========================================================================
+// tb_dram_rd.sv : unit testbench of the DRAM read engine
+// ==========================================================================
+
+module tb_dram_rd;
+  import jsn_pkg::*;
+
+  localparam jsn_cfg_t Cfg = JsnCfgFull;
+  localparam int Ports = Cfg.num_ports;
+  localparam int Ids = 1 << AxiIdW;
+  localparam int Tags = 1 << ReadTagW;
+  localparam int Regions = 32;
+  localparam longint unsigned RegionBase = 64'hA5_4000_0000;
+  localparam longint unsigned RegionBytes = 16384;
+  localparam int PageBeats = BurstBoundary / BeatBytes;
+  localparam longint unsigned BeatBytesLong = 64;
+  localparam longint unsigned PageBeatsLong = 16;
+  localparam longint LatencyBound = 90;  // 64 cycles plus the read latency
+  localparam int EgressBytes = EgressDataW / 8;
+  localparam int Latency400ns = 26;
+  localparam int ReleaseSlack = 4;
+  localparam longint WatchdogCycles = 600000;
+  localparam int NeedBytesPerCycle = 39;
+
+  // ========================================================================
+  // Reference frame and burst records
+  // ========================================================================
+
+  class frame_c;
+    int unsigned            serial;
+    int unsigned            port;
+    bit                     retx;
+    frame_req_t             req;
+    int unsigned            region;
+    longint unsigned        slot;
+    int unsigned            length;
+    bit              [63:0] sample_time;
+    bit              [15:0] csum;
+    bit              [31:0] packet_number;
+    byte unsigned           payload            [];
+    longint unsigned        burst_addr         [$ ];
+    int unsigned            burst_beats        [$ ];
+    int unsigned            error_beats        [$ ];
+    int unsigned            bursts_issued;
+    int unsigned            bursts_outstanding;
+    bit                     desc_returned;
+    bit                     desc_failed;
+    bit                     error_returned;
+    longint                 error_cycle;
+    bit                     issued;
+    bit                     fd_seen;
+    bit                     desc_seen;
+    bit                     done_seen;
+    bit                     beats_done;
+    bit                     aborted;
+    bit                     bad_length;
+    int unsigned            beat_index;
+    longint                 request_cycle;
+    longint                 first_valid_cycle;
+    longint                 first_beat_cycle;
+    longint                 last_beat_cycle;
+    longint                 complete_cycle;
+  endclass
+
+  class burst_c;
+    int unsigned     id;
+    longint unsigned addr;
+    int unsigned     beats;
+    int unsigned     sent;
+    longint          ready_cycle;
+    frame_c          owner;
+    bit              stale;
+  endclass
+
+  // ========================================================================
+  // DUT
+  // ========================================================================
+
+  logic                     clk;
+  logic                     rst_n;
+  logic                     cfg_wr_valid;
+  cfg_write_t               cfg_wr;
+  logic                     read_req_valid;
+  frame_req_t               read_req;
+  logic                     ar_valid;
+  logic                     ar_ready;
+  axi_addr_t                ar;
+  logic                     r_valid;
+  logic                     r_ready;
+  axi_rdata_t               r;
+  logic                     read_done_valid;
+  read_done_t               read_done;
+  logic                     desc_valid;
+  desc_info_t               desc_info;
+  logic         [Ports-1:0] data_fd_valid;
+  logic         [Ports-1:0] data_fd_ready;
+  frame_desc_t              data_fd         [Ports];
+  logic         [Ports-1:0] data_beat_valid;
+  logic         [Ports-1:0] data_beat_ready;
+  egress_beat_t             data_beat       [Ports];
+  logic         [Ports-1:0] retx_fd_valid;
+  logic         [Ports-1:0] retx_fd_ready;
+  frame_desc_t              retx_fd         [Ports];
+  logic         [Ports-1:0] retx_beat_valid;
+  logic         [Ports-1:0] retx_beat_ready;
+  egress_beat_t             retx_beat       [Ports];
+  count_pulse_t             count;
+
+  jsn_dram_rd #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_wr_valid_i   (cfg_wr_valid),
+      .cfg_wr_i         (cfg_wr),
+      .read_req_valid_i (read_req_valid),
+      .read_req_i       (read_req),
+      .ar_valid_o       (ar_valid),
+      .ar_ready_i       (ar_ready),
+      .ar_o             (ar),
+      .r_valid_i        (r_valid),
+      .r_ready_o        (r_ready),
+      .r_i              (r),
+      .read_done_valid_o(read_done_valid),
+      .read_done_o      (read_done),
+      .desc_valid_o     (desc_valid),
+      .desc_o           (desc_info),
+      .data_fd_valid_o  (data_fd_valid),
+      .data_fd_ready_i  (data_fd_ready),
+      .data_fd_o        (data_fd),
+      .data_beat_valid_o(data_beat_valid),
+      .data_beat_ready_i(data_beat_ready),
+      .data_beat_o      (data_beat),
+      .retx_fd_valid_o  (retx_fd_valid),
+      .retx_fd_ready_i  (retx_fd_ready),
+      .retx_fd_o        (retx_fd),
+      .retx_beat_valid_o(retx_beat_valid),
+      .retx_beat_ready_i(retx_beat_ready),
+      .retx_beat_o      (retx_beat),
+      .count_o          (count)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ========================================================================
+  // Test state
+  // ========================================================================
+
+  // Knobs
+  int                         latency_min;
+  int                         latency_max;
+  bit                         reorder;
+  bit                         interleave;
+  int                         ar_ready_percent;
+  int                         fd_ready_percent;
+  int                         beat_ready_percent;
+  bit                         sequential_framer;
+  bit                         data_blocked         [          Ports];
+  int                         stray_percent;
+  int                         data_cap;
+  int                         retx_cap;
+  bit                         refill               [          Ports];
+  int unsigned                last_started         [          Ports];
+
+  // Memory image
+  bit          [AxiDataW-1:0] memory               [longint unsigned];
+  bit                         error_map            [longint unsigned];
+  frame_c                     owner                [longint unsigned];
+  int unsigned                segment_units        [Cfg.num_streams];
+
+  // Frames
+  frame_c                     request_queue        [              $];
+  frame_c                     live                 [              $];
+  frame_c                     expect_fd            [          Ports]  [2] [$];
+  frame_c                     expect_beats         [          Ports]  [2] [$];
+  frame_c                     expect_desc          [          Ports]  [2] [$];
+  frame_c                     by_tag               [           Tags];
+  frame_c                     in_progress          [          Ports]  [2];
+  int                         in_dut               [          Ports]  [2];
+  longint                     release_cycle        [              $];
+  int                         release_port         [              $];
+  int                         release_kind         [              $];
+  bit                         region_busy          [        Regions];
+  int unsigned                serial;
+  bit                         bad_length_next;
+  int unsigned                bad_length_value;
+
+  // Slave
+  burst_c                     pending              [              $];
+  burst_c                     current;
+  bit                         current_stray;
+  bit                         id_outstanding       [            Ids];
+  longint                     last_data_ar_cycle;
+  int                         last_data_ar_beats;
+  longint                     ar_valid_since;
+
+  // Configuration writes
+  cfg_write_t                 cfg_queue            [              $];
+
+  // Reset
+  int                         reset_cycles;
+  frame_c                     reset_request;
+  bit                         in_reset;
+
+  // Counts and results
+  longint                     cycle;
+  int                         errors;
+  int                         messages;
+  int                         stray_sent;
+  int                         stray_counted;
+  int                         read_errors_expected;
+  int                         read_errors_counted;
+  int                         tests_passed;
+  int                         tests_failed;
+  longint                     payload_bytes;
+  longint                     data_ar_after_retx;
+  int                         frames_checked;
+  int                         frames_aborted;
+  int                         desc_failures;
+  int                         stale_errors;
+  int                         reordered_beats;
+  int                         short_first_bursts;
+  frame_c                     watch_retx;
+
+  function automatic void fail(string text);
+    errors++;
+    if (messages < 40) $display("[%0d] ERROR %s", cycle, text);
+    messages++;
+  endfunction
+
+  function automatic int unsigned random_range(int unsigned low, int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic int unsigned min2(int unsigned a, int unsigned b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // ========================================================================
+  // Reference: slot image and bursts
+  // ========================================================================
+
+  function automatic int take_region();
+    for (int region = 0; region < Regions; region++) begin
+      if (!region_busy[region]) begin
+        region_busy[region] = 1'b1;
+        return region;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic frame_req_t random_request();
+    bit [$bits(frame_req_t)-1:0] bits;
+    for (int index = 0; index < $bits(frame_req_t); index += 32) begin
+      bits[index+:32] = $urandom;
+    end
+    return frame_req_t'(bits);
+  endfunction
+
+  // First burst: the descriptor and up to one segment, cut at 1 KB. The
+  // rest of the payload follows in bursts of up to 16 beats cut at 1 KB.
+  function automatic frame_c make_frame(int unsigned port, bit retx, int unsigned stream,
+                                        int unsigned length, int offset_beats,
+                                        int unsigned error_beats[$]);
+    frame_c                         f;
+    int                             region;
+    int unsigned                    first;
+    int unsigned                    payload_beats;
+    int unsigned                    beat;
+    int unsigned                    span;
+    longint unsigned                slot_beat;
+    bit              [AxiDataW-1:0] word;
+    descriptor_t                    descriptor;
+
+    f      = new();
+    region = take_region();
+    if (region < 0) begin
+      fail("testbench ran out of slot regions");
+      region = 0;
+    end
+    serial++;
+    f.serial = serial;
+    f.port   = port;
+    f.retx   = retx;
+    f.region = region;
+    if (offset_beats < 0) offset_beats = int'(random_range(0, 2 * PageBeats - 1));
+    f.slot = RegionBase + longint'(region) * RegionBytes + longint'(offset_beats) * BeatBytes;
+    f.length = length;
+    f.sample_time = {$urandom, $urandom};
+    f.csum = 16'($urandom);
+    f.packet_number = $urandom;
+    f.payload = new[length];
+    for (int index = 0; index < int'(length); index++) f.payload[index] = 8'($urandom);
+
+    f.req         = random_request();
+    f.req.port    = PortW'(port);
+    f.req.kind    = retx ? KindRetx : KindData;
+    f.req.stream  = StreamW'(stream);
+    f.req.addr    = AxiAddrW'(f.slot);
+
+    payload_beats = (length + BeatBytes - 1) / BeatBytes;
+    slot_beat     = f.slot / BeatBytesLong;
+    first         = min2(MaxBurstBeats, 1 + segment_units[stream]);
+    first         = min2(first, PageBeats - int'(slot_beat % PageBeatsLong));
+    f.burst_addr.push_back(f.slot);
+    f.burst_beats.push_back(first);
+    beat = first;
+    while (beat <= payload_beats) begin
+      span = min2(MaxBurstBeats, payload_beats - beat + 1);
+      span = min2(span, PageBeats - int'((slot_beat + longint'(beat)) % PageBeatsLong));
+      f.burst_addr.push_back(f.slot + longint'(beat) * BeatBytes);
+      f.burst_beats.push_back(span);
+      beat += span;
+    end
+
+    // Descriptor, payload and the stale beats after it
+    descriptor               = '0;
+    descriptor.sample_time   = f.sample_time;
+    descriptor.length        = bad_length_next ? 16'(bad_length_value) : 16'(length);
+    f.bad_length             = bad_length_next;
+    bad_length_next          = 1'b0;
+    descriptor.csum          = f.csum;
+    descriptor.packet_number = f.packet_number;
+    descriptor.stream        = 8'(stream);
+    memory[slot_beat]        = AxiDataW'(descriptor);
+    owner[slot_beat]         = f;
+    span                     = MaxBurstBeats + payload_beats;
+    for (longint unsigned index = 1; index < longint'(span); index++) begin
+      for (int lane = 0; lane < BeatBytes; lane++) begin
+        int unsigned position;
+        position = int'(index - 1) * BeatBytes + lane;
+        word[8*lane+:8] = (position < length) ? f.payload[position] : 8'($urandom);
+      end
+      memory[slot_beat+index] = word;
+      if (index <= longint'(payload_beats) || index < longint'(first)) owner[slot_beat+index] = f;
+    end
+
+    foreach (error_beats[index]) begin
+      error_map[slot_beat+longint'(error_beats[index])] = 1'b1;
+      f.error_beats.push_back(error_beats[index]);
+    end
+
+    f.first_valid_cycle = -1;
+    f.first_beat_cycle  = -1;
+    return f;
+  endfunction
+
+  function automatic void retire_frame(frame_c f);
+    longint unsigned slot_beat;
+    int unsigned     span;
+    slot_beat = f.slot / BeatBytesLong;
+    span = MaxBurstBeats * (1 + f.burst_beats.size());
+    for (longint unsigned index = 0; index < longint'(span); index++) begin
+      if (owner.exists(slot_beat + index) && owner[slot_beat+index] == f)
+        owner.delete(slot_beat + index);
+    end
+    foreach (f.error_beats[index]) error_map.delete(slot_beat + longint'(f.error_beats[index]));
+    region_busy[f.region] = 1'b0;
+  endfunction
+
+  function automatic int unsigned payload_beats_of(frame_c f);
+    return (f.length + BeatBytes - 1) / BeatBytes;
+  endfunction
+
+  function automatic int egress_beats(frame_c f);
+    return (int'(f.length) + EgressBytes - 1) / EgressBytes;
+  endfunction
+
+  // ========================================================================
+  // Checks on the outputs
+  // ========================================================================
+
+  function automatic void check_fd(int port, int kind, frame_desc_t fd);
+    frame_c f;
+    if (expect_fd[port][kind].size() == 0) begin
+      fail($sformatf("port %0d kind %0d: frame descriptor with no frame expected", port, kind));
+      return;
+    end
+    f = expect_fd[port][kind].pop_front();
+    f.fd_seen = 1'b1;
+    if (fd.frame != f.req)
+      fail($sformatf("frame %0d: request fields differ in the descriptor", f.serial));
+    if (f.desc_failed) begin
+      if (fd.length != '0)
+        fail($sformatf("frame %0d: failed descriptor with length %0d", f.serial, fd.length));
+    end else begin
+      if (fd.length != LenW'(f.length))
+        fail($sformatf("frame %0d: length %0d, expected %0d", f.serial, fd.length, f.length));
+      if (fd.sample_time != f.sample_time)
+        fail($sformatf("frame %0d: sample time differs", f.serial));
+      if (fd.csum != f.csum) fail($sformatf("frame %0d: checksum partial differs", f.serial));
+      if (fd.packet_number != f.packet_number)
+        fail($sformatf("frame %0d: packet number differs", f.serial));
+    end
+    if (sequential_framer) in_progress[port][kind] = f;
+  endfunction
+
+  function automatic void check_beat(int port, int kind, egress_beat_t beat);
+    frame_c f;
+    int     total;
+    int     bytes;
+    if (expect_beats[port][kind].size() == 0) begin
+      fail($sformatf("port %0d kind %0d: egress beat with no frame expected", port, kind));
+      return;
+    end
+    f = expect_beats[port][kind][0];
+    if (f.first_beat_cycle < 0) f.first_beat_cycle = cycle;
+    total = egress_beats(f);
+    if (beat.aborted) begin
+      if (!beat.last) fail($sformatf("frame %0d: aborted beat without last", f.serial));
+      if (!f.error_returned) fail($sformatf("frame %0d: aborted with no read error", f.serial));
+      f.aborted = 1'b1;
+    end else begin
+      if (f.desc_failed)
+        fail($sformatf("frame %0d: data beat after a failed descriptor", f.serial));
+      if (int'(f.beat_index) >= total) begin
+        fail($sformatf("frame %0d: beat beyond the frame", f.serial));
+      end else begin
+        bytes = min2(EgressBytes, f.length - f.beat_index * EgressBytes);
+        for (int lane = 0; lane < EgressBytes; lane++) begin
+          if (beat.keep[lane] != (lane < bytes)) begin
+            fail($sformatf("frame %0d beat %0d: keep %h", f.serial, f.beat_index, beat.keep));
+            break;
+          end
+        end
+        for (int lane = 0; lane < bytes; lane++) begin
+          if (beat.data[8*lane+:8] != f.payload[f.beat_index*EgressBytes+lane]) begin
+            fail($sformatf(
+                 "frame %0d beat %0d: data differs at byte %0d", f.serial, f.beat_index, lane));
+            break;
+          end
+        end
+        if (beat.last != (int'(f.beat_index) == total - 1)) begin
+          fail($sformatf(
+               "frame %0d beat %0d of %0d: last is %0d", f.serial, f.beat_index, total, beat.last));
+        end
+        payload_bytes += longint'(bytes);
+      end
+      f.beat_index++;
+      if (beat.last && f.error_returned)
+        fail($sformatf("frame %0d: completed despite a read error", f.serial));
+    end
+    if (beat.last) begin
+      frames_checked++;
+      if (beat.aborted) frames_aborted++;
+      void'(expect_beats[port][kind].pop_front());
+      f.beats_done      = 1'b1;
+      f.last_beat_cycle = cycle;
+      if (sequential_framer) in_progress[port][kind] = null;
+    end
+  endfunction
+
+  function automatic void check_desc(desc_info_t info);
+    frame_c f;
+    int     kind;
+    kind = (info.kind == KindRetx) ? 1 : 0;
+    if (int'(info.port) >= Ports || expect_desc[info.port][kind].size() == 0) begin
+      fail($sformatf("descriptor info for port %0d kind %0d with no frame expected", info.port, kind
+           ));
+      return;
+    end
+    f = expect_desc[info.port][kind].pop_front();
+    f.desc_seen = 1'b1;
+    if (info.stream != f.req.stream || info.path != f.req.path || info.kind != f.req.kind) begin
+      fail($sformatf("frame %0d: descriptor info fields differ", f.serial));
+    end
+    if (info.length != (f.desc_failed ? LenW'(0) : LenW'(f.length))) begin
+      fail($sformatf("frame %0d: descriptor info length %0d", f.serial, info.length));
+    end
+  endfunction
+
+  function automatic void check_done(read_done_t done);
+    frame_c f;
+    f = by_tag[done.read_tag];
+    if (f == null) begin
+      fail($sformatf("read done for tag %0d with no read", done.read_tag));
+      return;
+    end
+    by_tag[done.read_tag] = null;
+    f.done_seen = 1'b1;
+    if (f.bursts_outstanding != 0)
+      fail($sformatf(
+           "frame %0d: read done with %0d bursts outstanding", f.serial, f.bursts_outstanding));
+    if (done.error != f.error_returned)
+      fail($sformatf("frame %0d: read done error %0d", f.serial, done.error));
+    if (!f.error_returned && f.bursts_issued != f.burst_addr.size()) begin
+      fail($sformatf(
+           "frame %0d: read done after %0d of %0d bursts",
+           f.serial,
+           f.bursts_issued,
+           f.burst_addr.size()
+           ));
+    end
+  endfunction
+
+  // ========================================================================
+  // Slave
+  // ========================================================================
+
+  function automatic void accept_ar(axi_addr_t request);
+    longint unsigned beat;
+    frame_c          f;
+    burst_c          b;
+    int unsigned     index;
+    beat = longint'(request.addr) / BeatBytesLong;
+    if (request.addr[5:0] != '0) fail($sformatf("AR %h not beat aligned", request.addr));
+    if (request.len > 8'd15) fail($sformatf("AR %h with len %0d", request.addr, request.len));
+    if (int'(beat % PageBeatsLong) + int'(request.len) >= PageBeats)
+      fail($sformatf("AR %h len %0d crosses 1 KB", request.addr, request.len));
+    if (id_outstanding[request.id])
+      fail($sformatf("AR on ID %0d with a burst outstanding", request.id));
+
+    // Stale bursts from before a reset stop at the reuse of their ID
+    for (int position = pending.size() - 1; position >= 0; position--) begin
+      if (pending[position].stale && pending[position].id == int'(request.id))
+        pending.delete(position);
+    end
+    if (current != null && current.stale && current.id == int'(request.id)) current = null;
+
+    if (!owner.exists(beat)) begin
+      fail($sformatf("AR %h outside every live slot", request.addr));
+      return;
+    end
+    f     = owner[beat];
+    index = f.bursts_issued;
+    if (index >= f.burst_addr.size()) begin
+      fail($sformatf("frame %0d: burst %0d beyond the reference", f.serial, index));
+    end else if (f.burst_addr[index] != longint'(request.addr) || f.burst_beats[index] != int'(request.len) + 1) begin
+      fail($sformatf(
+           "frame %0d burst %0d: %h len %0d, expected %h beats %0d",
+           f.serial,
+           index,
+           request.addr,
+           request.len,
+           f.burst_addr[index],
+           f.burst_beats[index]
+           ));
+    end
+    if (index > 0 && !f.desc_returned)
+      fail($sformatf("frame %0d: burst before its descriptor returned", f.serial));
+    if (index == 0 && f.burst_beats[0] < 3) short_first_bursts++;
+    if (f.error_returned && ar_valid_since > f.error_cycle + 2) begin
+      fail($sformatf("frame %0d: burst issued after its read error", f.serial));
+    end
+    if (!f.retx) begin
+      if (last_data_ar_cycle >= 0 && cycle - last_data_ar_cycle < longint'(last_data_ar_beats)) begin
+        fail($sformatf(
+             "new-data burst %0d cycles after a %0d-beat burst",
+             cycle - last_data_ar_cycle,
+             last_data_ar_beats
+             ));
+      end
+      last_data_ar_cycle = cycle;
+      last_data_ar_beats = int'(request.len) + 1;
+      // The retransmission can be chosen from two cycles after its request
+      // shows, so a new-data burst that appears on AR later has passed it
+      if (watch_retx != null && watch_retx.issued && watch_retx.bursts_issued == 0
+          && cycle >= watch_retx.request_cycle) begin
+        data_ar_after_retx++;
+        if (ar_valid_since >= watch_retx.request_cycle + 2) begin
+          fail($sformatf(
+               "new-data burst chosen %0d cycles after a retransmission request",
+               ar_valid_since - watch_retx.request_cycle - 1
+               ));
+        end
+      end
+    end
+    f.bursts_issued++;
+    f.bursts_outstanding++;
+
+    b             = new();
+    b.id          = int'(request.id);
+    b.addr        = longint'(request.addr);
+    b.beats       = int'(request.len) + 1;
+    b.sent        = 0;
+    b.ready_cycle = cycle + longint'(random_range(latency_min, latency_max));
+    b.owner       = f;
+    b.stale       = 1'b0;
+    pending.push_back(b);
+    id_outstanding[request.id] = 1'b1;
+  endfunction
+
+  function automatic void accept_r(axi_rdata_t beat);
+    burst_c b;
+    frame_c f;
+    if (current_stray) begin
+      stray_sent++;
+      current_stray = 1'b0;
+      return;
+    end
+    b = current;
+    if (b == null) return;
+    if (b.stale) begin
+      stray_sent++;
+    end else begin
+      f = b.owner;
+      if (beat.resp != AxiRespOkay && !f.error_returned) begin
+        f.error_returned = 1'b1;
+        f.error_cycle    = cycle;
+        read_errors_expected++;
+        if (b.addr / BeatBytesLong + longint'(b.sent) > f.slot / BeatBytesLong + longint'(payload_beats_of(
+                f
+            ))) begin
+          stale_errors++;
+        end
+      end
+      if (b.sent == 0 && b.addr == f.slot) begin
+        f.desc_returned = 1'b1;
+        if (beat.resp != AxiRespOkay) begin
+          f.desc_failed = 1'b1;
+          desc_failures++;
+        end else if (f.bad_length) begin
+          // A length of 0 or over 8,192 is handled as a failed descriptor read
+          f.desc_failed    = 1'b1;
+          f.error_returned = 1'b1;
+          f.error_cycle    = cycle;
+          read_errors_expected++;
+          desc_failures++;
+        end
+      end
+    end
+    b.sent++;
+    if (b.sent == b.beats) begin
+      for (int index = 0; index < pending.size(); index++) begin
+        if (pending[index] == b) begin
+          pending.delete(index);
+          break;
+        end
+      end
+      if (!b.stale) begin
+        id_outstanding[b.id] = 1'b0;
+        b.owner.bursts_outstanding--;
+      end
+      current = null;
+    end
+  endfunction
+
+  // Picks the next beat for the coming cycle
+  function automatic void choose_r(output bit valid, output axi_rdata_t beat);
+    burst_c          ready_list[$];
+    int              free_ids  [$];
+    longint unsigned address;
+    valid = 1'b0;
+    beat  = '0;
+    if (in_reset) return;
+
+    if (stray_percent > 0 && chance(stray_percent)) begin
+      for (int id = 0; id < Ids; id++)
+      if (!id_outstanding[id] && !(ar_valid && int'(ar.id) == id)) free_ids.push_back(id);
+      if (free_ids.size() > 0) begin
+        beat.id       = AxiIdW'(free_ids[$urandom%free_ids.size()]);
+        beat.data     = {16{$urandom}};
+        beat.resp     = chance(50) ? AxiRespOkay : AxiRespSlvErr;
+        beat.last     = chance(50);
+        valid         = 1'b1;
+        current_stray = 1'b1;
+        return;
+      end
+    end
+
+    if (current == null || interleave) begin
+      foreach (pending[index])
+      if (pending[index].ready_cycle <= cycle + 1) ready_list.push_back(pending[index]);
+      if (ready_list.size() == 0) begin
+        current = null;
+        return;
+      end
+      if (reorder) current = ready_list[$urandom%ready_list.size()];
+      else current = ready_list[0];
+      if (current != ready_list[0]) reordered_beats++;
+    end
+
+    address   = current.addr / BeatBytesLong + longint'(current.sent);
+    beat.id   = AxiIdW'(current.id);
+    beat.data = memory.exists(address) ? memory[address] : {16{$urandom}};
+    beat.resp = (!current.stale && error_map.exists(address)) ? AxiRespSlvErr : AxiRespOkay;
+    beat.last = (current.sent + 1 == current.beats);
+    valid     = 1'b1;
+  endfunction
+
+  // ========================================================================
+  // Frame completion and reset
+  // ========================================================================
+
+  function automatic void retire_completed();
+    for (int index = live.size() - 1; index >= 0; index--) begin
+      frame_c f;
+      f = live[index];
+      if (f.fd_seen && f.beats_done && f.done_seen && f.desc_seen) begin
+        f.complete_cycle = cycle;
+        retire_frame(f);
+        release_cycle.push_back(cycle + longint'(ReleaseSlack));
+        release_port.push_back(int'(f.port));
+        release_kind.push_back(int'(f.retx));
+        live.delete(index);
+      end
+    end
+    while (release_cycle.size() > 0 && release_cycle[0] <= cycle) begin
+      in_dut[release_port[0]][release_kind[0]]--;
+      void'(release_cycle.pop_front());
+      void'(release_port.pop_front());
+      void'(release_kind.pop_front());
+    end
+  endfunction
+
+  // The engine forgets every frame at reset. Bursts still in the memory
+  // model are returned afterwards as stray beats while their ID is idle.
+  function automatic void flush_for_reset();
+    foreach (live[index]) retire_frame(live[index]);
+    live.delete();
+    request_queue.delete();
+    for (int port = 0; port < Ports; port++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        expect_fd[port][kind].delete();
+        expect_beats[port][kind].delete();
+        expect_desc[port][kind].delete();
+        in_progress[port][kind] = null;
+        in_dut[port][kind]      = 0;
+      end
+    end
+    release_cycle.delete();
+    release_port.delete();
+    release_kind.delete();
+    for (int tag = 0; tag < Tags; tag++) by_tag[tag] = null;
+    for (int id = 0; id < Ids; id++) id_outstanding[id] = 1'b0;
+    foreach (pending[index]) pending[index].stale = 1'b1;
+    for (int stream = 0; stream < Cfg.num_streams; stream++) segment_units[stream] = 128;
+    last_data_ar_cycle = -1;
+    ar_valid_since     = -1;
+  endfunction
+
+  function automatic bit can_issue(frame_c f);
+    int kind;
+    kind = f.retx ? 1 : 0;
+    if (in_dut[f.port][kind] >= (f.retx ? retx_cap : data_cap)) return 1'b0;
+    for (int tag = 0; tag < Tags; tag++) if (by_tag[tag] == null) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void issue(frame_c f);
+    int kind;
+    kind = f.retx ? 1 : 0;
+    for (int tag = 0; tag < Tags; tag++) begin
+      if (by_tag[tag] == null) begin
+        by_tag[tag]    = f;
+        f.req.read_tag = ReadTagW'(tag);
+        break;
+      end
+    end
+    f.issued        = 1'b1;
+    f.request_cycle = cycle + 1;
+    in_dut[f.port][kind]++;
+    expect_fd[f.port][kind].push_back(f);
+    expect_beats[f.port][kind].push_back(f);
+    expect_desc[f.port][kind].push_back(f);
+    live.push_back(f);
+  endfunction
+
+  // Cycle watchdog for the whole run
+  always @(posedge clk) begin
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL watchdog: run passed %0d cycles", WatchdogCycles);
+      $fatal(1, "tb_dram_rd: cycle watchdog");
+    end
+  end
+
+  // ========================================================================
+  // Bus-functional models
+  // ========================================================================
+
+  always @(posedge clk) begin : bfm
+    bit         next_r_valid;
+    axi_rdata_t next_r;
+    bit         issue_now;
+    frame_c     next_request;
+
+    if (!in_reset) begin
+      // Monitors of the cycle that just ended
+      if (ar_valid && (ar_valid_since < 0)) ar_valid_since = cycle;
+      if (r_valid && r_ready) accept_r(r);
+      if (ar_valid && ar_ready) accept_ar(ar);
+      for (int port = 0; port < Ports; port++) begin
+        if (data_fd_valid[port] && data_fd_ready[port]) check_fd(port, 0, data_fd[port]);
+        if (retx_fd_valid[port] && retx_fd_ready[port]) check_fd(port, 1, retx_fd[port]);
+        if (data_beat_valid[port] && data_beat_ready[port]) check_beat(port, 0, data_beat[port]);
+        if (retx_beat_valid[port] && retx_beat_ready[port]) check_beat(port, 1, retx_beat[port]);
+        if (data_beat_valid[port] && expect_beats[port][0].size() > 0 && expect_beats[port][0][0].first_valid_cycle < 0) begin
+          expect_beats[port][0][0].first_valid_cycle = cycle;
+        end
+        if (retx_beat_valid[port] && expect_beats[port][1].size() > 0 && expect_beats[port][1][0].first_valid_cycle < 0) begin
+          expect_beats[port][1][0].first_valid_cycle = cycle;
+        end
+      end
+      if (desc_valid) check_desc(desc_info);
+      if (read_done_valid) check_done(read_done);
+      if (count[CntStrayReadResp]) stray_counted++;
+      if (count[CntReadError]) read_errors_counted++;
+      if ((count & ~(count_pulse_t'(1) << CntStrayReadResp) & ~(count_pulse_t'(1) << CntReadError)) != '0) begin
+        fail($sformatf("counter bits %h outside the read engine", count));
+      end
+      retire_completed();
+
+      // Next frame granted when a frame starts
+      for (int port = 0; port < Ports; port++) begin
+        if (refill[port] && in_progress[port][0] != null && in_progress[port][0].serial != last_started[port]) begin
+          last_started[port] = in_progress[port][0].serial;
+          request_queue.push_back(make_frame(port, 1'b0, 0, MaxPayload, -1, '{}));
+        end
+      end
+    end
+    if (ar_valid && ar_ready) ar_valid_since = -1;
+
+    // Reset and requests
+    issue_now = 1'b0;
+    if (reset_cycles > 0) begin
+      if (!in_reset) flush_for_reset();
+      in_reset = 1'b1;
+      reset_cycles--;
+      rst_n <= 1'b0;
+      if (reset_cycles == 0) begin
+        // Released at this edge, so a request now lands in the first cycle after reset
+        in_reset = 1'b0;
+        rst_n <= 1'b1;
+        if (reset_request != null) begin
+          next_request  = reset_request;
+          reset_request = null;
+          issue_now     = 1'b1;
+        end
+      end
+    end else if (request_queue.size() > 0 && can_issue(request_queue[0])) begin
+      next_request = request_queue.pop_front();
+      issue_now    = 1'b1;
+    end
+    if (issue_now) begin
+      issue(next_request);
+      read_req_valid <= 1'b1;
+      read_req       <= next_request.req;
+    end else begin
+      read_req_valid <= 1'b0;
+      read_req       <= random_request();
+    end
+
+    // Configuration bus
+    if (!in_reset && cfg_queue.size() > 0) begin
+      cfg_wr_valid <= 1'b1;
+      cfg_wr       <= cfg_queue.pop_front();
+    end else begin
+      cfg_wr_valid <= 1'b0;
+    end
+
+    // Read channels
+    ar_ready <= !in_reset && chance(ar_ready_percent);
+    if (!(r_valid && !r_ready)) begin
+      choose_r(next_r_valid, next_r);
+      r_valid <= next_r_valid;
+      r       <= next_r;
+    end
+
+    // Framers
+    for (int port = 0; port < Ports; port++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        bit fd_ready;
+        bit beat_ready;
+        fd_ready   = chance(fd_ready_percent);
+        beat_ready = chance(beat_ready_percent);
+        if (sequential_framer) begin
+          fd_ready   = fd_ready && (in_progress[port][kind] == null);
+          beat_ready = beat_ready && (in_progress[port][kind] != null);
+        end
+        if (kind == 0 && data_blocked[port]) begin
+          fd_ready   = 1'b0;
+          beat_ready = 1'b0;
+        end
+        if (kind == 0) begin
+          data_fd_ready[port]   <= fd_ready;
+          data_beat_ready[port] <= beat_ready;
+        end else begin
+          retx_fd_ready[port]   <= fd_ready;
+          retx_beat_ready[port] <= beat_ready;
+        end
+      end
+    end
+
+    cycle++;
+  end
+
+  // ========================================================================
+  // Test helpers
+  // ========================================================================
+
+  task automatic set_defaults();
+    latency_min        = Latency400ns;
+    latency_max        = Latency400ns;
+    reorder            = 1'b0;
+    interleave         = 1'b0;
+    ar_ready_percent   = 100;
+    fd_ready_percent   = 100;
+    beat_ready_percent = 100;
+    sequential_framer  = 1'b0;
+    stray_percent      = 0;
+    data_cap           = 2;
+    retx_cap           = 1;
+    for (int port = 0; port < Ports; port++) begin
+      data_blocked[port] = 1'b0;
+      refill[port]       = 1'b0;
+    end
+  endtask
+
+  task automatic wait_cycles(int count_cycles);
+    repeat (count_cycles) @(posedge clk);
+  endtask
+
+  task automatic write_segment(int unsigned stream, int unsigned size_units);
+    cfg_write_t write;
+    write.addr = stream_reg(StreamW'(stream), StrSegment);
+    write.data = size_units;
+    cfg_queue.push_back(write);
+    segment_units[stream] = size_units;
+  endtask
+
+  function automatic frame_c request(int unsigned port, bit retx, int unsigned stream,
+                                     int unsigned length, int offset_beats = -1);
+    int unsigned no_errors[$];
+    frame_c f;
+    f = make_frame(port, retx, stream, length, offset_beats, no_errors);
+    request_queue.push_back(f);
+    return f;
+  endfunction
+
+  function automatic frame_c request_with_errors(int unsigned port, bit retx, int unsigned stream,
+                                                 int unsigned length, int offset_beats,
+                                                 int unsigned error_beats[$]);
+    frame_c f;
+    f = make_frame(port, retx, stream, length, offset_beats, error_beats);
+    request_queue.push_back(f);
+    return f;
+  endfunction
+
+  function automatic bit drained();
+    int active;
+    active = 0;
+    foreach (pending[index]) if (!pending[index].stale) active++;
+    return (live.size() == 0) && (request_queue.size() == 0) && (active == 0) && (cfg_queue.size() == 0);
+  endfunction
+
+  task automatic wait_drained(int limit, string name);
+    int waited;
+    waited = 0;
+    while (!drained() && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!drained()) begin
+      fail($sformatf(
+           "%s: %0d frames still open after %0d cycles (cycle watchdog)", name, live.size(), limit
+           ));
+      foreach (live[index]) begin
+        frame_c f;
+        f = live[index];
+        if (index < 4) begin
+          $display(
+              "  frame %0d port %0d retx %0d length %0d: fd %0d beats %0d done %0d desc %0d bursts %0d/%0d",
+              f.serial, f.port, f.retx, f.length, f.fd_seen, f.beats_done, f.done_seen,
+              f.desc_seen, f.bursts_issued, f.burst_addr.size());
+        end
+      end
+      reset_cycles = 3;
+      wait_cycles(6);
+    end
+  endtask
+
+  task automatic wait_request_space();
+    while (request_queue.size() > 4) @(posedge clk);
+  endtask
+
+  int errors_at_start;
+
+  task automatic begin_test(string name);
+    set_defaults();
+    errors_at_start      = errors;
+    messages             = 0;
+    stray_sent           = 0;
+    stray_counted        = 0;
+    read_errors_expected = 0;
+    read_errors_counted  = 0;
+    frames_checked       = 0;
+    frames_aborted       = 0;
+    desc_failures        = 0;
+    stale_errors         = 0;
+    reordered_beats      = 0;
+    short_first_bursts   = 0;
+    $display("---- %s", name);
+  endtask
+
+  task automatic end_test(string name, int limit);
+    stray_percent = 0;
+    wait_drained(limit, name);
+    wait_cycles(8);
+    $display(
+        "  frames %0d, aborted %0d (descriptor %0d, beyond payload %0d), stray %0d, out-of-order picks %0d, first bursts under 3 beats %0d",
+        frames_checked, frames_aborted, desc_failures, stale_errors, stray_sent, reordered_beats,
+        short_first_bursts);
+    if (stray_counted != stray_sent)
+      fail($sformatf("%0d stray beats sent, %0d counted", stray_sent, stray_counted));
+    if (read_errors_counted != read_errors_expected) begin
+      fail($sformatf(
+           "%0d frames with read errors, %0d counted", read_errors_expected, read_errors_counted));
+    end
+    if (errors == errors_at_start) begin
+      $display("PASS %s", name);
+      tests_passed++;
+    end else begin
+      $display("FAIL %s: %0d errors", name, errors - errors_at_start);
+      tests_failed++;
+    end
+  endtask
+
+  function automatic int unsigned random_length();
+    case ($urandom % 6)
+      0: return random_range(1, 64);
+      1: return random_range(1, 1024);
+      2: return MaxPayload;
+      3: return random_range(MaxPayload - 200, MaxPayload);
+      default: return random_range(1, MaxPayload);
+    endcase
+  endfunction
+
+  // ========================================================================
+  // Tests
+  // ========================================================================
+
+  task automatic test_lengths();
+    int unsigned lengths[$] = '{1, 63, 64, 65, 127, 128, 129, MaxPayload - 1, MaxPayload};
+    frame_c f;
+    begin_test("lengths");
+    ar_ready_percent   = 80;
+    fd_ready_percent   = 70;
+    beat_ready_percent = 70;
+    for (int port = 0; port < Ports; port++) begin
+      foreach (lengths[index]) begin
+        wait_request_space();
+        f = request(port, 1'b0, 0, lengths[index]);
+      end
+      foreach (lengths[index]) begin
+        wait_request_space();
+        f = request(port, 1'b1, 0, lengths[index]);
+      end
+      for (int count_frames = 0; count_frames < 20; count_frames++) begin
+        wait_request_space();
+        f = request(port, count_frames % 3 == 0, 0, random_range(1, MaxPayload));
+      end
+    end
+    end_test("lengths", 100000);
+  endtask
+
+  // Short segments give short first bursts, and slots near the end of a
+  // 1 KB page split the first burst and later bursts at the boundary.
+  task automatic test_segments();
+    int unsigned segments[6] = '{1, 2, 4, 9, 16, 128};
+    frame_c f;
+    begin_test("segments_1k_boundaries");
+    latency_min      = 4;
+    latency_max      = 40;
+    ar_ready_percent = 70;
+    for (int stream = 1; stream <= 6; stream++) write_segment(stream, segments[stream-1]);
+    wait_cycles(10);
+    for (int count_frames = 0; count_frames < 160; count_frames++) begin
+      int unsigned stream;
+      int unsigned limit;
+      int unsigned length;
+      int          offset;
+      stream = random_range(1, 6);
+      limit  = segments[stream-1] * BeatBytes;
+      case (count_frames % 4)
+        0: length = limit;
+        1: length = random_range(1, limit);
+        2: length = 1;
+        default: length = random_range(limit > 64 ? limit - 64 : 1, limit);
+      endcase
+      case (count_frames % 5)
+        0: offset = PageBeats - 1;
+        1: offset = PageBeats - 2;
+        2: offset = PageBeats - 3;
+        3: offset = 0;
+        default: offset = -1;
+      endcase
+      wait_request_space();
+      f = request(count_frames % Ports, count_frames % 7 == 3, stream, length, offset);
+    end
+    end_test("segments_1k_boundaries", 200000);
+  endtask
+
+  // With the framers stopped, a second and third frame per port are read
+  // completely while the first still waits.
+  task automatic test_fetch_ahead();
+    frame_c frames   [$];
+    bit     all_done;
+    begin_test("fetch_ahead_both_ports");
+    data_cap = 3;
+    for (int port = 0; port < Ports; port++) data_blocked[port] = 1'b1;
+    for (int port = 0; port < Ports; port++) begin
+      frames.push_back(request(port, 1'b0, 0, 2048));
+      frames.push_back(request(port, 1'b0, 0, 2048));
+      frames.push_back(request(port, 1'b0, 0, 2000));
+    end
+    all_done = 1'b0;
+    for (int waited = 0; waited < 2000 && !all_done; waited++) begin
+      @(posedge clk);
+      all_done = 1'b1;
+      foreach (frames[index]) all_done &= frames[index].done_seen;
+    end
+    if (!all_done) fail("fetched-ahead frames were not read while the framers waited");
+    foreach (frames[index])
+      if (frames[index].beat_index != 0) fail("beats taken while the framers were stopped");
+    for (int port = 0; port < Ports; port++) data_blocked[port] = 1'b0;
+    end_test("fetch_ahead_both_ports", 20000);
+  endtask
+
+  // A retransmission overtakes a fetched-ahead data frame and any data
+  // bursts still waiting for space.
+  task automatic test_retx_overtake();
+    frame_c first;
+    frame_c second;
+    frame_c retx;
+    bit     done;
+    begin_test("retx_overtakes_fetched_data");
+    data_blocked[0] = 1'b1;
+    first = request(0, 1'b0, 0, MaxPayload);
+    second = request(0, 1'b0, 0, MaxPayload);
+    while (!first.done_seen) @(posedge clk);
+    wait_cycles(20);
+    retx = request(0, 1'b1, 0, MaxPayload);
+    done = 1'b0;
+    for (int waited = 0; waited < 4000 && !done; waited++) begin
+      @(posedge clk);
+      done = retx.beats_done && retx.done_seen;
+    end
+    if (!done) fail("retransmission did not pass the waiting data frames");
+    if (first.beat_index != 0 || second.beat_index != 0)
+      fail("data beats taken while the data framer was stopped");
+    $display("  retransmission behind a full data buffer: first beat %0d cycles after the request",
+             retx.first_valid_cycle - retx.request_cycle);
+
+    // Data trickling out: at most one new-data burst stands ahead of the retransmission
+    data_blocked[0]    = 1'b0;
+    beat_ready_percent = 25;
+    for (int round = 0; round < 4; round++) begin
+      frame_c data;
+      data = request(0, 1'b0, 0, MaxPayload);
+      while (request_queue.size() > 0) @(posedge clk);
+      wait_cycles(int'(random_range(50, 200)));
+      data_ar_after_retx = 0;
+      retx               = request(0, 1'b1, 0, MaxPayload);
+      watch_retx         = retx;
+      while (retx.bursts_issued == 0) @(posedge clk);
+      watch_retx = null;
+      if (data_ar_after_retx > 1)
+        fail($sformatf("%0d new-data bursts issued ahead of a retransmission", data_ar_after_retx));
+      while (!retx.beats_done) @(posedge clk);
+    end
+    beat_ready_percent = 100;
+    end_test("retx_overtakes_fetched_data", 40000);
+  endtask
+
+  task automatic test_reorder(string name, int frames_total, bit with_errors, bit with_stray);
+    frame_c f;
+    begin_test(name);
+    latency_min        = 8;
+    latency_max        = 90;
+    reorder            = 1'b1;
+    interleave         = 1'b1;
+    ar_ready_percent   = 50;
+    fd_ready_percent   = 50;
+    beat_ready_percent = 60;
+    data_cap           = 3;
+    retx_cap           = 2;
+    if (with_stray) stray_percent = 4;
+    write_segment(2, 16);
+    write_segment(3, 40);
+    wait_cycles(4);
+    if (with_errors) begin
+      // Descriptor, first-burst payload, later burst, last beat, beyond the payload
+      f = request_with_errors(0, 1'b0, 0, MaxPayload, 0, '{0});
+      f = request_with_errors(1, 1'b0, 0, MaxPayload, 0, '{3});
+      f = request_with_errors(0, 1'b0, 0, MaxPayload, 0, '{100});
+      f = request_with_errors(1, 1'b0, 0, 5000, 0, '{79});
+      f = request_with_errors(0, 1'b0, 0, 100, 0, '{10});
+      f = request_with_errors(1, 1'b1, 0, MaxPayload, 0, '{40});
+      f = request_with_errors(0, 1'b1, 0, 300, 3, '{0});
+      f = request_with_errors(1, 1'b1, 0, 100, 0, '{12});
+      wait_request_space();
+      bad_length_next = 1'b1;
+      bad_length_value = 0;
+      f = request(0, 1'b0, 0, 200, 0);
+      bad_length_next = 1'b1;
+      bad_length_value = MaxPayload + 1;
+      f = request(1, 1'b1, 0, 200, 0);
+    end
+    for (int count_frames = 0; count_frames < frames_total; count_frames++) begin
+      int unsigned errors_wanted [$];
+      int unsigned stream;
+      int unsigned length;
+      int unsigned payload_beats;
+      int unsigned first;
+      stream = random_range(0, 3);
+      length = random_length();
+      if (stream == 2) length = random_range(1, 16 * BeatBytes);
+      if (stream == 3) length = random_range(1, 40 * BeatBytes);
+      payload_beats = (length + BeatBytes - 1) / BeatBytes;
+      first = min2(16, 1 + segment_units[stream]);
+      if (with_errors) begin
+        case ($urandom % 8)
+          0: errors_wanted.push_back(0);
+          1:
+          errors_wanted.push_back(
+              random_range(
+              1, min2(first - 1, payload_beats) > 0 ? min2(first - 1, payload_beats) : 1));
+          2: errors_wanted.push_back(payload_beats);
+          3: errors_wanted.push_back(random_range(1, payload_beats));
+          4: begin
+            errors_wanted.push_back(random_range(1, payload_beats));
+            errors_wanted.push_back(random_range(1, payload_beats));
+          end
+          5: if (first - 1 > payload_beats) errors_wanted.push_back(first - 1);
+          default: ;
+        endcase
+      end
+      wait_request_space();
+      f = request_with_errors(random_range(0, Ports - 1), chance(30), stream, length, -1,
+                              errors_wanted);
+    end
+    end_test(name, 400000);
+  endtask
+
+  // A reset while bursts are outstanding, then a request in the first
+  // cycle after reset. Pre-reset bursts come back as stray beats.
+  task automatic test_reset();
+    frame_c f;
+    begin_test("reset_mid_traffic");
+    latency_min = 40;
+    latency_max = 80;
+    reorder     = 1'b1;
+    data_cap    = 2;
+    retx_cap    = 1;
+    for (int round = 0; round < 3; round++) begin
+      for (int port = 0; port < Ports; port++) begin
+        f = request(port, 1'b0, 0, MaxPayload);
+        f = request(port, 1'b1, 0, random_range(1, MaxPayload));
+        f = request(port, 1'b0, 0, random_range(1, MaxPayload));
+      end
+      wait_cycles(int'(random_range(60, 200)));
+      reset_request =
+          make_frame(round % Ports, round == 1, 0, random_range(1, MaxPayload), -1, '{});
+      reset_cycles = 3;
+      while (reset_cycles > 0) @(posedge clk);
+      wait_drained(20000, "reset_mid_traffic");
+      while (pending.size() > 0) @(posedge clk);
+    end
+
+    // Reset with nothing outstanding, request in the first cycle after it
+    reset_request = make_frame(1, 1'b0, 0, 65, PageBeats - 1, '{});
+    reset_cycles  = 2;
+    while (reset_cycles > 0) @(posedge clk);
+    end_test("reset_mid_traffic", 20000);
+  endtask
+
+  task automatic test_stray_after_reset();
+    frame_c f;
+    begin_test("stray_after_reset");
+    stray_percent = 100;
+    reset_cycles  = 2;
+    while (reset_cycles > 0) @(posedge clk);
+    wait_cycles(4);
+    stray_percent = 60;
+    wait_cycles(40);
+    f = request(0, 1'b0, 0, 3000);
+    f = request(1, 1'b1, 0, 3000);
+    wait_cycles(300);
+    stray_percent = 0;
+    if (stray_sent == 0) fail("no stray beats were sent");
+    end_test("stray_after_reset", 20000);
+  endtask
+
+  // Both ports with 8 KB payloads at 400 ns read latency. A port asks for
+  // its next frame when the framer takes a frame descriptor, as the pacer
+  // grants at frame start.
+  task automatic test_throughput();
+    longint start_cycle;
+    longint start_bytes;
+    real    rate;
+    begin_test("throughput");
+    sequential_framer = 1'b1;
+    data_cap          = 3;
+    for (int port = 0; port < Ports; port++) begin
+      refill[port] = 1'b1;
+      void'(request(port, 1'b0, 0, MaxPayload));
+    end
+    wait_cycles(2000);
+    start_cycle = cycle;
+    start_bytes = payload_bytes;
+    wait_cycles(20000);
+    rate = real'(payload_bytes - start_bytes) / real'(cycle - start_cycle);
+    for (int port = 0; port < Ports; port++) refill[port] = 1'b0;
+    $display(
+        "  throughput, 2 ports, 8192-byte payloads, %0d-cycle latency: %0.2f bytes per cycle (need %0d)",
+        Latency400ns, rate, NeedBytesPerCycle);
+    if (rate < real'(NeedBytesPerCycle))
+      fail($sformatf("throughput %0.2f below %0d bytes per cycle", rate, NeedBytesPerCycle));
+    end_test("throughput", 20000);
+  endtask
+
+  task automatic test_retx_latency();
+    frame_c retx;
+    longint worst_idle;
+    longint worst_aligned;
+    longint worst_busy;
+    longint worst_busy_aligned;
+    longint total_busy;
+    longint latency;
+    real    retx_rate;
+    int     rounds;
+    begin_test("retx_latency");
+    worst_aligned = 0;
+    worst_idle = 0;
+    for (int round = 0; round < 12; round++) begin
+      int offset;
+      offset = (round % 3 == 0) ? 0 : ((round % 3 == 1) ? -1 : PageBeats - 1);
+      retx   = request(round % Ports, 1'b1, 0, MaxPayload, offset);
+      while (!(retx.done_seen && retx.beats_done)) @(posedge clk);
+      latency = retx.first_valid_cycle - retx.request_cycle;
+      if (offset == 0 && latency > worst_aligned) worst_aligned = latency;
+      if (latency > worst_idle) worst_idle = latency;
+      retx_rate = real'(retx.length) / real'(retx.last_beat_cycle - retx.first_beat_cycle + 1);
+      wait_cycles(10);
+    end
+    $display(
+        "  retransmit latency, port idle: %0d cycles from request to first beat with the slot at a 1 KB page start, %0d worst (%0d-cycle read latency)",
+        worst_aligned, worst_idle, Latency400ns);
+    $display("  8192-byte retransmission through the retransmit area: %0.2f bytes per cycle",
+             retx_rate);
+
+    // Port 1 refills its data buffer while port 0 retransmits
+    sequential_framer  = 1'b1;
+    data_cap           = 3;
+    worst_busy         = 0;
+    worst_busy_aligned = 0;
+    total_busy         = 0;
+    rounds             = 0;
+    refill[1]          = 1'b1;
+    void'(request(1, 1'b0, 0, MaxPayload));
+    for (int round = 0; round < 16; round++) begin
+      wait_cycles(int'(random_range(50, 300)));
+      retx = request(0, 1'b1, 0, MaxPayload, (round % 2 == 0) ? 0 : PageBeats - 1);
+      watch_retx = retx;
+      while (retx.bursts_issued == 0) @(posedge clk);
+      watch_retx = null;
+      while (!(retx.done_seen && retx.beats_done)) @(posedge clk);
+      latency = retx.first_valid_cycle - retx.request_cycle;
+      if (round % 2 == 0) begin
+        total_busy += latency;
+        rounds++;
+        if (latency > worst_busy_aligned) worst_busy_aligned = latency;
+      end
+      if (latency > worst_busy) worst_busy = latency;
+    end
+    refill[1] = 1'b0;
+    $display(
+        "  retransmit latency, other port refilling: %0d worst and %0.1f mean with the slot at a page start, %0d worst",
+        worst_busy_aligned, real'(total_busy) / real'(rounds), worst_busy);
+    if (worst_idle > LatencyBound)
+      fail("retransmit latency with the port idle exceeds 64 cycles plus the read latency");
+    if (worst_busy > LatencyBound)
+      fail("retransmit latency with refilling exceeds 64 cycles plus the read latency");
+    end_test("retx_latency", 40000);
+  endtask
+
+  // ========================================================================
+  // Sequence
+  // ========================================================================
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    set_defaults();
+    cycle              = 0;
+    errors             = 0;
+    serial             = 0;
+    bad_length_next    = 1'b0;
+    bad_length_value   = 0;
+    last_data_ar_cycle = -1;
+    ar_valid_since     = -1;
+    current            = null;
+    current_stray      = 1'b0;
+    watch_retx         = null;
+    for (int port = 0; port < Ports; port++) last_started[port] = 0;
+    in_reset        = 1'b1;
+    rst_n           = 1'b0;
+    read_req_valid  = 1'b0;
+    read_req        = '0;
+    cfg_wr_valid    = 1'b0;
+    cfg_wr          = '0;
+    ar_ready        = 1'b0;
+    r_valid         = 1'b0;
+    r               = '0;
+    data_fd_ready   = '0;
+    data_beat_ready = '0;
+    retx_fd_ready   = '0;
+    retx_beat_ready = '0;
+    for (int region = 0; region < Regions; region++) region_busy[region] = 1'b0;
+    for (int stream = 0; stream < Cfg.num_streams; stream++) segment_units[stream] = 128;
+    reset_cycles = 4;
+    while (reset_cycles > 0) @(posedge clk);
+    wait_cycles(2);
+
+    test_lengths();
+    test_segments();
+    test_fetch_ahead();
+    test_retx_overtake();
+    test_reorder("reorder_backpressure", 220, 1'b0, 1'b0);
+    test_reorder("read_errors", 160, 1'b1, 1'b0);
+    test_reorder("stray_during_traffic", 80, 1'b0, 1'b1);
+    test_reset();
+    test_stray_after_reset();
+    test_throughput();
+    test_retx_latency();
+
+    $display("tb_dram_rd: %0d passed, %0d failed, seed %0d", tests_passed, tests_failed, seed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,41 @@
+# ==========================================================================
+# unit.mk : read engine unit test
+# ==========================================================================
+
+BUILD ?= build
+
+DRAM_RD_DIR   := $(BUILD)/dram_rd
+DRAM_RD_BIN   := $(DRAM_RD_DIR)/obj/Vtb_dram_rd
+DRAM_RD_SEEDS ?= 1 2 3
+DRAM_RD_SRC   := dv/dram_rd/dram_rd.vlt \
+                 $(shell cat rtl/common/common.f) \
+                 rtl/core/jsn_pkg.sv \
+                 $(shell cat rtl/core/dram_rd.f) \
+                 dv/dram_rd/tb_dram_rd.sv
+
+UNIT_TESTS += test-dram_rd
+
+.PHONY: test-dram_rd
+
+$(DRAM_RD_BIN): $(DRAM_RD_SRC) rtl/common/common.f rtl/core/dram_rd.f
+	verilator --binary --timing -Wall --assert -O2 -j 2 \
+	  --top-module tb_dram_rd -Mdir $(DRAM_RD_DIR)/obj \
+	  -f rtl/common/common.f rtl/core/jsn_pkg.sv -f rtl/core/dram_rd.f \
+	  dv/dram_rd/dram_rd.vlt dv/dram_rd/tb_dram_rd.sv
+
+# One run per seed. A run passes when it ends with no FAIL line, no
+# assertion message and the summary line with zero failures.
+test-dram_rd: $(DRAM_RD_BIN)
+	@status=0; \
+	for seed in $(DRAM_RD_SEEDS); do \
+	  log=$(DRAM_RD_DIR)/seed$$seed.log; \
+	  $(DRAM_RD_BIN) +seed=$$seed > $$log 2>&1; code=$$?; \
+	  grep -E '^(PASS|FAIL) |^  ' $$log | sed "s/^/[seed $$seed] /"; \
+	  if [ $$code -ne 0 ] || grep -q -E '^FAIL |%Error|%Warning|Assertion failed' $$log \
+	     || ! grep -q -E '^tb_dram_rd: [0-9]+ passed, 0 failed' $$log; then \
+	    echo "FAIL tb_dram_rd seed $$seed (see $$log)"; status=1; \
+	  else \
+	    echo "PASS tb_dram_rd seed $$seed"; \
+	  fi; \
+	done; \
+	exit $$status

@@ -1,0 +1,2 @@
+rtl/core/jsn_dram_rd_buffer.sv
+rtl/core/jsn_dram_rd.sv

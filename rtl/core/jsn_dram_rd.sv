@@ -1,0 +1,542 @@
+// ==========================================================================
+// jsn_dram_rd.sv : DRAM read engine with per-port egress buffers
+// ==========================================================================
+
+module jsn_dram_rd
+  import jsn_pkg::*;
+#(
+    parameter jsn_cfg_t Cfg           = JsnCfgDefault,
+    parameter type      frame_req_t   = jsn_pkg::frame_req_t,
+    parameter type      frame_desc_t  = jsn_pkg::frame_desc_t,
+    parameter type      egress_beat_t = jsn_pkg::egress_beat_t,
+    parameter type      desc_info_t   = jsn_pkg::desc_info_t,
+    parameter type      read_done_t   = jsn_pkg::read_done_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic       cfg_wr_valid_i,
+    input cfg_write_t cfg_wr_i,
+
+    input logic       read_req_valid_i,
+    input frame_req_t read_req_i,
+
+    output logic       ar_valid_o,
+    input  logic       ar_ready_i,
+    output axi_addr_t  ar_o,
+    input  logic       r_valid_i,
+    output logic       r_ready_o,
+    input  axi_rdata_t r_i,
+
+    output logic       read_done_valid_o,
+    output read_done_t read_done_o,
+    output logic       desc_valid_o,
+    output desc_info_t desc_o,
+
+    output logic         [Cfg.num_ports-1:0] data_fd_valid_o,
+    input  logic         [Cfg.num_ports-1:0] data_fd_ready_i,
+    output frame_desc_t                      data_fd_o        [Cfg.num_ports],
+    output logic         [Cfg.num_ports-1:0] data_beat_valid_o,
+    input  logic         [Cfg.num_ports-1:0] data_beat_ready_i,
+    output egress_beat_t                     data_beat_o      [Cfg.num_ports],
+    output logic         [Cfg.num_ports-1:0] retx_fd_valid_o,
+    input  logic         [Cfg.num_ports-1:0] retx_fd_ready_i,
+    output frame_desc_t                      retx_fd_o        [Cfg.num_ports],
+    output logic         [Cfg.num_ports-1:0] retx_beat_valid_o,
+    input  logic         [Cfg.num_ports-1:0] retx_beat_ready_i,
+    output egress_beat_t                     retx_beat_o      [Cfg.num_ports],
+
+    output count_pulse_t count_o
+);
+
+  // Buffer b serves port b/2, data when b is even and retransmissions when odd
+  localparam int unsigned Buffers = 2 * Cfg.num_ports;
+  localparam int unsigned BufferW = $clog2(Buffers);
+  localparam int unsigned DataFrames = 3;
+  localparam int unsigned RetxFrames = 2;
+  localparam int unsigned FrameW = 2;
+  localparam int unsigned Ids = Cfg.num_read_ids;
+  localparam int unsigned IdSlots = 1 << AxiIdW;
+  localparam int unsigned IndexW = $clog2(MaxPayload / BeatBytes + 1);
+  localparam int unsigned BurstW = $clog2(MaxBurstBeats + 1);
+  localparam int unsigned PageLsb = $clog2(BeatBytes);
+  localparam int unsigned PageMsb = $clog2(BurstBoundary) - 1;
+  localparam int unsigned BoundaryBeats = BurstBoundary / BeatBytes;
+  localparam int unsigned StreamBytes = Cfg.num_streams * StreamBlockBytes;
+  localparam logic [15:0] SegmentReset = 16'd128;
+  localparam int unsigned BlockLsb = $clog2(StreamBlockBytes);
+
+  // ========================================================================
+  // Segment size per stream
+  // ========================================================================
+
+  logic [SegUnitsW-1:0] segment_q      [Cfg.num_streams];
+  logic                 segment_write;
+  logic [ ApbAddrW-1:0] segment_offset;
+  logic [  StreamW-1:0] segment_stream;
+
+  assign segment_offset = cfg_wr_i.addr - RegStreamBase;
+  assign segment_stream = StreamW'(segment_offset >> BlockLsb);
+  assign segment_write  = cfg_wr_valid_i && (cfg_wr_i.addr >= RegStreamBase)
+      && (segment_offset < ApbAddrW'(StreamBytes))
+      && (cfg_wr_i.addr[BlockLsb-1:0] == StrSegment);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stream = 0; stream < Cfg.num_streams; stream++) begin
+        segment_q[stream] <= SegUnitsW'(SegmentReset);
+      end
+    end else if (segment_write) begin
+      segment_q[segment_stream] <= cfg_wr_i.data[SegUnitsW-1:0];
+    end
+  end
+
+  // ========================================================================
+  // Request routing
+  // ========================================================================
+
+  // The first burst holds the descriptor and at most one segment of payload
+  logic [ BurstW-1:0] first_beats;
+  logic [SegUnitsW:0] first_segment_beats;
+  logic [ BurstW-1:0] first_to_boundary;
+
+  always_comb begin
+    first_segment_beats = {1'b0, segment_q[read_req_i.stream]} + 1'b1;
+    first_to_boundary   = BurstW'(BoundaryBeats) - BurstW'(read_req_i.addr[PageMsb:PageLsb]);
+    first_beats         = BurstW'(MaxBurstBeats);
+    if (first_segment_beats < (SegUnitsW + 1)'(first_beats))
+      first_beats = BurstW'(first_segment_beats);
+    if (first_to_boundary < first_beats) first_beats = first_to_boundary;
+  end
+
+  logic [Buffers-1:0] req_valid;
+
+  always_comb begin
+    for (int buffer = 0; buffer < Buffers; buffer++) begin
+      req_valid[buffer] = read_req_valid_i
+          && (read_req_i.port == PortW'(buffer >> 1))
+          && ((read_req_i.kind == KindRetx) == ((buffer & 1) == 1));
+    end
+  end
+
+  // ========================================================================
+  // Buffers
+  // ========================================================================
+
+  logic                      burst_valid       [Buffers];
+  logic       [AxiAddrW-1:0] burst_addr        [Buffers];
+  logic       [  BurstW-1:0] burst_beats       [Buffers];
+  logic       [  FrameW-1:0] burst_frame       [Buffers];
+  logic       [  IndexW-1:0] burst_index       [Buffers];
+  logic                      burst_first       [Buffers];
+  logic       [ Buffers-1:0] burst_take;
+
+  logic       [ Buffers-1:0] beat_valid;
+  logic       [  FrameW-1:0] beat_frame;
+  logic                      beat_desc;
+  logic       [  IndexW-1:0] beat_index;
+  logic                      beat_error;
+
+  logic       [ Buffers-1:0] buffer_desc_valid;
+  desc_info_t                buffer_desc       [Buffers];
+  logic       [ Buffers-1:0] buffer_done_valid;
+  read_done_t                buffer_done       [Buffers];
+  logic       [ Buffers-1:0] buffer_read_error;
+
+  axi_rdata_t                r_q;
+  logic                      r_valid_q;
+
+  for (genvar port = 0; port < Cfg.num_ports; port++) begin : g_port
+
+    jsn_dram_rd_buffer #(
+        .Cfg          (Cfg),
+        .Depth        (Cfg.egress_buf_beats),
+        .Frames       (DataFrames),
+        .FrameW       (FrameW),
+        .Port         (PortW'(port)),
+        .frame_req_t  (frame_req_t),
+        .frame_desc_t (frame_desc_t),
+        .egress_beat_t(egress_beat_t),
+        .desc_info_t  (desc_info_t),
+        .read_done_t  (read_done_t)
+    ) u_data (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .req_valid_i      (req_valid[2*port]),
+        .req_i            (read_req_i),
+        .req_first_beats_i(first_beats),
+        .burst_valid_o    (burst_valid[2*port]),
+        .burst_addr_o     (burst_addr[2*port]),
+        .burst_beats_o    (burst_beats[2*port]),
+        .burst_frame_o    (burst_frame[2*port]),
+        .burst_index_o    (burst_index[2*port]),
+        .burst_first_o    (burst_first[2*port]),
+        .burst_take_i     (burst_take[2*port]),
+        .beat_valid_i     (beat_valid[2*port]),
+        .beat_frame_i     (beat_frame),
+        .beat_desc_i      (beat_desc),
+        .beat_index_i     (beat_index),
+        .beat_data_i      (r_q.data),
+        .beat_error_i     (beat_error),
+        .beat_last_i      (r_q.last),
+        .desc_valid_o     (buffer_desc_valid[2*port]),
+        .desc_o           (buffer_desc[2*port]),
+        .read_done_valid_o(buffer_done_valid[2*port]),
+        .read_done_o      (buffer_done[2*port]),
+        .read_error_o     (buffer_read_error[2*port]),
+        .fd_valid_o       (data_fd_valid_o[port]),
+        .fd_ready_i       (data_fd_ready_i[port]),
+        .fd_o             (data_fd_o[port]),
+        .beat_valid_o     (data_beat_valid_o[port]),
+        .beat_ready_i     (data_beat_ready_i[port]),
+        .beat_o           (data_beat_o[port])
+    );
+
+    jsn_dram_rd_buffer #(
+        .Cfg          (Cfg),
+        .Depth        (Cfg.retx_area_beats),
+        .Frames       (RetxFrames),
+        .FrameW       (FrameW),
+        .Port         (PortW'(port)),
+        .frame_req_t  (frame_req_t),
+        .frame_desc_t (frame_desc_t),
+        .egress_beat_t(egress_beat_t),
+        .desc_info_t  (desc_info_t),
+        .read_done_t  (read_done_t)
+    ) u_retx (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .req_valid_i      (req_valid[2*port+1]),
+        .req_i            (read_req_i),
+        .req_first_beats_i(first_beats),
+        .burst_valid_o    (burst_valid[2*port+1]),
+        .burst_addr_o     (burst_addr[2*port+1]),
+        .burst_beats_o    (burst_beats[2*port+1]),
+        .burst_frame_o    (burst_frame[2*port+1]),
+        .burst_index_o    (burst_index[2*port+1]),
+        .burst_first_o    (burst_first[2*port+1]),
+        .burst_take_i     (burst_take[2*port+1]),
+        .beat_valid_i     (beat_valid[2*port+1]),
+        .beat_frame_i     (beat_frame),
+        .beat_desc_i      (beat_desc),
+        .beat_index_i     (beat_index),
+        .beat_data_i      (r_q.data),
+        .beat_error_i     (beat_error),
+        .beat_last_i      (r_q.last),
+        .desc_valid_o     (buffer_desc_valid[2*port+1]),
+        .desc_o           (buffer_desc[2*port+1]),
+        .read_done_valid_o(buffer_done_valid[2*port+1]),
+        .read_done_o      (buffer_done[2*port+1]),
+        .read_error_o     (buffer_read_error[2*port+1]),
+        .fd_valid_o       (retx_fd_valid_o[port]),
+        .fd_ready_i       (retx_fd_ready_i[port]),
+        .fd_o             (retx_fd_o[port]),
+        .beat_valid_o     (retx_beat_valid_o[port]),
+        .beat_ready_i     (retx_beat_ready_i[port]),
+        .beat_o           (retx_beat_o[port])
+    );
+  end
+
+  // ========================================================================
+  // Burst selection
+  // ========================================================================
+
+  // Retransmit bursts go first. New-data bursts wait for the gap counter,
+  // which keeps them from outrunning the read channel.
+  logic [  PortW-1:0] retx_turn_q;
+  logic [  PortW-1:0] data_turn_q;
+  logic [ BurstW-1:0] data_gap_q;
+  logic               data_rate_ok;
+
+  logic               pick_valid;
+  logic [BufferW-1:0] pick;
+  logic               retx_found;
+  logic [  PortW-1:0] retx_port;
+  logic               data_found;
+  logic [  PortW-1:0] data_port;
+
+  assign data_rate_ok = (data_gap_q <= BurstW'(1));
+
+  always_comb begin
+    retx_found = 1'b0;
+    retx_port  = '0;
+    data_found = 1'b0;
+    data_port  = '0;
+    for (int offset = Cfg.num_ports; offset >= 1; offset--) begin
+      int unsigned retx_candidate;
+      int unsigned data_candidate;
+      retx_candidate = int'(retx_turn_q) + offset;
+      data_candidate = int'(data_turn_q) + offset;
+      if (retx_candidate >= Cfg.num_ports) retx_candidate -= Cfg.num_ports;
+      if (data_candidate >= Cfg.num_ports) data_candidate -= Cfg.num_ports;
+      if (burst_valid[2*retx_candidate+1]) begin
+        retx_found = 1'b1;
+        retx_port  = PortW'(retx_candidate);
+      end
+      if (burst_valid[2*data_candidate] && data_rate_ok) begin
+        data_found = 1'b1;
+        data_port  = PortW'(data_candidate);
+      end
+    end
+
+    pick_valid = retx_found || data_found;
+    if (retx_found) pick = BufferW'({retx_port, 1'b1});
+    else pick = BufferW'({data_port, 1'b0});
+  end
+
+  // ========================================================================
+  // Read IDs
+  // ========================================================================
+
+  // The table covers every AXI ID so that a stray beat on an unused ID
+  // reads a defined entry. Only the first Ids are handed out.
+  logic [IdSlots-1:0] id_busy_q;
+  logic [BufferW-1:0] id_buffer_q   [IdSlots];
+  logic [ FrameW-1:0] id_frame_q    [IdSlots];
+  logic [ IndexW-1:0] id_index_q    [IdSlots];
+  logic [IdSlots-1:0] id_desc_q;
+  logic [ BurstW-1:0] id_left_q     [IdSlots];
+
+  logic               id_free_valid;
+  logic [ AxiIdW-1:0] id_free;
+
+  always_comb begin
+    id_free_valid = 1'b0;
+    id_free       = '0;
+    for (int id = Ids - 1; id >= 0; id--) begin
+      if (!id_busy_q[id]) begin
+        id_free_valid = 1'b1;
+        id_free       = AxiIdW'(id);
+      end
+    end
+  end
+
+  // ========================================================================
+  // Read address channel
+  // ========================================================================
+
+  logic                   ar_valid_q;
+  axi_addr_t              ar_q;
+  logic                   ar_data_q;
+  logic      [BurstW-1:0] ar_beats_q;
+  logic                   ar_load;
+  logic                   ar_fire;
+
+  assign ar_load = !ar_valid_q && pick_valid && id_free_valid;
+  assign ar_fire = ar_valid_q && ar_ready_i;
+
+  always_comb begin
+    burst_take = '0;
+    if (ar_load) burst_take[pick] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q  <= 1'b0;
+      retx_turn_q <= '0;
+      data_turn_q <= '0;
+      data_gap_q  <= '0;
+    end else begin
+      if (ar_fire) ar_valid_q <= 1'b0;
+      if (ar_load) begin
+        ar_valid_q <= 1'b1;
+        if (retx_found) retx_turn_q <= retx_port;
+        else data_turn_q <= data_port;
+      end
+
+      if (ar_fire && ar_data_q) data_gap_q <= ar_beats_q - 1'b1;
+      else if (data_gap_q != '0) data_gap_q <= data_gap_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      ar_q.id    <= id_free;
+      ar_q.addr  <= burst_addr[pick];
+      ar_q.len   <= AxiLenW'(burst_beats[pick] - 1'b1);
+      ar_data_q  <= !pick[0];
+      ar_beats_q <= burst_beats[pick];
+    end
+  end
+
+  assign ar_valid_o = ar_valid_q;
+  assign ar_o       = ar_q;
+
+  // ========================================================================
+  // Read data channel
+  // ========================================================================
+
+  // Read data is always accepted because every burst has its space reserved
+  // when it is issued. rready follows the internal reset directly so that it
+  // is high from the first cycle after reset.
+  assign r_ready_o  = rst_n;
+
+  // A beat belongs to a burst only if it arrives after the burst's AR
+  // handshake. The flag is sampled on arrival, so a stray beat that meets a
+  // newly loaded ID in the same cycle is still counted as stray.
+  logic [IdSlots-1:0] id_issued_q;
+  logic               r_issued_q;
+  logic               r_id_busy;
+  logic [BufferW-1:0] r_buffer;
+  logic               stray_q;
+
+  assign r_id_busy  = r_valid_q && r_issued_q;
+  assign r_buffer   = id_buffer_q[r_q.id];
+  assign beat_frame = id_frame_q[r_q.id];
+  assign beat_desc  = id_desc_q[r_q.id];
+  assign beat_index = id_index_q[r_q.id];
+  assign beat_error = (r_q.resp != AxiRespOkay);
+
+  always_comb begin
+    for (int buffer = 0; buffer < Buffers; buffer++) begin
+      beat_valid[buffer] = r_id_busy && (r_buffer == BufferW'(buffer));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q   <= 1'b0;
+      r_issued_q  <= 1'b0;
+      stray_q     <= 1'b0;
+      id_issued_q <= '0;
+    end else begin
+      r_valid_q  <= r_valid_i;
+      r_issued_q <= id_issued_q[r_i.id];
+      stray_q    <= r_valid_q && !r_issued_q;
+      if (r_valid_i && r_i.last) id_issued_q[r_i.id] <= 1'b0;
+      if (ar_fire) id_issued_q[ar_q.id] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_valid_i) r_q <= r_i;
+  end
+
+  // ID table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_busy_q <= '0;
+      id_desc_q <= '0;
+    end else begin
+      if (r_id_busy) begin
+        id_desc_q[r_q.id] <= 1'b0;
+        if (r_q.last) id_busy_q[r_q.id] <= 1'b0;
+      end
+      if (ar_load) begin
+        id_busy_q[id_free] <= 1'b1;
+        id_desc_q[id_free] <= burst_first[pick];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_id_busy) begin
+      if (!id_desc_q[r_q.id]) id_index_q[r_q.id] <= id_index_q[r_q.id] + 1'b1;
+      id_left_q[r_q.id] <= id_left_q[r_q.id] - 1'b1;
+    end
+    if (ar_load) begin
+      id_buffer_q[id_free] <= pick;
+      id_frame_q[id_free]  <= burst_frame[pick];
+      id_index_q[id_free]  <= burst_index[pick];
+      id_left_q[id_free]   <= burst_beats[pick];
+    end
+  end
+
+  // ========================================================================
+  // Events and counters
+  // ========================================================================
+
+  always_comb begin
+    desc_valid_o      = |buffer_desc_valid;
+    read_done_valid_o = |buffer_done_valid;
+    desc_o            = '0;
+    read_done_o       = '0;
+    for (int buffer = 0; buffer < Buffers; buffer++) begin
+      if (buffer_desc_valid[buffer]) desc_o = buffer_desc[buffer];
+      if (buffer_done_valid[buffer]) read_done_o = buffer_done[buffer];
+    end
+
+    count_o                   = '0;
+    count_o[CntStrayReadResp] = stray_q;
+    count_o[CntReadError]     = |buffer_read_error;
+  end
+
+  // ========================================================================
+  // Assertions
+  // ========================================================================
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
+
+  initial begin
+    assert (Ids <= 2 ** AxiIdW)
+    else $fatal(1, "jsn_dram_rd: %0d read IDs do not fit the ID width", Ids);
+  end
+
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+      ar_o
+  ))
+  else $error("jsn_dram_rd: AR changed before it was accepted");
+
+  a_ar_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid_o |-> ar_o.len < AxiLenW'(MaxBurstBeats))
+  else $error("jsn_dram_rd: burst of %0d beats", ar_o.len + 1);
+
+  a_ar_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_valid_o |-> (ar_o.addr[PageMsb:PageLsb] + {1'b0, ar_o.len[3:0]}) < 5'(BoundaryBeats))
+  else $error("jsn_dram_rd: burst at %h crosses a 1 KB boundary", ar_o.addr);
+
+  a_ar_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid_o |-> ar_o.addr[PageLsb-1:0] == '0)
+  else $error("jsn_dram_rd: burst at %h is not beat aligned", ar_o.addr);
+
+  a_id_free_on_load :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_load |-> !id_busy_q[id_free])
+  else $error("jsn_dram_rd: ID %0d reused while a burst is outstanding", id_free);
+
+  a_issued_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) r_id_busy |-> id_busy_q[r_q.id])
+  else $error("jsn_dram_rd: beat on ID %0d after its table entry was freed", r_q.id);
+
+  a_id_busy_on_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid_o |-> id_busy_q[ar_o.id])
+  else $error("jsn_dram_rd: AR on ID %0d with no table entry", ar_o.id);
+
+  a_rlast_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_id_busy |-> r_q.last == (id_left_q[r_q.id] == BurstW'(1)))
+  else $error("jsn_dram_rd: RLAST on ID %0d does not match the burst length", r_q.id);
+
+  a_rate_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_load && !pick[0] |-> data_gap_q <= BurstW'(1))
+  else $error("jsn_dram_rd: new-data burst ahead of the read rate");
+
+  a_one_event :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      buffer_desc_valid
+  ) && $onehot0(
+      buffer_done_valid
+  ) && $onehot0(
+      buffer_read_error
+  ))
+  else $error("jsn_dram_rd: two buffers reported an event in one cycle");
+
+  a_no_parity_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_req_valid_i |-> read_req_i.kind != KindParity)
+  else $error("jsn_dram_rd: read request for a parity frame");
+
+  a_port_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_req_valid_i |-> int'(read_req_i.port) < Cfg.num_ports)
+  else $error("jsn_dram_rd: read request for port %0d", read_req_i.port);
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

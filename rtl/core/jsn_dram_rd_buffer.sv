@@ -1,0 +1,662 @@
+// ==========================================================================
+// jsn_dram_rd_buffer.sv : egress buffer with burst planning and reorder
+// ==========================================================================
+
+module jsn_dram_rd_buffer
+  import jsn_pkg::*;
+#(
+    parameter jsn_cfg_t                Cfg           = JsnCfgDefault,
+    parameter int unsigned             Depth         = 128,
+    parameter int unsigned             Frames        = 3,
+    parameter int unsigned             FrameW        = 2,
+    parameter logic        [PortW-1:0] Port          = '0,
+    parameter type                     frame_req_t   = jsn_pkg::frame_req_t,
+    parameter type                     frame_desc_t  = jsn_pkg::frame_desc_t,
+    parameter type                     egress_beat_t = jsn_pkg::egress_beat_t,
+    parameter type                     desc_info_t   = jsn_pkg::desc_info_t,
+    parameter type                     read_done_t   = jsn_pkg::read_done_t,
+
+    localparam int unsigned AddrW        = $clog2(Depth),
+    localparam int unsigned CountW       = $clog2(Depth + 1),
+    localparam int unsigned IndexW       = $clog2(MaxPayload / BeatBytes + 1),
+    localparam int unsigned BurstW       = $clog2(MaxBurstBeats + 1),
+    localparam int unsigned OutstandingW = $clog2(Cfg.num_read_ids + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                    req_valid_i,
+    input frame_req_t              req_i,
+    input logic       [BurstW-1:0] req_first_beats_i,
+
+    output logic                burst_valid_o,
+    output logic [AxiAddrW-1:0] burst_addr_o,
+    output logic [  BurstW-1:0] burst_beats_o,
+    output logic [  FrameW-1:0] burst_frame_o,
+    output logic [  IndexW-1:0] burst_index_o,
+    output logic                burst_first_o,
+    input  logic                burst_take_i,
+
+    input logic                beat_valid_i,
+    // The ID table carries the widest frame index of all buffers
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [  FrameW-1:0] beat_frame_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                beat_desc_i,
+    input logic [  IndexW-1:0] beat_index_i,
+    input logic [AxiDataW-1:0] beat_data_i,
+    input logic                beat_error_i,
+    input logic                beat_last_i,
+
+    output logic       desc_valid_o,
+    output desc_info_t desc_o,
+    output logic       read_done_valid_o,
+    output read_done_t read_done_o,
+    output logic       read_error_o,
+
+    output logic         fd_valid_o,
+    input  logic         fd_ready_i,
+    output frame_desc_t  fd_o,
+    output logic         beat_valid_o,
+    input  logic         beat_ready_i,
+    output egress_beat_t beat_o
+);
+
+  localparam int unsigned BoundaryBeats = BurstBoundary / BeatBytes;
+  localparam int unsigned PageLsb = $clog2(BeatBytes);
+  localparam int unsigned PageMsb = $clog2(BurstBoundary) - 1;
+  localparam int unsigned EgressBytes = EgressDataW / 8;
+  localparam int unsigned EgressLsb = $clog2(EgressBytes);
+  localparam int unsigned EgressIndexW = $clog2(MaxPayload / EgressBytes + 1);
+  localparam int unsigned HalfW = EgressDataW;
+
+  localparam int unsigned PtrW = (Frames > 1) ? $clog2(Frames) : 1;
+  localparam logic [PtrW-1:0] LastFrame = PtrW'(Frames - 1);
+
+  function automatic logic [PtrW-1:0] next_frame(input logic [PtrW-1:0] frame);
+    return (frame == LastFrame) ? '0 : frame + 1'b1;
+  endfunction
+
+  // Byte enables of an egress beat holding the given number of bytes
+  function automatic logic [EgressKeepW-1:0] keep_for(input logic [EgressIndexW+5:0] bytes);
+    logic [EgressKeepW-1:0] keep;
+    for (int lane = 0; lane < EgressKeepW; lane++) begin
+      keep[lane] = (bytes > (EgressIndexW + 6)'(lane));
+    end
+    return keep;
+  endfunction
+
+  // ========================================================================
+  // Frame table
+  // ========================================================================
+
+  frame_req_t                    frame_req_q       [Frames];
+  logic       [      BurstW-1:0] first_beats_q     [Frames];
+  logic       [       TimeW-1:0] sample_time_q     [Frames];
+  logic       [        LenW-1:0] length_q          [Frames];
+  logic       [       CsumW-1:0] csum_q            [Frames];
+  logic       [       SlotW-1:0] packet_number_q   [Frames];
+  logic       [      IndexW-1:0] payload_beats_q   [Frames];
+  logic       [      IndexW-1:0] extent_q          [Frames];
+  logic       [       AddrW-1:0] base_q            [Frames];
+  logic       [OutstandingW-1:0] outstanding_q     [Frames];
+
+  logic       [      Frames-1:0] frame_valid_q;
+  logic       [      Frames-1:0] first_issued_q;
+  logic       [      Frames-1:0] desc_landed_q;
+  logic       [      Frames-1:0] aborted_q;
+  logic       [      Frames-1:0] issue_done_q;
+  logic       [      Frames-1:0] done_sent_q;
+  logic       [      Frames-1:0] fd_taken_q;
+
+  logic       [        PtrW-1:0] head_q;
+  logic       [        PtrW-1:0] tail_q;
+  logic       [        PtrW-1:0] issue_ptr_q;
+  logic       [        PtrW-1:0] fd_ptr_q;
+  logic       [          PtrW:0] frame_count_q;
+
+  // Buffer space
+  logic       [      CountW-1:0] reserved_q;
+  logic       [       AddrW-1:0] reserve_ptr_q;
+  logic       [    AxiAddrW-1:0] issue_addr_q;
+  logic       [       Depth-1:0] landed_q;
+
+  // ========================================================================
+  // Burst candidate
+  // ========================================================================
+
+  logic                          issue_open;
+  logic                          issue_ready;
+  logic       [      IndexW-1:0] issue_remaining;
+  logic       [      BurstW-1:0] issue_to_boundary;
+  logic       [      BurstW-1:0] issue_next_beats;
+  logic       [      BurstW-1:0] issue_reserve;
+  logic       [      CountW-1:0] free_beats;
+
+  assign free_beats = CountW'(Depth) - reserved_q;
+
+  always_comb begin
+    issue_open = frame_valid_q[issue_ptr_q] && !issue_done_q[issue_ptr_q]
+        && !aborted_q[issue_ptr_q];
+
+    issue_remaining = payload_beats_q[issue_ptr_q] - extent_q[issue_ptr_q];
+    issue_to_boundary = BurstW'(BoundaryBeats) - BurstW'(issue_addr_q[PageMsb:PageLsb]);
+    issue_next_beats = BurstW'(MaxBurstBeats);
+    if (issue_remaining < IndexW'(issue_next_beats)) issue_next_beats = BurstW'(issue_remaining);
+    if (issue_to_boundary < issue_next_beats) issue_next_beats = issue_to_boundary;
+
+    if (!first_issued_q[issue_ptr_q]) begin
+      burst_addr_o  = frame_req_q[issue_ptr_q].addr;
+      burst_beats_o = first_beats_q[issue_ptr_q];
+      issue_reserve = first_beats_q[issue_ptr_q] - 1'b1;
+      burst_index_o = '0;
+      burst_first_o = 1'b1;
+      issue_ready   = 1'b1;
+    end else begin
+      burst_addr_o  = issue_addr_q;
+      burst_beats_o = issue_next_beats;
+      issue_reserve = issue_next_beats;
+      burst_index_o = extent_q[issue_ptr_q];
+      burst_first_o = 1'b0;
+      issue_ready   = desc_landed_q[issue_ptr_q];
+    end
+
+    burst_frame_o = FrameW'(issue_ptr_q);
+    burst_valid_o = issue_open && issue_ready && (CountW'(issue_reserve) <= free_beats);
+  end
+
+  // ========================================================================
+  // Returned beats
+  // ========================================================================
+
+  logic        [  PtrW-1:0] beat_frame;
+  // Stream, flags and reserved bytes of the descriptor are not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  descriptor_t              descriptor;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     desc_bad;
+  logic                     desc_ok;
+  logic                     desc_fail;
+  logic        [IndexW-1:0] desc_beats;
+  logic        [IndexW-1:0] shrink;
+  logic                     payload_write;
+  logic                     payload_fail;
+  logic                     abort_now;
+  logic        [ AddrW-1:0] write_addr;
+
+  assign beat_frame = PtrW'(beat_frame_i);
+  assign descriptor = descriptor_t'(beat_data_i);
+  assign desc_bad   = (descriptor.length == '0) || (descriptor.length > 16'(MaxPayload));
+  assign desc_beats = IndexW'((32'(descriptor.length) + BeatBytes - 1) >> PageLsb);
+
+  always_comb begin
+    desc_ok = beat_valid_i && beat_desc_i && !aborted_q[beat_frame] && !beat_error_i && !desc_bad;
+    desc_fail = beat_valid_i && beat_desc_i && !aborted_q[beat_frame] && (beat_error_i || desc_bad);
+
+    shrink = '0;
+    if (desc_ok && (desc_beats < extent_q[beat_frame])) begin
+      shrink = extent_q[beat_frame] - desc_beats;
+    end
+
+    payload_write = beat_valid_i && !beat_desc_i && !beat_error_i && !aborted_q[beat_frame]
+        && (beat_index_i < payload_beats_q[beat_frame]);
+    payload_fail = beat_valid_i && !beat_desc_i && beat_error_i && !aborted_q[beat_frame];
+    abort_now = desc_fail || payload_fail;
+    write_addr = base_q[beat_frame] + AddrW'(beat_index_i);
+  end
+
+  // ========================================================================
+  // Beat reader
+  // ========================================================================
+
+  logic [       AddrW-1:0] read_ptr_q;
+  logic [      IndexW-1:0] read_words_q;
+  logic                    half_pending_q;
+  logic                    terminator_sent_q;
+  logic                    skipping_q;
+  logic                    finished_q;
+
+  logic                    out_valid_q;
+  logic                    out_half_q;
+  logic                    out_last_q;
+  logic                    out_aborted_q;
+  logic [ EgressKeepW-1:0] out_keep_q;
+
+  logic [    AxiDataW-1:0] ram_rd_data;
+
+  logic                    head_valid;
+  logic                    head_complete;
+  logic [EgressIndexW-1:0] head_last_beat;
+  logic                    out_advance;
+  logic                    out_last_fire;
+
+  logic                    read_word;
+  logic                    present_second;
+  logic                    present_terminator;
+  logic                    skip_rest;
+  logic [      CountW-1:0] skip_count;
+  logic [       Depth-1:0] skip_mask;
+  logic                    next_last;
+  logic [EgressIndexW-1:0] next_index;
+  logic [ EgressKeepW-1:0] next_keep;
+  logic [      CountW-1:0] free_count;
+  logic                    release_head;
+
+  logic [EgressIndexW+5:0] next_bytes;
+
+  assign head_valid = frame_valid_q[head_q];
+  assign head_complete = issue_done_q[head_q] && (outstanding_q[head_q] == '0);
+  assign out_advance = !out_valid_q || beat_ready_i;
+  assign out_last_fire = out_valid_q && beat_ready_i && out_last_q;
+
+  // Index of the final egress beat, from the payload length
+  assign head_last_beat = EgressIndexW'(((32'(length_q[head_q]) + EgressBytes - 1) >> EgressLsb)
+      - 1);
+
+  always_comb begin
+    read_word          = 1'b0;
+    present_second     = 1'b0;
+    present_terminator = 1'b0;
+    skip_rest          = 1'b0;
+
+    // Egress beat index of the next half
+    if (half_pending_q) next_index = EgressIndexW'({read_words_q, 1'b0} - 1'b1);
+    else next_index = EgressIndexW'({read_words_q, 1'b0});
+    next_last  = (next_index == head_last_beat);
+    next_bytes = (EgressIndexW + 6)'(length_q[head_q]) - (EgressIndexW + 6)'({next_index, 5'd0});
+    next_keep  = next_last ? keep_for(next_bytes) : '1;
+
+    if (head_valid && !finished_q && !out_last_fire) begin
+      if (skipping_q) begin
+        skip_rest = head_complete;
+      end else if (aborted_q[head_q]) begin
+        present_terminator = out_advance && !terminator_sent_q;
+      end else if (desc_landed_q[head_q] && out_advance && (!next_last || head_complete)) begin
+        // The final beat waits for every burst of the frame, so a late error can still abort it
+        if (half_pending_q) begin
+          present_second = 1'b1;
+        end else begin
+          read_word = (read_words_q < payload_beats_q[head_q]) && landed_q[read_ptr_q];
+        end
+      end
+    end
+
+    // An aborted frame gives back its unread space in one step once no
+    // burst of it is outstanding, and clears what had landed there
+    skip_count = CountW'(extent_q[head_q] - read_words_q);
+    for (int location = 0; location < Depth; location++) begin
+      skip_mask[location] = skip_rest
+          && ({1'b0, AddrW'(AddrW'(location) - read_ptr_q)} < skip_count);
+    end
+    free_count   = read_word ? CountW'(1) : (skip_rest ? skip_count : '0);
+    release_head = head_valid && finished_q && fd_taken_q[head_q] && done_sent_q[head_q];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_ptr_q        <= '0;
+      read_words_q      <= '0;
+      half_pending_q    <= 1'b0;
+      terminator_sent_q <= 1'b0;
+      skipping_q        <= 1'b0;
+      finished_q        <= 1'b0;
+      out_valid_q       <= 1'b0;
+      out_half_q        <= 1'b0;
+      out_last_q        <= 1'b0;
+      out_aborted_q     <= 1'b0;
+      out_keep_q        <= '0;
+    end else begin
+      if (out_advance) out_valid_q <= 1'b0;
+
+      if (read_word || present_second) begin
+        out_valid_q    <= 1'b1;
+        out_half_q     <= present_second;
+        out_last_q     <= next_last;
+        out_aborted_q  <= 1'b0;
+        out_keep_q     <= next_keep;
+        half_pending_q <= read_word && !next_last;
+      end
+
+      if (present_terminator) begin
+        out_valid_q       <= 1'b1;
+        out_last_q        <= 1'b1;
+        out_aborted_q     <= 1'b1;
+        out_keep_q        <= '0;
+        half_pending_q    <= 1'b0;
+        terminator_sent_q <= 1'b1;
+      end
+
+      if (read_word) begin
+        read_ptr_q   <= read_ptr_q + 1'b1;
+        read_words_q <= read_words_q + 1'b1;
+      end
+      if (skip_rest) begin
+        read_ptr_q <= read_ptr_q + AddrW'(skip_count);
+        skipping_q <= 1'b0;
+        finished_q <= 1'b1;
+      end
+
+      if (out_last_fire) begin
+        if (out_aborted_q) skipping_q <= 1'b1;
+        else finished_q <= 1'b1;
+      end
+
+      if (release_head) begin
+        read_words_q      <= '0;
+        half_pending_q    <= 1'b0;
+        terminator_sent_q <= 1'b0;
+        skipping_q        <= 1'b0;
+        finished_q        <= 1'b0;
+      end
+    end
+  end
+
+  assign beat_valid_o   = out_valid_q;
+  assign beat_o.data    = out_half_q ? ram_rd_data[2*HalfW-1:HalfW] : ram_rd_data[HalfW-1:0];
+  assign beat_o.keep    = out_keep_q;
+  assign beat_o.last    = out_last_q;
+  assign beat_o.aborted = out_aborted_q;
+
+  // ========================================================================
+  // Payload RAM
+  // ========================================================================
+
+  jsn_ram_1r1w #(
+      .WIDTH(AxiDataW),
+      .DEPTH(Depth)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (payload_write),
+      .wr_addr(write_addr),
+      .wr_mask('1),
+      .wr_data(beat_data_i),
+      .rd_en  (read_word),
+      .rd_addr(read_ptr_q),
+      .rd_data(ram_rd_data)
+  );
+
+  // ========================================================================
+  // Frame descriptor output
+  // ========================================================================
+
+  logic fd_fire;
+
+  assign fd_valid_o = frame_valid_q[fd_ptr_q] && !fd_taken_q[fd_ptr_q]
+      && (desc_landed_q[fd_ptr_q] || aborted_q[fd_ptr_q]);
+  assign fd_fire = fd_valid_o && fd_ready_i;
+
+  always_comb begin
+    fd_o               = '0;
+    fd_o.frame         = frame_req_q[fd_ptr_q];
+    fd_o.sample_time   = sample_time_q[fd_ptr_q];
+    fd_o.length        = length_q[fd_ptr_q];
+    fd_o.csum          = csum_q[fd_ptr_q];
+    fd_o.packet_number = packet_number_q[fd_ptr_q];
+  end
+
+  // ========================================================================
+  // Read done selection
+  // ========================================================================
+
+  logic [Frames-1:0] done_ready;
+  logic              done_pick_valid;
+  logic [  PtrW-1:0] done_pick;
+
+  always_comb begin
+    done_pick_valid = 1'b0;
+    done_pick       = '0;
+    for (int frame = Frames - 1; frame >= 0; frame--) begin
+      done_ready[frame] = frame_valid_q[frame] && issue_done_q[frame]
+          && (outstanding_q[frame] == '0) && !done_sent_q[frame];
+      if (done_ready[frame]) begin
+        done_pick_valid = 1'b1;
+        done_pick       = PtrW'(frame);
+      end
+    end
+  end
+
+  // ========================================================================
+  // Frame state
+  // ========================================================================
+
+  logic [Depth-1:0] landed_next;
+
+  always_comb begin
+    landed_next = landed_q & ~skip_mask;
+    if (payload_write) landed_next[write_addr] = 1'b1;
+    if (read_word) landed_next[read_ptr_q] = 1'b0;
+  end
+
+  logic issue_advance;
+  assign issue_advance = frame_valid_q[issue_ptr_q] && issue_done_q[issue_ptr_q];
+
+  // Control flags and counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_valid_q  <= '0;
+      first_issued_q <= '0;
+      desc_landed_q  <= '0;
+      aborted_q      <= '0;
+      issue_done_q   <= '0;
+      done_sent_q    <= '0;
+      fd_taken_q     <= '0;
+      head_q         <= '0;
+      tail_q         <= '0;
+      issue_ptr_q    <= '0;
+      fd_ptr_q       <= '0;
+      frame_count_q  <= '0;
+      reserved_q     <= '0;
+      reserve_ptr_q  <= '0;
+      landed_q       <= '0;
+      for (int frame = 0; frame < Frames; frame++) begin
+        outstanding_q[frame] <= '0;
+      end
+    end else begin
+      // Release and allocation
+      if (release_head) begin
+        frame_valid_q[head_q] <= 1'b0;
+        head_q                <= next_frame(head_q);
+      end
+      if (req_valid_i) begin
+        frame_valid_q[tail_q]  <= 1'b1;
+        first_issued_q[tail_q] <= 1'b0;
+        desc_landed_q[tail_q]  <= 1'b0;
+        aborted_q[tail_q]      <= 1'b0;
+        issue_done_q[tail_q]   <= 1'b0;
+        done_sent_q[tail_q]    <= 1'b0;
+        fd_taken_q[tail_q]     <= 1'b0;
+        tail_q                 <= next_frame(tail_q);
+      end
+      case ({
+        req_valid_i, release_head
+      })
+        2'b10:   frame_count_q <= frame_count_q + 1'b1;
+        2'b01:   frame_count_q <= frame_count_q - 1'b1;
+        default: ;
+      endcase
+
+      // Issue
+      if (burst_take_i) begin
+        first_issued_q[issue_ptr_q] <= 1'b1;
+        if (!burst_first_o && (IndexW'(burst_beats_o) == issue_remaining)) begin
+          issue_done_q[issue_ptr_q] <= 1'b1;
+        end
+      end
+      if (issue_advance) issue_ptr_q <= next_frame(issue_ptr_q);
+
+      // Returned beats
+      if (desc_ok) begin
+        desc_landed_q[beat_frame] <= 1'b1;
+        if (desc_beats <= extent_q[beat_frame]) issue_done_q[beat_frame] <= 1'b1;
+      end
+      if (abort_now) begin
+        aborted_q[beat_frame]    <= 1'b1;
+        issue_done_q[beat_frame] <= 1'b1;
+      end
+
+      for (int frame = 0; frame < Frames; frame++) begin
+        case ({
+          burst_take_i && (issue_ptr_q == PtrW'(frame)),
+          beat_valid_i && beat_last_i && (beat_frame == PtrW'(frame))
+        })
+          2'b10:   outstanding_q[frame] <= outstanding_q[frame] + 1'b1;
+          2'b01:   outstanding_q[frame] <= outstanding_q[frame] - 1'b1;
+          default: ;
+        endcase
+      end
+
+      // Descriptor output and read done
+      if (fd_fire) begin
+        fd_taken_q[fd_ptr_q] <= 1'b1;
+        fd_ptr_q             <= next_frame(fd_ptr_q);
+      end
+      if (done_pick_valid) done_sent_q[done_pick] <= 1'b1;
+
+      // Space
+      reserved_q <= reserved_q + (burst_take_i ? CountW'(issue_reserve) : '0) - CountW'(shrink)
+          - free_count;
+      reserve_ptr_q <= reserve_ptr_q + (burst_take_i ? AddrW'(issue_reserve) : '0) - AddrW'(shrink);
+
+      landed_q <= landed_next;
+    end
+  end
+
+  // Frame contents, loaded without reset
+  always_ff @(posedge clk) begin
+    if (req_valid_i) begin
+      frame_req_q[tail_q]     <= req_i;
+      first_beats_q[tail_q]   <= req_first_beats_i;
+      sample_time_q[tail_q]   <= '0;
+      length_q[tail_q]        <= '0;
+      csum_q[tail_q]          <= '0;
+      packet_number_q[tail_q] <= '0;
+      payload_beats_q[tail_q] <= '0;
+      extent_q[tail_q]        <= '0;
+    end
+
+    if (burst_take_i) begin
+      issue_addr_q          <= burst_addr_o + (AxiAddrW'(burst_beats_o) << PageLsb);
+      extent_q[issue_ptr_q] <= extent_q[issue_ptr_q] + IndexW'(issue_reserve);
+      if (burst_first_o) base_q[issue_ptr_q] <= reserve_ptr_q;
+    end
+
+    if (desc_ok) begin
+      sample_time_q[beat_frame]   <= descriptor.sample_time;
+      length_q[beat_frame]        <= LenW'(descriptor.length);
+      csum_q[beat_frame]          <= descriptor.csum;
+      packet_number_q[beat_frame] <= descriptor.packet_number;
+      payload_beats_q[beat_frame] <= desc_beats;
+      if (desc_beats < extent_q[beat_frame]) extent_q[beat_frame] <= desc_beats;
+    end
+  end
+
+  // ========================================================================
+  // Events
+  // ========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_valid_o      <= 1'b0;
+      read_done_valid_o <= 1'b0;
+      read_error_o      <= 1'b0;
+    end else begin
+      desc_valid_o      <= desc_ok || desc_fail;
+      read_done_valid_o <= done_pick_valid;
+      read_error_o      <= abort_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_ok || desc_fail) begin
+      desc_o        <= '0;
+      desc_o.port   <= Port;
+      desc_o.kind   <= frame_req_q[beat_frame].kind;
+      desc_o.stream <= frame_req_q[beat_frame].stream;
+      desc_o.path   <= frame_req_q[beat_frame].path;
+      desc_o.length <= desc_ok ? LenW'(descriptor.length) : '0;
+    end
+    if (done_pick_valid) begin
+      read_done_o          <= '0;
+      read_done_o.read_tag <= frame_req_q[done_pick].read_tag;
+      read_done_o.error    <= aborted_q[done_pick];
+    end
+  end
+
+  // ========================================================================
+  // Assertions
+  // ========================================================================
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
+
+  initial begin
+    assert (Depth == 2 ** AddrW)
+    else $fatal(1, "jsn_dram_rd_buffer: depth %0d is not a power of two", Depth);
+    assert (Depth >= MaxBurstBeats)
+    else $fatal(1, "jsn_dram_rd_buffer: depth %0d holds no full burst", Depth);
+    assert (Frames <= 2 ** FrameW)
+    else $fatal(1, "jsn_dram_rd_buffer: %0d frames need more than %0d bits", Frames, FrameW);
+  end
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid_i |-> (frame_count_q < (PtrW + 1)'(Frames)))
+  else $error("jsn_dram_rd_buffer: read request with every frame entry in use");
+
+  a_reserved_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) reserved_q <= CountW'(Depth))
+  else $error("jsn_dram_rd_buffer: %0d beats reserved in a buffer of %0d", reserved_q, Depth);
+
+  a_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_take_i |-> burst_valid_o)
+  else $error("jsn_dram_rd_buffer: burst taken with no candidate");
+
+  a_beat_frame_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid_i |-> frame_valid_q[beat_frame] && first_issued_q[beat_frame])
+  else $error("jsn_dram_rd_buffer: beat for a frame with no burst issued");
+
+  a_outstanding_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid_i && beat_last_i |-> outstanding_q[beat_frame] != '0)
+  else $error("jsn_dram_rd_buffer: burst end with no burst outstanding");
+
+  a_write_free_location :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_write |-> !landed_q[write_addr])
+  else $error("jsn_dram_rd_buffer: beat lands on a location not yet read");
+
+  a_write_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      payload_write |-> beat_index_i < extent_q[beat_frame])
+  else $error("jsn_dram_rd_buffer: beat lands outside the reserved space");
+
+  a_shrink_issue_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) shrink != '0 |-> beat_frame == issue_ptr_q)
+  else $error("jsn_dram_rd_buffer: reservation returned by a frame that is not issuing");
+
+  a_read_landed :
+  assert property (@(posedge clk) disable iff (!rst_n) read_word |-> landed_q[read_ptr_q])
+  else $error("jsn_dram_rd_buffer: read of a location not landed");
+
+  a_fd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fd_valid_o && !fd_ready_i |=> fd_valid_o && $stable(
+      fd_o
+  ))
+  else $error("jsn_dram_rd_buffer: frame descriptor changed before it was taken");
+
+  a_beat_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(
+      beat_o
+  ))
+  else $error("jsn_dram_rd_buffer: egress beat changed before it was taken");
+
+  a_single_done :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(done_ready))
+  else $error("jsn_dram_rd_buffer: two frames completed in one cycle");
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
