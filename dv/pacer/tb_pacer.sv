@@ -1,0 +1,1352 @@
+// ==========================================================================
+// tb_pacer.sv : pacer and path rate unit testbench
+// ==========================================================================
+
+
+module tb_pacer;
+
+  import jsn_pkg::*;
+
+  parameter bit FULL = 1'b0;
+
+  localparam jsn_cfg_t Cfg = FULL ? JsnCfgFull : JsnCfgSmall;
+  localparam int NumStreams = Cfg.num_streams;
+  localparam int NumPaths = Cfg.num_paths;
+  localparam int NumPorts = Cfg.num_ports;
+
+  typedef int unsigned uint_t;
+  typedef longint unsigned ulong_t;
+
+  // ========================================================================
+  // Targets and stand-in timing
+  // ========================================================================
+
+  localparam longint MaxOffset = 260;
+  localparam real RateTolerance = 1.0e-4;
+  localparam longint RatePackets = 10000;
+
+  localparam longint PortBytes = 32;
+  localparam longint GrantLatencyMin = 2;
+  localparam longint GrantLatencyMax = 5;
+  localparam longint ReadLatency = 26;
+  localparam longint BurstCycles = 16;
+  localparam longint FramerLatency = 2;
+  localparam longint LeadReset = 240;
+
+  // A descriptor returning this soon after a RATE write may still see the
+  // old reciprocal (reciprocal unit of about 52 cycles plus the pipeline)
+  localparam longint RecipWindow = 96;
+
+  // ========================================================================
+  // Clock, reset and time
+  // ========================================================================
+
+  logic   clk;
+  logic   rst_n;
+  longint now_cycle;
+
+  initial begin
+    clk       = 1'b0;
+    rst_n     = 1'b0;
+    now_cycle = 0;
+  end
+
+  always #5 clk = ~clk;
+
+  // ========================================================================
+  // DUT
+  // ========================================================================
+
+  time_t                                    time_in;
+  logic                                     cfg_wr_valid;
+  cfg_write_t                               cfg_wr;
+  logic                                     sendable_valid;
+  sendable_note_t                           sendable;
+  logic                                     mode_commit_valid;
+  logic                                     mode_commit_ready;
+  mode_commit_t                             mode_commit;
+  logic                                     grant_req_valid;
+  logic                                     grant_req_ready;
+  grant_req_t                               grant_req;
+  logic                                     grant_rsp_valid;
+  grant_rsp_t                               grant_rsp;
+  logic                                     desc_valid;
+  desc_info_t                               desc;
+  logic           [NumPorts-1:0]            frame_start;
+  logic           [NumPorts-1:0]            retx_pending;
+  logic           [NumPorts-1:0]            retx_start;
+  logic                                     charge_valid;
+  path_debit_t                              charge;
+  logic                                     refund_valid;
+  path_debit_t                              refund;
+  logic                                     retx_charge_valid;
+  path_debit_t                              retx_charge;
+  logic           [NumPaths-1:0][PortW-1:0] path_port;
+  logic           [NumPaths-1:0][ LenW-1:0] path_tokens;
+  logic           [NumPaths-1:0][ LenW-1:0] retx_tokens;
+  count_pulse_t                             pacer_count;
+  count_pulse_t                             pathrate_count;
+
+  jsn_pacer #(
+      .Cfg(Cfg)
+  ) u_pacer (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .time_i             (time_in),
+      .cfg_wr_valid_i     (cfg_wr_valid),
+      .cfg_wr_i           (cfg_wr),
+      .sendable_valid_i   (sendable_valid),
+      .sendable_i         (sendable),
+      .mode_commit_valid_i(mode_commit_valid),
+      .mode_commit_ready_i(mode_commit_ready),
+      .mode_commit_i      (mode_commit),
+      .grant_req_valid_o  (grant_req_valid),
+      .grant_req_ready_i  (grant_req_ready),
+      .grant_req_o        (grant_req),
+      .grant_rsp_valid_i  (grant_rsp_valid),
+      .grant_rsp_i        (grant_rsp),
+      .desc_valid_i       (desc_valid),
+      .desc_i             (desc),
+      .frame_start_i      (frame_start),
+      .retx_pending_i     (retx_pending),
+      .retx_start_o       (retx_start),
+      .charge_valid_o     (charge_valid),
+      .charge_o           (charge),
+      .refund_valid_o     (refund_valid),
+      .refund_o           (refund),
+      .path_port_i        (path_port),
+      .path_tokens_i      (path_tokens),
+      .count_o            (pacer_count)
+  );
+
+  jsn_pathrate #(
+      .Cfg(Cfg)
+  ) u_pathrate (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .time_i             (time_in),
+      .cfg_wr_valid_i     (cfg_wr_valid),
+      .cfg_wr_i           (cfg_wr),
+      .charge_valid_i     (charge_valid),
+      .charge_i           (charge),
+      .refund_valid_i     (refund_valid),
+      .refund_i           (refund),
+      .retx_charge_valid_i(retx_charge_valid),
+      .retx_charge_i      (retx_charge),
+      .path_port_o        (path_port),
+      .path_tokens_o      (path_tokens),
+      .retx_tokens_o      (retx_tokens),
+      .count_o            (pathrate_count)
+  );
+
+  // ========================================================================
+  // Random numbers (xorshift, fixed seed)
+  // ========================================================================
+
+  int unsigned rng_state = 32'h1234_5678;
+
+  function automatic int unsigned rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  function automatic longint rnd_range(input longint low, input longint high);
+    return low + longint'(rnd()) % (high - low + 1);
+  endfunction
+
+  // ========================================================================
+  // Stream and path set-up of the test
+  // ========================================================================
+
+  int unsigned st_rate            [NumStreams];
+  int          st_segment         [NumStreams];
+  bit          st_ipv6            [NumStreams];
+  bit          st_vlan            [NumStreams];
+  int          st_path            [NumStreams];
+  bit          src_on             [NumStreams];
+  int          src_backlog        [NumStreams];
+  longint      src_min_len        [NumStreams];
+  longint      q_len              [NumStreams] [$];
+  bit          need               [NumStreams];
+  int          need_total;
+  int unsigned pa_rate            [  NumPaths];
+  int unsigned pa_depth           [  NumPaths];
+  int          pa_port            [  NumPaths];
+  longint      mac_stall_pct = 12;
+  int          trace_stream = -1;
+  int          lead_setting;
+  longint      lead = LeadReset;
+  string       test_name;
+
+  // Streams whose source is below its backlog, so commits skip a full scan
+  function automatic void update_need(input int stream);
+    bit value;
+    value = src_on[stream] && (q_len[stream].size() < src_backlog[stream]);
+    if (value && !need[stream]) need_total++;
+    if (!value && need[stream]) need_total--;
+    need[stream] = value;
+  endfunction
+
+  function automatic void set_source(input int stream, input bit on);
+    src_on[stream] = on;
+    update_need(stream);
+  endfunction
+
+  function automatic longint header_len(input int stream);
+    return 42 + 32 + (st_vlan[stream] ? 4 : 0) + (st_ipv6[stream] ? 20 : 0);
+  endfunction
+
+  function automatic longint max_frame(input int stream);
+    return longint'(st_segment[stream]) * 64 + header_len(stream);
+  endfunction
+
+  function automatic int port_of(input int stream);
+    return pa_port[st_path[stream]];
+  endfunction
+
+  // ========================================================================
+  // Reference: reciprocals and ideal times from the rate definition
+  // ========================================================================
+
+  longint unsigned ref_recip      [NumStreams];
+  longint unsigned ref_recip_prev [NumStreams];
+  bit              ref_prev_valid [NumStreams];
+  longint          ref_write_time [NumStreams];
+  bit              ref_rate_zero  [NumStreams];
+  longint unsigned ref_ideal      [NumStreams];
+  bit              ref_ideal_valid[NumStreams];
+  bit              ref_scheduled  [NumStreams];
+  longint unsigned ideal_q        [NumStreams] [$];
+  longint          desc_len_q     [NumStreams] [$];
+  longint          desc_time_q    [NumStreams] [$];
+
+  // Cycles per byte with 24 fraction bits: floor(2^48 / rate), at most 2^48 - 1
+  function automatic longint unsigned reciprocal(input int unsigned rate);
+    longint unsigned value;
+    value = (64'd1 << 48) / longint'(rate);
+    if (value > 64'hFFFF_FFFF_FFFF) value = 64'hFFFF_FFFF_FFFF;
+    return value;
+  endfunction
+
+  function automatic longint ideal_cycles(input longint unsigned ideal);
+    return longint'(ideal >> 24);
+  endfunction
+
+  // ========================================================================
+  // Measurements
+  // ========================================================================
+
+  longint departures;
+  longint misses;
+  longint offset_min;
+  longint offset_max;
+  longint errors;
+  longint dep_count                  [NumStreams];
+  longint seg_first                  [NumStreams];
+  longint seg_n                      [NumStreams];
+  real    seg_bytes                  [NumStreams];
+  real    rate_error                 [NumStreams];
+  bit     rate_done                  [NumStreams];
+  bit     check_offsets              [NumStreams];
+  longint rate_packets = RatePackets;
+  longint restarts;
+  longint keeps;
+  longint place_conflicts;
+  longint grant_empties;
+  longint last_dep                   [NumStreams];
+  int     granted_waiting            [  NumPorts];
+
+  // Path conformance: bytes granted against depth + rate x window
+  real    pa_bytes                   [  NumPaths];
+  real    pa_best                    [  NumPaths];
+  bit     pa_seen                    [  NumPaths];
+  real    pa_excess                  [  NumPaths];
+  real    pa_first_time              [  NumPaths];
+  real    pa_last_time               [  NumPaths];
+  real    pa_total                   [  NumPaths];
+
+  task automatic error(input string message);
+    errors++;
+    if (errors <= 20) $display("ERROR %0d: %s", now_cycle, message);
+  endtask
+
+  task automatic clear_measurements();
+    departures      = 0;
+    misses          = 0;
+    offset_min      = 0;
+    offset_max      = 0;
+    restarts        = 0;
+    keeps           = 0;
+    place_conflicts = 0;
+    grant_empties   = 0;
+    for (int s = 0; s < NumStreams; s++) begin
+      dep_count[s]     = 0;
+      last_dep[s]      = 0;
+      seg_n[s]         = 0;
+      seg_bytes[s]     = 0.0;
+      seg_first[s]     = 0;
+      rate_error[s]    = 0.0;
+      rate_done[s]     = 1'b0;
+      check_offsets[s] = 1'b1;
+    end
+    for (int p = 0; p < NumPaths; p++) begin
+      pa_bytes[p]      = 0.0;
+      pa_best[p]       = 0.0;
+      pa_seen[p]       = 1'b0;
+      pa_excess[p]     = -1.0e30;
+      pa_first_time[p] = 0.0;
+      pa_last_time[p]  = 0.0;
+      pa_total[p]      = 0.0;
+    end
+  endtask
+
+  // ========================================================================
+  // Stand-in queues
+  // ========================================================================
+
+  typedef struct {
+    int     stream;
+    int     port;
+    longint due;
+  } pend_rsp_t;
+
+  typedef struct {
+    int     stream;
+    int     port;
+    int     path;
+    longint payload;
+    longint header;
+    longint due;
+  } pend_desc_t;
+
+  typedef struct {
+    int     stream;
+    longint frame;
+    longint ready;
+  } frame_t;
+
+  typedef struct {
+    logic [ApbAddrW-1:0] addr;
+    logic [ApbDataW-1:0] data;
+  } cfg_entry_t;
+
+  typedef struct {
+    int stream;
+    bit drop;
+  } note_entry_t;
+
+  pend_rsp_t   rsp_q          [       $];
+  pend_desc_t  pdesc_q        [NumPorts] [$];
+  frame_t      frame_q        [NumPorts] [$];
+  longint      port_free      [NumPorts];
+  cfg_entry_t  cfg_q          [       $];
+  note_entry_t forced_q       [       $];
+  int          mode_q         [       $];
+  int          mode_wait;
+  longint      last_rsp_due;
+  int          commit_pointer;
+
+  task automatic clear_stand_ins();
+    rsp_q.delete();
+    cfg_q.delete();
+    forced_q.delete();
+    mode_q.delete();
+    for (int p = 0; p < NumPorts; p++) begin
+      pdesc_q[p].delete();
+      frame_q[p].delete();
+      port_free[p]       = 0;
+      granted_waiting[p] = 0;
+    end
+    for (int s = 0; s < NumStreams; s++) begin
+      q_len[s].delete();
+      ideal_q[s].delete();
+      desc_len_q[s].delete();
+      desc_time_q[s].delete();
+      ref_ideal_valid[s] = 1'b0;
+      ref_scheduled[s]   = 1'b0;
+      ref_rate_zero[s]   = 1'b1;
+      ref_prev_valid[s]  = 1'b0;
+      ref_recip[s]       = 0;
+      ref_recip_prev[s]  = 0;
+      ref_write_time[s]  = 0;
+      src_on[s]          = 1'b0;
+      need[s]            = 1'b0;
+    end
+    need_total     = 0;
+    mode_wait      = 0;
+    last_rsp_due   = 0;
+    commit_pointer = 0;
+    lead           = LeadReset;
+  endtask
+
+  // ========================================================================
+  // Configuration helpers
+  // ========================================================================
+
+  function automatic logic [ApbAddrW-1:0] path_reg(input int path, input logic [6:0] offset);
+    return RegPathBase + ApbAddrW'(path * PathBlockBytes) + ApbAddrW'(offset);
+  endfunction
+
+  task automatic write_cfg(input logic [ApbAddrW-1:0] addr, input logic [ApbDataW-1:0] data);
+    cfg_entry_t entry;
+    entry.addr = addr;
+    entry.data = data;
+    cfg_q.push_back(entry);
+  endtask
+
+  task automatic setup_path(input int path, input int port, input real rate, input int depth);
+    pa_port[path]  = port;
+    pa_rate[path]  = uint_t'(rate * 16777216.0);
+    pa_depth[path] = depth;
+    write_cfg(path_reg(path, PathPort), 32'(port));
+    write_cfg(path_reg(path, PathRate), pa_rate[path]);
+    write_cfg(path_reg(path, PathDepth), 32'(depth));
+  endtask
+
+  task automatic setup_stream(input int stream, input int path, input int segment, input bit ipv6,
+                              input bit vlan);
+    st_path[stream]    = path;
+    st_segment[stream] = segment;
+    st_ipv6[stream]    = ipv6;
+    st_vlan[stream]    = vlan;
+    write_cfg(stream_reg(StreamW'(stream), StrSegment), 32'(segment));
+    mode_q.push_back(stream);
+  endtask
+
+  task automatic set_rate(input int stream, input real bytes_per_cycle);
+    st_rate[stream] = uint_t'(bytes_per_cycle * 16777216.0);
+    write_cfg(stream_reg(StreamW'(stream), StrRate), st_rate[stream]);
+  endtask
+
+  task automatic wait_cycles(input longint cycles);
+    repeat (int'(cycles)) @(posedge clk);
+  endtask
+
+  task automatic wait_config();
+    while (cfg_q.size() != 0 || mode_q.size() != 0 || mode_commit_valid) @(posedge clk);
+  endtask
+
+  // ========================================================================
+  // Reference checks on the scheduler's ideal times
+  // ========================================================================
+
+  wire        sched_valid = u_pacer.sched_valid;
+  wire [ 6:0] sched_stream = u_pacer.sched_stream;
+  wire [63:0] sched_ideal = u_pacer.sched_ideal;
+  wire [ 1:0] sched_kind = u_pacer.sched_kind;
+
+  task automatic on_sched(input longint t);
+    int              s;
+    longint unsigned expected;
+    longint unsigned other;
+    bit              ambiguous;
+    longint          length;
+    longint          desc_time;
+    s = int'(sched_stream);
+    unique case (sched_kind)
+      2'd0: begin
+        if (desc_len_q[s].size() == 0) begin
+          error($sformatf("stream %0d ideal update with no descriptor", s));
+          return;
+        end
+        length    = desc_len_q[s].pop_front();
+        desc_time = desc_time_q[s].pop_front();
+        expected  = ref_ideal[s] + ulong_t'(length) * ref_recip[s];
+        ambiguous = ref_prev_valid[s] && (desc_time - ref_write_time[s] < RecipWindow);
+        other     = ref_ideal[s] + ulong_t'(length) * ref_recip_prev[s];
+        if (sched_ideal == expected) begin
+          ref_ideal[s] = expected;
+        end else if (ambiguous && sched_ideal == other) begin
+          ref_ideal[s] = other;
+        end else begin
+          error($sformatf("stream %0d next ideal %0h, reference %0h", s, sched_ideal, expected));
+          ref_ideal[s] = sched_ideal;
+        end
+      end
+      2'd1: begin
+        keeps++;
+        if (!ref_ideal_valid[s]) begin
+          error($sformatf("stream %0d kept a schedule it never had", s));
+        end else if (sched_ideal != ref_ideal[s]) begin
+          error($sformatf("stream %0d kept ideal %0h, reference %0h", s, sched_ideal, ref_ideal[s]
+                ));
+        end else if (ideal_cycles(ref_ideal[s]) < t - 8) begin
+          error($sformatf(
+                "stream %0d kept a schedule %0d cycles late", s, t - ideal_cycles(ref_ideal[s])));
+        end
+        ref_ideal[s] = sched_ideal;
+      end
+      default: begin
+        longint t0;
+        longint frame_cycles;
+        longint gap;
+        longint buckets;
+        restarts++;
+        t0 = ideal_cycles(sched_ideal);
+        frame_cycles = (max_frame(s) + PortBytes - 1) / PortBytes;
+        gap = longint'((longint'(max_frame(s)) * ref_recip[s]) >> 24);
+        buckets = (max_frame(s) < 768) ? 1 : (max_frame(s) + 256) / 512;
+        if (ref_ideal_valid[s] && ideal_cycles(ref_ideal[s]) > t + 8) begin
+          error($sformatf(
+                "stream %0d restarted %0d cycles before its ideal time",
+                s,
+                ideal_cycles(
+                    ref_ideal[s]
+                ) - t
+                ));
+        end
+        if (t0 < t + lead - 160 || t0 > t + lead + 16 * (buckets + 2) + gap + 16) begin
+          error($sformatf(
+                "stream %0d placed at %0d, outside [%0d, %0d]",
+                s,
+                t0,
+                t + lead - 160,
+                t + lead + 16 * (buckets + 2) + gap + 16
+                ));
+        end
+        for (int o = 0; o < NumStreams; o++) begin
+          if (o != s && ref_scheduled[o] && port_of(o) == port_of(s)) begin
+            longint distance;
+            distance = ideal_cycles(ref_ideal[o]) - t0;
+            if (distance < 0) distance = -distance;
+            // The wheel resolves places to a bucket, and a stream's release
+            // can sit anywhere in its bucket, so two buckets are allowed
+            if (distance < frame_cycles - 32 && ideal_cycles(ref_ideal[o]) > t) begin
+              place_conflicts++;
+              if (trace_stream >= 0) begin
+                $display("trace %0d: stream %0d placed at %0d, %0d cycles from stream %0d", t, s,
+                         t0, distance, o);
+              end
+            end
+          end
+        end
+        ref_ideal[s] = sched_ideal;
+        seg_n[s]     = 0;
+      end
+    endcase
+    ref_ideal_valid[s] = 1'b1;
+    ref_scheduled[s]   = 1'b1;
+  endtask
+
+  // ========================================================================
+  // Departure checks
+  // ========================================================================
+
+  task automatic on_departure(input int port, input frame_t frame, input longint t);
+    int              s;
+    longint unsigned ideal;
+    longint          offset;
+    s = frame.stream;
+    departures++;
+    dep_count[s]++;
+    last_dep[s] = t;
+    granted_waiting[port]--;
+    if (ideal_q[s].size() == 0) begin
+      error($sformatf("stream %0d departed with no ideal slot", s));
+      return;
+    end
+    ideal  = ideal_q[s].pop_front();
+    offset = t - ideal_cycles(ideal);
+    if (check_offsets[s]) begin
+      if (offset < offset_min) offset_min = offset;
+      if (offset > offset_max) offset_max = offset;
+      if (offset > MaxOffset || offset < -MaxOffset) begin
+        misses++;
+        if (misses <= 5) begin
+          $display("miss %0d: stream %0d departed %0d cycles from its ideal slot", t, s, offset);
+        end
+      end
+    end
+
+    // Mean rate over rate_packets departures: bytes of the first n - 1
+    // frames over the time from the first to the last start
+    if (seg_n[s] == 0) begin
+      seg_first[s] = t;
+      seg_bytes[s] = 0.0;
+    end
+    seg_n[s]++;
+    if (seg_n[s] == rate_packets && !rate_done[s] && st_rate[s] != 0) begin
+      real measured;
+      real set;
+      measured      = seg_bytes[s] / real'(t - seg_first[s]);
+      set           = real'(st_rate[s]) / 16777216.0;
+      rate_error[s] = (measured - set) / set;
+      rate_done[s]  = 1'b1;
+    end
+    seg_bytes[s] += real'(frame.frame);
+  endtask
+
+  // Running check of bytes(i..j) <= depth + rate * (t_j - t_i) at grants
+  task automatic on_path_grant(input int path, input longint bytes, input longint t);
+    real rate;
+    real excess;
+    rate = real'(pa_rate[path]) / 16777216.0;
+    if (!pa_seen[path]) begin
+      pa_seen[path]       = 1'b1;
+      pa_first_time[path] = real'(t);
+      pa_best[path]       = rate * real'(t);
+    end else if (rate * real'(t) - pa_bytes[path] > pa_best[path]) begin
+      pa_best[path] = rate * real'(t) - pa_bytes[path];
+    end
+    pa_bytes[path] += real'(bytes);
+    pa_total[path] += real'(bytes);
+    pa_last_time[path] = real'(t);
+    excess = pa_bytes[path] - rate * real'(t) + pa_best[path] - real'(pa_depth[path]);
+    if (excess > pa_excess[path]) pa_excess[path] = excess;
+  endtask
+
+  // ========================================================================
+  // Stand-ins: buffer manager, read engine and framers
+  // ========================================================================
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_wr_valid      <= 1'b0;
+      sendable_valid    <= 1'b0;
+      mode_commit_valid <= 1'b0;
+      mode_commit_ready <= 1'b0;
+      grant_req_ready   <= 1'b0;
+      grant_rsp_valid   <= 1'b0;
+      desc_valid        <= 1'b0;
+      frame_start       <= '0;
+      retx_pending      <= '0;
+      retx_charge_valid <= 1'b0;
+    end else begin
+      longint t;
+      longint next;
+      t    = now_cycle;
+      next = t + 1;
+
+      // ------------------------------------------------------------------
+      // Outputs of the cycle just ended
+      // ------------------------------------------------------------------
+
+      if (grant_req_valid && grant_req_ready) begin
+        pend_rsp_t entry;
+        int        s;
+        s = int'(grant_req.stream);
+        if (grant_req.kind != KindData) error("grant request of a kind other than data");
+        if (int'(grant_req.port) != port_of(s)) begin
+          error($sformatf(
+                "stream %0d requested on port %0d, its path is on port %0d",
+                s,
+                grant_req.port,
+                port_of(
+                    s
+                )
+                ));
+        end
+        entry.stream = s;
+        entry.port   = int'(grant_req.port);
+        entry.due    = t + rnd_range(GrantLatencyMin, GrantLatencyMax);
+        if (entry.due <= last_rsp_due) entry.due = last_rsp_due + 1;
+        last_rsp_due = entry.due;
+        rsp_q.push_back(entry);
+      end
+
+      if (sched_valid) on_sched(t);
+
+      if (trace_stream >= 0) begin
+        if (u_pacer.release_valid && int'(u_pacer.release_stream) == trace_stream) begin
+          $display("trace %0d: stream %0d released, ideal %0d", t, trace_stream, ideal_cycles(
+                   ref_ideal[trace_stream]));
+        end
+        if (u_pacer.pick_valid && int'(u_pacer.pick_stream) == trace_stream) begin
+          $display("trace %0d: stream %0d picked", t, trace_stream);
+        end
+      end
+
+      // ------------------------------------------------------------------
+      // Inputs of the next cycle
+      // ------------------------------------------------------------------
+
+      grant_req_ready <= (rnd() % 10) != 0;
+      time_in.cycle   <= 32'(next);
+
+      // Grant responses in request order
+      grant_rsp_valid <= 1'b0;
+      if (rsp_q.size() != 0 && rsp_q[0].due <= next) begin
+        pend_rsp_t  entry;
+        grant_rsp_t response;
+        entry                          = rsp_q.pop_front();
+        response                       = '0;
+        response.frame.port            = PortW'(entry.port);
+        response.frame.kind            = KindData;
+        response.frame.stream          = StreamW'(entry.stream);
+        response.frame.path            = PathW'(st_path[entry.stream]);
+        response.frame.mode.ip_version = st_ipv6[entry.stream] ? IpV6 : IpV4;
+        response.frame.mode.vlan       = st_vlan[entry.stream];
+        response.frame.mode.path_a     = PathW'(st_path[entry.stream]);
+        if (q_len[entry.stream].size() != 0) begin
+          pend_desc_t pending;
+          response.status = GrantOk;
+          pending.stream  = entry.stream;
+          pending.port    = entry.port;
+          pending.path    = st_path[entry.stream];
+          pending.payload = q_len[entry.stream].pop_front();
+          pending.header  = header_len(entry.stream);
+          update_need(entry.stream);
+          pending.due = next + ReadLatency + rnd_range(0, BurstCycles);
+          if (pdesc_q[entry.port].size() != 0 && pending.due <= pdesc_q[entry.port][$].due) begin
+            pending.due = pdesc_q[entry.port][$].due + 1;
+          end
+          pdesc_q[entry.port].push_back(pending);
+          ideal_q[entry.stream].push_back(ref_ideal[entry.stream]);
+          ref_scheduled[entry.stream] = 1'b0;
+          granted_waiting[entry.port]++;
+          if (granted_waiting[entry.port] > 1) begin
+            error($sformatf("port %0d has two granted frames not started", entry.port));
+          end
+          on_path_grant(st_path[entry.stream], pending.payload + header_len(entry.stream), next);
+        end else begin
+          response.status = GrantEmpty;
+          grant_empties++;
+        end
+        grant_rsp_valid <= 1'b1;
+        grant_rsp       <= response;
+      end
+
+      // Descriptor info, one per cycle, port 0 first
+      desc_valid <= 1'b0;
+      begin
+        bit sent;
+        sent = 1'b0;
+        for (int p = 0; p < NumPorts; p++) begin
+          if (!sent && pdesc_q[p].size() != 0 && pdesc_q[p][0].due <= next) begin
+            pend_desc_t pending;
+            desc_info_t info;
+            frame_t     frame;
+            pending     = pdesc_q[p].pop_front();
+            info.port   = PortW'(pending.port);
+            info.kind   = KindData;
+            info.stream = StreamW'(pending.stream);
+            info.path   = PathW'(pending.path);
+            info.length = LenW'(pending.payload);
+            desc_valid <= 1'b1;
+            desc       <= info;
+            frame.stream = pending.stream;
+            frame.frame  = pending.payload + pending.header;
+            frame.ready  = next + FramerLatency;
+            frame_q[p].push_back(frame);
+            desc_len_q[pending.stream].push_back(frame.frame);
+            desc_time_q[pending.stream].push_back(next);
+            sent = 1'b1;
+          end
+        end
+      end
+
+      // Framers: a frame starts once its descriptor is in and the previous
+      // frame has left at 32 bytes per cycle, with random MAC stalls
+      for (int p = 0; p < NumPorts; p++) begin
+        frame_start[p] <= 1'b0;
+        if (frame_q[p].size() != 0 && frame_q[p][0].ready <= next && port_free[p] <= next) begin
+          frame_t frame;
+          frame = frame_q[p].pop_front();
+          frame_start[p] <= 1'b1;
+          if (trace_stream >= 0 && p == port_of(trace_stream)) begin
+            $display("trace %0d: port %0d starts stream %0d, %0d bytes", next, p, frame.stream,
+                     frame.frame);
+          end
+          port_free[p] = next + (frame.frame + PortBytes - 1) / PortBytes;
+          if (rnd_range(0, 99) < mac_stall_pct) port_free[p] += rnd_range(1, 4);
+          on_departure(p, frame, next);
+        end
+      end
+
+      // Sendable notes: forced notes first, then commits round robin
+      sendable_valid <= 1'b0;
+      if (forced_q.size() != 0) begin
+        note_entry_t note;
+        note = forced_q.pop_front();
+        if (note.drop) begin
+          if (q_len[note.stream].size() != 0) begin
+            void'(q_len[note.stream].pop_front());
+            update_need(note.stream);
+            sendable_valid   <= 1'b1;
+            sendable.stream  <= StreamW'(note.stream);
+            sendable.dropped <= 1'b1;
+          end
+        end else begin
+          q_len[note.stream].push_back(longint'(st_segment[note.stream]) * 64);
+          update_need(note.stream);
+          sendable_valid   <= 1'b1;
+          sendable.stream  <= StreamW'(note.stream);
+          sendable.dropped <= 1'b0;
+        end
+      end else if (need_total != 0) begin
+        for (int k = 0; k < NumStreams; k++) begin
+          int s;
+          s = (commit_pointer + k) % NumStreams;
+          if (need[s]) begin
+            longint length;
+            length = rnd_range(src_min_len[s], longint'(st_segment[s]) * 64);
+            q_len[s].push_back(length);
+            update_need(s);
+            sendable_valid   <= 1'b1;
+            sendable.stream  <= StreamW'(s);
+            sendable.dropped <= 1'b0;
+            commit_pointer = s + 1;
+            break;
+          end
+        end
+      end
+
+      // Configuration writes, one per cycle
+      cfg_wr_valid <= 1'b0;
+      if (cfg_q.size() != 0) begin
+        cfg_entry_t entry;
+        entry = cfg_q.pop_front();
+        cfg_wr_valid <= 1'b1;
+        cfg_wr.addr  <= entry.addr;
+        cfg_wr.data  <= entry.data;
+        apply_cfg_reference(entry, next);
+      end
+
+      // Mode commits with a random ready delay
+      if (mode_commit_valid && mode_commit_ready) begin
+        mode_commit_valid <= 1'b0;
+        mode_commit_ready <= 1'b0;
+        void'(mode_q.pop_front());
+      end else if (mode_commit_valid) begin
+        if (mode_wait == 0) mode_commit_ready <= 1'b1;
+        else mode_wait--;
+      end else if (mode_q.size() != 0) begin
+        mode_commit_t commit;
+        int           s;
+        s                      = mode_q[0];
+        commit                 = '0;
+        commit.stream          = StreamW'(s);
+        commit.mode.ip_version = st_ipv6[s] ? IpV6 : IpV4;
+        commit.mode.vlan       = st_vlan[s];
+        commit.mode.path_a     = PathW'(st_path[s]);
+        mode_commit_valid <= 1'b1;
+        mode_commit       <= commit;
+        mode_wait = int'(rnd_range(0, 2));
+      end
+
+      now_cycle = next;
+    end
+  end
+
+  // The reference sees a configuration write in the cycle the DUT does
+  task automatic apply_cfg_reference(input cfg_entry_t entry, input longint t);
+    if (entry.addr >= RegStreamBase && entry.addr < RegStreamBase + 20'h2000
+        && entry.addr[5:0] == StrRate) begin
+      int s;
+      s = int'(entry.addr[12:6]);
+      if (entry.data == 0) begin
+        ref_rate_zero[s] = 1'b1;
+      end else begin
+        ref_prev_valid[s] = !ref_rate_zero[s];
+        ref_recip_prev[s] = ref_recip[s];
+        ref_recip[s]      = reciprocal(entry.data);
+        ref_rate_zero[s]  = 1'b0;
+      end
+      ref_write_time[s] = t;
+    end
+    if (entry.addr == RegPacerLead) lead = longint'(entry.data[15:0]);
+  endtask
+
+  // ========================================================================
+  // Reset
+  // ========================================================================
+
+  task automatic apply_reset(input bit first_write, input cfg_entry_t write);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    clear_stand_ins();
+    time_in <= '0;
+    now_cycle = 0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    if (first_write) begin
+      cfg_wr_valid = 1'b1;
+      cfg_wr.addr  = write.addr;
+      cfg_wr.data  = write.data;
+      apply_cfg_reference(write, 0);
+    end
+  endtask
+
+  // ========================================================================
+  // Run control
+  // ========================================================================
+
+  task automatic run_until_rates(input int streams[$], input longint limit);
+    longint start;
+    bit     done;
+    start = now_cycle;
+    done  = 1'b0;
+    while (!done) begin
+      #(10 * 1000);
+      done = 1'b1;
+      foreach (streams[i]) if (!rate_done[streams[i]]) done = 1'b0;
+      if (now_cycle % 1_000_000 < 1000) $display("progress %0d", now_cycle);
+      if (now_cycle - start > limit) begin
+        error($sformatf(
+              "watchdog: %0d cycles without %0d packets on every stream", limit, rate_packets));
+        done = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic run_until_departures(input int stream, input longint count, input longint limit);
+    longint start;
+    start = now_cycle;
+    while (dep_count[stream] < count) begin
+      #(10 * 100);
+      if (now_cycle - start > limit) begin
+        error($sformatf(
+              "watchdog: stream %0d has %0d of %0d departures after %0d cycles",
+              stream,
+              dep_count[stream],
+              count,
+              limit
+              ));
+        break;
+      end
+    end
+  endtask
+
+  // ========================================================================
+  // Reports
+  // ========================================================================
+
+  task automatic report_rates(input int streams[$]);
+    real worst;
+    int  worst_stream;
+    worst        = 0.0;
+    worst_stream = -1;
+    foreach (streams[i]) begin
+      real magnitude;
+      magnitude = (rate_error[streams[i]] < 0.0) ? -rate_error[streams[i]] : rate_error[streams[i]];
+      if (!rate_done[streams[i]]) begin
+        error($sformatf("stream %0d has no mean rate over %0d packets", streams[i], rate_packets));
+      end else if (magnitude >= worst) begin
+        worst        = magnitude;
+        worst_stream = streams[i];
+      end
+    end
+    $display(
+        "figure %s: rate over %0d packets, worst |error| %.6f %% (stream %0d, 0.01 %% over %0d)",
+        test_name, rate_packets, worst * 100.0, worst_stream, RatePackets);
+    if (rate_packets < RatePackets) begin
+      $display("figure %s: fewer packets than the target's %0d, so the rate is not judged",
+               test_name, RatePackets);
+    end else if (worst > RateTolerance) begin
+      error($sformatf("mean rate error %.6f %% above the 0.01 %% target", worst * 100.0));
+    end
+  endtask
+
+  task automatic report_offsets();
+    $display("figure %s: %0d departures, offset from ideal slot %0d to %0d cycles, %0d beyond 260",
+             test_name, departures, offset_min, offset_max, misses);
+    if (misses != 0) error($sformatf("%0d departures beyond 260 cycles of their slot", misses));
+  endtask
+
+  task automatic finish_test();
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors", test_name, errors);
+    $finish;
+  endtask
+
+  // ========================================================================
+  // Tests
+  // ========================================================================
+
+  // Bytes per cycle that fill a port to the given load with these frames
+  function automatic real port_share(input longint frame, input real load);
+    real cycles;
+    cycles = real'((frame + PortBytes - 1) / PortBytes) + 0.025 * real'(mac_stall_pct);
+    return load * real'(frame) / cycles;
+  endfunction
+
+  task automatic start_streams(input int streams[$], input int backlog);
+    foreach (streams[i]) begin
+      src_backlog[streams[i]] = backlog;
+      src_min_len[streams[i]] = longint'(st_segment[streams[i]]) * 64;
+      set_source(streams[i], 1'b1);
+    end
+  endtask
+
+  task automatic test_one_stream();
+    int streams[$];
+    streams = '{0};
+    setup_path(0, 0, 32.0, 65536);
+    setup_stream(0, 0, 128, 1'b1, 1'b1);
+    wait_config();
+    start_streams(streams, 4);
+    wait_cycles(64);
+    set_rate(0, port_share(max_frame(0), 0.9));
+    run_until_rates(streams, 8_000_000);
+    report_offsets();
+    report_rates(streams);
+  endtask
+
+  // Four streams per port at equal rates near full load. Port 0 carries
+  // IPv6 with 802.1Q and port 1 IPv4, 4 KB payloads.
+  task automatic test_eight_streams();
+    int streams[$];
+    for (int p = 0; p < 4; p++) setup_path(p, p / 2, 32.0, 65536);
+    for (int s = 0; s < 8; s++) begin
+      setup_stream(s, s / 2, 64, s < 4, s < 4);
+      streams.push_back(s);
+    end
+    wait_config();
+    start_streams(streams, 4);
+    wait_cycles(64);
+    for (int s = 0; s < 8; s++) set_rate(s, port_share(max_frame(s), 0.9) / 4.0);
+    run_until_rates(streams, 12_000_000);
+    report_offsets();
+    report_rates(streams);
+  endtask
+
+  // Four streams per port at different rates and frame sizes, so their
+  // phases drift through each other
+  task automatic test_drift();
+    int  streams[$];
+    real weight [4];
+    int  segment[4];
+    weight  = '{0.31, 0.27, 0.23, 0.19};
+    segment = '{128, 96, 64, 48};
+    for (int p = 0; p < 4; p++) setup_path(p, p / 2, 32.0, 65536);
+    for (int s = 0; s < 8; s++) begin
+      setup_stream(s, s / 2, segment[s%4], s[0], s[1]);
+      streams.push_back(s);
+    end
+    wait_config();
+    start_streams(streams, 4);
+    wait_cycles(64);
+    for (int s = 0; s < 8; s++) begin
+      set_rate(s, weight[s%4] * port_share(max_frame(s), 0.9));
+    end
+    run_until_rates(streams, 12_000_000);
+    report_offsets();
+    report_rates(streams);
+  endtask
+
+  // 32 streams per port on eight paths, 2 KB payloads. Rates are spread
+  // by up to a fifth around the mean so phases drift.
+  task automatic test_many_streams(input longint packets, input real load, input real spread);
+    int  streams[$];
+    real share;
+    rate_packets = packets;
+    for (int p = 0; p < 8; p++) setup_path(p, p / 4, 32.0, 65536);
+    for (int s = 0; s < 64; s++) begin
+      setup_stream(s, s / 8, 32, 1'b1, 1'b1);
+      streams.push_back(s);
+    end
+    wait_config();
+    start_streams(streams, 3);
+    wait_cycles(64);
+    share = port_share(max_frame(0), load) / 32.0;
+    for (int s = 0; s < 64; s++) begin
+      real factor;
+      factor = 1.0 + spread * (real'(s % 8) - 3.5) / 3.5;
+      set_rate(s, share * factor);
+    end
+    run_until_rates(streams, 40_000_000);
+    report_offsets();
+    report_rates(streams);
+  endtask
+
+  // RATE written while the stream's frame is on the wire, for a slow and a
+  // fast stream
+  task automatic test_rate_change();
+    int     streams [$];
+    longint written;
+    streams = '{0, 4};
+    setup_path(0, 0, 32.0, 65536);
+    setup_path(2, 1, 32.0, 65536);
+    setup_stream(0, 0, 128, 1'b0, 1'b0);
+    setup_stream(4, 2, 128, 1'b1, 1'b0);
+    wait_config();
+    start_streams(streams, 4);
+    wait_cycles(64);
+    set_rate(0, 4.0);
+    set_rate(4, 24.0);
+    run_until_departures(0, 50, 400_000);
+
+    // Slow stream: write 100 cycles into one of its frames
+    while (!frame_start[0]) @(posedge clk);
+    wait_cycles(100);
+    written = now_cycle;
+    set_rate(0, 9.0);
+    for (int s = 0; s < 8; s++) seg_n[s] = 0;
+    $display("figure %s: stream 0 RATE 4 -> 9 bytes per cycle written at %0d, on the wire",
+             test_name, written);
+
+    // Fast stream: the next descriptor may return while the write is
+    // still in the reciprocal unit, and either value is then accepted
+    while (!frame_start[1]) @(posedge clk);
+    wait_cycles(30);
+    set_rate(4, 20.0);
+    run_until_departures(0, 50 + 1200, 2_000_000);
+    $display(
+        "figure %s: stream 0 over 1200 departures after the change %.6f bytes per cycle (set 9)",
+        test_name, seg_bytes[0] / real'(last_dep[0] - seg_first[0]));
+    run_until_departures(4, 1300, 2_000_000);
+
+    // Mode change in traffic: frame lengths follow the granted mode
+    setup_stream(0, 0, 128, 1'b1, 1'b1);
+    run_until_departures(0, 1400, 1_000_000);
+
+    // RATE 0 stops the stream at its next release, and a new rate starts it
+    begin
+      longint stopped;
+      set_rate(4, 0.0);
+      wait_cycles(2000);
+      stopped = dep_count[4];
+      wait_cycles(20_000);
+      if (dep_count[4] != stopped) begin
+        error($sformatf("stream 4 made %0d departures after RATE 0", dep_count[4] - stopped));
+      end
+      set_rate(4, 16.0);
+      run_until_departures(4, stopped + 200, 1_000_000);
+      $display("figure %s: stream 4 stopped by RATE 0 after %0d departures and restarted",
+               test_name, stopped);
+    end
+  endtask
+
+  // Idle and restart: stream 0 stops and restarts late (placement) and
+  // early (kept schedule), and loses its only packet to a drop-oldest
+  // while its grant is in flight
+  task automatic test_restart();
+    int streams[$];
+    streams = '{0, 1, 2, 3, 4};
+    setup_path(0, 0, 32.0, 65536);
+    setup_path(1, 0, 32.0, 65536);
+    setup_path(2, 1, 32.0, 65536);
+    for (int s = 0; s < 4; s++) setup_stream(s, s / 2, 64, 1'b0, 1'b1);
+    setup_stream(4, 2, 128, 1'b1, 1'b0);
+    wait_config();
+    start_streams(streams, 3);
+    wait_cycles(64);
+    for (int s = 0; s < 4; s++) set_rate(s, 5.0 + real'(s));
+
+    // Stream 4 has a gap of about four wheel turns
+    set_rate(4, 0.5);
+    run_until_departures(0, 200, 1_000_000);
+
+    // Long idle: the next ideal time passes, so the schedule restarts
+    set_source(0, 1'b0);
+    wait_cycles(30_000);
+    if (restarts != 5) error($sformatf("%0d starts before the idle, expected 5", restarts));
+    set_source(0, 1'b1);
+    run_until_departures(0, 400, 1_000_000);
+    if (restarts != 6) error($sformatf("%0d starts after a long idle, expected 6", restarts));
+
+    // Short idle: the next packet commits before the ideal time
+    set_source(0, 1'b0);
+    while (q_len[0].size() != 0) @(posedge clk);
+    while (u_pacer.state[0] != jsn_pacer_pkg::StIdle) @(posedge clk);
+    forced_q.push_back(note_entry_t'{stream: 0, drop: 1'b0});
+    set_source(0, 1'b1);
+    run_until_departures(0, 500, 1_000_000);
+    if (keeps == 0) error("a commit before the ideal time did not keep the schedule");
+
+    // Drop of the only packet while its grant is in flight
+    set_source(0, 1'b0);
+    while (q_len[0].size() != 0) @(posedge clk);
+    while (u_pacer.state[0] != jsn_pacer_pkg::StIdle) @(posedge clk);
+    forced_q.push_back(note_entry_t'{stream: 0, drop: 1'b0});
+    while (!(grant_req_valid && grant_req_ready && grant_req.stream == 0)) @(posedge clk);
+    forced_q.push_back(note_entry_t'{stream: 0, drop: 1'b1});
+    wait_cycles(2000);
+    if (grant_empties == 0) error("the drop did not race the grant");
+    set_source(0, 1'b1);
+    run_until_departures(0, 600, 1_000_000);
+
+    $display("figure %s: %0d placed starts, %0d kept, %0d empty grants, %0d close placements",
+             test_name, restarts, keeps, grant_empties, place_conflicts);
+    $display("figure %s: stream 4 with a gap of %0d cycles made %0d departures", test_name,
+             longint'((real'(max_frame(4)) / 0.5)), dep_count[4]);
+    if (dep_count[4] < 20) error("the stream beyond the wheel horizon stalled");
+    report_offsets();
+  endtask
+
+  // Path 0 carries more than its bucket allows. Path 1 on the same port is
+  // within its rate and keeps its pacing. Path 3 checks the retransmit
+  // share of its bucket.
+  task automatic test_bucket();
+    int streams[$];
+    real path_rate;
+    real measured;
+    real retx_expected;
+    int retx_before;
+    int main_before;
+    streams   = '{0, 1, 2};
+    path_rate = 12.0;
+    setup_path(0, 0, path_rate, 40000);
+    setup_path(1, 0, 32.0, 65536);
+    setup_path(3, 1, 8.0, 16000);
+    write_cfg(path_reg(3, PathRetxFrac), 32'h4000);
+    setup_stream(0, 0, 128, 1'b1, 1'b1);
+    setup_stream(1, 0, 64, 1'b0, 1'b0);
+    setup_stream(2, 1, 128, 1'b0, 1'b1);
+    wait_config();
+    check_offsets[0] = 1'b0;
+    check_offsets[1] = 1'b0;
+    start_streams(streams, 4);
+
+    // Let the bucket fill so the first burst meets the depth
+    wait_cycles(5000);
+    set_rate(0, 10.0);
+    set_rate(1, 10.0);
+    set_rate(2, 6.0);
+    run_until_departures(1, 500, 4_000_000);
+
+    // Pause path 0 until its bucket is full again, then burst
+    set_source(0, 1'b0);
+    set_source(1, 1'b0);
+    wait_cycles(8000);
+    set_source(0, 1'b1);
+    set_source(1, 1'b1);
+    run_until_departures(1, 1500, 4_000_000);
+    run_until_departures(2, 1500, 4_000_000);
+    measured = pa_total[0] / (pa_last_time[0] - pa_first_time[0]);
+    $display(
+        "figure %s: path 0 granted %.3f for a rate of %.3f, worst excess over the bound %.1f bytes",
+        test_name, measured, path_rate, pa_excess[0]);
+    if (pa_excess[0] > 0.0) error("path 0 exceeded its bucket");
+    if (pa_excess[0] < -9000.0) error("path 0 never came within a frame of its bucket bound");
+    if (measured < 0.9 * path_rate) error("path 0 used less than 90 % of its rate");
+    if (pa_excess[1] > 0.0) error("path 1 exceeded its bucket");
+
+    // Retransmit share: a quarter of 8 bytes per cycle, up to the depth
+    retx_expected = 2.0 * real'(now_cycle);
+    if (retx_expected > 16000.0) retx_expected = 16000.0;
+    if (int'(retx_tokens[3]) < 15000 || int'(retx_tokens[3]) > 16000) begin
+      error($sformatf("path 3 retransmit tokens %0d, expected %.0f", retx_tokens[3], retx_expected
+            ));
+    end
+    retx_before = int'(retx_tokens[3]);
+    main_before = int'(path_tokens[3]);
+    @(posedge clk);
+    retx_charge_valid <= 1'b1;
+    retx_charge.path  <= PathW'(3);
+    retx_charge.bytes <= LenW'(5000);
+    @(posedge clk);
+    retx_charge_valid <= 1'b0;
+    wait_cycles(8);
+    if (int'(retx_tokens[3]) > retx_before - 5000 + 40
+        || int'(retx_tokens[3]) < retx_before - 5000) begin
+      error($sformatf(
+            "path 3 retransmit tokens %0d after a 5000-byte charge from %0d",
+            retx_tokens[3],
+            retx_before
+            ));
+    end
+    if (int'(path_tokens[3]) > main_before - 5000 + 160) begin
+      error(
+          $sformatf(
+          "path 3 tokens %0d after a 5000-byte retransmission from %0d", path_tokens[3], main_before
+          ));
+    end
+    $display("figure %s: path 3 retransmit tokens %0d then %0d after a 5000-byte charge",
+             test_name, retx_before, retx_tokens[3]);
+    report_offsets();
+  endtask
+
+  // Reset in mid-traffic, then a RATE write in the first cycle after reset
+  task automatic test_reset();
+    int         streams[$];
+    cfg_entry_t write;
+    streams = '{0, 1, 4, 5};
+    setup_path(0, 0, 32.0, 65536);
+    setup_path(2, 1, 32.0, 65536);
+    foreach (streams[i]) setup_stream(streams[i], streams[i] < 4 ? 0 : 2, 128, 1'b1, 1'b1);
+    wait_config();
+    start_streams(streams, 4);
+    wait_cycles(64);
+    foreach (streams[i]) set_rate(streams[i], 7.0);
+    run_until_departures(0, 40, 1_000_000);
+    while (!frame_start[0]) @(posedge clk);
+    wait_cycles(rnd_range(1, 200));
+    $display("figure %s: reset at cycle %0d with grants and descriptors in flight", test_name,
+             now_cycle);
+
+    write.addr = stream_reg(StreamW'(0), StrRate);
+    write.data = 32'(uint_t'(11.5 * 16777216.0));
+    st_rate[0] = write.data;
+    apply_reset(1'b1, write);
+    clear_measurements();
+    @(posedge clk);
+    cfg_wr_valid <= 1'b0;
+
+    setup_path(0, 0, 32.0, 65536);
+    setup_path(2, 1, 32.0, 65536);
+    foreach (streams[i]) setup_stream(streams[i], streams[i] < 4 ? 0 : 2, 128, 1'b1, 1'b1);
+    wait_config();
+    start_streams(streams, 4);
+    for (int i = 1; i < streams.size(); i++) set_rate(streams[i], 7.0);
+    for (int s = 0; s < NumStreams; s++) rate_done[s] = 1'b0;
+    run_until_departures(0, 1000, 2_000_000);
+    $display("figure %s: stream 0 after reset at %.4f bytes per cycle (first-cycle write 11.5)",
+             test_name, seg_bytes[0] / real'(last_dep[0] - seg_first[0]));
+    if (seg_bytes[0] / real'(last_dep[0] - seg_first[0]) < 11.4
+        || seg_bytes[0] / real'(last_dep[0] - seg_first[0]) > 11.6) begin
+      error("the RATE write in the first cycle after reset did not take effect");
+    end
+    report_offsets();
+  endtask
+
+  // ========================================================================
+  // Main
+  // ========================================================================
+
+  initial begin
+    cfg_entry_t none;
+    none        = '{default: '0};
+    time_in     = '0;
+    retx_charge = '0;
+    cfg_wr      = '0;
+    sendable    = '0;
+    mode_commit = '0;
+    grant_rsp   = '0;
+    desc        = '0;
+    errors      = 0;
+    for (int s = 0; s < NumStreams; s++) begin
+      st_rate[s]    = 0;
+      st_segment[s] = 128;
+      st_ipv6[s]    = 1'b0;
+      st_vlan[s]    = 1'b0;
+      st_path[s]    = 0;
+      src_backlog[s] = 0;
+      src_min_len[s] = 64;
+    end
+    for (int p = 0; p < NumPaths; p++) begin
+      pa_rate[p]  = 0;
+      pa_depth[p] = 0;
+      pa_port[p]  = 0;
+    end
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "one_stream";
+    if (!$value$plusargs("TRACE=%d", trace_stream)) trace_stream = -1;
+    clear_measurements();
+    apply_reset(1'b0, none);
+
+    // A PACER_LEAD other than the reset value, for characterization
+    if ($value$plusargs("LEAD=%d", lead_setting)) begin
+      write_cfg(RegPacerLead, 32'(lead_setting));
+      wait_config();
+    end
+
+    unique case (test_name)
+      "one_stream":    test_one_stream();
+      "eight_streams": test_eight_streams();
+      "drift":         test_drift();
+      "many_streams":  test_many_streams(1500, 0.9, 0.0);
+      "many_long":     test_many_streams(10000, 0.9, 0.0);
+      "many_mixed":    test_many_streams(1500, 0.73, 0.2);
+      "rate_change":   test_rate_change();
+      "restart":       test_restart();
+      "bucket":        test_bucket();
+      "reset":         test_reset();
+      default:         error($sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,741 @@
+// ==========================================================================
+// jsn_pacer.sv : pacing scheduler with timing wheel and port choice
+// ==========================================================================
+
+module jsn_pacer
+  import jsn_pkg::*;
+  import jsn_pacer_pkg::*;
+#(
+    parameter jsn_cfg_t Cfg             = JsnCfgDefault,
+    parameter type      sendable_note_t = jsn_pkg::sendable_note_t,
+    parameter type      mode_commit_t   = jsn_pkg::mode_commit_t,
+    parameter type      grant_req_t     = jsn_pkg::grant_req_t,
+    parameter type      grant_rsp_t     = jsn_pkg::grant_rsp_t,
+    parameter type      desc_info_t     = jsn_pkg::desc_info_t,
+    parameter type      path_debit_t    = jsn_pkg::path_debit_t
+) (
+    input logic       clk,
+    input logic       rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the cycle counter paces
+    input time_t      time_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       cfg_wr_valid_i,
+    input cfg_write_t cfg_wr_i,
+
+    // Buffer manager
+    input  logic           sendable_valid_i,
+    input  sendable_note_t sendable_i,
+    input  logic           mode_commit_valid_i,
+    input  logic           mode_commit_ready_i,
+    input  mode_commit_t   mode_commit_i,
+    output logic           grant_req_valid_o,
+    input  logic           grant_req_ready_i,
+    output grant_req_t     grant_req_o,
+    input  logic           grant_rsp_valid_i,
+    input  grant_rsp_t     grant_rsp_i,
+
+    // Read engine and framers
+    input logic                           desc_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the bucket path is the one charged at the grant
+    input desc_info_t                     desc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [Cfg.num_ports-1:0] frame_start_i,
+
+    // Retransmit scheduler
+    input  logic [Cfg.num_ports-1:0] retx_pending_i,
+    output logic [Cfg.num_ports-1:0] retx_start_o,
+
+    // Path rate
+    output logic                                       charge_valid_o,
+    output path_debit_t                                charge_o,
+    output logic                                       refund_valid_o,
+    output path_debit_t                                refund_o,
+    input  logic        [Cfg.num_paths-1:0][PortW-1:0] path_port_i,
+    input  logic        [Cfg.num_paths-1:0][ LenW-1:0] path_tokens_i,
+
+    output count_pulse_t count_o
+);
+
+  localparam int unsigned NumStreams = Cfg.num_streams;
+  localparam int unsigned NumPaths = Cfg.num_paths;
+  localparam int unsigned NumPorts = Cfg.num_ports;
+  localparam int unsigned IndexW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
+  localparam int unsigned PathIdxW = (NumPaths > 1) ? $clog2(NumPaths) : 1;
+  localparam int unsigned EpochW = IdealIntW - 32;
+  localparam int unsigned AgeSpanW = 38;
+  localparam int unsigned DescDepth = 4;
+
+  localparam logic [LeadW-1:0] LeadReset = 16'd240;
+
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic [FrameW-1:0]  frame;
+  } desc_op_t;
+
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic [PortW-1:0]   port;
+    logic [PathW-1:0]   path;
+  } outstanding_t;
+
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic [PathW-1:0]   path;
+    logic [FrameW-1:0]  header;
+    logic [FrameW-1:0]  charge;
+  } flight_t;
+
+  // ========================================================================
+  // Time
+  // ========================================================================
+
+  logic [   EpochW-1:0] epoch;
+  logic                 cycle_high;
+  logic [IdealIntW-1:0] now;
+  logic                 age_tick;
+
+  // The 32-bit cycle counter is extended so that the slowest rate's
+  // inter-frame gap of about 2^37 cycles compares without wrapping.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch      <= '0;
+      cycle_high <= 1'b0;
+    end else begin
+      cycle_high <= time_i.cycle[31];
+      if (cycle_high && !time_i.cycle[31]) epoch <= epoch + 1'b1;
+    end
+  end
+
+  assign now      = {epoch, time_i.cycle};
+  assign age_tick = (now[AgeSpanW-1:0] == '0);
+
+  // ========================================================================
+  // Configuration
+  // ========================================================================
+
+  logic              stream_hit;
+  logic [IndexW-1:0] cfg_stream;
+  logic [       5:0] cfg_offset;
+  logic              rate_write;
+  logic [ LeadW-1:0] lead;
+
+  assign stream_hit = cfg_wr_valid_i
+                   && (cfg_wr_i.addr[ApbAddrW-1:13] == RegStreamBase[ApbAddrW-1:13])
+                   && (int'(cfg_wr_i.addr[12:6]) < int'(NumStreams));
+  assign cfg_stream = IndexW'(cfg_wr_i.addr[12:6]);
+  assign cfg_offset = cfg_wr_i.addr[5:0];
+  assign rate_write = stream_hit && (cfg_offset == StrRate);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead <= LeadReset;
+    end else if (cfg_wr_valid_i && cfg_wr_i.addr == RegPacerLead) begin
+      lead <= cfg_wr_i.data[LeadW-1:0];
+    end
+  end
+
+  // ========================================================================
+  // Per-stream state
+  // ========================================================================
+
+  stream_state_e                  state         [NumStreams];
+  logic          [    CountW-1:0] count         [NumStreams];
+  logic          [     PathW-1:0] path          [NumStreams];
+  logic                           ipv6          [NumStreams];
+  logic                           vlan          [NumStreams];
+  logic          [ SegUnitsW-1:0] segment       [NumStreams];
+  logic          [NumStreams-1:0] rate_zero;
+  logic          [NumStreams-1:0] idle;
+  logic          [NumStreams-1:0] has_packets;
+  logic          [           1:0] age           [NumStreams];
+  logic          [NumStreams-1:0] start_request;
+
+  function automatic logic [FrameW-1:0] stream_max_frame(input logic [IndexW-1:0] stream);
+    return max_frame_bytes(segment[stream], ipv6[stream], vlan[stream]);
+  endfunction
+
+  function automatic logic [PortW-1:0] stream_port(input logic [IndexW-1:0] stream);
+    return path_port_i[PathIdxW'(path[stream])];
+  endfunction
+
+  // Mode commits as the buffer manager takes them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        path[stream]    <= '0;
+        ipv6[stream]    <= 1'b0;
+        vlan[stream]    <= 1'b0;
+        segment[stream] <= SegUnitsW'(128);
+      end
+    end else begin
+      if (mode_commit_valid_i && mode_commit_ready_i) begin
+        path[IndexW'(mode_commit_i.stream)] <= mode_commit_i.mode.path_a;
+        ipv6[IndexW'(mode_commit_i.stream)] <= (mode_commit_i.mode.ip_version == IpV6);
+        vlan[IndexW'(mode_commit_i.stream)] <= mode_commit_i.mode.vlan;
+      end
+      if (stream_hit && cfg_offset == StrSegment) begin
+        segment[cfg_stream] <= cfg_wr_i.data[SegUnitsW-1:0];
+      end
+    end
+  end
+
+  // ========================================================================
+  // Sendable counts
+  // ========================================================================
+
+  outstanding_t              outstanding;
+  logic                      outstanding_valid;
+  logic                      note_valid;
+  logic         [IndexW-1:0] note_stream;
+  logic                      rsp_valid;
+  logic                      rsp_ok;
+  logic         [IndexW-1:0] rsp_stream;
+  logic                      rsp_same;
+  logic         [CountW-1:0] note_count;
+  logic         [CountW-1:0] rsp_count;
+
+  assign note_valid  = sendable_valid_i;
+  assign note_stream = IndexW'(sendable_i.stream);
+  assign rsp_valid   = grant_rsp_valid_i;
+  assign rsp_ok      = (grant_rsp_i.status == GrantOk);
+  assign rsp_stream  = IndexW'(outstanding.stream);
+  assign rsp_same    = note_valid && rsp_valid && (note_stream == rsp_stream);
+
+  // An empty grant means nothing was committed when the buffer manager
+  // looked, so the count restarts from any note in the same cycle.
+  always_comb begin
+    int signed value;
+    value = 0;
+    if (rsp_same && !rsp_ok) begin
+      note_count = sendable_i.dropped ? '0 : CountW'(1);
+    end else begin
+      value = int'(count[note_stream]) + (sendable_i.dropped ? -1 : 1)
+            - ((rsp_same && rsp_ok) ? 1 : 0);
+      note_count = (value < 0) ? '0 : CountW'(value);
+    end
+    rsp_count = (!rsp_ok || count[rsp_stream] == '0) ? '0 : count[rsp_stream] - 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned stream = 0; stream < NumStreams; stream++) count[stream] <= '0;
+      has_packets <= '0;
+    end else begin
+      if (note_valid) begin
+        count[note_stream]       <= note_count;
+        has_packets[note_stream] <= (note_count != '0);
+      end
+      if (rsp_valid && !rsp_same) begin
+        count[rsp_stream]       <= rsp_count;
+        has_packets[rsp_stream] <= (rsp_count != '0);
+      end
+    end
+  end
+
+  function automatic logic packets_after(input logic [IndexW-1:0] stream);
+    if (note_valid && stream == note_stream) return note_count != '0;
+    if (rsp_valid && stream == rsp_stream) return rsp_count != '0;
+    return has_packets[stream];
+  endfunction
+
+  // ========================================================================
+  // Reciprocal unit
+  // ========================================================================
+
+  logic               recip_valid;
+  logic               recip_ready;
+  logic [StreamW-1:0] recip_stream;
+  logic [ RecipW-1:0] recip_value;
+  logic               recip_zero;
+
+  jsn_pacer_recip #(
+      .Cfg(Cfg)
+  ) u_recip (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rate_wr_valid_i (rate_write),
+      .rate_wr_stream_i(StreamW'(cfg_stream)),
+      .rate_wr_value_i (cfg_wr_i.data),
+      .recip_valid_o   (recip_valid),
+      .recip_ready_i   (recip_ready),
+      .recip_stream_o  (recip_stream),
+      .recip_o         (recip_value),
+      .recip_zero_o    (recip_zero)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_zero <= '1;
+    end else if (recip_valid && recip_ready) begin
+      rate_zero[IndexW'(recip_stream)] <= recip_zero;
+    end
+  end
+
+  // ========================================================================
+  // Schedule starts
+  // ========================================================================
+
+  logic                    start_valid;
+  logic                    start_ready;
+  logic       [IndexW-1:0] start_index;
+  start_req_t              start_req;
+
+  assign start_request = idle & has_packets & ~rate_zero;
+
+  jsn_pacer_rr #(
+      .WIDTH(NumStreams)
+  ) u_start_pick (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .request_i(start_request),
+      .take_i   (start_ready),
+      .valid_o  (start_valid),
+      .index_o  (start_index)
+  );
+
+  assign start_req.stream    = StreamW'(start_index);
+  assign start_req.max_frame = stream_max_frame(start_index);
+  assign start_req.port      = stream_port(start_index);
+  assign start_req.fresh     = (age[start_index] < 2'd2);
+
+  // ========================================================================
+  // Departure updates
+  // ========================================================================
+
+  flight_t               flight         [NumPorts];
+  logic                  desc_data;
+  flight_t               desc_flight;
+  logic     [FrameW-1:0] desc_frame;
+  desc_op_t              desc_in;
+  desc_op_t              desc_out;
+  logic                  desc_out_valid;
+  logic                  desc_out_ready;
+  logic                  desc_in_ready;
+
+  assign desc_data      = desc_valid_i && (desc_i.kind == KindData);
+  assign desc_flight    = flight[desc_i.port];
+  assign desc_frame     = FrameW'(desc_i.length) + desc_flight.header;
+  assign desc_in.stream = desc_i.stream;
+  assign desc_in.frame  = desc_frame;
+
+  jsn_fifo #(
+      .T    (desc_op_t),
+      .DEPTH(DescDepth)
+  ) u_desc_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (desc_data),
+      .in_ready (desc_in_ready),
+      .in_data  (desc_in),
+      .out_valid(desc_out_valid),
+      .out_ready(desc_out_ready),
+      .out_data (desc_out),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
+      .level    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // The bucket was charged the maximum frame at the grant
+  assign refund_valid_o = desc_data && (desc_flight.charge > desc_frame);
+  assign refund_o.path  = desc_flight.path;
+  assign refund_o.bytes = desc_flight.charge - desc_frame;
+
+  // ========================================================================
+  // Ideal-time pipeline and phase search
+  // ========================================================================
+
+  logic                                            place_req_valid;
+  place_req_t                                      place_req;
+  logic                                            place_busy;
+  logic                                            place_done_valid;
+  logic                                            place_done_ready;
+  logic        [ StreamW-1:0]                      place_done_stream;
+  logic        [  IdealW-1:0]                      place_done_ideal;
+  logic                                            sched_valid;
+  logic        [ StreamW-1:0]                      sched_stream;
+  /* verilator lint_off UNUSEDSIGNAL */  // the wheel works in whole cycles
+  logic        [  IdealW-1:0]                      sched_ideal;
+  /* verilator lint_on UNUSEDSIGNAL */
+  sched_kind_e                                     sched_kind;
+  logic        [ BucketW-1:0]                      wheel_cur;
+  logic        [NumPorts-1:0][Cfg.wheel_slots-1:0] wheel_occupancy;
+
+  jsn_pacer_sched #(
+      .Cfg(Cfg)
+  ) u_sched (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .now_i              (now),
+      .desc_valid_i       (desc_out_valid),
+      .desc_ready_o       (desc_out_ready),
+      .desc_stream_i      (desc_out.stream),
+      .desc_frame_i       (desc_out.frame),
+      .start_valid_i      (start_valid),
+      .start_ready_o      (start_ready),
+      .start_i            (start_req),
+      .recip_valid_i      (recip_valid),
+      .recip_ready_o      (recip_ready),
+      .recip_stream_i     (recip_stream),
+      .recip_i            (recip_value),
+      .recip_zero_i       (recip_zero),
+      .place_req_valid_o  (place_req_valid),
+      .place_req_o        (place_req),
+      .place_busy_i       (place_busy),
+      .place_done_valid_i (place_done_valid),
+      .place_done_ready_o (place_done_ready),
+      .place_done_stream_i(place_done_stream),
+      .place_done_ideal_i (place_done_ideal),
+      .sched_valid_o      (sched_valid),
+      .sched_stream_o     (sched_stream),
+      .sched_ideal_o      (sched_ideal),
+      .sched_kind_o       (sched_kind)
+  );
+
+  jsn_pacer_place #(
+      .Cfg(Cfg)
+  ) u_place (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lead_i       (lead),
+      .cur_i        (wheel_cur),
+      .occupancy_i  (wheel_occupancy),
+      .req_valid_i  (place_req_valid),
+      .req_i        (place_req),
+      .busy_o       (place_busy),
+      .done_valid_o (place_done_valid),
+      .done_ready_i (place_done_ready),
+      .done_stream_o(place_done_stream),
+      .done_ideal_o (place_done_ideal)
+  );
+
+  // ========================================================================
+  // Wheel insert
+  // ========================================================================
+
+  logic          [ IndexW-1:0] sched_index;
+  logic                        sched_go;
+  logic          [BucketW-1:0] release_tag;
+  logic                        insert_valid;
+  wheel_insert_t               insert;
+
+  // A departure update with nothing left to send parks the stream instead
+  assign sched_index = IndexW'(sched_stream);
+  assign sched_go = (sched_kind != SchedDesc) || (packets_after(
+      sched_index
+  ) && !rate_zero[sched_index]);
+  assign release_tag = BucketW'((sched_ideal[IdealW-1:FracW] - IdealIntW'(lead)) >> BucketShift);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      insert_valid <= 1'b0;
+      insert       <= '0;
+    end else begin
+      insert_valid <= sched_valid && sched_go;
+      if (sched_valid && sched_go) begin
+        insert.stream <= sched_stream;
+        insert.tag    <= release_tag;
+        insert.key    <= sched_ideal[FracW+:KeyW];
+        insert.port   <= stream_port(sched_index);
+      end
+    end
+  end
+
+  // ========================================================================
+  // Wheel and ready lists
+  // ========================================================================
+
+  logic                             release_valid;
+  logic [ StreamW-1:0]              release_stream;
+  logic [    KeyW-1:0]              release_key;
+  logic [  IndexW-1:0]              release_index;
+  logic                             push_valid;
+  logic [NumPaths-1:0]              head_valid;
+  logic [NumPaths-1:0][StreamW-1:0] head_stream;
+  logic [NumPaths-1:0][   KeyW-1:0] head_key;
+  logic [NumPaths-1:0][ FrameW-1:0] head_frame;
+
+  jsn_pacer_wheel #(
+      .Cfg(Cfg)
+  ) u_wheel (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .now_bucket_i    (now[IdealIntW-1:BucketShift]),
+      .insert_valid_i  (insert_valid),
+      .insert_i        (insert),
+      .release_valid_o (release_valid),
+      .release_stream_o(release_stream),
+      .release_key_o   (release_key),
+      .cur_o           (wheel_cur),
+      .occupancy_o     (wheel_occupancy)
+  );
+
+  // A stream whose rate went to zero leaves at its release
+  assign release_index = IndexW'(release_stream);
+  assign push_valid    = release_valid && !rate_zero[release_index];
+
+  logic               pick_valid;
+  logic [  PortW-1:0] pick_port;
+  logic [  PathW-1:0] pick_path;
+  logic [StreamW-1:0] pick_stream;
+
+  jsn_pacer_ready #(
+      .Cfg(Cfg)
+  ) u_ready (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid_i (push_valid),
+      .push_stream_i(release_stream),
+      .push_path_i  (path[release_index]),
+      .push_key_i   (release_key),
+      .push_frame_i (stream_max_frame(release_index)),
+      .pop_valid_i  (pick_valid),
+      .pop_path_i   (pick_path),
+      .head_valid_o (head_valid),
+      .head_stream_o(head_stream),
+      .head_key_o   (head_key),
+      .head_frame_o (head_frame)
+  );
+
+  // ========================================================================
+  // Port choice
+  // ========================================================================
+
+  logic         [NumPorts-1:0] grant_empty;
+  logic                        grant_space;
+  logic                        req_in_ready;
+  logic                        outstanding_in_ready;
+  grant_req_t                  req_in;
+  outstanding_t                outstanding_in;
+
+  jsn_pacer_port #(
+      .Cfg(Cfg)
+  ) u_port (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .now_key_i     (now[KeyW-1:0]),
+      .head_valid_i  (head_valid),
+      .head_stream_i (head_stream),
+      .head_key_i    (head_key),
+      .head_frame_i  (head_frame),
+      .path_port_i   (path_port_i),
+      .path_tokens_i (path_tokens_i),
+      .frame_start_i (frame_start_i),
+      .grant_empty_i (grant_empty),
+      .grant_space_i (grant_space),
+      .retx_pending_i(retx_pending_i),
+      .retx_start_o  (retx_start_o),
+      .pick_valid_o  (pick_valid),
+      .pick_port_o   (pick_port),
+      .pick_path_o   (pick_path),
+      .pick_stream_o (pick_stream)
+  );
+
+  // ========================================================================
+  // Grants
+  // ========================================================================
+
+  assign grant_space = req_in_ready && outstanding_in_ready;
+
+  always_comb begin
+    req_in        = '0;
+    req_in.stream = pick_stream;
+    req_in.port   = pick_port;
+    req_in.kind   = KindData;
+  end
+
+  assign outstanding_in.stream = pick_stream;
+  assign outstanding_in.port   = pick_port;
+  assign outstanding_in.path   = pick_path;
+
+  jsn_fifo #(
+      .T           (grant_req_t),
+      .DEPTH       (NumPorts),
+      .FALL_THROUGH(1'b0)
+  ) u_req_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pick_valid),
+      .in_ready (req_in_ready),
+      .in_data  (req_in),
+      .out_valid(grant_req_valid_o),
+      .out_ready(grant_req_ready_i),
+      .out_data (grant_req_o),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
+      .level    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  jsn_fifo #(
+      .T    (outstanding_t),
+      .DEPTH(NumPorts)
+  ) u_outstanding_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pick_valid),
+      .in_ready (outstanding_in_ready),
+      .in_data  (outstanding_in),
+      .out_valid(outstanding_valid),
+      .out_ready(grant_rsp_valid_i),
+      .out_data (outstanding),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
+      .level    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Charge the maximum frame of the granted mode, corrected at the
+  // descriptor
+  assign charge_valid_o = rsp_valid && rsp_ok;
+  assign charge_o.path = outstanding.path;
+  assign charge_o.bytes = max_frame_bytes(
+      segment[rsp_stream], grant_rsp_i.frame.mode.ip_version == IpV6, grant_rsp_i.frame.mode.vlan
+  );
+
+  always_comb begin
+    grant_empty = '0;
+    grant_empty[outstanding.port] = rsp_valid && !rsp_ok;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned port = 0; port < NumPorts; port++) flight[port] <= '0;
+    end else if (rsp_valid && rsp_ok) begin
+      flight[outstanding.port].stream <= outstanding.stream;
+      flight[outstanding.port].path <= outstanding.path;
+      flight[outstanding.port].header <= header_bytes(
+          grant_rsp_i.frame.mode.ip_version == IpV6, grant_rsp_i.frame.mode.vlan
+      );
+      flight[outstanding.port].charge <= charge_o.bytes;
+    end
+  end
+
+  // ========================================================================
+  // Stream state
+  // ========================================================================
+
+  // Every event below moves a stream out of one state only, and no stream
+  // is in two states, so the events of one cycle never meet on a stream.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+        state[stream] <= StIdle;
+        age[stream]   <= 2'd2;
+      end
+      idle <= '1;
+    end else begin
+      if (age_tick) begin
+        for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+          if (age[stream] != 2'd2) age[stream] <= age[stream] + 1'b1;
+        end
+      end
+
+      if (start_valid && start_ready) begin
+        state[start_index] <= StStart;
+        idle[start_index]  <= 1'b0;
+      end
+
+      if (sched_valid) begin
+        state[sched_index] <= sched_go ? StWheel : StIdle;
+        idle[sched_index]  <= !sched_go;
+        if (sched_kind != SchedKeep) age[sched_index] <= '0;
+      end
+
+      if (release_valid) begin
+        state[release_index] <= push_valid ? StReady : StIdle;
+        idle[release_index]  <= !push_valid;
+      end
+
+      if (pick_valid) state[IndexW'(pick_stream)] <= StFlight;
+
+      if (rsp_valid && !rsp_ok) begin
+        state[rsp_stream] <= StIdle;
+        idle[rsp_stream]  <= 1'b1;
+      end
+
+      if (desc_data) state[IndexW'(desc_i.stream)] <= StSched;
+    end
+  end
+
+  assign count_o = '0;
+
+  // ========================================================================
+  // Assertions
+  // ========================================================================
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
+  a_grant_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grant_req_valid_o && !grant_req_ready_i |=> grant_req_valid_o
+                   && $stable(
+      grant_req_o
+  ))
+  else $error("jsn_pacer: grant request changed before it was taken");
+
+  a_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_rsp_valid_i |-> outstanding_valid)
+  else $error("jsn_pacer: grant response with no request outstanding");
+
+  a_response_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grant_rsp_valid_i && rsp_ok |-> grant_rsp_i.frame.stream == outstanding.stream
+                   && grant_rsp_i.frame.port == outstanding.port)
+  else
+    $error(
+        "jsn_pacer: grant response for stream %0d, request was %0d",
+        grant_rsp_i.frame.stream,
+        outstanding.stream
+    );
+
+  a_desc_fifo_space :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_data |-> desc_in_ready)
+  else $error("jsn_pacer: descriptor queue overflow");
+
+  a_desc_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   desc_data |-> (state[IndexW'(desc_i.stream)] == StFlight)
+                   && (desc_flight.stream == desc_i.stream))
+  else $error("jsn_pacer: descriptor for stream %0d with no frame in flight", desc_i.stream);
+
+  a_note_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   note_valid && sendable_i.dropped && !(rsp_same && !rsp_ok)
+                   |-> count[note_stream] != '0)
+  else $error("jsn_pacer: drop note for stream %0d with no sendable packet", note_stream);
+
+  a_grant_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_valid && rsp_ok |-> count[rsp_stream] != '0 || rsp_same)
+  else $error("jsn_pacer: granted stream %0d had no sendable packet", rsp_stream);
+
+  a_count_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   note_valid && !sendable_i.dropped |-> count[note_stream] != '1)
+  else $error("jsn_pacer: sendable count of stream %0d overflows", note_stream);
+
+  a_start_from_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sched_valid && sched_kind != SchedDesc |-> state[sched_index] == StStart)
+  else $error("jsn_pacer: start result for stream %0d not starting", sched_index);
+
+  a_release_from_wheel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   release_valid |-> state[release_index] == StWheel)
+  else $error("jsn_pacer: release of stream %0d not on the wheel", release_index);
+
+  a_pick_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pick_valid |-> state[IndexW'(pick_stream)] == StReady)
+  else $error("jsn_pacer: pick of stream %0d not ready", pick_stream);
+
+  a_idle_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> state[start_index] == StIdle)
+  else $error("jsn_pacer: start of stream %0d that is not idle", start_index);
+
+  a_empty_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_valid && !rsp_ok |-> state[rsp_stream] == StFlight)
+  else $error("jsn_pacer: empty grant for stream %0d not in flight", rsp_stream);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

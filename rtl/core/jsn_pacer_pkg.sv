@@ -1,0 +1,87 @@
+// ==========================================================================
+// jsn_pacer_pkg.sv : pacer formats, states and internal records
+// ==========================================================================
+
+package jsn_pacer_pkg;
+
+  import jsn_pkg::*;
+
+  // ------------------------------------------------------------------------
+  // Number formats
+  // ------------------------------------------------------------------------
+
+  localparam int unsigned FracW = 24;
+  localparam int unsigned IdealIntW = 40;
+  localparam int unsigned IdealW = IdealIntW + FracW;
+  localparam int unsigned RecipW = 48;
+  localparam int unsigned FrameW = LenW;
+  localparam int unsigned ProductW = FrameW + RecipW;
+  localparam int unsigned CountW = 17;
+  localparam int unsigned LeadW = 16;
+  localparam int unsigned KeyW = 24;
+
+  // ------------------------------------------------------------------------
+  // Timing wheel
+  // ------------------------------------------------------------------------
+
+  localparam int unsigned BucketShift = 4;
+  localparam int unsigned BucketW = IdealIntW - BucketShift;
+  localparam int unsigned SpanW = 16;
+  localparam int unsigned FrameBucketW = 5;
+  localparam int unsigned MaxFrameCycles = 260;
+
+  // ------------------------------------------------------------------------
+  // States and records
+  // ------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    StIdle   = 3'd0,
+    StStart  = 3'd1,
+    StWheel  = 3'd2,
+    StReady  = 3'd3,
+    StFlight = 3'd4,
+    StSched  = 3'd5
+  } stream_state_e;
+
+  typedef enum logic [1:0] {
+    SchedDesc  = 2'd0,
+    SchedKeep  = 2'd1,
+    SchedPlace = 2'd2
+  } sched_kind_e;
+
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic [BucketW-1:0] tag;
+    logic [KeyW-1:0]    key;
+    logic [PortW-1:0]   port;
+  } wheel_insert_t;
+
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic [FrameW-1:0]  max_frame;
+    logic [PortW-1:0]   port;
+    logic               fresh;
+  } start_req_t;
+
+  typedef struct packed {
+    logic [StreamW-1:0]      stream;
+    logic [PortW-1:0]        port;
+    logic [FrameBucketW-1:0] frame_buckets;
+    logic [SpanW-1:0]        gap_buckets;
+  } place_req_t;
+
+  // Frame bytes of a mode: Ethernet to UDP plus the application header
+  function automatic logic [FrameW-1:0] header_bytes(input logic ipv6, input logic vlan);
+    logic [FrameW-1:0] bytes;
+    bytes = FrameW'(42 + AppHeaderBytes);
+    if (vlan) bytes = bytes + FrameW'(4);
+    if (ipv6) bytes = bytes + FrameW'(20);
+    return bytes;
+  endfunction
+
+  function automatic logic [FrameW-1:0] max_frame_bytes(input logic [SegUnitsW-1:0] segment,
+                                                        input logic ipv6, input logic vlan);
+    return FrameW'({segment, 6'b0}) + header_bytes(ipv6, vlan);
+  endfunction
+
+endpackage

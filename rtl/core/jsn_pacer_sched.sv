@@ -1,0 +1,298 @@
+// ==========================================================================
+// jsn_pacer_sched.sv : pacing table and ideal-time update pipeline
+// ==========================================================================
+
+module jsn_pacer_sched
+  import jsn_pkg::*;
+  import jsn_pacer_pkg::*;
+#(
+    parameter jsn_cfg_t Cfg = JsnCfgDefault
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [IdealIntW-1:0] now_i,
+
+    // Departure updates
+    input  logic               desc_valid_i,
+    output logic               desc_ready_o,
+    input  logic [StreamW-1:0] desc_stream_i,
+    input  logic [ FrameW-1:0] desc_frame_i,
+
+    // Schedule starts
+    input  logic       start_valid_i,
+    output logic       start_ready_o,
+    input  start_req_t start_i,
+
+    // Reciprocals
+    input  logic               recip_valid_i,
+    output logic               recip_ready_o,
+    input  logic [StreamW-1:0] recip_stream_i,
+    input  logic [ RecipW-1:0] recip_i,
+    input  logic               recip_zero_i,
+
+    // Placement search
+    output logic                     place_req_valid_o,
+    output place_req_t               place_req_o,
+    input  logic                     place_busy_i,
+    input  logic                     place_done_valid_i,
+    output logic                     place_done_ready_o,
+    input  logic       [StreamW-1:0] place_done_stream_i,
+    input  logic       [ IdealW-1:0] place_done_ideal_i,
+
+    // New ideal times
+    output logic                      sched_valid_o,
+    output logic        [StreamW-1:0] sched_stream_o,
+    output logic        [ IdealW-1:0] sched_ideal_o,
+    output sched_kind_e               sched_kind_o
+);
+
+  localparam int unsigned NumStreams = Cfg.num_streams;
+  localparam int unsigned IndexW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
+  localparam int unsigned TableW = IdealW + RecipW;
+
+  typedef enum logic [1:0] {
+    OpDesc,
+    OpStart,
+    OpRecip,
+    OpPlace
+  } op_e;
+
+  typedef struct packed {
+    logic               valid;
+    op_e                op;
+    logic [StreamW-1:0] stream;
+    logic [FrameW-1:0]  frame;
+    logic [PortW-1:0]   port;
+    logic               fresh;
+    logic [IdealW-1:0]  value;
+  } op_t;
+
+  op_t                         issue;
+  op_t                         stage1;
+  op_t                         stage2;
+  logic                        stall_desc;
+  logic                        stall_recip;
+  logic                        stall_place;
+  logic                        stall_start;
+  logic                        start_in_flight;
+  logic        [   TableW-1:0] table_rd_data;
+  logic        [   IdealW-1:0] table_ideal;
+  logic        [   RecipW-1:0] table_recip;
+  logic        [ ProductW-1:0] product;
+  logic        [   IdealW-1:0] stage2_ideal;
+  logic        [ ProductW-1:0] stage2_product;
+  logic        [   IdealW-1:0] next_ideal;
+  logic signed [IdealIntW-1:0] ahead;
+  logic                        keep;
+  logic                        table_wr_en;
+  logic        [   TableW-1:0] table_wr_mask;
+  logic        [   TableW-1:0] table_wr_data;
+
+  // ========================================================================
+  // Issue
+  // ========================================================================
+
+  // An operation waits while another one on its stream is in flight, so the
+  // table is never read before the previous write of the stream lands.
+  function automatic logic busy_stream(input logic [StreamW-1:0] stream, input logic first_valid,
+                                       input logic [StreamW-1:0] first_stream,
+                                       input logic second_valid,
+                                       input logic [StreamW-1:0] second_stream);
+    return (first_valid && first_stream == stream) || (second_valid && second_stream == stream);
+  endfunction
+
+  assign start_in_flight = (stage1.valid && stage1.op == OpStart)
+                        || (stage2.valid && stage2.op == OpStart);
+
+  assign stall_desc = busy_stream(
+      desc_stream_i, stage1.valid, stage1.stream, stage2.valid, stage2.stream
+  );
+  assign stall_recip = busy_stream(
+      recip_stream_i, stage1.valid, stage1.stream, stage2.valid, stage2.stream
+  );
+  assign stall_place = busy_stream(
+      place_done_stream_i, stage1.valid, stage1.stream, stage2.valid, stage2.stream
+  );
+  assign stall_start = busy_stream(
+      start_i.stream, stage1.valid, stage1.stream, stage2.valid, stage2.stream
+  ) || start_in_flight || place_busy_i;
+
+  always_comb begin
+    issue              = '0;
+    desc_ready_o       = 1'b0;
+    recip_ready_o      = 1'b0;
+    place_done_ready_o = 1'b0;
+    start_ready_o      = 1'b0;
+
+    if (desc_valid_i && !stall_desc) begin
+      desc_ready_o = 1'b1;
+      issue.valid  = 1'b1;
+      issue.op     = OpDesc;
+      issue.stream = desc_stream_i;
+      issue.frame  = desc_frame_i;
+    end else if (recip_valid_i && !stall_recip) begin
+      recip_ready_o = 1'b1;
+      issue.valid   = !recip_zero_i;
+      issue.op      = OpRecip;
+      issue.stream  = recip_stream_i;
+      issue.value   = IdealW'(recip_i);
+    end else if (place_done_valid_i && !stall_place) begin
+      place_done_ready_o = 1'b1;
+      issue.valid        = 1'b1;
+      issue.op           = OpPlace;
+      issue.stream       = place_done_stream_i;
+      issue.value        = place_done_ideal_i;
+    end else if (start_valid_i && !stall_start) begin
+      start_ready_o = 1'b1;
+      issue.valid   = 1'b1;
+      issue.op      = OpStart;
+      issue.stream  = start_i.stream;
+      issue.frame   = start_i.max_frame;
+      issue.port    = start_i.port;
+      issue.fresh   = start_i.fresh;
+    end
+  end
+
+  // ========================================================================
+  // Pacing table: ideal time and reciprocal per stream
+  // ========================================================================
+
+  jsn_ram_1r1w #(
+      .WIDTH(TableW),
+      .DEPTH(NumStreams)
+  ) u_table (
+      .clk    (clk),
+      .wr_en  (table_wr_en),
+      .wr_addr(IndexW'(stage2.stream)),
+      .wr_mask(table_wr_mask),
+      .wr_data(table_wr_data),
+      .rd_en  (issue.valid && (issue.op == OpDesc || issue.op == OpStart)),
+      .rd_addr(IndexW'(issue.stream)),
+      .rd_data(table_rd_data)
+  );
+
+  assign table_ideal = table_rd_data[TableW-1:RecipW];
+  assign table_recip = table_rd_data[RecipW-1:0];
+
+  // ========================================================================
+  // Stage 1: frame length times cycles per byte
+  // ========================================================================
+
+  assign product = ProductW'(stage1.frame) * ProductW'(table_recip);
+
+  // Operation fields load only with a valid operation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage1 <= '0;
+      stage2 <= '0;
+    end else begin
+      stage1.valid <= issue.valid;
+      stage2.valid <= stage1.valid;
+      if (issue.valid) stage1 <= issue;
+      if (stage1.valid) stage2 <= stage1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage1.valid) begin
+      stage2_ideal   <= table_ideal;
+      stage2_product <= product;
+    end
+  end
+
+  // ========================================================================
+  // Stage 2: next ideal time, late check and table write
+  // ========================================================================
+
+  assign next_ideal = stage2_ideal + IdealW'(stage2_product);
+  assign ahead      = stage2_ideal[IdealW-1:FracW] - now_i;
+  assign keep       = stage2.fresh && !ahead[IdealIntW-1];
+
+  always_comb begin
+    table_wr_en   = 1'b0;
+    table_wr_mask = '0;
+    table_wr_data = '0;
+    if (stage2.valid) begin
+      unique case (stage2.op)
+        OpDesc: begin
+          table_wr_en   = 1'b1;
+          table_wr_mask = {{IdealW{1'b1}}, {RecipW{1'b0}}};
+          table_wr_data = {next_ideal, {RecipW{1'b0}}};
+        end
+        OpPlace: begin
+          table_wr_en   = 1'b1;
+          table_wr_mask = {{IdealW{1'b1}}, {RecipW{1'b0}}};
+          table_wr_data = {stage2.value, {RecipW{1'b0}}};
+        end
+        OpRecip: begin
+          table_wr_en   = 1'b1;
+          table_wr_mask = {{IdealW{1'b0}}, {RecipW{1'b1}}};
+          table_wr_data = {{IdealW{1'b0}}, stage2.value[RecipW-1:0]};
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    sched_valid_o  = 1'b0;
+    sched_stream_o = stage2.stream;
+    sched_ideal_o  = next_ideal;
+    sched_kind_o   = SchedDesc;
+    if (stage2.valid) begin
+      unique case (stage2.op)
+        OpDesc: begin
+          sched_valid_o = 1'b1;
+        end
+        OpPlace: begin
+          sched_valid_o = 1'b1;
+          sched_ideal_o = stage2.value;
+          sched_kind_o  = SchedPlace;
+        end
+        OpStart: begin
+          sched_valid_o = keep;
+          sched_ideal_o = stage2_ideal;
+          sched_kind_o  = SchedKeep;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ========================================================================
+  // Placement request for a late start
+  // ========================================================================
+
+  // Frame time in buckets, rounded to nearest: 32 bytes per cycle and 16
+  // cycles per bucket
+  assign place_req_valid_o = stage2.valid && (stage2.op == OpStart) && !keep;
+
+  always_comb begin
+    logic [ProductW-1:0] gap_buckets;
+    gap_buckets = stage2_product >> (FracW + BucketShift);
+    place_req_o.stream = stage2.stream;
+    place_req_o.port = stage2.port;
+    place_req_o.frame_buckets   = (stage2.frame < FrameW'(768)) ? FrameBucketW'(1)
+                                : FrameBucketW'((stage2.frame + FrameW'(256)) >> 9);
+    place_req_o.gap_buckets     = (gap_buckets > ProductW'({SpanW{1'b1}})) ? {SpanW{1'b1}}
+                                : SpanW'(gap_buckets);
+  end
+
+  // ========================================================================
+  // Assertions
+  // ========================================================================
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
+  a_one_placement :
+  assert property (@(posedge clk) disable iff (!rst_n) place_req_valid_o |-> !place_busy_i)
+  else $error("jsn_pacer_sched: placement requested while the search is busy");
+
+  a_no_stream_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage1.valid && stage2.valid |-> stage1.stream != stage2.stream)
+  else $error("jsn_pacer_sched: two operations of one stream in flight");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

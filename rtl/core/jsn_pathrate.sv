@@ -1,0 +1,417 @@
+// ==========================================================================
+// jsn_pathrate.sv : per-path token buckets and retransmit sub-buckets
+// ==========================================================================
+
+module jsn_pathrate
+  import jsn_pkg::*;
+#(
+    parameter jsn_cfg_t Cfg          = JsnCfgDefault,
+    parameter type      path_debit_t = jsn_pkg::path_debit_t
+) (
+    input logic       clk,
+    input logic       rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // buckets refill by the cycle counter
+    input time_t      time_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       cfg_wr_valid_i,
+    input cfg_write_t cfg_wr_i,
+
+    // Bucket debits
+    input logic        charge_valid_i,
+    input path_debit_t charge_i,
+    input logic        refund_valid_i,
+    input path_debit_t refund_i,
+    input logic        retx_charge_valid_i,
+    input path_debit_t retx_charge_i,
+
+    // Path state
+    output logic         [Cfg.num_paths-1:0][PortW-1:0] path_port_o,
+    output logic         [Cfg.num_paths-1:0][ LenW-1:0] path_tokens_o,
+    output logic         [Cfg.num_paths-1:0][ LenW-1:0] retx_tokens_o,
+    output count_pulse_t                                count_o
+);
+
+  localparam int unsigned NumPaths = Cfg.num_paths;
+  localparam int unsigned PathIdxW = (NumPaths > 1) ? $clog2(NumPaths) : 1;
+  localparam int unsigned FracW = 24;
+  localparam int unsigned DepthW = 32;
+  localparam int unsigned FractionW = 16;
+  localparam int unsigned ElapsedW = 16;
+  localparam int unsigned ProductW = RateW + ElapsedW;
+  localparam int unsigned LevelW = DepthW + FracW + 2;
+  localparam int unsigned RefreshW = PathIdxW + 1;
+  localparam int unsigned FifoDepth = 4;
+
+  localparam logic [ElapsedW-1:0] ElapsedMax = '1;
+
+  typedef enum logic [1:0] {
+    OpRefresh,
+    OpCharge,
+    OpCredit,
+    OpConfig
+  } op_kind_e;
+
+  typedef struct packed {
+    logic                valid;
+    op_kind_e            kind;
+    logic                retx;
+    logic [PathIdxW-1:0] path;
+    logic [LenW-1:0]     bytes;
+  } op_t;
+
+  // Configuration
+  logic        [ NumPaths-1:0] port;
+  logic        [    RateW-1:0] rate                [NumPaths];
+  logic        [    RateW-1:0] retx_rate           [NumPaths];
+  logic        [   DepthW-1:0] depth               [NumPaths];
+  logic        [FractionW-1:0] fraction            [NumPaths];
+  logic        [ NumPaths-1:0] dirty;
+
+  // Buckets, index 0 the path and 1 its retransmit share
+  logic signed [   LevelW-1:0] level               [       2] [NumPaths];
+  logic        [         31:0] last                [       2] [NumPaths];
+
+  // Debit queues
+  logic                        charge_out_valid;
+  logic                        charge_take;
+  path_debit_t                 charge_out;
+  logic                        refund_out_valid;
+  logic                        refund_take;
+  path_debit_t                 refund_out;
+  logic                        retx_out_valid;
+  logic                        retx_take;
+  path_debit_t                 retx_out;
+  logic                        retx_phase;
+  logic                        charge_in_ready;
+  logic                        refund_in_ready;
+  logic                        retx_in_ready;
+
+  // Pipeline
+  op_t                         select;
+  op_t                         stage2;
+  logic                        stage3_valid;
+  op_kind_e                    stage3_kind;
+  logic                        stage3_retx;
+  logic        [ PathIdxW-1:0] stage3_path;
+  logic        [    RateW-1:0] multiplicand;
+  logic        [ ElapsedW-1:0] multiplier;
+  logic        [    RateW-1:0] stage2_multiplicand;
+  logic        [ ElapsedW-1:0] stage2_multiplier;
+  logic        [         31:0] elapsed;
+  logic        [ RefreshW-1:0] refresh;
+  logic                        dirty_valid;
+  logic        [ PathIdxW-1:0] dirty_path;
+  logic        [ ProductW-1:0] product;
+  logic        [ ProductW-1:0] stage3_product;
+  logic signed [   LevelW-1:0] ceiling;
+  logic signed [   LevelW-1:0] ceiling_less;
+  logic signed [   LevelW-1:0] amount;
+  logic signed [   LevelW-1:0] filled;
+  logic signed [   LevelW-1:0] drained;
+  logic signed [   LevelW-1:0] credited;
+  logic signed [   LevelW-1:0] next_level;
+
+  // ========================================================================
+  // Configuration
+  // ========================================================================
+
+  logic                        path_hit;
+  logic        [ PathIdxW-1:0] cfg_path;
+  logic        [          6:0] cfg_offset;
+
+  assign path_hit   = cfg_wr_valid_i && (cfg_wr_i.addr[ApbAddrW-1:12] == RegPathBase[ApbAddrW-1:12])
+                   && (int'(cfg_wr_i.addr[11:7]) < int'(NumPaths));
+  assign cfg_path = PathIdxW'(cfg_wr_i.addr[11:7]);
+  assign cfg_offset = cfg_wr_i.addr[6:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port <= '0;
+      for (int unsigned path = 0; path < NumPaths; path++) begin
+        rate[path]     <= '0;
+        depth[path]    <= '0;
+        fraction[path] <= '0;
+      end
+    end else if (path_hit) begin
+      unique case (cfg_offset)
+        PathPort:     port[cfg_path] <= cfg_wr_i.data[0];
+        PathRate:     rate[cfg_path] <= cfg_wr_i.data;
+        PathDepth:    depth[cfg_path] <= cfg_wr_i.data;
+        PathRetxFrac: fraction[cfg_path] <= cfg_wr_i.data[FractionW-1:0];
+        default:      ;
+      endcase
+    end
+  end
+
+  // A rate or fraction write marks the retransmit rate for recomputation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dirty <= '0;
+    end else begin
+      dirty <= (dirty & ~((select.kind == OpConfig) ? (NumPaths'(1) << select.path) : '0))
+             | ((path_hit && (cfg_offset == PathRate || cfg_offset == PathRetxFrac))
+                ? (NumPaths'(1) << cfg_path) : '0);
+    end
+  end
+
+  always_comb begin
+    dirty_valid = |dirty;
+    dirty_path  = '0;
+    for (int path = int'(NumPaths) - 1; path >= 0; path--) begin
+      if (dirty[path]) dirty_path = PathIdxW'(path);
+    end
+  end
+
+  // ========================================================================
+  // Debit queues
+  // ========================================================================
+
+  jsn_fifo #(
+      .T    (path_debit_t),
+      .DEPTH(FifoDepth)
+  ) u_charge_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (charge_valid_i),
+      .in_ready (charge_in_ready),
+      .in_data  (charge_i),
+      .out_valid(charge_out_valid),
+      .out_ready(charge_take),
+      .out_data (charge_out),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
+      .level    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  jsn_fifo #(
+      .T    (path_debit_t),
+      .DEPTH(FifoDepth)
+  ) u_refund_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (refund_valid_i),
+      .in_ready (refund_in_ready),
+      .in_data  (refund_i),
+      .out_valid(refund_out_valid),
+      .out_ready(refund_take),
+      .out_data (refund_out),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
+      .level    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  jsn_fifo #(
+      .T    (path_debit_t),
+      .DEPTH(FifoDepth)
+  ) u_retx_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (retx_charge_valid_i),
+      .in_ready (retx_in_ready),
+      .in_data  (retx_charge_i),
+      .out_valid(retx_out_valid),
+      .out_ready(retx_take),
+      .out_data (retx_out),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
+      .level    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ========================================================================
+  // Stage 1: one bucket operation per cycle
+  // ========================================================================
+
+  // A retransmission is charged to the path bucket and then to its share.
+  // Refreshes fill idle cycles in turn, so tokens seen by the pacer lag by
+  // at most one round.
+  always_comb begin
+    logic [PathIdxW-1:0] path;
+    logic                retx;
+    select      = '0;
+    charge_take = 1'b0;
+    refund_take = 1'b0;
+    retx_take   = 1'b0;
+    path        = '0;
+    retx        = 1'b0;
+
+    if (charge_out_valid) begin
+      charge_take  = 1'b1;
+      select.valid = 1'b1;
+      select.kind  = OpCharge;
+      path         = PathIdxW'(charge_out.path);
+      select.bytes = charge_out.bytes;
+    end else if (refund_out_valid) begin
+      refund_take  = 1'b1;
+      select.valid = 1'b1;
+      select.kind  = OpCredit;
+      path         = PathIdxW'(refund_out.path);
+      select.bytes = refund_out.bytes;
+    end else if (retx_out_valid) begin
+      retx_take    = retx_phase;
+      select.valid = 1'b1;
+      select.kind  = OpCharge;
+      path         = PathIdxW'(retx_out.path);
+      retx         = retx_phase;
+      select.bytes = retx_out.bytes;
+    end else if (dirty_valid) begin
+      select.valid = 1'b1;
+      select.kind  = OpConfig;
+      path         = dirty_path;
+    end else begin
+      select.valid = 1'b1;
+      select.kind  = OpRefresh;
+      path         = refresh[RefreshW-1:1];
+      retx         = refresh[0];
+    end
+
+    select.path = path;
+    select.retx = retx;
+  end
+
+  assign elapsed = time_i.cycle - last[select.retx][select.path];
+
+  always_comb begin
+    if (select.kind == OpConfig) begin
+      multiplicand = rate[select.path];
+      multiplier   = fraction[select.path];
+    end else begin
+      multiplicand = select.retx ? retx_rate[select.path] : rate[select.path];
+      multiplier   = (elapsed > 32'(ElapsedMax)) ? ElapsedMax : elapsed[ElapsedW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retx_phase          <= 1'b0;
+      refresh             <= '0;
+      stage2              <= '0;
+      stage2_multiplicand <= '0;
+      stage2_multiplier   <= '0;
+      for (int unsigned bucket = 0; bucket < 2; bucket++) begin
+        for (int unsigned path = 0; path < NumPaths; path++) last[bucket][path] <= '0;
+      end
+    end else begin
+      stage2              <= select;
+      stage2_multiplicand <= multiplicand;
+      stage2_multiplier   <= multiplier;
+      if (select.kind != OpConfig) last[select.retx][select.path] <= time_i.cycle;
+      if (retx_out_valid && !charge_out_valid && !refund_out_valid) retx_phase <= !retx_phase;
+      if (select.kind == OpRefresh) begin
+        refresh <= (refresh == RefreshW'(2 * NumPaths - 1)) ? '0 : refresh + 1'b1;
+      end
+    end
+  end
+
+  // ========================================================================
+  // Stage 2: refill amount, ceiling and debit
+  // ========================================================================
+
+  assign product = ProductW'(stage2_multiplicand) * ProductW'(stage2_multiplier);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage3_valid   <= 1'b0;
+      stage3_kind    <= OpRefresh;
+      stage3_retx    <= 1'b0;
+      stage3_path    <= '0;
+      stage3_product <= '0;
+      ceiling        <= '0;
+      amount         <= '0;
+      ceiling_less   <= '0;
+    end else begin
+      stage3_valid <= stage2.valid;
+      if (stage2.valid) begin
+        stage3_kind <= stage2.kind;
+        stage3_retx <= stage2.retx;
+        stage3_path <= stage2.path;
+        stage3_product <= product;
+        ceiling <= LevelW'({depth[stage2.path], {FracW{1'b0}}});
+        amount <= LevelW'({stage2.bytes, {FracW{1'b0}}});
+        ceiling_less   <= LevelW'({depth[stage2.path], {FracW{1'b0}}})
+                        - LevelW'({stage2.bytes, {FracW{1'b0}}});
+      end
+    end
+  end
+
+  // ========================================================================
+  // Stage 3: refill, cap at the depth, then debit or credit
+  // ========================================================================
+
+  // The sums with and without the debit are formed side by side, so the
+  // cap and the debit need one adder delay. The level is read in the stage
+  // that writes it, so operations on one bucket in consecutive cycles need
+  // no forwarding.
+  assign filled   = level[stage3_retx][stage3_path] + LevelW'(stage3_product);
+  assign drained  = level[stage3_retx][stage3_path] + LevelW'(stage3_product) - amount;
+  assign credited = level[stage3_retx][stage3_path] + LevelW'(stage3_product) + amount;
+
+  always_comb begin
+    unique case (stage3_kind)
+      OpCharge: next_level = (filled > ceiling) ? ceiling_less : drained;
+      OpCredit: next_level = (credited > ceiling) ? ceiling : credited;
+      default:  next_level = (filled > ceiling) ? ceiling : filled;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned path = 0; path < NumPaths; path++) begin
+        retx_rate[path] <= '0;
+        level[0][path]  <= '0;
+        level[1][path]  <= '0;
+      end
+    end else if (stage3_valid) begin
+      if (stage3_kind == OpConfig) begin
+        retx_rate[stage3_path] <= stage3_product[ProductW-1:FractionW];
+      end else begin
+        level[stage3_retx][stage3_path] <= next_level;
+      end
+    end
+  end
+
+  // ========================================================================
+  // Outputs
+  // ========================================================================
+
+  function automatic logic [LenW-1:0] whole_bytes(input logic signed [LevelW-1:0] value);
+    if (value < 0) return '0;
+    if ((value >>> FracW) > LevelW'({LenW{1'b1}})) return '1;
+    return value[FracW+:LenW];
+  endfunction
+
+  always_comb begin
+    for (int unsigned path = 0; path < NumPaths; path++) begin
+      path_port_o[path]   = port[path];
+      path_tokens_o[path] = whole_bytes(level[0][path]);
+      retx_tokens_o[path] = whole_bytes(level[1][path]);
+    end
+  end
+
+  assign count_o = '0;
+
+  // ========================================================================
+  // Assertions
+  // ========================================================================
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
+  a_charge_fifo_space :
+  assert property (@(posedge clk) disable iff (!rst_n) charge_valid_i |-> charge_in_ready)
+  else $error("jsn_pathrate: charge queue overflow");
+
+  a_refund_fifo_space :
+  assert property (@(posedge clk) disable iff (!rst_n) refund_valid_i |-> refund_in_ready)
+  else $error("jsn_pathrate: refund queue overflow");
+
+  a_retx_fifo_space :
+  assert property (@(posedge clk) disable iff (!rst_n) retx_charge_valid_i |-> retx_in_ready)
+  else $error("jsn_pathrate: retransmit charge queue overflow");
+
+  a_level_capped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage3_valid && stage3_kind != OpConfig |-> next_level <= ceiling)
+  else $error("jsn_pathrate: path %0d bucket above its depth", stage3_path);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,10 @@
+rtl/core/jsn_pacer_pkg.sv
+rtl/core/jsn_pacer_rr.sv
+rtl/core/jsn_pacer_recip.sv
+rtl/core/jsn_pacer_sched.sv
+rtl/core/jsn_pacer_place.sv
+rtl/core/jsn_pacer_wheel.sv
+rtl/core/jsn_pacer_ready.sv
+rtl/core/jsn_pacer_port.sv
+rtl/core/jsn_pacer.sv
+rtl/core/jsn_pathrate.sv
