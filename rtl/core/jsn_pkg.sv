@@ -33,7 +33,7 @@ package jsn_pkg;
     num_parity_ctx:    32,
     window_packets:    1024,
     egress_buf_beats:  128,
-    retx_area_beats:   16,
+    retx_area_beats:   32,
     num_checkpoints:   5,
     num_reads_tracked: 8,
     wheel_slots:       1024,
@@ -50,7 +50,7 @@ package jsn_pkg;
     num_parity_ctx:    4,
     window_packets:    1024,
     egress_buf_beats:  128,
-    retx_area_beats:   16,
+    retx_area_beats:   32,
     num_checkpoints:   5,
     num_reads_tracked: 8,
     wheel_slots:       256,
@@ -406,6 +406,34 @@ package jsn_pkg;
   // ------------------------------------------------------------------------
   // Framer
   // ------------------------------------------------------------------------
+
+  // Header layout, {ip_version, vlan} of the stream mode
+  typedef enum logic [1:0] {
+    LayoutV4     = 2'b00,
+    LayoutV4Vlan = 2'b01,
+    LayoutV6     = 2'b10,
+    LayoutV6Vlan = 2'b11
+  } header_layout_e;
+
+  // Longest header with the application header, and the width of a frame's
+  // beat count for any 14-bit descriptor length
+  localparam int unsigned MaxHeaderBytes  = 98;
+  localparam int unsigned FrameBeatCountW = 10;
+
+  // Words of a template entry kept in the template RAM. The longest header
+  // (IPv6 with 802.1Q) ends at byte 66, so words 17 to 31 are not stored.
+  localparam int unsigned TemplateStoredWords = 17;
+  localparam int unsigned TemplateStoredBytes = 4 * TemplateStoredWords;
+
+  // Template read from a framer to the template RAM
+  typedef struct packed {
+    logic [TemplateW-1:0] index;
+  } template_req_t;
+
+  // Template bytes, byte i in bits 8i+7:8i
+  typedef struct packed {
+    logic [8*TemplateStoredBytes-1:0] bytes;
+  } template_rsp_t;
 
   // ------------------------------------------------------------------------
   // Events for software

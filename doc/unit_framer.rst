@@ -1,0 +1,486 @@
+===========================================
+jsn_framer: header builder and framer
+===========================================
+
+1 Design
+========
+
+Each egress port has one ``jsn_framer``. It takes frame descriptors and
+payload beats from the read engine, builds the Ethernet, optional 802.1Q,
+IPv4 or IPv6, UDP and application headers from the stream's template and
+the descriptor, and sends the headers and then the payload, shifted to
+follow them, on its 256-bit AXI4-Stream port. The UDP checksum is completed
+from the descriptor's payload partial and the departure time, so a frame is
+sent cut-through. Both framers read their templates from one
+``jsn_template_ram``.
+
+The unit is built from the modules in the table below.
+
+======================== ==================================================================
+Module                   Contents
+======================== ==================================================================
+``jsn_template_ram``     Template storage, template write decode, read arbitration
+``jsn_framer``           Session numbers, path sequence numbers, choice of the next frame
+``jsn_framer_hdr``       Descriptor fields, template read, header assembly, checksum trees,
+                         departure fill-in
+``jsn_framer_align``     Header beats, payload realignment, output register, reset abort beat
+======================== ==================================================================
+
+2 Ports
+=======
+
+2.1 jsn_framer
+--------------
+
+The ports of ``jsn_framer`` are listed in the table below. The parameters
+are ``Cfg``, ``PortIndex`` (the egress port it serves) and the types
+``frame_desc_t``, ``egress_beat_t``, ``template_req_t`` and
+``template_rsp_t``.
+
+===================== ===== ================= ======================================================
+Port                  Dir   Type              Function
+===================== ===== ================= ======================================================
+``clk``               in    logic             Clock
+``rst_n``             in    logic             Reset, asserted asynchronously, released synchronously
+``time_i``            in    time_t            Only ``tod[31:0]`` is used
+``cfg_wr_valid_i``    in    logic             Configuration write
+``cfg_wr_i``          in    cfg_write_t       Only ``CTRL`` of each stream is decoded
+``data_fd_*``         both  frame_desc_t      Data frame descriptors (valid, ready, data)
+``data_beat_*``       both  egress_beat_t     Data payload beats
+``retx_fd_*``         both  frame_desc_t      Retransmission frame descriptors
+``retx_beat_*``       both  egress_beat_t     Retransmission payload beats
+``tpl_req_valid_o``   out   logic             Template read to ``jsn_template_ram``, held until ready
+``tpl_req_ready_i``   in    logic
+``tpl_req_o``         out   template_req_t    Template index
+``tpl_rsp_valid_i``   in    logic             Template bytes, one cycle after ready
+``tpl_rsp_i``         in    template_rsp_t
+``m_tvalid_o``        out   logic             Egress AXI4-Stream
+``m_tready_i``        in    logic
+``m_tdata_o``         out   logic [255:0]
+``m_tkeep_o``         out   logic [31:0]
+``m_tlast_o``         out   logic
+``m_tuser_o``         out   logic             Abort, valid on the ``tlast`` beat
+``frame_start_o``     out   logic             The MAC takes the first beat of a frame
+``count_o``           out   count_pulse_t     Always zero, the framer owns no counter
+===================== ===== ================= ======================================================
+
+2.2 jsn_template_ram
+--------------------
+
+The ports of ``jsn_template_ram`` are listed in the table below. Read ports
+are indexed by the egress port, ``Cfg.num_ports`` of them.
+
+===================== ===== ================= ======================================================
+Port                  Dir   Type              Function
+===================== ===== ================= ======================================================
+``clk``               in    logic             Clock
+``rst_n``             in    logic             Reset
+``cfg_wr_valid_i``    in    logic             Configuration write
+``cfg_wr_i``          in    cfg_write_t       Writes inside the template window are decoded
+``rd_req_valid_i``    in    logic [P-1:0]     Read request per framer
+``rd_req_ready_o``    out   logic [P-1:0]     Read granted in this cycle
+``rd_req_i``          in    template_req_t    Template index, unpacked array ``[P]``
+``rd_rsp_valid_o``    out   logic [P-1:0]     Response, one cycle after the grant
+``rd_rsp_o``          out   template_rsp_t    Bytes 0 to 67 of the entry, unpacked array ``[P]``
+===================== ===== ================= ======================================================
+
+The framer section of ``jsn_pkg`` holds the shared definitions, listed in
+the table below.
+
+=========================== ====================================================================
+Name                        Definition
+=========================== ====================================================================
+``header_layout_e``         ``{ip_version, vlan}`` of the mode: IPv4, IPv4 with 802.1Q, IPv6,
+                            IPv6 with 802.1Q
+``TemplateStoredWords``     17, the words of an entry that are stored
+``template_req_t``          ``index`` (8 bits)
+``template_rsp_t``          ``bytes`` (544 bits, byte ``i`` in bits ``8i+7:8i``)
+``MaxHeaderBytes``          98
+``FrameBeatCountW``         10, wide enough for any 14-bit descriptor length
+=========================== ====================================================================
+
+3 Template RAM
+==============
+
+3.1 Organisation
+----------------
+
+The templates are held in one ``jsn_ram_sp`` of ``Cfg.num_templates``
+words of 544 bits. Word ``t`` holds bytes 0 to 67 of entry ``t``, byte
+``i`` in bits ``8i+7:8i``. A configuration write to
+``RegTemplateBase + 128 t + 4 w`` with ``w`` below 17 writes bits
+``32w+31:32w`` of word ``t`` through the bit mask, so only the macro column
+of that word is enabled. Writes to words 17 to 31 are accepted and dropped,
+because the longest header (IPv6 with 802.1Q) ends at byte 66 and the
+framer never reads beyond it. At full size the RAM holds 139,264 bits, where
+whole 128-byte entries would need 262,144.
+
+The RAM has no reset. Templates written before a reset are still in place
+after it, which the reset test relies on.
+
+3.2 Arbitration
+---------------
+
+The configuration bus cannot wait, so a template write always takes the
+RAM. In any other cycle one read request is granted, round robin between
+the framers. ``rd_req_ready_o`` is the grant, the RAM is read in that cycle,
+and ``rd_rsp_valid_o`` of the granted framer is set in the next cycle with
+the RAM output. The outcomes where two requests meet are listed in the
+table below.
+
+============================================== =====================================================
+Requests                                       Outcome
+============================================== =====================================================
+Template write and a read in the same cycle    The write is done, the read waits for the next cycle
+Reads of both framers in the same cycle        The framer after the one granted last goes first
+Write to an entry and a read of that entry     The read returns every word written before the
+                                               cycle of its grant. Software prepares a new template
+                                               in an unused entry and commits a mode that names it
+============================================== =====================================================
+
+APB writes come at most every second cycle, so a framer loses at most one
+round to a write and one to the other framer.
+
+4 Choice of the next frame
+==========================
+
+A framer holds the header of at most one frame. It takes the next frame
+descriptor when three conditions hold: the header builder is idle, no
+header is held, and the frame being sent has at most ``TakeLead`` (7) beats
+left to load into the output register, or no frame is being sent. The
+header of the frame being sent is held until its last byte has been loaded,
+which is in the first beat that carries payload.
+
+At that point a retransmission descriptor is taken if one is presented,
+and otherwise a data descriptor. ``data_fd_ready_o`` is low whenever
+``retx_fd_valid_i`` is high. Because the choice is made only a few beats
+before the end of the current frame, a retransmission that arrives while a
+long frame is on the wire goes ahead of a data frame that was fetched
+earlier.
+
+``TakeLead`` covers the header build (five cycles, section 5), one round
+lost to the other framer and one to a template write. A frame of fewer than
+eight beats (nine with IPv6 and 802.1Q) releases its header too late for
+the next header to be ready at its end, and the port idles between frames
+(section 10).
+
+The stream's session number and the path's sequence number are read in the
+cycle the descriptor is taken. The session numbers are a copy of bits 15:8
+of every ``CTRL`` write, one 8-bit register per stream. The path sequence
+numbers are one 16-bit counter per path, incremented by every frame taken,
+so each framer counts the frames it sends on each path, from 0 after reset.
+A retransmission and an aborted frame also take a number.
+
+5 Header build
+==============
+
+The header is built in the cycles listed in the table below, counted from
+the cycle the descriptor is taken, for a template read granted at once.
+
+====== ==================================================================================
+Cycle  Step
+====== ==================================================================================
+0      Descriptor fields, session number and path sequence number registered. Group,
+       index, k, r and the last-of-group flag are registered as zero for a retransmission
+1      Template read requested and granted, RAM read
+2      Template bytes arrive. The header register (98 bytes) is written with template
+       bytes 0 to 65, the lengths, zero checksum fields and the application header
+       without the departure time. The inputs of both checksum trees are loaded
+3      First half of each adder tree
+4      Sums ready. The IPv4 header checksum is written into the header register and the
+       UDP partial sum is registered. The header is ready from cycle 5
+====== ==================================================================================
+
+Each round of template arbitration lost adds one cycle to steps 2 to 4.
+
+The application header follows the interface specification (section 6.3).
+The type is 1 and flag bit 0 marks a descriptor taken from the retransmit
+input. The group number, index and last-of-group flag come from
+``frame_req_t``, and k and r from its ``mode``. Byte 15 is zero.
+
+6 Checksums
+===========
+
+6.1 Fields
+----------
+
+The fields that the framer fills are listed in the table below, for a
+payload of ``L`` bytes.
+
+========================= ==================================================================
+Field                     Value
+========================= ==================================================================
+IPv4 total length         ``60 + L``
+IPv6 payload length       ``40 + L``
+UDP length                ``40 + L``
+IPv4 header checksum      Complement of the sum of the ten header words, with the checksum
+                          word taken as zero, so the template's checksum field is ignored
+UDP checksum              Complement of the sum below, 0xFFFF when the complement is zero
+========================= ==================================================================
+
+6.2 Arithmetic
+--------------
+
+Both sums are ones'-complement sums of big-endian 16-bit words. The IPv4
+tree (``jsn_csum_tree``, 9 words) takes the header words without the
+checksum field. The UDP tree (``jsn_csum_tree``, 36 words) takes the
+source and destination addresses (4 words for IPv4, 16 for IPv6), the
+protocol or next-header byte of the template, the UDP length twice (once
+for the pseudo-header and once for the UDP header), the two port words, the
+first 14 words of the application header and the descriptor's checksum
+partial. The payload starts at an even offset in the UDP segment, so the
+partial adds to the sum word for word. Both trees have their input register
+and one pipeline register, and fold the carries once at the root.
+
+The departure time is the only part of the sum not known in cycle 4. In the
+cycle that the first beat leaves, its two words are added to the registered
+partial with two end-around adders (``csum_add``), and the result is
+complemented and replaced by 0xFFFF when it is zero.
+
+7 Departure time
+================
+
+A frame departs in the cycle in which ``m_tvalid_o``, ``m_tready_i`` and the
+first-beat flag of the output register are all high. ``frame_start_o`` is
+high in exactly that cycle. In the same cycle the header register receives
+``time_i.tod[31:0]`` in the last four bytes of the application header and
+the completed UDP checksum in the UDP header. The positions are listed in
+the table below.
+
+================== ================ =================== ===================
+Layout             UDP checksum     Departure time      Beats
+================== ================ =================== ===================
+IPv4               bytes 40 to 41   bytes 70 to 73      1 and 2
+IPv4, 802.1Q       bytes 44 to 45   bytes 74 to 77      1 and 2
+IPv6               bytes 60 to 61   bytes 90 to 93      1 and 2
+IPv6, 802.1Q       bytes 64 to 65   bytes 94 to 97      2 and 2 to 3
+================== ================ =================== ===================
+
+Beat 1 is loaded into the output register in the departure cycle, because
+the register frees only when beat 0 is taken. For the three layouts with the
+checksum in beat 1, that beat takes the checksum straight from the adders.
+Every later beat reads the header register, which holds both fields by then.
+
+8 Realignment
+=============
+
+The headers end inside a beat, so every payload byte leaves a fixed number
+of bytes after its position in the input beats. The layouts are listed in
+the table below, where ``o`` is the number of header bytes in the beat that
+joins header and payload.
+
+================== ============= ================== ============ =====================
+Layout             Header bytes  Whole header beats ``o``        Flush beat when
+================== ============= ================== ============ =====================
+IPv4               74            2                  10           last beat > 22 bytes
+IPv4, 802.1Q       78            2                  14           last beat > 18 bytes
+IPv6               94            2                  30           last beat > 2 bytes
+IPv6, 802.1Q       98            3                  2            last beat > 30 bytes
+================== ============= ================== ============ =====================
+
+After the whole header beats, output bytes 0 to ``o-1`` of each beat are
+carried bytes and bytes ``o`` to 31 are input bytes 0 to ``31-o``. The
+carried bytes of the first such beat are the header tail, and those of
+every later beat are input bytes ``32-o`` to 31 of the previous input beat,
+which a 30-byte carry register keeps. When the last input beat holds more
+than ``32-o`` bytes (its ``keep`` bit ``32-o`` is set), one more beat is
+sent with the carried bytes only, and no input is taken in that cycle.
+
+Every frame therefore has ``ceil((header bytes + L) / 32)`` beats, and the
+port sends one beat per cycle while the MAC is ready and payload is
+present. ``data_beat_ready_o`` or ``retx_beat_ready_o`` (the one of the
+frame being sent) is high only while payload beats are being taken and the
+output register can load.
+
+9 Abort and reset
+=================
+
+9.1 Abort
+---------
+
+A payload beat with ``last`` and ``aborted`` set ends its frame. The output
+beat that holds that beat's bytes, or the flush beat after it, has
+``tlast`` and ``tuser`` set. The header beats are always sent, so an
+aborted frame consists of the headers and the payload bytes presented before
+the abort. A beat with ``keep`` zero, as the read engine sends, gives a last
+beat that holds the carried bytes only. The lengths and checksums in the
+headers are those of the descriptor, and the MAC discards the frame. Every
+descriptor taken gives exactly one frame.
+
+9.2 Reset
+---------
+
+Reset clears the control state: the builder and output sequencer, the
+output register's valid flag, the session numbers (to 0, the reset value of
+``CTRL``) and the path sequence counters. The templates are kept (section
+3.1). While ``rst_n`` is low ``m_tvalid_o``, ``frame_start_o``, every
+ready output and the template requests are low. The descriptor readies are
+gated with ``rst_n`` for this, and the beat readies and template requests
+follow reset state.
+
+In the first cycle after reset the output register loads one beat with
+``tdata`` zero, ``tkeep`` 1, ``tlast`` 1 and ``tuser`` 1, which appears on
+the port from the second cycle. It ends any frame that the MAC had open.
+``frame_start_o`` does not pulse for it. A descriptor presented in the
+first cycle after reset is taken in that cycle, and its frame follows the
+abort beat.
+
+10 Timing, throughput and storage
+=================================
+
+The figures measured by ``make test-framer`` (seeds 1 to 3) are listed in
+the table below.
+
+===================================================== ===================== ==========
+Figure                                                Measured              Target
+===================================================== ===================== ==========
+Egress rate, 8,192-byte payloads, both ports, every   1.0000 beats per      1 beat per
+layout, MAC always ready                              cycle (3,111 beats    cycle
+                                                      in 3,111 cycles)
+Egress rate, frames of 8 beats (9 with IPv6 and       1.000 beats per cycle None
+802.1Q) back to back, port 0
+Egress rate, frames of 7 beats (8 with IPv6 and       0.881 beats per cycle None
+802.1Q) back to back, port 0
+Egress rate, 1-byte payloads back to back, port 0     0.400 beats per cycle None
+===================================================== ===================== ==========
+
+Frames follow each other with no idle cycle when a frame has at least
+eight beats (nine with IPv6 and 802.1Q) and its template read is granted at
+once. Shorter frames leave gaps, because the next descriptor can be taken
+only once the current header has been loaded, and its header is ready five
+cycles later.
+
+The paths that cross the unit's boundary in one cycle are
+``m_tready_i`` to ``data_beat_ready_o`` and ``retx_beat_ready_o`` (two
+gates, continuing into the read engine's RAM enable), ``m_tready_i`` to
+``frame_start_o``, and ``m_tready_i`` through the departure fill-in to the
+output register and the header register. The longest internal paths are the
+template RAM output through the layout multiplexers into the header
+register and the UDP tree inputs, and ``time_i`` through two 16-bit
+end-around adders into the output register. The adders are at most 22 bits
+wide. No synthesis or static timing run has been made on this unit.
+
+The storage of the unit is listed in the table below.
+
+============================== =============================== =============================
+Item                           Size                            Implementation
+============================== =============================== =============================
+Template RAM                   256 x 544 bits (shared)         ``jsn_ram_sp``
+Session numbers                128 x 8 bits per framer         Flops, written on ``CTRL``
+Path sequence numbers          32 x 16 bits per framer         Flops
+Header register                98 bytes per framer             Flops, loaded on events only
+Descriptor fields              about 230 bits per framer       Flops, loaded on a take
+Checksum tree registers        about 830 bits per framer       Flops, held while idle
+Carry register                 30 bytes and keep per framer    Flops
+Output register                292 bits per framer             Flops
+============================== =============================== =============================
+
+11 Assertions
+=============
+
+The concurrent assertions at the end of the modules are listed in the table
+below. They are compiled when ``SYNTHESIS`` is not defined.
+
+============================ ===================== ====================================================
+Assertion                    Module                Checks
+============================ ===================== ====================================================
+``a_one_grant``              template RAM          At most one read granted per cycle
+``a_grant_requested``        template RAM          A grant only for a request
+``a_write_wins``             template RAM          No read granted in a write cycle
+``a_request_held``           template RAM          A waiting request is held unchanged
+``a_index_range``            template RAM          Template index below ``Cfg.num_templates``
+``a_data_fd_held``           framer                Data descriptor held until taken
+``a_retx_fd_held``           framer                Retransmission descriptor held until taken
+``a_data_beat_held``         framer                Data beat held until taken
+``a_retx_beat_held``         framer                Retransmission beat held until taken
+``a_retx_first``             framer                No data descriptor taken while a retransmission waits
+``a_fd_kind``                framer                Kind matches the input (data or retransmission)
+``a_fd_port``                framer                Descriptor is for ``PortIndex``
+``a_fd_ranges``              framer                Stream and path inside the configuration
+``a_frame_start_single``     framer                No frame start on two consecutive cycles
+``a_take_idle``              header                A descriptor is taken only with no header held
+``a_template_range``         header                Template index of the mode inside the RAM
+``a_response_expected``      header                Template response only for a read
+``a_sums_together``          header                Both checksum trees finish together
+``a_release_ready``          header                The header is released only when held
+``a_depart_ready``           header                A departure only with a header held
+``a_out_held``               align                 Egress beat held until taken
+``a_out_keep``               align                 ``tkeep`` all ones before ``tlast``, contiguous on it
+``a_user_on_last``           align                 ``tuser`` only with ``tlast``
+``a_in_keep``                align                 Payload ``keep`` full before ``last``, contiguous on it
+``a_checksum_bypass``        align                 Beat 1 is loaded in the departure cycle
+``a_frame_length``           align                 A whole frame has the beats its length gives
+``a_no_beat_ready_idle``     align                 No payload ready outside a frame
+============================ ===================== ====================================================
+
+12 Verification
+===============
+
+``make test-framer`` builds ``dv/framer/tb_framer.sv`` with Verilator
+(``--assert``) and runs it for seeds 1, 2 and 3. The testbench has both
+framers on one template RAM, drives the configuration bus, both inputs of
+each port and the MAC ready, and advances the time of day by 15 or 16 each
+cycle. Its reference frame builder is written from the interface
+specification. It computes the IPv4 header checksum and the UDP checksum
+from the frame bytes, with the payload sum taken from the payload bytes
+and never from the descriptor partial. Every frame is compared byte for
+byte, and the checksums of every received frame are verified from its bytes
+alone. The testbench also checks the abort beat after every reset, the
+``tkeep`` and ``tuser`` rules, ``frame_start_o``, that no data descriptor is
+taken while a retransmission is presented, and that valid and ready outputs
+are low in reset. Whole frames are written to one pcap file per port, and
+``dv/framer/check_pcap.py`` checks every frame with scapy (lengths, IPv4
+checksum, UDP checksum recomputed by scapy, application header type and
+payload length). When scapy is not installed that check reports NOTRUN.
+An assertion message or an error fails the run. The tests are listed in the
+table below.
+
+=========================== ===================================================================
+Test                        Content
+=========================== ===================================================================
+``layouts_lengths``         Every layout with payloads of 1 to 4, 31 to 33, 63 to 65, 96, 97,
+                            255, 256, 1,000, 1,024, 8,191 and 8,192 bytes, and the lengths
+                            whose last beat fills the output beat exactly, one byte less and
+                            one byte more
+``random_traffic``          150 frames per port, lengths 1 to 8,192 weighted to the beat
+                            corners, every layout, 20% retransmissions, 8% aborted, MAC ready
+                            70%, gaps on every input
+``random_no_backpressure``  80 frames per port, MAC always ready, 30% retransmissions
+``retx_priority``           Data and retransmission presented together, and a retransmission
+                            presented while an 8 KB frame is sent with two data frames waiting
+``aborts``                  Abort before any payload, failed descriptor (length 0), abort after
+                            two beats, the last beat failing with its data (with and without a
+                            flush beat), random aborts, every layout, backpressure
+``template_update``         Templates 128 to 255 and sessions of streams 64 to 127 rewritten
+                            during traffic on the others, among writes to other registers,
+                            then used
+``checksum_zero``           Frames whose UDP checksum computes to zero, every layout, sent as
+                            0xFFFF
+``reset_mid_frame``         Eight resets during header beats or payload of both ports, with a
+                            descriptor and payload presented in the first cycle after reset
+                            and checked to be taken in that cycle
+``throughput``              12 frames per port of 8,192 bytes, every layout, measured rate
+``short_frames``            40 frames each of 1 byte, of 7 beats and of 8 beats back to back,
+                            measured rate, no idle cycle with 8 beats
+=========================== ===================================================================
+
+All ten tests pass for seeds 1, 2 and 3, each run from a random initial
+state, and the scapy check passes on the pcap files of every seed (976 to
+995 whole frames per seed, of which 154 to 160 are retransmissions, and
+109 to 128 aborted frames).
+
+13 Limitations
+==============
+
+* Frames of fewer than eight beats (nine with IPv6 and 802.1Q) are
+  followed by idle cycles. 1-byte payloads leave at 0.4 beats per cycle.
+* A retransmission presented after the next data descriptor has been
+  taken, in the last seven beats of a frame, waits for that data frame.
+* The session number is copied from every ``CTRL`` write. A write while a
+  stream has frames waiting changes the number carried by frames taken
+  after it.
+* The path sequence wrap at 65,536 frames is not exercised by the
+  testbench.
+* The checksum over the pseudo-header uses the protocol or next-header
+  byte of the template, which software must set to 17.
+* Static timing and synthesis have not been run on this unit yet.

@@ -1,0 +1,274 @@
+// ==========================================================================
+// jsn_framer.sv : egress framer of one port
+// ==========================================================================
+
+module jsn_framer
+  import jsn_pkg::*;
+#(
+    parameter jsn_cfg_t    Cfg            = JsnCfgDefault,
+    parameter int unsigned PortIndex      = 0,
+    parameter type         frame_desc_t   = jsn_pkg::frame_desc_t,
+    parameter type         egress_beat_t  = jsn_pkg::egress_beat_t,
+    parameter type         template_req_t = jsn_pkg::template_req_t,
+    parameter type         template_rsp_t = jsn_pkg::template_rsp_t
+) (
+    input logic  clk,
+    input logic  rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the low word of the time of day is sent
+    input time_t time_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic       cfg_wr_valid_i,
+    input cfg_write_t cfg_wr_i,
+
+    input  logic         data_fd_valid_i,
+    output logic         data_fd_ready_o,
+    input  frame_desc_t  data_fd_i,
+    input  logic         data_beat_valid_i,
+    output logic         data_beat_ready_o,
+    input  egress_beat_t data_beat_i,
+    input  logic         retx_fd_valid_i,
+    output logic         retx_fd_ready_o,
+    input  frame_desc_t  retx_fd_i,
+    input  logic         retx_beat_valid_i,
+    output logic         retx_beat_ready_o,
+    input  egress_beat_t retx_beat_i,
+
+    output logic          tpl_req_valid_o,
+    input  logic          tpl_req_ready_i,
+    output template_req_t tpl_req_o,
+    input  logic          tpl_rsp_valid_i,
+    input  template_rsp_t tpl_rsp_i,
+
+    output logic                   m_tvalid_o,
+    input  logic                   m_tready_i,
+    output logic [EgressDataW-1:0] m_tdata_o,
+    output logic [EgressKeepW-1:0] m_tkeep_o,
+    output logic                   m_tlast_o,
+    output logic                   m_tuser_o,
+
+    output logic         frame_start_o,
+    output count_pulse_t count_o
+);
+
+  // Cycles from taking a descriptor to its header being ready, plus one lost
+  // round of template arbitration to the other framer and one to a write
+  localparam int unsigned TakeLead = 7;
+
+  localparam int unsigned StreamBytes = Cfg.num_streams * StreamBlockBytes;
+  localparam int unsigned BlockLsb = $clog2(StreamBlockBytes);
+  localparam int unsigned StreamIndexW = (Cfg.num_streams > 1) ? $clog2(Cfg.num_streams) : 1;
+  localparam int unsigned PathIndexW = (Cfg.num_paths > 1) ? $clog2(Cfg.num_paths) : 1;
+
+  // ========================================================================
+  // Session numbers
+  // ========================================================================
+
+  logic [             7:0] session_q     [Cfg.num_streams];
+  logic [    ApbAddrW-1:0] stream_offset;
+  logic                    ctrl_write;
+  logic [StreamIndexW-1:0] ctrl_stream;
+
+  assign stream_offset = cfg_wr_i.addr - RegStreamBase;
+  assign ctrl_write = cfg_wr_valid_i && (cfg_wr_i.addr >= RegStreamBase) &&
+      (stream_offset < ApbAddrW'(StreamBytes)) && (cfg_wr_i.addr[BlockLsb-1:0] == StrCtrl);
+  assign ctrl_stream = StreamIndexW'(stream_offset >> BlockLsb);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stream = 0; stream < Cfg.num_streams; stream++) session_q[stream] <= '0;
+    end else if (ctrl_write) begin
+      session_q[ctrl_stream] <= cfg_wr_i.data[15:8];
+    end
+  end
+
+  // ========================================================================
+  // Descriptor choice
+  // ========================================================================
+
+  logic                              hdr_busy;
+  logic                              hdr_ready;
+  logic                              align_active;
+  logic        [FrameBeatCountW-1:0] align_remaining;
+  logic                              take_open;
+  logic                              take;
+  logic                              take_retx;
+  frame_desc_t                       take_fd;
+
+  // The next frame is chosen late, when the current one is a few beats from
+  // its end, so a retransmission that arrives meanwhile still goes first.
+  // Ready is held low in reset, and a take in reset loads only data flops.
+  assign take_open = !hdr_busy && !hdr_ready &&
+      (!align_active || (align_remaining <= FrameBeatCountW'(TakeLead)));
+
+  assign retx_fd_ready_o = rst_n && take_open;
+  assign data_fd_ready_o = rst_n && take_open && !retx_fd_valid_i;
+
+  assign take_retx = retx_fd_valid_i;
+  assign take = take_open && (retx_fd_valid_i || data_fd_valid_i);
+  assign take_fd = take_retx ? retx_fd_i : data_fd_i;
+
+  // ========================================================================
+  // Path sequence numbers
+  // ========================================================================
+
+  logic [          15:0] path_seq_q[Cfg.num_paths];
+  logic [PathIndexW-1:0] take_path;
+
+  assign take_path = PathIndexW'(take_fd.frame.path);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int path = 0; path < Cfg.num_paths; path++) path_seq_q[path] <= '0;
+    end else if (take) begin
+      path_seq_q[take_path] <= path_seq_q[take_path] + 1'b1;
+    end
+  end
+
+  // ========================================================================
+  // Header build
+  // ========================================================================
+
+  header_layout_e                            hdr_layout;
+  logic                                      hdr_retx;
+  logic           [FrameBeatCountW-1:0]      hdr_beats;
+  logic           [ MaxHeaderBytes-1:0][7:0] hdr_bytes;
+  logic           [               15:0]      udp_csum;
+  logic                                      hdr_release;
+  logic                                      depart;
+
+  jsn_framer_hdr #(
+      .Cfg           (Cfg),
+      .frame_desc_t  (frame_desc_t),
+      .template_req_t(template_req_t),
+      .template_rsp_t(template_rsp_t)
+  ) u_hdr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .take_i         (take),
+      .fd_i           (take_fd),
+      .retx_i         (take_retx),
+      .session_i      (session_q[StreamIndexW'(take_fd.frame.stream)]),
+      .path_seq_i     (path_seq_q[take_path]),
+      .busy_o         (hdr_busy),
+      .tpl_req_valid_o(tpl_req_valid_o),
+      .tpl_req_ready_i(tpl_req_ready_i),
+      .tpl_req_o      (tpl_req_o),
+      .tpl_rsp_valid_i(tpl_rsp_valid_i),
+      .tpl_rsp_i      (tpl_rsp_i),
+      .ready_o        (hdr_ready),
+      .header_o       (hdr_bytes),
+      .layout_o       (hdr_layout),
+      .retx_o         (hdr_retx),
+      .beats_o        (hdr_beats),
+      .release_i      (hdr_release),
+      .depart_i       (depart),
+      .depart_time_i  (time_i.tod[31:0]),
+      .udp_csum_o     (udp_csum)
+  );
+
+  // ========================================================================
+  // Output
+  // ========================================================================
+
+  jsn_framer_align #(
+      .egress_beat_t(egress_beat_t)
+  ) u_align (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hdr_ready_i      (hdr_ready),
+      .header_i         (hdr_bytes),
+      .layout_i         (hdr_layout),
+      .retx_i           (hdr_retx),
+      .beats_i          (hdr_beats),
+      .udp_csum_i       (udp_csum),
+      .release_o        (hdr_release),
+      .depart_o         (depart),
+      .active_o         (align_active),
+      .remaining_o      (align_remaining),
+      .data_beat_valid_i(data_beat_valid_i),
+      .data_beat_ready_o(data_beat_ready_o),
+      .data_beat_i      (data_beat_i),
+      .retx_beat_valid_i(retx_beat_valid_i),
+      .retx_beat_ready_o(retx_beat_ready_o),
+      .retx_beat_i      (retx_beat_i),
+      .m_tvalid_o       (m_tvalid_o),
+      .m_tready_i       (m_tready_i),
+      .m_tdata_o        (m_tdata_o),
+      .m_tkeep_o        (m_tkeep_o),
+      .m_tlast_o        (m_tlast_o),
+      .m_tuser_o        (m_tuser_o)
+  );
+
+  assign frame_start_o = depart;
+  assign count_o       = '0;
+
+  // ========================================================================
+  // Assertions
+  // ========================================================================
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
+  a_data_fd_held :
+  assert property (@(posedge clk) disable iff (!rst_n) data_fd_valid_i && !data_fd_ready_o |=>
+      data_fd_valid_i && $stable(
+      data_fd_i
+  ))
+  else $error("jsn_framer: data descriptor dropped or changed while waiting");
+
+  a_retx_fd_held :
+  assert property (@(posedge clk) disable iff (!rst_n) retx_fd_valid_i && !retx_fd_ready_o |=>
+      retx_fd_valid_i && $stable(
+      retx_fd_i
+  ))
+  else $error("jsn_framer: retransmit descriptor dropped or changed while waiting");
+
+  a_data_beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n) data_beat_valid_i && !data_beat_ready_o |=>
+      data_beat_valid_i && $stable(
+      data_beat_i
+  ))
+  else $error("jsn_framer: data beat dropped or changed while waiting");
+
+  a_retx_beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n) retx_beat_valid_i && !retx_beat_ready_o |=>
+      retx_beat_valid_i && $stable(
+      retx_beat_i
+  ))
+  else $error("jsn_framer: retransmit beat dropped or changed while waiting");
+
+  a_retx_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_fd_valid_i && data_fd_ready_o |-> !retx_fd_valid_i)
+  else $error("jsn_framer: data frame taken over a waiting retransmission");
+
+  a_fd_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) take |->
+      take_fd.frame.kind == (take_retx ? KindRetx : KindData))
+  else
+    $error(
+        "jsn_framer: descriptor of kind %0d on the %s input",
+        take_fd.frame.kind,
+        take_retx ? "retransmit" : "data"
+    );
+
+  a_fd_port :
+  assert property (@(posedge clk) disable iff (!rst_n) take |->
+      int'(take_fd.frame.port) == int'(PortIndex))
+  else $error("jsn_framer: descriptor for port %0d on port %0d", take_fd.frame.port, PortIndex);
+
+  a_fd_ranges :
+  assert property (@(posedge clk) disable iff (!rst_n) take |->
+      int'(take_fd.frame.stream) < Cfg.num_streams && int'(take_fd.frame.path) < Cfg.num_paths)
+  else
+    $error(
+        "jsn_framer: stream %0d or path %0d out of range", take_fd.frame.stream, take_fd.frame.path
+    );
+
+  a_frame_start_single :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_start_o |=> !frame_start_o)
+  else $error("jsn_framer: frame start on two consecutive cycles");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
