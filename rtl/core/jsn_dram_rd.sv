@@ -70,13 +70,17 @@ module jsn_dram_rd
   // Segment size per stream
   // ========================================================================
 
+  localparam int unsigned StreamIdxW = (Cfg.num_streams > 1) ? $clog2(Cfg.num_streams) : 1;
+
   logic [SegUnitsW-1:0] segment_q      [Cfg.num_streams];
   logic                 segment_write;
   logic [ ApbAddrW-1:0] segment_offset;
-  logic [  StreamW-1:0] segment_stream;
+  logic [StreamIdxW-1:0] segment_stream;
+  logic [StreamIdxW-1:0] request_stream;
 
   assign segment_offset = cfg_wr_i.addr - RegStreamBase;
-  assign segment_stream = StreamW'(segment_offset >> BlockLsb);
+  assign segment_stream = StreamIdxW'(segment_offset >> BlockLsb);
+  assign request_stream = StreamIdxW'(read_req_i.stream);
   assign segment_write  = cfg_wr_valid_i && (cfg_wr_i.addr >= RegStreamBase)
       && (segment_offset < ApbAddrW'(StreamBytes))
       && (cfg_wr_i.addr[BlockLsb-1:0] == StrSegment);
@@ -101,7 +105,7 @@ module jsn_dram_rd
   logic [ BurstW-1:0] first_to_boundary;
 
   always_comb begin
-    first_segment_beats = {1'b0, segment_q[read_req_i.stream]} + 1'b1;
+    first_segment_beats = {1'b0, segment_q[request_stream]} + 1'b1;
     first_to_boundary   = BurstW'(BoundaryBeats) - BurstW'(read_req_i.addr[PageMsb:PageLsb]);
     first_beats         = BurstW'(MaxBurstBeats);
     if (first_segment_beats < (SegUnitsW + 1)'(first_beats))

@@ -1,0 +1,9 @@
+-f rtl/common/common.f
+rtl/core/jsn_pkg.sv
+-f rtl/core/regs.f
+-f rtl/core/ingest.f
+-f rtl/core/bufmgr.f
+-f rtl/core/dram_rd.f
+-f rtl/core/pacer.f
+-f rtl/core/framer.f
+rtl/core/jsn_top.sv

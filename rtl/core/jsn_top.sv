@@ -1,0 +1,589 @@
+// ==========================================================================
+// jsn_top.sv : Jacksnipe-CC transmit engine top level
+// ==========================================================================
+
+module jsn_top
+  import jsn_pkg::*;
+#(
+  parameter jsn_cfg_t Cfg = JsnCfgDefault
+) (
+  input  logic                              clk,
+  input  logic                              rst_n,
+
+  // Ingest
+  input  logic                              s_ingest_tvalid,
+  output logic                              s_ingest_tready,
+  input  logic [IngestDataW-1:0]            s_ingest_tdata,
+  input  logic [IngestKeepW-1:0]            s_ingest_tkeep,
+  input  logic                              s_ingest_tlast,
+  input  logic [StreamW-1:0]                s_ingest_tdest,
+
+  // Retention buffer, AXI4 master
+  output logic [AxiIdW-1:0]                 m_axi_awid,
+  output logic [AxiAddrW-1:0]               m_axi_awaddr,
+  output logic [AxiLenW-1:0]                m_axi_awlen,
+  output logic [2:0]                        m_axi_awsize,
+  output logic [1:0]                        m_axi_awburst,
+  output logic [3:0]                        m_axi_awcache,
+  output logic [2:0]                        m_axi_awprot,
+  output logic                              m_axi_awvalid,
+  input  logic                              m_axi_awready,
+  output logic [AxiDataW-1:0]               m_axi_wdata,
+  output logic [AxiStrbW-1:0]               m_axi_wstrb,
+  output logic                              m_axi_wlast,
+  output logic                              m_axi_wvalid,
+  input  logic                              m_axi_wready,
+  input  logic [AxiIdW-1:0]                 m_axi_bid,
+  input  logic [1:0]                        m_axi_bresp,
+  input  logic                              m_axi_bvalid,
+  output logic                              m_axi_bready,
+  output logic [AxiIdW-1:0]                 m_axi_arid,
+  output logic [AxiAddrW-1:0]               m_axi_araddr,
+  output logic [AxiLenW-1:0]                m_axi_arlen,
+  output logic [2:0]                        m_axi_arsize,
+  output logic [1:0]                        m_axi_arburst,
+  output logic [3:0]                        m_axi_arcache,
+  output logic [2:0]                        m_axi_arprot,
+  output logic                              m_axi_arvalid,
+  input  logic                              m_axi_arready,
+  input  logic [AxiIdW-1:0]                 m_axi_rid,
+  input  logic [AxiDataW-1:0]               m_axi_rdata,
+  input  logic [1:0]                        m_axi_rresp,
+  input  logic                              m_axi_rlast,
+  input  logic                              m_axi_rvalid,
+  output logic                              m_axi_rready,
+
+  // Egress ports
+  output logic [1:0]                        m_egress_tvalid,
+  input  logic [1:0]                        m_egress_tready,
+  output logic [1:0][EgressDataW-1:0]       m_egress_tdata,
+  output logic [1:0][EgressKeepW-1:0]       m_egress_tkeep,
+  output logic [1:0]                        m_egress_tlast,
+  output logic [1:0]                        m_egress_tuser,
+
+  // Report ingress ports
+  input  logic [1:0]                        s_report_tvalid,
+  output logic [1:0]                        s_report_tready,
+  input  logic [1:0][EgressDataW-1:0]       s_report_tdata,
+  input  logic [1:0][EgressKeepW-1:0]       s_report_tkeep,
+  input  logic [1:0]                        s_report_tlast,
+  input  logic [1:0]                        s_report_tuser,
+
+  // APB4
+  input  logic                              psel,
+  input  logic                              penable,
+  input  logic                              pwrite,
+  input  logic [ApbAddrW-1:0]               paddr,
+  input  logic [ApbDataW-1:0]               pwdata,
+  input  logic [3:0]                        pstrb,
+  input  logic [2:0]                        pprot,
+  output logic                              pready,
+  output logic [ApbDataW-1:0]               prdata,
+  output logic                              pslverr,
+
+  output logic                              irq,
+  input  logic [TimeW-1:0]                  tod_ns
+);
+
+  // ------------------------------------------------------------------------
+  // Reset
+  // ------------------------------------------------------------------------
+
+  logic rst_sync_n;
+
+  jsn_reset_sync u_reset_sync (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .test_en_i   (1'b0),
+    .rst_n_o     (rst_sync_n)
+  );
+
+  // ------------------------------------------------------------------------
+  // Interconnect
+  // ------------------------------------------------------------------------
+
+  time_t          time_now;
+  logic           cfg_wr_valid;
+  cfg_write_t     cfg_wr;
+
+  logic           alloc_req_valid;
+  logic           alloc_req_ready;
+  alloc_req_t     alloc_req;
+  logic           alloc_rsp_valid;
+  alloc_rsp_t     alloc_rsp;
+  logic           commit_valid;
+  logic           commit_ready;
+  commit_req_t    commit_req;
+
+  logic           grant_req_valid;
+  logic           grant_req_ready;
+  grant_req_t     grant_req;
+  logic           grant_rsp_valid;
+  grant_rsp_t     grant_rsp;
+  logic           read_req_valid;
+  frame_req_t     read_req;
+  logic           read_done_valid;
+  read_done_t     read_done;
+  logic           desc_valid;
+  desc_info_t     desc_info;
+  logic           sendable_valid;
+  sendable_note_t sendable;
+
+  logic           mode_commit_valid;
+  logic           mode_commit_ready;
+  mode_commit_t   mode_commit;
+  logic           status_req_valid;
+  logic           status_req_ready;
+  logic [StreamW-1:0] status_req_stream;
+  logic           status_rsp_valid;
+  stream_state_t  status_rsp;
+
+  logic           event_valid;
+  event_t         event_data;
+  count_pulse_t   count_ingest;
+  count_pulse_t   count_bufmgr;
+  count_pulse_t   count_dram_rd;
+  count_pulse_t   count_pacer;
+  count_pulse_t   count_pathrate;
+  count_pulse_t   count_framer [Cfg.num_ports];
+  count_pulse_t   count_all;
+
+  logic           aw_valid;
+  logic           aw_ready;
+  axi_addr_t      aw;
+  logic           w_valid;
+  logic           w_ready;
+  axi_wdata_t     w;
+  logic           b_valid;
+  logic           b_ready;
+  axi_bresp_t     b;
+  logic           ar_valid;
+  logic           ar_ready;
+  axi_addr_t      ar;
+  logic           r_valid;
+  logic           r_ready;
+  axi_rdata_t     r;
+
+  logic         [Cfg.num_ports-1:0] data_fd_valid;
+  logic         [Cfg.num_ports-1:0] data_fd_ready;
+  frame_desc_t                      data_fd [Cfg.num_ports];
+  logic         [Cfg.num_ports-1:0] data_beat_valid;
+  logic         [Cfg.num_ports-1:0] data_beat_ready;
+  egress_beat_t                     data_beat [Cfg.num_ports];
+  logic         [Cfg.num_ports-1:0] retx_fd_valid;
+  logic         [Cfg.num_ports-1:0] retx_fd_ready;
+  frame_desc_t                      retx_fd [Cfg.num_ports];
+  logic         [Cfg.num_ports-1:0] retx_beat_valid;
+  logic         [Cfg.num_ports-1:0] retx_beat_ready;
+  egress_beat_t                     retx_beat [Cfg.num_ports];
+  logic         [Cfg.num_ports-1:0] frame_start;
+
+  logic          [Cfg.num_ports-1:0] tpl_req_valid;
+  logic          [Cfg.num_ports-1:0] tpl_req_ready;
+  template_req_t                     tpl_req [Cfg.num_ports];
+  logic          [Cfg.num_ports-1:0] tpl_rsp_valid;
+  template_rsp_t                     tpl_rsp [Cfg.num_ports];
+
+  logic                              charge_valid;
+  path_debit_t                       charge;
+  logic                              refund_valid;
+  path_debit_t                       refund;
+  logic [Cfg.num_paths-1:0][PortW-1:0] path_port;
+  logic [Cfg.num_paths-1:0][LenW-1:0]  path_tokens;
+
+  // ------------------------------------------------------------------------
+  // Time base and registers
+  // ------------------------------------------------------------------------
+
+  jsn_timebase #(
+    .Cfg (Cfg)
+  ) u_timebase (
+    .clk            (clk),
+    .rst_n          (rst_sync_n),
+    .tod_ns_i       (tod_ns),
+    .cfg_wr_valid_i (cfg_wr_valid),
+    .cfg_wr_i       (cfg_wr),
+    .time_o         (time_now)
+  );
+
+  always_comb begin
+    count_all = count_ingest | count_bufmgr | count_dram_rd | count_pacer | count_pathrate;
+    for (int port = 0; port < Cfg.num_ports; port++) begin
+      count_all = count_all | count_framer[port];
+    end
+  end
+
+  jsn_regs #(
+    .Cfg (Cfg)
+  ) u_regs (
+    .clk                 (clk),
+    .rst_n               (rst_sync_n),
+    .psel_i              (psel),
+    .penable_i           (penable),
+    .pwrite_i            (pwrite),
+    .paddr_i             (paddr),
+    .pwdata_i            (pwdata),
+    .pstrb_i             (pstrb),
+    .pprot_i             (pprot),
+    .pready_o            (pready),
+    .prdata_o            (prdata),
+    .pslverr_o           (pslverr),
+    .irq_o               (irq),
+    .time_i              (time_now),
+    .cfg_wr_valid_o      (cfg_wr_valid),
+    .cfg_wr_o            (cfg_wr),
+    .mode_commit_valid_o (mode_commit_valid),
+    .mode_commit_ready_i (mode_commit_ready),
+    .mode_commit_o       (mode_commit),
+    .status_req_valid_o  (status_req_valid),
+    .status_req_ready_i  (status_req_ready),
+    .status_req_stream_o (status_req_stream),
+    .status_rsp_valid_i  (status_rsp_valid),
+    .status_rsp_i        (status_rsp),
+    .event_valid_i       (event_valid),
+    .event_i             (event_data),
+    .count_i             (count_all)
+  );
+
+  // ------------------------------------------------------------------------
+  // Ingest segmenter and buffer manager
+  // ------------------------------------------------------------------------
+
+  jsn_ingest #(
+    .Cfg (Cfg)
+  ) u_ingest (
+    .clk               (clk),
+    .rst_n             (rst_sync_n),
+    .time_i            (time_now),
+    .cfg_wr_valid_i    (cfg_wr_valid),
+    .cfg_wr_i          (cfg_wr),
+    .s_tvalid_i        (s_ingest_tvalid),
+    .s_tready_o        (s_ingest_tready),
+    .s_tdata_i         (s_ingest_tdata),
+    .s_tkeep_i         (s_ingest_tkeep),
+    .s_tlast_i         (s_ingest_tlast),
+    .s_tdest_i         (s_ingest_tdest),
+    .alloc_req_valid_o (alloc_req_valid),
+    .alloc_req_ready_i (alloc_req_ready),
+    .alloc_req_o       (alloc_req),
+    .alloc_rsp_valid_i (alloc_rsp_valid),
+    .alloc_rsp_i       (alloc_rsp),
+    .commit_valid_o    (commit_valid),
+    .commit_ready_i    (commit_ready),
+    .commit_o          (commit_req),
+    .aw_valid_o        (aw_valid),
+    .aw_ready_i        (aw_ready),
+    .aw_o              (aw),
+    .w_valid_o         (w_valid),
+    .w_ready_i         (w_ready),
+    .w_o               (w),
+    .b_valid_i         (b_valid),
+    .b_ready_o         (b_ready),
+    .b_i               (b),
+    .count_o           (count_ingest)
+  );
+
+  // The retransmit scheduler is not part of this release, so the retransmit
+  // check and ACK inputs are idle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       retx_req_ready;
+  logic       retx_rsp_valid;
+  grant_rsp_t retx_rsp;
+  logic       ack_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  jsn_bufmgr #(
+    .Cfg (Cfg)
+  ) u_bufmgr (
+    .clk                 (clk),
+    .rst_n               (rst_sync_n),
+    .time_i              (time_now),
+    .cfg_wr_valid_i      (cfg_wr_valid),
+    .cfg_wr_i            (cfg_wr),
+    .alloc_req_valid_i   (alloc_req_valid),
+    .alloc_req_ready_o   (alloc_req_ready),
+    .alloc_req_i         (alloc_req),
+    .alloc_rsp_valid_o   (alloc_rsp_valid),
+    .alloc_rsp_o         (alloc_rsp),
+    .commit_valid_i      (commit_valid),
+    .commit_ready_o      (commit_ready),
+    .commit_i            (commit_req),
+    .grant_req_valid_i   (grant_req_valid),
+    .grant_req_ready_o   (grant_req_ready),
+    .grant_req_i         (grant_req),
+    .grant_rsp_valid_o   (grant_rsp_valid),
+    .grant_rsp_o         (grant_rsp),
+    .retx_req_valid_i    (1'b0),
+    .retx_req_ready_o    (retx_req_ready),
+    .retx_req_i          ('0),
+    .retx_rsp_valid_o    (retx_rsp_valid),
+    .retx_rsp_o          (retx_rsp),
+    .read_req_valid_o    (read_req_valid),
+    .read_req_o          (read_req),
+    .read_done_valid_i   (read_done_valid),
+    .read_done_i         (read_done),
+    .ack_valid_i         (1'b0),
+    .ack_ready_o         (ack_ready),
+    .ack_i               ('0),
+    .mode_commit_valid_i (mode_commit_valid),
+    .mode_commit_ready_o (mode_commit_ready),
+    .mode_commit_i       (mode_commit),
+    .status_req_valid_i  (status_req_valid),
+    .status_req_ready_o  (status_req_ready),
+    .status_req_stream_i (status_req_stream),
+    .status_rsp_valid_o  (status_rsp_valid),
+    .status_rsp_o        (status_rsp),
+    .sendable_valid_o    (sendable_valid),
+    .sendable_o          (sendable),
+    .event_valid_o       (event_valid),
+    .event_o             (event_data),
+    .count_o             (count_bufmgr)
+  );
+
+  // ------------------------------------------------------------------------
+  // DRAM read engine and egress buffers
+  // ------------------------------------------------------------------------
+
+  jsn_dram_rd #(
+    .Cfg (Cfg)
+  ) u_dram_rd (
+    .clk               (clk),
+    .rst_n             (rst_sync_n),
+    .cfg_wr_valid_i    (cfg_wr_valid),
+    .cfg_wr_i          (cfg_wr),
+    .read_req_valid_i  (read_req_valid),
+    .read_req_i        (read_req),
+    .ar_valid_o        (ar_valid),
+    .ar_ready_i        (ar_ready),
+    .ar_o              (ar),
+    .r_valid_i         (r_valid),
+    .r_ready_o         (r_ready),
+    .r_i               (r),
+    .read_done_valid_o (read_done_valid),
+    .read_done_o       (read_done),
+    .desc_valid_o      (desc_valid),
+    .desc_o            (desc_info),
+    .data_fd_valid_o   (data_fd_valid),
+    .data_fd_ready_i   (data_fd_ready),
+    .data_fd_o         (data_fd),
+    .data_beat_valid_o (data_beat_valid),
+    .data_beat_ready_i (data_beat_ready),
+    .data_beat_o       (data_beat),
+    .retx_fd_valid_o   (retx_fd_valid),
+    .retx_fd_ready_i   (retx_fd_ready),
+    .retx_fd_o         (retx_fd),
+    .retx_beat_valid_o (retx_beat_valid),
+    .retx_beat_ready_i (retx_beat_ready),
+    .retx_beat_o       (retx_beat),
+    .count_o           (count_dram_rd)
+  );
+
+  // ------------------------------------------------------------------------
+  // Pacing scheduler and path token buckets
+  // ------------------------------------------------------------------------
+
+  // Retransmissions are not part of this release, so the pacer's
+  // retransmission request and the retransmit sub-bucket charge are idle.
+
+  jsn_pacer #(
+    .Cfg (Cfg)
+  ) u_pacer (
+    .clk                 (clk),
+    .rst_n               (rst_sync_n),
+    .time_i              (time_now),
+    .cfg_wr_valid_i      (cfg_wr_valid),
+    .cfg_wr_i            (cfg_wr),
+    .sendable_valid_i    (sendable_valid),
+    .sendable_i          (sendable),
+    .mode_commit_valid_i (mode_commit_valid),
+    .mode_commit_ready_i (mode_commit_ready),
+    .mode_commit_i       (mode_commit),
+    .grant_req_valid_o   (grant_req_valid),
+    .grant_req_ready_i   (grant_req_ready),
+    .grant_req_o         (grant_req),
+    .grant_rsp_valid_i   (grant_rsp_valid),
+    .grant_rsp_i         (grant_rsp),
+    .desc_valid_i        (desc_valid),
+    .desc_i              (desc_info),
+    .frame_start_i       (frame_start),
+    .retx_pending_i      ('0),
+    /* verilator lint_off PINCONNECTEMPTY */  // no retransmit scheduler yet
+    .retx_start_o        (),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .charge_valid_o      (charge_valid),
+    .charge_o            (charge),
+    .refund_valid_o      (refund_valid),
+    .refund_o            (refund),
+    .path_port_i         (path_port),
+    .path_tokens_i       (path_tokens),
+    .count_o             (count_pacer)
+  );
+
+  jsn_pathrate #(
+    .Cfg (Cfg)
+  ) u_pathrate (
+    .clk                 (clk),
+    .rst_n               (rst_sync_n),
+    .time_i              (time_now),
+    .cfg_wr_valid_i      (cfg_wr_valid),
+    .cfg_wr_i            (cfg_wr),
+    .charge_valid_i      (charge_valid),
+    .charge_i            (charge),
+    .refund_valid_i      (refund_valid),
+    .refund_i            (refund),
+    .retx_charge_valid_i (1'b0),
+    .retx_charge_i       ('0),
+    .path_port_o         (path_port),
+    .path_tokens_o       (path_tokens),
+    /* verilator lint_off PINCONNECTEMPTY */  // no retransmit scheduler yet
+    .retx_tokens_o       (),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .count_o             (count_pathrate)
+  );
+
+  // ------------------------------------------------------------------------
+  // Framers and template RAM
+  // ------------------------------------------------------------------------
+
+  jsn_template_ram #(
+    .Cfg (Cfg)
+  ) u_template_ram (
+    .clk            (clk),
+    .rst_n          (rst_sync_n),
+    .cfg_wr_valid_i (cfg_wr_valid),
+    .cfg_wr_i       (cfg_wr),
+    .rd_req_valid_i (tpl_req_valid),
+    .rd_req_ready_o (tpl_req_ready),
+    .rd_req_i       (tpl_req),
+    .rd_rsp_valid_o (tpl_rsp_valid),
+    .rd_rsp_o       (tpl_rsp)
+  );
+
+  for (genvar port = 0; port < Cfg.num_ports; port++) begin : g_port
+    jsn_framer #(
+      .Cfg       (Cfg),
+      .PortIndex (port)
+    ) u_framer (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .time_i            (time_now),
+      .cfg_wr_valid_i    (cfg_wr_valid),
+      .cfg_wr_i          (cfg_wr),
+      .data_fd_valid_i   (data_fd_valid[port]),
+      .data_fd_ready_o   (data_fd_ready[port]),
+      .data_fd_i         (data_fd[port]),
+      .data_beat_valid_i (data_beat_valid[port]),
+      .data_beat_ready_o (data_beat_ready[port]),
+      .data_beat_i       (data_beat[port]),
+      .retx_fd_valid_i   (retx_fd_valid[port]),
+      .retx_fd_ready_o   (retx_fd_ready[port]),
+      .retx_fd_i         (retx_fd[port]),
+      .retx_beat_valid_i (retx_beat_valid[port]),
+      .retx_beat_ready_o (retx_beat_ready[port]),
+      .retx_beat_i       (retx_beat[port]),
+      .tpl_req_valid_o   (tpl_req_valid[port]),
+      .tpl_req_ready_i   (tpl_req_ready[port]),
+      .tpl_req_o         (tpl_req[port]),
+      .tpl_rsp_valid_i   (tpl_rsp_valid[port]),
+      .tpl_rsp_i         (tpl_rsp[port]),
+      .m_tvalid_o        (m_egress_tvalid[port]),
+      .m_tready_i        (m_egress_tready[port]),
+      .m_tdata_o         (m_egress_tdata[port]),
+      .m_tkeep_o         (m_egress_tkeep[port]),
+      .m_tlast_o         (m_egress_tlast[port]),
+      .m_tuser_o         (m_egress_tuser[port]),
+      .frame_start_o     (frame_start[port]),
+      .count_o           (count_framer[port])
+    );
+  end
+
+  // ------------------------------------------------------------------------
+  // Report ingress
+  // ------------------------------------------------------------------------
+
+  /* verilator lint_off UNUSEDSIGNAL */  // no report parser yet
+  logic report_unused;
+  assign report_unused = ^{s_report_tvalid, s_report_tdata, s_report_tkeep,
+                           s_report_tlast, s_report_tuser};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Report parsing is not part of this release: frames are accepted and
+  // discarded so the MACs never stall.
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      s_report_tready <= '0;
+    end else begin
+      s_report_tready <= '1;
+    end
+  end
+
+  // ------------------------------------------------------------------------
+  // AXI4 master
+  // ------------------------------------------------------------------------
+
+  assign m_axi_awid    = aw.id;
+  assign m_axi_awaddr  = aw.addr;
+  assign m_axi_awlen   = aw.len;
+  assign m_axi_awsize  = 3'd6;
+  assign m_axi_awburst = 2'b01;
+  assign m_axi_awcache = 4'b0011;
+  assign m_axi_awprot  = 3'b000;
+  assign m_axi_awvalid = aw_valid;
+  assign aw_ready      = m_axi_awready;
+
+  assign m_axi_wdata   = w.data;
+  assign m_axi_wstrb   = w.strb;
+  assign m_axi_wlast   = w.last;
+  assign m_axi_wvalid  = w_valid;
+  assign w_ready       = m_axi_wready;
+
+  assign b_valid       = m_axi_bvalid;
+  assign b.id          = m_axi_bid;
+  assign b.resp        = m_axi_bresp;
+  assign m_axi_bready  = b_ready;
+
+  assign m_axi_arid    = ar.id;
+  assign m_axi_araddr  = ar.addr;
+  assign m_axi_arlen   = ar.len;
+  assign m_axi_arsize  = 3'd6;
+  assign m_axi_arburst = 2'b01;
+  assign m_axi_arcache = 4'b0011;
+  assign m_axi_arprot  = 3'b000;
+  assign m_axi_arvalid = ar_valid;
+  assign ar_ready      = m_axi_arready;
+
+  assign r_valid       = m_axi_rvalid;
+  assign r.id          = m_axi_rid;
+  assign r.data        = m_axi_rdata;
+  assign r.resp        = m_axi_rresp;
+  assign r.last        = m_axi_rlast;
+  assign m_axi_rready  = r_ready;
+
+  // ------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // The assertions sample the reset, which Verilator reports as a
+  // synchronous use of an asynchronous net.
+  /* verilator lint_off SYNCASYNCNET */
+  initial begin
+    assert (Cfg.num_ports == 2)
+      else $fatal(1, "jsn_top: the port list has two egress and two report ports");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(m_axi_awaddr))
+    else $error("jsn_top: AW changed before AWREADY");
+
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr))
+    else $error("jsn_top: AR changed before ARREADY");
+
+  assert property (@(posedge clk) !rst_n |-> !s_ingest_tready && !m_axi_awvalid
+      && !m_axi_arvalid && !m_axi_wvalid)
+    else $error("jsn_top: a port is active in reset");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
