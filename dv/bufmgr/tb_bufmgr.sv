@@ -1,0 +1,1206 @@
+// ==========================================================================
+// tb_bufmgr.sv : buffer manager unit testbench
+// ==========================================================================
+
+module tb_bufmgr;
+
+  import jsn_pkg::*;
+  import jsn_bufmgr_pkg::OpScan;
+  import jsn_bufmgr_ref_pkg::*;
+
+  localparam jsn_cfg_t Cfg = JsnCfgSmall;
+  localparam int Streams = Cfg.num_streams;
+  localparam int Reads = Cfg.num_reads_tracked;
+  localparam int Stall = 200;
+
+  // ========================================================================
+  // Settings
+  // ========================================================================
+
+  string                        test_name;
+  int unsigned                  seed;
+  int unsigned                  cycles;
+  int unsigned                  tick_div;
+  int unsigned                  retention;
+  int unsigned                  resets;
+  int unsigned                  error_percent;
+  int unsigned                  load;
+  bit                           check_late;
+
+  int unsigned                  ring_log2         [Streams] = '{1, 2, 3, 1, 2, 3, 2, 3};
+
+  // ========================================================================
+  // Design under test
+  // ========================================================================
+
+  logic                         clk;
+  logic                         rst_n;
+  time_t                        time_now;
+  logic                         cfg_wr_valid;
+  cfg_write_t                   cfg_wr;
+  logic                         alloc_req_valid;
+  logic                         alloc_req_ready;
+  alloc_req_t                   alloc_req;
+  logic                         alloc_rsp_valid;
+  alloc_rsp_t                   alloc_rsp;
+  logic                         commit_valid;
+  logic                         commit_ready;
+  commit_req_t                  commit_req;
+  logic                         grant_req_valid;
+  logic                         grant_req_ready;
+  grant_req_t                   grant_req;
+  logic                         grant_rsp_valid;
+  grant_rsp_t                   grant_rsp;
+  logic                         retx_req_valid;
+  logic                         retx_req_ready;
+  grant_req_t                   retx_req;
+  logic                         retx_rsp_valid;
+  grant_rsp_t                   retx_rsp;
+  logic                         read_req_valid;
+  frame_req_t                   read_req;
+  logic                         read_done_valid;
+  read_done_t                   read_done;
+  logic                         ack_valid;
+  logic                         ack_ready;
+  ack_t                         ack_req;
+  logic                         mode_commit_valid;
+  logic                         mode_commit_ready;
+  mode_commit_t                 mode_commit;
+  logic                         status_req_valid;
+  logic                         status_req_ready;
+  logic           [StreamW-1:0] status_req_stream;
+  logic                         status_rsp_valid;
+  stream_state_t                status_rsp;
+  logic                         sendable_valid;
+  sendable_note_t               sendable;
+  logic                         event_valid;
+  event_t                       event_data;
+  count_pulse_t                 count;
+
+  jsn_bufmgr #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .time_i             (time_now),
+      .cfg_wr_valid_i     (cfg_wr_valid),
+      .cfg_wr_i           (cfg_wr),
+      .alloc_req_valid_i  (alloc_req_valid),
+      .alloc_req_ready_o  (alloc_req_ready),
+      .alloc_req_i        (alloc_req),
+      .alloc_rsp_valid_o  (alloc_rsp_valid),
+      .alloc_rsp_o        (alloc_rsp),
+      .commit_valid_i     (commit_valid),
+      .commit_ready_o     (commit_ready),
+      .commit_i           (commit_req),
+      .grant_req_valid_i  (grant_req_valid),
+      .grant_req_ready_o  (grant_req_ready),
+      .grant_req_i        (grant_req),
+      .grant_rsp_valid_o  (grant_rsp_valid),
+      .grant_rsp_o        (grant_rsp),
+      .retx_req_valid_i   (retx_req_valid),
+      .retx_req_ready_o   (retx_req_ready),
+      .retx_req_i         (retx_req),
+      .retx_rsp_valid_o   (retx_rsp_valid),
+      .retx_rsp_o         (retx_rsp),
+      .read_req_valid_o   (read_req_valid),
+      .read_req_o         (read_req),
+      .read_done_valid_i  (read_done_valid),
+      .read_done_i        (read_done),
+      .ack_valid_i        (ack_valid),
+      .ack_ready_o        (ack_ready),
+      .ack_i              (ack_req),
+      .mode_commit_valid_i(mode_commit_valid),
+      .mode_commit_ready_o(mode_commit_ready),
+      .mode_commit_i      (mode_commit),
+      .status_req_valid_i (status_req_valid),
+      .status_req_ready_o (status_req_ready),
+      .status_req_stream_i(status_req_stream),
+      .status_rsp_valid_o (status_rsp_valid),
+      .status_rsp_o       (status_rsp),
+      .sendable_valid_o   (sendable_valid),
+      .sendable_o         (sendable),
+      .event_valid_o      (event_valid),
+      .event_o            (event_data),
+      .count_o            (count)
+  );
+
+  // ========================================================================
+  // Clock, reset and time
+  // ========================================================================
+
+  bufmgr_model model;
+  int unsigned cycle;
+  int unsigned tick_count;
+  bit [31:0] ticks_before[2];
+  int unsigned errors;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Registered like the time base: the pulse comes with the new tick value
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (tick_count + 1 >= tick_div) begin
+      tick_count     <= 0;
+      time_now.tick  <= 1'b1;
+      time_now.ticks <= time_now.ticks + 1;
+    end else begin
+      tick_count    <= tick_count + 1;
+      time_now.tick <= 1'b0;
+    end
+    time_now.cycle <= time_now.cycle + 1;
+    time_now.tod   <= time_now.tod + 64'd16;
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  // ========================================================================
+  // Request queues and drivers
+  // ========================================================================
+
+  typedef struct {
+    int unsigned stream;
+    bit [31:0]   slot;
+    bit          write_error;
+    int unsigned due;
+  } commit_item_t;
+
+  typedef struct {
+    int unsigned tag;
+    int unsigned stream;
+    bit [31:0]   slot;
+    int unsigned due;
+  } pending_read_t;
+
+  int unsigned   alloc_queue  [$];
+  commit_item_t  commit_queue [$];
+  grant_req_t    grant_queue  [$];
+  grant_req_t    retx_queue   [$];
+  ack_t          ack_queue    [$];
+  mode_commit_t  mode_queue   [$];
+  int unsigned   status_queue [$];
+  cfg_write_t    cfg_queue    [$];
+  pending_read_t pending_reads[$];
+  bit            read_hold;
+  int unsigned   read_release;
+  bit            commit_hold;
+
+  // Each driver keeps its request until the handshake
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_req_valid   <= 1'b0;
+      commit_valid      <= 1'b0;
+      grant_req_valid   <= 1'b0;
+      retx_req_valid    <= 1'b0;
+      ack_valid         <= 1'b0;
+      mode_commit_valid <= 1'b0;
+      status_req_valid  <= 1'b0;
+      cfg_wr_valid      <= 1'b0;
+      read_done_valid   <= 1'b0;
+    end else begin
+      if (alloc_req_valid && alloc_req_ready) alloc_req_valid <= 1'b0;
+      if ((!alloc_req_valid || alloc_req_ready) && alloc_queue.size() > 0) begin
+        alloc_req_valid  <= 1'b1;
+        alloc_req.stream <= StreamW'(alloc_queue.pop_front());
+      end
+
+      if (commit_valid && commit_ready) commit_valid <= 1'b0;
+      if ((!commit_valid || commit_ready) && commit_queue.size() > 0 && !commit_hold &&
+          commit_queue[0].due <= cycle) begin
+        commit_item_t item;
+        item = commit_queue.pop_front();
+        commit_valid           <= 1'b1;
+        commit_req.stream      <= StreamW'(item.stream);
+        commit_req.slot        <= item.slot;
+        commit_req.write_error <= item.write_error;
+      end
+
+      if (grant_req_valid && grant_req_ready) grant_req_valid <= 1'b0;
+      if ((!grant_req_valid || grant_req_ready) && grant_queue.size() > 0) begin
+        grant_req_valid <= 1'b1;
+        grant_req       <= grant_queue.pop_front();
+      end
+
+      if (retx_req_valid && retx_req_ready) retx_req_valid <= 1'b0;
+      if ((!retx_req_valid || retx_req_ready) && retx_queue.size() > 0) begin
+        retx_req_valid <= 1'b1;
+        retx_req       <= retx_queue.pop_front();
+      end
+
+      if (ack_valid && ack_ready) ack_valid <= 1'b0;
+      if ((!ack_valid || ack_ready) && ack_queue.size() > 0) begin
+        ack_valid <= 1'b1;
+        ack_req   <= ack_queue.pop_front();
+      end
+
+      if (mode_commit_valid && mode_commit_ready) mode_commit_valid <= 1'b0;
+      if ((!mode_commit_valid || mode_commit_ready) && mode_queue.size() > 0) begin
+        mode_commit_valid <= 1'b1;
+        mode_commit       <= mode_queue.pop_front();
+      end
+
+      if (status_req_valid && status_req_ready) status_req_valid <= 1'b0;
+      if ((!status_req_valid || status_req_ready) && status_queue.size() > 0) begin
+        status_req_valid  <= 1'b1;
+        status_req_stream <= StreamW'(status_queue.pop_front());
+      end
+
+      // Configuration writes come at most every other cycle, as from APB
+      cfg_wr_valid <= 1'b0;
+      if (!cfg_wr_valid && cfg_queue.size() > 0) begin
+        cfg_wr_valid <= 1'b1;
+        cfg_wr       <= cfg_queue.pop_front();
+      end
+
+      // One read done per cycle, the earliest due first
+      read_done_valid <= 1'b0;
+      if (!read_hold || read_release > 0) begin
+        int pick;
+        pick = -1;
+        foreach (pending_reads[i]) begin
+          if (pending_reads[i].due <= cycle &&
+              (pick < 0 || pending_reads[i].due < pending_reads[pick].due))
+            pick = i;
+        end
+        if (pick >= 0) begin
+          read_done_valid    <= 1'b1;
+          read_done.read_tag <= ReadTagW'(pending_reads[pick].tag);
+          read_done.error    <= 1'b0;
+          pending_reads.delete(pick);
+          if (read_hold) read_release--;
+        end
+      end
+    end
+  end
+
+  // Release the read of one slot now, for directed cases
+  task automatic release_read(int unsigned stream, bit [31:0] slot);
+    foreach (pending_reads[i]) begin
+      if (pending_reads[i].stream == stream && pending_reads[i].slot == slot) begin
+        pending_reads[i].due = 0;
+        read_release++;
+        while (read_release > 0) @(posedge clk);
+        return;
+      end
+    end
+    fail($sformatf("no read of stream %0d slot %0d to release", stream, slot));
+  endtask
+
+  // ========================================================================
+  // Monitor and checks
+  // ========================================================================
+
+  grant_rsp_t     expect_grant      [$];
+  grant_rsp_t     expect_retx       [$];
+  frame_req_t     expect_read       [$];
+  stream_state_t  expect_status     [$];
+  sendable_note_t expect_note       [$];
+  event_t         expect_event      [$];
+  commit_item_t   accepted_commits  [$];
+  int unsigned    alloc_pending     [$];
+  longint         seen_granted;
+  longint         seen_drop;
+  longint         seen_early;
+  int unsigned    stall_alloc;
+  int unsigned    stall_commit;
+  int unsigned    stall_grant;
+  int unsigned    stall_retx;
+  int unsigned    stall_ack;
+  int unsigned    stall_mode;
+  int unsigned    stall_status;
+  longint         wait_in_flight;
+  longint         wait_backpressure;
+  longint         wait_void;
+  longint         alloc_done_count;
+  grant_rsp_t     last_grant;
+  grant_rsp_t     last_retx;
+
+  function automatic void compare_frame(string what, frame_req_t actual, frame_req_t expected);
+    frame_req_t masked;
+    masked          = actual;
+    masked.read_tag = expected.read_tag;
+    if (masked !== expected) fail($sformatf("%s frame %p, expected %p", what, actual, expected));
+  endfunction
+
+  always @(posedge clk) begin
+    string message;
+    if (rst_n) begin
+
+      // Read done
+      if (read_done_valid) begin
+        message = model.read_done(int'(read_done.read_tag));
+        if (message != "") fail(message);
+      end
+
+      // Release by age, observed at the scan decision in stage 2
+      if (dut.s2_valid_q && dut.s2_q.op == OpScan && dut.result.age_release) begin
+        if (dut.s2_q.now != ticks_before[1])
+          fail($sformatf(
+               "scan used tick %0d, the tick at its issue was %0d", dut.s2_q.now, ticks_before[1]));
+        message = model.age_release(int'(dut.s2_q.stream), dut.pointers_next.tail, dut.s2_q.now,
+                                    check_late);
+        if (message != "") fail(message);
+      end
+
+      // Alloc completion
+      if (alloc_rsp_valid) begin
+        alloc_rsp_t expected;
+        bit         drop;
+        event_t     drop_event;
+        if (alloc_pending.size() == 0) begin
+          fail("alloc response without a request");
+        end else begin
+          int unsigned stream;
+          stream  = alloc_pending.pop_front();
+          message = model.alloc_complete(stream, expected, drop, drop_event);
+          if (message != "") fail(message);
+          else if (alloc_rsp !== expected)
+            fail($sformatf("alloc response %p, expected %p", alloc_rsp, expected));
+          if (drop) begin
+            expect_event.push_back(drop_event);
+            expect_note.push_back('{stream: StreamW'(stream), dropped: 1'b1});
+          end
+          alloc_done_count++;
+          stall_alloc = 0;
+          commit_queue.push_back('{stream: stream, slot: alloc_rsp.slot,
+                                 write_error: ($urandom_range(99) < error_percent),
+                                 due: cycle + $urandom_range(1, 30)});
+        end
+      end
+
+      // Commit completion shows as a sendable note or a write drop event
+      if ((sendable_valid && !sendable.dropped) ||
+          (event_valid && event_data.kind == EvDropWrite)) begin
+        if (accepted_commits.size() == 0) begin
+          fail("commit completed without a request");
+        end else begin
+          commit_item_t item;
+          bit           note;
+          bit           drop_write;
+          item = accepted_commits.pop_front();
+          stall_commit = 0;
+          message =
+              model.commit_complete(item.stream, item.slot, item.write_error, note, drop_write);
+          if (message != "") fail(message);
+          if (note) expect_note.push_back('{stream: StreamW'(item.stream), dropped: 1'b0});
+          if (drop_write)
+            expect_event.push_back('{kind: EvDropWrite, stream: StreamW'(item.stream),
+                                   number: item.slot});
+        end
+      end
+
+      // Handshakes
+      if (alloc_req_valid && alloc_req_ready) alloc_pending.push_back(int'(alloc_req.stream));
+      if (commit_valid && commit_ready)
+        accepted_commits.push_back('{stream: int'(commit_req.stream), slot: commit_req.slot,
+                                   write_error: commit_req.write_error, due: cycle});
+      if (ack_valid && ack_ready) model.ack(int'(ack_req.stream), ack_req.ack_point);
+      if (grant_req_valid && grant_req_ready) begin
+        grant_rsp_t rsp;
+        if (model.reads_count() >= Reads) fail("grant accepted with every read tag in use");
+        rsp = model.grant(int'(grant_req.stream), grant_req.port, time_now.ticks);
+        expect_grant.push_back(rsp);
+        if (rsp.status == GrantOk) expect_read.push_back(rsp.frame);
+      end
+      if (retx_req_valid && retx_req_ready) begin
+        grant_rsp_t rsp;
+        if (model.reads_count() >= Reads) fail("retransmit check accepted with every tag in use");
+        rsp = model.retx(int'(retx_req.stream), retx_req.port, retx_req.seq);
+        expect_retx.push_back(rsp);
+        if (rsp.status == GrantOk) expect_read.push_back(rsp.frame);
+      end
+      if (mode_commit_valid && mode_commit_ready)
+        model.mode_commit(int'(mode_commit.stream), mode_commit.mode);
+      if (status_req_valid && status_req_ready)
+        expect_status.push_back(model.status(int'(status_req_stream)));
+
+      // Responses
+      if (grant_rsp_valid) begin
+        if (expect_grant.size() == 0) fail("grant response without a request");
+        else begin
+          grant_rsp_t expected;
+          expected = expect_grant.pop_front();
+          if (grant_rsp.status != expected.status)
+            fail($sformatf(
+                 "grant status %s, expected %s", grant_rsp.status.name(), expected.status.name()));
+          if (expected.status == GrantOk) begin
+            compare_frame("grant", grant_rsp.frame, expected.frame);
+            if (!read_req_valid || read_req !== grant_rsp.frame)
+              fail("grant response and read request differ");
+          end else if (grant_rsp.frame !== expected.frame) begin
+            fail($sformatf("grant frame %p, expected %p", grant_rsp.frame, expected.frame));
+          end
+          last_grant = grant_rsp;
+        end
+      end
+      if (retx_rsp_valid) begin
+        if (expect_retx.size() == 0) fail("retransmit response without a request");
+        else begin
+          grant_rsp_t expected;
+          expected = expect_retx.pop_front();
+          if (retx_rsp.status != expected.status)
+            fail($sformatf(
+                 "retransmit status %s, expected %s", retx_rsp.status.name(), expected.status.name()
+                 ));
+          if (expected.status == GrantOk) begin
+            compare_frame("retransmit", retx_rsp.frame, expected.frame);
+            if (!read_req_valid || read_req !== retx_rsp.frame)
+              fail("retransmit response and read request differ");
+          end else if (retx_rsp.frame !== expected.frame) begin
+            fail($sformatf("retransmit frame %p, expected %p", retx_rsp.frame, expected.frame));
+          end
+          last_retx = retx_rsp;
+        end
+      end
+      if (read_req_valid) begin
+        if (expect_read.size() == 0) fail("read request without a grant");
+        else begin
+          frame_req_t expected;
+          expected = expect_read.pop_front();
+          compare_frame("read request", read_req, expected);
+          message = model.bind_tag(int'(read_req.stream), read_req.slot, int'(read_req.read_tag));
+          if (message != "") fail(message);
+          pending_reads.push_back('{tag: 32'(read_req.read_tag), stream: 32'(read_req.stream),
+                                  slot: read_req.slot,
+                                  due:
+                                  cycle
+                                  + (
+                                  (
+                                  $urandom_range(9) == 0
+                                  ) ?
+                                  $urandom_range(100, 300)
+                                  : $urandom_range(
+                                      1, 60
+                                  )
+                                  )
+                                  });
+        end
+      end
+      if (status_rsp_valid) begin
+        if (expect_status.size() == 0) fail("status response without a request");
+        else begin
+          stream_state_t expected;
+          expected = expect_status.pop_front();
+          if (status_rsp !== expected)
+            fail($sformatf("status %p, expected %p", status_rsp, expected));
+        end
+      end
+      if (sendable_valid) begin
+        if (expect_note.size() == 0) fail("sendable note not expected");
+        else begin
+          sendable_note_t expected;
+          expected = expect_note.pop_front();
+          if (sendable !== expected) fail($sformatf("note %p, expected %p", sendable, expected));
+        end
+      end
+      if (event_valid) begin
+        if (expect_event.size() == 0) fail($sformatf("event %p not expected", event_data));
+        else begin
+          event_t expected;
+          expected = expect_event.pop_front();
+          if (event_data !== expected)
+            fail($sformatf("event %p, expected %p", event_data, expected));
+        end
+      end
+
+      // Counters never run ahead of the model
+      seen_granted += longint'(count[CntPacketsGranted]);
+      seen_drop += longint'(count[CntDropOldest]);
+      seen_early += longint'(count[CntEarlyReclaim]);
+      if (seen_granted > model.count_granted || seen_drop > model.count_drop ||
+          seen_early > model.count_early)
+        fail($sformatf(
+             "counters granted %0d drop %0d early %0d ahead of %0d %0d %0d",
+             seen_granted,
+             seen_drop,
+             seen_early,
+             model.count_granted,
+             model.count_drop,
+             model.count_early
+             ));
+      if ((count & ~((1 << CntPacketsGranted) | (1 << CntDropOldest) |
+                     (1 << CntEarlyReclaim))) != '0)
+        fail("counter pulse on a counter of another unit");
+
+      // Invariants and release by age
+      message = model.invariants();
+      if (message != "") fail(message);
+      if (check_late) begin
+        message = model.age_overdue(time_now.ticks);
+        if (message != "") fail(message);
+      end
+
+      // Progress
+      if (alloc_pending.size() > 0) begin
+        alloc_action_e action;
+        stream_model   st;
+        action = model.alloc_action(alloc_pending[0]);
+        st     = model.streams[alloc_pending[0]];
+        if (action != AllocWait) stall_alloc++;
+        else begin
+          stall_alloc = 0;
+          if (model.in_flight(alloc_pending[0], st.head - st.slots())) wait_in_flight++;
+          else if (st.mode.overflow == OvfBackpressure) wait_backpressure++;
+        end
+      end else begin
+        stall_alloc = 0;
+      end
+      if (accepted_commits.size() > 0) begin
+        if (model.commit_can(accepted_commits[0].stream, accepted_commits[0].write_error))
+          stall_commit++;
+        else begin
+          stall_commit = 0;
+          wait_void++;
+        end
+      end else begin
+        stall_commit = 0;
+      end
+
+      // Each waiting request has its own bound
+      stall_grant  = (grant_req_valid && !grant_req_ready && model.reads_count() < Reads) ?
+                     stall_grant + 1 : 0;
+      stall_retx   = (retx_req_valid && !retx_req_ready && model.reads_count() < Reads) ?
+                     stall_retx + 1 : 0;
+      stall_ack = (ack_valid && !ack_ready) ? stall_ack + 1 : 0;
+      stall_mode = (mode_commit_valid && !mode_commit_ready) ? stall_mode + 1 : 0;
+      stall_status = (status_req_valid && !status_req_ready) ? stall_status + 1 : 0;
+      if (stall_alloc > Stall) fail("alloc not completed although the ring has room");
+      if (stall_commit > Stall) fail("commit not completed although it can");
+      if (stall_grant > Stall || stall_retx > Stall || stall_ack > Stall || stall_mode > Stall ||
+          stall_status > Stall)
+        fail($sformatf(
+             "request not accepted: grant %0d retx %0d ack %0d mode %0d status %0d",
+             stall_grant,
+             stall_retx,
+             stall_ack,
+             stall_mode,
+             stall_status
+             ));
+    end
+    ticks_before[1] = ticks_before[0];
+    ticks_before[0] = time_now.ticks;
+  end
+
+  // ========================================================================
+  // Stimulus helpers
+  // ========================================================================
+
+  function automatic mode_t make_mode(int unsigned stream, bit backpressure);
+    mode_t mode;
+    mode                = '0;
+    mode.ip_version     = ip_version_e'(stream % 2);
+    mode.overflow       = backpressure ? OvfBackpressure : OvfDropOldest;
+    mode.template_index = TemplateW'(stream * 3);
+    mode.path_a         = PathW'(stream % Cfg.num_paths);
+    mode.path_b         = PathW'((stream + 1) % Cfg.num_paths);
+    mode.k              = KW'(stream + 2);
+    mode.r              = RW'(stream % 4);
+    return mode;
+  endfunction
+
+  task automatic configure(int unsigned stream, int unsigned slots_log2,
+                           int unsigned retention_ticks);
+    bit [39:0] base;
+    base = 40'h10_0000 * 40'(stream + 1) + 40'h40 * 40'(stream);
+    cfg_queue.push_back('{addr: stream_reg(StreamW'(stream), StrRingBaseLo), data: base[31:0]});
+    cfg_queue.push_back('{addr: stream_reg(StreamW'(stream), StrRingBaseHi),
+                        data: 32'(base[39:32] + 8'(stream))});
+    cfg_queue.push_back('{addr: stream_reg(StreamW'(stream), StrRingSlots), data: slots_log2});
+    cfg_queue.push_back('{addr: stream_reg(StreamW'(stream), StrRingStride), data: 3 + stream * 17
+                        });
+    cfg_queue.push_back('{addr: stream_reg(StreamW'(stream), StrRetention), data: retention_ticks
+                        });
+    cfg_queue.push_back('{addr: stream_reg(StreamW'(stream), StrCtrl), data: 1});
+    mode_queue.push_back('{stream: StreamW'(stream), mode: make_mode(stream, stream >= 4)});
+  endtask
+
+  // Directed cases keep packets retained except on the stream of the age case
+  task automatic configure_all();
+    for (int stream = 0; stream < Streams; stream++)
+      configure(stream, ring_log2[stream],
+                (test_name == "directed" && stream != 6) ? 4000 : retention + stream * 3);
+    while (cfg_queue.size() > 0 || cfg_wr_valid || mode_queue.size() > 0 || mode_commit_valid)
+      @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Configuration writes reach the model in the cycle they are sent
+  always @(posedge clk) begin
+    if (rst_n && cfg_wr_valid) model.cfg_write(cfg_wr.addr, cfg_wr.data);
+  end
+
+  task automatic wait_idle(int unsigned limit = 4000);
+    int unsigned waited;
+    waited = 0;
+    while ((alloc_queue.size() > 0 || alloc_req_valid || alloc_pending.size() > 0 ||
+            commit_queue.size() > 0 || commit_valid || accepted_commits.size() > 0 ||
+            grant_queue.size() > 0 || grant_req_valid || retx_queue.size() > 0 ||
+            retx_req_valid || ack_queue.size() > 0 || ack_valid || mode_queue.size() > 0 ||
+            mode_commit_valid || status_queue.size() > 0 || status_req_valid ||
+            expect_grant.size() > 0 || expect_retx.size() > 0 || expect_status.size() > 0 ||
+            expect_read.size() > 0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) fail("traffic did not drain");
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic wait_reads(int unsigned limit = 4000);
+    int unsigned waited;
+    waited = 0;
+    while ((pending_reads.size() > 0 || model.reads_count() > 0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) fail("reads did not finish");
+  endtask
+
+  task automatic grant(int unsigned stream);
+    grant_queue.push_back('{stream: StreamW'(stream), port: PortW'(stream % 2), kind: KindData,
+                          seq: '0});
+  endtask
+
+  task automatic retx(int unsigned stream, bit [31:0] seq);
+    retx_queue.push_back('{stream: StreamW'(stream), port: PortW'(stream % 2), kind: KindRetx,
+                         seq: seq});
+  endtask
+
+  // Allocates and commits packets of one stream without errors
+  task automatic fill(int unsigned stream, int unsigned packets);
+    int saved;
+    saved         = error_percent;
+    error_percent = 0;
+    repeat (packets) alloc_queue.push_back(stream);
+    wait_idle();
+    error_percent = saved;
+  endtask
+
+  // ========================================================================
+  // Random traffic
+  // ========================================================================
+
+  bit random_on;
+
+  function automatic int unsigned pick_stream();
+    return $urandom_range(Streams - 1);
+  endfunction
+
+  // The last two streams get few packets and no ACK points, so their
+  // packets are mostly released by age
+  localparam int AgeStreams = 2;
+
+  function automatic int unsigned pick_busy_stream();
+    int unsigned stream;
+    stream = $urandom_range(Streams - 1);
+    if (stream >= Streams - AgeStreams && $urandom_range(15) != 0)
+      stream = $urandom_range(Streams - AgeStreams - 1);
+    return stream;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && random_on) begin
+      if (alloc_queue.size() == 0 && $urandom_range(99) < 30)
+        alloc_queue.push_back(pick_busy_stream());
+      if (grant_queue.size() == 0 && (load != 0 || $urandom_range(99) < 25)) grant(pick_stream());
+      if (retx_queue.size() == 0 && (load != 0 || $urandom_range(99) < 8)) begin
+        int unsigned s;
+        stream_model st;
+        s  = pick_stream();
+        st = model.streams[s];
+        retx(s, st.next_seq - 32'($urandom_range(12)) + 32'($urandom_range(2)));
+      end
+      if (ack_queue.size() == 0 && $urandom_range(99) < 4) begin
+        int unsigned s;
+        stream_model st;
+        bit [31:0] point;
+        s  = $urandom_range(Streams - AgeStreams - 1);
+        st = model.streams[s];
+        case ($urandom_range(
+            9
+        ))
+          0: point = st.next_seq + 32'($urandom_range(1, 3));
+          1: point = st.ack_point - 32'($urandom_range(1, 3));
+          default: point = st.ack_point + 32'($urandom_range(st.next_seq - st.ack_point));
+        endcase
+        ack_queue.push_back('{stream: StreamW'(s), ack_point: point});
+      end
+      if (mode_queue.size() == 0 && $urandom_range(999) < 3) begin
+        int unsigned s;
+        s = pick_stream();
+        mode_queue.push_back('{stream: StreamW'(s), mode: make_mode(s, 1'($urandom_range(1)))});
+      end
+      if (status_queue.size() == 0 && (load != 0 || $urandom_range(99) < 3))
+        status_queue.push_back(pick_stream());
+    end
+  end
+
+  task automatic reset_pulse();
+    random_on = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    alloc_queue.delete();
+    commit_queue.delete();
+    grant_queue.delete();
+    retx_queue.delete();
+    ack_queue.delete();
+    mode_queue.delete();
+    status_queue.delete();
+    cfg_queue.delete();
+    pending_reads.delete();
+    expect_grant.delete();
+    expect_retx.delete();
+    expect_read.delete();
+    expect_status.delete();
+    expect_note.delete();
+    expect_event.delete();
+    accepted_commits.delete();
+    alloc_pending.delete();
+    read_release = 0;
+    model.reset();
+    seen_granted = 0;
+    seen_drop    = 0;
+    seen_early   = 0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  // The first cycle after reset offers an alloc, a grant and a status read
+  // Requests are set just after the edge that ends reset, when the drivers
+  // have left their reset branch
+  task automatic release_reset_with_requests();
+    @(posedge clk);
+    rst_n <= 1'b1;
+    #1;
+    alloc_req_valid   = 1'b1;
+    alloc_req.stream  = StreamW'(2);
+    grant_req_valid   = 1'b1;
+    grant_req         = '{stream: StreamW'(0), port: 1'b0, kind: KindData, seq: '0};
+    status_req_valid  = 1'b1;
+    status_req_stream = StreamW'(1);
+    @(posedge clk);
+    if (!alloc_req_ready) fail("alloc not accepted in the first cycle after reset");
+    if (!grant_req_ready) fail("grant not accepted in the first cycle after reset");
+
+    // The status read ranks below both and follows within a few cycles
+    for (int wait_cycles = 0; wait_cycles < 4 && !status_req_ready; wait_cycles++) @(posedge clk);
+    if (!status_req_ready) fail("status read not accepted after reset");
+    wait_idle();
+  endtask
+
+  task automatic run_random(int unsigned length);
+    int unsigned reset_at[$];
+    for (int i = 0; i < int'(resets); i++) reset_at.push_back((i + 1) * length / (resets + 1));
+    random_on = 1'b1;
+    for (int unsigned step = 0; step < length; step++) begin
+      @(posedge clk);
+      if (reset_at.size() > 0 && step == reset_at[0]) begin
+        void'(reset_at.pop_front());
+        reset_pulse();
+        release_reset_with_requests();
+        configure_all();
+        random_on = 1'b1;
+      end
+    end
+    random_on = 1'b0;
+  endtask
+
+  // ========================================================================
+  // Directed cases
+  // ========================================================================
+
+  task automatic expect_last_grant(grant_status_e status, string what);
+    wait_idle();
+    if (last_grant.status != status)
+      fail($sformatf("%s: grant %s, expected %s", what, last_grant.status.name(), status.name()));
+  endtask
+
+  task automatic expect_last_retx(grant_status_e status, string what);
+    wait_idle();
+    if (last_retx.status != status)
+      fail($sformatf(
+           "%s: retransmit check %s, expected %s", what, last_retx.status.name(), status.name()));
+  endtask
+
+  // Grant and alloc of one stream offered together, in both orders
+  task automatic directed_same_cycle();
+    int unsigned s;
+    longint      drops_before;
+    s = 0;
+    fill(s, 2);
+    read_hold = 1'b1;
+    grant(s);
+    alloc_queue.push_back(s);
+    repeat (40) @(posedge clk);
+    if (alloc_pending.size() == 0) fail("same cycle: alloc completed over the slot being read");
+    read_hold = 1'b0;
+    wait_idle();
+    wait_reads();
+    if (model.seen_alloc[AllocReclaim] == 0) fail("same cycle: no early reclaim");
+
+    // Alloc one cycle ahead of the grant: drop-oldest takes the oldest
+    // unsent packet, the grant then takes the next one
+    fill(s, 1);
+    drops_before = model.seen_alloc[AllocDrop];
+    alloc_queue.push_back(s);
+    repeat (3) @(posedge clk);
+    grant(s);
+    wait_idle();
+    if (model.seen_alloc[AllocDrop] == drops_before) fail("same cycle: alloc did not go first");
+    wait_reads();
+  endtask
+
+  // The oldest retained slot is reclaimed only once its read has returned
+  task automatic directed_reclaim_waits();
+    int unsigned s;
+    stream_model st;
+    longint      done_before;
+    s  = 1;
+    st = model.streams[s];
+    fill(s, 4 - (st.head - st.tail));
+    read_hold = 1'b1;
+    repeat (4) grant(s);
+    repeat (20) @(posedge clk);
+    done_before = alloc_done_count;
+    alloc_queue.push_back(s);
+    repeat (60) @(posedge clk);
+    if (alloc_done_count != done_before) fail("reclaim did not wait for the read of its slot");
+    release_read(s, st.tail);
+    repeat (20) @(posedge clk);
+    if (alloc_done_count == done_before) fail("reclaim did not resume after the read returned");
+    read_hold = 1'b0;
+    wait_idle();
+    wait_reads();
+  endtask
+
+  // A retransmit check of the oldest retained slot meets its reclaim
+  task automatic directed_retx_reclaim();
+    int unsigned s;
+    stream_model st;
+    bit [31:0] oldest;
+    s  = 2;
+    st = model.streams[s];
+    fill(s, 8 - (st.head - st.tail));
+    repeat (8) grant(s);
+    wait_idle();
+    wait_reads();
+
+    // Check first: the read registers, the reclaim waits for it
+    oldest = st.next_seq - (st.send - st.tail);
+    read_hold = 1'b1;
+    retx(s, oldest);
+    alloc_queue.push_back(s);
+    repeat (40) @(posedge clk);
+    if (last_retx.status != GrantOk) fail("retransmit ahead of reclaim not retained");
+    if (alloc_pending.size() == 0) fail("reclaim did not wait for the retransmit read");
+    read_hold = 1'b0;
+    wait_idle();
+    wait_reads();
+
+    // Reclaim first: the check then finds the packet gone
+    fill(s, 1);
+    repeat (2) grant(s);
+    wait_idle();
+    wait_reads();
+    oldest = st.next_seq - (st.send - st.tail);
+    alloc_queue.push_back(s);
+    repeat (2) @(posedge clk);
+    retx(s, oldest);
+    expect_last_retx(GrantLeftRing, "retransmit after reclaim");
+    wait_reads();
+  endtask
+
+  // ACK points beyond next_seq and moving back are ignored
+  task automatic directed_ack();
+    int unsigned s;
+    stream_model st;
+    bit [31:0] base;
+    s  = 3;
+    st = model.streams[s];
+    repeat (3) begin
+      fill(s, 1);
+      grant(s);
+      wait_idle();
+    end
+    wait_reads();
+    base = st.ack_point;
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq + 5});
+    wait_idle();
+    if (st.ack_point != base) fail("ACK point beyond next_seq was taken");
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq - 1});
+    wait_idle();
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq - 2});
+    wait_idle();
+    if (st.ack_point != st.next_seq - 1) fail("ACK point moved back");
+    status_queue.push_back(s);
+    retx(s, st.next_seq - 2);
+    expect_last_retx(GrantBelowAck, "retransmit below the ACK point");
+    retx(s, st.next_seq);
+    expect_last_retx(GrantBelowAck, "retransmit at next_seq");
+    retx(s, st.next_seq - 1);
+    expect_last_retx(GrantOk, "retransmit at the ACK point");
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq});
+    wait_idle();
+    if (st.tail != st.send) fail("ACK at next_seq did not release every packet");
+    wait_reads();
+  endtask
+
+  // Write errors: the void slot is skipped, a second one waits for it
+  task automatic directed_void();
+    int unsigned s;
+    stream_model st;
+    int saved;
+    s     = 4;
+    st    = model.streams[s];
+    saved = error_percent;
+    fill(s, 1);
+    grant(s);
+    wait_idle();
+    wait_reads();
+    error_percent = 0;
+    commit_hold   = 1'b1;
+    repeat (3) alloc_queue.push_back(s);
+    while (commit_queue.size() < 3) @(posedge clk);
+    commit_queue[1].write_error = 1'b1;
+    commit_queue[2].write_error = 1'b1;
+    commit_hold = 1'b0;
+    repeat (60) @(posedge clk);
+    if (accepted_commits.size() == 0) fail("second write error was not held behind the first");
+    grant(s);
+    wait_idle();
+    grant(s);
+    wait_idle();
+    if (st.void_valid && st.void_slot != st.send) fail("void slot left behind");
+    wait_reads();
+
+    // A void slot at the front of a full ring is reused without a drop
+    s  = 0;
+    st = model.streams[s];
+    fill(s, 2 - (st.head - st.tail));
+    repeat (2) grant(s);
+    wait_idle();
+    wait_reads();
+    commit_hold = 1'b1;
+    alloc_queue.push_back(s);
+    while (commit_queue.size() < 1) @(posedge clk);
+    commit_queue[0].write_error = 1'b1;
+    commit_hold = 1'b0;
+    wait_idle();
+    fill(s, 1);
+    alloc_queue.push_back(s);
+    wait_idle();
+    if (model.seen_alloc[AllocVoid] == 0) fail("void slot at the front was not reused");
+    error_percent = saved;
+    wait_reads();
+  endtask
+
+  // Drop-oldest, waiting for a commit, backpressure and a mode change
+  task automatic directed_overflow();
+    int unsigned s;
+    stream_model st;
+    longint      done_before;
+
+    // A full ring of unsent packets drops the oldest
+    s  = 5;
+    st = model.streams[s];
+    mode_queue.push_back('{stream: StreamW'(s), mode: make_mode(s, 1'b0)});
+    wait_idle();
+    fill(s, st.slots() - (st.head - st.tail));
+    fill(s, 2);
+    if (model.seen_alloc[AllocDrop] == 0) fail("full ring did not drop the oldest packet");
+
+    // Backpressure waits until a grant makes room
+    mode_queue.push_back('{stream: StreamW'(s), mode: make_mode(s, 1'b1)});
+    wait_idle();
+    done_before = alloc_done_count;
+    alloc_queue.push_back(s);
+    repeat (50) @(posedge clk);
+    if (alloc_done_count != done_before) fail("backpressure alloc did not wait");
+    grant(s);
+    wait_idle();
+    wait_reads();
+
+    // The oldest unsent packet still being written makes drop-oldest wait
+    s  = 7;
+    st = model.streams[s];
+    mode_queue.push_back('{stream: StreamW'(s), mode: make_mode(s, 1'b0)});
+    wait_idle();
+    commit_hold = 1'b1;
+    repeat (8) alloc_queue.push_back(s);
+    while (alloc_queue.size() > 0 || alloc_pending.size() > 0 || alloc_req_valid) @(posedge clk);
+    done_before = alloc_done_count;
+    alloc_queue.push_back(s);
+    repeat (50) @(posedge clk);
+    if (alloc_done_count != done_before) fail("drop-oldest took a packet still being written");
+    commit_hold = 1'b0;
+    wait_idle();
+    if (alloc_done_count == done_before) fail("drop-oldest did not resume after the commit");
+  endtask
+
+  // Release by age and a retransmit check after it
+  task automatic directed_age();
+    int unsigned s;
+    stream_model st;
+    bit [31:0] first;
+    s = 6;
+    st = model.streams[s];
+    first = st.next_seq;
+    repeat (3) begin
+      fill(s, 1);
+      grant(s);
+      wait_idle();
+      repeat (tick_div * 2) @(posedge clk);
+    end
+    wait_reads();
+    repeat (tick_div * (32'(st.retention) + 32'(st.retention) / 4 + 4)) @(posedge clk);
+    if (st.tail != st.send) fail("packets not released by age");
+    retx(s, first);
+    expect_last_retx(GrantLeftRing, "retransmit after release by age");
+    wait_reads();
+  endtask
+
+  task automatic run_directed();
+    directed_same_cycle();
+    directed_reclaim_waits();
+    directed_retx_reclaim();
+    directed_ack();
+    directed_void();
+    directed_overflow();
+    directed_age();
+    random_on = 1'b1;
+    repeat (600) @(posedge clk);
+    random_on = 1'b0;
+    reset_pulse();
+    release_reset_with_requests();
+    configure_all();
+  endtask
+
+  // ========================================================================
+  // Test sequence
+  // ========================================================================
+
+  // Grants free the rings that hold a backpressure alloc or a write error
+  task automatic drain();
+    int unsigned waited;
+    random_on = 1'b0;
+    waited    = 0;
+    while ((alloc_pending.size() > 0 || accepted_commits.size() > 0 || alloc_queue.size() > 0 ||
+            commit_queue.size() > 0) && waited < 20000) begin
+      if (grant_queue.size() == 0 && !grant_req_valid) begin
+        if (alloc_pending.size() > 0) grant(alloc_pending[0]);
+        else if (accepted_commits.size() > 0) grant(accepted_commits[0].stream);
+      end
+      @(posedge clk);
+      waited++;
+    end
+    wait_idle(20000);
+    wait_reads(20000);
+    repeat (tick_div * (retention + Streams * 3) * 2) @(posedge clk);
+    repeat (8) @(posedge clk);
+    if (seen_granted != model.count_granted || seen_drop != model.count_drop ||
+        seen_early != model.count_early)
+      fail($sformatf(
+           "counters granted %0d drop %0d early %0d, expected %0d %0d %0d",
+           seen_granted,
+           seen_drop,
+           seen_early,
+           model.count_granted,
+           model.count_drop,
+           model.count_early
+           ));
+    for (int stream = 0; stream < Streams; stream++) status_queue.push_back(stream);
+    wait_idle();
+    if (expect_note.size() > 0 || expect_event.size() > 0)
+      fail($sformatf("%0d notes and %0d events never came", expect_note.size(), expect_event.size()
+           ));
+  endtask
+
+  task automatic report_coverage(bit require);
+    $display("coverage: alloc plain %0d reclaim %0d void %0d drop %0d",
+             model.seen_alloc[AllocPlain], model.seen_alloc[AllocReclaim],
+             model.seen_alloc[AllocVoid], model.seen_alloc[AllocDrop]);
+    $display("coverage: write errors %0d void skips %0d void waits %0d", model.seen_write_error,
+             model.seen_void_skip, wait_void);
+    $display("coverage: alloc waits on reads %0d on backpressure %0d", wait_in_flight,
+             wait_backpressure);
+    $display("coverage: grant empty %0d, retransmit ok %0d below %0d left %0d",
+             model.seen_grant_empty, model.seen_retx_ok, model.seen_retx_below,
+             model.seen_retx_left);
+    $display("coverage: ack taken %0d ignored %0d releasing %0d, age releases %0d (%0d packets)",
+             model.seen_ack_taken, model.seen_ack_ignored, model.seen_ack_release,
+             model.seen_age_release, model.seen_age_packets);
+    $display("counters: granted %0d drop %0d early reclaim %0d", seen_granted, seen_drop,
+             seen_early);
+    if (require) begin
+      if (model.seen_alloc[AllocReclaim] == 0 || model.seen_alloc[AllocDrop] == 0 ||
+          model.seen_void_skip == 0 || (error_percent >= 10 && wait_void == 0) ||
+          wait_in_flight == 0 ||
+          wait_backpressure == 0 || model.seen_grant_empty == 0 || model.seen_retx_ok == 0 ||
+          model.seen_retx_below == 0 || model.seen_retx_left == 0 ||
+          model.seen_ack_release == 0 || model.seen_ack_ignored == 0 ||
+          model.seen_age_release == 0)
+        fail("a case of the random traffic was never reached");
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 40000;
+    if (!$value$plusargs("TICKDIV=%d", tick_div)) tick_div = 64;
+    if (!$value$plusargs("RETENTION=%d", retention)) retention = 16;
+    if (!$value$plusargs("RESETS=%d", resets)) resets = 0;
+    if (!$value$plusargs("ERRORS=%d", error_percent)) error_percent = 4;
+    if (!$value$plusargs("LOAD=%d", load)) load = 0;
+    check_late = 1'b1;
+    void'($urandom(seed));
+
+    model             = new(Streams, Reads);
+    errors            = 0;
+    cycle             = 0;
+    tick_count        = 0;
+    read_hold         = 1'b0;
+    read_release      = 0;
+    commit_hold       = 1'b0;
+    random_on         = 1'b0;
+    time_now          = '0;
+    time_now.ticks    = 32'hFFFF_FF00 - 32'(seed * 7);
+    ticks_before      = '{time_now.ticks, time_now.ticks};
+    cfg_wr            = '0;
+    alloc_req         = '0;
+    commit_req        = '0;
+    grant_req         = '0;
+    retx_req          = '0;
+    ack_req           = '0;
+    mode_commit       = '0;
+    status_req_stream = '0;
+    read_done         = '0;
+    rst_n             = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    configure_all();
+
+    $display("%s: seed %0d, %0d cycles, tick every %0d cycles, R from %0d ticks, %0d resets",
+             test_name, seed, cycles, tick_div, retention, resets);
+    if (test_name == "directed") run_directed();
+    else run_random(cycles);
+    drain();
+    report_coverage(test_name != "directed");
+
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    #(64'd10 * 64'd4_000_000);
+    $display("FAIL %s: watchdog at cycle %0d", test_name, cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,71 @@
+# ==========================================================================
+# unit.mk : buffer manager unit tests
+# ==========================================================================
+
+UNIT_TESTS += test-bufmgr
+
+.PHONY: test-bufmgr
+
+BUFMGR_BUILD := $(BUILD)/bufmgr
+
+BUFMGR_SOURCES = dv/bufmgr/bufmgr.vlt -f rtl/common/common.f rtl/core/jsn_pkg.sv -f rtl/core/bufmgr.f
+
+# Simulations are short, so the C++ is built without optimization
+BUFMGR_VERILATOR = $(VERILATOR) --binary --timing -Wall --assert -j 2 --timescale 1ns/1ps \
+                   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# Runs of tb_bufmgr: name, then plusargs (commas stand for spaces). Every
+# run starts from a random initial state of flops and RAMs.
+BUFMGR_RUNS := \
+  directed:+TEST=directed,+SEED=11,+verilator+rand+reset+2,+verilator+seed+11 \
+  random-1:+TEST=random,+SEED=1,+verilator+rand+reset+2,+verilator+seed+1 \
+  random-2:+TEST=random,+SEED=2,+ERRORS=10,+verilator+rand+reset+2,+verilator+seed+2 \
+  random-3:+TEST=random,+SEED=3,+TICKDIV=32,+RETENTION=64,+verilator+rand+reset+2,+verilator+seed+3 \
+  random-4:+TEST=random,+SEED=4,+RESETS=2,+verilator+rand+reset+2,+verilator+seed+4 \
+  random-5:+TEST=random,+SEED=5,+TICKDIV=16,+RETENTION=192,+CYCLES=30000,+verilator+rand+reset+2,+verilator+seed+5 \
+  random-6:+TEST=random,+SEED=6,+LOAD=1,+verilator+rand+reset+2,+verilator+seed+6
+
+# --------------------------------------------------------------------------
+# Build once, run every seed
+# --------------------------------------------------------------------------
+
+define bufmgr_build
+  mkdir -p $(BUFMGR_BUILD)/$(1); \
+  if ! $(BUFMGR_VERILATOR) -Mdir $(BUFMGR_BUILD)/$(1) --top-module $(1) $(BUFMGR_SOURCES) \
+      $(2) > $(BUFMGR_BUILD)/$(1)/build.log 2>&1; then \
+    echo "FAIL bufmgr-$(1): build error, see $(BUFMGR_BUILD)/$(1)/build.log"; failed=1; \
+  fi;
+endef
+
+define bufmgr_run
+  name=$(word 1,$(subst :, ,$(1))); \
+  args="$(subst $(comma), ,$(word 2,$(subst :, ,$(1))))"; \
+  log=$(BUFMGR_BUILD)/tb_bufmgr/$$name.log; \
+  if [[ ! -x $(BUFMGR_BUILD)/tb_bufmgr/Vtb_bufmgr ]]; then \
+    echo "FAIL bufmgr-$$name: not built"; failed=1; \
+  elif ! timeout 600 $(BUFMGR_BUILD)/tb_bufmgr/Vtb_bufmgr $$args > $$log 2>&1; then \
+    echo "FAIL bufmgr-$$name: simulation error, see $$log"; failed=1; \
+  elif ! grep -q "^PASS " $$log || grep -q "^FAIL \|%Error\|Assertion failed" $$log; then \
+    echo "FAIL bufmgr-$$name: see $$log"; failed=1; \
+  else \
+    echo "PASS bufmgr-$$name"; \
+  fi;
+endef
+
+comma := ,
+
+test-bufmgr:
+	@failed=0; \
+	$(call bufmgr_build,tb_bufmgr,dv/bufmgr/jsn_bufmgr_ref_pkg.sv dv/bufmgr/tb_bufmgr.sv) \
+	$(foreach run,$(BUFMGR_RUNS),$(call bufmgr_run,$(run))) \
+	$(call bufmgr_build,tb_bufmgr_ops,dv/bufmgr/tb_bufmgr_ops.sv) \
+	log=$(BUFMGR_BUILD)/tb_bufmgr_ops/run.log; \
+	if [[ ! -x $(BUFMGR_BUILD)/tb_bufmgr_ops/Vtb_bufmgr_ops ]]; then \
+	  echo "FAIL bufmgr-ops: not built"; failed=1; \
+	elif ! timeout 600 $(BUFMGR_BUILD)/tb_bufmgr_ops/Vtb_bufmgr_ops > $$log 2>&1 || \
+	     ! grep -q "^PASS " $$log || grep -q "^FAIL \|%Error" $$log; then \
+	  echo "FAIL bufmgr-ops: see $$log"; failed=1; \
+	else \
+	  echo "PASS bufmgr-ops"; \
+	fi; \
+	exit $$failed

@@ -1,0 +1,757 @@
+// ==========================================================================
+// jsn_bufmgr.sv : buffer manager, ring pointers and departure grants
+// ==========================================================================
+
+module jsn_bufmgr
+  import jsn_pkg::*;
+  import jsn_bufmgr_pkg::*;
+#(
+    parameter jsn_cfg_t Cfg             = JsnCfgDefault,
+    parameter type      alloc_req_t     = jsn_pkg::alloc_req_t,
+    parameter type      alloc_rsp_t     = jsn_pkg::alloc_rsp_t,
+    parameter type      commit_req_t    = jsn_pkg::commit_req_t,
+    parameter type      grant_req_t     = jsn_pkg::grant_req_t,
+    parameter type      grant_rsp_t     = jsn_pkg::grant_rsp_t,
+    parameter type      frame_req_t     = jsn_pkg::frame_req_t,
+    parameter type      read_done_t     = jsn_pkg::read_done_t,
+    parameter type      ack_t           = jsn_pkg::ack_t,
+    parameter type      mode_commit_t   = jsn_pkg::mode_commit_t,
+    parameter type      stream_state_t  = jsn_pkg::stream_state_t,
+    parameter type      event_t         = jsn_pkg::event_t,
+    parameter type      sendable_note_t = jsn_pkg::sendable_note_t
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    // Only the tick pulse and the tick counter are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  time_t                        time_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         cfg_wr_valid_i,
+    input  cfg_write_t                   cfg_wr_i,
+    // Ingest
+    input  logic                         alloc_req_valid_i,
+    output logic                         alloc_req_ready_o,
+    input  alloc_req_t                   alloc_req_i,
+    output logic                         alloc_rsp_valid_o,
+    output alloc_rsp_t                   alloc_rsp_o,
+    input  logic                         commit_valid_i,
+    output logic                         commit_ready_o,
+    input  commit_req_t                  commit_i,
+    // Pacer, the kind and sequence fields of a grant request are not used
+    input  logic                         grant_req_valid_i,
+    output logic                         grant_req_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  grant_req_t                   grant_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                         grant_rsp_valid_o,
+    output grant_rsp_t                   grant_rsp_o,
+    // Retransmit scheduler, the kind field is not used
+    input  logic                         retx_req_valid_i,
+    output logic                         retx_req_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  grant_req_t                   retx_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                         retx_rsp_valid_o,
+    output grant_rsp_t                   retx_rsp_o,
+    // DRAM read engine, a failed read frees its entry like any other
+    output logic                         read_req_valid_o,
+    output frame_req_t                   read_req_o,
+    input  logic                         read_done_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  read_done_t                   read_done_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         ack_valid_i,
+    output logic                         ack_ready_o,
+    input  ack_t                         ack_i,
+    // Registers
+    input  logic                         mode_commit_valid_i,
+    output logic                         mode_commit_ready_o,
+    input  mode_commit_t                 mode_commit_i,
+    input  logic                         status_req_valid_i,
+    output logic                         status_req_ready_o,
+    input  logic           [StreamW-1:0] status_req_stream_i,
+    output logic                         status_rsp_valid_o,
+    output stream_state_t                status_rsp_o,
+    output logic                         sendable_valid_o,
+    output sendable_note_t               sendable_o,
+    output logic                         event_valid_o,
+    output event_t                       event_o,
+    output count_pulse_t                 count_o
+);
+
+  localparam int unsigned Streams = Cfg.num_streams;
+  localparam int unsigned IndexW = (Streams > 1) ? $clog2(Streams) : 1;
+  localparam int unsigned Checkpoints = Cfg.num_checkpoints;
+  localparam int unsigned Reads = Cfg.num_reads_tracked;
+
+  typedef struct packed {
+    checkpoint_t [Checkpoints-1:0] checkpoint;
+    pointers_t                     pointers;
+  } table_word_t;
+
+  localparam int unsigned WordW = $bits(table_word_t);
+
+  if ((Checkpoints < 1) || (Checkpoints > MaxCheckpoints)) begin : g_checkpoints_range
+    $error(
+        "jsn_bufmgr: %0d checkpoints per stream, 1 to %0d supported", Checkpoints, MaxCheckpoints
+    );
+  end
+  if ((Reads < 1) || (Reads > (1 << ReadTagW))) begin : g_reads_range
+    $error("jsn_bufmgr: %0d tracked reads do not fit the read tag", Reads);
+  end
+  if ((Streams < 1) || (Streams > (1 << StreamW))) begin : g_streams_range
+    $error("jsn_bufmgr: %0d streams do not fit the stream field", Streams);
+  end
+
+  // ========================================================================
+  // Declarations
+  // ========================================================================
+
+  // Holding registers
+  logic                              alloc_hold_q;
+  logic                              alloc_blocked_q;
+  logic                              alloc_issued_q;
+  logic                              alloc_read_wait_q;
+  logic            [   ReadTagW-1:0] alloc_read_tag_q;
+  logic            [    StreamW-1:0] alloc_stream_q;
+  logic                              commit_hold_q;
+  logic                              commit_blocked_q;
+  logic                              commit_issued_q;
+  commit_req_t                       commit_q;
+  logic                              alloc_wake;
+  logic                              commit_wake;
+
+  // Issue
+  logic                              alloc_accept;
+  logic                              commit_accept;
+  logic                              issue_valid;
+  logic                              ack_take;
+  logic                              grant_take;
+  logic                              retx_take;
+  logic                              mode_take;
+  logic                              status_take;
+  op_e                               issue_op;
+  logic            [    StreamW-1:0] issue_stream;
+  op_t                               issue;
+  logic                              read_free;
+  logic            [   ReadTagW-1:0] read_free_tag;
+  logic                              issue_ring;
+
+  // Stage 1: table read
+  logic                              s1_valid_q;
+  op_t                               s1_q;
+  logic                              s1_written_q;
+  table_word_t                       word_read;
+  table_word_t                       word_current;
+  ring_cfg_t                         ring;
+  logic                              cfg_write;
+
+  // Stage 2: operation
+  logic                              s2_valid_q;
+  op_t                               s2_q;
+  table_word_t                       s2_word_q;
+  ring_cfg_t                         s2_ring_q;
+  logic            [      SlotW-1:0] s2_victim_q;
+  logic                              s2_written_q;
+  logic                              victim_in_flight;
+  logic            [   ReadTagW-1:0] victim_tag;
+  logic                              victim_read_done;
+  pointers_t                         pointers_next;
+  checkpoint_t     [Checkpoints-1:0] checkpoint_next;
+  op_result_t                        result;
+  pointer_groups_t                   groups;
+  logic            [Checkpoints-1:0] checkpoint_groups;
+
+  // Stage 3: table write
+  logic                              s3_valid_q;
+  op_e                               s3_op_q;
+  logic            [    StreamW-1:0] s3_stream_q;
+  logic            [      PortW-1:0] s3_port_q;
+  logic            [   ReadTagW-1:0] s3_tag_q;
+  // Commit completion and age release are only needed in stage 2
+  /* verilator lint_off UNUSEDSIGNAL */
+  op_result_t                        s3_result_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  table_word_t                       s3_word_q;
+  pointer_groups_t                   s3_groups_q;
+  logic            [Checkpoints-1:0] s3_checkpoint_groups_q;
+  logic                              s3_written_q;
+  logic            [      BaseW-1:0] s3_base_q;
+  logic            [ SlotsLog2W-1:0] s3_slots_log2_q;
+  logic            [    StrideW-1:0] s3_stride_q;
+  logic                              table_write;
+  table_word_t                       table_mask;
+  logic            [    Streams-1:0] table_written_q;
+  logic            [ SlotIndexW-1:0] slot_index;
+  logic            [   AxiAddrW-1:0] slot_address;
+  frame_req_t                        frame;
+
+  // Outputs
+  logic            [      SlotW-1:0] early_debt_q;
+  logic                              count_granted_q;
+  logic                              count_drop_q;
+
+  // ========================================================================
+  // Holding registers for alloc and commit
+  // ========================================================================
+
+  // An alloc or commit that cannot complete stays here and is issued again
+  // only after another operation on its stream, or after the read it waits
+  // for has returned. A waiting request therefore never takes pipeline
+  // slots from the operations that free the ring.
+  assign victim_read_done = read_done_valid_i && (read_done_i.read_tag == victim_tag);
+  assign alloc_wake  = alloc_read_wait_q ?
+      (read_done_valid_i && (read_done_i.read_tag == alloc_read_tag_q)) :
+      (cfg_write || (s3_valid_q && (s3_op_q != OpAlloc) && (s3_stream_q == alloc_stream_q)));
+  assign commit_wake = s3_valid_q && (s3_op_q != OpCommit) && (s3_stream_q == commit_q.stream);
+
+  // Readies are forced low in reset, when the holding registers are empty
+  assign alloc_accept = alloc_req_valid_i && !alloc_hold_q;
+  assign commit_accept = commit_valid_i && !commit_hold_q;
+  assign alloc_req_ready_o = rst_n && !alloc_hold_q;
+  assign commit_ready_o = rst_n && !commit_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_hold_q      <= 1'b0;
+      alloc_blocked_q   <= 1'b0;
+      alloc_issued_q    <= 1'b0;
+      alloc_read_wait_q <= 1'b0;
+      commit_hold_q     <= 1'b0;
+      commit_blocked_q  <= 1'b0;
+      commit_issued_q   <= 1'b0;
+    end else begin
+      if (alloc_accept) begin
+        alloc_hold_q    <= 1'b1;
+        alloc_blocked_q <= 1'b0;
+      end else if (s2_valid_q && (s2_q.op == OpAlloc)) begin
+        alloc_hold_q      <= !result.alloc_done;
+        alloc_read_wait_q <= victim_in_flight;
+        alloc_blocked_q   <= !result.alloc_done && !(victim_in_flight && victim_read_done);
+      end else if (alloc_wake) begin
+        alloc_blocked_q <= 1'b0;
+      end
+      if (issue_valid && (issue_op == OpAlloc)) alloc_issued_q <= 1'b1;
+      else if (s2_valid_q && (s2_q.op == OpAlloc)) alloc_issued_q <= 1'b0;
+
+      if (commit_accept) begin
+        commit_hold_q    <= 1'b1;
+        commit_blocked_q <= 1'b0;
+      end else if (s2_valid_q && (s2_q.op == OpCommit)) begin
+        commit_hold_q    <= !result.commit_done;
+        commit_blocked_q <= !result.commit_done && !commit_wake;
+      end else if (commit_wake) begin
+        commit_blocked_q <= 1'b0;
+      end
+      if (issue_valid && (issue_op == OpCommit)) commit_issued_q <= 1'b1;
+      else if (s2_valid_q && (s2_q.op == OpCommit)) commit_issued_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_accept) alloc_stream_q <= alloc_req_i.stream;
+    if (commit_accept) commit_q <= commit_i;
+    if (s2_valid_q && (s2_q.op == OpAlloc)) alloc_read_tag_q <= victim_tag;
+  end
+
+  // ========================================================================
+  // Stage 0: arbitration and table read
+  // ========================================================================
+
+  jsn_bufmgr_arb #(
+      .NUM_STREAMS(Streams)
+  ) u_arb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tick_i         (time_i.tick),
+      .commit_valid_i (commit_hold_q && !commit_blocked_q && !commit_issued_q),
+      .commit_stream_i(commit_q.stream),
+      .ack_valid_i    (ack_valid_i),
+      .ack_stream_i   (ack_i.stream),
+      .grant_valid_i  (grant_req_valid_i),
+      .grant_stream_i (grant_req_i.stream),
+      .retx_valid_i   (retx_req_valid_i),
+      .retx_stream_i  (retx_req_i.stream),
+      .alloc_valid_i  (alloc_hold_q && !alloc_blocked_q && !alloc_issued_q),
+      .alloc_stream_i (alloc_stream_q),
+      .mode_valid_i   (mode_commit_valid_i),
+      .mode_stream_i  (mode_commit_i.stream),
+      .status_valid_i (status_req_valid_i),
+      .status_stream_i(status_req_stream_i),
+      .read_free_i    (read_free),
+      .stage1_valid_i (s1_valid_q),
+      .stage1_stream_i(s1_q.stream),
+      .stage2_valid_i (s2_valid_q),
+      .stage2_stream_i(s2_q.stream),
+      .stage3_valid_i (s3_valid_q),
+      .stage3_stream_i(s3_stream_q),
+      .active_valid_i (s3_valid_q),
+      .active_stream_i(s3_stream_q[IndexW-1:0]),
+      .active_i       (s3_result_q.active),
+      .issue_valid_o  (issue_valid),
+      .issue_op_o     (issue_op),
+      .issue_stream_o (issue_stream)
+  );
+
+  assign ack_take            = issue_valid && (issue_op == OpAck);
+  assign grant_take          = issue_valid && (issue_op == OpGrant);
+  assign retx_take           = issue_valid && (issue_op == OpRetx);
+  assign mode_take           = issue_valid && (issue_op == OpMode);
+  assign status_take         = issue_valid && (issue_op == OpStatus);
+
+  assign ack_ready_o         = rst_n && ack_take;
+  assign grant_req_ready_o   = rst_n && grant_take;
+  assign retx_req_ready_o    = rst_n && retx_take;
+  assign mode_commit_ready_o = rst_n && mode_take;
+  assign status_req_ready_o  = rst_n && status_take;
+
+  always_comb begin
+    issue        = '0;
+    issue.op     = issue_op;
+    issue.stream = issue_stream;
+    issue.tag    = read_free_tag;
+    issue.now    = time_i.ticks;
+    unique case (issue_op)
+      OpCommit: begin
+        issue.slot        = commit_q.slot;
+        issue.write_error = commit_q.write_error;
+      end
+      OpAck:   issue.value = ack_i.ack_point;
+      OpGrant: issue.port = grant_req_i.port;
+      OpRetx: begin
+        issue.port  = retx_req_i.port;
+        issue.value = retx_req_i.seq;
+      end
+      OpMode:  issue.mode = mode_commit_i.mode;
+      default: begin
+      end
+    endcase
+  end
+
+  assign issue_ring = issue_valid &&
+      ((issue_op == OpAlloc) || (issue_op == OpGrant) || (issue_op == OpRetx) ||
+       (issue_op == OpScan));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q   <= 1'b0;
+      s1_written_q <= 1'b0;
+    end else begin
+      s1_valid_q <= issue_valid;
+      if (issue_valid) s1_written_q <= table_written_q[issue_stream[IndexW-1:0]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) s1_q <= issue;
+  end
+
+  // ========================================================================
+  // Tables
+  // ========================================================================
+
+  jsn_ram_1r1w #(
+      .WIDTH(WordW),
+      .DEPTH(Streams)
+  ) u_table (
+      .clk    (clk),
+      .wr_en  (table_write),
+      .wr_addr(s3_stream_q[IndexW-1:0]),
+      .wr_mask(table_mask),
+      .wr_data(s3_word_q),
+      .rd_en  (issue_valid),
+      .rd_addr(issue_stream[IndexW-1:0]),
+      .rd_data(word_read)
+  );
+
+  jsn_bufmgr_cfg #(
+      .NUM_STREAMS(Streams)
+  ) u_cfg (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_wr_valid_i(cfg_wr_valid_i),
+      .cfg_wr_i      (cfg_wr_i),
+      .rd_en_i       (issue_ring),
+      .rd_stream_i   (issue_stream[IndexW-1:0]),
+      .ring_o        (ring),
+      .write_o       (cfg_write)
+  );
+
+  jsn_bufmgr_inflight #(
+      .NUM_ENTRIES(Reads)
+  ) u_inflight (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reserve_i      (grant_take || retx_take),
+      .free_o         (read_free),
+      .free_tag_o     (read_free_tag),
+      .settle_i       (s3_valid_q && ((s3_op_q == OpGrant) || (s3_op_q == OpRetx))),
+      .settle_keep_i  (s3_result_q.read_valid),
+      .settle_tag_i   (s3_tag_q),
+      .settle_stream_i(s3_stream_q),
+      .settle_slot_i  (s3_result_q.slot),
+      .clear_i        (read_done_valid_i),
+      .clear_tag_i    (read_done_i.read_tag),
+      .search_stream_i(s2_q.stream),
+      .search_slot_i  (s2_victim_q),
+      .hit_o          (victim_in_flight),
+      .hit_tag_o      (victim_tag)
+  );
+
+  // ========================================================================
+  // Stage 1: table read
+  // ========================================================================
+
+  // The read data is registered before use, so the macro access time and
+  // the operation logic each have a full cycle. A stream never written
+  // since reset reads as all zeros.
+  assign word_current = s1_written_q ? word_read : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      s2_q         <= s1_q;
+      s2_word_q    <= word_current;
+      s2_ring_q    <= ring;
+      s2_victim_q  <= word_current.pointers.head - ring_slots(ring.slots_log2);
+      s2_written_q <= s1_written_q;
+    end
+  end
+
+  // ========================================================================
+  // Stage 2: operation
+  // ========================================================================
+
+  jsn_bufmgr_ops #(
+      .NUM_CHECKPOINTS(Checkpoints)
+  ) u_ops (
+      .op_i              (s2_q),
+      .pointers_i        (s2_word_q.pointers),
+      .checkpoint_i      (s2_word_q.checkpoint),
+      .ring_i            (s2_ring_q),
+      .victim_in_flight_i(victim_in_flight),
+      .pointers_o        (pointers_next),
+      .checkpoint_o      (checkpoint_next),
+      .checkpoint_write_o(checkpoint_groups),
+      .result_o          (result)
+  );
+
+  always_comb begin
+    groups.head = pointers_next.head != s2_word_q.pointers.head;
+    groups.commit = pointers_next.commit != s2_word_q.pointers.commit;
+    groups.send = pointers_next.send != s2_word_q.pointers.send;
+    groups.tail = pointers_next.tail != s2_word_q.pointers.tail;
+    groups.next_seq = pointers_next.next_seq != s2_word_q.pointers.next_seq;
+    groups.ack_point = pointers_next.ack_point != s2_word_q.pointers.ack_point;
+    groups.void_slot       = (pointers_next.void_valid != s2_word_q.pointers.void_valid) ||
+                             (pointers_next.void_slot != s2_word_q.pointers.void_slot);
+    groups.mode = pointers_next.mode != s2_word_q.pointers.mode;
+    groups.checkpoint_ptrs =
+        (pointers_next.checkpoint_head != s2_word_q.pointers.checkpoint_head) ||
+        (pointers_next.checkpoint_count != s2_word_q.pointers.checkpoint_count);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) begin
+      s3_op_q                <= s2_q.op;
+      s3_stream_q            <= s2_q.stream;
+      s3_port_q              <= s2_q.port;
+      s3_tag_q               <= s2_q.tag;
+      s3_result_q            <= result;
+      s3_word_q.pointers     <= pointers_next;
+      s3_word_q.checkpoint   <= checkpoint_next;
+      s3_groups_q            <= groups;
+      s3_checkpoint_groups_q <= checkpoint_groups;
+      s3_written_q           <= s2_written_q;
+      s3_base_q              <= s2_ring_q.base;
+      s3_slots_log2_q        <= s2_ring_q.slots_log2;
+      s3_stride_q            <= s2_ring_q.stride;
+    end
+  end
+
+  // ========================================================================
+  // Stage 3: table write
+  // ========================================================================
+
+  // Only the field groups that changed are written, so the macro columns
+  // of unchanged fields stay idle. The first write of a stream stores the
+  // whole word.
+  always_comb begin
+    table_mask = '0;
+    if (s3_groups_q.head) table_mask.pointers.head = '1;
+    if (s3_groups_q.commit) table_mask.pointers.commit = '1;
+    if (s3_groups_q.send) table_mask.pointers.send = '1;
+    if (s3_groups_q.tail) table_mask.pointers.tail = '1;
+    if (s3_groups_q.next_seq) table_mask.pointers.next_seq = '1;
+    if (s3_groups_q.ack_point) table_mask.pointers.ack_point = '1;
+    if (s3_groups_q.void_slot) begin
+      table_mask.pointers.void_valid = '1;
+      table_mask.pointers.void_slot  = '1;
+    end
+    if (s3_groups_q.mode) table_mask.pointers.mode = '1;
+    if (s3_groups_q.checkpoint_ptrs) begin
+      table_mask.pointers.checkpoint_head  = '1;
+      table_mask.pointers.checkpoint_count = '1;
+    end
+    for (int entry = 0; entry < Checkpoints; entry++) begin
+      if (s3_checkpoint_groups_q[entry]) table_mask.checkpoint[entry] = '1;
+    end
+    if (!s3_written_q) table_mask = '1;
+  end
+
+  assign table_write = s3_valid_q && ((s3_groups_q != '0) || (s3_checkpoint_groups_q != '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_written_q <= '0;
+    end else if (table_write) begin
+      table_written_q[s3_stream_q[IndexW-1:0]] <= 1'b1;
+    end
+  end
+
+  // Slot address, RING_BASE + (slot mod slots) * RING_STRIDE * 64
+  assign slot_index = s3_result_q.slot[SlotIndexW-1:0] & SlotIndexW'(ring_slots(
+      s3_slots_log2_q
+  ) - 1'b1);
+  assign slot_address = {s3_base_q + BaseW'(slot_index * s3_stride_q), 6'b0};
+
+  always_comb begin
+    frame        = '0;
+    frame.port   = s3_port_q;
+    frame.kind   = (s3_op_q == OpRetx) ? KindRetx : KindData;
+    frame.stream = s3_stream_q;
+    frame.seq    = s3_result_q.seq;
+    if (s3_result_q.status == GrantOk) begin
+      frame.path         = s3_word_q.pointers.mode.path_a;
+      frame.release_dist = s3_result_q.release_dist;
+      frame.mode         = s3_word_q.pointers.mode;
+      frame.slot         = s3_result_q.slot;
+      frame.addr         = slot_address;
+      frame.read_tag     = s3_tag_q;
+    end
+  end
+
+  // ========================================================================
+  // Outputs
+  // ========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_rsp_valid_o  <= 1'b0;
+      grant_rsp_valid_o  <= 1'b0;
+      retx_rsp_valid_o   <= 1'b0;
+      read_req_valid_o   <= 1'b0;
+      status_rsp_valid_o <= 1'b0;
+      sendable_valid_o   <= 1'b0;
+      event_valid_o      <= 1'b0;
+      count_granted_q    <= 1'b0;
+      count_drop_q       <= 1'b0;
+      early_debt_q       <= '0;
+    end else begin
+      alloc_rsp_valid_o <= s3_valid_q && (s3_op_q == OpAlloc) && s3_result_q.alloc_done;
+      grant_rsp_valid_o <= s3_valid_q && (s3_op_q == OpGrant);
+      retx_rsp_valid_o <= s3_valid_q && (s3_op_q == OpRetx);
+      read_req_valid_o <= s3_valid_q && s3_result_q.read_valid;
+      status_rsp_valid_o <= s3_valid_q && (s3_op_q == OpStatus);
+      sendable_valid_o <= s3_valid_q && s3_result_q.note_valid;
+      event_valid_o <= s3_valid_q && s3_result_q.event_valid;
+      count_granted_q <= s3_valid_q && s3_result_q.count_granted;
+      count_drop_q <= s3_valid_q && s3_result_q.count_drop;
+
+      // Released packets are counted one per cycle
+      early_debt_q <= early_debt_q + (s3_valid_q ? s3_result_q.early_count : '0) -
+          SlotW'(early_debt_q != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_valid_q && (s3_op_q == OpAlloc)) begin
+      alloc_rsp_o.stream <= s3_stream_q;
+      alloc_rsp_o.slot   <= s3_result_q.slot;
+      alloc_rsp_o.addr   <= slot_address;
+    end
+    if (s3_valid_q && (s3_op_q == OpGrant)) begin
+      grant_rsp_o.status <= s3_result_q.status;
+      grant_rsp_o.frame  <= frame;
+    end
+    if (s3_valid_q && (s3_op_q == OpRetx)) begin
+      retx_rsp_o.status <= s3_result_q.status;
+      retx_rsp_o.frame  <= frame;
+    end
+    if (s3_valid_q && s3_result_q.read_valid) read_req_o <= frame;
+    if (s3_valid_q && (s3_op_q == OpStatus)) begin
+      status_rsp_o.head     <= s3_word_q.pointers.head;
+      status_rsp_o.commit   <= s3_word_q.pointers.commit;
+      status_rsp_o.send     <= s3_word_q.pointers.send;
+      status_rsp_o.tail     <= s3_word_q.pointers.tail;
+      status_rsp_o.next_seq <= s3_word_q.pointers.next_seq;
+    end
+    if (s3_valid_q && s3_result_q.note_valid) begin
+      sendable_o.stream  <= s3_stream_q;
+      sendable_o.dropped <= s3_result_q.note_dropped;
+    end
+    if (s3_valid_q && s3_result_q.event_valid) begin
+      event_o.kind   <= s3_result_q.event_kind;
+      event_o.stream <= s3_stream_q;
+      event_o.number <= s3_result_q.event_number;
+    end
+  end
+
+  always_comb begin
+    count_o                    = '0;
+    count_o[CntPacketsGranted] = count_granted_q;
+    count_o[CntDropOldest]     = count_drop_q;
+    count_o[CntEarlyReclaim]   = early_debt_q != '0;
+  end
+
+  // ========================================================================
+  // Assertions
+  // ========================================================================
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
+  // Handshakes
+  a_alloc_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   alloc_req_valid_i && alloc_hold_q |=>
+                   alloc_req_valid_i && $stable(
+      alloc_req_i
+  ))
+  else $error("jsn_bufmgr: alloc request changed before it was taken");
+
+  a_commit_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   commit_valid_i && commit_hold_q |=> commit_valid_i && $stable(
+      commit_i
+  ))
+  else $error("jsn_bufmgr: commit request changed before it was taken");
+
+  a_grant_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grant_req_valid_i && !grant_take |=>
+                   grant_req_valid_i && $stable(
+      grant_req_i
+  ))
+  else $error("jsn_bufmgr: grant request changed before it was taken");
+
+  a_retx_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retx_req_valid_i && !retx_take |=>
+                   retx_req_valid_i && $stable(
+      retx_req_i
+  ))
+  else $error("jsn_bufmgr: retransmit check changed before it was taken");
+
+  a_ack_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ack_valid_i && !ack_take |=> ack_valid_i && $stable(
+      ack_i
+  ))
+  else $error("jsn_bufmgr: ACK point changed before it was taken");
+
+  a_mode_commit_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   mode_commit_valid_i && !mode_take |=>
+                   mode_commit_valid_i && $stable(
+      mode_commit_i
+  ))
+  else $error("jsn_bufmgr: mode commit changed before it was taken");
+
+  a_status_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   status_req_valid_i && !status_take |=>
+                   status_req_valid_i && $stable(
+      status_req_stream_i
+  ))
+  else $error("jsn_bufmgr: status request changed before it was taken");
+
+  a_grant_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grant_req_valid_i |-> grant_req_i.kind == KindData)
+  else $error("jsn_bufmgr: grant request of kind %0d", grant_req_i.kind);
+
+  a_request_stream_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!alloc_req_valid_i || (32'(alloc_req_i.stream) < Streams)) &&
+                   (!commit_valid_i || (32'(commit_i.stream) < Streams)) &&
+                   (!grant_req_valid_i || (32'(grant_req_i.stream) < Streams)) &&
+                   (!retx_req_valid_i || (32'(retx_req_i.stream) < Streams)) &&
+                   (!ack_valid_i || (32'(ack_i.stream) < Streams)) &&
+                   (!mode_commit_valid_i || (32'(mode_commit_i.stream) < Streams)) &&
+                   (!status_req_valid_i || (32'(status_req_stream_i) < Streams)))
+  else $error("jsn_bufmgr: request for a stream beyond the stream count");
+
+  // Commits arrive in slot order
+  a_commit_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s2_valid_q && (s2_q.op == OpCommit) |->
+                   s2_q.slot == s2_word_q.pointers.commit)
+  else $error("jsn_bufmgr: commit of slot %0d, expected %0d", s2_q.slot, s2_word_q.pointers.commit);
+
+  // Pointer order after every operation, tail <= send <= commit <= head
+  a_pointer_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s3_valid_q |->
+                   ((s3_word_q.pointers.send - s3_word_q.pointers.tail) <= (s3_word_q.pointers.commit - s3_word_q.pointers.tail)) &&
+                   ((s3_word_q.pointers.commit - s3_word_q.pointers.tail) <= (s3_word_q.pointers.head - s3_word_q.pointers.tail)))
+  else $error("jsn_bufmgr: stream %0d pointers out of order", s3_stream_q);
+
+  a_ring_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s3_valid_q && (s3_op_q == OpAlloc) |->
+                   (s3_word_q.pointers.head - s3_word_q.pointers.tail) <= ring_slots(
+      s3_slots_log2_q
+  ))
+  else $error("jsn_bufmgr: stream %0d holds more packets than slots", s3_stream_q);
+
+  a_void_unsent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s3_valid_q && s3_word_q.pointers.void_valid |->
+                   (s3_word_q.pointers.void_slot - s3_word_q.pointers.send) < (s3_word_q.pointers.commit - s3_word_q.pointers.send))
+  else $error("jsn_bufmgr: stream %0d void slot outside the unsent packets", s3_stream_q);
+
+  a_checkpoint_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s3_valid_q |-> (32'(s3_word_q.pointers.checkpoint_count) <= Checkpoints) &&
+                   (32'(s3_word_q.pointers.checkpoint_head) < Checkpoints))
+  else $error("jsn_bufmgr: stream %0d checkpoint queue out of range", s3_stream_q);
+
+  a_alloc_not_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s2_valid_q && (s2_q.op == OpAlloc) && result.alloc_done |-> !victim_in_flight)
+  else $error("jsn_bufmgr: slot reused while a read of it is in flight");
+
+  a_one_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_issued_q |-> alloc_hold_q)
+  else $error("jsn_bufmgr: alloc in the pipeline without a holding register");
+
+  a_early_debt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s3_valid_q |-> (early_debt_q + s3_result_q.early_count) >= early_debt_q)
+  else $error("jsn_bufmgr: early reclaim count overflow");
+
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+                   !alloc_req_ready_o && !commit_ready_o && !grant_req_ready_o &&
+                   !retx_req_ready_o && !ack_ready_o && !mode_commit_ready_o &&
+                   !status_req_ready_o)
+  else $error("jsn_bufmgr: ready asserted in reset");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
