@@ -54,9 +54,9 @@ package jsn_pkg;
     num_checkpoints:   5,
     num_reads_tracked: 8,
     wheel_slots:       256,
-    num_templates:     16,
+    num_templates:     256,
     stage_beats:       32,
-    event_depth:       16
+    event_depth:       64
   };
 
   localparam jsn_cfg_t JsnCfgDefault = JsnCfgFull;

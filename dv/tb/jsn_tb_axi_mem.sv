@@ -1,0 +1,466 @@
+// ==========================================================================
+// jsn_tb_axi_mem.sv : LPDDR AXI4 slave memory model
+// ==========================================================================
+
+module jsn_tb_axi_mem
+  import jsn_tlm_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input logic [63:0] cycle,
+
+    input  logic [  3:0] awid,
+    input  logic [ 39:0] awaddr,
+    input  logic [  7:0] awlen,
+    input  logic [  2:0] awsize,
+    input  logic [  1:0] awburst,
+    input  logic [  3:0] awcache,
+    input  logic [  2:0] awprot,
+    input  logic         awvalid,
+    output logic         awready,
+    input  logic [511:0] wdata,
+    input  logic [ 63:0] wstrb,
+    input  logic         wlast,
+    input  logic         wvalid,
+    output logic         wready,
+    output logic [  3:0] bid,
+    output logic [  1:0] bresp,
+    output logic         bvalid,
+    input  logic         bready,
+
+    input  logic [  3:0] arid,
+    input  logic [ 39:0] araddr,
+    input  logic [  7:0] arlen,
+    input  logic [  2:0] arsize,
+    input  logic [  1:0] arburst,
+    input  logic [  3:0] arcache,
+    input  logic [  2:0] arprot,
+    input  logic         arvalid,
+    output logic         arready,
+    output logic [  3:0] rid,
+    output logic [511:0] rdata,
+    output logic [  1:0] rresp,
+    output logic         rlast,
+    output logic         rvalid,
+    input  logic         rready
+);
+
+  // ========================================================================
+  // Settings
+  // ========================================================================
+
+  int unsigned     write_latency = 2;
+  int unsigned     read_latency = 2;
+  bit              reorder = 1'b0;
+  int unsigned     aw_ready_percent = 100;
+  int unsigned     w_ready_percent = 100;
+  int unsigned     ar_ready_percent = 100;
+  int unsigned     r_valid_percent = 100;
+  longint unsigned write_error_addr         [$];
+  longint unsigned write_error_burst        [$];
+  longint unsigned read_error_addr          [$];
+  longint unsigned read_error_burst         [$];
+  bit              stray_after_reset = 1'b0;
+  int unsigned     stray_read_beats = 0;
+
+  // ========================================================================
+  // State and statistics
+  // ========================================================================
+
+  typedef struct {
+    logic [39:0]     addr;
+    logic [7:0]      len;
+    logic [3:0]      id;
+    logic [2:0]      size;
+    logic [1:0]      burst;
+    logic [3:0]      cache;
+    logic [2:0]      prot;
+    longint unsigned ordinal;
+  } address_t;
+
+  typedef struct {
+    logic [511:0] data;
+    logic [63:0]  strb;
+    logic         last;
+  } wbeat_t;
+
+  typedef struct {
+    logic [3:0]      id;
+    logic [1:0]      resp;
+    longint unsigned due;
+    bit              stray;
+  } response_t;
+
+  typedef struct {
+    logic [3:0]      id;
+    logic [39:0]     addr;
+    int unsigned     beats;
+    int unsigned     sent;
+    longint unsigned due;
+    longint unsigned ordinal;
+    bit              error;
+    bit              stray;
+  } read_t;
+
+  logic            [511:0] memory        [longint unsigned];
+  axi_write_beat_t         write_log     [ $];
+  address_t                aw_queue      [ $];
+  wbeat_t                  w_queue       [ $];
+  response_t               b_queue       [ $];
+  read_t                   r_queue       [ $];
+  int                      r_current;
+  bit                      in_reset;
+  bit                      outstanding_id[16];
+
+  longint unsigned         write_bursts;
+  longint unsigned         read_bursts;
+  longint unsigned         write_errors;
+  longint unsigned         read_errors;
+  int unsigned             stray_b_sent;
+  int unsigned             stray_r_sent;
+  int unsigned             reordered;
+  int unsigned             max_reads;
+  longint unsigned         last_activity;
+
+  initial begin
+    awready = 1'b0;
+    wready  = 1'b0;
+    bvalid  = 1'b0;
+    bid     = '0;
+    bresp   = '0;
+    arready = 1'b0;
+    rvalid  = 1'b0;
+    rid     = '0;
+    rdata   = '0;
+    rresp   = '0;
+    rlast   = 1'b0;
+    foreach (outstanding_id[i]) outstanding_id[i] = 1'b0;
+    r_current     = -1;
+    in_reset      = 1'b0;
+    write_bursts  = 0;
+    read_bursts   = 0;
+    write_errors  = 0;
+    read_errors   = 0;
+    stray_b_sent  = 0;
+    stray_r_sent  = 0;
+    reordered     = 0;
+    max_reads     = 0;
+    last_activity = 0;
+  end
+
+  // ========================================================================
+  // Memory access
+  // ========================================================================
+
+  function automatic logic [511:0] peek_beat(longint unsigned addr);
+    longint unsigned index;
+    index = addr >> 6;
+    return memory.exists(index) ? memory[index] : '0;
+  endfunction
+
+  function automatic byte unsigned peek_byte(longint unsigned addr);
+    logic [511:0] beat;
+    beat = peek_beat(addr);
+    return beat[8*int'(addr%64)+:8];
+  endfunction
+
+  function automatic void poke_beat(longint unsigned addr, logic [511:0] data, logic [63:0] strb);
+    logic [511:0] beat;
+    beat = peek_beat(addr);
+    for (int i = 0; i < 64; i++) if (strb[i]) beat[8*i+:8] = data[8*i+:8];
+    memory[addr>>6] = beat;
+  endfunction
+
+  function automatic bit covers(longint unsigned list[$], logic [39:0] addr, int unsigned beats);
+    foreach (list[i]) begin
+      if (list[i] >= longint'(addr) && list[i] < longint'(addr) + 64 * beats) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit listed(longint unsigned list[$], longint unsigned ordinal);
+    foreach (list[i]) if (list[i] == ordinal) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit stray_pending();
+    foreach (b_queue[i]) if (b_queue[i].stray) return 1'b1;
+    foreach (r_queue[i]) if (r_queue[i].stray) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned pending_writes();
+    return b_queue.size() + aw_queue.size();
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return percent >= 100 || ($urandom % 100) < percent;
+  endfunction
+
+  // ========================================================================
+  // Reset
+  // ========================================================================
+
+  // The controller is not reset with the engine. In stray mode the write
+  // responses of complete bursts and every accepted read stay queued, and
+  // extra read beats are added, so they all arrive after the reset.
+  function automatic void enter_reset();
+    aw_queue.delete();
+    w_queue.delete();
+    r_current = -1;
+    if (!stray_after_reset) begin
+      b_queue.delete();
+      r_queue.delete();
+      return;
+    end
+    foreach (b_queue[i]) begin
+      b_queue[i].stray = 1'b1;
+      b_queue[i].due   = 0;
+    end
+    foreach (r_queue[i]) begin
+      r_queue[i].stray = 1'b1;
+      r_queue[i].sent  = 0;
+      r_queue[i].due   = 0;
+    end
+    if (stray_read_beats != 0) begin
+      read_t extra;
+      extra       = '{default: 0};
+      extra.id    = 4'(5);
+      extra.beats = stray_read_beats;
+      extra.stray = 1'b1;
+      r_queue.push_back(extra);
+    end
+  endfunction
+
+  // ========================================================================
+  // Write channels
+  // ========================================================================
+
+  task automatic complete_writes();
+    while (aw_queue.size() != 0 && w_queue.size() >= int'(aw_queue[0].len) + 1) begin
+      address_t  request;
+      response_t response;
+      bit        error;
+      request = aw_queue.pop_front();
+      error = listed(write_error_burst, request.ordinal) ||
+          covers(write_error_addr, request.addr, int'(request.len) + 1);
+      for (int b = 0; b <= int'(request.len); b++) begin
+        wbeat_t          beat;
+        axi_write_beat_t entry;
+        beat             = w_queue.pop_front();
+        entry.burst      = request.ordinal;
+        entry.beat       = b;
+        entry.burst_addr = request.addr;
+        entry.addr       = request.addr + 40'(64 * b);
+        entry.len        = request.len;
+        entry.id         = request.id;
+        entry.size       = request.size;
+        entry.burst_type = request.burst;
+        entry.cache      = request.cache;
+        entry.prot       = request.prot;
+        entry.data       = beat.data;
+        entry.strb       = beat.strb;
+        entry.last       = beat.last;
+        entry.resp       = error ? RespSlvErr : RespOkay;
+        entry.cycle      = cycle;
+        poke_beat(longint'(entry.addr), beat.data, beat.strb);
+        write_log.push_back(entry);
+      end
+      if (error) write_errors++;
+      response.id    = request.id;
+      response.resp  = error ? RespSlvErr : RespOkay;
+      response.due   = cycle + 64'(write_latency);
+      response.stray = 1'b0;
+      b_queue.push_back(response);
+    end
+  endtask
+
+  // ========================================================================
+  // Read channels
+  // ========================================================================
+
+  function automatic int pick_read();
+    int candidates[$];
+    foreach (r_queue[i]) begin
+      bit older_same_id;
+      if (r_queue[i].due > cycle) continue;
+      older_same_id = 1'b0;
+      for (int j = 0; j < i; j++) if (r_queue[j].id == r_queue[i].id) older_same_id = 1'b1;
+      if (!older_same_id) candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return -1;
+    if (!reorder) return candidates[0];
+    return candidates[$urandom%candidates.size()];
+  endfunction
+
+  task automatic drive_read_beat();
+    read_t request;
+    request = r_queue[r_current];
+    rvalid <= 1'b1;
+    rid    <= request.id;
+    rdata  <= request.stray ? '0 : peek_beat(longint'(request.addr) + 64 * request.sent);
+    rresp  <= request.error ? RespSlvErr : RespOkay;
+    rlast  <= (request.sent + 1 == request.beats);
+  endtask
+
+  // ========================================================================
+  // Clocked behaviour
+  // ========================================================================
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        if (!in_reset) enter_reset();
+        in_reset = 1'b1;
+        awready <= 1'b0;
+        wready  <= 1'b0;
+        bvalid  <= 1'b0;
+        arready <= 1'b0;
+        rvalid  <= 1'b0;
+        rlast   <= 1'b0;
+        foreach (outstanding_id[i]) outstanding_id[i] = 1'b0;
+      end else begin
+        in_reset = 1'b0;
+
+        // address and data handshakes
+        if (awvalid && awready) begin
+          address_t request;
+          request.addr    = awaddr;
+          request.len     = awlen;
+          request.id      = awid;
+          request.size    = awsize;
+          request.burst   = awburst;
+          request.cache   = awcache;
+          request.prot    = awprot;
+          request.ordinal = write_bursts;
+          write_bursts++;
+          aw_queue.push_back(request);
+          last_activity = cycle;
+        end
+        if (wvalid && wready) begin
+          wbeat_t beat;
+          beat.data = wdata;
+          beat.strb = wstrb;
+          beat.last = wlast;
+          w_queue.push_back(beat);
+          last_activity = cycle;
+        end
+        complete_writes();
+
+        // write response
+        if (bvalid && bready) begin
+          response_t done;
+          done = b_queue.pop_front();
+          if (done.stray) stray_b_sent++;
+          last_activity = cycle;
+        end
+        if (b_queue.size() != 0 && b_queue[0].due <= cycle) begin
+          bvalid <= 1'b1;
+          bid    <= b_queue[0].id;
+          bresp  <= b_queue[0].resp;
+        end else begin
+          bvalid <= 1'b0;
+        end
+
+        // read address
+        if (arvalid && arready) begin
+          read_t request;
+          if (arlen > 8'd15) tb_fail($sformatf("ARLEN %0d at 0x%0h", arlen, araddr));
+          if (arsize != 3'd6 || arburst != 2'b01 || arcache != 4'b0011 || arprot != 3'd0)
+            tb_fail($sformatf(
+                    "AR attributes size %0d burst %0d cache %0h prot %0h at 0x%0h",
+                    arsize,
+                    arburst,
+                    arcache,
+                    arprot,
+                    araddr
+                    ));
+          if (araddr[5:0] != 0) tb_fail($sformatf("unaligned read at 0x%0h", araddr));
+          if (int'(araddr[9:0]) + (int'(arlen) + 1) * 64 > BoundaryBytes)
+            tb_fail($sformatf("read burst at 0x%0h of %0d beats crosses 1 KB", araddr, arlen + 1));
+          if (outstanding_id[arid]) tb_fail($sformatf("second read outstanding on ARID %0d", arid));
+          outstanding_id[arid] = 1'b1;
+          request.id = arid;
+          request.addr = araddr;
+          request.beats = int'(arlen) + 1;
+          request.sent = 0;
+          request.due = cycle + 64'(read_latency);
+          request.ordinal = read_bursts;
+          request.error = listed(read_error_burst, read_bursts) ||
+              covers(read_error_addr, araddr, int'(arlen) + 1);
+          request.stray = 1'b0;
+          if (request.error) read_errors++;
+          read_bursts++;
+          r_queue.push_back(request);
+          if (r_queue.size() > max_reads) max_reads = r_queue.size();
+          last_activity = cycle;
+        end
+
+        // read data
+        if (rvalid && rready) begin
+          if (r_queue[r_current].stray) stray_r_sent++;
+          r_queue[r_current].sent++;
+          if (r_queue[r_current].sent == r_queue[r_current].beats) begin
+            if (!r_queue[r_current].stray) outstanding_id[r_queue[r_current].id] = 1'b0;
+            r_queue.delete(r_current);
+            r_current = -1;
+          end
+          last_activity = cycle;
+        end
+        if (r_current < 0) begin
+          r_current = pick_read();
+          if (r_current > 0) reordered++;
+        end
+        if (r_current >= 0 && chance(r_valid_percent)) drive_read_beat();
+        else if (!(rvalid && !rready)) rvalid <= 1'b0;
+
+        // ready pattern
+        awready <= !stray_pending() && aw_queue.size() < 16 && chance(aw_ready_percent);
+        wready  <= w_queue.size() < 64 && chance(w_ready_percent);
+        arready <= !stray_pending() && chance(ar_ready_percent);
+      end
+    end
+  end
+
+  // ========================================================================
+  // Assertions
+  // ========================================================================
+
+`ifndef SYNTHESIS
+  aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      awaddr
+  ) && $stable(
+      awlen
+  ) && $stable(
+      awid
+  ))
+  else tb_fail("AWVALID dropped or AW changed before AWREADY");
+
+  w_held :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      wdata
+  ) && $stable(
+      wstrb
+  ) && $stable(
+      wlast
+  ))
+  else tb_fail("WVALID dropped or W changed before WREADY");
+
+  ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      araddr
+  ) && $stable(
+      arlen
+  ) && $stable(
+      arid
+  ))
+  else tb_fail("ARVALID dropped or AR changed before ARREADY");
+
+  quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !awvalid && !wvalid && !arvalid && !bready && !rready)
+  else tb_defer("AXI master valid or ready high in reset");
+`endif
+
+endmodule

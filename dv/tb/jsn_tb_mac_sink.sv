@@ -1,0 +1,223 @@
+// ==========================================================================
+// jsn_tb_mac_sink.sv : egress MAC sink with drops and pcap output
+// ==========================================================================
+
+module jsn_tb_mac_sink
+  import jsn_tlm_pkg::*;
+#(
+    parameter int Port = 0
+) (
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic [ 63:0] tod_ns,
+    input  logic [ 63:0] cycle,
+    input  logic         tvalid,
+    output logic         tready,
+    input  logic [255:0] tdata,
+    input  logic [ 31:0] tkeep,
+    input  logic         tlast,
+    input  logic         tuser
+);
+
+  // ========================================================================
+  // Settings
+  // ========================================================================
+
+  ready_mode_e        ready_mode = ReadyAlways;
+  int unsigned        ready_percent = 100;
+  int unsigned        ready_period = 64;
+  int unsigned        ready_low = 16;
+
+  drop_mode_e         drop_mode = DropNone;
+  int unsigned        drop_per_mille = 20;
+  int unsigned        drop_burst_gap = 50;
+  int unsigned        drop_burst_len = 3;
+  int unsigned        drop_seqs                [$];
+  int                 seq_offset = -1;
+
+  // ========================================================================
+  // Captured frames
+  // ========================================================================
+
+  egress_frame        frames                   [$];
+  int unsigned        frame_count;
+  int unsigned        aborted_count;
+  int unsigned        dropped_count;
+  egress_frame        open_frame;
+  logic        [63:0] tod_register;
+  int                 pcap_file;
+  int unsigned        pcap_records;
+  bit                 after_reset;
+  int unsigned        reset_aborts;
+  int unsigned        first_beat_errors;
+
+  initial begin
+    tready            = 1'b0;
+    frame_count       = 0;
+    aborted_count     = 0;
+    dropped_count     = 0;
+    reset_aborts      = 0;
+    first_beat_errors = 0;
+    after_reset       = 1'b0;
+    pcap_file         = 0;
+    pcap_records      = 0;
+  end
+
+  // ========================================================================
+  // Ready pattern
+  // ========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tready <= 1'b0;
+    end else begin
+      case (ready_mode)
+        ReadyRandom:   tready <= ($urandom % 100) < ready_percent;
+        ReadyPeriodic: tready <= (cycle % 64'(ready_period)) >= 64'(ready_low);
+        default:       tready <= 1'b1;
+      endcase
+    end
+  end
+
+  // ========================================================================
+  // Drop decision
+  // ========================================================================
+
+  // Frames are dropped as a network would lose them: they stay in the
+  // capture queue and the pcap file, marked dropped.
+  function automatic bit drop_frame(egress_frame frame);
+    int unsigned seq;
+    case (drop_mode)
+      DropRandom: return ($urandom % 1000) < drop_per_mille;
+      DropBurst: return (frame_count % (drop_burst_gap + drop_burst_len)) >= drop_burst_gap;
+      DropSequence: begin
+        if (seq_offset < 0 || frame.bytes.size() < seq_offset + 4) return 1'b0;
+        seq = {
+          frame.bytes[seq_offset],
+          frame.bytes[seq_offset+1],
+          frame.bytes[seq_offset+2],
+          frame.bytes[seq_offset+3]
+        };
+        foreach (drop_seqs[i]) if (drop_seqs[i] == seq) return 1'b1;
+        return 1'b0;
+      end
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // ========================================================================
+  // Capture
+  // ========================================================================
+
+  // The departure time is the time-of-day register when the first beat is
+  // accepted, which holds tod_ns of the cycle before.
+  // The first beat after every reset must be a lone abort beat
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (!rst_n) after_reset = 1'b1;
+      if (rst_n && tvalid && tready) begin
+        if (after_reset) begin
+          if (tlast && tuser && tkeep == 32'h1) reset_aborts++;
+          else first_beat_errors++;
+          after_reset = 1'b0;
+        end
+        if (open_frame == null) begin
+          open_frame               = new();
+          open_frame.port          = Port;
+          open_frame.first_cycle   = cycle;
+          open_frame.departure_tod = tod_register;
+        end
+        for (int i = 0; i < EgressBytes; i++)
+        if (tkeep[i]) open_frame.bytes.push_back(tdata[8*i+:8]);
+        if (tlast) begin
+          open_frame.last_cycle = cycle;
+          open_frame.aborted    = tuser;
+          if (tuser) begin
+            aborted_count++;
+          end else begin
+            open_frame.dropped = drop_frame(open_frame);
+            if (open_frame.dropped) dropped_count++;
+            pcap_record(open_frame);
+          end
+          frames.push_back(open_frame);
+          frame_count++;
+          open_frame = null;
+        end
+      end
+      tod_register <= tod_ns;
+    end
+  end
+
+  // ========================================================================
+  // pcap writer
+  // ========================================================================
+
+  function automatic void put32(int value);
+    $fwrite(pcap_file, "%c%c%c%c", value[7:0], value[15:8], value[23:16], value[31:24]);
+  endfunction
+
+  function automatic void put16(logic [15:0] value);
+    $fwrite(pcap_file, "%c%c", value[7:0], value[15:8]);
+  endfunction
+
+  // Classic libpcap, microsecond timestamps, LINKTYPE_ETHERNET
+  function automatic bit pcap_open(string path);
+    pcap_file = $fopen(path, "wb");
+    if (pcap_file == 0) return 1'b0;
+    put32(32'hA1B2_C3D4);
+    put16(16'd2);
+    put16(16'd4);
+    put32(0);
+    put32(0);
+    put32(65535);
+    put32(1);
+    pcap_records = 0;
+    return 1'b1;
+  endfunction
+
+  function automatic void pcap_record(egress_frame frame);
+    longint unsigned ps;
+    if (pcap_file == 0) return;
+    ps = frame.first_cycle * CyclePs;
+    put32(int'(ps / 64'd1_000_000_000_000));
+    put32(int'((ps / 64'd1_000_000) % 64'd1_000_000));
+    put32(frame.bytes.size());
+    put32(frame.bytes.size());
+    foreach (frame.bytes[i]) $fwrite(pcap_file, "%c", frame.bytes[i]);
+    pcap_records++;
+  endfunction
+
+  function automatic void pcap_close();
+    if (pcap_file != 0) $fclose(pcap_file);
+    pcap_file = 0;
+  endfunction
+
+  // ========================================================================
+  // Assertions
+  // ========================================================================
+
+`ifndef SYNTHESIS
+  tvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+      tdata
+  ) && $stable(
+      tkeep
+  ) && $stable(
+      tlast
+  ) && $stable(
+      tuser
+  ))
+  else tb_fail($sformatf("egress port %0d dropped TVALID or changed a beat before TREADY", Port));
+
+  quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !tvalid)
+  else tb_defer($sformatf("egress port %0d TVALID high in reset", Port));
+
+  keep_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tvalid |-> (tlast ? (tkeep != 0 && ((tkeep + 32'd1) & tkeep) == 0) : tkeep == '1))
+  else tb_fail($sformatf("egress port %0d TKEEP %h not contiguous", Port, tkeep));
+`endif
+
+endmodule

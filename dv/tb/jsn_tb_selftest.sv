@@ -1,0 +1,357 @@
+// ==========================================================================
+// jsn_tb_selftest.sv : self-test of the memory model and MAC sink
+// ==========================================================================
+
+module jsn_tb_selftest;
+  import jsn_tlm_pkg::*;
+
+  localparam realtime DriveDelay = 0.1;
+  localparam int NumReads = 12;
+
+  logic         clk;
+  logic         rst_n;
+  logic [ 63:0] cycle;
+  logic [ 63:0] tod_ns;
+
+  logic [  3:0] awid;
+  logic [ 39:0] awaddr;
+  logic [  7:0] awlen;
+  logic         awvalid;
+  logic         awready;
+  logic [511:0] wdata;
+  logic [ 63:0] wstrb;
+  logic         wlast;
+  logic         wvalid;
+  logic         wready;
+  logic [  3:0] bid;
+  logic [  1:0] bresp;
+  logic         bvalid;
+  logic         bready;
+  logic [  3:0] arid;
+  logic [ 39:0] araddr;
+  logic [  7:0] arlen;
+  logic         arvalid;
+  logic         arready;
+  logic [  3:0] rid;
+  logic [511:0] rdata;
+  logic [  1:0] rresp;
+  logic         rlast;
+  logic         rvalid;
+  logic         rready;
+
+  logic         tvalid;
+  logic         tready;
+  logic [255:0] tdata;
+  logic [ 31:0] tkeep;
+  logic         tlast;
+  logic         tuser;
+
+  // ========================================================================
+  // Clock and models
+  // ========================================================================
+
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #7.812 clk = 1'b1;
+      #7.813 clk = 1'b0;
+    end
+  end
+
+  initial begin
+    cycle  = '0;
+    tod_ns = 64'h0000_0001_0000_0000;
+    forever begin
+      @(posedge clk);
+      cycle  <= cycle + 1;
+      tod_ns <= tod_ns + 16;
+    end
+  end
+
+  jsn_tb_axi_mem u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cycle  (cycle),
+      .awid   (awid),
+      .awaddr (awaddr),
+      .awlen  (awlen),
+      .awsize (3'd6),
+      .awburst(2'b01),
+      .awcache(4'b0011),
+      .awprot (3'd0),
+      .awvalid(awvalid),
+      .awready(awready),
+      .wdata  (wdata),
+      .wstrb  (wstrb),
+      .wlast  (wlast),
+      .wvalid (wvalid),
+      .wready (wready),
+      .bid    (bid),
+      .bresp  (bresp),
+      .bvalid (bvalid),
+      .bready (bready),
+      .arid   (arid),
+      .araddr (araddr),
+      .arlen  (arlen),
+      .arsize (3'd6),
+      .arburst(2'b01),
+      .arcache(4'b0011),
+      .arprot (3'd0),
+      .arvalid(arvalid),
+      .arready(arready),
+      .rid    (rid),
+      .rdata  (rdata),
+      .rresp  (rresp),
+      .rlast  (rlast),
+      .rvalid (rvalid),
+      .rready (rready)
+  );
+
+  jsn_tb_mac_sink #(
+      .Port(1)
+  ) u_sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tod_ns(tod_ns),
+      .cycle (cycle),
+      .tvalid(tvalid),
+      .tready(tready),
+      .tdata (tdata),
+      .tkeep (tkeep),
+      .tlast (tlast),
+      .tuser (tuser)
+  );
+
+  // ========================================================================
+  // AXI master tasks
+  // ========================================================================
+
+  function automatic logic [511:0] pattern(int unsigned addr);
+    logic [511:0] beat;
+    for (int i = 0; i < 16; i++) beat[32*i+:32] = addr ^ (32'h9E37_79B9 * (i + 1));
+    return beat;
+  endfunction
+
+  task automatic write_burst(input int unsigned addr, input int beats, output logic [1:0] resp);
+    #(DriveDelay);
+    awvalid = 1'b1;
+    awaddr  = 40'(addr);
+    awlen   = 8'(beats - 1);
+    awid    = '0;
+    do begin
+      @(posedge clk);
+    end while (!awready);
+    #(DriveDelay);
+    awvalid = 1'b0;
+    for (int b = 0; b < beats; b++) begin
+      wvalid = 1'b1;
+      wdata  = pattern(addr + 64 * b);
+      wstrb  = '1;
+      wlast  = (b == beats - 1);
+      do begin
+        @(posedge clk);
+      end while (!wready);
+      #(DriveDelay);
+    end
+    wvalid = 1'b0;
+    bready = 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!bvalid);
+    resp = bresp;
+    if (bid != 0) tb_fail($sformatf("BID %0d for a write on ID 0", bid));
+    #(DriveDelay);
+    bready = 1'b0;
+  endtask
+
+  // ========================================================================
+  // Egress frame driver
+  // ========================================================================
+
+  task automatic send_frame(input byte_queue_t bytes, input bit abort);
+    int beats;
+    beats = (bytes.size() + EgressBytes - 1) / EgressBytes;
+    for (int b = 0; b < beats; b++) begin
+      int count;
+      count = bytes.size() - b * EgressBytes;
+      if (count > EgressBytes) count = EgressBytes;
+      #(DriveDelay);
+      tvalid = 1'b1;
+      tdata  = '0;
+      tkeep  = '0;
+      for (int i = 0; i < count; i++) begin
+        tdata[8*i+:8] = bytes[b*EgressBytes+i];
+        tkeep[i]      = 1'b1;
+      end
+      tlast = (b == beats - 1);
+      tuser = abort && tlast;
+      do begin
+        @(posedge clk);
+      end while (!tready);
+    end
+    #(DriveDelay);
+    tvalid = 1'b0;
+  endtask
+
+  // ========================================================================
+  // Checks
+  // ========================================================================
+
+  initial begin
+    logic        [1:0] resp;
+    int                order [$];
+    int                file;
+    int                value;
+    byte_queue_t       frame;
+
+    current_test = "bfm_selftest";
+    rst_n = 1'b1;
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    bready = 1'b0;
+    arvalid = 1'b0;
+    rready = 1'b0;
+    tvalid = 1'b0;
+    tlast = 1'b0;
+    tuser = 1'b0;
+    #1 rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #(DriveDelay);
+    rst_n = 1'b1;
+    @(posedge clk);
+
+    // writes, one of them refused
+    u_mem.aw_ready_percent = 60;
+    u_mem.w_ready_percent  = 60;
+    u_mem.write_error_addr.push_back(64'h8000 + 64 * 3);
+    for (int n = 0; n < NumReads; n++) begin
+      write_burst(32'h1000 + 32'h400 * n, 4, resp);
+      if (resp != RespOkay) tb_fail($sformatf("write burst %0d answered %0d", n, resp));
+    end
+    write_burst(32'h8000, 8, resp);
+    if (resp != RespSlvErr) tb_fail("injected write error not answered with SLVERR");
+    if (u_mem.write_log.size() != NumReads * 4 + 8)
+      tb_fail("write log holds the wrong number of beats");
+    if (u_mem.last_activity == 0) tb_fail("memory model saw no activity");
+
+    // reads on distinct IDs come back whole, in another order
+    u_mem.read_latency     = 20;
+    u_mem.reorder          = 1'b1;
+    u_mem.ar_ready_percent = 100;
+    u_mem.r_valid_percent  = 80;
+    fork
+      for (int n = 0; n < NumReads; n++) begin
+        #(DriveDelay);
+        arvalid = 1'b1;
+        arid    = 4'(n);
+        araddr  = 40'(32'h1000 + 32'h400 * n);
+        arlen   = 8'd3;
+        do begin
+          @(posedge clk);
+        end while (!arready);
+        #(DriveDelay);
+        arvalid = 1'b0;
+      end
+      begin
+        int beats[16];
+        foreach (beats[i]) beats[i] = 0;
+        rready = 1'b1;
+        for (int received = 0; received < NumReads * 4;) begin
+          @(posedge clk);
+          if (rvalid && rready) begin
+            if (rdata !== pattern(32'h1000 + 32'h400 * rid + 64 * beats[rid]))
+              tb_fail($sformatf("read data of ID %0d beat %0d", rid, beats[rid]));
+            if (rlast != (beats[rid] == 3)) tb_fail($sformatf("RLAST of ID %0d", rid));
+            if (rresp != RespOkay) tb_fail($sformatf("RRESP %0d of ID %0d", rresp, rid));
+            if (rlast) order.push_back(int'(rid));
+            beats[rid]++;
+            received++;
+          end
+        end
+      end
+    join
+    if (order.size() != NumReads) tb_fail("a read burst did not end");
+    begin
+      bit in_order;
+      in_order = 1'b1;
+      foreach (order[i]) if (order[i] != i) in_order = 1'b0;
+      if (in_order) tb_fail("reordering enabled, but every burst returned in order");
+    end
+
+    // stray responses after a reset with a write response queued
+    u_mem.write_latency     = 50;
+    u_mem.stray_after_reset = 1'b1;
+    u_mem.stray_read_beats  = 2;
+    fork
+      write_burst(32'h3000, 2, resp);
+    join_none
+    while (u_mem.b_queue.size() == 0) @(posedge clk);
+    #3;
+    rst_n = 1'b0;
+    disable fork;
+    #(DriveDelay);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    bready  = 1'b0;
+    rready  = 1'b0;
+    repeat (3) @(posedge clk);
+    #(DriveDelay);
+    rst_n  = 1'b1;
+    bready = 1'b1;
+    rready = 1'b1;
+    repeat (100) @(posedge clk);
+    if (u_mem.stray_b_sent != 1 || u_mem.stray_r_sent != 2)
+      tb_fail($sformatf(
+              "stray responses %0d B and %0d R, expected 1 and 2",
+              u_mem.stray_b_sent,
+              u_mem.stray_r_sent
+              ));
+
+    // sink: frames, an abort and a chosen drop, then the pcap file read back
+    u_sink.ready_mode    = ReadyRandom;
+    u_sink.ready_percent = 50;
+    u_sink.drop_mode     = DropSequence;
+    u_sink.seq_offset    = 4;
+    u_sink.drop_seqs.push_back(32'h1419_1E23);
+    if (!u_sink.pcap_open("bfm_selftest.pcap")) tb_fail("cannot open the pcap file");
+    for (int f = 0; f < 3; f++) begin
+      frame.delete();
+      for (int i = 0; i < 60 + 37 * f; i++) frame.push_back(8'(i * (f + 3)));
+      send_frame(frame, f == 1);
+    end
+    repeat (4) @(posedge clk);
+    u_sink.pcap_close();
+    if (u_sink.frames.size() != 3 || u_sink.aborted_count != 1 || !u_sink.frames[1].aborted)
+      tb_fail("sink captured the wrong frames");
+    if (u_sink.dropped_count != 1 || !u_sink.frames[2].dropped)
+      tb_fail("chosen sequence number not dropped");
+
+    file = $fopen("bfm_selftest.pcap", "rb");
+    if (file == 0) tb_fail("cannot read the pcap file back");
+    for (int i = 0; i < 24; i++) void'($fgetc(file));
+    foreach (u_sink.frames[f]) begin
+      int length;
+      if (u_sink.frames[f].aborted) continue;
+      for (int i = 0; i < 8; i++) void'($fgetc(file));
+      length = 0;
+      for (int i = 0; i < 4; i++) length = length | ($fgetc(file) << (8 * i));
+      for (int i = 0; i < 4; i++) void'($fgetc(file));
+      if (length != u_sink.frames[f].bytes.size())
+        tb_fail($sformatf("pcap record length %0d", length));
+      foreach (u_sink.frames[f].bytes[i]) begin
+        value = $fgetc(file);
+        if (value != int'(u_sink.frames[f].bytes[i])) tb_fail("pcap record bytes");
+      end
+    end
+    if ($fgetc(file) != -1) tb_fail("pcap file longer than its records");
+    $fclose(file);
+
+    tb_verdict("PASS");
+  end
+
+  initial begin
+    #1ms;
+    tb_fail("watchdog expired");
+  end
+
+endmodule

@@ -1,0 +1,1139 @@
+// ==========================================================================
+// jsn_tlm_pkg.sv : transaction-level model of the transmit engine
+// ==========================================================================
+
+package jsn_tlm_pkg;
+
+  // ========================================================================
+  // Sizes
+  // ========================================================================
+
+  localparam int IngestBytes = 64;
+  localparam int EgressBytes = 32;
+  localparam int MaxBurstBeats = 16;
+  localparam int BoundaryBytes = 1024;
+  localparam int EventDepth = 64;
+  localparam int AppHeaderBytes = 32;
+  localparam int TemplateEntries = 256;
+  localparam int TemplateBytes = 128;
+  localparam int NumCounters = 11;
+  localparam int NumPorts = 2;
+
+  localparam longint unsigned CyclePs = 64'd15625;
+
+  // ========================================================================
+  // Register map
+  // ========================================================================
+
+  localparam int unsigned RegId = 32'h00000;
+  localparam int unsigned RegConfig = 32'h00004;
+  localparam int unsigned RegClockEnable = 32'h0000C;
+  localparam int unsigned RegIntStatus = 32'h00010;
+  localparam int unsigned RegIntMask = 32'h00014;
+  localparam int unsigned RegTickDiv = 32'h00018;
+  localparam int unsigned RegPacerLead = 32'h0001C;
+  localparam int unsigned RegTodLo = 32'h00020;
+  localparam int unsigned RegTodHi = 32'h00024;
+  localparam int unsigned RegEventLo = 32'h00030;
+  localparam int unsigned RegEventHi = 32'h00034;
+  localparam int unsigned RegEventStatus = 32'h00038;
+  localparam int unsigned RegReportPort = 32'h00040;
+  localparam int unsigned RegGroupTimeout = 32'h00044;
+  localparam int unsigned RegCountBase = 32'h00100;
+
+  localparam int unsigned PathBase = 32'h01000;
+  localparam int unsigned PathSpacing = 32'h00080;
+  localparam int unsigned StreamBase = 32'h04000;
+  localparam int unsigned StreamSpacing = 32'h00040;
+  localparam int unsigned TemplateBase = 32'h08000;
+  localparam int unsigned TemplateEnd = 32'h10000;
+
+  localparam int unsigned StreamCtrl = 32'h00;
+  localparam int unsigned StreamSegment = 32'h04;
+  localparam int unsigned StreamRingBaseLo = 32'h08;
+  localparam int unsigned StreamRingBaseHi = 32'h0C;
+  localparam int unsigned StreamRingSlots = 32'h10;
+  localparam int unsigned StreamRingStride = 32'h14;
+  localparam int unsigned StreamRate = 32'h18;
+  localparam int unsigned StreamRetention = 32'h1C;
+  localparam int unsigned StreamMode = 32'h20;
+  localparam int unsigned StreamModeParity = 32'h24;
+  localparam int unsigned StreamModeActive = 32'h28;
+  localparam int unsigned StreamParityActive = 32'h2C;
+  localparam int unsigned StreamStatus = 32'h30;
+  localparam int unsigned StreamNextSeq = 32'h34;
+  localparam int unsigned StreamSendSlot = 32'h38;
+  localparam int unsigned StreamTailSlot = 32'h3C;
+
+  localparam int unsigned PathPort = 32'h00;
+  localparam int unsigned PathRate = 32'h04;
+  localparam int unsigned PathDepth = 32'h08;
+  localparam int unsigned PathRetxFraction = 32'h0C;
+
+  // reset values and field masks
+  localparam int unsigned IdValue = 32'h4A53_0100;
+  localparam int unsigned TickDivReset = 32'd64;
+  localparam int unsigned PacerLeadReset = 32'd240;
+  localparam int unsigned ReportPortReset = 32'h4A53;
+  localparam int unsigned SegmentReset = 32'd128;
+  localparam int unsigned RingStrideReset = 32'd129;
+
+  localparam int unsigned CtrlEnable = 32'h0000_0001;
+  localparam int unsigned CtrlCommit = 32'h0000_0002;
+  localparam int unsigned RingBaseLoMask = 32'hFFFF_FFC0;
+  localparam int unsigned RingBaseHiMask = 32'h0000_00FF;
+  localparam int unsigned RingSlotsMask = 32'h0000_001F;
+  localparam int unsigned RingStrideMask = 32'h0000_0FFF;
+  localparam int unsigned RetentionMask = 32'h00FF_FFFF;
+  localparam int unsigned ModeMask = 32'h1F1F_FF0F;
+  localparam int unsigned ModeParityMask = 32'h1F1F_073F;
+  localparam int unsigned TickDivMask = 32'h0000_FFFF;
+  localparam int unsigned ReportPortMask = 32'h0000_FFFF;
+  localparam int unsigned EventOverflowBit = 32'h8000_0000;
+  localparam int unsigned EventValidBit = 32'h8000_0000;
+
+  localparam int unsigned ModeIpv6 = 32'h0000_0001;
+  localparam int unsigned ModeVlan = 32'h0000_0002;
+  localparam int unsigned ModeBackpressure = 32'h0000_0008;
+
+  // ========================================================================
+  // Counters, events and responses
+  // ========================================================================
+
+  typedef enum int {
+    CountIngestDisabled  = 0,
+    CountIngestProtocol  = 1,
+    CountWriteError      = 2,
+    CountDropOldest      = 3,
+    CountStrayWriteResp  = 4,
+    CountStrayReadResp   = 5,
+    CountReadError       = 6,
+    CountPacketsIngested = 7,
+    CountPacketsGranted  = 8,
+    CountEventsLost      = 9,
+    CountEarlyReclaim    = 10
+  } count_e;
+
+  localparam int EventDropOldest = 1;
+  localparam int EventDropWrite = 2;
+
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlvErr = 2'b10;
+
+  localparam int TypeData = 1;
+
+  typedef byte unsigned byte_queue_t[$];
+
+  typedef enum int {
+    ReadyAlways   = 0,
+    ReadyRandom   = 1,
+    ReadyPeriodic = 2
+  } ready_mode_e;
+
+  typedef enum int {
+    DropNone     = 0,
+    DropRandom   = 1,
+    DropBurst    = 2,
+    DropSequence = 3
+  } drop_mode_e;
+
+  typedef enum int {
+    FaultNone        = 0,
+    FaultKeepPartial = 1,
+    FaultKeepHole    = 2,
+    FaultDestChange  = 3,
+    FaultKeepEmpty   = 4
+  } ingest_fault_e;
+
+  typedef struct {
+    int          kind;
+    int          stream;
+    int unsigned number;
+  } event_t;
+
+  // ========================================================================
+  // Bus records
+  // ========================================================================
+
+  typedef struct {
+    logic [6:0]      dest;
+    logic [511:0]    data;
+    logic [63:0]     keep;
+    logic            last;
+    longint unsigned sample_time;
+    longint unsigned cycle;
+  } ingest_beat_t;
+
+  typedef struct {
+    longint unsigned burst;
+    int unsigned     beat;
+    logic [39:0]     burst_addr;
+    logic [39:0]     addr;
+    logic [7:0]      len;
+    logic [3:0]      id;
+    logic [2:0]      size;
+    logic [1:0]      burst_type;
+    logic [3:0]      cache;
+    logic [2:0]      prot;
+    logic [511:0]    data;
+    logic [63:0]     strb;
+    logic            last;
+    logic [1:0]      resp;
+    longint unsigned cycle;
+  } axi_write_beat_t;
+
+  // The model's classes live in this package with it. Verilator lint does
+  // not follow class members used through handles, so it reports them as
+  // unused or undriven.
+  /* verilator lint_off DECLFILENAME */
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNDRIVEN */
+  class egress_frame;
+    byte unsigned    bytes         [$];
+    bit              aborted;
+    bit              dropped;
+    int              port;
+    longint unsigned first_cycle;
+    longint unsigned last_cycle;
+    longint unsigned departure_tod;
+  endclass
+
+  // ========================================================================
+  // Test status
+  // ========================================================================
+
+  string current_test = "unnamed";
+  bit test_done = 1'b0;
+
+  // Prints the verdict once. Code may run on in the same time step after
+  // $finish, so later verdicts are suppressed.
+  function automatic void tb_verdict(string verdict, string reason = "");
+    if (test_done) return;
+    test_done = 1'b1;
+    if (reason == "") $display("%s %s", verdict, current_test);
+    else $display("%s %s: %s", verdict, current_test, reason);
+    $finish;
+  endfunction
+
+  function automatic void tb_fail(string reason);
+    tb_verdict("FAIL", reason);
+  endfunction
+
+  // Output levels in reset are checked on every cycle of every test. A
+  // violation is kept and fails the test at its end, so that the checks
+  // of the test itself still run and report first.
+  string deferred_failure = "";
+
+  function automatic void tb_defer(string reason);
+    if (deferred_failure == "") deferred_failure = reason;
+  endfunction
+
+  // ========================================================================
+  // Checksum helpers
+  // ========================================================================
+
+  function automatic int unsigned csum_add(int unsigned sum, int unsigned word);
+    int unsigned total;
+    total = sum + word;
+    return (total & 32'hFFFF) + (total >> 16);
+  endfunction
+
+  // Ones'-complement sum of big-endian 16-bit words, odd byte padded low
+  function automatic int unsigned csum_bytes(const ref byte_queue_t bytes, input int unsigned first,
+                                             input int unsigned count, input int unsigned sum);
+    int unsigned total;
+    total = sum;
+    for (int unsigned i = 0; i < count; i += 2) begin
+      int unsigned word;
+      word = int'(bytes[first+i]) << 8;
+      if (i + 1 < count) word = word | int'(bytes[first+i+1]);
+      total = csum_add(total, word);
+    end
+    return total;
+  endfunction
+
+  function automatic bit keep_contiguous(logic [63:0] keep);
+    bit seen_zero;
+    seen_zero = 1'b0;
+    for (int i = 0; i < IngestBytes; i++) begin
+      if (!keep[i]) seen_zero = 1'b1;
+      else if (seen_zero) return 1'b0;
+    end
+    return keep[0];
+  endfunction
+
+  function automatic int keep_count(logic [63:0] keep);
+    int count;
+    count = 0;
+    for (int i = 0; i < IngestBytes; i++) if (keep[i]) count++;
+    return count;
+  endfunction
+
+  function automatic logic [63:0] keep_mask(int count);
+    logic [63:0] mask;
+    mask = '0;
+    for (int i = 0; i < IngestBytes; i++) if (i < count) mask[i] = 1'b1;
+    return mask;
+  endfunction
+
+  // ========================================================================
+  // Register addresses
+  // ========================================================================
+
+  function automatic int unsigned stream_reg(int stream, int unsigned offset);
+    return StreamBase + StreamSpacing * stream + offset;
+  endfunction
+
+  function automatic int unsigned path_reg(int path, int unsigned offset);
+    return PathBase + PathSpacing * path + offset;
+  endfunction
+
+  function automatic int unsigned count_reg(count_e index);
+    return RegCountBase + 4 * index;
+  endfunction
+
+  function automatic int unsigned template_word(int entry, int word);
+    return TemplateBase + TemplateBytes * entry + 4 * word;
+  endfunction
+
+  function automatic int header_bytes(bit ipv6, bit vlan);
+    return (ipv6 ? 62 : 42) + (vlan ? 4 : 0);
+  endfunction
+
+  // ========================================================================
+  // Packet
+  // ========================================================================
+
+  class tlm_packet;
+    int              stream;
+    int unsigned     number;
+    longint unsigned sample_time;
+    int unsigned     segment_bytes;
+    longint unsigned slot_addr;
+    byte unsigned    payload                    [$];
+    bit              closed;
+    bit              blocked;
+    bit              dropped;
+    bit              write_error;
+    bit              granted;
+    int unsigned     seq;
+    bit              beat_written[int unsigned];
+    bit              descriptor_written;
+
+    function new(int stream_index, longint unsigned sample, int unsigned segment);
+      stream        = stream_index;
+      sample_time   = sample;
+      segment_bytes = segment;
+    endfunction
+
+    function int unsigned length();
+      return payload.size();
+    endfunction
+
+    function int unsigned beats();
+      return (payload.size() + IngestBytes - 1) / IngestBytes;
+    endfunction
+
+    function int unsigned checksum();
+      return csum_bytes(payload, 0, payload.size(), 0);
+    endfunction
+
+    function logic [511:0] descriptor();
+      logic [511:0] beat;
+      logic [ 15:0] partial;
+      partial       = 16'(checksum());
+      beat          = '0;
+      beat[63:0]    = sample_time;
+      beat[79:64]   = 16'(payload.size());
+      beat[95:80]   = 16'(partial);
+      beat[127:96]  = number;
+      beat[135:128] = 8'(stream);
+      return beat;
+    endfunction
+
+    function bit payload_written();
+      for (int unsigned m = 0; m < beats(); m++) if (!beat_written.exists(m)) return 1'b0;
+      return 1'b1;
+    endfunction
+  endclass
+
+  // ========================================================================
+  // Stream state
+  // ========================================================================
+
+  class tlm_stream;
+    // registers
+    bit              enabled;
+    int unsigned     session;
+    int unsigned     segment_units;
+    int unsigned     ring_base_lo;
+    int unsigned     ring_base_hi;
+    int unsigned     ring_slots;
+    int unsigned     ring_stride;
+    int unsigned     rate;
+    int unsigned     retention;
+    int unsigned     mode_shadow;
+    int unsigned     parity_shadow;
+    int unsigned     mode_active;
+    int unsigned     parity_active;
+
+    // ring
+    longint unsigned head;
+    longint unsigned send;
+    longint unsigned tail;
+    int unsigned     next_seq;
+    tlm_packet       packets       [$];
+    tlm_packet       blocked       [$];
+    tlm_packet       sendable      [$];
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      enabled       = 1'b0;
+      session       = 0;
+      segment_units = SegmentReset;
+      ring_base_lo  = 0;
+      ring_base_hi  = 0;
+      ring_slots    = 0;
+      ring_stride   = RingStrideReset;
+      rate          = 0;
+      retention     = 0;
+      mode_shadow   = 0;
+      parity_shadow = 0;
+      mode_active   = 0;
+      parity_active = 0;
+      head          = 0;
+      send          = 0;
+      tail          = 0;
+      next_seq      = 0;
+      packets.delete();
+      blocked.delete();
+      sendable.delete();
+    endfunction
+
+    function longint unsigned ring_base();
+      return (longint'(ring_base_hi) << 32) | longint'(ring_base_lo);
+    endfunction
+
+    function longint unsigned slot_bytes();
+      return longint'(ring_stride) * IngestBytes;
+    endfunction
+
+    function longint unsigned slot_count();
+      return 64'd1 << ring_slots;
+    endfunction
+
+    function longint unsigned slot_address(longint unsigned number);
+      return ring_base() + (number % slot_count()) * slot_bytes();
+    endfunction
+
+    function bit backpressure();
+      return (mode_active & ModeBackpressure) != 0;
+    endfunction
+  endclass
+
+  // ========================================================================
+  // Application header fields
+  // ========================================================================
+
+  typedef struct {
+    int unsigned     frame_type;
+    int unsigned     flags;
+    int unsigned     session;
+    int unsigned     stream;
+    int unsigned     path;
+    int unsigned     seq;
+    int unsigned     release_distance;
+    int unsigned     group;
+    int unsigned     index;
+    int unsigned     k;
+    int unsigned     r;
+    int unsigned     sent;
+    int unsigned     length;
+    int unsigned     path_seq;
+    longint unsigned sample_time;
+    longint unsigned departure_time;
+  } app_header_t;
+
+  // ========================================================================
+  // Frame builder
+  // ========================================================================
+
+  function automatic void put16(ref byte_queue_t frame, input int offset, input int unsigned value);
+    frame[offset]   = 8'(value >> 8);
+    frame[offset+1] = 8'(value);
+  endfunction
+
+  function automatic void put32(ref byte_queue_t frame, input int offset, input int unsigned value);
+    put16(frame, offset, value >> 16);
+    put16(frame, offset + 2, value & 32'hFFFF);
+  endfunction
+
+  function automatic void build_frame(input byte unsigned template_bytes[TemplateBytes],
+                                      input bit ipv6, input bit vlan, input app_header_t header,
+                                      const ref byte_queue_t payload, ref byte_queue_t frame);
+    int          ip;
+    int          udp;
+    int          app;
+    int unsigned udp_length;
+    int unsigned sum;
+
+    frame.delete();
+    for (int i = 0; i < header_bytes(ipv6, vlan); i++) frame.push_back(template_bytes[i]);
+    for (int i = 0; i < AppHeaderBytes; i++) frame.push_back(8'h00);
+    foreach (payload[i]) frame.push_back(payload[i]);
+
+    ip         = vlan ? 18 : 14;
+    udp        = ip + (ipv6 ? 40 : 20);
+    app        = udp + 8;
+    udp_length = 8 + AppHeaderBytes + payload.size();
+
+    // IP header
+    if (ipv6) begin
+      put16(frame, ip + 4, udp_length);
+    end else begin
+      put16(frame, ip + 2, 20 + udp_length);
+      put16(frame, ip + 10, 0);
+      sum = csum_bytes(frame, ip, 20, 0);
+      put16(frame, ip + 10, ~sum & 32'hFFFF);
+    end
+
+    // application header
+    frame[app]   = 8'((header.frame_type << 4) | (header.flags & 32'hF));
+    frame[app+1] = 8'(header.session);
+    frame[app+2] = 8'(header.stream);
+    frame[app+3] = 8'(header.path);
+    put32(frame, app + 4, header.seq);
+    put16(frame, app + 8, header.release_distance);
+    put16(frame, app + 10, header.group);
+    frame[app+12] = 8'(header.index);
+    frame[app+13] = 8'(header.k);
+    frame[app+14] = 8'(header.r);
+    frame[app+15] = 8'(header.sent);
+    put16(frame, app + 16, header.length);
+    put16(frame, app + 18, header.path_seq);
+    put32(frame, app + 20, 32'(header.sample_time >> 32));
+    put32(frame, app + 24, 32'(header.sample_time));
+    put32(frame, app + 28, 32'(header.departure_time));
+
+    // UDP header and checksum over the pseudo-header
+    put16(frame, udp + 4, udp_length);
+    put16(frame, udp + 6, 0);
+    if (ipv6) begin
+      sum = csum_bytes(frame, ip + 8, 32, 0);
+      sum = csum_add(sum, udp_length >> 16);
+      sum = csum_add(sum, udp_length & 32'hFFFF);
+      sum = csum_add(sum, int'(frame[ip+6]));
+    end else begin
+      sum = csum_bytes(frame, ip + 12, 8, 0);
+      sum = csum_add(sum, int'(frame[ip+9]));
+      sum = csum_add(sum, udp_length);
+    end
+    sum = csum_bytes(frame, udp, udp_length, sum);
+    sum = ~sum & 32'hFFFF;
+    if (sum == 0) sum = 32'hFFFF;
+    put16(frame, udp + 6, sum);
+  endfunction
+
+  // ========================================================================
+  // Engine model
+  // ========================================================================
+
+  class tlm_model;
+    int           num_streams;
+    int           num_paths;
+    int           num_contexts;
+    tlm_stream    streams                        [];
+
+    // global registers
+    int unsigned  clock_enable;
+    int unsigned  int_mask;
+    int unsigned  tick_div;
+    int unsigned  pacer_lead;
+    int unsigned  report_port;
+    int unsigned  group_timeout;
+    int unsigned  path_regs                      []                [            4];
+    byte unsigned templates                      [TemplateEntries] [TemplateBytes];
+
+    // statistics and events
+    int unsigned  counts                         [NumCounters    ];
+    event_t       events                         [$              ];
+    bit           event_overflow;
+
+    // ingest
+    bit           in_transfer;
+    bit           discarding;
+    int           transfer_dest;
+    tlm_packet    current;
+    tlm_packet    slot_owner[longint unsigned]                     [            $];
+    tlm_packet    burst_packet[longint unsigned];
+
+    function new(int streams_count, int paths_count, int contexts_count);
+      num_streams  = streams_count;
+      num_paths    = paths_count;
+      num_contexts = contexts_count;
+      streams      = new[num_streams];
+      path_regs    = new[num_paths];
+      foreach (streams[s]) streams[s] = new();
+      reset();
+    endfunction
+
+    // ----------------------------------------------------------------------
+    // Reset
+    // ----------------------------------------------------------------------
+
+    function void reset();
+      foreach (streams[s]) streams[s].reset();
+      foreach (path_regs[p]) foreach (path_regs[p][i]) path_regs[p][i] = 0;
+      foreach (counts[i]) counts[i] = 0;
+      clock_enable   = 0;
+      int_mask       = 0;
+      tick_div       = TickDivReset;
+      pacer_lead     = PacerLeadReset;
+      report_port    = ReportPortReset;
+      group_timeout  = 0;
+      event_overflow = 1'b0;
+      events.delete();
+      in_transfer   = 1'b0;
+      discarding    = 1'b0;
+      transfer_dest = 0;
+      current       = null;
+      slot_owner.delete();
+      burst_packet.delete();
+    endfunction
+
+    // ----------------------------------------------------------------------
+    // Events
+    // ----------------------------------------------------------------------
+
+    function void push_event(int kind, int stream, int unsigned number);
+      event_t entry;
+      if (events.size() >= EventDepth) begin
+        counts[CountEventsLost]++;
+        event_overflow = 1'b1;
+        return;
+      end
+      entry.kind   = kind;
+      entry.stream = stream;
+      entry.number = number;
+      events.push_back(entry);
+    endfunction
+
+    // ----------------------------------------------------------------------
+    // Register model
+    // ----------------------------------------------------------------------
+
+    // Returns 1 when the access is predicted to end with PSLVERR
+    function bit reg_write(int unsigned addr, int unsigned data, logic [3:0] strb);
+      int unsigned word;
+      word = addr & 32'hF_FFFC;
+      if (!reg_mapped(word)) return 1'b1;
+      if (reg_read_only(word)) return 1'b1;
+      if (strb != 4'hF) return 1'b1;
+
+      if (word >= StreamBase && word < StreamBase + StreamSpacing * num_streams) begin
+        int unsigned offset;
+        tlm_stream   st;
+        st     = streams[(word-StreamBase)/StreamSpacing];
+        offset = (word - StreamBase) % StreamSpacing;
+        if (st.enabled && offset >= StreamSegment && offset <= StreamRingStride) return 1'b1;
+        case (offset)
+          StreamCtrl: begin
+            st.enabled = data[0];
+            st.session = (data >> 8) & 32'hFF;
+            if (data[1]) begin
+              st.mode_active   = st.mode_shadow;
+              st.parity_active = st.parity_shadow;
+            end
+          end
+          StreamSegment:    st.segment_units = data;
+          StreamRingBaseLo: st.ring_base_lo = data & RingBaseLoMask;
+          StreamRingBaseHi: st.ring_base_hi = data & RingBaseHiMask;
+          StreamRingSlots:  st.ring_slots = data & RingSlotsMask;
+          StreamRingStride: st.ring_stride = data & RingStrideMask;
+          StreamRate:       st.rate = data;
+          StreamRetention:  st.retention = data & RetentionMask;
+          StreamMode:       st.mode_shadow = data & ModeMask;
+          StreamModeParity: st.parity_shadow = data & ModeParityMask;
+          default:          ;
+        endcase
+        return 1'b0;
+      end
+
+      if (word >= PathBase && word < PathBase + PathSpacing * num_paths) begin
+        path_regs[(word-PathBase)/PathSpacing][((word-PathBase)%PathSpacing)/4] = data;
+        return 1'b0;
+      end
+
+      if (word >= TemplateBase && word < TemplateEnd) begin
+        logic [7:0] entry;
+        int         offset;
+        entry  = 8'((word - TemplateBase) / TemplateBytes);
+        offset = int'((word - TemplateBase) % TemplateBytes);
+        for (int i = 0; i < 4; i++) templates[entry][offset+i] = 8'(data >> (8 * i));
+        return 1'b0;
+      end
+
+      case (word)
+        RegClockEnable:  clock_enable = data;
+        RegIntMask:      int_mask = data;
+        RegTickDiv:      tick_div = data & TickDivMask;
+        RegPacerLead:    pacer_lead = data;
+        RegReportPort:   report_port = data & ReportPortMask;
+        RegGroupTimeout: group_timeout = data;
+        RegEventStatus:  if (data[31]) event_overflow = 1'b0;
+        default:         ;
+      endcase
+      return 1'b0;
+    endfunction
+
+    function bit reg_mapped(int unsigned word);
+      if (word >= StreamBase && word < StreamBase + StreamSpacing * num_streams) return 1'b1;
+      if (word >= PathBase && word < PathBase + PathSpacing * num_paths)
+        return ((word - PathBase) % PathSpacing) <= PathRetxFraction;
+      if (word >= TemplateBase && word < TemplateEnd) return 1'b1;
+      if (word >= RegCountBase && word < RegCountBase + 4 * NumCounters) return 1'b1;
+      case (word)
+        RegId, RegConfig, RegClockEnable, RegIntStatus, RegIntMask, RegTickDiv, RegPacerLead,
+        RegTodLo, RegTodHi, RegEventLo, RegEventHi, RegEventStatus, RegReportPort,
+        RegGroupTimeout:
+        return 1'b1;
+        default: return 1'b0;
+      endcase
+    endfunction
+
+    function bit reg_read_only(int unsigned word);
+      if (word >= StreamBase && word < StreamBase + StreamSpacing * num_streams)
+        return ((word - StreamBase) % StreamSpacing) >= StreamModeActive;
+      if (word >= RegCountBase && word < RegCountBase + 4 * NumCounters) return 1'b1;
+      case (word)
+        RegId, RegConfig, RegTodLo, RegTodHi, RegEventLo, RegEventHi: return 1'b1;
+        default: return 1'b0;
+      endcase
+    endfunction
+
+    // Predicted read value. Bits outside mask are not predicted.
+    function bit reg_read(int unsigned addr, output int unsigned data, output int unsigned mask);
+      int unsigned word;
+      word = addr & 32'hF_FFFC;
+      data = 0;
+      mask = 32'hFFFF_FFFF;
+      if (!reg_mapped(word)) return 1'b1;
+
+      if (word >= StreamBase && word < StreamBase + StreamSpacing * num_streams) begin
+        tlm_stream st;
+        st = streams[(word-StreamBase)/StreamSpacing];
+        case ((word - StreamBase) % StreamSpacing)
+          StreamCtrl:         data = (st.session << 8) | 32'(st.enabled);
+          StreamSegment:      data = st.segment_units;
+          StreamRingBaseLo:   data = st.ring_base_lo;
+          StreamRingBaseHi:   data = st.ring_base_hi;
+          StreamRingSlots:    data = st.ring_slots;
+          StreamRingStride:   data = st.ring_stride;
+          StreamRate:         data = st.rate;
+          StreamRetention:    data = st.retention;
+          StreamMode:         data = st.mode_shadow;
+          StreamModeParity:   data = st.parity_shadow;
+          StreamModeActive:   data = st.mode_active;
+          StreamParityActive: data = st.parity_active;
+          StreamStatus:       data = 32'(st.enabled);
+          StreamNextSeq:      data = st.next_seq;
+          StreamSendSlot:     data = 32'(st.send);
+          StreamTailSlot:     data = 32'(st.tail);
+          default:            mask = 0;
+        endcase
+        return 1'b0;
+      end
+
+      if (word >= PathBase && word < PathBase + PathSpacing * num_paths) begin
+        data = path_regs[(word-PathBase)/PathSpacing][((word-PathBase)%PathSpacing)/4];
+        return 1'b0;
+      end
+
+      if (word >= TemplateBase && word < TemplateEnd) begin
+        mask = 0;
+        return 1'b0;
+      end
+
+      if (word >= RegCountBase && word < RegCountBase + 4 * NumCounters) begin
+        data = expected_count(count_e'((word - RegCountBase) / 4));
+        return 1'b0;
+      end
+
+      case (word)
+        RegId: data = IdValue;
+        RegConfig: data = 32'(num_streams) | (32'(num_paths) << 8) | (32'(num_contexts) << 16);
+        RegClockEnable: data = clock_enable;
+        RegIntMask: data = int_mask;
+        RegTickDiv: data = tick_div;
+        RegPacerLead: data = pacer_lead;
+        RegReportPort: data = report_port;
+        RegGroupTimeout: data = group_timeout;
+        RegEventLo: data = (events.size() != 0) ? events[0].number : 0;
+        RegEventHi: begin
+          if (events.size() != 0) begin
+            data = EventValidBit | (32'(events[0].kind) << 16) | 32'(events[0].stream);
+          end
+        end
+        RegEventStatus: data = 32'(events.size()) | (event_overflow ? EventOverflowBit : 0);
+        default: mask = 0;
+      endcase
+      return 1'b0;
+    endfunction
+
+    // EVENT_HI read side effect
+    function void reg_read_done(int unsigned addr);
+      if ((addr & 32'hF_FFFC) == RegEventHi && events.size() != 0) void'(events.pop_front());
+    endfunction
+
+    // ----------------------------------------------------------------------
+    // Ingest segmentation
+    // ----------------------------------------------------------------------
+
+    function void ingest_beat(ingest_beat_t beat);
+      bit        error;
+      tlm_stream st;
+      int        count;
+
+      if (!in_transfer) begin
+        in_transfer   = 1'b1;
+        transfer_dest = int'(beat.dest);
+        discarding    = 1'b0;
+        if (transfer_dest >= num_streams || !streams[transfer_dest].enabled) begin
+          discarding = 1'b1;
+          counts[CountIngestDisabled]++;
+        end
+      end
+
+      if (discarding) begin
+        if (beat.last) in_transfer = 1'b0;
+        return;
+      end
+
+      error = (int'(beat.dest) != transfer_dest) || !keep_contiguous(beat.keep) ||
+          (!beat.last && beat.keep != '1);
+      if (error) begin
+        if (current != null) close_packet();
+        counts[CountIngestProtocol]++;
+        discarding = 1'b1;
+        if (beat.last) in_transfer = 1'b0;
+        return;
+      end
+
+      st = streams[transfer_dest];
+      if (current == null) begin
+        current = new(transfer_dest, beat.sample_time, st.segment_units * IngestBytes);
+        allocate(current);
+      end
+      count = keep_count(beat.keep);
+      for (int i = 0; i < count; i++) current.payload.push_back(beat.data[8*i+:8]);
+      if (beat.last || current.length() >= current.segment_bytes) close_packet();
+      if (beat.last) in_transfer = 1'b0;
+    endfunction
+
+    function void close_packet();
+      current.closed = 1'b1;
+      if (!current.blocked && !current.write_error)
+        streams[current.stream].sendable.push_back(current);
+      current = null;
+    endfunction
+
+    // ----------------------------------------------------------------------
+    // Slot allocation and overflow policy
+    // ----------------------------------------------------------------------
+
+    function void allocate(tlm_packet packet);
+      tlm_stream st;
+      st = streams[packet.stream];
+      st.packets.push_back(packet);
+
+      if (st.blocked.size() != 0) begin
+        packet.blocked = 1'b1;
+        packet.number  = 32'(st.head) + st.blocked.size();
+        st.blocked.push_back(packet);
+        return;
+      end
+
+      if (st.head - st.tail >= st.slot_count()) begin
+        if (st.send > st.tail) begin
+          st.tail++;
+          counts[CountEarlyReclaim]++;
+        end else if (!st.backpressure()) begin
+          tlm_packet victim;
+          victim         = st.packets[st.send];
+          victim.dropped = 1'b1;
+          foreach (st.sendable[i]) begin
+            if (st.sendable[i] == victim) begin
+              st.sendable.delete(i);
+              break;
+            end
+          end
+          push_event(EventDropOldest, packet.stream, 32'(st.send));
+          counts[CountDropOldest]++;
+          st.send++;
+          st.tail++;
+        end else begin
+          packet.blocked = 1'b1;
+          packet.number  = 32'(st.head);
+          st.blocked.push_back(packet);
+          return;
+        end
+      end
+
+      packet.number    = 32'(st.head);
+      packet.slot_addr = st.slot_address(st.head);
+      st.head++;
+      slot_owner[packet.slot_addr].push_back(packet);
+    endfunction
+
+    // ----------------------------------------------------------------------
+    // Departures
+    // ----------------------------------------------------------------------
+
+    // Next packet granted on a stream, or null
+    function tlm_packet grant(int stream);
+      tlm_stream st;
+      tlm_packet packet;
+      st = streams[stream];
+      if (st.sendable.size() == 0) return null;
+      packet         = st.sendable.pop_front();
+      packet.granted = 1'b1;
+      packet.seq     = st.next_seq;
+      st.next_seq++;
+      st.send = longint'(packet.number) + 1;
+      counts[CountPacketsGranted]++;
+      return packet;
+    endfunction
+
+    function void data_frame(tlm_packet packet, int path, int unsigned path_seq,
+                             longint unsigned departure_time, ref byte_queue_t frame);
+      tlm_stream st;
+      app_header_t header;
+      logic [7:0] template_index;
+      st                      = streams[packet.stream];
+      template_index          = 8'(st.mode_active >> 8);
+      header                  = '{default: 0};
+      header.frame_type       = TypeData;
+      header.session          = st.session;
+      header.stream           = packet.stream;
+      header.path             = path;
+      header.seq              = packet.seq;
+      header.release_distance = packet.seq > 32'hFFFF ? 32'hFFFF : packet.seq;
+      header.length           = packet.length();
+      header.path_seq         = path_seq & 32'hFFFF;
+      header.sample_time      = packet.sample_time;
+      header.departure_time   = departure_time;
+      build_frame(templates[template_index], (st.mode_active & ModeIpv6) != 0,
+                  (st.mode_active & ModeVlan) != 0, header, packet.payload, frame);
+    endfunction
+
+    // ----------------------------------------------------------------------
+    // DRAM write checking
+    // ----------------------------------------------------------------------
+
+    // Finds the stream whose ring holds an address
+    function int ring_of(longint unsigned addr);
+      foreach (streams[s]) begin
+        longint unsigned base;
+        base = streams[s].ring_base();
+        if (addr >= base && addr < base + streams[s].slot_count() * streams[s].slot_bytes())
+          return s;
+      end
+      return -1;
+    endfunction
+
+    // Checks one written beat against the expected slot contents. Returns
+    // an empty string when the beat is as predicted.
+    function string check_write_beat(axi_write_beat_t beat);
+      int              stream;
+      tlm_stream       st;
+      longint unsigned offset;
+      longint unsigned slot_addr;
+      tlm_packet       packet;
+      longint unsigned addr;
+
+      addr = longint'(beat.addr);
+      if (beat.beat == 0) begin
+        if (beat.id != 0) return $sformatf("AWID %0d at 0x%0h", beat.id, beat.burst_addr);
+        if (beat.size != 3'd6) return $sformatf("AWSIZE %0d at 0x%0h", beat.size, beat.burst_addr);
+        if (beat.burst_type != 2'b01)
+          return $sformatf("AWBURST %0d at 0x%0h", beat.burst_type, beat.burst_addr);
+        if (beat.cache != 4'b0011)
+          return $sformatf("AWCACHE %0h at 0x%0h", beat.cache, beat.burst_addr);
+        if (beat.prot != 3'd0) return $sformatf("AWPROT %0h at 0x%0h", beat.prot, beat.burst_addr);
+        if (int'(beat.len) >= MaxBurstBeats)
+          return $sformatf("AWLEN %0d at 0x%0h", beat.len, beat.burst_addr);
+        if (beat.burst_addr[5:0] != 0)
+          return $sformatf("unaligned burst at 0x%0h", beat.burst_addr);
+        if (int'(beat.burst_addr[9:0]) + (int'(beat.len) + 1) * IngestBytes > BoundaryBytes)
+          return $sformatf(
+              "burst at 0x%0h of %0d beats crosses 1 KB", beat.burst_addr, beat.len + 1
+          );
+      end
+      if ((beat.beat == int'(beat.len)) != beat.last)
+        return $sformatf(
+            "WLAST %0b on beat %0d of burst at 0x%0h", beat.last, beat.beat, beat.burst_addr
+        );
+
+      stream = ring_of(addr);
+      if (stream < 0) return $sformatf("write to 0x%0h outside every ring", addr);
+      st        = streams[stream];
+      offset    = (addr - st.ring_base()) % st.slot_bytes();
+      slot_addr = addr - offset;
+      if (!slot_owner.exists(slot_addr) || slot_owner[slot_addr].size() == 0)
+        return $sformatf(
+            "write to 0x%0h (stream %0d) with no packet expected in the slot", addr, stream
+        );
+      packet = slot_owner[slot_addr][0];
+
+      if (beat.beat == 0) burst_packet[beat.burst] = packet;
+      else if (burst_packet.exists(beat.burst) && burst_packet[beat.burst] != packet)
+        return $sformatf("burst at 0x%0h spans two packets", beat.burst_addr);
+
+      if (beat.resp != RespOkay && !packet.write_error) begin
+        packet.write_error = 1'b1;
+        counts[CountWriteError]++;
+        push_event(EventDropWrite, stream, packet.number);
+        foreach (st.sendable[i]) begin
+          if (st.sendable[i] == packet) begin
+            st.sendable.delete(i);
+            break;
+          end
+        end
+      end
+
+      if (offset == 0) begin
+        logic [511:0] expected;
+        if (beat.len != 0)
+          return $sformatf(
+              "descriptor of packet %0d (stream %0d) in a %0d-beat burst",
+              packet.number,
+              stream,
+              beat.len + 1
+          );
+        if (beat.strb != '1)
+          return $sformatf(
+              "descriptor of packet %0d (stream %0d) with WSTRB %h",
+              packet.number,
+              stream,
+              beat.strb
+          );
+        if (!packet.closed || !packet.payload_written())
+          return $sformatf(
+              "descriptor of packet %0d (stream %0d) written before its payload",
+              packet.number,
+              stream
+          );
+        expected = packet.descriptor();
+        if (beat.data !== expected)
+          return $sformatf(
+              "descriptor of packet %0d (stream %0d): seen %h expected %h",
+              packet.number,
+              stream,
+              beat.data[143:0],
+              expected[143:0]
+          );
+        packet.descriptor_written = 1'b1;
+        void'(slot_owner[slot_addr].pop_front());
+      end else begin
+        int unsigned beat_index;
+        int unsigned first;
+        int          valid;
+        beat_index = int'(offset / 64'(IngestBytes)) - 1;
+        first      = beat_index * IngestBytes;
+        if (packet.closed && first >= packet.length())
+          return $sformatf(
+              "payload beat %0d of packet %0d (stream %0d) beyond its length %0d",
+              beat_index,
+              packet.number,
+              stream,
+              packet.length()
+          );
+        if (!packet.closed && first + IngestBytes > packet.length())
+          return $sformatf(
+              "payload beat %0d of packet %0d (stream %0d) written before it was ingested",
+              beat_index,
+              packet.number,
+              stream
+          );
+        valid = int'(packet.length() - first);
+        if (valid > IngestBytes) valid = IngestBytes;
+        if (beat.strb != keep_mask(valid))
+          return $sformatf(
+              "payload beat %0d of packet %0d (stream %0d): WSTRB %h, expected %0d bytes",
+              beat_index,
+              packet.number,
+              stream,
+              beat.strb,
+              valid
+          );
+        for (int i = 0; i < valid; i++) begin
+          if (beat.data[8*i+:8] !== packet.payload[first+i])
+            return $sformatf(
+                "payload byte %0d of packet %0d (stream %0d): seen %02h expected %02h",
+                first + i,
+                packet.number,
+                stream,
+                beat.data[8*i+:8],
+                packet.payload[first+i]
+            );
+        end
+        if (packet.beat_written.exists(beat_index))
+          return $sformatf(
+              "payload beat %0d of packet %0d (stream %0d) written twice",
+              beat_index,
+              packet.number,
+              stream
+          );
+        packet.beat_written[beat_index] = 1'b1;
+      end
+      return "";
+    endfunction
+
+    // Every allocated packet without a write error has all its bytes written
+    function string check_all_written();
+      foreach (streams[s]) begin
+        foreach (streams[s].packets[i]) begin
+          tlm_packet packet;
+          packet = streams[s].packets[i];
+          if (packet.blocked || packet.write_error) continue;
+          if (!packet.closed)
+            return $sformatf("packet %0d of stream %0d never ended", packet.number, s);
+          if (!packet.payload_written())
+            return $sformatf(
+                "payload of packet %0d (stream %0d) not fully written", packet.number, s
+            );
+          if (!packet.descriptor_written)
+            return $sformatf("descriptor of packet %0d (stream %0d) not written", packet.number, s);
+        end
+      end
+      return "";
+    endfunction
+
+    // PACKETS_INGESTED follows the packets, the others the event counts
+    function int unsigned expected_count(count_e index);
+      int unsigned committed;
+      if (index != CountPacketsIngested) return counts[index];
+      committed = 0;
+      foreach (streams[s]) begin
+        foreach (streams[s].packets[i]) begin
+          tlm_packet packet;
+          packet = streams[s].packets[i];
+          if (packet.closed && !packet.blocked && !packet.write_error) committed++;
+        end
+      end
+      return committed;
+    endfunction
+
+    function int unsigned allocated_packets(int stream);
+      return 32'(streams[stream].head);
+    endfunction
+  endclass
+
+  /* verilator lint_on UNDRIVEN */
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on DECLFILENAME */
+
+endpackage

@@ -1,0 +1,52 @@
+// ==========================================================================
+// depart_reorder.svh : 400 ns read latency with reordering, both ports
+// ==========================================================================
+
+task automatic test_depart_reorder();
+  int unsigned aborted[$];
+
+  if (no_departures) begin
+    not_run("needs the pacing scheduler and framer in jsn_top");
+    return;
+  end
+  start_test("depart_reorder");
+
+  // 400 ns is 25.6 cycles at 64 MHz
+  u_mem.read_latency             = 26;
+  u_mem.reorder                  = 1'b1;
+  u_mem.ar_ready_percent         = 70;
+  u_mem.r_valid_percent          = 90;
+  u_mem.aw_ready_percent         = 80;
+  u_mem.write_latency            = 20;
+  u_src.gap_percent              = 10;
+  g_sink[0].u_sink.ready_mode    = ReadyRandom;
+  g_sink[0].u_sink.ready_percent = 80;
+  g_sink[1].u_sink.ready_mode    = ReadyPeriodic;
+  g_sink[1].u_sink.ready_period  = 50;
+  g_sink[1].u_sink.ready_low     = 10;
+
+  // IPv4 on port 0, IPv6 with a tag on port 1
+  setup_departing_stream(0, 0, 0, 1'b0, 1'b0, 1, 64'h00_1100_0000, 32, 32'h0C00_0000);
+  setup_departing_stream(1, 2, 1, 1'b1, 1'b1, 2, 64'h00_1200_0040, 128, 32'h0C00_0000);
+
+  for (int t = 0; t < 12; t++) begin
+    send(0, 1 + int'($urandom % 6000));
+    send(1, 1 + int'($urandom % 12000));
+  end
+  wait_written();
+  wait_frames(0, model.allocated_packets(0));
+  wait_frames(1, model.allocated_packets(1));
+  repeat (200) @(posedge clk);
+
+  check_frames(0, 0, 0, aborted);
+  if (aborted.size() != 0) tb_fail("aborted frame on port 0");
+  check_frames(1, 1, 2, aborted);
+  if (aborted.size() != 0) tb_fail("aborted frame on port 1");
+  if (u_mem.reordered == 0) tb_fail("the memory model returned no read out of order");
+  check_counters();
+  check_stream_pointers(0);
+  check_stream_pointers(1);
+  check_pcap(0);
+  check_pcap(1);
+  pass_test();
+endtask

@@ -1,0 +1,114 @@
+// ==========================================================================
+// reset_mid_traffic.svh : reset with writes outstanding, then restart
+// ==========================================================================
+
+task automatic test_reset_mid_traffic();
+  byte_queue_t     beat;
+  int unsigned     data;
+  bit              error;
+  bit              accepted;
+  longint unsigned first_cycle;
+  longint unsigned accept_cycle;
+  int unsigned     stray_writes;
+  int unsigned     stray_reads;
+  int unsigned     first_waits;
+
+  start_test("reset_mid_traffic");
+  u_mem.aw_ready_percent  = 80;
+  u_mem.w_ready_percent   = 80;
+  u_mem.write_latency     = 300;
+  u_mem.stray_after_reset = 1'b1;
+  u_mem.stray_read_beats  = 3;
+  u_src.gap_percent       = 10;
+
+  setup_stream(0, 8, 64'h00_0B00_0000, 6, 9, 0, 'h80);
+  setup_stream(1, 2, 64'h00_0C00_0040, 6, 3, 0, 'h81);
+
+  // traffic cut by the reset while write responses are outstanding
+  fork
+    begin
+      send(0, 3000);
+      send(1, 500);
+      send(0, 6000);
+    end
+  join_none
+  while (u_mem.write_bursts < 12) @(posedge clk);
+  repeat (5) @(posedge clk);
+
+  // async assertion, then an APB read and an ingest beat in the first cycle
+  @(posedge clk);
+  #5;
+  rst_n = 1'b0;
+  wait fork;
+  repeat (6) @(posedge clk);
+  stray_writes = u_mem.b_queue.size();
+  stray_reads  = 0;
+  foreach (u_mem.r_queue[i]) stray_reads += u_mem.r_queue[i].beats;
+  if (stray_writes == 0) tb_fail("no write response outstanding at the reset");
+  @(negedge clk);
+  drain_monitors();
+  model.reset();
+  rst_n = 1'b1;
+  @(posedge clk);
+  @(posedge clk);
+  first_cycle = cycle;
+  beat        = random_payload(20);
+  fork
+    u_apb.access(1'b0, RegId, 0, 4'h0, apb_data, apb_error);
+  join_none
+  u_src.offer(0, beat, 1, accepted);
+  accept_cycle = u_src.last_accept_cycle;
+  wait fork;
+  data  = apb_data;
+  error = apb_error;
+  if (!accepted) tb_fail("ingest beat not accepted in the first cycle after reset");
+  if (accept_cycle != first_cycle + 1) tb_fail("ingest beat accepted late");
+  if (error || data != IdValue)
+    tb_fail($sformatf("first APB read after reset: 0x%08h, error %0b", data, error));
+  first_waits = u_apb.last_wait_cycles;
+  u_src.idle();
+
+  // stray responses arrive before any new write and are counted
+  wait (u_mem.stray_b_sent == stray_writes && u_mem.stray_r_sent == stray_reads);
+  repeat (20) @(posedge clk);
+
+  // the first access completes like any later one
+  reg_read(RegId, data);
+  if (first_waits != u_apb.last_wait_cycles)
+    tb_fail($sformatf(
+            "first APB read after reset took %0d wait cycles, a later one %0d",
+            first_waits,
+            u_apb.last_wait_cycles
+            ));
+
+  model.counts[CountStrayWriteResp] = stray_writes;
+  model.counts[CountStrayReadResp]  = stray_reads;
+  check_counters();
+  for (int s = 0; s < 2; s++) check_stream_pointers(s);
+  reg_check(stream_reg(0, StreamCtrl), "after reset");
+
+  // restart with new sessions: numbering starts again at slot 0
+  setup_stream(0, 8, 64'h00_0B00_0000, 6, 9, 0, 'h90);
+  setup_stream(1, 2, 64'h00_0C00_0040, 6, 3, 0, 'h91);
+  send(1, 300);
+  send(0, 2000);
+  wait_written();
+  if (model.streams[0].packets[0].slot_addr != 64'h00_0B00_0000) tb_fail("model slot 0 misplaced");
+  check_counters();
+  for (int s = 0; s < 2; s++) check_stream_pointers(s);
+  check_events();
+  check_dram_image();
+
+  if (no_departures) begin
+    $display("NOTE %s: egress abort beat after reset not checked (+NO_DEPARTURES)", current_test);
+  end else begin
+    for (int p = 0; p < NumPorts; p++) begin
+      int unsigned aborts;
+      aborts = (p == 0) ? g_sink[0].u_sink.reset_aborts : g_sink[1].u_sink.reset_aborts;
+      if (aborts != 2)
+        tb_fail($sformatf("egress port %0d sent %0d reset abort beats, expected 2", p, aborts));
+    end
+  end
+  check_no_frames();
+  pass_test();
+endtask

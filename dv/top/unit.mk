@@ -1,0 +1,79 @@
+# ==========================================================================
+# unit.mk : top-level testbench build and test run
+# ==========================================================================
+
+BUILD        ?= build
+TOP_FILELIST ?= $(or $(TOP_F),rtl/core/jsn_top.f)
+TOP_BUILD    := $(BUILD)/top
+TOP_SIM      := $(TOP_BUILD)/obj/Vtb_top
+TOP_LIST     := dv/tests/cases/top_tests.txt
+TOP_WAIVERS  := $(wildcard rtl/lint.vlt)
+TOP_TIMEOUT  ?= 300
+TOP_VFLAGS   ?=
+
+# The generated C++ is built without optimization. That keeps the build near
+# two minutes instead of over ten, and the tests are short enough to run
+# slower.
+TOP_OPT      := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
+TOP_DV_FILES := dv/tlm/jsn_tlm_pkg.sv \
+                dv/tb/jsn_tb_axis_src.sv \
+                dv/tb/jsn_tb_axi_mem.sv \
+                dv/tb/jsn_tb_apb_master.sv \
+                dv/tb/jsn_tb_mac_sink.sv \
+                dv/top/tb_top.sv
+TOP_RTL      := $(wildcard $(filter %.sv %.svh %.v,$(shell cat $(TOP_FILELIST) 2>/dev/null)))
+
+BFM_SIM      := $(TOP_BUILD)/selftest/Vjsn_tb_selftest
+BFM_FILES    := dv/tlm/jsn_tlm_pkg.sv \
+                dv/tb/jsn_tb_axi_mem.sv \
+                dv/tb/jsn_tb_mac_sink.sv \
+                dv/tb/jsn_tb_selftest.sv
+
+UNIT_TESTS += test-tb test-top
+
+.PHONY: test-tb test-top
+
+# The self-test uses only part of the model package, so its unused
+# parameters are not reported.
+$(BFM_SIM): $(BFM_FILES)
+	@mkdir -p $(TOP_BUILD)/selftest
+	verilator --binary --timing -Wall -Wno-UNUSEDPARAM --assert -j 2 --top-module jsn_tb_selftest $(TOP_OPT) \
+	  --timescale 1ns/1ps -Mdir $(TOP_BUILD)/selftest $(BFM_FILES)
+
+test-tb: $(BFM_SIM)
+	@cd $(TOP_BUILD)/selftest && timeout $(TOP_TIMEOUT) ./Vjsn_tb_selftest > selftest.log 2>&1 < /dev/null; \
+	verdict=$$(grep -E "^(PASS|FAIL) bfm_selftest" selftest.log | head -n 1); \
+	[ -n "$$verdict" ] || verdict="FAIL bfm_selftest: no verdict, see $(TOP_BUILD)/selftest/selftest.log"; \
+	echo "$$verdict"; \
+	case "$$verdict" in PASS*) ;; *) exit 1;; esac
+
+$(TOP_SIM): $(TOP_FILELIST) $(TOP_RTL) $(TOP_DV_FILES) $(wildcard dv/top/tests/*.svh)
+	@mkdir -p $(TOP_BUILD)/obj
+	verilator --binary --timing -Wall --assert -j 2 --top-module tb_top $(TOP_OPT) $(TOP_VFLAGS) \
+	  --timescale 1ns/1ps -Mdir $(TOP_BUILD)/obj $(TOP_WAIVERS) -f $(TOP_FILELIST) +incdir+dv/top $(TOP_DV_FILES)
+
+# A test without a verdict line (crash, assertion stop, time-out) counts
+# as failed.
+test-top: $(TOP_SIM)
+	@mkdir -p $(TOP_BUILD)/logs $(TOP_BUILD)/pcap
+	@passed=0; failed=0; notrun=0; \
+	while read -r line; do \
+	  line=$${line%%#*}; \
+	  set -- $$line; \
+	  [ $$# -ge 2 ] || continue; \
+	  name=$$1; seed=$$2; shift 2; \
+	  log=$(TOP_BUILD)/logs/$$name.log; \
+	  timeout $(TOP_TIMEOUT) $(TOP_SIM) +TEST=$$name +SEED=$$seed +PCAP_DIR=$(TOP_BUILD)/pcap "$$@" \
+	    > $$log 2>&1 < /dev/null; \
+	  verdict=$$(grep -E "^(PASS|FAIL|NOTRUN) $$name" $$log | head -n 1); \
+	  [ -n "$$verdict" ] || verdict="FAIL $$name: no verdict, see $$log"; \
+	  echo "$$verdict"; \
+	  case "$$verdict" in \
+	    PASS*)   passed=$$((passed + 1));; \
+	    NOTRUN*) notrun=$$((notrun + 1));; \
+	    *)       failed=$$((failed + 1));; \
+	  esac; \
+	done < $(TOP_LIST); \
+	echo "$$passed passed, $$failed failed, $$notrun not run"; \
+	[ $$failed -eq 0 ]

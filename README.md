@@ -1,0 +1,93 @@
+# Jacksnipe-CC
+
+Jacksnipe-CC is a two-port, 128-stream UDP transmit engine for radio-telescope
+data, written in SystemVerilog for one 64 MHz clock in IHP SG13G2. It cuts
+each stream into packets, keeps every packet in a per-stream ring in external
+DRAM and sends the packets on two 256-bit egress ports at each stream's paced
+rate.
+
+This release holds the new-data path from ingest to the egress ports. Report
+parsing, selective retransmission, Reed-Solomon parity, the path rate law,
+two-path streams, the statistics counter RAM and the clock-gate control are
+not built yet. `doc/known_issues.rst` lists them with every known failure and
+missed target.
+
+## Block diagram
+
+```
+                 APB4        tod_ns                         irq
+                   |            |                            ^
+             +-----v----+  +----v------+                     |
+             | jsn_regs |  |jsn_timebase|--- time to every unit
+             +----+-----+  +-----------+
+                  | configuration bus, mode commits, events, counters
+   ingest         v
+  AXI4-S  +------------+ alloc/commit +------------+ grants  +-----------+
+  512 --->| jsn_ingest |------------->| jsn_bufmgr |<--------| jsn_pacer |<-+
+          +-----+------+              +-----+------+         +-----+-----+  |
+                | AW W B                    | read requests        |        |
+                v                           v                      v        |
+          +-------------------- AXI4 master 512-bit ----+   jsn_pathrate    |
+          |                DRAM (rings)                 |                   |
+          +--------------------------------------------+                   |
+                                   | AR R                                   |
+                              +----v--------+ descriptor info --------------+
+                              | jsn_dram_rd |
+                              | egress bufs |
+                              +--+-------+--+      jsn_template_ram
+                                 |       |              |
+                           +-----v--+ +--v-----+        |
+                           |framer 0| |framer 1|<-------+
+                           +----+---+ +---+----+
+                                |         |
+                          egress 0     egress 1   (AXI4-Stream, 256-bit)
+```
+
+## Features in this release
+
+| Feature | Unit |
+|---|---|
+| Segmentation at a per-stream segment size, checksum partial, sample time, bursts that never cross 1 KB, descriptor written last, commit after every write response | `jsn_ingest` |
+| Per-stream ring counters, sequence numbers at the departure grant, release by ACK point and by age, drop-oldest and backpressure overflow policies, no slot overwritten while its read is in flight | `jsn_bufmgr` |
+| 16 read bursts outstanding on separate IDs, reorder by ID in 8 KB egress buffers, retransmit area, read errors as frame aborts, stray responses counted | `jsn_dram_rd` |
+| Reciprocal rate unit, ideal times from the previous ideal time, timing wheel, per-path ready lists, per-port choice at frame start | `jsn_pacer` |
+| Per-path token buckets with a retransmit sub-bucket | `jsn_pathrate` |
+| Ethernet, optional 802.1Q, IPv4 or IPv6 and UDP headers from templates, IPv4 and UDP checksums, application header, departure time, payload realignment, abort | `jsn_framer` |
+| APB4 registers with PSLVERR, shadowed stream modes with a commit handshake, event queue, global counters, interrupt | `jsn_regs` |
+
+## Using it
+
+| Command | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the full-size and reduced configurations |
+| `make test` | Every unit and top-level test, with the known-failure list |
+| `make elab` | Yosys elaboration of the full-size design: no unintended latch, loop, undriven or multiply driven net |
+| `make mutants` | The mutant table's deliberate test bugs, each run against its unit's test |
+| `make model` | The Rumur protocol models (outside CI) |
+| `make synth` | Synthesis and slow-corner timing of the full-size design (outside CI) |
+
+The test command, run by `.ci/run`, is:
+
+```
+make setup && make ci
+```
+
+`make ci` runs `lint test elab mutants`. The tools are those of the rtl-flow
+machine (Verilator 5.052, slang, Yosys with read_slang). `make setup` puts
+scapy, reedsolo and galois from PyPI into a virtual environment in `build/`.
+
+## Measured results
+
+MEASURED_RESULTS
+
+## Documents
+
+| Document | Content |
+|---|---|
+| `doc/interface.rst` | Ports, ingest rules, DRAM layout, frames, reports, registers, requests that meet, limits |
+| `doc/microarchitecture.rst` | Units, data flow and departures from the architecture plan |
+| `doc/unit_*.rst` | One datasheet per unit |
+| `doc/verification.rst` | Testbench, transaction-level model and test list |
+| `doc/design_review.rst` | Review findings and the tests that cover them |
+| `doc/known_issues.rst` | Known failures, missed targets and features not yet built |
+| `sw/jsn_regs.h` | C register header |
