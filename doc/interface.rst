@@ -367,6 +367,19 @@ whose read failed ends with ``tuser`` set on its ``tlast`` beat, and may
 consist of its headers only. The MAC discards it. The receiver sees the
 packet as lost.
 
+6.6 Pacing
+----------
+
+Each stream's rate (``RATE``) counts every byte of its frames on the egress
+port, from the Ethernet destination address to the end of the payload,
+without preamble, FCS or gap. A stream's frames are due at ideal times that
+advance from the previous ideal time by the frame length divided by the
+rate, so lateness does not accumulate. A stream takes the path A of its mode
+and that path's port. A frame may start up to 260 cycles before or after its
+ideal time. A new rate applies from the stream's next departure. A stream
+whose next ideal time has passed when its next packet commits restarts its
+schedule. A stream with rate 0 does not send.
+
 7 Reports
 =========
 
@@ -511,12 +524,28 @@ overflow policy applies from the next slot allocation.
 8.4 Path registers and templates
 --------------------------------
 
-The registers of path ``p`` are at ``0x01000 + 0x80 * p``: ``PORT``
-(0x00, bit 0 egress port), ``RATE`` (0x04, bytes per cycle, 8.24),
-``DEPTH`` (0x08, bucket depth in bytes) and ``RETX_FRACTION`` (0x0C, 16-bit
-fraction of the path rate). Template entry ``t`` is at
-``0x08000 + 128 * t``. Word ``w`` of an entry holds bytes ``4w`` to
-``4w + 3``, byte ``4w`` in bits 7:0.
+The registers of path ``p`` are at ``0x01000 + 0x80 * p``, as in the table
+below. Offsets from 0x10 are unmapped.
+
+====== ================= ====== ===== ================================================
+Offset Name              Access Reset Function
+====== ================= ====== ===== ================================================
+0x00   PORT              RW     0     Bit 0 egress port of the path
+0x04   RATE              RW     0     Token rate in bytes per cycle, 8.24 fixed point
+0x08   DEPTH             RW     0     Bucket depth in bytes
+0x0C   RETX_FRACTION     RW     0     Retransmit share of the rate, 16-bit fraction of one
+====== ================= ====== ===== ================================================
+
+A frame leaves only when its path's bucket holds the stream's maximum frame
+(``SEGMENT`` plus the headers of its mode, section 6.1). A path whose
+``DEPTH`` is below that never sends, so software must set ``RATE`` and
+``DEPTH`` of every path in use. The rate and depth count the same bytes as
+the pacing rate (section 6.6).
+
+Template entry ``t`` is at ``0x08000 + 128 * t``. Word ``w`` of an entry
+holds bytes ``4w`` to ``4w + 3``, byte ``4w`` in bits 7:0. Only bytes 0 to 67
+are stored, because the longest header ends at byte 66. Templates keep their
+contents through a reset.
 
 8.5 Global counters
 -------------------
