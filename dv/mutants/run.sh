@@ -3,9 +3,10 @@
 # run.sh : apply each mutant to a copy of the tree and run its test
 # ==========================================================================
 # Usage: run.sh [ID ...]   (all rows of mutants.tsv when no ID is given)
-# A mutant is killed when its test prints a FAIL line or stops on the
-# testbench's cycle watchdog. A build error or the wall-clock limit is not
-# a kill. Results go to build/mutants/results.tsv.
+# A mutant is killed when its test prints a FAIL line from a check, an
+# assertion or the testbench's cycle watchdog, for a test that is not on the
+# known-failure list. A build error or the wall-clock limit is not a kill.
+# Results go to build/mutants/results.tsv.
 
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -18,8 +19,7 @@ run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local dir="$work/$id"
   rm -rf "$dir" && mkdir -p "$dir"
-  cp -r "$root/rtl" "$root/dv" "$root/Makefile" "$dir/"
-  [[ -d "$root/model" ]] && cp -r "$root/model" "$dir/"
+  (cd "$root" && tar --exclude=./build --exclude=./.git -cf - .) | (cd "$dir" && tar -xf -)
   local current
   current=$(sed -n "${line}p" "$dir/$file" | sed -E 's/^[[:space:]]+//')
   if [[ "$current" != "$old" ]]; then
@@ -31,12 +31,16 @@ run_one() {
   NEWLINE="$indent$new" perl -i -pe "if (\$. == $line) { \$_ = \$ENV{NEWLINE} . \"\\n\" }" "$dir/$file"
   (cd "$dir" && timeout "$limit" make --no-print-directory "$test" BUILD="$dir/build") > "$dir/run.log" 2>&1
   local rc=$?
-  if grep -q '^FAIL \|watchdog' "$dir/run.log"; then
+  # A FAIL of a test on the known-failure list is no kill
+  local known="$root/dv/tests/cases/known_failures.txt"
+  grep '^FAIL ' "$dir/run.log" | sed -E 's/^FAIL ([^ :]+).*/\1/' \
+    | grep -vxF -f <(grep -v '^#' "$known" | awk 'NF {print $1}') > "$dir/kills.txt"
+  if grep -q 'Exiting due to\|build error' "$dir/run.log"; then
+    printf '%s\tbuild error\n' "$id"
+  elif [[ -s "$dir/kills.txt" ]]; then
     printf '%s\tkilled\n' "$id"
   elif [[ $rc -eq 124 ]]; then
     printf '%s\ttime-out, not killed\n' "$id"
-  elif grep -q '%Error' "$dir/run.log"; then
-    printf '%s\tbuild error\n' "$id"
   else
     printf '%s\tsurvived\n' "$id"
   fi
