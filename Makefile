@@ -49,12 +49,18 @@ lint-slang:
 # Tests: every unit.mk adds its target to UNIT_TESTS
 # --------------------------------------------------------------------------
 
+TEST_JOBS ?= 4
+
+# Unit and top-level tests run side by side, each into its own log, and the
+# logs are printed in order once all have ended.
 test:
 	@mkdir -p $(BUILD)/logs
 	@rm -f $(BUILD)/logs/*.log
+	@printf '%s\n' $(UNIT_TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; echo $$? > $(BUILD)/logs/{}.rc'
 	@for t in $(UNIT_TESTS); do \
-	  $(MAKE) --no-print-directory $$t > $(BUILD)/logs/$$t.log 2>&1; \
-	  rc=$$?; cat $(BUILD)/logs/$$t.log; \
+	  cat $(BUILD)/logs/$$t.log; \
+	  rc=$$(cat $(BUILD)/logs/$$t.rc); \
 	  if [[ $$rc -ne 0 ]] && ! grep -q '^FAIL ' $(BUILD)/logs/$$t.log; then \
 	    echo "FAIL $$t: target stopped with status $$rc before reporting a test"; fi; \
 	done 2>&1 | tee $(BUILD)/test.log

@@ -222,7 +222,15 @@ order.
 A packet is committed, and becomes sendable, only when every burst of it has
 its write response. A response other than OKAY on any burst drops the packet
 before commit. It never gets a sequence number, a drop event (``DROP_WRITE``,
-section 9.1) carries its packet number, and ``WRITE_ERROR`` counts it.
+section 9.1) carries its packet number, and ``WRITE_ERROR`` counts it. When
+the dropped packet's slot is passed, packets of the stream that are retained
+below it are released early and counted in ``EARLY_RECLAIM``, because the
+retained packets of a stream must carry consecutive sequence numbers. Up
+to 8 dropped slots that still have unsent packets before them are
+remembered across all streams. A ninth such write error holds the commit of
+every stream until a departure or a drop-oldest of its own stream passes one
+of them, so it waits for good only on a stream with rate 0 whose ring never
+fills.
 
 4.4 Reads
 ---------
@@ -566,7 +574,7 @@ Index Name                  Counts
 7     PACKETS_INGESTED      Packets committed
 8     PACKETS_GRANTED       Data departures granted
 9     EVENTS_LOST           Events lost to a full event queue
-10    EARLY_RECLAIM         Retained packets released early for a new packet
+10    EARLY_RECLAIM         Retained packets released early for a new packet or a dropped slot
 ===== ===================== ================================================
 
 9 Events

@@ -17,9 +17,11 @@ forwarded between stages.
 
 The per-stream state is held in two RAMs behind ``jsn_ram_1r1w``, the pointer
 table and the ring configuration store. Reads of the same slot in flight are
-tracked in a small flop table that every alloc searches in parallel. Release
-by age uses a queue of five checkpoints per stream, kept in the pointer
-table, and a scan that visits every stream holding checkpoints.
+tracked in a small flop table that every alloc searches in parallel. The void
+slots left by write errors are kept in a second flop table of eight entries,
+shared by every stream and searched by every operation. Release by age uses a
+queue of five checkpoints per stream, kept in the pointer table, and a scan
+that visits every stream holding checkpoints.
 
 The unit is split into the modules in the table below.
 
@@ -31,6 +33,7 @@ Module                  Content
 ``jsn_bufmgr_ops``      Operation logic of stage 2
 ``jsn_bufmgr_age``      Checkpoint queue step of a grant or a scan
 ``jsn_bufmgr_inflight`` Table of reads in flight
+``jsn_bufmgr_void``     Table of void slots
 ``jsn_bufmgr_cfg``      Decode of the configuration bus and the configuration RAM
 ``jsn_bufmgr_pkg``      Table layout, operation and result types, serial arithmetic
 ======================= ===========================================================
@@ -79,10 +82,10 @@ reset the ports are held off only by the rules of section 4.
 ------------
 
 Each stream holds the absolute slot counters ``head``, ``commit``, ``send``
-and ``tail``, the next sequence number, the ACK point, the active mode, one
-void slot register and its checkpoint queue. Every comparison of counters is
-made on 32-bit differences, so the counters may wrap. The ring has
-``N = 2^RING_SLOTS`` slots and is full when ``head - tail >= N``.
+and ``tail``, the next sequence number, the ACK point, the active mode and its
+checkpoint queue. Every comparison of counters is made on 32-bit differences,
+so the counters may wrap. The ring has ``N = 2^RING_SLOTS`` slots and is full
+when ``head - tail >= N``.
 
 3.2 Alloc
 ---------
@@ -94,7 +97,7 @@ table below that applies decides, and the alloc waits when none does.
 Ring state                            Action                                        Reported
 ===================================== ============================================ ==================================
 ``tail != send``                      ``tail`` + 1, the oldest retained packet      ``EARLY_RECLAIM``
-``send`` is the void slot             ``tail`` + 1 and ``send`` + 1, void cleared  Nothing
+``send`` is a void slot               ``tail`` + 1 and ``send`` + 1, entry freed   Nothing
 Drop-oldest and ``send != commit``    ``tail`` + 1 and ``send`` + 1                 ``EvDropOldest`` (slot), note, ``DROP_OLDEST``
 Otherwise                             Wait                                          Nothing
 ===================================== ============================================ ==================================
@@ -105,39 +108,60 @@ carries the stream, ``h`` and ``RING_BASE + (h mod N) * RING_STRIDE * 64``, and
 ``head`` moves to ``h + 1``. The overflow policy is read from the active mode
 of each attempt.
 
-3.3 Commit and the write-error rule
------------------------------------
+3.3 Commit and void slots
+-------------------------
 
 A commit without error moves ``commit`` and sends a sendable note. A commit
-with ``write_error`` records its slot in the void register, moves ``commit``
-and sends ``EvDropWrite`` with the slot. The void slot gets no sequence number
-and no note.
+with ``write_error`` moves ``commit`` and sends ``EvDropWrite`` with its slot.
+The slot becomes a void slot, which gets no sequence number and no note and
+is never granted.
 
-The void slot is skipped by the first grant that finds ``send`` at it. The
-grant moves ``send`` past it and, because ``[tail, send)`` must keep
-consecutive sequence numbers, also moves ``tail`` up to ``send``. The retained
-packets below the void slot are released early and each is counted with
-``EARLY_RECLAIM``. The grant then takes the next committed slot or answers
-``GrantEmpty``.
+Slots in ``[tail, send)`` must keep consecutive sequence numbers, so a void
+slot is never placed there. When ``send`` passes void slots, the retained
+packets below them are released at once and each is counted with
+``EARLY_RECLAIM``. A write-error commit handles its slot by the first rule in
+the table below that applies.
 
-One void slot per stream can wait. A second write-error commit of the stream
-stays in the holding register (``commit_ready_o`` low) until the first void
-slot is gone. When ``send`` has already reached the first void slot, the held
-commit skips it itself, with the same release of retained packets, and then
-records its own slot. Without this the stream could stop for good, because
-the pacer grants only packets it has notes for and the void slot has none.
+======================================== ========================================================
+Unsent slots of the stream               Action
+======================================== ========================================================
+None, or only void slots                 ``send`` and ``tail`` move to the slot + 1, the void
+                                         slots passed leave the table
+At least one packet, table entry free    The slot is recorded in the void table
+At least one packet, table full          The commit waits in its holding register
+======================================== ========================================================
+
+A recorded void slot leaves the table when the first of the events below
+reaches it:
+
+* a grant finds it at ``send`` (section 3.4),
+* an alloc reuses it at the front of a full ring (section 3.2),
+* a write-error commit of its stream finds only void slots before its own
+  slot (first row above).
+
+The one bound is the table size. A write-error commit waits only while eight
+void slots are recorded and its own stream has a committed packet before its
+slot that has not been granted or dropped. The pacer holds a note for that
+packet, so a grant of the stream is possible for as long as the commit
+waits. The commit is tried again after every other operation on its stream
+and after every freed entry, and it completes at the latest once its stream
+has been granted or dropped up to its slot, because only void slots are then
+left before it. It waits without end only when its stream is never granted
+and its ring does not fill while no entry is freed. Every later commit of
+every stream waits behind it.
 
 3.4 Departure grant
 -------------------
 
-A grant first skips a void slot at ``send``. If ``send != commit`` it assigns
-``seq = next_seq``, moves ``send`` and ``next_seq``, registers the read of the
-slot, answers ``GrantOk`` and issues the same ``frame_req_t`` as a read
-request. The frame carries the port, ``KindData``, the stream, ``path_a`` of
-the active mode as path, ``seq``, ``seq - ACK point`` saturated at 0xFFFF, the
-active mode, the slot, its address and the read tag. The group fields are
-zero. ``PACKETS_GRANTED`` counts the grant. Otherwise the answer is
-``GrantEmpty``. Disabled streams are granted like any other.
+A grant first skips every void slot in a row at ``send``, as in section 3.3.
+If ``send != commit`` it then assigns ``seq = next_seq``, moves ``send`` and
+``next_seq``, registers the read of the slot, answers ``GrantOk`` and issues
+the same ``frame_req_t`` as a read request. The frame carries the port,
+``KindData``, the stream, ``path_a`` of the active mode as path, ``seq``,
+``seq - ACK point`` saturated at 0xFFFF, the active mode, the slot, its
+address and the read tag. The group fields are zero. ``PACKETS_GRANTED``
+counts the grant. Otherwise the answer is ``GrantEmpty``. Disabled streams are
+granted like any other.
 
 3.5 Retransmit check
 --------------------
@@ -198,9 +222,9 @@ The stages are listed in the table below.
 Stage Name         Work
 ===== ============ =================================================================
 0     Issue        Priority pick, stall check, pointer and configuration RAM read
-1     Read         RAM data registered, alloc victim slot ``head - N`` computed
+1     Read         RAM data registered, alloc victim slot ``head - N`` computed, void table search
 2     Operation    Operation logic, search of the reads in flight, holding register update
-3     Write        Pointer table write of the changed field groups, read table update, slot address
+3     Write        Pointer table write of the changed field groups, read and void table update, slot address
 ===== ============ =================================================================
 
 The outputs are registered after stage 3. An operation on a stream is not
@@ -236,7 +260,8 @@ that fails in stage 2 is not issued again until something can have changed:
   that tag,
 * any other alloc waits for another operation on its stream or a
   configuration write,
-* a held commit waits for another operation on its stream.
+* a held commit waits for another operation on its stream or a freed void
+  table entry.
 
 A waiting request therefore takes no pipeline slots from the operations that
 free the ring.
@@ -256,7 +281,6 @@ Field                                    Bits Use
 ``head``, ``commit``, ``send``, ``tail`` 128  Slot counters
 ``next_seq``                             32   Next sequence number
 ``ack_point``                            32   ACK point
-Void slot and its valid bit              33   Void slot register
 ``mode``                                 41   Active mode (``mode_t``)
 Checkpoint head and count                6    Checkpoint queue position
 Checkpoints                              320  Five entries of send counter and tick
@@ -282,11 +306,11 @@ enabled ones.
 5.3 Storage choice
 ------------------
 
-At full size the two RAMs hold 128 x 592 and 128 x 97 bits (88,192 bits).
-They map to 19 and 4 two-port macros of 256 x 32, about 2.2 mm2 from the macro
-areas in the wrapper. As flops the same state needs 88,192 flops of 49 um2
-(4.3 mm2) and a 128-to-1 read multiplexer for each of 689 bits, about 1.1
-mm2 more, and every flop is clocked. One operation per cycle needs one read
+At full size the two RAMs hold 128 x 559 and 128 x 97 bits (83,968 bits).
+They map to 18 and 4 two-port macros of 256 x 32, about 2.1 mm2 from the macro
+areas in the wrapper. As flops the same state needs 83,968 flops of 49 um2
+(4.1 mm2) and a 128-to-1 read multiplexer for each of 656 bits, about 1 mm2
+more, and every flop is clocked. One operation per cycle needs one read
 and one write port, which the two-port macro gives without arbitration.
 
 5.4 Reads in flight
@@ -298,6 +322,22 @@ retransmit checks reserve an entry at issue and fill it in stage 3. The alloc
 compares its stream and victim slot with every entry in stage 2. Two reads of
 one slot (a first departure and its retransmission) may be in flight at
 once, in two entries.
+
+5.5 Void slots
+--------------
+
+The void table has ``VoidSlots`` entries (8, set in ``jsn_bufmgr_pkg`` for
+every configuration) of valid, stream and absolute slot, 40 flops each. In
+stage 1 every entry of the stream subtracts ``send`` from its slot, and the
+offsets below eight give the run of void slots in a row at ``send``. Stage 2
+uses the run and a free bit. Stage 3 writes a recorded slot to the lowest free
+entry and clears the entries whose offset lies below the number of void slots
+the operation passed.
+
+Only operations on a stream change its entries, and the previous one has
+left stage 3 before the next is read, so the search needs no forwarding.
+Commits wait one at a time in the holding register, so an entry written in
+stage 3 never meets a write-error commit in stage 2.
 
 6 Release by age
 ================
@@ -380,10 +420,10 @@ An idle pipeline visits one stream per cycle, so ``L`` is then ``n + 1``.
 7 Reset
 =======
 
-Reset clears the holding registers, the pipeline, the read table, the
-written bits of both RAMs, the scan state and the counter queue. Every
-stream then reads as zero pointers, an empty checkpoint queue, mode 0 and
-the register reset values of its ring configuration.
+Reset clears the holding registers, the pipeline, the read table, the void
+table, the written bits of both RAMs, the scan state and the counter queue.
+Every stream then reads as zero pointers, an empty checkpoint queue, mode 0
+and the register reset values of its ring configuration.
 
 8 Timing
 ========
@@ -396,7 +436,9 @@ at 18.1 ns against a 15.6 ns cycle. It includes two nets of fanout 65 that
 were left unbuffered and take 6.7 ns together, and about 13 ns remain once
 they are buffered. The read table search and the field group compares of
 stage 2 were not part of this run. The figure is an estimate, not a sign-off
-result.
+result. It was taken before the void table was added, which changes the
+``send`` arithmetic of stage 2 and adds the table search to stage 1, and
+it has not been taken again.
 
 9 Verification
 ==============
@@ -409,23 +451,53 @@ Run                 Content
 =================== ================================================================================
 ``directed``        Grant and alloc of one stream in one cycle in both orders, a reclaim that waits
                     for a read, a retransmit check meeting a reclaim of its slot in both orders, ACK
-                    points beyond ``next_seq`` and moving back, two write errors with the second held,
-                    a void slot reused by a full ring, drop-oldest waiting for a commit, backpressure,
-                    release by age, reset with requests in the first cycle after it
+                    points beyond ``next_seq`` and moving back, two write errors behind an unsent
+                    packet, a void slot reused by a full ring, drop-oldest waiting for a commit,
+                    backpressure, release by age, reset with requests in the first cycle after it,
+                    and the void slot cases below
 ``random-1`` to 6   Random traffic on 8 streams with rings of 2, 4 and 8 slots, random read-done
                     delays, write errors, mode changes, resets in mid-traffic (run 4), tick periods
                     of 64, 32 and 16 cycles, and a grant, retransmit check and status read waiting
                     in every cycle (run 6), where most scan visits take their guaranteed place
+``random-7``        As run 1 with 25% write errors, and streams 0 to 2 on rings of 16 slots with
+                    drop-oldest and without grants in every other period of 3,000 cycles, so that
+                    the table fills, commits wait and drop-oldest passes void slots
 ``ops``             Serial comparison, retransmit checks and ACK points across the sequence wrap,
                     and release by age across the tick wrap at several ``R`` and ``D``
 =================== ================================================================================
+
+The void slot cases of the ``directed`` run are listed in the table below.
+No stream is granted until the step that says so, and after each group of
+commits a status read of every stream is compared with the model.
+
+============================================= ============================================================
+Case                                          Expected
+============================================= ============================================================
+10 packets on a ring of 32, write errors on   No commit waits, 8 sendable notes, ``EvDropWrite`` with
+packets 3 and 6                               packets 3 and 6
+12 packets, write errors on packets 2, 7 and  No commit waits, then grants skip packet 2 and the pair 7 and
+8, behind two retained packets                8 and release the retained packets
+Write errors with nothing or only void slots  Skipped at commit, three times, without a table entry
+unsent
+Write errors on two streams, interleaved      No commit waits, then grants on both streams
+Eight void slots on four streams              The table is full, and a write error with nothing unsent
+                                              still completes
+A ninth write error behind an unsent packet   Waits, then completes when its own stream is granted
+A ninth write error again                     Waits, then completes when a grant of another stream frees
+                                              an entry
+Grants of every stream, one more packet each  The table is empty, counter totals as predicted
+Drop-oldest on a full ring of 4 with a void   The void slot is reused without an event, the table is empty
+slot at packet 1
+============================================= ============================================================
 
 The reference model (``dv/bufmgr/jsn_bufmgr_ref_pkg.sv``) follows sections 3
 and 6.2. It predicts every response, note, event and counter total. The time
 of an alloc, a held commit and a release by age is the design's choice, so
 the testbench observes it (the alloc response, the commit note or event, and
 the scan decision in stage 2) and the model checks that it was allowed then,
-and that no alloc or commit waits longer than 200 cycles once allowed. Every
+and that no alloc or commit waits longer than 200 cycles once allowed. A
+write-error commit that fails in stage 2 must belong to a stream for which
+the model counts a noted packet not yet granted or dropped. Every
 released packet is checked against ``R <= age <= 1.25 R``, and every retained
 packet must be gone by ``1.25 R``.
 
@@ -442,7 +514,13 @@ Assertion                  Checks
 ``a_commit_in_order``      A commit names the stream's ``commit`` slot
 ``a_pointer_order``        ``tail <= send <= commit <= head`` after every operation
 ``a_ring_bound``           ``head - tail <= N`` after every alloc
-``a_void_unsent``          The void slot lies in ``[send, commit)``
+``a_void_unsent``          Every void slot lies in ``[send, commit)`` of its stream
+``a_void_not_granted``     No grant takes a void slot
+``a_void_hold``            A held commit has a write error, a full table and a packet before it
+``a_void_set_alone``       No commit reads the table while a slot is recorded
+``a_void_set_free``        A slot is recorded only with a free entry
+``a_void_unique``          No slot is recorded twice
+``a_void_clear_valid``     Only valid entries are cleared
 ``a_checkpoint_count``     Checkpoint head and count in range
 ``a_alloc_not_in_flight``  No alloc of a slot whose previous occupant is being read
 ``a_no_double_register``   A read tag is registered only when free
@@ -460,9 +538,12 @@ Assertion                  Checks
 The design departs from the first description of the unit in the places
 below, each for the reason given:
 
-* A held write-error commit skips the first void slot itself once ``send``
-  has reached it. With skipping by grants only, a stream whose packets before
-  the void slot had all been granted would hold the commit port for good.
+* Void slots are kept in one table of eight entries for all streams instead
+  of one register per stream. With one register, a second write error of a
+  stream that was not granted held the commit port for every stream.
+* A write-error commit with only void slots unsent before it skips them and
+  its own slot at once, so a stream that is not granted takes no entry for
+  them and no grant is needed to pass them.
 * A full ring reuses a void slot at ``send`` without a drop, so a void slot is
   never reported a second time as ``EvDropOldest``.
 * A read stage was added before the operation stage for timing, so the
@@ -474,16 +555,24 @@ below, each for the reason given:
 
 The points in the list below are open.
 
-* A second write-error commit of a stream waits until the stream's earlier
-  packets have been granted or dropped. If the stream is never granted (rate
-  0, for example) and its ring does not fill, the commit port stays blocked
-  for every stream. Lifting this needs more void registers or a drop of the
-  held packets, and a rule in the specification.
+* With eight void slots recorded, a write-error commit of a stream that is
+  never granted and whose ring does not fill waits without end (section 3.3),
+  and the commit port is blocked for every stream. The specification does not
+  state this limit.
+* A void slot at ``send`` with no committed packet after it stays in the table
+  until the next commit of its stream. While a commit waits, that next commit
+  waits behind it, so such entries are not freed by grants. Moving these void
+  slots into a count in the pointer table would leave in the table only void
+  slots that a grant can pass.
+* A void slot that ``send`` passes releases the retained packets below it at
+  once, including packets that the ACK point or the age would have kept.
 * The specification states the 1.25 R bound for every ``R`` of 16 ticks or
   more. It holds only under the condition of section 6.4, which depends on
   ``TICK_DIV`` and the number of scanned streams.
 * ``EARLY_RECLAIM`` also counts the retained packets released at a void slot,
   which the counter table of the specification does not mention.
+* The ``ops`` run ties the void slot inputs of the operation logic to an empty
+  table. The void rules are exercised by the ``directed`` and ``random`` runs.
 * Grants, ACK points and commits have no starvation guard. A steady flow of
   commits on one stream could delay its grants.
 * The timing of section 8 is an estimate. ``make synth`` and ``make pnr`` have

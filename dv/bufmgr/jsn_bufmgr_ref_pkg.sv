@@ -38,39 +38,39 @@ package jsn_bufmgr_ref_pkg;
   // ------------------------------------------------------------------------
 
   class stream_model;
-    bit    [31:0] head;
-    bit    [31:0] commit;
-    bit    [31:0] send;
-    bit    [31:0] tail;
-    bit    [31:0] next_seq;
-    bit    [31:0] ack_point;
-    bit           void_valid;
-    bit    [31:0] void_slot;
-    mode_t        mode;
-    bit    [33:0] base;
-    bit    [ 4:0] slots_log2;
-    bit    [11:0] stride;
-    bit    [23:0] retention;
-    bit    [31:0] grant_tick[bit [31:0]];
+    bit     [31:0] head;
+    bit     [31:0] commit;
+    bit     [31:0] send;
+    bit     [31:0] tail;
+    bit     [31:0] next_seq;
+    bit     [31:0] ack_point;
+    bit            void_slots[bit [31:0]];
+    longint        unsent_notes;
+    mode_t         mode;
+    bit     [33:0] base;
+    bit     [ 4:0] slots_log2;
+    bit     [11:0] stride;
+    bit     [23:0] retention;
+    bit     [31:0] grant_tick[bit [31:0]];
 
     function new();
       reset();
     endfunction
 
     function void reset();
-      head       = 0;
-      commit     = 0;
-      send       = 0;
-      tail       = 0;
-      next_seq   = 0;
-      ack_point  = 0;
-      void_valid = 0;
-      void_slot  = 0;
-      mode       = '0;
-      base       = 0;
-      slots_log2 = 0;
-      stride     = 12'd129;
-      retention  = 0;
+      head      = 0;
+      commit    = 0;
+      send      = 0;
+      tail      = 0;
+      next_seq  = 0;
+      ack_point = 0;
+      void_slots.delete();
+      unsent_notes = 0;
+      mode         = '0;
+      base         = 0;
+      slots_log2   = 0;
+      stride       = 12'd129;
+      retention    = 0;
       grant_tick.delete();
     endfunction
 
@@ -82,6 +82,35 @@ package jsn_bufmgr_ref_pkg;
       bit [31:0] index;
       index = slot & (slots() - 32'd1);
       return (40'(base) << 6) + 40'(index) * 40'(stride) * 40'd64;
+    endfunction
+
+    // Void slots from send onwards without a packet between them
+    function int unsigned void_run();
+      int unsigned run;
+      run = 0;
+      while (void_slots.exists(send + run)) run++;
+      return run;
+    endfunction
+
+    // Every slot in [send, commit) is void
+    function bit only_voids_unsent();
+      return send + void_run() == commit;
+    endfunction
+
+    // Moves send past the void slots at send. [tail, send) must keep
+    // consecutive sequence numbers, so the retained packets below them are
+    // released; returns their number.
+    function longint skip_voids();
+      bit [31:0] released;
+      released = send - tail;
+      while (void_slots.exists(
+          send
+      )) begin
+        void_slots.delete(send);
+        send++;
+      end
+      move_tail(send);
+      return longint'(released);
     endfunction
 
     // Packets released from the tail forget their departure tick
@@ -100,8 +129,9 @@ package jsn_bufmgr_ref_pkg;
   class bufmgr_model;
     int unsigned num_streams;
     int unsigned num_reads;
-    stream_model streams          [];
-    read_entry_t reads            [$             ];
+    int unsigned num_void_slots;
+    stream_model streams               [];
+    read_entry_t reads                 [$             ];
 
     // Expected counter totals
     longint      count_granted;
@@ -109,9 +139,11 @@ package jsn_bufmgr_ref_pkg;
     longint      count_early;
 
     // Statistics for coverage
-    longint      seen_alloc       [alloc_action_e];
+    longint      seen_alloc            [alloc_action_e];
     longint      seen_void_skip;
-    longint      seen_void_hold;
+    longint      seen_void_record;
+    longint      seen_void_commit_skip;
+    longint      seen_void_run;
     longint      seen_grant_empty;
     longint      seen_retx_ok;
     longint      seen_retx_below;
@@ -123,10 +155,12 @@ package jsn_bufmgr_ref_pkg;
     longint      seen_age_packets;
     longint      seen_write_error;
 
-    function new(int unsigned streams_count, int unsigned reads_count);
-      num_streams = streams_count;
-      num_reads   = reads_count;
-      streams     = new[streams_count];
+    function new(int unsigned streams_count, int unsigned reads_count,
+                 int unsigned void_slots_count);
+      num_streams    = streams_count;
+      num_reads      = reads_count;
+      num_void_slots = void_slots_count;
+      streams        = new[streams_count];
       foreach (streams[s]) streams[s] = new();
       reset();
     endfunction
@@ -206,6 +240,17 @@ package jsn_bufmgr_ref_pkg;
     endfunction
 
     // ----------------------------------------------------------------------
+    // Void slots
+    // ----------------------------------------------------------------------
+
+    function int unsigned void_total();
+      int unsigned total;
+      total = 0;
+      foreach (streams[s]) total += streams[s].void_slots.num();
+      return total;
+    endfunction
+
+    // ----------------------------------------------------------------------
     // Alloc
     // ----------------------------------------------------------------------
 
@@ -215,7 +260,7 @@ package jsn_bufmgr_ref_pkg;
       st = streams[s];
       if (st.head - st.tail < st.slots()) action = AllocPlain;
       else if (st.tail != st.send) action = AllocReclaim;
-      else if (st.void_valid && st.void_slot == st.send) action = AllocVoid;
+      else if (st.void_slots.exists(st.send)) action = AllocVoid;
       else if (st.mode.overflow == OvfDropOldest && st.send != st.commit) action = AllocDrop;
       else return AllocWait;
       if (in_flight(s, st.head - st.slots())) return AllocWait;
@@ -254,9 +299,9 @@ package jsn_bufmgr_ref_pkg;
           count_early++;
         end
         AllocVoid: begin
+          st.void_slots.delete(st.send);
           st.move_tail(st.tail + 1);
           st.send++;
-          st.void_valid = 0;
         end
         AllocDrop: begin
           drop              = 1;
@@ -265,6 +310,7 @@ package jsn_bufmgr_ref_pkg;
           drop_event.number = st.send;
           st.move_tail(st.tail + 1);
           st.send++;
+          st.unsent_notes--;
           count_drop++;
         end
         default: ;
@@ -280,11 +326,13 @@ package jsn_bufmgr_ref_pkg;
     // Commit
     // ----------------------------------------------------------------------
 
+    // A write-error commit waits only while every void slot of the table
+    // is taken and its stream has a packet before it that can be granted
     function bit commit_can(int unsigned s, bit write_error);
       stream_model st;
       st = streams[s];
-      if (!write_error) return 1;
-      return !(st.void_valid && st.void_slot != st.send);
+      if (!write_error || st.only_voids_unsent()) return 1;
+      return void_total() < num_void_slots;
     endfunction
 
     function string commit_complete(int unsigned s, bit [31:0] slot, bit write_error,
@@ -297,24 +345,27 @@ package jsn_bufmgr_ref_pkg;
         return $sformatf("commit of stream %0d slot %0d, expected slot %0d", s, slot, st.commit);
       if (!commit_can(s, write_error))
         return $sformatf(
-            "write-error commit of stream %0d completed while void slot %0d waits", s, st.void_slot
+            "write-error commit of stream %0d slot %0d completed with %0d void slots waiting",
+            s,
+            slot,
+            void_total()
         );
       if (!write_error) begin
         st.commit++;
+        st.unsent_notes++;
         note = 1;
         return "";
       end
       seen_write_error++;
-      if (st.void_valid) begin
-        bit [31:0] released;
-        released = st.send - st.tail;
-        seen_void_skip++;
-        count_early += longint'(released);
+      if (st.only_voids_unsent()) begin
+        seen_void_commit_skip++;
+        count_early += st.skip_voids();
         st.send++;
         st.move_tail(st.send);
+      end else begin
+        seen_void_record++;
+        st.void_slots[st.commit] = 1;
       end
-      st.void_valid = 1;
-      st.void_slot  = st.commit;
       st.commit++;
       drop_write = 1;
       return "";
@@ -332,14 +383,10 @@ package jsn_bufmgr_ref_pkg;
       rsp.frame.port   = port;
       rsp.frame.kind   = KindData;
       rsp.frame.stream = StreamW'(s);
-      if (st.void_valid && st.void_slot == st.send) begin
-        bit [31:0] released;
-        released = st.send - st.tail;
+      if (st.void_run() > 0) begin
+        if (st.void_run() > 1) seen_void_run++;
         seen_void_skip++;
-        count_early += longint'(released);
-        st.send++;
-        st.move_tail(st.send);
-        st.void_valid = 0;
+        count_early += st.skip_voids();
       end
       if (st.send == st.commit) begin
         rsp.status = GrantEmpty;
@@ -357,6 +404,7 @@ package jsn_bufmgr_ref_pkg;
       add_read(s, st.send);
       st.next_seq++;
       st.send++;
+      st.unsent_notes--;
       count_granted++;
       return rsp;
     endfunction
@@ -514,7 +562,9 @@ package jsn_bufmgr_ref_pkg;
     function string invariants();
       foreach (streams[s]) begin
         stream_model st;
-        st = streams[s];
+        bit [31:0] unsent;
+        st     = streams[s];
+        unsent = st.commit - st.send;
         if (!(st.send - st.tail <= st.commit - st.tail && st.commit - st.tail <= st.head - st.tail))
           return $sformatf("stream %0d pointers out of order", s);
         if (st.head - st.tail > st.slots())
@@ -523,7 +573,21 @@ package jsn_bufmgr_ref_pkg;
           );
         if (st.next_seq - st.ack_point > 32'h7FFF_FFFF)
           return $sformatf("stream %0d ACK point beyond the next sequence number", s);
+        foreach (st.void_slots[slot]) begin
+          if (slot - st.send >= st.commit - st.send)
+            return $sformatf("stream %0d void slot %0d outside the unsent packets", s, slot);
+        end
+        if (st.unsent_notes + longint'(st.void_slots.num()) != longint'(unsent))
+          return $sformatf(
+              "stream %0d holds %0d noted and %0d void slots in %0d unsent",
+              s,
+              st.unsent_notes,
+              st.void_slots.num(),
+              unsent
+          );
       end
+      if (void_total() > num_void_slots)
+        return $sformatf("%0d void slots waiting, %0d entries", void_total(), num_void_slots);
       return "";
     endfunction
   endclass

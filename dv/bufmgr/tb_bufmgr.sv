@@ -6,6 +6,8 @@ module tb_bufmgr;
 
   import jsn_pkg::*;
   import jsn_bufmgr_pkg::OpScan;
+  import jsn_bufmgr_pkg::OpCommit;
+  import jsn_bufmgr_pkg::VoidSlots;
   import jsn_bufmgr_ref_pkg::*;
 
   localparam jsn_cfg_t Cfg = JsnCfgSmall;
@@ -25,6 +27,8 @@ module tb_bufmgr;
   int unsigned                  resets;
   int unsigned                  error_percent;
   int unsigned                  load;
+  int unsigned                  idle_streams;
+  int unsigned                  idle_ring_log2;
   bit                           check_late;
 
   int unsigned                  ring_log2         [Streams] = '{1, 2, 3, 1, 2, 3, 2, 3};
@@ -315,9 +319,16 @@ module tb_bufmgr;
   longint         wait_in_flight;
   longint         wait_backpressure;
   longint         wait_void;
+  longint         commit_holds;
   longint         alloc_done_count;
   grant_rsp_t     last_grant;
   grant_rsp_t     last_retx;
+
+  // Sendable notes and write drop events of each stream
+  typedef bit [31:0] slot_list_t[$];
+
+  longint     notes_seen      [Streams];
+  slot_list_t write_drops_seen[Streams];
 
   function automatic void compare_frame(string what, frame_req_t actual, frame_req_t expected);
     frame_req_t masked;
@@ -344,6 +355,18 @@ module tb_bufmgr;
         message = model.age_release(int'(dut.s2_q.stream), dut.pointers_next.tail, dut.s2_q.now,
                                     check_late);
         if (message != "") fail(message);
+      end
+
+      // A write-error commit is held only while its stream has a noted
+      // packet before it, so a grant or a drop of that stream can free it
+      if (dut.s2_valid_q && dut.s2_q.op == OpCommit && !dut.result.commit_done) begin
+        commit_holds++;
+        if (!dut.s2_q.write_error) fail("commit without write error held");
+        else if (model.streams[dut.s2_q.stream].unsent_notes <= 0)
+          fail($sformatf(
+               "write-error commit of stream %0d held with no packet of its stream to grant",
+               dut.s2_q.stream
+               ));
       end
 
       // Alloc completion
@@ -495,6 +518,7 @@ module tb_bufmgr;
           sendable_note_t expected;
           expected = expect_note.pop_front();
           if (sendable !== expected) fail($sformatf("note %p, expected %p", sendable, expected));
+          if (!sendable.dropped) notes_seen[int'(sendable.stream)]++;
         end
       end
       if (event_valid) begin
@@ -504,6 +528,8 @@ module tb_bufmgr;
           expected = expect_event.pop_front();
           if (event_data !== expected)
             fail($sformatf("event %p, expected %p", event_data, expected));
+          if (event_data.kind == EvDropWrite)
+            write_drops_seen[int'(event_data.stream)].push_back(event_data.number);
         end
       end
 
@@ -615,13 +641,14 @@ module tb_bufmgr;
     cfg_queue.push_back('{addr: stream_reg(StreamW'(stream), StrRetention), data: retention_ticks
                         });
     cfg_queue.push_back('{addr: stream_reg(StreamW'(stream), StrCtrl), data: 1});
-    mode_queue.push_back('{stream: StreamW'(stream), mode: make_mode(stream, stream >= 4)});
+    mode_queue.push_back('{stream: StreamW'(stream),
+                         mode: make_mode(stream, stream >= 4 && stream >= int'(idle_streams))});
   endtask
 
   // Directed cases keep packets retained except on the stream of the age case
   task automatic configure_all();
     for (int stream = 0; stream < Streams; stream++)
-      configure(stream, ring_log2[stream],
+      configure(stream, (stream < int'(idle_streams)) ? idle_ring_log2 : ring_log2[stream],
                 (test_name == "directed" && stream != 6) ? 4000 : retention + stream * 3);
     while (cfg_queue.size() > 0 || cfg_wr_valid || mode_queue.size() > 0 || mode_commit_valid)
       @(posedge clk);
@@ -680,11 +707,117 @@ module tb_bufmgr;
     error_percent = saved;
   endtask
 
+  typedef struct {
+    int unsigned stream;
+    bit          write_error;
+  } packet_plan_t;
+
+  // Allocates the packets of the plan and commits them in order, with the
+  // write errors of the plan; commits are released once every alloc is done
+  task automatic ingest_plan(packet_plan_t plan[$]);
+    int unsigned first;
+    int unsigned waited;
+    commit_hold = 1'b1;
+    first       = commit_queue.size();
+    foreach (plan[i]) alloc_queue.push_back(plan[i].stream);
+    waited = 0;
+    while (commit_queue.size() < first + plan.size() && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 4000) fail("allocs of a plan did not complete");
+    foreach (plan[i]) begin
+      if (first + i < commit_queue.size()) begin
+        if (commit_queue[first+i].stream != plan[i].stream)
+          fail("alloc responses out of request order");
+        commit_queue[first+i].write_error = plan[i].write_error;
+      end
+    end
+    commit_hold = 1'b0;
+  endtask
+
+  task automatic ingest(int unsigned stream, int unsigned packets, int unsigned error_packets[$]);
+    packet_plan_t plan[$];
+    for (int unsigned packet = 0; packet < packets; packet++) begin
+      plan.push_back('{stream: stream, write_error: 1'b0});
+    end
+    foreach (error_packets[i]) plan[error_packets[i]].write_error = 1'b1;
+    ingest_plan(plan);
+  endtask
+
+  // Every queued commit must complete; none may be held. The status reads
+  // compare every stream's pointers with the model.
+  task automatic wait_commits(string what, int unsigned limit = 400);
+    int unsigned waited;
+    waited = 0;
+    while ((commit_queue.size() > 0 || commit_valid || accepted_commits.size() > 0) &&
+           waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) fail($sformatf("%s: commit held for %0d cycles", what, limit));
+    for (int stream = 0; stream < Streams; stream++) status_queue.push_back(stream);
+    wait_idle();
+  endtask
+
+  // Grants the stream until the answer is GrantEmpty
+  task automatic grant_all(int unsigned stream);
+    int unsigned granted;
+    granted = 0;
+    do begin
+      grant(stream);
+      wait_idle();
+      granted++;
+    end while (last_grant.status == GrantOk && granted < 64);
+    status_queue.push_back(stream);
+    wait_idle();
+    if (last_grant.status != GrantEmpty)
+      fail($sformatf("stream %0d never answered GrantEmpty", stream));
+  endtask
+
+  // Early reclaims are counted one per cycle, so the totals may lag
+  task automatic check_counters(string what, int unsigned limit = 500);
+    int unsigned waited;
+    waited = 0;
+    while ((seen_granted != model.count_granted || seen_drop != model.count_drop ||
+            seen_early != model.count_early) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit)
+      fail($sformatf(
+           "%s: counters granted %0d drop %0d early %0d, expected %0d %0d %0d",
+           what,
+           seen_granted,
+           seen_drop,
+           seen_early,
+           model.count_granted,
+           model.count_drop,
+           model.count_early
+           ));
+  endtask
+
+  task automatic set_ring(int unsigned stream, int unsigned slots_log2);
+    cfg_queue.push_back('{addr: stream_reg(StreamW'(stream), StrRingSlots), data: slots_log2});
+    while (cfg_queue.size() > 0 || cfg_wr_valid) @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
+
   // ========================================================================
   // Random traffic
   // ========================================================================
 
   bit random_on;
+
+  // The first idle_streams streams are not granted in every other period
+  // of IdlePeriod cycles, like streams at rate 0. Their rings are larger
+  // and drop the oldest packet, so their void slots fill the table and are
+  // passed by drop-oldest as well as by grants.
+  localparam int unsigned IdlePeriod = 3000;
+
+  function automatic bit stream_idle(int unsigned stream);
+    return stream < idle_streams && ((cycle / IdlePeriod) % 2) == 0;
+  endfunction
 
   function automatic int unsigned pick_stream();
     return $urandom_range(Streams - 1);
@@ -706,7 +839,11 @@ module tb_bufmgr;
     if (rst_n && random_on) begin
       if (alloc_queue.size() == 0 && $urandom_range(99) < 30)
         alloc_queue.push_back(pick_busy_stream());
-      if (grant_queue.size() == 0 && (load != 0 || $urandom_range(99) < 25)) grant(pick_stream());
+      if (grant_queue.size() == 0 && (load != 0 || $urandom_range(99) < 25)) begin
+        int unsigned s;
+        s = pick_stream();
+        if (!stream_idle(s)) grant(s);
+      end
       if (retx_queue.size() == 0 && (load != 0 || $urandom_range(99) < 8)) begin
         int unsigned s;
         stream_model st;
@@ -732,7 +869,8 @@ module tb_bufmgr;
       if (mode_queue.size() == 0 && $urandom_range(999) < 3) begin
         int unsigned s;
         s = pick_stream();
-        mode_queue.push_back('{stream: StreamW'(s), mode: make_mode(s, 1'($urandom_range(1)))});
+        mode_queue.push_back('{stream: StreamW'(s),
+                             mode: make_mode(s, s >= idle_streams && 1'($urandom_range(1)))});
       end
       if (status_queue.size() == 0 && (load != 0 || $urandom_range(99) < 3))
         status_queue.push_back(pick_stream());
@@ -765,7 +903,19 @@ module tb_bufmgr;
     seen_granted = 0;
     seen_drop    = 0;
     seen_early   = 0;
+    for (int stream = 0; stream < Streams; stream++) begin
+      notes_seen[stream] = 0;
+      write_drops_seen[stream].delete();
+    end
     repeat (3) @(posedge clk);
+  endtask
+
+  task automatic restart();
+    reset_pulse();
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    configure_all();
   endtask
 
   // The first cycle after reset offers an alloc, a grant and a status read
@@ -948,53 +1098,178 @@ module tb_bufmgr;
     wait_reads();
   endtask
 
-  // Write errors: the void slot is skipped, a second one waits for it
+  // Write errors: void slots are skipped by grants and reused by a full ring
   task automatic directed_void();
     int unsigned s;
     stream_model st;
-    int saved;
-    s     = 4;
-    st    = model.streams[s];
-    saved = error_percent;
+    s  = 4;
+    st = model.streams[s];
     fill(s, 1);
     grant(s);
     wait_idle();
     wait_reads();
-    error_percent = 0;
-    commit_hold   = 1'b1;
-    repeat (3) alloc_queue.push_back(s);
-    while (commit_queue.size() < 3) @(posedge clk);
-    commit_queue[1].write_error = 1'b1;
-    commit_queue[2].write_error = 1'b1;
-    commit_hold = 1'b0;
-    repeat (60) @(posedge clk);
-    if (accepted_commits.size() == 0) fail("second write error was not held behind the first");
+    ingest(s, 3, '{1, 2});
+    wait_commits("two write errors behind an unsent packet");
+    if (st.void_slots.num() != 2) fail("two write errors did not leave two void slots");
     grant(s);
     wait_idle();
     grant(s);
-    wait_idle();
-    if (st.void_valid && st.void_slot != st.send) fail("void slot left behind");
+    expect_last_grant(GrantEmpty, "grant after two void slots");
+    if (st.void_slots.num() != 0) fail("void slots left behind");
     wait_reads();
+    check_counters("two write errors");
 
-    // A void slot at the front of a full ring is reused without a drop
+    // The void slot reaches the front of a full ring once the packet
+    // before it has been granted and reclaimed
     s  = 0;
     st = model.streams[s];
     fill(s, 2 - (st.head - st.tail));
     repeat (2) grant(s);
     wait_idle();
     wait_reads();
-    commit_hold = 1'b1;
-    alloc_queue.push_back(s);
-    while (commit_queue.size() < 1) @(posedge clk);
-    commit_queue[0].write_error = 1'b1;
-    commit_hold = 1'b0;
+    ingest(s, 2, '{1});
+    wait_commits("write error in a full ring");
+    grant(s);
     wait_idle();
-    fill(s, 1);
-    alloc_queue.push_back(s);
-    wait_idle();
-    if (model.seen_alloc[AllocVoid] == 0) fail("void slot at the front was not reused");
-    error_percent = saved;
     wait_reads();
+    fill(s, 2);
+    if (model.seen_alloc[AllocVoid] == 0) fail("void slot at the front was not reused");
+    grant(s);
+    wait_idle();
+    wait_reads();
+  endtask
+
+  // Void slots of streams that are not granted, up to a full table
+  task automatic directed_void_table();
+    stream_model         st;
+    packet_plan_t        plan         [$];
+    longint              notes_before;
+    longint              holds_before;
+    longint              skips_before;
+    longint              reuse_before;
+    bit           [31:0] base;
+
+    for (int stream = 0; stream < 6; stream++) set_ring(stream, 5);
+
+    // Ten packets, write errors on packets 3 and 6, no grants
+    st           = model.streams[1];
+    base         = st.head;
+    notes_before = notes_seen[1];
+    write_drops_seen[1].delete();
+    ingest(1, 10, '{3, 6});
+    wait_commits("write errors on packets 3 and 6 without grants");
+    wait_idle();
+    if (notes_seen[1] - notes_before != 8)
+      fail($sformatf("%0d packets became sendable, expected 8", notes_seen[1] - notes_before));
+    if (write_drops_seen[1].size() != 2 || write_drops_seen[1][0] != base + 3 ||
+        write_drops_seen[1][1] != base + 6)
+      fail($sformatf("write drop events %p, expected packets 3 and 6", write_drops_seen[1]));
+
+    // Three write errors, two of them adjacent, behind retained packets
+    fill(2, 2);
+    repeat (2) grant(2);
+    wait_idle();
+    ingest(2, 12, '{2, 7, 8});
+    wait_commits("three write errors without grants");
+    if (model.void_total() != 5 || $countones(dut.u_void.valid_q) != 5)
+      fail("five void slots expected in the table");
+
+    // Grants resume on both streams
+    grant_all(1);
+    grant_all(2);
+    if (model.seen_void_run == 0) fail("no grant skipped two adjacent void slots");
+
+    // Nothing unsent before the slot, or only void slots: skipped at commit
+    skips_before = model.seen_void_commit_skip;
+    ingest(2, 3, '{0, 1});
+    wait_commits("write errors with nothing unsent");
+    ingest(2, 2, '{1});
+    wait_commits("write error behind an unsent packet");
+    repeat (2) grant(2);
+    wait_idle();
+    ingest(2, 2, '{0});
+    wait_commits("write error behind a void slot");
+    if (model.seen_void_commit_skip - skips_before != 3)
+      fail($sformatf(
+           "%0d write errors skipped at commit, expected 3",
+           model.seen_void_commit_skip - skips_before
+           ));
+    grant_all(2);
+
+    // Two streams, interleaved
+    plan.delete();
+    for (int packet = 0; packet < 6; packet++) begin
+      plan.push_back('{stream: 3, write_error: (packet == 1 || packet == 4)});
+      plan.push_back('{stream: 4, write_error: (packet == 2)});
+    end
+    ingest_plan(plan);
+    wait_commits("write errors on two streams");
+    grant_all(3);
+    grant_all(4);
+    wait_reads();
+
+    // Eight void slots fill the table
+    plan.delete();
+    for (int packet = 0; packet < 4; packet++) begin
+      for (int stream = 0; stream < 4; stream++) begin
+        plan.push_back('{stream: stream, write_error: packet[0]});
+      end
+    end
+    ingest_plan(plan);
+    wait_commits("eight void slots");
+    if (model.void_total() != VoidSlots || dut.u_void.valid_q != '1) fail("the table is not full");
+
+    // With nothing unsent before it, a write error needs no entry
+    ingest(5, 1, '{0});
+    wait_commits("write error with a full table and nothing unsent");
+
+    // Held behind its own unsent packet, freed by granting it
+    holds_before = commit_holds;
+    ingest(4, 2, '{1});
+    repeat (100) @(posedge clk);
+    if (accepted_commits.size() != 1 || commit_holds == holds_before)
+      fail("write error with a full table was not held");
+    grant(4);
+    wait_commits("write error after its stream was granted");
+
+    // Held again, freed when a grant of another stream passes a void slot
+    holds_before = commit_holds;
+    ingest(5, 2, '{1});
+    repeat (100) @(posedge clk);
+    if (accepted_commits.size() != 1 || commit_holds == holds_before)
+      fail("second write error with a full table was not held");
+    repeat (2) grant(0);
+    wait_commits("write error after a void slot was freed");
+    if (model.void_total() != VoidSlots || dut.u_void.valid_q != '1)
+      fail("the freed entry was not taken");
+
+    // Grants resume; a last packet on each stream passes the trailing voids
+    for (int stream = 0; stream < 6; stream++) begin
+      grant_all(stream);
+      fill(stream, 1);
+      grant_all(stream);
+    end
+    wait_reads();
+    if (model.void_total() != 0 || dut.u_void.valid_q != '0)
+      fail("void slots left after every stream was granted");
+    check_counters("void slots of streams without grants");
+
+    // Drop-oldest on a ring of unsent packets reaches a void slot and
+    // reuses it without a drop event
+    mode_queue.push_back('{stream: StreamW'(7), mode: make_mode(7, 1'b0)});
+    wait_idle();
+    set_ring(7, 2);
+    ingest(7, 4, '{1});
+    wait_commits("write error in a ring that fills");
+    reuse_before = model.seen_alloc[AllocVoid];
+    ingest(7, 3, '{});
+    wait_commits("drop-oldest over a void slot");
+    if (model.seen_alloc[AllocVoid] != reuse_before + 1)
+      fail("drop-oldest did not reuse the void slot");
+    if (dut.u_void.valid_q != '0) fail("void slot left after drop-oldest passed it");
+    grant_all(7);
+    wait_reads();
+    check_counters("drop-oldest over a void slot");
   endtask
 
   // Drop-oldest, waiting for a commit, backpressure and a mode change
@@ -1070,6 +1345,8 @@ module tb_bufmgr;
     directed_void();
     directed_overflow();
     directed_age();
+    restart();
+    directed_void_table();
     random_on = 1'b1;
     repeat (600) @(posedge clk);
     random_on = 1'b0;
@@ -1122,8 +1399,10 @@ module tb_bufmgr;
     $display("coverage: alloc plain %0d reclaim %0d void %0d drop %0d",
              model.seen_alloc[AllocPlain], model.seen_alloc[AllocReclaim],
              model.seen_alloc[AllocVoid], model.seen_alloc[AllocDrop]);
-    $display("coverage: write errors %0d void skips %0d void waits %0d", model.seen_write_error,
-             model.seen_void_skip, wait_void);
+    $display("coverage: write errors %0d recorded %0d skipped at commit %0d",
+             model.seen_write_error, model.seen_void_record, model.seen_void_commit_skip);
+    $display("coverage: grant void skips %0d of two or more %0d, commits held %0d (%0d cycles)",
+             model.seen_void_skip, model.seen_void_run, commit_holds, wait_void);
     $display("coverage: alloc waits on reads %0d on backpressure %0d", wait_in_flight,
              wait_backpressure);
     $display("coverage: grant empty %0d, retransmit ok %0d below %0d left %0d",
@@ -1136,7 +1415,8 @@ module tb_bufmgr;
              seen_early);
     if (require) begin
       if (model.seen_alloc[AllocReclaim] == 0 || model.seen_alloc[AllocDrop] == 0 ||
-          model.seen_void_skip == 0 || (error_percent >= 10 && wait_void == 0) ||
+          model.seen_void_skip == 0 || model.seen_void_record == 0 ||
+          model.seen_void_commit_skip == 0 || (idle_streams > 0 && commit_holds == 0) ||
           wait_in_flight == 0 ||
           wait_backpressure == 0 || model.seen_grant_empty == 0 || model.seen_retx_ok == 0 ||
           model.seen_retx_below == 0 || model.seen_retx_left == 0 ||
@@ -1155,11 +1435,16 @@ module tb_bufmgr;
     if (!$value$plusargs("RESETS=%d", resets)) resets = 0;
     if (!$value$plusargs("ERRORS=%d", error_percent)) error_percent = 4;
     if (!$value$plusargs("LOAD=%d", load)) load = 0;
+    if (!$value$plusargs("IDLE=%d", idle_streams)) idle_streams = 0;
+    if (!$value$plusargs("IDLERING=%d", idle_ring_log2)) idle_ring_log2 = 4;
     check_late = 1'b1;
     void'($urandom(seed));
 
-    model             = new(Streams, Reads);
+    model             = new(Streams, Reads, VoidSlots);
     errors            = 0;
+    commit_holds      = 0;
+    wait_void         = 0;
+    notes_seen        = '{default: 0};
     cycle             = 0;
     tick_count        = 0;
     read_hold         = 1'b0;
@@ -1186,6 +1471,14 @@ module tb_bufmgr;
 
     $display("%s: seed %0d, %0d cycles, tick every %0d cycles, R from %0d ticks, %0d resets",
              test_name, seed, cycles, tick_div, retention, resets);
+    if (idle_streams > 0)
+      $display(
+          "%s: %0d idle streams of %0d slots, %0d%% write errors",
+          test_name,
+          idle_streams,
+          1 << idle_ring_log2,
+          error_percent
+      );
     if (test_name == "directed") run_directed();
     else run_random(cycles);
     drain();

@@ -29,6 +29,8 @@ module tb_bufmgr_ops;
       .checkpoint_i      (checkpoint),
       .ring_i            (ring),
       .victim_in_flight_i(victim_in_flight),
+      .void_run_i        ('0),
+      .void_free_i       (1'b1),
       .pointers_o        (pointers_next),
       .checkpoint_o      (checkpoint_next),
       .checkpoint_write_o(checkpoint_write),

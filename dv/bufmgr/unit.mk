@@ -23,7 +23,8 @@ BUFMGR_RUNS := \
   random-3:+TEST=random,+SEED=3,+TICKDIV=32,+RETENTION=64,+verilator+rand+reset+2,+verilator+seed+3 \
   random-4:+TEST=random,+SEED=4,+RESETS=2,+verilator+rand+reset+2,+verilator+seed+4 \
   random-5:+TEST=random,+SEED=5,+TICKDIV=16,+RETENTION=192,+CYCLES=30000,+verilator+rand+reset+2,+verilator+seed+5 \
-  random-6:+TEST=random,+SEED=6,+LOAD=1,+verilator+rand+reset+2,+verilator+seed+6
+  random-6:+TEST=random,+SEED=6,+LOAD=1,+verilator+rand+reset+2,+verilator+seed+6 \
+  random-7:+TEST=random,+SEED=7,+IDLE=3,+ERRORS=25,+verilator+rand+reset+2,+verilator+seed+7
 
 # --------------------------------------------------------------------------
 # Build once, run every seed

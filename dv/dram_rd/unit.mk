@@ -18,6 +18,7 @@ UNIT_TESTS += test-dram_rd
 .PHONY: test-dram_rd
 
 $(DRAM_RD_BIN): $(DRAM_RD_SRC) rtl/common/common.f rtl/core/dram_rd.f
+	@mkdir -p $(DRAM_RD_DIR)
 	verilator --binary --timing -Wall --assert -O2 -j 2 \
 	  --top-module tb_dram_rd -Mdir $(DRAM_RD_DIR)/obj \
 	  -f rtl/common/common.f rtl/core/jsn_pkg.sv -f rtl/core/dram_rd.f \

@@ -153,6 +153,14 @@ module jsn_bufmgr
   ring_cfg_t                         s2_ring_q;
   logic            [      SlotW-1:0] s2_victim_q;
   logic                              s2_written_q;
+  logic            [  VoidSlots-1:0] s2_void_hit_q;
+  void_offsets_t                     s2_void_offset_q;
+  logic            [ VoidCountW-1:0] s2_void_run_q;
+  logic            [  VoidSlots-1:0] void_hit;
+  void_offsets_t                     void_offset;
+  logic            [ VoidCountW-1:0] void_run;
+  logic                              void_free;
+  logic            [  VoidSlots-1:0] void_clear;
   logic                              victim_in_flight;
   logic            [   ReadTagW-1:0] victim_tag;
   logic                              victim_read_done;
@@ -176,6 +184,7 @@ module jsn_bufmgr
   pointer_groups_t                   s3_groups_q;
   logic            [Checkpoints-1:0] s3_checkpoint_groups_q;
   logic                              s3_written_q;
+  logic            [  VoidSlots-1:0] s3_void_clear_q;
   logic            [      BaseW-1:0] s3_base_q;
   logic            [ SlotsLog2W-1:0] s3_slots_log2_q;
   logic            [    StrideW-1:0] s3_stride_q;
@@ -196,14 +205,16 @@ module jsn_bufmgr
   // ========================================================================
 
   // An alloc or commit that cannot complete stays here and is issued again
-  // only after another operation on its stream, or after the read it waits
-  // for has returned. A waiting request therefore never takes pipeline
-  // slots from the operations that free the ring.
+  // only after another operation on its stream, after the read it waits
+  // for has returned, or for a commit after a void slot was freed. A
+  // waiting request therefore never takes pipeline slots from the
+  // operations that free the ring.
   assign victim_read_done = read_done_valid_i && (read_done_i.read_tag == victim_tag);
   assign alloc_wake  = alloc_read_wait_q ?
       (read_done_valid_i && (read_done_i.read_tag == alloc_read_tag_q)) :
       (cfg_write || (s3_valid_q && (s3_op_q != OpAlloc) && (s3_stream_q == alloc_stream_q)));
-  assign commit_wake = s3_valid_q && (s3_op_q != OpCommit) && (s3_stream_q == commit_q.stream);
+  assign commit_wake = s3_valid_q &&
+      (((s3_op_q != OpCommit) && (s3_stream_q == commit_q.stream)) || (s3_void_clear_q != '0));
 
   // Readies are forced low in reset, when the holding registers are empty
   assign alloc_accept = alloc_req_valid_i && !alloc_hold_q;
@@ -398,13 +409,30 @@ module jsn_bufmgr
       .hit_tag_o      (victim_tag)
   );
 
+  jsn_bufmgr_void u_void (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .search_stream_i(s1_q.stream),
+      .search_send_i  (word_current.pointers.send),
+      .hit_o          (void_hit),
+      .offset_o       (void_offset),
+      .run_o          (void_run),
+      .free_o         (void_free),
+      .set_i          (s3_valid_q && s3_result_q.void_record),
+      .set_stream_i   (s3_stream_q),
+      .set_slot_i     (s3_result_q.slot),
+      .clear_i        (s3_valid_q ? s3_void_clear_q : '0)
+  );
+
   // ========================================================================
   // Stage 1: table read
   // ========================================================================
 
   // The read data is registered before use, so the macro access time and
   // the operation logic each have a full cycle. A stream never written
-  // since reset reads as all zeros.
+  // since reset reads as all zeros. The void slots at send are looked up
+  // here, because only operations on the same stream change them and the
+  // last of those has left stage 3.
   assign word_current = s1_written_q ? word_read : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -417,11 +445,14 @@ module jsn_bufmgr
 
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
-      s2_q         <= s1_q;
-      s2_word_q    <= word_current;
-      s2_ring_q    <= ring;
-      s2_victim_q  <= word_current.pointers.head - ring_slots(ring.slots_log2);
-      s2_written_q <= s1_written_q;
+      s2_q             <= s1_q;
+      s2_word_q        <= word_current;
+      s2_ring_q        <= ring;
+      s2_victim_q      <= word_current.pointers.head - ring_slots(ring.slots_log2);
+      s2_written_q     <= s1_written_q;
+      s2_void_hit_q    <= void_hit;
+      s2_void_offset_q <= void_offset;
+      s2_void_run_q    <= void_run;
     end
   end
 
@@ -437,6 +468,8 @@ module jsn_bufmgr
       .checkpoint_i      (s2_word_q.checkpoint),
       .ring_i            (s2_ring_q),
       .victim_in_flight_i(victim_in_flight),
+      .void_run_i        (s2_void_run_q),
+      .void_free_i       (void_free),
       .pointers_o        (pointers_next),
       .checkpoint_o      (checkpoint_next),
       .checkpoint_write_o(checkpoint_groups),
@@ -450,12 +483,18 @@ module jsn_bufmgr
     groups.tail = pointers_next.tail != s2_word_q.pointers.tail;
     groups.next_seq = pointers_next.next_seq != s2_word_q.pointers.next_seq;
     groups.ack_point = pointers_next.ack_point != s2_word_q.pointers.ack_point;
-    groups.void_slot       = (pointers_next.void_valid != s2_word_q.pointers.void_valid) ||
-                             (pointers_next.void_slot != s2_word_q.pointers.void_slot);
     groups.mode = pointers_next.mode != s2_word_q.pointers.mode;
     groups.checkpoint_ptrs =
         (pointers_next.checkpoint_head != s2_word_q.pointers.checkpoint_head) ||
         (pointers_next.checkpoint_count != s2_word_q.pointers.checkpoint_count);
+  end
+
+  // Void slots passed by the operation, counted from send
+  always_comb begin
+    for (int entry = 0; entry < VoidSlots; entry++) begin
+      void_clear[entry] = s2_void_hit_q[entry] &&
+          ({1'b0, s2_void_offset_q[entry]} < result.void_release);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -478,6 +517,7 @@ module jsn_bufmgr
       s3_groups_q            <= groups;
       s3_checkpoint_groups_q <= checkpoint_groups;
       s3_written_q           <= s2_written_q;
+      s3_void_clear_q        <= void_clear;
       s3_base_q              <= s2_ring_q.base;
       s3_slots_log2_q        <= s2_ring_q.slots_log2;
       s3_stride_q            <= s2_ring_q.stride;
@@ -499,10 +539,6 @@ module jsn_bufmgr
     if (s3_groups_q.tail) table_mask.pointers.tail = '1;
     if (s3_groups_q.next_seq) table_mask.pointers.next_seq = '1;
     if (s3_groups_q.ack_point) table_mask.pointers.ack_point = '1;
-    if (s3_groups_q.void_slot) begin
-      table_mask.pointers.void_valid = '1;
-      table_mask.pointers.void_slot  = '1;
-    end
     if (s3_groups_q.mode) table_mask.pointers.mode = '1;
     if (s3_groups_q.checkpoint_ptrs) begin
       table_mask.pointers.checkpoint_head  = '1;
@@ -719,11 +755,58 @@ module jsn_bufmgr
   ))
   else $error("jsn_bufmgr: stream %0d holds more packets than slots", s3_stream_q);
 
+  // Void slots stay in [send, commit) of their stream, are never granted,
+  // and hold a commit only when its stream has a packet to grant first
+  logic void_outside;
+  logic void_granted;
+  logic [VoidCountW-1:0] void_count_s2;
+
+  always_comb begin
+    void_outside  = 1'b0;
+    void_granted  = 1'b0;
+    void_count_s2 = '0;
+    for (int entry = 0; entry < VoidSlots; entry++) begin
+      if (u_void.valid_q[entry] && !s3_void_clear_q[entry] &&
+          (u_void.stream_q[entry] == s3_stream_q)) begin
+        if ((u_void.slot_q[entry] - s3_word_q.pointers.send) >=
+            (s3_word_q.pointers.commit - s3_word_q.pointers.send)) begin
+          void_outside = 1'b1;
+        end
+        if (s3_result_q.read_valid && (u_void.slot_q[entry] == s3_result_q.slot)) begin
+          void_granted = 1'b1;
+        end
+      end
+      if (u_void.valid_q[entry] && (u_void.stream_q[entry] == s2_q.stream)) begin
+        void_count_s2 = void_count_s2 + 1'b1;
+      end
+    end
+    if (s3_result_q.void_record &&
+        ((s3_result_q.slot - s3_word_q.pointers.send) >=
+         (s3_word_q.pointers.commit - s3_word_q.pointers.send))) begin
+      void_outside = 1'b1;
+    end
+  end
+
   a_void_unsent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   s3_valid_q && s3_word_q.pointers.void_valid |->
-                   (s3_word_q.pointers.void_slot - s3_word_q.pointers.send) < (s3_word_q.pointers.commit - s3_word_q.pointers.send))
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q |-> !void_outside)
   else $error("jsn_bufmgr: stream %0d void slot outside the unsent packets", s3_stream_q);
+
+  a_void_not_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s3_valid_q && (s3_op_q == OpGrant) |-> !void_granted)
+  else $error("jsn_bufmgr: stream %0d void slot %0d granted", s3_stream_q, s3_result_q.slot);
+
+  a_void_set_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s3_valid_q && s3_result_q.void_record |-> !(s2_valid_q && (s2_q.op == OpCommit)))
+  else $error("jsn_bufmgr: void slot recorded while another commit reads the table");
+
+  a_void_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s2_valid_q && (s2_q.op == OpCommit) && !result.commit_done |->
+                   s2_q.write_error && !void_free &&
+                   ((s2_word_q.pointers.commit - s2_word_q.pointers.send) > SlotW'(void_count_s2)))
+  else $error("jsn_bufmgr: stream %0d commit held with nothing to grant first", s2_q.stream);
 
   a_checkpoint_count :
   assert property (@(posedge clk) disable iff (!rst_n)

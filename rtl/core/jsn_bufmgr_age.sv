@@ -19,6 +19,7 @@ module jsn_bufmgr_age
     input  logic                              expire_i,
     input  logic                              grant_i,
     input  logic                              skip_i,
+    input  logic        [          SlotW-1:0] granted_i,
     output checkpoint_t [NUM_CHECKPOINTS-1:0] checkpoint_o,
     output logic        [ CheckpointIdxW-1:0] head_o,
     output logic        [ CheckpointIdxW-1:0] count_o,
@@ -62,7 +63,6 @@ module jsn_bufmgr_age
   logic                      close_window;
   logic                      push_grant;
   logic [         TickW-1:0] close_tick;
-  logic [         SlotW-1:0] granted_send;
 
   // ========================================================================
   // Parallel compares
@@ -126,7 +126,6 @@ module jsn_bufmgr_age
     uncovered = !skip_i && !at_send[newest] && !tail_at_send;
     close_window = uncovered && past_quantum[newest];
     close_tick = checkpoint_i[newest].tick + TickW'(quantum_i);
-    granted_send = skip_i ? send_i + SlotW'(2) : send_i + SlotW'(1);
 
     // A full queue moves its newest entry up instead of growing. The entry
     // then covers later packets only, so nothing is released early.
@@ -148,7 +147,7 @@ module jsn_bufmgr_age
       write_o[close_position]      = 1'b1;
     end
     if (push_grant) begin
-      checkpoint_o[grant_position] = '{send: granted_send, tick: now_i};
+      checkpoint_o[grant_position] = '{send: granted_i, tick: now_i};
       write_o[grant_position]      = 1'b1;
     end
     head_o  = wrap(SumW'(head_i) + SumW'(expired_count));

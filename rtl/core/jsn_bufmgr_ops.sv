@@ -19,6 +19,8 @@ module jsn_bufmgr_ops
     input  ring_cfg_t                         ring_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                              victim_in_flight_i,
+    input  logic        [     VoidCountW-1:0] void_run_i,
+    input  logic                              void_free_i,
     output pointers_t                         pointers_o,
     output checkpoint_t [NUM_CHECKPOINTS-1:0] checkpoint_o,
     output logic        [NUM_CHECKPOINTS-1:0] checkpoint_write_o,
@@ -40,9 +42,8 @@ module jsn_bufmgr_ops
 
   // Grant and retransmit check
   logic                             skip_void;
-  logic        [         SlotW-1:0] send_plus_one;
-  logic        [         SlotW-1:0] send_plus_two;
   logic        [         SlotW-1:0] send_skipped;
+  logic        [         SlotW-1:0] send_granted;
   logic                             grant_has;
   logic        [          SeqW-1:0] retx_distance;
   logic                             retx_unsent;
@@ -72,16 +73,15 @@ module jsn_bufmgr_ops
   assign ring_full      = (current.head - current.tail) >= slots;
   assign retained       = current.tail != current.send;
   assign unsent         = current.send != current.commit;
-  assign void_at_send   = current.void_valid && (current.void_slot == current.send);
+  assign void_at_send   = void_run_i != '0;
 
-  // A grant that finds the void slot at send steps over it. The retained
-  // packets below it are released so that [tail, send) keeps consecutive
-  // sequence numbers.
+  // A grant that finds void slots at send steps over all of them. The
+  // retained packets below them are released so that [tail, send) keeps
+  // consecutive sequence numbers.
   assign skip_void      = void_at_send;
-  assign send_plus_one  = current.send + SlotW'(1);
-  assign send_plus_two  = current.send + SlotW'(2);
-  assign send_skipped   = skip_void ? send_plus_one : current.send;
-  assign grant_has      = skip_void ? (send_plus_one != current.commit) : unsent;
+  assign send_skipped   = current.send + SlotW'(void_run_i);
+  assign send_granted   = current.send + SlotW'({1'b0, void_run_i} + 1'b1);
+  assign grant_has      = send_skipped != current.commit;
 
   // Serial-number order of the requested sequence number or ACK point
   assign retx_distance  = current.next_seq - op_i.value;
@@ -111,6 +111,7 @@ module jsn_bufmgr_ops
       .expire_i    (age_expire),
       .grant_i     (age_grant),
       .skip_i      ((op_i.op == OpGrant) && skip_void),
+      .granted_i   (send_granted),
       .checkpoint_o(age_checkpoint),
       .head_o      (age_head),
       .count_o     (age_count),
@@ -148,9 +149,9 @@ module jsn_bufmgr_ops
           // The void slot holds no packet, so it is reused without a drop
           result.alloc_done = !victim_in_flight_i;
           if (result.alloc_done) begin
-            next.tail       = current.tail + 1'b1;
-            next.send       = current.send + 1'b1;
-            next.void_valid = 1'b0;
+            next.tail           = current.tail + 1'b1;
+            next.send           = current.send + 1'b1;
+            result.void_release = VoidCountW'(1);
           end
         end else if ((current.mode.overflow == OvfDropOldest) && unsent) begin
           result.alloc_done = !victim_in_flight_i;
@@ -170,19 +171,23 @@ module jsn_bufmgr_ops
 
       // Commit
       OpCommit: begin
+        result.slot = current.commit;
         if (!op_i.write_error) begin
           result.commit_done = 1'b1;
           next.commit        = current.commit + 1'b1;
           result.note_valid  = 1'b1;
-        end else if (!current.void_valid || void_at_send) begin
+        end else if (!grant_has || void_free_i) begin
+          // With nothing but void slots before it, the slot is skipped at
+          // once together with them, so no table entry is taken
           result.commit_done = 1'b1;
-          if (void_at_send) begin
-            next.send          = current.send + 1'b1;
-            next.tail          = current.send + 1'b1;
-            result.early_count = current.send - current.tail;
+          if (!grant_has) begin
+            next.send           = current.commit + 1'b1;
+            next.tail           = current.commit + 1'b1;
+            result.early_count  = current.send - current.tail;
+            result.void_release = void_run_i;
+          end else begin
+            result.void_record = 1'b1;
           end
-          next.void_valid     = 1'b1;
-          next.void_slot      = current.commit;
           next.commit         = current.commit + 1'b1;
           result.event_valid  = 1'b1;
           result.event_kind   = EvDropWrite;
@@ -202,10 +207,10 @@ module jsn_bufmgr_ops
 
       // Departure grant
       OpGrant: begin
-        next.send          = send_skipped;
-        next.tail          = skip_void ? send_plus_one : current.tail;
-        next.void_valid    = current.void_valid && !skip_void;
-        result.early_count = skip_void ? current.send - current.tail : '0;
+        next.send           = send_skipped;
+        next.tail           = skip_void ? send_skipped : current.tail;
+        result.early_count  = skip_void ? current.send - current.tail : '0;
+        result.void_release = void_run_i;
         if (grant_has) begin
           result.status        = GrantOk;
           result.read_valid    = 1'b1;
@@ -213,7 +218,7 @@ module jsn_bufmgr_ops
           result.seq           = current.next_seq;
           result.release_dist  = saturate_distance(current.next_seq - current.ack_point);
           result.count_granted = 1'b1;
-          next.send            = skip_void ? send_plus_two : send_plus_one;
+          next.send            = send_granted;
           next.next_seq        = current.next_seq + 1'b1;
         end
         next.checkpoint_head  = age_head;

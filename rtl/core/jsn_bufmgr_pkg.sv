@@ -23,6 +23,13 @@ package jsn_bufmgr_pkg;
   localparam int unsigned SlotIndexW     = 16;
   localparam int unsigned DistanceW      = 16;
 
+  // Void slots of write-error commits, shared by every stream
+  localparam int unsigned VoidSlots      = 8;
+  localparam int unsigned VoidOffsetW    = $clog2(VoidSlots);
+  localparam int unsigned VoidCountW     = $clog2(VoidSlots + 1);
+
+  typedef logic [VoidSlots-1:0][VoidOffsetW-1:0] void_offsets_t;
+
   // ------------------------------------------------------------------------
   // Operations
   // ------------------------------------------------------------------------
@@ -64,8 +71,6 @@ package jsn_bufmgr_pkg;
     logic [CheckpointIdxW-1:0] checkpoint_head;
     logic [CheckpointIdxW-1:0] checkpoint_count;
     mode_t                     mode;
-    logic                      void_valid;
-    logic [SlotW-1:0]          void_slot;
     logic [SeqW-1:0]           ack_point;
     logic [SeqW-1:0]           next_seq;
     logic [SlotW-1:0]          tail;
@@ -78,7 +83,6 @@ package jsn_bufmgr_pkg;
   typedef struct packed {
     logic checkpoint_ptrs;
     logic mode;
-    logic void_slot;
     logic ack_point;
     logic next_seq;
     logic tail;
@@ -112,23 +116,25 @@ package jsn_bufmgr_pkg;
   // ------------------------------------------------------------------------
 
   typedef struct packed {
-    logic                 alloc_done;
-    logic                 commit_done;
-    grant_status_e        status;
-    logic                 read_valid;
-    logic [SlotW-1:0]     slot;
-    logic [SeqW-1:0]      seq;
-    logic [DistanceW-1:0] release_dist;
-    logic                 event_valid;
-    event_kind_e          event_kind;
-    logic [SlotW-1:0]     event_number;
-    logic                 note_valid;
-    logic                 note_dropped;
-    logic                 count_granted;
-    logic                 count_drop;
-    logic [SlotW-1:0]     early_count;
-    logic                 age_release;
-    logic                 active;
+    logic                  alloc_done;
+    logic                  commit_done;
+    grant_status_e         status;
+    logic                  read_valid;
+    logic [SlotW-1:0]      slot;
+    logic [SeqW-1:0]       seq;
+    logic [DistanceW-1:0]  release_dist;
+    logic                  event_valid;
+    event_kind_e           event_kind;
+    logic [SlotW-1:0]      event_number;
+    logic                  note_valid;
+    logic                  note_dropped;
+    logic                  count_granted;
+    logic                  count_drop;
+    logic [SlotW-1:0]      early_count;
+    logic                  void_record;
+    logic [VoidCountW-1:0] void_release;
+    logic                  age_release;
+    logic                  active;
   } op_result_t;
 
   // ------------------------------------------------------------------------

@@ -507,15 +507,9 @@ module jsn_top
                            s_report_tlast, s_report_tuser};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Report parsing is not part of this release: frames are accepted and
-  // discarded so the MACs never stall.
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      s_report_tready <= '0;
-    end else begin
-      s_report_tready <= '1;
-    end
-  end
+  // Report parsing is not part of this release: frames are accepted from
+  // the first cycle after reset and discarded, so the MACs never stall.
+  assign s_report_tready = {2{rst_sync_n}};
 
   // ------------------------------------------------------------------------
   // AXI4 master
