@@ -30,31 +30,44 @@ Ingest source           ``dv/tb/jsn_tb_axis_src.sv``        Sends transfers with
 DRAM model              ``dv/tb/jsn_tb_axi_mem.sv``         Sparse 512-bit AXI4 slave: write and read latency in
                                                             cycles, random AWREADY, WREADY, ARREADY and RVALID,
                                                             read reordering between IDs, SLVERR on chosen bursts,
-                                                            stray responses after a reset, log of written beats
+                                                            stray responses after a reset, logs of written beats,
+                                                            write responses and read addresses
 APB master              ``dv/tb/jsn_tb_apb_master.sv``      Read, write and expected-error accesses with a PREADY
                                                             watchdog
-MAC sink (one per port) ``dv/tb/jsn_tb_mac_sink.sv``        TREADY patterns, frame capture with TUSER aborts,
-                                                            drop patterns, pcap writer
+MAC sink (one per port) ``dv/tb/jsn_tb_mac_sink.sv``        TREADY patterns (random, periodic, random long stalls),
+                                                            frame capture with TUSER aborts and the reset abort
+                                                            beat, drop patterns, pcap writer
 Model                   ``dv/tlm/jsn_tlm_pkg.sv``           Register file, segmentation, ring and overflow policy,
-                                                            counters, events, expected DRAM slots, frame builder
-Testbench top           ``dv/top/tb_top.sv``                Clock, reset, time of day, watchdog, scoreboard, helpers
-                                                            and test selection
+                                                            counters, events, expected DRAM slots, frame builder,
+                                                            pacing ideal times
+Testbench top           ``dv/top/tb_top.sv``                Clock, reset, time of day, watchdog, scoreboard, frame
+                                                            checker, report beat driver, helpers and test selection
 Test cases              ``dv/top/tests/*.svh``              One task per test
 Test list               ``dv/tests/cases/top_tests.txt``    Name, seed and plusargs of every test that
                                                             ``make test-top`` runs
+pcap checker            ``dv/top/check_pcap.py``            scapy check of every frame of every pcap file
 BFM self-test           ``dv/tb/jsn_tb_selftest.sv``        Memory model and MAC sink against known data
 ======================= =================================== ===========================================================
 
 The bus models assert the handshake rules of the block's outputs: VALID held
 and payload stable until READY on AW, W, AR and egress, contiguous TKEEP on
 egress, one read outstanding per ARID, and the AR attributes and 1 KB rule.
-A violation fails the test at once.
+A violation fails the test at once. The DRAM model also counts every write
+beat that lands on an address whose read burst has been accepted but not yet
+returned, and a test with any such beat fails, because a ring slot must never
+be overwritten while its read is in flight.
 
 The output levels in reset are checked on every cycle of every test: every
 valid and ready output low while ``rst_n`` is low and for the two
 synchronizer edges after it rises, ``irq`` low and ``pready`` high with
 ``pslverr`` low while ``rst_n`` is low. A violation is kept and fails the test
-at its end, so that the test's own checks still run and report first.
+at its end, so that the test's own checks still run and report first. The
+``irq``, ``pready`` and ``pslverr`` levels are not checked at the very first
+clock edge of the simulation. Verilator models an asynchronous reset by its
+edge, so a flop whose reset net starts low from a random initial state is
+cleared only by that first clock edge, where a chip's level-sensitive reset
+clears it at once. They are checked at every later edge and around every
+later reset.
 
 Every stimulus model drives its outputs 0.1 ns after a clock edge and samples
 at the edge. Driving off the edge avoids races with the block and between two
@@ -65,7 +78,8 @@ calls of a task in one time step.
 
 The model (``jsn_tlm_pkg::tlm_model``) is written from the interface
 specification. It takes every ingest beat that the source saw accepted, in
-order, and every APB access that completed, and predicts the following.
+order, every APB access that completed and every write response, and predicts
+the following.
 
 * Segmentation into packets of the stream's segment size, the enable state
   taken at the first beat of a transfer, and the protocol-error rules (the
@@ -74,13 +88,13 @@ order, and every APB access that completed, and predicts the following.
 * Packet numbers, checksum partials, sample times and the descriptor beat,
   and the ring slot of every packet.
 * The head, send and tail counters under the drop-oldest and backpressure
-  policies while nothing departs, with the drop events, the 64-entry event
-  queue and its overflow.
+  policies, with the drop events, the 64-entry event queue and its overflow.
 * Every register value the specification fixes, the access type of every
-  register and which accesses must end with PSLVERR.
+  register and which accesses must end with PSLVERR, including the range
+  checks.
 * For departures, the grant order and sequence numbers, and each data frame
-  byte for byte from the template, the mode, the payload and the departure
-  time that the sink observed.
+  byte for byte.
+* The ideal departure time of every frame of a stream.
 
 The scoreboard in ``tb_top`` passes every written DRAM beat to the model,
 which checks the burst attributes (ID 0, INCR, 64-byte beats, at most 16
@@ -89,19 +103,66 @@ and compares each strobed byte and the strobes. A descriptor beat must be a
 one-beat burst with full strobes and must follow every payload beat of its
 packet on the W channel. At the end of a test every packet must be fully
 written, and the last packet of each slot is compared with the memory image.
+The write response to a packet's descriptor burst is taken as its commit.
+
+The frame checker takes the frames of each port in order. A frame belongs to
+the stream named in its application header. An aborted frame belongs to the
+stream whose number the test templates place in the last byte of the
+destination address. The stream's next packet is granted in the model, and
+the packet must carry the sample time found in the frame. The expected frame
+is then built from the template, the mode the stream was granted with, the
+payload, the model's sequence number, the path sequence number of the
+stream's path A and the time-of-day register of the cycle in which the sink
+accepted the first beat. The builder fills the IPv4 total length and header
+checksum or the IPv6 payload length, the UDP length and the UDP checksum over
+the pseudo-header and the whole UDP datagram (0 sent as 0xFFFF), and every
+application header field. The frame must match in every byte. A frame with
+``tuser`` takes a grant and a path sequence number and is not compared.
+
+Under departures the model cannot see when a grant happens, so an allocation
+into a full ring only records which packet lost its slot. Once the frames are
+checked, a packet that lost its slot after it was granted counts as an early
+reclaim, and one that was never granted counts as a drop-oldest drop with its
+event. A packet that lost its slot under the backpressure policy without
+being sent fails the test, and so does a committed packet that was neither
+sent nor dropped.
+
+The ideal times follow section 6.6 of the interface specification. The
+first frame's ideal time is its packet's commit, and each later one advances
+from the one before by the frame length (all bytes from the destination
+address to the end of the payload) divided by the rate. A packet committed
+after its ideal time restarts the schedule at its commit. The specification
+leaves open where a restarted schedule begins, so the testbench takes the
+phase between zero and one gap after the commit that centres the offsets, and
+reports it.
 
 3 Running
 =========
 
 ``make test-top`` builds the testbench once with Verilator (``-Wall
 --assert``) from ``rtl/core/jsn_top.f`` and the files above, runs every line
-of ``dv/tests/cases/top_tests.txt`` and prints one verdict line per test and
-a final count. A test that ends without a verdict (assertion stop, crash,
-time-out) is counted as failed. ``make test-tb`` builds and runs the BFM
-self-test, which checks read data and reordering of the memory model, write
-error injection, stray responses after a reset, the sink's abort and drop
-handling, and reads the pcap file back. Logs and pcap files are written under
-``build/top/``.
+of ``dv/tests/cases/top_tests.txt``, runs the pcap check as the test
+``pcap_check`` and prints one verdict line per test and a final count. A test
+that ends without a verdict (assertion stop, crash, time-out) is counted as
+failed. The run takes about three minutes, most of it the build. ``make test-tb``
+builds and runs the BFM self-test, which checks read data and reordering of
+the memory model, write error injection, stray responses after a reset, the
+sink's abort and drop handling, and reads the pcap file back. Logs and pcap
+files are written under ``build/top/``.
+
+The pcap check reads every pcap file of the run with scapy, from the
+virtual environment of ``make setup`` (``build/venv``) when it exists and from
+the system Python otherwise. It checks the Ethernet type and 802.1Q tag, the
+IPv4 version, header length, total length, protocol and header checksum or
+the IPv6 version, payload length and next header, the UDP length and
+checksum, and the application header's type and payload length against the
+frame. Beside each pcap file the testbench writes an expected-content file
+with one line per frame from the model (stream, sequence number, payload
+length and payload CRC-32) and a last line ``end <frames>`` once the test has
+passed. Every frame must match its line. A file without the last line belongs
+to a test that stopped early, and its frames beyond the written lines get the
+field checks only, which the check prints. If scapy cannot be imported, or no
+pcap file or expected-content file is found, the check fails.
 
 The plusargs are listed in the table below.
 
@@ -110,16 +171,16 @@ Plusarg              Effect
 ==================== ================================================================
 ``+TEST=<name>``     Test to run
 ``+SEED=<n>``        Seed of ``$urandom`` (default 1)
-``+PCAP_DIR=<dir>``  Folder of the pcap files (``<test>_port<p>.pcap``)
+``+PCAP_DIR=<dir>``  Folder of the pcap and expected-content files
+                     (``<test>_port<p>.pcap``, ``<test>_port<p>.expect``)
 ``+WATCHDOG=<n>``    Cycle limit of the watchdog (default 400,000)
-``+NO_DEPARTURES``   The top level has no pacing scheduler and framer
+``+PACKETS=<n>``     Departures measured by ``measure_pacing`` (default 10,000)
+``+FRAMES=<n>``      Frames per stream sent by ``measure_throughput`` (default 30)
 ``+APB_TRACE``       Print every APB access
 ==================== ================================================================
 
-Every test prints ``PASS <test>``, ``FAIL <test>: <reason>`` or
-``NOTRUN <test>: <reason>`` and ends with ``$finish``. A test that needs
-departures prints ``NOTRUN`` when ``+NO_DEPARTURES`` is given, and is never
-counted as passed.
+Every test prints ``PASS <test>`` or ``FAIL <test>: <reason>`` and ends with
+``$finish``.
 
 4 Tests
 =======
@@ -128,9 +189,9 @@ counted as passed.
 ----------------------
 
 These tests leave every stream rate at 0, so nothing departs. Each egress
-port must carry only its reset abort beat, if any. The tests are listed in
-the table below. Every test runs with random TVALID gaps on ingest and random
-AWREADY and WREADY on the DRAM port.
+port must carry only its reset abort beat. The tests are listed in the table
+below. Every test runs with random TVALID gaps on ingest and random AWREADY
+and WREADY on the DRAM port.
 
 ========================= ==== ======================================================================
 Test                      Seed Covers
@@ -156,39 +217,121 @@ Test                      Seed Covers
 ``overflow_backpressure`` 7    Four-slot ring with the backpressure policy and 40 packets, more than
                                the ring and the 2 KB staging buffer hold. TREADY stays low for 2,000
                                cycles with the source waiting, nothing is dropped.
-``registers``             8    Reset value of every global and stream register, read-write fields with
-                               in-range values, PSLVERR on unmapped addresses (including streams and
-                               paths beyond the configuration), on read-only registers, on partial
-                               strobes and on ring or segment writes to an enabled stream, mode
-                               commit on a disabled and an enabled stream, TOD_HI latched across a
-                               carry. Last, template index 255 and writes with reserved bits set.
+``registers``             8    Reset value of every global, stream and path register, read-write
+                               fields with in-range values, PSLVERR on unmapped addresses (including
+                               streams and paths beyond the configuration), on read-only registers,
+                               on template reads, on partial strobes, on ring or segment writes to an
+                               enabled stream and on every range check of the specification with
+                               values just beyond the limit and with high bits set. Values at each
+                               limit are accepted. Mode commit on a disabled and an enabled stream,
+                               TOD_HI latched across a carry, template index 255, and reserved bits
+                               of registers without a range check reading as zero.
 ``reset_mid_traffic``     9    Asynchronous reset with write responses outstanding. An ingest beat
                                accepted in the first cycle after reset, an APB read started in that
                                cycle completing like a later one, stray B and R responses counted,
                                counters and slot numbers restarting at 0, the reset abort beat on
-                               each egress port (not with ``+NO_DEPARTURES``).
+                               each egress port.
 ========================= ==== ======================================================================
 
 4.2 With departures
 -------------------
 
-These tests need the pacing scheduler and the framer in ``jsn_top``. The
-test list marks them with ``+NO_DEPARTURES`` while the top level has neither,
-and they then report ``NOTRUN``. They are listed in the table below.
+These tests set stream rates and path rates, and check every frame against
+the model as described in section 2. Each path gets 32 bytes per cycle and a
+64 KB bucket, so only the stream rate paces it. Each test also checks the
+counters, NEXT_SEQ, SEND_SLOT and TAIL_SLOT of its streams and reads every
+pcap file back. The tests are listed in the table below.
 
-===================== ==== ======================================================================
-Test                  Seed Covers
-===================== ==== ======================================================================
-``depart_basic``      10   One IPv4 stream at 8 bytes per cycle. Every frame compared byte for byte
-                           with the model, including both checksums and the application header,
-                           PACKETS_GRANTED, NEXT_SEQ, every frame in the pcap file.
-``depart_read_error`` 11   SLVERR on the descriptor read of one frame and on a payload read of
-                           another, IPv4 with 802.1Q. Both frames end with TUSER, every other frame
-                           is exact, READ_ERROR counts 2.
-``depart_reorder``    12   400 ns read latency (26 cycles) with reordering between IDs. An IPv4
-                           stream on port 0 and an IPv6 stream with 802.1Q on port 1, random and
-                           periodic TREADY.
-===================== ==== ======================================================================
+======================== ==== ======================================================================
+Test                     Seed Covers
+======================== ==== ======================================================================
+``depart_basic``         10   An IPv4 stream on each port, transfers of 1 to 8,292 bytes, random
+                              TREADY. PACKETS_GRANTED.
+``depart_read_error``    11   SLVERR on the descriptor read of one frame and on a payload read of
+                              another (IPv4 with 802.1Q on port 0), and on a middle payload read of
+                              an IPv6 frame on port 1. The three frames end with TUSER and every
+                              other frame is exact. READ_ERROR counts 3.
+``depart_reorder``       12   400 ns read latency (26 cycles) with reordering between IDs. An IPv4
+                              stream on port 0 and an IPv6 stream with 802.1Q on port 1, random and
+                              periodic TREADY.
+``depart_modes``         13   Five streams in the four modes on four paths, two streams sharing a
+                              path. Segments of 64 to 8,192 bytes and transfers of 1 to 8,193 bytes,
+                              so transfers end in short packets of odd and even lengths.
+``depart_backpressure``  14   Port 0 with random TREADY and random stalls of up to 600 cycles,
+                              port 1 with TREADY high in 35% of cycles, both backlogged, reads
+                              reordered.
+``depart_overflow``      15   Four-slot rings of 256-byte packets sent at one byte per cycle. A
+                              drop-oldest stream gets 31 packets in a few hundred cycles, a
+                              backpressured stream 20 packets while the source waits on it.
+                              Drop events, DROP_OLDEST and EARLY_RECLAIM as decided in section 2.
+``depart_write_error``   16   SLVERR on payload and descriptor bursts of two streams with departures
+                              running. The dropped packets never depart, the sequence numbers stay
+                              consecutive, drop events and WRITE_ERROR. Passing a dropped slot
+                              releases the packets retained below it (EARLY_RECLAIM, TAIL_SLOT),
+                              once with three retained, once with two and once with none.
+``depart_mode_commit``   17   IPv4 on one template changed to IPv6 with 802.1Q on another template
+                              after about ten departures. Every frame is exact in one mode, the
+                              mode changes once, no frame that started before the commit uses the
+                              new mode and no frame read after the commit uses the old one.
+``depart_reset``         18   Reset while a frame is on the wire of each port and reads are in
+                              flight. The frames completed before it are checked, each port's first
+                              beat after reset is the abort beat, stray B and R responses are
+                              counted, an APB read, an ingest beat and a report beat on each report
+                              port are offered in the first cycle after reset, templates keep their
+                              contents, and frames restart at sequence 0 and path sequence 0.
+``pcap_check``           none scapy check of every frame of every pcap file of the run (section 3).
+======================== ==== ======================================================================
+
+4.3 Measurements
+----------------
+
+Two tests measure the block's targets. They are not in the test list and
+run with ``make measure-pacing`` and ``make measure-throughput``, each
+printing its figures, the target and whether it was met. A missed target
+fails the make target. Both check every frame against the model as in
+section 4.2.
+
+``measure_pacing`` sends one IPv4 stream of 64-byte packets (138-byte frames)
+at e bytes per cycle (0x02B7E151, one frame every 50.8 cycles) with the
+backpressure policy, so the stream never runs dry, and 26-cycle reordered
+reads. The mean rate is the least-squares slope of bytes sent against
+departure cycle over the first 10,000 departures, so the jitter of the first
+and last departures does not bias it. Every departure's offset from its
+ideal time (section 2) is checked against 260 cycles.
+
+``measure_throughput`` sends 8,192-byte payloads on all 8 streams of the
+reduced configuration, four IPv4 streams per port, with 26-cycle (400 ns)
+reordered reads. Each stream is paced at a quarter of 10 Gb/s of payload, so
+each port is offered 10 Gb/s of new data, which the source can deliver. The
+source sends round robin over the streams with the backpressure policy and
+waits when a ring is full. The payload rate of each port is the least-squares
+slope of payload bits sent against departure cycle, at 64 MHz, over the
+frames after the first eight. Every departure's offset from its ideal time is
+also checked against 260 cycles.
+
+The figures measured are listed in the table below.
+
+================================== ====================== ==================== ===========================
+Figure                             Target                 Measured             Make target
+================================== ====================== ==================== ===========================
+Mean rate error, 10,000 packets    within 0.01%           +0.00019%            ``make measure-pacing``
+Departure offsets, one stream      within 260 cycles      +10 to +106 cycles   ``make measure-pacing``
+Payload rate, port 0               10 Gb/s                10.003 Gb/s          ``make measure-throughput``
+Payload rate, port 1               10 Gb/s                10.002 Gb/s          ``make measure-throughput``
+Departure offsets, 8 streams       within 260 cycles      within 43 cycles     ``make measure-throughput``
+================================== ====================== ==================== ===========================
+
+The single stream's schedule phase is 50.8 cycles, and from a schedule
+started at the commit its offsets are +61 to +157 cycles. The phases of the
+eight streams of the throughput test are 313 to 736 cycles, within their gap
+of 1,678 cycles, and the four streams of each port are about 140 cycles
+apart.
+
+The throughput test measures new data only, without retransmissions, parity,
+2% loss or the 64 streams of the full configuration, because none of these
+run at the top level yet. Its streams are offered exactly 10 Gb/s per port,
+so the figure shows that the block keeps up with that load, not how far
+beyond it the block can go.
 
 5 Readings of the specification
 ===============================
@@ -207,36 +350,50 @@ specification, not against the block.
 * A packet dropped by a write error keeps its packet number. Its descriptor
   may or may not be written.
 * The COUNT registers end at index 10. Address 0x12C is unmapped.
-* The reduced configuration keeps the 64-entry event queue and the 256
-  template entries, because the specification lists only the streams, paths
-  and parity contexts as reduced.
 * The list of PSLVERR cases in the specification is complete. A write with
-  reserved bits set completes, and the bits read as zero. Writes of values
-  outside a field's range are not tested.
+  reserved bits set to a register without a range check completes, and the
+  bits read as zero.
+* The range checks of ``MODE`` cover both path fields, and those of
+  ``MODE_PARITY`` cover k, r and both context fields, whatever the two-path
+  bit and k. The reserved bits of these two registers are not tested.
+* ``PORT`` keeps bit 0 and ``RETX_FRACTION`` bits 15:0. ``RATE`` and ``DEPTH``
+  keep at least the values written by the tests (``DEPTH`` up to 0x12003).
 * APB accesses may take wait states. The first access after a reset must
   take no more than the same access later.
-* Path register offsets above 0x0C are unmapped.
+* Path register offsets from 0x10 are unmapped.
 * A write error or a drop event sets at least one bit of INT_STATUS. Reading
   every event and writing ones to INT_STATUS clears it and ``irq``.
 * The stray read count is per beat and the stray write count per response.
 * Without receiver reports the release point of a data frame is 0, so the
   release distance equals the sequence number (saturating at 0xFFFF).
 * The path sequence number counts aborted frames too.
+* A slot dropped by a write error is passed when the grant of a later packet
+  of the stream moves the send counter beyond it. The tail then moves past the
+  dropped slot.
+* Outside a parity group (k of 0) the group, index, k, r and sent fields and
+  flag bit 1 of a data frame are zero.
+* A restarted schedule begins between its packet's commit and one gap after
+  it. The commit is taken as the write response to the descriptor burst.
+* The mean rate of a stream is the slope of bytes against time over its
+  departures, not the bytes divided by the time between the first and last
+  departure.
 
 6 Not covered yet
 =================
 
 The following are not covered by the top-level tests.
 
-* Receiver reports, acknowledgment, retransmission, unrecoverable events,
-  retention by age and early reclaim.
-* Parity groups and frames, and the Python checkers (scapy, reedsolo,
-  galois) of the pcap files.
-* Pacing accuracy, path rates and the two-path split. The departure tests
-  check frame content and order only.
+* Receiver reports beyond a single beat after reset, acknowledgment,
+  retransmission, unrecoverable events and retention by age.
+* Parity groups and frames, and the reedsolo and galois checkers.
+* Rate changes in mid-traffic, path rates and depths that pace or stop a
+  stream, and the two-path split. Every path is set well above its streams.
+* Pacing offsets in the functional tests. Only the two measurements check
+  them.
 * Template reads, the CLOCK_ENABLE and INT_MASK fields beyond bit 0, and the
   widths of PACER_LEAD and GROUP_TIMEOUT, which the specification does not
   give.
 * The MAC sink drop patterns are built and covered by the BFM self-test, but
   no top-level test uses them yet.
+* The full configuration's 64-stream throughput case.
 * Seeds other than those of the test list.

@@ -120,9 +120,20 @@ module jsn_tb_apb_master
   // Assertions
   // ========================================================================
 
+  // An asynchronous reset is modelled by its edge in Verilator, so a flop
+  // whose reset net starts low from a random initial state is cleared only
+  // at the first clock edge. The reset levels are checked from the second edge on,
+  // because a chip's level-sensitive reset holds them from time 0.
+  bit past_first_edge = 1'b0;
+
+  initial begin
+    @(posedge clk);
+    past_first_edge <= 1'b1;
+  end
+
 `ifndef SYNTHESIS
   idle_in_reset :
-  assert property (@(posedge clk) !rst_n |-> pready && !pslverr)
+  assert property (@(posedge clk) !rst_n && past_first_edge |-> pready && !pslverr)
   else tb_defer("PREADY low or PSLVERR high in reset");
 `endif
 

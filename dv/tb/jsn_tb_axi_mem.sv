@@ -89,6 +89,7 @@ module jsn_tb_axi_mem
     logic [1:0]      resp;
     longint unsigned due;
     bit              stray;
+    longint unsigned ordinal;
   } response_t;
 
   typedef struct {
@@ -102,15 +103,17 @@ module jsn_tb_axi_mem
     bit              stray;
   } read_t;
 
-  logic            [511:0] memory        [longint unsigned];
-  axi_write_beat_t         write_log     [ $];
-  address_t                aw_queue      [ $];
-  wbeat_t                  w_queue       [ $];
-  response_t               b_queue       [ $];
-  read_t                   r_queue       [ $];
+  logic            [511:0] memory               [longint unsigned];
+  axi_write_beat_t         write_log            [ $];
+  handshake_t              response_log         [ $];
+  read_log_t               read_log             [ $];
+  address_t                aw_queue             [ $];
+  wbeat_t                  w_queue              [ $];
+  response_t               b_queue              [ $];
+  read_t                   r_queue              [ $];
   int                      r_current;
   bit                      in_reset;
-  bit                      outstanding_id[16];
+  bit                      outstanding_id       [16];
 
   longint unsigned         write_bursts;
   longint unsigned         read_bursts;
@@ -121,6 +124,8 @@ module jsn_tb_axi_mem
   int unsigned             reordered;
   int unsigned             max_reads;
   longint unsigned         last_activity;
+  int unsigned             write_over_read;
+  longint unsigned         write_over_read_addr;
 
   initial begin
     awready = 1'b0;
@@ -135,17 +140,19 @@ module jsn_tb_axi_mem
     rresp   = '0;
     rlast   = 1'b0;
     foreach (outstanding_id[i]) outstanding_id[i] = 1'b0;
-    r_current     = -1;
-    in_reset      = 1'b0;
-    write_bursts  = 0;
-    read_bursts   = 0;
-    write_errors  = 0;
-    read_errors   = 0;
-    stray_b_sent  = 0;
-    stray_r_sent  = 0;
-    reordered     = 0;
-    max_reads     = 0;
-    last_activity = 0;
+    r_current            = -1;
+    in_reset             = 1'b0;
+    write_bursts         = 0;
+    read_bursts          = 0;
+    write_errors         = 0;
+    read_errors          = 0;
+    stray_b_sent         = 0;
+    stray_r_sent         = 0;
+    reordered            = 0;
+    max_reads            = 0;
+    last_activity        = 0;
+    write_over_read      = 0;
+    write_over_read_addr = 0;
   end
 
   // ========================================================================
@@ -186,6 +193,19 @@ module jsn_tb_axi_mem
   function automatic bit stray_pending();
     foreach (b_queue[i]) if (b_queue[i].stray) return 1'b1;
     foreach (r_queue[i]) if (r_queue[i].stray) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A beat of an accepted read that has not been returned yet
+  function automatic bit read_pending(logic [39:0] addr);
+    foreach (r_queue[i]) begin
+      longint unsigned first;
+      if (r_queue[i].stray) continue;
+      first = longint'(r_queue[i].addr) + 64 * longint'(r_queue[i].sent);
+      if (longint'(addr) >= first &&
+          longint'(addr) < longint'(r_queue[i].addr) + 64 * longint'(r_queue[i].beats))
+        return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -263,14 +283,23 @@ module jsn_tb_axi_mem
         entry.last       = beat.last;
         entry.resp       = error ? RespSlvErr : RespOkay;
         entry.cycle      = cycle;
+        if (read_pending(entry.addr)) begin
+          if (write_over_read == 0) begin
+            write_over_read_addr = longint'(entry.addr);
+            $display("NOTE memory: write to 0x%0h while a read of it is in flight, cycle %0d",
+                     write_over_read_addr, cycle);
+          end
+          write_over_read++;
+        end
         poke_beat(longint'(entry.addr), beat.data, beat.strb);
         write_log.push_back(entry);
       end
       if (error) write_errors++;
-      response.id    = request.id;
-      response.resp  = error ? RespSlvErr : RespOkay;
-      response.due   = cycle + 64'(write_latency);
-      response.stray = 1'b0;
+      response.id      = request.id;
+      response.resp    = error ? RespSlvErr : RespOkay;
+      response.due     = cycle + 64'(write_latency);
+      response.stray   = 1'b0;
+      response.ordinal = request.ordinal;
       b_queue.push_back(response);
     end
   endtask
@@ -353,6 +382,7 @@ module jsn_tb_axi_mem
           response_t done;
           done = b_queue.pop_front();
           if (done.stray) stray_b_sent++;
+          else response_log.push_back('{ordinal: done.ordinal, cycle: cycle});
           last_activity = cycle;
         end
         if (b_queue.size() != 0 && b_queue[0].due <= cycle) begin
@@ -393,6 +423,7 @@ module jsn_tb_axi_mem
           if (request.error) read_errors++;
           read_bursts++;
           r_queue.push_back(request);
+          read_log.push_back('{addr: araddr, len: arlen, cycle: cycle});
           if (r_queue.size() > max_reads) max_reads = r_queue.size();
           last_activity = cycle;
         end

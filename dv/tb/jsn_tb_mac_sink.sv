@@ -27,6 +27,8 @@ module jsn_tb_mac_sink
   int unsigned        ready_percent = 100;
   int unsigned        ready_period = 64;
   int unsigned        ready_low = 16;
+  int unsigned        stall_per_mille = 5;
+  int unsigned        stall_max = 400;
 
   drop_mode_e         drop_mode = DropNone;
   int unsigned        drop_per_mille = 20;
@@ -45,6 +47,7 @@ module jsn_tb_mac_sink
   int unsigned        dropped_count;
   egress_frame        open_frame;
   logic        [63:0] tod_register;
+  int unsigned        stall_left;
   int                 pcap_file;
   int unsigned        pcap_records;
   bit                 after_reset;
@@ -61,20 +64,30 @@ module jsn_tb_mac_sink
     after_reset       = 1'b0;
     pcap_file         = 0;
     pcap_records      = 0;
+    stall_left        = 0;
   end
 
   // ========================================================================
   // Ready pattern
   // ========================================================================
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tready <= 1'b0;
-    end else begin
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        tready <= 1'b0;
+        continue;
+      end
       case (ready_mode)
-        ReadyRandom:   tready <= ($urandom % 100) < ready_percent;
+        ReadyRandom: tready <= ($urandom % 100) < ready_percent;
         ReadyPeriodic: tready <= (cycle % 64'(ready_period)) >= 64'(ready_low);
-        default:       tready <= 1'b1;
+        ReadyStalls: begin
+          if (stall_left == 0 && ($urandom % 1000) < stall_per_mille)
+            stall_left = 1 + $urandom % stall_max;
+          tready <= stall_left == 0 && ($urandom % 100) < ready_percent;
+          if (stall_left != 0) stall_left--;
+        end
+        default: tready <= 1'b1;
       endcase
     end
   end
@@ -117,16 +130,20 @@ module jsn_tb_mac_sink
       @(posedge clk);
       if (!rst_n) after_reset = 1'b1;
       if (rst_n && tvalid && tready) begin
-        if (after_reset) begin
-          if (tlast && tuser && tkeep == 32'h1) reset_aborts++;
-          else first_beat_errors++;
-          after_reset = 1'b0;
-        end
         if (open_frame == null) begin
           open_frame               = new();
           open_frame.port          = Port;
           open_frame.first_cycle   = cycle;
           open_frame.departure_tod = tod_register;
+        end
+        if (after_reset) begin
+          if (tlast && tuser && tkeep == 32'h1) begin
+            reset_aborts++;
+            open_frame.reset_abort = 1'b1;
+          end else begin
+            first_beat_errors++;
+          end
+          after_reset = 1'b0;
         end
         for (int i = 0; i < EgressBytes; i++)
         if (tkeep[i]) open_frame.bytes.push_back(tdata[8*i+:8]);

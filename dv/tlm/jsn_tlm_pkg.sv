@@ -92,6 +92,13 @@ package jsn_tlm_pkg;
   localparam int unsigned EventOverflowBit = 32'h8000_0000;
   localparam int unsigned EventValidBit = 32'h8000_0000;
 
+  localparam int unsigned SegmentMax = 32'd128;
+  localparam int unsigned RingSlotsMax = 32'd16;
+  localparam int unsigned RingStrideMax = 32'd4095;
+  localparam int unsigned TickDivMax = 32'd65535;
+  localparam int unsigned ParityKMax = 32'd32;
+  localparam int unsigned ParityRMax = 32'd4;
+
   localparam int unsigned ModeIpv6 = 32'h0000_0001;
   localparam int unsigned ModeVlan = 32'h0000_0002;
   localparam int unsigned ModeBackpressure = 32'h0000_0008;
@@ -127,7 +134,8 @@ package jsn_tlm_pkg;
   typedef enum int {
     ReadyAlways   = 0,
     ReadyRandom   = 1,
-    ReadyPeriodic = 2
+    ReadyPeriodic = 2,
+    ReadyStalls   = 3
   } ready_mode_e;
 
   typedef enum int {
@@ -182,6 +190,18 @@ package jsn_tlm_pkg;
     longint unsigned cycle;
   } axi_write_beat_t;
 
+  // Write response handshake of a burst, by its ordinal on AW
+  typedef struct {
+    longint unsigned ordinal;
+    longint unsigned cycle;
+  } handshake_t;
+
+  typedef struct {
+    logic [39:0]     addr;
+    logic [7:0]      len;
+    longint unsigned cycle;
+  } read_log_t;
+
   // The model's classes live in this package with it. Verilator lint does
   // not follow class members used through handles, so it reports them as
   // unused or undriven.
@@ -191,6 +211,7 @@ package jsn_tlm_pkg;
   class egress_frame;
     byte unsigned    bytes         [$];
     bit              aborted;
+    bit              reset_abort;
     bit              dropped;
     int              port;
     longint unsigned first_cycle;
@@ -252,6 +273,18 @@ package jsn_tlm_pkg;
     return total;
   endfunction
 
+  // CRC-32 of IEEE 802.3 (reflected, as zlib.crc32)
+  function automatic int unsigned crc32_bytes(const ref byte_queue_t bytes,
+                                              input int unsigned first, input int unsigned count);
+    int unsigned crc;
+    crc = 32'hFFFF_FFFF;
+    for (int unsigned i = 0; i < count; i++) begin
+      crc = crc ^ 32'(bytes[first+i]);
+      for (int b = 0; b < 8; b++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+    end
+    return ~crc;
+  endfunction
+
   function automatic bit keep_contiguous(logic [63:0] keep);
     bit seen_zero;
     seen_zero = 1'b0;
@@ -300,6 +333,40 @@ package jsn_tlm_pkg;
     return (ipv6 ? 62 : 42) + (vlan ? 4 : 0);
   endfunction
 
+  // Offset of the application header found from the frame's own EtherTypes,
+  // or -1 when the frame is too short or of an unknown type
+  function automatic int app_offset(const ref byte_queue_t frame);
+    int ip;
+    int unsigned ether_type;
+    if (frame.size() < 18) return -1;
+    ip         = 14;
+    ether_type = 32'({frame[12], frame[13]});
+    if (ether_type == 32'h8100) begin
+      ip         = 18;
+      ether_type = 32'({frame[16], frame[17]});
+    end
+    if (ether_type == 32'h0800) return ip + 28;
+    if (ether_type == 32'h86DD) return ip + 48;
+    return -1;
+  endfunction
+
+  function automatic longint unsigned get_bytes(const ref byte_queue_t frame, input int offset,
+                                                input int count);
+    longint unsigned value;
+    value = 0;
+    for (int i = 0; i < count; i++) value = (value << 8) | longint'(frame[offset+i]);
+    return value;
+  endfunction
+
+  // Mode register fields
+  function automatic int mode_path_a(int unsigned mode);
+    return int'((mode >> 16) & 32'h1F);
+  endfunction
+
+  function automatic int mode_template(int unsigned mode);
+    return int'((mode >> 8) & 32'hFF);
+  endfunction
+
   // ========================================================================
   // Packet
   // ========================================================================
@@ -316,9 +383,12 @@ package jsn_tlm_pkg;
     bit              dropped;
     bit              write_error;
     bit              granted;
+    bit              released;
     int unsigned     seq;
     bit              beat_written[int unsigned];
     bit              descriptor_written;
+    bit              committed;
+    longint unsigned commit_cycle;
 
     function new(int stream_index, longint unsigned sample, int unsigned segment);
       stream        = stream_index;
@@ -385,6 +455,7 @@ package jsn_tlm_pkg;
     tlm_packet       packets       [$];
     tlm_packet       blocked       [$];
     tlm_packet       sendable      [$];
+    tlm_packet       released      [$];
 
     function new();
       reset();
@@ -411,6 +482,7 @@ package jsn_tlm_pkg;
       packets.delete();
       blocked.delete();
       sendable.delete();
+      released.delete();
     endfunction
 
     function longint unsigned ring_base();
@@ -538,6 +610,29 @@ package jsn_tlm_pkg;
   endfunction
 
   // ========================================================================
+  // Pacing
+  // ========================================================================
+
+  // Ideal start cycles of one stream's frames. Each advances from the one
+  // before by the frame length over the rate (bytes per cycle, 8.24), and
+  // a packet committed after its ideal time restarts the schedule at its
+  // commit.
+  function automatic void ideal_times(input longint unsigned commit[$],
+                                      input int unsigned length[$], input int unsigned rate,
+                                      output real ideal[$]);
+    real next;
+    real cycles_per_byte;
+    ideal.delete();
+    next            = 0.0;
+    cycles_per_byte = 16777216.0 / real'(rate);
+    foreach (length[i]) begin
+      if (i == 0 || real'(commit[i]) > next) next = real'(commit[i]);
+      ideal.push_back(next);
+      next = next + real'(length[i]) * cycles_per_byte;
+    end
+  endfunction
+
+  // ========================================================================
   // Engine model
   // ========================================================================
 
@@ -545,7 +640,7 @@ package jsn_tlm_pkg;
     int           num_streams;
     int           num_paths;
     int           num_contexts;
-    tlm_stream    streams                        [];
+    tlm_stream    streams                            [];
 
     // global registers
     int unsigned  clock_enable;
@@ -554,12 +649,12 @@ package jsn_tlm_pkg;
     int unsigned  pacer_lead;
     int unsigned  report_port;
     int unsigned  group_timeout;
-    int unsigned  path_regs                      []                [            4];
-    byte unsigned templates                      [TemplateEntries] [TemplateBytes];
+    int unsigned  path_regs                          []                [            4];
+    byte unsigned templates                          [TemplateEntries] [TemplateBytes];
 
     // statistics and events
-    int unsigned  counts                         [NumCounters    ];
-    event_t       events                         [$              ];
+    int unsigned  counts                             [NumCounters    ];
+    event_t       events                             [$              ];
     bit           event_overflow;
 
     // ingest
@@ -567,8 +662,13 @@ package jsn_tlm_pkg;
     bit           discarding;
     int           transfer_dest;
     tlm_packet    current;
-    tlm_packet    slot_owner[longint unsigned]                     [            $];
+    tlm_packet    slot_owner[longint unsigned]                         [            $];
     tlm_packet    burst_packet[longint unsigned];
+    tlm_packet    descriptor_burst[longint unsigned];
+
+    // departures
+    bit           departures;
+    int unsigned  path_seq                           [];
 
     function new(int streams_count, int paths_count, int contexts_count);
       num_streams  = streams_count;
@@ -576,6 +676,8 @@ package jsn_tlm_pkg;
       num_contexts = contexts_count;
       streams      = new[num_streams];
       path_regs    = new[num_paths];
+      path_seq     = new[num_paths];
+      departures   = 1'b0;
       foreach (streams[s]) streams[s] = new();
       reset();
     endfunction
@@ -602,6 +704,8 @@ package jsn_tlm_pkg;
       current       = null;
       slot_owner.delete();
       burst_packet.delete();
+      descriptor_burst.delete();
+      foreach (path_seq[p]) path_seq[p] = 0;
     endfunction
 
     // ----------------------------------------------------------------------
@@ -640,6 +744,14 @@ package jsn_tlm_pkg;
         offset = (word - StreamBase) % StreamSpacing;
         if (st.enabled && offset >= StreamSegment && offset <= StreamRingStride) return 1'b1;
         case (offset)
+          StreamSegment:    if (data == 0 || data > SegmentMax) return 1'b1;
+          StreamRingSlots:  if (data > RingSlotsMax) return 1'b1;
+          StreamRingStride: if (data == 0 || data > RingStrideMax) return 1'b1;
+          StreamMode:       if (!mode_in_range(data)) return 1'b1;
+          StreamModeParity: if (!parity_in_range(data)) return 1'b1;
+          default:          ;
+        endcase
+        case (offset)
           StreamCtrl: begin
             st.enabled = data[0];
             st.session = (data >> 8) & 32'hFF;
@@ -663,7 +775,14 @@ package jsn_tlm_pkg;
       end
 
       if (word >= PathBase && word < PathBase + PathSpacing * num_paths) begin
-        path_regs[(word-PathBase)/PathSpacing][((word-PathBase)%PathSpacing)/4] = data;
+        int unsigned offset;
+        offset = (word - PathBase) % PathSpacing;
+        case (offset)
+          PathPort:         data = data & 32'h1;
+          PathRetxFraction: data = data & 32'hFFFF;
+          default:          ;
+        endcase
+        path_regs[(word-PathBase)/PathSpacing][offset/4] = data;
         return 1'b0;
       end
 
@@ -676,6 +795,7 @@ package jsn_tlm_pkg;
         return 1'b0;
       end
 
+      if (word == RegTickDiv && (data == 0 || data > TickDivMax)) return 1'b1;
       case (word)
         RegClockEnable:  clock_enable = data;
         RegIntMask:      int_mask = data;
@@ -687,6 +807,17 @@ package jsn_tlm_pkg;
         default:         ;
       endcase
       return 1'b0;
+    endfunction
+
+    // Path fields of MODE and every field of MODE_PARITY are checked,
+    // whether or not the mode uses them
+    function bit mode_in_range(int unsigned data);
+      return ((data >> 16) & 32'h1F) < num_paths && ((data >> 24) & 32'h1F) < num_paths;
+    endfunction
+
+    function bit parity_in_range(int unsigned data);
+      return (data & 32'h3F) <= ParityKMax && ((data >> 8) & 32'h7) <= ParityRMax &&
+          ((data >> 16) & 32'h1F) < num_contexts && ((data >> 24) & 32'h1F) < num_contexts;
     endfunction
 
     function bit reg_mapped(int unsigned word);
@@ -752,10 +883,8 @@ package jsn_tlm_pkg;
         return 1'b0;
       end
 
-      if (word >= TemplateBase && word < TemplateEnd) begin
-        mask = 0;
-        return 1'b0;
-      end
+      // template entries are write-only
+      if (word >= TemplateBase && word < TemplateEnd) return 1'b1;
 
       if (word >= RegCountBase && word < RegCountBase + 4 * NumCounters) begin
         data = expected_count(count_e'((word - RegCountBase) / 4));
@@ -849,6 +978,22 @@ package jsn_tlm_pkg;
       st = streams[packet.stream];
       st.packets.push_back(packet);
 
+      // The model does not see when a grant happens, so under departures a
+      // full ring only records which packet lost its slot. Whether that was
+      // an early reclaim or a drop is decided once the frames are known.
+      if (departures) begin
+        if (st.head - st.tail >= st.slot_count()) begin
+          st.packets[st.tail].released = 1'b1;
+          st.released.push_back(st.packets[st.tail]);
+          st.tail++;
+        end
+        packet.number    = 32'(st.head);
+        packet.slot_addr = st.slot_address(st.head);
+        st.head++;
+        slot_owner[packet.slot_addr].push_back(packet);
+        return;
+      end
+
       if (st.blocked.size() != 0) begin
         packet.blocked = 1'b1;
         packet.number  = 32'(st.head) + st.blocked.size();
@@ -902,18 +1047,112 @@ package jsn_tlm_pkg;
       packet.granted = 1'b1;
       packet.seq     = st.next_seq;
       st.next_seq++;
+
+      // Passing a slot dropped by a write error releases the packets
+      // retained below it, so that retained sequence numbers stay consecutive
+      for (longint unsigned n = st.send; n < longint'(packet.number); n++) begin
+        if (!st.packets[n].write_error) continue;
+        if (st.send > st.tail) counts[CountEarlyReclaim] += 32'(st.send - st.tail);
+        st.tail = n + 1;
+        st.send = n + 1;
+      end
+
       st.send = longint'(packet.number) + 1;
       counts[CountPacketsGranted]++;
       return packet;
     endfunction
 
-    function void data_frame(tlm_packet packet, int path, int unsigned path_seq,
+    // Grants the queued packet with this sample time. Packets queued ahead
+    // of it are passed over, which only a drop explains, so that is an
+    // error unless allowed.
+    function tlm_packet grant_match(int stream, longint unsigned sample_time, bit allow_skip,
+                                    output string error);
+      tlm_stream st;
+      st    = streams[stream];
+      error = "";
+      foreach (st.sendable[i]) begin
+        if (st.sendable[i].sample_time != sample_time) continue;
+        if (i != 0 && !allow_skip) begin
+          error = $sformatf(
+              "stream %0d sent packet %0d before packet %0d",
+              stream,
+              st.sendable[i].number,
+              st.sendable[0].number
+          );
+          return null;
+        end
+        repeat (i) void'(st.sendable.pop_front());
+        return grant(stream);
+      end
+      error = $sformatf("stream %0d has no packet with sample time 0x%0h", stream, sample_time);
+      return null;
+    endfunction
+
+    // Decides the slot releases recorded under departures. A granted packet
+    // was reclaimed early and an unsent one dropped by drop-oldest. Any other
+    // release is an error.
+    function string resolve_releases(int stream);
+      tlm_stream st;
+      tlm_packet victim;
+      st = streams[stream];
+      while (st.released.size() != 0) begin
+        victim = st.released.pop_front();
+        if (victim.granted) begin
+          counts[CountEarlyReclaim]++;
+        end else if (!st.backpressure() && !victim.write_error) begin
+          victim.dropped = 1'b1;
+          foreach (st.sendable[i]) begin
+            if (st.sendable[i] == victim) begin
+              st.sendable.delete(i);
+              break;
+            end
+          end
+          push_event(EventDropOldest, stream, victim.number);
+          counts[CountDropOldest]++;
+          if (st.send < longint'(victim.number) + 1) st.send = longint'(victim.number) + 1;
+        end else begin
+          return $sformatf("packet %0d of stream %0d lost its slot without being sent",
+                           victim.number, stream);
+        end
+      end
+      return "";
+    endfunction
+
+    // Every committed packet of the stream was sent or dropped, not both
+    function string check_accounted(int stream);
+      foreach (streams[stream].packets[i]) begin
+        tlm_packet packet;
+        packet = streams[stream].packets[i];
+        if (packet.blocked || packet.write_error || !packet.closed) continue;
+        if (packet.granted == packet.dropped)
+          return $sformatf(
+              "packet %0d of stream %0d: sent %0b, dropped %0b",
+              packet.number,
+              stream,
+              packet.granted,
+              packet.dropped
+          );
+      end
+      return "";
+    endfunction
+
+    function int unsigned next_path_seq(int path);
+      int unsigned value;
+      value = path_seq[path];
+      path_seq[path]++;
+      return value;
+    endfunction
+
+    // Expected data frame of a granted packet in a given mode
+    function void data_frame(tlm_packet packet, int unsigned mode, int unsigned path_sequence,
                              longint unsigned departure_time, ref byte_queue_t frame);
       tlm_stream st;
       app_header_t header;
+      int path;
       logic [7:0] template_index;
       st                      = streams[packet.stream];
-      template_index          = 8'(st.mode_active >> 8);
+      template_index          = 8'(mode_template(mode));
+      path                    = mode_path_a(mode);
       header                  = '{default: 0};
       header.frame_type       = TypeData;
       header.session          = st.session;
@@ -922,11 +1161,11 @@ package jsn_tlm_pkg;
       header.seq              = packet.seq;
       header.release_distance = packet.seq > 32'hFFFF ? 32'hFFFF : packet.seq;
       header.length           = packet.length();
-      header.path_seq         = path_seq & 32'hFFFF;
+      header.path_seq         = path_sequence & 32'hFFFF;
       header.sample_time      = packet.sample_time;
       header.departure_time   = departure_time;
-      build_frame(templates[template_index], (st.mode_active & ModeIpv6) != 0,
-                  (st.mode_active & ModeVlan) != 0, header, packet.payload, frame);
+      build_frame(templates[template_index], (mode & ModeIpv6) != 0, (mode & ModeVlan) != 0, header,
+                  packet.payload, frame);
     endfunction
 
     // ----------------------------------------------------------------------
@@ -1036,6 +1275,7 @@ package jsn_tlm_pkg;
               expected[143:0]
           );
         packet.descriptor_written = 1'b1;
+        descriptor_burst[beat.burst] = packet;
         void'(slot_owner[slot_addr].pop_front());
       end else begin
         int unsigned beat_index;
@@ -1092,6 +1332,17 @@ package jsn_tlm_pkg;
       return "";
     endfunction
 
+    // The response to a descriptor burst commits its packet
+    function void write_response(longint unsigned burst, longint unsigned cycle);
+      tlm_packet packet;
+      if (!descriptor_burst.exists(burst)) return;
+      packet = descriptor_burst[burst];
+      descriptor_burst.delete(burst);
+      if (packet.write_error) return;
+      packet.committed    = 1'b1;
+      packet.commit_cycle = cycle;
+    endfunction
+
     // Every allocated packet without a write error has all its bytes written
     function string check_all_written();
       foreach (streams[s]) begin
@@ -1125,6 +1376,18 @@ package jsn_tlm_pkg;
         end
       end
       return committed;
+    endfunction
+
+    // Frames a stream sends when nothing is dropped
+    function int unsigned expected_frames(int stream);
+      int unsigned count;
+      count = 0;
+      foreach (streams[stream].packets[i]) begin
+        tlm_packet packet;
+        packet = streams[stream].packets[i];
+        if (packet.closed && !packet.blocked && !packet.write_error) count++;
+      end
+      return count;
     endfunction
 
     function int unsigned allocated_packets(int stream);

@@ -28,7 +28,6 @@ module tb_top;
   longint unsigned        tod_ps;
   int unsigned            cycles_since_release;
   longint unsigned        watchdog_limit;
-  bit                     no_departures;
   string                  pcap_dir;
   int                     seed;
 
@@ -131,12 +130,14 @@ module tb_top;
   logic                pslverr;
   logic                irq;
 
-  // Report ingress stays idle until a receiver model drives it
-  assign s_report_tvalid = '0;
-  assign s_report_tdata  = '0;
-  assign s_report_tkeep  = '0;
-  assign s_report_tlast  = '0;
-  assign s_report_tuser  = '0;
+  // Report ingress is idle except for single beats offered by a test
+  initial begin
+    s_report_tvalid = '0;
+    s_report_tdata  = '0;
+    s_report_tkeep  = '0;
+    s_report_tlast  = '0;
+    s_report_tuser  = '0;
+  end
 
   jsn_top #(
       .Cfg(jsn_pkg::JsnCfgSmall)
@@ -300,7 +301,32 @@ module tb_top;
   // Model and scoreboard
   // ========================================================================
 
-  tlm_model    model;
+  tlm_model model;
+
+  typedef struct {
+    int          stream;
+    int unsigned seq;
+  } aborted_t;
+
+  typedef struct {
+    longint unsigned start;
+    longint unsigned commit;
+    bit              committed;
+    int unsigned     length;
+    longint unsigned slot_addr;
+  } departure_t;
+
+  aborted_t    aborted_frames[         $];
+  departure_t  departures    [NumStreams] [$];
+  int          checked_frames[  NumPorts];
+  int          expect_file   [  NumPorts];
+  int unsigned expect_lines  [  NumPorts];
+
+  // A stream listed here may switch once from the first mode to the
+  // second, between two of its frames. The frame index of the switch is kept.
+  int unsigned mode_queue    [int]        [$];
+  int          mode_switch   [int];
+  int          stream_frames [NumStreams];
 
   // Variables shared with forked threads live here, because Verilator
   // fails on automatic variables of a task used inside its fork.
@@ -317,6 +343,11 @@ module tb_top;
       error = model.check_write_beat(u_mem.write_log.pop_front());
       if (error != "") tb_fail(error);
     end
+    while (u_mem.response_log.size() != 0) begin
+      handshake_t response;
+      response = u_mem.response_log.pop_front();
+      model.write_response(response.ordinal, response.cycle);
+    end
   endfunction
 
   initial begin
@@ -332,7 +363,14 @@ module tb_top;
 
   // Ready outputs stay low in reset and for the two edges of the reset
   // synchronizer after rst_n rises.
+  //
+  // An asynchronous reset is modelled by its edge in Verilator, so a flop
+  // whose reset net starts low from a random initial state is cleared only
+  // at the first clock edge. pready, pslverr and irq are therefore not checked at
+  // that one edge, where a chip's level-sensitive reset already holds them.
   initial begin
+    bit first_edge;
+    first_edge = 1'b1;
     forever begin
       @(posedge clk);
       if (!rst_n || cycles_since_release < 2) begin
@@ -340,13 +378,14 @@ module tb_top;
             m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_egress_tvalid != 0)
           tb_defer($sformatf(
                    "ready or valid output high %0d cycles after rst_n rose", cycles_since_release));
-        if (!rst_n && (irq !== 1'b0 || pready !== 1'b1 || pslverr !== 1'b0))
+        if (!rst_n && !first_edge && (irq !== 1'b0 || pready !== 1'b1 || pslverr !== 1'b0))
           tb_defer($sformatf(
                    "in reset irq %b, pready %b, pslverr %b (expected 0, 1, 0)", irq, pready, pslverr
                    ));
       end
       if (!rst_n) cycles_since_release = 0;
       else if (cycles_since_release < 1000) cycles_since_release++;
+      first_edge = 1'b0;
     end
   end
 
@@ -377,6 +416,9 @@ module tb_top;
     @(posedge clk);
   endtask
 
+  // Each pcap file gets an expected-content file beside it, one line per
+  // frame (stream, sequence, payload length, payload CRC-32) and a last
+  // line "end <frames>" once the test has passed.
   task automatic start_test(input string name);
     current_test = name;
     model        = new(NumStreams, NumPaths, NumContexts);
@@ -387,6 +429,11 @@ module tb_top;
         0: if (!g_sink[0].u_sink.pcap_open(path)) tb_fail({"cannot open ", path});
         default: if (!g_sink[1].u_sink.pcap_open(path)) tb_fail({"cannot open ", path});
       endcase
+      path           = $sformatf("%s/%s_port%0d.expect", pcap_dir, name, p);
+      expect_file[p] = $fopen(path, "w");
+      if (expect_file[p] == 0) tb_fail({"cannot open ", path});
+      expect_lines[p]   = 0;
+      checked_frames[p] = 0;
     end
     reset_dut();
   endtask
@@ -398,9 +445,38 @@ module tb_top;
     drain_monitors();
     error = model.check_all_written();
     if (error != "") tb_fail(error);
+    if (u_mem.write_over_read != 0)
+      tb_fail($sformatf(
+              "%0d DRAM beats written while a read of them was in flight, first at 0x%0h",
+              u_mem.write_over_read,
+              u_mem.write_over_read_addr
+              ));
+    for (int p = 0; p < NumPorts; p++) begin
+      int unsigned records;
+      records = p == 0 ? g_sink[0].u_sink.pcap_records : g_sink[1].u_sink.pcap_records;
+      if (records != expect_lines[p])
+        tb_fail($sformatf(
+                "port %0d: %0d frames in the pcap file, %0d checked against the model",
+                p,
+                records,
+                expect_lines[p]
+                ));
+    end
     g_sink[0].u_sink.pcap_close();
     g_sink[1].u_sink.pcap_close();
     if (deferred_failure != "") tb_fail(deferred_failure);
+    if (expect_lines[0] + expect_lines[1] != 0)
+      $display(
+          "NOTE %s: %0d and %0d frames checked on ports 0 and 1",
+          current_test,
+          expect_lines[0],
+          expect_lines[1]
+      );
+    for (int p = 0; p < NumPorts; p++) begin
+      $fdisplay(expect_file[p], "end %0d", expect_lines[p]);
+      $fclose(expect_file[p]);
+      expect_file[p] = 0;
+    end
     tb_verdict("PASS");
   endtask
 
@@ -411,6 +487,11 @@ module tb_top;
   // ------------------------------------------------------------------------
   // Register access through the model
   // ------------------------------------------------------------------------
+
+  typedef struct {
+    int unsigned addr;
+    int unsigned data;
+  } access_t;
 
   task automatic reg_write(input int unsigned addr, input int unsigned data);
     if (model.reg_write(addr, data, 4'hF))
@@ -467,10 +548,22 @@ module tb_top;
     if (report != "") tb_fail({"counters:", report});
   endtask
 
+  // Reads all three counters before failing, so one report shows them all
   task automatic check_stream_pointers(input int stream);
-    reg_check(stream_reg(stream, StreamNextSeq), $sformatf("NEXT_SEQ of stream %0d", stream));
-    reg_check(stream_reg(stream, StreamSendSlot), $sformatf("SEND_SLOT of stream %0d", stream));
-    reg_check(stream_reg(stream, StreamTailSlot), $sformatf("TAIL_SLOT of stream %0d", stream));
+    string       report;
+    string       names  [3] = '{"NEXT_SEQ", "SEND_SLOT", "TAIL_SLOT"};
+    int unsigned offsets[3] = '{StreamNextSeq, StreamSendSlot, StreamTailSlot};
+    report = "";
+    foreach (offsets[i]) begin
+      int unsigned expected;
+      int unsigned mask;
+      int unsigned data;
+      void'(model.reg_read(stream_reg(stream, offsets[i]), expected, mask));
+      reg_read(stream_reg(stream, offsets[i]), data);
+      if (((data ^ expected) & mask) != 0)
+        report = {report, $sformatf(" %s %0d (expected %0d)", names[i], data, expected)};
+    end
+    if (report != "") tb_fail($sformatf("stream %0d:%s", stream, report));
   endtask
 
   // Reads the event queue empty, comparing every entry with the model
@@ -691,22 +784,32 @@ module tb_top;
     reg_write(path_reg(path, PathRetxFraction), 32'h0000_2000);
   endtask
 
-  // Stream paced on one path with its own template
-  task automatic setup_departing_stream(input int stream, input int path, input int port,
-                                        input bit ipv6, input bit vlan, input int template_index,
-                                        input longint unsigned base, input int segment_units,
-                                        input int unsigned rate);
+  function automatic int unsigned make_mode(input bit ipv6, input bit vlan,
+                                            input int template_index, input int path,
+                                            input bit backpressure = 1'b0);
+    return 32'(ipv6) | (32'(vlan) << 1) | (32'(backpressure) << 3) | (32'(template_index) << 8) |
+        (32'(path) << 16);
+  endfunction
+
+  // Stream paced on one path with its own template. The path gets 32 bytes
+  // per cycle and a 64 KB bucket, so only the stream rate paces it.
+  task automatic setup_departing_stream(
+      input int stream, input int path, input int port, input bit ipv6, input bit vlan,
+      input int template_index, input longint unsigned base, input int segment_units,
+      input int unsigned rate, input int slots_log2 = 7, input bit backpressure = 1'b0,
+      input bit load_template = 1'b1, input int session = -1);
     byte unsigned entry[TemplateBytes];
-    int unsigned  mode;
-    make_template(ipv6, vlan, stream, entry);
-    write_template(template_index, entry);
+    model.departures = 1'b1;
+    if (load_template) begin
+      make_template(ipv6, vlan, stream, entry);
+      write_template(template_index, entry);
+    end
     setup_path(path, port, 32'h2000_0000, 32'd65536);
     reg_write(stream_reg(stream, StreamRate), rate);
     reg_write(stream_reg(stream, StreamRetention), 32'd1_000_000);
-    mode = 32'(ipv6) | (32'(vlan) << 1) | (32'(template_index) << 8) | (32'(path) << 16);
-    setup_stream(stream, segment_units, base, 7, 1 + segment_units, mode, 'hA0 + stream);
-    if (port == 0) g_sink[0].u_sink.seq_offset = header_bytes(ipv6, vlan) + 4;
-    else g_sink[1].u_sink.seq_offset = header_bytes(ipv6, vlan) + 4;
+    setup_stream(stream, segment_units, base, slots_log2, 1 + segment_units, make_mode(
+                 ipv6, vlan, template_index, path, backpressure),
+                 session < 0 ? 'hA0 + stream : session);
   endtask
 
   function automatic int unsigned frames_on(input int port);
@@ -723,50 +826,251 @@ module tb_top;
     tb_fail($sformatf("port %0d sent %0d frames of %0d", port, frames_on(port), count));
   endtask
 
-  // Compares every frame of a port, in order, with the model's grant
-  // order of the one stream sent there. Returns the aborted sequence numbers.
-  task automatic check_frames(input int port, input int stream, input int path,
-                              output int unsigned aborted[$]);
-    egress_frame frames[$];
-    byte_queue_t expected;
-    int unsigned path_seq;
-    frames   = port == 0 ? g_sink[0].u_sink.frames : g_sink[1].u_sink.frames;
-    path_seq = 0;
-    aborted.delete();
-    foreach (frames[i]) begin
-      tlm_packet packet;
-      if (frames[i].aborted && frames[i].bytes.size() == 1) continue;
-      packet = model.grant(stream);
-      if (packet == null) tb_fail($sformatf("port %0d frame %0d has no packet to carry", port, i));
-      if (frames[i].aborted) begin
-        aborted.push_back(packet.seq);
-        path_seq++;
-        continue;
+  // Waits until a port has sent nothing for quiet cycles
+  task automatic wait_quiet(input int port, input int quiet, input int limit = 300_000);
+    int unsigned     count;
+    longint unsigned last;
+    count = frames_on(port);
+    last  = cycle;
+    for (int c = 0; c < limit; c++) begin
+      @(negedge clk);
+      drain_monitors();
+      if (frames_on(port) != count) begin
+        count = frames_on(port);
+        last  = cycle;
       end
-      model.data_frame(packet, path, path_seq, frames[i].departure_tod, expected);
-      path_seq++;
-      if (frames[i].bytes.size() != expected.size())
-        tb_fail($sformatf(
-                "port %0d frame %0d (seq %0d): %0d bytes, expected %0d",
-                port,
-                i,
-                packet.seq,
-                frames[i].bytes.size(),
-                expected.size()
-                ));
-      foreach (expected[j]) begin
-        if (frames[i].bytes[j] != expected[j])
-          tb_fail($sformatf(
-                  "port %0d frame %0d (seq %0d) byte %0d: seen %02h expected %02h",
-                  port,
-                  i,
-                  packet.seq,
-                  j,
-                  frames[i].bytes[j],
-                  expected[j]
-                  ));
+      if (cycle - last > 64'(quiet)) return;
+    end
+    tb_fail($sformatf("port %0d still sending after %0d cycles", port, limit));
+  endtask
+
+  // Waits until every committed packet of the streams has left
+  task automatic wait_sent(input int streams[$], input int limit = 300_000);
+    int unsigned expected;
+    for (int c = 0; c < limit; c++) begin
+      @(negedge clk);
+      drain_monitors();
+      expected = 0;
+      foreach (streams[i]) expected += model.expected_frames(streams[i]);
+      if (frames_on(0) + frames_on(1) >= expected) return;
+    end
+    tb_fail($sformatf(
+            "%0d frames sent of %0d after %0d cycles", frames_on(0) + frames_on(1), expected, limit
+            ));
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Frame checking
+  // ------------------------------------------------------------------------
+
+  function automatic string frame_diff(const ref byte_queue_t seen, const ref byte_queue_t expected,
+                                       input int app);
+    if (seen.size() != expected.size())
+      return $sformatf("%0d bytes, expected %0d", seen.size(), expected.size());
+    foreach (expected[j]) begin
+      if (seen[j] != expected[j]) begin
+        string field;
+        if (j < app) field = "headers";
+        else if (j < app + AppHeaderBytes) field = $sformatf("application header +%0d", j - app);
+        else field = $sformatf("payload +%0d", j - app - AppHeaderBytes);
+        return $sformatf("byte %0d (%s): seen %02h expected %02h", j, field, seen[j], expected[j]);
       end
     end
+    return "";
+  endfunction
+
+  // Checks one frame against the model. The frame belongs to the stream in
+  // its application header or, for an aborted frame, to the stream that
+  // the test templates put in the last byte of the destination address.
+  task automatic check_frame(input int port, input int index, input egress_frame frame,
+                             input bit allow_skip);
+    int          stream;
+    int          app;
+    int          path;
+    int unsigned mode;
+    int unsigned path_sequence;
+    tlm_packet   packet;
+    byte_queue_t expected;
+    string       error;
+    string       where;
+
+    where = $sformatf("port %0d frame %0d (cycle %0d)", port, index, frame.first_cycle);
+    app   = app_offset(frame.bytes);
+    if (!frame.aborted) begin
+      if (app < 0 || frame.bytes.size() < app + AppHeaderBytes)
+        tb_fail($sformatf("%s: %0d bytes with no application header", where, frame.bytes.size()));
+      stream = int'(frame.bytes[app+2]);
+    end else begin
+      if (frame.bytes.size() < 6)
+        tb_fail($sformatf(
+                "%s: aborted frame of %0d bytes names no stream", where, frame.bytes.size()));
+      stream = int'(frame.bytes[5]);
+    end
+    if (stream >= NumStreams) tb_fail($sformatf("%s: stream %0d", where, stream));
+
+    mode = mode_queue.exists(stream) ? mode_queue[stream][0] : model.streams[stream].mode_active;
+    path = mode_path_a(mode);
+    if (int'(model.path_regs[path][0] & 1) != port)
+      tb_fail($sformatf("%s: stream %0d sent on the wrong port (path %0d)", where, stream, path));
+    path_sequence = model.next_path_seq(path);
+
+    if (frame.aborted) begin
+      packet = model.grant(stream);
+      if (packet == null) tb_fail($sformatf("%s: aborted frame with no packet to carry", where));
+      aborted_frames.push_back('{stream: stream, seq: packet.seq});
+      stream_frames[stream]++;
+      return;
+    end
+
+    packet = model.grant_match(stream, get_bytes(frame.bytes, app + 20, 8), allow_skip, error);
+    if (packet == null) tb_fail($sformatf("%s: %s", where, error));
+    where = $sformatf("%s, stream %0d seq %0d", where, stream, packet.seq);
+    model.data_frame(packet, mode, path_sequence, frame.departure_tod, expected);
+    error = frame_diff(frame.bytes, expected, app);
+
+    // one switch to the committed mode
+    if (error != "" && mode_queue.exists(stream) && mode_queue[stream].size() > 1) begin
+      string second;
+      model.data_frame(packet, mode_queue[stream][1], path_sequence, frame.departure_tod, expected);
+      second = frame_diff(frame.bytes, expected, app_offset(expected));
+      if (second == "") begin
+        void'(mode_queue[stream].pop_front());
+        mode_switch[stream] = stream_frames[stream];
+        error = "";
+      end else begin
+        error = $sformatf("%s in the old mode, %s in the new", error, second);
+      end
+    end
+    if (error != "") tb_fail($sformatf("%s: %s", where, error));
+
+    departures[stream].push_back('{start: frame.first_cycle, commit: packet.commit_cycle,
+                                 committed: packet.committed, length: frame.bytes.size(),
+                                 slot_addr: packet.slot_addr});
+    stream_frames[stream]++;
+    if (expect_file[port] != 0) begin
+      $fdisplay(expect_file[port], "%0d %0d %0d %08h", stream, packet.seq, packet.length(),
+                crc32_bytes(packet.payload, 0, packet.length()));
+      expect_lines[port]++;
+    end
+  endtask
+
+  // Checks the frames of a port captured since the last call
+  task automatic check_new_frames(input int port, input bit allow_skip = 1'b0);
+    egress_frame frames[$];
+    frames = port == 0 ? g_sink[0].u_sink.frames : g_sink[1].u_sink.frames;
+    for (int i = checked_frames[port]; i < frames.size(); i++)
+      if (!frames[i].reset_abort) check_frame(port, i, frames[i], allow_skip);
+    checked_frames[port] = frames.size();
+  endtask
+
+
+  // ------------------------------------------------------------------------
+  // Pacing figures
+  // ------------------------------------------------------------------------
+
+  // Offsets of a stream's departures from the model's ideal times, and its
+  // mean rate in bytes per cycle. The mean rate is the least-squares slope
+  // of bytes sent against departure cycle, so the jitter of the first and
+  // last departures does not bias it. Where a restarted schedule begins is
+  // left open, up to one gap after the commit, so the phase that centres
+  // the offsets within that gap is taken and returned.
+  task automatic pacing_figures(input int stream, input int unsigned rate, output real mean_rate,
+                                output real earliest, output real latest,
+                                output int unsigned outside, output real phase);
+    longint unsigned commit     [$];
+    int unsigned     length     [$];
+    real             ideal      [$];
+    real             bytes;
+    real             mean_bytes;
+    real             mean_cycle;
+    real             covariance;
+    real             variance;
+    real             gap;
+    int              count;
+    count = departures[stream].size();
+    if (count < 2) tb_fail($sformatf("stream %0d has %0d departures to measure", stream, count));
+    foreach (departures[stream][i]) begin
+      if (!departures[stream][i].committed)
+        tb_fail($sformatf(
+                "no descriptor write response seen for departure %0d of stream %0d", i, stream));
+      commit.push_back(departures[stream][i].commit);
+      length.push_back(departures[stream][i].length);
+    end
+    ideal_times(commit, length, rate, ideal);
+
+    earliest = 0.0;
+    latest   = 0.0;
+    foreach (departures[stream][i]) begin
+      real offset;
+      offset = real'(departures[stream][i].start) - ideal[i];
+      if (i == 0 || offset < earliest) earliest = offset;
+      if (i == 0 || offset > latest) latest = offset;
+    end
+    gap   = real'(length[0]) * 16777216.0 / real'(rate);
+    phase = (earliest + latest) / 2.0;
+    if (phase < 0.0) phase = 0.0;
+    if (phase > gap) phase = gap;
+    earliest = earliest - phase;
+    latest   = latest - phase;
+    outside  = 0;
+    foreach (departures[stream][i]) begin
+      real offset;
+      offset = real'(departures[stream][i].start) - ideal[i] - phase;
+      if (offset > 260.0 || offset < -260.0) outside++;
+    end
+
+    bytes      = 0.0;
+    mean_bytes = 0.0;
+    mean_cycle = 0.0;
+    foreach (departures[stream][i]) begin
+      mean_bytes += bytes;
+      mean_cycle += real'(departures[stream][i].start);
+      bytes += real'(length[i]);
+    end
+    mean_bytes = mean_bytes / real'(count);
+    mean_cycle = mean_cycle / real'(count);
+    bytes      = 0.0;
+    covariance = 0.0;
+    variance   = 0.0;
+    foreach (departures[stream][i]) begin
+      covariance += (bytes - mean_bytes) * (real'(departures[stream][i].start) - mean_cycle);
+      variance += (bytes - mean_bytes) * (bytes - mean_bytes);
+      bytes += real'(length[i]);
+    end
+    mean_rate = variance / covariance;
+  endtask
+
+  function automatic string target_text(input bit missed);
+    string text;
+    if (missed) text = "MISSED";
+    else text = "met";
+    return text;
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Report ingress
+  // ------------------------------------------------------------------------
+
+  // Offers one report beat (a lone short frame) for up to cycles cycles.
+  // Returns the number of cycles it waited, or -1 when it was not taken.
+  task automatic offer_report_beat(input int port, input int cycles, output int waited);
+    bit accepted;
+    #0.1;
+    s_report_tvalid[port] = 1'b1;
+    s_report_tdata[port]  = {8{32'hA5A5_0000 | 32'(port)}};
+    s_report_tkeep[port]  = 32'h0000_FFFF;
+    s_report_tlast[port]  = 1'b1;
+    s_report_tuser[port]  = 1'b0;
+    accepted              = 1'b0;
+    waited                = -1;
+    for (int c = 0; c < cycles && !accepted; c++) begin
+      @(posedge clk);
+      accepted = s_report_tready[port];
+      if (accepted) waited = c;
+    end
+    #0.1;
+    s_report_tvalid[port] = 1'b0;
+    s_report_tlast[port]  = 1'b0;
   endtask
 
   // Reads a port's pcap file back and compares it with the captured frames
@@ -834,6 +1138,14 @@ module tb_top;
   `include "tests/depart_basic.svh"
   `include "tests/depart_read_error.svh"
   `include "tests/depart_reorder.svh"
+  `include "tests/depart_modes.svh"
+  `include "tests/depart_backpressure.svh"
+  `include "tests/depart_overflow.svh"
+  `include "tests/depart_write_error.svh"
+  `include "tests/depart_mode_commit.svh"
+  `include "tests/depart_reset.svh"
+  `include "tests/measure_pacing.svh"
+  `include "tests/measure_throughput.svh"
 
   // ========================================================================
   // Test selection
@@ -847,8 +1159,7 @@ module tb_top;
     if (!$value$plusargs("PCAP_DIR=%s", pcap_dir)) pcap_dir = ".";
     watchdog_limit = 400_000;
     if ($value$plusargs("WATCHDOG=%d", limit)) watchdog_limit = limit;
-    no_departures = $test$plusargs("NO_DEPARTURES");
-    u_apb.trace   = $test$plusargs("APB_TRACE");
+    u_apb.trace = $test$plusargs("APB_TRACE");
     if (!$value$plusargs("TEST=%s", name)) begin
       current_test = "none";
       tb_fail("no +TEST=<name> given");
@@ -868,6 +1179,14 @@ module tb_top;
       "depart_basic":          test_depart_basic();
       "depart_read_error":     test_depart_read_error();
       "depart_reorder":        test_depart_reorder();
+      "depart_modes":          test_depart_modes();
+      "depart_backpressure":   test_depart_backpressure();
+      "depart_overflow":       test_depart_overflow();
+      "depart_write_error":    test_depart_write_error();
+      "depart_mode_commit":    test_depart_mode_commit();
+      "depart_reset":          test_depart_reset();
+      "measure_pacing":        test_measure_pacing();
+      "measure_throughput":    test_measure_throughput();
       default:                 tb_fail("unknown test");
     endcase
     if (!test_done) tb_fail("test returned without a verdict");

@@ -10,6 +10,7 @@ TOP_LIST     := dv/tests/cases/top_tests.txt
 TOP_WAIVERS  := $(wildcard rtl/lint.vlt)
 TOP_TIMEOUT  ?= 300
 TOP_VFLAGS   ?=
+PCAP_PYTHON  := $(if $(wildcard $(BUILD)/venv/bin/python),$(BUILD)/venv/bin/python,$(or $(PYTHON),python3))
 
 # The generated C++ is built without optimization. That keeps the build near
 # two minutes instead of over ten, and the tests are short enough to run
@@ -32,7 +33,7 @@ BFM_FILES    := dv/tlm/jsn_tlm_pkg.sv \
 
 UNIT_TESTS += test-tb test-top
 
-.PHONY: test-tb test-top
+.PHONY: test-tb test-top measure-pacing measure-throughput
 
 # The self-test uses only part of the model package, so its unused
 # parameters are not reported.
@@ -54,9 +55,10 @@ $(TOP_SIM): $(TOP_FILELIST) $(TOP_RTL) $(TOP_DV_FILES) $(wildcard dv/top/tests/*
 	  --timescale 1ns/1ps -Mdir $(TOP_BUILD)/obj $(TOP_WAIVERS) -f $(TOP_FILELIST) +incdir+dv/top $(TOP_DV_FILES)
 
 # A test without a verdict line (crash, assertion stop, time-out) counts
-# as failed.
+# as failed. The pcap check runs last, over the files of this run only.
 test-top: $(TOP_SIM)
 	@mkdir -p $(TOP_BUILD)/logs $(TOP_BUILD)/pcap
+	@rm -f $(TOP_BUILD)/pcap/*.pcap $(TOP_BUILD)/pcap/*.expect
 	@passed=0; failed=0; notrun=0; \
 	while read -r line; do \
 	  line=$${line%%#*}; \
@@ -75,5 +77,32 @@ test-top: $(TOP_SIM)
 	    *)       failed=$$((failed + 1));; \
 	  esac; \
 	done < $(TOP_LIST); \
+	log=$(TOP_BUILD)/logs/pcap_check.log; \
+	timeout $(TOP_TIMEOUT) $(PCAP_PYTHON) dv/top/check_pcap.py $(TOP_BUILD)/pcap > $$log 2>&1 < /dev/null; \
+	verdict=$$(grep -E "^(PASS|FAIL) pcap_check" $$log | head -n 1); \
+	[ -n "$$verdict" ] || verdict="FAIL pcap_check: no verdict, see $$log"; \
+	grep "^NOTE" $$log; \
+	echo "$$verdict"; \
+	case "$$verdict" in \
+	  PASS*) passed=$$((passed + 1));; \
+	  *)     failed=$$((failed + 1));; \
+	esac; \
 	echo "$$passed passed, $$failed failed, $$notrun not run"; \
 	[ $$failed -eq 0 ]
+
+# --------------------------------------------------------------------------
+# Measurements of the block's targets, outside the test list
+# --------------------------------------------------------------------------
+
+# Each prints its MEASURE lines and a verdict. A missed target fails the
+# target and is printed as missed.
+measure-pacing measure-throughput: measure-%: $(TOP_SIM)
+	@mkdir -p $(TOP_BUILD)/logs $(TOP_BUILD)/pcap
+	@name=measure_$*; log=$(TOP_BUILD)/logs/$$name.log; \
+	timeout 1800 $(TOP_SIM) +TEST=$$name +SEED=20 +PCAP_DIR=$(TOP_BUILD)/pcap +WATCHDOG=4000000 \
+	  > $$log 2>&1 < /dev/null; \
+	grep -E "^MEASURE" $$log; \
+	verdict=$$(grep -E "^(PASS|FAIL) $$name" $$log | head -n 1); \
+	[ -n "$$verdict" ] || verdict="FAIL $$name: no verdict, see $$log"; \
+	echo "$$verdict"; \
+	case "$$verdict" in PASS*) ;; *) exit 1;; esac

@@ -3,12 +3,6 @@
 // ==========================================================================
 
 task automatic test_depart_reorder();
-  int unsigned aborted[$];
-
-  if (no_departures) begin
-    not_run("needs the pacing scheduler and framer in jsn_top");
-    return;
-  end
   start_test("depart_reorder");
 
   // 400 ns is 25.6 cycles at 64 MHz
@@ -34,14 +28,12 @@ task automatic test_depart_reorder();
     send(1, 1 + int'($urandom % 12000));
   end
   wait_written();
-  wait_frames(0, model.allocated_packets(0));
-  wait_frames(1, model.allocated_packets(1));
+  wait_sent('{0, 1});
   repeat (200) @(posedge clk);
 
-  check_frames(0, 0, 0, aborted);
-  if (aborted.size() != 0) tb_fail("aborted frame on port 0");
-  check_frames(1, 1, 2, aborted);
-  if (aborted.size() != 0) tb_fail("aborted frame on port 1");
+  check_new_frames(0);
+  check_new_frames(1);
+  if (aborted_frames.size() != 0) tb_fail("aborted frame");
   if (u_mem.reordered == 0) tb_fail("the memory model returned no read out of order");
   check_counters();
   check_stream_pointers(0);

@@ -49,6 +49,40 @@ task automatic test_registers();
   int unsigned patterns[$] = '{32'hFFFF_FFFF, 32'h5A5A_5A5A, 32'hA5A5_A5A5, 32'h0000_0000};
   int unsigned modes[$] = '{32'h0302_0F0F, 32'h0201_0A0A, 32'h0003_0505, 32'h0000_0000};
   int unsigned parity_modes[$] = '{32'h0302_0420, 32'h0103_021A, 32'h0200_0105, 32'h0000_0000};
+  access_t range_errors[$] = '{
+      '{stream_reg(3, StreamSegment), 32'd0},
+      '{stream_reg(3, StreamSegment), 32'd129},
+      '{stream_reg(3, StreamSegment), 32'h0100_0001},
+      '{stream_reg(3, StreamRingSlots), 32'd17},
+      '{stream_reg(3, StreamRingSlots), 32'h8000_0004},
+      '{stream_reg(3, StreamRingStride), 32'd0},
+      '{stream_reg(3, StreamRingStride), 32'd4096},
+      '{stream_reg(3, StreamRingStride), 32'hFFFF_F081},
+      '{RegTickDiv, 32'd0},
+      '{RegTickDiv, 32'd65536},
+      '{RegTickDiv, 32'hFFFF_0040},
+      '{stream_reg(3, StreamMode), 32'h0004_0000},
+      '{stream_reg(3, StreamMode), 32'h0000_0004 | (32'(NumPaths) << 16)},
+      '{stream_reg(3, StreamMode), 32'h0000_0004 | (32'(NumPaths) << 24)},
+      '{stream_reg(3, StreamModeParity), 32'h0000_0121},
+      '{stream_reg(3, StreamModeParity), 32'h0000_0508},
+      '{stream_reg(3, StreamModeParity), 32'h0000_0108 | (32'(NumContexts) << 16)},
+      '{stream_reg(3, StreamModeParity), 32'h0000_0108 | (32'(NumContexts) << 24)}
+  };
+  access_t range_limits[$] = '{
+      '{stream_reg(3, StreamSegment), 32'd128},
+      '{stream_reg(3, StreamSegment), 32'd1},
+      '{stream_reg(3, StreamRingSlots), 32'd16},
+      '{stream_reg(3, StreamRingSlots), 32'd0},
+      '{stream_reg(3, StreamRingStride), 32'd4095},
+      '{stream_reg(3, StreamRingStride), 32'd1},
+      '{RegTickDiv, 32'd65535},
+      '{RegTickDiv, 32'd1},
+      '{stream_reg(3, StreamMode), 32'h0000_FF04 | (32'(NumPaths - 1) << 16)},
+      '{stream_reg(3, StreamMode), 32'h0000_0004 | (32'(NumPaths - 1) << 24)},
+      '{stream_reg(3, StreamModeParity), 32'h0000_0420 | (32'(NumContexts - 1) << 16)},
+      '{stream_reg(3, StreamModeParity), 32'h0000_0101 | (32'(NumContexts - 1) << 24)}
+  };
   longint unsigned tod_before;
   longint unsigned tod_seen;
   int unsigned low;
@@ -68,6 +102,20 @@ task automatic test_registers();
   for (int s = 0; s < NumStreams; s++)
     for (int unsigned offset = 0; offset < StreamSpacing; offset += 4)
       reg_check(stream_reg(s, offset), $sformatf("reset value of stream %0d", s));
+
+  // path registers: reset values, fields and reserved bits
+  for (int p = 0; p < NumPaths; p++) begin
+    for (int unsigned offset = PathPort; offset <= PathRetxFraction; offset += 4)
+    reg_check(path_reg(p, offset), $sformatf("reset value of path %0d", p));
+    reg_write(path_reg(p, PathPort), 32'hFFFF_FFFF);
+    reg_write(path_reg(p, PathRate), 32'h1234_5678 + 32'(p));
+    reg_write(path_reg(p, PathDepth), 32'h0001_2000 + 32'(p));
+    reg_write(path_reg(p, PathRetxFraction), 32'hFFFF_8001);
+    for (int unsigned offset = PathPort; offset <= PathRetxFraction; offset += 4)
+    reg_check(path_reg(p, offset), $sformatf("path %0d after write", p));
+    reg_write(path_reg(p, PathPort), 0);
+    reg_check(path_reg(p, PathPort), $sformatf("path %0d after write", p));
+  end
 
   // read-write globals keep what they are given
   reg_write(RegClockEnable, 1);
@@ -190,23 +238,34 @@ task automatic test_registers();
   reg_check(RegEventHi, "empty event queue");
   reg_check(RegEventStatus, "empty event queue");
 
-  // every one of the 256 template entries can be named
+  // every one of the 256 template entries can be named, and none read back
   reg_write(stream_reg(6, StreamMode), 32'h0000_FF00);
   reg_check(stream_reg(6, StreamMode), "naming template 255");
+  reg_write(template_word(255, 16), 32'h1234_5678);
+  reg_check(template_word(255, 16), "template read");
+  reg_check(template_word(0, 0), "template read");
 
-  // Reserved bits set in a write are ignored and read as zero
-  reg_write(RegTickDiv, 32'hFFFF_0040);
-  reg_check(RegTickDiv, "after a write with reserved bits set");
+  // Out-of-range values are refused with no effect. The whole word is
+  // compared, so bits above a field count.
+  foreach (range_errors[i]) begin
+    reg_write_error(range_errors[i].addr, range_errors[i].data);
+    reg_check(range_errors[i].addr, $sformatf("after refused value 0x%08h", range_errors[i].data));
+  end
+
+  // limits themselves are accepted
+  foreach (range_limits[i]) begin
+    reg_write(range_limits[i].addr, range_limits[i].data);
+    reg_check(range_limits[i].addr, $sformatf("after limit value 0x%08h", range_limits[i].data));
+  end
+
+  // Reserved bits of registers without a range check are ignored and read as zero
   reg_write(RegReportPort, 32'hFFFF_4A53);
   reg_check(RegReportPort, "after a write with reserved bits set");
   reg_write(stream_reg(6, StreamCtrl), 32'hFFFF_FF00);
   reg_check(stream_reg(6, StreamCtrl), "after a write with reserved bits set");
   reg_write(stream_reg(6, StreamRingBaseLo), 32'hFFFF_FFFF);
   reg_write(stream_reg(6, StreamRingBaseHi), 32'hFFFF_FF12);
-  reg_write(stream_reg(6, StreamRingStride), 32'hFFFF_F081);
   reg_write(stream_reg(6, StreamRetention), 32'hFF12_3456);
-  reg_write(stream_reg(6, StreamMode), 32'hE0E0_0030);
-  reg_write(stream_reg(6, StreamModeParity), 32'hE0E0_F8C0);
   for (int unsigned offset = StreamRingBaseLo; offset <= StreamModeParity; offset += 4)
     reg_check(stream_reg(6, offset), "after a write with reserved bits set");
 

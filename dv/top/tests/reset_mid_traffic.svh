@@ -99,15 +99,11 @@ task automatic test_reset_mid_traffic();
   check_events();
   check_dram_image();
 
-  if (no_departures) begin
-    $display("NOTE %s: egress abort beat after reset not checked (+NO_DEPARTURES)", current_test);
-  end else begin
-    for (int p = 0; p < NumPorts; p++) begin
-      int unsigned aborts;
-      aborts = (p == 0) ? g_sink[0].u_sink.reset_aborts : g_sink[1].u_sink.reset_aborts;
-      if (aborts != 2)
-        tb_fail($sformatf("egress port %0d sent %0d reset abort beats, expected 2", p, aborts));
-    end
+  for (int p = 0; p < NumPorts; p++) begin
+    int unsigned aborts;
+    aborts = (p == 0) ? g_sink[0].u_sink.reset_aborts : g_sink[1].u_sink.reset_aborts;
+    if (aborts != 2)
+      tb_fail($sformatf("egress port %0d sent %0d reset abort beats, expected 2", p, aborts));
   end
   check_no_frames();
   pass_test();
