@@ -19,6 +19,7 @@ UNIT_TESTS += test-framer
 .PHONY: test-framer
 
 $(FRAMER_BIN): $(FRAMER_SRC) rtl/common/common.f rtl/core/framer.f
+	@mkdir -p $(FRAMER_DIR)
 	verilator --binary --timing -Wall --assert -O2 -j 2 \
 	  --x-assign unique --x-initial unique \
 	  --top-module tb_framer -Mdir $(FRAMER_DIR)/obj \

@@ -35,7 +35,7 @@ run_one() {
   local known="$root/dv/tests/cases/known_failures.txt"
   grep '^FAIL ' "$dir/run.log" | sed -E 's/^FAIL ([^ :]+).*/\1/' \
     | grep -vxF -f <(grep -v '^#' "$known" | awk 'NF {print $1}') > "$dir/kills.txt"
-  if grep -q 'Exiting due to\|build error' "$dir/run.log"; then
+  if grep -q '^%Error: Exiting due to\|^%Error: .*Cannot find\|^FAIL .*build error' "$dir/run.log"; then
     printf '%s\tbuild error\n' "$id"
   elif [[ -s "$dir/kills.txt" ]]; then
     printf '%s\tkilled\n' "$id"

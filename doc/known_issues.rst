@@ -1,0 +1,75 @@
+==========================
+Jacksnipe-CC known issues
+==========================
+
+1 Features not yet built
+========================
+
+The features in the table below are part of the requirements and are not in
+this release. The top level ties off their inputs.
+
+=============================================== ===========================================
+Feature                                         State
+=============================================== ===========================================
+Report parser (``jsn_report_rx``)               Not built. Report ingress frames are accepted and discarded.
+Retransmit scheduler (``jsn_retx``)             Not built. The buffer manager's retransmit check and ACK inputs are idle.
+Parity encoder (``jsn_parity``, ``jsn_gf_mul``) Not built. Group fields of data frames are zero.
+Path rate law and two-path streams              Not built. Path rates are the programmed ``RATE``.
+Statistics counter RAM, per-stream counters     Not built. Only the global counters exist.
+Clock gates per unit and ``CLOCK_ENABLE``       Not built. The register is stored only.
+Receiver model, reedsolo and galois checks      Not built.
+Coverage, formal and the remaining mutants      Not run.
+``make pnr`` and gate-level simulation          Not run.
+=============================================== ===========================================
+
+2 Failing tests
+===============
+
+Every test in the table below fails and stays in the suite. The file
+``dv/tests/cases/known_failures.txt`` names them so they do not fail CI.
+
+=========================== =============================================================
+Test                        Reason
+=========================== =============================================================
+``pacer_drift``             At 90% load with mixed rates and frame sizes, 175 of 104,119
+                            departures start more than 260 cycles after their ideal slot
+                            (worst +349, ``make test-pacer``). Streams drift into clusters
+                            of three or four large frames that no order can serve in time,
+                            because a frame cannot be interrupted and the next frame is
+                            chosen when the current one starts.
+=========================== =============================================================
+
+3 Weaknesses
+============
+
+The weaknesses below were found by tests, probes or reasoning and are not
+fixed.
+
+* Every unit is timed only by estimate. ``make synth`` has not yet given a
+  slack per unit.
+* The checksum adder tree of the ingest segmenter and the beat checks on the
+  ingest port are combinational from the port, so the port's input delay
+  counts against that path.
+* The ingest staging buffer (32 x 576 bits) maps to 18 two-port macros with
+  most words unused.
+* The buffer manager handles one operation of a stream every four cycles. The
+  ingest rate limit for segments under 512 bytes follows from it.
+* Age release meets the 1.25 R bound only when the scan reaches every stream
+  within ``floor(R/64) + 1`` ticks. At full size under a full pipeline with
+  ``TICK_DIV`` 64 that needs R of 896 ticks or more.
+* A write response from before a reset that arrives after a new burst has been
+  issued is taken as the new burst's response. Read data from before a reset
+  that arrives after its ID was reused is taken as the new burst's data. With
+  one write ID and reused read IDs these cannot be told apart.
+* A retransmission that arrives in the last seven beats of a frame, after the
+  next data descriptor has been taken, waits one frame.
+* Frames shorter than 8 beats (9 with IPv6 and 802.1Q) leave idle cycles
+  between them, and frames under about 1.5 KB cannot fill a port, because the
+  next frame is fetched only when the current one starts.
+* A mode commit between a port's pick and its grant can charge the old path's
+  bucket.
+* The APB access that commits a mode or reads stream status has no time-out.
+* ``jsn_fifo`` refuses a push when full even if popped in the same cycle.
+* The same-address read and write of ``jsn_ram_1r1w`` returns old data in the
+  model and is undefined in the two-port macros. No caller is known to depend
+  on it, but this is not checked.
