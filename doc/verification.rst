@@ -28,7 +28,8 @@ Ingest source           ``dv/tb/jsn_tb_axis_src.sv``        Sends transfers with
                                                             protocol faults, records every accepted beat with its
                                                             sample time
 DRAM model              ``dv/tb/jsn_tb_axi_mem.sv``         Sparse 512-bit AXI4 slave: write and read latency in
-                                                            cycles, random AWREADY, WREADY, ARREADY and RVALID,
+                                                            cycles (the read latency fixed or drawn per burst
+                                                            from a range), random AWREADY, WREADY, ARREADY and RVALID,
                                                             read reordering between IDs, SLVERR on chosen bursts,
                                                             stray responses after a reset, logs of written beats,
                                                             write responses and read addresses
@@ -68,6 +69,11 @@ edge, so a flop whose reset net starts low from a random initial state is
 cleared only by that first clock edge, where a chip's level-sensitive reset
 clears it at once. They are checked at every later edge and around every
 later reset.
+
+A second build, made with the define ``JSN_TB_FULL``, instantiates the
+full-size configuration (``JsnCfgFull``: 128 streams, 32 paths, 32 parity
+contexts per port). It holds the measurement tests only, because the
+functional tests size their stimulus for the reduced configuration.
 
 Every stimulus model drives its outputs 0.1 ns after a clock edge and samples
 at the edge. Driving off the edge avoids races with the block and between two
@@ -150,6 +156,11 @@ the memory model, write error injection, stray responses after a reset, the
 sink's abort and drop handling, and reads the pcap file back. Logs and pcap
 files are written under ``build/top/``.
 
+``make measure-throughput-64`` builds the full-size testbench in
+``build/top_full/``, runs ``measure_throughput_64`` and then the pcap check
+over the files of that run. Either failing fails the make target. The build
+takes about 40 seconds and the run about two minutes.
+
 The pcap check reads every pcap file of the run with scapy, from the
 virtual environment of ``make setup`` (``build/venv``) when it exists and from
 the system Python otherwise. It checks the Ethernet type and 802.1Q tag, the
@@ -175,7 +186,8 @@ Plusarg              Effect
                      (``<test>_port<p>.pcap``, ``<test>_port<p>.expect``)
 ``+WATCHDOG=<n>``    Cycle limit of the watchdog (default 400,000)
 ``+PACKETS=<n>``     Departures measured by ``measure_pacing`` (default 10,000)
-``+FRAMES=<n>``      Frames per stream sent by ``measure_throughput`` (default 30)
+``+FRAMES=<n>``      Frames per stream sent by ``measure_throughput`` (default 30) and by
+                     ``measure_throughput_64`` (default and least 10)
 ``+APB_TRACE``       Print every APB access
 ==================== ================================================================
 
@@ -285,11 +297,11 @@ Test                     Seed Covers
 4.3 Measurements
 ----------------
 
-Two tests measure the block's targets. They are not in the test list and
-run with ``make measure-pacing`` and ``make measure-throughput``, each
-printing its figures, the target and whether it was met. A missed target
-fails the make target. Both check every frame against the model as in
-section 4.2.
+Three tests measure the block's targets. They are not in the test list and
+run with ``make measure-pacing``, ``make measure-throughput`` and ``make
+measure-throughput-64``, each printing its figures, the target and whether
+it was met. A missed target fails the make target. All three check every
+frame against the model as in section 4.2.
 
 ``measure_pacing`` sends one IPv4 stream of 64-byte packets (138-byte frames)
 at e bytes per cycle (0x02B7E151, one frame every 50.8 cycles) with the
@@ -309,17 +321,50 @@ slope of payload bits sent against departure cycle, at 64 MHz, over the
 frames after the first eight. Every departure's offset from its ideal time is
 also checked against 260 cycles.
 
+``measure_throughput_64`` runs on the full-size build. It sends 8,192-byte
+payloads on 64 IPv4 streams, numbered 0, 3, 4, 7 and so on up to 124 and
+127, so that both ends of the stream range are used. Streams alternate
+between the ports, 32 on each, and every path carries four streams of one
+port (8 paths per port). Each stream is paced at 1/32 of 10 Gb/s of payload,
+rounded up to the next rate step, so each port is offered 10.0000 Gb/s of new
+data. Rings have 8 slots under the backpressure policy, the source sends
+round robin, and every stream sends 10 frames, the first two of which are
+warm-up.
+
+The engine issues a read burst only as the read channel returns the one
+before, so at one fixed latency no two bursts are ever due together and the
+memory model has nothing to reorder. Each burst of this test therefore takes
+26 to 42 cycles (400 to 656 ns), drawn per burst, and a burst due earlier is
+returned earlier. The test fails if no burst is returned out of order.
+
+The payload rate of a stream is the least-squares slope of its payload bytes
+against departure cycle over its 8 frames after the warm-up, and the rate of
+a port is the sum over its 32 streams. One slope over all frames of a port is
+not used, because the streams of a port depart in a cluster within each round
+and that bends the fit upwards. The offered load equals the target, so a
+measured rate falls on either side of it by the departure jitter. When every
+departure of a stream lies within J cycles of a schedule at the offered rate,
+its slope differs from that rate by at most J times 0.0028% (the least-squares
+weights of 8 frames over a gap of 13,422 cycles). A port meets the target when
+the offered load is at least 10 Gb/s, no schedule restarted after its first
+frame and the measured rate is within that bound of the offered load. Every
+departure's offset from its ideal time is written to the log, and each one
+beyond 260 cycles is printed as a miss and fails the test.
+
 The figures measured are listed in the table below.
 
-================================== ====================== ==================== ===========================
+================================== ====================== ==================== ==============================
 Figure                             Target                 Measured             Make target
-================================== ====================== ==================== ===========================
+================================== ====================== ==================== ==============================
 Mean rate error, 10,000 packets    within 0.01%           +0.00019%            ``make measure-pacing``
 Departure offsets, one stream      within 260 cycles      +10 to +106 cycles   ``make measure-pacing``
 Payload rate, port 0               10 Gb/s                10.003 Gb/s          ``make measure-throughput``
 Payload rate, port 1               10 Gb/s                10.002 Gb/s          ``make measure-throughput``
 Departure offsets, 8 streams       within 260 cycles      within 43 cycles     ``make measure-throughput``
-================================== ====================== ==================== ===========================
+Payload rate, port 0, 64 streams   10 Gb/s                9.9998 Gb/s          ``make measure-throughput-64``
+Payload rate, port 1, 64 streams   10 Gb/s                10.0008 Gb/s         ``make measure-throughput-64``
+Departure offsets, 64 streams      within 260 cycles      within 80.8 cycles   ``make measure-throughput-64``
+================================== ====================== ==================== ==============================
 
 The single stream's schedule phase is 50.8 cycles, and from a schedule
 started at the commit its offsets are +61 to +157 cycles. The phases of the
@@ -327,11 +372,18 @@ eight streams of the throughput test are 313 to 736 cycles, within their gap
 of 1,678 cycles, and the four streams of each port are about 140 cycles
 apart.
 
-The throughput test measures new data only, without retransmissions, parity,
-2% loss or the 64 streams of the full configuration, because none of these
-run at the top level yet. Its streams are offered exactly 10 Gb/s per port,
-so the figure shows that the block keeps up with that load, not how far
-beyond it the block can go.
+In the 64-stream test the departures of port 0 lie within 80.8 cycles of
+their ideal times and those of port 1 within 36.4 cycles, which bounds the
+measured rates to within 0.0229 Gb/s and 0.0103 Gb/s of the 10.0000 Gb/s
+offered. Both rates are inside these bounds and no schedule restarted. The
+schedule phases are 318 to 462 cycles, within a gap of 13,422 cycles. Of
+5,760 read bursts, 500 were returned out of order and at most 6 were
+outstanding at once.
+
+The throughput tests measure new data only, without retransmissions, parity
+or 2% loss, because none of these run at the top level yet. Their streams are
+offered 10 Gb/s per port, so the figures show that the block keeps up with
+that load, not how far beyond it the block can go.
 
 5 Readings of the specification
 ===============================
@@ -388,12 +440,12 @@ The following are not covered by the top-level tests.
 * Parity groups and frames, and the reedsolo and galois checkers.
 * Rate changes in mid-traffic, path rates and depths that pace or stop a
   stream, and the two-path split. Every path is set well above its streams.
-* Pacing offsets in the functional tests. Only the two measurements check
-  them.
+* Pacing offsets in the functional tests. Only the measurements check them.
 * Template reads, the CLOCK_ENABLE and INT_MASK fields beyond bit 0, and the
   widths of PACER_LEAD and GROUP_TIMEOUT, which the specification does not
   give.
 * The MAC sink drop patterns are built and covered by the BFM self-test, but
   no top-level test uses them yet.
-* The full configuration's 64-stream throughput case.
+* The functional tests in the full-size configuration, which runs the
+  measurements only.
 * Seeds other than those of the test list.

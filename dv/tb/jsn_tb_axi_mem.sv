@@ -51,6 +51,8 @@ module jsn_tb_axi_mem
 
   int unsigned     write_latency = 2;
   int unsigned     read_latency = 2;
+  // Above read_latency, each burst's latency is drawn up to this value
+  int unsigned     read_latency_max = 0;
   bit              reorder = 1'b0;
   int unsigned     aw_ready_percent = 100;
   int unsigned     w_ready_percent = 100;
@@ -416,6 +418,11 @@ module jsn_tb_axi_mem
           request.beats = int'(arlen) + 1;
           request.sent = 0;
           request.due = cycle + 64'(read_latency);
+          if (read_latency_max > read_latency) begin
+            int unsigned extra;
+            extra = $urandom % (read_latency_max - read_latency + 1);
+            request.due += 64'(extra);
+          end
           request.ordinal = read_bursts;
           request.error = listed(read_error_burst, read_bursts) ||
               covers(read_error_addr, araddr, int'(arlen) + 1);

@@ -29,7 +29,10 @@ module jsn_tb_axis_src
   int unsigned            max_gap = 3;
   ingest_beat_t           accepted          [$];
   longint unsigned        accepted_count;
+  // Read only by functional tests, which the full-size build leaves out
+  /* verilator lint_off UNUSEDSIGNAL */
   logic            [63:0] last_accept_cycle;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic            [63:0] tod_register;
   bit                     aborted;
 

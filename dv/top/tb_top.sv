@@ -6,12 +6,18 @@ module tb_top;
   import jsn_tlm_pkg::*;
 
   // ========================================================================
-  // Reduced configuration
+  // Configuration
   // ========================================================================
 
+`ifdef JSN_TB_FULL
+  localparam int NumStreams = 128;
+  localparam int NumPaths = 32;
+  localparam int NumContexts = 32;
+`else
   localparam int NumStreams = 8;
   localparam int NumPaths = 4;
   localparam int NumContexts = 4;
+`endif
 
   // ========================================================================
   // Clock, reset and time of day
@@ -140,7 +146,11 @@ module tb_top;
   end
 
   jsn_top #(
+`ifdef JSN_TB_FULL
+      .Cfg(jsn_pkg::JsnCfgFull)
+`else
       .Cfg(jsn_pkg::JsnCfgSmall)
+`endif
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -330,9 +340,11 @@ module tb_top;
 
   // Variables shared with forked threads live here, because Verilator
   // fails on automatic variables of a task used inside its fork.
+`ifndef JSN_TB_FULL
   int unsigned apb_data;
   bit          apb_error;
   bit          source_done;
+`endif
 
   // Accepted ingest beats go to the model before the DRAM writes of the
   // same cycle are checked, so a write never runs ahead of its data.
@@ -1126,6 +1138,9 @@ module tb_top;
   // Test cases
   // ========================================================================
 
+  // The full-size build carries the measurements only, because the
+  // functional tests size their stimulus for the reduced configuration.
+`ifndef JSN_TB_FULL
   `include "tests/ingest_basic.svh"
   `include "tests/ingest_multi.svh"
   `include "tests/ingest_disabled.svh"
@@ -1144,8 +1159,10 @@ module tb_top;
   `include "tests/depart_write_error.svh"
   `include "tests/depart_mode_commit.svh"
   `include "tests/depart_reset.svh"
+`endif
   `include "tests/measure_pacing.svh"
   `include "tests/measure_throughput.svh"
+  `include "tests/measure_throughput_64.svh"
 
   // ========================================================================
   // Test selection
@@ -1167,6 +1184,7 @@ module tb_top;
     current_test = name;
 
     case (name)
+`ifndef JSN_TB_FULL
       "ingest_basic":          test_ingest_basic();
       "ingest_multi":          test_ingest_multi();
       "ingest_disabled":       test_ingest_disabled();
@@ -1185,8 +1203,10 @@ module tb_top;
       "depart_write_error":    test_depart_write_error();
       "depart_mode_commit":    test_depart_mode_commit();
       "depart_reset":          test_depart_reset();
+`endif
       "measure_pacing":        test_measure_pacing();
       "measure_throughput":    test_measure_throughput();
+      "measure_throughput_64": test_measure_throughput_64();
       default:                 tb_fail("unknown test");
     endcase
     if (!test_done) tb_fail("test returned without a verdict");

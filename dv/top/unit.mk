@@ -6,6 +6,8 @@ BUILD        ?= build
 TOP_FILELIST ?= $(or $(TOP_F),rtl/core/jsn_top.f)
 TOP_BUILD    := $(BUILD)/top
 TOP_SIM      := $(TOP_BUILD)/obj/Vtb_top
+FULL_BUILD   := $(BUILD)/top_full
+FULL_SIM     := $(FULL_BUILD)/obj/Vtb_top
 TOP_LIST     := dv/tests/cases/top_tests.txt
 TOP_WAIVERS  := $(wildcard rtl/lint.vlt)
 TOP_TIMEOUT  ?= 300
@@ -33,7 +35,7 @@ BFM_FILES    := dv/tlm/jsn_tlm_pkg.sv \
 
 UNIT_TESTS += test-tb test-top
 
-.PHONY: test-tb test-top measure-pacing measure-throughput
+.PHONY: test-tb test-top measure-pacing measure-throughput measure-throughput-64
 
 # The self-test uses only part of the model package, so its unused
 # parameters are not reported.
@@ -106,3 +108,31 @@ measure-pacing measure-throughput: measure-%: $(TOP_SIM)
 	[ -n "$$verdict" ] || verdict="FAIL $$name: no verdict, see $$log"; \
 	echo "$$verdict"; \
 	case "$$verdict" in PASS*) ;; *) exit 1;; esac
+
+# The full-size configuration is built on its own and runs only the
+# 64-stream measurement.
+$(FULL_SIM): $(TOP_FILELIST) $(TOP_RTL) $(TOP_DV_FILES) $(wildcard dv/top/tests/*.svh)
+	@mkdir -p $(FULL_BUILD)/obj
+	verilator --binary --timing -Wall --assert -j 2 --top-module tb_top $(TOP_OPT) $(TOP_VFLAGS) \
+	  +define+JSN_TB_FULL --timescale 1ns/1ps -Mdir $(FULL_BUILD)/obj $(TOP_WAIVERS) \
+	  -f $(TOP_FILELIST) +incdir+dv/top $(TOP_DV_FILES)
+
+# The pcap check reads the frames of this run back and fails the target too.
+measure-throughput-64: $(FULL_SIM)
+	@mkdir -p $(FULL_BUILD)/logs $(FULL_BUILD)/pcap
+	@rm -f $(FULL_BUILD)/pcap/*.pcap $(FULL_BUILD)/pcap/*.expect
+	@name=measure_throughput_64; log=$(FULL_BUILD)/logs/$$name.log; \
+	timeout 1800 $(FULL_SIM) +TEST=$$name +SEED=21 +PCAP_DIR=$(FULL_BUILD)/pcap +WATCHDOG=1000000 \
+	  > $$log 2>&1 < /dev/null; \
+	grep -E "^MEASURE" $$log; \
+	verdict=$$(grep -E "^(PASS|FAIL) $$name" $$log | head -n 1); \
+	[ -n "$$verdict" ] || verdict="FAIL $$name: no verdict, see $$log"; \
+	echo "$$verdict"; \
+	log=$(FULL_BUILD)/logs/pcap_check.log; \
+	timeout $(TOP_TIMEOUT) $(PCAP_PYTHON) dv/top/check_pcap.py $(FULL_BUILD)/pcap > $$log 2>&1 < /dev/null; \
+	pcap=$$(grep -E "^(PASS|FAIL) pcap_check" $$log | head -n 1); \
+	[ -n "$$pcap" ] || pcap="FAIL pcap_check: no verdict, see $$log"; \
+	grep "^NOTE" $$log; \
+	echo "$$pcap"; \
+	case "$$verdict" in PASS*) ;; *) exit 1;; esac; \
+	case "$$pcap" in PASS*) ;; *) exit 1;; esac
