@@ -15,6 +15,7 @@ UNIT_TESTS  :=
 
 include $(sort $(wildcard dv/*/unit.mk))
 -include model/model.mk
+-include syn/synth.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test elab setup mutants clean
 

@@ -1,0 +1,214 @@
+===========================
+Synthesis and static timing
+===========================
+
+1 Design flow
+=============
+
+The full-size design (``jsn_top`` with ``JsnCfgFull``) is synthesized by the
+stock OpenROAD flow for IHP SG13G2 and its netlist is timed by OpenSTA at the
+slow corner against the 64 MHz clock. ``make synth`` runs both steps and then
+``syn/report.py``, which prints the table of section 3 and the paths of
+section 4. ``make synth-small`` does the same for the reduced configuration
+(``JsnCfgSmall``) through the synthesis wrapper ``syn/jsn_synth_small.sv``.
+Either target fails when the flow, OpenSTA or the report reader fails, or
+when a report or one of its sections is missing. A negative slack is printed
+in the table and does not fail the target.
+
+The files are listed in the table below.
+
+============================ ===================================================
+File                         Content
+============================ ===================================================
+``syn/config.mk``            Flow configuration, shared with ``make pnr``
+``syn/constraints.sdc``      Clock and port delays
+``syn/synth.mk``             Targets ``synth`` and ``synth-small``, OpenSTA script
+``syn/report.py``            Reader of the OpenSTA summary
+``syn/jsn_synth_small.sv``   Wrapper that selects ``JsnCfgSmall``
+============================ ===================================================
+
+The flow settings are listed in the table below.
+
+======================== ========================================================
+Setting                  Value
+======================== ========================================================
+Front end                slang (``SYNTH_HDL_FRONTEND``), define ``JSN_SRAM_MACROS``
+Synthesis                ``SYNTH_ARGS = -noabc``, every module kept (``SYNTH_HIERARCHICAL``)
+Memories                 Arrays over 4,096 bits are SRAM macros behind ``jsn_ram_sp`` and ``jsn_ram_1r1w``, smaller arrays are flops
+Timing corner            Slow, 1.08 V and 125 C, standard cells and macros
+Clock                    ``clk``, 15.625 ns, ideal
+Wires                    None (no parasitics and no wire load model)
+Cores                    ``NUM_CORES = 4``
+Build folder             ``build/synth/`` (reports in ``build/synth/sta_full/``)
+======================== ========================================================
+
+Synthesis of the full size takes about 27 minutes and 1.3 GB in Yosys, and
+the timing run about 2 minutes.
+
+2 Constraints
+=============
+
+Every port except ``clk`` and ``rst_n`` carries separate minimum and maximum
+delays. Both sides of every interface are taken to be registers in the
+neighbouring blocks. The values are listed in the table below.
+
+============== ========= ========= ===============================================
+Ports          Min (ns)  Max (ns)  Reason
+============== ========= ========= ===============================================
+Inputs         0.1       4.0       Max covers the driving register's clock-to-output at the slow corner and a route of a few millimetres. Min is that register's fastest clock-to-output with no route credited.
+Outputs        -0.1      4.0       Max covers the route to the receiving register and its setup time. Min holds the old value 0.1 ns past the edge for the receiver's hold time.
+============== ========= ========= ===============================================
+
+Inputs are driven by ``sg13g2_buf_4`` and every output carries 6 fF.
+
+``rst_n`` is not timed before placement. The synchronized reset is one
+unbuffered net of about 30,000 loads until placement, with a transition of
+hundreds of nanoseconds that would spread into every gate it reaches. The
+synthesis timing run therefore takes the reset synchronizer out of timing,
+which makes the reset ideal, and turns recovery and removal checks off. The
+endpoints that the reset reaches through logic are counted first and the
+count is printed (section 3).
+
+3 Results per unit
+==================
+
+The figures below were measured by ``make synth`` on the RTL of commit
+7ca691b. A unit is the first instance level under ``jsn_top``. The area
+contains the macros. Slack is the worst setup slack of the endpoints inside
+the unit, and the ports count under ``(top)``.
+
+==================== ======== ============ ======= ======== ========= ========== =========
+Unit                 Cells    Area (um2)   Flops   Macros   Endpoints WNS (ns)   Failing
+==================== ======== ============ ======= ======== ========= ========== =========
+(top)                61       622          0       0        1,298     6.201      0
+g_port[0].u_framer   28,219   468,439      3,971   0        3,971     7.941      0
+g_port[1].u_framer   28,415   470,687      3,971   0        3,971     7.941      0
+u_bufmgr             40,309   2,703,833    4,169   22       5,807     0.029      0
+u_dram_rd            37,457   6,825,663    6,516   64       9,396     7.556      0
+u_ingest             24,045   2,236,148    5,053   18       5,827     6.459      0
+u_pacer              101,292  2,664,548    14,099  14       14,665    3.803      0
+u_pathrate           83,299   1,360,026    9,877   0        9,876     4.005      0
+u_regs               20,459   830,500      6,287   2        6,375     7.579      0
+u_reset_sync         4        123          2       0        0         not timed  0
+u_template_ram       827      846,180      12      9        1,190     4.266      0
+u_timebase           449      11,200       161     0        161       11.424     0
+Total                364,836  18,417,970   54,118  129      62,537    0.029      0
+==================== ======== ============ ======= ======== ========= ========== =========
+
+The 129 macros are 108 of RM_IHPSG13_2P_256x32, 8 of RM_IHPSG13_2P_256x16,
+2 of RM_IHPSG13_2P_512x8, 9 of RM_IHPSG13_1P_256x64 and 2 of
+RM_IHPSG13_1P_1024x32, together 12.1 mm2. The standard cells take 6.3 mm2.
+
+The run also reported the figures below.
+
+================================================================ ==========
+Figure                                                           Value
+================================================================ ==========
+Endpoints reached from the reset synchronizer through logic      2,966
+Pins over the Liberty slew limit                                 4,153
+Pins over the Liberty capacitance limit                          11
+Unconstrained endpoints, each behind the reset synchronizer      5
+================================================================ ==========
+
+``make synth-small`` gave 222,457 cells, 14.4 mm2 with 109 macros, 35,277
+flops and a worst setup slack of 4.126 ns.
+
+4 Worst paths
+=============
+
+The 20 worst setup paths of ``make synth`` are listed in the table below. Each
+register, RAM or port appears once, with the worst of its bits and replicas.
+Levels count the cells between the launching register and the endpoint, and
+register names are given without the suffix that synthesis adds.
+
+======== ====== ================================================= ===============================================================
+Slack    Levels Start                                             End
+======== ====== ================================================= ===============================================================
+0.029    15     u_bufmgr/s3_stream_q[6]                           u_bufmgr/u_cfg/u_ram (2P_256x32 macro) B_ADDR[6]
+0.029    15     u_bufmgr/s3_stream_q[6]                           u_bufmgr/u_table (2P_256x32 macro) B_ADDR[6]
+3.775    28     u_bufmgr/s3_stream_q[6]                           u_bufmgr/alloc_blocked_q
+3.803    39     u_pacer/u_sched/u_table (macro) B_DOUT[5]         u_pacer/u_sched/stage2_product[58]
+3.993    26     u_bufmgr/s3_stream_q[6]                           u_bufmgr/u_cfg/queue_entry[0][76]
+4.005    79     u_pathrate/stage3_retx                            u_pathrate/level[3419]
+4.106    25     u_bufmgr/s3_stream_q[6]                           u_bufmgr/u_cfg/written_q[105]
+4.266    2      u_regs/cfg_wr_o[35]                               u_template_ram/u_ram (1P_256x64 macro) A_BM[32]
+4.719    21     u_bufmgr/s3_stream_q[6]                           u_bufmgr/u_cfg/queue_level[0]
+5.002    57     u_pacer/u_place/port                              u_pacer/u_place/place[33]
+5.311    19     u_bufmgr/s3_stream_q[6]                           u_bufmgr/s1_written_q
+5.436    74     u_pathrate/u_retx_fifo/g_fall_through.rd_ptr[0]   u_pathrate/stage2_multiplier[14]
+5.463    68     u_pathrate/stage2_multiplier[11]                  u_pathrate/stage3_product[46]
+5.568    17     u_bufmgr/s3_stream_q[6]                           u_bufmgr/u_cfg/read_written_q
+5.630    16     u_bufmgr/s3_stream_q[6]                           u_bufmgr/s1_q[149]
+5.798    27     u_bufmgr/u_cfg/u_ram (macro) B_DOUT[5]            u_bufmgr/s2_victim_q[31]
+6.009    48     u_pacer/u_port/group_reg[31]                      u_pacer/u_ready/head_frame_o[100]
+6.009    48     u_pacer/u_port/group_reg[31]                      u_pacer/u_ready/head_key_o[102]
+6.009    48     u_pacer/u_port/group_reg[31]                      u_pacer/u_ready/head_stream_o[0]
+6.060    58     u_pathrate/stage2[14]                             u_pathrate/ceiling_less[55]
+======== ====== ================================================= ===============================================================
+
+5 Paths at risk
+===============
+
+No unit has negative setup slack in this run. The paths below have the least
+margin, and wire delay after placement will eat into it.
+
+5.1 Buffer manager read address
+-------------------------------
+
+The stage-3 stream register (``s3_stream_q``) feeds the arbiter's busy
+check, which compares every requester's stream with the streams in stages
+1 to 3. The priority pick then selects the issuing stream, which goes
+without a register to the read address (``B_ADDR``) of the stream table
+(``u_table``, 18 macros) and of the configuration RAM (``u_cfg/u_ram``, 4
+macros). The path has 15 cells. The launching flop drives 23 loads (1.4 ns),
+the compare and the pick take 2.7 ns, and the last gate (``sg13g2_a221oi_1``)
+drives 28 loads unbuffered, among them the address pins of all 22 macros. It
+takes 4.7 ns and leaves a transition of 8.4 ns. The macro's setup time is
+characterized up to 0.595 ns of transition only, and its extrapolation gives
+6.75 ns. Buffering at placement is expected to remove most of the last two
+figures. This was not measured. If the margin is still short after placement, a register on the
+issued stream ahead of the RAM address removes the pick from the path.
+
+5.2 Pacing table multiply
+-------------------------
+
+The reciprocal read from the pacing table (``u_pacer/u_sched/u_table``) is
+multiplied by the frame length (``product`` in ``jsn_pacer_sched``) in the
+cycle after the read. The path has 39 cells and 3.8 ns of slack. A register
+on the RAM output, or a multiplier split over two cycles, would give it room.
+
+5.3 Path bucket update
+----------------------
+
+The token bucket update in ``jsn_pathrate`` selects the level of one of the
+64 buckets, adds the refill product, compares the sum with the ceiling,
+subtracts the charge and writes the result back, all in stage 3. The path has
+79 cells and 4.0 ns of slack. Reading the selected level into a register in
+stage 2 would remove the 64-way select from the path.
+
+6 Not run
+=========
+
+The items below were not run by ``make synth``.
+
+* Placement, clock tree, routing and every check of ``make pnr``.
+* Hold checks, and every check at the fast and typical corners.
+* Recovery and removal checks, and the 2,966 endpoints that the reset
+  reaches through logic.
+* Wire delay. Every slack above is taken before placement, with ideal clocks
+  and unbuffered nets.
+* Gate-level simulation and equivalence checking of the netlist.
+* Power analysis.
+
+7 Known issues
+==============
+
+* Both configurations are far past 40,000 cells (364,836 full and 222,457
+  reduced), so ``make pnr`` must take the design unit by unit.
+* ``syn/config.mk`` names no macro power grid yet. The platform grid does not
+  join ``VDD!``, ``VDDARRAY!`` and ``VSS!`` of the macros, so a layout needs
+  its own ``PDN_TCL`` first.
+* The hierarchical netlist is read by OpenROAD with ``link_design -hier``,
+  which warns that its hierarchical mode is still in development (ORD-0011).
+* The buffer manager's read address has 0.029 ns of setup slack before
+  placement (section 5.1).

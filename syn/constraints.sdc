@@ -1,0 +1,59 @@
+# ==========================================================================
+# constraints.sdc : clock and port timing of jsn_top
+# ==========================================================================
+
+# --------------------------------------------------------------------------
+# Clock
+# --------------------------------------------------------------------------
+
+set clk_period 15.625
+
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# --------------------------------------------------------------------------
+# Port groups
+# --------------------------------------------------------------------------
+
+# rst_n is not timed before placement and gets no delay here. The reset
+# nets are unbuffered until then, so their recovery and removal figures mean
+# nothing. rst_n itself only clears the reset synchronizer, which retimes
+# the release.
+set data_inputs  [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
+set data_outputs [all_outputs]
+
+# --------------------------------------------------------------------------
+# Drive and load
+# --------------------------------------------------------------------------
+
+# Neighbouring blocks drive each input through a 4x buffer
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
+
+# Four receiver pins and a short route, in pF
+set_load 0.006 $data_outputs
+
+# --------------------------------------------------------------------------
+# Input delays
+# --------------------------------------------------------------------------
+
+# Every source is a register in a neighbouring block (AXI4 and AXI4-Stream
+# with register slices at the boundary, the APB4 bridge, the time-of-day
+# counter). 4.0 ns covers its clock-to-output at the slow corner and a route
+# of up to a few millimetres across the die, and leaves three quarters of
+# the period inside the block.
+set_input_delay -max 4.0 -clock clk $data_inputs
+
+# The earliest change is the fastest clock-to-output of that register at the
+# fast corner, about 0.1 ns, with no route delay credited.
+set_input_delay -min 0.1 -clock clk $data_inputs
+
+# --------------------------------------------------------------------------
+# Output delays
+# --------------------------------------------------------------------------
+
+# Every load is a register in a neighbouring block. 4.0 ns covers the route
+# to it and its setup time at the slow corner.
+set_output_delay -max 4.0 -clock clk $data_outputs
+
+# The receiving register needs the old value held 0.1 ns past the edge, its
+# hold time, with no route delay credited.
+set_output_delay -min -0.1 -clock clk $data_outputs

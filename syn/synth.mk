@@ -1,0 +1,233 @@
+# ==========================================================================
+# synth.mk : synthesis and slow-corner timing with the OpenROAD flow
+# ==========================================================================
+
+BUILD        ?= build
+PYTHON       ?= python3
+SYNTH_CORES  ?= 4
+SYNTH_WORK   := $(abspath $(BUILD)/synth)
+SYNTH_CONFIG := $(abspath syn/config.mk)
+
+# --------------------------------------------------------------------------
+# Targets
+# --------------------------------------------------------------------------
+
+.PHONY: synth synth-small
+
+synth:       JSN_SIZE := full
+synth-small: JSN_SIZE := small
+
+# The reduced configuration sits one level down, under the wrapper
+synth:       STA_ROOT :=
+synth-small: STA_ROOT := u_top/
+
+SYNTH_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(SYNTH_WORK) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(SYNTH_CONFIG) WORK_HOME=$(SYNTH_WORK) JSN_SIZE=$(JSN_SIZE) \
+  NUM_CORES=$(SYNTH_CORES)
+
+STA_DIR = $(SYNTH_WORK)/sta_$(JSN_SIZE)
+
+synth:       $(SYNTH_WORK)/sta_full/sta.tcl
+synth-small: $(SYNTH_WORK)/sta_small/sta.tcl
+
+synth synth-small:
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "FAIL synth: FLOW_HOME does not point to OpenROAD-flow-scripts"; exit 1; }
+	@command -v sta >/dev/null || { echo "FAIL synth: sta (OpenSTA) not on PATH"; exit 1; }
+	$(SYNTH_FLOW) synth
+	@rm -f $(STA_DIR)/summary.rpt $(STA_DIR)/paths.rpt
+	@set -o pipefail; \
+	variables=$$($(SYNTH_FLOW) print-SLOW_LIB_FILES print-RESULTS_DIR print-DESIGN_NAME print-SDC_FILE) || exit 1; \
+	field() { echo "$$variables" | sed -n "s/^$$1: //p"; }; \
+	JSN_STA_LIBS="$$(field SLOW_LIB_FILES)" \
+	JSN_STA_NETLIST="$$(field RESULTS_DIR)/1_2_yosys.v" \
+	JSN_STA_TOP="$$(field DESIGN_NAME)" \
+	JSN_STA_SDC="$$(field SDC_FILE)" \
+	JSN_STA_ROOT="$(STA_ROOT)" \
+	JSN_STA_DIR="$(STA_DIR)" \
+	sta -no_init -no_splash -exit $(STA_DIR)/sta.tcl 2>&1 | tee $(STA_DIR)/sta.log
+	@set -o pipefail; $(PYTHON) syn/report.py $(STA_DIR)/summary.rpt | tee $(STA_DIR)/units.txt
+
+$(SYNTH_WORK)/sta_full $(SYNTH_WORK)/sta_small:
+	@mkdir -p $@
+
+$(SYNTH_WORK)/sta_%/sta.tcl: syn/synth.mk | $(SYNTH_WORK)/sta_%
+	$(file >$@,$(value JSN_STA_SCRIPT))
+
+# --------------------------------------------------------------------------
+# OpenSTA script, written to the build folder by the recipe above
+# --------------------------------------------------------------------------
+
+define JSN_STA_SCRIPT
+# Written by syn/synth.mk
+
+# Netlist and slow corner
+foreach library $::env(JSN_STA_LIBS) {
+  read_liberty $library
+}
+read_verilog $::env(JSN_STA_NETLIST)
+link_design $::env(JSN_STA_TOP)
+read_sdc $::env(JSN_STA_SDC)
+
+set root $::env(JSN_STA_ROOT)
+set directory $::env(JSN_STA_DIR)
+
+# Instance path relative to the top of the configuration
+proc relative_name {name} {
+  global root
+  if {$root ne "" && [string first $root $name] == 0} {
+    return [string range $name [string length $root] end]
+  }
+  return $name
+}
+
+# First level under jsn_top, or (top) for ports and glue
+proc unit_of {pin} {
+  global root
+  if {$root ne "" && [string first $root $pin] != 0} {
+    return "(top)"
+  }
+  set parts [split [relative_name $pin] /]
+  if {[llength $parts] < 3} {
+    return "(top)"
+  }
+  return [lindex $parts 0]
+}
+
+# Cell outputs on the path, not counting the launching register
+proc logic_levels {path_end} {
+  set levels 0
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {[get_property $pin direction] eq "output" && ![$pin is_top_level_port]} {
+      incr levels
+    }
+  }
+  if {![[get_property $path_end startpoint] is_top_level_port]} {
+    incr levels -1
+  }
+  return $levels
+}
+
+# Data pins only. The synchronized reset is one unbuffered net of some
+# 30,000 loads until placement, and its transition of hundreds of ns would
+# spread into every gate that it meets. The synchronizer is taken out of
+# timing, so the reset is ideal, once the paths that the reset starts
+# through logic have been counted. Recovery and removal are checked on the
+# placed design only.
+sta::set_recovery_removal_checks_enabled 0
+set reset_registers {}
+foreach cell [all_registers -cells -edge_triggered] {
+  if {[string first ${root}u_reset_sync/ [get_full_name $cell]] == 0} {
+    lappend reset_registers $cell
+  }
+}
+if {[llength $reset_registers] == 0} {
+  error "no reset synchronizer registers at ${root}u_reset_sync"
+}
+set reset_endpoints [llength [find_timing_paths -path_delay max -from $reset_registers \
+  -group_path_count 100000000 -endpoint_path_count 1]]
+set_disable_timing [get_cells ${root}u_reset_sync/*]
+
+# ==========================================================================
+# Cells per unit
+# ==========================================================================
+
+set flops [dict create]
+foreach cell [all_registers -cells -edge_triggered] {
+  dict set flops [get_full_name $cell] 1
+}
+
+set units [dict create]
+set cell_area [dict create]
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
+  set name [get_full_name $cell]
+  set reference [get_property $cell ref_name]
+  if {![dict exists $cell_area $reference]} {
+    set library_cell [get_lib_cells -quiet */$reference]
+    if {[llength $library_cell] != 1} {
+      error "no single Liberty cell for $reference ($name)"
+    }
+    dict set cell_area $reference \
+      [list [get_property $library_cell area] [get_property $library_cell is_memory]]
+  }
+  lassign [dict get $cell_area $reference] area is_memory
+  set unit [unit_of "$name/pin"]
+  if {![dict exists $units $unit]} {
+    dict set units $unit [list 0 0.0 0 0]
+  }
+  lassign [dict get $units $unit] count total flop_count macro_count
+  incr count
+  set total [expr {$total + $area}]
+  if {[dict exists $flops $name]} {
+    incr flop_count
+  }
+  if {$is_memory} {
+    incr macro_count
+  }
+  dict set units $unit [list $count $total $flop_count $macro_count]
+}
+
+# ==========================================================================
+# Summary for syn/report.py
+# ==========================================================================
+
+set summary [open $directory/summary.rpt w]
+puts $summary "jsn-sta-summary 1"
+puts $summary "design\t$::env(JSN_STA_TOP)"
+puts $summary "corner\tslow"
+puts $summary "period\t[get_property [get_clocks clk] period]"
+puts $summary "reset_endpoints\t$reset_endpoints"
+puts $summary "slew_violations\t[sta::max_slew_violation_count]"
+puts $summary "capacitance_violations\t[sta::max_capacitance_violation_count]"
+
+puts $summary "\[units\]"
+foreach unit [lsort [dict keys $units]] {
+  lassign [dict get $units $unit] count total flop_count macro_count
+  puts $summary [format "%s\t%d\t%.1f\t%d\t%d" $unit $count $total $flop_count $macro_count]
+}
+
+# Worst path to every endpoint, worst first
+set path_ends [find_timing_paths -path_delay max -group_path_count 100000000 \
+  -endpoint_path_count 1 -sort_by_slack]
+set worst_of_unit [dict create]
+puts $summary "\[endpoints\]"
+foreach path_end $path_ends {
+  set endpoint [get_full_name [get_property $path_end endpoint]]
+  set startpoint [get_full_name [get_property $path_end startpoint]]
+  set unit [unit_of $endpoint]
+  if {![dict exists $worst_of_unit $unit]} {
+    dict set worst_of_unit $unit $endpoint
+  }
+  puts $summary [format "%.3f\t%d\t%s\t%s" [get_property $path_end slack] \
+    [logic_levels $path_end] [relative_name $endpoint] [relative_name $startpoint]]
+}
+puts $summary "\[end\]"
+close $summary
+
+# ==========================================================================
+# Path reports
+# ==========================================================================
+
+sta::redirect_file_begin $directory/paths.rpt
+puts "Worst setup path of each unit"
+foreach unit [lsort [dict keys $worst_of_unit]] {
+  puts "\nUnit $unit"
+  report_checks -path_delay max -to [dict get $worst_of_unit $unit] \
+    -fields {fanout cap slew input_pins} -digits 3
+}
+puts "\nTwenty worst setup paths, one per endpoint"
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+  -fields {fanout cap slew input_pins} -digits 3
+puts "\nTotals"
+report_wns -digits 3
+report_tns -digits 3
+puts "\nSlew and capacitance limits"
+report_check_types -max_slew -max_capacitance -violators -digits 3
+puts "\nSetup checks"
+check_setup -verbose
+sta::redirect_file_end
+endef
