@@ -39,14 +39,58 @@ Test                        Reason
                             chosen when the current one starts.
 =========================== =============================================================
 
-3 Weaknesses
+3 Missed or partly measured targets
+===================================
+
+The targets in the table below are not met, or are measured only in part.
+
+================================= ===============================================================
+Target                            State
+================================= ===============================================================
+Throughput 2 x 10 Gb/s of new     New data only, because retransmission and loss need the report
+data plus 5% retransmission with  path. With 64 streams (``make measure-throughput-64``) port 0
+2% loss                           measured 9.9998 Gb/s and port 1 10.0008 Gb/s with 10.0000 Gb/s
+                                  offered, over 8 frames per stream after warm-up. The test
+                                  passes a port within a margin computed from the departure
+                                  offsets, so port 0 is below 10 Gb/s by less than the window's
+                                  error. The offered load has no headroom above 10 Gb/s.
+Pacing within 260 cycles          Missed in ``pacer_drift`` (section 2). With read data on only
+                                  90% of cycles, 52 departures of the 64-stream run missed by up
+                                  to 372 cycles. With reads of 26 to 52 cycles the worst offset
+                                  was 255 cycles.
+Retransmit latency                Not measured at the top level (no report path).
+Idle power under 10% of full load Not measured (no layout, no gate-level activity).
+Timing at 64 MHz                  Met before placement only (``make synth``). The buffer
+                                  manager's worst path has 0.029 ns of slack, with an unbuffered
+                                  fanout of 28 into 22 SRAM macros. Reset, hold, the fast corner
+                                  and wire delay are not timed.
+CI time of ten minutes            ``make ci`` runs the mutants, the unit tests and the top-level
+                                  tests, and takes longer than ten minutes on this machine.
+================================= ===============================================================
+
+4 Weaknesses
 ============
 
 The weaknesses below were found by tests, probes or reasoning and are not
 fixed.
 
-* Every unit is timed only by estimate. ``make synth`` has not yet given a
-  slack per unit.
+* The design has 364,836 cells at full size and 222,457 in the reduced
+  configuration, so ``make pnr`` must go unit by unit. No macro power grid is
+  written yet.
+* Nine write errors on streams that are never granted and whose rings never
+  fill hold the commit of every stream (the eighth fills the buffer manager's
+  table of dropped slots).
+* A dropped slot at ``send`` with nothing committed after it stays in the
+  buffer manager's table until its stream's next commit.
+* Passing a slot dropped by a write error releases the retained packets below
+  it early, even those the ACK point or age would have kept.
+* The Rumur pipeline model follows the buffer manager's first plan (two
+  stages, read done in the pipeline, one dropped slot per stream), not the
+  four-stage RTL with its shared table of dropped slots.
+* The top-level tests use one seed each, and the full-size configuration
+  runs only the 64-stream measurement.
+* A restarted schedule may start anywhere from the commit to one gap later,
+  and the testbench accepts any such start.
 * The checksum adder tree of the ingest segmenter and the beat checks on the
   ingest port are combinational from the port, so the port's input delay
   counts against that path.

@@ -22,9 +22,15 @@ run_one() {
   (cd "$root" && tar --exclude=./build --exclude=./.git -cf - .) | (cd "$dir" && tar -xf -)
   local current
   current=$(sed -n "${line}p" "$dir/$file" | sed -E 's/^[[:space:]]+//')
+  # A line that moved is followed to its one new place
   if [[ "$current" != "$old" ]]; then
-    printf '%s\tline changed\n' "$id"
-    return
+    local found
+    found=$(awk -v text="$old" '{ line = $0; sub(/^[ \t]+/, "", line) } line == text { print NR }' "$dir/$file")
+    if [[ $(echo "$found" | grep -c .) -ne 1 ]]; then
+      printf '%s\tline gone\n' "$id"
+      return
+    fi
+    line=$found
   fi
   local indent
   indent=$(sed -n "${line}p" "$dir/$file" | sed -E 's/^([[:space:]]*).*/\1/')
@@ -51,6 +57,8 @@ export root work limit
 
 tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind op old new test result; do
   if [[ $# -gt 0 ]] && [[ ! " $* " =~ " $id " ]]; then continue; fi
+  # Rows proved equivalent or waived in the table are not run
+  case "$result" in equivalent* | waived* | "known survivor"*) continue ;; esac
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 6 -P "${MUTANT_JOBS:-4}" bash -c 'run_one "$@"' _ | sort > "$work/results.tsv"
 

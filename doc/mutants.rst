@@ -1,0 +1,55 @@
+=======================
+Jacksnipe-CC mutants
+=======================
+
+1 Method
+========
+
+The mutants are deliberate test bugs. Each is a one-line fault in the RTL,
+applied to a copy of the tree and never to the product, and run against the
+test of its unit. The table ``dv/mutants/mutants.tsv`` holds every row as
+file, line, old text, new text and the make target that must catch it.
+
+The 30 mutants are shared between the units in proportion to their size. A
+unit's rows are drawn once by ``dv/mutants/draw.py``, when the unit's own
+tests first pass. The script draws lines with ``shuf`` from a fixed random
+source, half from control lines (conditions, valid, ready and state logic)
+and half from datapath lines, and gives each line the first operator of a
+fixed list that applies to it (comparison, logic and arithmetic operators,
+constants). Reset branches and elaboration-time checks are not drawn. The
+table was committed before any run. A row leaves it only if it does not
+build or its line is gone, and later draws only add rows. A line that moved
+is followed to its one new place.
+
+``make mutants`` runs ``dv/mutants/run.sh``. A mutant is killed when its test
+prints a FAIL line (a check, an assertion or the testbench's cycle watchdog)
+for a test that is not on the known-failure list. A build error or the
+wall-clock limit is no kill. Rows marked equivalent or waived in the table
+are not run, and any other row that is not killed fails the target.
+
+2 Survivors
+===========
+
+Four mutants survived their unit tests. Each is shown in the table below
+with its outcome. Every other row was killed by its unit test
+(``make mutants``).
+
+==== ========================================== =================================================
+Row  Fault                                      Outcome
+==== ========================================== =================================================
+M03  The reset loop of the ingest stream table  Waived. The extra iteration writes index
+     runs one index past the last stream.       ``NumStreams`` of arrays of ``NumStreams``
+                                                entries, and a write out of range has no effect
+                                                in SystemVerilog, so the reset state is the same.
+M08  ``<`` becomes ``<=`` in the first-burst    Equivalent. When the two values are equal the
+     length of the read engine.                 assignment leaves the value unchanged. Proved by
+                                                Yosys ``equiv_make``, ``equiv_simple`` and
+                                                ``equiv_status`` in ``dv/mutants/prove.sh``.
+                                                An ``eqy`` run split the engine into 60,312
+                                                partitions and was stopped after 15 minutes.
+M10  The reset value of the read engine's       Waived. ``out_aborted_q`` is read only while
+     output abort flag becomes 1.               ``out_valid_q`` is set, and every load that sets
+                                                ``out_valid_q`` also loads ``out_aborted_q``.
+M17  ``<`` becomes ``<=`` in the path rate's    Equivalent. A level of zero gives zero bytes by
+     whole-byte clamp.                          either branch. Proved by ``dv/mutants/prove.sh``.
+==== ========================================== =================================================

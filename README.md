@@ -65,6 +65,7 @@ missed target.
 | `make mutants` | The mutant table's deliberate test bugs, each run against its unit's test |
 | `make model` | The Rumur protocol models (outside CI) |
 | `make synth` | Synthesis and slow-corner timing of the full-size design (outside CI) |
+| `make measure-pacing`, `make measure-throughput`, `make measure-throughput-64` | Pacing and throughput figures (outside CI) |
 
 The test command, run by `.ci/run`, is:
 
@@ -78,7 +79,25 @@ scapy, reedsolo and galois from PyPI into a virtual environment in `build/`.
 
 ## Measured results
 
-MEASURED_RESULTS
+Each figure below was measured by the make target in its row. Figures in
+clock cycles come from simulation at 64 MHz.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Stream mean rate over 10,000 packets, one stream | within 0.01% | +0.00019% | `make measure-pacing` |
+| Departure offset from the ideal slot, one stream | within 260 cycles | +10 to +106 cycles | `make measure-pacing` |
+| New-data payload rate, 8 streams, 8,192-byte payloads, 400 ns reads | 10 Gb/s per port | 10.003 and 10.002 Gb/s | `make measure-throughput` |
+| New-data payload rate, 64 streams, full-size configuration, 400 to 656 ns reads with reordering | 10 Gb/s per port | 9.9998 and 10.0008 Gb/s with 10.0000 offered | `make measure-throughput-64` |
+| Departure offset, 64 streams (640 departures) | within 260 cycles | within 80.8 cycles | `make measure-throughput-64` |
+| Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 175 of 104,119, worst +349 | `make test-pacer` (`pacer_drift`) |
+| Retransmission request to first beat in the read engine, port idle, 26-cycle reads | 64 cycles plus the DRAM latency for the whole block | 32 cycles | `make test-dram_rd` |
+| Worst setup slack per unit before placement, slow corner, 64 MHz | 0 or more | 0.029 ns (buffer manager), every other unit 3.8 ns or more | `make synth` |
+
+The throughput figures cover new data only. The target's 5% retransmission
+and 2% loss need the report path, which is not built. Port 0 of the 64-stream
+run measured 9.9998 Gb/s against 10.0000 Gb/s offered, which is within the
+measurement window's error and is listed in the known issues. The worst slack
+per unit is in `doc/synthesis.rst`. No layout has been made.
 
 ## Documents
 
@@ -90,4 +109,6 @@ MEASURED_RESULTS
 | `doc/verification.rst` | Testbench, transaction-level model and test list |
 | `doc/design_review.rst` | Review findings and the tests that cover them |
 | `doc/known_issues.rst` | Known failures, missed targets and features not yet built |
+| `doc/synthesis.rst` | Synthesis figures per unit |
+| `doc/mutants.rst` | Mutant method and survivors |
 | `sw/jsn_regs.h` | C register header |
