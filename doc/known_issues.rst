@@ -87,6 +87,10 @@ fixed.
 * The Rumur pipeline model follows the buffer manager's first plan (two
   stages, read done in the pipeline, one dropped slot per stream), not the
   four-stage RTL with its shared table of dropped slots.
+* ``make measure-throughput`` fits one line through all of a port's frames,
+  which reads high when the streams of a port depart together. The sum of its
+  per-stream rates is about 9.999 Gb/s per port against the 10.003 Gb/s it
+  prints.
 * The top-level tests use one seed each, and the full-size configuration
   runs only the 64-stream measurement.
 * A restarted schedule may start anywhere from the commit to one gap later,

@@ -93,6 +93,22 @@ clock cycles come from simulation at 64 MHz.
 | Retransmission request to first beat in the read engine, port idle, 26-cycle reads | 64 cycles plus the DRAM latency for the whole block | 32 cycles | `make test-dram_rd` |
 | Worst setup slack per unit before placement, slow corner, 64 MHz | 0 or more | 0.029 ns (buffer manager), every other unit 3.8 ns or more | `make synth` |
 
+The worst setup slack of each unit before placement, at the slow corner
+against 64 MHz on data pins, is given in the table below (`make synth`, full
+size, 364,836 cells, 129 SRAM macros).
+
+| Unit | Cells | Worst slack (ns) |
+|---|---|---|
+| `jsn_framer` (each of two) | 28,300 | 7.941 |
+| `jsn_bufmgr` | 40,309 | 0.029 |
+| `jsn_dram_rd` | 37,457 | 7.556 |
+| `jsn_ingest` | 24,045 | 6.459 |
+| `jsn_pacer` | 101,292 | 3.803 |
+| `jsn_pathrate` | 83,299 | 4.005 |
+| `jsn_regs` | 20,459 | 7.579 |
+| `jsn_template_ram` | 827 | 4.266 |
+| `jsn_timebase` | 449 | 11.424 |
+
 The throughput figures cover new data only. The target's 5% retransmission
 and 2% loss need the report path, which is not built. Port 0 of the 64-stream
 run measured 9.9998 Gb/s against 10.0000 Gb/s offered, which is within the
