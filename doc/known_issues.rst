@@ -86,7 +86,17 @@ fixed.
   it early, even those the ACK point or age would have kept.
 * The Rumur pipeline model follows the buffer manager's first plan (two
   stages, read done in the pipeline, one dropped slot per stream), not the
-  four-stage RTL with its shared table of dropped slots.
+  four-stage RTL with its shared table of dropped slots. It leaves out mode
+  commits, the age checkpoint queue and fairness.
+* The message model found that a stream that stops sending can leave a lost
+  packet neither delivered nor reported, because release points and
+  departure times travel only in data frames. The adopted fix, a probe frame
+  on the retransmit path, is not yet in the specification or the RTL.
+* The message model does not reach the rule that ignores loss bits at or
+  beyond base + 1,024, so that rule needs a directed test.
+* The message model retains one packet and has one frame in flight per
+  path. Its run times leave about twice their length below the five-minute
+  limit on a loaded machine.
 * ``make measure-throughput`` fits one line through all of a port's frames,
   which reads high when the streams of a port depart together. The sum of its
   per-stream rates is about 9.999 Gb/s per port against the 10.003 Gb/s it
