@@ -37,7 +37,8 @@ seen from the block.
 Port                       Dir   Width   Function
 ========================== ===== ======= ==============================================
 ``clk``                    in    1       Clock, 64 MHz in the reference flow
-``rst_n``                  in    1       Asynchronous reset, active low
+``por_n``                  in    1       Power-on reset, asynchronous, active low
+``rst_n``                  in    1       Engine reset, asynchronous, active low
 ``s_ingest_tvalid``        in    1       Ingest AXI4-Stream
 ``s_ingest_tready``        out   1
 ``s_ingest_tdata``         in    512
@@ -106,25 +107,49 @@ Port                       Dir   Width   Function
 2.2 Reset
 ---------
 
-While ``rst_n`` is low every ready and valid output is low, ``irq`` is low
-and ``pready`` is high with ``pslverr`` low. No port accepts a transfer while
-the logic behind it is in reset. Reset is asserted asynchronously and
-released synchronously inside the block (two ``clk`` edges after ``rst_n``
-rises). Every port accepts a transfer from the first cycle after that.
+The block has two asynchronous, active-low resets. ``por_n`` resets the whole
+block and is meant for power-on, when the memory controller and the MACs are
+in reset too. While it is low every ready and valid output is low. ``rst_n``
+resets the engine alone while the neighbours keep running. Both are asserted
+asynchronously and released synchronously inside the block.
+
+While the engine is in reset, ``irq`` is low and ``pready`` is high with
+``pslverr`` low. The port guard then finishes what the ports owe from before
+the reset, as in the table below. Every other ready and valid output is low.
+
+============== ===========================================================
+Port           Action while the engine is in reset
+============== ===========================================================
+AXI AW, AR     A pending request is held valid and stable until accepted
+AXI W          Beats still due on every burst presented on AW are sent with
+               ``wstrb`` zero, with ``wlast`` on the last beat of each burst
+AXI B, R       ``bready`` and ``rready`` are high until every response and
+               every burst up to ``rlast`` has returned. Responses are
+               discarded.
+Egress         An open frame or a pending beat is ended by one beat with
+               ``tlast`` and ``tuser`` set (``tkeep`` of 1). The MAC
+               discards the frame.
+Ingest, report A transfer in progress is taken and discarded up to ``tlast``
+============== ===========================================================
+
+The engine leaves reset on the third ``clk`` edge after ``rst_n`` rises, or
+later, on the first edge at which nothing is owed on the AXI and egress
+ports. Every AXI and egress port accepts a transfer from the first cycle
+after that. An ingest or report port whose transfer was cut by the reset goes
+to the engine after that transfer's ``tlast``, so the engine sees whole
+transfers only. No response from before the reset reaches the engine. A W or
+egress beat that is pending when the reset is asserted is replaced by the
+guard's beat, so its data change while valid. Each egress port also sends one
+beat with ``tlast`` and ``tuser`` set as its first beat after every engine
+reset, which the MAC discards.
 
 A reset clears every ring pointer, so retained packets are lost, and the
 sequence numbers of every stream restart at zero. Software must give each
 stream a new session number before it enables the stream again.
 
-Egress ports cannot finish a frame cut by a reset, because the reset removes
-it. Each egress port therefore sends one beat with ``tlast`` and ``tuser``
-set (``tkeep`` of 1) as its first beat after every reset. It ends any frame
-that the MAC had open, and the MAC discards it as an aborted frame.
-
-The AXI master may see a write response or read data that belongs to a
-request issued before the reset. Any response with no outstanding request is
-accepted, discarded and counted (``STRAY_WRITE_RESP`` and
-``STRAY_READ_RESP``).
+The AXI master accepts, discards and counts any response with no outstanding
+request (``STRAY_WRITE_RESP`` and ``STRAY_READ_RESP``). Such a response can
+only come from a faulty memory controller.
 
 3 Ingest
 ========
@@ -222,15 +247,20 @@ order.
 A packet is committed, and becomes sendable, only when every burst of it has
 its write response. A response other than OKAY on any burst drops the packet
 before commit. It never gets a sequence number, a drop event (``DROP_WRITE``,
-section 9.1) carries its packet number, and ``WRITE_ERROR`` counts it. When
-the dropped packet's slot is passed, packets of the stream that are retained
-below it are released early and counted in ``EARLY_RECLAIM``, because the
-retained packets of a stream must carry consecutive sequence numbers. Up
-to 8 dropped slots that still have unsent packets before them are
-remembered across all streams. A ninth such write error holds the commit of
-every stream until a departure or a drop-oldest of its own stream passes one
-of them, so it waits for good only on a stream with rate 0 whose ring never
-fills.
+section 9.1) carries its packet number, and ``WRITE_ERROR`` counts it. Its
+slot stays in the ring without a packet until the stream's tail passes it,
+and departures and retransmissions step over it. Each stream remembers up to
+two such slots between its tail and its commit point, independently of other
+streams. A third write error of the same stream, when its oldest dropped slot
+has already been departed past, releases the retained packets up to that
+slot at once, and ``EARLY_RECLAIM`` counts each of them. This is the only
+case in which a dropped slot causes the release of a retained packet. A third
+write error while both dropped slots are still unsent holds the commit of
+every stream until departures or drop-oldest of that stream pass the oldest
+of them, which takes at most one more than the number of packets waiting
+below it. A stream that is not sent (rate 0, or a path without tokens) and
+whose ring does not fill holds the commits of every stream until it is sent
+again.
 
 4.4 Reads
 ---------
@@ -258,11 +288,13 @@ Slots in [tail, send) have been sent at least once and are retained. Slots in
 [send, commit) wait to be sent. ``NEXT_SEQ``, ``SEND_SLOT`` and ``TAIL_SLOT``
 read them.
 
-Packets are committed in slot order. A departure grant takes the slot at
-send, assigns the stream's next sequence number (starting at 0 after reset,
-incremented by one per grant) and moves send. Retained slots therefore carry
-consecutive sequence numbers, and the slot of a retained sequence number is
-found by subtraction from send.
+Packets are committed in slot order. A departure grant takes the first
+packet at or after send, passing slots dropped by write errors (section 4.3),
+assigns the stream's next sequence number (``NEXT_SEQ``, 0 after reset or as
+written, incremented by one per grant) and moves send. Retained packets
+therefore carry consecutive sequence numbers, and the slot of a retained
+sequence number is found by subtraction from send, one slot further for each
+dropped slot passed.
 
 5.2 Release
 -----------
@@ -332,33 +364,36 @@ header and the payload. A computed value of zero is sent as 0xFFFF.
 6.3 Application header
 ----------------------
 
-The application header follows the UDP header. Its fields are big-endian, as
-in the table below.
+The application header follows the UDP header. Its fields are big-endian and
+packed into 32 bytes, as in the table below. A field given by bits lies in
+the big-endian word that starts at its offset.
 
-======== ====== ==================================================================
-Offset   Width  Field
-======== ====== ==================================================================
-0        4      Type (bits 7:4): 1 data, 2 parity, 3 report
-0        4      Flags (bits 3:0): bit 0 retransmission, bit 1 last of group
-1        8      Session number of the stream
-2        8      Stream
-3        8      Path
-4        32     Sequence number
-8        16     Release distance: sequence number minus release point, saturating
-10       16     Group number (zero outside a parity group)
-12       8      Index in the group (parity frames k to k+r-1)
-13       8      k of the group
-14       8      r of the group
-15       8      Parity frames: number of data frames sent in the group, else 0
-16       16     Payload length in bytes
-18       16     Path sequence number
-20       64     Sample time
-28       32     Departure time, low 32 bits of the time of day
-======== ====== ==================================================================
+====== ======= ================================================================
+Offset Bits    Field
+====== ======= ================================================================
+0      7:4     Type: 1 data, 2 parity, 3 report
+0      3:0     Flags: bit 0 retransmission, bit 1 last of group, bit 2 probe
+1      7:0     Session number of the stream
+2      15:9    Stream (16-bit word at offset 2)
+2      8:4     Path
+2      3:1     r of the group
+2      0       Zero
+4      31:0    Sequence number
+8      31:0    Release point
+12     15:0    Group number (zero outside a parity group)
+14     31:26   Index in the group (32-bit word at offset 14; parity frames k to k+r-1)
+14     25:20   k of the group
+14     19:14   Parity frames: number of data frames sent in the group, else 0
+14     13:0    Payload length in bytes
+18     15:0    Path sequence number
+20     63:0    Sample time
+28     31:0    Departure time, low 32 bits of the time of day
+====== ======= ================================================================
 
-The release point is the stream's window base (section 7.2). The path
-sequence number counts the frames of each path, starting at 0 after reset.
-Retransmitted frames have flag bit 0 set and zero group fields.
+The release point is the stream's window base (section 7.5) when the frame
+was granted, as a full sequence number. The path sequence number counts the
+frames of each path, data, retransmissions and probes alike, starting at 0
+after reset. Retransmitted frames have flag bit 0 set and zero group fields.
 
 6.4 Departure time
 ------------------
@@ -388,15 +423,44 @@ ideal time. A new rate applies from the stream's next departure. A stream
 whose next ideal time has passed when its next packet commits restarts its
 schedule. A stream with rate 0 does not send.
 
-7 Reports
-=========
+6.7 Probe frames
+----------------
+
+A probe is a header-only frame of type 1 with flag bit 2 set, payload length
+0, zero group fields and zero sample time. Its sequence number is the
+stream's next sequence number, which has not been sent, and its release
+point is the window base. It tells the receiver which sequence numbers exist
+when a stream stops sending, so that a packet lost at the end of a stream,
+or a retransmission lost as the last frame of its path, is still reported.
+Probes follow the rules of section 7.8.
+
+6.8 Order at the port
+---------------------
+
+Retransmissions and probes wait in the port's retransmit area and data
+frames in its data buffer. When a frame ends, or when the port is idle, the
+next frame is the waiting retransmission or probe, unless a data frame is
+fetched and ready whose deadline (ideal time plus 260 cycles) would pass
+before the retransmission ends. The retransmission's duration is its frame
+length in beats of 32 bytes. The data frame then goes first. A
+retransmission that becomes ready after the next data frame was fetched
+still goes first if that frame has not started.
+
+A frame never has a gap. Once its first beat is valid, ``tvalid`` stays high
+until ``tlast``. A frame starts only when the data to finish it will arrive
+in time, with the read channel valid on as few as 90% of cycles and a read
+latency of 400 ns.
+
+7 Reports and retransmission
+============================
 
 7.1 Report frame
 ----------------
 
 A receiver report is an Ethernet II frame, optionally tagged, with IPv4 or
 IPv6 and a UDP header whose destination port is ``REPORT_PORT``. The UDP
-payload is the 64-byte report in the table below (UDP length 72).
+payload is the 64-byte report in the table below (UDP length 72). Fields are
+big-endian.
 
 ======== ====== ===================================================
 Offset   Width  Field
@@ -414,18 +478,166 @@ Offset   Width  Field
 32       256    Loss map, bit i (byte 32 + i/8, bit i mod 8) means base + i is missing
 ======== ====== ===================================================
 
-7.2 Acceptance and effect
--------------------------
+7.2 Acceptance
+--------------
 
-A report is accepted when every header is well formed, the IPv4 header
-checksum and the UDP checksum are correct, the type and length are as above,
-the session number matches the stream and the stream is enabled. Every other
-frame goes to the port's software receive queue.
+A report is accepted when all of the following hold. Every other frame goes
+to the software receive queue of its port (section 7.4).
 
-The ACK point of an accepted report is taken only if it is ahead of the
-stream's current ACK point and not beyond its next sequence number
-(serial-number comparison). The window base is the ACK point moved past any
-closed packets directly above it.
+* ``tuser`` is low on the ``tlast`` beat.
+* The EtherType (after an optional 802.1Q tag) is IPv4 or IPv6. An IPv4
+  header has version 4, IHL 5, no fragment (MF clear, offset 0), protocol
+  17 and a correct header checksum. An IPv6 header has version 6 and next
+  header 17.
+* The IP length fields and the UDP length match the frame, the UDP length
+  is 72 and the frame holds no byte beyond the report, except Ethernet padding
+  after an IPv4 packet.
+* The UDP destination port is ``REPORT_PORT`` and the UDP checksum is
+  correct. A checksum of zero over IPv4 is accepted as no checksum.
+* The type byte is 0x30, the stream is below the configured number of
+  streams and enabled, and the session number is the stream's.
+
+Both ports accept one beat per cycle. ``s_report_tready`` is high except in
+reset.
+
+7.3 Report FIFO
+---------------
+
+Accepted reports of both ports enter one report FIFO of 16 entries. In a
+cycle where both ports finish a report, port 0 enters first. A report that
+finds the FIFO full is dropped and counted (``REPORT_FIFO_DROPS``). The
+retransmit scheduler takes one report at most every 16 cycles, which is the
+report rate the block sustains (4 million reports per second at 64 MHz).
+A burst of up to 16 reports beyond that rate is held in the FIFO.
+
+7.4 Software receive queue
+--------------------------
+
+Each report port has a software receive queue of 4,096 bytes. A frame that
+is not an accepted report is stored whole if it fits in the free space, where
+each frame occupies its length rounded up to a multiple of 32 bytes, and
+otherwise dropped and counted (``SW_DROPS_0`` or ``SW_DROPS_1``). A frame
+longer than 4,096 bytes is always dropped. ``SW_FRAMES_0`` and
+``SW_FRAMES_1`` count the frames stored. Software reads the oldest frame
+through a window (section 8.2), its length and error flag through
+``SWQ_STATUS`` and removes it by writing ``SWQ_POP``. The queue holds at
+most 128 frames.
+
+7.5 ACK point and window
+------------------------
+
+Each stream has an ACK point ``A`` and a window base ``B``, both 0 after
+reset, and the next sequence number ``N`` (section 5.1). Sequence numbers
+compare in serial-number order.
+
+The ACK point of an accepted report is taken when it is after ``A`` and not
+after ``N``. An ACK point after ``N`` is ignored and counted
+(``ACK_REJECTED``). Any other ACK point is ignored silently. The rest of the
+report is used in every case.
+
+The window base is ``A`` moved past every closed packet directly above it.
+Every data frame, retransmission and probe carries ``B`` at its grant as the
+release point. The ACK point also releases retained slots in the buffer
+manager (section 5.2).
+
+Each stream keeps a state for the 1,024 sequence numbers from ``B``: idle,
+pending, retransmitted or closed. All are idle after reset, and the state of
+every sequence number that ``B`` passes returns to idle.
+
+7.6 Loss maps
+-------------
+
+Bit ``i`` of a loss map refers to ``s = base + i``. It is ignored when ``s``
+is before ``B``, at or beyond ``B + 1024``, or at or beyond ``N``. Otherwise
+it changes the state of ``s`` as in the table below. Each retransmission
+keeps the path it was granted on. Only a report of that path re-arms or
+closes it, also after a mode commit has moved path A. The echo is later than
+a departure time ``t`` when ``0 < echo - t < 2^31``.
+
+============== ======== ======================================================= ==============
+State          Map bit  Condition                                               New state
+============== ======== ======================================================= ==============
+Idle           1        None                                                    Pending
+Retransmitted  1        Report of the path the retransmission was granted on,   Pending
+                        retransmission departed, echo later than its departure
+Retransmitted  0        Same condition                                          Closed
+Any other      any      None                                                    Unchanged
+============== ======== ======================================================= ==============
+
+A packet is closed when the event queue accepts its unrecoverable event, or
+when a report shows it present after its retransmission. The second case
+sends no event and is not counted. A closed packet ignores loss bits. ``B``
+passes closed packets when it moves and when an event closes the packet at
+``B``. A packet closed by a loss map at ``B`` is therefore passed at the next
+move of ``B``.
+
+A retransmission that has been granted but has not departed is never
+re-armed, so a report sent before a retransmission could have arrived never
+causes a duplicate. The comparison uses each packet's own departure time. A
+packet shown present is closed rather than returned to idle, so an older
+report that arrives later cannot make it pending again.
+
+7.7 Selection and checks
+------------------------
+
+A stream is eligible for a retransmission when it has a pending packet, no
+packet waiting for the event queue, fewer than 12 retransmitted packets, and
+its retransmit path has budget: the path bucket and the retransmit share
+both hold the stream's maximum frame. Eligible streams are served
+round-robin, and each turn takes the stream's oldest pending packet. The
+buffer manager then checks its sequence number (section 5.4 of the buffer
+manager datasheet) with one of three outcomes.
+
+============================ ============================================================
+Outcome                      Effect
+============================ ============================================================
+Retained                     The read is registered and goes ahead of new-data reads. The
+                             packet becomes retransmitted, ``RETX_GRANTED`` counts it and
+                             the path bucket and share are charged the maximum frame.
+Before the ACK point         The packet returns to idle.
+Left the ring                The packet becomes closed in the cycle the event queue accepts
+                             its unrecoverable event, and ``UNRECOVERABLE`` counts it.
+                             While the queue is full the packet stays pending and selection
+                             passes over its stream.
+============================ ============================================================
+
+An answer changes the packet only while the packet is still pending in the
+window, that is, ``B`` has not passed it and no report has changed it since
+its check. Any other answer is dropped. It sends no event and closes nothing.
+A retained answer that is dropped still counts in ``RETX_GRANTED`` and is
+charged, because the read is registered and the frame leaves.
+
+A retransmission leaves on path A of the stream's mode at its check and that path's port,
+with the release point of its check. From the end of the report that marks a
+packet, with its path within budget and the port free, its first beat leaves
+within 64 cycles plus the DRAM read latency.
+
+7.8 Probes
+----------
+
+While ``A`` differs from ``N``, a stream that has had no data grant and no
+probe for ``PROBE_INTERVAL`` ticks sends a probe (section 6.7) on path A.
+The probe is sent between one and two intervals after the last data grant or
+probe. It needs the same budget as a retransmission, is charged the probe
+length to both buckets, and counts in ``PROBES``. A ``PROBE_INTERVAL`` of 0
+turns probes off.
+
+7.9 Receiver rules
+------------------
+
+The rules below are what a receiver must do for the window to move. They
+are not checked by the block.
+
+* The receiver's ACK point is the first sequence number that it has neither
+  received, recovered, nor seen fall below a release point.
+* A loss map marks every sequence number between its ACK point and the
+  highest it has seen (data, retransmission or probe) that it has not
+  received. Maps longer than 256 bits are sent as several reports.
+* The echo is the departure time of the newest frame received on the path.
+* A probe shows that every sequence number before its own exists. The
+  receiver does not mark the probe's own number as missing.
+* An unrecoverable event means that the block could not send the packet
+  again. A copy still in flight on another path may reach the receiver.
 
 8 Registers
 ===========
@@ -433,9 +645,11 @@ closed packets directly above it.
 8.1 Access
 ----------
 
-Registers are 32 bits wide at word addresses. Reserved bits read as zero. A
-write whose effect passes through another unit (stream mode commit, stream
-status read) holds ``pready`` low until it has taken effect. An access
+Registers are 32 bits wide at word addresses. Reserved bits read as zero. An
+access whose effect passes through another unit (stream mode commit, stream
+status read, ``NEXT_SEQ`` write, software queue window read) holds ``pready``
+low until it has taken effect, which takes at most 52 cycles under any
+traffic. An access
 completes with ``pslverr`` and has no effect in the cases of the table below.
 Range checks compare the whole 32-bit write data.
 
@@ -444,6 +658,7 @@ Case                                             Access
 ================================================ ========================================
 Unmapped address                                 Read and write
 Template window                                  Read (write only in this release)
+Software queue window                            Write
 ``pstrb`` other than 4'b1111                     Write to any address
 Read-only register                               Write
 ``SEGMENT`` or ``RING_*`` of an enabled stream   Write
@@ -453,6 +668,7 @@ Read-only register                               Write
 ``TICK_DIV`` of 0 or over 65,535                 Write
 ``MODE`` path or template out of range           Write
 ``MODE_PARITY`` k, r or context out of range     Write
+``NEXT_SEQ`` when enabled or ring not empty      Write
 ================================================ ========================================
 
 A path, stream or template beyond the configured number is unmapped. The rule
@@ -468,6 +684,8 @@ Bit Cause                    Kind     Clear
 0   Event queue not empty    Level    Falls when the queue is empty
 1   Event lost               Sticky   Write 1 to bit 1
 2   DRAM error counted       Sticky   Write 1 to bit 2
+3   Software queue 0 frame   Level    Falls when software receive queue 0 is empty
+4   Software queue 1 frame   Level    Falls when software receive queue 1 is empty
 === ======================== ======== ==================================================
 
 8.2 Global registers
@@ -492,7 +710,14 @@ Address   Name              Access Reset      Function
 0x00038   EVENT_STATUS      W1C    0          Bits 15:0 level, bit 31 overflow (sticky)
 0x00040   REPORT_PORT       RW     0x4A53     UDP destination port of reports
 0x00044   GROUP_TIMEOUT     RW     0          Parity group timeout in ticks
+0x00048   PROBE_INTERVAL    RW     1024       Probe interval in ticks, 24 bits, 0 turns probes off
+0x00050   SWQ_STATUS0       RO     0          Software queue 0: bits 13:0 length of the oldest frame, bit 15 it had ``tuser`` set, bits 23:16 frames queued
+0x00054   SWQ_POP0          WO     0          Write 1 to bit 0 to remove the oldest frame of queue 0
+0x00058   SWQ_STATUS1       RO     0          Software queue 1, layout of ``SWQ_STATUS0``
+0x0005C   SWQ_POP1          WO     0          Write 1 to bit 0 to remove the oldest frame of queue 1
 0x00100   COUNT[n]          RO     0          Global counters (table 8.5), at 0x100 + 4n
+0x10000   SWQ_DATA0[w]      RO     0          Oldest frame of queue 0, bytes 4w to 4w+3 (byte 4w in bits 7:0), w below 1,024
+0x11000   SWQ_DATA1[w]      RO     0          Oldest frame of queue 1, same layout
 ========= ================= ====== ========== ===========================================
 
 8.3 Stream registers
@@ -518,10 +743,14 @@ Offset Name              Access Reset Function
 0x28   MODE_ACTIVE       RO     0     Active mode, layout of MODE
 0x2C   PARITY_ACTIVE     RO     0     Active parity mode, layout of MODE_PARITY
 0x30   STATUS            RO     0     Bit 0 enabled
-0x34   NEXT_SEQ          RO     0     Next sequence number
+0x34   NEXT_SEQ          RW     0     Next sequence number. A write sets the initial sequence number
 0x38   SEND_SLOT         RO     0     Send counter
 0x3C   TAIL_SLOT         RO     0     Tail counter
 ====== ================= ====== ===== ===============================================
+
+A write to ``NEXT_SEQ`` sets the stream's next sequence number, ACK point and
+window base to the value and returns every packet state of the stream to
+idle. It lets software choose the initial sequence number of a stream.
 
 A stream mode is written to ``MODE`` and ``MODE_PARITY`` and takes effect
 when 1 is written to the commit bit of ``CTRL``. The write completes once the
@@ -544,11 +773,24 @@ Offset Name              Access Reset Function
 0x0C   RETX_FRACTION     RW     0     Retransmit share of the rate, 16-bit fraction of one
 ====== ================= ====== ===== ================================================
 
-A frame leaves only when its path's bucket holds the stream's maximum frame
-(``SEGMENT`` plus the headers of its mode, section 6.1). A path whose
-``DEPTH`` is below that never sends, so software must set ``RATE`` and
-``DEPTH`` of every path in use. The rate and depth count the same bytes as
-the pacing rate (section 6.6).
+A data frame is picked only when its path's bucket holds the stream's maximum
+frame (``SEGMENT`` plus the headers of its mode, section 6.1) on top of the
+bytes of the path's frames that were picked and have not yet departed. The
+bucket is charged with the frame length when the frame's first beat leaves
+the port, so the bytes of data frames leaving a path in any window of W
+cycles are at most ``DEPTH`` + ``RATE`` x W. Retransmissions and probes are
+charged when they are granted and are not included in this bound. The rate
+and depth count the same bytes as the pacing rate (section 6.6).
+
+A path whose ``DEPTH`` is below the largest maximum frame of its streams
+never sends, so software must set ``RATE`` and ``DEPTH`` of every path in
+use. ``DEPTH`` must be at least the largest maximum frame of the path's
+streams plus 8,192 bytes, the data a port fetches ahead. A smaller ``DEPTH``
+lets the path reach its rate but not keep the 260-cycle bound of section 6.6.
+
+The bucket checked is that of path A when the frame is picked. If a mode
+commit moves path A before the frame is granted, the frame waits until the
+bucket of the new path holds it.
 
 Template entry ``t`` is at ``0x08000 + 128 * t``. Word ``w`` of an entry
 holds bytes ``4w`` to ``4w + 3``, byte ``4w`` in bits 7:0. Only bytes 0 to 67
@@ -574,7 +816,18 @@ Index Name                  Counts
 7     PACKETS_INGESTED      Packets committed
 8     PACKETS_GRANTED       Data departures granted
 9     EVENTS_LOST           Events lost to a full event queue
-10    EARLY_RECLAIM         Retained packets released early for a new packet or a dropped slot
+10    EARLY_RECLAIM         Retained packets released early for a new packet or a third write error (section 4.3)
+11    REPORTS_ACCEPTED_0    Reports accepted on port 0
+12    REPORTS_ACCEPTED_1    Reports accepted on port 1
+13    SW_FRAMES_0           Frames stored in software queue 0
+14    SW_FRAMES_1           Frames stored in software queue 1
+15    SW_DROPS_0            Frames dropped at a full software queue 0
+16    SW_DROPS_1            Frames dropped at a full software queue 1
+17    REPORT_FIFO_DROPS     Accepted reports dropped at a full report FIFO
+18    ACK_REJECTED          ACK points after the stream's next sequence number
+19    RETX_GRANTED          Retransmissions granted
+20    UNRECOVERABLE         Unrecoverable events queued
+21    PROBES                Probe frames granted
 ===== ===================== ================================================
 
 9 Events
@@ -584,11 +837,20 @@ Index Name                  Counts
 ---------------
 
 Drop and unrecoverable events enter an event queue of 64 entries, which
-software reads through ``EVENT_LO`` and ``EVENT_HI``. When the queue is full
-a further event is lost, counted (``EVENTS_LOST``) and sets the sticky
-overflow bit. The event kinds are 1 drop-oldest, 2 drop on write error and
-3 unrecoverable. The number is the packet number for drops and the sequence
-number for unrecoverable packets.
+software reads through ``EVENT_LO`` and ``EVENT_HI``. The event kinds are 1
+drop-oldest, 2 drop on write error and 3 unrecoverable. The number is the
+packet number for drops and the sequence number for unrecoverable packets.
+
+An unrecoverable event waits for space, and its packet is closed in the cycle
+in which the queue accepts the event. A packet that ``B`` passes while its
+event waits is not closed. Its event is dropped if it has not yet been offered
+to the queue and delivered otherwise. A packet closed because a report showed
+it present sends no event (section 7.6). Every sequence number reaches
+software at most once, and every one that is neither acknowledged nor shown
+present reaches it exactly once. A drop event that finds the
+queue full, or that meets an unrecoverable event in the same cycle with one
+entry free, is lost, counted (``EVENTS_LOST``) and sets the sticky overflow
+bit. Drop events never displace unrecoverable events.
 
 10 Requests that meet
 =====================
@@ -604,10 +866,20 @@ Allocation and a read of the slot it would overwrite The allocation waits until 
 Age release and a registered read of the slot         The slot is released but not reused until the read ends.
 Enable write and the first beat of a transfer        The enable value before the write applies to that transfer.
 SEGMENT write while the stream is enabled            Refused with ``pslverr``.
-Mode commit and a departure grant                    Serialized. The grant uses either the old or the new mode, never a mix.
+Mode commit and a departure grant                    Serialized. The grant uses either the old or the new mode, never a mix. A data grant requested for a path other than path A of the mode it meets answers ``GrantStale``, grants nothing, and the frame is paced again on the new path.
 RATE write and a frame of the stream on the wire     The new rate applies from the stream's next departure.
 EVENT_HI read and a new event in the same cycle      The read pops the oldest event. The new event is queued behind it.
 Two reports in the same cycle                        Port 0 enters the report FIFO first.
+Report loss bit and a retransmission in flight       A packet granted but not departed is never re-armed.
+Report and a retransmit check of one packet          Serialized per stream in the retransmit scheduler. The check answer applies after the report.
+ACK point and a retransmission of a packet below it  The check answers before the ACK point, and the packet returns to idle.
+Left-ring answer and a full event queue              The packet stays pending until the queue accepts its event.
+Unrecoverable and drop event in one cycle            The unrecoverable event is queued first.
+SWQ_POP write and a frame arriving                   The pop removes the oldest frame. The new frame is queued behind it.
+NEXT_SEQ write and another operation of the stream   Serialized in the buffer manager. The write is accepted only with the ring empty.
+Retransmission departure and a report in one cycle   The report does not see the departure, so it cannot re-arm that retransmission.
+Report and a data grant in one cycle                 The report is checked against the next sequence number before the grant.
+Base passing a packet whose event is waiting         The packet is not closed. An event already offered is delivered, any other is dropped.
 A response after reset with no outstanding request   Accepted, discarded and counted.
 ==================================================== ==============================================================
 
@@ -624,6 +896,9 @@ Segment and payload size            64 to 8,192 bytes in 64-byte units
 Slots per ring                      1 to 65,536 (power of two)
 Reads outstanding                   16 bursts
 Retransmit window                   1,024 packets per stream
+Retransmissions awaiting outcome    12 per stream
+Report rate                         One report every 16 cycles, bursts of 16
+Software receive queue              4,096 bytes in 32-byte units and 128 frames per port
 Parity                              k up to 32, r up to 4, 32 contexts per port
-Ingest rate                         One beat per cycle until the 2 KB staging buffer fills. Sustained, ``S / (S + 64)`` beats per cycle for segment size ``S``, because each packet adds its descriptor beat to the write channel. Segments of 512 bytes or more
+Ingest rate                         One beat per cycle until the 8 KB staging buffer fills. Sustained, ``S / (S + 64)`` beats per cycle for segment size ``S``, because each packet adds its descriptor beat to the write channel. Segments of 512 bytes or more
 =================================== ===================================================

@@ -29,6 +29,12 @@ Path rate          ``jsn_pathrate``        Token buckets and retransmit sub-buck
 Framer             ``jsn_framer`` (x2)     Headers, checksums, application header,       ``unit_framer.rst``
                                            realignment, abort
 Template RAM       ``jsn_template_ram``    Header templates shared by both framers       ``unit_framer.rst``
+Port guard         ``jsn_port_guard``      Completes and drains the ports across an      ``unit_port_guard.rst``
+                                           engine reset, on the power-on reset
+Report parser      ``jsn_report_rx`` (x2)  Report validation, software receive queue     ``unit_report_rx.rst``
+Report FIFO        ``jsn_report_fifo``     Accepted reports of both ports, port 0 first  ``unit_report_rx.rst``
+Retransmit         ``jsn_retx``            ACK point, window base, packet states,        ``unit_retx.rst``
+scheduler                                  selection, probes, unrecoverable events
 ================== ======================= ============================================= ===================
 
 2 Data flow
@@ -53,17 +59,73 @@ A packet moves through the units in this order.
    ``jsn_dram_rd`` reports the read done to ``jsn_bufmgr`` when the last beat
    has returned.
 
+A retransmission moves through the units in this order.
+
+1. ``jsn_report_rx`` validates a report at its last beat and passes it to
+   ``jsn_report_fifo``. Every other frame stays in the port's software
+   receive queue.
+2. ``jsn_retx`` takes the ACK point, moves the window base, sends both to
+   ``jsn_bufmgr`` and merges the loss map into the packet states of the
+   stream.
+3. ``jsn_retx`` selects a stream whose retransmit path has budget and asks
+   ``jsn_bufmgr`` to check the oldest pending sequence number. A retained
+   packet's read is registered and passed to ``jsn_dram_rd``, which reads it
+   into the port's retransmit area ahead of new-data reads.
+4. ``jsn_framer`` sends the retransmission at the next frame boundary, ahead
+   of a fetched data frame unless that frame would miss its deadline. The
+   departure goes back to ``jsn_retx``, which records its time for the
+   packet.
+
 3 Departures from the architecture plan
 =======================================
 
-The Jacksnipe-CC architecture plan (section 6) gives each port a retransmit
-area one burst deep. The area holds two bursts (32 beats), because with one
-burst at a time and a read latency of 400 ns the area returns about 18 bytes
-per cycle, below the 32 bytes per cycle that the port sends, and the frame
-would stall on the wire. Two bursts return 32 bytes per cycle
-(``make test-dram_rd``).
+The plan (section 6) allows the retransmit area to share the macros of the
+port's data buffer. The area holds 64 beats (4 KB, four bursts), because with
+one burst at a time and a read latency of 400 ns the area returns about 18
+bytes per cycle, below the 32 bytes per cycle that the port sends. With 64
+beats an 8 KB retransmission passes at 32 bytes per cycle (``make
+test-dram_rd``, ``gap_free_90``). The area still has its own 16 macros per
+port, because sharing the data buffer's macros would make the two beat
+readers share one read port.
 
-The plan (section 11) ends an egress frame cut by a reset with TLAST and
-TUSER. The reset removes the frame's state, so each egress port instead
-sends one aborting beat as its first beat after every reset
-(interface specification, section 2.2).
+The port guard of the plan (section 11) is built as ``jsn_port_guard``. Each
+egress port also sends one aborting beat as its first beat after every engine
+reset, which the MAC discards, because the framer cannot tell whether the
+guard ended a frame.
+
+The plan (section 6) lets the port choose between a retransmission and the
+earliest eligible data frame when the current frame starts. The choice is
+made in the framer instead, between the waiting retransmission and the data
+frame already fetched, from a deadline (ideal time plus 260 cycles) that the
+pacer gives each data frame and that travels with the grant. The framer is
+the only place that sees both frames ready, so a retransmission that becomes
+ready after the data frame was fetched still goes first, and the
+retransmission's actual length is known there.
+
+The plan (section 7) keeps a coarse departure stamp of up to 4 bits in each
+window entry. A stamp that small cannot tell an echo a little later than a
+retransmission from one a little earlier, so either a duplicate or a late
+retry follows. Each window entry instead holds 4 bits that name one of 12
+departure records of its stream, and each record holds the full 32-bit
+departure time. The window stays at 64 KB. A stream holds at most 12
+retransmissions whose outcome is not yet known, and the specification states
+that limit.
+
+A stream's initial sequence number can be written (``NEXT_SEQ``) while the
+stream is disabled and its ring is empty. The plan starts every stream at 0.
+The register lets software choose the initial sequence number, and lets tests
+reach the 32-bit sequence wrap.
+
+The probe interval is a programmed number of ticks (``PROBE_INTERVAL``)
+rather than one smoothed round-trip time, because the smoothed round-trip
+time belongs to the path rate law, which is not built yet.
+
+A retransmission is charged its stream's maximum frame in the path bucket and
+in the retransmit share, and the difference to its actual length is not
+returned. Retransmissions therefore use slightly more of the budget than
+they send.
+
+The plan (section 3) sizes the ingest staging buffer at 2 KB. A buffer that
+writes and reads one 64-byte beat per cycle needs 16 single-port macros of
+64 bits in any case, and those macros hold 8 KB, so the buffer is 8 KB
+(``stage_beats`` of 128) at the same macro count.

@@ -70,13 +70,16 @@ module tb_ram_1r1w;
       endcase
     endfunction
 
-    logic [Width-1:0] shadow     [Depth];
+    logic [Width-1:0] shadow    [Depth];
     logic [Width-1:0] expected;
     bit               read_seen;
-    int               collisions;
 
     task automatic apply(input bit write, input int write_address, input logic [Width-1:0] mask,
                          input logic [Width-1:0] data, input bit read, input int read_address);
+      if (write && read && read_address == write_address) begin
+        $display("ERROR %m: same-address read and write of %0d", read_address);
+        errors++;
+      end
       wr_en   <= write;
       wr_addr <= AddrWidth'(write_address);
       wr_mask <= mask;
@@ -87,7 +90,6 @@ module tb_ram_1r1w;
       if (read) begin
         expected  = shadow[read_address];
         read_seen = 1'b1;
-        if (write && read_address == write_address) collisions++;
       end
       if (write) shadow[write_address] = (shadow[write_address] & ~mask) | (data & mask);
       @(negedge clk);
@@ -103,14 +105,13 @@ module tb_ram_1r1w;
       int read_address;
       bit write;
       bit read;
-      wr_en      = 1'b0;
-      wr_addr    = '0;
-      wr_mask    = '0;
-      wr_data    = '0;
-      rd_en      = 1'b0;
-      rd_addr    = '0;
-      read_seen  = 1'b0;
-      collisions = 0;
+      wr_en     = 1'b0;
+      wr_addr   = '0;
+      wr_mask   = '0;
+      wr_data   = '0;
+      rd_en     = 1'b0;
+      rd_addr   = '0;
+      read_seen = 1'b0;
       void'($urandom(Seed + config_index));
 `ifdef JSN_SRAM_MACROS
       if (Width * Depth > 4096) begin
@@ -127,18 +128,17 @@ module tb_ram_1r1w;
 
       // Random traffic on both ports
       for (int operation = 0; operation < Operations; operation++) begin
-        write         = ($urandom_range(1) == 1);
-        read          = ($urandom_range(1) == 1);
+        write = ($urandom_range(1) == 1);
+        read = ($urandom_range(1) == 1);
         write_address = $urandom_range(Depth - 1);
-        read_address  = ($urandom_range(7) == 0) ? write_address : $urandom_range(Depth - 1);
+        read_address = ($urandom_range(7) == 0) ? (write_address + 1) % Depth :
+            $urandom_range(Depth - 1);
 
-        // The macros leave a same-address read undefined, so only the flop
-        // array is checked for the old data
-`ifdef JSN_SRAM_MACROS
-        if (Width * Depth > 4096 && read && write && read_address == write_address) begin
+        // A same-address read and write is a caller error (a_no_collision),
+        // so the read moves to the next word
+        if (read && write && read_address == write_address) begin
           read_address = (read_address + 1) % Depth;
         end
-`endif
         apply(write, write_address, random_mask(), random_word(), read, read_address);
       end
 
@@ -147,8 +147,7 @@ module tb_ram_1r1w;
         apply(1'b0, 0, '0, '0, 1'b1, read_address);
       end
 
-      $display("tb_ram_1r1w: %0dx%0d checked with %0d same-address reads", Depth, Width,
-               collisions);
+      $display("tb_ram_1r1w: %0dx%0d checked", Depth, Width);
       done[config_index] = 1'b1;
     end
   end

@@ -4,7 +4,7 @@
 
 // A read of the address written in the same cycle returns the old data in
 // the flop array. The two-port macros have no collision handling and leave
-// the result undefined, so callers must never rely on either outcome.
+// the result undefined, so callers must not issue one (a_no_collision).
 module jsn_ram_1r1w #(
     parameter  int WIDTH     = 32,
     parameter  int DEPTH     = 256,
@@ -241,6 +241,11 @@ module jsn_ram_1r1w #(
   a_rd_addr_range :
   assert property (@(posedge clk) rd_en |-> (int'(rd_addr) < DEPTH))
   else $error("jsn_ram_1r1w: read address %0d beyond depth %0d", rd_addr, DEPTH);
+
+  // An empty write mask enables no macro column, so it is no collision
+  a_no_collision :
+  assert property (@(posedge clk) !(wr_en && rd_en && (|wr_mask) && (wr_addr == rd_addr)))
+  else $error("jsn_ram_1r1w: read and write of address %0d in one cycle", rd_addr);
 `endif
 
 endmodule

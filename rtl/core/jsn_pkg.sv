@@ -23,6 +23,9 @@ package jsn_pkg;
     int unsigned num_templates;
     int unsigned stage_beats;
     int unsigned event_depth;
+    int unsigned report_fifo_depth;
+    int unsigned swq_bytes;
+    int unsigned retx_slots;
   } jsn_cfg_t;
 
   localparam jsn_cfg_t JsnCfgFull = '{
@@ -33,13 +36,16 @@ package jsn_pkg;
     num_parity_ctx:    32,
     window_packets:    1024,
     egress_buf_beats:  128,
-    retx_area_beats:   32,
+    retx_area_beats:   64,
     num_checkpoints:   5,
     num_reads_tracked: 8,
     wheel_slots:       1024,
     num_templates:     256,
-    stage_beats:       32,
-    event_depth:       64
+    stage_beats:       128,
+    event_depth:       64,
+    report_fifo_depth: 16,
+    swq_bytes:         4096,
+    retx_slots:        12
   };
 
   localparam jsn_cfg_t JsnCfgSmall = '{
@@ -50,13 +56,16 @@ package jsn_pkg;
     num_parity_ctx:    4,
     window_packets:    1024,
     egress_buf_beats:  128,
-    retx_area_beats:   32,
+    retx_area_beats:   64,
     num_checkpoints:   5,
     num_reads_tracked: 8,
     wheel_slots:       256,
     num_templates:     256,
-    stage_beats:       32,
-    event_depth:       64
+    stage_beats:       128,
+    event_depth:       64,
+    report_fifo_depth: 16,
+    swq_bytes:         4096,
+    retx_slots:        12
   };
 
   localparam jsn_cfg_t JsnCfgDefault = JsnCfgFull;
@@ -104,6 +113,9 @@ package jsn_pkg;
   localparam int unsigned MaxBurstBeats = 16;
   localparam int unsigned BurstBoundary = 1024;
   localparam int unsigned AppHeaderBytes = 32;
+  localparam int unsigned LossMapBits   = 256;
+  localparam int unsigned ReportBytes   = 64;
+  localparam int unsigned DeadlineW     = 32;
 
   // ------------------------------------------------------------------------
   // Register map (byte addresses on APB)
@@ -124,24 +136,40 @@ package jsn_pkg;
   localparam logic [ApbAddrW-1:0] RegEventStatus  = 20'h0_0038;
   localparam logic [ApbAddrW-1:0] RegReportPort   = 20'h0_0040;
   localparam logic [ApbAddrW-1:0] RegGroupTimeout = 20'h0_0044;
+  localparam logic [ApbAddrW-1:0] RegProbeInterval = 20'h0_0048;
+  localparam logic [ApbAddrW-1:0] RegSwqStatus0   = 20'h0_0050;
+  localparam logic [ApbAddrW-1:0] RegSwqPop0      = 20'h0_0054;
+  localparam logic [ApbAddrW-1:0] RegSwqStatus1   = 20'h0_0058;
+  localparam logic [ApbAddrW-1:0] RegSwqPop1      = 20'h0_005C;
   localparam logic [ApbAddrW-1:0] RegCountBase    = 20'h0_0100;
 
   // Global counters, index from RegCountBase in 32-bit words
-  typedef enum logic [3:0] {
-    CntIngestDisabled  = 4'd0,
-    CntIngestProtocol  = 4'd1,
-    CntWriteError      = 4'd2,
-    CntDropOldest      = 4'd3,
-    CntStrayWriteResp  = 4'd4,
-    CntStrayReadResp   = 4'd5,
-    CntReadError       = 4'd6,
-    CntPacketsIngested = 4'd7,
-    CntPacketsGranted  = 4'd8,
-    CntEventsLost      = 4'd9,
-    CntEarlyReclaim    = 4'd10
+  typedef enum logic [4:0] {
+    CntIngestDisabled  = 5'd0,
+    CntIngestProtocol  = 5'd1,
+    CntWriteError      = 5'd2,
+    CntDropOldest      = 5'd3,
+    CntStrayWriteResp  = 5'd4,
+    CntStrayReadResp   = 5'd5,
+    CntReadError       = 5'd6,
+    CntPacketsIngested = 5'd7,
+    CntPacketsGranted  = 5'd8,
+    CntEventsLost      = 5'd9,
+    CntEarlyReclaim    = 5'd10,
+    CntReportsAccepted0 = 5'd11,
+    CntReportsAccepted1 = 5'd12,
+    CntSwFrames0       = 5'd13,
+    CntSwFrames1       = 5'd14,
+    CntSwDrops0        = 5'd15,
+    CntSwDrops1        = 5'd16,
+    CntReportFifoDrops = 5'd17,
+    CntAckRejected     = 5'd18,
+    CntRetxGranted     = 5'd19,
+    CntUnrecoverable   = 5'd20,
+    CntProbes          = 5'd21
   } global_count_e;
 
-  localparam int unsigned NumGlobalCounts = 11;
+  localparam int unsigned NumGlobalCounts = 22;
 
   // Per-path block: base + path * PathBlockBytes
   localparam logic [ApbAddrW-1:0] RegPathBase     = 20'h0_1000;
@@ -174,6 +202,10 @@ package jsn_pkg;
   // Template RAM window
   localparam logic [ApbAddrW-1:0] RegTemplateBase = 20'h0_8000;
   localparam int unsigned         TemplateBytes   = 128;
+
+  // Software receive queue windows, head frame of port p at base + p * size
+  localparam logic [ApbAddrW-1:0] RegSwqBase      = 20'h1_0000;
+  localparam int unsigned         SwqWindowBytes  = 'h1000;
 
   localparam logic [31:0]         JsnIdValue      = 32'h4A53_0100;
 
@@ -302,21 +334,29 @@ package jsn_pkg;
   typedef enum logic [1:0] {
     KindData   = 2'd0,
     KindRetx   = 2'd1,
-    KindParity = 2'd2
+    KindParity = 2'd2,
+    KindProbe  = 2'd3
   } frame_kind_e;
 
-  typedef enum logic [1:0] {
-    GrantOk        = 2'd0,
-    GrantEmpty     = 2'd1,
-    GrantBelowAck  = 2'd2,
-    GrantLeftRing  = 2'd3
+  // GrantStale answers a data grant picked for a path that a mode commit
+  // has since replaced. Nothing is granted.
+  typedef enum logic [2:0] {
+    GrantOk        = 3'd0,
+    GrantEmpty     = 3'd1,
+    GrantBelowAck  = 3'd2,
+    GrantLeftRing  = 3'd3,
+    GrantStale     = 3'd4
   } grant_status_e;
 
+  // The deadline is the low 32 bits of the cycle counter by which a data
+  // frame must start (ideal time plus 260 cycles). Zero for other kinds.
   typedef struct packed {
-    logic [StreamW-1:0] stream;
-    logic [PortW-1:0]   port;
-    frame_kind_e        kind;
-    logic [SeqW-1:0]    seq;
+    logic [StreamW-1:0]   stream;
+    logic [PortW-1:0]     port;
+    frame_kind_e          kind;
+    logic [PathW-1:0]     path;
+    logic [SeqW-1:0]      seq;
+    logic [DeadlineW-1:0] deadline;
   } grant_req_t;
 
   typedef struct packed {
@@ -325,7 +365,8 @@ package jsn_pkg;
     logic [StreamW-1:0]  stream;
     logic [PathW-1:0]    path;
     logic [SeqW-1:0]     seq;
-    logic [15:0]         release_dist;
+    logic [SeqW-1:0]     release_point;
+    logic [DeadlineW-1:0] deadline;
     mode_t               mode;
     logic [SlotW-1:0]    slot;
     logic [AxiAddrW-1:0] addr;
@@ -351,10 +392,11 @@ package jsn_pkg;
     logic               dropped;
   } sendable_note_t;
 
-  // ACK point from the retransmit scheduler
+  // ACK point and window base (release point) from the retransmit scheduler
   typedef struct packed {
     logic [StreamW-1:0] stream;
     logic [SeqW-1:0]    ack_point;
+    logic [SeqW-1:0]    base;
   } ack_t;
 
   // Pointer readback for the stream status registers
@@ -434,6 +476,46 @@ package jsn_pkg;
   typedef struct packed {
     logic [8*TemplateStoredBytes-1:0] bytes;
   } template_rsp_t;
+
+  // ------------------------------------------------------------------------
+  // Reports and retransmission
+  // ------------------------------------------------------------------------
+
+  // Accepted receiver report, from a report parser to the report FIFO
+  typedef struct packed {
+    logic [PortW-1:0]       port;
+    logic [StreamW-1:0]     stream;
+    logic [PathW-1:0]       path;
+    logic [SeqW-1:0]        ack_point;
+    logic [SeqW-1:0]        base;
+    logic [15:0]            loss_fraction;
+    logic [31:0]            echo_time;
+    logic [LossMapBits-1:0] loss_map;
+  } report_t;
+
+  // First beat of a frame accepted by the MAC, from a framer
+  typedef struct packed {
+    logic [PortW-1:0]   port;
+    frame_kind_e        kind;
+    logic [StreamW-1:0] stream;
+    logic [PathW-1:0]   path;
+    logic [SeqW-1:0]    seq;
+    logic [31:0]        time_low;
+  } depart_t;
+
+  // Path sample of an accepted report, to the path rate law
+  typedef struct packed {
+    logic [PathW-1:0] path;
+    logic [15:0]      loss_fraction;
+    logic [31:0]      rtt;
+  } rate_sample_t;
+
+  // Software receive queue of one report port, to the registers
+  typedef struct packed {
+    logic [7:0]  frames;
+    logic        head_error;
+    logic [13:0] head_length;
+  } swq_status_t;
 
   // ------------------------------------------------------------------------
   // Events for software
