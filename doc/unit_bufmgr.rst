@@ -7,21 +7,22 @@ Buffer manager (``jsn_bufmgr``)
 
 The buffer manager keeps the ring pointers of every stream and is the only
 unit that changes them. Every request that reads or writes the state of a
-stream (alloc, commit, departure grant, retransmit check, ACK point, mode
-commit, status read and the age scan) is one operation in a four-stage
-pipeline. One operation enters the pipeline per cycle, and an operation on a
-stream is not issued while another operation on the same stream is in the
-pipeline. The operations of a stream therefore run strictly one after the
-other, so a grant and a reclaim of one slot cannot race, and no state is
-forwarded between stages.
+stream (alloc, commit, departure grant, retransmit check, probe, ACK point,
+mode commit, status read, ``NEXT_SEQ`` write and the age scan) is one
+operation in a five-stage pipeline. One operation enters the pipeline per
+cycle, and an operation on a stream is not issued while another operation on
+the same stream is between the address and the operation stage. The
+operations of a stream therefore run strictly one after the other, so a grant
+and a reclaim of one slot cannot race, and no state is forwarded between
+stages.
 
 The per-stream state is held in two RAMs behind ``jsn_ram_1r1w``, the pointer
 table and the ring configuration store. Reads of the same slot in flight are
-tracked in a small flop table that every alloc searches in parallel. The void
-slots left by write errors are kept in a second flop table of eight entries,
-shared by every stream and searched by every operation. Release by age uses a
-queue of five checkpoints per stream, kept in the pointer table, and a scan
-that visits every stream holding checkpoints.
+tracked in a small flop table that every alloc searches in parallel. The
+slots left empty by write errors (void slots) are kept as two records per
+stream in the pointer table. Release by age uses a queue of five checkpoints
+per stream, kept in the pointer table, and a scan that visits every stream
+holding checkpoints.
 
 The unit is split into the modules in the table below.
 
@@ -33,7 +34,6 @@ Module                  Content
 ``jsn_bufmgr_ops``      Operation logic of stage 2
 ``jsn_bufmgr_age``      Checkpoint queue step of a grant or a scan
 ``jsn_bufmgr_inflight`` Table of reads in flight
-``jsn_bufmgr_void``     Table of void slots
 ``jsn_bufmgr_cfg``      Decode of the configuration bus and the configuration RAM
 ``jsn_bufmgr_pkg``      Table layout, operation and result types, serial arithmetic
 ======================= ===========================================================
@@ -50,17 +50,17 @@ Port               Dir Type                Function
 ``clk``, ``rst_n`` in  logic               Clock and asynchronous reset
 ``time_i``         in  ``time_t``          Tick pulse and tick counter
 ``cfg_wr_valid_i`` in  logic               Configuration write, one cycle
-``cfg_wr_i``       in  ``cfg_write_t``     ``RING_*`` and ``RETENTION`` are used
+``cfg_wr_i``       in  ``cfg_write_t``     ``RING_*``, ``RETENTION`` and ``NEXT_SEQ`` are used
 ``alloc_req_*``    in  ``alloc_req_t``     Slot request of the ingest, valid and ready
 ``alloc_rsp_*``    out ``alloc_rsp_t``     Slot and address, valid only, in request order
 ``commit_*``       in  ``commit_req_t``    Commit of the ingest, valid and ready
 ``grant_req_*``    in  ``grant_req_t``     Departure grant of the pacer, valid and ready
 ``grant_rsp_*``    out ``grant_rsp_t``     One response per grant, in order
-``retx_req_*``     in  ``grant_req_t``     Retransmit check, valid and ready
-``retx_rsp_*``     out ``grant_rsp_t``     One response per check, in order
-``read_req_*``     out ``frame_req_t``     Read of every ``GrantOk``, valid only
+``retx_req_*``     in  ``grant_req_t``     Retransmit check or probe (``KindProbe``), valid and ready
+``retx_rsp_*``     out ``grant_rsp_t``     One response per check or probe, in order
+``read_req_*``     out ``frame_req_t``     Frame of every ``GrantOk``, valid only
 ``read_done_*``    in  ``read_done_t``     Last beat of a registered read, valid only
-``ack_*``          in  ``ack_t``           ACK point, valid and ready
+``ack_*``          in  ``ack_t``           ACK point and window base, valid and ready
 ``mode_commit_*``  in  ``mode_commit_t``   Active mode, valid and ready
 ``status_req_*``   in  stream              Status read, valid and ready
 ``status_rsp_*``   out ``stream_state_t``  Status, valid only
@@ -72,6 +72,7 @@ Port               Dir Type                Function
 The alloc and commit ports load a holding register and are ready when it is
 empty. The grant, retransmit, ACK, mode commit and status ports are ready in
 the cycle their operation is issued, which is combinational from the request.
+A ``NEXT_SEQ`` write on the configuration bus loads a third holding register.
 Every ready is low while ``rst_n`` is low, and from the first cycle after
 reset the ports are held off only by the rules of section 4.
 
@@ -82,8 +83,8 @@ reset the ports are held off only by the rules of section 4.
 ------------
 
 Each stream holds the absolute slot counters ``head``, ``commit``, ``send``
-and ``tail``, the next sequence number, the ACK point, the active mode and its
-checkpoint queue. Every comparison of counters is made on 32-bit differences,
+and ``tail``, the next sequence number, the ACK point, the window base ``B``,
+the active mode, two void records and its checkpoint queue. Every comparison of counters is made on 32-bit differences,
 so the counters may wrap. The ring has ``N = 2^RING_SLOTS`` slots and is full
 when ``head - tail >= N``.
 
@@ -96,8 +97,8 @@ table below that applies decides, and the alloc waits when none does.
 ===================================== ============================================ ==================================
 Ring state                            Action                                        Reported
 ===================================== ============================================ ==================================
-``tail != send``                      ``tail`` + 1, the oldest retained packet      ``EARLY_RECLAIM``
-``send`` is a void slot               ``tail`` + 1 and ``send`` + 1, entry freed   Nothing
+``tail != send``                      ``tail`` + 1, the oldest retained slot        ``EARLY_RECLAIM`` unless void
+``send`` is a void slot               ``tail`` + 1 and ``send`` + 1                Nothing
 Drop-oldest and ``send != commit``    ``tail`` + 1 and ``send`` + 1                 ``EvDropOldest`` (slot), note, ``DROP_OLDEST``
 Otherwise                             Wait                                          Nothing
 ===================================== ============================================ ==================================
@@ -114,57 +115,74 @@ of each attempt.
 A commit without error moves ``commit`` and sends a sendable note. A commit
 with ``write_error`` moves ``commit`` and sends ``EvDropWrite`` with its slot.
 The slot becomes a void slot, which gets no sequence number and no note and
-is never granted.
+is never read.
 
-Slots in ``[tail, send)`` must keep consecutive sequence numbers, so a void
-slot is never placed there. When ``send`` passes void slots, the retained
-packets below them are released at once and each is counted with
-``EARLY_RECLAIM``. A write-error commit handles its slot by the first rule in
-the table below that applies.
+A void slot stays in the ring like a packet and is released when ``tail``
+passes it. Each stream has two void records, the slots of its void slots in
+``[tail, commit)``, ordered by age. A record is retained when its slot lies
+in ``[tail, send)`` and unsent otherwise. A write-error commit is handled by
+the first rule in the table below that applies.
 
-======================================== ========================================================
-Unsent slots of the stream               Action
-======================================== ========================================================
-None, or only void slots                 ``send`` and ``tail`` move to the slot + 1, the void
-                                         slots passed leave the table
-At least one packet, table entry free    The slot is recorded in the void table
-At least one packet, table full          The commit waits in its holding register
-======================================== ========================================================
+============================================== ====================================================
+Stream state                                   Action
+============================================== ====================================================
+Nothing retained, only void slots unsent       ``send`` and ``tail`` move to the slot + 1, every
+                                               record is freed
+A void record free                             The slot is recorded
+Both records taken, the oldest retained        ``tail`` moves past the oldest void slot, which
+                                               releases the packets below it (``EARLY_RECLAIM``
+                                               counts each), and the slot is recorded
+Both records taken and unsent                  The commit waits in its holding register
+============================================== ====================================================
 
-A recorded void slot leaves the table when the first of the events below
-reaches it:
+When only void slots are left unsent after any operation, ``send`` passes
+them at once, and ``tail`` too when nothing is retained. A void slot at
+``send`` with nothing committed after it therefore never waits for a later
+commit, and a void slot lies at ``send`` only while a packet follows it. A
+record is freed in the operation whose ``tail`` passes it (ACK point, age
+scan, reclaim, drop-oldest or the first or third rule above).
 
-* a grant finds it at ``send`` (section 3.4),
-* an alloc reuses it at the front of a full ring (section 3.2),
-* a write-error commit of its stream finds only void slots before its own
-  slot (first row above).
+The bound is two void slots in ``[tail, commit)`` per stream, and streams do
+not share records. Passing a void slot releases nothing. The third rule is
+the only case in which a void slot causes an early release, and it needs
+three write errors of one stream before the ACK point or the age release
+has passed the first of them.
 
-The one bound is the table size. A write-error commit waits only while eight
-void slots are recorded and its own stream has a committed packet before its
-slot that has not been granted or dropped. The pacer holds a note for that
-packet, so a grant of the stream is possible for as long as the commit
-waits. The commit is tried again after every other operation on its stream
-and after every freed entry, and it completes at the latest once its stream
-has been granted or dropped up to its slot, because only void slots are then
-left before it. It waits without end only when its stream is never granted
-and its ring does not fill while no entry is freed. Every later commit of
-every stream waits behind it.
+A write-error commit waits only when both void slots of its stream are
+unsent, so that stream has not been granted across two void slots. The
+commit is issued again after every other operation on the stream, and it is
+taken once grants or drop-oldest allocs of the stream move ``send`` above the
+oldest void slot. With ``k`` packets unsent below that slot this takes at most
+``k + 1`` of them, and ``k <= N - 3``. Because there is one commit port, every
+later commit of every stream waits as well. A stream that is never granted
+(rate 0, or a path without tokens) and whose ring does not fill holds the
+port until it is granted. A granted stream whose unsent packets include two
+void slots holds it for up to ``k + 1`` of its own grant intervals.
 
 3.4 Departure grant
 -------------------
 
-A grant first skips every void slot in a row at ``send``, as in section 3.3.
-If ``send != commit`` it then assigns ``seq = next_seq``, moves ``send`` and
-``next_seq``, registers the read of the slot, answers ``GrantOk`` and issues
-the same ``frame_req_t`` as a read request. The frame carries the port,
-``KindData``, the stream, ``path_a`` of the active mode as path, ``seq``,
-``seq - ACK point`` saturated at 0xFFFF, the active mode, the slot, its
-address and the read tag. The group fields are zero. ``PACKETS_GRANTED``
-counts the grant. Otherwise the answer is ``GrantEmpty``. Disabled streams are
-granted like any other.
+A grant first passes the void slots at ``send`` (at most two), which stay in
+the ring as retained slots and release nothing. If ``send != commit`` it then
+assigns ``seq = next_seq``, moves ``send`` and ``next_seq``, registers the read
+of the slot, answers ``GrantOk`` and issues the same ``frame_req_t`` as a read
+request. The frame carries the port, ``KindData``, the stream, ``path_a`` of
+the active mode as path, ``seq``, the window base ``B`` as release point, the
+deadline of the request, the active mode, the slot, its address and the read
+tag. The group fields are zero. ``PACKETS_GRANTED`` counts the grant.
+Otherwise the answer is ``GrantEmpty``. Disabled streams are granted like any
+other.
 
-3.5 Retransmit check
---------------------
+The request carries the path that the pacer picked the frame for. A grant
+whose path differs from ``path_a`` of the active mode was picked before a
+mode commit that moved the stream, and the path it was checked against is no
+longer the path it would be sent on. It answers ``GrantStale`` and has no
+other effect: no void slot is passed, no pointer, checkpoint or read entry
+changes, and nothing is counted. The path field of retransmit checks and
+probes is ignored.
+
+3.5 Retransmit check and probe
+------------------------------
 
 A check of ``seq`` answers as in the table below, in serial-number order.
 
@@ -172,19 +190,33 @@ A check of ``seq`` answers as in the table below, in serial-number order.
 Condition                                                  Answer            Effect
 ========================================================== ================= ====================================
 ``seq`` at or beyond ``next_seq``, or before the ACK point ``GrantBelowAck`` None
-``d = next_seq - seq`` at most ``send - tail``             ``GrantOk``       Read of slot ``send - d`` registered
+Slot of ``seq`` at or above ``tail``                       ``GrantOk``       Read of the slot registered
 Otherwise                                                  ``GrantLeftRing`` None
 ========================================================== ================= ====================================
 
-A ``GrantOk`` check answers with ``KindRetx``, the requested ``seq`` and the
-same fields as a grant, and issues the read request.
+The slot of ``seq`` is found from ``d = next_seq - seq``. It is ``send - d``,
+moved down by one for every void record in the slots passed, newest record
+first, so that exactly ``d`` packets lie between it and ``send``. A ``GrantOk``
+check answers with ``KindRetx``, the requested ``seq`` and the same fields as
+a grant with a deadline of zero, and issues the read request.
 
-3.6 ACK point, mode commit and status
--------------------------------------
+A request of kind ``KindProbe`` on the same port is a probe. It answers
+``GrantOk`` with ``KindProbe``, ``seq = next_seq``, ``path_a``, the release point
+``B`` and the active mode, and zero slot, address, read tag and deadline. It
+issues the read request, which the read engine passes to the port's
+retransmit area without a DRAM read. A probe registers no read, moves no
+pointer and is not counted. It takes a read table entry at issue like a check
+and frees it in the write stage.
+
+3.6 ACK point, window base, mode commit and status
+--------------------------------------------------
 
 An ACK point ``a`` is taken when it is after the current one and not after
-``next_seq``. It then moves ``tail`` up to ``send - (next_seq - a)`` if that is
-above ``tail``. Other ACK points are accepted and ignored.
+``next_seq``. It then moves ``tail`` up to the slot of ``a`` (section 3.5, or
+``send`` when ``a = next_seq``) if that is above ``tail``. The window base of
+the same request is taken when it is after ``B`` and not after ``next_seq``,
+independently of the ACK point. Other values are accepted and ignored. Both
+are 0 after reset.
 
 A mode commit stores the mode as the active mode. Its handshake completes when
 it is issued, and every later operation on the stream sees the new mode,
@@ -192,10 +224,16 @@ because the stream stays busy until the mode is written. A status read
 answers with ``head``, ``commit``, ``send``, ``tail`` and ``next_seq`` after
 every earlier operation on the stream.
 
+A configuration write of ``NEXT_SEQ`` (offset 0x34) with value ``v`` sets
+``next_seq``, the ACK point and ``B`` to ``v``. It waits in its holding
+register until it is issued like any other operation of its stream. The
+register unit forwards it only while the ring is empty, so no void record or
+retained packet is affected.
+
 3.7 Responses
 -------------
 
-Responses leave in issue order, four cycles after the operation is issued. A
+Responses leave in issue order, five cycles after the operation is issued. A
 response other than ``GrantOk`` carries the port, the kind, the stream and the
 requested sequence number (zero for a grant) and zero in every other frame
 field. The notes, events and counter pulses of an operation leave in the same
@@ -221,17 +259,22 @@ The stages are listed in the table below.
 ===== ============ =================================================================
 Stage Name         Work
 ===== ============ =================================================================
-0     Issue        Priority pick, stall check, pointer and configuration RAM read
-1     Read         RAM data registered, alloc victim slot ``head - N`` computed, void table search
-2     Operation    Operation logic, search of the reads in flight, holding register update
-3     Write        Pointer table write of the changed field groups, read and void table update, slot address
+0     Issue        Priority pick and stall check, operation registered
+1     Address      Pointer and configuration RAM read from the registered stream
+2     Read         RAM data registered, alloc victim slot ``head - N`` computed
+3     Operation    Operation logic, search of the reads in flight, holding register update
+4     Write        Pointer table write of the changed field groups, read table update, slot address
 ===== ============ =================================================================
 
-The outputs are registered after stage 3. An operation on a stream is not
+The outputs are registered after stage 4. An operation on a stream is not
 issued while the stream is in stage 1, 2 or 3, so one stream takes at most
-one operation every four cycles and a read never meets a write of the same
-stream. The separate read stage gives the RAM access (5.3 ns for a two-port
-macro at the slow corner) and the operation logic a cycle each.
+one operation every four cycles. A stream in stage 4 may be issued again,
+because its table write lands at the end of that cycle and the new read
+follows one cycle later. The RAMs therefore never see a read and a write of
+one address in a cycle. The issue register keeps the arbiter's busy check
+and pick off the RAM address pins, and the read stage gives the RAM access
+(5.3 ns for a two-port macro at the slow corner) and the operation logic a
+cycle each.
 
 4.2 Issue priority
 ------------------
@@ -239,32 +282,40 @@ macro at the slow corner) and the operation logic a cycle each.
 One operation is issued per cycle, in the order below, among the requests
 whose stream is free:
 
-1. the age scan, when it is due (section 6.4),
-2. a retransmit check, alloc, mode commit or status read that has waited 15
-   cycles, in this order,
-3. commit, ACK point, grant, retransmit check, alloc, mode commit, status
-   read, age scan.
+1. the age scan, when it is due (section 6.4) and its stream has no register
+   request waiting,
+2. a ``NEXT_SEQ`` write, a mode commit, a status read, in this order,
+3. a retransmit check or alloc that has waited 15 cycles, in this order,
+4. commit, ACK point, grant, retransmit check, alloc, age scan.
 
-Rule 2 keeps a steady flow of higher requests on one stream from holding off
-a lower one for good. A grant or retransmit check is not issued while every
-entry of the read table is valid or reserved. Its entry is reserved at issue
-and kept or freed in stage 3.
+A waiting register request (class 2) reserves its stream, so no request of
+class 3 or 4 and no scan is issued on it. The stream is then free within
+three cycles, and on it only the register requests before it can go first,
+each holding the stream for four cycles, while a due scan of another stream
+takes one cycle in four. By this count a mode commit or status read is
+issued about 16 cycles after it arrives at the latest. The bound stated and
+asserted for any traffic is 32 cycles (``a_register_wait``). Rule 3 keeps a steady flow of higher requests
+on one stream from holding off a lower one for good. A grant or retransmit
+check is not issued while every entry of the read table is valid or
+reserved. Its entry is reserved at issue and kept or freed in stage 4.
 
 4.3 Holding registers
 ---------------------
 
-The alloc and the commit each wait in a holding register. A held request
-that fails in stage 2 is not issued again until something can have changed:
+The alloc, the commit and the ``NEXT_SEQ`` write each wait in a holding
+register. A held alloc or commit that fails in stage 3 is not issued again
+until something can have changed:
 
 * an alloc that found its victim slot in flight waits for the read done of
   that tag,
 * any other alloc waits for another operation on its stream or a
   configuration write,
-* a held commit waits for another operation on its stream or a freed void
-  table entry.
+* a held commit waits for another operation on its stream.
 
 A waiting request therefore takes no pipeline slots from the operations that
-free the ring.
+free the ring. A ``NEXT_SEQ`` write is issued within 32 cycles. The register
+unit sends the next one only after a status read of that stream, which is
+issued after it, so one register is enough (``a_seq_no_overwrite``).
 
 5 Tables
 ========
@@ -281,7 +332,9 @@ Field                                    Bits Use
 ``head``, ``commit``, ``send``, ``tail`` 128  Slot counters
 ``next_seq``                             32   Next sequence number
 ``ack_point``                            32   ACK point
+``window_base``                          32   Window base ``B``, the release point
 ``mode``                                 41   Active mode (``mode_t``)
+Void records                             66   Two slots and their valid bits
 Checkpoint head and count                6    Checkpoint queue position
 Checkpoints                              320  Five entries of send counter and tick
 ======================================== ==== =====================================
@@ -299,18 +352,20 @@ The configuration RAM holds ``RING_BASE``, ``RING_SLOTS``, ``RING_STRIDE``,
 when it is written, 97 bits per stream. Unwritten streams read as the
 register reset values. A configuration write waits one cycle in a two-entry
 queue when the pipeline reads the same stream in that cycle, because the
-two-port macros do not define a read of the address being written.
+two-port macros do not define a read of the address being written
+(``a_no_collision`` in the wrapper).
 ``CTRL`` is not used, because disabled streams are granted and retained like
 enabled ones.
 
 5.3 Storage choice
 ------------------
 
-At full size the two RAMs hold 128 x 559 and 128 x 97 bits (83,968 bits).
-They map to 18 and 4 two-port macros of 256 x 32, about 2.1 mm2 from the macro
-areas in the wrapper. As flops the same state needs 83,968 flops of 49 um2
-(4.1 mm2) and a 128-to-1 read multiplexer for each of 656 bits, about 1 mm2
-more, and every flop is clocked. One operation per cycle needs one read
+At full size the two RAMs hold 128 x 657 and 128 x 97 bits (96,512 bits).
+They map to 21 and 4 two-port macros of 256 x 32, about 2.4 mm2 from the macro
+areas in the wrapper. As flops the same state needs 96,512 flops of 49 um2
+(4.7 mm2) and a 128-to-1 read multiplexer for each of 754 bits, about 1 mm2
+more, and every flop is clocked. The RAMs are enabled only in the cycles of
+a read or a write, and a write enables only the columns of changed fields. One operation per cycle needs one read
 and one write port, which the two-port macro gives without arbitration.
 
 5.4 Reads in flight
@@ -318,26 +373,24 @@ and one write port, which the two-port macro gives without arbitration.
 
 The read table has ``Cfg.num_reads_tracked`` entries of valid, reserved,
 stream and absolute slot. The tag of a read is its entry index. Grants and
-retransmit checks reserve an entry at issue and fill it in stage 3. The alloc
-compares its stream and victim slot with every entry in stage 2. Two reads of
+retransmit checks reserve an entry at issue and fill it in stage 4. The alloc
+compares its stream and victim slot with every entry in stage 3. Two reads of
 one slot (a first departure and its retransmission) may be in flight at
 once, in two entries.
 
-5.5 Void slots
---------------
+5.5 Void records
+----------------
 
-The void table has ``VoidSlots`` entries (8, set in ``jsn_bufmgr_pkg`` for
-every configuration) of valid, stream and absolute slot, 40 flops each. In
-stage 1 every entry of the stream subtracts ``send`` from its slot, and the
-offsets below eight give the run of void slots in a row at ``send``. Stage 2
-uses the run and a free bit. Stage 3 writes a recorded slot to the lowest free
-entry and clears the entries whose offset lies below the number of void slots
-the operation passed.
-
-Only operations on a stream change its entries, and the previous one has
-left stage 3 before the next is read, so the search needs no forwarding.
-Commits wait one at a time in the holding register, so an entry written in
-stage 3 never meets a write-error commit in stage 2.
+The two void records of a stream are part of its pointer table word, so they
+are read and written with the other fields and need no search or
+forwarding. Record 0 is the older when both are valid. A new record is
+always the newest, because it is the slot at ``commit``. The operation stage
+compares ``send`` and ``send + 1`` with both records for the run at ``send``,
+and compares ``send`` minus each record with the distance of a check or ACK
+point for the slot mapping of section 3.5. Records that ``tail`` passes are
+cleared and record 1 moves down. A write error with both records taken
+compares record 0 with ``send``, and when it is retained record 1 moves down
+and the new slot takes record 1.
 
 6 Release by age
 ================
@@ -397,9 +450,12 @@ from the last stream visited. It takes idle issue cycles, and it takes the
 first place after three cycles without a visit. A visit is therefore issued
 at most four cycles after the previous one, or seven when the stream to visit
 is still in the pipeline. The next stream to visit is held until it is
-visited, so a due scan never moves to another busy stream. From a tick pulse,
-every stream is therefore visited within ``L = 7 n + 1`` cycles for ``n``
-scanned streams, which gives
+visited, so a due scan never moves to another busy stream. A register
+request waiting on the stream to visit holds the scan until it has issued,
+and its pass through the pipeline adds three cycles. Register requests come
+one at a time from APB, several cycles apart, and ``L`` below leaves them
+out. From a tick pulse, every stream is therefore visited within
+``L = 7 n + 1`` cycles for ``n`` scanned streams, which gives
 
    ``D <= 1 + floor(L / TICK_DIV)``.
 
@@ -420,86 +476,128 @@ An idle pipeline visits one stream per cycle, so ``L`` is then ``n + 1``.
 7 Reset
 =======
 
-Reset clears the holding registers, the pipeline, the read table, the void
-table, the written bits of both RAMs, the scan state and the counter queue.
-Every stream then reads as zero pointers, an empty checkpoint queue, mode 0
-and the register reset values of its ring configuration.
+Reset clears the holding registers, the pipeline, the read table, the
+written bits of both RAMs, the scan state and the counter queue. Every
+stream then reads as zero pointers, sequence numbers and window base, no void
+records, an empty checkpoint queue, mode 0 and the register reset values of
+its ring configuration.
 
 8 Timing
 ========
 
-The operation logic of stage 2 (``jsn_bufmgr_ops`` with its checkpoint step)
-was synthesized alone with Yosys and ABC for the slow IHP SG13G2 corner
-(1.08 V, 125 C) and timed with OpenROAD after ``repair_design`` without
-placement, with its inputs 0.5 ns after the clock. The longest path arrives
-at 18.1 ns against a 15.6 ns cycle. It includes two nets of fanout 65 that
-were left unbuffered and take 6.7 ns together, and about 13 ns remain once
-they are buffered. The read table search and the field group compares of
-stage 2 were not part of this run. The figure is an estimate, not a sign-off
-result. It was taken before the void table was added, which changes the
-``send`` arithmetic of stage 2 and adds the table search to stage 1, and
-it has not been taken again.
+The operation logic of the operation stage (``jsn_bufmgr_ops`` with its
+checkpoint step) was synthesized alone with Yosys and ABC for the slow IHP
+SG13G2 corner (1.08 V, 125 C) and timed with OpenROAD after
+``repair_design`` without placement, with its inputs 0.5 ns after the clock.
+The longest path arrived at 18.1 ns against a 15.6 ns cycle, with two
+unbuffered nets of fanout 65 taking 6.7 ns. That run predates the void
+records, the window base and the probe, which change the ``send`` and
+``tail`` arithmetic of the stage, and it has not been taken again.
+
+``make synth`` of the whole design found the worst path of the unit (0.029 ns
+of slack before placement) from the arbiter's busy check and pick to the
+address pins of the 22 table macros. The issue register of stage 0 now ends
+that path, and the RAM address is driven by a register. The unit has not
+been synthesized or timed alone since, so no figure is given for it.
 
 9 Verification
 ==============
 
 ``make test-bufmgr`` builds two testbenches and runs the cases in the table
-below. Every run starts from random flop and RAM contents.
+below. Every run starts from random flop and RAM contents and prints
+``PASS name`` or ``FAIL name: reason``.
 
 =================== ================================================================================
 Run                 Content
 =================== ================================================================================
 ``directed``        Grant and alloc of one stream in one cycle in both orders, a reclaim that waits
                     for a read, a retransmit check meeting a reclaim of its slot in both orders, ACK
-                    points beyond ``next_seq`` and moving back, two write errors behind an unsent
-                    packet, a void slot reused by a full ring, drop-oldest waiting for a commit,
+                    points beyond ``next_seq`` and moving back, drop-oldest waiting for a commit,
                     backpressure, release by age, reset with requests in the first cycle after it,
-                    and the void slot cases below
+                    and the named cases below
 ``random-1`` to 6   Random traffic on 8 streams with rings of 2, 4 and 8 slots, random read-done
-                    delays, write errors, mode changes, resets in mid-traffic (run 4), tick periods
-                    of 64, 32 and 16 cycles, and a grant, retransmit check and status read waiting
-                    in every cycle (run 6), where most scan visits take their guaranteed place
+                    delays, write errors, probes, window bases, mode changes that move path A,
+                    grants for a wrong path (one in 16), resets in mid-traffic
+                    (run 4), tick periods of 64, 32 and 16 cycles, and a grant and retransmit check
+                    waiting in every cycle with status reads as fast as APB allows (run 6)
 ``random-7``        As run 1 with 25% write errors, and streams 0 to 2 on rings of 16 slots with
                     drop-oldest and without grants in every other period of 3,000 cycles, so that
-                    the table fills, commits wait and drop-oldest passes void slots
+                    write errors wait for records and drop-oldest passes void slots
+``random-8``        As run 7 with 40% write errors and six streams without grants in every other
+                    period
+``random-9``        As run 1 with 40% write errors, every stream granted throughout
 ``ops``             Serial comparison, retransmit checks and ACK points across the sequence wrap,
-                    and release by age across the tick wrap at several ``R`` and ``D``
+                    stale grants against the full pointer word, and release by age across the
+                    tick wrap at several ``R`` and ``D``
 =================== ================================================================================
 
-The void slot cases of the ``directed`` run are listed in the table below.
-No stream is granted until the step that says so, and after each group of
-commits a status read of every stream is compared with the model.
+The named cases of the ``directed`` run are listed in the table below. After
+each group of commits a status read of every stream is compared with the
+model.
 
-============================================= ============================================================
-Case                                          Expected
-============================================= ============================================================
-10 packets on a ring of 32, write errors on   No commit waits, 8 sendable notes, ``EvDropWrite`` with
-packets 3 and 6                               packets 3 and 6
-12 packets, write errors on packets 2, 7 and  No commit waits, then grants skip packet 2 and the pair 7 and
-8, behind two retained packets                8 and release the retained packets
-Write errors with nothing or only void slots  Skipped at commit, three times, without a table entry
-unsent
-Write errors on two streams, interleaved      No commit waits, then grants on both streams
-Eight void slots on four streams              The table is full, and a write error with nothing unsent
-                                              still completes
-A ninth write error behind an unsent packet   Waits, then completes when its own stream is granted
-A ninth write error again                     Waits, then completes when a grant of another stream frees
-                                              an entry
-Grants of every stream, one more packet each  The table is empty, counter totals as predicted
-Drop-oldest on a full ring of 4 with a void   The void slot is reused without an event, the table is empty
-slot at packet 1
-============================================= ============================================================
+============================ ===================================================================
+Case                         Expected
+============================ ===================================================================
+``void-behind-unsent``       Two write errors behind an unsent packet are recorded, the grant
+                             passes them with nothing released, checks find both retained
+                             packets, the ACK point frees the records, and a void slot at
+                             ``send`` of a full ring is reused without an event
+``release-point-and-probe``  A window base is taken, a base beyond ``next_seq`` or behind is
+                             not, grants and checks carry it, a probe answers ``next_seq`` and
+                             the base with no slot and moves no pointer or counter
+``next-seq``                 A ``NEXT_SEQ`` write on an empty ring sets the next sequence
+                             number, ACK point and base, across the sequence wrap
+``void-many-streams``        12 void records on six streams that are never granted, and write
+                             errors with nothing unsent on two more, interleaved, with no commit
+                             waiting. Grants of half the streams, checks of every retained
+                             packet, then a void slot at ``send`` with nothing after it
+``void-between-retained``    Two void slots between packets that the ACK point and age keep,
+                             no early release, a check of every retained sequence number, and
+                             an ACK point that passes one void slot
+``void-overflow``            A third write error with the oldest void slot retained releases the
+                             two packets below it at once with no commit held, and checks of
+                             them answer ``GrantLeftRing``. A third write error with both void
+                             slots unsent behind one packet holds a later commit of another
+                             stream, still holds it with the oldest void slot at ``send``
+                             after one grant, and the second grant ends the wait with one
+                             packet released
+``stale-grant``              A grant for a path other than path A answers ``GrantStale`` with a
+                             zero frame, moves no pointer and is not counted, also with a void
+                             slot at ``send``. After a mode commit that moves path A, a grant
+                             for the old path is stale and one for the new path is granted.
+============================ ===================================================================
 
 The reference model (``dv/bufmgr/jsn_bufmgr_ref_pkg.sv``) follows sections 3
-and 6.2. It predicts every response, note, event and counter total. The time
-of an alloc, a held commit and a release by age is the design's choice, so
-the testbench observes it (the alloc response, the commit note or event, and
-the scan decision in stage 2) and the model checks that it was allowed then,
-and that no alloc or commit waits longer than 200 cycles once allowed. A
-write-error commit that fails in stage 2 must belong to a stream for which
-the model counts a noted packet not yet granted or dropped. Every
-released packet is checked against ``R <= age <= 1.25 R``, and every retained
-packet must be gone by ``1.25 R``.
+and 6.2. It keeps the void slots of each stream as a set and finds the slot
+of a sequence number by walking down from ``send``, independently of the
+record arithmetic of the design. It predicts every response, note, event and
+counter total. The time of an alloc, a held commit and a release by age is
+the design's choice, so the testbench observes it (the alloc response, the
+commit note or event, and the scan decision in stage 3) and the model checks
+that it was allowed then, and that no alloc or commit waits longer than 200
+cycles once allowed. A write-error commit that fails in stage 3 must belong
+to a stream with both void slots recorded and unsent. Handshakes reach the model one cycle
+late, because an alloc or commit answers in the cycle after the next
+operation on its stream may issue. Every released packet is checked against
+``R <= age <= 1.25 R``, every retained packet must be gone by ``1.25 R``, and
+every mode commit and status read must be taken within 32 cycles.
+
+Each random run must reach every case of the random traffic, and a missing
+one is named in the ``FAIL`` line. A held commit and a release at a third
+write error are required only in runs with idle streams. Backpressure waits
+are not required in ``random-8``, because its only backpressure streams are
+the two age streams, which get too few packets to fill their rings, and the
+log says so. Every run also prints the number of cycles in which the oldest
+commit waited on void slots of a stream outside its idle periods, and the
+longest wait of any kind. The table below gives them for the runs with 40%
+write errors (``make test-bufmgr``).
+
+=============== ==================================== ===========================
+Run             Waiting cycles outside idle periods  Longest wait (cycles)
+=============== ==================================== ===========================
+``random-8``    4,199                                3,109
+``random-9``    475                                  158
+=============== ==================================== ===========================
 
 10 Assertions
 =============
@@ -514,22 +612,25 @@ Assertion                  Checks
 ``a_commit_in_order``      A commit names the stream's ``commit`` slot
 ``a_pointer_order``        ``tail <= send <= commit <= head`` after every operation
 ``a_ring_bound``           ``head - tail <= N`` after every alloc
-``a_void_unsent``          Every void slot lies in ``[send, commit)`` of its stream
-``a_void_not_granted``     No grant takes a void slot
-``a_void_hold``            A held commit has a write error, a full table and a packet before it
-``a_void_set_alone``       No commit reads the table while a slot is recorded
-``a_void_set_free``        A slot is recorded only with a free entry
-``a_void_unique``          No slot is recorded twice
-``a_void_clear_valid``     Only valid entries are cleared
+``a_void_range``           Every void record lies in ``[tail, commit)`` of its stream
+``a_void_order``           Record 0 is valid and older when record 1 is valid
+``a_void_not_granted``     No read of a void slot
+``a_void_hold``            A held commit has a write error and both records taken and unsent
+``a_seq_no_overwrite``     No ``NEXT_SEQ`` write is lost
+``a_probe_no_slot``        A probe frame carries no slot and no address
+``a_stale_grant_idle``     A stale grant writes no table word, registers no read and counts nothing
+``a_register_wait``        Mode commits, status reads and ``NEXT_SEQ`` writes issue within 32 cycles
 ``a_checkpoint_count``     Checkpoint head and count in range
 ``a_alloc_not_in_flight``  No alloc of a slot whose previous occupant is being read
 ``a_no_double_register``   A read tag is registered only when free
 ``a_clear_valid``          A read done names a read in flight
 ``a_issue_not_busy``       No issue for a stream in the pipeline
 ``a_scan_gap``             A due scan with a free stream is issued
-``a_scan_interval``        The held scan target is visited within seven cycles
+``a_scan_interval``        The held scan target is visited within seven cycles, not counting
+                           the cycles and pass of a register request on it
 ``a_queue_no_overflow``    The configuration write queue never overflows
 ``a_early_debt``           The early reclaim count does not overflow
+``a_no_collision``         No read and write of one RAM address in a cycle (in the wrapper)
 ========================== =========================================================
 
 11 Decisions and open points
@@ -538,42 +639,46 @@ Assertion                  Checks
 The design departs from the first description of the unit in the places
 below, each for the reason given:
 
-* Void slots are kept in one table of eight entries for all streams instead
-  of one register per stream. With one register, a second write error of a
-  stream that was not granted held the commit port for every stream.
-* A write-error commit with only void slots unsent before it skips them and
-  its own slot at once, so a stream that is not granted takes no entry for
-  them and no grant is needed to pass them.
+* Void slots are kept as two records per stream in the pointer table, and a
+  passed void slot stays in the ring until ``tail`` passes it. The earlier
+  shared table of eight entries let write errors of streams that were never
+  granted hold every commit, and passing a void slot released retained
+  packets early.
+* A third write error of a stream whose oldest void slot is retained
+  releases the packets up to that slot at once instead of waiting for
+  ``tail``. Waiting held the single commit port, and with it the commits of
+  every stream, for up to ``1.25 R``.
 * A full ring reuses a void slot at ``send`` without a drop, so a void slot is
   never reported a second time as ``EvDropOldest``.
-* A read stage was added before the operation stage for timing, so the
-  per-stream stall covers three stages.
+* An issue register was added ahead of the RAM address for timing. The
+  per-stream stall still covers three stages, because the write stage lands
+  before the next read of its stream.
 * A read done clears its entry directly instead of taking a pipeline slot,
   which also removes its queue.
-* Lower requests that have waited 15 cycles go first, because a retrying
-  alloc starved status reads of its stream in simulation.
+* Register requests reserve their stream and go ahead of every request but a
+  due scan, to bound their wait for APB.
+* A probe takes a read table entry at issue like a check, although it
+  registers no read, so that the issue logic does not decode the kind.
 
 The points in the list below are open.
 
-* With eight void slots recorded, a write-error commit of a stream that is
-  never granted and whose ring does not fill waits without end (section 3.3),
-  and the commit port is blocked for every stream. The specification does not
-  state this limit.
-* A void slot at ``send`` with no committed packet after it stays in the table
-  until the next commit of its stream. While a commit waits, that next commit
-  waits behind it, so such entries are not freed by grants. Moving these void
-  slots into a count in the pointer table would leave in the table only void
-  slots that a grant can pass.
-* A void slot that ``send`` passes releases the retained packets below it at
-  once, including packets that the ACK point or the age would have kept.
+* A third write error of one stream whose two void slots are both unsent
+  waits (section 3.3), and the single commit port holds every later commit
+  of every stream behind it. The wait is bounded by grants of that stream,
+  not by time. A stream that is never granted and whose ring does not fill
+  holds it without end. A granted stream with a backlog holds it for up to
+  ``k + 1`` of its grant intervals, which ``random-9`` shows on streams that
+  are granted throughout. Removing the wait needs storage per slot or the
+  loss of unsent packets, and the specification states neither.
 * The specification states the 1.25 R bound for every ``R`` of 16 ticks or
   more. It holds only under the condition of section 6.4, which depends on
-  ``TICK_DIV`` and the number of scanned streams.
-* ``EARLY_RECLAIM`` also counts the retained packets released at a void slot,
-  which the counter table of the specification does not mention.
-* The ``ops`` run ties the void slot inputs of the operation logic to an empty
-  table. The void rules are exercised by the ``directed`` and ``random`` runs.
+  ``TICK_DIV``, the number of scanned streams and the spacing of register
+  requests.
+* The ``ops`` run ties the record inputs of the operation logic to empty
+  records. The void rules are exercised by the ``directed`` and ``random``
+  runs.
 * Grants, ACK points and commits have no starvation guard. A steady flow of
   commits on one stream could delay its grants.
-* The timing of section 8 is an estimate. ``make synth`` and ``make pnr`` have
-  not been run on this unit.
+* The timing of section 8 is out of date, and ``make synth`` and
+  ``make pnr`` have not been run on this unit since the issue register was
+  added.

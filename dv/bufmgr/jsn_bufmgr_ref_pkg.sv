@@ -29,10 +29,6 @@ package jsn_bufmgr_ref_pkg;
     return signed'(a - b) < 0;
   endfunction
 
-  function automatic bit [15:0] distance16(bit [31:0] distance);
-    return (distance > 32'hFFFF) ? 16'hFFFF : distance[15:0];
-  endfunction
-
   // ------------------------------------------------------------------------
   // One stream
   // ------------------------------------------------------------------------
@@ -44,6 +40,7 @@ package jsn_bufmgr_ref_pkg;
     bit     [31:0] tail;
     bit     [31:0] next_seq;
     bit     [31:0] ack_point;
+    bit     [31:0] window_base;
     bit            void_slots[bit [31:0]];
     longint        unsent_notes;
     mode_t         mode;
@@ -58,12 +55,13 @@ package jsn_bufmgr_ref_pkg;
     endfunction
 
     function void reset();
-      head      = 0;
-      commit    = 0;
-      send      = 0;
-      tail      = 0;
-      next_seq  = 0;
-      ack_point = 0;
+      head        = 0;
+      commit      = 0;
+      send        = 0;
+      tail        = 0;
+      next_seq    = 0;
+      ack_point   = 0;
+      window_base = 0;
       void_slots.delete();
       unsent_notes = 0;
       mode         = '0;
@@ -97,28 +95,63 @@ package jsn_bufmgr_ref_pkg;
       return send + void_run() == commit;
     endfunction
 
-    // Moves send past the void slots at send. [tail, send) must keep
-    // consecutive sequence numbers, so the retained packets below them are
-    // released; returns their number.
-    function longint skip_voids();
-      bit [31:0] released;
-      released = send - tail;
-      while (void_slots.exists(
-          send
-      )) begin
-        void_slots.delete(send);
-        send++;
-      end
-      move_tail(send);
-      return longint'(released);
+    // Void slots at send are passed and stay recorded below send
+    function void skip_voids();
+      while (void_slots.exists(send)) send++;
     endfunction
 
-    // Packets released from the tail forget their departure tick
+    // With only void slots unsent, send passes them, and tail as well when
+    // nothing is retained
+    function void settle();
+      if (send == commit || !only_voids_unsent()) return;
+      if (tail == send) begin
+        send = commit;
+        move_tail(commit);
+      end else begin
+        send = commit;
+      end
+    endfunction
+
+    // Packets and void slots released from the tail are forgotten
     function void move_tail(bit [31:0] new_tail);
       while (tail != new_tail) begin
         grant_tick.delete(tail);
+        void_slots.delete(tail);
         tail++;
       end
+    endfunction
+
+    // Slot of the retained packet d sequence numbers below next_seq, found
+    // by walking down from send over the void slots; returns 0 when the
+    // walk leaves [tail, send)
+    function bit slot_of(bit [31:0] distance, output bit [31:0] slot);
+      bit [31:0] packets;
+      slot    = send;
+      packets = 0;
+      while (packets != distance) begin
+        if (slot == tail) return 0;
+        slot--;
+        if (!void_slots.exists(slot)) packets++;
+      end
+      return 1;
+    endfunction
+
+    // Write errors of the stream that need a record now
+    function bit needs_record();
+      return tail != send || !only_voids_unsent();
+    endfunction
+
+    // Void slot nearest above tail, or commit when there is none
+    function bit [31:0] oldest_void();
+      bit [31:0] oldest;
+      oldest = commit;
+      foreach (void_slots[slot]) if (slot - tail < oldest - tail) oldest = slot;
+      return oldest;
+    endfunction
+
+    // Void slot sent past, so it lies in [tail, send)
+    function bit is_retained(bit [31:0] slot);
+      return slot - tail < send - tail;
     endfunction
   endclass
 
@@ -129,9 +162,9 @@ package jsn_bufmgr_ref_pkg;
   class bufmgr_model;
     int unsigned num_streams;
     int unsigned num_reads;
-    int unsigned num_void_slots;
-    stream_model streams               [];
-    read_entry_t reads                 [$             ];
+    int unsigned num_void_records;
+    stream_model streams                   [];
+    read_entry_t reads                     [$             ];
 
     // Expected counter totals
     longint      count_granted;
@@ -139,28 +172,36 @@ package jsn_bufmgr_ref_pkg;
     longint      count_early;
 
     // Statistics for coverage
-    longint      seen_alloc            [alloc_action_e];
+    longint      seen_alloc                [alloc_action_e];
     longint      seen_void_skip;
     longint      seen_void_record;
     longint      seen_void_commit_skip;
+    longint      seen_void_release;
+    longint      seen_void_release_packets;
     longint      seen_void_run;
     longint      seen_grant_empty;
+    longint      seen_grant_stale;
     longint      seen_retx_ok;
     longint      seen_retx_below;
     longint      seen_retx_left;
     longint      seen_ack_taken;
     longint      seen_ack_ignored;
     longint      seen_ack_release;
+    longint      seen_base_taken;
+    longint      seen_probe;
+    longint      seen_retx_over_void;
+    longint      seen_void_retained;
+    longint      seen_trailing_void;
     longint      seen_age_release;
     longint      seen_age_packets;
     longint      seen_write_error;
 
     function new(int unsigned streams_count, int unsigned reads_count,
-                 int unsigned void_slots_count);
-      num_streams    = streams_count;
-      num_reads      = reads_count;
-      num_void_slots = void_slots_count;
-      streams        = new[streams_count];
+                 int unsigned void_records_count);
+      num_streams      = streams_count;
+      num_reads        = reads_count;
+      num_void_records = void_records_count;
+      streams          = new[streams_count];
       foreach (streams[s]) streams[s] = new();
       reset();
     endfunction
@@ -295,23 +336,24 @@ package jsn_bufmgr_ref_pkg;
       seen_alloc[action]++;
       case (action)
         AllocReclaim: begin
+          if (!st.void_slots.exists(st.tail)) count_early++;
           st.move_tail(st.tail + 1);
-          count_early++;
         end
         AllocVoid: begin
-          st.void_slots.delete(st.send);
-          st.move_tail(st.tail + 1);
           st.send++;
+          st.move_tail(st.tail + 1);
+          st.settle();
         end
         AllocDrop: begin
           drop              = 1;
           drop_event.kind   = EvDropOldest;
           drop_event.stream = StreamW'(s);
           drop_event.number = st.send;
-          st.move_tail(st.tail + 1);
           st.send++;
+          st.move_tail(st.tail + 1);
           st.unsent_notes--;
           count_drop++;
+          st.settle();
         end
         default: ;
       endcase
@@ -326,13 +368,14 @@ package jsn_bufmgr_ref_pkg;
     // Commit
     // ----------------------------------------------------------------------
 
-    // A write-error commit waits only while every void slot of the table
-    // is taken and its stream has a packet before it that can be granted
+    // A write-error commit waits only while its stream needs a record, has
+    // every record taken and has not sent past its oldest void slot
     function bit commit_can(int unsigned s, bit write_error);
       stream_model st;
       st = streams[s];
-      if (!write_error || st.only_voids_unsent()) return 1;
-      return void_total() < num_void_slots;
+      if (!write_error || !st.needs_record()) return 1;
+      if (st.void_slots.num() < num_void_records) return 1;
+      return st.is_retained(st.oldest_void());
     endfunction
 
     function string commit_complete(int unsigned s, bit [31:0] slot, bit write_error,
@@ -345,10 +388,10 @@ package jsn_bufmgr_ref_pkg;
         return $sformatf("commit of stream %0d slot %0d, expected slot %0d", s, slot, st.commit);
       if (!commit_can(s, write_error))
         return $sformatf(
-            "write-error commit of stream %0d slot %0d completed with %0d void slots waiting",
+            "write-error commit of stream %0d slot %0d completed with %0d void slots, the oldest unsent",
             s,
             slot,
-            void_total()
+            st.void_slots.num()
         );
       if (!write_error) begin
         st.commit++;
@@ -357,16 +400,34 @@ package jsn_bufmgr_ref_pkg;
         return "";
       end
       seen_write_error++;
-      if (st.only_voids_unsent()) begin
+      if (!st.needs_record()) begin
         seen_void_commit_skip++;
-        count_early += st.skip_voids();
-        st.send++;
-        st.move_tail(st.send);
+        st.commit++;
+        st.send = st.commit;
+        st.move_tail(st.commit);
       end else begin
         seen_void_record++;
+        if (st.tail != st.send) seen_void_retained++;
+
+        // With every record taken, the retained packets up to the oldest
+        // void slot leave early, and the slot with them
+        if (st.void_slots.num() >= num_void_records) begin
+          bit [31:0] oldest;
+          oldest = st.oldest_void();
+          seen_void_release++;
+          for (bit [31:0] packet = st.tail; packet != oldest; packet++) begin
+            if (!st.void_slots.exists(packet)) begin
+              count_early++;
+              seen_void_release_packets++;
+            end
+          end
+          st.move_tail(oldest + 1);
+        end
         st.void_slots[st.commit] = 1;
+        st.commit++;
+        if (st.only_voids_unsent()) seen_trailing_void++;
+        st.settle();
       end
-      st.commit++;
       drop_write = 1;
       return "";
     endfunction
@@ -375,7 +436,10 @@ package jsn_bufmgr_ref_pkg;
     // Departure grant
     // ----------------------------------------------------------------------
 
-    function grant_rsp_t grant(int unsigned s, bit [PortW-1:0] port, bit [31:0] now);
+    // A grant picked for a path other than path A takes nothing and moves
+    // no pointer, not even past void slots
+    function grant_rsp_t grant(int unsigned s, bit [PortW-1:0] port, bit [PathW-1:0] path,
+                               bit [31:0] deadline, bit [31:0] now);
       stream_model st;
       grant_rsp_t  rsp;
       st               = streams[s];
@@ -383,29 +447,56 @@ package jsn_bufmgr_ref_pkg;
       rsp.frame.port   = port;
       rsp.frame.kind   = KindData;
       rsp.frame.stream = StreamW'(s);
+      if (path != st.mode.path_a) begin
+        rsp.status = GrantStale;
+        seen_grant_stale++;
+        return rsp;
+      end
       if (st.void_run() > 0) begin
         if (st.void_run() > 1) seen_void_run++;
+        if (st.tail != st.send) seen_void_retained++;
         seen_void_skip++;
-        count_early += st.skip_voids();
+        st.skip_voids();
       end
       if (st.send == st.commit) begin
         rsp.status = GrantEmpty;
         seen_grant_empty++;
         return rsp;
       end
-      rsp.status             = GrantOk;
-      rsp.frame.path         = st.mode.path_a;
-      rsp.frame.seq          = st.next_seq;
-      rsp.frame.release_dist = distance16(st.next_seq - st.ack_point);
-      rsp.frame.mode         = st.mode;
-      rsp.frame.slot         = st.send;
-      rsp.frame.addr         = st.address(st.send);
-      st.grant_tick[st.send] = now;
+      rsp.status              = GrantOk;
+      rsp.frame.path          = st.mode.path_a;
+      rsp.frame.seq           = st.next_seq;
+      rsp.frame.release_point = st.window_base;
+      rsp.frame.deadline      = deadline;
+      rsp.frame.mode          = st.mode;
+      rsp.frame.slot          = st.send;
+      rsp.frame.addr          = st.address(st.send);
+      st.grant_tick[st.send]  = now;
       add_read(s, st.send);
       st.next_seq++;
       st.send++;
       st.unsent_notes--;
       count_granted++;
+      if (st.send != st.commit && st.only_voids_unsent()) seen_trailing_void++;
+      st.settle();
+      return rsp;
+    endfunction
+
+    // A probe reads nothing and moves no pointer
+    function grant_rsp_t probe(int unsigned s, bit [PortW-1:0] port);
+      stream_model st;
+      grant_rsp_t  rsp;
+      st                      = streams[s];
+      rsp                     = '0;
+      rsp.status              = GrantOk;
+      rsp.frame.port          = port;
+      rsp.frame.kind          = KindProbe;
+      rsp.frame.stream        = StreamW'(s);
+      rsp.frame.path          = st.mode.path_a;
+      rsp.frame.seq           = st.next_seq;
+      rsp.frame.release_point = st.window_base;
+      rsp.frame.mode          = st.mode;
+      seen_probe++;
       return rsp;
     endfunction
 
@@ -430,18 +521,20 @@ package jsn_bufmgr_ref_pkg;
         return rsp;
       end
       distance = st.next_seq - seq;
-      slot     = st.send - distance;
-      if (distance > st.send - st.tail) begin
+      if (!st.slot_of(distance, slot)) begin
         rsp.status = GrantLeftRing;
         seen_retx_left++;
         return rsp;
       end
-      rsp.status             = GrantOk;
-      rsp.frame.path         = st.mode.path_a;
-      rsp.frame.release_dist = distance16(seq - st.ack_point);
-      rsp.frame.mode         = st.mode;
-      rsp.frame.slot         = slot;
-      rsp.frame.addr         = st.address(slot);
+      foreach (st.void_slots[void_slot]) begin
+        if (void_slot - slot < st.send - slot) seen_retx_over_void++;
+      end
+      rsp.status              = GrantOk;
+      rsp.frame.path          = st.mode.path_a;
+      rsp.frame.release_point = st.window_base;
+      rsp.frame.mode          = st.mode;
+      rsp.frame.slot          = slot;
+      rsp.frame.addr          = st.address(slot);
       add_read(s, slot);
       seen_retx_ok++;
       return rsp;
@@ -451,21 +544,38 @@ package jsn_bufmgr_ref_pkg;
     // ACK point, mode commit, status
     // ----------------------------------------------------------------------
 
-    function void ack(int unsigned s, bit [31:0] ack_point);
+    function void ack(int unsigned s, bit [31:0] ack_point, bit [31:0] base);
       stream_model st;
-      bit [31:0] unacked;
+      bit [31:0] slot;
       st = streams[s];
+      if (seq_before(st.window_base, base) && !seq_before(st.next_seq, base)) begin
+        seen_base_taken++;
+        st.window_base = base;
+      end
       if (!seq_before(st.ack_point, ack_point) || seq_before(st.next_seq, ack_point)) begin
         seen_ack_ignored++;
         return;
       end
       seen_ack_taken++;
       st.ack_point = ack_point;
-      unacked      = st.next_seq - ack_point;
-      if (unacked < st.send - st.tail) begin
+      if (st.slot_of(st.next_seq - ack_point, slot) && slot != st.tail) begin
         seen_ack_release++;
-        st.move_tail(st.send - unacked);
+        st.move_tail(slot);
       end
+    endfunction
+
+    // NEXT_SEQ is written only with the ring empty
+    function string next_seq_write(int unsigned s, bit [31:0] value);
+      stream_model st;
+      st = streams[s];
+      if (st.head != st.tail)
+        return $sformatf(
+            "NEXT_SEQ write of stream %0d with %0d slots in use", s, st.head - st.tail
+        );
+      st.next_seq    = value;
+      st.ack_point   = value;
+      st.window_base = value;
+      return "";
     endfunction
 
     function void mode_commit(int unsigned s, mode_t mode);
@@ -505,6 +615,10 @@ package jsn_bufmgr_ref_pkg;
         );
       slot = st.tail;
       while (slot != new_tail) begin
+        if (st.void_slots.exists(slot)) begin
+          slot++;
+          continue;
+        end
         if (!st.grant_tick.exists(slot))
           return $sformatf("age release of stream %0d slot %0d that was never granted", s, slot);
         age = now - st.grant_tick[slot];
@@ -573,21 +687,28 @@ package jsn_bufmgr_ref_pkg;
           );
         if (st.next_seq - st.ack_point > 32'h7FFF_FFFF)
           return $sformatf("stream %0d ACK point beyond the next sequence number", s);
-        foreach (st.void_slots[slot]) begin
-          if (slot - st.send >= st.commit - st.send)
-            return $sformatf("stream %0d void slot %0d outside the unsent packets", s, slot);
+        begin
+          int unsigned unsent_voids;
+          unsent_voids = 0;
+          foreach (st.void_slots[slot]) begin
+            if (slot - st.tail >= st.commit - st.tail)
+              return $sformatf("stream %0d void slot %0d outside [tail, commit)", s, slot);
+            if (slot - st.send < st.commit - st.send) unsent_voids++;
+          end
+          if (st.unsent_notes + longint'(unsent_voids) != longint'(unsent))
+            return $sformatf(
+                "stream %0d holds %0d noted and %0d void slots in %0d unsent",
+                s,
+                st.unsent_notes,
+                unsent_voids,
+                unsent
+            );
+          if (st.send != st.commit && st.only_voids_unsent())
+            return $sformatf("stream %0d has only void slots unsent", s);
         end
-        if (st.unsent_notes + longint'(st.void_slots.num()) != longint'(unsent))
-          return $sformatf(
-              "stream %0d holds %0d noted and %0d void slots in %0d unsent",
-              s,
-              st.unsent_notes,
-              st.void_slots.num(),
-              unsent
-          );
+        if (st.void_slots.num() > num_void_records)
+          return $sformatf("stream %0d holds %0d void slots", s, st.void_slots.num());
       end
-      if (void_total() > num_void_slots)
-        return $sformatf("%0d void slots waiting, %0d entries", void_total(), num_void_slots);
       return "";
     endfunction
   endclass

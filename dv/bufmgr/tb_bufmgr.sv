@@ -7,13 +7,14 @@ module tb_bufmgr;
   import jsn_pkg::*;
   import jsn_bufmgr_pkg::OpScan;
   import jsn_bufmgr_pkg::OpCommit;
-  import jsn_bufmgr_pkg::VoidSlots;
+  import jsn_bufmgr_pkg::VoidRecords;
   import jsn_bufmgr_ref_pkg::*;
 
   localparam jsn_cfg_t Cfg = JsnCfgSmall;
   localparam int Streams = Cfg.num_streams;
   localparam int Reads = Cfg.num_reads_tracked;
   localparam int Stall = 200;
+  localparam int RegisterBound = 32;
 
   // ========================================================================
   // Settings
@@ -136,7 +137,7 @@ module tb_bufmgr;
   bufmgr_model model;
   int unsigned cycle;
   int unsigned tick_count;
-  bit [31:0] ticks_before[2];
+  bit [31:0] ticks_before[3];
   int unsigned errors;
 
   initial clk = 1'b0;
@@ -192,6 +193,8 @@ module tb_bufmgr;
   bit            read_hold;
   int unsigned   read_release;
   bit            commit_hold;
+  int unsigned   register_gap;
+  localparam int unsigned RegisterGap = 8;
 
   // Each driver keeps its request until the handshake
   always @(posedge clk or negedge rst_n) begin
@@ -205,6 +208,7 @@ module tb_bufmgr;
       status_req_valid  <= 1'b0;
       cfg_wr_valid      <= 1'b0;
       read_done_valid   <= 1'b0;
+      register_gap      <= 0;
     end else begin
       if (alloc_req_valid && alloc_req_ready) alloc_req_valid <= 1'b0;
       if ((!alloc_req_valid || alloc_req_ready) && alloc_queue.size() > 0) begin
@@ -241,14 +245,23 @@ module tb_bufmgr;
         ack_req   <= ack_queue.pop_front();
       end
 
+      // Register requests come one at a time from APB, which takes several
+      // cycles between the end of one access and the next request
+      if ((mode_commit_valid && mode_commit_ready) || (status_req_valid && status_req_ready))
+        register_gap <= RegisterGap;
+      else if (register_gap > 0) register_gap <= register_gap - 1;
+
       if (mode_commit_valid && mode_commit_ready) mode_commit_valid <= 1'b0;
-      if ((!mode_commit_valid || mode_commit_ready) && mode_queue.size() > 0) begin
+      if ((!mode_commit_valid || mode_commit_ready) && mode_queue.size() > 0 &&
+          register_gap == 0 && !(status_req_valid && !status_req_ready) &&
+          !(mode_commit_valid || status_req_valid)) begin
         mode_commit_valid <= 1'b1;
         mode_commit       <= mode_queue.pop_front();
       end
 
       if (status_req_valid && status_req_ready) status_req_valid <= 1'b0;
-      if ((!status_req_valid || status_req_ready) && status_queue.size() > 0) begin
+      if (!status_req_valid && !mode_commit_valid && status_queue.size() > 0 &&
+          register_gap == 0 && mode_queue.size() == 0) begin
         status_req_valid  <= 1'b1;
         status_req_stream <= StreamW'(status_queue.pop_front());
       end
@@ -319,6 +332,10 @@ module tb_bufmgr;
   longint         wait_in_flight;
   longint         wait_backpressure;
   longint         wait_void;
+  longint         wait_void_granted;
+  longint         hold_run;
+  longint         hold_longest;
+  int unsigned    hold_stream;
   longint         commit_holds;
   longint         alloc_done_count;
   grant_rsp_t     last_grant;
@@ -337,6 +354,25 @@ module tb_bufmgr;
     if (masked !== expected) fail($sformatf("%s frame %p, expected %p", what, actual, expected));
   endfunction
 
+  typedef struct {
+    bit               alloc;
+    bit [StreamW-1:0] alloc_stream;
+    bit               commit;
+    commit_req_t      commit_req;
+    bit               ack;
+    ack_t             ack_req;
+    bit               grant;
+    grant_req_t       grant_req;
+    bit               retx;
+    grant_req_t       retx_req;
+    bit               mode;
+    mode_commit_t     mode_req;
+    bit               status;
+    bit [StreamW-1:0] status_stream;
+  } handshakes_t;
+
+  handshakes_t last;
+
   always @(posedge clk) begin
     string message;
     if (rst_n) begin
@@ -349,23 +385,22 @@ module tb_bufmgr;
 
       // Release by age, observed at the scan decision in stage 2
       if (dut.s2_valid_q && dut.s2_q.op == OpScan && dut.result.age_release) begin
-        if (dut.s2_q.now != ticks_before[1])
+        if (dut.s2_q.now != ticks_before[2])
           fail($sformatf(
-               "scan used tick %0d, the tick at its issue was %0d", dut.s2_q.now, ticks_before[1]));
+               "scan used tick %0d, the tick at its issue was %0d", dut.s2_q.now, ticks_before[2]));
         message = model.age_release(int'(dut.s2_q.stream), dut.pointers_next.tail, dut.s2_q.now,
                                     check_late);
         if (message != "") fail(message);
       end
 
-      // A write-error commit is held only while its stream has a noted
-      // packet before it, so a grant or a drop of that stream can free it
+      // A write-error commit is held only while its own stream needs a void
+      // record, has both taken and has not sent past the oldest
       if (dut.s2_valid_q && dut.s2_q.op == OpCommit && !dut.result.commit_done) begin
         commit_holds++;
         if (!dut.s2_q.write_error) fail("commit without write error held");
-        else if (model.streams[dut.s2_q.stream].unsent_notes <= 0)
+        else if (model.commit_can(int'(dut.s2_q.stream), 1'b1))
           fail($sformatf(
-               "write-error commit of stream %0d held with no packet of its stream to grant",
-               dut.s2_q.stream
+               "write-error commit of stream %0d held although the model takes it", dut.s2_q.stream
                ));
       end
 
@@ -416,30 +451,40 @@ module tb_bufmgr;
         end
       end
 
-      // Handshakes
-      if (alloc_req_valid && alloc_req_ready) alloc_pending.push_back(int'(alloc_req.stream));
-      if (commit_valid && commit_ready)
-        accepted_commits.push_back('{stream: int'(commit_req.stream), slot: commit_req.slot,
-                                   write_error: commit_req.write_error, due: cycle});
-      if (ack_valid && ack_ready) model.ack(int'(ack_req.stream), ack_req.ack_point);
-      if (grant_req_valid && grant_req_ready) begin
+      // Handshakes of the cycle before. An alloc or commit answers five
+      // cycles after its issue, and the next operation on its stream may
+      // issue one cycle earlier, so the model takes handshakes one cycle
+      // late to keep the design's order.
+      if (last.alloc) alloc_pending.push_back(int'(last.alloc_stream));
+      if (last.commit)
+        accepted_commits.push_back('{stream: int'(last.commit_req.stream),
+                                   slot: last.commit_req.slot,
+                                   write_error: last.commit_req.write_error, due: cycle});
+      if (last.ack) model.ack(int'(last.ack_req.stream), last.ack_req.ack_point, last.ack_req.base);
+      if (last.grant) begin
         grant_rsp_t rsp;
         if (model.reads_count() >= Reads) fail("grant accepted with every read tag in use");
-        rsp = model.grant(int'(grant_req.stream), grant_req.port, time_now.ticks);
+        rsp = model.grant(
+          int'(last.grant_req.stream),
+          last.grant_req.port,
+          last.grant_req.path,
+          last.grant_req.deadline,
+          ticks_before[0]
+        );
         expect_grant.push_back(rsp);
         if (rsp.status == GrantOk) expect_read.push_back(rsp.frame);
       end
-      if (retx_req_valid && retx_req_ready) begin
+      if (last.retx) begin
         grant_rsp_t rsp;
         if (model.reads_count() >= Reads) fail("retransmit check accepted with every tag in use");
-        rsp = model.retx(int'(retx_req.stream), retx_req.port, retx_req.seq);
+        if (last.retx_req.kind == KindProbe)
+          rsp = model.probe(int'(last.retx_req.stream), last.retx_req.port);
+        else rsp = model.retx(int'(last.retx_req.stream), last.retx_req.port, last.retx_req.seq);
         expect_retx.push_back(rsp);
         if (rsp.status == GrantOk) expect_read.push_back(rsp.frame);
       end
-      if (mode_commit_valid && mode_commit_ready)
-        model.mode_commit(int'(mode_commit.stream), mode_commit.mode);
-      if (status_req_valid && status_req_ready)
-        expect_status.push_back(model.status(int'(status_req_stream)));
+      if (last.mode) model.mode_commit(int'(last.mode_req.stream), last.mode_req.mode);
+      if (last.status) expect_status.push_back(model.status(int'(last.status_stream)));
 
       // Responses
       if (grant_rsp_valid) begin
@@ -485,22 +530,24 @@ module tb_bufmgr;
           frame_req_t expected;
           expected = expect_read.pop_front();
           compare_frame("read request", read_req, expected);
-          message = model.bind_tag(int'(read_req.stream), read_req.slot, int'(read_req.read_tag));
-          if (message != "") fail(message);
-          pending_reads.push_back('{tag: 32'(read_req.read_tag), stream: 32'(read_req.stream),
-                                  slot: read_req.slot,
-                                  due:
-                                  cycle
-                                  + (
-                                  (
-                                  $urandom_range(9) == 0
-                                  ) ?
-                                  $urandom_range(100, 300)
-                                  : $urandom_range(
-                                      1, 60
-                                  )
-                                  )
-                                  });
+          if (read_req.kind != KindProbe) begin
+            message = model.bind_tag(int'(read_req.stream), read_req.slot, int'(read_req.read_tag));
+            if (message != "") fail(message);
+            pending_reads.push_back('{tag: 32'(read_req.read_tag), stream: 32'(read_req.stream),
+                                    slot: read_req.slot,
+                                    due:
+                                    cycle
+                                    + (
+                                    (
+                                    $urandom_range(9) == 0
+                                    ) ?
+                                    $urandom_range(100, 300)
+                                    : $urandom_range(
+                                        1, 60
+                                    )
+                                    )
+                                    });
+          end
         end
       end
       if (status_rsp_valid) begin
@@ -576,14 +623,22 @@ module tb_bufmgr;
         stall_alloc = 0;
       end
       if (accepted_commits.size() > 0) begin
-        if (model.commit_can(accepted_commits[0].stream, accepted_commits[0].write_error))
+        if (model.commit_can(accepted_commits[0].stream, accepted_commits[0].write_error)) begin
           stall_commit++;
-        else begin
+          hold_run = 0;
+        end else begin
           stall_commit = 0;
           wait_void++;
+          if (!stream_idle(accepted_commits[0].stream)) wait_void_granted++;
+          hold_run++;
+          if (hold_run > hold_longest) begin
+            hold_longest = hold_run;
+            hold_stream  = accepted_commits[0].stream;
+          end
         end
       end else begin
         stall_commit = 0;
+        hold_run     = 0;
       end
 
       // Each waiting request has its own bound
@@ -594,6 +649,9 @@ module tb_bufmgr;
       stall_ack = (ack_valid && !ack_ready) ? stall_ack + 1 : 0;
       stall_mode = (mode_commit_valid && !mode_commit_ready) ? stall_mode + 1 : 0;
       stall_status = (status_req_valid && !status_req_ready) ? stall_status + 1 : 0;
+      if (stall_mode >= RegisterBound || stall_status >= RegisterBound)
+        fail($sformatf(
+             "register request waited: mode %0d status %0d cycles", stall_mode, stall_status));
       if (stall_alloc > Stall) fail("alloc not completed although the ring has room");
       if (stall_commit > Stall) fail("commit not completed although it can");
       if (stall_grant > Stall || stall_retx > Stall || stall_ack > Stall || stall_mode > Stall ||
@@ -607,21 +665,37 @@ module tb_bufmgr;
              stall_status
              ));
     end
-    ticks_before[1] = ticks_before[0];
-    ticks_before[0] = time_now.ticks;
+    ticks_before[2]    = ticks_before[1];
+    ticks_before[1]    = ticks_before[0];
+    ticks_before[0]    = time_now.ticks;
+    last.alloc         = rst_n && alloc_req_valid && alloc_req_ready;
+    last.alloc_stream  = alloc_req.stream;
+    last.commit        = rst_n && commit_valid && commit_ready;
+    last.commit_req    = commit_req;
+    last.ack           = rst_n && ack_valid && ack_ready;
+    last.ack_req       = ack_req;
+    last.grant         = rst_n && grant_req_valid && grant_req_ready;
+    last.grant_req     = grant_req;
+    last.retx          = rst_n && retx_req_valid && retx_req_ready;
+    last.retx_req      = retx_req;
+    last.mode          = rst_n && mode_commit_valid && mode_commit_ready;
+    last.mode_req      = mode_commit;
+    last.status        = rst_n && status_req_valid && status_req_ready;
+    last.status_stream = status_req_stream;
   end
 
   // ========================================================================
   // Stimulus helpers
   // ========================================================================
 
-  function automatic mode_t make_mode(int unsigned stream, bit backpressure);
+  function automatic mode_t make_mode(int unsigned stream, bit backpressure,
+                                      int unsigned path_shift = 0);
     mode_t mode;
     mode                = '0;
     mode.ip_version     = ip_version_e'(stream % 2);
     mode.overflow       = backpressure ? OvfBackpressure : OvfDropOldest;
     mode.template_index = TemplateW'(stream * 3);
-    mode.path_a         = PathW'(stream % Cfg.num_paths);
+    mode.path_a         = PathW'((stream + path_shift) % Cfg.num_paths);
     mode.path_b         = PathW'((stream + 1) % Cfg.num_paths);
     mode.k              = KW'(stream + 2);
     mode.r              = RW'(stream % 4);
@@ -657,8 +731,23 @@ module tb_bufmgr;
 
   // Configuration writes reach the model in the cycle they are sent
   always @(posedge clk) begin
-    if (rst_n && cfg_wr_valid) model.cfg_write(cfg_wr.addr, cfg_wr.data);
+    if (rst_n && cfg_wr_valid) begin
+      model.cfg_write(cfg_wr.addr, cfg_wr.data);
+      if (cfg_wr.addr[5:0] == StrNextSeq && cfg_wr.addr >= RegStreamBase &&
+          cfg_wr.addr < stream_reg(
+              StreamW'(Streams - 1), StrNextSeq
+          ) + 1) begin
+        string message;
+        message = model.next_seq_write((32'(cfg_wr.addr) - 32'(RegStreamBase)) >> 6, cfg_wr.data);
+        if (message != "") fail(message);
+      end
+    end
   end
+
+  function automatic bit handshake_pending();
+    return last.alloc || last.commit || last.ack || last.grant || last.retx || last.mode ||
+        last.status;
+  endfunction
 
   task automatic wait_idle(int unsigned limit = 4000);
     int unsigned waited;
@@ -669,7 +758,7 @@ module tb_bufmgr;
             retx_req_valid || ack_queue.size() > 0 || ack_valid || mode_queue.size() > 0 ||
             mode_commit_valid || status_queue.size() > 0 || status_req_valid ||
             expect_grant.size() > 0 || expect_retx.size() > 0 || expect_status.size() > 0 ||
-            expect_read.size() > 0) && waited < limit) begin
+            expect_read.size() > 0 || handshake_pending()) && waited < limit) begin
       @(posedge clk);
       waited++;
     end
@@ -687,14 +776,34 @@ module tb_bufmgr;
     if (waited >= limit) fail("reads did not finish");
   endtask
 
-  task automatic grant(int unsigned stream);
+  // The path is path A of the model's mode unless one is given
+  task automatic grant(int unsigned stream, int path = -1);
+    bit [PathW-1:0] request_path;
+    request_path = (path < 0) ? model.streams[stream].mode.path_a : PathW'(path);
     grant_queue.push_back('{stream: StreamW'(stream), port: PortW'(stream % 2), kind: KindData,
-                          seq: '0});
+                          path: request_path, seq: '0, deadline: $urandom()});
   endtask
+
+  task automatic probe(int unsigned stream);
+    retx_queue.push_back('{stream: StreamW'(stream), port: PortW'(stream % 2), kind: KindProbe,
+                         path: '0, seq: '0, deadline: '0});
+  endtask
+
+  // Window base of a report, usually at or above the ACK point, sometimes
+  // behind the stored base or beyond next_seq
+  function automatic bit [31:0] pick_base(stream_model st, bit [31:0] point);
+    case ($urandom_range(
+        7
+    ))
+      0: return st.next_seq + 32'($urandom_range(1, 3));
+      1: return st.window_base - 32'($urandom_range(0, 2));
+      default: return point + 32'($urandom_range(st.next_seq - point));
+    endcase
+  endfunction
 
   task automatic retx(int unsigned stream, bit [31:0] seq);
     retx_queue.push_back('{stream: StreamW'(stream), port: PortW'(stream % 2), kind: KindRetx,
-                         seq: seq});
+                         path: '0, seq: seq, deadline: '0});
   endtask
 
   // Allocates and commits packets of one stream without errors
@@ -842,14 +951,16 @@ module tb_bufmgr;
       if (grant_queue.size() == 0 && (load != 0 || $urandom_range(99) < 25)) begin
         int unsigned s;
         s = pick_stream();
-        if (!stream_idle(s)) grant(s);
+        if (!stream_idle(s))
+          grant(s, ($urandom_range(15) == 0) ? int'($urandom_range(Cfg.num_paths - 1)) : -1);
       end
       if (retx_queue.size() == 0 && (load != 0 || $urandom_range(99) < 8)) begin
         int unsigned s;
         stream_model st;
         s  = pick_stream();
         st = model.streams[s];
-        retx(s, st.next_seq - 32'($urandom_range(12)) + 32'($urandom_range(2)));
+        if ($urandom_range(15) == 0) probe(s);
+        else retx(s, st.next_seq - 32'($urandom_range(12)) + 32'($urandom_range(2)));
       end
       if (ack_queue.size() == 0 && $urandom_range(99) < 4) begin
         int unsigned s;
@@ -864,13 +975,15 @@ module tb_bufmgr;
           1: point = st.ack_point - 32'($urandom_range(1, 3));
           default: point = st.ack_point + 32'($urandom_range(st.next_seq - st.ack_point));
         endcase
-        ack_queue.push_back('{stream: StreamW'(s), ack_point: point});
+        ack_queue.push_back('{stream: StreamW'(s), ack_point: point, base: pick_base(st, point)
+                            });
       end
       if (mode_queue.size() == 0 && $urandom_range(999) < 3) begin
         int unsigned s;
         s = pick_stream();
-        mode_queue.push_back('{stream: StreamW'(s),
-                             mode: make_mode(s, s >= idle_streams && 1'($urandom_range(1)))});
+        mode_queue.push_back(
+            '{stream: StreamW'(s),
+            mode: make_mode(s, s >= idle_streams && 1'($urandom_range(1)), $urandom_range(1))});
       end
       if (status_queue.size() == 0 && (load != 0 || $urandom_range(99) < 3))
         status_queue.push_back(pick_stream());
@@ -928,16 +1041,16 @@ module tb_bufmgr;
     alloc_req_valid   = 1'b1;
     alloc_req.stream  = StreamW'(2);
     grant_req_valid   = 1'b1;
-    grant_req         = '{stream: StreamW'(0), port: 1'b0, kind: KindData, seq: '0};
+    grant_req         = '{stream: StreamW'(0), kind: KindData, default: '0};
     status_req_valid  = 1'b1;
     status_req_stream = StreamW'(1);
     @(posedge clk);
     if (!alloc_req_ready) fail("alloc not accepted in the first cycle after reset");
-    if (!grant_req_ready) fail("grant not accepted in the first cycle after reset");
+    if (!status_req_ready) fail("status read not accepted in the first cycle after reset");
 
-    // The status read ranks below both and follows within a few cycles
-    for (int wait_cycles = 0; wait_cycles < 4 && !status_req_ready; wait_cycles++) @(posedge clk);
-    if (!status_req_ready) fail("status read not accepted after reset");
+    // The grant ranks below the status read and follows within a few cycles
+    for (int wait_cycles = 0; wait_cycles < 4 && !grant_req_ready; wait_cycles++) @(posedge clk);
+    if (!grant_req_ready) fail("grant not accepted after reset");
     wait_idle();
   endtask
 
@@ -1077,12 +1190,15 @@ module tb_bufmgr;
     end
     wait_reads();
     base = st.ack_point;
-    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq + 5});
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq + 5, base: st.window_base
+                        });
     wait_idle();
     if (st.ack_point != base) fail("ACK point beyond next_seq was taken");
-    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq - 1});
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq - 1, base: st.window_base
+                        });
     wait_idle();
-    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq - 2});
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq - 2, base: st.window_base
+                        });
     wait_idle();
     if (st.ack_point != st.next_seq - 1) fail("ACK point moved back");
     status_queue.push_back(s);
@@ -1092,184 +1208,391 @@ module tb_bufmgr;
     expect_last_retx(GrantBelowAck, "retransmit at next_seq");
     retx(s, st.next_seq - 1);
     expect_last_retx(GrantOk, "retransmit at the ACK point");
-    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq});
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq, base: st.window_base});
     wait_idle();
     if (st.tail != st.send) fail("ACK at next_seq did not release every packet");
     wait_reads();
   endtask
 
-  // Write errors: void slots are skipped by grants and reused by a full ring
+  // Runs one directed case and prints its result line
+  int unsigned case_errors;
+
+  task automatic begin_case();
+    case_errors = errors;
+  endtask
+
+  task automatic end_case(string name);
+    if (errors == case_errors) $display("PASS %s", name);
+    else $display("FAIL %s: %0d errors", name, errors - case_errors);
+  endtask
+
+  // Checks every retained sequence number of a stream
+  task automatic check_retained(int unsigned s, string what);
+    stream_model st;
+    bit [31:0] first;
+    bit [31:0] seq;
+    longint    ok_before;
+    int unsigned packets;
+    st        = model.streams[s];
+    ok_before = model.seen_retx_ok;
+    packets   = 0;
+    for (bit [31:0] slot = st.tail; slot != st.send; slot++) begin
+      if (!st.void_slots.exists(slot)) packets++;
+    end
+    first = st.next_seq - packets;
+    for (seq = first; seq != st.next_seq; seq++) begin
+      if (!seq_before(seq, st.ack_point)) retx(s, seq);
+    end
+    wait_idle();
+    wait_reads();
+    if (seq_before(first, st.ack_point)) first = st.ack_point;
+    if (model.seen_retx_ok - ok_before != longint'(32'(st.next_seq - first)))
+      fail($sformatf("%s: %0d of the retained packets found", what, model.seen_retx_ok - ok_before
+           ));
+  endtask
+
+  // Write errors behind an unsent packet, passed by grants with nothing
+  // released, and a void slot reused by a full ring
   task automatic directed_void();
     int unsigned s;
     stream_model st;
+    longint      early_before;
+    begin_case();
     s  = 4;
     st = model.streams[s];
     fill(s, 1);
     grant(s);
     wait_idle();
     wait_reads();
+    early_before = model.count_early;
     ingest(s, 3, '{1, 2});
     wait_commits("two write errors behind an unsent packet");
-    if (st.void_slots.num() != 2) fail("two write errors did not leave two void slots");
+    if (st.void_slots.num() != 2) fail("two write errors did not leave two void records");
     grant(s);
-    wait_idle();
+    expect_last_grant(GrantOk, "grant ahead of two void slots");
+    if (st.send != st.commit) fail("void slots with nothing after them were not passed");
     grant(s);
     expect_last_grant(GrantEmpty, "grant after two void slots");
-    if (st.void_slots.num() != 0) fail("void slots left behind");
-    wait_reads();
+    if (st.void_slots.num() != 2) fail("void records freed before tail passed them");
+    check_retained(s, "two void slots above the retained packets");
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq, base: st.next_seq});
+    wait_idle();
+    if (st.void_slots.num() != 0) fail("void records left after tail passed them");
+    if (model.count_early != early_before) fail("void slots released retained packets");
     check_counters("two write errors");
 
-    // The void slot reaches the front of a full ring once the packet
-    // before it has been granted and reclaimed
-    s  = 0;
-    st = model.streams[s];
-    fill(s, 2 - (st.head - st.tail));
-    repeat (2) grant(s);
-    wait_idle();
-    wait_reads();
-    ingest(s, 2, '{1});
-    wait_commits("write error in a full ring");
+    // A void slot at send of a full ring with nothing retained is reused
+    ingest(s, 3, '{1});
+    wait_commits("write error between two packets");
     grant(s);
     wait_idle();
     wait_reads();
-    fill(s, 2);
-    if (model.seen_alloc[AllocVoid] == 0) fail("void slot at the front was not reused");
-    grant(s);
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq, base: st.window_base});
     wait_idle();
+    if (st.tail != st.send || !st.void_slots.exists(st.send)) fail("no void slot at send");
+    fill(s, st.slots() - (st.head - st.tail));
+    early_before = model.seen_alloc[AllocVoid];
+    fill(s, 1);
+    if (model.seen_alloc[AllocVoid] == early_before) fail("void slot at the front was not reused");
+    grant_all(s);
     wait_reads();
+    end_case("void-behind-unsent");
   endtask
 
-  // Void slots of streams that are not granted, up to a full table
-  task automatic directed_void_table();
-    stream_model         st;
-    packet_plan_t        plan         [$];
-    longint              notes_before;
-    longint              holds_before;
-    longint              skips_before;
-    longint              reuse_before;
-    bit           [31:0] base;
+  // Write errors on many streams that are never granted, more than eight
+  // at once, then a void slot left at send with nothing after it
+  task automatic directed_void_streams();
+    packet_plan_t plan         [      $];
+    longint       notes_before [Streams];
+    longint       holds_before;
+    int unsigned  records;
+    begin_case();
+    for (int stream = 0; stream < Streams; stream++) begin
+      set_ring(stream, 5);
+      notes_before[stream] = notes_seen[stream];
+    end
 
-    for (int stream = 0; stream < 6; stream++) set_ring(stream, 5);
-
-    // Ten packets, write errors on packets 3 and 6, no grants
-    st           = model.streams[1];
-    base         = st.head;
-    notes_before = notes_seen[1];
-    write_drops_seen[1].delete();
-    ingest(1, 10, '{3, 6});
-    wait_commits("write errors on packets 3 and 6 without grants");
-    wait_idle();
-    if (notes_seen[1] - notes_before != 8)
-      fail($sformatf("%0d packets became sendable, expected 8", notes_seen[1] - notes_before));
-    if (write_drops_seen[1].size() != 2 || write_drops_seen[1][0] != base + 3 ||
-        write_drops_seen[1][1] != base + 6)
-      fail($sformatf("write drop events %p, expected packets 3 and 6", write_drops_seen[1]));
-
-    // Three write errors, two of them adjacent, behind retained packets
-    fill(2, 2);
-    repeat (2) grant(2);
-    wait_idle();
-    ingest(2, 12, '{2, 7, 8});
-    wait_commits("three write errors without grants");
-    if (model.void_total() != 5 || $countones(dut.u_void.valid_q) != 5)
-      fail("five void slots expected in the table");
-
-    // Grants resume on both streams
-    grant_all(1);
-    grant_all(2);
-    if (model.seen_void_run == 0) fail("no grant skipped two adjacent void slots");
-
-    // Nothing unsent before the slot, or only void slots: skipped at commit
-    skips_before = model.seen_void_commit_skip;
-    ingest(2, 3, '{0, 1});
-    wait_commits("write errors with nothing unsent");
-    ingest(2, 2, '{1});
-    wait_commits("write error behind an unsent packet");
-    repeat (2) grant(2);
-    wait_idle();
-    ingest(2, 2, '{0});
-    wait_commits("write error behind a void slot");
-    if (model.seen_void_commit_skip - skips_before != 3)
-      fail($sformatf(
-           "%0d write errors skipped at commit, expected 3",
-           model.seen_void_commit_skip - skips_before
-           ));
-    grant_all(2);
-
-    // Two streams, interleaved
+    // Two recorded void slots on each of six streams, and write errors
+    // with nothing unsent on the last two, interleaved over the streams
+    holds_before = commit_holds;
     plan.delete();
     for (int packet = 0; packet < 6; packet++) begin
-      plan.push_back('{stream: 3, write_error: (packet == 1 || packet == 4)});
-      plan.push_back('{stream: 4, write_error: (packet == 2)});
-    end
-    ingest_plan(plan);
-    wait_commits("write errors on two streams");
-    grant_all(3);
-    grant_all(4);
-    wait_reads();
-
-    // Eight void slots fill the table
-    plan.delete();
-    for (int packet = 0; packet < 4; packet++) begin
-      for (int stream = 0; stream < 4; stream++) begin
-        plan.push_back('{stream: stream, write_error: packet[0]});
+      for (int stream = 0; stream < Streams; stream++) begin
+        if (stream < 6)
+          plan.push_back('{stream: stream, write_error: packet == 1 || packet == 4});
+        else plan.push_back('{stream: stream, write_error: 1'b1});
       end
     end
     ingest_plan(plan);
-    wait_commits("eight void slots");
-    if (model.void_total() != VoidSlots || dut.u_void.valid_q != '1) fail("the table is not full");
-
-    // With nothing unsent before it, a write error needs no entry
-    ingest(5, 1, '{0});
-    wait_commits("write error with a full table and nothing unsent");
-
-    // Held behind its own unsent packet, freed by granting it
-    holds_before = commit_holds;
-    ingest(4, 2, '{1});
-    repeat (100) @(posedge clk);
-    if (accepted_commits.size() != 1 || commit_holds == holds_before)
-      fail("write error with a full table was not held");
-    grant(4);
-    wait_commits("write error after its stream was granted");
-
-    // Held again, freed when a grant of another stream passes a void slot
-    holds_before = commit_holds;
-    ingest(5, 2, '{1});
-    repeat (100) @(posedge clk);
-    if (accepted_commits.size() != 1 || commit_holds == holds_before)
-      fail("second write error with a full table was not held");
-    repeat (2) grant(0);
-    wait_commits("write error after a void slot was freed");
-    if (model.void_total() != VoidSlots || dut.u_void.valid_q != '1)
-      fail("the freed entry was not taken");
-
-    // Grants resume; a last packet on each stream passes the trailing voids
-    for (int stream = 0; stream < 6; stream++) begin
-      grant_all(stream);
-      fill(stream, 1);
-      grant_all(stream);
+    wait_commits("write errors on eight streams without grants");
+    records = 0;
+    for (int stream = 0; stream < Streams; stream++) begin
+      records += model.streams[stream].void_slots.num();
+      if (stream < 6 && notes_seen[stream] - notes_before[stream] != 4)
+        fail($sformatf(
+             "stream %0d: %0d packets became sendable, expected 4",
+             stream,
+             notes_seen[stream] - notes_before[stream]
+             ));
     end
-    wait_reads();
-    if (model.void_total() != 0 || dut.u_void.valid_q != '0)
-      fail("void slots left after every stream was granted");
-    check_counters("void slots of streams without grants");
+    if (records != 12) fail($sformatf("%0d void records, expected 12", records));
+    if (commit_holds != holds_before) fail("a commit waited for a void record");
 
-    // Drop-oldest on a ring of unsent packets reaches a void slot and
-    // reuses it without a drop event
-    mode_queue.push_back('{stream: StreamW'(7), mode: make_mode(7, 1'b0)});
+    // Grants on every other stream while the others stay idle
+    for (int stream = 0; stream < 6; stream += 2) grant_all(stream);
+    for (int stream = 0; stream < 6; stream += 2) check_retained(stream, "grants past void slots");
+    for (int stream = 1; stream < 6; stream += 2) grant_all(stream);
+    check_counters("void slots on many streams");
+    if (model.count_early != seen_early) fail("early reclaim counted");
+
+    // Tail passes the void slots, which frees their records
+    for (int stream = 0; stream < Streams; stream++) begin
+      ack_queue.push_back('{stream: StreamW'(stream), ack_point: model.streams[stream].next_seq,
+                          base: model.streams[stream].next_seq});
+    end
     wait_idle();
-    set_ring(7, 2);
-    ingest(7, 4, '{1});
-    wait_commits("write error in a ring that fills");
-    reuse_before = model.seen_alloc[AllocVoid];
-    ingest(7, 3, '{});
-    wait_commits("drop-oldest over a void slot");
-    if (model.seen_alloc[AllocVoid] != reuse_before + 1)
-      fail("drop-oldest did not reuse the void slot");
-    if (dut.u_void.valid_q != '0) fail("void slot left after drop-oldest passed it");
-    grant_all(7);
     wait_reads();
-    check_counters("drop-oldest over a void slot");
+
+    // A void slot at send with nothing after it, with and without retained
+    // packets below it
+    ingest(6, 1, '{0});
+    wait_commits("write error with nothing retained or unsent");
+    if (model.streams[6].void_slots.num() != 0) fail("void slot with nothing around it recorded");
+    ingest(1, 2, '{1});
+    wait_commits("write error behind an unsent packet");
+    grant(1);
+    expect_last_grant(GrantOk, "grant ahead of a trailing void slot");
+    if (model.streams[1].send != model.streams[1].commit)
+      fail("trailing void slot not passed at the grant");
+    status_queue.push_back(1);
+    wait_idle();
+    for (int stream = 0; stream < Streams; stream++) begin
+      ack_queue.push_back('{stream: StreamW'(stream), ack_point: model.streams[stream].next_seq,
+                          base: model.streams[stream].next_seq});
+    end
+    wait_idle();
+    records = 0;
+    for (int stream = 0; stream < Streams; stream++)
+      records += model.streams[stream].void_slots.num();
+    if (records != 0) fail($sformatf("%0d void records left after the ACK points", records));
+    wait_reads();
+    end_case("void-many-streams");
+  endtask
+
+  // A void slot between retained packets that the ACK point and the age
+  // keep, and a retransmit check of every retained sequence number
+  task automatic directed_void_retained();
+    int unsigned        s;
+    stream_model        st;
+    longint             early_before;
+    longint             over_before;
+    bit          [31:0] middle;
+    begin_case();
+    s  = 2;
+    st = model.streams[s];
+    set_ring(s, 4);
+    fill(s, 2);
+    repeat (2) grant(s);
+    wait_idle();
+    early_before = model.count_early;
+    over_before  = model.seen_retx_over_void;
+    ingest(s, 5, '{1, 3});
+    wait_commits("two write errors between packets");
+    grant_all(s);
+    wait_reads();
+    if (st.void_slots.num() != 2 || st.tail == st.send)
+      fail("void slots between retained packets not kept");
+    if (model.count_early != early_before) fail("passing a void slot released retained packets");
+    check_retained(s, "void slots between retained packets");
+    if (model.seen_retx_over_void == over_before)
+      fail("no check reached a packet below a void slot");
+
+    // The ACK point moves to the packet above the first void slot
+    middle = st.next_seq - 2;
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: middle, base: middle - 1});
+    wait_idle();
+    if (st.void_slots.num() != 1) fail("ACK point did not free exactly the passed void record");
+    check_retained(s, "after the ACK point passed a void slot");
+    retx(s, middle - 1);
+    expect_last_retx(GrantBelowAck, "check below the ACK point");
+    if (last_retx.frame.release_point != 0) fail("release point on a check below the ACK point");
+    retx(s, middle);
+    expect_last_retx(GrantOk, "check at the ACK point");
+    if (last_retx.frame.release_point != middle - 1) fail("check without the window base");
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq, base: st.next_seq});
+    wait_idle();
+    wait_reads();
+    check_counters("void slots between retained packets");
+    end_case("void-between-retained");
+  endtask
+
+  // A third write error of one stream with both records taken. With the
+  // oldest void slot sent past, the retained packets below it leave at
+  // once. With both void slots unsent, the commit waits and holds the
+  // commit of another stream until a grant of the first passes them.
+  task automatic directed_void_overflow();
+    int unsigned         s;
+    int unsigned         other;
+    stream_model         st;
+    longint              early_before;
+    longint              holds_before;
+    longint              notes_before;
+    bit           [31:0] released;
+    packet_plan_t        plan         [$];
+    begin_case();
+    s     = 3;
+    other = 4;
+    st    = model.streams[s];
+    set_ring(s, 4);
+
+    // Oldest void slot retained
+    fill(s, 2);
+    repeat (2) grant(s);
+    wait_idle();
+    released     = st.next_seq - 2;
+    early_before = model.count_early;
+    holds_before = commit_holds;
+    ingest(s, 3, '{0, 1, 2});
+    wait_commits("third write error with the oldest void slot retained");
+    if (commit_holds != holds_before) fail("third write error waited for a retained void slot");
+    if (model.count_early - early_before != 2)
+      fail($sformatf(
+           "third write error released %0d packets, expected 2", model.count_early - early_before));
+    if (st.void_slots.num() != 2 || st.tail == st.send)
+      fail("records of the second and third void slots not kept");
+    check_counters("release at a third write error");
+    retx(s, released);
+    expect_last_retx(GrantLeftRing, "check of a packet released at a third write error");
+    retx(s, released + 1);
+    expect_last_retx(GrantLeftRing, "check of a packet released at a third write error");
+    wait_reads();
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq, base: st.next_seq});
+    wait_idle();
+    if (st.void_slots.num() != 0) fail("void records left after the ACK point passed them");
+
+    // Both void slots unsent behind one packet, so the second grant passes
+    // them. After the first grant the oldest void slot lies at send.
+    holds_before = commit_holds;
+    notes_before = notes_seen[other];
+    early_before = model.count_early;
+    plan.delete();
+    plan.push_back('{stream: s, write_error: 1'b0});
+    repeat (2) plan.push_back('{stream: s, write_error: 1'b1});
+    plan.push_back('{stream: s, write_error: 1'b0});
+    plan.push_back('{stream: s, write_error: 1'b1});
+    plan.push_back('{stream: s, write_error: 1'b0});
+    plan.push_back('{stream: other, write_error: 1'b0});
+    ingest_plan(plan);
+    repeat (Stall) @(posedge clk);
+    if (commit_holds == holds_before) fail("third write error with unsent void slots not held");
+    if (notes_seen[other] != notes_before) fail("commit of another stream passed a held commit");
+    grant(s);
+    while (grant_queue.size() > 0 || grant_req_valid || last.grant || expect_grant.size() > 0)
+      @(posedge clk);
+    if (last_grant.status != GrantOk) fail("grant below two unsent void slots not answered");
+    if (!st.void_slots.exists(st.send)) fail("oldest void slot not at send after one grant");
+    repeat (Stall) @(posedge clk);
+    if (notes_seen[other] != notes_before) fail("held commit taken with its void slot at send");
+    if (model.count_early != early_before) fail("held write error released packets");
+    grant(s);
+    wait_commits("third write error after the grant that passed its void slots");
+    if (notes_seen[other] - notes_before != 1) fail("commit of another stream not taken");
+    if (model.count_early - early_before != 1)
+      fail($sformatf(
+           "grant and third write error released %0d packets, expected 1",
+           model.count_early - early_before
+           ));
+    check_counters("held third write error");
+    grant_all(s);
+    check_retained(s, "after a held third write error");
+    for (int stream = 0; stream < Streams; stream++) begin
+      ack_queue.push_back('{stream: StreamW'(stream), ack_point: model.streams[stream].next_seq,
+                          base: model.streams[stream].next_seq});
+    end
+    wait_idle();
+    wait_reads();
+    end_case("void-overflow");
+  endtask
+
+  // Release point from the window base on grants, checks and probes, and
+  // probe answers
+  task automatic directed_release_point();
+    int unsigned s;
+    stream_model st;
+    stream_state_t state_before;
+    longint granted_before;
+    begin_case();
+    s  = 3;
+    st = model.streams[s];
+    fill(s, 2);
+    grant(s);
+    wait_idle();
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.ack_point, base: st.next_seq - 2});
+    wait_idle();
+    if (st.window_base != st.next_seq - 2) fail("window base not taken");
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.ack_point, base: st.next_seq + 1});
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.ack_point, base: st.next_seq - 3});
+    wait_idle();
+    if (st.window_base != st.next_seq - 2) fail("window base beyond next_seq or behind taken");
+    grant(s);
+    expect_last_grant(GrantOk, "grant after a window base");
+    if (last_grant.frame.release_point != st.window_base || last_grant.frame.kind != KindData)
+      fail("grant without the window base");
+    retx(s, st.next_seq - 1);
+    expect_last_retx(GrantOk, "check after a window base");
+    if (last_retx.frame.release_point != st.window_base) fail("check without the window base");
+
+    // A probe moves nothing and counts nothing
+    state_before   = model.status(s);
+    granted_before = model.count_granted;
+    probe(s);
+    expect_last_retx(GrantOk, "probe");
+    if (last_retx.frame.kind != KindProbe || last_retx.frame.seq != st.next_seq ||
+        last_retx.frame.release_point != st.window_base || last_retx.frame.slot != 0)
+      fail($sformatf("probe answer %p", last_retx.frame));
+    status_queue.push_back(s);
+    wait_idle();
+    if (model.status(s) != state_before || model.count_granted != granted_before)
+      fail("probe moved a pointer");
+    wait_reads();
+    check_counters("probe");
+    end_case("release-point-and-probe");
+  endtask
+
+  // NEXT_SEQ sets the next sequence number, ACK point and window base
+  task automatic directed_next_seq();
+    int unsigned s;
+    stream_model st;
+    begin_case();
+    s  = 5;
+    st = model.streams[s];
+    grant_all(s);
+    wait_reads();
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq, base: st.next_seq});
+    wait_idle();
+    if (st.head != st.tail) fail("ring not empty before the NEXT_SEQ write");
+    cfg_queue.push_back('{addr: stream_reg(StreamW'(s), StrNextSeq), data: 32'hFFFF_FFFE});
+    while (cfg_queue.size() > 0 || cfg_wr_valid) @(posedge clk);
+    repeat (8) @(posedge clk);
+    status_queue.push_back(s);
+    wait_idle();
+    fill(s, 3);
+    repeat (3) grant(s);
+    wait_idle();
+    if (last_grant.frame.seq != 32'h0000_0000 || last_grant.frame.release_point != 32'hFFFF_FFFE)
+      fail($sformatf(
+           "grants after NEXT_SEQ ended at %h with release point %h",
+           last_grant.frame.seq,
+           last_grant.frame.release_point
+           ));
+    retx(s, 32'hFFFF_FFFE);
+    expect_last_retx(GrantOk, "check of the first packet after NEXT_SEQ");
+    retx(s, 32'hFFFF_FFFD);
+    expect_last_retx(GrantBelowAck, "check below the initial sequence number");
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq, base: st.next_seq});
+    wait_idle();
+    wait_reads();
+    end_case("next-seq");
   endtask
 
   // Drop-oldest, waiting for a commit, backpressure and a mode change
@@ -1337,16 +1660,83 @@ module tb_bufmgr;
     wait_reads();
   endtask
 
+  // Grants for a path other than path A, before and after a mode commit
+  // that moves path A, with a void slot at send
+  task automatic directed_stale();
+    int unsigned             s;
+    stream_model             st;
+    bit          [PathW-1:0] first_path;
+    bit          [PathW-1:0] second_path;
+    bit          [     31:0] send_before;
+    bit          [     31:0] next_before;
+    frame_req_t              stale_frame;
+    begin_case();
+    s           = 1;
+    st          = model.streams[s];
+    first_path  = st.mode.path_a;
+    second_path = PathW'((int'(first_path) + 1) % Cfg.num_paths);
+
+    fill(s, 1);
+    ingest(s, 2, '{0});
+    wait_commits("stale grant setup");
+    send_before = st.send;
+    next_before = st.next_seq;
+    grant(s, int'(second_path));
+    expect_last_grant(GrantStale, "grant for a path other than path A");
+    stale_frame        = '0;
+    stale_frame.port   = PortW'(s % 2);
+    stale_frame.kind   = KindData;
+    stale_frame.stream = StreamW'(s);
+    if (last_grant.frame !== stale_frame) fail($sformatf("stale grant frame %p", last_grant.frame));
+    if (st.send != send_before || st.next_seq != next_before) fail("stale grant moved send");
+    grant(s);
+    expect_last_grant(GrantOk, "grant for path A");
+
+    // Send now rests on the void slot, which a stale grant must not pass
+    if (!st.void_slots.exists(st.send)) fail("no void slot at send");
+    send_before = st.send;
+    grant(s, int'(second_path));
+    expect_last_grant(GrantStale, "grant for another path at a void slot");
+    status_queue.push_back(s);
+    wait_idle();
+    if (st.send != send_before) fail("stale grant passed the void slot");
+
+    // The commit moves path A, so the old path is now stale
+    mode_queue.push_back('{stream: StreamW'(s), mode: make_mode(s, 1'b0, 1)});
+    wait_idle();
+    if (st.mode.path_a != second_path) fail("mode commit did not move path A");
+    grant(s, int'(first_path));
+    expect_last_grant(GrantStale, "grant for the replaced path A");
+    status_queue.push_back(s);
+    wait_idle();
+    if (st.send != send_before) fail("grant for the replaced path moved send");
+    grant(s);
+    expect_last_grant(GrantOk, "grant for the new path A");
+    grant(s);
+    expect_last_grant(GrantEmpty, "grant after the last packet");
+    check_counters("stale grants");
+    wait_reads();
+
+    mode_queue.push_back('{stream: StreamW'(s), mode: make_mode(s, 1'b0)});
+    wait_idle();
+    end_case("stale-grant");
+  endtask
+
   task automatic run_directed();
     directed_same_cycle();
     directed_reclaim_waits();
     directed_retx_reclaim();
     directed_ack();
     directed_void();
+    directed_release_point();
+    directed_next_seq();
     directed_overflow();
     directed_age();
     restart();
-    directed_void_table();
+    directed_void_streams();
+    directed_void_retained();
+    directed_void_overflow();
+    directed_stale();
     random_on = 1'b1;
     repeat (600) @(posedge clk);
     random_on = 1'b0;
@@ -1395,6 +1785,12 @@ module tb_bufmgr;
            ));
   endtask
 
+  // Only streams 4 and up outside the idle group use backpressure, and the
+  // age streams get too few packets to fill their rings
+  function automatic bit backpressure_traffic();
+    return idle_streams < Streams - AgeStreams;
+  endfunction
+
   task automatic report_coverage(bit require);
     $display("coverage: alloc plain %0d reclaim %0d void %0d drop %0d",
              model.seen_alloc[AllocPlain], model.seen_alloc[AllocReclaim],
@@ -1403,26 +1799,46 @@ module tb_bufmgr;
              model.seen_write_error, model.seen_void_record, model.seen_void_commit_skip);
     $display("coverage: grant void skips %0d of two or more %0d, commits held %0d (%0d cycles)",
              model.seen_void_skip, model.seen_void_run, commit_holds, wait_void);
+    $display("coverage: third write errors releasing %0d (%0d packets)", model.seen_void_release,
+             model.seen_void_release_packets);
+    $display("commit waits: %0d cycles outside idle periods, longest %0d cycles on stream %0d",
+             wait_void_granted, hold_longest, hold_stream);
     $display("coverage: alloc waits on reads %0d on backpressure %0d", wait_in_flight,
              wait_backpressure);
-    $display("coverage: grant empty %0d, retransmit ok %0d below %0d left %0d",
-             model.seen_grant_empty, model.seen_retx_ok, model.seen_retx_below,
-             model.seen_retx_left);
+    $display("coverage: grant empty %0d stale %0d, retransmit ok %0d below %0d left %0d",
+             model.seen_grant_empty, model.seen_grant_stale, model.seen_retx_ok,
+             model.seen_retx_below, model.seen_retx_left);
     $display("coverage: ack taken %0d ignored %0d releasing %0d, age releases %0d (%0d packets)",
              model.seen_ack_taken, model.seen_ack_ignored, model.seen_ack_release,
              model.seen_age_release, model.seen_age_packets);
     $display("counters: granted %0d drop %0d early reclaim %0d", seen_granted, seen_drop,
              seen_early);
+    if (require && !backpressure_traffic())
+      $display(
+          "coverage: backpressure waits not required, every backpressure stream is an age stream"
+      );
     if (require) begin
-      if (model.seen_alloc[AllocReclaim] == 0 || model.seen_alloc[AllocDrop] == 0 ||
-          model.seen_void_skip == 0 || model.seen_void_record == 0 ||
-          model.seen_void_commit_skip == 0 || (idle_streams > 0 && commit_holds == 0) ||
-          wait_in_flight == 0 ||
-          wait_backpressure == 0 || model.seen_grant_empty == 0 || model.seen_retx_ok == 0 ||
-          model.seen_retx_below == 0 || model.seen_retx_left == 0 ||
-          model.seen_ack_release == 0 || model.seen_ack_ignored == 0 ||
-          model.seen_age_release == 0)
-        fail("a case of the random traffic was never reached");
+      string missing;
+      missing = "";
+      if (model.seen_alloc[AllocReclaim] == 0) missing = {missing, " reclaim"};
+      if (model.seen_alloc[AllocDrop] == 0) missing = {missing, " drop-oldest"};
+      if (model.seen_void_skip == 0) missing = {missing, " void-skip"};
+      if (model.seen_void_record == 0) missing = {missing, " void-record"};
+      if (model.seen_void_commit_skip == 0) missing = {missing, " void-commit-skip"};
+      if (idle_streams > 0 && commit_holds == 0) missing = {missing, " commit-hold"};
+      if (idle_streams > 0 && model.seen_void_release == 0) missing = {missing, " void-release"};
+      if (wait_in_flight == 0) missing = {missing, " wait-in-flight"};
+      if (wait_backpressure == 0 && backpressure_traffic())
+        missing = {missing, " wait-backpressure"};
+      if (model.seen_grant_empty == 0) missing = {missing, " grant-empty"};
+      if (model.seen_grant_stale == 0) missing = {missing, " grant-stale"};
+      if (model.seen_retx_ok == 0) missing = {missing, " retx-ok"};
+      if (model.seen_retx_below == 0) missing = {missing, " retx-below"};
+      if (model.seen_retx_left == 0) missing = {missing, " retx-left"};
+      if (model.seen_ack_release == 0) missing = {missing, " ack-release"};
+      if (model.seen_ack_ignored == 0) missing = {missing, " ack-ignored"};
+      if (model.seen_age_release == 0) missing = {missing, " age-release"};
+      if (missing != "") fail({"cases of the random traffic never reached:", missing});
     end
   endtask
 
@@ -1440,10 +1856,14 @@ module tb_bufmgr;
     check_late = 1'b1;
     void'($urandom(seed));
 
-    model             = new(Streams, Reads, VoidSlots);
+    model             = new(Streams, Reads, VoidRecords);
     errors            = 0;
     commit_holds      = 0;
     wait_void         = 0;
+    wait_void_granted = 0;
+    hold_run          = 0;
+    hold_longest      = 0;
+    hold_stream       = 0;
     notes_seen        = '{default: 0};
     cycle             = 0;
     tick_count        = 0;
@@ -1453,7 +1873,7 @@ module tb_bufmgr;
     random_on         = 1'b0;
     time_now          = '0;
     time_now.ticks    = 32'hFFFF_FF00 - 32'(seed * 7);
-    ticks_before      = '{time_now.ticks, time_now.ticks};
+    ticks_before      = '{time_now.ticks, time_now.ticks, time_now.ticks};
     cfg_wr            = '0;
     alloc_req         = '0;
     commit_req        = '0;

@@ -29,8 +29,6 @@ module tb_bufmgr_ops;
       .checkpoint_i      (checkpoint),
       .ring_i            (ring),
       .victim_in_flight_i(victim_in_flight),
-      .void_run_i        ('0),
-      .void_free_i       (1'b1),
       .pointers_o        (pointers_next),
       .checkpoint_o      (checkpoint_next),
       .checkpoint_write_o(checkpoint_write),
@@ -83,13 +81,6 @@ module tb_bufmgr_ops;
       if (serial_after(b, a) != expected)
         fail($sformatf("serial_after(%h, %h) = %0d", b, a, serial_after(b, a)));
     end
-    for (int trial = 0; trial < 2000; trial++) begin
-      bit [31:0] distance;
-      distance = (trial < 4) ? 32'h0000_FFFE + 32'(trial) : $urandom() >> $urandom_range(31);
-      checks++;
-      if (saturate_distance(distance) != ((distance > 32'hFFFF) ? 16'hFFFF : distance[15:0]))
-        fail($sformatf("saturate_distance(%h)", distance));
-    end
   endtask
 
   // ========================================================================
@@ -137,11 +128,6 @@ module tb_bufmgr_ops;
              expected.name(),
              expected_slot
              ));
-      if (expected == GrantOk &&
-          result.release_dist != ((seq_value - ack_value > 65535) ? 16'hFFFF :
-                                  16'(seq_value - ack_value)))
-        fail($sformatf(
-             "release distance %h for %h above %h", result.release_dist, op.value, ack_point));
     end
   endtask
 
@@ -207,10 +193,56 @@ module tb_bufmgr_ops;
     #1;
     checks++;
     if (result.status != GrantOk || result.seq != next_seq ||
-        result.release_dist != ((distance > 32'hFFFF) ? 16'hFFFF : distance[15:0]) ||
-        pointers_next.next_seq != next_seq + 1)
-      fail($sformatf("grant with next %h ack %h: %s seq %h distance %h", next_seq, ack_point,
-                     result.status.name(), result.seq, result.release_dist));
+        pointers_next.next_seq != next_seq + 1 || pointers_next.ack_point != ack_point)
+      fail($sformatf(
+           "grant with next %h ack %h (distance %h): %s seq %h",
+           next_seq,
+           ack_point,
+           distance,
+           result.status.name(),
+           result.seq
+           ));
+  endtask
+
+  // A grant for a path other than path A answers GrantStale and changes
+  // nothing, also with a void slot at send and checkpoints queued
+  task automatic check_stale(bit [PathW-1:0] path_a, bit [PathW-1:0] path, bit void_at_send);
+    pointers                  = '0;
+    pointers.next_seq         = 32'h0000_0100;
+    pointers.tail             = 32'd30;
+    pointers.send             = 32'd40;
+    pointers.commit           = 32'd43;
+    pointers.head             = 32'd44;
+    pointers.mode.path_a      = path_a;
+    pointers.checkpoint_count = 3'd2;
+    pointers.voids.valid[0]   = void_at_send;
+    pointers.voids.slot[0]    = 32'd40;
+    checkpoint                = '0;
+    checkpoint[0].send        = 32'd32;
+    checkpoint[0].tick        = 32'd5;
+    checkpoint[1].send        = 32'd36;
+    checkpoint[1].tick        = 32'd9;
+    ring                      = RingCfgReset;
+    ring.slots_log2           = 5'd6;
+    ring.retention            = RetentionW'(64);
+    ring.quantum              = retention_quantum(RetentionW'(64));
+    op                        = '0;
+    op.op                     = OpGrant;
+    op.path                   = path;
+    op.now                    = 32'd1000;
+    #1;
+    checks++;
+    if (result.status != GrantStale || result.read_valid || result.count_granted ||
+        result.seq != '0 || result.slot != '0 || result.note_valid || result.event_valid)
+      fail($sformatf("grant for path %0d with path A %0d: %s", path, path_a, result.status.name()));
+    if (pointers_next != pointers || checkpoint_write != '0 || checkpoint_next != checkpoint)
+      fail($sformatf("stale grant for path %0d changed the stream", path));
+    op.path = path_a;
+    #1;
+    checks++;
+    if (result.status != GrantOk || pointers_next.send == pointers.send)
+      fail($sformatf("grant for path A %0d: %s", path_a, result.status.name()));
+    ring = RingCfgReset;
   endtask
 
   // ========================================================================
@@ -360,6 +392,9 @@ module tb_bufmgr_ops;
     check_grant_distance(32'h0001_0000, 32'h0000_0001);
     check_grant_distance(32'h0001_0000, 32'h0000_0000);
     check_grant_distance(32'h8000_0000, 32'h0000_0000);
+    check_stale(5'd0, 5'd1, 1'b0);
+    check_stale(5'd3, 5'd0, 1'b1);
+    check_stale(5'd31, 5'd30, 1'b1);
 
     check_age(16, 1, 1);
     check_age(17, 1, 2);

@@ -24,7 +24,9 @@ BUFMGR_RUNS := \
   random-4:+TEST=random,+SEED=4,+RESETS=2,+verilator+rand+reset+2,+verilator+seed+4 \
   random-5:+TEST=random,+SEED=5,+TICKDIV=16,+RETENTION=192,+CYCLES=30000,+verilator+rand+reset+2,+verilator+seed+5 \
   random-6:+TEST=random,+SEED=6,+LOAD=1,+verilator+rand+reset+2,+verilator+seed+6 \
-  random-7:+TEST=random,+SEED=7,+IDLE=3,+ERRORS=25,+verilator+rand+reset+2,+verilator+seed+7
+  random-7:+TEST=random,+SEED=7,+IDLE=3,+ERRORS=25,+verilator+rand+reset+2,+verilator+seed+7 \
+  random-8:+TEST=random,+SEED=8,+IDLE=6,+ERRORS=40,+verilator+rand+reset+2,+verilator+seed+8 \
+  random-9:+TEST=random,+SEED=9,+ERRORS=40,+verilator+rand+reset+2,+verilator+seed+9
 
 # --------------------------------------------------------------------------
 # Build once, run every seed

@@ -2,7 +2,6 @@ rtl/core/jsn_bufmgr_pkg.sv
 rtl/core/jsn_bufmgr_age.sv
 rtl/core/jsn_bufmgr_ops.sv
 rtl/core/jsn_bufmgr_inflight.sv
-rtl/core/jsn_bufmgr_void.sv
 rtl/core/jsn_bufmgr_cfg.sv
 rtl/core/jsn_bufmgr_arb.sv
 rtl/core/jsn_bufmgr.sv

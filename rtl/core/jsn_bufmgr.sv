@@ -45,7 +45,7 @@ module jsn_bufmgr
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                         grant_rsp_valid_o,
     output grant_rsp_t                   grant_rsp_o,
-    // Retransmit scheduler, the kind field is not used
+    // Retransmit scheduler, checks and probes, the path and deadline are not used
     input  logic                         retx_req_valid_i,
     output logic                         retx_req_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -120,6 +120,12 @@ module jsn_bufmgr
   commit_req_t                       commit_q;
   logic                              alloc_wake;
   logic                              commit_wake;
+  logic                              seq_hold_q;
+  logic            [    StreamW-1:0] seq_stream_q;
+  logic            [       SeqW-1:0] seq_value_q;
+  logic                              seq_write;
+  logic            [    StreamW-1:0] seq_write_stream;
+  logic            [       SeqW-1:0] seq_write_value;
 
   // Issue
   logic                              alloc_accept;
@@ -130,12 +136,18 @@ module jsn_bufmgr
   logic                              retx_take;
   logic                              mode_take;
   logic                              status_take;
+  logic                              seq_take;
   op_e                               issue_op;
   logic            [    StreamW-1:0] issue_stream;
   op_t                               issue;
   logic                              read_free;
   logic            [   ReadTagW-1:0] read_free_tag;
   logic                              issue_ring;
+
+  // Stage 0: table address
+  logic                              s0_valid_q;
+  op_t                               s0_q;
+  logic                              s0_ring;
 
   // Stage 1: table read
   logic                              s1_valid_q;
@@ -153,14 +165,6 @@ module jsn_bufmgr
   ring_cfg_t                         s2_ring_q;
   logic            [      SlotW-1:0] s2_victim_q;
   logic                              s2_written_q;
-  logic            [  VoidSlots-1:0] s2_void_hit_q;
-  void_offsets_t                     s2_void_offset_q;
-  logic            [ VoidCountW-1:0] s2_void_run_q;
-  logic            [  VoidSlots-1:0] void_hit;
-  void_offsets_t                     void_offset;
-  logic            [ VoidCountW-1:0] void_run;
-  logic                              void_free;
-  logic            [  VoidSlots-1:0] void_clear;
   logic                              victim_in_flight;
   logic            [   ReadTagW-1:0] victim_tag;
   logic                              victim_read_done;
@@ -176,6 +180,7 @@ module jsn_bufmgr
   logic            [    StreamW-1:0] s3_stream_q;
   logic            [      PortW-1:0] s3_port_q;
   logic            [   ReadTagW-1:0] s3_tag_q;
+  logic            [  DeadlineW-1:0] s3_deadline_q;
   // Commit completion and age release are only needed in stage 2
   /* verilator lint_off UNUSEDSIGNAL */
   op_result_t                        s3_result_q;
@@ -184,7 +189,6 @@ module jsn_bufmgr
   pointer_groups_t                   s3_groups_q;
   logic            [Checkpoints-1:0] s3_checkpoint_groups_q;
   logic                              s3_written_q;
-  logic            [  VoidSlots-1:0] s3_void_clear_q;
   logic            [      BaseW-1:0] s3_base_q;
   logic            [ SlotsLog2W-1:0] s3_slots_log2_q;
   logic            [    StrideW-1:0] s3_stride_q;
@@ -205,16 +209,14 @@ module jsn_bufmgr
   // ========================================================================
 
   // An alloc or commit that cannot complete stays here and is issued again
-  // only after another operation on its stream, after the read it waits
-  // for has returned, or for a commit after a void slot was freed. A
-  // waiting request therefore never takes pipeline slots from the
-  // operations that free the ring.
+  // only after another operation on its stream or after the read it waits
+  // for has returned. A waiting request therefore never takes pipeline
+  // slots from the operations that free the ring.
   assign victim_read_done = read_done_valid_i && (read_done_i.read_tag == victim_tag);
   assign alloc_wake  = alloc_read_wait_q ?
       (read_done_valid_i && (read_done_i.read_tag == alloc_read_tag_q)) :
       (cfg_write || (s3_valid_q && (s3_op_q != OpAlloc) && (s3_stream_q == alloc_stream_q)));
-  assign commit_wake = s3_valid_q &&
-      (((s3_op_q != OpCommit) && (s3_stream_q == commit_q.stream)) || (s3_void_clear_q != '0));
+  assign commit_wake = s3_valid_q && (s3_op_q != OpCommit) && (s3_stream_q == commit_q.stream);
 
   // Readies are forced low in reset, when the holding registers are empty
   assign alloc_accept = alloc_req_valid_i && !alloc_hold_q;
@@ -265,6 +267,26 @@ module jsn_bufmgr
     if (s2_valid_q && (s2_q.op == OpAlloc)) alloc_read_tag_q <= victim_tag;
   end
 
+  // A NEXT_SEQ write waits here for its turn in the pipeline. It goes ahead
+  // of every request but a due scan, so it leaves long before the register
+  // unit can forward the next one after its status read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_hold_q <= 1'b0;
+    end else if (seq_write) begin
+      seq_hold_q <= 1'b1;
+    end else if (seq_take) begin
+      seq_hold_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seq_write) begin
+      seq_stream_q <= seq_write_stream;
+      seq_value_q  <= seq_write_value;
+    end
+  end
+
   // ========================================================================
   // Stage 0: arbitration and table read
   // ========================================================================
@@ -289,13 +311,15 @@ module jsn_bufmgr
       .mode_stream_i  (mode_commit_i.stream),
       .status_valid_i (status_req_valid_i),
       .status_stream_i(status_req_stream_i),
+      .seq_valid_i    (seq_hold_q),
+      .seq_stream_i   (seq_stream_q),
       .read_free_i    (read_free),
-      .stage1_valid_i (s1_valid_q),
-      .stage1_stream_i(s1_q.stream),
-      .stage2_valid_i (s2_valid_q),
-      .stage2_stream_i(s2_q.stream),
-      .stage3_valid_i (s3_valid_q),
-      .stage3_stream_i(s3_stream_q),
+      .stage1_valid_i (s0_valid_q),
+      .stage1_stream_i(s0_q.stream),
+      .stage2_valid_i (s1_valid_q),
+      .stage2_stream_i(s1_q.stream),
+      .stage3_valid_i (s2_valid_q),
+      .stage3_stream_i(s2_q.stream),
       .active_valid_i (s3_valid_q),
       .active_stream_i(s3_stream_q[IndexW-1:0]),
       .active_i       (s3_result_q.active),
@@ -309,6 +333,7 @@ module jsn_bufmgr
   assign retx_take           = issue_valid && (issue_op == OpRetx);
   assign mode_take           = issue_valid && (issue_op == OpMode);
   assign status_take         = issue_valid && (issue_op == OpStatus);
+  assign seq_take            = issue_valid && (issue_op == OpSeq);
 
   assign ack_ready_o         = rst_n && ack_take;
   assign grant_req_ready_o   = rst_n && grant_take;
@@ -327,34 +352,61 @@ module jsn_bufmgr
         issue.slot        = commit_q.slot;
         issue.write_error = commit_q.write_error;
       end
-      OpAck:   issue.value = ack_i.ack_point;
-      OpGrant: issue.port = grant_req_i.port;
+      OpAck: begin
+        issue.value = ack_i.ack_point;
+        issue.base  = ack_i.base;
+      end
+      OpGrant: begin
+        issue.port     = grant_req_i.port;
+        issue.path     = grant_req_i.path;
+        issue.deadline = grant_req_i.deadline;
+      end
       OpRetx: begin
+        issue.op    = (retx_req_i.kind == KindProbe) ? OpProbe : OpRetx;
         issue.port  = retx_req_i.port;
         issue.value = retx_req_i.seq;
       end
-      OpMode:  issue.mode = mode_commit_i.mode;
+      OpMode: issue.mode = mode_commit_i.mode;
+      OpSeq:  issue.value = seq_value_q;
       default: begin
       end
     endcase
   end
 
-  assign issue_ring = issue_valid &&
-      ((issue_op == OpAlloc) || (issue_op == OpGrant) || (issue_op == OpRetx) ||
-       (issue_op == OpScan));
+  // ========================================================================
+  // Stage 0: table address
+  // ========================================================================
+
+  // The issued operation is registered before it addresses the RAMs, so
+  // the arbiter's busy check and pick do not drive the macro address pins
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s0_valid_q <= 1'b0;
+    end else begin
+      s0_valid_q <= issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) s0_q <= issue;
+  end
+
+  assign s0_ring = (s0_q.op == OpAlloc) || (s0_q.op == OpGrant) || (s0_q.op == OpRetx) ||
+      (s0_q.op == OpScan);
+  assign issue_ring = s0_valid_q && s0_ring;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q   <= 1'b0;
       s1_written_q <= 1'b0;
     end else begin
-      s1_valid_q <= issue_valid;
-      if (issue_valid) s1_written_q <= table_written_q[issue_stream[IndexW-1:0]];
+      s1_valid_q <= s0_valid_q;
+      if (s0_valid_q) s1_written_q <= table_written_q[s0_q.stream[IndexW-1:0]];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue_valid) s1_q <= issue;
+    if (s0_valid_q) s1_q <= s0_q;
   end
 
   // ========================================================================
@@ -370,8 +422,8 @@ module jsn_bufmgr
       .wr_addr(s3_stream_q[IndexW-1:0]),
       .wr_mask(table_mask),
       .wr_data(s3_word_q),
-      .rd_en  (issue_valid),
-      .rd_addr(issue_stream[IndexW-1:0]),
+      .rd_en  (s0_valid_q),
+      .rd_addr(s0_q.stream[IndexW-1:0]),
       .rd_data(word_read)
   );
 
@@ -383,46 +435,36 @@ module jsn_bufmgr
       .cfg_wr_valid_i(cfg_wr_valid_i),
       .cfg_wr_i      (cfg_wr_i),
       .rd_en_i       (issue_ring),
-      .rd_stream_i   (issue_stream[IndexW-1:0]),
+      .rd_stream_i   (s0_q.stream[IndexW-1:0]),
       .ring_o        (ring),
-      .write_o       (cfg_write)
+      .write_o       (cfg_write),
+      .seq_valid_o   (seq_write),
+      .seq_stream_o  (seq_write_stream),
+      .seq_value_o   (seq_write_value)
   );
 
   jsn_bufmgr_inflight #(
       .NUM_ENTRIES(Reads)
   ) u_inflight (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .reserve_i      (grant_take || retx_take),
-      .free_o         (read_free),
-      .free_tag_o     (read_free_tag),
-      .settle_i       (s3_valid_q && ((s3_op_q == OpGrant) || (s3_op_q == OpRetx))),
-      .settle_keep_i  (s3_result_q.read_valid),
-      .settle_tag_i   (s3_tag_q),
+      .clk(clk),
+      .rst_n(rst_n),
+      .reserve_i(grant_take || retx_take),
+      .free_o(read_free),
+      .free_tag_o(read_free_tag),
+      .settle_i       (s3_valid_q && ((s3_op_q == OpGrant) || (s3_op_q == OpRetx) ||
+                                      (s3_op_q == OpProbe))),
+      .settle_keep_i(s3_result_q.read_valid && (s3_op_q != OpProbe)),
+      .settle_tag_i(s3_tag_q),
       .settle_stream_i(s3_stream_q),
-      .settle_slot_i  (s3_result_q.slot),
-      .clear_i        (read_done_valid_i),
-      .clear_tag_i    (read_done_i.read_tag),
+      .settle_slot_i(s3_result_q.slot),
+      .clear_i(read_done_valid_i),
+      .clear_tag_i(read_done_i.read_tag),
       .search_stream_i(s2_q.stream),
-      .search_slot_i  (s2_victim_q),
-      .hit_o          (victim_in_flight),
-      .hit_tag_o      (victim_tag)
+      .search_slot_i(s2_victim_q),
+      .hit_o(victim_in_flight),
+      .hit_tag_o(victim_tag)
   );
 
-  jsn_bufmgr_void u_void (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .search_stream_i(s1_q.stream),
-      .search_send_i  (word_current.pointers.send),
-      .hit_o          (void_hit),
-      .offset_o       (void_offset),
-      .run_o          (void_run),
-      .free_o         (void_free),
-      .set_i          (s3_valid_q && s3_result_q.void_record),
-      .set_stream_i   (s3_stream_q),
-      .set_slot_i     (s3_result_q.slot),
-      .clear_i        (s3_valid_q ? s3_void_clear_q : '0)
-  );
 
   // ========================================================================
   // Stage 1: table read
@@ -430,9 +472,7 @@ module jsn_bufmgr
 
   // The read data is registered before use, so the macro access time and
   // the operation logic each have a full cycle. A stream never written
-  // since reset reads as all zeros. The void slots at send are looked up
-  // here, because only operations on the same stream change them and the
-  // last of those has left stage 3.
+  // since reset reads as all zeros.
   assign word_current = s1_written_q ? word_read : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -445,14 +485,11 @@ module jsn_bufmgr
 
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
-      s2_q             <= s1_q;
-      s2_word_q        <= word_current;
-      s2_ring_q        <= ring;
-      s2_victim_q      <= word_current.pointers.head - ring_slots(ring.slots_log2);
-      s2_written_q     <= s1_written_q;
-      s2_void_hit_q    <= void_hit;
-      s2_void_offset_q <= void_offset;
-      s2_void_run_q    <= void_run;
+      s2_q         <= s1_q;
+      s2_word_q    <= word_current;
+      s2_ring_q    <= ring;
+      s2_victim_q  <= word_current.pointers.head - ring_slots(ring.slots_log2);
+      s2_written_q <= s1_written_q;
     end
   end
 
@@ -468,8 +505,6 @@ module jsn_bufmgr
       .checkpoint_i      (s2_word_q.checkpoint),
       .ring_i            (s2_ring_q),
       .victim_in_flight_i(victim_in_flight),
-      .void_run_i        (s2_void_run_q),
-      .void_free_i       (void_free),
       .pointers_o        (pointers_next),
       .checkpoint_o      (checkpoint_next),
       .checkpoint_write_o(checkpoint_groups),
@@ -484,17 +519,11 @@ module jsn_bufmgr
     groups.next_seq = pointers_next.next_seq != s2_word_q.pointers.next_seq;
     groups.ack_point = pointers_next.ack_point != s2_word_q.pointers.ack_point;
     groups.mode = pointers_next.mode != s2_word_q.pointers.mode;
+    groups.window_base = pointers_next.window_base != s2_word_q.pointers.window_base;
+    groups.voids = pointers_next.voids != s2_word_q.pointers.voids;
     groups.checkpoint_ptrs =
         (pointers_next.checkpoint_head != s2_word_q.pointers.checkpoint_head) ||
         (pointers_next.checkpoint_count != s2_word_q.pointers.checkpoint_count);
-  end
-
-  // Void slots passed by the operation, counted from send
-  always_comb begin
-    for (int entry = 0; entry < VoidSlots; entry++) begin
-      void_clear[entry] = s2_void_hit_q[entry] &&
-          ({1'b0, s2_void_offset_q[entry]} < result.void_release);
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -511,13 +540,13 @@ module jsn_bufmgr
       s3_stream_q            <= s2_q.stream;
       s3_port_q              <= s2_q.port;
       s3_tag_q               <= s2_q.tag;
+      s3_deadline_q          <= s2_q.deadline;
       s3_result_q            <= result;
       s3_word_q.pointers     <= pointers_next;
       s3_word_q.checkpoint   <= checkpoint_next;
       s3_groups_q            <= groups;
       s3_checkpoint_groups_q <= checkpoint_groups;
       s3_written_q           <= s2_written_q;
-      s3_void_clear_q        <= void_clear;
       s3_base_q              <= s2_ring_q.base;
       s3_slots_log2_q        <= s2_ring_q.slots_log2;
       s3_stride_q            <= s2_ring_q.stride;
@@ -540,6 +569,8 @@ module jsn_bufmgr
     if (s3_groups_q.next_seq) table_mask.pointers.next_seq = '1;
     if (s3_groups_q.ack_point) table_mask.pointers.ack_point = '1;
     if (s3_groups_q.mode) table_mask.pointers.mode = '1;
+    if (s3_groups_q.window_base) table_mask.pointers.window_base = '1;
+    if (s3_groups_q.voids) table_mask.pointers.voids = '1;
     if (s3_groups_q.checkpoint_ptrs) begin
       table_mask.pointers.checkpoint_head  = '1;
       table_mask.pointers.checkpoint_count = '1;
@@ -569,16 +600,23 @@ module jsn_bufmgr
   always_comb begin
     frame        = '0;
     frame.port   = s3_port_q;
-    frame.kind   = (s3_op_q == OpRetx) ? KindRetx : KindData;
     frame.stream = s3_stream_q;
     frame.seq    = s3_result_q.seq;
+    unique case (s3_op_q)
+      OpRetx:  frame.kind = KindRetx;
+      OpProbe: frame.kind = KindProbe;
+      default: frame.kind = KindData;
+    endcase
     if (s3_result_q.status == GrantOk) begin
-      frame.path         = s3_word_q.pointers.mode.path_a;
-      frame.release_dist = s3_result_q.release_dist;
-      frame.mode         = s3_word_q.pointers.mode;
-      frame.slot         = s3_result_q.slot;
-      frame.addr         = slot_address;
-      frame.read_tag     = s3_tag_q;
+      frame.path          = s3_word_q.pointers.mode.path_a;
+      frame.release_point = s3_word_q.pointers.window_base;
+      frame.mode          = s3_word_q.pointers.mode;
+      if (s3_op_q != OpProbe) begin
+        frame.slot     = s3_result_q.slot;
+        frame.addr     = slot_address;
+        frame.read_tag = s3_tag_q;
+      end
+      if (s3_op_q == OpGrant) frame.deadline = s3_deadline_q;
     end
   end
 
@@ -601,7 +639,7 @@ module jsn_bufmgr
     end else begin
       alloc_rsp_valid_o <= s3_valid_q && (s3_op_q == OpAlloc) && s3_result_q.alloc_done;
       grant_rsp_valid_o <= s3_valid_q && (s3_op_q == OpGrant);
-      retx_rsp_valid_o <= s3_valid_q && (s3_op_q == OpRetx);
+      retx_rsp_valid_o <= s3_valid_q && ((s3_op_q == OpRetx) || (s3_op_q == OpProbe));
       read_req_valid_o <= s3_valid_q && s3_result_q.read_valid;
       status_rsp_valid_o <= s3_valid_q && (s3_op_q == OpStatus);
       sendable_valid_o <= s3_valid_q && s3_result_q.note_valid;
@@ -625,7 +663,7 @@ module jsn_bufmgr
       grant_rsp_o.status <= s3_result_q.status;
       grant_rsp_o.frame  <= frame;
     end
-    if (s3_valid_q && (s3_op_q == OpRetx)) begin
+    if (s3_valid_q && ((s3_op_q == OpRetx) || (s3_op_q == OpProbe))) begin
       retx_rsp_o.status <= s3_result_q.status;
       retx_rsp_o.frame  <= frame;
     end
@@ -732,6 +770,13 @@ module jsn_bufmgr
                    (!status_req_valid_i || (32'(status_req_stream_i) < Streams)))
   else $error("jsn_bufmgr: request for a stream beyond the stream count");
 
+  // A stale grant writes no table word and reads nothing
+  a_stale_grant_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s3_valid_q && (s3_op_q == OpGrant) && (s3_result_q.status == GrantStale) |->
+                   !table_write && !s3_result_q.read_valid && !s3_result_q.count_granted)
+  else $error("jsn_bufmgr: stale grant of stream %0d changed its state", s3_stream_q);
+
   // Commits arrive in slot order
   a_commit_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -755,58 +800,57 @@ module jsn_bufmgr
   ))
   else $error("jsn_bufmgr: stream %0d holds more packets than slots", s3_stream_q);
 
-  // Void slots stay in [send, commit) of their stream, are never granted,
-  // and hold a commit only when its stream has a packet to grant first
-  logic void_outside;
-  logic void_granted;
-  logic [VoidCountW-1:0] void_count_s2;
+  // Void records are ordered, lie in [tail, commit), are never granted,
+  // and hold a commit only when both records of its stream are taken and
+  // still unsent
+  logic [VoidRecords-1:0] record_outside;
+  logic [VoidRecords-1:0] record_granted;
 
   always_comb begin
-    void_outside  = 1'b0;
-    void_granted  = 1'b0;
-    void_count_s2 = '0;
-    for (int entry = 0; entry < VoidSlots; entry++) begin
-      if (u_void.valid_q[entry] && !s3_void_clear_q[entry] &&
-          (u_void.stream_q[entry] == s3_stream_q)) begin
-        if ((u_void.slot_q[entry] - s3_word_q.pointers.send) >=
-            (s3_word_q.pointers.commit - s3_word_q.pointers.send)) begin
-          void_outside = 1'b1;
-        end
-        if (s3_result_q.read_valid && (u_void.slot_q[entry] == s3_result_q.slot)) begin
-          void_granted = 1'b1;
-        end
-      end
-      if (u_void.valid_q[entry] && (u_void.stream_q[entry] == s2_q.stream)) begin
-        void_count_s2 = void_count_s2 + 1'b1;
-      end
-    end
-    if (s3_result_q.void_record &&
-        ((s3_result_q.slot - s3_word_q.pointers.send) >=
-         (s3_word_q.pointers.commit - s3_word_q.pointers.send))) begin
-      void_outside = 1'b1;
+    for (int record = 0; record < VoidRecords; record++) begin
+      record_outside[record] = s3_word_q.pointers.voids.valid[record] &&
+          ((s3_word_q.pointers.voids.slot[record] - s3_word_q.pointers.tail) >=
+           (s3_word_q.pointers.commit - s3_word_q.pointers.tail));
+      record_granted[record] = s3_word_q.pointers.voids.valid[record] &&
+          (s3_result_q.read_valid && (s3_op_q != OpProbe)) &&
+          (s3_word_q.pointers.voids.slot[record] == s3_result_q.slot);
     end
   end
 
-  a_void_unsent :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q |-> !void_outside)
-  else $error("jsn_bufmgr: stream %0d void slot outside the unsent packets", s3_stream_q);
+  a_void_range :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q |-> record_outside == '0)
+  else $error("jsn_bufmgr: stream %0d void record outside [tail, commit)", s3_stream_q);
+
+  a_void_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s3_valid_q && s3_word_q.pointers.voids.valid[1] |->
+                   s3_word_q.pointers.voids.valid[0] &&
+                   ((s3_word_q.pointers.voids.slot[0] - s3_word_q.pointers.tail) <
+                    (s3_word_q.pointers.voids.slot[1] - s3_word_q.pointers.tail)))
+  else $error("jsn_bufmgr: stream %0d void records out of order", s3_stream_q);
 
   a_void_not_granted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   s3_valid_q && (s3_op_q == OpGrant) |-> !void_granted)
-  else $error("jsn_bufmgr: stream %0d void slot %0d granted", s3_stream_q, s3_result_q.slot);
-
-  a_void_set_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   s3_valid_q && s3_result_q.void_record |-> !(s2_valid_q && (s2_q.op == OpCommit)))
-  else $error("jsn_bufmgr: void slot recorded while another commit reads the table");
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q |-> record_granted == '0)
+  else $error("jsn_bufmgr: stream %0d void slot %0d read", s3_stream_q, s3_result_q.slot);
 
   a_void_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    s2_valid_q && (s2_q.op == OpCommit) && !result.commit_done |->
-                   s2_q.write_error && !void_free &&
-                   ((s2_word_q.pointers.commit - s2_word_q.pointers.send) > SlotW'(void_count_s2)))
-  else $error("jsn_bufmgr: stream %0d commit held with nothing to grant first", s2_q.stream);
+                   s2_q.write_error && (s2_word_q.pointers.voids.valid == '1) &&
+                   ((s2_word_q.pointers.voids.slot[0] - s2_word_q.pointers.tail) >=
+                    (s2_word_q.pointers.send - s2_word_q.pointers.tail)))
+  else $error("jsn_bufmgr: stream %0d commit held with a void record to spare", s2_q.stream);
+
+  // A NEXT_SEQ write is taken before the next one arrives
+  a_seq_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_write |-> !seq_hold_q || seq_take)
+  else $error("jsn_bufmgr: NEXT_SEQ write of stream %0d lost", seq_write_stream);
+
+  a_probe_no_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   read_req_valid_o && (read_req_o.kind == KindProbe) |->
+                   (read_req_o.slot == '0) && (read_req_o.addr == '0))
+  else $error("jsn_bufmgr: probe read request with a slot");
 
   a_checkpoint_count :
   assert property (@(posedge clk) disable iff (!rst_n)

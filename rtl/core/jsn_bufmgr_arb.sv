@@ -27,6 +27,8 @@ module jsn_bufmgr_arb
     input  logic [StreamW-1:0] mode_stream_i,
     input  logic               status_valid_i,
     input  logic [StreamW-1:0] status_stream_i,
+    input  logic               seq_valid_i,
+    input  logic [StreamW-1:0] seq_stream_i,
     input  logic               read_free_i,
     // Streams in stages 1 to 3
     input  logic               stage1_valid_i,
@@ -75,17 +77,16 @@ module jsn_bufmgr_arb
   logic                 alloc_go;
   logic                 mode_go;
   logic                 status_go;
+  logic                 seq_go;
   logic                 scan_go;
 
   // Starvation guard for the classes below the grant
   typedef enum int unsigned {
-    LowRetx   = 0,
-    LowAlloc  = 1,
-    LowMode   = 2,
-    LowStatus = 3
+    LowRetx  = 0,
+    LowAlloc = 1
   } low_class_e;
 
-  localparam int unsigned LowClasses = 4;
+  localparam int unsigned LowClasses = 2;
 
   logic [  LowClasses-1:0] low_valid;
   logic [  LowClasses-1:0] low_go;
@@ -93,11 +94,20 @@ module jsn_bufmgr_arb
   logic [  LowClasses-1:0] promoted;
   logic [PromoteWaitW-1:0] low_wait_q [LowClasses];
 
-  // Every stage up to the table write holds its stream
+  // The stages from the address to the operation hold their stream. An
+  // issue for a stream in the write stage reads the table one cycle later,
+  // after the write.
   function automatic logic busy(input logic [StreamW-1:0] stream);
     return (stage1_valid_i && (stage1_stream_i == stream)) ||
         (stage2_valid_i && (stage2_stream_i == stream)) ||
         (stage3_valid_i && (stage3_stream_i == stream));
+  endfunction
+
+  // A waiting register request keeps every other request off its stream
+  function automatic logic reserved(input logic [StreamW-1:0] stream);
+    return (seq_valid_i && (seq_stream_i == stream)) ||
+        (mode_valid_i && (mode_stream_i == stream)) ||
+        (status_valid_i && (status_stream_i == stream));
   endfunction
 
   // Lowest set bit as a balanced tree, so the depth grows with log2 of
@@ -178,24 +188,26 @@ module jsn_bufmgr_arb
   // Fixed priority
   // ========================================================================
 
+  // Register requests go in the order NEXT_SEQ write, mode commit, status
+  // read when they meet on one stream
   always_comb begin
-    commit_go            = commit_valid_i && !busy(commit_stream_i);
-    ack_go               = ack_valid_i && !busy(ack_stream_i);
-    grant_go             = grant_valid_i && read_free_i && !busy(grant_stream_i);
-    retx_go              = retx_valid_i && read_free_i && !busy(retx_stream_i);
-    alloc_go             = alloc_valid_i && !busy(alloc_stream_i);
-    mode_go              = mode_valid_i && !busy(mode_stream_i);
-    status_go            = status_valid_i && !busy(status_stream_i);
-    scan_go              = target_valid_q && !busy(scan_stream);
+    commit_go = commit_valid_i && !busy(commit_stream_i) && !reserved(commit_stream_i);
+    ack_go = ack_valid_i && !busy(ack_stream_i) && !reserved(ack_stream_i);
+    grant_go = grant_valid_i && read_free_i && !busy(grant_stream_i) && !reserved(grant_stream_i);
+    retx_go = retx_valid_i && read_free_i && !busy(retx_stream_i) && !reserved(retx_stream_i);
+    alloc_go = alloc_valid_i && !busy(alloc_stream_i) && !reserved(alloc_stream_i);
+    seq_go = seq_valid_i && !busy(seq_stream_i);
+    mode_go = mode_valid_i && !busy(mode_stream_i) &&
+        !(seq_valid_i && (seq_stream_i == mode_stream_i));
+    status_go = status_valid_i && !busy(status_stream_i) &&
+        !(seq_valid_i && (seq_stream_i == status_stream_i)) &&
+        !(mode_valid_i && (mode_stream_i == status_stream_i));
+    scan_go = target_valid_q && !busy(scan_stream) && !reserved(scan_stream);
 
-    low_valid[LowRetx]   = retx_valid_i && read_free_i;
-    low_valid[LowAlloc]  = alloc_valid_i;
-    low_valid[LowMode]   = mode_valid_i;
-    low_valid[LowStatus] = status_valid_i;
-    low_go[LowRetx]      = retx_go;
-    low_go[LowAlloc]     = alloc_go;
-    low_go[LowMode]      = mode_go;
-    low_go[LowStatus]    = status_go;
+    low_valid[LowRetx] = retx_valid_i && read_free_i;
+    low_valid[LowAlloc] = alloc_valid_i;
+    low_go[LowRetx] = retx_go;
+    low_go[LowAlloc] = alloc_go;
     for (int class_index = 0; class_index < LowClasses; class_index++) begin
       promoted[class_index] = low_go[class_index] &&
           (low_wait_q[class_index] == PromoteWaitW'(PromoteWait));
@@ -207,18 +219,21 @@ module jsn_bufmgr_arb
     if (scan_go && scan_due) begin
       issue_op_o     = OpScan;
       issue_stream_o = scan_stream;
+    end else if (seq_go) begin
+      issue_op_o     = OpSeq;
+      issue_stream_o = seq_stream_i;
+    end else if (mode_go) begin
+      issue_op_o     = OpMode;
+      issue_stream_o = mode_stream_i;
+    end else if (status_go) begin
+      issue_op_o     = OpStatus;
+      issue_stream_o = status_stream_i;
     end else if (promoted[LowRetx]) begin
       issue_op_o     = OpRetx;
       issue_stream_o = retx_stream_i;
     end else if (promoted[LowAlloc]) begin
       issue_op_o     = OpAlloc;
       issue_stream_o = alloc_stream_i;
-    end else if (promoted[LowMode]) begin
-      issue_op_o     = OpMode;
-      issue_stream_o = mode_stream_i;
-    end else if (promoted[LowStatus]) begin
-      issue_op_o     = OpStatus;
-      issue_stream_o = status_stream_i;
     end else if (commit_go) begin
       issue_op_o     = OpCommit;
       issue_stream_o = commit_stream_i;
@@ -234,12 +249,6 @@ module jsn_bufmgr_arb
     end else if (alloc_go) begin
       issue_op_o     = OpAlloc;
       issue_stream_o = alloc_stream_i;
-    end else if (mode_go) begin
-      issue_op_o     = OpMode;
-      issue_stream_o = mode_stream_i;
-    end else if (status_go) begin
-      issue_op_o     = OpStatus;
-      issue_stream_o = status_stream_i;
     end else if (scan_go) begin
       issue_op_o     = OpScan;
       issue_stream_o = scan_stream;
@@ -252,8 +261,6 @@ module jsn_bufmgr_arb
 
   assign low_issued[LowRetx] = issue_valid_o && (issue_op_o == OpRetx);
   assign low_issued[LowAlloc] = issue_valid_o && (issue_op_o == OpAlloc);
-  assign low_issued[LowMode] = issue_valid_o && (issue_op_o == OpMode);
-  assign low_issued[LowStatus] = issue_valid_o && (issue_op_o == OpStatus);
 
   // A waiting request of a lower class gains the first place after
   // PromoteWait cycles, so a stream of higher requests on the same stream
@@ -294,18 +301,52 @@ module jsn_bufmgr_arb
   else $error("jsn_bufmgr_arb: scan due but not issued");
 
   // A held target is visited within ScanGap cycles, plus three while its
-  // stream is in the pipeline
+  // stream is in the pipeline. Cycles in which a register request holds
+  // the target stream are not counted, and its pass through the pipeline
+  // adds three more.
   int unsigned scan_wait_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) scan_wait_count <= 0;
     else if (scan_issue || !target_valid_q) scan_wait_count <= 0;
-    else scan_wait_count <= scan_wait_count + 1;
+    else if (!reserved(scan_stream)) scan_wait_count <= scan_wait_count + 1;
   end
 
   a_scan_interval :
-  assert property (@(posedge clk) disable iff (!rst_n) scan_wait_count <= ScanGap + 2)
+  assert property (@(posedge clk) disable iff (!rst_n) scan_wait_count <= ScanGap + 5)
   else $error("jsn_bufmgr_arb: no scan visit for %0d cycles", scan_wait_count);
+
+  // Register requests are issued within RegisterWait cycles
+  int unsigned mode_wait_count;
+  int unsigned status_wait_count;
+  int unsigned seq_wait_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_wait_count   <= 0;
+      status_wait_count <= 0;
+      seq_wait_count    <= 0;
+    end else begin
+      mode_wait_count <= (mode_valid_i && !(issue_valid_o && (issue_op_o == OpMode))) ?
+          mode_wait_count + 1 : 0;
+      status_wait_count <= (status_valid_i && !(issue_valid_o && (issue_op_o == OpStatus))) ?
+          status_wait_count + 1 : 0;
+      seq_wait_count <= (seq_valid_i && !(issue_valid_o && (issue_op_o == OpSeq))) ?
+          seq_wait_count + 1 : 0;
+    end
+  end
+
+  a_register_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (mode_wait_count < RegisterWait) && (status_wait_count < RegisterWait) &&
+                   (seq_wait_count < RegisterWait))
+  else
+    $error(
+        "jsn_bufmgr_arb: register request waiting, mode %0d status %0d NEXT_SEQ %0d cycles",
+        mode_wait_count,
+        status_wait_count,
+        seq_wait_count
+    );
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -9,14 +9,18 @@ module jsn_bufmgr_cfg
     parameter  int unsigned NUM_STREAMS = 128,
     localparam int unsigned IndexW      = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    cfg_wr_valid_i,
-    input  cfg_write_t              cfg_wr_i,
-    input  logic                    rd_en_i,
-    input  logic       [IndexW-1:0] rd_stream_i,
-    output ring_cfg_t               ring_o,
-    output logic                    write_o
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     cfg_wr_valid_i,
+    input  cfg_write_t               cfg_wr_i,
+    input  logic                     rd_en_i,
+    input  logic       [ IndexW-1:0] rd_stream_i,
+    output ring_cfg_t                ring_o,
+    output logic                     write_o,
+    // NEXT_SEQ writes go to the pointer table through the pipeline
+    output logic                     seq_valid_o,
+    output logic       [StreamW-1:0] seq_stream_o,
+    output logic       [   SeqW-1:0] seq_value_o
 );
 
   localparam int unsigned Streams = NUM_STREAMS;
@@ -138,6 +142,10 @@ module jsn_bufmgr_cfg
   end
 
   assign write_o = write;
+
+  assign seq_valid_o = decode_hit && (decode_offset == StrNextSeq);
+  assign seq_stream_o = decode_stream;
+  assign seq_value_o = cfg_wr_i.data;
 
   // ========================================================================
   // Storage

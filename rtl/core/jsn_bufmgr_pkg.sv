@@ -12,23 +12,19 @@ package jsn_bufmgr_pkg;
 
   // The age scan issues at least once in every ScanGap cycles, and a
   // request of a lower class that has waited PromoteWait cycles goes first
-  localparam int unsigned ScanGap        = 4;
-  localparam int unsigned ScanWaitW      = $clog2(ScanGap);
-  localparam int unsigned PromoteWait    = 15;
-  localparam int unsigned PromoteWaitW   = $clog2(PromoteWait + 1);
+  localparam int unsigned ScanGap = 4;
+  localparam int unsigned RegisterWait = 32;
+  localparam int unsigned ScanWaitW = $clog2(ScanGap);
+  localparam int unsigned PromoteWait = 15;
+  localparam int unsigned PromoteWaitW = $clog2(PromoteWait + 1);
   localparam int unsigned CheckpointIdxW = 3;
   localparam int unsigned MaxCheckpoints = 7;
-  localparam int unsigned QuantumW       = RetentionW - 2;
-  localparam int unsigned BaseW          = AxiAddrW - 6;
-  localparam int unsigned SlotIndexW     = 16;
-  localparam int unsigned DistanceW      = 16;
+  localparam int unsigned QuantumW = RetentionW - 2;
+  localparam int unsigned BaseW = AxiAddrW - 6;
+  localparam int unsigned SlotIndexW = 16;
 
-  // Void slots of write-error commits, shared by every stream
-  localparam int unsigned VoidSlots      = 8;
-  localparam int unsigned VoidOffsetW    = $clog2(VoidSlots);
-  localparam int unsigned VoidCountW     = $clog2(VoidSlots + 1);
-
-  typedef logic [VoidSlots-1:0][VoidOffsetW-1:0] void_offsets_t;
+  // Void records per stream, each a slot left empty by a write error
+  localparam int unsigned VoidRecords = 2;
 
   // ------------------------------------------------------------------------
   // Operations
@@ -43,19 +39,24 @@ package jsn_bufmgr_pkg;
     OpAlloc  = 4'd5,
     OpMode   = 4'd6,
     OpStatus = 4'd7,
-    OpScan   = 4'd8
+    OpScan   = 4'd8,
+    OpProbe  = 4'd9,
+    OpSeq    = 4'd10
   } op_e;
 
   typedef struct packed {
-    op_e                 op;
-    logic [StreamW-1:0]  stream;
-    logic [PortW-1:0]    port;
-    logic [SeqW-1:0]     value;
-    logic [SlotW-1:0]    slot;
-    logic                write_error;
-    mode_t               mode;
-    logic [ReadTagW-1:0] tag;
-    logic [TickW-1:0]    now;
+    op_e                  op;
+    logic [StreamW-1:0]   stream;
+    logic [PortW-1:0]     port;
+    logic [PathW-1:0]     path;
+    logic [SeqW-1:0]      value;
+    logic [SeqW-1:0]      base;
+    logic [DeadlineW-1:0] deadline;
+    logic [SlotW-1:0]     slot;
+    logic                 write_error;
+    mode_t                mode;
+    logic [ReadTagW-1:0]  tag;
+    logic [TickW-1:0]     now;
   } op_t;
 
   // ------------------------------------------------------------------------
@@ -67,7 +68,15 @@ package jsn_bufmgr_pkg;
     logic [TickW-1:0] tick;
   } checkpoint_t;
 
+  // Valid records are ordered, record 0 the older, and lie in [tail, commit)
   typedef struct packed {
+    logic [VoidRecords-1:0][SlotW-1:0] slot;
+    logic [VoidRecords-1:0]            valid;
+  } void_records_t;
+
+  typedef struct packed {
+    void_records_t             voids;
+    logic [SeqW-1:0]           window_base;
     logic [CheckpointIdxW-1:0] checkpoint_head;
     logic [CheckpointIdxW-1:0] checkpoint_count;
     mode_t                     mode;
@@ -81,6 +90,8 @@ package jsn_bufmgr_pkg;
 
   // Field groups of pointers_t, each written only when it changes
   typedef struct packed {
+    logic voids;
+    logic window_base;
     logic checkpoint_ptrs;
     logic mode;
     logic ack_point;
@@ -104,11 +115,11 @@ package jsn_bufmgr_pkg;
   } ring_cfg_t;
 
   localparam ring_cfg_t RingCfgReset = '{
-      quantum:    '0,
-      retention:  '0,
-      stride:     StrideW'(129),
+      quantum: '0,
+      retention: '0,
+      stride: StrideW'(129),
       slots_log2: '0,
-      base:       '0
+      base: '0
   };
 
   // ------------------------------------------------------------------------
@@ -116,25 +127,23 @@ package jsn_bufmgr_pkg;
   // ------------------------------------------------------------------------
 
   typedef struct packed {
-    logic                  alloc_done;
-    logic                  commit_done;
-    grant_status_e         status;
-    logic                  read_valid;
-    logic [SlotW-1:0]      slot;
-    logic [SeqW-1:0]       seq;
-    logic [DistanceW-1:0]  release_dist;
-    logic                  event_valid;
-    event_kind_e           event_kind;
-    logic [SlotW-1:0]      event_number;
-    logic                  note_valid;
-    logic                  note_dropped;
-    logic                  count_granted;
-    logic                  count_drop;
-    logic [SlotW-1:0]      early_count;
-    logic                  void_record;
-    logic [VoidCountW-1:0] void_release;
-    logic                  age_release;
-    logic                  active;
+    logic             alloc_done;
+    logic             commit_done;
+    grant_status_e    status;
+    logic             read_valid;
+    logic [SlotW-1:0] slot;
+    logic [SeqW-1:0]  seq;
+    logic             event_valid;
+    event_kind_e      event_kind;
+    logic [SlotW-1:0] event_number;
+    logic             note_valid;
+    logic             note_dropped;
+    logic             count_granted;
+    logic             count_drop;
+    logic [SlotW-1:0] early_count;
+    logic             void_record;
+    logic             age_release;
+    logic             active;
   } op_result_t;
 
   // ------------------------------------------------------------------------
@@ -150,10 +159,6 @@ package jsn_bufmgr_pkg;
 
   function automatic logic serial_after(input logic [SeqW-1:0] a, input logic [SeqW-1:0] b);
     return serial_before(b, a);
-  endfunction
-
-  function automatic logic [DistanceW-1:0] saturate_distance(input logic [SeqW-1:0] distance);
-    return (distance > SeqW'({DistanceW{1'b1}})) ? {DistanceW{1'b1}} : distance[DistanceW-1:0];
   endfunction
 
   // Age checkpoint spacing, slightly under a quarter of the retention time
