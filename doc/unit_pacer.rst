@@ -12,9 +12,12 @@ time advances by the frame length times the stream's reciprocal rate, so the
 schedule follows the programmed rate and never the actual departures. A
 timing wheel releases each stream a programmable lead before its ideal time
 into the ready list of its path. Each port then takes, among the paths bound
-to it whose token bucket covers the stream's largest frame, the ready stream
-with the earliest ideal time. The path rate controller (``jsn_pathrate``)
-keeps the token buckets.
+to it whose token bucket covers the stream's largest frame on top of the
+path's frames still on their way to the port, the ready stream with the
+earliest ideal time, and fetches it ahead as long as the frames it holds fit
+in its 8 KB data buffer. The bucket is charged when the frame departs. Every grant request carries the frame's
+deadline, which the framer uses to order retransmissions against data frames.
+The path rate controller (``jsn_pathrate``) keeps the token buckets.
 
 The top level instantiates both units side by side and connects them as in
 section 10. The rate law and the two-path split are not built yet, so the
@@ -32,7 +35,8 @@ Ideal-time update  ``jsn_pacer_sched``  Pacing table, departure updates, start d
 Phase search       ``jsn_pacer_place``  Free place on the wheel for a restarting stream
 Timing wheel       ``jsn_pacer_wheel``  Bucket lists and releases
 Ready lists        ``jsn_pacer_ready``  One list of released streams per path
-Port choice        ``jsn_pacer_port``   Earliest eligible stream per port, fetch-ahead slot
+Port choice        ``jsn_pacer_port``   Earliest eligible stream per port, deadline
+Fetch-ahead        ``jsn_pacer_fetch``  Port budgets, granted frames, path reservations, charges
 Round-robin pick   ``jsn_pacer_rr``     Pick over a request vector
 Path buckets       ``jsn_pathrate``     Token buckets and retransmit shares
 ================== ==================== ==============================================
@@ -177,7 +181,8 @@ forwarded in that case.
 
 A stream starts when it is idle, has a sendable packet and a non-zero rate.
 This happens at its first commit, when it ran out of packets and a new one
-commits, after an empty grant, and when a non-zero ``RATE`` follows 0.
+commits, after an empty or stale grant, and when a non-zero ``RATE`` follows
+0.
 
 If the stream's stored ideal time is still ahead of the current time, the
 stream keeps its schedule and is inserted at that time. Otherwise its
@@ -224,52 +229,92 @@ The two ports are offered a pick in alternate cycles. A pick has two
 pipeline stages:
 
 #. The eligible paths of the port are found: a ready head, the path bound to
-   the port by its ``PORT`` register, and at least the head's maximum frame
-   in the path's bucket. Groups of eight paths are reduced to their earliest
-   release key.
-#. The group winners are reduced to one path. If the port has no granted
-   data frame that has not started, the head is taken, a grant request is
-   queued and the port's fetch-ahead slot is marked.
-
-The slot is freed by the port's ``frame_start_i`` pulse or by an empty grant.
-A port therefore holds at most one granted data frame that has not started,
-plus the one on the wire, and it chooses its next frame when the current one
-starts, or as soon as a stream is ready when the port is idle.
+   the port by its ``PORT`` register, and a bucket that holds the head's
+   maximum frame on top of the bytes reserved on the path (section 6.3).
+   Groups of eight paths are reduced to their earliest release key.
+#. The group winners are reduced to one path. If the winner fits the port's
+   fetch-ahead budget (section 4.4), the head is taken, a grant request is
+   queued and the budget is charged.
 
 Keys compare as signed differences modulo 2^24, and ties go to the lower
-path number.
+path number. An earliest frame that does not fit waits, and no smaller frame
+passes it, because frames leave the port in the order they are granted.
 
-The port choice has a retransmission input per port (``retx_pending_i``),
-tied low in this release. When it is high at a pick, the port gives its slot
-to the retransmission (``retx_start_o``) unless the earliest eligible data
-frame is due within 260 cycles.
+The deadline of a grant request is the low 32 bits of the frame's ideal time
+plus 260 cycles, in units of ``time_i.cycle``. It is formed from the release
+key and the cycle counter, which gives the exact value while the ideal time
+is within 2^23 cycles of the pick.
 
 4.3 Grants and sendable counts
 ------------------------------
 
-A grant request carries the stream, the port and ``KindData``. A small queue
-keeps the path of every outstanding request, because responses return in
-request order. Each stream has a 17-bit count of sendable packets: a
-sendable note adds one, a note with ``dropped`` set removes one, and a
-``GrantOk`` removes one. ``GrantEmpty`` sets the count to zero, plus a commit
-note of the same cycle, because nothing was committed when the buffer
-manager looked. The stream is then idle and starts again at its next commit.
+A grant request carries the stream, the port, ``KindData``, the picked path
+and the deadline.
+A queue of four entries keeps the pick of every outstanding request (stream,
+port, path and reserved bytes), because responses return in request order.
+Each stream has a 17-bit count of sendable packets: a sendable note adds one,
+a note with ``dropped`` set removes one, and a ``GrantOk`` removes one.
+``GrantEmpty`` sets the count to zero, plus a commit note of the same cycle,
+because nothing was committed when the buffer manager looked. The stream is
+then idle and starts again at its next commit.
+
+The buffer manager answers ``GrantStale`` when a mode commit has moved path A
+of the stream away from the picked path since the pick. Nothing was granted,
+so the count is kept. The pick's fetch-ahead bytes and its path reservation
+are removed at once, as for ``GrantEmpty``. The stream becomes idle with its count
+unchanged, starts again at once (section 3.3) and is released onto the ready
+list of the path of its new mode, where it waits until that path's bucket
+covers it.
 
 The stream states and their events are listed in the table below. Each event
 moves a stream out of exactly one state, so the events of one cycle never
 meet on a stream.
 
-========= ============================= =====================================
-State     Left by                       Next state
-========= ============================= =====================================
-Idle      Start taken by the pipeline   Start
-Start     Keep or placement written     Wheel
-Wheel     Release                       Ready, or Idle at ``RATE`` 0
-Ready     Pick                          Flight
-Flight    Descriptor info               Sched
-Flight    ``GrantEmpty``                Idle
-Sched     Ideal time written            Wheel, or Idle with no packet or ``RATE`` 0
-========= ============================= =====================================
+========= ================================= ==========================================
+State     Left by                           Next state
+========= ================================= ==========================================
+Idle      Start taken by the pipeline       Start
+Start     Keep or placement written         Wheel
+Wheel     Release                           Ready, or Idle at ``RATE`` 0
+Ready     Pick                              Flight
+Flight    Descriptor info                   Sched
+Flight    ``GrantEmpty`` or ``GrantStale``  Idle
+Sched     Ideal time written                Wheel, or Idle with no packet or ``RATE`` 0
+========= ================================= ==========================================
+
+A stream therefore has one frame between its pick and its descriptor, and
+may have more frames fetched ahead after their descriptors.
+
+4.4 Fetch-ahead budget
+----------------------
+
+Each port may hold granted data frames that have not started, up to the
+bytes of its data buffer (``Cfg.egress_buf_beats`` x 64, 8,192 bytes) and up
+to 7 frames, one fewer than the 8 data frames the read engine holds per port,
+because the frame on the wire keeps its entry in the read engine until its last beat. A frame counts from its pick to its first beat, as in the table
+below. A port with nothing counted takes one frame of any size, because a
+maximum frame of 8 KB of payload and its headers is longer than the buffer.
+
+================== ======================================================
+Event              Bytes counted for the frame
+================== ======================================================
+Pick               Maximum frame of the mode the ready list holds
+``GrantOk``        Maximum frame of the granted mode
+``GrantEmpty``     None, and the frame no longer counts
+``GrantStale``     None, and the frame no longer counts
+Descriptor info    Frame length (payload length plus the granted headers)
+Departure          None, and the frame no longer counts
+================== ======================================================
+
+Granted frames are kept per port in grant order, which is the order in which
+they leave. A descriptor of kind ``KindData`` or ``KindParity`` updates the
+one frame of its stream that has no descriptor yet, so descriptors may return
+in any order. A departure of either kind (``depart_valid_i`` with
+``depart_i``) removes the oldest frame of its port. Descriptors and
+departures of kind ``KindRetx`` or ``KindProbe`` are ignored, because a
+retransmission or a probe starts without a pick and uses the port's
+retransmit area. The order between a retransmission and the next data frame
+is decided in the framer from the data frame's deadline.
 
 5 Ideal-time pipeline
 =====================
@@ -278,7 +323,8 @@ The pacing table holds the ideal time and the reciprocal of every stream in
 one ``jsn_ram_1r1w`` of 112 bits per stream, written with a bit mask. One
 operation issues per cycle, in the priority descriptor, reciprocal, placement
 result, start. An operation waits while another one of its stream is in the
-pipeline, so a read never overtakes a write of the same stream.
+pipeline, so a read never overtakes a write of the same stream. The
+descriptor updates are those of data and parity frames.
 
 The stages are listed in the table below.
 
@@ -286,9 +332,13 @@ The stages are listed in the table below.
 Stage  Work
 ====== =========================================================================
 0      Arbitration and table read
-1      Frame length (or maximum frame for a start) times the reciprocal
-2      Ideal-time sum, start decision, table write, wheel insert request
+1      Table output register
+2      Frame length (or maximum frame for a start) times the reciprocal
+3      Ideal-time sum, start decision, table write, wheel insert request
 ====== =========================================================================
+
+The multiplier inputs are registers that load only with a valid operation,
+so they hold still while the pipeline is idle.
 
 The insert request is registered once more in the stream control, which adds
 the release time and the port. A start that must be placed goes to the phase
@@ -297,6 +347,9 @@ Only one start is in the pipeline or the search at a time.
 
 6 Path buckets
 ==============
+
+6.1 Buckets
+-----------
 
 Each path has a token bucket and a retransmit share, both in flops, with the
 formats in the table below. The ``PORT`` bit binds the path to one egress
@@ -315,23 +368,107 @@ Tokens          14 bits      Whole bytes of the level, 0 when negative, saturati
 The buckets are updated lazily. Every operation takes one bucket, multiplies
 its rate by the cycles since that bucket's last update (at most 65,535),
 adds the product, caps the sum at the depth and then applies its debit. The
-operations are, in priority order: a charge, a refund, a retransmit charge
+operations are, in priority order: a charge, a refund (the pacer sends
+none), a retransmit charge
 (path bucket, then share), a recomputation of a share rate after a ``RATE``
 or ``RETX_FRACTION`` write, and a refresh of the next bucket in turn. The
-refreshes fill every idle cycle, so the tokens seen by the pacer are never
-above the exact level and trail it by at most one round of refreshes. The
-pipeline has three stages (selection and elapsed time, multiply, update), and
-the level is read in the stage that writes it.
+refreshes fill idle cycles, so the tokens seen by the pacer are never above
+the exact level and trail it by at most one round of refreshes. A full
+bucket is not refreshed, because its next operation caps the refill at the
+depth whatever the elapsed time. A ``DEPTH`` write clears the full mark of
+both buckets of its path.
 
-The pacer charges the path at ``GrantOk`` with the maximum frame of the mode
-in the response. When the descriptor returns, it refunds the difference to
-the actual frame length. A pick needs the bucket to hold the maximum frame,
-and a path is bound to one port whose fetch-ahead slot allows one pick at a
-time, so the charge that lands a few cycles after the pick can never be
-taken twice. The level then never goes below zero, and the bytes granted on
-a path in any window of T cycles stay within ``DEPTH`` plus the path rate
-times T. ``DEPTH`` must be at least the largest maximum frame of the path's
-streams, or they never leave.
+The pipeline has four stages, as in the table below. Operations on one
+bucket in consecutive cycles see each other's result through a forward from
+stage 4 into the level register of stage 3.
+
+====== =========================================================================
+Stage  Work
+====== =========================================================================
+1      Selection, elapsed cycles, ``last`` update
+2      Rate times elapsed cycles, ceiling and debit
+3      Level select of the 64 buckets into a register, or the forwarded level
+4      Refill, cap, debit or credit, level write
+====== =========================================================================
+
+A charge reaches the tokens five cycles after the pacer sends it.
+``rate_sample_valid_i`` and ``rate_sample_i`` are inputs of the rate law,
+which is not built yet.
+
+6.2 Charges
+-----------
+
+The pacer charges a data or parity frame to its path when the frame departs
+(``depart_valid_i`` of its port with ``depart_i`` of kind ``KindData`` or
+``KindParity``), with the frame length from its descriptor. An aborted frame
+departs like any other and is charged its length. Both ports may depart in
+one cycle, so each port keeps its last departure in a register and a
+round-robin pick sends one charge per cycle. A charge leaves the pacer one or
+two cycles after its departure. ``GrantOk``, ``GrantStale`` and
+``GrantEmpty`` charge nothing, and no refund is ever sent.
+
+The retransmit scheduler charges the path bucket and the share once for every
+granted retransmission or probe (``retx_charge_valid_i``), at the grant.
+
+6.3 Reservations
+----------------
+
+Every picked frame reserves bytes against its path until its charge shows in
+the tokens, as in the table below. A pick needs the tokens to cover all
+reservations of the path plus the head's maximum frame.
+
+================== ======================================================
+Event              Bytes reserved for the frame
+================== ======================================================
+Pick               Maximum frame of the mode the ready list holds
+``GrantOk``        Maximum frame of the granted mode
+``GrantEmpty``     None
+``GrantStale``     None
+Descriptor info    Frame length
+Departure          Frame length, until 8 cycles after the charge is sent
+================== ======================================================
+
+The charge takes five cycles to reach the tokens, so the reservation is held
+three cycles longer than needed (``ChargeDelay``). The tokens never exceed
+the level and the reservations cover every frame between pick and charge, so
+the level before every data charge holds the frame. The bytes of data and
+parity frames leaving a path in any window of W cycles are therefore at most
+``DEPTH`` plus the path rate times W, with an error of one cycle of the path
+rate for the wait of a charge behind the other port. A mode commit that moves
+a stream to another path between its pick and its grant is answered
+``GrantStale``, and the frame is picked again against the bucket of the new
+path.
+
+Retransmissions and probes hold no reservation. Their charge at the grant
+can take tokens that data frames already picked count on, and those frames
+still depart. The bytes charged to a path in a window, data frames at their
+departure and retransmissions and probes at their grant, then exceed the
+bound by up to the retransmit bytes charged while data frames of the path
+were between pick and departure. No data frame is picked until the level
+has recovered. A retransmission leaves at a time set by the framer, not at
+its charge, so the bound at the egress port does not include
+retransmissions and probes (section 12).
+
+6.4 Depth
+---------
+
+``DEPTH`` must cover the frames a path holds between pick and departure.
+A path whose ``DEPTH`` is below the largest maximum frame of its streams
+never sends. With ``DEPTH`` below twice that frame, a frame is picked only
+after the previous frame of the path has been charged. Software must set
+``DEPTH`` to at least the largest maximum frame of the path's streams plus
+8,192 bytes (the port's fetch-ahead budget), so that the bucket never holds
+back a frame the port would fetch. Twice the maximum frame is enough for the
+rate but not for the pacing bound: ``many_reads`` run with ``+DEPTH=4292``
+(twice its 2,146-byte frame) kept its rates and had 16,540 of 96,017
+departures beyond 260 cycles (up to 634), and 0 with ``+DEPTH=10338``.
+
+The pick sees at most 16,383 tokens, so a larger ``DEPTH`` lets no more
+frames be in flight on the path, only a longer burst after an idle period.
+For maximum frames above 8,191 bytes the rule cannot be met within these
+tokens, and each frame of the path is picked after the previous one has
+been charged. ``one_stream`` keeps its offsets within -219 to 0 cycles in
+that case.
 
 All path registers reset to 0, so no stream leaves until its path has a
 ``RATE`` and a ``DEPTH``.
@@ -356,13 +493,12 @@ Item                                       Limit
 ========================================== =============================================
 Frames between pick and descriptor         One per stream, so one frame per stream per
                                            pick-to-descriptor latency (about 45 cycles)
-Data frames fetched ahead                  One per port
-Frame size that can fill a port            About 1.5 KB and up, because the next frame is
-                                           chosen only when the current one starts
+Data frames fetched ahead                  8,192 bytes and 7 frames per port, or one
+                                           frame of any size
 Ready order within a path                  Release order. A stream released late joins
                                            the end of its path's list.
-Ready keys                                 Ordered correctly while all heads of a port lie
-                                           within 2^23 cycles of each other
+Ready keys and deadlines                   Correct while all heads of a port lie within
+                                           2^23 cycles of each other and of the pick
 Path number of a stream                    Below ``Cfg.num_paths``; higher bits are ignored
 ========================================== =============================================
 
@@ -375,7 +511,8 @@ The concurrent assertions are listed in the table below.
 Module                Checks
 ===================== ====================================================================
 ``jsn_pacer``         Grant request stable until taken; response only with a request
-                      outstanding, for the requested stream and port; descriptor queue never
+                      outstanding, for the requested stream and port; a ``GrantOk`` only on
+                      the picked path; no other status on a data grant; descriptor queue never
                       overflows; descriptor only for a stream in flight; no drop note or
                       grant on a zero count; count never overflows; every state event from
                       its expected state
@@ -387,8 +524,12 @@ Module                Checks
 ``jsn_pacer_wheel``   No insert before the current bucket is known; detach only with the
                       walker idle; re-inserted entries are ahead of the current bucket
 ``jsn_pacer_ready``   Pop only of a ready head; push only to a configured path
-``jsn_pacer_port``    At most one data frame fetched ahead; a pick always covered by its
-                      bucket; no frame start on a port in the cycle of its pick
+``jsn_pacer_port``    A pick within the fetch-ahead budget and covered by its bucket after
+                      the path's reservations; picked head unchanged
+``jsn_pacer_fetch``   Every data or parity descriptor matches exactly one granted frame;
+                      every data or parity departure is the port's oldest described frame
+                      of that stream; no grant or pick beyond 7 frames; bytes in range;
+                      no departure charge lost before it is sent
 ``jsn_pathrate``      Charge, refund and retransmit queues never overflow; the level never
                       above the depth after an update
 ===================== ====================================================================
@@ -401,8 +542,8 @@ Module                Checks
 
 The ports of ``jsn_pacer`` are listed in the table below. It takes ``Cfg``
 and the type parameters ``sendable_note_t``, ``mode_commit_t``,
-``grant_req_t``, ``grant_rsp_t``, ``desc_info_t`` and ``path_debit_t``, with
-the ``jsn_pkg`` types as defaults.
+``grant_req_t``, ``grant_rsp_t``, ``desc_info_t``, ``depart_t`` and
+``path_debit_t``, with the ``jsn_pkg`` types as defaults.
 
 ======================== ===== ===================== ==============================================
 Port                     Dir   Type                  Function
@@ -418,18 +559,17 @@ Port                     Dir   Type                  Function
 ``mode_commit_i``        in    ``mode_commit_t``     Path A and header of the stream
 ``grant_req_valid_o``    out   1
 ``grant_req_ready_i``    in    1
-``grant_req_o``          out   ``grant_req_t``       Stream, port, ``KindData``
+``grant_req_o``          out   ``grant_req_t``       Stream, port, ``KindData``, path, deadline
 ``grant_rsp_valid_i``    in    1                     One per request, in order
-``grant_rsp_i``          in    ``grant_rsp_t``       ``GrantOk`` or ``GrantEmpty``
+``grant_rsp_i``          in    ``grant_rsp_t``       ``GrantOk``, ``GrantEmpty`` or ``GrantStale``
 ``desc_valid_i``         in    1
 ``desc_i``               in    ``desc_info_t``       Port, kind, stream and payload length
-``frame_start_i``        in    ``[num_ports]``       First beat of a frame taken by the MAC
-``retx_pending_i``       in    ``[num_ports]``       A retransmission waits for the port, tie low
-``retx_start_o``         out   ``[num_ports]``       The port's next frame is the retransmission
-``charge_valid_o``       out   1                     Charge at ``GrantOk``
-``charge_o``             out   ``path_debit_t``      Path and maximum frame
-``refund_valid_o``       out   1                     Refund at the descriptor
-``refund_o``             out   ``path_debit_t``      Path and unused bytes of the charge
+``depart_valid_i``       in    ``[num_ports]``       First beat of a frame taken by the MAC
+``depart_i``             in    ``depart_t [ports]``  Kind and stream of that frame
+``charge_valid_o``       out   1                     Charge of a data or parity departure
+``charge_o``             out   ``path_debit_t``      Path of the grant and frame length
+``refund_valid_o``       out   1                     Always 0
+``refund_o``             out   ``path_debit_t``      Always 0
 ``path_port_i``          in    ``[num_paths][1]``    ``PORT`` of every path
 ``path_tokens_i``        in    ``[num_paths][14]``   Whole bytes in every path bucket
 ``count_o``              out   ``count_pulse_t``     No counters, always zero
@@ -438,7 +578,8 @@ Port                     Dir   Type                  Function
 10.2 jsn_pathrate
 -----------------
 
-The ports of ``jsn_pathrate`` are listed in the table below.
+The ports of ``jsn_pathrate`` are listed in the table below. It takes
+``Cfg`` and the type parameters ``path_debit_t`` and ``rate_sample_t``.
 
 ======================== ===== ===================== ===========================================
 Port                     Dir   Type                  Function
@@ -451,8 +592,10 @@ Port                     Dir   Type                  Function
 ``charge_i``             in    ``path_debit_t``      Debit of the path bucket
 ``refund_valid_i``       in    1
 ``refund_i``             in    ``path_debit_t``      Credit of the path bucket
-``retx_charge_valid_i``  in    1                     Tie low until the retransmit scheduler
+``retx_charge_valid_i``  in    1                     One per granted retransmission or probe
 ``retx_charge_i``        in    ``path_debit_t``      Debit of the path bucket and its share
+``rate_sample_valid_i``  in    1                     Unused until the rate law is built
+``rate_sample_i``        in    ``rate_sample_t``     Path, loss fraction and round-trip time
 ``path_port_o``          out   ``[num_paths][1]``
 ``path_tokens_o``        out   ``[num_paths][14]``
 ``retx_tokens_o``        out   ``[num_paths][14]``   Whole bytes in every retransmit share
@@ -463,12 +606,12 @@ Port                     Dir   Type                  Function
 -------------------------
 
 The top level connects the two units as below, besides the common ports.
-``retx_start_o`` and ``retx_tokens_o`` stay open until the retransmit
-scheduler exists, and their empty connections need a lint waiver until then.
+The departures come from the framers and the path samples from the report
+path.
 
 ::
 
-  jsn_pacer    .retx_pending_i ('0)              .retx_start_o   ()
+  jsn_pacer    .depart_valid_i (depart_valid)    .depart_i       (depart)
                .charge_valid_o (charge_valid)    .charge_o       (charge)
                .refund_valid_o (refund_valid)    .refund_o       (refund)
                .path_port_i    (path_port)       .path_tokens_i  (path_tokens)
@@ -478,9 +621,10 @@ scheduler exists, and their empty connections need a lint waiver until then.
                .cfg_wr_valid_i (cfg_wr_valid)    .cfg_wr_i       (cfg_wr)
                .charge_valid_i (charge_valid)    .charge_i       (charge)
                .refund_valid_i (refund_valid)    .refund_i       (refund)
-               .retx_charge_valid_i (1'b0)       .retx_charge_i  ('0)
+               .retx_charge_valid_i (retx_charge_valid) .retx_charge_i (retx_charge)
+               .rate_sample_valid_i (rate_sample_valid) .rate_sample_i (rate_sample)
                .path_port_o    (path_port)       .path_tokens_o  (path_tokens)
-               .retx_tokens_o  ()                .count_o        (count_pathrate)
+               .retx_tokens_o  (retx_tokens)     .count_o        (count_pathrate)
 
 11 Verification
 ===============
@@ -497,75 +641,110 @@ Stand-in         Behaviour
 ================ ===================================================================
 Buffer manager   Keeps a backlog of committed packets per stream and sends one
                  sendable note per cycle at most. Takes grant requests with random
-                 ready and answers in order after 2 to 5 cycles, ``GrantOk`` while a
+                 ready and answers in order after 2 to 5 cycles, with the mode it
+                 holds since the last mode commit handshake: ``GrantStale`` when the
+                 request's path is not path A of that mode, else ``GrantOk`` while a
                  packet is committed.
 Read engine      Returns descriptor info 26 to 42 cycles after ``GrantOk``, one per
-                 cycle.
-Framer           Starts a frame 2 cycles after its descriptor once the previous frame
-                 of the port has taken its length at 32 bytes per cycle. Adds 1 to 4
-                 cycles of MAC backpressure after 12 % of the frames.
+                 cycle, in grant order per port. In ``many_reads`` a read channel
+                 shared by both ports instead delivers one 64-byte beat on 90 % of
+                 cycles, taken in turn from the reads whose latency (26 to 52 cycles)
+                 has passed. The descriptor comes with a read's first beat, so
+                 descriptors return out of grant order.
+Framer           Starts the port's oldest granted frame 2 cycles after its
+                 descriptor, once its data has arrived and the previous frame has
+                 left at 32 bytes per cycle. Adds 1 to 4 cycles of MAC backpressure
+                 after 12 % of the frames. In ``retx_departure`` a retransmission or
+                 probe of 74 to 1,600 bytes follows 20 % of the data frames, goes
+                 first at the port and sends its own descriptor info.
 ================ ===================================================================
 
 The reference computes every reciprocal as floor(2^48 / ``RATE``) and every
 ideal time from the previous one and the frame length of the granted mode.
 It checks every ideal time the pipeline writes for a departure, and every
-kept schedule, for exact equality. A placed start is the one value taken
+kept schedule, for exact equality, and the deadline of every grant request
+against its own ideal time plus 260. A placed start is the one value taken
 from the design. The reference checks that the stream was late, that the new
 time lies within one gap and one frame time of the rule in section 3.3, and
 counts other streams of the port placed closer than a frame time less two
 buckets. Every departure is checked against its ideal slot (260 cycles on
 either side), and every stream's mean rate is measured from its departures
 over 10,000 frames as the bytes of the first 9,999 over the time from the
-first to the last start. Bucket conformance is checked at every grant as
-bytes(i..j) <= ``DEPTH`` + path rate x (t(j) - t(i)).
+first to the last start. Bucket conformance is checked at every grant and at
+every departure as bytes(i..j) <= ``DEPTH`` + path rate x (t(j) - t(i)).
+After a stale answer the next request of the stream must carry its new path,
+unless another mode commit has moved it since, and every request's port must
+be the port of its path.
+
+The plusarg ``+DEPTH=<bytes>`` replaces the ``DEPTH`` of every path, which
+is used to probe the rule of section 6.4.
+
+A model of section 4.4 counts the bytes and frames fetched ahead per port
+from the picks, responses, descriptors and departures. It checks the budget
+in every cycle and compares both counts with the design's in every cycle,
+except in ``rate_change`` after its mode change. Tests that end with a drain
+stop the sources and check that the budgets and path reservations return to
+zero.
 
 11.2 Tests and results
 ----------------------
 
 The tests and their results are listed in the table below. Ports are loaded
-to 90 % of their capacity for the frame size used. The figures were measured
-by ``make test-pacer``, except ``many_long`` by ``make test-pacer-long``, and
-each test reports as ``pacer_<test>``.
+to 90 % of their capacity for the frame size used unless stated. The figures
+were measured by ``make test-pacer``, and each test reports as
+``pacer_<test>``. Every test also checks the deadline of every grant.
 
 ================== ======= ================================================ ==============================================
 Test               Config  Stimulus                                         Result
 ================== ======= ================================================ ==============================================
 ``one_stream``     Small   One stream, 8 KB payloads, 28.6 bytes per cycle  Offsets -219 to 0, none beyond 260,
-                                                                            rate error 0.00028 %
+                                                                            rate error 0.00021 %
 ``eight_streams``  Small   Four streams per port at equal rates, 4 KB,      Offsets -219 to 0, none beyond 260,
-                           IPv6 with 802.1Q on port 0, IPv4 on port 1       worst rate error 0.00019 %
-``drift``          Small   Four streams per port at 0.31 to 0.19 of the     175 of 104,119 departures beyond 260 (up to
-                           port, payloads of 8 KB down to 3 KB              349), worst rate error 0.0031 %. Known issue.
+                           IPv6 with 802.1Q on port 0, IPv4 on port 1       worst rate error 0.00005 %
+``drift``          Small   Four streams per port at 0.31 to 0.19 of the     174 of 104,119 departures beyond 260 (up to
+                           port, payloads of 8 KB down to 3 KB              352), worst rate error 0.0030 %. Known issue.
 ``many_streams``   Full    64 streams, 32 per port on 8 paths, 2 KB,        Offsets -219 to 0, none beyond 260 over
-                           equal rates, 1,500 packets per stream            96,040 departures, rate error 0.0010 %
-                                                                            (not judged)
-``many_mixed``     Full    As ``many_streams`` at 73 % load, rates          Offsets -219 to 44, none beyond 260,
-                           spread by up to a fifth                          rate error 0.0042 % (not judged)
-``many_long``      Full    As ``many_streams`` over 10,000 packets          Offsets -219 to 0, none beyond 260 over
-                                                                            640,021 departures, worst rate error
-                                                                            0.00010 %
-``rate_change``    Small   ``RATE`` 4 to 9 written 100 cycles into a        New rate from the next departure, 9.0075
+                           equal rates, 1,500 packets per stream            96,040 departures, rate error 0.00075 %
+                                                                            (not judged), 3 frames fetched ahead at most
+``many_mixed``     Full    As ``many_streams`` at 73 % load, rates          Offsets -219 to 45, none beyond 260,
+                           spread by up to a fifth                          rate error 0.0040 % (not judged)
+``many_reads``     Full    As ``many_streams`` at 61 % load (10 Gb/s per    Offsets -183 to 122, none beyond 260 over
+                           port) with the shared read channel               96,005 departures
+``rate_change``    Small   ``RATE`` 4 to 9 written 100 cycles into a        New rate from the next departure, 9.0074
                            frame on the wire, a change inside the           bytes per cycle over the next 1,200. ``RATE``
                            descriptor window of a 24 bytes per cycle        0 stops the stream and a new rate restarts
                            stream, a mode change, ``RATE`` 0 and back       it. None beyond 260.
 ``restart``        Small   Idle longer than a gap, idle shorter than a      7 placements, 2 kept schedules, 1 empty
                            gap, the only packet dropped while its grant     grant, 0 close placements. The stream with
                            is in flight, a stream with a gap of four        a gap of 16,572 cycles made 32 departures.
-                           wheel turns                                      None beyond 260.
-``bucket``         Small   Two streams asking 20 bytes per cycle of a       Path granted 12.014 bytes per cycle, 96
-                           path of 12 and depth 40,000, bursts after        bytes under the bound at worst. Share
-                           the bucket fills, a stream on path 1 beside      tokens 16,000, then 11,006. None beyond 260
-                           it, a 5,000-byte retransmit charge on a          on path 1.
+                           wheel turns                                      Offsets -218 to 123, none beyond 260.
+``bucket``         Small   Two streams asking 20 bytes per cycle of a       Path granted 12.013 bytes per cycle, 540
+                           path of 12 and depth 40,000, bursts after        bytes under the bound at grants and 456 at
+                           the bucket fills, a stream on path 1 beside      departures. Share tokens 16,000, then
+                           it, a 5,000-byte retransmit charge on a          11,000. None beyond 260 on path 1.
                            share of a quarter
 ``reset``          Small   Reset in traffic with grants and descriptors     11.512 bytes per cycle after reset for a
                            in flight, ``RATE`` written in the first         write of 11.5 in the first cycle. None
                            cycle after reset                                beyond 260.
+``short_frames``   Small   Four streams per port, payloads of 1,408 bytes   Offsets -218 to 0, none beyond 260 over
+                           on port 0 and 256 bytes on port 1, 3,000         62,229 departures. Port 1 held up to 7 frames
+                           packets per stream                               (2,310 bytes), port 0 up to 2 (2,964 bytes).
+``retx_departure`` Small   Four streams per port at 70 % load, 2 KB, with   3,141 retransmissions and probes, offsets
+                           retransmissions and probes between data frames   -219 to 0, budget equal to the model in
+                                                                            every cycle and empty after draining
+``mode_race``      Small   Two paths of 10 bytes per cycle and depth        328 requests answered ``GrantStale``, none
+                           20,000 on port 0, four streams asking 6 each,    granted off its picked path. Path 0 stayed
+                           two of them moved between the paths at a         680 bytes under the bound at grants and 390
+                           quarter of their grant requests                  at departures, path 1 454 and 400.
 ================== ======= ================================================ ==============================================
 
-``many_streams`` and ``many_mixed`` run 1,500 packets per stream to keep the
-test within a minute. Their mean rates are printed but not judged, because
-the target is defined over 10,000 packets. ``many_long`` runs the 10,000
-packets outside CI.
+``many_streams``, ``many_mixed`` and ``many_reads`` run 1,500 packets per
+stream to keep the test within a minute, and ``short_frames`` 3,000. Their
+mean rates are printed but not judged, because the target is defined over
+10,000 packets. ``many_long`` (``make test-pacer-long``) runs the 10,000
+packets outside CI and was not run in this revision. With ``+LEAD=275``
+``drift`` has 59 departures beyond 260 (up to 317) and an earliest offset of
+-254, which shows the cost of the reset lead of 240.
 
 12 Known issues
 ===============
@@ -577,25 +756,29 @@ No. Issue
 === ========================================================================================
 1   ``pacer_drift`` fails the 260-cycle bound on 0.17 % of departures. At 90 % load, streams
     of different rates drift into clusters of three or four large frames within a frame
-    time. The next frame is chosen when the current one starts, frames are not interrupted,
-    and the lead is at most about one frame time, so no order serves such a cluster in time.
-    The test stays in the suite as a known failure.
-2   Frames shorter than about 1.5 KB cannot fill a port, because the pick-to-descriptor
-    latency (about 45 cycles) exceeds their time on the wire and only one frame is fetched
-    ahead.
+    time. Frames are not interrupted and start no earlier than about 220 cycles before their
+    ideal time, so no order serves such a cluster in time. The test stays in the suite as a
+    known failure.
+2   Retransmissions and probes are charged at their grant and hold no reservation, so the
+    bucket bound at the egress port covers data and parity frames only (section 6.3). No
+    test measures the bound with retransmissions on a path that is limited by its bucket.
 3   A stream has one frame between pick and descriptor, which limits one stream to one frame
     per pick-to-descriptor latency.
 4   Ready lists keep release order. A stream released late, for example right after a
     descriptor, can wait behind streams of its path with later ideal times.
-5   The retransmission input of the port choice is tied off and not tested, and
-    ``frame_start_i`` does not yet tell data frames from retransmissions.
-6   The ageing of ideal times over 2^38-cycle boundaries is not tested, because a test would
+5   Up to 7 data frames are fetched ahead per port, one fewer than the read engine holds. Frames
+    below 1,024 bytes are limited by this count rather than by bytes.
+6   The count of a frame at its pick uses the maximum frame of the ready list. A mode commit
+    or ``SEGMENT`` write after the release changes it at the grant, and the budget can then
+    be exceeded by the difference (24 bytes for a change of headers).
+7   Path reservations are released eight cycles after the departure charge is sent, which
+    assumes the five-cycle charge latency of ``jsn_pathrate``. A longer charge path needs a
+    larger ``ChargeDelay``.
+8   The ageing of ideal times over 2^38-cycle boundaries is not tested, because a test would
     need hours of simulated time.
-7   A mode commit between a pick and its grant can charge the bucket of the old path while
-    the frame carries the new one.
-8   The 64-stream case over 10,000 packets runs only in ``make test-pacer-long``.
-9   The unit has not been through ``make synth`` or timing.
-10  The path state (levels, update times, rates and depths of 64 buckets at full size) and
+9   The 64-stream case over 10,000 packets runs only in ``make test-pacer-long``.
+10  The unit with its added pipeline registers has not been through ``make synth``.
+11  The path state (levels, update times, rates and depths of 64 buckets at full size) and
     the per-stream counts are in flops, several thousand flip-flops in all. A path table in
     RAM with only the token counts in flops would be smaller.
 === ========================================================================================

@@ -32,6 +32,13 @@ module tb_pacer;
   localparam longint BurstCycles = 16;
   localparam longint FramerLatency = 2;
   localparam longint LeadReset = 240;
+  localparam longint BufBytes = longint'(Cfg.egress_buf_beats) * BeatBytes;
+
+  // Read channel of the read-channel tests: latency of 400 ns and more,
+  // data valid on 90 % of cycles, beats of outstanding reads interleaved
+  localparam longint ChannelLatencyMin = 26;
+  localparam longint ChannelLatencyMax = 52;
+  localparam longint ChannelValidPct = 90;
 
   // A descriptor returning this soon after a RATE write may still see the
   // old reciprocal (reciprocal unit of about 52 cycles plus the pipeline)
@@ -72,9 +79,10 @@ module tb_pacer;
   grant_rsp_t                               grant_rsp;
   logic                                     desc_valid;
   desc_info_t                               desc;
-  logic           [NumPorts-1:0]            frame_start;
-  logic           [NumPorts-1:0]            retx_pending;
-  logic           [NumPorts-1:0]            retx_start;
+  logic           [NumPorts-1:0]            depart_valid;
+  depart_t                                  depart            [NumPorts];
+  logic                                     rate_sample_valid;
+  rate_sample_t                             rate_sample;
   logic                                     charge_valid;
   path_debit_t                              charge;
   logic                                     refund_valid;
@@ -107,9 +115,8 @@ module tb_pacer;
       .grant_rsp_i        (grant_rsp),
       .desc_valid_i       (desc_valid),
       .desc_i             (desc),
-      .frame_start_i      (frame_start),
-      .retx_pending_i     (retx_pending),
-      .retx_start_o       (retx_start),
+      .depart_valid_i     (depart_valid),
+      .depart_i           (depart),
       .charge_valid_o     (charge_valid),
       .charge_o           (charge),
       .refund_valid_o     (refund_valid),
@@ -133,6 +140,8 @@ module tb_pacer;
       .refund_i           (refund),
       .retx_charge_valid_i(retx_charge_valid),
       .retx_charge_i      (retx_charge),
+      .rate_sample_valid_i(rate_sample_valid),
+      .rate_sample_i      (rate_sample),
       .path_port_o        (path_port),
       .path_tokens_o      (path_tokens),
       .retx_tokens_o      (retx_tokens),
@@ -174,9 +183,13 @@ module tb_pacer;
   int unsigned pa_rate            [  NumPaths];
   int unsigned pa_depth           [  NumPaths];
   int          pa_port            [  NumPaths];
+  int          bm_path            [NumStreams];
+  bit          bm_ipv6            [NumStreams];
+  bit          bm_vlan            [NumStreams];
   longint      mac_stall_pct = 12;
   int          trace_stream = -1;
   int          lead_setting;
+  int          depth_setting;
   longint      lead = LeadReset;
   string       test_name;
 
@@ -200,6 +213,11 @@ module tb_pacer;
 
   function automatic longint max_frame(input int stream);
     return longint'(st_segment[stream]) * 64 + header_len(stream);
+  endfunction
+
+  // Header bytes of the mode the buffer manager holds
+  function automatic longint bm_header_len(input int stream);
+    return 42 + 32 + (bm_vlan[stream] ? 4 : 0) + (bm_ipv6[stream] ? 20 : 0);
   endfunction
 
   function automatic int port_of(input int stream);
@@ -256,7 +274,13 @@ module tb_pacer;
   longint place_conflicts;
   longint grant_empties;
   longint last_dep                   [NumStreams];
-  int     granted_waiting            [  NumPorts];
+  longint deadlines;
+  longint mode_races;
+  longint retx_departures;
+  longint fetch_max_bytes            [  NumPorts];
+  longint fetch_max_frames           [  NumPorts];
+  longint budget_slack;
+  bit     budget_exact;
 
   // Path conformance: bytes granted against depth + rate x window
   real    pa_bytes                   [  NumPaths];
@@ -266,6 +290,12 @@ module tb_pacer;
   real    pa_first_time              [  NumPaths];
   real    pa_last_time               [  NumPaths];
   real    pa_total                   [  NumPaths];
+
+  // The same bound over departures, frame by frame
+  real    pd_bytes                   [  NumPaths];
+  real    pd_best                    [  NumPaths];
+  bit     pd_seen                    [  NumPaths];
+  real    pd_excess                  [  NumPaths];
 
   task automatic error(input string message);
     errors++;
@@ -281,6 +311,13 @@ module tb_pacer;
     keeps           = 0;
     place_conflicts = 0;
     grant_empties   = 0;
+    deadlines       = 0;
+    mode_races      = 0;
+    retx_departures = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      fetch_max_bytes[p]  = 0;
+      fetch_max_frames[p] = 0;
+    end
     for (int s = 0; s < NumStreams; s++) begin
       dep_count[s]     = 0;
       last_dep[s]      = 0;
@@ -299,6 +336,10 @@ module tb_pacer;
       pa_first_time[p] = 0.0;
       pa_last_time[p]  = 0.0;
       pa_total[p]      = 0.0;
+      pd_bytes[p]      = 0.0;
+      pd_best[p]       = 0.0;
+      pd_seen[p]       = 1'b0;
+      pd_excess[p]     = -1.0e30;
     end
   endtask
 
@@ -309,23 +350,31 @@ module tb_pacer;
   typedef struct {
     int     stream;
     int     port;
+    int     path;
     longint due;
   } pend_rsp_t;
 
+  // A granted frame from its grant to its departure
   typedef struct {
     int     stream;
     int     port;
     int     path;
     longint payload;
     longint header;
-    longint due;
-  } pend_desc_t;
+    longint desc_due;
+    longint desc_time;
+    longint data_done;
+    longint beats_left;
+    longint issue;
+    bit     first_beat;
+  } granted_t;
 
   typedef struct {
+    int     port;
     int     stream;
     longint frame;
-    longint ready;
-  } frame_t;
+    int     kind;
+  } retx_frame_t;
 
   typedef struct {
     logic [ApbAddrW-1:0] addr;
@@ -337,27 +386,64 @@ module tb_pacer;
     bit drop;
   } note_entry_t;
 
-  pend_rsp_t   rsp_q          [       $];
-  pend_desc_t  pdesc_q        [NumPorts] [$];
-  frame_t      frame_q        [NumPorts] [$];
-  longint      port_free      [NumPorts];
-  cfg_entry_t  cfg_q          [       $];
-  note_entry_t forced_q       [       $];
-  int          mode_q         [       $];
-  int          mode_wait;
-  longint      last_rsp_due;
-  int          commit_pointer;
+  // Fetch-ahead model: bytes of a frame from pick to departure
+  typedef struct {
+    int     stream;
+    longint bytes;
+    longint header;
+    bit     described;
+  } fetch_entry_t;
+
+  typedef struct {
+    int     port;
+    longint bytes;
+  } fetch_pick_t;
+
+  pend_rsp_t    rsp_q          [         $];
+  granted_t     granted        [longint];
+  longint       grant_id;
+  longint       desc_list      [         $];
+  longint       read_list      [         $];
+  int           read_turn;
+  longint       port_q         [  NumPorts] [$];
+  retx_frame_t  retx_q         [  NumPorts] [$];
+  retx_frame_t  retx_desc_q    [         $];
+  longint       port_free      [  NumPorts];
+  cfg_entry_t   cfg_q          [         $];
+  note_entry_t  forced_q       [         $];
+  int           mode_q         [         $];
+  int           mode_wait;
+  longint       last_rsp_due;
+  int           commit_pointer;
+  bit           read_channel;
+  int           retx_pct;
+  bit           race_commits;
+  int           race_paths     [         2];
+  fetch_entry_t fetch_q        [  NumPorts] [$];
+  fetch_pick_t  fetch_pick_q   [         $];
+  longint       mode_commits   [NumStreams];
+  longint       stale_commits  [NumStreams];
+  bit           stale_open     [NumStreams];
+  longint       fetch_bytes    [  NumPorts];
+  longint       fetch_frames   [  NumPorts];
 
   task automatic clear_stand_ins();
     rsp_q.delete();
     cfg_q.delete();
     forced_q.delete();
     mode_q.delete();
+    granted.delete();
+    desc_list.delete();
+    read_list.delete();
+    retx_desc_q.delete();
+    fetch_pick_q.delete();
     for (int p = 0; p < NumPorts; p++) begin
-      pdesc_q[p].delete();
-      frame_q[p].delete();
-      port_free[p]       = 0;
-      granted_waiting[p] = 0;
+      port_q[p].delete();
+      retx_q[p].delete();
+      fetch_q[p].delete();
+      port_free[p]    = 0;
+      fetch_bytes[p]  = 0;
+      fetch_frames[p] = 0;
     end
     for (int s = 0; s < NumStreams; s++) begin
       q_len[s].delete();
@@ -373,7 +459,15 @@ module tb_pacer;
       ref_write_time[s]  = 0;
       src_on[s]          = 1'b0;
       need[s]            = 1'b0;
+      bm_path[s]         = 0;
+      bm_ipv6[s]         = 1'b0;
+      bm_vlan[s]         = 1'b0;
+      mode_commits[s]    = 0;
+      stale_commits[s]   = 0;
+      stale_open[s]      = 1'b0;
     end
+    grant_id       = 0;
+    read_turn      = 0;
     need_total     = 0;
     mode_wait      = 0;
     last_rsp_due   = 0;
@@ -396,7 +490,9 @@ module tb_pacer;
     cfg_q.push_back(entry);
   endtask
 
+  // +DEPTH replaces the depth of every path, to probe the depth rule
   task automatic setup_path(input int path, input int port, input real rate, input int depth);
+    if (depth_setting > 0) depth = depth_setting;
     pa_port[path]  = port;
     pa_rate[path]  = uint_t'(rate * 16777216.0);
     pa_depth[path] = depth;
@@ -422,6 +518,10 @@ module tb_pacer;
 
   task automatic wait_cycles(input longint cycles);
     repeat (int'(cycles)) @(posedge clk);
+  endtask
+
+  task automatic wait_data_departure(input int port);
+    do @(posedge clk); while (!(depart_valid[port] && depart[port].kind == KindData));
   endtask
 
   task automatic wait_config();
@@ -534,15 +634,14 @@ module tb_pacer;
   // Departure checks
   // ========================================================================
 
-  task automatic on_departure(input int port, input frame_t frame, input longint t);
+  task automatic on_departure(input int stream, input longint frame_bytes, input longint t);
     int              s;
     longint unsigned ideal;
     longint          offset;
-    s = frame.stream;
+    s = stream;
     departures++;
     dep_count[s]++;
     last_dep[s] = t;
-    granted_waiting[port]--;
     if (ideal_q[s].size() == 0) begin
       error($sformatf("stream %0d departed with no ideal slot", s));
       return;
@@ -575,7 +674,7 @@ module tb_pacer;
       rate_error[s] = (measured - set) / set;
       rate_done[s]  = 1'b1;
     end
-    seg_bytes[s] += real'(frame.frame);
+    seg_bytes[s] += real'(frame_bytes);
   endtask
 
   // Running check of bytes(i..j) <= depth + rate * (t_j - t_i) at grants
@@ -597,6 +696,118 @@ module tb_pacer;
     if (excess > pa_excess[path]) pa_excess[path] = excess;
   endtask
 
+  // The same bound at every departure, with the path of the grant
+  task automatic on_path_depart(input int path, input longint bytes, input longint t);
+    real rate;
+    real excess;
+    rate = real'(pa_rate[path]) / 16777216.0;
+    if (!pd_seen[path]) begin
+      pd_seen[path] = 1'b1;
+      pd_best[path] = rate * real'(t);
+    end else if (rate * real'(t) - pd_bytes[path] > pd_best[path]) begin
+      pd_best[path] = rate * real'(t) - pd_bytes[path];
+    end
+    pd_bytes[path] += real'(bytes);
+    excess = pd_bytes[path] - rate * real'(t) + pd_best[path] - real'(pa_depth[path]);
+    if (excess > pd_excess[path]) pd_excess[path] = excess;
+  endtask
+
+  // ========================================================================
+  // Fetch-ahead model, checked against the port budget
+  // ========================================================================
+
+  // Events are taken in the cycle the DUT samples them. A frame counts at
+  // its maximum frame from its pick, at the granted mode's maximum frame
+  // from its grant and at its length from its descriptor to its departure.
+  task automatic fetch_model();
+    if (u_pacer.pick_valid) begin
+      int          s;
+      fetch_pick_t pick;
+      s          = int'(u_pacer.pick_stream);
+      pick.port  = int'(u_pacer.pick_port);
+      pick.bytes = longint'(st_segment[s]) * 64 + bm_header_len(s);
+      fetch_pick_q.push_back(pick);
+      fetch_bytes[pick.port] += pick.bytes;
+      fetch_frames[pick.port]++;
+    end
+    if (grant_rsp_valid) begin
+      fetch_pick_t pick;
+      int          port;
+      pick = fetch_pick_q.pop_front();
+      port = pick.port;
+      fetch_bytes[port] -= pick.bytes;
+      if (grant_rsp.status == GrantOk) begin
+        fetch_entry_t entry;
+        entry.stream = int'(grant_rsp.frame.stream);
+        entry.header    = 74 + (grant_rsp.frame.mode.vlan ? 4 : 0)
+                        + (grant_rsp.frame.mode.ip_version == IpV6 ? 20 : 0);
+        entry.bytes = longint'(st_segment[entry.stream]) * 64 + entry.header;
+        entry.described = 1'b0;
+        fetch_q[port].push_back(entry);
+        fetch_bytes[port] += entry.bytes;
+      end else begin
+        fetch_frames[port]--;
+      end
+    end
+    if (desc_valid && (desc.kind == KindData || desc.kind == KindParity)) begin
+      int port;
+      bit found;
+      port  = int'(desc.port);
+      found = 1'b0;
+      foreach (fetch_q[port][i]) begin
+        if (!found && !fetch_q[port][i].described && fetch_q[port][i].stream == int'(desc.stream))
+        begin
+          fetch_bytes[port] += longint'(desc.length) + fetch_q[port][i].header
+                             - fetch_q[port][i].bytes;
+          fetch_q[port][i].bytes     = longint'(desc.length) + fetch_q[port][i].header;
+          fetch_q[port][i].described = 1'b1;
+          found                      = 1'b1;
+        end
+      end
+      if (!found) error($sformatf("descriptor of stream %0d with no granted frame", desc.stream));
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      if (depart_valid[p] && (depart[p].kind == KindData || depart[p].kind == KindParity)) begin
+        fetch_entry_t entry;
+        entry = fetch_q[p].pop_front();
+        if (entry.stream != int'(depart[p].stream) || !entry.described) begin
+          error($sformatf("port %0d departure of stream %0d out of grant order", p, depart[p].stream
+                ));
+        end
+        fetch_bytes[p] -= entry.bytes;
+        fetch_frames[p]--;
+      end
+      if (fetch_bytes[p] > fetch_max_bytes[p]) fetch_max_bytes[p] = fetch_bytes[p];
+      if (fetch_frames[p] > fetch_max_frames[p]) fetch_max_frames[p] = fetch_frames[p];
+      // One frame of any size may be fetched into an empty budget
+      if (fetch_bytes[p] > BufBytes + budget_slack && fetch_frames[p] > 1) begin
+        error($sformatf(
+              "port %0d has %0d bytes fetched ahead, budget %0d", p, fetch_bytes[p], BufBytes));
+      end
+      if (fetch_frames[p] > longint'(jsn_pacer_pkg::FetchFrames)) begin
+        error($sformatf("port %0d has %0d frames fetched ahead", p, fetch_frames[p]));
+      end
+    end
+  endtask
+
+  // The DUT's counts after the previous edge against the model's
+  task automatic fetch_compare();
+    if (!budget_exact) return;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (longint'(u_pacer.u_fetch.bytes[p]) != fetch_bytes[p]
+          || longint'(u_pacer.u_fetch.frames[p]) != fetch_frames[p]) begin
+        error($sformatf(
+              "port %0d fetch-ahead %0d bytes in %0d frames, model %0d in %0d",
+              p,
+              u_pacer.u_fetch.bytes[p],
+              u_pacer.u_fetch.frames[p],
+              fetch_bytes[p],
+              fetch_frames[p]
+              ));
+      end
+    end
+  endtask
+
   // ========================================================================
   // Stand-ins: buffer manager, read engine and framers
   // ========================================================================
@@ -610,9 +821,9 @@ module tb_pacer;
       grant_req_ready   <= 1'b0;
       grant_rsp_valid   <= 1'b0;
       desc_valid        <= 1'b0;
-      frame_start       <= '0;
-      retx_pending      <= '0;
+      depart_valid      <= '0;
       retx_charge_valid <= 1'b0;
+      rate_sample_valid <= 1'b0;
     end else begin
       longint t;
       longint next;
@@ -623,27 +834,65 @@ module tb_pacer;
       // Outputs of the cycle just ended
       // ------------------------------------------------------------------
 
+      fetch_compare();
+      fetch_model();
+
       if (grant_req_valid && grant_req_ready) begin
-        pend_rsp_t entry;
-        int        s;
+        pend_rsp_t        entry;
+        int               s;
+        logic      [31:0] expected;
         s = int'(grant_req.stream);
         if (grant_req.kind != KindData) error("grant request of a kind other than data");
-        if (int'(grant_req.port) != port_of(s)) begin
+        if (int'(grant_req.port) != pa_port[bm_path[s]]) begin
           error($sformatf(
                 "stream %0d requested on port %0d, its path is on port %0d",
                 s,
                 grant_req.port,
-                port_of(
-                    s
-                )
+                pa_port[bm_path[s]]
                 ));
         end
+        expected = 32'(ideal_cycles(ref_ideal[s]) + MaxOffset);
+        deadlines++;
+        if (grant_req.deadline != expected) begin
+          error($sformatf("stream %0d deadline %0h, reference %0h", s, grant_req.deadline, expected
+                ));
+        end
+        if (int'(grant_req.port) != pa_port[int'(grant_req.path)]) begin
+          error($sformatf(
+                "stream %0d requested on port %0d for path %0d on port %0d",
+                s,
+                grant_req.port,
+                grant_req.path,
+                pa_port[int'(grant_req.path)]
+                ));
+        end
+
+        // After a stale answer the stream must come back on its new path
+        // unless another commit has moved it since
+        if (stale_open[s] && mode_commits[s] == stale_commits[s]
+            && int'(grant_req.path) != bm_path[s]) begin
+          error($sformatf(
+                "stream %0d requested again on path %0d after a stale answer, its path is %0d",
+                s,
+                grant_req.path,
+                bm_path[s]
+                ));
+        end
+        stale_open[s] = 1'b0;
+
         entry.stream = s;
         entry.port   = int'(grant_req.port);
+        entry.path   = int'(grant_req.path);
         entry.due    = t + rnd_range(GrantLatencyMin, GrantLatencyMax);
         if (entry.due <= last_rsp_due) entry.due = last_rsp_due + 1;
         last_rsp_due = entry.due;
         rsp_q.push_back(entry);
+
+        // Path change racing the grant: move the stream to the other path
+        if (race_commits && (s % 2 == 0) && mode_q.size() == 0 && rnd_range(0, 3) == 0) begin
+          st_path[s] = (st_path[s] == race_paths[0]) ? race_paths[1] : race_paths[0];
+          mode_q.push_back(s);
+        end
       end
 
       if (sched_valid) on_sched(t);
@@ -665,41 +914,62 @@ module tb_pacer;
       grant_req_ready <= (rnd() % 10) != 0;
       time_in.cycle   <= 32'(next);
 
-      // Grant responses in request order
+      // Grant responses in request order, with the mode the buffer manager
+      // holds at that moment
       grant_rsp_valid <= 1'b0;
       if (rsp_q.size() != 0 && rsp_q[0].due <= next) begin
         pend_rsp_t  entry;
         grant_rsp_t response;
-        entry                          = rsp_q.pop_front();
-        response                       = '0;
-        response.frame.port            = PortW'(entry.port);
-        response.frame.kind            = KindData;
-        response.frame.stream          = StreamW'(entry.stream);
-        response.frame.path            = PathW'(st_path[entry.stream]);
-        response.frame.mode.ip_version = st_ipv6[entry.stream] ? IpV6 : IpV4;
-        response.frame.mode.vlan       = st_vlan[entry.stream];
-        response.frame.mode.path_a     = PathW'(st_path[entry.stream]);
-        if (q_len[entry.stream].size() != 0) begin
-          pend_desc_t pending;
-          response.status = GrantOk;
-          pending.stream  = entry.stream;
-          pending.port    = entry.port;
-          pending.path    = st_path[entry.stream];
-          pending.payload = q_len[entry.stream].pop_front();
-          pending.header  = header_len(entry.stream);
-          update_need(entry.stream);
-          pending.due = next + ReadLatency + rnd_range(0, BurstCycles);
-          if (pdesc_q[entry.port].size() != 0 && pending.due <= pdesc_q[entry.port][$].due) begin
-            pending.due = pdesc_q[entry.port][$].due + 1;
+        int         s;
+        entry                 = rsp_q.pop_front();
+        s                     = entry.stream;
+        response              = '0;
+        response.frame.port   = PortW'(entry.port);
+        response.frame.kind   = KindData;
+        response.frame.stream = StreamW'(s);
+        if (entry.path != bm_path[s]) begin
+          // Picked for a path that a commit has since replaced
+          response.status = GrantStale;
+          mode_races++;
+          stale_open[s]    = 1'b1;
+          stale_commits[s] = mode_commits[s];
+        end else if (q_len[s].size() != 0) begin
+          granted_t frame;
+          response.frame.path            = PathW'(bm_path[s]);
+          response.frame.mode.ip_version = bm_ipv6[s] ? IpV6 : IpV4;
+          response.frame.mode.vlan       = bm_vlan[s];
+          response.frame.mode.path_a     = PathW'(bm_path[s]);
+          response.status                = GrantOk;
+          frame.stream                   = s;
+          frame.port                     = entry.port;
+          frame.path                     = bm_path[s];
+          frame.payload                  = q_len[s].pop_front();
+          frame.header                   = bm_header_len(s);
+          frame.desc_time                = -1;
+          frame.first_beat               = 1'b0;
+          frame.beats_left               = 1 + (frame.payload + 63) / 64;
+          update_need(s);
+          if (read_channel) begin
+            frame.issue     = next + rnd_range(ChannelLatencyMin, ChannelLatencyMax);
+            frame.desc_due  = -1;
+            frame.data_done = -1;
+            read_list.push_back(grant_id);
+          end else begin
+            frame.issue    = next;
+            frame.desc_due = next + ReadLatency + rnd_range(0, BurstCycles);
+            if (port_q[entry.port].size() != 0
+                && frame.desc_due <= granted[port_q[entry.port][$]].desc_due) begin
+              frame.desc_due = granted[port_q[entry.port][$]].desc_due + 1;
+            end
+            frame.data_done = frame.desc_due;
+            desc_list.push_back(grant_id);
           end
-          pdesc_q[entry.port].push_back(pending);
-          ideal_q[entry.stream].push_back(ref_ideal[entry.stream]);
-          ref_scheduled[entry.stream] = 1'b0;
-          granted_waiting[entry.port]++;
-          if (granted_waiting[entry.port] > 1) begin
-            error($sformatf("port %0d has two granted frames not started", entry.port));
-          end
-          on_path_grant(st_path[entry.stream], pending.payload + header_len(entry.stream), next);
+          granted[grant_id] = frame;
+          port_q[entry.port].push_back(grant_id);
+          grant_id++;
+          ideal_q[s].push_back(ref_ideal[s]);
+          ref_scheduled[s] = 1'b0;
+          on_path_grant(bm_path[s], frame.payload + frame.header, next);
         end else begin
           response.status = GrantEmpty;
           grant_empties++;
@@ -708,50 +978,135 @@ module tb_pacer;
         grant_rsp       <= response;
       end
 
-      // Descriptor info, one per cycle, port 0 first
-      desc_valid <= 1'b0;
-      begin
-        bit sent;
-        sent = 1'b0;
-        for (int p = 0; p < NumPorts; p++) begin
-          if (!sent && pdesc_q[p].size() != 0 && pdesc_q[p][0].due <= next) begin
-            pend_desc_t pending;
-            desc_info_t info;
-            frame_t     frame;
-            pending     = pdesc_q[p].pop_front();
-            info.port   = PortW'(pending.port);
-            info.kind   = KindData;
-            info.stream = StreamW'(pending.stream);
-            info.path   = PathW'(pending.path);
-            info.length = LenW'(pending.payload);
-            desc_valid <= 1'b1;
-            desc       <= info;
-            frame.stream = pending.stream;
-            frame.frame  = pending.payload + pending.header;
-            frame.ready  = next + FramerLatency;
-            frame_q[p].push_back(frame);
-            desc_len_q[pending.stream].push_back(frame.frame);
-            desc_time_q[pending.stream].push_back(next);
-            sent = 1'b1;
+      // Read channel: one beat on 90 % of cycles, taken in turn from the
+      // reads whose latency has passed. The descriptor comes with the
+      // first beat.
+      if (read_channel && read_list.size() != 0 && rnd_range(0, 99) < ChannelValidPct) begin
+        int count;
+        count = read_list.size();
+        for (int k = 0; k < count; k++) begin
+          int     index;
+          longint id;
+          index = (read_turn + k) % count;
+          id    = read_list[index];
+          if (granted[id].issue <= next) begin
+            granted[id].beats_left--;
+            if (!granted[id].first_beat) begin
+              granted[id].first_beat = 1'b1;
+              granted[id].desc_due   = next + 1;
+              desc_list.push_back(id);
+            end
+            if (granted[id].beats_left == 0) begin
+              granted[id].data_done = next;
+              read_list.delete(index);
+            end
+            read_turn = index + 1;
+            break;
           end
         end
       end
 
-      // Framers: a frame starts once its descriptor is in and the previous
-      // frame has left at 32 bytes per cycle, with random MAC stalls
-      for (int p = 0; p < NumPorts; p++) begin
-        frame_start[p] <= 1'b0;
-        if (frame_q[p].size() != 0 && frame_q[p][0].ready <= next && port_free[p] <= next) begin
-          frame_t frame;
-          frame = frame_q[p].pop_front();
-          frame_start[p] <= 1'b1;
-          if (trace_stream >= 0 && p == port_of(trace_stream)) begin
-            $display("trace %0d: port %0d starts stream %0d, %0d bytes", next, p, frame.stream,
-                     frame.frame);
+      // Descriptor info, one per cycle, the earliest due first. A
+      // retransmission's descriptor takes a cycle left free.
+      desc_valid <= 1'b0;
+      begin
+        int     chosen;
+        longint best;
+        chosen = -1;
+        best   = 0;
+        foreach (desc_list[i]) begin
+          if (granted[desc_list[i]].desc_due <= next
+              && (chosen < 0 || granted[desc_list[i]].desc_due < best)) begin
+            chosen = i;
+            best   = granted[desc_list[i]].desc_due;
           end
-          port_free[p] = next + (frame.frame + PortBytes - 1) / PortBytes;
-          if (rnd_range(0, 99) < mac_stall_pct) port_free[p] += rnd_range(1, 4);
-          on_departure(p, frame, next);
+        end
+        if (chosen >= 0) begin
+          longint     id;
+          desc_info_t info;
+          id                    = desc_list[chosen];
+          info.port             = PortW'(granted[id].port);
+          info.kind             = KindData;
+          info.stream           = StreamW'(granted[id].stream);
+          info.path             = PathW'(granted[id].path);
+          info.length           = LenW'(granted[id].payload);
+          granted[id].desc_time = next;
+          desc_valid <= 1'b1;
+          desc       <= info;
+          desc_list.delete(chosen);
+          desc_len_q[granted[id].stream].push_back(granted[id].payload + granted[id].header);
+          desc_time_q[granted[id].stream].push_back(next);
+        end else if (retx_desc_q.size() != 0) begin
+          retx_frame_t retx;
+          desc_info_t  info;
+          retx        = retx_desc_q.pop_front();
+          info.port   = PortW'(retx.port);
+          info.kind   = frame_kind_e'(retx.kind);
+          info.stream = StreamW'(retx.stream);
+          info.path   = PathW'(0);
+          info.length = LenW'(retx.frame - 74);
+          desc_valid <= 1'b1;
+          desc       <= info;
+        end
+      end
+
+      // Framers: a waiting retransmission goes first, then the next granted
+      // frame once its descriptor is in, its data has arrived and the
+      // previous frame has left at 32 bytes per cycle, with random MAC
+      // stalls
+      for (int p = 0; p < NumPorts; p++) begin
+        depart_valid[p] <= 1'b0;
+        if (port_free[p] <= next && retx_q[p].size() != 0) begin
+          retx_frame_t retx;
+          depart_t     item;
+          retx          = retx_q[p].pop_front();
+          item          = '0;
+          item.port     = PortW'(p);
+          item.kind     = frame_kind_e'(retx.kind);
+          item.stream   = StreamW'(retx.stream);
+          item.time_low = 32'(next);
+          depart_valid[p] <= 1'b1;
+          depart[p]       <= item;
+          port_free[p] = next + (retx.frame + PortBytes - 1) / PortBytes;
+          retx_departures++;
+        end else if (port_free[p] <= next && port_q[p].size() != 0) begin
+          longint id;
+          id = port_q[p][0];
+          if (granted[id].desc_time >= 0 && granted[id].desc_time + FramerLatency <= next
+              && granted[id].data_done >= 0 && granted[id].data_done <= next) begin
+            granted_t frame;
+            depart_t  item;
+            longint   bytes;
+            frame = granted[id];
+            void'(port_q[p].pop_front());
+            granted.delete(id);
+            bytes         = frame.payload + frame.header;
+            item          = '0;
+            item.port     = PortW'(p);
+            item.kind     = KindData;
+            item.stream   = StreamW'(frame.stream);
+            item.path     = PathW'(frame.path);
+            item.time_low = 32'(next);
+            depart_valid[p] <= 1'b1;
+            depart[p]       <= item;
+            if (trace_stream >= 0 && p == port_of(trace_stream)) begin
+              $display("trace %0d: port %0d starts stream %0d, %0d bytes", next, p, frame.stream,
+                       bytes);
+            end
+            port_free[p] = next + (bytes + PortBytes - 1) / PortBytes;
+            if (rnd_range(0, 99) < mac_stall_pct) port_free[p] += rnd_range(1, 4);
+            on_departure(frame.stream, bytes, next);
+            on_path_depart(frame.path, bytes, next);
+            if (rnd_range(0, 99) < longint'(retx_pct)) begin
+              retx_frame_t retx;
+              retx.port   = p;
+              retx.stream = int'(rnd_range(0, longint'(NumStreams) - 1));
+              retx.frame  = rnd_range(74, 1600);
+              retx.kind   = (rnd_range(0, 3) == 0) ? int'(KindProbe) : int'(KindRetx);
+              retx_q[p].push_back(retx);
+              retx_desc_q.push_back(retx);
+            end
+          end
         end
       end
 
@@ -804,8 +1159,15 @@ module tb_pacer;
         apply_cfg_reference(entry, next);
       end
 
-      // Mode commits with a random ready delay
+      // Mode commits with a random ready delay. The buffer manager holds
+      // the new mode from the handshake on.
       if (mode_commit_valid && mode_commit_ready) begin
+        int s;
+        s = int'(mode_commit.stream);
+        bm_path[s] = int'(mode_commit.mode.path_a);
+        bm_ipv6[s] = (mode_commit.mode.ip_version == IpV6);
+        bm_vlan[s] = mode_commit.mode.vlan;
+        mode_commits[s]++;
         mode_commit_valid <= 1'b0;
         mode_commit_ready <= 1'b0;
         void'(mode_q.pop_front());
@@ -946,7 +1308,40 @@ module tb_pacer;
     if (misses != 0) error($sformatf("%0d departures beyond 260 cycles of their slot", misses));
   endtask
 
+  task automatic report_fetch();
+    for (int p = 0; p < NumPorts; p++) begin
+      $display("figure %s: port %0d fetched ahead at most %0d frames and %0d bytes (budget %0d)",
+               test_name, p, fetch_max_frames[p], fetch_max_bytes[p], BufBytes);
+    end
+  endtask
+
+  // Sources stop and every count of the fetch-ahead budget and of the path
+  // reservations must return to zero
+  task automatic check_drained(input int streams[$]);
+    foreach (streams[i]) set_source(streams[i], 1'b0);
+    wait_cycles(60_000);
+    for (int p = 0; p < NumPorts; p++) begin
+      if (u_pacer.u_fetch.bytes[p] != 0 || u_pacer.u_fetch.frames[p] != 0) begin
+        error($sformatf(
+              "port %0d holds %0d bytes in %0d frames after draining",
+              p,
+              u_pacer.u_fetch.bytes[p],
+              u_pacer.u_fetch.frames[p]
+              ));
+      end
+    end
+    for (int p = 0; p < NumPaths; p++) begin
+      if (u_pacer.u_fetch.reserved[p] != 0) begin
+        error($sformatf(
+              "path %0d holds %0d reserved bytes after draining", p, u_pacer.u_fetch.reserved[p]));
+      end
+    end
+    $display("figure %s: budget and reservations empty after draining", test_name);
+  endtask
+
   task automatic finish_test();
+    $display("figure %s: %0d grant deadlines checked against the reference", test_name, deadlines);
+    if (deadlines == 0) error("no grant deadline was checked");
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;
@@ -1033,6 +1428,9 @@ module tb_pacer;
     int  streams[$];
     real share;
     rate_packets = packets;
+    $display(
+        "figure %s: read channel %s", test_name,
+        read_channel ? "valid on 90 % of cycles, latency 26 to 52 cycles, beats interleaved" : "in order, latency 26 to 42 cycles");
     for (int p = 0; p < 8; p++) setup_path(p, p / 4, 32.0, 65536);
     for (int s = 0; s < 64; s++) begin
       setup_stream(s, s / 8, 32, 1'b1, 1'b1);
@@ -1050,6 +1448,7 @@ module tb_pacer;
     run_until_rates(streams, 40_000_000);
     report_offsets();
     report_rates(streams);
+    report_fetch();
   endtask
 
   // RATE written while the stream's frame is on the wire, for a slow and a
@@ -1070,7 +1469,7 @@ module tb_pacer;
     run_until_departures(0, 50, 400_000);
 
     // Slow stream: write 100 cycles into one of its frames
-    while (!frame_start[0]) @(posedge clk);
+    wait_data_departure(0);
     wait_cycles(100);
     written = now_cycle;
     set_rate(0, 9.0);
@@ -1080,7 +1479,7 @@ module tb_pacer;
 
     // Fast stream: the next descriptor may return while the write is
     // still in the reciprocal unit, and either value is then accepted
-    while (!frame_start[1]) @(posedge clk);
+    wait_data_departure(1);
     wait_cycles(30);
     set_rate(4, 20.0);
     run_until_departures(0, 50 + 1200, 2_000_000);
@@ -1089,7 +1488,10 @@ module tb_pacer;
         test_name, seg_bytes[0] / real'(last_dep[0] - seg_first[0]));
     run_until_departures(4, 1300, 2_000_000);
 
-    // Mode change in traffic: frame lengths follow the granted mode
+    // Mode change in traffic: frame lengths follow the granted mode. A frame
+    // picked under the old mode may be granted 24 bytes longer.
+    budget_exact = 1'b0;
+    budget_slack = 24 * jsn_pacer_pkg::FetchFrames;
     setup_stream(0, 0, 128, 1'b1, 1'b1);
     run_until_departures(0, 1400, 1_000_000);
 
@@ -1210,10 +1612,14 @@ module tb_pacer;
     $display(
         "figure %s: path 0 granted %.3f for a rate of %.3f, worst excess over the bound %.1f bytes",
         test_name, measured, path_rate, pa_excess[0]);
+    $display("figure %s: path 0 worst excess over the bound at departures %.1f bytes", test_name,
+             pd_excess[0]);
     if (pa_excess[0] > 0.0) error("path 0 exceeded its bucket");
+    if (pd_excess[0] > 0.0) error("path 0 exceeded its bucket at its departures");
     if (pa_excess[0] < -9000.0) error("path 0 never came within a frame of its bucket bound");
     if (measured < 0.9 * path_rate) error("path 0 used less than 90 % of its rate");
     if (pa_excess[1] > 0.0) error("path 1 exceeded its bucket");
+    if (pd_excess[1] > 0.0) error("path 1 exceeded its bucket at its departures");
 
     // Retransmit share: a quarter of 8 bytes per cycle, up to the depth
     retx_expected = 2.0 * real'(now_cycle);
@@ -1263,7 +1669,7 @@ module tb_pacer;
     wait_cycles(64);
     foreach (streams[i]) set_rate(streams[i], 7.0);
     run_until_departures(0, 40, 1_000_000);
-    while (!frame_start[0]) @(posedge clk);
+    wait_data_departure(0);
     wait_cycles(rnd_range(1, 200));
     $display("figure %s: reset at cycle %0d with grants and descriptors in flight", test_name,
              now_cycle);
@@ -1293,6 +1699,89 @@ module tb_pacer;
     report_offsets();
   endtask
 
+  // Short frames: 1,408-byte payloads on port 0 and 256-byte payloads on
+  // port 1, four streams each at 90 % of the port
+  task automatic test_short_frames();
+    int streams[$];
+    rate_packets = 3000;
+    for (int p = 0; p < 4; p++) setup_path(p, p / 2, 32.0, 65536);
+    for (int s = 0; s < 8; s++) begin
+      setup_stream(s, s / 2, (s < 4) ? 22 : 4, 1'b0, 1'b0);
+      streams.push_back(s);
+    end
+    wait_config();
+    start_streams(streams, 4);
+    wait_cycles(64);
+    for (int s = 0; s < 8; s++) set_rate(s, port_share(max_frame(s), 0.9) / 4.0);
+    run_until_rates(streams, 12_000_000);
+    report_offsets();
+    report_rates(streams);
+    report_fetch();
+    if (fetch_max_frames[1] < 3) begin
+      error($sformatf("port 1 fetched at most %0d short frames ahead", fetch_max_frames[1]));
+    end
+    check_drained(streams);
+  endtask
+
+  // Retransmissions and probes leave between data frames after 20 % of
+  // them, with their own descriptors, and must not move the budget
+  task automatic test_retx_departure();
+    int streams[$];
+    for (int p = 0; p < 4; p++) setup_path(p, p / 2, 32.0, 65536);
+    for (int s = 0; s < 8; s++) begin
+      setup_stream(s, s / 2, 32, 1'b1, s[0]);
+      streams.push_back(s);
+    end
+    wait_config();
+    retx_pct = 20;
+    start_streams(streams, 4);
+    wait_cycles(64);
+    for (int s = 0; s < 8; s++) set_rate(s, port_share(max_frame(s), 0.7) / 4.0);
+    run_until_departures(0, 2000, 4_000_000);
+    $display("figure %s: %0d retransmissions and probes left between data frames", test_name,
+             retx_departures);
+    if (retx_departures < 1000) error("too few retransmissions were sent");
+    report_offsets();
+    report_fetch();
+    check_drained(streams);
+  endtask
+
+  // Streams 0 and 2 move between paths 0 and 1 at a quarter of their grant
+  // requests, so the commit often lands between pick and grant. Both paths
+  // are loaded past their rate.
+  task automatic test_mode_race();
+    int  streams[$];
+    real rate;
+    streams = '{0, 1, 2, 3};
+    rate    = 10.0;
+    setup_path(0, 0, rate, 20000);
+    setup_path(1, 0, rate, 20000);
+    for (int s = 0; s < 4; s++) begin
+      setup_stream(s, s / 2, 32, 1'b0, 1'b1);
+      check_offsets[s] = 1'b0;
+    end
+    wait_config();
+    race_paths   = '{0, 1};
+    race_commits = 1'b1;
+    start_streams(streams, 4);
+    wait_cycles(64);
+    for (int s = 0; s < 4; s++) set_rate(s, 6.0);
+    run_until_departures(1, 3000, 8_000_000);
+    run_until_departures(3, 3000, 8_000_000);
+    race_commits = 1'b0;
+    for (int p = 0; p < 2; p++) begin
+      $display(
+          "figure %s: path %0d granted %.3f for a rate of %.1f, worst excess %.1f bytes at grants, %.1f at departures",
+          test_name, p, pa_total[p] / (pa_last_time[p] - pa_first_time[p]), rate, pa_excess[p],
+          pd_excess[p]);
+      if (pa_excess[p] > 0.0) error($sformatf("path %0d exceeded its bucket at its grants", p));
+      if (pd_excess[p] > 0.0) error($sformatf("path %0d exceeded its bucket at its departures", p));
+    end
+    $display("figure %s: %0d requests answered stale after a path change", test_name, mode_races);
+    if (mode_races < 20) error("too few path changes landed between pick and grant");
+    check_drained(streams);
+  endtask
+
   // ========================================================================
   // Main
   // ========================================================================
@@ -1308,6 +1797,13 @@ module tb_pacer;
     grant_rsp   = '0;
     desc        = '0;
     errors      = 0;
+    for (int p = 0; p < NumPorts; p++) depart[p] = '0;
+    rate_sample  = '0;
+    budget_exact = 1'b1;
+    budget_slack = 0;
+    read_channel = 1'b0;
+    retx_pct     = 0;
+    race_commits = 1'b0;
     for (int s = 0; s < NumStreams; s++) begin
       st_rate[s]    = 0;
       st_segment[s] = 128;
@@ -1324,6 +1820,7 @@ module tb_pacer;
     end
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "one_stream";
     if (!$value$plusargs("TRACE=%d", trace_stream)) trace_stream = -1;
+    if (!$value$plusargs("DEPTH=%d", depth_setting)) depth_setting = 0;
     clear_measurements();
     apply_reset(1'b0, none);
 
@@ -1334,17 +1831,24 @@ module tb_pacer;
     end
 
     unique case (test_name)
-      "one_stream":    test_one_stream();
-      "eight_streams": test_eight_streams();
-      "drift":         test_drift();
-      "many_streams":  test_many_streams(1500, 0.9, 0.0);
-      "many_long":     test_many_streams(10000, 0.9, 0.0);
-      "many_mixed":    test_many_streams(1500, 0.73, 0.2);
-      "rate_change":   test_rate_change();
-      "restart":       test_restart();
-      "bucket":        test_bucket();
-      "reset":         test_reset();
-      default:         error($sformatf("unknown test %s", test_name));
+      "one_stream":     test_one_stream();
+      "eight_streams":  test_eight_streams();
+      "drift":          test_drift();
+      "many_streams":   test_many_streams(1500, 0.9, 0.0);
+      "many_long":      test_many_streams(10000, 0.9, 0.0);
+      "many_mixed":     test_many_streams(1500, 0.73, 0.2);
+      "many_reads": begin
+        read_channel = 1'b1;
+        test_many_streams(1500, 0.61, 0.0);
+      end
+      "short_frames":   test_short_frames();
+      "retx_departure": test_retx_departure();
+      "mode_race":      test_mode_race();
+      "rate_change":    test_rate_change();
+      "restart":        test_restart();
+      "bucket":         test_bucket();
+      "reset":          test_reset();
+      default:          error($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
   end

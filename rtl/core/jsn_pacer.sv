@@ -12,6 +12,7 @@ module jsn_pacer
     parameter type      grant_req_t     = jsn_pkg::grant_req_t,
     parameter type      grant_rsp_t     = jsn_pkg::grant_rsp_t,
     parameter type      desc_info_t     = jsn_pkg::desc_info_t,
+    parameter type      depart_t        = jsn_pkg::depart_t,
     parameter type      path_debit_t    = jsn_pkg::path_debit_t
 ) (
     input logic       clk,
@@ -36,14 +37,9 @@ module jsn_pacer
 
     // Read engine and framers
     input logic                           desc_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // the bucket path is the one charged at the grant
     input desc_info_t                     desc_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic       [Cfg.num_ports-1:0] frame_start_i,
-
-    // Retransmit scheduler
-    input  logic [Cfg.num_ports-1:0] retx_pending_i,
-    output logic [Cfg.num_ports-1:0] retx_start_o,
+    input logic       [Cfg.num_ports-1:0] depart_valid_i,
+    input depart_t                        depart_i      [Cfg.num_ports],
 
     // Path rate
     output logic                                       charge_valid_o,
@@ -64,6 +60,7 @@ module jsn_pacer
   localparam int unsigned EpochW = IdealIntW - 32;
   localparam int unsigned AgeSpanW = 38;
   localparam int unsigned DescDepth = 4;
+  localparam int unsigned OutstandingDepth = 4;
 
   localparam logic [LeadW-1:0] LeadReset = 16'd240;
 
@@ -76,14 +73,8 @@ module jsn_pacer
     logic [StreamW-1:0] stream;
     logic [PortW-1:0]   port;
     logic [PathW-1:0]   path;
+    logic [FrameW-1:0]  reserve;
   } outstanding_t;
-
-  typedef struct packed {
-    logic [StreamW-1:0] stream;
-    logic [PathW-1:0]   path;
-    logic [FrameW-1:0]  header;
-    logic [FrameW-1:0]  charge;
-  } flight_t;
 
   // ========================================================================
   // Time
@@ -189,6 +180,8 @@ module jsn_pacer
   logic         [IndexW-1:0] note_stream;
   logic                      rsp_valid;
   logic                      rsp_ok;
+  logic                      rsp_stale;
+  logic                      rsp_empty;
   logic         [IndexW-1:0] rsp_stream;
   logic                      rsp_same;
   logic         [CountW-1:0] note_count;
@@ -198,22 +191,27 @@ module jsn_pacer
   assign note_stream = IndexW'(sendable_i.stream);
   assign rsp_valid   = grant_rsp_valid_i;
   assign rsp_ok      = (grant_rsp_i.status == GrantOk);
+  assign rsp_stale   = (grant_rsp_i.status == GrantStale);
+  assign rsp_empty   = !rsp_ok && !rsp_stale;
   assign rsp_stream  = IndexW'(outstanding.stream);
   assign rsp_same    = note_valid && rsp_valid && (note_stream == rsp_stream);
 
   // An empty grant means nothing was committed when the buffer manager
-  // looked, so the count restarts from any note in the same cycle.
+  // looked, so the count restarts from any note in the same cycle. A stale
+  // grant took nothing and leaves the count as it is.
   always_comb begin
     int signed value;
     value = 0;
-    if (rsp_same && !rsp_ok) begin
+    if (rsp_same && rsp_empty) begin
       note_count = sendable_i.dropped ? '0 : CountW'(1);
     end else begin
       value = int'(count[note_stream]) + (sendable_i.dropped ? -1 : 1)
             - ((rsp_same && rsp_ok) ? 1 : 0);
       note_count = (value < 0) ? '0 : CountW'(value);
     end
-    rsp_count = (!rsp_ok || count[rsp_stream] == '0) ? '0 : count[rsp_stream] - 1'b1;
+    if (rsp_stale) rsp_count = count[rsp_stream];
+    else if (rsp_empty || count[rsp_stream] == '0) rsp_count = '0;
+    else rsp_count = count[rsp_stream] - 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -302,21 +300,12 @@ module jsn_pacer
   // Departure updates
   // ========================================================================
 
-  flight_t               flight         [NumPorts];
-  logic                  desc_data;
-  flight_t               desc_flight;
-  logic     [FrameW-1:0] desc_frame;
-  desc_op_t              desc_in;
-  desc_op_t              desc_out;
-  logic                  desc_out_valid;
-  logic                  desc_out_ready;
-  logic                  desc_in_ready;
-
-  assign desc_data      = desc_valid_i && (desc_i.kind == KindData);
-  assign desc_flight    = flight[desc_i.port];
-  assign desc_frame     = FrameW'(desc_i.length) + desc_flight.header;
-  assign desc_in.stream = desc_i.stream;
-  assign desc_in.frame  = desc_frame;
+  desc_op_t desc_in;
+  desc_op_t desc_out;
+  logic     desc_data;
+  logic     desc_out_valid;
+  logic     desc_out_ready;
+  logic     desc_in_ready;
 
   jsn_fifo #(
       .T    (desc_op_t),
@@ -334,11 +323,6 @@ module jsn_pacer
       .level    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
-
-  // The bucket was charged the maximum frame at the grant
-  assign refund_valid_o = desc_data && (desc_flight.charge > desc_frame);
-  assign refund_o.path  = desc_flight.path;
-  assign refund_o.bytes = desc_flight.charge - desc_frame;
 
   // ========================================================================
   // Ideal-time pipeline and phase search
@@ -500,34 +484,39 @@ module jsn_pacer
   // Port choice
   // ========================================================================
 
-  logic         [NumPorts-1:0] grant_empty;
-  logic                        grant_space;
-  logic                        req_in_ready;
-  logic                        outstanding_in_ready;
-  grant_req_t                  req_in;
-  outstanding_t                outstanding_in;
+  logic                                          grant_space;
+  logic         [ NumPorts-1:0][FetchBytesW-1:0] fetch_bytes;
+  logic         [ NumPorts-1:0]                  fetch_full;
+  logic         [ NumPaths-1:0][   ReserveW-1:0] reserved;
+  logic         [   FrameW-1:0]                  pick_frame;
+  logic         [DeadlineW-1:0]                  pick_deadline;
+  logic                                          req_in_ready;
+  logic                                          outstanding_in_ready;
+  grant_req_t                                    req_in;
+  outstanding_t                                  outstanding_in;
 
   jsn_pacer_port #(
       .Cfg(Cfg)
   ) u_port (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .now_key_i     (now[KeyW-1:0]),
-      .head_valid_i  (head_valid),
-      .head_stream_i (head_stream),
-      .head_key_i    (head_key),
-      .head_frame_i  (head_frame),
-      .path_port_i   (path_port_i),
-      .path_tokens_i (path_tokens_i),
-      .frame_start_i (frame_start_i),
-      .grant_empty_i (grant_empty),
-      .grant_space_i (grant_space),
-      .retx_pending_i(retx_pending_i),
-      .retx_start_o  (retx_start_o),
-      .pick_valid_o  (pick_valid),
-      .pick_port_o   (pick_port),
-      .pick_path_o   (pick_path),
-      .pick_stream_o (pick_stream)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now_i          (time_i.cycle),
+      .head_valid_i   (head_valid),
+      .head_stream_i  (head_stream),
+      .head_key_i     (head_key),
+      .head_frame_i   (head_frame),
+      .path_port_i    (path_port_i),
+      .path_tokens_i  (path_tokens_i),
+      .reserved_i     (reserved),
+      .fetch_bytes_i  (fetch_bytes),
+      .fetch_full_i   (fetch_full),
+      .grant_space_i  (grant_space),
+      .pick_valid_o   (pick_valid),
+      .pick_port_o    (pick_port),
+      .pick_path_o    (pick_path),
+      .pick_stream_o  (pick_stream),
+      .pick_frame_o   (pick_frame),
+      .pick_deadline_o(pick_deadline)
   );
 
   // ========================================================================
@@ -537,15 +526,18 @@ module jsn_pacer
   assign grant_space = req_in_ready && outstanding_in_ready;
 
   always_comb begin
-    req_in        = '0;
-    req_in.stream = pick_stream;
-    req_in.port   = pick_port;
-    req_in.kind   = KindData;
+    req_in          = '0;
+    req_in.stream   = pick_stream;
+    req_in.port     = pick_port;
+    req_in.kind     = KindData;
+    req_in.path     = pick_path;
+    req_in.deadline = pick_deadline;
   end
 
-  assign outstanding_in.stream = pick_stream;
-  assign outstanding_in.port   = pick_port;
-  assign outstanding_in.path   = pick_path;
+  assign outstanding_in.stream  = pick_stream;
+  assign outstanding_in.port    = pick_port;
+  assign outstanding_in.path    = pick_path;
+  assign outstanding_in.reserve = pick_frame;
 
   jsn_fifo #(
       .T           (grant_req_t),
@@ -567,7 +559,7 @@ module jsn_pacer
 
   jsn_fifo #(
       .T    (outstanding_t),
-      .DEPTH(NumPorts)
+      .DEPTH(OutstandingDepth)
   ) u_outstanding_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -582,31 +574,56 @@ module jsn_pacer
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Charge the maximum frame of the granted mode, corrected at the
-  // descriptor
-  assign charge_valid_o = rsp_valid && rsp_ok;
-  assign charge_o.path = outstanding.path;
-  assign charge_o.bytes = max_frame_bytes(
-      segment[rsp_stream], grant_rsp_i.frame.mode.ip_version == IpV6, grant_rsp_i.frame.mode.vlan
+  // Buckets are charged at departure with the frame length, so nothing is
+  // ever refunded
+  logic              rsp_ipv6;
+  logic [FrameW-1:0] rsp_charge;
+
+  assign rsp_ipv6 = (grant_rsp_i.frame.mode.ip_version == IpV6);
+  assign rsp_charge = max_frame_bytes(segment[rsp_stream], rsp_ipv6, grant_rsp_i.frame.mode.vlan);
+
+  assign refund_valid_o = 1'b0;
+  assign refund_o = '0;
+
+  // ========================================================================
+  // Fetch-ahead frames
+  // ========================================================================
+
+  jsn_pacer_fetch #(
+      .Cfg         (Cfg),
+      .desc_info_t (desc_info_t),
+      .depart_t    (depart_t),
+      .path_debit_t(path_debit_t)
+  ) u_fetch (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pick_valid_i   (pick_valid),
+      .pick_port_i    (pick_port),
+      .pick_path_i    (pick_path),
+      .pick_frame_i   (pick_frame),
+      .rsp_valid_i    (rsp_valid),
+      .rsp_ok_i       (rsp_ok),
+      .rsp_stream_i   (outstanding.stream),
+      .rsp_port_i     (outstanding.port),
+      .rsp_pick_path_i(outstanding.path),
+      .rsp_reserve_i  (outstanding.reserve),
+      .rsp_path_i     (grant_rsp_i.frame.path),
+      .rsp_ipv6_i     (rsp_ipv6),
+      .rsp_vlan_i     (grant_rsp_i.frame.mode.vlan),
+      .rsp_charge_i   (rsp_charge),
+      .desc_valid_i   (desc_valid_i),
+      .desc_i         (desc_i),
+      .depart_valid_i (depart_valid_i),
+      .depart_i       (depart_i),
+      .frame_valid_o  (desc_data),
+      .frame_stream_o (desc_in.stream),
+      .frame_length_o (desc_in.frame),
+      .charge_valid_o (charge_valid_o),
+      .charge_o       (charge_o),
+      .fetch_bytes_o  (fetch_bytes),
+      .fetch_full_o   (fetch_full),
+      .reserved_o     (reserved)
   );
-
-  always_comb begin
-    grant_empty = '0;
-    grant_empty[outstanding.port] = rsp_valid && !rsp_ok;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned port = 0; port < NumPorts; port++) flight[port] <= '0;
-    end else if (rsp_valid && rsp_ok) begin
-      flight[outstanding.port].stream <= outstanding.stream;
-      flight[outstanding.port].path <= outstanding.path;
-      flight[outstanding.port].header <= header_bytes(
-          grant_rsp_i.frame.mode.ip_version == IpV6, grant_rsp_i.frame.mode.vlan
-      );
-      flight[outstanding.port].charge <= charge_o.bytes;
-    end
-  end
 
   // ========================================================================
   // Stream state
@@ -646,12 +663,14 @@ module jsn_pacer
 
       if (pick_valid) state[IndexW'(pick_stream)] <= StFlight;
 
+      // A stale stream keeps its count, so it starts again from idle and
+      // is released onto the ready list of its new path
       if (rsp_valid && !rsp_ok) begin
         state[rsp_stream] <= StIdle;
         idle[rsp_stream]  <= 1'b1;
       end
 
-      if (desc_data) state[IndexW'(desc_i.stream)] <= StSched;
+      if (desc_data) state[IndexW'(desc_in.stream)] <= StSched;
     end
   end
 
@@ -686,19 +705,34 @@ module jsn_pacer
         outstanding.stream
     );
 
+  a_response_path :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grant_rsp_valid_i && rsp_ok |-> grant_rsp_i.frame.path == outstanding.path)
+  else
+    $error(
+        "jsn_pacer: stream %0d granted on path %0d, picked for path %0d",
+        outstanding.stream,
+        grant_rsp_i.frame.path,
+        outstanding.path
+    );
+
+  a_response_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grant_rsp_valid_i |-> rsp_ok || rsp_stale || grant_rsp_i.status == GrantEmpty)
+  else $error("jsn_pacer: grant status %0d on a data grant", grant_rsp_i.status);
+
   a_desc_fifo_space :
   assert property (@(posedge clk) disable iff (!rst_n) desc_data |-> desc_in_ready)
   else $error("jsn_pacer: descriptor queue overflow");
 
   a_desc_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   desc_data |-> (state[IndexW'(desc_i.stream)] == StFlight)
-                   && (desc_flight.stream == desc_i.stream))
-  else $error("jsn_pacer: descriptor for stream %0d with no frame in flight", desc_i.stream);
+                   desc_data |-> state[IndexW'(desc_in.stream)] == StFlight)
+  else $error("jsn_pacer: descriptor for stream %0d with no frame in flight", desc_in.stream);
 
   a_note_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   note_valid && sendable_i.dropped && !(rsp_same && !rsp_ok)
+                   note_valid && sendable_i.dropped && !(rsp_same && rsp_empty)
                    |-> count[note_stream] != '0)
   else $error("jsn_pacer: drop note for stream %0d with no sendable packet", note_stream);
 

@@ -28,7 +28,24 @@ package jsn_pacer_pkg;
   localparam int unsigned BucketW = IdealIntW - BucketShift;
   localparam int unsigned SpanW = 16;
   localparam int unsigned FrameBucketW = 5;
-  localparam int unsigned MaxFrameCycles = 260;
+
+  // ------------------------------------------------------------------------
+  // Departures and fetch-ahead
+  // ------------------------------------------------------------------------
+
+  localparam int unsigned SlotTolerance = 260;
+  localparam int unsigned FetchFrames = 8;
+  // The frame on the wire keeps its read-engine entry until its last beat,
+  // so one entry of the read engine's eight stays free for it.
+  localparam int unsigned FetchLimit = FetchFrames - 1;
+  localparam int unsigned FetchIndexW = $clog2(FetchFrames);
+  localparam int unsigned FetchCountW = $clog2(FetchFrames + 1);
+  localparam int unsigned FetchBytesW = 16;
+  localparam int unsigned ReserveW = LenW + 2;
+
+  // Cycles from a departure charge until it shows in the path tokens. The
+  // path rate unit takes five, and the rest is margin.
+  localparam int unsigned ChargeDelay = 8;
 
   // ------------------------------------------------------------------------
   // States and records

@@ -8,9 +8,9 @@ module jsn_pacer_port
 #(
     parameter jsn_cfg_t Cfg = JsnCfgDefault
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input logic [KeyW-1:0] now_key_i,
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [DeadlineW-1:0] now_i,
 
     // Ready list heads
     input logic [Cfg.num_paths-1:0]              head_valid_i,
@@ -18,41 +18,41 @@ module jsn_pacer_port
     input logic [Cfg.num_paths-1:0][   KeyW-1:0] head_key_i,
     input logic [Cfg.num_paths-1:0][ FrameW-1:0] head_frame_i,
 
-    // Path binding and buckets
-    input logic [Cfg.num_paths-1:0][PortW-1:0] path_port_i,
-    input logic [Cfg.num_paths-1:0][ LenW-1:0] path_tokens_i,
+    // Path binding, buckets and reservations
+    input logic [Cfg.num_paths-1:0][   PortW-1:0] path_port_i,
+    input logic [Cfg.num_paths-1:0][    LenW-1:0] path_tokens_i,
+    input logic [Cfg.num_paths-1:0][ReserveW-1:0] reserved_i,
 
-    // Port events
-    input  logic [Cfg.num_ports-1:0] frame_start_i,
-    input  logic [Cfg.num_ports-1:0] grant_empty_i,
-    input  logic                     grant_space_i,
-    input  logic [Cfg.num_ports-1:0] retx_pending_i,
-    output logic [Cfg.num_ports-1:0] retx_start_o,
+    // Fetch-ahead budget
+    input logic [Cfg.num_ports-1:0][FetchBytesW-1:0] fetch_bytes_i,
+    input logic [Cfg.num_ports-1:0]                  fetch_full_i,
+    input logic                                      grant_space_i,
 
     // Pick
-    output logic               pick_valid_o,
-    output logic [  PortW-1:0] pick_port_o,
-    output logic [  PathW-1:0] pick_path_o,
-    output logic [StreamW-1:0] pick_stream_o
+    output logic                 pick_valid_o,
+    output logic [    PortW-1:0] pick_port_o,
+    output logic [    PathW-1:0] pick_path_o,
+    output logic [  StreamW-1:0] pick_stream_o,
+    output logic [   FrameW-1:0] pick_frame_o,
+    output logic [DeadlineW-1:0] pick_deadline_o
 );
 
   localparam int unsigned NumPaths = Cfg.num_paths;
-  localparam int unsigned NumPorts = Cfg.num_ports;
   localparam int unsigned GroupSize = (NumPaths > 8) ? 8 : NumPaths;
   localparam int unsigned NumGroups = (NumPaths + GroupSize - 1) / GroupSize;
   localparam int unsigned GroupPow = 1 << $clog2(GroupSize);
   localparam int unsigned FinalPow = 1 << $clog2(NumGroups);
   localparam int unsigned PathIdxW = (NumPaths > 1) ? $clog2(NumPaths) : 1;
-
-  localparam logic signed [KeyW-1:0] UrgentSlack = KeyW'(MaxFrameCycles);
+  localparam int unsigned NeedW = ReserveW + 1;
+  localparam int unsigned BufBytes = Cfg.egress_buf_beats * BeatBytes;
 
   typedef struct packed {
     logic                valid;
     logic [PathIdxW-1:0] path;
     logic [KeyW-1:0]     key;
+    logic [FrameW-1:0]   frame;
   } candidate_t;
 
-  logic        [NumPorts-1:0] pending;
   logic        [   PortW-1:0] turn;
   logic        [NumPaths-1:0] eligible;
   candidate_t                 group_best   [NumGroups];
@@ -61,9 +61,8 @@ module jsn_pacer_port
   logic        [   PortW-1:0] stage1_port;
   candidate_t                 winner;
   logic                       winner_ok;
-  logic                       data_urgent;
-  logic                       take_retx;
-  logic                       take_data;
+  logic                       winner_fits;
+  logic                       take;
   logic signed [    KeyW-1:0] slack;
 
   // ========================================================================
@@ -84,11 +83,13 @@ module jsn_pacer_port
   // ========================================================================
 
   // A port is offered a pick every other cycle, which leaves one cycle for
-  // its pending flag to settle between two picks.
+  // its budget and the path reservation of a pick to settle. Frames picked
+  // and not yet charged at their departure are held back from the tokens.
   always_comb begin
     for (int unsigned path = 0; path < NumPaths; path++) begin
       eligible[path] = head_valid_i[path] && (path_port_i[path] == turn)
-                    && (path_tokens_i[path] >= head_frame_i[path]);
+                    && (NeedW'(path_tokens_i[path])
+                        >= NeedW'(reserved_i[path]) + NeedW'(head_frame_i[path]));
     end
   end
 
@@ -101,6 +102,7 @@ module jsn_pacer_port
           level[leaf].valid = eligible[group*GroupSize+leaf];
           level[leaf].path  = PathIdxW'(group * GroupSize + leaf);
           level[leaf].key   = head_key_i[group*GroupSize+leaf];
+          level[leaf].frame = head_frame_i[group*GroupSize+leaf];
         end
       end
       for (int unsigned width = GroupPow; width > 1; width = width / 2) begin
@@ -113,6 +115,7 @@ module jsn_pacer_port
     end
   end
 
+  // The group winners load only for a port with a frame free
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       turn         <= '0;
@@ -121,10 +124,12 @@ module jsn_pacer_port
       for (int unsigned group = 0; group < NumGroups; group++) group_reg[group] <= '0;
     end else begin
       turn         <= turn + 1'b1;
-      stage1_valid <= !pending[turn];
+      stage1_valid <= !fetch_full_i[turn];
       stage1_port  <= turn;
-      for (int unsigned group = 0; group < NumGroups; group++) begin
-        group_reg[group] <= group_best[group];
+      if (!fetch_full_i[turn]) begin
+        for (int unsigned group = 0; group < NumGroups; group++) begin
+          group_reg[group] <= group_best[group];
+        end
       end
     end
   end
@@ -152,40 +157,23 @@ module jsn_pacer_port
   assign winner_ok = winner.valid && head_valid_i[winner.path]
                   && (path_port_i[winner.path] == stage1_port);
 
-  // A waiting retransmission goes first unless the earliest data frame would
-  // then miss its slot by more than a frame time.
-  assign slack = winner.key - now_key_i;
-  assign data_urgent = winner_ok && (slack < UrgentSlack);
-  assign take_retx = stage1_valid && retx_pending_i[stage1_port] && !data_urgent;
-  assign take_data = stage1_valid && !take_retx && winner_ok && grant_space_i;
+  // The earliest frame waits for room rather than let a smaller one pass. A
+  // port with nothing fetched takes any frame, because a maximum frame with
+  // 8 KB of payload and its headers is longer than the buffer.
+  assign winner_fits = (fetch_bytes_i[stage1_port] == '0)
+                    || (32'(fetch_bytes_i[stage1_port]) + 32'(winner.frame) <= 32'(BufBytes));
+  assign take = stage1_valid && winner_ok && winner_fits && grant_space_i;
 
-  always_comb begin
-    retx_start_o              = '0;
-    retx_start_o[stage1_port] = take_retx;
-  end
+  // The ideal time lies within 2^23 cycles of now, so its low 32 bits
+  // follow from the key and the cycle counter.
+  assign slack = winner.key - now_i[KeyW-1:0];
 
-  assign pick_valid_o  = take_data;
-  assign pick_port_o   = stage1_port;
-  assign pick_path_o   = PathW'(winner.path);
+  assign pick_valid_o = take;
+  assign pick_port_o = stage1_port;
+  assign pick_path_o = PathW'(winner.path);
   assign pick_stream_o = head_stream_i[winner.path];
-
-  // ========================================================================
-  // Fetch-ahead slot per port
-  // ========================================================================
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending <= '0;
-    end else begin
-      for (int unsigned port = 0; port < NumPorts; port++) begin
-        if ((take_data || take_retx) && stage1_port == PortW'(port)) begin
-          pending[port] <= 1'b1;
-        end else if (frame_start_i[port] || grant_empty_i[port]) begin
-          pending[port] <= 1'b0;
-        end
-      end
-    end
-  end
+  assign pick_frame_o = winner.frame;
+  assign pick_deadline_o = now_i + DeadlineW'(slack) + DeadlineW'(SlotTolerance);
 
   // ========================================================================
   // Assertions
@@ -193,21 +181,30 @@ module jsn_pacer_port
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
-  a_pick_with_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) take_data |-> !pending[stage1_port])
-  else $error("jsn_pacer_port: second data frame fetched ahead on port %0d", stage1_port);
+  a_pick_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   take |-> !fetch_full_i[stage1_port] && (fetch_bytes_i[stage1_port] == '0
+                   || 32'(fetch_bytes_i[stage1_port]) + 32'(winner.frame) <= 32'(BufBytes)))
+  else $error("jsn_pacer_port: pick beyond the fetch-ahead budget of port %0d", stage1_port);
+
+  // Cover is judged on the values of stage 0. A departure charge that
+  // reaches the tokens in between still counts in the reservations for a
+  // few cycles, so the values of stage 1 may show less.
+  logic [NumPaths-1:0] eligible_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) eligible_before <= '0;
+    else eligible_before <= eligible;
+  end
 
   a_pick_covered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   take_data |-> path_tokens_i[winner.path] >= head_frame_i[winner.path])
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> eligible_before[winner.path])
   else $error("jsn_pacer_port: pick without bucket cover");
 
-  for (genvar port = 0; port < NumPorts; port++) begin : g_port_checks
-    a_no_start_and_pick :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     (take_data && stage1_port == PortW'(port)) |-> !frame_start_i[port])
-    else $error("jsn_pacer_port: frame start on port %0d in the cycle of its pick", port);
-  end
+  a_frame_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   take |-> winner.frame == head_frame_i[winner.path])
+  else $error("jsn_pacer_port: picked head changed its maximum frame");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

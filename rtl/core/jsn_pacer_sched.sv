@@ -70,6 +70,7 @@ module jsn_pacer_sched
   op_t                         issue;
   op_t                         stage1;
   op_t                         stage2;
+  op_t                         stage3;
   logic                        stall_desc;
   logic                        stall_recip;
   logic                        stall_place;
@@ -78,9 +79,11 @@ module jsn_pacer_sched
   logic        [   TableW-1:0] table_rd_data;
   logic        [   IdealW-1:0] table_ideal;
   logic        [   RecipW-1:0] table_recip;
-  logic        [ ProductW-1:0] product;
   logic        [   IdealW-1:0] stage2_ideal;
-  logic        [ ProductW-1:0] stage2_product;
+  logic        [   RecipW-1:0] stage2_recip;
+  logic        [ ProductW-1:0] product;
+  logic        [   IdealW-1:0] stage3_ideal;
+  logic        [ ProductW-1:0] stage3_product;
   logic        [   IdealW-1:0] next_ideal;
   logic signed [IdealIntW-1:0] ahead;
   logic                        keep;
@@ -94,28 +97,19 @@ module jsn_pacer_sched
 
   // An operation waits while another one on its stream is in flight, so the
   // table is never read before the previous write of the stream lands.
-  function automatic logic busy_stream(input logic [StreamW-1:0] stream, input logic first_valid,
-                                       input logic [StreamW-1:0] first_stream,
-                                       input logic second_valid,
-                                       input logic [StreamW-1:0] second_stream);
-    return (first_valid && first_stream == stream) || (second_valid && second_stream == stream);
+  function automatic logic busy_stream(input logic [StreamW-1:0] stream);
+    return (stage1.valid && stage1.stream == stream) || (stage2.valid && stage2.stream == stream)
+        || (stage3.valid && stage3.stream == stream);
   endfunction
 
   assign start_in_flight = (stage1.valid && stage1.op == OpStart)
-                        || (stage2.valid && stage2.op == OpStart);
+                        || (stage2.valid && stage2.op == OpStart)
+                        || (stage3.valid && stage3.op == OpStart);
 
-  assign stall_desc = busy_stream(
-      desc_stream_i, stage1.valid, stage1.stream, stage2.valid, stage2.stream
-  );
-  assign stall_recip = busy_stream(
-      recip_stream_i, stage1.valid, stage1.stream, stage2.valid, stage2.stream
-  );
-  assign stall_place = busy_stream(
-      place_done_stream_i, stage1.valid, stage1.stream, stage2.valid, stage2.stream
-  );
-  assign stall_start = busy_stream(
-      start_i.stream, stage1.valid, stage1.stream, stage2.valid, stage2.stream
-  ) || start_in_flight || place_busy_i;
+  assign stall_desc = busy_stream(desc_stream_i);
+  assign stall_recip = busy_stream(recip_stream_i);
+  assign stall_place = busy_stream(place_done_stream_i);
+  assign stall_start = busy_stream(start_i.stream) || start_in_flight || place_busy_i;
 
   always_comb begin
     issue              = '0;
@@ -163,7 +157,7 @@ module jsn_pacer_sched
   ) u_table (
       .clk    (clk),
       .wr_en  (table_wr_en),
-      .wr_addr(IndexW'(stage2.stream)),
+      .wr_addr(IndexW'(stage3.stream)),
       .wr_mask(table_wr_mask),
       .wr_data(table_wr_data),
       .rd_en  (issue.valid && (issue.op == OpDesc || issue.op == OpStart)),
@@ -175,45 +169,53 @@ module jsn_pacer_sched
   assign table_recip = table_rd_data[RecipW-1:0];
 
   // ========================================================================
-  // Stage 1: frame length times cycles per byte
+  // Stages 1 and 2: table output register, then frame length times cycles
+  // per byte
   // ========================================================================
 
-  assign product = ProductW'(stage1.frame) * ProductW'(table_recip);
-
-  // Operation fields load only with a valid operation
+  // Operation fields and multiplier inputs load only with a valid operation
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage1 <= '0;
       stage2 <= '0;
+      stage3 <= '0;
     end else begin
       stage1.valid <= issue.valid;
       stage2.valid <= stage1.valid;
+      stage3.valid <= stage2.valid;
       if (issue.valid) stage1 <= issue;
       if (stage1.valid) stage2 <= stage1;
+      if (stage2.valid) stage3 <= stage2;
     end
   end
 
   always_ff @(posedge clk) begin
     if (stage1.valid) begin
-      stage2_ideal   <= table_ideal;
-      stage2_product <= product;
+      stage2_ideal <= table_ideal;
+      stage2_recip <= table_recip;
+    end
+    if (stage2.valid) begin
+      stage3_ideal   <= stage2_ideal;
+      stage3_product <= product;
     end
   end
 
+  assign product    = ProductW'(stage2.frame) * ProductW'(stage2_recip);
+
   // ========================================================================
-  // Stage 2: next ideal time, late check and table write
+  // Stage 3: next ideal time, late check and table write
   // ========================================================================
 
-  assign next_ideal = stage2_ideal + IdealW'(stage2_product);
-  assign ahead      = stage2_ideal[IdealW-1:FracW] - now_i;
-  assign keep       = stage2.fresh && !ahead[IdealIntW-1];
+  assign next_ideal = stage3_ideal + IdealW'(stage3_product);
+  assign ahead      = stage3_ideal[IdealW-1:FracW] - now_i;
+  assign keep       = stage3.fresh && !ahead[IdealIntW-1];
 
   always_comb begin
     table_wr_en   = 1'b0;
     table_wr_mask = '0;
     table_wr_data = '0;
-    if (stage2.valid) begin
-      unique case (stage2.op)
+    if (stage3.valid) begin
+      unique case (stage3.op)
         OpDesc: begin
           table_wr_en   = 1'b1;
           table_wr_mask = {{IdealW{1'b1}}, {RecipW{1'b0}}};
@@ -222,12 +224,12 @@ module jsn_pacer_sched
         OpPlace: begin
           table_wr_en   = 1'b1;
           table_wr_mask = {{IdealW{1'b1}}, {RecipW{1'b0}}};
-          table_wr_data = {stage2.value, {RecipW{1'b0}}};
+          table_wr_data = {stage3.value, {RecipW{1'b0}}};
         end
         OpRecip: begin
           table_wr_en   = 1'b1;
           table_wr_mask = {{IdealW{1'b0}}, {RecipW{1'b1}}};
-          table_wr_data = {{IdealW{1'b0}}, stage2.value[RecipW-1:0]};
+          table_wr_data = {{IdealW{1'b0}}, stage3.value[RecipW-1:0]};
         end
         default: ;
       endcase
@@ -236,22 +238,22 @@ module jsn_pacer_sched
 
   always_comb begin
     sched_valid_o  = 1'b0;
-    sched_stream_o = stage2.stream;
+    sched_stream_o = stage3.stream;
     sched_ideal_o  = next_ideal;
     sched_kind_o   = SchedDesc;
-    if (stage2.valid) begin
-      unique case (stage2.op)
+    if (stage3.valid) begin
+      unique case (stage3.op)
         OpDesc: begin
           sched_valid_o = 1'b1;
         end
         OpPlace: begin
           sched_valid_o = 1'b1;
-          sched_ideal_o = stage2.value;
+          sched_ideal_o = stage3.value;
           sched_kind_o  = SchedPlace;
         end
         OpStart: begin
           sched_valid_o = keep;
-          sched_ideal_o = stage2_ideal;
+          sched_ideal_o = stage3_ideal;
           sched_kind_o  = SchedKeep;
         end
         default: ;
@@ -265,15 +267,15 @@ module jsn_pacer_sched
 
   // Frame time in buckets, rounded to nearest: 32 bytes per cycle and 16
   // cycles per bucket
-  assign place_req_valid_o = stage2.valid && (stage2.op == OpStart) && !keep;
+  assign place_req_valid_o = stage3.valid && (stage3.op == OpStart) && !keep;
 
   always_comb begin
     logic [ProductW-1:0] gap_buckets;
-    gap_buckets = stage2_product >> (FracW + BucketShift);
-    place_req_o.stream = stage2.stream;
-    place_req_o.port = stage2.port;
-    place_req_o.frame_buckets   = (stage2.frame < FrameW'(768)) ? FrameBucketW'(1)
-                                : FrameBucketW'((stage2.frame + FrameW'(256)) >> 9);
+    gap_buckets = stage3_product >> (FracW + BucketShift);
+    place_req_o.stream = stage3.stream;
+    place_req_o.port = stage3.port;
+    place_req_o.frame_buckets   = (stage3.frame < FrameW'(768)) ? FrameBucketW'(1)
+                                : FrameBucketW'((stage3.frame + FrameW'(256)) >> 9);
     place_req_o.gap_buckets     = (gap_buckets > ProductW'({SpanW{1'b1}})) ? {SpanW{1'b1}}
                                 : SpanW'(gap_buckets);
   end
@@ -290,7 +292,9 @@ module jsn_pacer_sched
 
   a_no_stream_overlap :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stage1.valid && stage2.valid |-> stage1.stream != stage2.stream)
+                   (stage1.valid && stage2.valid |-> stage1.stream != stage2.stream)
+                   and (stage1.valid && stage3.valid |-> stage1.stream != stage3.stream)
+                   and (stage2.valid && stage3.valid |-> stage2.stream != stage3.stream))
   else $error("jsn_pacer_sched: two operations of one stream in flight");
   /* verilator lint_on SYNCASYNCNET */
 `endif

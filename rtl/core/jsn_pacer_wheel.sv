@@ -62,6 +62,7 @@ module jsn_pacer_wheel
   logic          [ StreamW-1:0] last_write_stream;
   logic          [ StreamW-1:0] head_rd_data;
   logic          [ StreamW-1:0] old_head;
+  logic                         head_read;
   logic                         slot1_occupied;
 
   // Current bucket
@@ -183,6 +184,11 @@ module jsn_pacer_wheel
   // List heads
   // ========================================================================
 
+  // A read of the slot written in this cycle is left out, because the
+  // macro's result is undefined and the written head is forwarded below.
+  assign head_read = (op0 == WheelInsert || (op0 == WheelDetach && !slot_cur_empty))
+                  && !(op1 == WheelInsert && slot1 == slot0);
+
   jsn_ram_1r1w #(
       .WIDTH(StreamW),
       .DEPTH(Slots)
@@ -192,7 +198,7 @@ module jsn_pacer_wheel
       .wr_addr(slot1),
       .wr_mask({StreamW{1'b1}}),
       .wr_data(insert1.stream),
-      .rd_en  (op0 == WheelInsert || (op0 == WheelDetach && !slot_cur_empty)),
+      .rd_en  (head_read),
       .rd_addr(slot0),
       .rd_data(head_rd_data)
   );

@@ -5,8 +5,9 @@
 module jsn_pathrate
   import jsn_pkg::*;
 #(
-    parameter jsn_cfg_t Cfg          = JsnCfgDefault,
-    parameter type      path_debit_t = jsn_pkg::path_debit_t
+    parameter jsn_cfg_t Cfg           = JsnCfgDefault,
+    parameter type      path_debit_t  = jsn_pkg::path_debit_t,
+    parameter type      rate_sample_t = jsn_pkg::rate_sample_t
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -23,6 +24,12 @@ module jsn_pathrate
     input path_debit_t refund_i,
     input logic        retx_charge_valid_i,
     input path_debit_t retx_charge_i,
+
+    // Path samples for the rate law, which is not built yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic         rate_sample_valid_i,
+    input rate_sample_t rate_sample_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Path state
     output logic         [Cfg.num_paths-1:0][PortW-1:0] path_port_o,
@@ -70,6 +77,7 @@ module jsn_pathrate
   // Buckets, index 0 the path and 1 its retransmit share
   logic signed [   LevelW-1:0] level               [       2] [NumPaths];
   logic        [         31:0] last                [       2] [NumPaths];
+  logic        [ NumPaths-1:0] full                [       2];
 
   // Debit queues
   logic                        charge_out_valid;
@@ -93,6 +101,16 @@ module jsn_pathrate
   op_kind_e                    stage3_kind;
   logic                        stage3_retx;
   logic        [ PathIdxW-1:0] stage3_path;
+  logic                        stage4_valid;
+  op_kind_e                    stage4_kind;
+  logic                        stage4_retx;
+  logic        [ PathIdxW-1:0] stage4_path;
+  logic signed [   LevelW-1:0] stage4_level;
+  logic        [ ProductW-1:0] stage4_product;
+  logic signed [   LevelW-1:0] stage4_ceiling;
+  logic signed [   LevelW-1:0] stage4_ceiling_less;
+  logic signed [   LevelW-1:0] stage4_amount;
+  logic                        forward;
   logic        [    RateW-1:0] multiplicand;
   logic        [ ElapsedW-1:0] multiplier;
   logic        [    RateW-1:0] stage2_multiplicand;
@@ -223,7 +241,8 @@ module jsn_pathrate
 
   // A retransmission is charged to the path bucket and then to its share.
   // Refreshes fill idle cycles in turn, so tokens seen by the pacer lag by
-  // at most one round.
+  // at most one round. A full bucket is skipped, because its next operation
+  // caps the refill at the depth whatever the elapsed time.
   always_comb begin
     logic [PathIdxW-1:0] path;
     logic                retx;
@@ -258,7 +277,7 @@ module jsn_pathrate
       select.kind  = OpConfig;
       path         = dirty_path;
     end else begin
-      select.valid = 1'b1;
+      select.valid = !full[refresh[0]][refresh[RefreshW-1:1]];
       select.kind  = OpRefresh;
       path         = refresh[RefreshW-1:1];
       retx         = refresh[0];
@@ -291,10 +310,13 @@ module jsn_pathrate
         for (int unsigned path = 0; path < NumPaths; path++) last[bucket][path] <= '0;
       end
     end else begin
-      stage2              <= select;
-      stage2_multiplicand <= multiplicand;
-      stage2_multiplier   <= multiplier;
-      if (select.kind != OpConfig) last[select.retx][select.path] <= time_i.cycle;
+      stage2.valid <= select.valid;
+      if (select.valid) begin
+        stage2              <= select;
+        stage2_multiplicand <= multiplicand;
+        stage2_multiplier   <= multiplier;
+        if (select.kind != OpConfig) last[select.retx][select.path] <= time_i.cycle;
+      end
       if (retx_out_valid && !charge_out_valid && !refund_out_valid) retx_phase <= !retx_phase;
       if (select.kind == OpRefresh) begin
         refresh <= (refresh == RefreshW'(2 * NumPaths - 1)) ? '0 : refresh + 1'b1;
@@ -334,25 +356,60 @@ module jsn_pathrate
   end
 
   // ========================================================================
-  // Stage 3: refill, cap at the depth, then debit or credit
+  // Stage 3: level of the bucket
+  // ========================================================================
+
+  // The level is registered after its 64-way select. An update of the same
+  // bucket in the last stage is forwarded instead.
+  assign forward = stage4_valid && (stage4_kind != OpConfig) && (stage4_retx == stage3_retx)
+                && (stage4_path == stage3_path);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage4_valid        <= 1'b0;
+      stage4_kind         <= OpRefresh;
+      stage4_retx         <= 1'b0;
+      stage4_path         <= '0;
+      stage4_level        <= '0;
+      stage4_product      <= '0;
+      stage4_ceiling      <= '0;
+      stage4_ceiling_less <= '0;
+      stage4_amount       <= '0;
+    end else begin
+      stage4_valid <= stage3_valid;
+      if (stage3_valid) begin
+        stage4_kind         <= stage3_kind;
+        stage4_retx         <= stage3_retx;
+        stage4_path         <= stage3_path;
+        stage4_level        <= forward ? next_level : level[stage3_retx][stage3_path];
+        stage4_product      <= stage3_product;
+        stage4_ceiling      <= ceiling;
+        stage4_ceiling_less <= ceiling_less;
+        stage4_amount       <= amount;
+      end
+    end
+  end
+
+  // ========================================================================
+  // Stage 4: refill, cap at the depth, then debit or credit
   // ========================================================================
 
   // The sums with and without the debit are formed side by side, so the
-  // cap and the debit need one adder delay. The level is read in the stage
-  // that writes it, so operations on one bucket in consecutive cycles need
-  // no forwarding.
-  assign filled   = level[stage3_retx][stage3_path] + LevelW'(stage3_product);
-  assign drained  = level[stage3_retx][stage3_path] + LevelW'(stage3_product) - amount;
-  assign credited = level[stage3_retx][stage3_path] + LevelW'(stage3_product) + amount;
+  // cap and the debit need one adder delay.
+  assign filled   = stage4_level + LevelW'(stage4_product);
+  assign drained  = stage4_level + LevelW'(stage4_product) - stage4_amount;
+  assign credited = stage4_level + LevelW'(stage4_product) + stage4_amount;
 
   always_comb begin
-    unique case (stage3_kind)
-      OpCharge: next_level = (filled > ceiling) ? ceiling_less : drained;
-      OpCredit: next_level = (credited > ceiling) ? ceiling : credited;
-      default:  next_level = (filled > ceiling) ? ceiling : filled;
+    unique case (stage4_kind)
+      OpCharge: next_level = (filled > stage4_ceiling) ? stage4_ceiling_less : drained;
+      OpCredit: next_level = (credited > stage4_ceiling) ? stage4_ceiling : credited;
+      default:  next_level = (filled > stage4_ceiling) ? stage4_ceiling : filled;
     endcase
   end
 
+  // A bucket is full only against the depth now in force, so a DEPTH write
+  // in flight never leaves a bucket marked full below its new depth.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned path = 0; path < NumPaths; path++) begin
@@ -360,11 +417,21 @@ module jsn_pathrate
         level[0][path]  <= '0;
         level[1][path]  <= '0;
       end
-    end else if (stage3_valid) begin
-      if (stage3_kind == OpConfig) begin
-        retx_rate[stage3_path] <= stage3_product[ProductW-1:FractionW];
-      end else begin
-        level[stage3_retx][stage3_path] <= next_level;
+      full[0] <= '0;
+      full[1] <= '0;
+    end else begin
+      if (stage4_valid) begin
+        if (stage4_kind == OpConfig) begin
+          retx_rate[stage4_path] <= stage4_product[ProductW-1:FractionW];
+        end else begin
+          level[stage4_retx][stage4_path] <= next_level;
+          full[stage4_retx][stage4_path]  <= (next_level == stage4_ceiling)
+              && (stage4_ceiling == LevelW'({depth[stage4_path], {FracW{1'b0}}}));
+        end
+      end
+      if (path_hit && cfg_offset == PathDepth) begin
+        full[0][cfg_path] <= 1'b0;
+        full[1][cfg_path] <= 1'b0;
       end
     end
   end
@@ -409,8 +476,8 @@ module jsn_pathrate
 
   a_level_capped :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   stage3_valid && stage3_kind != OpConfig |-> next_level <= ceiling)
-  else $error("jsn_pathrate: path %0d bucket above its depth", stage3_path);
+                   stage4_valid && stage4_kind != OpConfig |-> next_level <= stage4_ceiling)
+  else $error("jsn_pathrate: path %0d bucket above its depth", stage4_path);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

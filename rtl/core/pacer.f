@@ -6,5 +6,6 @@ rtl/core/jsn_pacer_place.sv
 rtl/core/jsn_pacer_wheel.sv
 rtl/core/jsn_pacer_ready.sv
 rtl/core/jsn_pacer_port.sv
+rtl/core/jsn_pacer_fetch.sv
 rtl/core/jsn_pacer.sv
 rtl/core/jsn_pathrate.sv
