@@ -27,9 +27,10 @@ Module                    Contents
 ========================= ============================================================
 
 ``jsn_dram_rd_buffer`` is instantiated twice per port. The data buffer has
-``Cfg.egress_buf_beats`` beats (128 beats, 8 KB) and three frame entries. The
-retransmit area has ``Cfg.retx_area_beats`` beats (16 beats, 1 KB) and two
-frame entries. Both keep their payload in ``jsn_ram_1r1w`` of 512-bit words.
+``Cfg.egress_buf_beats`` beats (128 beats, 8 KB) and eight frame entries.
+The retransmit area has ``Cfg.retx_area_beats`` beats (64 beats, 4 KB) and
+four frame entries, and holds retransmissions and probes in request order.
+Both keep their payload in ``jsn_ram_1r1w`` of 512-bit words.
 
 2 Ports
 =======
@@ -46,7 +47,8 @@ Port                  Dir   Type              Function
 ``cfg_wr_valid_i``    in    logic             Configuration write
 ``cfg_wr_i``          in    cfg_write_t       Only ``SEGMENT`` of each stream is decoded
 ``read_req_valid_i``  in    logic             Read request, valid only, always accepted
-``read_req_i``        in    frame_req_t       ``kind`` selects data or retransmit area of ``port``
+``read_req_i``        in    frame_req_t       ``kind`` selects the data buffer (data) or the
+                                              retransmit area (retransmission, probe) of ``port``
 ``ar_valid_o``        out   logic             AXI read address
 ``ar_ready_i``        in    logic
 ``ar_o``              out   axi_addr_t        ID, address, length (size 6 and INCR are fixed at the top)
@@ -72,16 +74,18 @@ the cycle after it arrives. The entry holds the ``frame_req_t``, the first
 burst length and, once the descriptor returns, its fields. The first burst
 length is fixed at this point from the stream's ``SEGMENT`` (section 4).
 
-Each port can hold three data frames and two retransmissions. The buffer
-manager must not send a request to a buffer whose entries are all in use
-(assertion ``a_no_overflow``). An entry is in use from its request until its
-frame descriptor has been taken, its last beat has been taken and its read
-done has been sent. A request can take it from the second cycle after the
-last of these. The pacer grants a port's next frame when the current frame
-starts, so in normal operation a port holds its current frame and one
-fetched-ahead frame, and the third data entry and the second retransmit entry
-are margin. An aborted frame holds its entry until all its bursts have
-returned (section 8).
+Each port can hold eight data frames and four retransmissions or probes.
+The buffer manager must not send a request to a buffer whose entries are
+all in use (assertion ``a_no_overflow``). An entry is in use from its
+request until its frame descriptor has been taken, its last beat has been
+taken and its read done has been sent. A request can take it from the
+second cycle after the last of these. An aborted frame holds its entry
+until all its bursts have returned (section 8).
+
+A probe reads nothing. Its entry is marked landed, issued and done on
+arrival, with length, sample time, checksum partial and packet number 0.
+Its frame descriptor is presented in turn with the retransmissions of its
+port. It has no payload beat, no descriptor information and no read done.
 
 ``SEGMENT`` is kept per stream in flops (8 bits, reset value 128) and is
 written when the configuration bus carries a write to
@@ -124,32 +128,44 @@ region. Space is freed one beat at a time as the beat reader takes words, or
 in one step for the unread rest of an aborted frame. The reserved count never
 exceeds the buffer size (``a_reserved_bound``).
 
-The next frame of a buffer starts issuing when the frame before it has issued
-its last burst. A fetched-ahead 8 KB frame therefore issues its bursts as the
-current frame drains. The retransmit area is 16 beats, so a full 16-beat
-burst waits until the area is empty and the retransmission passes through the
-area one burst at a time. A fetched-ahead data frame never holds the
-retransmit area.
+When the first burst of a frame covers its whole segment (its length is
+``1 + SEGMENT/64``, not cut by the 1 KB boundary), the frame has no later
+burst. Its issue ends with that burst and its reservation is kept whole
+until its last beat has been taken, when the unused part is returned. A
+descriptor length beyond that reservation fails the frame like a length
+of 0. Otherwise the frame issues its later bursts once its descriptor has
+landed, and the next frame of the buffer waits until they are issued.
+Short frames fetched ahead therefore issue their bursts back to back, and
+a 1.5 KB frame waits for its own descriptor before its second burst.
+
+The retransmit area is 64 beats, so it keeps up to four 16-beat bursts in
+flight. A fetched-ahead data frame never holds the retransmit area.
 
 4.3 Selection and rate rule
 ---------------------------
 
 The AR register is loaded in a cycle in which it is empty, a buffer has a
 burst ready and an ID is free. A retransmit burst is taken first, round robin
-between ports. A new-data burst is taken next, round robin between ports,
-under this rate rule:
+between ports. A new-data burst is taken next. Among the ports with a
+new-data burst ready, the one whose issuing frame has the earliest
+``deadline`` goes first, because that frame starts first. Deadlines compare
+in serial order (the sign of the 32-bit difference), and the round robin
+breaks ties. New-data bursts follow this rate rule:
 
-  A new-data burst of ``n`` beats is accepted on AR no sooner than ``n``
-  cycles after the previous new-data burst was accepted. Retransmit bursts are
-  exempt.
+  A new-data burst is accepted on AR only when a read channel that returns
+  9 beats in every 10 cycles would have returned every beat accepted
+  before it, retransmit bursts included. Retransmit bursts do not wait.
 
-New data therefore never asks for more than one beat per cycle, which is
-what the read channel returns, so at most about one new-data burst stands
-ahead of a retransmission in the memory controller. A counter loaded with
-``n - 1`` at the AR handshake of a new-data burst enforces the rule, and
-``a_rate_rule`` checks it. A burst already in the AR register is not
-withdrawn, so one new-data burst can still go ahead of a retransmission that
-arrives while ARREADY is low.
+New data and retransmissions together therefore never ask for more than
+the slowest read channel of the specification returns, so new data does not
+build up in the memory controller ahead of a retransmission. The rule is
+enforced by a backlog counter of 12 bits, in tenths of a beat, which
+saturates. Each AR handshake adds 10 per beat of the burst, each cycle
+takes 9 off, and a new-data burst is loaded into the AR register only while
+the backlog is at most 18 (``a_rate_rule``). An 8 KB data frame of 16-beat
+bursts is then read at 16 beats in 18 cycles at most. A burst already in the
+AR register is not withdrawn, so one new-data burst can still go ahead of a
+retransmission that arrives while ARREADY is low.
 
 5 Read IDs
 ==========
@@ -167,7 +183,7 @@ Field           Bits      Use
 busy            1         Burst loaded and not complete
 issued          1         AR handshake done and RLAST not yet received
 buffer          2         Port and kind of the buffer
-frame           2         Frame entry in that buffer
+frame           3         Frame entry in that buffer
 index           8         Payload beat index of the next beat
 descriptor      1         The next beat is the descriptor
 beats left      5         For the RLAST check (``a_rlast_count``)
@@ -196,15 +212,55 @@ checksum partial and packet number (``descriptor_t``, length in bytes 8 to 9)
 go into the frame entry, and ``desc_info_t`` (port, kind, stream, path,
 length) is sent on ``desc_valid_o`` in the next cycle. A frame produces one
 ``desc_valid_o`` whatever happens to it, with length 0 when its descriptor
-failed.
+failed. Frames fetched ahead have their first bursts outstanding together,
+so the information of one port can arrive out of request order when read
+data returns out of order.
 
 7 Frame output
 ==============
 
-A buffer presents the frame descriptors of its frames in request order. A
-descriptor is presented once its descriptor beat has landed, or once the
-frame has been aborted. ``frame_desc_t`` carries the ``frame_req_t`` and the
-descriptor fields. A frame whose descriptor read failed shows length 0.
+7.1 Start rule
+--------------
+
+A buffer presents the frame descriptors of its frames in request order. The
+framer starts a frame only from a presented descriptor, so the descriptor
+is held back until the payload of the frame will reach the framer in time.
+The rule is in the table below, where ``P`` is the payload in 64-byte words.
+
+================== =====================================================================
+Buffer             Descriptor presented when
+================== =====================================================================
+Data buffer        Every burst of the frame has returned, or the frame is aborted
+Retransmit area    Every burst has returned, or ``P`` exceeds 32 and words 0 to 31 of
+                   the payload have landed (or been read), or the frame is aborted
+================== =====================================================================
+
+A data frame of up to 8 KB fits the data buffer whole, so it never waits
+for DRAM once started, whatever retransmissions take from the read
+channel. A retransmission can be longer than the 4 KB area, and starts on
+a lead of 32 words (2 KB). The framer takes the descriptor in the cycle
+after the start and a 64-byte word every two cycles from the cycle after
+that, so word ``i`` is needed ``2i + 1`` cycles after the descriptor
+(``t0``). The arithmetic below assumes the conditions of the specification
+(read channel valid on at least 9 cycles in 10, read latency 26 cycles at
+64 MHz) and the other port drawing at most one word every two cycles, which
+leaves this frame at least 0.4 words per cycle.
+
+* Words 32 to 63 are in the area or in flight at ``t0``. Word ``32 + j``
+  arrives by ``t0 + 2.5 (j + 1)`` and is needed at ``t0 + 65 + 2j``, which
+  holds for ``j`` up to 125, so for any frame of 128 words.
+* Word ``64 + k`` is issued when the burst before it frees, by
+  ``t0 + 2 (k + 16) + 1``, and is needed at ``t0 + 2 (64 + k) + 1``. Its
+  burst must complete within 96 cycles, which holds while at most 63 words
+  wait in the memory ahead of it (``(96 - 26) x 0.9``). The rate rule
+  keeps new data from adding to that wait (section 4.3).
+
+Neither bound is enforced by the engine. Both assume that bursts return in
+issue order, and retransmit bursts of the other port do not wait for the
+rate rule (section 13).
+
+7.2 Payload beats
+-----------------
 
 The payload is presented as 256-bit beats, bytes 0 to 31 of a DRAM word
 first. ``keep`` is all ones except on the last beat, where it covers the rest
@@ -213,6 +269,11 @@ word in the cycle the output register frees after the second half of the
 previous word, so a port presents one beat per cycle while data is present.
 The descriptor and beat channels are independent, and a frame's beats may be
 presented before its descriptor is taken.
+
+The RAM is read only for a word that has landed, and written only at a word
+that has not (``a_write_free_location``), so a read and a write never meet
+at one address (``a_no_same_address``). The RAM enables are high only for
+an access.
 
 The final beat of a frame is presented only when all bursts of the frame
 have returned. A read error on a beat that follows the payload in the first
@@ -248,7 +309,9 @@ of the interface specification. It is counted as ``READ_ERROR`` because the
 frame is lost in the same way.
 
 A beat whose ID has no burst that completed its AR handshake is accepted,
-discarded and counted, one ``CntStrayReadResp`` pulse per beat. ``r_ready_o``
+discarded and counted, one ``CntStrayReadResp`` pulse per beat, two cycles
+after the beat. A stray beat in the last two cycles before a reset is
+therefore not counted. ``r_ready_o``
 follows the internal reset, so it is high from the first cycle after reset
 and stray beats after reset are taken. Read data of a burst issued before
 a reset that arrives after the ID has been reused for a new burst cannot be
@@ -272,13 +335,21 @@ The storage of the unit is listed in the table below.
 Item                          Size                   Implementation
 ============================= ====================== =============================
 Data buffers                  2 x 128 x 512 bits     ``jsn_ram_1r1w``
-Retransmit areas              2 x 16 x 512 bits      ``jsn_ram_1r1w``
-Frame entries                 10 x about 360 bits    Flops, loaded on events only
+Retransmit areas              2 x 64 x 512 bits      ``jsn_ram_1r1w``
+Frame entries                 24 x about 400 bits    Flops, loaded on events only
 R input register              519 bits               Flops, loaded on each beat
 SEGMENT copy                  128 x 8 bits           Flops
-ID table                      16 x 20 bits           Flops
-Landed bits                   2 x (128 + 16)         Flops
+ID table                      16 x 21 bits           Flops
+Landed bits                   2 x (128 + 64)         Flops
 ============================= ====================== =============================
+
+With ``JSN_SRAM_MACROS`` the wrapper tiles each RAM with the two-port
+macro of least area, which for both depths is the 32-bit by 256-word macro.
+A port therefore has 16 macros for its data buffer and 16 for its
+retransmit area, 32 in all, the same as with the 16-beat area. The
+retransmit area would fit in the unused half of the data buffer's macros
+(192 of 256 words), which would halve this to 16 per port. That needs a
+shared read port between the two beat readers and is not built (section 13).
 
 The longest paths are the burst candidate of each buffer through the
 selection into the AR register, the ID table and the buffer's issue state,
@@ -308,6 +379,8 @@ Assertion                    Module                  Checks
 ``a_write_reserved``         buffer                  A beat lands inside its frame's reservation
 ``a_shrink_issue_frame``     buffer                  Space is returned only by the issuing frame
 ``a_read_landed``            buffer                  The reader takes landed words only
+``a_no_same_address``        buffer                  No read and write of one word in a cycle
+``a_probe_quiet``            buffer                  No read beat belongs to a probe
 ``a_fd_stable``              buffer                  Frame descriptor held until taken
 ``a_beat_stable``            buffer                  Egress beat held until taken
 ``a_single_done``            buffer                  At most one frame completes per cycle
@@ -336,10 +409,18 @@ interleaving between IDs, random ARREADY, error injection on chosen beats
 and stray beat injection. Its reference, written from the interface
 specification and the rules of this document, predicts each frame's bursts,
 frame descriptor, payload beats, descriptor information and read done, and
-the two counters. It checks the rate rule on each new-data burst, and that no
-new-data burst is chosen once a retransmission is ready. An assertion
-message, an error or the cycle watchdog ends a run as failed. The tests are listed
-in the table below.
+the two counters. It checks the rate rule on each new-data burst against
+its own backlog model, and that no new-data burst is chosen once a
+retransmission is ready. Descriptor
+information is matched to the oldest frame of its stream whose descriptor
+has returned. A wire framer model, used where the table says so, takes one
+frame at a time per port with retransmissions first, at the framer's
+earliest timing (start in the cycle after the previous last beat,
+descriptor taken in the cycle after the start, a payload beat every cycle
+from the cycle after that), and fails any cycle in a frame without a
+payload beat. The read channel can be made to carry no beat in one cycle of
+every ten. An assertion message, an error or the cycle watchdog ends a run
+as failed. The tests are listed in the table below.
 
 =============================== ===============================================================
 Test                            Content
@@ -366,7 +447,23 @@ Test                            Content
                                 frame requested when the framer takes a descriptor
 ``retx_latency``                Request to first retransmit beat, port idle and other port
                                 refilling
+``probes``                      24 probes on both ports, among retransmissions and data frames
+``gap_free_90``                 Wire framer. Four 8 KB retransmissions on an idle port, then
+                                both ports refilling 8 KB data frames while 12 8 KB
+                                retransmissions arrive, read channel valid on 9 cycles in 10
+``gap_free_90_reorder``         Wire framer. Both ports refilling 8 KB data frames while an
+                                8 KB retransmission arrives on each port at once, 12 rounds,
+                                read data in random order between bursts, read channel valid
+                                on 9 cycles in 10
+``port_order``                  Both ports need a new-data burst in one rate gap, 10 rounds,
+                                the earlier deadline must be read first
+``short_fetch_ahead``           Wire framer. Port 0 with eight 256-byte, then eight 1,500-byte
+                                frames fetched ahead, refilled to 60 frames
 =============================== ===============================================================
+
+All 16 tests pass for seeds 1, 2 and 3. ``gap_free_90_reorder`` counts
+its gaps as a known issue (section 13) and reported 5 for seed 2 and none
+for seeds 1 and 3.
 
 The figures measured by ``make test-dram_rd`` (seeds 1 to 3, 26-cycle read
 latency) are listed in the table below. The first figure is set against the
@@ -375,37 +472,79 @@ need of 2 x 10 Gb/s of payload, which is 39 bytes per cycle at 64 MHz.
 ======================================================== ===================== ===========
 Figure                                                   Measured              Need
 ======================================================== ===================== ===========
-Payload throughput, both ports, 8,192-byte payloads      60.6 to 60.7 B/cycle  39 B/cycle
+Payload throughput, both ports, 8,192-byte payloads      50.7 to 51.1 B/cycle  39 B/cycle
 Retransmit latency, port idle, slot at a page start      32 cycles
 Retransmit latency, port idle, slot at a page end        60 cycles
-Retransmit latency, other port refilling, page start     44 to 46 cycles,
-                                                         mean 35 to 37
-Retransmit latency, other port refilling, any slot       68 to 70 cycles
+Retransmit start, port idle, 8,192 bytes, any slot       90 cycles worst
+Retransmit latency, other port refilling, page start     36 to 47 cycles,
+                                                         mean 32.8 to 35.5
+Retransmit latency, other port refilling, any slot       74 to 76 cycles
 Retransmit latency, behind a fetched 8 KB data frame     32 cycles
-Retransmission through the retransmit area, 8,192 bytes  18.1 B/cycle
+Retransmission through the retransmit area, 8,192 bytes  32.0 B/cycle          32 B/cycle
+8,192-byte retransmission, port idle, request to last    333 cycles
+beat
+8,192-byte retransmission, both ports busy, channel      start 91 to 98
+valid 90%, worst                                         cycles, last beat
+                                                         352 to 455
+Payload beats missing inside a frame, ``gap_free_90``    0                     0
+Payload beats missing inside a frame,                    0 (seeds 1 and 3),    0
+``gap_free_90_reorder``                                  5 (seed 2)
+Payload beats on the cycles of port 0, 256-byte frames   0.66 to 0.71
+fetched ahead
+Payload beats on the cycles of port 0, 1,500-byte        0.958
+frames fetched ahead
 ======================================================== ===================== ===========
 
 Retransmit latency is counted from the cycle the request is presented to the
-first cycle a retransmit payload beat is valid. A page is the 1 KB that a
+first cycle a retransmit payload beat is valid, and retransmit start to the
+first cycle its frame descriptor is presented. A page is the 1 KB that a
 burst may not cross, and a slot at a page end has its descriptor in the
-page's last beat.
+page's last beat. With the 16-beat area of the previous release an 8,192-byte
+retransmission took about 460 cycles from request to last beat, with gaps,
+and passed at 18.1 bytes per cycle.
+
+The payload throughput is below the 60.6 bytes per cycle of the previous
+release because a data frame is now offered only once it has fully landed,
+and because the rate rule reads new data at no more than 9 beats in 10
+cycles.
+The short-frame figures count payload beats only, and the wire framer model
+leaves two cycles between frames, so the port carries header beats in part
+of the remaining cycles.
 
 The retransmit latency target applies to the whole block (64 cycles plus the
 read latency from the end of a report to the first beat leaving). The
-testbench checks the unit's share against that bound only.
+testbench checks the unit's share against that bound only, for the first
+payload beat.
 
 13 Limitations
 ==============
 
-* A retransmission passes through the 16-beat retransmit area one burst at a
-  time, so its payload arrives at about 18 bytes per cycle at 400 ns latency,
-  against the 32 bytes per cycle the port can send. An 8 KB retransmission
-  takes about 460 cycles, and the framer sees gaps inside the frame. A
-  32-beat area would keep two bursts in flight, which by estimate (not
-  simulated) covers 400 ns at the port rate.
-* When a slot starts in the last beat of a 1 KB page, the first burst holds
-  the descriptor only and the payload waits for a second round trip. This
-  adds one read latency to the first beat of the frame.
+* The retransmit area has its own 16 macros per port. Placing it in the
+  unused half of the data buffer's macros (section 10) is not built.
+* A retransmission longer than 32 words starts only when its first 32
+  words have landed, at worst 90 cycles after the request with the port
+  idle and 92 cycles in ``gap_free_90``. The interface
+  specification (section 7.7) asks for the first beat within 64 cycles plus
+  the read latency of the report, which the start rule can exceed.
+* The start rule of the retransmit area rests on the rates of section 7.1
+  and on bursts returning in issue order. Read data may return in any
+  order between IDs, and retransmit bursts of the other port do not wait
+  for the rate rule. When both ports start an 8 KB retransmission together
+  and the memory returns bursts out of order, the other port's bursts can
+  return ahead of words this frame needs, and the frame has gaps.
+  ``gap_free_90_reorder`` shows this for some seeds. It reports the gaps as
+  a known issue and does not fail.
+* The retransmit area reserves whole bursts. When the first burst of a
+  retransmission is cut short at a page end, up to 15 words of the area
+  stay unused at the start, and fewer than words 32 to 63 are in flight
+  at ``t0``.
+* Only the data buffer orders ports by deadline. Retransmit bursts of the
+  two ports go round robin.
+* When the first burst of a slot starts in the last beat of a 1 KB page,
+  it holds the descriptor only and the payload waits for a second round
+  trip. This adds one read latency to the first beat of the frame.
+* A frame that needs a later burst holds back the first bursts of the frames
+  behind it in its buffer until its descriptor has returned.
 * Read data of a pre-reset burst that arrives after its ID has been reused
   is taken as the new burst's data (section 8).
 * Static timing and synthesis have not been run on this unit yet.

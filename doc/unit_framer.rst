@@ -42,7 +42,7 @@ Port                  Dir   Type              Function
 ===================== ===== ================= ======================================================
 ``clk``               in    logic             Clock
 ``rst_n``             in    logic             Reset, asserted asynchronously, released synchronously
-``time_i``            in    time_t            Only ``tod[31:0]`` is used
+``time_i``            in    time_t            ``tod[31:0]`` and ``cycle`` are used
 ``cfg_wr_valid_i``    in    logic             Configuration write
 ``cfg_wr_i``          in    cfg_write_t       Only ``CTRL`` of each stream is decoded
 ``data_fd_*``         both  frame_desc_t      Data frame descriptors (valid, ready, data)
@@ -61,6 +61,9 @@ Port                  Dir   Type              Function
 ``m_tlast_o``         out   logic
 ``m_tuser_o``         out   logic             Abort, valid on the ``tlast`` beat
 ``frame_start_o``     out   logic             The MAC takes the first beat of a frame
+``depart_valid_o``    out   logic             Departure, high with ``frame_start_o``
+``depart_o``          out   depart_t          Port, kind, stream, path, sequence number and
+                                              ``tod[31:0]`` of the departing frame
 ``count_o``           out   count_pulse_t     Always zero, the framer owns no counter
 ===================== ===== ================= ======================================================
 
@@ -144,19 +147,18 @@ round to a write and one to the other framer.
 4 Choice of the next frame
 ==========================
 
-A framer holds the header of at most one frame. It takes the next frame
-descriptor when three conditions hold: the header builder is idle, no
-header is held, and the frame being sent has at most ``TakeLead`` (7) beats
-left to load into the output register, or no frame is being sent. The
-header of the frame being sent is held until its last byte has been loaded,
-which is in the first beat that carries payload.
+4.1 Header build and start
+--------------------------
 
-At that point a retransmission descriptor is taken if one is presented,
-and otherwise a data descriptor. ``data_fd_ready_o`` is low whenever
-``retx_fd_valid_i`` is high. Because the choice is made only a few beats
-before the end of the current frame, a retransmission that arrives while a
-long frame is on the wire goes ahead of a data frame that was fetched
-earlier.
+A framer holds the header of at most one frame. It begins the next header
+when the header builder is idle, no header is held, and the frame being
+sent has at most ``TakeLead`` (7) beats left to load into the output
+register, or no frame is being sent. The builder copies the fields of the
+presented descriptor but does not take it. A descriptor is taken
+(``data_fd_ready_o`` or ``retx_fd_ready_o``) in the cycle after its frame
+starts, which is the cycle after header beat 0 is loaded into the output
+register. The read engine holds a presented descriptor unchanged, so the
+copy and the descriptor taken agree (``a_consume_valid``).
 
 ``TakeLead`` covers the header build (five cycles, section 5), one round
 lost to the other framer and one to a template write. A frame of fewer than
@@ -164,12 +166,39 @@ eight beats (nine with IPv6 and 802.1Q) releases its header too late for
 the next header to be ready at its end, and the port idles between frames
 (section 10).
 
-The stream's session number and the path's sequence number are read in the
-cycle the descriptor is taken. The session numbers are a copy of bits 15:8
-of every ``CTRL`` write, one 8-bit register per stream. The path sequence
-numbers are one 16-bit counter per path, incremented by every frame taken,
-so each framer counts the frames it sends on each path, from 0 after reset.
-A retransmission and an aborted frame also take a number.
+4.2 Order rule
+--------------
+
+The retransmit input carries retransmissions and probes. The framer
+chooses the retransmit input when it presents a descriptor, unless a data
+descriptor is also presented and is urgent. A data frame is urgent when
+its deadline comes before the end of the retransmission, as in the rule
+below, with 32-bit arithmetic.
+
+  ``urgent = (deadline - (time_i.cycle + B))[31]``, where ``B`` is the
+  retransmission's length in beats, ``ceil((header bytes + L) / 32)``, with
+  ``L`` taken as 0 for a probe.
+
+The choice is evaluated in every cycle. When a header is being built or is
+held and has not started, and the choice now names the other input, the
+framer registers a mismatch. The start is held off while the mismatch is
+set, and a held header is dropped and rebuilt from the other input. A
+retransmission presented up to the cycle before a data frame starts
+therefore goes first, and a data frame that becomes urgent behind a held
+retransmission header goes first. Once data is urgent it stays urgent, so
+a frame's header is rebuilt at most twice. A dropped header costs one more
+template read and about six idle cycles on the port.
+
+4.3 Numbers from the stream and path
+------------------------------------
+
+The stream's session number and the path's sequence number are read when
+the header build begins. The session numbers are a copy of bits 15:8 of
+every ``CTRL`` write, one 8-bit register per stream. The path sequence
+numbers are one 16-bit counter per path, incremented at each departure
+(section 7), so each framer counts the frames it sends on each path, from 0
+after reset. A dropped header uses no number. Retransmissions, probes and
+aborted frames also take a number.
 
 5 Header build
 ==============
@@ -182,6 +211,7 @@ Cycle  Step
 ====== ==================================================================================
 0      Descriptor fields, session number and path sequence number registered. Group,
        index, k, r and the last-of-group flag are registered as zero for a retransmission
+       or probe, and the length, checksum partial and sample time as zero for a probe
 1      Template read requested and granted, RAM read
 2      Template bytes arrive. The header register (98 bytes) is written with template
        bytes 0 to 65, the lengths, zero checksum fields and the application header
@@ -193,10 +223,28 @@ Cycle  Step
 
 Each round of template arbitration lost adds one cycle to steps 2 to 4.
 
-The application header follows the interface specification (section 6.3).
-The type is 1 and flag bit 0 marks a descriptor taken from the retransmit
-input. The group number, index and last-of-group flag come from
-``frame_req_t``, and k and r from its ``mode``. Byte 15 is zero.
+The application header follows the interface specification (section 6.3),
+with the fields in the table below. Every frame the framer sends has type 1.
+
+====== ====================================================================================
+Offset Contents
+====== ====================================================================================
+0      Type 1 in bits 7:4. Flag bit 0 for a retransmission, bit 1 the last-of-group flag
+       of a data frame, bit 2 for a probe
+1      Session number
+2      ``{stream, path, r, 0}``, 16 bits
+4      Sequence number, 32 bits
+8      ``release_point``, 32 bits
+12     Group number, 16 bits
+14     ``{group_index, k, 6'b0, length}``, 32 bits
+18     Path sequence number, 16 bits
+20     Sample time of the descriptor, 64 bits
+28     Departure time, filled at departure (section 7)
+====== ====================================================================================
+
+A probe is a header-only frame with payload length 0 and UDP length 40.
+It has no payload beats, so after the whole header beats the header tail is
+sent as the flush beat (section 8) with ``tlast`` set.
 
 6 Checksums
 ===========
@@ -241,8 +289,11 @@ complemented and replaced by 0xFFFF when it is zero.
 ================
 
 A frame departs in the cycle in which ``m_tvalid_o``, ``m_tready_i`` and the
-first-beat flag of the output register are all high. ``frame_start_o`` is
-high in exactly that cycle. In the same cycle the header register receives
+first-beat flag of the output register are all high. ``frame_start_o`` and
+``depart_valid_o`` are high in exactly that cycle, with ``depart_o``
+carrying the frame's kind, stream, path and sequence number from the held
+header and ``time_i.tod[31:0]``. Every frame departs this way, aborted
+frames and probes included. In the same cycle the header register receives
 ``time_i.tod[31:0]`` in the last four bytes of the application header and
 the completed UDP checksum in the UDP header. The positions are listed in
 the table below.
@@ -287,8 +338,12 @@ than ``32-o`` bytes (its ``keep`` bit ``32-o`` is set), one more beat is
 sent with the carried bytes only, and no input is taken in that cycle.
 
 Every frame therefore has ``ceil((header bytes + L) / 32)`` beats, and the
-port sends one beat per cycle while the MAC is ready and payload is
-present. ``data_beat_ready_o`` or ``retx_beat_ready_o`` (the one of the
+port sends one beat per cycle while the MAC is ready. The read engine offers
+a descriptor only once the payload of its frame will arrive in time
+(datasheet of ``jsn_dram_rd``, section 7), so ``m_tvalid_o`` stays high from
+the first beat of a frame to its ``tlast`` beat. A payload beat missing in a
+cycle where the output register must load is an underrun, and
+``a_no_underrun`` reports it. ``data_beat_ready_o`` or ``retx_beat_ready_o`` (the one of the
 frame being sent) is high only while payload beats are being taken and the
 output register can load.
 
@@ -353,12 +408,15 @@ cycles later.
 The paths that cross the unit's boundary in one cycle are
 ``m_tready_i`` to ``data_beat_ready_o`` and ``retx_beat_ready_o`` (two
 gates, continuing into the read engine's RAM enable), ``m_tready_i`` to
-``frame_start_o``, and ``m_tready_i`` through the departure fill-in to the
-output register and the header register. The longest internal paths are the
-template RAM output through the layout multiplexers into the header
-register and the UDP tree inputs, and ``time_i`` through two 16-bit
-end-around adders into the output register. The adders are at most 22 bits
-wide. No synthesis or static timing run has been made on this unit.
+``frame_start_o``, ``depart_valid_o`` and ``depart_o``, and ``m_tready_i``
+through the departure fill-in to the output register and the header
+register. The order rule (section 4.2) runs from both descriptor inputs and
+``time_i.cycle`` through a 15-bit beat count and two 32-bit subtractions
+into the mismatch flop and the header builder's field registers. The
+longest internal paths are the template RAM output through the layout
+multiplexers into the header register and the UDP tree inputs, and
+``time_i`` through two 16-bit end-around adders into the output register.
+No synthesis or static timing run has been made on this unit.
 
 The storage of the unit is listed in the table below.
 
@@ -393,12 +451,14 @@ Assertion                    Module                Checks
 ``a_retx_fd_held``           framer                Retransmission descriptor held until taken
 ``a_data_beat_held``         framer                Data beat held until taken
 ``a_retx_beat_held``         framer                Retransmission beat held until taken
-``a_retx_first``             framer                No data descriptor taken while a retransmission waits
-``a_fd_kind``                framer                Kind matches the input (data or retransmission)
+``a_consume_valid``          framer                A descriptor is presented when its frame takes it
+``a_fd_kind``                framer                Data on the data input, retransmission or probe on
+                                                   the retransmit input
 ``a_fd_port``                framer                Descriptor is for ``PortIndex``
 ``a_fd_ranges``              framer                Stream and path inside the configuration
 ``a_frame_start_single``     framer                No frame start on two consecutive cycles
-``a_take_idle``              header                A descriptor is taken only with no header held
+``a_take_idle``              header                A header build begins only with no header held
+``a_discard_ready``          header                Only a held header is dropped
 ``a_template_range``         header                Template index of the mode inside the RAM
 ``a_response_expected``      header                Template response only for a read
 ``a_sums_together``          header                Both checksum trees finish together
@@ -410,6 +470,7 @@ Assertion                    Module                Checks
 ``a_in_keep``                align                 Payload ``keep`` full before ``last``, contiguous on it
 ``a_checksum_bypass``        align                 Beat 1 is loaded in the departure cycle
 ``a_frame_length``           align                 A whole frame has the beats its length gives
+``a_no_underrun``            align                 A payload beat is present whenever one must load
 ``a_no_beat_ready_idle``     align                 No payload ready outside a frame
 ============================ ===================== ====================================================
 
@@ -420,20 +481,28 @@ Assertion                    Module                Checks
 (``--assert``) and runs it for seeds 1, 2 and 3. The testbench has both
 framers on one template RAM, drives the configuration bus, both inputs of
 each port and the MAC ready, and advances the time of day by 15 or 16 each
-cycle. Its reference frame builder is written from the interface
-specification. It computes the IPv4 header checksum and the UDP checksum
-from the frame bytes, with the payload sum taken from the payload bytes
-and never from the descriptor partial. Every frame is compared byte for
-byte, and the checksums of every received frame are verified from its bytes
-alone. The testbench also checks the abort beat after every reset, the
-``tkeep`` and ``tuser`` rules, ``frame_start_o``, that no data descriptor is
-taken while a retransmission is presented, and that valid and ready outputs
-are low in reset. Whole frames are written to one pcap file per port, and
-``dv/framer/check_pcap.py`` checks every frame with scapy (lengths, IPv4
-checksum, UDP checksum recomputed by scapy, application header type and
-payload length). When scapy is not installed that check reports NOTRUN.
-An assertion message or an error fails the run. The tests are listed in the
-table below.
+cycle. Payload beats are presented without gaps from the cycle their frame
+is released, as the read engine guarantees, and descriptors with random
+gaps. Its reference frame builder is written from the interface
+specification, including the application header of section 6.3 and the
+probe frame of section 6.7. It computes the IPv4 header checksum and the UDP
+checksum from the frame bytes, with the payload sum taken from the payload
+bytes and never from the descriptor partial. Every frame is compared byte
+for byte, and the checksums of every received frame are verified from its
+bytes alone.
+
+The testbench also checks the abort beat after every reset, the ``tkeep``
+and ``tuser`` rules, ``frame_start_o`` and ``depart_o`` on every first beat,
+that ``m_tvalid_o`` never falls inside a frame, and the order rule of
+section 4.2. For the order rule it evaluates the choice from the presented
+descriptors two cycles before each descriptor is taken (the cycle before
+the start) and fails a start against it. Whole frames are written to one
+pcap file per port, and ``dv/framer/check_pcap.py`` checks every frame with
+scapy (lengths, IPv4 checksum, UDP checksum recomputed by scapy, type,
+flags, payload length field, zero group fields of retransmissions and
+probes, header-only probes with zero sample time). When scapy is not
+installed that check reports NOTRUN. An assertion message or an error fails
+the run. The tests are listed in the table below.
 
 =========================== ===================================================================
 Test                        Content
@@ -444,7 +513,7 @@ Test                        Content
                             one byte more
 ``random_traffic``          150 frames per port, lengths 1 to 8,192 weighted to the beat
                             corners, every layout, 20% retransmissions, 8% aborted, MAC ready
-                            70%, gaps on every input
+                            70%, gaps between descriptors
 ``random_no_backpressure``  80 frames per port, MAC always ready, 30% retransmissions
 ``retx_priority``           Data and retransmission presented together, and a retransmission
                             presented while an 8 KB frame is sent with two data frames waiting
@@ -458,29 +527,40 @@ Test                        Content
                             0xFFFF
 ``reset_mid_frame``         Eight resets during header beats or payload of both ports, with a
                             descriptor and payload presented in the first cycle after reset
-                            and checked to be taken in that cycle
 ``throughput``              12 frames per port of 8,192 bytes, every layout, measured rate
 ``short_frames``            40 frames each of 1 byte, of 7 beats and of 8 beats back to back,
                             measured rate, no idle cycle with 8 beats
+``probes``                  A probe in every layout on each port, then 40 rounds per port of
+                            probes, retransmissions and data mixed, MAC ready 75%
+``order_deadline``          Data and a retransmission or probe presented together, eight
+                            rounds, the data deadline inside the retransmission (data first)
+                            or 400 cycles away (retransmission first)
+``late_retx``               A retransmission or probe presented two to four beats before the
+                            end of a 1,000-byte frame while the next data header is being
+                            built or held, 12 rounds, every fourth data frame urgent
 =========================== ===================================================================
 
-All ten tests pass for seeds 1, 2 and 3, each run from a random initial
-state, and the scapy check passes on the pcap files of every seed (976 to
-995 whole frames per seed, of which 154 to 160 are retransmissions, and
-109 to 128 aborted frames).
+All 13 tests pass for seeds 1, 2 and 3, each run from a random initial
+state, and the scapy check passes on the pcap files of every seed (1,135 to
+1,144 whole frames per seed, of which 46 to 52 are probes and 116 to 125
+aborted frames are not written). In ``late_retx`` the next data header was
+held in all 12 rounds of each seed when the retransmission arrived.
 
 13 Limitations
 ==============
 
 * Frames of fewer than eight beats (nine with IPv6 and 802.1Q) are
   followed by idle cycles. 1-byte payloads leave at 0.4 beats per cycle.
-* A retransmission presented after the next data descriptor has been
-  taken, in the last seven beats of a frame, waits for that data frame.
+* A retransmission presented in the cycle a data frame starts, or later,
+  waits for that data frame.
+* A dropped header (section 4.2) leaves about six idle cycles on the port.
 * The session number is copied from every ``CTRL`` write. A write while a
-  stream has frames waiting changes the number carried by frames taken
-  after it.
+  stream has frames waiting changes the number carried by frames whose
+  header is built after it.
 * The path sequence wrap at 65,536 frames is not exercised by the
   testbench.
 * The checksum over the pseudo-header uses the protocol or next-header
   byte of the template, which software must set to 17.
+* The parity count field of the application header is always zero, because
+  the framer sends no parity frames.
 * Static timing and synthesis have not been run on this unit yet.

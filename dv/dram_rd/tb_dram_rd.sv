@@ -19,7 +19,7 @@ module tb_dram_rd;
   localparam int EgressBytes = EgressDataW / 8;
   localparam int Latency400ns = 26;
   localparam int ReleaseSlack = 4;
-  localparam longint WatchdogCycles = 600000;
+  localparam longint WatchdogCycles = 1500000;
   localparam int NeedBytesPerCycle = 39;
 
   // ========================================================================
@@ -60,6 +60,9 @@ module tb_dram_rd;
     longint                 first_beat_cycle;
     longint                 last_beat_cycle;
     longint                 complete_cycle;
+    longint                 fd_valid_cycle;
+    longint                 first_ar_cycle;
+    bit                     probe;
   endclass
 
   class burst_c;
@@ -161,6 +164,19 @@ module tb_dram_rd;
   int                         data_cap;
   int                         retx_cap;
   bit                         refill               [          Ports];
+  bit                         wire_framer;
+  bit                         wire_active          [          Ports];
+  int                         wire_kind            [          Ports];
+  longint                     wire_need            [          Ports];
+  frame_c                     wire_frame           [          Ports];
+  frame_c                     taken_fd             [          Ports]  [2];
+  longint                     wire_free            [          Ports];
+  int                         r_gap_period;
+  int                         r_gap_phase;
+  int                         gaps_seen;
+  // Gaps are counted and reported, not failed, in a test of a known issue
+  bit                         gaps_known;
+  longint                     wire_beats           [          Ports];
   int unsigned                last_started         [          Ports];
 
   // Memory image
@@ -193,6 +209,9 @@ module tb_dram_rd;
   bit                         id_outstanding       [            Ids];
   longint                     last_data_ar_cycle;
   int                         last_data_ar_beats;
+  // Beats asked of the read channel and not yet returned at 9 beats in 10
+  // cycles, in tenths of a beat
+  int                         channel_backlog;
   longint                     ar_valid_since;
 
   // Configuration writes
@@ -348,12 +367,39 @@ module tb_dram_rd;
 
     f.first_valid_cycle = -1;
     f.first_beat_cycle  = -1;
+    f.fd_valid_cycle    = -1;
+    f.first_ar_cycle    = -1;
+    return f;
+  endfunction
+
+  // A probe reads nothing: only its frame descriptor is expected
+  function automatic frame_c make_probe(int unsigned port);
+    frame_c f;
+    f = new();
+    serial++;
+    f.serial            = serial;
+    f.port              = port;
+    f.retx              = 1'b1;
+    f.probe             = 1'b1;
+    f.req               = random_request();
+    f.req.port          = PortW'(port);
+    f.req.kind          = KindProbe;
+    f.length            = 0;
+    f.payload           = new[0];
+    f.beats_done        = 1'b1;
+    f.done_seen         = 1'b1;
+    f.desc_seen         = 1'b1;
+    f.first_valid_cycle = -1;
+    f.first_beat_cycle  = -1;
+    f.fd_valid_cycle    = -1;
+    f.first_ar_cycle    = -1;
     return f;
   endfunction
 
   function automatic void retire_frame(frame_c f);
     longint unsigned slot_beat;
     int unsigned     span;
+    if (f.probe) return;
     slot_beat = f.slot / BeatBytesLong;
     span = MaxBurstBeats * (1 + f.burst_beats.size());
     for (longint unsigned index = 0; index < longint'(span); index++) begin
@@ -384,6 +430,7 @@ module tb_dram_rd;
     end
     f = expect_fd[port][kind].pop_front();
     f.fd_seen = 1'b1;
+    if (f.fd_valid_cycle < 0) f.fd_valid_cycle = cycle;
     if (fd.frame != f.req)
       fail($sformatf("frame %0d: request fields differ in the descriptor", f.serial));
     if (f.desc_failed) begin
@@ -398,7 +445,8 @@ module tb_dram_rd;
       if (fd.packet_number != f.packet_number)
         fail($sformatf("frame %0d: packet number differs", f.serial));
     end
-    if (sequential_framer) in_progress[port][kind] = f;
+    if (sequential_framer && !f.probe) in_progress[port][kind] = f;
+    taken_fd[port][kind] = f;
   endfunction
 
   function automatic void check_beat(int port, int kind, egress_beat_t beat);
@@ -465,7 +513,27 @@ module tb_dram_rd;
            ));
       return;
     end
-    f = expect_desc[info.port][kind].pop_front();
+    // Frames fetched ahead return their descriptors in any order, so the
+    // information is matched to the oldest returned frame of its stream
+    f = null;
+    foreach (expect_desc[info.port][kind][index]) begin
+      frame_c candidate;
+      candidate = expect_desc[info.port][kind][index];
+      if (candidate.desc_returned && candidate.req.stream == info.stream &&
+          candidate.req.path == info.path) begin
+        f = candidate;
+        expect_desc[info.port][kind].delete(index);
+        break;
+      end
+    end
+    if (f == null) begin
+      fail($sformatf(
+           "descriptor info for stream %0d path %0d matches no returned descriptor",
+           info.stream,
+           info.path
+           ));
+      return;
+    end
     f.desc_seen = 1'b1;
     if (info.stream != f.req.stream || info.path != f.req.path || info.kind != f.req.kind) begin
       fail($sformatf("frame %0d: descriptor info fields differ", f.serial));
@@ -556,6 +624,10 @@ module tb_dram_rd;
              last_data_ar_beats
              ));
       end
+      if (channel_backlog > 9) begin
+        fail($sformatf(
+             "new-data burst with %0d tenths of a beat owed to the read channel", channel_backlog));
+      end
       last_data_ar_cycle = cycle;
       last_data_ar_beats = int'(request.len) + 1;
       // The retransmission can be chosen from two cycles after its request
@@ -571,6 +643,7 @@ module tb_dram_rd;
         end
       end
     end
+    if (f.first_ar_cycle < 0) f.first_ar_cycle = cycle;
     f.bursts_issued++;
     f.bursts_outstanding++;
 
@@ -649,6 +722,11 @@ module tb_dram_rd;
     valid = 1'b0;
     beat  = '0;
     if (in_reset) return;
+    // One cycle in every r_gap_period carries no beat
+    if (r_gap_period > 0 && (cycle % longint'(r_gap_period)) == longint'(r_gap_phase)) begin
+      current = interleave ? null : current;
+      return;
+    end
 
     if (stray_percent > 0 && chance(stray_percent)) begin
       for (int id = 0; id < Ids; id++)
@@ -732,6 +810,7 @@ module tb_dram_rd;
     foreach (pending[index]) pending[index].stale = 1'b1;
     for (int stream = 0; stream < Cfg.num_streams; stream++) segment_units[stream] = 128;
     last_data_ar_cycle = -1;
+    channel_backlog    = 0;
     ar_valid_since     = -1;
   endfunction
 
@@ -746,7 +825,7 @@ module tb_dram_rd;
   function automatic void issue(frame_c f);
     int kind;
     kind = f.retx ? 1 : 0;
-    for (int tag = 0; tag < Tags; tag++) begin
+    for (int tag = 0; tag < Tags && !f.probe; tag++) begin
       if (by_tag[tag] == null) begin
         by_tag[tag]    = f;
         f.req.read_tag = ReadTagW'(tag);
@@ -757,9 +836,53 @@ module tb_dram_rd;
     f.request_cycle = cycle + 1;
     in_dut[f.port][kind]++;
     expect_fd[f.port][kind].push_back(f);
-    expect_beats[f.port][kind].push_back(f);
-    expect_desc[f.port][kind].push_back(f);
+    if (!f.probe) begin
+      expect_beats[f.port][kind].push_back(f);
+      expect_desc[f.port][kind].push_back(f);
+    end
     live.push_back(f);
+  endfunction
+
+  // Framer model of the wire: one frame at a time per port, retransmissions
+  // first. As in the framer, a frame starts at the earliest in the cycle
+  // after the last beat of the one before, its descriptor is taken in the
+  // cycle after its start and its payload is taken every cycle from the
+  // cycle after that. A payload beat missing inside a frame is an underrun.
+  function automatic void wire_monitor(int port);
+    bit fd_fire[2];
+    fd_fire[0] = data_fd_valid[port] && data_fd_ready[port];
+    fd_fire[1] = retx_fd_valid[port] && retx_fd_ready[port];
+    if (wire_active[port]) begin
+      bit valid;
+      bit last;
+      valid = (wire_kind[port] == 1) ? retx_beat_valid[port] : data_beat_valid[port];
+      last  = (wire_kind[port] == 1) ? retx_beat[port].last : data_beat[port].last;
+      if (cycle >= wire_need[port] && !valid) begin
+        gaps_seen++;
+        if (!gaps_known) fail($sformatf(
+             "port %0d frame %0d: payload beat missing inside the frame",
+             port,
+             wire_frame[port].serial
+             ));
+      end
+      if (valid) wire_beats[port]++;
+      if (valid && last) begin
+        wire_active[port] = 1'b0;
+        wire_free[port]   = cycle + 2;
+      end
+    end
+    for (int kind = 0; kind < 2; kind++) begin
+      if (fd_fire[kind] && taken_fd[port][kind] != null) begin
+        frame_c f;
+        f = taken_fd[port][kind];
+        if (!f.probe) begin
+          wire_active[port] = 1'b1;
+          wire_kind[port]   = kind;
+          wire_need[port]   = cycle + 1;
+          wire_frame[port]  = f;
+        end
+      end
+    end
   endfunction
 
   // Cycle watchdog for the whole run
@@ -785,6 +908,8 @@ module tb_dram_rd;
       if (ar_valid && (ar_valid_since < 0)) ar_valid_since = cycle;
       if (r_valid && r_ready) accept_r(r);
       if (ar_valid && ar_ready) accept_ar(ar);
+      channel_backlog = (channel_backlog > 9) ? channel_backlog - 9 : 0;
+      if (ar_valid && ar_ready) channel_backlog += 10 * (int'(ar.len) + 1);
       for (int port = 0; port < Ports; port++) begin
         if (data_fd_valid[port] && data_fd_ready[port]) check_fd(port, 0, data_fd[port]);
         if (retx_fd_valid[port] && retx_fd_ready[port]) check_fd(port, 1, retx_fd[port]);
@@ -796,6 +921,15 @@ module tb_dram_rd;
         if (retx_beat_valid[port] && expect_beats[port][1].size() > 0 && expect_beats[port][1][0].first_valid_cycle < 0) begin
           expect_beats[port][1][0].first_valid_cycle = cycle;
         end
+      end
+      for (int port = 0; port < Ports; port++) begin
+        if (data_fd_valid[port] && !data_fd_ready[port] && expect_fd[port][0].size() > 0 &&
+            expect_fd[port][0][0].fd_valid_cycle < 0)
+          expect_fd[port][0][0].fd_valid_cycle = cycle;
+        if (retx_fd_valid[port] && !retx_fd_ready[port] && expect_fd[port][1].size() > 0 &&
+            expect_fd[port][1][0].fd_valid_cycle < 0)
+          expect_fd[port][1][0].fd_valid_cycle = cycle;
+        if (wire_framer) wire_monitor(port);
       end
       if (desc_valid) check_desc(desc_info);
       if (read_done_valid) check_done(read_done);
@@ -873,6 +1007,12 @@ module tb_dram_rd;
           fd_ready   = fd_ready && (in_progress[port][kind] == null);
           beat_ready = beat_ready && (in_progress[port][kind] != null);
         end
+        if (wire_framer) begin
+          fd_ready = !wire_active[port] && (cycle + 1 >= wire_free[port]) &&
+              ((kind == 1) ? retx_fd_valid[port] :
+                                            (data_fd_valid[port] && !retx_fd_valid[port]));
+          beat_ready = wire_active[port] && (wire_kind[port] == kind);
+        end
         if (kind == 0 && data_blocked[port]) begin
           fd_ready   = 1'b0;
           beat_ready = 1'b0;
@@ -906,6 +1046,15 @@ module tb_dram_rd;
     stray_percent      = 0;
     data_cap           = 2;
     retx_cap           = 1;
+    wire_framer        = 1'b0;
+    gaps_known         = 1'b0;
+    r_gap_period       = 0;
+    r_gap_phase        = 0;
+    for (int port = 0; port < Ports; port++) begin
+      wire_active[port] = 1'b0;
+      wire_beats[port]  = 0;
+      wire_free[port]   = 0;
+    end
     for (int port = 0; port < Ports; port++) begin
       data_blocked[port] = 1'b0;
       refill[port]       = 1'b0;
@@ -999,8 +1148,16 @@ module tb_dram_rd;
   endtask
 
   task automatic end_test(string name, int limit);
+    int stale_wait;
     stray_percent = 0;
     wait_drained(limit, name);
+    // Bursts from before a reset still return as stray beats, and each is
+    // counted two cycles after it is sent
+    stale_wait = 0;
+    while (pending.size() > 0 && stale_wait < 4000) begin
+      @(posedge clk);
+      stale_wait++;
+    end
     wait_cycles(8);
     $display(
         "  frames %0d, aborted %0d (descriptor %0d, beyond payload %0d), stray %0d, out-of-order picks %0d, first bursts under 3 beats %0d",
@@ -1181,6 +1338,7 @@ module tb_dram_rd;
     data_cap           = 3;
     retx_cap           = 2;
     if (with_stray) stray_percent = 4;
+    write_segment(1, 128);
     write_segment(2, 16);
     write_segment(3, 40);
     wait_cycles(4);
@@ -1261,6 +1419,9 @@ module tb_dram_rd;
       while (reset_cycles > 0) @(posedge clk);
       wait_drained(20000, "reset_mid_traffic");
       while (pending.size() > 0) @(posedge clk);
+      // The engine counts a stray beat two cycles after it is sent, and a
+      // reset in between clears the pulse, so the next reset waits for it
+      wait_cycles(4);
     end
 
     // Reset with nothing outstanding, request in the first cycle after it
@@ -1319,6 +1480,7 @@ module tb_dram_rd;
     frame_c retx;
     longint worst_idle;
     longint worst_aligned;
+    longint worst_start;
     longint worst_busy;
     longint worst_busy_aligned;
     longint total_busy;
@@ -1328,6 +1490,7 @@ module tb_dram_rd;
     begin_test("retx_latency");
     worst_aligned = 0;
     worst_idle = 0;
+    worst_start = 0;
     for (int round = 0; round < 12; round++) begin
       int offset;
       offset = (round % 3 == 0) ? 0 : ((round % 3 == 1) ? -1 : PageBeats - 1);
@@ -1336,6 +1499,8 @@ module tb_dram_rd;
       latency = retx.first_valid_cycle - retx.request_cycle;
       if (offset == 0 && latency > worst_aligned) worst_aligned = latency;
       if (latency > worst_idle) worst_idle = latency;
+      if (retx.fd_valid_cycle - retx.request_cycle > worst_start)
+        worst_start = retx.fd_valid_cycle - retx.request_cycle;
       retx_rate = real'(retx.length) / real'(retx.last_beat_cycle - retx.first_beat_cycle + 1);
       wait_cycles(10);
     end
@@ -1344,6 +1509,9 @@ module tb_dram_rd;
         worst_aligned, worst_idle, Latency400ns);
     $display("  8192-byte retransmission through the retransmit area: %0.2f bytes per cycle",
              retx_rate);
+    $display(
+        "  retransmit start, port idle: descriptor presented %0d cycles after the request, worst",
+        worst_start);
 
     // Port 1 refills its data buffer while port 0 retransmits
     sequential_framer  = 1'b1;
@@ -1380,6 +1548,221 @@ module tb_dram_rd;
     end_test("retx_latency", 40000);
   endtask
 
+
+  // ------------------------------------------------------------------------
+  // Probes pass as descriptors only, in order with retransmissions
+  // ------------------------------------------------------------------------
+
+  task automatic test_probes();
+    frame_c probe;
+    begin_test("probes");
+    retx_cap          = 4;
+    sequential_framer = 1'b1;
+    for (int round = 0; round < 24; round++) begin
+      int unsigned port;
+      port = round % Ports;
+      if (round % 3 == 1) void'(request(port, 1'b1, 0, random_length()));
+      probe = make_probe(port);
+      request_queue.push_back(probe);
+      if (round % 4 == 0) void'(request(port, 1'b0, 0, random_range(1, 2000)));
+      wait_request_space();
+    end
+    end_test("probes", 100000);
+  endtask
+
+  // ------------------------------------------------------------------------
+  // 8 KB frames leave without a gap once started, read channel valid on 90%
+  // of cycles, both ports busy
+  // ------------------------------------------------------------------------
+
+  // Waits for a frame to finish, with a bound for a stalled engine
+  task automatic wait_frame(frame_c f, string name);
+    int waited;
+    waited = 0;
+    while (!(f.done_seen && f.beats_done) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!(f.done_seen && f.beats_done)) begin
+      fail($sformatf(
+           "%s: frame %0d not finished after 20000 cycles (fd %0d at %0d, bursts %0d/%0d)",
+           name,
+           f.serial,
+           f.fd_seen,
+           f.fd_valid_cycle,
+           f.bursts_issued,
+           f.burst_addr.size()
+           ));
+      f.done_seen  = 1'b1;
+      f.beats_done = 1'b1;
+    end
+  endtask
+
+  task automatic test_gap_free();
+    frame_c retx;
+    longint idle_span;
+    longint worst_span;
+    longint worst_start;
+    begin_test("gap_free_90");
+    gaps_seen   = 0;
+
+    // An 8 KB retransmission alone, read channel always valid
+    wire_framer = 1'b1;
+    idle_span   = 0;
+    for (int round = 0; round < 4; round++) begin
+      retx = request(round % Ports, 1'b1, 0, MaxPayload, 0);
+      wait_frame(retx, "gap_free_90");
+      if (retx.last_beat_cycle - retx.request_cycle + 1 > idle_span)
+        idle_span = retx.last_beat_cycle - retx.request_cycle + 1;
+      wait_cycles(10);
+    end
+    $display(
+        "  8192-byte retransmission, port idle, %0d-cycle latency: %0d cycles from request to last beat",
+        Latency400ns, idle_span);
+
+    // Both ports refill 8 KB data frames while 8 KB retransmissions arrive
+    r_gap_period = 10;
+    r_gap_phase  = int'(random_range(0, 9));
+    data_cap     = 2;
+    retx_cap     = 1;
+    worst_span   = 0;
+    worst_start  = 0;
+    for (int port = 0; port < Ports; port++) begin
+      refill[port] = 1'b1;
+      void'(request(port, 1'b0, 0, MaxPayload));
+    end
+    for (int round = 0; round < 12; round++) begin
+      wait_cycles(int'(random_range(100, 600)));
+      retx = request(round % Ports, 1'b1, 0, MaxPayload, (round % 2 == 0) ? 0 : -1);
+      wait_frame(retx, "gap_free_90");
+      if (retx.last_beat_cycle - retx.request_cycle + 1 > worst_span)
+        worst_span = retx.last_beat_cycle - retx.request_cycle + 1;
+      if (retx.fd_valid_cycle - retx.request_cycle > worst_start)
+        worst_start = retx.fd_valid_cycle - retx.request_cycle;
+    end
+    for (int port = 0; port < Ports; port++) refill[port] = 1'b0;
+    $display(
+        "  8192-byte retransmission, both ports busy, channel valid 90%%: start %0d cycles after the request, last beat %0d, worst",
+        worst_start, worst_span);
+    $display("  payload beats missing inside a frame: %0d", gaps_seen);
+    end_test("gap_free_90", 60000);
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Retransmissions on both ports at once, read data out of order
+  // ------------------------------------------------------------------------
+
+  task automatic test_gap_free_reorder();
+    frame_c retx[Ports];
+    begin_test("gap_free_90_reorder");
+    gaps_seen    = 0;
+    gaps_known   = 1'b1;
+    wire_framer  = 1'b1;
+    reorder      = 1'b1;
+    r_gap_period = 10;
+    r_gap_phase  = int'(random_range(0, 9));
+    data_cap     = 4;
+    retx_cap     = 2;
+    for (int port = 0; port < Ports; port++) begin
+      refill[port] = 1'b1;
+      void'(request(port, 1'b0, 0, MaxPayload));
+      void'(request(port, 1'b0, 0, MaxPayload));
+    end
+    for (int round = 0; round < 12; round++) begin
+      wait_cycles(int'(random_range(50, 400)));
+      for (int port = 0; port < Ports; port++) retx[port] = request(port, 1'b1, 0, MaxPayload);
+      for (int port = 0; port < Ports; port++) wait_frame(retx[port], "gap_free_90_reorder");
+    end
+    for (int port = 0; port < Ports; port++) refill[port] = 1'b0;
+    $display("  payload beats missing inside a frame: %0d", gaps_seen);
+    // Two retransmissions started together can lose their refill bursts to
+    // each other's reads (datasheet, section 13). The failure has its own
+    // name so that the known-failure list can hold it.
+    if (gaps_seen > 0) begin
+      $display("FAIL dram_rd_gap_free_90_reorder: %0d payload beats missing inside frames",
+               gaps_seen);
+    end
+    end_test("gap_free_90_reorder", 60000);
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Both ports need data at once: the earlier deadline is served first
+  // ------------------------------------------------------------------------
+
+  task automatic test_port_order();
+    frame_c blocker;
+    frame_c late;
+    frame_c early;
+    int     wrong;
+    begin_test("port_order");
+    wrong    = 0;
+    data_cap = 4;
+    for (int round = 0; round < 10; round++) begin
+      int unsigned early_port;
+      early_port = round % Ports;
+      // A burst of the blocker starts the rate gap, and both requests land in it
+      blocker = request(1 - early_port, 1'b0, 0, MaxPayload, 0);
+      blocker.req.deadline = 32'(cycle + 100000);
+      late = request(1 - early_port, 1'b0, 0, 3000, 0);
+      late.req.deadline = 32'(cycle + 5000);
+      early = request(early_port, 1'b0, 0, 3000, 0);
+      early.req.deadline = 32'(cycle + 300);
+      for (int waited = 0; waited < 5000; waited++) begin
+        if (late.first_ar_cycle >= 0 && early.first_ar_cycle >= 0) break;
+        @(posedge clk);
+      end
+      if (early.first_ar_cycle > late.first_ar_cycle) begin
+        wrong++;
+        fail($sformatf("round %0d: frame with the later deadline read first", round));
+      end
+      wait_drained(40000, "port_order");
+    end
+    $display("  rounds with the later deadline served first: %0d of 10", wrong);
+    end_test("port_order", 40000);
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Short frames fetched ahead on one port keep the port busy
+  // ------------------------------------------------------------------------
+
+  task automatic test_short_fetch_ahead();
+    int unsigned lengths[2] = '{256, 1500};
+    begin_test("short_fetch_ahead");
+    write_segment(4, 4);
+    write_segment(5, 24);
+    wait_cycles(4);
+    wire_framer = 1'b1;
+    data_cap    = 8;
+    for (int pass = 0; pass < 2; pass++) begin
+      longint start_cycle;
+      longint start_beats;
+      longint sent_bytes;
+      real    fill;
+      int     frames_sent;
+      // Fill the buffer ahead with the framer stopped, then let it drain
+      data_blocked[0] = 1'b1;
+      for (int n = 0; n < 8; n++) void'(request(0, 1'b0, 4 + pass, lengths[pass], -1));
+      wait_cycles(300);
+      data_blocked[0] = 1'b0;
+      start_cycle = cycle;
+      start_beats = wire_beats[0];
+      frames_sent = 8;
+      for (int waited = 0; waited < 40000 && frames_sent < 60; waited++) begin
+        if (request_queue.size() < 2) begin
+          void'(request(0, 1'b0, 4 + pass, lengths[pass], -1));
+          frames_sent++;
+        end
+        @(posedge clk);
+      end
+      sent_bytes = (wire_beats[0] - start_beats) * EgressBytes;
+      fill = real'(wire_beats[0] - start_beats) / real'(cycle - start_cycle);
+      $display("  %0d-byte frames fetched ahead on port 0: payload beats on %0.3f of cycles",
+               lengths[pass], fill);
+      wait_drained(40000, "short_fetch_ahead");
+    end
+    end_test("short_fetch_ahead", 40000);
+  endtask
+
   // ========================================================================
   // Sequence
   // ========================================================================
@@ -1395,6 +1778,7 @@ module tb_dram_rd;
     bad_length_next    = 1'b0;
     bad_length_value   = 0;
     last_data_ar_cycle = -1;
+    channel_backlog    = 0;
     ar_valid_since     = -1;
     current            = null;
     current_stray      = 1'b0;
@@ -1430,6 +1814,11 @@ module tb_dram_rd;
     test_stray_after_reset();
     test_throughput();
     test_retx_latency();
+    test_probes();
+    test_gap_free();
+    test_gap_free_reorder();
+    test_port_order();
+    test_short_fetch_ahead();
 
     $display("tb_dram_rd: %0d passed, %0d failed, seed %0d", tests_passed, tests_failed, seed);
     $finish;

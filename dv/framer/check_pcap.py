@@ -9,6 +9,9 @@ import sys
 
 APP_HEADER_BYTES = 32
 TYPE_DATA = 1
+FLAG_RETX = 0x1
+FLAG_LAST = 0x2
+FLAG_PROBE = 0x4
 
 
 def check_frame(frame, index, scapy):
@@ -68,14 +71,37 @@ def check_frame(frame, index, scapy):
         faults.append(f"{where}: UDP segment does not sum to zero with its pseudo-header")
 
     app = segment[8:]
-    if len(app) < APP_HEADER_BYTES + 1:
+    if len(app) < APP_HEADER_BYTES:
         return faults + [f"{where}: UDP payload of {len(app)} bytes"]
     if app[0] >> 4 != TYPE_DATA:
         faults.append(f"{where}: application header type {app[0] >> 4}")
-    payload_length = int.from_bytes(app[16:18], "big")
+    flags = app[0] & 0xF
+    retx = bool(flags & FLAG_RETX)
+    probe = bool(flags & FLAG_PROBE)
+    if flags & 0x8:
+        faults.append(f"{where}: reserved flag bit 3 set")
+    if retx and probe:
+        faults.append(f"{where}: flags mark both a retransmission and a probe")
+    ids = int.from_bytes(app[2:4], "big")
+    group = int.from_bytes(app[12:14], "big")
+    word14 = int.from_bytes(app[14:18], "big")
+    payload_length = word14 & 0x3FFF
+    group_fields = ((ids >> 1) & 0x7, group, word14 >> 26, (word14 >> 20) & 0x3F,
+                    (word14 >> 14) & 0x3F, flags & FLAG_LAST)
+    if ids & 1:
+        faults.append(f"{where}: bit 0 of the stream word is set")
     if payload_length != len(app) - APP_HEADER_BYTES:
         faults.append(f"{where}: payload length field {payload_length}, payload "
                       f"{len(app) - APP_HEADER_BYTES}")
+    if (word14 >> 14) & 0x3F:
+        faults.append(f"{where}: parity count field set in a frame of type 1")
+    if (retx or probe) and any(group_fields):
+        faults.append(f"{where}: group fields {group_fields} in a retransmission or probe")
+    if probe:
+        if len(app) != APP_HEADER_BYTES or udp.len != 8 + APP_HEADER_BYTES:
+            faults.append(f"{where}: probe with UDP length {udp.len}")
+        if any(app[20:28]):
+            faults.append(f"{where}: probe with a sample time")
     return faults
 
 

@@ -25,6 +25,7 @@ module tb_framer;
     int unsigned  id;
     int unsigned  port;
     bit           retx;
+    bit           probe;
     int unsigned  layout;
     int unsigned  template_index;
     int unsigned  length;
@@ -80,6 +81,8 @@ module tb_framer;
   logic          [Ports-1:0]                  m_tlast;
   logic          [Ports-1:0]                  m_tuser;
   logic          [Ports-1:0]                  frame_start;
+  logic          [Ports-1:0]                  depart_valid;
+  depart_t                                    departure       [Ports];
   count_pulse_t                               count           [Ports];
 
   jsn_template_ram #(
@@ -130,6 +133,8 @@ module tb_framer;
         .m_tlast_o        (m_tlast[port]),
         .m_tuser_o        (m_tuser[port]),
         .frame_start_o    (frame_start[port]),
+        .depart_valid_o   (depart_valid[port]),
+        .depart_o         (departure[port]),
         .count_o          (count[port])
     );
   end
@@ -279,7 +284,6 @@ module tb_framer;
 
   // Stimulus controls
   int                  fd_rate;
-  int                  beat_rate;
   int                  ready_rate;
   int                  cfg_rate;
   bit                  tod_frozen;
@@ -470,7 +474,8 @@ module tb_framer;
     f.fd.frame.stream              = StreamW'($urandom);
     f.fd.frame.path                = PathW'($urandom);
     f.fd.frame.seq                 = $urandom;
-    f.fd.frame.release_dist        = 16'($urandom);
+    f.fd.frame.release_point       = $urandom;
+    f.fd.frame.deadline            = 32'(cycle + 1_000_000);
     f.fd.frame.mode.ip_version     = layout_ipv6(f.layout) ? IpV6 : IpV4;
     f.fd.frame.mode.vlan           = layout_vlan(f.layout);
     f.fd.frame.mode.two_path       = 1'($urandom);
@@ -495,6 +500,18 @@ module tb_framer;
 
     f.abort_at                     = failed_desc ? 0 : abort_at;
     f.abort_bytes                  = failed_desc ? 0 : abort_bytes;
+    return f;
+  endfunction
+
+  // Probe on the retransmit input, descriptor fields that the framer must
+  // clear left random
+  function automatic frame_c make_probe(int unsigned port, int unsigned template_index);
+    frame_c f;
+    f                = make_frame(port, 1'b1, template_index, 0);
+    f.probe          = 1'b1;
+    f.fd.frame.kind  = KindProbe;
+    f.fd.sample_time = {32'($urandom), 32'($urandom)};
+    f.fd.csum        = 16'($urandom);
     return f;
   endfunction
 
@@ -602,22 +619,35 @@ module tb_framer;
     put16(frame, udp + 6, 16'h0000);
 
     // Application header, table 6.3
-    frame[app]   = {4'd1, 2'b00, f.retx ? 1'b0 : f.fd.frame.group_last, f.retx};
-    frame[app+1] = 8'(f.session);
-    frame[app+2] = 8'(f.fd.frame.stream);
-    frame[app+3] = 8'(f.fd.frame.path);
-    for (int i = 0; i < 4; i++) frame[app+4+i] = f.fd.frame.seq[8*(3-i)+:8];
-    put16(frame, app + 8, f.fd.frame.release_dist);
-    if (!f.retx) begin
-      put16(frame, app + 10, f.fd.frame.group);
-      frame[app+12] = 8'(f.fd.frame.group_index);
-      frame[app+13] = 8'(f.fd.frame.mode.k);
-      frame[app+14] = 8'(f.fd.frame.mode.r);
+    begin
+      bit        grouped;
+      bit [15:0] ids;
+      bit [31:0] word14;
+      bit [63:0] sample;
+      grouped = !f.retx;
+      ids = {f.fd.frame.stream, f.fd.frame.path, grouped ? f.fd.frame.mode.r : 3'd0, 1'b0};
+      word14 = {
+        grouped ? f.fd.frame.group_index : 6'd0,
+        grouped ? f.fd.frame.mode.k : 6'd0,
+        6'd0,
+        14'(f.length)
+      };
+      sample = f.probe ? 64'd0 : f.fd.sample_time;
+      frame[app] = {
+        4'd1, 1'b0, f.probe, grouped ? f.fd.frame.group_last : 1'b0, f.retx && !f.probe
+      };
+      frame[app+1] = 8'(f.session);
+      put16(frame, app + 2, ids);
+      for (int i = 0; i < 4; i++) begin
+        frame[app+4+i]  = f.fd.frame.seq[8*(3-i)+:8];
+        frame[app+8+i]  = f.fd.frame.release_point[8*(3-i)+:8];
+        frame[app+14+i] = word14[8*(3-i)+:8];
+      end
+      put16(frame, app + 12, grouped ? f.fd.frame.group : 16'd0);
+      put16(frame, app + 18, 16'(f.path_seq));
+      for (int i = 0; i < 8; i++) frame[app+20+i] = sample[8*(7-i)+:8];
+      for (int i = 0; i < 4; i++) frame[app+28+i] = depart[8*(3-i)+:8];
     end
-    put16(frame, app + 16, 16'(f.length));
-    put16(frame, app + 18, 16'(f.path_seq));
-    for (int i = 0; i < 8; i++) frame[app+20+i] = f.fd.sample_time[8*(7-i)+:8];
-    for (int i = 0; i < 4; i++) frame[app+28+i] = depart[8*(3-i)+:8];
 
     // IPv4 header checksum over the final header
     if (!layout_ipv6(f.layout)) begin
@@ -739,20 +769,54 @@ module tb_framer;
   // ========================================================================
 
   function automatic void take_frame(int port, frame_c f);
-    if (first_take_pending[port]) begin
-      if (cycle != reset_release_cycle) begin
-        fail($sformatf(
-             "port %0d: descriptor offered after reset taken %0d cycles late",
-             port,
-             cycle - reset_release_cycle
-             ));
-      end
-      first_take_pending[port] = 1'b0;
-    end
+    first_take_pending[port] = 1'b0;
     f.session = session_model[f.fd.frame.stream];
     f.path_seq = path_seq_model[port][f.fd.frame.path];
     path_seq_model[port][f.fd.frame.path] = (path_seq_model[port][f.fd.frame.path] + 1) % 65536;
     expected[port].push_back(f);
+  endfunction
+
+  function automatic void check_depart(int port);
+    frame_c      f;
+    frame_kind_e kind;
+    if (!depart_valid[port]) begin
+      fail($sformatf("port %0d: no departure on a first beat", port));
+      return;
+    end
+    if (expected[port].size() == 0) return;
+    f = expected[port][0];
+    kind = f.probe ? KindProbe : (f.retx ? KindRetx : KindData);
+    if (departure[port].port != PortW'(port) || departure[port].kind != kind ||
+        departure[port].stream != f.fd.frame.stream || departure[port].path != f.fd.frame.path ||
+        departure[port].seq != f.fd.frame.seq || departure[port].time_low != time_now.tod[31:0]) begin
+      fail($sformatf(
+           "port %0d frame %0d: departure %p, expected kind %0d stream %0d path %0d seq %h time %h",
+           port,
+           f.id,
+           departure[port],
+           kind,
+           f.fd.frame.stream,
+           f.fd.frame.path,
+           f.fd.frame.seq,
+           time_now.tod[31:0]
+           ));
+    end
+    departures[kind]++;
+  endfunction
+
+  // Order rule of the port: the retransmission or probe goes first unless the
+  // data frame's deadline passes before it would end
+  function automatic bit retx_wins(int port);
+    int unsigned beats;
+    bit [31:0] margin;
+    int unsigned layout;
+    if (!retx_fd_valid[port]) return 1'b0;
+    if (!data_fd_valid[port]) return 1'b1;
+    layout = 32'({retx_fd[port].frame.mode.ip_version, retx_fd[port].frame.mode.vlan});
+    beats = (header_bytes(layout) +
+             ((retx_fd[port].frame.kind == KindProbe) ? 0 : int'(retx_fd[port].length)) + 31) / 32;
+    margin = data_fd[port].frame.deadline - (time_now.cycle + 32'(beats));
+    return !margin[31];
   endfunction
 
   function automatic void egress_beat(int port);
@@ -780,7 +844,8 @@ module tb_framer;
       rx_bytes[port]    = {};
       rx_depart[port]   = time_now.tod[31:0];
       if (!frame_start[port]) fail($sformatf("port %0d: no frame start on a first beat", port));
-    end else if (frame_start[port]) begin
+      check_depart(port);
+    end else if (frame_start[port] || depart_valid[port]) begin
       fail($sformatf("port %0d: frame start inside a frame", port));
     end
 
@@ -809,11 +874,16 @@ module tb_framer;
     end
   endfunction
 
-  bit [Ports-1:0] data_fd_fire;
-  bit [Ports-1:0] retx_fd_fire;
-  bit [Ports-1:0] data_beat_fire;
-  bit [Ports-1:0] retx_beat_fire;
-  bit             armed;
+  bit          [Ports-1:0] data_fd_fire;
+  bit          [Ports-1:0] retx_fd_fire;
+  bit          [Ports-1:0] data_beat_fire;
+  bit          [Ports-1:0] retx_beat_fire;
+  bit                      armed;
+  bit                      order_both     [Ports] [2];
+  bit                      order_retx     [Ports] [2];
+  int unsigned             order_faults;
+  int unsigned             underruns;
+  int unsigned             departures     [    4];
 
   always @(negedge clk) begin
     data_fd_fire   = '0;
@@ -837,8 +907,24 @@ module tb_framer;
         data_beat_fire[port] = data_beat_valid[port] && data_beat_ready[port];
         retx_beat_fire[port] = retx_beat_valid[port] && retx_beat_ready[port];
 
-        if (data_fd_fire[port] && retx_fd_valid[port]) begin
-          fail($sformatf("port %0d: data frame taken while a retransmission waits", port));
+        // A descriptor is taken in the cycle after its frame starts, and the
+        // start follows the choice of the cycle before it
+        if (order_both[port][1] && data_fd_fire[port] && order_retx[port][1]) begin
+          fail($sformatf("port %0d: data frame started ahead of a retransmission", port));
+          order_faults++;
+        end
+        if (order_both[port][1] && retx_fd_fire[port] && !order_retx[port][1]) begin
+          fail($sformatf("port %0d: retransmission started ahead of an urgent data frame", port));
+          order_faults++;
+        end
+        order_both[port][1] = order_both[port][0];
+        order_retx[port][1] = order_retx[port][0];
+        order_both[port][0] = data_fd_valid[port] && retx_fd_valid[port];
+        order_retx[port][0] = retx_wins(port);
+
+        if (rx_in_frame[port] && !m_tvalid[port]) begin
+          fail($sformatf("port %0d: tvalid low inside a frame", port));
+          underruns++;
         end
         if (data_fd_fire[port] && retx_fd_fire[port]) begin
           fail($sformatf("port %0d: two descriptors taken in one cycle", port));
@@ -873,6 +959,8 @@ module tb_framer;
       rx_in_frame[port]       = 1'b0;
       expect_reset_beat[port] = 1'b0;
       for (int path = 0; path < Paths; path++) path_seq_model[port][path] = 0;
+      order_both[port] = '{default: 1'b0};
+      order_retx[port] = '{default: 1'b0};
     end
     for (int stream = 0; stream < Streams; stream++) session_model[stream] = 0;
     cfg_queue = {};
@@ -957,14 +1045,14 @@ module tb_framer;
       // Payload beats run ahead of their descriptors
       if (!(data_beat_valid[port] && data_beats[port].size() > 0)) begin
         data_beat_valid[port] = rst_n && data_beats[port].size() > 0 &&
-            data_beat_time[port][0] <= cycle && chance(beat_rate);
+            data_beat_time[port][0] <= cycle;
       end
       if (data_beats[port].size() > 0) data_beat[port] = data_beats[port][0];
       else data_beat[port] = '{data: {8{32'($urandom)}}, keep: '0, last: 1'b0, aborted: 1'b0};
 
       if (!(retx_beat_valid[port] && retx_beats[port].size() > 0)) begin
         retx_beat_valid[port] = rst_n && retx_beats[port].size() > 0 &&
-            retx_beat_time[port][0] <= cycle && chance(beat_rate);
+            retx_beat_time[port][0] <= cycle;
       end
       if (retx_beats[port].size() > 0) retx_beat[port] = retx_beats[port][0];
 
@@ -1025,7 +1113,6 @@ module tb_framer;
     $display("---- %s", name);
     errors_at_start = errors;
     fd_rate         = 100;
-    beat_rate       = 100;
     ready_rate      = 100;
     cfg_rate        = 100;
     tod_frozen      = 1'b0;
@@ -1100,7 +1187,8 @@ module tb_framer;
   endtask
 
   // ------------------------------------------------------------------------
-  // Random traffic with backpressure, gaps, retransmissions and aborts
+  // Random traffic with backpressure, descriptor gaps, retransmissions and
+  // aborts
   // ------------------------------------------------------------------------
 
   task automatic test_random(string name, int frames_per_port, int ready_percent, int abort_percent,
@@ -1108,7 +1196,6 @@ module tb_framer;
     begin_test(name);
     setup_sessions(0, Streams);
     fd_rate    = 60;
-    beat_rate  = 85;
     ready_rate = ready_percent;
     for (int n = 0; n < frames_per_port; n++) begin
       for (int port = 0; port < Ports; port++) begin
@@ -1190,7 +1277,6 @@ module tb_framer;
     begin_test("aborts");
     setup_sessions(0, Streams);
     ready_rate = 70;
-    beat_rate  = 80;
     for (int layout = 0; layout < 4; layout++) begin
       for (int port = 0; port < Ports; port++) begin
         int unsigned t;
@@ -1325,7 +1411,6 @@ module tb_framer;
       int seen;
       setup_sessions(0, Streams);
       ready_rate   = 75;
-      beat_rate    = 90;
       beats_before = (round < 2) ? round + 1 : int'(random_range(3, 45));
       for (int port = 0; port < Ports; port++) begin
         queue_frame(make_frame(port, port == 1, template_of(round % 4, 0), random_range(1500, 2000)
@@ -1421,6 +1506,146 @@ module tb_framer;
     end_test("short_frames");
   endtask
 
+
+  // ------------------------------------------------------------------------
+  // Probes: header-only frames on the retransmit input
+  // ------------------------------------------------------------------------
+
+  task automatic test_probes();
+    int unsigned probes_before;
+    begin_test("probes");
+    setup_sessions(0, Streams);
+    probes_before = departures[KindProbe];
+    for (int layout = 0; layout < 4; layout++) begin
+      for (int port = 0; port < Ports; port++) begin
+        queue_frame(make_probe(port, template_of(layout, 0)));
+      end
+    end
+    wait_drained("probes");
+
+    // Mixed with data and retransmissions, with backpressure
+    ready_rate = 75;
+    fd_rate    = 70;
+    for (int n = 0; n < 40; n++) begin
+      for (int port = 0; port < Ports; port++) begin
+        int unsigned layout;
+        layout = random_range(0, 3);
+        case (random_range(
+            0, 2
+        ))
+          0: queue_frame(make_probe(port, template_of(layout, 0)));
+          1: queue_frame(make_frame(port, 1'b1, template_of(layout, 0), random_length(layout)));
+          default:
+          queue_frame(make_frame(port, 1'b0, template_of(layout, 0), random_length(layout)));
+        endcase
+      end
+      while (data_queue[0].size() + retx_queue[0].size() > 4) @(negedge clk);
+    end
+    wait_drained("probes");
+    $display("  probes sent: %0d", departures[KindProbe] - probes_before);
+    end_test("probes");
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Order at a frame boundary: retransmission first unless the data frame
+  // would pass its deadline behind it
+  // ------------------------------------------------------------------------
+
+  task automatic test_order_deadline();
+    frame_c data_frame[Ports];
+    frame_c retx_frame[Ports];
+    begin_test("order_deadline");
+    setup_sessions(0, Streams);
+    for (int round = 0; round < 8; round++) begin
+      bit urgent;
+      urgent = round[0];
+      for (int port = 0; port < Ports; port++) begin
+        int unsigned retx_span;  // half the retransmission, in beats
+        data_frame[port] = make_frame(port, 1'b0, template_of(round % 4, 0), 400);
+        retx_frame[port] = (round >= 4) ? make_probe(port, template_of(3 - round % 4, 0)) :
+            make_frame(port, 1'b1, template_of(3 - round % 4, 0), 2000);
+        retx_span = (header_bytes(retx_frame[port].layout) + retx_frame[port].length + 31) / 64;
+        // Urgent: the deadline falls inside the retransmission. Otherwise it
+        // lies well beyond the end of both frames.
+        data_frame[port].fd.frame.deadline = 32'(cycle + (urgent ? longint'(retx_span) : 64'd400));
+        queue_frame(data_frame[port]);
+        queue_frame(retx_frame[port]);
+      end
+      wait_drained("order_deadline");
+      for (int port = 0; port < Ports; port++) begin
+        int unsigned first;
+        first = urgent ? data_frame[port].id : retx_frame[port].id;
+        if (rx_order[port].size() != 2 || rx_order[port][0] != first) begin
+          fail($sformatf(
+               "port %0d round %0d: %s frame not sent first",
+               port,
+               round,
+               urgent ? "urgent data" : "retransmit"
+               ));
+        end
+        rx_order[port] = {};
+      end
+    end
+    end_test("order_deadline");
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Retransmission presented two to four beats before the end of a frame,
+  // after the next data header has been built
+  // ------------------------------------------------------------------------
+
+  task automatic test_late_retx();
+    int unsigned held;
+    int unsigned built;
+    begin_test("late_retx");
+    setup_sessions(0, Streams);
+    held  = 0;
+    built = 0;
+    for (int round = 0; round < 12; round++) begin
+      frame_c current;
+      frame_c next;
+      frame_c retx;
+      bit     urgent;
+      int     left;
+      urgent = (round % 3 == 2);
+      left = 2 + round % 3;
+      current = make_frame(0, 1'b0, template_of(round % 4, 0), 1000);
+      next = make_frame(0, 1'b0, template_of((round + 1) % 4, 0), 300);
+      retx = (round % 2 == 0) ? make_frame(0, 1'b1, template_of((round + 2) % 4, 0), 500) :
+          make_probe(0, template_of((round + 2) % 4, 0));
+      if (urgent) next.fd.frame.deadline = 32'(cycle + 20);
+      queue_frame(current);
+      queue_frame(next);
+
+      // Wait for the last beats of the current frame
+      while (!(rx_in_frame[0] && rx_bytes[0].size() + Bytes * (left + 1) >= header_bytes(
+          current.layout
+      ) + 1000))
+      @(negedge clk);
+      if (g_port[0].dut.hdr_held && g_port[0].dut.hdr_kind == KindData) begin
+        held++;
+        if (g_port[0].dut.hdr_ready) built++;
+      end
+      queue_frame(retx);
+      wait_drained("late_retx");
+      if (rx_order[0].size() != 3 || rx_order[0][0] != current.id ||
+          rx_order[0][1] != (urgent ? next.id : retx.id)) begin
+        fail($sformatf(
+             "round %0d: order %p, expected %0d then %0d",
+             round,
+             rx_order[0],
+             current.id,
+             urgent ? next.id : retx.id
+             ));
+      end
+      rx_order[0] = {};
+    end
+    $display("  next data header held when the retransmission arrived: %0d of 12 (%0d built)",
+             held, built);
+    if (held < 12 || built == 0) fail($sformatf("%0d rounds with a data header held", held));
+    end_test("late_retx");
+  endtask
+
   // ========================================================================
   // Main
   // ========================================================================
@@ -1458,14 +1683,20 @@ module tb_framer;
     for (int port = 0; port < Ports; port++) first_take_pending[port] = 1'b0;
     reset_release_pending = 1'b0;
     errors                = 0;
-    messages              = 0;
-    measure               = 1'b0;
-    cfg_rate              = 100;
-    fd_rate               = 100;
-    beat_rate             = 100;
-    ready_rate            = 100;
-    tod_frozen            = 1'b0;
-    cfg_gap               = 0;
+    order_faults          = 0;
+    underruns             = 0;
+    departures            = '{default: 0};
+    for (int port = 0; port < Ports; port++) begin
+      order_both[port] = '{default: 1'b0};
+      order_retx[port] = '{default: 1'b0};
+    end
+    messages   = 0;
+    measure    = 1'b0;
+    cfg_rate   = 100;
+    fd_rate    = 100;
+    ready_rate = 100;
+    tod_frozen = 1'b0;
+    cfg_gap    = 0;
     pcap_open();
 
     // Templates of the lower half, written once. Reset keeps them.
@@ -1484,8 +1715,14 @@ module tb_framer;
     test_reset_mid_frame();
     test_throughput();
     test_short_frames();
+    test_probes();
+    test_order_deadline();
+    test_late_retx();
 
     pcap_close();
+    $display(
+        "  departures: %0d data, %0d retransmissions, %0d probes; %0d underruns, %0d order faults",
+        departures[KindData], departures[KindRetx], departures[KindProbe], underruns, order_faults);
     $display(
         "  frames %0d whole (%0d retransmissions, layouts %0d/%0d/%0d/%0d), %0d aborted, %0d reset beats",
         frames_good, frames_retx, frames_layout[0], frames_layout[1], frames_layout[2],

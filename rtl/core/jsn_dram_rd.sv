@@ -52,9 +52,10 @@ module jsn_dram_rd
   // Buffer b serves port b/2, data when b is even and retransmissions when odd
   localparam int unsigned Buffers = 2 * Cfg.num_ports;
   localparam int unsigned BufferW = $clog2(Buffers);
-  localparam int unsigned DataFrames = 3;
-  localparam int unsigned RetxFrames = 2;
-  localparam int unsigned FrameW = 2;
+  localparam int unsigned DataFrames = 8;
+  localparam int unsigned RetxFrames = 4;
+  localparam int unsigned FrameW = 3;
+  localparam int unsigned RetxLead = 32;
   localparam int unsigned Ids = Cfg.num_read_ids;
   localparam int unsigned IdSlots = 1 << AxiIdW;
   localparam int unsigned IndexW = $clog2(MaxPayload / BeatBytes + 1);
@@ -72,9 +73,9 @@ module jsn_dram_rd
 
   localparam int unsigned StreamIdxW = (Cfg.num_streams > 1) ? $clog2(Cfg.num_streams) : 1;
 
-  logic [SegUnitsW-1:0] segment_q      [Cfg.num_streams];
-  logic                 segment_write;
-  logic [ ApbAddrW-1:0] segment_offset;
+  logic [ SegUnitsW-1:0] segment_q      [Cfg.num_streams];
+  logic                  segment_write;
+  logic [  ApbAddrW-1:0] segment_offset;
   logic [StreamIdxW-1:0] segment_stream;
   logic [StreamIdxW-1:0] request_stream;
 
@@ -103,6 +104,7 @@ module jsn_dram_rd
   logic [ BurstW-1:0] first_beats;
   logic [SegUnitsW:0] first_segment_beats;
   logic [ BurstW-1:0] first_to_boundary;
+  logic               first_single;
 
   always_comb begin
     first_segment_beats = {1'b0, segment_q[request_stream]} + 1'b1;
@@ -111,6 +113,7 @@ module jsn_dram_rd
     if (first_segment_beats < (SegUnitsW + 1)'(first_beats))
       first_beats = BurstW'(first_segment_beats);
     if (first_to_boundary < first_beats) first_beats = first_to_boundary;
+    first_single = ((SegUnitsW + 1)'(first_beats) == first_segment_beats);
   end
 
   logic [Buffers-1:0] req_valid;
@@ -119,7 +122,7 @@ module jsn_dram_rd
     for (int buffer = 0; buffer < Buffers; buffer++) begin
       req_valid[buffer] = read_req_valid_i
           && (read_req_i.port == PortW'(buffer >> 1))
-          && ((read_req_i.kind == KindRetx) == ((buffer & 1) == 1));
+          && ((read_req_i.kind != KindData) == ((buffer & 1) == 1));
     end
   end
 
@@ -127,28 +130,29 @@ module jsn_dram_rd
   // Buffers
   // ========================================================================
 
-  logic                      burst_valid       [Buffers];
-  logic       [AxiAddrW-1:0] burst_addr        [Buffers];
-  logic       [  BurstW-1:0] burst_beats       [Buffers];
-  logic       [  FrameW-1:0] burst_frame       [Buffers];
-  logic       [  IndexW-1:0] burst_index       [Buffers];
-  logic                      burst_first       [Buffers];
-  logic       [ Buffers-1:0] burst_take;
+  logic                       burst_valid       [Buffers];
+  logic       [ AxiAddrW-1:0] burst_addr        [Buffers];
+  logic       [   BurstW-1:0] burst_beats       [Buffers];
+  logic       [   FrameW-1:0] burst_frame       [Buffers];
+  logic       [   IndexW-1:0] burst_index       [Buffers];
+  logic                       burst_first       [Buffers];
+  logic       [DeadlineW-1:0] burst_deadline    [Buffers];
+  logic       [  Buffers-1:0] burst_take;
 
-  logic       [ Buffers-1:0] beat_valid;
-  logic       [  FrameW-1:0] beat_frame;
-  logic                      beat_desc;
-  logic       [  IndexW-1:0] beat_index;
-  logic                      beat_error;
+  logic       [  Buffers-1:0] beat_valid;
+  logic       [   FrameW-1:0] beat_frame;
+  logic                       beat_desc;
+  logic       [   IndexW-1:0] beat_index;
+  logic                       beat_error;
 
-  logic       [ Buffers-1:0] buffer_desc_valid;
-  desc_info_t                buffer_desc       [Buffers];
-  logic       [ Buffers-1:0] buffer_done_valid;
-  read_done_t                buffer_done       [Buffers];
-  logic       [ Buffers-1:0] buffer_read_error;
+  logic       [  Buffers-1:0] buffer_desc_valid;
+  desc_info_t                 buffer_desc       [Buffers];
+  logic       [  Buffers-1:0] buffer_done_valid;
+  read_done_t                 buffer_done       [Buffers];
+  logic       [  Buffers-1:0] buffer_read_error;
 
-  axi_rdata_t                r_q;
-  logic                      r_valid_q;
+  axi_rdata_t                 r_q;
+  logic                       r_valid_q;
 
   for (genvar port = 0; port < Cfg.num_ports; port++) begin : g_port
 
@@ -157,6 +161,7 @@ module jsn_dram_rd
         .Depth        (Cfg.egress_buf_beats),
         .Frames       (DataFrames),
         .FrameW       (FrameW),
+        .Lead         (0),
         .Port         (PortW'(port)),
         .frame_req_t  (frame_req_t),
         .frame_desc_t (frame_desc_t),
@@ -169,12 +174,14 @@ module jsn_dram_rd
         .req_valid_i      (req_valid[2*port]),
         .req_i            (read_req_i),
         .req_first_beats_i(first_beats),
+        .req_single_i     (first_single),
         .burst_valid_o    (burst_valid[2*port]),
         .burst_addr_o     (burst_addr[2*port]),
         .burst_beats_o    (burst_beats[2*port]),
         .burst_frame_o    (burst_frame[2*port]),
         .burst_index_o    (burst_index[2*port]),
         .burst_first_o    (burst_first[2*port]),
+        .burst_deadline_o (burst_deadline[2*port]),
         .burst_take_i     (burst_take[2*port]),
         .beat_valid_i     (beat_valid[2*port]),
         .beat_frame_i     (beat_frame),
@@ -201,6 +208,7 @@ module jsn_dram_rd
         .Depth        (Cfg.retx_area_beats),
         .Frames       (RetxFrames),
         .FrameW       (FrameW),
+        .Lead         (RetxLead),
         .Port         (PortW'(port)),
         .frame_req_t  (frame_req_t),
         .frame_desc_t (frame_desc_t),
@@ -213,12 +221,14 @@ module jsn_dram_rd
         .req_valid_i      (req_valid[2*port+1]),
         .req_i            (read_req_i),
         .req_first_beats_i(first_beats),
+        .req_single_i     (first_single),
         .burst_valid_o    (burst_valid[2*port+1]),
         .burst_addr_o     (burst_addr[2*port+1]),
         .burst_beats_o    (burst_beats[2*port+1]),
         .burst_frame_o    (burst_frame[2*port+1]),
         .burst_index_o    (burst_index[2*port+1]),
         .burst_first_o    (burst_first[2*port+1]),
+        .burst_deadline_o (burst_deadline[2*port+1]),
         .burst_take_i     (burst_take[2*port+1]),
         .beat_valid_i     (beat_valid[2*port+1]),
         .beat_frame_i     (beat_frame),
@@ -245,41 +255,62 @@ module jsn_dram_rd
   // Burst selection
   // ========================================================================
 
-  // Retransmit bursts go first. New-data bursts wait for the gap counter,
-  // which keeps them from outrunning the read channel.
-  logic [  PortW-1:0] retx_turn_q;
-  logic [  PortW-1:0] data_turn_q;
-  logic [ BurstW-1:0] data_gap_q;
-  logic               data_rate_ok;
+  // Retransmit bursts go first. A new-data burst waits until the read
+  // channel, at 9 beats in 10 cycles, has returned every beat asked for
+  // before it, retransmit bursts included. A beat weighs 10 in the backlog
+  // and the channel takes 9 off it each cycle.
+  localparam int unsigned BeatWeight = 10;
+  localparam int unsigned ServeWeight = 9;
+  localparam int unsigned BacklogW = 12;
+  localparam int unsigned DataSlack = 2 * ServeWeight;
 
-  logic               pick_valid;
-  logic [BufferW-1:0] pick;
-  logic               retx_found;
-  logic [  PortW-1:0] retx_port;
-  logic               data_found;
-  logic [  PortW-1:0] data_port;
+  logic [   PortW-1:0] retx_turn_q;
+  logic [   PortW-1:0] data_turn_q;
+  logic [BacklogW-1:0] backlog_q;
+  logic [BacklogW-1:0] backlog_next;
+  logic                data_rate_ok;
 
-  assign data_rate_ok = (data_gap_q <= BurstW'(1));
+  logic                pick_valid;
+  logic [ BufferW-1:0] pick;
+  logic                retx_found;
+  logic [   PortW-1:0] retx_port;
+  logic                data_found;
+  logic [   PortW-1:0] data_port;
+
+  // Loaded at most two service steps above zero, so the AR handshake finds
+  // less than one beat left
+  assign data_rate_ok = (backlog_q <= BacklogW'(DataSlack));
+
+  // Retransmit bursts go round robin. Among new-data bursts the frame with
+  // the earlier deadline starts first and is served first, in serial order,
+  // with the round robin breaking ties.
+  logic [DeadlineW-1:0] best_deadline;
+  logic [DeadlineW-1:0] deadline_gap;
 
   always_comb begin
-    retx_found = 1'b0;
-    retx_port  = '0;
-    data_found = 1'b0;
-    data_port  = '0;
-    for (int offset = Cfg.num_ports; offset >= 1; offset--) begin
+    retx_found    = 1'b0;
+    retx_port     = '0;
+    data_found    = 1'b0;
+    data_port     = '0;
+    best_deadline = '0;
+    deadline_gap  = '0;
+    for (int offset = 1; offset <= Cfg.num_ports; offset++) begin
       int unsigned retx_candidate;
       int unsigned data_candidate;
       retx_candidate = int'(retx_turn_q) + offset;
       data_candidate = int'(data_turn_q) + offset;
       if (retx_candidate >= Cfg.num_ports) retx_candidate -= Cfg.num_ports;
       if (data_candidate >= Cfg.num_ports) data_candidate -= Cfg.num_ports;
-      if (burst_valid[2*retx_candidate+1]) begin
+      if (burst_valid[2*retx_candidate+1] && !retx_found) begin
         retx_found = 1'b1;
         retx_port  = PortW'(retx_candidate);
       end
-      if (burst_valid[2*data_candidate] && data_rate_ok) begin
-        data_found = 1'b1;
-        data_port  = PortW'(data_candidate);
+      deadline_gap = burst_deadline[2*data_candidate] - best_deadline;
+      if (burst_valid[2*data_candidate] && data_rate_ok
+          && (!data_found || deadline_gap[DeadlineW-1])) begin
+        data_found    = 1'b1;
+        data_port     = PortW'(data_candidate);
+        best_deadline = burst_deadline[2*data_candidate];
       end
     end
 
@@ -321,13 +352,25 @@ module jsn_dram_rd
 
   logic                   ar_valid_q;
   axi_addr_t              ar_q;
-  logic                   ar_data_q;
   logic      [BurstW-1:0] ar_beats_q;
   logic                   ar_load;
   logic                   ar_fire;
 
   assign ar_load = !ar_valid_q && pick_valid && id_free_valid;
   assign ar_fire = ar_valid_q && ar_ready_i;
+
+  // Backlog, saturating at the top of its range
+  logic [BacklogW:0] backlog_sum;
+
+  always_comb begin
+    backlog_sum = '0;
+    if (backlog_q > BacklogW'(ServeWeight)) begin
+      backlog_sum = {1'b0, backlog_q - BacklogW'(ServeWeight)};
+    end
+    if (ar_fire)
+      backlog_sum = backlog_sum + (BacklogW + 1)'(ar_beats_q) * (BacklogW + 1)'(BeatWeight);
+    backlog_next = backlog_sum[BacklogW] ? '1 : backlog_sum[BacklogW-1:0];
+  end
 
   always_comb begin
     burst_take = '0;
@@ -339,7 +382,7 @@ module jsn_dram_rd
       ar_valid_q  <= 1'b0;
       retx_turn_q <= '0;
       data_turn_q <= '0;
-      data_gap_q  <= '0;
+      backlog_q   <= '0;
     end else begin
       if (ar_fire) ar_valid_q <= 1'b0;
       if (ar_load) begin
@@ -347,9 +390,7 @@ module jsn_dram_rd
         if (retx_found) retx_turn_q <= retx_port;
         else data_turn_q <= data_port;
       end
-
-      if (ar_fire && ar_data_q) data_gap_q <= ar_beats_q - 1'b1;
-      else if (data_gap_q != '0) data_gap_q <= data_gap_q - 1'b1;
+      backlog_q <= backlog_next;
     end
   end
 
@@ -358,7 +399,6 @@ module jsn_dram_rd
       ar_q.id    <= id_free;
       ar_q.addr  <= burst_addr[pick];
       ar_q.len   <= AxiLenW'(burst_beats[pick] - 1'b1);
-      ar_data_q  <= !pick[0];
       ar_beats_q <= burst_beats[pick];
     end
   end
@@ -517,7 +557,7 @@ module jsn_dram_rd
 
   a_rate_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ar_load && !pick[0] |-> data_gap_q <= BurstW'(1))
+      ar_load && !pick[0] |-> backlog_q <= BacklogW'(DataSlack))
   else $error("jsn_dram_rd: new-data burst ahead of the read rate");
 
   a_one_event :

@@ -8,7 +8,8 @@ module jsn_dram_rd_buffer
     parameter jsn_cfg_t                Cfg           = JsnCfgDefault,
     parameter int unsigned             Depth         = 128,
     parameter int unsigned             Frames        = 3,
-    parameter int unsigned             FrameW        = 2,
+    parameter int unsigned             FrameW        = 3,
+    parameter int unsigned             Lead          = 0,
     parameter logic        [PortW-1:0] Port          = '0,
     parameter type                     frame_req_t   = jsn_pkg::frame_req_t,
     parameter type                     frame_desc_t  = jsn_pkg::frame_desc_t,
@@ -28,14 +29,16 @@ module jsn_dram_rd_buffer
     input logic                    req_valid_i,
     input frame_req_t              req_i,
     input logic       [BurstW-1:0] req_first_beats_i,
+    input logic                    req_single_i,
 
-    output logic                burst_valid_o,
-    output logic [AxiAddrW-1:0] burst_addr_o,
-    output logic [  BurstW-1:0] burst_beats_o,
-    output logic [  FrameW-1:0] burst_frame_o,
-    output logic [  IndexW-1:0] burst_index_o,
-    output logic                burst_first_o,
-    input  logic                burst_take_i,
+    output logic                 burst_valid_o,
+    output logic [ AxiAddrW-1:0] burst_addr_o,
+    output logic [   BurstW-1:0] burst_beats_o,
+    output logic [   FrameW-1:0] burst_frame_o,
+    output logic [   IndexW-1:0] burst_index_o,
+    output logic                 burst_first_o,
+    output logic [DeadlineW-1:0] burst_deadline_o,
+    input  logic                 burst_take_i,
 
     input logic                beat_valid_i,
     // The ID table carries the widest frame index of all buffers
@@ -108,6 +111,8 @@ module jsn_dram_rd_buffer
   logic       [      Frames-1:0] issue_done_q;
   logic       [      Frames-1:0] done_sent_q;
   logic       [      Frames-1:0] fd_taken_q;
+  logic       [      Frames-1:0] single_q;
+  logic       [      Frames-1:0] probe_q;
 
   logic       [        PtrW-1:0] head_q;
   logic       [        PtrW-1:0] tail_q;
@@ -161,7 +166,8 @@ module jsn_dram_rd_buffer
       issue_ready   = desc_landed_q[issue_ptr_q];
     end
 
-    burst_frame_o = FrameW'(issue_ptr_q);
+    burst_frame_o    = FrameW'(issue_ptr_q);
+    burst_deadline_o = frame_req_q[issue_ptr_q].deadline;
     burst_valid_o = issue_open && issue_ready && (CountW'(issue_reserve) <= free_beats);
   end
 
@@ -186,7 +192,10 @@ module jsn_dram_rd_buffer
 
   assign beat_frame = PtrW'(beat_frame_i);
   assign descriptor = descriptor_t'(beat_data_i);
-  assign desc_bad   = (descriptor.length == '0) || (descriptor.length > 16'(MaxPayload));
+  // A frame whose first burst covered its segment has no later burst, so a
+  // longer length cannot be read and fails like a bad length
+  assign desc_bad   = (descriptor.length == '0) || (descriptor.length > 16'(MaxPayload))
+      || (single_q[beat_frame] && (desc_beats > extent_q[beat_frame]));
   assign desc_beats = IndexW'((32'(descriptor.length) + BeatBytes - 1) >> PageLsb);
 
   always_comb begin
@@ -194,7 +203,7 @@ module jsn_dram_rd_buffer
     desc_fail = beat_valid_i && beat_desc_i && !aborted_q[beat_frame] && (beat_error_i || desc_bad);
 
     shrink = '0;
-    if (desc_ok && (desc_beats < extent_q[beat_frame])) begin
+    if (desc_ok && !single_q[beat_frame] && (desc_beats < extent_q[beat_frame])) begin
       shrink = extent_q[beat_frame] - desc_beats;
     end
 
@@ -241,6 +250,8 @@ module jsn_dram_rd_buffer
   logic [ EgressKeepW-1:0] next_keep;
   logic [      CountW-1:0] free_count;
   logic                    release_head;
+  logic                    tail_free;
+  logic                    probe_finish;
 
   logic [EgressIndexW+5:0] next_bytes;
 
@@ -248,6 +259,8 @@ module jsn_dram_rd_buffer
   assign head_complete = issue_done_q[head_q] && (outstanding_q[head_q] == '0);
   assign out_advance = !out_valid_q || beat_ready_i;
   assign out_last_fire = out_valid_q && beat_ready_i && out_last_q;
+  assign tail_free = out_last_fire && !out_aborted_q;
+  assign probe_finish = head_valid && probe_q[head_q] && !finished_q;
 
   // Index of the final egress beat, from the payload length
   assign head_last_beat = EgressIndexW'(((32'(length_q[head_q]) + EgressBytes - 1) >> EgressLsb)
@@ -288,7 +301,11 @@ module jsn_dram_rd_buffer
       skip_mask[location] = skip_rest
           && ({1'b0, AddrW'(AddrW'(location) - read_ptr_q)} < skip_count);
     end
-    free_count   = read_word ? CountW'(1) : (skip_rest ? skip_count : '0);
+    // A frame whose first burst covered its whole segment gives back the
+    // unused part of that reservation after its last beat
+    free_count = '0;
+    if (read_word) free_count = CountW'(1);
+    else if (skip_rest || tail_free) free_count = skip_count;
     release_head = head_valid && finished_q && fd_taken_q[head_q] && done_sent_q[head_q];
   end
 
@@ -340,6 +357,8 @@ module jsn_dram_rd_buffer
         if (out_aborted_q) skipping_q <= 1'b1;
         else finished_q <= 1'b1;
       end
+      if (tail_free) read_ptr_q <= read_ptr_q + AddrW'(skip_count);
+      if (probe_finish) finished_q <= 1'b1;
 
       if (release_head) begin
         read_words_q      <= '0;
@@ -381,8 +400,30 @@ module jsn_dram_rd_buffer
 
   logic fd_fire;
 
-  assign fd_valid_o = frame_valid_q[fd_ptr_q] && !fd_taken_q[fd_ptr_q]
-      && (desc_landed_q[fd_ptr_q] || aborted_q[fd_ptr_q]);
+  // Start rule: a frame is offered once every burst has returned, or, with a
+  // lead, once its first Lead payload words have landed and it is longer
+  logic fd_complete;
+  logic fd_prefix;
+
+  assign fd_complete = issue_done_q[fd_ptr_q] && (outstanding_q[fd_ptr_q] == '0);
+
+  if (Lead > 0) begin : g_lead
+    logic [Lead-1:0] window;
+    logic            fd_is_head;
+    assign fd_is_head = (fd_ptr_q == head_q);
+    always_comb begin
+      for (int word = 0; word < Lead; word++) begin
+        window[word] = landed_q[AddrW'(base_q[fd_ptr_q] + AddrW'(word))]
+            || (fd_is_head && (IndexW'(word) < read_words_q));
+      end
+    end
+    assign fd_prefix = (payload_beats_q[fd_ptr_q] > IndexW'(Lead)) && (&window);
+  end else begin : g_no_lead
+    assign fd_prefix = 1'b0;
+  end
+
+  assign fd_valid_o = frame_valid_q[fd_ptr_q] && !fd_taken_q[fd_ptr_q] && (aborted_q[fd_ptr_q]
+      || (desc_landed_q[fd_ptr_q] && (fd_complete || fd_prefix)));
   assign fd_fire = fd_valid_o && fd_ready_i;
 
   always_comb begin
@@ -427,7 +468,9 @@ module jsn_dram_rd_buffer
     if (read_word) landed_next[read_ptr_q] = 1'b0;
   end
 
+  logic req_probe;
   logic issue_advance;
+  assign req_probe = (req_i.kind == KindProbe);
   assign issue_advance = frame_valid_q[issue_ptr_q] && issue_done_q[issue_ptr_q];
 
   // Control flags and counts
@@ -440,6 +483,8 @@ module jsn_dram_rd_buffer
       issue_done_q   <= '0;
       done_sent_q    <= '0;
       fd_taken_q     <= '0;
+      single_q       <= '0;
+      probe_q        <= '0;
       head_q         <= '0;
       tail_q         <= '0;
       issue_ptr_q    <= '0;
@@ -457,14 +502,17 @@ module jsn_dram_rd_buffer
         frame_valid_q[head_q] <= 1'b0;
         head_q                <= next_frame(head_q);
       end
+      // A probe reads nothing, so it is landed, issued and done on arrival
       if (req_valid_i) begin
         frame_valid_q[tail_q]  <= 1'b1;
-        first_issued_q[tail_q] <= 1'b0;
-        desc_landed_q[tail_q]  <= 1'b0;
+        first_issued_q[tail_q] <= req_probe;
+        desc_landed_q[tail_q]  <= req_probe;
         aborted_q[tail_q]      <= 1'b0;
-        issue_done_q[tail_q]   <= 1'b0;
-        done_sent_q[tail_q]    <= 1'b0;
+        issue_done_q[tail_q]   <= req_probe;
+        done_sent_q[tail_q]    <= req_probe;
         fd_taken_q[tail_q]     <= 1'b0;
+        single_q[tail_q]       <= req_single_i;
+        probe_q[tail_q]        <= req_probe;
         tail_q                 <= next_frame(tail_q);
       end
       case ({
@@ -478,7 +526,8 @@ module jsn_dram_rd_buffer
       // Issue
       if (burst_take_i) begin
         first_issued_q[issue_ptr_q] <= 1'b1;
-        if (!burst_first_o && (IndexW'(burst_beats_o) == issue_remaining)) begin
+        if (burst_first_o ? single_q[issue_ptr_q] :
+            (IndexW'(burst_beats_o) == issue_remaining)) begin
           issue_done_q[issue_ptr_q] <= 1'b1;
         end
       end
@@ -546,7 +595,9 @@ module jsn_dram_rd_buffer
       csum_q[beat_frame]          <= descriptor.csum;
       packet_number_q[beat_frame] <= descriptor.packet_number;
       payload_beats_q[beat_frame] <= desc_beats;
-      if (desc_beats < extent_q[beat_frame]) extent_q[beat_frame] <= desc_beats;
+      if (!single_q[beat_frame] && (desc_beats < extent_q[beat_frame])) begin
+        extent_q[beat_frame] <= desc_beats;
+      end
     end
   end
 
@@ -633,6 +684,15 @@ module jsn_dram_rd_buffer
   a_shrink_issue_frame :
   assert property (@(posedge clk) disable iff (!rst_n) shrink != '0 |-> beat_frame == issue_ptr_q)
   else $error("jsn_dram_rd_buffer: reservation returned by a frame that is not issuing");
+
+  a_no_same_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      payload_write && read_word |-> write_addr != read_ptr_q)
+  else $error("jsn_dram_rd_buffer: read and write of word %0d in one cycle", write_addr);
+
+  a_probe_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_i |-> !probe_q[beat_frame])
+  else $error("jsn_dram_rd_buffer: read beat for a probe");
 
   a_read_landed :
   assert property (@(posedge clk) disable iff (!rst_n) read_word |-> landed_q[read_ptr_q])

@@ -14,7 +14,7 @@ module jsn_framer
 ) (
     input logic  clk,
     input logic  rst_n,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the low word of the time of day is sent
+    /* verilator lint_off UNUSEDSIGNAL */  // the low words of the time of day and cycle count
     input time_t time_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -48,6 +48,8 @@ module jsn_framer
     output logic                   m_tuser_o,
 
     output logic         frame_start_o,
+    output logic         depart_valid_o,
+    output depart_t      depart_o,
     output count_pulse_t count_o
 );
 
@@ -88,40 +90,108 @@ module jsn_framer
 
   logic                              hdr_busy;
   logic                              hdr_ready;
+  logic                              hdr_discard;
+  frame_kind_e                       hdr_kind;
+  logic        [        StreamW-1:0] hdr_stream;
+  logic        [          PathW-1:0] hdr_path;
+  logic        [           SeqW-1:0] hdr_seq;
+  logic                              hdr_held;
+  logic                              hdr_retx;
   logic                              align_active;
+  logic                              align_header_busy;
   logic        [FrameBeatCountW-1:0] align_remaining;
+  logic                              start;
+  logic                              depart;
   logic                              take_open;
   logic                              take;
   logic                              take_retx;
   frame_desc_t                       take_fd;
 
-  // The next frame is chosen late, when the current one is a few beats from
-  // its end, so a retransmission that arrives meanwhile still goes first.
-  // Ready is held low in reset, and a take in reset loads only data flops.
-  assign take_open = !hdr_busy && !hdr_ready &&
+  // Retransmit duration in beats, header and payload
+  function automatic logic [FrameBeatCountW-1:0] frame_beats(
+      input logic probe, input header_layout_e layout, input logic [LenW-1:0] length);
+    logic [LenW:0] bytes;
+    bytes = {1'b0, probe ? LenW'(0) : length} + (LenW + 1)'(31);
+    unique case (layout)
+      LayoutV4:     bytes += (LenW + 1)'(74);
+      LayoutV4Vlan: bytes += (LenW + 1)'(78);
+      LayoutV6:     bytes += (LenW + 1)'(94);
+      default:      bytes += (LenW + 1)'(98);
+    endcase
+    return FrameBeatCountW'(bytes >> 5);
+  endfunction
+
+  // The waiting retransmission or probe goes first unless the fetched data
+  // frame would miss its deadline behind it (serial compare on the cycle
+  // counter)
+  logic [DeadlineW-1:0] retx_end;
+  logic [DeadlineW-1:0] deadline_margin;
+  logic                 data_urgent;
+  logic                 choose_retx;
+
+  assign retx_end = time_i.cycle + DeadlineW'(frame_beats(
+      retx_fd_i.frame.kind == KindProbe,
+      header_layout_e'({retx_fd_i.frame.mode.ip_version, retx_fd_i.frame.mode.vlan}),
+      retx_fd_i.length
+  ));
+  assign deadline_margin = data_fd_i.frame.deadline - retx_end;
+  assign data_urgent = data_fd_valid_i && deadline_margin[DeadlineW-1];
+  assign choose_retx = retx_fd_valid_i && !data_urgent;
+
+  // The next header is built late, when the current frame is a few beats
+  // from its end. Descriptors are only read here, and are taken from the
+  // read engine when the frame starts.
+  assign take_open = rst_n && !hdr_busy && !hdr_ready &&
       (!align_active || (align_remaining <= FrameBeatCountW'(TakeLead)));
-
-  assign retx_fd_ready_o = rst_n && take_open;
-  assign data_fd_ready_o = rst_n && take_open && !retx_fd_valid_i;
-
-  assign take_retx = retx_fd_valid_i;
+  assign take_retx = choose_retx;
   assign take = take_open && (retx_fd_valid_i || data_fd_valid_i);
   assign take_fd = take_retx ? retx_fd_i : data_fd_i;
+
+  // A header built for one input that has not started is dropped when the
+  // order now favours the other input. Start waits one cycle for the check,
+  // so a retransmission presented up to the cycle before the start still
+  // goes first.
+  logic mismatch_q;
+  logic consume_data_q;
+  logic consume_retx_q;
+
+  assign hdr_retx    = (hdr_kind != KindData);
+  assign hdr_held    = hdr_busy || (hdr_ready && !align_header_busy);
+  assign hdr_discard = mismatch_q && hdr_ready && !align_header_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mismatch_q     <= 1'b0;
+      consume_data_q <= 1'b0;
+      consume_retx_q <= 1'b0;
+    end else begin
+      mismatch_q     <= hdr_held && !hdr_discard && (hdr_retx != choose_retx)
+          && (retx_fd_valid_i || data_fd_valid_i);
+      consume_data_q <= start && !hdr_retx;
+      consume_retx_q <= start && hdr_retx;
+    end
+  end
+
+  assign data_fd_ready_o = consume_data_q;
+  assign retx_fd_ready_o = consume_retx_q;
 
   // ========================================================================
   // Path sequence numbers
   // ========================================================================
 
-  logic [          15:0] path_seq_q[Cfg.num_paths];
+  logic [          15:0] path_seq_q  [Cfg.num_paths];
   logic [PathIndexW-1:0] take_path;
+  logic [PathIndexW-1:0] depart_path;
 
-  assign take_path = PathIndexW'(take_fd.frame.path);
+  assign take_path   = PathIndexW'(take_fd.frame.path);
+  assign depart_path = PathIndexW'(hdr_path);
 
+  // Counted at departure, so a dropped header uses no number
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int path = 0; path < Cfg.num_paths; path++) path_seq_q[path] <= '0;
-    end else if (take) begin
-      path_seq_q[take_path] <= path_seq_q[take_path] + 1'b1;
+    end else if (depart) begin
+      path_seq_q[depart_path] <= path_seq_q[depart_path] + 1'b1;
     end
   end
 
@@ -130,12 +200,10 @@ module jsn_framer
   // ========================================================================
 
   header_layout_e                            hdr_layout;
-  logic                                      hdr_retx;
   logic           [FrameBeatCountW-1:0]      hdr_beats;
   logic           [ MaxHeaderBytes-1:0][7:0] hdr_bytes;
   logic           [               15:0]      udp_csum;
   logic                                      hdr_release;
-  logic                                      depart;
 
   jsn_framer_hdr #(
       .Cfg           (Cfg),
@@ -147,9 +215,9 @@ module jsn_framer
       .rst_n          (rst_n),
       .take_i         (take),
       .fd_i           (take_fd),
-      .retx_i         (take_retx),
       .session_i      (session_q[StreamIndexW'(take_fd.frame.stream)]),
       .path_seq_i     (path_seq_q[take_path]),
+      .discard_i      (hdr_discard),
       .busy_o         (hdr_busy),
       .tpl_req_valid_o(tpl_req_valid_o),
       .tpl_req_ready_i(tpl_req_ready_i),
@@ -159,7 +227,10 @@ module jsn_framer
       .ready_o        (hdr_ready),
       .header_o       (hdr_bytes),
       .layout_o       (hdr_layout),
-      .retx_o         (hdr_retx),
+      .kind_o         (hdr_kind),
+      .stream_o       (hdr_stream),
+      .path_o         (hdr_path),
+      .seq_o          (hdr_seq),
       .beats_o        (hdr_beats),
       .release_i      (hdr_release),
       .depart_i       (depart),
@@ -176,15 +247,18 @@ module jsn_framer
   ) u_align (
       .clk              (clk),
       .rst_n            (rst_n),
-      .hdr_ready_i      (hdr_ready),
+      .hdr_ready_i      (hdr_ready && !align_header_busy && !mismatch_q),
       .header_i         (hdr_bytes),
       .layout_i         (hdr_layout),
       .retx_i           (hdr_retx),
+      .probe_i          (hdr_kind == KindProbe),
       .beats_i          (hdr_beats),
       .udp_csum_i       (udp_csum),
       .release_o        (hdr_release),
+      .start_o          (start),
       .depart_o         (depart),
       .active_o         (align_active),
+      .header_busy_o    (align_header_busy),
       .remaining_o      (align_remaining),
       .data_beat_valid_i(data_beat_valid_i),
       .data_beat_ready_o(data_beat_ready_o),
@@ -200,8 +274,19 @@ module jsn_framer
       .m_tuser_o        (m_tuser_o)
   );
 
-  assign frame_start_o = depart;
-  assign count_o       = '0;
+  // ========================================================================
+  // Departure
+  // ========================================================================
+
+  assign frame_start_o     = depart;
+  assign depart_valid_o    = depart;
+  assign depart_o.port     = PortW'(PortIndex);
+  assign depart_o.kind     = hdr_kind;
+  assign depart_o.stream   = hdr_stream;
+  assign depart_o.path     = hdr_path;
+  assign depart_o.seq      = hdr_seq;
+  assign depart_o.time_low = time_i.tod[31:0];
+  assign count_o           = '0;
 
   // ========================================================================
   // Assertions
@@ -237,14 +322,15 @@ module jsn_framer
   ))
   else $error("jsn_framer: retransmit beat dropped or changed while waiting");
 
-  a_retx_first :
+  a_consume_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      data_fd_valid_i && data_fd_ready_o |-> !retx_fd_valid_i)
-  else $error("jsn_framer: data frame taken over a waiting retransmission");
+      (data_fd_ready_o |-> data_fd_valid_i) and (retx_fd_ready_o |-> retx_fd_valid_i))
+  else $error("jsn_framer: started frame has no descriptor to take");
 
   a_fd_kind :
   assert property (@(posedge clk) disable iff (!rst_n) take |->
-      take_fd.frame.kind == (take_retx ? KindRetx : KindData))
+      (take_retx ? (take_fd.frame.kind inside {KindRetx, KindProbe}) :
+                   (take_fd.frame.kind == KindData)))
   else
     $error(
         "jsn_framer: descriptor of kind %0d on the %s input",

@@ -14,11 +14,14 @@ module jsn_framer_align
     input  logic           [ MaxHeaderBytes-1:0][7:0] header_i,
     input  header_layout_e                            layout_i,
     input  logic                                      retx_i,
+    input  logic                                      probe_i,
     input  logic           [FrameBeatCountW-1:0]      beats_i,
     input  logic           [               15:0]      udp_csum_i,
     output logic                                      release_o,
+    output logic                                      start_o,
     output logic                                      depart_o,
     output logic                                      active_o,
+    output logic                                      header_busy_o,
     output logic           [FrameBeatCountW-1:0]      remaining_o,
 
     input  logic         data_beat_valid_i,
@@ -69,6 +72,7 @@ module jsn_framer_align
   logic           [                1:0]      beat_q;
   header_layout_e                            layout_q;
   logic                                      retx_q;
+  logic                                      probe_q;
   logic                                      first_q;
   logic                                      abort_q;
   logic           [FrameBeatCountW-1:0]      remaining_q;
@@ -112,9 +116,11 @@ module jsn_framer_align
   assign data_beat_ready_o = load && active_q && (phase_q == PhaseBody) && !retx_q;
   assign retx_beat_ready_o = load && active_q && (phase_q == PhaseBody) && retx_q;
 
+  assign start_o           = start_load;
   assign depart_o          = out_valid_q && m_tready_i && out_first_q;
-  assign release_o         = body_load && first_q;
+  assign release_o         = (body_load || flush_load) && first_q;
   assign active_o          = active_q;
+  assign header_busy_o     = active_q && first_q;
   assign remaining_o       = remaining_q;
 
   // ========================================================================
@@ -246,6 +252,7 @@ module jsn_framer_align
       beat_q       <= '0;
       layout_q     <= LayoutV4;
       retx_q       <= 1'b0;
+      probe_q      <= 1'b0;
       first_q      <= 1'b0;
       abort_q      <= 1'b0;
       remaining_q  <= '0;
@@ -258,7 +265,9 @@ module jsn_framer_align
         beat_q      <= 2'd1;
         layout_q    <= layout_i;
         retx_q      <= retx_i;
+        probe_q     <= probe_i;
         first_q     <= 1'b1;
+        abort_q     <= 1'b0;
         remaining_q <= beats_i - 1'b1;
       end else if (header_load || body_load || flush_load) begin
         if (remaining_q != '0) remaining_q <= remaining_q - 1'b1;
@@ -266,7 +275,8 @@ module jsn_framer_align
 
       if (header_load) begin
         beat_q <= beat_q + 1'b1;
-        if (beat_q == last_header_beat(layout_q)) phase_q <= PhaseBody;
+        // A probe has no payload, so its header tail goes out as the flush beat
+        if (beat_q == last_header_beat(layout_q)) phase_q <= probe_q ? PhaseFlush : PhaseBody;
       end
 
       if (body_load) begin
@@ -281,7 +291,10 @@ module jsn_framer_align
         end
       end
 
-      if (flush_load) active_q <= 1'b0;
+      if (flush_load) begin
+        active_q <= 1'b0;
+        first_q  <= 1'b0;
+      end
     end
   end
 
@@ -377,6 +390,11 @@ module jsn_framer_align
       (body_load && in_beat.last && !overflow && !in_beat.aborted) ||
       (flush_load && !abort_q) |-> remaining_q == FrameBeatCountW'(1))
   else $error("jsn_framer_align: payload beats do not match the descriptor length");
+
+  a_no_underrun :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load && active_q && (phase_q == PhaseBody) |-> in_valid)
+  else $error("jsn_framer_align: payload beat missing inside a frame");
 
   a_no_beat_ready_idle :
   assert property (@(posedge clk) disable iff (!rst_n)

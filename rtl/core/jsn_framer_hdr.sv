@@ -17,9 +17,9 @@ module jsn_framer_hdr
     /* verilator lint_off UNUSEDSIGNAL */  // packet number, slot and read fields are not sent
     input  frame_desc_t        fd_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic               retx_i,
     input  logic        [ 7:0] session_i,
     input  logic        [15:0] path_seq_i,
+    input  logic               discard_i,
     output logic               busy_o,
 
     output logic          tpl_req_valid_o,
@@ -31,7 +31,10 @@ module jsn_framer_hdr
     output logic                                      ready_o,
     output logic           [ MaxHeaderBytes-1:0][7:0] header_o,
     output header_layout_e                            layout_o,
-    output logic                                      retx_o,
+    output frame_kind_e                               kind_o,
+    output logic           [        StreamW-1:0]      stream_o,
+    output logic           [          PathW-1:0]      path_o,
+    output logic           [           SeqW-1:0]      seq_o,
     output logic           [FrameBeatCountW-1:0]      beats_o,
     input  logic                                      release_i,
 
@@ -97,7 +100,7 @@ module jsn_framer_hdr
       ready_q <= 1'b0;
     end else if (sum_done) begin
       ready_q <= 1'b1;
-    end else if (release_i) begin
+    end else if (release_i || discard_i) begin
       ready_q <= 1'b0;
     end
   end
@@ -111,10 +114,11 @@ module jsn_framer_hdr
 
   header_layout_e                       layout_q;
   logic           [      TemplateW-1:0] template_q;
+  frame_kind_e                          kind_q;
   logic           [        StreamW-1:0] stream_q;
   logic           [          PathW-1:0] path_q;
   logic           [           SeqW-1:0] seq_q;
-  logic           [               15:0] release_q;
+  logic           [           SeqW-1:0] release_q;
   logic           [         GroupW-1:0] group_q;
   logic           [    GroupIndexW-1:0] index_q;
   logic                                 group_last_q;
@@ -123,41 +127,50 @@ module jsn_framer_hdr
   logic           [           LenW-1:0] length_q;
   logic           [          CsumW-1:0] payload_csum_q;
   logic           [          TimeW-1:0] sample_time_q;
-  logic                                 retx_q;
   logic           [                7:0] session_q;
   logic           [               15:0] path_seq_q;
   logic           [FrameBeatCountW-1:0] beats_q;
   header_layout_e                       take_layout;
+  logic                                 take_grouped;
+  logic                                 take_probe;
+  logic           [           LenW-1:0] take_length;
 
-  assign take_layout = header_layout_e'({fd_i.frame.mode.ip_version, fd_i.frame.mode.vlan});
+  assign take_layout  = header_layout_e'({fd_i.frame.mode.ip_version, fd_i.frame.mode.vlan});
+  assign take_grouped = (fd_i.frame.kind == KindData);
+  assign take_probe   = (fd_i.frame.kind == KindProbe);
+  assign take_length  = take_probe ? '0 : fd_i.length;
 
-  // Retransmissions carry no group membership
+  // Only data frames carry group membership, and a probe carries no payload
+  // and no sample time
   always_ff @(posedge clk) begin
     if (take_i) begin
       layout_q       <= take_layout;
       template_q     <= fd_i.frame.mode.template_index;
+      kind_q         <= fd_i.frame.kind;
       stream_q       <= fd_i.frame.stream;
       path_q         <= fd_i.frame.path;
       seq_q          <= fd_i.frame.seq;
-      release_q      <= fd_i.frame.release_dist;
-      group_q        <= retx_i ? '0 : fd_i.frame.group;
-      index_q        <= retx_i ? '0 : fd_i.frame.group_index;
-      group_last_q   <= retx_i ? '0 : fd_i.frame.group_last;
-      k_q            <= retx_i ? '0 : fd_i.frame.mode.k;
-      r_q            <= retx_i ? '0 : fd_i.frame.mode.r;
-      length_q       <= fd_i.length;
-      payload_csum_q <= fd_i.csum;
-      sample_time_q  <= fd_i.sample_time;
-      retx_q         <= retx_i;
+      release_q      <= fd_i.frame.release_point;
+      group_q        <= take_grouped ? fd_i.frame.group : '0;
+      index_q        <= take_grouped ? fd_i.frame.group_index : '0;
+      group_last_q   <= take_grouped ? fd_i.frame.group_last : '0;
+      k_q            <= take_grouped ? fd_i.frame.mode.k : '0;
+      r_q            <= take_grouped ? fd_i.frame.mode.r : '0;
+      length_q       <= take_length;
+      payload_csum_q <= take_probe ? '0 : fd_i.csum;
+      sample_time_q  <= take_probe ? '0 : fd_i.sample_time;
       session_q      <= session_i;
       path_seq_q     <= path_seq_i;
-      beats_q        <= FrameBeatCountW'((header_bytes(take_layout) + int'(fd_i.length) + 31) / 32);
+      beats_q        <= FrameBeatCountW'((header_bytes(take_layout) + int'(take_length) + 31) / 32);
     end
   end
 
   assign layout_o = layout_q;
-  assign retx_o = retx_q;
-  assign beats_o = beats_q;
+  assign kind_o   = kind_q;
+  assign stream_o = stream_q;
+  assign path_o   = path_q;
+  assign seq_o    = seq_q;
+  assign beats_o  = beats_q;
 
   // ========================================================================
   // Template read
@@ -187,25 +200,25 @@ module jsn_framer_hdr
   assign ip_total_length = udp_length + 16'd20;
 
   // Application header, big-endian, departure time filled at departure
+  logic [15:0] app_ids;
+  logic [31:0] app_group;
+
+  assign app_ids   = {stream_q, path_q, r_q, 1'b0};
+  assign app_group = {index_q, k_q, 6'd0, length_q};
+
   always_comb begin
-    app     = '0;
-    app[0]  = {TypeData, 2'b00, group_last_q, retx_q};
-    app[1]  = session_q;
-    app[2]  = 8'(stream_q);
-    app[3]  = 8'(path_q);
-    app[4]  = seq_q[31:24];
-    app[5]  = seq_q[23:16];
-    app[6]  = seq_q[15:8];
-    app[7]  = seq_q[7:0];
-    app[8]  = release_q[15:8];
-    app[9]  = release_q[7:0];
-    app[10] = group_q[15:8];
-    app[11] = group_q[7:0];
-    app[12] = 8'(index_q);
-    app[13] = 8'(k_q);
-    app[14] = 8'(r_q);
-    app[16] = 8'(length_q >> 8);
-    app[17] = length_q[7:0];
+    app    = '0;
+    app[0] = {TypeData, 1'b0, kind_q == KindProbe, group_last_q, kind_q == KindRetx};
+    app[1] = session_q;
+    app[2] = app_ids[15:8];
+    app[3] = app_ids[7:0];
+    for (int i = 0; i < 4; i++) begin
+      app[4+i]  = seq_q[8*(3-i)+:8];
+      app[8+i]  = release_q[8*(3-i)+:8];
+      app[14+i] = app_group[8*(3-i)+:8];
+    end
+    app[12] = group_q[15:8];
+    app[13] = group_q[7:0];
     app[18] = path_seq_q[15:8];
     app[19] = path_seq_q[7:0];
     for (int i = 0; i < 8; i++) begin
@@ -404,6 +417,10 @@ module jsn_framer_hdr
   a_take_idle :
   assert property (@(posedge clk) disable iff (!rst_n) take_i |-> state_q == HdrIdle && !ready_q)
   else $error("jsn_framer_hdr: descriptor taken while a header is held");
+
+  a_discard_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) discard_i |-> ready_q && !release_i)
+  else $error("jsn_framer_hdr: header discarded while not ready");
 
   a_template_range :
   assert property (@(posedge clk) disable iff (!rst_n)
