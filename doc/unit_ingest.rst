@@ -7,7 +7,8 @@ jsn_ingest ingest segmenter
 
 ``jsn_ingest`` accepts the 512-bit ingest stream, cuts every transfer into
 packets of its stream's segment size and writes each packet to its ring slot
-in DRAM. A packet's payload beats wait in a 2 KB staging buffer until the
+in DRAM. A packet's payload beats wait in a staging buffer of
+``Cfg.stage_beats`` beats until the
 buffer manager has answered its slot allocation and a whole burst is present.
 The payload is then written at the slot address plus 64 in INCR bursts, and
 the descriptor beat follows as a one-beat burst at the slot address. The
@@ -15,13 +16,14 @@ packet is committed to the buffer manager once the write response of its
 descriptor has returned, which with a single AXI ID means that every burst of
 the packet has its response.
 
-The unit is one module with the datapath below. The numbers in brackets are
+The unit is ``jsn_ingest`` with the staging buffer ``jsn_ingest_stage``
+below it, and has the datapath below. The numbers in brackets are
 the cycles, counted from the cycle a beat is accepted, in which each step
 acts on it.
 
 .. code-block:: text
 
-   s_t*  --> classify (0) --+--> staging RAM 32 x 576 --> W register --> w_o
+   s_t*  --> classify (0) --+--> staging buffer (jsn_ingest_stage) --> w_o
                             |                                ^
                             |                                | descriptor beat
                             +--> checksum tree (1, 2) --> accumulator
@@ -166,15 +168,65 @@ The storage of the unit is listed in the table below. Sizes are for
 Storage           Size                Kind             Content
 ================= =================== ================ ==========================================
 Stream copy       128 x 9 bits        Flops            Enable and segment size
-Staging buffer    32 x 576 bits       ``jsn_ram_1r1w`` Payload beats with their ``tkeep``
+Staging RAM       16 x 1,024 bits     ``jsn_ram_sp``   Payload beats, two per word
+Staging registers 5 x 512 bits        Flops            Even beat waiting for its pair, head queue
+Last byte index   32 x 6 bits         Flops            Kept bytes of each staged beat, minus one
 Packet records    16 x 187 bits       Flops            See section 6
 Burst queue       4 x 13 bits         ``jsn_fifo``     Bursts loaded on AW, waiting for W
 Close delay line  3 x 19 bits         Flops            Record and length of a closing packet
 ================= =================== ================ ==========================================
 
-The staging buffer is written in the accept cycle and read one beat at a time
-by the W stage. Its read data register is the W data register, so a beat is
-read only when the bus takes the previous one or is idle.
+5.1 Staging buffer
+------------------
+
+``jsn_ingest_stage`` is a FIFO of beats on a single-port RAM whose word holds
+two beats, so one port serves one write and one read for every two beats.
+An even beat waits in a register and is written with its odd partner in the
+odd beat's accept cycle. An even beat that waits without a partner is
+written alone, with the bit mask of its half, in a cycle with no accept and
+no read, so the end of a packet never waits for the next one. The read side
+fetches a word whenever the RAM holds unread beats and a four-beat head queue
+has room for two more, and a read gives way to a write. The head of the queue
+is the W payload data and is popped when the bus takes the beat.
+
+A beat's ``tkeep`` is contiguous from byte 0 once it has passed the
+classification, so only the index of its last byte is kept (6 bits, in flops
+indexed by beat). ``wstrb`` is rebuilt from it.
+
+A written beat reaches the head queue three cycles after it is accepted when
+it is odd or flushed. The burst scheduler still loads an AW only when every
+beat of the burst is staged, and the W stage loads a payload beat only when
+it is at the head, so W can wait up to three cycles for the staging buffer
+but never for the source.
+
+The staging buffer of the previous release was a ``jsn_ram_1r1w`` of 32 x 576
+bits, which maps to 18 two-port macros of 256 x 32 with 32 of their 256 words
+used. The table below compares the two at full size, with the macro areas of
+the Liberty files of the IHP SG13G2 SRAM library (``area`` of the typical
+corner, equal to the LEF ``SIZE``).
+
+========================== ================================== ==================================
+Item                       32 x 576 two-port buffer           Single-port buffer
+========================== ================================== ==================================
+Macro                      RM_IHPSG13_2P_256x32_c2_bm_bist    RM_IHPSG13_1P_64x64_c2_bm_bist
+Area of one macro          96,266.6 um2                       50,489.1 um2
+Macros                     18                                 16
+Macro area                 1,732,799 um2                      807,826 um2
+Words used of each macro   32 of 256                          16 of 64 (32 beats)
+Standard cells of the unit 444,665 um2                        691,536 um2
+Unit total                 2,177,464 um2                      1,499,362 um2
+========================== ================================== ==================================
+
+The standard-cell areas were measured by ``make area-ingest`` (Yosys with the
+typical-corner library, macros as black boxes), the first on the previous
+``jsn_ingest.sv``. The new buffer adds about 2,800 flops for the even beat,
+the head queue and the last byte indices, which is far less than the macro
+area it saves.
+
+The bandwidth of a beat written and a beat read every cycle needs 16 macros
+of 64 bits in any single-port arrangement, so the macro count cannot fall
+further. The depth can grow for free: with ``stage_beats`` of 128 the same 16
+macros are full, and the buffer holds 8 KB.
 
 6 Packet records
 ================
@@ -254,7 +306,8 @@ accepted, discarded and counted (``CntStrayWriteResp``).
 9 Flow control and throughput
 =============================
 
-``s_tready_o`` is low in reset, when the staging buffer holds 32 beats, and
+``s_tready_o`` is low in reset, when the staging buffer holds
+``Cfg.stage_beats`` beats (32), and
 when all 16 records are in use while the next beat could open a packet (no
 packet open and no discarded transfer in progress). It depends on flops and
 ``rst_n`` only. A slow allocation, a slow commit, AXI backpressure and slow
@@ -268,8 +321,8 @@ last W beat, at a 26-cycle write response latency (400 ns at 64 MHz), so two
 to three records are in use. By the same reckoning about eight records are in
 use with 512-byte segments at full rate. That case is not measured.
 
-The results below were measured by ``make test-ingest`` (seeds 1 to 3, the
-same figures on each).
+The results below were measured by ``make test-ingest`` with 32 staged beats
+(seeds 1 to 3, the same figures on each).
 
 .. list-table:: Ingest throughput
    :header-rows: 1
@@ -281,7 +334,7 @@ same figures on each).
    * - 8,192-byte segments, no backpressure, 26-cycle responses, beats
        accepted in 10,000 cycles after 6,000 cycles
      - 128/129 - 0.002 (0.99025) beats per cycle
-     - 0.99230 beats per cycle
+     - 0.99230 beats per cycle (0.99840 with 128 staged beats, seed 4)
    * - 8,192-byte segments, source valid 61% of cycles (about 20 Gb/s),
        26-cycle responses
      - No cycle with ``s_tready_o`` low
@@ -327,8 +380,9 @@ Counter                Pulse
 Wide registers and RAMs are enabled only when their data changes. The
 checksum tree input loads only for written beats, the accumulator only when
 a sum arrives, the record fields only at their events and the AW register
-only on a load. The staging RAM is enabled only for a written beat or a W
-read.
+only on a load. The staging RAM is enabled only for a pair write, a lone even
+beat or a read, a half that holds no new beat is masked, and the head queue
+loads only arriving beats.
 
 13 Assertions
 =============
@@ -357,6 +411,11 @@ Assertion                  Check
 ``a_bursts_per_packet``    Burst count of a packet does not wrap
 ``a_segment_range``        SEGMENT writes are between 1 and 128
 (initial)                  ``Cfg.stage_beats`` is a power of two and at least 16
+``a_no_overflow``          Staging: no beat pushed with ``stage_beats`` beats held
+``a_queue_bound``          Staging: head queue holds at most four beats
+``a_pop_valid``            Staging: no pop of an empty head queue
+``a_written_order``        Staging: at most two beats wait for the RAM, the RAM holds at
+                           most ``stage_beats`` unread beats
 ========================== ==================================================================
 
 14 Verification
@@ -376,11 +435,13 @@ reference model (``dv/ingest/tb_ingest_pkg.sv`` and the model functions of
 the testbench) applies the rules of the interface specification to the beats
 the unit accepts. It predicts every allocation request, every payload byte and strobe, every
 descriptor, the order of bursts, every commit and every counter pulse. It
-also checks that ``s_tready_o`` is low only with 32 beats staged or 16
-packets open, and that every burst's beats had been accepted before its AW.
+also checks that ``s_tready_o`` is low only with ``stage_beats`` beats staged
+or 16 packets open, and that every burst's beats had been accepted before its
+AW.
 
 ``make test-ingest`` builds with Verilator (``--binary --timing -Wall
---assert``) and runs seeds 1, 2 and 3. Each run passes only with no check
+--assert``) twice, with ``stage_beats`` of 32 and of 128 (``TB_STAGE_BEATS``),
+and runs seeds 1, 2 and 3 on the first build and seed 4 on the second. Each run passes only with no check
 failed, no assertion fired and every cover count reached, and prints
 ``PASS tb_ingest`` or ``FAIL tb_ingest``.
 
@@ -415,17 +476,17 @@ throughput     8,192-byte segments with no backpressure, measured over 10,000 cy
 14.3 Results
 ------------
 
-All three seeds pass. The cover counts of seed 1 are in the table below.
+All four runs pass. The cover counts of seed 1 are in the table below.
 
 ================================================ ===========
 Cover count                                      Seed 1
 ================================================ ===========
-Cycles with 16 packets open                      5,438
-W beats taken before their AW                    370
-Payload bursts cut short at a 1 KB boundary      788
-Payload bursts with an error response            73
-Descriptor bursts with an error response         61
-Packets closed by a protocol error               18
+Cycles with 16 packets open                      6,493
+W beats taken before their AW                    384
+Payload bursts cut short at a 1 KB boundary      602
+Payload bursts with an error response            61
+Descriptor bursts with an error response         49
+Packets closed by a protocol error               20
 Beats accepted in the first cycle after reset    2
 Enable writes in the cycle of a first beat       2
 ================================================ ===========

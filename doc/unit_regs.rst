@@ -8,8 +8,9 @@ jsn_regs register unit and jsn_timebase
 ``jsn_regs`` is the APB4 slave of the block. It decodes every access, keeps a
 copy of every writable register for readback, forwards each accepted write to
 the other units on the configuration bus, commits stream modes to the buffer
-manager, reads stream pointers from it, and holds the event queue, the global
-counters and the interrupt. ``jsn_timebase`` registers the time of day and
+manager, reads stream pointers from it, reads the software receive queues of
+the report parsers, and holds the event queue, the global counters and the
+interrupt. ``jsn_timebase`` registers the time of day and
 supplies the cycle counter and the timer tick to every unit.
 
 The register unit is split into three modules, as shown below.
@@ -20,6 +21,7 @@ The register unit is split into three modules, as shown below.
                                                +--> jsn_regs_events (events, counters, interrupt)
                                                +--> stream copy RAM (jsn_ram_sp)
                                                +--> mode commit and status handshakes
+                                               +--> software queue window reads
                                                +--> configuration bus register
 
 The address is decoded, and the access checked, in the setup phase, and the
@@ -64,16 +66,25 @@ Port                    Dir   Type                 Function
 ``status_req_stream_o`` out   7 bits               Stream
 ``status_rsp_valid_i``  in    logic                Status response, valid only
 ``status_rsp_i``        in    ``stream_state_t``   Pointers and next sequence number
-``event_valid_i``       in    logic                Event from the buffer manager, never held
+``event_valid_i``       in    logic                Drop event from the buffer manager, never held
 ``event_i``             in    ``event_t``
+``unrec_valid_i``       in    logic                Unrecoverable event from the retransmit scheduler
+``unrec_ready_o``       out   logic                Low while the event queue is full
+``unrec_i``             in    ``event_t``
+``swq_status_i``        in    ``swq_status_t`` x2  Software queue state, index is the port
+``swq_read_o``          out   2 bits               Window read, one cycle
+``swq_word_o``          out   2 x 10 bits          Word of the oldest frame
+``swq_data_valid_i``    in    2 bits               Read answer, 2 cycles after ``swq_read_o``
+``swq_data_i``          in    2 x 32 bits
+``swq_pop_o``           out   2 bits               Removes the oldest frame, one cycle
 ``count_i``             in    ``count_pulse_t``    OR of the units' counter pulses
 ======================= ===== ==================== ==========================================
 
 The parameters are ``Cfg`` (``jsn_cfg_t``, sizes from ``num_streams``,
 ``num_paths``, ``num_parity_ctx``, ``num_templates`` and ``event_depth``) and
 the type parameters ``cfg_write_t``, ``time_t``, ``mode_commit_t``,
-``stream_state_t``, ``event_t`` and ``count_pulse_t``, all defaulting to the
-``jsn_pkg`` types.
+``stream_state_t``, ``event_t``, ``swq_status_t`` and ``count_pulse_t``, all
+defaulting to the ``jsn_pkg`` types. ``num_ports`` must be 2.
 
 2.2 jsn_timebase
 ----------------
@@ -117,6 +128,8 @@ Stream register write                              1
 First write to a stream since reset                14 (13 more for the fill)
 ``CTRL`` write with the commit bit                 7 + n, 13 more on a first write
 ``NEXT_SEQ``, ``SEND_SLOT``, ``TAIL_SLOT`` read    2 + r + d
+``NEXT_SEQ`` write to a disabled stream            2 + r + d
+Software queue window read                         3
 ================================================== ===============================
 
 Here ``n`` is the number of cycles that ``mode_commit_valid_o`` waits for
@@ -125,12 +138,27 @@ Here ``n`` is the number of cycles that ``mode_commit_valid_o`` waits for
 of cycles from the request handshake to ``status_rsp_valid_i`` (0 when the
 response comes in the cycle of the handshake).
 
-3.2 Reset
+3.2 Bound on wait states
+------------------------
+
+The buffer manager raises ``mode_commit_ready_i`` and ``status_req_ready_i``
+at most 32 cycles after the request appears (``n`` and ``r`` at most 32)
+under any traffic, and answers a status read four cycles after its handshake
+(``d`` of 4). The software queues answer a window read exactly two cycles
+after ``swq_read_o``. With these latencies ``pready_o`` is low for at most 52
+consecutive cycles, the case of a commit on the first write to a stream
+(20 + 32). A status read or ``NEXT_SEQ`` write takes at most 38 and every
+other access at most 14. The assertion ``a_pready_bound`` checks the 52
+cycles, and ``a_swq_answer`` the answer of the software queues. The latencies
+of the buffer manager are not checked in this unit, so a late answer shows
+as a failure of ``a_pready_bound``.
+
+3.3 Reset
 ---------
 
 While ``rst_n`` is low, ``pready_o`` is high and ``pslverr_o``, ``irq_o``,
-``cfg_wr_valid_o``, ``mode_commit_valid_o`` and ``status_req_valid_o`` are
-low. An access in progress when the reset arrives is dropped with no further
+``cfg_wr_valid_o``, ``mode_commit_valid_o``, ``status_req_valid_o``,
+``unrec_ready_o``, ``swq_read_o`` and ``swq_pop_o`` are low. An access in progress when the reset arrives is dropped with no further
 effect. The unit starts on a setup phase, so an access that began during the
 reset completes with ``pready_o`` high and has no effect. An access whose
 setup phase is in the first cycle after the reset is served normally.
@@ -147,11 +175,12 @@ The regions of the address map are given in the table below. Sizes follow
 =========== ======================================== ========================================
 Region      Addresses                                Contents
 =========== ======================================== ========================================
-Global      0x00000 to 0x00044                       14 registers at fixed addresses
-Counters    0x00100 + 4 n, n below 11                ``COUNT[n]``, read only
+Global      0x00000 to 0x0005C                       19 registers at fixed addresses
+Counters    0x00100 + 4 n, n below 22                ``COUNT[n]``, read only
 Paths       0x01000 + 0x80 p, p below num_paths      Offsets 0x00 to 0x0C, others unmapped
 Streams     0x04000 + 0x40 s, s below num_streams    16 words
 Templates   0x08000 + 128 t, t below num_templates   32 words, write only
+Windows     0x10000 + 0x1000 p, p below 2            1,024 words of a software queue, read only
 =========== ======================================== ========================================
 
 The template window is write only in this release. Its words go only to the
@@ -171,6 +200,7 @@ Case                                             Access
 ================================================ ========================================
 Unmapped address                                 Read and write
 Template window                                  Read
+Software queue window                            Write
 ``pstrb`` other than 4'b1111                     Write to any address
 Read-only register                               Write
 Ring geometry while the stream is enabled        Write
@@ -180,13 +210,16 @@ Ring geometry while the stream is enabled        Write
 ``TICK_DIV`` of 0 or over 65,535                 Write
 ``MODE`` path or template out of range           Write
 ``MODE_PARITY`` k, r or context out of range     Write
+``NEXT_SEQ`` of an enabled stream                Write
+``NEXT_SEQ`` with ``head`` other than ``tail``   Write
 ================================================ ========================================
 
 A path, stream or template beyond the configured number is unmapped. The
 read-only registers are ``ID``, ``CONFIG``, ``TOD_LO``, ``TOD_HI``,
-``EVENT_LO``, ``EVENT_HI``, ``COUNT[n]``, and of each stream ``MODE_ACTIVE``,
-``PARITY_ACTIVE``, ``STATUS``, ``NEXT_SEQ``, ``SEND_SLOT`` and
-``TAIL_SLOT``. The ring geometry is ``SEGMENT``, ``RING_BASE_LO``,
+``EVENT_LO``, ``EVENT_HI``, ``SWQ_STATUS0``, ``SWQ_STATUS1``, ``COUNT[n]``,
+and of each stream ``MODE_ACTIVE``, ``PARITY_ACTIVE``, ``STATUS``,
+``SEND_SLOT`` and ``TAIL_SLOT``. ``SWQ_POP0`` and ``SWQ_POP1`` are write
+only and read as zero without an error. The ring geometry is ``SEGMENT``, ``RING_BASE_LO``,
 ``RING_BASE_HI``, ``RING_SLOTS`` and ``RING_STRIDE``, and a stream is enabled
 while its ``CTRL`` bit 0 is set. In ``MODE`` path A and path B must be below
 ``num_paths`` and the template below ``num_templates``. In ``MODE_PARITY`` k
@@ -206,11 +239,12 @@ of the registers kept in this unit are given in the table below.
 Register                   Stored bits                    Reset
 ========================== ============================== ==========
 ``CLOCK_ENABLE``           31:0                           0
-``INT_MASK``               2:0                            0
+``INT_MASK``               4:0                            0
 ``TICK_DIV``               15:0                           64
 ``PACER_LEAD``             15:0                           240
 ``REPORT_PORT``            15:0                           0x4A53
 ``GROUP_TIMEOUT``          23:0                           0
+``PROBE_INTERVAL``         23:0                           1024
 Path ``PORT``              0                              0
 Path ``RATE``              31:0                           0
 Path ``DEPTH``             31:0                           0
@@ -239,7 +273,8 @@ word address (``paddr`` with bits 1:0 cleared) and ``cfg_wr_o.data`` the
 write data as written, reserved bits and the commit bit included. The bus
 write is one cycle long and falls in the cycle in which ``pready_o`` is high.
 Receivers decode the fields they use. W1C writes to ``INT_STATUS`` and
-``EVENT_STATUS`` are sent as well.
+``EVENT_STATUS`` and writes to ``SWQ_POP0`` and ``SWQ_POP1`` are sent as
+well. ``PROBE_INTERVAL`` reaches the retransmit scheduler this way.
 
 A ``CTRL`` write with the commit bit is sent after the mode commit handshake,
 so an enable in the same write reaches the other units only once the buffer
@@ -300,48 +335,81 @@ A read of ``NEXT_SEQ``, ``SEND_SLOT`` or ``TAIL_SLOT`` raises
 ``status_req_valid_o`` with the stream until ``status_req_ready_i``, then
 waits for ``status_rsp_valid_i`` and returns ``next_seq``, ``send`` or
 ``tail``. A response in the cycle of the request handshake is taken. There is
-no time-out, so the access waits as long as the buffer manager does.
+no time-out, so the access relies on the latencies of section 3.2.
 
-9 Time of day
-=============
+A write to ``NEXT_SEQ`` of a disabled stream makes the same status read. If
+the response shows ``head`` equal to ``tail`` (empty ring), the write is sent
+on the configuration bus and completes. The buffer manager and the
+retransmit scheduler set the stream's next sequence number, ACK point and
+window base from it. Otherwise the write completes with ``pslverr`` and is
+not sent. ``NEXT_SEQ`` is not stored here, and a write of it does not start
+the first-write fill.
+
+9 Software receive queues
+=========================
+
+``SWQ_STATUS0`` and ``SWQ_STATUS1`` return ``swq_status_i`` of the execute
+cycle, with the length of the oldest frame in bits 13:0, its error flag in
+bit 15 and the number of frames in bits 23:16. A write with bit 0 set to
+``SWQ_POP0`` or ``SWQ_POP1`` raises ``swq_pop_o`` of that port for one cycle,
+the cycle in which ``pready_o`` rises.
+
+A read of window ``p`` at word ``w`` raises ``swq_read_o[p]`` in the execute
+cycle, with ``swq_word_o[p]`` equal to ``w`` (``paddr`` bits 11:2). The
+answer must come with ``swq_data_valid_i[p]`` exactly two cycles later and is
+returned as read data. ``swq_word_o`` of both ports holds the address bits of
+the last access and changes only on a new access.
+
+10 Time of day
+==============
 
 A read of ``TOD_LO`` returns ``time_i.tod[31:0]`` of the execute cycle and
 latches ``time_i.tod[63:32]`` of the same cycle, which ``TOD_HI`` returns
 until the next ``TOD_LO`` read. Software reads ``TOD_LO`` first.
 
-10 Event queue
+11 Event queue
 ==============
 
-Events enter a queue of ``event_depth`` entries (64 at full size, 16 reduced)
-in the cycle after ``event_valid_i``, from which ``EVENT_LO``,
-``EVENT_HI``, ``EVENT_STATUS`` and ``INT_STATUS`` bit 0 show them. ``EVENT_LO``
-returns the number of the oldest event. ``EVENT_HI`` returns bit 31 set, the
-kind in bits 18:16 and the stream in bits 6:0, and a read of it pops the
-event. Both read as zero when the queue is empty, and a read of ``EVENT_HI``
-then pops nothing. Software reads ``EVENT_LO`` before ``EVENT_HI``.
+Events enter a queue of ``event_depth`` entries (64 in both configurations)
+in the cycle after they are taken, from which ``EVENT_LO``, ``EVENT_HI``,
+``EVENT_STATUS`` and ``INT_STATUS`` bit 0 show them. ``EVENT_LO`` returns the
+number of the oldest event. ``EVENT_HI`` returns bit 31 set, the kind in bits
+18:16 and the stream in bits 6:0, and a read of it pops the event. Both read
+as zero when the queue is empty, and a read of ``EVENT_HI`` then pops
+nothing. Software reads ``EVENT_LO`` before ``EVENT_HI``.
 
-An event that arrives while the queue holds ``event_depth`` entries is lost,
-unless an ``EVENT_HI`` read pops the queue in the same cycle. A lost event
-pulses ``EVENTS_LOST`` and sets the overflow bit of ``EVENT_STATUS`` (bit 31)
-and the overflow cause of ``INT_STATUS`` (bit 1). These two are separate
-flags, each cleared by writing 1 to its own bit. ``EVENT_STATUS`` bits 15:0
-show the level.
+The queue has two sources. Unrecoverable events of the retransmit scheduler
+wait for space: ``unrec_ready_o`` is high while an entry is free, and an entry
+freed by an ``EVENT_HI`` read in the same cycle counts as free. Drop events of
+the buffer manager cannot wait. The outcome of each case is given in the
+table below, where free entries are counted after the pop of the cycle.
 
-The queue is a ``jsn_fifo`` of ``event_depth + 1`` entries. The FIFO registers
-its ``in_ready`` and so refuses a push when full even if popped in the same
-cycle. The spare entry, with the level limit kept here, lets a pop and a push
-meet on a full queue.
+============ ======================= ===================== ==========================
+Free entries Unrecoverable event     Drop event            Order
+============ ======================= ===================== ==========================
+2 or more    Queued                  Queued                Unrecoverable event first
+1            Queued                  Lost                  None
+0            Waits                   Lost                  None
+============ ======================= ===================== ==========================
 
-11 Global counters
+A lost drop event pulses ``EVENTS_LOST`` and sets the overflow bit of
+``EVENT_STATUS`` (bit 31) and the overflow cause of ``INT_STATUS`` (bit 1).
+These two are separate flags, each cleared by writing 1 to its own bit.
+``EVENT_STATUS`` bits 15:0 show the level. The queue is a flop array with a
+read pointer, a write pointer and a level, and takes two entries per cycle.
+
+12 Global counters
 ==================
 
-The 11 global counters are 32-bit flops that wrap. Counter ``n`` adds one in
+The 22 global counters are 32-bit flops that wrap. Counter ``n`` adds one in
 the cycle after ``count_i[n]`` is high, at most one per cycle. ``EVENTS_LOST``
 is also pulsed by a lost event inside this unit, and a pulse from both in one
-cycle adds one. A counter loads only when it counts. The statistics counter
+cycle adds one. ``UNRECOVERABLE`` is counted from ``count_i`` like the
+others, so the retransmit scheduler pulses it when ``unrec_ready_o`` takes its
+event. A counter loads only when it counts. The statistics counter
 RAM with per-stream counters is not part of this release.
 
-12 Interrupt
+13 Interrupt
 ============
 
 The interrupt causes are given in the table below. ``irq_o`` is the register
@@ -353,16 +421,18 @@ Bit Cause                    Kind     Clear
 0   Event queue not empty    Level    None, it falls when the queue is empty
 1   Event lost               Sticky   Write 1 to bit 1
 2   DRAM error counted       Sticky   Write 1 to bit 2
+3   Software queue 0 frame   Level    None, it falls when ``swq_status_i[0].frames`` is 0
+4   Software queue 1 frame   Level    None, it falls when ``swq_status_i[1].frames`` is 0
 === ======================== ======== ==================================================
 
 Bit 2 is set by a pulse of ``WRITE_ERROR`` or ``READ_ERROR`` on ``count_i``.
 
-13 Requests that meet
+14 Requests that meet
 =====================
 
 The outcome wherever two requests meet in the register unit is given in the
-table below. Except for the last two rows, the two meet when the second
-arrives in the execute cycle of the access.
+table below. A request meets a register access when it arrives in the execute
+cycle of the access, except in the last two rows.
 
 ================================================ ==================================================
 Requests                                         Outcome
@@ -375,12 +445,16 @@ Counter read and a pulse of that counter         The read returns the value befo
                                                  pulse is counted.
 W1C of a sticky bit and a new cause              The bit stays set.
 Lost event and an ``EVENTS_LOST`` pulse          One increment.
+Unrecoverable and drop event                     As in the table of section 11.
+``EVENT_HI`` read and a waiting event            The unrecoverable event takes the freed entry.
+``SWQ_POP`` write and a frame arriving           The pop removes the oldest frame. The report
+                                                 parser queues the new one behind it.
 ``CTRL`` write with enable and commit            The enable reaches the other units after the
                                                  buffer manager holds the new mode.
-Reset and an access in progress                  The access is dropped (section 3.2).
+Reset and an access in progress                  The access is dropped (section 3.3).
 ================================================ ==================================================
 
-14 Time base
+15 Time base
 ============
 
 The time-of-day register loads ``tod_ns_i`` every cycle, so ``time_o.tod`` is
@@ -397,16 +471,17 @@ the bus write, so the period that starts with that tick has the new length. A
 write of 0 is ignored, and the register unit never sends one. With
 ``TICK_DIV`` of 1 the tick is high in every cycle.
 
-15 Power
+16 Power
 ========
 
 Only ``tod`` and the cycle and tick down counters change every cycle. The
 other registers load only when their data changes: the configuration copies
 on a write, the response registers on a read, the counters on a pulse and
 the tick counter on a tick. The stream copy RAM is enabled only for an
-access.
+access. The software queue read and pop strobes are single cycles, and
+``swq_word_o`` changes only with a new access.
 
-16 Assertions
+17 Assertions
 =============
 
 The modules end with the concurrent assertions below.
@@ -421,17 +496,21 @@ Assertion                           Checks
 ``a_apb_access_follows_setup``      The execute cycle is an access phase
 ``a_pready_low_in_access``          ``pready`` low while an access is in progress
 ``a_cfg_on_success``                A bus write only with a response without error
+``a_pready_bound``                  ``pready`` low for at most 52 consecutive cycles
+``a_swq_answer``                    A window read is answered exactly 2 cycles later
+``a_swq_expected``                  A window answer comes only while one is awaited
 ``a_level_bound``                   Event queue level at most ``event_depth``
-``a_push_taken``                    Every accepted event is taken by the FIFO
-``a_lost_only_full``                Events are lost only on a full queue
+``a_unrec_stable``                  A waiting unrecoverable event is held unchanged
+``a_unrec_first``                   No drop event is queued past a waiting unrecoverable event
+``a_lost_only_full``                Drop events are lost only as in section 11
 ``a_tick_counts``                   The tick counter changes exactly with a tick
 ``a_tick_period``                   A tick comes only at the end of a period
 =================================== ============================================================
 
-17 Verification
+18 Verification
 ===============
 
-17.1 Testbenches
+18.1 Testbenches
 ----------------
 
 ``make test-regs`` compiles ``sw/jsn_regs.h`` with
@@ -444,10 +523,12 @@ random initial state.
 ``tb_regs`` drives the unit with an APB master task set (write, read,
 expected error, with a cycle watchdog per access), stand-ins for the buffer
 manager's commit and status handshakes with random delays (0 included), and
-a generator of events and counter pulses. A reference model written from the
-specification predicts, in every execute cycle, the error and read data of
-the access and the configuration bus write, and follows the event queue, the
-counters, the sticky causes and ``irq_o`` cycle by cycle. ``tb_timebase``
+generators of drop events, held unrecoverable events and counter pulses, and
+software queue stand-ins that answer window reads two cycles later and count
+pops. A reference model written from the specification predicts, in every
+execute cycle, the error and read data of the access and the configuration
+bus write, and follows the event queue with both sources, ``unrec_ready_o``,
+the counters, the sticky and level causes and ``irq_o`` cycle by cycle. ``tb_timebase``
 checks every output in every cycle against a model of the tick period rule.
 
 The test cases are listed in the table below.
@@ -473,6 +554,15 @@ Test                   Covers
 ``reset_mid_access``   Reset during a commit, a status read, a write, a fill and an event
                        read, each followed by an access in the first cycle after reset
 ``wait_states``        The wait states of section 3.1
+``swq_window``         Window reads of both ports, word decode, among other traffic
+``swq_pop``            Pops of both ports with bit 0 set and clear, status readback
+``swq_interrupt``      Causes 3 and 4 raised, masked, not cleared by W1C, falling
+``unrec_wait``         Unrecoverable events held at a full queue, drop events lost and
+                       counted meanwhile, every unrecoverable event read once in order
+``unrec_and_drop``     Both sources in one cycle with 2, 1 and 0 entries free
+``pready_bound``       Commit, status read, ``NEXT_SEQ`` write and window read at the
+                       longest latencies of section 3.2, with random traffic
+``next_seq``           ``NEXT_SEQ`` writes with random enable and ring states
 ``header``             Header addresses, indices, kinds and masks against ``jsn_pkg``,
                        and a mode built from the header fields
 ``reset_and_count``    Time base reset values, default period
@@ -484,13 +574,13 @@ Test                   Covers
 The counter wrap test presets a counter to all ones with a ``force`` on the
 counter register, because 2^32 pulses cannot be simulated.
 
-17.2 Results
+18.2 Results
 ------------
 
-``make test-regs`` reported 32 PASS lines and no FAIL: the header compile,
-14 tests in each of the two configurations and 3 time base tests.
+``make test-regs`` reported 46 PASS lines and no FAIL: the header compile,
+21 tests in each of the two configurations and 3 time base tests.
 
-18 Limitations
+19 Limitations
 ==============
 
 The items below are not part of this release.
@@ -498,4 +588,5 @@ The items below are not part of this release.
 * The statistics counter RAM and the per-stream loss counters.
 * The per-unit clock gates. ``CLOCK_ENABLE`` is stored and broadcast only.
 * Template readback.
-* A time-out on the status and commit handshakes.
+* A time-out on the status and commit handshakes. The bound of section 3.2
+  holds only with the stated latencies of the buffer manager.

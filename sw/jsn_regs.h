@@ -23,6 +23,11 @@
 #define JSN_REG_EVENT_STATUS     0x00038u
 #define JSN_REG_REPORT_PORT      0x00040u
 #define JSN_REG_GROUP_TIMEOUT    0x00044u
+#define JSN_REG_PROBE_INTERVAL   0x00048u
+#define JSN_REG_SWQ_STATUS0      0x00050u
+#define JSN_REG_SWQ_POP0         0x00054u
+#define JSN_REG_SWQ_STATUS1      0x00058u
+#define JSN_REG_SWQ_POP1         0x0005Cu
 #define JSN_REG_COUNT_BASE       0x00100u
 
 #define JSN_REG_COUNT(n)         (JSN_REG_COUNT_BASE + 4u * (unsigned)(n))
@@ -33,6 +38,8 @@
 #define JSN_TICK_DIV_RESET       64u
 #define JSN_PACER_LEAD_RESET     240u
 #define JSN_REPORT_PORT_RESET    0x4A53u
+#define JSN_PROBE_INTERVAL_RESET 1024u
+#define JSN_PROBE_INTERVAL_MASK  0x00FFFFFFu
 
 /* CONFIG */
 #define JSN_CONFIG_STREAMS_SHIFT   0u
@@ -46,6 +53,8 @@
 #define JSN_INT_EVENT_PENDING    (1u << 0)
 #define JSN_INT_EVENT_OVERFLOW   (1u << 1)
 #define JSN_INT_DRAM_ERROR       (1u << 2)
+#define JSN_INT_SWQ0_FRAME       (1u << 3)
+#define JSN_INT_SWQ1_FRAME       (1u << 4)
 
 /* TICK_DIV */
 #define JSN_TICK_DIV_MIN         1u
@@ -62,6 +71,16 @@
 #define JSN_EVENT_STATUS_OVERFLOW     (1u << 31)
 #define JSN_EVENT_STATUS_LEVEL_SHIFT  0u
 #define JSN_EVENT_STATUS_LEVEL_MASK   0x0000FFFFu
+
+/* SWQ_STATUS0 and SWQ_STATUS1 */
+#define JSN_SWQ_STATUS_LENGTH_SHIFT  0u
+#define JSN_SWQ_STATUS_LENGTH_MASK   0x00003FFFu
+#define JSN_SWQ_STATUS_ERROR         (1u << 15)
+#define JSN_SWQ_STATUS_FRAMES_SHIFT  16u
+#define JSN_SWQ_STATUS_FRAMES_MASK   0x00FF0000u
+
+/* SWQ_POP0 and SWQ_POP1 */
+#define JSN_SWQ_POP                  (1u << 0)
 
 /* Event kinds */
 #define JSN_EVENT_NONE           0u
@@ -81,7 +100,18 @@
 #define JSN_COUNT_PACKETS_GRANTED   8u
 #define JSN_COUNT_EVENTS_LOST       9u
 #define JSN_COUNT_EARLY_RECLAIM     10u
-#define JSN_NUM_GLOBAL_COUNTS       11u
+#define JSN_COUNT_REPORTS_ACCEPTED_0 11u
+#define JSN_COUNT_REPORTS_ACCEPTED_1 12u
+#define JSN_COUNT_SW_FRAMES_0       13u
+#define JSN_COUNT_SW_FRAMES_1       14u
+#define JSN_COUNT_SW_DROPS_0        15u
+#define JSN_COUNT_SW_DROPS_1        16u
+#define JSN_COUNT_REPORT_FIFO_DROPS 17u
+#define JSN_COUNT_ACK_REJECTED      18u
+#define JSN_COUNT_RETX_GRANTED      19u
+#define JSN_COUNT_UNRECOVERABLE     20u
+#define JSN_COUNT_PROBES            21u
+#define JSN_NUM_GLOBAL_COUNTS       22u
 
 /* --------------------------------------------------------------------------
  * Path registers
@@ -173,6 +203,8 @@
 /* STATUS */
 #define JSN_STATUS_ENABLED       (1u << 0)
 
+/* NEXT_SEQ is written only while the stream is disabled and its ring empty */
+
 /* --------------------------------------------------------------------------
  * Template window (write only)
  * -------------------------------------------------------------------------- */
@@ -182,5 +214,15 @@
 
 #define JSN_REG_TEMPLATE(t, word) \
   (JSN_REG_TEMPLATE_BASE + JSN_TEMPLATE_BYTES * (unsigned)(t) + 4u * (unsigned)(word))
+
+/* --------------------------------------------------------------------------
+ * Software receive queue windows (read only), oldest frame of port p
+ * -------------------------------------------------------------------------- */
+
+#define JSN_REG_SWQ_BASE         0x10000u
+#define JSN_SWQ_WINDOW_BYTES     0x1000u
+
+#define JSN_REG_SWQ_DATA(p, word) \
+  (JSN_REG_SWQ_BASE + JSN_SWQ_WINDOW_BYTES * (unsigned)(p) + 4u * (unsigned)(word))
 
 #endif /* JSN_REGS_H */

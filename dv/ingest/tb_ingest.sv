@@ -6,7 +6,29 @@ module tb_ingest;
   import jsn_pkg::*;
   import tb_ingest_pkg::*;
 
+`ifdef TB_STAGE_BEATS
+  localparam jsn_cfg_t Cfg = '{
+      num_streams: JsnCfgSmall.num_streams,
+      num_paths: JsnCfgSmall.num_paths,
+      num_ports: JsnCfgSmall.num_ports,
+      num_read_ids: JsnCfgSmall.num_read_ids,
+      num_parity_ctx: JsnCfgSmall.num_parity_ctx,
+      window_packets: JsnCfgSmall.window_packets,
+      egress_buf_beats: JsnCfgSmall.egress_buf_beats,
+      retx_area_beats: JsnCfgSmall.retx_area_beats,
+      num_checkpoints: JsnCfgSmall.num_checkpoints,
+      num_reads_tracked: JsnCfgSmall.num_reads_tracked,
+      wheel_slots: JsnCfgSmall.wheel_slots,
+      num_templates: JsnCfgSmall.num_templates,
+      stage_beats: `TB_STAGE_BEATS,
+      event_depth: JsnCfgSmall.event_depth,
+      report_fifo_depth: JsnCfgSmall.report_fifo_depth,
+      swq_bytes: JsnCfgSmall.swq_bytes,
+      retx_slots: JsnCfgSmall.retx_slots
+  };
+`else
   localparam jsn_cfg_t Cfg = JsnCfgSmall;
+`endif
   localparam int NumStreams = Cfg.num_streams;
   localparam int StageBeats = Cfg.stage_beats;
 

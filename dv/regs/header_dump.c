@@ -24,6 +24,11 @@ int main(void) {
   DUMP("RegEventStatus", JSN_REG_EVENT_STATUS);
   DUMP("RegReportPort", JSN_REG_REPORT_PORT);
   DUMP("RegGroupTimeout", JSN_REG_GROUP_TIMEOUT);
+  DUMP("RegProbeInterval", JSN_REG_PROBE_INTERVAL);
+  DUMP("RegSwqStatus0", JSN_REG_SWQ_STATUS0);
+  DUMP("RegSwqPop0", JSN_REG_SWQ_POP0);
+  DUMP("RegSwqStatus1", JSN_REG_SWQ_STATUS1);
+  DUMP("RegSwqPop1", JSN_REG_SWQ_POP1);
   DUMP("RegCountBase", JSN_REG_COUNT_BASE);
   DUMP("JsnIdValue", JSN_ID_VALUE);
 
@@ -40,6 +45,17 @@ int main(void) {
   DUMP("CntPacketsGranted", JSN_COUNT_PACKETS_GRANTED);
   DUMP("CntEventsLost", JSN_COUNT_EVENTS_LOST);
   DUMP("CntEarlyReclaim", JSN_COUNT_EARLY_RECLAIM);
+  DUMP("CntReportsAccepted0", JSN_COUNT_REPORTS_ACCEPTED_0);
+  DUMP("CntReportsAccepted1", JSN_COUNT_REPORTS_ACCEPTED_1);
+  DUMP("CntSwFrames0", JSN_COUNT_SW_FRAMES_0);
+  DUMP("CntSwFrames1", JSN_COUNT_SW_FRAMES_1);
+  DUMP("CntSwDrops0", JSN_COUNT_SW_DROPS_0);
+  DUMP("CntSwDrops1", JSN_COUNT_SW_DROPS_1);
+  DUMP("CntReportFifoDrops", JSN_COUNT_REPORT_FIFO_DROPS);
+  DUMP("CntAckRejected", JSN_COUNT_ACK_REJECTED);
+  DUMP("CntRetxGranted", JSN_COUNT_RETX_GRANTED);
+  DUMP("CntUnrecoverable", JSN_COUNT_UNRECOVERABLE);
+  DUMP("CntProbes", JSN_COUNT_PROBES);
 
   /* Event kinds */
   DUMP("EvNone", JSN_EVENT_NONE);
@@ -81,6 +97,17 @@ int main(void) {
   DUMP("RegTemplateBase", JSN_REG_TEMPLATE_BASE);
   DUMP("TemplateBytes", JSN_TEMPLATE_BYTES);
   DUMP("TemplateWord2w7", JSN_REG_TEMPLATE(2, 7));
+
+  /* Software queue windows */
+  DUMP("RegSwqBase", JSN_REG_SWQ_BASE);
+  DUMP("SwqWindowBytes", JSN_SWQ_WINDOW_BYTES);
+  DUMP("SwqData1w9", JSN_REG_SWQ_DATA(1, 9));
+  DUMP("SwqStatusMask", JSN_SWQ_STATUS_LENGTH_MASK | JSN_SWQ_STATUS_ERROR |
+                            JSN_SWQ_STATUS_FRAMES_MASK);
+  DUMP("IntMask", JSN_INT_EVENT_PENDING | JSN_INT_EVENT_OVERFLOW | JSN_INT_DRAM_ERROR |
+                      JSN_INT_SWQ0_FRAME | JSN_INT_SWQ1_FRAME);
+  DUMP("ProbeIntervalReset", JSN_PROBE_INTERVAL_RESET);
+  DUMP("ProbeIntervalMask", JSN_PROBE_INTERVAL_MASK);
 
   /* A mode built from the header's fields: IPv6, 802.1Q, two paths,
      backpressure, template 9, path A 1, path B 2, k 12, r 3, contexts 2, 3 */

@@ -21,6 +21,9 @@ module tb_regs;
   localparam int NumContexts = Cfg.num_parity_ctx;
   localparam int NumTemplates = Cfg.num_templates;
   localparam int EventDepth = Cfg.event_depth;
+  localparam int NumPorts = Cfg.num_ports;
+  localparam int SwqDelay = 2;
+  localparam int PreadyLowMax = 52;
   localparam int StoredWords = 12;
   localparam int AccessLimit = 2000;
   localparam longint CycleLimit = 2_000_000;
@@ -55,6 +58,15 @@ module tb_regs;
   stream_state_t                status_rsp;
   logic                         event_valid;
   event_t                       event_data;
+  logic                         unrec_valid;
+  logic                         unrec_ready;
+  event_t                       unrec_data;
+  swq_status_t                  swq_status        [NumPorts];
+  logic          [NumPorts-1:0] swq_read;
+  logic          [         9:0] swq_word          [NumPorts];
+  logic          [NumPorts-1:0] swq_data_valid;
+  logic          [        31:0] swq_data          [NumPorts];
+  logic          [NumPorts-1:0] swq_pop;
   count_pulse_t                 count_pulse;
 
   initial clk = 1'b0;
@@ -89,6 +101,15 @@ module tb_regs;
       .status_rsp_i       (status_rsp),
       .event_valid_i      (event_valid),
       .event_i            (event_data),
+      .unrec_valid_i      (unrec_valid),
+      .unrec_ready_o      (unrec_ready),
+      .unrec_i            (unrec_data),
+      .swq_status_i       (swq_status),
+      .swq_read_o         (swq_read),
+      .swq_word_o         (swq_word),
+      .swq_data_valid_i   (swq_data_valid),
+      .swq_data_i         (swq_data),
+      .swq_pop_o          (swq_pop),
       .count_i            (count_pulse)
   );
 
@@ -176,6 +197,8 @@ module tb_regs;
     AccRw,
     AccRo,
     AccW1c,
+    AccWo,
+    AccSwq,
     AccCount,
     AccPath,
     AccStream,
@@ -189,12 +212,16 @@ module tb_regs;
     addr = {byte_addr[19:2], 2'b00};
     case (addr)
       20'h00000, 20'h00004, 20'h00020, 20'h00024, 20'h00030, 20'h00034: return AccRo;
+      20'h00050, 20'h00058:                                             return AccRo;
       20'h0000C, 20'h00014, 20'h00018, 20'h0001C, 20'h00040, 20'h00044: return AccRw;
+      20'h00048:                                                        return AccRw;
       20'h00010, 20'h00038:                                             return AccW1c;
+      20'h00054, 20'h0005C:                                             return AccWo;
       default:                                                          ;
     endcase
     value = int'(addr);
-    if (value >= 'h00100 && value < 'h00100 + 4 * 11) return AccCount;
+    if (value >= 'h00100 && value < 'h00100 + 4 * 22) return AccCount;
+    if (value >= 'h10000 && value < 'h10000 + 'h1000 * NumPorts) return AccSwq;
     if (value >= 'h01000 && value < 'h01000 + 'h80 * NumPaths && addr[6:0] <= 7'h0C) return AccPath;
     if (value >= 'h04000 && value < 'h04000 + 'h40 * NumStreams) return AccStream;
     if (value >= 'h08000 && value < 'h08000 + 128 * NumTemplates) return AccTemplate;
@@ -204,7 +231,7 @@ module tb_regs;
   function automatic logic [31:0] spec_global_mask(input logic [19:0] addr);
     case (addr)
       20'h0000C: return 32'hFFFF_FFFF;
-      20'h00014: return 32'h0000_0007;
+      20'h00014: return 32'h0000_001F;
       20'h00018: return 32'h0000_FFFF;
       20'h0001C: return 32'h0000_FFFF;
       20'h00040: return 32'h0000_FFFF;
@@ -217,6 +244,7 @@ module tb_regs;
       20'h00018: return 32'd64;
       20'h0001C: return 32'd240;
       20'h00040: return 32'h4A53;
+      20'h00048: return 32'd1024;
       default:   return 32'd0;
     endcase
   endfunction
@@ -225,19 +253,38 @@ module tb_regs;
   // Address and value lists
   // ========================================================================
 
-  logic [19:0] rw_addrs[6] = '{20'h0000C, 20'h00014, 20'h00018, 20'h0001C, 20'h00040, 20'h00044};
-  logic [19:0] ro_addrs[6] = '{20'h00000, 20'h00004, 20'h00020, 20'h00024, 20'h00030, 20'h00034};
-  logic [19:0] unmapped_addrs[12] = '{
+  logic [19:0] rw_addrs[7] = '{
+      20'h0000C,
+      20'h00014,
+      20'h00018,
+      20'h0001C,
+      20'h00040,
+      20'h00044,
+      20'h00048
+  };
+  logic [19:0] ro_addrs[8] = '{
+      20'h00000,
+      20'h00004,
+      20'h00020,
+      20'h00024,
+      20'h00030,
+      20'h00034,
+      20'h00050,
+      20'h00058
+  };
+  logic [19:0] unmapped_addrs[14] = '{
       20'h00008,
       20'h0002C,
       20'h00028,
       20'h0003C,
-      20'h00048,
+      20'h0004C,
+      20'h00060,
       20'h000FC,
       20'h00800,
       20'h02000,
       20'h03FFC,
-      20'h10000,
+      20'h12000,
+      20'h1FFFC,
       20'h80000,
       20'hFFFFC
   };
@@ -262,6 +309,9 @@ module tb_regs;
   bit m_irq;
   stream_state_t m_status_table[NumStreams];
   cfg_write_t m_cfg_expected[$];
+  logic [31:0] m_swq_salt[NumPorts];
+  int m_swq_pops_expected[NumPorts];
+  bit m_unrec_taken;
 
   bit m_prev_setup;
   bit m_exec_error;
@@ -288,6 +338,8 @@ module tb_regs;
     m_tod_high     = '0;
     m_irq          = 1'b0;
     m_cfg_expected.delete();
+    for (int port = 0; port < NumPorts; port++) m_swq_pops_expected[port] = 0;
+    m_unrec_taken = 1'b0;
   endfunction
 
   function automatic bit spec_error(input bit write, input logic [19:0] byte_addr,
@@ -301,11 +353,13 @@ module tb_regs;
     if (access == AccUnmapped) return 1'b1;
     if (!write) return access == AccTemplate;
     if (strb != 4'hF) return 1'b1;
-    if (access == AccRo || access == AccCount) return 1'b1;
+    if (access == AccRo || access == AccCount || access == AccSwq) return 1'b1;
     if (addr == 20'h00018) return (data == 0) || (data > 65535);
     if (access != AccStream) return 1'b0;
     stream = (int'(addr) - 'h04000) >> 6;
     word   = int'(addr[5:2]);
+    if (word == 13)
+      return m_enabled[stream] || (m_status_table[stream].head != m_status_table[stream].tail);
     if (word >= 10) return 1'b1;
     if (word >= 1 && word <= 5 && m_enabled[stream]) return 1'b1;
     case (word)
@@ -322,8 +376,24 @@ module tb_regs;
     endcase
   endfunction
 
-  function automatic logic [2:0] model_int_status();
-    return {m_int_dram, m_int_overflow, m_events.size() != 0};
+  function automatic logic [4:0] model_int_status();
+    return {
+      swq_status[1].frames != 0,
+      swq_status[0].frames != 0,
+      m_int_dram,
+      m_int_overflow,
+      m_events.size() != 0
+    };
+  endfunction
+
+  function automatic logic [31:0] swq_value(input int port, input int word);
+    return m_swq_salt[port] ^ (32'(word) * 32'h9E37_79B9) ^ (32'(port) << 30);
+  endfunction
+
+  function automatic logic [31:0] swq_status_word(input int port);
+    return {
+      8'd0, swq_status[port].frames, swq_status[port].head_error, 1'b0, swq_status[port].head_length
+    };
   endfunction
 
   // Value a read returns, from the state before the access cycle
@@ -338,6 +408,8 @@ module tb_regs;
     ))
       AccRw:    return m_global[addr];
       AccCount: return m_count[(int'(addr)-'h00100)>>2];
+      AccWo:    return 32'd0;
+      AccSwq:   return swq_value((int'(addr) - 'h10000) >> 12, int'(addr[11:2]));
       AccPath: begin
         path = (int'(addr) - 'h01000) >> 7;
         return m_path[path][addr[3:2]];
@@ -358,7 +430,9 @@ module tb_regs;
     case (addr)
       20'h00000: return 32'h4A53_0100;
       20'h00004: return {8'd0, 8'(NumContexts), 8'(NumPaths), 8'(NumStreams)};
-      20'h00010: return {29'd0, model_int_status()};
+      20'h00010: return {27'd0, model_int_status()};
+      20'h00050: return swq_status_word(0);
+      20'h00058: return swq_status_word(1);
       20'h00020: return time_now.tod[31:0];
       20'h00024: return m_tod_high;
       20'h00030: return (m_events.size() != 0) ? m_events[0].number : 32'd0;
@@ -385,13 +459,19 @@ module tb_regs;
         byte_addr
     ))
       AccRw:   m_global[addr] = data & spec_global_mask(addr);
+      AccWo:   if (data[0]) m_swq_pops_expected[(addr==20'h0005C)?1 : 0]++;
       AccPath: begin
         path                    = (int'(addr) - 'h01000) >> 7;
         m_path[path][addr[3:2]] = data & spec_path_mask(int'(addr[6:0]));
       end
       AccStream: begin
-        stream                 = (int'(addr) - 'h04000) >> 6;
-        word                   = int'(addr[5:2]);
+        stream = (int'(addr) - 'h04000) >> 6;
+        word   = int'(addr[5:2]);
+        // The buffer manager stand-in takes the new sequence number
+        if (word == 13) begin
+          m_status_table[stream].next_seq = data;
+          return;
+        end
         m_stream[stream][word] = data & spec_stream_mask(word);
         m_written[stream]      = 1'b1;
         if (word == 0) begin
@@ -426,7 +506,8 @@ module tb_regs;
         bit          pop;
         bit          lost;
         logic [19:0] addr;
-        logic [ 2:0] status_before;
+        logic [ 4:0] status_before;
+        int          free;
 
         exec          = psel && penable && m_prev_setup;
         addr          = {paddr[19:2], 2'b00};
@@ -434,7 +515,7 @@ module tb_regs;
         pop           = 1'b0;
 
         // Irq is a register of the status and mask before this edge
-        m_irq         = |(status_before & m_global[20'h00014][2:0]);
+        m_irq         = |(status_before & m_global[20'h00014][4:0]);
 
         if (exec) begin
           m_exec_cycle = cycle;
@@ -446,11 +527,19 @@ module tb_regs;
           end
         end
 
-        // Event queue
+        // Event queue, the unrecoverable event first
         lost = 1'b0;
         if (pop) void'(m_events.pop_front());
+        free = EventDepth - m_events.size();
+        check(unrec_ready == (free > 0), $sformatf(
+              "unrec_ready %0b with %0d entries free", unrec_ready, free));
+        m_unrec_taken = unrec_valid && (free > 0);
+        if (m_unrec_taken) begin
+          m_events.push_back(unrec_data);
+          free--;
+        end
         if (event_valid) begin
-          if (m_events.size() < EventDepth) begin
+          if (free > 0) begin
             m_events.push_back(event_data);
           end else begin
             lost = 1'b1;
@@ -530,6 +619,7 @@ module tb_regs;
   // ========================================================================
 
   int           commit_delay_max;
+  bit           delay_fixed;
   bit           commit_pending;
   int           commit_wait;
   mode_commit_t commit_first;
@@ -546,7 +636,7 @@ module tb_regs;
       end else begin
         if (mode_commit_valid && !commit_pending) begin
           commit_pending = 1'b1;
-          commit_wait    = $urandom_range(commit_delay_max);
+          commit_wait    = delay_fixed ? commit_delay_max : $urandom_range(commit_delay_max);
           commit_first   = mode_commit;
           commit_delay_log.push_back(commit_wait);
         end
@@ -569,11 +659,12 @@ module tb_regs;
     end
 
   int status_delay_max;
+  int status_rsp_delay_max;
   bit status_pending;
   bit status_taken;
   int status_wait;
   int status_stream;
-  int status_log       [$];
+  int status_log           [$];
 
   initial
     forever begin
@@ -588,7 +679,7 @@ module tb_regs;
         status_rsp_valid = 1'b0;
         if (status_req_valid && !status_pending && !status_taken) begin
           status_pending = 1'b1;
-          status_wait    = $urandom_range(status_delay_max);
+          status_wait    = delay_fixed ? status_delay_max : $urandom_range(status_delay_max);
           status_stream  = int'(status_req_stream);
         end
         if (status_pending) begin
@@ -596,9 +687,9 @@ module tb_regs;
                 "status request dropped or changed");
           if (status_wait == 0) begin
             status_req_ready = 1'b1;
-            status_pending   = 1'b0;
-            status_taken     = 1'b1;
-            status_wait      = $urandom_range(status_delay_max);
+            status_pending = 1'b0;
+            status_taken = 1'b1;
+            status_wait = delay_fixed ? status_rsp_delay_max : $urandom_range(status_rsp_delay_max);
             status_log.push_back(status_stream);
           end else begin
             status_wait--;
@@ -616,6 +707,49 @@ module tb_regs;
         end
       end
     end
+
+  // ========================================================================
+  // Software receive queue stand-ins
+  // ========================================================================
+
+  // Data answers come exactly SwqDelay cycles after the read
+  int swq_read_log[$];
+  int swq_pop_count[NumPorts];
+  logic [9:0] swq_pipe_word[NumPorts][SwqDelay];
+  bit swq_pipe_valid[NumPorts][SwqDelay];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < NumPorts; port++) begin
+        for (int stage = 0; stage < SwqDelay; stage++) swq_pipe_valid[port][stage] <= 1'b0;
+        swq_data_valid[port] <= 1'b0;
+        swq_data[port]       <= '0;
+        swq_pop_count[port]  <= 0;
+      end
+    end else begin
+      for (int port = 0; port < NumPorts; port++) begin
+        swq_pipe_valid[port][0] <= swq_read[port];
+        swq_pipe_word[port][0]  <= swq_word[port];
+        for (int stage = 1; stage < SwqDelay; stage++) begin
+          swq_pipe_valid[port][stage] <= swq_pipe_valid[port][stage-1];
+          swq_pipe_word[port][stage]  <= swq_pipe_word[port][stage-1];
+        end
+        swq_data_valid[port] <= swq_pipe_valid[port][SwqDelay-2];
+        swq_data[port] <= swq_pipe_valid[port][SwqDelay-2] ? swq_value(
+            port, int'(swq_pipe_word[port][SwqDelay-2])
+        ) : $urandom;
+        if (swq_read[port]) swq_read_log.push_back(port * 1024 + int'(swq_word[port]));
+        if (swq_pop[port]) swq_pop_count[port] <= swq_pop_count[port] + 1;
+      end
+    end
+  end
+
+  task automatic set_swq_status(input int port, input int frames);
+    @(negedge clk);
+    swq_status[port].frames      = 8'(frames);
+    swq_status[port].head_error  = 1'($urandom);
+    swq_status[port].head_length = 14'($urandom);
+  endtask
 
   // ========================================================================
   // Event and counter pulse generator
@@ -636,7 +770,7 @@ module tb_regs;
         if (force_event) begin
           event_data = force_event_data;
         end else begin
-          event_data.kind   = event_kind_e'($urandom_range(3, 1));
+          event_data.kind   = event_kind_e'($urandom_range(2, 1));
           event_data.stream = StreamW'($urandom_range(NumStreams - 1));
           event_data.number = $urandom;
         end
@@ -646,6 +780,32 @@ module tb_regs;
         end
         // The register unit owns EVENTS_LOST, so no other unit pulses it
         count_pulse[CntEventsLost] = 1'b0;
+      end
+    end
+
+  // Unrecoverable events are held until taken
+  int     unrec_rate;
+  int     unrec_serial;
+  event_t unrec_sent   [$];
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        unrec_valid = 1'b0;
+        unrec_data  = '0;
+      end else begin
+        if (unrec_valid && m_unrec_taken) begin
+          unrec_sent.push_back(unrec_data);
+          unrec_valid = 1'b0;
+        end
+        if (!unrec_valid && int'($urandom_range(99)) < unrec_rate) begin
+          unrec_valid       = 1'b1;
+          unrec_data.kind   = EvUnrecoverable;
+          unrec_data.stream = StreamW'($urandom_range(NumStreams - 1));
+          unrec_data.number = 32'(unrec_serial);
+          unrec_serial++;
+        end
       end
     end
 
@@ -799,6 +959,8 @@ module tb_regs;
     commit_delay_log.delete();
     status_log.delete();
     cfg_cycle_log.delete();
+    swq_read_log.delete();
+    for (int port = 0; port < NumPorts; port++) swq_status[port] = '0;
     monitor_enable = 1'b1;
   endtask
 
@@ -815,7 +977,7 @@ module tb_regs;
   task automatic test_reset_values();
     do_reset();
     foreach (rw_addrs[i]) apb_check(rw_addrs[i]);
-    for (logic [19:0] addr = 20'h0; addr <= 20'h00044; addr += 4) begin
+    for (logic [19:0] addr = 20'h0; addr <= 20'h0005C; addr += 4) begin
       if (spec_access(addr) != AccUnmapped) apb_check(addr);
     end
     for (int index = 0; index < NumGlobalCounts; index++) apb_check(20'h00100 + 20'(4 * index));
@@ -870,6 +1032,7 @@ module tb_regs;
       apb_write(stream_addr(stream, 7), 32'hFFFF_FFFF);
       apb_write(stream_addr(stream, 2), 32'hFFFF_FFFF);
       for (int word = 10; word < 16; word++) begin
+        if (word == 13) continue;
         expect_error(1'b1, stream_addr(stream, word), $urandom, 4'hF, "write to RO stream word");
       end
     end
@@ -886,6 +1049,20 @@ module tb_regs;
     end
     apb_write(20'h08000, $urandom);
     apb_write(20'h08000 + 20'(NumTemplates * 128 - 4), $urandom);
+
+    // Software queue registers: pops read as zero, windows are read only
+    for (int port = 0; port < NumPorts; port++) begin
+      logic [19:0] pop_addr;
+      logic [19:0] window;
+      pop_addr = port == 0 ? 20'h00054 : 20'h0005C;
+      window   = 20'h10000 + 20'(port) * 20'h01000;
+      apb_write(pop_addr, 32'hFFFF_FFFE);
+      apb_check(pop_addr);
+      apb_check(port == 0 ? 20'h00050 : 20'h00058);
+      apb_check(window);
+      apb_check(window + 20'h00FFC);
+      expect_error(1'b1, window + 20'h00010, $urandom, 4'hF, "write to a software queue window");
+    end
 
     // Address bits 1:0 are ignored
     apb_write(20'h0001C + 20'd3, 32'h0000_1234);
@@ -982,6 +1159,32 @@ module tb_regs;
     expect_ok(stream_addr(stream, 8), 32'h0000_0001, "MODE while enabled");
     expect_ok(stream_addr(stream, 0), 32'h0000_5500, "disable");
     expect_ok(stream_addr(stream, 1), 32'd64, "SEGMENT after disable");
+
+    // Registers of the software queues
+    expect_error(1'b1, 20'h00050, 32'd0, 4'hF, "write to SWQ_STATUS0");
+    expect_error(1'b1, 20'h00058, 32'd0, 4'hF, "write to SWQ_STATUS1");
+    expect_error(1'b1, 20'h10000, 32'd1, 4'hF, "write to SWQ_DATA0");
+    expect_error(1'b1, 20'h11FFC, 32'd1, 4'hF, "write to SWQ_DATA1");
+    expect_error(1'b1, 20'h00054, 32'd1, 4'h1, "partial strobe on SWQ_POP0");
+    expect_error(1'b1, 20'h00048, 32'd7, 4'h7, "partial strobe on PROBE_INTERVAL");
+    check(swq_pop_count[0] == 0 && swq_pop_count[1] == 0, "pop from a refused write");
+    check(swq_read_log.size() == 0, "queue read from a refused write");
+    expect_ok(20'h00048, 32'hFFFF_FFFF, "PROBE_INTERVAL all ones");
+    apb_check(20'h00048);
+
+    // NEXT_SEQ while enabled or with a ring that is not empty
+    m_status_table[stream]      = '0;
+    m_status_table[stream].head = 32'd7;
+    m_status_table[stream].tail = 32'd6;
+    expect_error(1'b1, stream_addr(stream, 13), 32'd100, 4'hF,
+                 "NEXT_SEQ with a packet in the ring");
+    m_status_table[stream].tail = 32'd7;
+    expect_ok(stream_addr(stream, 0), 32'h0000_0001, "enable");
+    expect_error(1'b1, stream_addr(stream, 13), 32'd100, 4'hF, "NEXT_SEQ while enabled");
+    expect_ok(stream_addr(stream, 0), 32'h0000_0000, "disable");
+    expect_error(1'b1, stream_addr(stream, 13), 32'd100, 4'h3, "partial strobe on NEXT_SEQ");
+    expect_ok(stream_addr(stream, 13), 32'd100, "NEXT_SEQ with an empty ring");
+    apb_check(stream_addr(stream, 13));
     for (int word = 0; word < 13; word++) apb_check(stream_addr(stream, word));
 
     drain_cfg_check();
@@ -1552,6 +1755,8 @@ module tb_regs;
 
   task automatic test_wait_states();
     do_reset();
+    m_status_table[2]    = '0;
+    status_rsp_delay_max = 0;
     commit_delay_max = 0;
     status_delay_max = 0;
     apb_check(20'h00000);
@@ -1574,7 +1779,317 @@ module tb_regs;
     expect_waits(7, "commit with ready at once");
     apb_check(stream_addr(2, 13));
     expect_waits(2, "status read with ready and response at once");
+    apb_write(stream_addr(2, 13), 32'd9);
+    expect_waits(2, "NEXT_SEQ write with ready and response at once");
+    apb_check(20'h10008);
+    expect_waits(1 + SwqDelay, "software queue read");
+    apb_check(20'h11008);
+    expect_waits(1 + SwqDelay, "software queue read");
+    status_rsp_delay_max = 4;
     finish_test("wait_states");
+  endtask
+
+
+  // ========================================================================
+  // Retransmission registers
+  // ========================================================================
+
+  task automatic test_swq_window();
+    int reads;
+    do_reset();
+    for (int port = 0; port < NumPorts; port++) m_swq_salt[port] = $urandom;
+
+    // Every word of both windows
+    for (int port = 0; port < NumPorts; port++) begin
+      for (int word = 0; word < 1024; word += 1 + 7 * int'(Cfg.num_streams < 16)) begin
+        reads = swq_read_log.size();
+        apb_check(20'h10000 + 20'(port) * 20'h01000 + 20'(4 * word));
+        check(swq_read_log.size() == reads + 1, "window read without one queue read");
+        if (swq_read_log.size() == reads + 1) begin
+          check(swq_read_log[reads] == port * 1024 + word, $sformatf(
+                "window read of port %0d word %0d went to %0d", port, word, swq_read_log[reads]));
+        end
+      end
+    end
+
+    // Random reads among other traffic
+    event_rate = 10;
+    count_rate = 10;
+    unrec_rate = 10;
+    for (int index = 0; index < 200; index++) begin
+      case ($urandom_range(
+          3
+      ))
+        0: apb_check(20'h10000 + 20'($urandom_range(NumPorts * 1024 - 1)) * 20'd4);
+        1: apb_check(20'h00034);
+        2: apb_check(20'h00050 + 20'(8 * $urandom_range(NumPorts - 1)));
+        default: begin
+          m_swq_salt[$urandom_range(NumPorts-1)] = $urandom;
+          apb_check(20'h10000 + 20'($urandom_range(NumPorts * 1024 - 1)) * 20'd4);
+        end
+      endcase
+    end
+    event_rate = 0;
+    count_rate = 0;
+    unrec_rate = 0;
+    wait_cycles(4);
+    while (m_events.size() != 0) apb_check(20'h00034);
+    drain_cfg_check();
+    finish_test("swq_window");
+  endtask
+
+  task automatic test_swq_pop();
+    do_reset();
+    for (int index = 0; index < 100; index++) begin
+      int          port;
+      logic [31:0] data;
+      port = $urandom_range(NumPorts - 1);
+      data = $urandom;
+      if (index < 4) data[0] = index[0];
+      set_swq_status(port, $urandom_range(255));
+      apb_write(port == 0 ? 20'h00054 : 20'h0005C, data);
+      apb_check(port == 0 ? 20'h00050 : 20'h00058);
+      apb_check(port == 0 ? 20'h00054 : 20'h0005C);
+    end
+    wait_cycles(2);
+    for (int port = 0; port < NumPorts; port++) begin
+      check(swq_pop_count[port] == m_swq_pops_expected[port], $sformatf(
+            "port %0d: %0d pops, expected %0d", port, swq_pop_count[port], m_swq_pops_expected[port]
+            ));
+    end
+    drain_cfg_check();
+    finish_test("swq_pop");
+  endtask
+
+  task automatic test_swq_interrupt();
+    logic [31:0] value;
+    do_reset();
+    for (int port = 0; port < NumPorts; port++) begin
+      int cause;
+      cause = 3 + port;
+      apb_write(20'h00014, 32'h0);
+      set_swq_status(port, 1);
+      wait_cycles(3);
+      apb_read(20'h00010, value);
+      check(value[cause], $sformatf("cause %0d not raised", cause));
+      check(irq == 1'b0, $sformatf("irq for cause %0d without mask", cause));
+      apb_write(20'h00014, 32'(1 << cause));
+      wait_cycles(2);
+      check(irq == 1'b1, $sformatf("no irq for cause %0d", cause));
+      apb_write(20'h00010, 32'(1 << cause));
+      apb_read(20'h00010, value);
+      check(value[cause], $sformatf("level cause %0d cleared by W1C", cause));
+      apb_write(20'h00014, 32'h0);
+      wait_cycles(2);
+      check(irq == 1'b0, $sformatf("irq for cause %0d after masking", cause));
+      apb_write(20'h00014, 32'h1F);
+      set_swq_status(port, 0);
+      wait_cycles(3);
+      check(irq == 1'b0, $sformatf("irq after queue %0d emptied", port));
+      apb_read(20'h00010, value);
+      check(!value[cause], $sformatf("cause %0d after the queue emptied", cause));
+    end
+
+    // Random frame counts with the mask changing
+    for (int index = 0; index < 200; index++) begin
+      case ($urandom_range(
+          3
+      ))
+        0:       set_swq_status($urandom_range(NumPorts - 1), $urandom_range(2));
+        1:       apb_write(20'h00014, 32'($urandom_range(31)));
+        2:       apb_write(20'h00010, $urandom);
+        default: apb_check(20'h00010);
+      endcase
+    end
+    for (int port = 0; port < NumPorts; port++) set_swq_status(port, 0);
+    wait_cycles(3);
+    finish_test("swq_interrupt");
+  endtask
+
+  // Unrecoverable events wait on a full queue, so none is lost
+  task automatic test_unrec_wait();
+    int          sent;
+    int          seen;
+    int          waited;
+    logic [31:0] value;
+    logic [31:0] lost_before;
+    do_reset();
+    unrec_sent.delete();
+    unrec_serial = 0;
+
+    // Fill with unrecoverable events only, then keep one waiting
+    unrec_rate   = 100;
+    wait_cycles(3 * EventDepth);
+    check(unrec_valid && !unrec_ready, "unrecoverable event not waiting at a full queue");
+    waited = 0;
+    repeat (20) begin
+      @(negedge clk);
+      if (unrec_valid && !unrec_ready) waited++;
+    end
+    check(waited == 20, "unrec_ready rose on a full queue");
+
+    // Drop events meet the full queue and are lost
+    lost_before = m_count[CntEventsLost];
+    event_rate  = 100;
+    wait_cycles(10);
+    event_rate = 0;
+    wait_cycles(2);
+    apb_read(20'h00100 + 20'(4 * int'(CntEventsLost)), value);
+    check(value == lost_before + 10, $sformatf(
+          "EVENTS_LOST %0d after ten drops at a full queue, expected %0d", value, lost_before + 10
+          ));
+    apb_read(20'h00038, value);
+    check(value[31] && value[15:0] == 16'(EventDepth), "EVENT_STATUS after losses");
+
+    // Drain with unrecoverable events still arriving, then stop them
+    seen = 0;
+    for (int index = 0; index < 3 * EventDepth; index++) begin
+      apb_read(20'h00030, value);
+      check(value == 32'(seen), $sformatf("unrecoverable number %0d, expected %0d", value, seen));
+      apb_check(20'h00034);
+      seen++;
+      if (index == 2 * EventDepth) unrec_rate = 0;
+    end
+    wait_cycles(3);
+    while (m_events.size() != 0) begin
+      apb_read(20'h00030, value);
+      check(value == 32'(seen), $sformatf("unrecoverable number %0d, expected %0d", value, seen));
+      apb_check(20'h00034);
+      seen++;
+    end
+    sent = unrec_sent.size() + int'(unrec_valid);
+    check(seen == unrec_serial && seen == sent, $sformatf(
+          "%0d unrecoverable events read, %0d sent", seen, unrec_serial));
+    apb_check(20'h00038);
+    finish_test("unrec_wait");
+  endtask
+
+  // Unrecoverable and drop event in one cycle, with 2, 1 and 0 entries free
+  task automatic test_unrec_and_drop();
+    event_t        drop;
+    logic   [31:0] value;
+    do_reset();
+    drop.kind   = EvDropOldest;
+    drop.stream = 7'd1;
+    for (int free = 2; free >= 0; free--) begin
+      while (m_events.size() != 0) apb_check(20'h00034);
+      force_event_data.kind   = EvDropWrite;
+      force_event_data.stream = '0;
+      @(posedge clk);
+      force_event = 1'b1;
+      for (int fill = 0; fill < EventDepth - free; fill++) begin
+        force_event_data.number = 32'(fill);
+        @(posedge clk);
+      end
+      force_event = 1'b0;
+      wait_cycles(2);
+      check(m_events.size() == EventDepth - free, "queue not filled as intended");
+
+      // Both sources in the same cycle
+      drop.number = 32'hD000_0000 + 32'(free);
+      @(posedge clk);
+      force_event_data = drop;
+      force_event      = 1'b1;
+      unrec_rate       = 100;
+      @(posedge clk);
+      check(event_valid && unrec_valid, "the two events not in one cycle");
+      force_event = 1'b0;
+      unrec_rate  = 0;
+      wait_cycles(3);
+      apb_read(20'h00038, value);
+      check(value[15:0] == 16'(EventDepth - free + ((free > 0) ? 1 : 0) + ((free > 1) ? 1 : 0)),
+            $sformatf("level %0d after both events with %0d free", value[15:0], free));
+      check(value[31] == (free < 2), $sformatf("overflow %0b with %0d free", value[31], free));
+      apb_write(20'h00038, 32'h8000_0000);
+      apb_write(20'h00010, 32'h2);
+
+      // The entries behind the fill are read in order
+      for (int index = 0; index < EventDepth - free; index++) apb_check(20'h00034);
+      if (free == 2) begin
+        apb_read(20'h00034, value);
+        check(value[18:16] == 3'(EvUnrecoverable), "unrecoverable event not first");
+        apb_read(20'h00034, value);
+        check(value[18:16] == 3'(EvDropOldest), "drop event not second");
+      end
+      wait_cycles(3);
+      while (m_events.size() != 0) apb_check(20'h00034);
+      while (unrec_valid) wait_cycles(1);
+    end
+    apb_check(20'h00100 + 20'(4 * int'(CntEventsLost)));
+    finish_test("unrec_and_drop");
+  endtask
+
+  // Each kind of access held as long as the specification allows
+  task automatic test_pready_bound();
+    int worst;
+    do_reset();
+    delay_fixed          = 1'b1;
+    commit_delay_max     = 32;
+    status_delay_max     = 32;
+    status_rsp_delay_max = 4;
+    event_rate           = 20;
+    unrec_rate           = 20;
+    count_rate           = 20;
+    m_status_table[3]    = '0;
+
+    apb_write(stream_addr(3, 0), 32'h0000_0002);
+    expect_waits(PreadyLowMax, "commit on the first write at the longest handshake");
+    worst = last_wait_states;
+    commit_and_check(3, 32'h0000_0001, 32);
+    apb_check(stream_addr(3, 14));
+    expect_waits(2 + 32 + 4, "status read at the longest latency");
+    expect_error(1'b1, stream_addr(3, 13), 32'd5, 4'hF, "NEXT_SEQ while enabled");
+    apb_write(stream_addr(3, 0), 32'h0000_0000);
+    apb_write(stream_addr(3, 13), 32'd5);
+    expect_waits(2 + 32 + 4, "NEXT_SEQ write at the longest latency");
+    apb_check(20'h11FFC);
+    expect_waits(1 + SwqDelay, "software queue read");
+
+    // Random accesses of every kind, none beyond the bound
+    for (int index = 0; index < 60; index++) begin
+      int stream;
+      stream = $urandom_range(NumStreams - 1);
+      case ($urandom_range(
+          3
+      ))
+        0:       apb_write(stream_addr(stream, 0), 32'h0000_0002);
+        1:       apb_check(stream_addr(stream, $urandom_range(15, 13)));
+        2:       apb_check(20'h10000 + 20'($urandom_range(NumPorts * 1024 - 1)) * 20'd4);
+        default: apb_check(20'h00034);
+      endcase
+      if (last_wait_states > worst) worst = last_wait_states;
+    end
+    check(worst <= PreadyLowMax, $sformatf("%0d wait states, bound %0d", worst, PreadyLowMax));
+    delay_fixed          = 1'b0;
+    event_rate           = 0;
+    unrec_rate           = 0;
+    count_rate           = 0;
+    commit_delay_max     = 4;
+    status_delay_max     = 4;
+    status_rsp_delay_max = 4;
+    wait_cycles(3);
+    while (m_events.size() != 0) apb_check(20'h00034);
+    drain_cfg_check();
+    finish_test("pready_bound");
+  endtask
+
+  task automatic test_next_seq();
+    do_reset();
+    for (int index = 0; index < 80; index++) begin
+      int stream;
+      stream = $urandom_range(NumStreams - 1);
+      m_status_table[stream].head = $urandom_range(3);
+      m_status_table[stream].tail = $urandom_range(3);
+      case ($urandom_range(
+          3
+      ))
+        0:       apb_write(stream_addr(stream, 0), 32'($urandom_range(1)));
+        1:       apb_check(stream_addr(stream, 13));
+        default: apb_write(stream_addr(stream, 13), $urandom);
+      endcase
+    end
+    drain_cfg_check();
+    finish_test("next_seq");
   endtask
 
   // The C program prints the header's values, which must match jsn_pkg
@@ -1587,72 +2102,95 @@ module tb_regs;
     int           seen;
     do_reset();
 
-    expected["RegId"]              = 32'(RegId);
-    expected["RegConfig"]          = 32'(RegConfig);
-    expected["RegClockEnable"]     = 32'(RegClockEnable);
-    expected["RegIntStatus"]       = 32'(RegIntStatus);
-    expected["RegIntMask"]         = 32'(RegIntMask);
-    expected["RegTickDiv"]         = 32'(RegTickDiv);
-    expected["RegPacerLead"]       = 32'(RegPacerLead);
-    expected["RegTodLo"]           = 32'(RegTodLo);
-    expected["RegTodHi"]           = 32'(RegTodHi);
-    expected["RegEventLo"]         = 32'(RegEventLo);
-    expected["RegEventHi"]         = 32'(RegEventHi);
-    expected["RegEventStatus"]     = 32'(RegEventStatus);
-    expected["RegReportPort"]      = 32'(RegReportPort);
-    expected["RegGroupTimeout"]    = 32'(RegGroupTimeout);
-    expected["RegCountBase"]       = 32'(RegCountBase);
-    expected["JsnIdValue"]         = JsnIdValue;
-    expected["NumGlobalCounts"]    = 32'(NumGlobalCounts);
-    expected["CntIngestDisabled"]  = 32'(CntIngestDisabled);
-    expected["CntIngestProtocol"]  = 32'(CntIngestProtocol);
-    expected["CntWriteError"]      = 32'(CntWriteError);
-    expected["CntDropOldest"]      = 32'(CntDropOldest);
-    expected["CntStrayWriteResp"]  = 32'(CntStrayWriteResp);
-    expected["CntStrayReadResp"]   = 32'(CntStrayReadResp);
-    expected["CntReadError"]       = 32'(CntReadError);
-    expected["CntPacketsIngested"] = 32'(CntPacketsIngested);
-    expected["CntPacketsGranted"]  = 32'(CntPacketsGranted);
-    expected["CntEventsLost"]      = 32'(CntEventsLost);
-    expected["CntEarlyReclaim"]    = 32'(CntEarlyReclaim);
-    expected["EvNone"]             = 32'(EvNone);
-    expected["EvDropOldest"]       = 32'(EvDropOldest);
-    expected["EvDropWrite"]        = 32'(EvDropWrite);
-    expected["EvUnrecoverable"]    = 32'(EvUnrecoverable);
-    expected["RegPathBase"]        = 32'(RegPathBase);
-    expected["PathBlockBytes"]     = 32'(PathBlockBytes);
-    expected["PathPort"]           = 32'(PathPort);
-    expected["PathRate"]           = 32'(PathRate);
-    expected["PathDepth"]          = 32'(PathDepth);
-    expected["PathRetxFrac"]       = 32'(PathRetxFrac);
-    expected["PathReg3Rate"]       = 32'(RegPathBase) + 3 * PathBlockBytes + 32'(PathRate);
-    expected["RegStreamBase"]      = 32'(RegStreamBase);
-    expected["StreamBlockBytes"]   = 32'(StreamBlockBytes);
-    expected["StrCtrl"]            = 32'(StrCtrl);
-    expected["StrSegment"]         = 32'(StrSegment);
-    expected["StrRingBaseLo"]      = 32'(StrRingBaseLo);
-    expected["StrRingBaseHi"]      = 32'(StrRingBaseHi);
-    expected["StrRingSlots"]       = 32'(StrRingSlots);
-    expected["StrRingStride"]      = 32'(StrRingStride);
-    expected["StrRate"]            = 32'(StrRate);
-    expected["StrRetention"]       = 32'(StrRetention);
-    expected["StrMode"]            = 32'(StrMode);
-    expected["StrModeParity"]      = 32'(StrModeParity);
-    expected["StrModeActive"]      = 32'(StrModeActive);
-    expected["StrParityActive"]    = 32'(StrParityActive);
-    expected["StrStatus"]          = 32'(StrStatus);
-    expected["StrNextSeq"]         = 32'(StrNextSeq);
-    expected["StrSendSlot"]        = 32'(StrSendSlot);
-    expected["StrTailSlot"]        = 32'(StrTailSlot);
-    expected["StreamReg5Mode"]     = 32'(stream_reg(7'd5, StrMode));
-    expected["RegTemplateBase"]    = 32'(RegTemplateBase);
-    expected["TemplateBytes"]      = 32'(TemplateBytes);
-    expected["TemplateWord2w7"]    = 32'(RegTemplateBase) + 2 * TemplateBytes + 4 * 7;
-    expected["ModeFieldMask"]      = spec_stream_mask(8);
-    expected["ParityFieldMask"]    = spec_stream_mask(9);
-    expected["CtrlFieldMask"]      = spec_stream_mask(0);
-    expected["RingBaseLoMask"]     = spec_stream_mask(2);
-    expected["EventHiMask"]        = 32'h8007_007F;
+    expected["RegId"]               = 32'(RegId);
+    expected["RegConfig"]           = 32'(RegConfig);
+    expected["RegClockEnable"]      = 32'(RegClockEnable);
+    expected["RegIntStatus"]        = 32'(RegIntStatus);
+    expected["RegIntMask"]          = 32'(RegIntMask);
+    expected["RegTickDiv"]          = 32'(RegTickDiv);
+    expected["RegPacerLead"]        = 32'(RegPacerLead);
+    expected["RegTodLo"]            = 32'(RegTodLo);
+    expected["RegTodHi"]            = 32'(RegTodHi);
+    expected["RegEventLo"]          = 32'(RegEventLo);
+    expected["RegEventHi"]          = 32'(RegEventHi);
+    expected["RegEventStatus"]      = 32'(RegEventStatus);
+    expected["RegReportPort"]       = 32'(RegReportPort);
+    expected["RegGroupTimeout"]     = 32'(RegGroupTimeout);
+    expected["RegProbeInterval"]    = 32'(RegProbeInterval);
+    expected["RegSwqStatus0"]       = 32'(RegSwqStatus0);
+    expected["RegSwqPop0"]          = 32'(RegSwqPop0);
+    expected["RegSwqStatus1"]       = 32'(RegSwqStatus1);
+    expected["RegSwqPop1"]          = 32'(RegSwqPop1);
+    expected["RegCountBase"]        = 32'(RegCountBase);
+    expected["JsnIdValue"]          = JsnIdValue;
+    expected["NumGlobalCounts"]     = 32'(NumGlobalCounts);
+    expected["CntIngestDisabled"]   = 32'(CntIngestDisabled);
+    expected["CntIngestProtocol"]   = 32'(CntIngestProtocol);
+    expected["CntWriteError"]       = 32'(CntWriteError);
+    expected["CntDropOldest"]       = 32'(CntDropOldest);
+    expected["CntStrayWriteResp"]   = 32'(CntStrayWriteResp);
+    expected["CntStrayReadResp"]    = 32'(CntStrayReadResp);
+    expected["CntReadError"]        = 32'(CntReadError);
+    expected["CntPacketsIngested"]  = 32'(CntPacketsIngested);
+    expected["CntPacketsGranted"]   = 32'(CntPacketsGranted);
+    expected["CntEventsLost"]       = 32'(CntEventsLost);
+    expected["CntEarlyReclaim"]     = 32'(CntEarlyReclaim);
+    expected["CntReportsAccepted0"] = 32'(CntReportsAccepted0);
+    expected["CntReportsAccepted1"] = 32'(CntReportsAccepted1);
+    expected["CntSwFrames0"]        = 32'(CntSwFrames0);
+    expected["CntSwFrames1"]        = 32'(CntSwFrames1);
+    expected["CntSwDrops0"]         = 32'(CntSwDrops0);
+    expected["CntSwDrops1"]         = 32'(CntSwDrops1);
+    expected["CntReportFifoDrops"]  = 32'(CntReportFifoDrops);
+    expected["CntAckRejected"]      = 32'(CntAckRejected);
+    expected["CntRetxGranted"]      = 32'(CntRetxGranted);
+    expected["CntUnrecoverable"]    = 32'(CntUnrecoverable);
+    expected["CntProbes"]           = 32'(CntProbes);
+    expected["EvNone"]              = 32'(EvNone);
+    expected["EvDropOldest"]        = 32'(EvDropOldest);
+    expected["EvDropWrite"]         = 32'(EvDropWrite);
+    expected["EvUnrecoverable"]     = 32'(EvUnrecoverable);
+    expected["RegPathBase"]         = 32'(RegPathBase);
+    expected["PathBlockBytes"]      = 32'(PathBlockBytes);
+    expected["PathPort"]            = 32'(PathPort);
+    expected["PathRate"]            = 32'(PathRate);
+    expected["PathDepth"]           = 32'(PathDepth);
+    expected["PathRetxFrac"]        = 32'(PathRetxFrac);
+    expected["PathReg3Rate"]        = 32'(RegPathBase) + 3 * PathBlockBytes + 32'(PathRate);
+    expected["RegStreamBase"]       = 32'(RegStreamBase);
+    expected["StreamBlockBytes"]    = 32'(StreamBlockBytes);
+    expected["StrCtrl"]             = 32'(StrCtrl);
+    expected["StrSegment"]          = 32'(StrSegment);
+    expected["StrRingBaseLo"]       = 32'(StrRingBaseLo);
+    expected["StrRingBaseHi"]       = 32'(StrRingBaseHi);
+    expected["StrRingSlots"]        = 32'(StrRingSlots);
+    expected["StrRingStride"]       = 32'(StrRingStride);
+    expected["StrRate"]             = 32'(StrRate);
+    expected["StrRetention"]        = 32'(StrRetention);
+    expected["StrMode"]             = 32'(StrMode);
+    expected["StrModeParity"]       = 32'(StrModeParity);
+    expected["StrModeActive"]       = 32'(StrModeActive);
+    expected["StrParityActive"]     = 32'(StrParityActive);
+    expected["StrStatus"]           = 32'(StrStatus);
+    expected["StrNextSeq"]          = 32'(StrNextSeq);
+    expected["StrSendSlot"]         = 32'(StrSendSlot);
+    expected["StrTailSlot"]         = 32'(StrTailSlot);
+    expected["StreamReg5Mode"]      = 32'(stream_reg(7'd5, StrMode));
+    expected["RegTemplateBase"]     = 32'(RegTemplateBase);
+    expected["TemplateBytes"]       = 32'(TemplateBytes);
+    expected["TemplateWord2w7"]     = 32'(RegTemplateBase) + 2 * TemplateBytes + 4 * 7;
+    expected["ModeFieldMask"]       = spec_stream_mask(8);
+    expected["ParityFieldMask"]     = spec_stream_mask(9);
+    expected["CtrlFieldMask"]       = spec_stream_mask(0);
+    expected["RingBaseLoMask"]      = spec_stream_mask(2);
+    expected["EventHiMask"]         = 32'h8007_007F;
+    expected["RegSwqBase"]          = 32'(RegSwqBase);
+    expected["SwqWindowBytes"]      = 32'(SwqWindowBytes);
+    expected["SwqData1w9"]          = 32'(RegSwqBase) + SwqWindowBytes + 4 * 9;
+    expected["SwqStatusMask"]       = 32'h00FF_BFFF;
+    expected["IntMask"]             = 32'h0000_001F;
+    expected["ProbeIntervalReset"]  = 32'd1024;
+    expected["ProbeIntervalMask"]   = 32'h00FF_FFFF;
 
     if (!$value$plusargs("HEADER=%s", path)) begin
       check(1'b0, "no +HEADER file given");
@@ -1709,24 +2247,32 @@ module tb_regs;
     int seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    cycle            = 0;
-    errors           = 0;
-    checks           = 0;
-    tests_failed     = 0;
-    abort_access     = 1'b0;
-    event_rate       = 0;
-    count_rate       = 0;
-    force_event      = 1'b0;
-    force_count      = 1'b0;
-    commit_delay_max = 4;
-    status_delay_max = 4;
-    psel             = 1'b0;
-    penable          = 1'b0;
-    pwrite           = 1'b0;
-    paddr            = '0;
-    pwdata           = '0;
-    pstrb            = '0;
-    pprot            = '0;
+    cycle                = 0;
+    errors               = 0;
+    checks               = 0;
+    tests_failed         = 0;
+    abort_access         = 1'b0;
+    event_rate           = 0;
+    count_rate           = 0;
+    force_event          = 1'b0;
+    force_count          = 1'b0;
+    commit_delay_max     = 4;
+    status_delay_max     = 4;
+    status_rsp_delay_max = 4;
+    delay_fixed          = 1'b0;
+    unrec_rate           = 0;
+    unrec_serial         = 0;
+    for (int port = 0; port < NumPorts; port++) begin
+      swq_status[port] = '0;
+      m_swq_salt[port] = $urandom;
+    end
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = '0;
+    pwdata  = '0;
+    pstrb   = '0;
+    pprot   = '0;
     for (int stream = 0; stream < NumStreams; stream++) m_status_table[stream] = '0;
 
     test_reset_values();
@@ -1742,6 +2288,13 @@ module tb_regs;
     test_interrupt();
     test_reset_mid_access();
     test_wait_states();
+    test_swq_window();
+    test_swq_pop();
+    test_swq_interrupt();
+    test_unrec_wait();
+    test_unrec_and_drop();
+    test_pready_bound();
+    test_next_seq();
     test_header();
 
     $display("%s: %0d tests failed, %0d cycles", Prefix, tests_failed, cycle);

@@ -1,1 +1,2 @@
+rtl/core/jsn_ingest_stage.sv
 rtl/core/jsn_ingest.sv

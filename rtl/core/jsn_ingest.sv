@@ -49,7 +49,7 @@ module jsn_ingest
   localparam int unsigned StreamIdxW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
   localparam int unsigned StageBeats = Cfg.stage_beats;
   localparam int unsigned StageIdxW = $clog2(StageBeats);
-  localparam int unsigned StageWidth = IngestDataW + IngestKeepW;
+  localparam int unsigned KeepIndexW = $clog2(IngestKeepW);
   localparam int unsigned NumRecords = 16;
   localparam int unsigned RecIdxW = $clog2(NumRecords);
   localparam int unsigned MaxBeats = MaxPayload / BeatBytes;
@@ -390,11 +390,14 @@ module jsn_ingest
   // Staging buffer
   // ========================================================================
 
-  stage_ptr_t                  stage_wr_ptr;
-  stage_ptr_t                  stage_rd_ptr;
-  logic                        stage_full;
-  logic                        stage_read;
-  logic       [StageWidth-1:0] stage_rd_data;
+  stage_ptr_t                   stage_wr_ptr;
+  stage_ptr_t                   stage_rd_ptr;
+  logic                         stage_full;
+  logic                         stage_pop;
+  logic       [            2:0] stage_count;
+  logic       [IngestDataW-1:0] stage_data;
+  logic       [ KeepIndexW-1:0] stage_last_byte;
+  logic       [ KeepIndexW-1:0] keep_last_byte;
 
   assign stage_full = (stage_wr_ptr - stage_rd_ptr) == stage_ptr_t'(StageBeats);
 
@@ -404,22 +407,27 @@ module jsn_ingest
       stage_rd_ptr <= '0;
     end else begin
       if (write_beat) stage_wr_ptr <= stage_wr_ptr + 1'b1;
-      if (stage_read) stage_rd_ptr <= stage_rd_ptr + 1'b1;
+      if (stage_pop) stage_rd_ptr <= stage_rd_ptr + 1'b1;
     end
   end
 
-  jsn_ram_1r1w #(
-      .WIDTH(StageWidth),
-      .DEPTH(StageBeats)
+  // A written beat's tkeep is contiguous, so its last byte index is kept
+  assign keep_last_byte = KeepIndexW'(keep_bytes - 1'b1);
+
+  jsn_ingest_stage #(
+      .DataW(IngestDataW),
+      .SideW(KeepIndexW),
+      .Depth(StageBeats)
   ) u_stage (
-      .clk    (clk),
-      .wr_en  (write_beat),
-      .wr_addr(stage_wr_ptr[StageIdxW-1:0]),
-      .wr_mask({StageWidth{1'b1}}),
-      .wr_data({s_tkeep_i, s_tdata_i}),
-      .rd_en  (stage_read),
-      .rd_addr(stage_rd_ptr[StageIdxW-1:0]),
-      .rd_data(stage_rd_data)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (write_beat),
+      .push_data_i(s_tdata_i),
+      .push_side_i(keep_last_byte),
+      .pop_i      (stage_pop),
+      .out_count_o(stage_count),
+      .out_data_o (stage_data),
+      .out_side_o (stage_last_byte)
   );
 
   // Held low in reset. A full staging buffer, or a full record table when
@@ -496,6 +504,8 @@ module jsn_ingest
   logic        [$clog2(BurstQueue+1)-1:0] burst_queue_level;
   logic        [             AxiLenW-1:0] burst_beat;
   logic                                   w_advance;
+  logic                                   stage_next;
+  logic                                   beat_ready;
   logic                                   w_descriptor_q;
   logic                                   w_last_q;
   logic        [             RecIdxW-1:0] w_index_q;
@@ -523,11 +533,14 @@ module jsn_ingest
       .level    (burst_queue_level)
   );
 
-  // The staging RAM output is the W register, read only when the beat is
-  // taken or the bus is idle.
+  // The head of the staging buffer is the W payload data and is popped when
+  // the bus takes it, so a payload slot is loaded only when the beat behind
+  // the one leaving is already at the head.
   assign w_advance = !w_valid_o || w_ready_i;
-  assign stage_read = w_advance && burst_valid && !burst_head.descriptor;
-  assign burst_pop = w_advance && burst_valid &&
+  assign stage_pop = w_valid_o && w_ready_i && !w_descriptor_q;
+  assign stage_next = stage_count > 3'(stage_pop);
+  assign beat_ready = burst_valid && (burst_head.descriptor || stage_next);
+  assign burst_pop = w_advance && beat_ready &&
       (burst_head.descriptor || (burst_beat == burst_head.len));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -538,8 +551,8 @@ module jsn_ingest
       burst_beat     <= '0;
       w_last_q       <= 1'b0;
     end else if (w_advance) begin
-      w_valid_o <= burst_valid;
-      if (burst_valid) begin
+      w_valid_o <= beat_ready;
+      if (beat_ready) begin
         w_descriptor_q <= burst_head.descriptor;
         w_index_q      <= burst_head.index;
         w_last_q       <= burst_pop;
@@ -557,8 +570,8 @@ module jsn_ingest
     descriptor.stream        = 8'(rec_stream[w_index_q]);
   end
 
-  assign w_o.data = w_descriptor_q ? AxiDataW'(descriptor) : stage_rd_data[IngestDataW-1:0];
-  assign w_o.strb = w_descriptor_q ? '1 : stage_rd_data[StageWidth-1:IngestDataW];
+  assign w_o.data = w_descriptor_q ? AxiDataW'(descriptor) : stage_data;
+  assign w_o.strb = w_descriptor_q ? '1 : {IngestKeepW{1'b1}} >> ~stage_last_byte;
   assign w_o.last = w_last_q;
 
   // ========================================================================
@@ -678,7 +691,7 @@ module jsn_ingest
   else $error("jsn_ingest: beat written into a full staging buffer");
 
   a_stage_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_read |-> stage_rd_ptr != stage_wr_ptr)
+  assert property (@(posedge clk) disable iff (!rst_n) stage_pop |-> stage_rd_ptr != stage_wr_ptr)
   else $error("jsn_ingest: staging buffer read while empty");
 
   a_record_overflow :

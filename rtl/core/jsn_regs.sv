@@ -5,45 +5,56 @@
 module jsn_regs
   import jsn_pkg::*;
 #(
-    parameter jsn_cfg_t Cfg            = JsnCfgDefault,
-    parameter type      cfg_write_t    = jsn_pkg::cfg_write_t,
-    parameter type      time_t         = jsn_pkg::time_t,
-    parameter type      mode_commit_t  = jsn_pkg::mode_commit_t,
-    parameter type      stream_state_t = jsn_pkg::stream_state_t,
-    parameter type      event_t        = jsn_pkg::event_t,
-    parameter type      count_pulse_t  = jsn_pkg::count_pulse_t
+    parameter  jsn_cfg_t    Cfg            = JsnCfgDefault,
+    parameter  type         cfg_write_t    = jsn_pkg::cfg_write_t,
+    parameter  type         time_t         = jsn_pkg::time_t,
+    parameter  type         mode_commit_t  = jsn_pkg::mode_commit_t,
+    parameter  type         stream_state_t = jsn_pkg::stream_state_t,
+    parameter  type         event_t        = jsn_pkg::event_t,
+    parameter  type         swq_status_t   = jsn_pkg::swq_status_t,
+    parameter  type         count_pulse_t  = jsn_pkg::count_pulse_t,
+    localparam int unsigned SwqWordW       = $clog2(SwqWindowBytes / 4)
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         psel_i,
-    input  logic                         penable_i,
-    input  logic                         pwrite_i,
-    input  logic          [ApbAddrW-1:0] paddr_i,
-    input  logic          [ApbDataW-1:0] pwdata_i,
-    input  logic          [         3:0] pstrb_i,
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              psel_i,
+    input  logic                              penable_i,
+    input  logic                              pwrite_i,
+    input  logic          [     ApbAddrW-1:0] paddr_i,
+    input  logic          [     ApbDataW-1:0] pwdata_i,
+    input  logic          [              3:0] pstrb_i,
     /* verilator lint_off UNUSEDSIGNAL */  // PPROT is ignored by the block
-    input  logic          [         2:0] pprot_i,
+    input  logic          [              2:0] pprot_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                         pready_o,
-    output logic          [ApbDataW-1:0] prdata_o,
-    output logic                         pslverr_o,
-    output logic                         irq_o,
-    input  time_t                        time_i,
-    output logic                         cfg_wr_valid_o,
-    output cfg_write_t                   cfg_wr_o,
-    output logic                         mode_commit_valid_o,
-    input  logic                         mode_commit_ready_i,
-    output mode_commit_t                 mode_commit_o,
-    output logic                         status_req_valid_o,
-    input  logic                         status_req_ready_i,
-    output logic          [ StreamW-1:0] status_req_stream_o,
-    input  logic                         status_rsp_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // head and commit have no register yet
-    input  stream_state_t                status_rsp_i,
+    output logic                              pready_o,
+    output logic          [     ApbDataW-1:0] prdata_o,
+    output logic                              pslverr_o,
+    output logic                              irq_o,
+    input  time_t                             time_i,
+    output logic                              cfg_wr_valid_o,
+    output cfg_write_t                        cfg_wr_o,
+    output logic                              mode_commit_valid_o,
+    input  logic                              mode_commit_ready_i,
+    output mode_commit_t                      mode_commit_o,
+    output logic                              status_req_valid_o,
+    input  logic                              status_req_ready_i,
+    output logic          [      StreamW-1:0] status_req_stream_o,
+    input  logic                              status_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // commit has no register
+    input  stream_state_t                     status_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                         event_valid_i,
-    input  event_t                       event_i,
-    input  count_pulse_t                 count_i
+    input  logic                              event_valid_i,
+    input  event_t                            event_i,
+    input  logic                              unrec_valid_i,
+    output logic                              unrec_ready_o,
+    input  event_t                            unrec_i,
+    input  swq_status_t                       swq_status_i       [Cfg.num_ports],
+    output logic          [Cfg.num_ports-1:0] swq_read_o,
+    output logic          [     SwqWordW-1:0] swq_word_o         [Cfg.num_ports],
+    input  logic          [Cfg.num_ports-1:0] swq_data_valid_i,
+    input  logic          [     ApbDataW-1:0] swq_data_i         [Cfg.num_ports],
+    output logic          [Cfg.num_ports-1:0] swq_pop_o,
+    input  count_pulse_t                      count_i
 );
 
   // ========================================================================
@@ -54,22 +65,47 @@ module jsn_regs
   localparam int unsigned NumPaths = Cfg.num_paths;
   localparam int unsigned NumContexts = Cfg.num_parity_ctx;
   localparam int unsigned NumTemplates = Cfg.num_templates;
+  localparam int unsigned NumPorts = Cfg.num_ports;
 
   localparam int unsigned CountEnd = int'(RegCountBase) + 4 * NumGlobalCounts;
   localparam int unsigned PathEnd = int'(RegPathBase) + NumPaths * PathBlockBytes;
   localparam int unsigned StreamEnd = int'(RegStreamBase) + NumStreams * StreamBlockBytes;
   localparam int unsigned TemplateEnd = int'(RegTemplateBase) + NumTemplates * TemplateBytes;
+  localparam int unsigned SwqEnd = int'(RegSwqBase) + NumPorts * SwqWindowBytes;
 
   localparam int unsigned PathShift = $clog2(PathBlockBytes);
   localparam int unsigned StreamShift = $clog2(StreamBlockBytes);
   localparam int unsigned StreamIndexW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
+  localparam int unsigned SwqShift = $clog2(SwqWindowBytes);
+  localparam int unsigned PortIndexW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     KindUnmapped,
     KindGlobal,
     KindStream,
-    KindTemplate
+    KindTemplate,
+    KindSwq
   } kind_e;
+
+  // ========================================================================
+  // Answer latencies and the PREADY bound
+  // ========================================================================
+
+  // The buffer manager raises mode_commit_ready_i and status_req_ready_i at
+  // most HandshakeWaitMax cycles after the request, and answers a status
+  // read StatusDelayMax cycles after its handshake. The software queue
+  // answers SwqDelay cycles after swq_read_o.
+  localparam int unsigned HandshakeWaitMax = 32;
+  localparam int unsigned StatusDelayMax = 4;
+  localparam int unsigned SwqDelay = 2;
+  localparam int unsigned FillCycles = 12;
+
+  // Cycles of each access with PREADY low, worst case
+  localparam int unsigned CommitLow = 1 + FillCycles + 7 + HandshakeWaitMax;
+  localparam int unsigned StatusLow = 2 + HandshakeWaitMax + StatusDelayMax;
+  localparam int unsigned SwqLow = 1 + SwqDelay;
+  localparam int unsigned PreadyLowMax = (CommitLow > StatusLow) ?
+      ((CommitLow > SwqLow) ? CommitLow : SwqLow) : ((StatusLow > SwqLow) ? StatusLow : SwqLow);
 
   // ========================================================================
   // Stream register words
@@ -145,7 +181,8 @@ module jsn_regs
     StCommitParityActive,
     StCommitCtrl,
     StStatusReq,
-    StStatusRsp
+    StStatusRsp,
+    StSwqWait
   } state_e;
 
   state_e                        state_q;
@@ -165,6 +202,8 @@ module jsn_regs
   logic       [       WordW-1:0] req_word;
   logic       [     StreamW-1:0] req_stream;
   logic       [StreamIndexW-1:0] req_stream_index;
+  logic       [  PortIndexW-1:0] req_port;
+  logic                          ring_empty;
 
   logic       [  NumStreams-1:0] stream_enabled_q;
   logic       [  NumStreams-1:0] stream_written_q;
@@ -222,10 +261,11 @@ module jsn_regs
     read_only     = 1'b0;
     unique case (word_addr)
       RegClockEnable, RegIntStatus, RegIntMask, RegTickDiv, RegPacerLead, RegEventStatus,
-      RegReportPort, RegGroupTimeout: begin
+      RegReportPort, RegGroupTimeout, RegProbeInterval, RegSwqPop0, RegSwqPop1: begin
         decode_kind = KindGlobal;
       end
-      RegId, RegConfig, RegTodLo, RegTodHi, RegEventLo, RegEventHi: begin
+      RegId, RegConfig, RegTodLo, RegTodHi, RegEventLo, RegEventHi, RegSwqStatus0,
+      RegSwqStatus1: begin
         decode_kind = KindGlobal;
         read_only   = 1'b1;
       end
@@ -237,10 +277,13 @@ module jsn_regs
           if (path_register <= PathRetxFrac) decode_kind = KindGlobal;
         end else if (int'(word_addr) >= int'(RegStreamBase) && int'(word_addr) < StreamEnd) begin
           decode_kind = KindStream;
-          read_only   = (decode_word >= WordModeActive);
+          read_only   = (decode_word >= WordModeActive) && (decode_word != WordNextSeq);
         end else if (int'(word_addr) >= int'(RegTemplateBase) && int'(word_addr) < TemplateEnd)
         begin
           decode_kind = KindTemplate;
+        end else if (int'(word_addr) >= int'(RegSwqBase) && int'(word_addr) < SwqEnd) begin
+          decode_kind = KindSwq;
+          read_only   = 1'b1;
         end
       end
     endcase
@@ -268,9 +311,10 @@ module jsn_regs
       endcase
     end
 
-    // Ring geometry is fixed while the stream is enabled
-    locked = (decode_kind == KindStream) && (decode_word >= WordSegment) &&
-             (decode_word <= WordRingStride) && stream_enabled_q[decode_stream];
+    // Ring geometry and the sequence number are fixed while enabled
+    locked = (decode_kind == KindStream) && stream_enabled_q[decode_stream] &&
+             (((decode_word >= WordSegment) && (decode_word <= WordRingStride)) ||
+              (decode_word == WordNextSeq));
 
     decode_error = (decode_kind == KindUnmapped) ||
                    (pwrite_i && ((pstrb_i != 4'b1111) || read_only || range_error || locked)) ||
@@ -298,6 +342,9 @@ module jsn_regs
     req_stream       = StreamW'(stream_offset >> StreamShift);
     req_stream_index = StreamIndexW'(stream_offset >> StreamShift);
   end
+
+  assign req_port = PortIndexW'(req_addr_q[SwqShift+:PortIndexW]);
+  assign ring_empty = status_rsp_i.head == status_rsp_i.tail;
 
   // ========================================================================
   // Access sequencer
@@ -333,6 +380,8 @@ module jsn_regs
           respond_error = 1'b1;
           load_rdata    = !req_write_q;
           state_d       = StIdle;
+        end else if (req_kind_q == KindSwq) begin
+          state_d = StSwqWait;
         end else if (req_kind_q != KindStream) begin
           global_access = 1'b1;
           cfg_emit      = req_write_q;
@@ -341,7 +390,9 @@ module jsn_regs
           respond       = 1'b1;
           state_d       = StIdle;
         end else if (req_write_q) begin
-          if (!stream_written_q[req_stream_index]) begin
+          if (req_word == WordNextSeq) begin
+            state_d = StStatusReq;
+          end else if (!stream_written_q[req_stream_index]) begin
             state_d = StFill;
           end else if (req_word == WordCtrl && pwdata_i[CtrlCommitBit]) begin
             ram_en   = 1'b1;
@@ -439,6 +490,17 @@ module jsn_regs
             WordSendSlot: rdata_d = status_rsp_i.send;
             default:      rdata_d = status_rsp_i.tail;
           endcase
+          load_rdata    = !req_write_q;
+          cfg_emit      = req_write_q && ring_empty;
+          respond       = 1'b1;
+          respond_error = req_write_q && !ring_empty;
+          state_d       = StIdle;
+        end
+      end
+
+      StSwqWait: begin
+        if (swq_data_valid_i[req_port]) begin
+          rdata_d    = swq_data_i[req_port];
           load_rdata = 1'b1;
           respond    = 1'b1;
           state_d    = StIdle;
@@ -533,12 +595,18 @@ module jsn_regs
   jsn_regs_events #(
       .Cfg          (Cfg),
       .event_t      (event_t),
-      .count_pulse_t(count_pulse_t)
+      .count_pulse_t(count_pulse_t),
+      .swq_status_t (swq_status_t)
   ) u_events (
       .clk          (clk),
       .rst_n        (rst_n),
       .event_valid_i(event_valid_i),
       .event_i      (event_i),
+      .unrec_valid_i(unrec_valid_i),
+      .unrec_ready_o(unrec_ready_o),
+      .unrec_i      (unrec_i),
+      .swq_status_i (swq_status_i),
+      .swq_pop_o    (swq_pop_o),
       .count_i      (count_i),
       .access_i     (global_access),
       .write_i      (req_write_q),
@@ -616,6 +684,18 @@ module jsn_regs
   assign status_req_stream_o = req_stream;
 
   // ========================================================================
+  // Software queue windows
+  // ========================================================================
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      swq_read_o[port] = (state_q == StExec) && (req_kind_q == KindSwq) && !req_error_q &&
+                         (req_port == PortIndexW'(port));
+      swq_word_o[port] = req_addr_q[2+:SwqWordW];
+    end
+  end
+
+  // ========================================================================
   // Assertions
   // ========================================================================
 
@@ -666,6 +746,31 @@ module jsn_regs
   a_cfg_on_success :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_wr_valid_o |-> pready_o && !pslverr_o)
   else $error("jsn_regs: configuration write without a successful response");
+
+  // PREADY bound, with the other units answering within their latencies
+  int unsigned pready_low_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pready_low_cycles <= 0;
+    else if (pready_o) pready_low_cycles <= 0;
+    else pready_low_cycles <= pready_low_cycles + 1;
+  end
+
+  a_pready_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) pready_low_cycles <= PreadyLowMax)
+  else $error("jsn_regs: PREADY low for more than %0d cycles", PreadyLowMax);
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_swq_assertions
+    a_swq_answer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     swq_read_o[port] |-> ##SwqDelay swq_data_valid_i[port])
+    else $error("jsn_regs: software queue %0d did not answer in %0d cycles", port, SwqDelay);
+
+    a_swq_expected :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     swq_data_valid_i[port] |-> state_q == StSwqWait && req_port == port)
+    else $error("jsn_regs: software queue %0d answered without a read", port);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

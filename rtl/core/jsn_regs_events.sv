@@ -7,44 +7,53 @@ module jsn_regs_events
 #(
     parameter jsn_cfg_t Cfg           = JsnCfgDefault,
     parameter type      event_t       = jsn_pkg::event_t,
-    parameter type      count_pulse_t = jsn_pkg::count_pulse_t
+    parameter type      count_pulse_t = jsn_pkg::count_pulse_t,
+    parameter type      swq_status_t  = jsn_pkg::swq_status_t
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        event_valid_i,
-    input  event_t                      event_i,
-    input  count_pulse_t                count_i,
-    input  logic                        access_i,
-    input  logic                        write_i,
-    input  logic         [ApbAddrW-1:0] addr_i,
-    input  logic         [ApbDataW-1:0] wdata_i,
-    output logic         [ApbDataW-1:0] rdata_o,
-    output logic                        irq_o
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             event_valid_i,
+    input  event_t                           event_i,
+    input  logic                             unrec_valid_i,
+    output logic                             unrec_ready_o,
+    input  event_t                           unrec_i,
+    input  swq_status_t                      swq_status_i [Cfg.num_ports],
+    output logic         [Cfg.num_ports-1:0] swq_pop_o,
+    input  count_pulse_t                     count_i,
+    input  logic                             access_i,
+    input  logic                             write_i,
+    input  logic         [     ApbAddrW-1:0] addr_i,
+    input  logic         [     ApbDataW-1:0] wdata_i,
+    output logic         [     ApbDataW-1:0] rdata_o,
+    output logic                             irq_o
 );
 
   localparam int unsigned EventDepth = Cfg.event_depth;
+  localparam int unsigned NumPorts = Cfg.num_ports;
+  localparam int unsigned PointerW = $clog2(EventDepth);
+  localparam int unsigned LevelW = $clog2(EventDepth + 1);
   localparam int unsigned CountEnd = int'(RegCountBase) + 4 * NumGlobalCounts;
   localparam int unsigned CountIndexW = $clog2(NumGlobalCounts);
 
-  // jsn_fifo registers in_ready, so a full FIFO refuses a push even when it
-  // is popped in the same cycle. One spare entry lets the queue take an event
-  // in the cycle that software pops a full queue.
-  localparam int unsigned FifoDepth = EventDepth + 1;
-  localparam int unsigned LevelW = $clog2(FifoDepth + 1);
-
-  localparam int unsigned IntCauses = 3;
+  localparam int unsigned IntCauses = 5;
   localparam int unsigned CauseNotEmpty = 0;
   localparam int unsigned CauseOverflow = 1;
   localparam int unsigned CauseDramError = 2;
+  localparam int unsigned CauseSwqFirst = 3;
   localparam int unsigned OverflowBit = 31;
+  localparam int unsigned PopBit = 0;
 
   logic                           head_valid;
   event_t                         head;
   logic                           pop;
-  logic                           accept;
+  logic         [     LevelW-1:0] free;
+  logic                           unrec_accept;
+  logic                           drop_accept;
   logic                           lost;
-  logic                           fifo_in_ready;
-  logic         [     LevelW-1:0] level;
+  logic         [     LevelW-1:0] level_q;
+  logic         [   PointerW-1:0] read_ptr_q;
+  logic         [   PointerW-1:0] write_ptr_q;
+  event_t                         entries_q        [     EventDepth];
   logic                           overflow_q;
   logic                           int_overflow_q;
   logic                           int_dram_error_q;
@@ -54,6 +63,8 @@ module jsn_regs_events
   logic                           overflow_clear;
   logic                           dram_error;
   logic                           irq_q;
+  logic         [   NumPorts-1:0] swq_pop_q;
+  logic         [   NumPorts-1:0] swq_pending;
   count_pulse_t                   increment;
   logic         [           31:0] counts_q         [NumGlobalCounts];
   logic                           count_hit;
@@ -79,14 +90,23 @@ module jsn_regs_events
   assign count_offset = addr_i - RegCountBase;
   assign count_index  = CountIndexW'(count_offset >> 2);
 
+  function automatic logic [ApbDataW-1:0] swq_word(input swq_status_t status);
+    logic [ApbDataW-1:0] word;
+    word        = '0;
+    word[13:0]  = status.head_length;
+    word[15]    = status.head_error;
+    word[23:16] = status.frames;
+    return word;
+  endfunction
+
   always_comb begin
     rdata_o = '0;
     if (count_hit) begin
       rdata_o = counts_q[count_index];
     end else begin
       unique case (addr_i)
-        RegIntStatus: rdata_o[IntCauses-1:0] = int_status;
-        RegIntMask:   rdata_o[IntCauses-1:0] = int_mask_q;
+        RegIntStatus:  rdata_o[IntCauses-1:0] = int_status;
+        RegIntMask:    rdata_o[IntCauses-1:0] = int_mask_q;
         RegEventLo: begin
           if (head_valid) rdata_o = head.number;
         end
@@ -99,36 +119,64 @@ module jsn_regs_events
         end
         RegEventStatus: begin
           rdata_o[OverflowBit] = overflow_q;
-          rdata_o[15:0]        = 16'(level);
+          rdata_o[15:0]        = 16'(level_q);
         end
-        default:      rdata_o = '0;
+        RegSwqStatus0: rdata_o = swq_word(swq_status_i[0]);
+        RegSwqStatus1: rdata_o = swq_word(swq_status_i[NumPorts-1]);
+        default:       rdata_o = '0;
       endcase
     end
   end
 
   // ========================================================================
+  // Software queue pop
+  // ========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swq_pop_q <= '0;
+    end else begin
+      swq_pop_q    <= '0;
+      swq_pop_q[0] <= access_i && write_i && (addr_i == RegSwqPop0) && wdata_i[PopBit];
+      swq_pop_q[NumPorts-1] <= access_i && write_i && (addr_i == RegSwqPop1) && wdata_i[PopBit];
+    end
+  end
+
+  assign swq_pop_o = swq_pop_q;
+
+  // ========================================================================
   // Event queue
   // ========================================================================
 
-  assign pop    = access_i && !write_i && (addr_i == RegEventHi) && head_valid;
-  assign accept = event_valid_i && ((int'(level) < EventDepth) || pop);
-  assign lost   = event_valid_i && !accept;
+  // An EVENT_HI read frees its entry for an event of the same cycle. The
+  // unrecoverable event takes the first free entry, so a drop event needs a
+  // second one and is lost otherwise.
+  assign head_valid = level_q != '0;
+  assign head = entries_q[read_ptr_q];
+  assign pop = access_i && !write_i && (addr_i == RegEventHi) && head_valid;
+  assign free = LevelW'(EventDepth) - level_q + LevelW'(pop);
 
-  jsn_fifo #(
-      .T           (event_t),
-      .DEPTH       (FifoDepth),
-      .FALL_THROUGH(1'b1)
-  ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (accept),
-      .in_ready (fifo_in_ready),
-      .in_data  (event_i),
-      .out_valid(head_valid),
-      .out_ready(pop),
-      .out_data (head),
-      .level    (level)
-  );
+  assign unrec_ready_o = rst_n && (free != '0);
+  assign unrec_accept = unrec_valid_i && unrec_ready_o;
+  assign drop_accept = event_valid_i && (free > LevelW'(unrec_accept));
+  assign lost = event_valid_i && !drop_accept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_q     <= '0;
+      read_ptr_q  <= '0;
+      write_ptr_q <= '0;
+    end else begin
+      level_q     <= level_q + LevelW'(unrec_accept) + LevelW'(drop_accept) - LevelW'(pop);
+      read_ptr_q  <= read_ptr_q + PointerW'(pop);
+      write_ptr_q <= write_ptr_q + PointerW'(unrec_accept) + PointerW'(drop_accept);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (unrec_accept) entries_q[write_ptr_q] <= unrec_i;
+    if (drop_accept) entries_q[write_ptr_q+PointerW'(unrec_accept)] <= event_i;
+  end
 
   // ========================================================================
   // Sticky flags
@@ -163,11 +211,22 @@ module jsn_regs_events
     end
   end
 
+  // ========================================================================
+  // Interrupt
+  // ========================================================================
+
   always_comb begin
-    int_status                 = '0;
-    int_status[CauseNotEmpty]  = head_valid;
-    int_status[CauseOverflow]  = int_overflow_q;
-    int_status[CauseDramError] = int_dram_error_q;
+    for (int port = 0; port < NumPorts; port++) begin
+      swq_pending[port] = swq_status_i[port].frames != '0;
+    end
+  end
+
+  always_comb begin
+    int_status                          = '0;
+    int_status[CauseNotEmpty]           = head_valid;
+    int_status[CauseOverflow]           = int_overflow_q;
+    int_status[CauseDramError]          = int_dram_error_q;
+    int_status[CauseSwqFirst+:NumPorts] = swq_pending;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -204,18 +263,33 @@ module jsn_regs_events
   // ========================================================================
 
 `ifndef SYNTHESIS
+  initial begin
+    assert ((EventDepth & (EventDepth - 1)) == 0 && NumPorts == 2)
+    else
+      $fatal(1, "jsn_regs_events: event_depth %0d or num_ports %0d unusable", EventDepth, NumPorts);
+  end
+
   /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
   a_level_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(level) <= EventDepth)
-  else $error("jsn_regs_events: queue level %0d beyond %0d", level, EventDepth);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(level_q) <= EventDepth)
+  else $error("jsn_regs_events: queue level %0d beyond %0d", level_q, EventDepth);
 
-  a_push_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> fifo_in_ready)
-  else $error("jsn_regs_events: accepted event refused by the FIFO");
+  a_unrec_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   unrec_valid_i && !unrec_ready_o |=> unrec_valid_i && $stable(
+      unrec_i
+  ))
+  else $error("jsn_regs_events: unrecoverable event withdrawn or changed while waiting");
+
+  a_unrec_first :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_accept |-> unrec_accept ||
+                   !unrec_valid_i)
+  else $error("jsn_regs_events: drop event queued while an unrecoverable event waits");
 
   a_lost_only_full :
-  assert property (@(posedge clk) disable iff (!rst_n) lost |-> int'(level) == EventDepth)
-  else $error("jsn_regs_events: event lost below a full queue");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lost |-> (free == '0) || (free == LevelW'(1) && unrec_accept))
+  else $error("jsn_regs_events: drop event lost with %0d entries free", free);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -26,28 +26,31 @@ module jsn_regs_global
   localparam int unsigned PathIndexW = (NumPaths > 1) ? $clog2(NumPaths) : 1;
   localparam int unsigned GroupTimeoutW = 24;
   localparam int unsigned RetxFractionW = 16;
+  localparam int unsigned ProbeIntervalW = 24;
 
   localparam logic [15:0] TickDivReset = 16'd64;
   localparam logic [15:0] PacerLeadReset = 16'd240;
   localparam logic [15:0] ReportPortReset = 16'h4A53;
+  localparam logic [ProbeIntervalW-1:0] ProbeIntervalReset = ProbeIntervalW'(1024);
 
-  logic [     ApbDataW-1:0] clock_enable_q;
-  logic [             15:0] tick_div_q;
-  logic [             15:0] pacer_lead_q;
-  logic [             31:0] tod_high_q;
-  logic [             15:0] report_port_q;
-  logic [GroupTimeoutW-1:0] group_timeout_q;
+  logic [      ApbDataW-1:0] clock_enable_q;
+  logic [              15:0] tick_div_q;
+  logic [              15:0] pacer_lead_q;
+  logic [              31:0] tod_high_q;
+  logic [              15:0] report_port_q;
+  logic [ GroupTimeoutW-1:0] group_timeout_q;
+  logic [ProbeIntervalW-1:0] probe_interval_q;
 
-  logic [     NumPaths-1:0] path_port_q;
-  logic [        RateW-1:0] path_rate_q     [NumPaths];
-  logic [             31:0] path_depth_q    [NumPaths];
-  logic [RetxFractionW-1:0] path_retx_frac_q[NumPaths];
+  logic [      NumPaths-1:0] path_port_q;
+  logic [         RateW-1:0] path_rate_q      [NumPaths];
+  logic [              31:0] path_depth_q     [NumPaths];
+  logic [ RetxFractionW-1:0] path_retx_frac_q [NumPaths];
 
-  logic                     path_hit;
-  logic [     ApbAddrW-1:0] path_offset;
-  logic [   PathIndexW-1:0] path;
-  logic [    PathShift-1:0] path_register;
-  logic                     write;
+  logic                      path_hit;
+  logic [      ApbAddrW-1:0] path_offset;
+  logic [    PathIndexW-1:0] path;
+  logic [     PathShift-1:0] path_register;
+  logic                      write;
 
   assign write         = access_i && write_i;
 
@@ -62,19 +65,21 @@ module jsn_regs_global
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      clock_enable_q  <= '0;
-      tick_div_q      <= TickDivReset;
-      pacer_lead_q    <= PacerLeadReset;
-      report_port_q   <= ReportPortReset;
-      group_timeout_q <= '0;
+      clock_enable_q   <= '0;
+      tick_div_q       <= TickDivReset;
+      pacer_lead_q     <= PacerLeadReset;
+      report_port_q    <= ReportPortReset;
+      group_timeout_q  <= '0;
+      probe_interval_q <= ProbeIntervalReset;
     end else if (write) begin
       unique case (addr_i)
-        RegClockEnable:  clock_enable_q <= wdata_i;
-        RegTickDiv:      tick_div_q <= wdata_i[15:0];
-        RegPacerLead:    pacer_lead_q <= wdata_i[15:0];
-        RegReportPort:   report_port_q <= wdata_i[15:0];
-        RegGroupTimeout: group_timeout_q <= wdata_i[GroupTimeoutW-1:0];
-        default:         ;
+        RegClockEnable:   clock_enable_q <= wdata_i;
+        RegTickDiv:       tick_div_q <= wdata_i[15:0];
+        RegPacerLead:     pacer_lead_q <= wdata_i[15:0];
+        RegReportPort:    report_port_q <= wdata_i[15:0];
+        RegGroupTimeout:  group_timeout_q <= wdata_i[GroupTimeoutW-1:0];
+        RegProbeInterval: probe_interval_q <= wdata_i[ProbeIntervalW-1:0];
+        default:          ;
       endcase
     end
   end
@@ -127,20 +132,21 @@ module jsn_regs_global
       endcase
     end else begin
       unique case (addr_i)
-        RegId:           rdata_o = JsnIdValue;
+        RegId:            rdata_o = JsnIdValue;
         RegConfig: begin
           rdata_o[7:0]   = 8'(Cfg.num_streams);
           rdata_o[15:8]  = 8'(Cfg.num_paths);
           rdata_o[23:16] = 8'(Cfg.num_parity_ctx);
         end
-        RegClockEnable:  rdata_o = clock_enable_q;
-        RegTickDiv:      rdata_o[15:0] = tick_div_q;
-        RegPacerLead:    rdata_o[15:0] = pacer_lead_q;
-        RegTodLo:        rdata_o = time_i.tod[31:0];
-        RegTodHi:        rdata_o = tod_high_q;
-        RegReportPort:   rdata_o[15:0] = report_port_q;
-        RegGroupTimeout: rdata_o[GroupTimeoutW-1:0] = group_timeout_q;
-        default:         rdata_o = '0;
+        RegClockEnable:   rdata_o = clock_enable_q;
+        RegTickDiv:       rdata_o[15:0] = tick_div_q;
+        RegPacerLead:     rdata_o[15:0] = pacer_lead_q;
+        RegTodLo:         rdata_o = time_i.tod[31:0];
+        RegTodHi:         rdata_o = tod_high_q;
+        RegReportPort:    rdata_o[15:0] = report_port_q;
+        RegGroupTimeout:  rdata_o[GroupTimeoutW-1:0] = group_timeout_q;
+        RegProbeInterval: rdata_o[ProbeIntervalW-1:0] = probe_interval_q;
+        default:          rdata_o = '0;
       endcase
     end
   end
