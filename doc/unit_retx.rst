@@ -1,0 +1,354 @@
+==========================================
+Retransmit scheduler (``jsn_retx``)
+==========================================
+
+1 Design
+========
+
+The retransmit scheduler keeps the ACK point ``A``, the window base ``B`` and
+the next sequence number ``N`` of every stream, and the state of the 1,024
+sequence numbers from ``B``. Receiver reports move ``A`` and mark lost packets
+pending. Streams with a pending packet and budget on path A are served round
+robin, and the oldest pending packet of the chosen stream is checked with the
+buffer manager. The answer makes the packet retransmitted, idle or, once the
+event queue takes its unrecoverable event, closed. A retransmission that a
+report of its own path shows present is closed as well, without an event.
+Probes are sent through the same check port.
+
+Packet states are kept in one single-port RAM behind ``jsn_ram_sp``. Every
+other per-stream value is held in flops, so that selection, probes and the
+ACK output can look at every stream in the same cycle. One window engine
+serializes every operation that reads or writes the window RAM: reports,
+check answers, event closes, selections and ``NEXT_SEQ`` writes. An operation
+on one stream therefore never meets another operation on the same stream.
+
+The unit is split into the modules in the table below.
+
+===================== ============================================================
+Module                Content
+===================== ============================================================
+``jsn_retx``          Configuration snoop, probe scan, selection, checks in flight, charges, counters
+``jsn_retx_window``   Window engine, window and record RAMs, per-stream state, ACK and event outputs
+``jsn_retx_word``     Map update, walk target and pending search of the word read
+``jsn_retx_pkg``      Window layout, state codes, serial arithmetic
+===================== ============================================================
+
+2 Ports
+=======
+
+The ports are listed in the table below. Types are those of ``jsn_pkg``, and
+directions are seen from the unit.
+
+========================= === ==================== ==================================================
+Port                      Dir Type                 Function
+========================= === ==================== ==================================================
+``clk``, ``rst_n``        in  logic                Clock and asynchronous reset
+``time_i``                in  ``time_t``           Tick pulse and time of day
+``cfg_wr_*``              in  ``cfg_write_t``      ``PROBE_INTERVAL``, ``SEGMENT`` and ``NEXT_SEQ`` are used
+``mode_commit_*``         in  ``mode_commit_t``    Active mode, taken when valid and ready are both high
+``report_*``              in  ``report_t``         Reports from the report FIFO, valid and ready
+``grant_rsp_*``           in  ``grant_rsp_t``      Data grants, ``GrantOk`` and ``KindData`` set ``N``
+``retx_req_*``            out ``grant_req_t``      Check or probe, valid and ready, held until taken
+``retx_rsp_*``            in  ``grant_rsp_t``      One answer per check, in order
+``ack_*``                 out ``ack_t``            ACK point and base of a stream, valid and ready
+``depart_*``              in  ``depart_t``         First beat of every frame, one per port
+``path_port_i``           in  port per path        Egress port of each path
+``path_tokens_i``         in  bytes per path       Whole bytes in each path bucket
+``retx_tokens_i``         in  bytes per path       Whole bytes in each retransmit share
+``retx_charge_*``         out ``path_debit_t``     Charge of a granted check, valid only
+``rate_sample_*``         out ``rate_sample_t``    Path, loss fraction and round-trip time of a report
+``unrec_*``               out ``event_t``          ``EvUnrecoverable`` events, valid and ready
+``count_o``               out ``count_pulse_t``    ``ACK_REJECTED``, ``RETX_GRANTED``, ``UNRECOVERABLE``, ``PROBES``
+========================= === ==================== ==================================================
+
+Every ready and valid output is low while ``rst_n`` is low.
+
+3 Window
+========
+
+3.1 Storage
+-----------
+
+Each packet has a 4-bit code, coded as in the table below.
+
+======= ===============================================================
+Code    State
+======= ===============================================================
+0       Idle
+1       Pending
+2       Closed (unrecoverable, or shown present after its retransmission)
+3       Not used, never written
+4 to 15 Retransmitted, with departure record ``code - 4``
+======= ===============================================================
+
+The window RAM holds 16 words of 64 codes (256 bits) per stream, 2,048 x
+256 bits at full size (512 Kbit). The code of sequence number ``s`` is slot
+``s[5:0]`` of word ``s[9:6]``. Every word has a valid bit in flops, and a word
+whose valid bit is clear reads as all idle. Reset and ``NEXT_SEQ`` clear the
+valid bits, so the RAM needs no clearing pass.
+
+Each stream has 12 departure records. The busy and departed flags are flops.
+The departure time (32 bits), the window index of the packet (10 bits) and
+the path of the check (5 bits) are kept in a record RAM of 128 x 564 bits
+behind ``jsn_ram_1r1w``. A record is allocated with the index and the path
+when a check is issued, stamped when its retransmission departs, and freed
+by a non-OK answer, a dropped answer, a re-arm, a close by a report or a
+base move past its packet.
+
+Two 16-bit hint vectors per stream mark the words that may hold a pending
+or a closed packet. A clear hint is exact. A set hint is cleared by the next
+selection that reads the word and finds no pending packet.
+
+3.2 Base moves
+--------------
+
+The base only moves forward. Every sequence number it passes must read as
+idle, because its slot now belongs to the sequence number 1,024 higher. A
+move from ``B`` to ``B'`` clears the valid bit of every word it passes whole,
+and writes idle codes with the RAM bit mask into the passed slots of the
+word that held ``B`` and of the word that holds ``B'``. A move therefore costs
+at most two write cycles, whatever its length. A move of 1,024 or more
+clears every valid bit.
+
+The word that holds ``B`` also holds the newest sequence numbers of the
+window, from ``B + 1024 - B[5:0]`` up. Selection searches that word's slots
+from ``B[5:0]`` first and its lower slots last.
+
+``B`` is ``A`` moved past closed packets. The walk runs after a report moves
+``B`` and after an event closes the packet at ``B``, and at no other time. A
+packet that a loss map closes at ``B`` is therefore passed at the next of
+these walks. The engine reads the word at ``B`` when its closed hint is set,
+moves ``B`` to the first packet that is not closed, and continues with the
+next word only when the whole rest of the word was closed. The walk is
+bounded by the 16 words of the window and costs at most four cycles per
+word. A walk that stops at once, because the packet at ``B`` is not closed,
+starts the first map read in the same cycle.
+
+4 Operations
+============
+
+4.1 Report
+----------
+
+A report is taken when the engine is idle, no answer, close or ``NEXT_SEQ``
+write waits, and no departure stamp waits for the record RAM. The steps are
+listed in the table below.
+
+===== ====================================================================================
+Cycle Work
+===== ====================================================================================
+0     Handshake, record RAM read, new ``A`` from the ACK point (taken when after ``A`` and not after ``N``), ``N`` sampled
+1     New ``B``, records freed by the move, records that may re-arm, words the map needs
+2-3   Idle codes written into partly passed words, only when the base moved
+walk  Closed packets at ``B`` passed, only when the closed hint of ``B``'s word is set
+map   Read and write of every word that holds a set map bit or a record that may re-arm
+===== ====================================================================================
+
+A record may re-arm when its retransmission has departed, the report's path
+is the path kept in the record and ``0 < echo - departure < 2^31``. Path A of
+the stream at the report does not matter, so a mode commit after the grant
+changes nothing. A map bit of sequence number ``s`` is used when ``s - B <
+1024`` and ``s`` is before ``N``, with ``B`` after the report's own move and
+walk. The transitions are given in the table below.
+
+============== ======== ====================== ===========================
+State          Map bit  Condition              New state
+============== ======== ====================== ===========================
+Idle           1        None                   Pending
+Retransmitted  1        Record may re-arm      Pending, record freed
+Retransmitted  0        Record may re-arm      Closed, record freed
+Any other      any      None                   Unchanged
+============== ======== ====================== ===========================
+
+A close by a map sends no event and is not counted in ``UNRECOVERABLE``.
+
+A map from any base touches at most five words, so a report without a walk
+holds the engine for at most 15 cycles. ``N`` is the value before a data grant of the same cycle.
+
+4.2 Check answers
+-----------------
+
+An answer changes the packet only while the packet is still pending in the
+window. A packet with a check in flight leaves the pending state only when
+the base passes it, and its record stays busy until then, so the answer is
+applied when the packet lies in ``[B, N)`` and its record is busy. It is then
+written with one masked write of the packet's code. Any other answer is
+dropped. It changes no packet, sets no wait and frees its record. The busy
+test also drops an answer that meets a ``NEXT_SEQ`` write. The effects of an
+applied answer are given in the table below.
+
+================= =========================== ==============================================================
+Answer            Window                      Other effects
+================= =========================== ==============================================================
+``GrantOk``       Retransmitted, record kept  ``RETX_GRANTED``, charge of the check's path and maximum frame
+``GrantBelowAck`` Idle, record freed
+``GrantLeftRing`` Pending, record freed       The packet waits for the event queue
+================= =========================== ==============================================================
+
+The charge and the counter follow every ``GrantOk``, also for a packet the
+base has passed, because the buffer manager has registered the read and the
+frame will leave.
+
+4.3 Events and closes
+---------------------
+
+A stream holds at most one packet that waits for the event queue. While it
+waits, the stream is not selected. The event output takes waiting streams
+round robin. When the queue accepts the event the packet is closed, with one
+masked write, and ``B`` walks when the packet was at ``B``. A close waits in a
+one-entry register, and no new event is shown until it has been applied.
+
+4.4 Selection
+-------------
+
+A stream asks for a check when it has a set pending hint, no waiting packet,
+a free record, no check in flight and a free port on path A. A probe is asked
+for when the stream is due and ``A != N``. Round robin picks one stream per
+two cycles. The candidate's budget (both buckets of path A at least the
+maximum frame, ``SEGMENT * 64`` plus the header length) is compared in the
+next cycle and again in every cycle the selection waits for the engine.
+A selection reads at most two words, finds the oldest pending packet from
+``B``, allocates the lowest free record and writes the check request. A port
+holds one check or probe from its request until its departure, or until a
+non-OK answer.
+
+4.5 Probes
+----------
+
+A scan runs every ``PROBE_INTERVAL`` ticks. A stream that had no data grant
+and no granted probe since the previous scan, and whose ``A`` differs from
+``N``, becomes due. A probe therefore leaves one to two intervals after the
+last activity. A probe needs the same budget as a retransmission, is
+charged the header length and counts in ``PROBES``. An interval of 0 clears
+every due flag.
+
+4.6 ACK output
+--------------
+
+A stream whose ``A`` or ``B`` changed is marked, and the output register takes
+marked streams round robin with their values at load time. A stream is not
+loaded while an operation on it runs, so a base in the middle of a walk is
+never sent. Changes of one stream while its update waits are merged.
+
+5 Requests that meet
+====================
+
+The outcome wherever two requests meet is given in the table below.
+
+====================================================== ============================================================
+Requests                                               Outcome
+====================================================== ============================================================
+Report and check answer of one stream                  Applied in arrival order. In one cycle the report goes first.
+Report and a departure of a retransmission             A departure is seen by reports taken from the next cycle on.
+Report and a data grant in one cycle                   The report uses ``N`` before the grant.
+Left-ring answer and a full event queue                The packet stays pending and its stream is not selected.
+Base passing a packet with a check in flight           The answer is dropped and the record freed. Charge and count stay.
+Report showing a retransmission present, older report  The packet is closed, and the older report's bit is ignored.
+Mode commit between a grant and a report of new path A Only reports of the granted path re-arm or close the packet.
+Base passing a waiting packet before its event shows   The wait is dropped and no event is sent.
+Base passing a packet whose event is on the output     The event is delivered when taken, and no close takes place.
+Mode commit with a check in flight                     The check keeps the path and port of its request.
+``NEXT_SEQ`` write during an operation on the stream   The write waits in a queue of four until the engine is idle.
+Reset in mid-operation                                 Every flop is cleared, checks in flight are forgotten.
+====================================================== ============================================================
+
+6 Verification
+==============
+
+The testbench ``dv/retx/tb_retx.sv`` runs the unit in the reduced
+configuration against the reference model ``jsn_retx_ref_pkg``, which follows
+section 7 of the interface specification. The testbench models the buffer
+manager's answers from a retained window ``[tail, N)`` whose tail follows the
+ring size and the base, the framers' departures with random delays, a report
+source, random budgets and an event queue that stalls for long stretches.
+Every check is compared with the model's oldest pending packet when it
+appears, every ACK update must be a pair the model held, every event must
+close a waiting packet, and charges, rate samples and counters are compared
+one by one. After the traffic stops, no stream may keep a pending packet
+while it has a free record. The runs of ``make test-retx`` are listed in the
+table below.
+
+=============== =====================================================================
+Run             Case
+=============== =====================================================================
+``wrap``        ``N`` and ``B`` near 2^32, maps below and above the wrap
+``words``       Maps over two and over five words
+``notdeparted`` Report with a later echo before the retransmission departed
+``echo``        Echo earlier than, equal to and later than the departure
+``twopath``     Report from a path that is not path A
+``leftring``    One event, closed packet, base passes it once ``A`` reaches it
+``eventfull``   Event queue stalled for 1,000 cycles while another stream is served
+``ackorder``    ACK points out of order
+``ackbeyond``   ACK point beyond ``N`` rejected, ACK point equal to ``N`` taken
+``probes``      Probes after the interval, stop at ``A = N`` and at an interval of 0
+``latency``     Report to check, map over five words and a base move
+``edge``        Last entry of the window, in the low slots of the base word
+``present``     Packet shown present, then an older report marking it, base walk past it
+``lateanswer``  Report moving ``A`` past ``q`` while the left-ring answer of ``q`` is held
+``pathcommit``  Mode commit between a grant and reports on the new and the granted path
+``rate``        400 reports back to back, five words each, base moving
+``reset``       Random traffic with a reset in the middle
+``random-1..3`` Random traffic on eight streams, some starting near 2^32
+=============== =====================================================================
+
+The figures in the table below were measured by ``make test-retx``.
+
+=================================== ========== ===========
+Figure                              Target     Measured
+=================================== ========== ===========
+Report to check, idle unit          16 cycles  16 cycles (``latency``)
+Report rate, five-word maps         16 cycles  13.6 cycles per report (``rate``)
+=================================== ========== ===========
+
+The ``rate`` run stops issuing checks once every record is in use, so it
+measures reports with few answers between them. In the ``latency`` run the
+rounds from the third on find a closed packet in the base word and pay for
+one walk read, which gives the 16 cycles. The first two rounds take 13 and
+15 cycles.
+
+7 Assertions
+============
+
+The unit checks the properties below in simulation.
+
+======================================== ===========================================================
+Assertion                                Property
+======================================== ===========================================================
+``a_req_stable``                         Check request held stable until taken
+``a_one_per_port``                       No check issued on a port with one in flight
+``a_answer_room``, ``a_answer_expected`` Every answer has a check in flight and room in the queue
+``a_issue_eligible``                     No check for a waiting or busy stream
+``a_ack_stable``, ``a_unrec_stable``     Outputs held stable until taken
+``a_alloc_free``                         A record is never allocated twice
+``a_event_waits``                        An event is shown only for a waiting packet
+``a_code_legal``                         Code 3 is never written
+``a_map_record_busy``                    A retransmitted code never refers to a free record
+``a_report_bound``                       A report ends within 4 + 4 x 16 + 2 x 5 cycles
+``a_seqset_room``, ``a_stamp_room``      No ``NEXT_SEQ`` write or departure stamp is lost
+======================================== ===========================================================
+
+8 Open points
+=============
+
+The points below are known and not resolved.
+
+* A stream with a waiting packet is not selected at all. Section 7.7 of the
+  interface specification keeps its other pending packets eligible.
+* An event already on the output is delivered when the base passes its packet
+  before the queue takes it, with no close. The random runs show a few per
+  run (``passed`` in the log).
+* ``jsn_retx_window`` still holds about 600 lines of logic. Only the map
+  update and the pending search were moved to ``jsn_retx_word``.
+* The selection compares the port and the budget of path A when it starts.
+  A mode commit in the one or two cycles in which the second word is read
+  issues the check on the new path and port without comparing them again,
+  which ``a_one_per_port`` would flag. No test commits a mode at that point.
+* A walk that passes a packet closed by a map can add up to four cycles per
+  word to the report that triggers it, so the report to check latency then
+  exceeds 16 cycles. The ``latency`` run covers one walk read, not a walk that
+  moves.
+* Timing and area have not been run. The map write goes from the RAM output
+  through the code update to the RAM input in one cycle.
+* The window engine serves one operation at a time. The measured report rate
+  meets the target, and under load the report to check latency exceeds 16
+  cycles while other reports are in the engine.

@@ -1,0 +1,66 @@
+# ==========================================================================
+# unit.mk : retransmit scheduler unit tests
+# ==========================================================================
+
+UNIT_TESTS += test-retx
+
+.PHONY: test-retx
+
+RETX_BUILD := $(BUILD)/retx
+
+RETX_SOURCES = dv/retx/retx.vlt -f rtl/common/common.f rtl/core/jsn_pkg.sv -f rtl/core/retx.f \
+               dv/retx/jsn_retx_ref_pkg.sv dv/retx/tb_retx.sv
+
+RETX_VERILATOR = $(VERILATOR) --binary --timing -Wall --assert -j 2 --timescale 1ns/1ps \
+                 -Idv/retx -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+# Runs of tb_retx: name, then plusargs (commas stand for spaces). Every run
+# starts from a random initial state of flops and RAMs.
+RETX_RUNS := \
+  wrap:+TEST=wrap,+SEED=1 \
+  words:+TEST=words,+SEED=2 \
+  notdeparted:+TEST=notdeparted,+SEED=3 \
+  echo:+TEST=echo,+SEED=4 \
+  twopath:+TEST=twopath,+SEED=5 \
+  leftring:+TEST=leftring,+SEED=6 \
+  eventfull:+TEST=eventfull,+SEED=7 \
+  ackorder:+TEST=ackorder,+SEED=8 \
+  ackbeyond:+TEST=ackbeyond,+SEED=9 \
+  probes:+TEST=probes,+SEED=10 \
+  latency:+TEST=latency,+SEED=11 \
+  edge:+TEST=edge,+SEED=12 \
+  rate:+TEST=rate,+SEED=14 \
+  present:+TEST=present,+SEED=15 \
+  lateanswer:+TEST=lateanswer,+SEED=16 \
+  pathcommit:+TEST=pathcommit,+SEED=17 \
+  reset:+TEST=reset,+SEED=13,+CYCLES=40000 \
+  random-1:+TEST=random,+SEED=21,+CYCLES=60000 \
+  random-2:+TEST=random,+SEED=22,+CYCLES=60000 \
+  random-3:+TEST=random,+SEED=23,+CYCLES=60000
+
+define retx_run
+  name=$(word 1,$(subst :, ,$(1))); \
+  args="$(subst $(comma), ,$(word 2,$(subst :, ,$(1)))) +verilator+rand+reset+2"; \
+  log=$(RETX_BUILD)/$$name.log; \
+  if [[ ! -x $(RETX_BUILD)/Vtb_retx ]]; then \
+    echo "FAIL retx-$$name: not built"; failed=1; \
+  elif ! timeout 900 $(RETX_BUILD)/Vtb_retx $$args > $$log 2>&1; then \
+    echo "FAIL retx-$$name: simulation error, see $$log"; failed=1; \
+  elif ! grep -q "^PASS " $$log || grep -q "^FAIL \|%Error\|Assertion failed" $$log; then \
+    echo "FAIL retx-$$name: $$(grep -m1 '^FAIL \|%Error' $$log)"; failed=1; \
+  else \
+    echo "PASS retx-$$name"; \
+  fi;
+endef
+
+comma := ,
+
+test-retx:
+	@failed=0; \
+	mkdir -p $(RETX_BUILD); \
+	if ! $(RETX_VERILATOR) -Mdir $(RETX_BUILD) --top-module tb_retx $(RETX_SOURCES) \
+	    > $(RETX_BUILD)/build.log 2>&1; then \
+	  echo "FAIL retx: build error, see $(RETX_BUILD)/build.log"; failed=1; \
+	fi; \
+	$(foreach run,$(RETX_RUNS),$(call retx_run,$(run))) \
+	exit $$failed
