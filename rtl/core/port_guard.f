@@ -1,0 +1,1 @@
+rtl/core/jsn_port_guard.sv
