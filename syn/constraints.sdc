@@ -14,11 +14,10 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Port groups
 # --------------------------------------------------------------------------
 
-# rst_n is not timed before placement and gets no delay here. The reset
-# nets are unbuffered until then, so their recovery and removal figures mean
-# nothing. rst_n itself only clears the reset synchronizer, which retimes
-# the release.
-set data_inputs  [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
+# por_n and rst_n are not timed before placement and get no delay here. The
+# reset nets are unbuffered until then, so their recovery and removal figures
+# mean nothing. Both only clear reset synchronizers, which retime the release.
+set data_inputs  [delete_from_list [all_inputs -no_clocks] [get_ports {rst_n por_n}]]
 set data_outputs [all_outputs]
 
 # --------------------------------------------------------------------------
@@ -57,3 +56,13 @@ set_output_delay -max 4.0 -clock clk $data_outputs
 # The receiving register needs the old value held 0.1 ns past the edge, its
 # hold time, with no route delay credited.
 set_output_delay -min -0.1 -clock clk $data_outputs
+
+# --------------------------------------------------------------------------
+# Port guard
+# --------------------------------------------------------------------------
+
+# An engine reset hands the pins to the port guard without a clock edge, so
+# the path from rst_n through the guard's select to the outputs is bounded
+# on its own. One period keeps the switch-over inside the cycle in which the
+# reset is asserted.
+set_max_delay $clk_period -from [get_ports rst_n] -to [all_outputs]

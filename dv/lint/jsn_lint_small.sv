@@ -4,6 +4,7 @@
 
 module jsn_lint_small (
   input  logic                               clk,
+  input  logic                               por_n,
   input  logic                               rst_n,
   input  logic                               s_ingest_tvalid,
   output logic                               s_ingest_tready,

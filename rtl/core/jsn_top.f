@@ -6,4 +6,7 @@ rtl/core/jsn_pkg.sv
 -f rtl/core/dram_rd.f
 -f rtl/core/pacer.f
 -f rtl/core/framer.f
+-f rtl/core/report_rx.f
+-f rtl/core/retx.f
+-f rtl/core/port_guard.f
 rtl/core/jsn_top.sv

@@ -8,6 +8,7 @@ module jsn_top
   parameter jsn_cfg_t Cfg = JsnCfgDefault
 ) (
   input  logic                              clk,
+  input  logic                              por_n,
   input  logic                              rst_n,
 
   // Ingest
@@ -89,14 +90,9 @@ module jsn_top
   // Reset
   // ------------------------------------------------------------------------
 
+  // The port guard holds the engine in reset until what the ports owe from
+  // before an engine reset has been completed or drained.
   logic rst_sync_n;
-
-  jsn_reset_sync u_reset_sync (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .test_en_i   (1'b0),
-    .rst_n_o     (rst_sync_n)
-  );
 
   // ------------------------------------------------------------------------
   // Interconnect
@@ -146,7 +142,14 @@ module jsn_top
   count_pulse_t   count_pacer;
   count_pulse_t   count_pathrate;
   count_pulse_t   count_framer [Cfg.num_ports];
+  count_pulse_t   count_report [Cfg.num_ports];
+  count_pulse_t   count_report_fifo;
+  count_pulse_t   count_retx;
   count_pulse_t   count_all;
+
+  logic           unrec_valid;
+  logic           unrec_ready;
+  event_t         unrec_event;
 
   logic           aw_valid;
   logic           aw_ready;
@@ -177,6 +180,18 @@ module jsn_top
   logic         [Cfg.num_ports-1:0] retx_beat_ready;
   egress_beat_t                     retx_beat [Cfg.num_ports];
   logic         [Cfg.num_ports-1:0] frame_start;
+  logic         [1:0]                            engine_tvalid;
+  logic         [1:0]                            engine_tready;
+  logic         [1:0][EgressDataW-1:0]           engine_tdata;
+  logic         [1:0][EgressKeepW-1:0]           engine_tkeep;
+  logic         [1:0]                            engine_tlast;
+  logic         [1:0]                            engine_tuser;
+  logic                                          engine_ingest_tvalid;
+  logic                                          engine_ingest_tready;
+  logic         [1:0]                            engine_report_tvalid;
+  logic         [1:0]                            engine_report_tready;
+  logic         [Cfg.num_ports-1:0] depart_valid;
+  depart_t                          depart [Cfg.num_ports];
 
   logic          [Cfg.num_ports-1:0] tpl_req_valid;
   logic          [Cfg.num_ports-1:0] tpl_req_ready;
@@ -186,6 +201,32 @@ module jsn_top
 
   logic                              charge_valid;
   path_debit_t                       charge;
+  logic                              retx_charge_valid;
+  path_debit_t                       retx_charge;
+  logic [Cfg.num_paths-1:0][LenW-1:0]  retx_tokens;
+  logic                              rate_sample_valid;
+  rate_sample_t                      rate_sample;
+
+  logic                              retx_req_valid;
+  logic                              retx_req_ready;
+  grant_req_t                        retx_req;
+  logic                              retx_rsp_valid;
+  grant_rsp_t                        retx_rsp;
+  logic                              ack_valid;
+  logic                              ack_ready;
+  ack_t                              ack;
+
+  logic         [Cfg.num_ports-1:0]  report_valid;
+  report_t                           report [Cfg.num_ports];
+  logic                              report_fifo_valid;
+  logic                              report_fifo_ready;
+  report_t                           report_fifo;
+  swq_status_t                       swq_status [Cfg.num_ports];
+  logic         [Cfg.num_ports-1:0]  swq_read;
+  logic         [9:0]                swq_word [Cfg.num_ports];
+  logic         [Cfg.num_ports-1:0]  swq_data_valid;
+  logic         [31:0]               swq_data [Cfg.num_ports];
+  logic         [Cfg.num_ports-1:0]  swq_pop;
   logic                              refund_valid;
   path_debit_t                       refund;
   logic [Cfg.num_paths-1:0][PortW-1:0] path_port;
@@ -207,9 +248,10 @@ module jsn_top
   );
 
   always_comb begin
-    count_all = count_ingest | count_bufmgr | count_dram_rd | count_pacer | count_pathrate;
+    count_all = count_ingest | count_bufmgr | count_dram_rd | count_pacer | count_pathrate
+              | count_report_fifo | count_retx;
     for (int port = 0; port < Cfg.num_ports; port++) begin
-      count_all = count_all | count_framer[port];
+      count_all = count_all | count_framer[port] | count_report[port];
     end
   end
 
@@ -242,6 +284,15 @@ module jsn_top
     .status_rsp_i        (status_rsp),
     .event_valid_i       (event_valid),
     .event_i             (event_data),
+    .unrec_valid_i       (unrec_valid),
+    .unrec_ready_o       (unrec_ready),
+    .unrec_i             (unrec_event),
+    .swq_status_i        (swq_status),
+    .swq_read_o          (swq_read),
+    .swq_word_o          (swq_word),
+    .swq_data_valid_i    (swq_data_valid),
+    .swq_data_i          (swq_data),
+    .swq_pop_o           (swq_pop),
     .count_i             (count_all)
   );
 
@@ -257,8 +308,8 @@ module jsn_top
     .time_i            (time_now),
     .cfg_wr_valid_i    (cfg_wr_valid),
     .cfg_wr_i          (cfg_wr),
-    .s_tvalid_i        (s_ingest_tvalid),
-    .s_tready_o        (s_ingest_tready),
+    .s_tvalid_i        (engine_ingest_tvalid),
+    .s_tready_o        (engine_ingest_tready),
     .s_tdata_i         (s_ingest_tdata),
     .s_tkeep_i         (s_ingest_tkeep),
     .s_tlast_i         (s_ingest_tlast),
@@ -283,15 +334,6 @@ module jsn_top
     .count_o           (count_ingest)
   );
 
-  // The retransmit scheduler is not part of this release, so the retransmit
-  // check and ACK inputs are idle.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       retx_req_ready;
-  logic       retx_rsp_valid;
-  grant_rsp_t retx_rsp;
-  logic       ack_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   jsn_bufmgr #(
     .Cfg (Cfg)
   ) u_bufmgr (
@@ -313,18 +355,18 @@ module jsn_top
     .grant_req_i         (grant_req),
     .grant_rsp_valid_o   (grant_rsp_valid),
     .grant_rsp_o         (grant_rsp),
-    .retx_req_valid_i    (1'b0),
+    .retx_req_valid_i    (retx_req_valid),
     .retx_req_ready_o    (retx_req_ready),
-    .retx_req_i          ('0),
+    .retx_req_i          (retx_req),
     .retx_rsp_valid_o    (retx_rsp_valid),
     .retx_rsp_o          (retx_rsp),
     .read_req_valid_o    (read_req_valid),
     .read_req_o          (read_req),
     .read_done_valid_i   (read_done_valid),
     .read_done_i         (read_done),
-    .ack_valid_i         (1'b0),
+    .ack_valid_i         (ack_valid),
     .ack_ready_o         (ack_ready),
-    .ack_i               ('0),
+    .ack_i               (ack),
     .mode_commit_valid_i (mode_commit_valid),
     .mode_commit_ready_o (mode_commit_ready),
     .mode_commit_i       (mode_commit),
@@ -382,9 +424,6 @@ module jsn_top
   // Pacing scheduler and path token buckets
   // ------------------------------------------------------------------------
 
-  // Retransmissions are not part of this release, so the pacer's
-  // retransmission request and the retransmit sub-bucket charge are idle.
-
   jsn_pacer #(
     .Cfg (Cfg)
   ) u_pacer (
@@ -405,11 +444,8 @@ module jsn_top
     .grant_rsp_i         (grant_rsp),
     .desc_valid_i        (desc_valid),
     .desc_i              (desc_info),
-    .frame_start_i       (frame_start),
-    .retx_pending_i      ('0),
-    /* verilator lint_off PINCONNECTEMPTY */  // no retransmit scheduler yet
-    .retx_start_o        (),
-    /* verilator lint_on PINCONNECTEMPTY */
+    .depart_valid_i      (depart_valid),
+    .depart_i            (depart),
     .charge_valid_o      (charge_valid),
     .charge_o            (charge),
     .refund_valid_o      (refund_valid),
@@ -431,13 +467,13 @@ module jsn_top
     .charge_i            (charge),
     .refund_valid_i      (refund_valid),
     .refund_i            (refund),
-    .retx_charge_valid_i (1'b0),
-    .retx_charge_i       ('0),
+    .retx_charge_valid_i (retx_charge_valid),
+    .retx_charge_i       (retx_charge),
+    .rate_sample_valid_i (rate_sample_valid),
+    .rate_sample_i       (rate_sample),
     .path_port_o         (path_port),
     .path_tokens_o       (path_tokens),
-    /* verilator lint_off PINCONNECTEMPTY */  // no retransmit scheduler yet
-    .retx_tokens_o       (),
-    /* verilator lint_on PINCONNECTEMPTY */
+    .retx_tokens_o       (retx_tokens),
     .count_o             (count_pathrate)
   );
 
@@ -486,72 +522,204 @@ module jsn_top
       .tpl_req_o         (tpl_req[port]),
       .tpl_rsp_valid_i   (tpl_rsp_valid[port]),
       .tpl_rsp_i         (tpl_rsp[port]),
-      .m_tvalid_o        (m_egress_tvalid[port]),
-      .m_tready_i        (m_egress_tready[port]),
-      .m_tdata_o         (m_egress_tdata[port]),
-      .m_tkeep_o         (m_egress_tkeep[port]),
-      .m_tlast_o         (m_egress_tlast[port]),
-      .m_tuser_o         (m_egress_tuser[port]),
+      .m_tvalid_o        (engine_tvalid[port]),
+      .m_tready_i        (engine_tready[port]),
+      .m_tdata_o         (engine_tdata[port]),
+      .m_tkeep_o         (engine_tkeep[port]),
+      .m_tlast_o         (engine_tlast[port]),
+      .m_tuser_o         (engine_tuser[port]),
       .frame_start_o     (frame_start[port]),
+      .depart_valid_o    (depart_valid[port]),
+      .depart_o          (depart[port]),
       .count_o           (count_framer[port])
     );
   end
 
   // ------------------------------------------------------------------------
-  // Report ingress
+  // Report parsers and report FIFO
   // ------------------------------------------------------------------------
 
-  /* verilator lint_off UNUSEDSIGNAL */  // no report parser yet
-  logic report_unused;
-  assign report_unused = ^{s_report_tvalid, s_report_tdata, s_report_tkeep,
-                           s_report_tlast, s_report_tuser};
-  /* verilator lint_on UNUSEDSIGNAL */
+  for (genvar port = 0; port < Cfg.num_ports; port++) begin : g_report
+    jsn_report_rx #(
+      .Cfg       (Cfg),
+      .PortIndex (port)
+    ) u_report_rx (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .cfg_wr_valid_i   (cfg_wr_valid),
+      .cfg_wr_i         (cfg_wr),
+      .s_tvalid_i       (engine_report_tvalid[port]),
+      .s_tready_o       (engine_report_tready[port]),
+      .s_tdata_i        (s_report_tdata[port]),
+      .s_tkeep_i        (s_report_tkeep[port]),
+      .s_tlast_i        (s_report_tlast[port]),
+      .s_tuser_i        (s_report_tuser[port]),
+      .report_valid_o   (report_valid[port]),
+      .report_o         (report[port]),
+      .swq_status_o     (swq_status[port]),
+      .swq_read_i       (swq_read[port]),
+      .swq_word_i       (swq_word[port]),
+      .swq_data_valid_o (swq_data_valid[port]),
+      .swq_data_o       (swq_data[port]),
+      .swq_pop_i        (swq_pop[port]),
+      .count_o          (count_report[port])
+    );
+  end
 
-  // Report parsing is not part of this release: frames are accepted from
-  // the first cycle after reset and discarded, so the MACs never stall.
-  assign s_report_tready = {2{rst_sync_n}};
+  jsn_report_fifo #(
+    .Cfg (Cfg)
+  ) u_report_fifo (
+    .clk         (clk),
+    .rst_n       (rst_sync_n),
+    .in_valid_i  (report_valid),
+    .in_i        (report),
+    .out_valid_o (report_fifo_valid),
+    .out_ready_i (report_fifo_ready),
+    .out_o       (report_fifo),
+    .count_o     (count_report_fifo)
+  );
 
   // ------------------------------------------------------------------------
-  // AXI4 master
+  // Retransmit scheduler
   // ------------------------------------------------------------------------
 
-  assign m_axi_awid    = aw.id;
-  assign m_axi_awaddr  = aw.addr;
-  assign m_axi_awlen   = aw.len;
+  jsn_retx #(
+    .Cfg (Cfg)
+  ) u_retx (
+    .clk                 (clk),
+    .rst_n               (rst_sync_n),
+    .time_i              (time_now),
+    .cfg_wr_valid_i      (cfg_wr_valid),
+    .cfg_wr_i            (cfg_wr),
+    .mode_commit_valid_i (mode_commit_valid),
+    .mode_commit_ready_i (mode_commit_ready),
+    .mode_commit_i       (mode_commit),
+    .report_valid_i      (report_fifo_valid),
+    .report_ready_o      (report_fifo_ready),
+    .report_i            (report_fifo),
+    .grant_rsp_valid_i   (grant_rsp_valid),
+    .grant_rsp_i         (grant_rsp),
+    .retx_req_valid_o    (retx_req_valid),
+    .retx_req_ready_i    (retx_req_ready),
+    .retx_req_o          (retx_req),
+    .retx_rsp_valid_i    (retx_rsp_valid),
+    .retx_rsp_i          (retx_rsp),
+    .ack_valid_o         (ack_valid),
+    .ack_ready_i         (ack_ready),
+    .ack_o               (ack),
+    .depart_valid_i      (depart_valid),
+    .depart_i            (depart),
+    .path_port_i         (path_port),
+    .path_tokens_i       (path_tokens),
+    .retx_tokens_i       (retx_tokens),
+    .retx_charge_valid_o (retx_charge_valid),
+    .retx_charge_o       (retx_charge),
+    .rate_sample_valid_o (rate_sample_valid),
+    .rate_sample_o       (rate_sample),
+    .unrec_valid_o       (unrec_valid),
+    .unrec_ready_i       (unrec_ready),
+    .unrec_o             (unrec_event),
+    .count_o             (count_retx)
+  );
+
+  // ------------------------------------------------------------------------
+  // Port guard and pins
+  // ------------------------------------------------------------------------
+
+  axi_addr_t  pin_aw;
+  axi_wdata_t pin_w;
+  axi_bresp_t pin_b;
+  axi_addr_t  pin_ar;
+  axi_rdata_t pin_r;
+
+  jsn_port_guard #(
+    .Cfg (Cfg)
+  ) u_port_guard (
+    .clk               (clk),
+    .por_n             (por_n),
+    .rst_n             (rst_n),
+    .engine_rst_n_o    (rst_sync_n),
+    .e_aw_valid_i      (aw_valid),
+    .e_aw_ready_o      (aw_ready),
+    .e_aw_i            (aw),
+    .m_aw_valid_o      (m_axi_awvalid),
+    .m_aw_ready_i      (m_axi_awready),
+    .m_aw_o            (pin_aw),
+    .e_w_valid_i       (w_valid),
+    .e_w_ready_o       (w_ready),
+    .e_w_i             (w),
+    .m_w_valid_o       (m_axi_wvalid),
+    .m_w_ready_i       (m_axi_wready),
+    .m_w_o             (pin_w),
+    .m_b_valid_i       (m_axi_bvalid),
+    .m_b_ready_o       (m_axi_bready),
+    .m_b_i             (pin_b),
+    .e_b_valid_o       (b_valid),
+    .e_b_ready_i       (b_ready),
+    .e_b_o             (b),
+    .e_ar_valid_i      (ar_valid),
+    .e_ar_ready_o      (ar_ready),
+    .e_ar_i            (ar),
+    .m_ar_valid_o      (m_axi_arvalid),
+    .m_ar_ready_i      (m_axi_arready),
+    .m_ar_o            (pin_ar),
+    .m_r_valid_i       (m_axi_rvalid),
+    .m_r_ready_o       (m_axi_rready),
+    .m_r_i             (pin_r),
+    .e_r_valid_o       (r_valid),
+    .e_r_ready_i       (r_ready),
+    .e_r_o             (r),
+    .e_tvalid_i        (engine_tvalid),
+    .e_tready_o        (engine_tready),
+    .e_tdata_i         (engine_tdata),
+    .e_tkeep_i         (engine_tkeep),
+    .e_tlast_i         (engine_tlast),
+    .e_tuser_i         (engine_tuser),
+    .m_tvalid_o        (m_egress_tvalid),
+    .m_tready_i        (m_egress_tready),
+    .m_tdata_o         (m_egress_tdata),
+    .m_tkeep_o         (m_egress_tkeep),
+    .m_tlast_o         (m_egress_tlast),
+    .m_tuser_o         (m_egress_tuser),
+    .s_ingest_tvalid_i (s_ingest_tvalid),
+    .s_ingest_tready_o (s_ingest_tready),
+    .s_ingest_tlast_i  (s_ingest_tlast),
+    .e_ingest_tvalid_o (engine_ingest_tvalid),
+    .e_ingest_tready_i (engine_ingest_tready),
+    .s_report_tvalid_i (s_report_tvalid),
+    .s_report_tready_o (s_report_tready),
+    .s_report_tlast_i  (s_report_tlast),
+    .e_report_tvalid_o (engine_report_tvalid),
+    .e_report_tready_i (engine_report_tready)
+  );
+
+  assign m_axi_awid    = pin_aw.id;
+  assign m_axi_awaddr  = pin_aw.addr;
+  assign m_axi_awlen   = pin_aw.len;
   assign m_axi_awsize  = 3'd6;
   assign m_axi_awburst = 2'b01;
   assign m_axi_awcache = 4'b0011;
   assign m_axi_awprot  = 3'b000;
-  assign m_axi_awvalid = aw_valid;
-  assign aw_ready      = m_axi_awready;
 
-  assign m_axi_wdata   = w.data;
-  assign m_axi_wstrb   = w.strb;
-  assign m_axi_wlast   = w.last;
-  assign m_axi_wvalid  = w_valid;
-  assign w_ready       = m_axi_wready;
+  assign m_axi_wdata   = pin_w.data;
+  assign m_axi_wstrb   = pin_w.strb;
+  assign m_axi_wlast   = pin_w.last;
 
-  assign b_valid       = m_axi_bvalid;
-  assign b.id          = m_axi_bid;
-  assign b.resp        = m_axi_bresp;
-  assign m_axi_bready  = b_ready;
+  assign pin_b.id      = m_axi_bid;
+  assign pin_b.resp    = m_axi_bresp;
 
-  assign m_axi_arid    = ar.id;
-  assign m_axi_araddr  = ar.addr;
-  assign m_axi_arlen   = ar.len;
+  assign m_axi_arid    = pin_ar.id;
+  assign m_axi_araddr  = pin_ar.addr;
+  assign m_axi_arlen   = pin_ar.len;
   assign m_axi_arsize  = 3'd6;
   assign m_axi_arburst = 2'b01;
   assign m_axi_arcache = 4'b0011;
   assign m_axi_arprot  = 3'b000;
-  assign m_axi_arvalid = ar_valid;
-  assign ar_ready      = m_axi_arready;
 
-  assign r_valid       = m_axi_rvalid;
-  assign r.id          = m_axi_rid;
-  assign r.data        = m_axi_rdata;
-  assign r.resp        = m_axi_rresp;
-  assign r.last        = m_axi_rlast;
-  assign m_axi_rready  = r_ready;
+  assign pin_r.id      = m_axi_rid;
+  assign pin_r.data    = m_axi_rdata;
+  assign pin_r.resp    = m_axi_rresp;
+  assign pin_r.last    = m_axi_rlast;
 
   // ------------------------------------------------------------------------
   // Assertions
@@ -566,17 +734,28 @@ module jsn_top
       else $fatal(1, "jsn_top: the port list has two egress and two report ports");
   end
 
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
+  assert property (@(posedge clk) disable iff (!por_n)
       m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(m_axi_awaddr))
     else $error("jsn_top: AW changed before AWREADY");
 
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
+  assert property (@(posedge clk) disable iff (!por_n)
       m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(m_axi_araddr))
     else $error("jsn_top: AR changed before ARREADY");
 
-  assert property (@(posedge clk) !rst_n |-> !s_ingest_tready && !m_axi_awvalid
-      && !m_axi_arvalid && !m_axi_wvalid)
+  assert property (@(posedge clk) !por_n |-> !s_ingest_tready && !m_axi_awvalid
+      && !m_axi_arvalid && !m_axi_wvalid && (s_report_tready == '0) && (m_egress_tvalid == '0))
     else $error("jsn_top: a port is active in reset");
+
+  for (genvar port = 0; port < 2; port++) begin : g_egress_checks
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        m_egress_tvalid[port] && !m_egress_tready[port] |=> m_egress_tvalid[port]
+        && $stable(m_egress_tdata[port]) && $stable(m_egress_tlast[port]))
+      else $error("jsn_top: egress %0d changed before TREADY", port);
+
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        frame_start[port] == depart_valid[port])
+      else $error("jsn_top: frame start and departure of port %0d differ", port);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
