@@ -1,0 +1,6 @@
+rtl/core/jsn_parity_coeff_pkg.sv
+rtl/core/jsn_parity_pkg.sv
+rtl/core/jsn_gf_mul.sv
+rtl/core/jsn_parity_lanes.sv
+rtl/core/jsn_parity_readout.sv
+rtl/core/jsn_parity.sv
