@@ -23,19 +23,27 @@ The two models are listed in the table below.
      - Contents
      - Checks
    * - ``model/jsn_protocol.m``
-     - One stream with its retransmit scheduler and ring, two paths, a lossy
-       network that reorders across paths, a receiver, sender reset and
-       parity recovery at the receiver.
-     - Every sequence number delivered or reported unrecoverable exactly
-       once, ACK point never moves back, no repeated retransmission from a
-       stale report, every packet can still settle.
+     - One stream with its retransmit scheduler, its ring and the buffer
+       manager's answers, two paths, a lossy network, a receiver that
+       follows section 7.9 of the specification and an event queue of one
+       entry.
+     - Every sequence number delivered or reported unrecoverable, no second
+       event, no retransmission sent again while an earlier one arrived or
+       may arrive, ACK point never moves back, no ring slot overwritten
+       while it is read, every packet can still settle.
    * - ``model/jsn_bufmgr_pipe.m``
-     - The buffer manager pipeline cycle by cycle, with the pointer table,
-       the table of reads in flight, the issue priority and the per-stream
-       stall.
+     - The buffer manager pipeline cycle by cycle: five stages, the pointer
+       table, the read table with entries reserved at issue, read done
+       outside the pipeline, the alloc holding register, the issue priority
+       and the per-stream stall.
      - No slot written while its read is in flight, counter order, retained
        slots carry consecutive sequence numbers, no operation lost, the
        pipeline can always drain.
+
+The message model follows sections 5, 6.3, 6.7, 7 and 9.1 of the
+specification as changed for the full release point, the per-packet
+departure record, probes and the event queue. The pipeline model follows the
+buffer manager of this release without its void records (section 3).
 
 2 Message model
 ===============
@@ -43,30 +51,36 @@ The two models are listed in the table below.
 2.1 Contents
 ------------
 
-The sender holds ``next_seq``, the ACK point, the window base and the
-two-bit state of every sequence number in the window (idle, pending,
-retransmitted, closed). Sequence numbers are taken at first departure.
-The ring is seen as the number of retained packets below ``next_seq``. Age
-release removes the oldest retained packet at any time. The ACK release
-reaches the buffer manager in a later step than the one in which the
-scheduler takes the ACK point, so the buffer manager's ACK point can lag.
+The sender holds ``next_seq``, the ACK point, the window base ``B`` and the
+state of every sequence number in the window. The retransmitted state is
+split into granted and departed, and a pending packet whose answer was
+"left the ring" waits for the event queue. The buffer manager holds one ring
+slot, which carries the newest packet. A new packet reclaims it, age releases
+it at any time, and the ACK release reaches the buffer manager in a later
+step than the one in which the scheduler takes the ACK point. A retained
+answer registers a read of the slot until the retransmission departs, and a
+new packet waits for that read.
 
-A new packet goes on either path. Every data frame carries its sequence
-number, the window base as release point and its departure time. A
-retransmission always leaves on the first path. Departure times are kept
-only as before, at or after the round mark, which is all the re-arm rule
-compares. The network loses any frame or report, reorders reports freely
-and delivers frames of one path in departure order. A sender reset clears
-the sender and starts a new session, whose sequence number zero can lie
-anywhere against the old numbers. Frames and reports in flight stay in the
-network and the receiver is not reset.
+One retransmit check is in progress at a time, from the selection of the
+oldest pending packet until its answer. Any number of reports can arrive in
+between. An unrecoverable event enters a queue of one entry, which software
+empties and other streams fill at any time. The packet is closed in the step
+in which the queue takes the event.
 
-The receiver keeps its ACK point, the packets received above it and a lost
-flag per missing packet. It sends a report on either path at any time, with
-its ACK point as map base, a loss map and, on the first path, the newest
-departure time it has received on that path. It restarts at sequence number
-zero when the first frame of a new session arrives, and it can recover the
-packet at its ACK point from parity.
+A new packet goes on either path with ``B`` as its release point.
+Retransmissions and probes leave on path 0, the retransmit path.
+A retransmission carries ``B`` of its check, and a probe carries ``next_seq``
+and ``B``. Each path holds one frame in flight and delivers in departure
+order. The network loses any frame or report and reorders reports freely.
+
+The receiver follows section 7.9 of the specification. It keeps its ACK point,
+the packets received above it and ``seen``, the number after the highest it
+knows to exist (data, retransmission, or a probe's own number). Its map starts
+at its ACK point and marks every number from there to ``seen`` that has not
+arrived, including copies still in flight on the other path. It sends a
+report on either path at any time. A report of path 0 carries, for every
+departed retransmission, whether the newest frame received on path 0 left
+after it. This flag stands for the echo comparison of section 7.6.
 
 The sizes are listed in the table below.
 
@@ -84,31 +98,38 @@ The sizes are listed in the table below.
      - 2
      - 1,024
    * - Loss map
-     - 2 bits
+     - 3 bits
      - 256 bits
+   * - Retransmissions awaiting outcome
+     - 2
+     - 12
    * - Retained packets in the ring
      - 1
      - ring slots
    * - Sequence numbers in use behind ``next_seq``
      - 3
      - 2^31
-   * - Paths of the stream
-     - 2, one frame in flight each
-     - 2
+   * - Frames in flight
+     - 1 per path
+     - no limit
    * - Reports in flight
      - 2
-     - no limit
-   * - Session numbers
-     - 2
-     - 256
+     - 16 in the FIFO, any number in the network
+   * - Event queue
+     - 1
+     - 64
+
+The loss map is longer than the window, so a loss bit at ``B + 2`` (``B +
+1,024`` at full size) is reached. The limit of retransmissions awaiting
+outcome equals the window, so it never holds back a selection.
 
 Every state is stored with its sequence numbers rotated so that ``next_seq``
-is zero, and with the reports sorted. The model only uses differences and
-serial comparison, so the rotation keeps every behaviour. Any report whose
-window runs from the top of the sequence space to ``next_seq`` therefore
-crosses the wrap. A report that can no longer act (old session, or an ACK
-point not ahead and every loss bit below the base) is kept only as present,
-because the ACK point and the base never move back.
+is zero, with the reports sorted and with fields that can no longer matter
+cleared. The model only uses differences and serial comparison, so the
+rotation keeps every behaviour. A loss bit below ``B`` or of a closed packet
+is cleared, a report of path 0 that re-arms nothing is stored as one of path
+1, and a report that can act no more is kept only as present. A frame that
+can no longer deliver or release anything keeps only its effect on the echo.
 
 2.2 Checks
 ----------
@@ -121,43 +142,79 @@ The checks are listed in the table below.
 
    * - Check
      - Where
-   * - Delivered or reported unrecoverable, never twice, never both unless
-       recovered from parity (section 5.5)
-     - At delivery, at the unrecoverable event, at release by a release
-       point and when the number leaves both windows
-   * - ACK point never moves back, never beyond ``next_seq``
+   * - Every sequence number delivered or reported unrecoverable
+     - When the number lies below both the receiver's ACK point and ``B``
+   * - No second unrecoverable event, no second delivery
+     - At the event and at delivery
+   * - No number passed by a release point without an event
+     - At the receiver
+   * - No retransmission granted while an earlier retransmission of the
+       same number arrived, is in flight or is granted
+     - At every retained answer
+   * - No unrecoverable event for a number below the ACK point
+     - At the event
+   * - ACK point never moves back
      - At every report
-   * - No repeated retransmission from a stale report
-     - At every re-arm, and a pending packet has no copy that can still
-       arrive
-   * - Sender ACK point not past the receiver's
-     - Invariant
-   * - Every packet can still settle (both ACK points and the base at
+   * - No ring slot overwritten while a retransmission reads it
+     - At departure
+   * - Sender ACK point not past the receiver's, ``A <= B <= next_seq``,
+       closed packets settled
+     - Invariants
+   * - Every packet can still settle (both ACK points and ``B`` at
        ``next_seq``, nothing checked or granted)
      - Liveness, from every state
-   * - A message that the state does not expect
-     - Assertions (loss bit for a number not sent, check of a number not
-       sent, ACK point beyond ``next_seq``)
+   * - A message that no state expects
+     - Assertions (ACK point or loss bit beyond ``next_seq``, check of a
+       number not sent)
 
-2.3 Left out
+A packet delivered and also reported unrecoverable is allowed. The receiver
+marks a packet whose first copy is still in flight on the other path, the
+packet can leave the ring, and the late copy then arrives after the event
+(reached, section 7). For the same reason a first retransmission of a packet
+whose first copy is still in flight or already delivered is not an error.
+Only a retransmission sent again is checked.
+
+The ring slot check covers the wait of a new packet for a retransmission read
+(section 5.3 of the specification) at the level of messages. Its timing
+against the buffer manager's pipeline belongs to the pipeline model.
+
+2.3 Decisions
+-------------
+
+The specification left these points open. The model takes them as follows.
+
+#. A loss bit 0 for a departed retransmission with a later echo on the
+   retransmit path closes the packet without an event, and ``B`` passes it
+   like any closed packet (section 4.1). The specification returns it to
+   idle.
+#. A check answer changes the packet only while it is still pending in the
+   window. Any other answer is dropped, because the scheduler may have taken
+   a newer ACK point while the buffer manager's still lags (section 4.2).
+#. A packet waiting for the event queue returns to idle with no event when
+   the ACK point passes it.
+#. A probe shows that every number below its own exists. The receiver does
+   not mark the probe's own number.
+#. The ACK point of a report is taken before its loss bits are applied, and
+   ``B`` moves at once when a bit closes a packet.
+#. The receiver's map base is its ACK point.
+#. A retained answer always sends the frame, because the read is already
+   registered, even if the packet was acknowledged meanwhile.
+
+2.4 Left out
 ------------
 
 The following are not in the message model:
 
-* parity groups and parity frames, which appear only as recovery of a
-  missing packet,
-* the retransmit budget, pacing and the path rate, which only delay events
-  that the model already orders freely,
-* more than one stream, because streams share no protocol state,
-* RTT and loss fraction, which steer rates and not the protocol,
-* per-path sequence numbers. The receiver notices a loss as soon as no copy
-  is left in flight and keeps the flag until the packet arrives, which
-  covers every receiver that notices later,
-* reordering within a path (section 8),
-* a second retained packet. With one, only the newest packet can be sent
-  again, and a check of any older one finds it left the ring. A second
-  retained packet brought the run close to the limit,
-* a report base other than the receiver's ACK point (section 8).
+* sender reset and session numbers, and ``NEXT_SEQ`` writes,
+* parity groups and recovery from parity,
+* mode commits, so the retransmit path never changes (section 5.3),
+* reordering within a path,
+* maps whose base lies above the receiver's ACK point (several reports for
+  one map),
+* the retransmit budget, pacing, the probe interval and the report FIFO,
+  which only delay steps that the model already orders freely,
+* wrap of the 32-bit departure time,
+* a second retained packet and more than one retransmission read at a time.
 
 3 Pipeline model
 ================
@@ -165,21 +222,36 @@ The following are not in the message model:
 3.1 Contents
 ------------
 
-One operation is issued per cycle by the fixed priority read done, commit,
-ACK, grant of port 0, grant of port 1, retransmit check, alloc, age scan.
-An operation is not issued while its stream is in stage 1 or stage 2. In
-stage 1 it reads the pointer table and searches the table of reads in flight.
-In stage 2 it writes both tables. Stage 1 reads before stage 2 writes in the
-same cycle.
+The pipeline model follows the buffer manager as described in
+``doc/unit_bufmgr.rst`` and built in ``rtl/core/jsn_bufmgr*.sv`` in the working
+tree on top of commit 6486cd8 (five stages, issue register in front of the
+address stage, per-stream void records). Both were read again before the
+results below were taken. The RTL names its stage registers ``s0_q`` to
+``s3_q`` for stages 1 to 4.
 
-The main stream takes every operation. A second stream takes only grants
-and read done, which is all it needs to meet the main stream in the
-pipeline and in the table of reads in flight. Each request source holds one
-request. A refused alloc, grant or retransmit check leaves the pipeline with
-no effect and waits to be issued again. The read engine returns the last
-beat of a read at any time and then raises its read done. The checker keeps
-its own view of every slot (free, being written, committed, sent with its
-sequence number) and of every read.
+Each clock step does the work of one cycle. The operation in stage 1 reads
+the pointer table, the operation in stage 3 searches the table of reads in
+flight (an alloc) and runs, the operation in stage 4 fills or frees its read
+table entry, and a read done that arrived in the cycle clears its entry at
+the end of it. The issue logic then picks one request by the fixed priority
+commit, ACK, grant of port 0, grant of port 1, retransmit check, alloc, age
+scan, among the requests whose stream is not in stages 1 to 3. A grant or
+check is issued only while an entry is neither valid nor reserved, and
+reserves it at issue.
+
+The alloc waits in its holding register as in the RTL. When its victim slot
+is read it waits for the read done of that tag, unless that read done came in
+the same cycle, and otherwise it waits for another operation of its stream in
+stage 4. The pointer table of the main stream is written in stage 3 rather
+than stage 4. No operation of the stream reads it in between, which the model
+asserts at every table read, so the two are the same.
+
+The main stream takes every operation. A second stream takes only grants,
+which is all it needs to share the read table and the issue slot with the
+main stream. The read engine returns the last beat of a read at any time and
+then gives its read done, one per cycle. The checker keeps its own view of
+every slot (free, being written, committed, sent with its sequence number)
+and of every read.
 
 The sizes are listed in the table below.
 
@@ -198,7 +270,7 @@ The sizes are listed in the table below.
      - 32 bits
    * - Reads in flight
      - 2 entries
-     - 16
+     - ``Cfg.num_reads_tracked``
    * - Grant ports
      - 2
      - 2
@@ -206,17 +278,23 @@ The sizes are listed in the table below.
      - 1 full, 1 with grants only
      - 128
    * - Optional requests waiting at once
-     - 2
+     - 1
      - one per source
 
 Allocs, retransmit checks, age scans and grants of the second stream start
-only while fewer than two requests wait, which still fills both stages and
-the issue slot. Commits, grants of the main stream, ACKs and read done are
-never held, because a refused alloc waits for them. The pacer asks for no
-grant while the ACK point or a waiting retransmit check lags ``next_seq`` by
-more than 2, which keeps serial comparison valid modulo 16. The main stream
-is stored rotated so that ``tail`` and ``next_seq`` are zero, as in the
-message model. Both overflow policies are checked, one per start state.
+only while no other of them waits. Commits, grants of the main stream and
+ACKs are never held, because a held alloc waits for them. The pacer asks for
+no grant while the ACK point or a waiting retransmit check lags ``next_seq``
+by more than 2, which keeps serial comparison valid modulo 16. The main
+stream is stored rotated so that ``tail`` and ``next_seq`` are zero. Both
+overflow policies are checked, one per start state.
+
+With two optional requests waiting at once the run took 298 s under
+``make model`` (7,937,833 states), too close to the limit, so the limit is
+one. An alloc and a retransmit check therefore never wait at the same time,
+and a check that meets a reclaim of its slot is not covered. An alloc still
+meets the reads of first departures and of checks that were registered
+before it.
 
 3.2 Checks
 ----------
@@ -231,6 +309,8 @@ The checks are listed in the table below.
      - Where
    * - No slot written while its read is in flight
      - At every alloc and as an invariant
+   * - No table read of a stream before its previous write
+     - At every table read in stage 1
    * - ``tail <= send <= commit <= head``, ``head - tail <= N``
      - Invariant
    * - Retained slots hold consecutive sequence numbers, the slot of ``q``
@@ -239,11 +319,12 @@ The checks are listed in the table below.
    * - Unsent slots committed or being written, grants only of committed
        slots, drops only of committed packets
      - Invariant and assertions
-   * - Every registered read holds its own entry
-     - Invariant, and no entry is written twice
+   * - Every read holds its own entry, a reserved entry belongs to a grant or
+       check in the pipeline, an entry is filled only when reserved
+     - Invariants and assertions
    * - No operation lost
-     - Invariant (an issued request is in stage 1 or 2 until it completes
-       or is refused)
+     - Invariant (an issued request is in stages 1 to 3 until it completes
+       or waits again)
    * - The pipeline can drain
      - Liveness (every request served and every read done from every state)
 
@@ -252,55 +333,100 @@ The checks are listed in the table below.
 
 The following are not in the pipeline model:
 
-* the mode commit, which only writes the overflow policy,
-* the age checkpoint queue. An age scan releases the oldest retained slot,
+* write errors and the void records, so the slot mapping across void slots
+  and the held commit are covered only by ``make test-bufmgr``,
+* probes, mode commits, status reads, ``NEXT_SEQ`` writes, configuration
+  writes and the window base,
+* the register request classes, the promotion after 15 cycles and the scan
+  schedule. An age scan is a plain request that releases the oldest retained
+  slot, without the checkpoint queue,
 * the full ring state of the second stream,
-* fairness. The liveness check finds a path on which every request is
-  served and does not show that a low-priority request is never starved,
-* the four-stage pipeline of the buffer manager RTL, which reserves its
-  entry at issue, clears an entry on read done outside the pipeline and
-  holds a refused alloc until something has changed (Buffer manager,
-  section 4). The model checks the two-stage plan.
+* fairness. Liveness is checked as reachability, so it finds a path on which
+  every request is served. A copy in which the read done of the same cycle
+  is ignored, so the alloc waits for a later read done of its tag, still
+  passes, because a later grant can reuse the tag.
 
-4 Decisions
-===========
+4 Counterexamples
+=================
 
-The rules left these points open. The models take them as follows.
+Each counterexample is given with its stimulus, the expected and the seen
+outcome, and the test that should cover it. Sequence numbers are absolute.
 
-#. An operation issued in cycle t enters stage 1 in cycle t+1. The stall
-   looks at stages 1 and 2 in the issue cycle.
-#. The issue logic skips a stalled request and issues the highest one that
-   is free.
-#. A read done carries the index of its entry, returned when the read was
-   registered, so clearing needs no search.
-#. An entry holds the stream and the slot index, the low bits of the slot
-   counter.
-#. Every alloc searches for a read of slot ``head - N``, not only a reclaim,
-   because a slot released by ACK or age can still be read.
-#. A grant that finds ``send = commit`` completes with no departure. A grant
-   or retransmit check that finds no free entry is refused and issued again.
-#. The window base only moves forward. A new ACK point moves it only when it
-   is ahead, and then it moves on past closed packets. A base recomputed
-   from the ACK point falls back below cleared states (section 6).
-#. Loss bits are placed from the report base after the report's ACK point
-   has been taken.
-#. A stream has one retransmission in progress at a time, from selection
-   until departure.
-#. The receiver's map base is its ACK point.
-#. A receiver drops frames of an older session and restarts at zero on the
-   first frame of a newer one. The sender passes reports of another session
-   to software.
-#. A retained result of a check always sends the frame, because the read is
-   already registered. The packet state changes only if it is still pending.
+4.1 Stale report after a delivered retransmission
+-------------------------------------------------
 
-5 Counterexamples and adopted rules
-===================================
+**Stimulus.** Found with the rule of section 7.6 as written (retransmitted,
+bit 0, condition met, to idle). Packet 0 leaves on path 0 and is lost, packet
+1 leaves on path 1 and is delayed. A probe (sequence number 2) reaches the
+receiver, which marks 0 and 1. Report R1 makes both pending. The check of 0
+answers "left the ring", the check of 1 answers "retained" and its
+retransmission departs on path 0. The receiver sends report R2, still
+marking 1. The retransmission of 1 arrives, then a probe on path 0, and the
+receiver sends R3 with 1 present and an echo later than the retransmission.
+R3 arrives and packet 1 returns to idle. R2 arrives and its bit for 1 makes
+it pending again.
 
-Every counterexample the checker found is listed here with the rule it broke
-and the rule adopted. Sequence numbers and slots are absolute.
+**Expected.** No second retransmission of 1, because its retransmission was
+delivered.
 
-5.1 Drop-oldest with nothing committed
---------------------------------------
+**Seen.** The check of 1 answers "retained" and 1 is granted a second time
+(147,514 states, copy ``idle_on_zero``). The RTL
+(``rtl/core/jsn_retx_window.sv``) applies the same rule. With the adopted
+rule (closed with no event) the run passes.
+
+**Test.** Two-path stream, drop q-1 so the ACK point stays below q, delay the
+first copy of q on path B. Let the receiver send a report marking q before
+the retransmission of q arrives and hold it. Deliver the retransmission and a
+probe on path A, deliver a report showing q present with the later echo, then
+release the held report. Expected: ``RETX_GRANTED`` counts q once and no
+second retransmission of q appears on the wire.
+
+4.2 Check answer after the ACK point passed the packet
+------------------------------------------------------
+
+**Stimulus.** A copy applies "left the ring" to the checked packet whatever
+its state. Packet 0 is marked and pending and its check is issued. A report
+moves the ACK point past 0 while the buffer manager's ACK point still lags,
+and the check answers "left the ring".
+
+**Expected.** No unrecoverable event for an acknowledged packet.
+
+**Seen.** An event for 0 below the ACK point (7,225 states, copy
+``answer_any``). Section 10 of the specification says that the answer
+applies after the report, but not that it is then dropped.
+
+**Test.** Report q lost after q has left the ring, then a report with ACK
+point q+1 that reaches the scheduler while the check of q is in the buffer
+manager. Expected: no unrecoverable event for q and ``UNRECOVERABLE``
+unchanged.
+
+4.3 Stream that stops without probes
+------------------------------------
+
+**Stimulus.** A copy lets the stream send three packets and stop, and sends
+no probe. The last packet is lost.
+
+**Expected.** Every packet settles.
+
+**Seen.** Liveness fails (6,621 states, copy ``stop_no_probe``). The receiver
+never learns the last number, so it never marks it. The same copy with probes
+passes (578,919 states, copy ``stop_probe``). In the model of ``make model``
+new data can always follow, so its liveness check does not need probes.
+
+**Test.** A stream sends three packets and stops, and the MAC sink drops the
+last one. Expected: a probe on path A, one retransmission or one
+unrecoverable event for the last packet, and the receiver's ACK point at
+``next_seq``.
+
+4.4 Pipeline counterexamples of the first plan
+----------------------------------------------
+
+The two cases below were found by the pipeline model of the first plan. Both
+rules are in the current buffer manager (drop-oldest waits for a commit, and
+an entry is reserved at issue), and the current model passes with them.
+
+4.4.1 Drop-oldest with nothing committed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 **Trace.** Ring of two slots, drop-oldest. An alloc takes slot 0 and a second
 alloc takes slot 1. Neither is committed, so ``tail = send = commit = 0``
@@ -320,8 +446,8 @@ responses of two packets, then offer a third. Expected: the third alloc
 waits until the first packet commits, then one drop event with the first
 packet's ingest number, and the counter order holds throughout.
 
-5.2 One entry taken by two reads
---------------------------------
+4.4.2 One entry taken by two reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 **Trace.** Both entries are free. Cycle 1: a grant of stream B on port 0 is
 issued. Cycle 2: it picks entry 0 in stage 1, and a grant of stream A on
@@ -342,169 +468,60 @@ every entry free, then with one entry free. Expected: distinct entries, or
 the second grant refused, and an alloc that reaches either slot waits for
 that slot's read done.
 
-5.3 Idle stream leaves packets unsettled
-----------------------------------------
-
-**Trace.** Packets 0, 1 and 2 are sent, all three are lost, and the stream
-has no more data. The receiver's reports (ACK point 0, map of 0 and 1) let
-the sender close 0 and 1, which have left the ring, and the base moves to 2.
-Packet 2 is still retained but lies outside the map, whose base stays at 0
-because no later data frame carries release point 2. Packet 2 is never
-reported, sent again or closed.
-
-**Rule broken.** Every sequence number is delivered or reported
-unrecoverable. Release points and departure times reach the receiver only in
-data frames, so progress needs new data. At full size the same holds for a
-loss 256 or more above a closed packet, and for a lost retransmission on an
-idle stream, which is never re-armed because no later departure is echoed
-(the second case is reasoned, the model shows the first).
-
-**Rule adopted.** A probe frame is added to the specification. While the ACK
-point is below ``next_seq`` and the stream has no packet to send, the stream
-sends a probe on its retransmit path once per probe interval. A probe has no
-payload and carries the release point and its departure time. The receiver
-takes both as from a data frame and answers with a report.
-
-**Test.** A stream sends three packets and stops, and the MAC sink drops all
-three. Expected: probes leave on the retransmit path, every packet that left
-the ring gives exactly one unrecoverable event, and the receiver's ACK point
-reaches ``next_seq``. Second case: drop a packet and its retransmission, then
-stop the stream. Expected: the packet is sent a third time after a probe's
-departure time is echoed.
-
-5.4 Check result after the ACK point passed the packet
-------------------------------------------------------
-
-**Trace.** Packet 0 leaves on path 0 and packet 1 on path 1. The ring keeps
-only packet 1. Packet 0 is lost, a report marks it, it becomes pending and
-its check is issued. The receiver recovers 0 from parity and reports ACK
-point 1. The scheduler takes ACK point 1 and clears 0, but the buffer
-manager's ACK point is still 0. The check finds 0 neither retained nor below
-the buffer manager's ACK point and returns left the ring.
-
-**Rule broken.** An unrecoverable event would be raised for a packet that
-the receiver has acknowledged.
-
-**Rule adopted.** The scheduler applies a check result only while the
-sequence number is still pending in its window. Otherwise the result is
-dropped like a packet below the ACK point. The stated three-way check is not
-enough on its own, because the buffer manager's ACK point lags the
-scheduler's.
-
-**Test.** Report q lost after q has left the ring, then a report with ACK
-point q+1 that reaches the scheduler while the check of q is in the buffer
-manager pipeline. Expected: no unrecoverable event for q.
-
-5.5 Recovered packet reported unrecoverable
--------------------------------------------
-
-**Trace.** Packet 0 is sent, released by age and lost. A report marks it
-pending and its check is issued. The receiver recovers 0 from parity, but
-its next report has not arrived when the check finds 0 left the ring, and 0
-is closed with an unrecoverable event.
-
-**Rule broken.** Never both delivered and reported unrecoverable. The check
-as stated cannot hold once the receiver recovers packets, because the engine
-learns of a recovery only from the next report.
-
-**Rule adopted.** An unrecoverable event means that the engine could not send
-the packet again. A packet recovered by the receiver may also get one. The
-model checks exactly-once for reception and for events, and allows a
-recovered packet to get one event. Software and the receiver model must
-accept this.
-
-**Test.** In a parity group, drop one data packet, let it leave the ring,
-and delay the receiver's report after recovery. Expected: one unrecoverable
-event for the packet and the packet present at the receiver, with no second
-event.
-
-5.6 Limits of the models themselves
------------------------------------
-
-The checker also found the counterexamples below in the models' own
-environment. Each was fixed in the model, not in the rules.
-
-.. list-table:: Model counterexamples
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Counterexample
-     - Change to the model
-   * - A refused alloc and a waiting age scan fill the request limit, so
-       the grant that frees the ring is never asked for
-     - Grants of the main stream are not held by the limit
-   * - The pacer waits for an ACK while the ACK request is held by the limit
-     - ACK requests are not held
-   * - A refused alloc waits for a commit that is held by the limit
-     - Commits are not held
-   * - A packet lost before the receiver has seen the new session is never
-       noticed
-     - The receiver notices every missing packet of the new session when it
-       switches
-   * - A run stuck on a closed packet still settles by a reset, which hides
-       the stuck state (found by the copy without release points in section 6)
-     - No reset or recovery until every packet has settled after the last one
-
-6 Rules removed in copies
+5 Rules removed in copies
 =========================
 
-To show that each rule is needed, it was removed in a copy of the model and
-the copy was run by hand with ``rumur`` outside ``make model``. These are
-deliberate faults for this check only. The rows on the ACK point, the base,
-re-arming, release points and sessions are the fixes of the design review's
-cases of an unrecoverable packet at the ACK point, reports reordered over two
-paths, a report for a retransmission in flight and a reset in mid-traffic.
-The results are listed in the table below.
+To show that a rule is needed, it was changed in a copy of the message model
+and the copy was run by hand with ``rumur`` and ``cc -O2 -mcx16`` outside
+``make model``, at the sizes of section 2. These are deliberate faults for
+this check only. The results are listed in the table below.
 
-.. list-table:: Rules removed
+.. list-table:: Rules removed from the message model
    :header-rows: 1
-   :widths: 45 55
+   :widths: 18 42 40
 
-   * - Rule removed
-     - Check that fails
-   * - ACK point taken only if ahead
-     - ACK point moved back
-   * - Base only moves forward (recomputed from the ACK point instead)
-     - A settled number becomes pending again
-   * - Re-arm only with no retransmission granted and not departed
-     - Repeated retransmission while the last one may arrive
-   * - Re-arm only from the retransmit path (other path's echo taken as
-       later)
-     - Repeated retransmission while the last one may arrive
-   * - Re-arm only with an echo later than the round mark
-     - Repeated retransmission while the last one may arrive
-   * - Receiver passes packets below a release point
-     - Liveness
-   * - Base moves past closed packets
-     - Liveness
-   * - Closed packets ignore loss bits
-     - Second unrecoverable event
-   * - Report of another session goes to software, and the ACK point beyond
-       ``next_seq`` is rejected
-     - Loss reported for a number not sent
-   * - Probe frame
-     - Liveness
-   * - Check result applied only while pending
-     - Unrecoverable event for an acknowledged packet
-   * - Loss bits at or beyond base plus window ignored
-     - None (section 8)
-   * - Per-stream stall
-     - Grant of a slot not committed
-   * - Search of reads in flight by alloc
-     - Slot overwritten while its read is in flight
-   * - Drop-oldest only of a committed packet
-     - Drop of a packet being written
-   * - Stage 1 skips the entry of stage 2
-     - Entry taken twice
-   * - Age scan completes when nothing is retained
-     - No operation lost
+   * - Copy
+     - Change
+     - Result
+   * - ``idle_on_zero``
+     - Bit 0 with the re-arm condition returns the packet to idle (the
+       rule as written)
+     - Retransmission sent again after the earlier one arrived (section 4.1)
+   * - ``rearm_any_path``
+     - Re-arm also from reports of the other path
+     - Retransmission sent again while the earlier one may arrive (10,483
+       states)
+   * - ``rearm_granted``
+     - Loss bit re-arms a retransmission granted but not departed
+     - Second read of a slot already being read (13,580 states)
+   * - ``answer_any``
+     - "Left the ring" applied whatever the packet's state
+     - Event for an acknowledged packet (section 4.2)
+   * - ``stop_no_probe``
+     - No probes, stream stops after three packets
+     - Liveness (section 4.3)
+   * - ``answer_not_pending``
+     - "Left the ring" applied to any packet still in the window
+     - None (558,517 states). A packet in the window at the answer is
+       always still pending, so this copy changes nothing
+   * - ``no_window_limit``
+     - Loss bits at or beyond ``B + 2`` not ignored
+     - None (558,517 states). See section 8
 
-7 Results
+Two copies of the pipeline model were run the same way. Stalling a stream
+only in stages 1 and 2 gives a table read before the stream's last write
+(1,762 states, copy ``pipe_stall12``). Ignoring a read done in the cycle of
+the alloc's search passes (7,937,833 states with two optional requests, copy
+``pipe_lost_wake``), for the reason given in section 3.3. The copies of the
+first plan's pipeline model were not run again.
+
+6 Results
 =========
 
-The results of ``make model`` are listed in the table below. The times were
-measured by ``make model`` on a machine shared with other jobs and vary with
-its load.
+The results of ``make BUILD=build_model model`` are listed in the table
+below. The times were measured by ``make model`` on a machine shared with
+other jobs (load average 6 to 12 on 8 cores) and vary with its load. The
+message model took 118 s and 101 s in the two runs of ``make model``.
 
 .. list-table:: Model runs
    :header-rows: 1
@@ -516,15 +533,18 @@ its load.
      - Time
      - Result
    * - ``jsn_bufmgr_pipe``
-     - 3,979,622
-     - 11,459,088
-     - 127 s
+     - 1,463,761
+     - 4,177,792
+     - 45 s
      - No error
    * - ``jsn_protocol``
-     - 1,130,271
-     - 10,607,764
-     - 152 s
+     - 558,517
+     - 4,634,683
+     - 101 s
      - No error
+
+7 Cases reached
+===============
 
 The cases reached in the same runs are listed in the table below, with the
 number of states in which each holds.
@@ -537,105 +557,136 @@ number of states in which each holds.
      - Case
      - States
    * - Pipeline
-     - Alloc refused while a read of its slot is in flight
-     - 65,900
+     - Alloc waits for the read done of its victim
+     - 6,528
+   * - Pipeline
+     - Read done in the cycle of the alloc search
+     - 5,704
+   * - Pipeline
+     - Held alloc woken by a read done
+     - 21,184
+   * - Pipeline
+     - Held alloc woken by another operation
+     - 8,443
    * - Pipeline
      - Reclaim of the oldest retained slot
-     - 20,592
+     - 3,478
    * - Pipeline
      - Drop of the oldest unsent packet
-     - 10,440
+     - 1,350
    * - Pipeline
      - Drop-oldest waits for a commit
-     - 3,576
+     - 360
    * - Pipeline
      - Alloc refused under backpressure
-     - 14,016
+     - 1,710
    * - Pipeline
-     - Stage 1 meets the entry reserved by stage 2
-     - 57,440
+     - Grant held, every entry valid or reserved
+     - 263,358
    * - Pipeline
-     - Grant refused, no free entry
-     - 587,696
+     - Two reservations in flight
+     - 2,952
    * - Pipeline
      - Grant finds nothing to send
-     - 109,188
+     - 10,744
    * - Pipeline
      - Retransmit check of a retained packet
-     - 83,276
+     - 2,504
    * - Pipeline
      - Retransmit check of a packet no longer retained
-     - 279,696
+     - 11,372
    * - Pipeline
      - Slot released while its read is in flight
-     - 401,466
+     - 158,082
    * - Pipeline
-     - Back-to-back operations of the two streams
-     - 1,040,760
+     - Main stream issued again in its write stage
+     - 401,430
    * - Message
      - Late report with an older ACK point
-     - 152,182
+     - 67,804
    * - Message
-     - Loss bit below the window base
-     - 162,012
+     - Loss map that starts below the window base
+     - 186,414
+   * - Message
+     - Loss bit at or beyond base plus the window
+     - 41,728
    * - Message
      - Loss map across the sequence wrap
-     - 750,146
+     - 309,044
    * - Message
      - Report for a retransmission granted but not departed
-     - 135,306
+     - 16,210
    * - Message
      - Stale report against a retransmission that left
-     - 132,894
-   * - Message
-     - Other path reports a retransmitted packet
-     - 202,714
+     - 128,962
    * - Message
      - Report re-arms a lost retransmission
-     - 24,284
+     - 63,620
    * - Message
-     - Loss bit for a closed packet
-     - 48,942
+     - Report shows a retransmission delivered
+     - 23,738
+   * - Message
+     - Two retransmissions awaiting outcome
+     - 46,016
+   * - Message
+     - Two departure records
+     - 39,906
+   * - Message
+     - Loss map that covers a closed packet
+     - 26,933
+   * - Message
+     - Event waits for the queue
+     - 121,933
+   * - Message
+     - ACK point passes a packet waiting for the queue
+     - 36,368
    * - Message
      - Retransmit check below the ACK point
-     - 39,825
+     - 14,086
    * - Message
      - Retransmit check of a packet that left the ring
-     - 228,306
+     - 102,915
    * - Message
      - Retransmission of an acknowledged packet granted
-     - 56,484
+     - 72
+   * - Message
+     - New packet waits for a retransmission read
+     - 13,886
    * - Message
      - Receiver waits on a closed packet
-     - 65,025
+     - 78,304
    * - Message
-     - Old session frame reaches the receiver
-     - 14,235
+     - Unrecoverable packet delivered by a late copy
+     - 6,193
    * - Message
-     - Old session report reaches the sender
-     - 61,576
+     - First retransmission while the original is in flight
+     - 4,368
 
 8 Open points
 =============
 
-* The rule that ignores loss bits at or beyond base plus window is never
-  reached, because the receiver model puts its map base at its ACK point and
-  the map is no longer than the window. Removing the rule changes nothing in
-  the run. It needs a directed test with a report base above the window.
+* The rule that ignores loss bits at or beyond ``B + 1,024`` is reached but
+  not shown to be needed. Maps start at the receiver's ACK point, which is at
+  or below ``B``, so the bit of ``B`` is always applied before the bit 1,024
+  above it that shares its window entry. Only a map whose base lies above the
+  ACK point (one of several reports for a long map) can reach the entry
+  first, and the model has none. The rule still needs a directed test.
+* The retransmit path is path A of the active mode when the report is taken.
+  After a mode commit that changes path A, a report of the new path with an
+  echo later than a retransmission that left on the old path re-arms it
+  while it may still arrive. The RTL compares the report's path with the
+  current path A in the same way. This is reasoned, not checked, because
+  the model has no mode commits.
+* The receiver of section 7.9 marks packets whose first copy is still in
+  flight on the other path. This causes first retransmissions of packets
+  that arrive anyway (reached) and unrecoverable events for packets that
+  arrive late (reached). Neither breaks a rule, but software must accept an
+  event for a packet that the receiver has.
 * The re-arm rule relies on each path delivering in departure order. A path
   that reorders can overtake a retransmission with a later frame, and the
   packet is then sent once more. This is reasoned, not checked.
-* A receiver that reports a gap caused by the other path's delay as a loss
-  can make the engine close a packet that still arrives. The receiver model
-  must report a loss only after a later frame on the same path has arrived.
-  This is reasoned, not checked.
-* A retained check result for a packet that was acknowledged meanwhile still
-  sends the frame once (reached, see section 7). It costs retransmit budget
-  only.
-* Progress is checked without fairness, so starvation of a low-priority
-  operation under fixed priority is not covered.
-* Resets and parity recoveries happen one at a time, and a recovery only of
-  the packet at the receiver's ACK point while the sender holds it pending
-  or checks it.
-* The message model retains one packet and has one frame in flight per path.
-* The pipeline model follows the two-stage plan, not the four-stage RTL.
+* The limit of 12 retransmissions awaiting outcome is not reached, and
+  neither are sender reset, sessions, parity recovery and the wrap of the
+  departure time (section 2.4).
+* The pipeline model leaves out write errors and void records, and a
+  retransmit check meeting a reclaim of its slot (section 3).

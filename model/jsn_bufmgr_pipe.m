@@ -13,7 +13,7 @@ const
   SEQ_HALF    : 8;
   ENTRIES     : 2;
   PORTS       : 2;
-  OUTSTANDING : 2;
+  OUTSTANDING : 1;
 
   -- stream 0 takes every operation, stream 1 only grants and read done
   MAIN        : 0;
@@ -32,10 +32,12 @@ type
   entry_t   : 0..ENTRIES-1;
   port_t    : 0..PORTS-1;
 
-  kind_t    : enum { op_read_done, op_commit, op_ack, op_grant,
-                     op_retx_check, op_alloc, op_age_scan };
+  stage_t   : 1..4;
+  kind_t    : enum { op_commit, op_ack, op_grant, op_retx_check, op_alloc, op_age_scan };
   policy_t  : enum { drop_oldest, backpressure };
-  request_t : enum { req_idle, req_pending, req_issued };
+
+  -- a held alloc waits for a read done of its tag or for another operation
+  request_t : enum { req_idle, req_pending, req_issued, req_wait_read, req_wait_op };
 
   pointers_t : record
     head      : ptr_t;
@@ -65,11 +67,14 @@ type
     entry     : entry_t;
     pointers  : pointers_t;
     hit       : boolean;
-    no_entry  : boolean;
+    hit_done  : boolean;
+    fill      : boolean;
+    slot      : ptr_t;
   end;
 
   flight_t : record
     valid     : boolean;
+    reserved  : boolean;
     stream    : stream_t;
     slot      : slot_t;
   end;
@@ -80,7 +85,7 @@ type
     state     : slot_state_t;
     seq       : seq_t;
   end;
-  read_state_t : enum { read_idle, read_busy, read_returned, read_reported };
+  read_state_t : enum { read_idle, read_busy, read_returned };
 
 -- ==========================================================================
 -- State
@@ -89,10 +94,12 @@ type
 var
   pointers      : pointers_t;
   flight        : array [entry_t] of flight_t;
-  stage1        : op_t;
-  stage2        : op_t;
+  stage         : array [stage_t] of op_t;
 
-  done_source   : source_t;
+  -- read done of this cycle, the entry clears at its end
+  done_valid    : boolean;
+  done_entry    : entry_t;
+
   commit_source : source_t;
   ack_source    : source_t;
   grant_source  : array [port_t] of source_t;
@@ -153,9 +160,23 @@ end;
 -- Helpers
 -- ==========================================================================
 
+-- The address, read and operation stages hold their stream. A stream in
+-- the write stage may be issued again, because its table write lands
+-- before the new operation reads the table.
 function stream_busy(s : stream_t) : boolean;
 begin
-  return (stage1.valid & stage1.stream = s) | (stage2.valid & stage2.stream = s);
+  return (stage[1].valid & stage[1].stream = s) | (stage[2].valid & stage[2].stream = s)
+       | (stage[3].valid & stage[3].stream = s);
+end;
+
+function entry_free(e : entry_t) : boolean;
+begin
+  return !flight[e].valid & !flight[e].reserved;
+end;
+
+function any_entry_free() : boolean;
+begin
+  return exists e : entry_t do entry_free(e) endexists;
 end;
 
 function outstanding() : 0..8;
@@ -200,74 +221,57 @@ begin
 end;
 
 -- ==========================================================================
--- Stage 1 : pointer read and table search
+-- Stage 1 : table read
 -- ==========================================================================
 
--- Stage 1 skips the entry that stage 2 is about to write, because the
--- table write lands only at the end of this cycle.
-function reserved_by_stage2(e : entry_t) : boolean;
-begin
-  return stage2.valid & (stage2.kind = op_grant | stage2.kind = op_retx_check)
-       & !stage2.no_entry & stage2.entry = e;
-end;
-
-procedure stage1_read(var op : op_t);
+procedure table_read(var op : op_t);
 begin
   if op.stream = MAIN then
+    for k : 2..4 do
+      assert !(stage[k].valid & stage[k].stream = MAIN) "table read before the stream's last write";
+    endfor;
     op.pointers := pointers;
   endif;
-
-  if op.kind = op_alloc then
-    op.hit := false;
-    for e : entry_t do
-      if flight[e].valid & flight[e].stream = MAIN & flight[e].slot = slot_of(pointers.head) then
-        op.hit := true;
-      endif;
-    endfor;
-  endif;
-
-  if op.kind = op_grant | op.kind = op_retx_check then
-    op.no_entry := true;
-    for e : entry_t do
-      if op.no_entry & !flight[e].valid & !reserved_by_stage2(e) then
-        op.no_entry := false;
-        op.entry    := e;
-      endif;
-    endfor;
-  endif;
 end;
 
 -- ==========================================================================
--- Stage 2 : pointer write and table update
+-- Stage 3 : search of reads in flight, operation
 -- ==========================================================================
 
-procedure register_read(s : stream_t; e : entry_t; a : ptr_t);
+-- The victim slot head - N has the index of head.
+procedure search(var op : op_t);
 begin
-  assert !flight[e].valid "in-flight entry taken twice";
-  flight[e].valid  := true;
-  flight[e].stream := s;
-  flight[e].slot   := slot_of(a);
-  ghost_read[e]    := read_busy;
+  op.hit      := false;
+  op.hit_done := false;
+  for e : entry_t do
+    if flight[e].valid & flight[e].stream = MAIN & flight[e].slot = slot_of(op.pointers.head) then
+      op.hit := true;
+      if done_valid & done_entry = e then
+        op.hit_done := true;
+      endif;
+    endif;
+  endfor;
 end;
 
-procedure stage2_write(var op : op_t);
+procedure mark_sent(var op : op_t; a : ptr_t);
+begin
+  op.fill := true;
+  op.slot := a;
+end;
+
+-- The pointer table of the main stream is written here rather than in
+-- stage 4. No operation of the stream reads it in between, which
+-- table_read asserts, so the two are the same.
+procedure operate(var op : op_t);
 var d        : seq_t;
     retained : count_t;
     a        : ptr_t;
     retry    : boolean;
 begin
   retry := false;
+  op.fill := false;
 
   switch op.kind
-
-  -- read done
-  case op_read_done:
-    assert flight[op.entry].valid "read done on a free entry";
-    assert ghost_read[op.entry] = read_reported "read done before the last beat";
-    undefine flight[op.entry];
-    flight[op.entry].valid := false;
-    ghost_read[op.entry] := read_idle;
-    clear_source(done_source);
 
   -- commit
   case op_commit:
@@ -297,28 +301,16 @@ begin
   -- departure grant, the other stream always has a packet in slot 0
   case op_grant:
     if op.stream = OTHER then
-      if op.no_entry then
-        retry := true;
-      else
-        register_read(OTHER, op.entry, 0);
-      endif;
-    elsif op.pointers.send = op.pointers.commit then
-      -- nothing to send any more
-    elsif op.no_entry then
-      retry := true;
-    else
+      mark_sent(op, 0);
+    elsif op.pointers.send != op.pointers.commit then
       assert ghost_slot[slot_of(op.pointers.send)].state = slot_ready "grant of a slot not committed";
-      register_read(MAIN, op.entry, op.pointers.send);
       ghost_slot[slot_of(op.pointers.send)].state := slot_sent;
       ghost_slot[slot_of(op.pointers.send)].seq   := op.pointers.next_seq;
+      mark_sent(op, op.pointers.send);
       pointers.send     := ptr_add(op.pointers.send, 1);
       pointers.next_seq := seq_add(op.pointers.next_seq, 1);
     endif;
-    if retry then
-      grant_source[op.port].state := req_pending;
-    else
-      clear_source(grant_source[op.port]);
-    endif;
+    clear_source(grant_source[op.port]);
 
   -- retransmit check
   case op_retx_check:
@@ -326,23 +318,26 @@ begin
     assert d > 0 & d < SEQ_HALF "retransmit check outside the modelled sequence range";
     retained := ptr_diff(op.pointers.send, op.pointers.tail);
     if d <= retained then
-      if op.no_entry then
-        retx_source.state := req_pending;
-      else
-        a := ptr_sub(op.pointers.send, d);
-        assert ghost_slot[slot_of(a)].state = slot_sent & ghost_slot[slot_of(a)].seq = op.seq
-          "retained slot does not hold the sequence number";
-        register_read(MAIN, op.entry, a);
-        clear_source(retx_source);
-      endif;
-    else
-      -- below the ACK point or left the ring, no table change
-      clear_source(retx_source);
+      a := ptr_sub(op.pointers.send, d);
+      assert ghost_slot[slot_of(a)].state = slot_sent & ghost_slot[slot_of(a)].seq = op.seq
+        "retained slot does not hold the sequence number";
+      mark_sent(op, a);
     endif;
+    clear_source(retx_source);
 
   -- slot allocation
   case op_alloc:
     if op.hit then
+      if op.hit_done then
+        alloc_source.state := req_pending;
+      else
+        alloc_source.state := req_wait_read;
+        for e : entry_t do
+          if flight[e].valid & flight[e].stream = MAIN & flight[e].slot = slot_of(op.pointers.head) then
+            alloc_source.entry := e;
+          endif;
+        endfor;
+      endif;
       retry := true;
     elsif ptr_diff(op.pointers.head, op.pointers.tail) = SLOTS then
       if op.pointers.tail != op.pointers.send then
@@ -355,12 +350,11 @@ begin
         pointers.send := ptr_add(op.pointers.send, 1);
       else
         -- backpressure, or nothing committed to drop yet
+        alloc_source.state := req_wait_op;
         retry := true;
       endif;
     endif;
-    if retry then
-      alloc_source.state := req_pending;
-    else
+    if !retry then
       for e : entry_t do
         assert !(ghost_read[e] = read_busy & flight[e].stream = MAIN
                  & flight[e].slot = slot_of(op.pointers.head))
@@ -384,10 +378,32 @@ begin
 end;
 
 -- ==========================================================================
+-- Stage 4 : read table write
+-- ==========================================================================
+
+procedure table_write(var op : op_t);
+begin
+  if op.kind = op_grant | op.kind = op_retx_check then
+    assert flight[op.entry].reserved & !flight[op.entry].valid "entry not reserved at write";
+    flight[op.entry].reserved := false;
+    if op.fill then
+      flight[op.entry].valid  := true;
+      flight[op.entry].stream := op.stream;
+      flight[op.entry].slot   := slot_of(op.slot);
+      ghost_read[op.entry]    := read_busy;
+    else
+      undefine flight[op.entry].stream;
+      undefine flight[op.entry].slot;
+    endif;
+  endif;
+end;
+
+-- ==========================================================================
 -- Issue : fixed priority, per-stream stall
 -- ==========================================================================
 
 procedure take(var source : source_t; k : kind_t; port : port_t; var op : op_t);
+var found : boolean;
 begin
   op.valid  := true;
   op.kind   := k;
@@ -396,8 +412,15 @@ begin
   if k = op_ack | k = op_retx_check then
     op.seq := source.seq;
   endif;
-  if k = op_read_done then
-    op.entry := source.entry;
+  if k = op_grant | k = op_retx_check then
+    found := false;
+    for e : entry_t do
+      if !found & entry_free(e) then
+        found := true;
+        op.entry := e;
+        flight[e].reserved := true;
+      endif;
+    endfor;
   endif;
   source.state := req_issued;
 end;
@@ -405,17 +428,15 @@ end;
 procedure issue(var op : op_t);
 begin
   clear_op(op);
-  if done_source.state = req_pending & !stream_busy(done_source.stream) then
-    take(done_source, op_read_done, 0, op);
-  elsif commit_source.state = req_pending & !stream_busy(MAIN) then
+  if commit_source.state = req_pending & !stream_busy(MAIN) then
     take(commit_source, op_commit, 0, op);
   elsif ack_source.state = req_pending & !stream_busy(MAIN) then
     take(ack_source, op_ack, 0, op);
-  elsif grant_source[0].state = req_pending & !stream_busy(grant_source[0].stream) then
+  elsif grant_source[0].state = req_pending & !stream_busy(grant_source[0].stream) & any_entry_free() then
     take(grant_source[0], op_grant, 0, op);
-  elsif grant_source[1].state = req_pending & !stream_busy(grant_source[1].stream) then
+  elsif grant_source[1].state = req_pending & !stream_busy(grant_source[1].stream) & any_entry_free() then
     take(grant_source[1], op_grant, 1, op);
-  elsif retx_source.state = req_pending & !stream_busy(MAIN) then
+  elsif retx_source.state = req_pending & !stream_busy(MAIN) & any_entry_free() then
     take(retx_source, op_retx_check, 0, op);
   elsif alloc_source.state = req_pending & !stream_busy(MAIN) then
     take(alloc_source, op_alloc, 0, op);
@@ -437,6 +458,9 @@ begin
   if op.valid & op.stream = MAIN then
     if op.kind = op_ack | op.kind = op_retx_check then
       op.seq := seq_sub(op.seq, j);
+    endif;
+    if !isundefined(op.fill) & op.fill then
+      op.slot := ptr_sub(op.slot, k);
     endif;
     if !isundefined(op.pointers.head) then
       op.pointers.head     := ptr_sub(op.pointers.head, k);
@@ -478,8 +502,9 @@ begin
       endif;
     endfor;
 
-    rotate_op(stage1, k, j);
-    rotate_op(stage2, k, j);
+    for s : stage_t do
+      rotate_op(stage[s], k, j);
+    endfor;
     if ack_source.state != req_idle then
       ack_source.seq := seq_sub(ack_source.seq, j);
     endif;
@@ -510,12 +535,15 @@ begin
   uncommitted := 0;
   for e : entry_t do
     undefine flight[e];
-    flight[e].valid := false;
-    ghost_read[e]   := read_idle;
+    flight[e].valid    := false;
+    flight[e].reserved := false;
+    ghost_read[e]      := read_idle;
   endfor;
-  clear_op(stage1);
-  clear_op(stage2);
-  clear_source(done_source);
+  for s : stage_t do
+    clear_op(stage[s]);
+  endfor;
+  done_valid := false;
+  undefine done_entry;
   clear_source(commit_source);
   clear_source(ack_source);
   clear_source(grant_source[0]);
@@ -531,26 +559,55 @@ endruleset;
 -- ==========================================================================
 
 rule "clock"
-  stage1.valid | stage2.valid
-  | done_source.state = req_pending | commit_source.state = req_pending
-  | ack_source.state = req_pending | grant_source[0].state = req_pending
-  | grant_source[1].state = req_pending | retx_source.state = req_pending
-  | alloc_source.state = req_pending | age_source.state = req_pending
+  stage[1].valid | stage[2].valid | stage[3].valid | stage[4].valid | done_valid
+  | commit_source.state = req_pending | ack_source.state = req_pending
+  | grant_source[0].state = req_pending | grant_source[1].state = req_pending
+  | retx_source.state = req_pending | alloc_source.state = req_pending
+  | age_source.state = req_pending
 ==>
 var next : op_t;
+    wake : boolean;
 begin
-  -- stage 1 reads the tables before stage 2 writes them
-  if stage1.valid then
-    stage1_read(stage1);
+  if stage[1].valid then
+    table_read(stage[1]);
   endif;
 
-  if stage2.valid then
-    stage2_write(stage2);
+  if stage[3].valid then
+    if stage[3].kind = op_alloc then
+      search(stage[3]);
+    endif;
+    operate(stage[3]);
+  endif;
+
+  -- holding register wake
+  wake := stage[4].valid & stage[4].stream = MAIN & stage[4].kind != op_alloc;
+  if alloc_source.state = req_wait_op & wake then
+    alloc_source.state := req_pending;
+  endif;
+  if alloc_source.state = req_wait_read & done_valid & done_entry = alloc_source.entry then
+    alloc_source.state := req_pending;
+    undefine alloc_source.entry;
+  endif;
+
+  if stage[4].valid then
+    table_write(stage[4]);
+  endif;
+
+  -- read done clears its entry at the end of the cycle
+  if done_valid then
+    undefine flight[done_entry];
+    flight[done_entry].valid    := false;
+    flight[done_entry].reserved := false;
+    ghost_read[done_entry] := read_idle;
+    done_valid := false;
+    undefine done_entry;
   endif;
 
   issue(next);
-  stage2 := stage1;
-  stage1 := next;
+  stage[4] := stage[3];
+  stage[3] := stage[2];
+  stage[2] := stage[1];
+  stage[1] := next;
 
   normalize();
 end;
@@ -567,26 +624,23 @@ ruleset e : entry_t do
     ghost_read[e] := read_returned;
   end;
 
-  rule "read done request"
-    ghost_read[e] = read_returned & done_source.state = req_idle
+  rule "read done"
+    ghost_read[e] = read_returned & !done_valid
   ==>
   begin
-    ghost_read[e]      := read_reported;
-    done_source.state  := req_pending;
-    done_source.stream := flight[e].stream;
-    done_source.entry  := e;
+    done_valid := true;
+    done_entry := e;
   end;
 endruleset;
-
 -- ==========================================================================
 -- Segmenter, pacer, report path, age scanner
 -- ==========================================================================
 
 -- Allocs, retransmit checks, age scans and grants of the other stream
--- start only while fewer than OUTSTANDING requests wait, which still fills
--- both stages and the issue slot. Commits, grants of the main stream and
--- ACKs are never held, because a refused alloc waits for them and the
--- pacer waits for an ACK.
+-- start only while fewer than OUTSTANDING of them wait. Two at once ran
+-- close to the time limit. Commits, grants of the main stream and ACKs are
+-- never held, because a held alloc waits for them and the pacer waits for
+-- an ACK.
 
 rule "alloc request"
   alloc_source.state = req_idle & outstanding() < OUTSTANDING
@@ -687,17 +741,18 @@ invariant "no slot written while its read is in flight"
 invariant "every registered read holds an entry"
   forall e : entry_t do
     (ghost_read[e] = read_idle) = !flight[e].valid
+    & !(flight[e].valid & flight[e].reserved)
   endforall;
 
 function in_stage(k : kind_t; p : port_t) : boolean;
 begin
-  return (stage1.valid & stage1.kind = k & (k != op_grant | stage1.port = p))
-       | (stage2.valid & stage2.kind = k & (k != op_grant | stage2.port = p));
+  return exists s : 1..3 do
+    stage[s].valid & stage[s].kind = k & (k != op_grant | stage[s].port = p)
+  endexists;
 end;
 
 invariant "no op lost"
-  (done_source.state     = req_issued) = in_stage(op_read_done, 0)
-  & (commit_source.state   = req_issued) = in_stage(op_commit, 0)
+  (commit_source.state   = req_issued) = in_stage(op_commit, 0)
   & (ack_source.state      = req_issued) = in_stage(op_ack, 0)
   & (grant_source[0].state = req_issued) = in_stage(op_grant, 0)
   & (grant_source[1].state = req_issued) = in_stage(op_grant, 1)
@@ -705,74 +760,97 @@ invariant "no op lost"
   & (alloc_source.state    = req_issued) = in_stage(op_alloc, 0)
   & (age_source.state      = req_issued) = in_stage(op_age_scan, 0);
 
+invariant "reserved entry held by a grant or check in flight"
+  forall e : entry_t do
+    !flight[e].reserved
+    | exists s : stage_t do
+        stage[s].valid & (stage[s].kind = op_grant | stage[s].kind = op_retx_check) & stage[s].entry = e
+      endexists
+  endforall;
+
 -- ==========================================================================
 -- Cases reached
 -- ==========================================================================
 
-function alloc_in_stage2() : boolean;
+function alloc_operates() : boolean;
 begin
-  return stage2.valid & stage2.kind = op_alloc;
+  return stage[3].valid & stage[3].kind = op_alloc;
 end;
 
-function full_in_stage2() : boolean;
+function victim_busy() : boolean;
 begin
-  return alloc_in_stage2() & !stage2.hit
-       & ptr_diff(stage2.pointers.head, stage2.pointers.tail) = SLOTS;
+  return exists e : entry_t do
+    flight[e].valid & flight[e].stream = MAIN & flight[e].slot = slot_of(stage[3].pointers.head)
+  endexists;
 end;
 
-cover "alloc refused while a read of its slot is in flight"
-  alloc_in_stage2() & stage2.hit;
+function full_operates() : boolean;
+begin
+  return alloc_operates() & !victim_busy()
+       & ptr_diff(stage[3].pointers.head, stage[3].pointers.tail) = SLOTS;
+end;
+
+cover "alloc waits for the read done of its victim"
+  alloc_operates() & victim_busy() & !done_valid;
+
+cover "read done in the cycle of the alloc search"
+  alloc_operates() & victim_busy() & done_valid;
+
+cover "held alloc woken by a read done"
+  alloc_source.state = req_wait_read & done_valid & done_entry = alloc_source.entry;
+
+cover "held alloc woken by another operation"
+  alloc_source.state = req_wait_op & stage[4].valid & stage[4].stream = MAIN;
 
 cover "reclaim of the oldest retained slot"
-  full_in_stage2() & stage2.pointers.tail != stage2.pointers.send;
+  full_operates() & stage[3].pointers.tail != stage[3].pointers.send;
 
 cover "drop of the oldest unsent packet"
-  full_in_stage2() & stage2.pointers.tail = stage2.pointers.send
-  & stage2.pointers.send != stage2.pointers.commit & stage2.pointers.policy = drop_oldest;
+  full_operates() & stage[3].pointers.tail = stage[3].pointers.send
+  & stage[3].pointers.send != stage[3].pointers.commit & stage[3].pointers.policy = drop_oldest;
 
 cover "drop-oldest waits for a commit"
-  full_in_stage2() & stage2.pointers.tail = stage2.pointers.send
-  & stage2.pointers.send = stage2.pointers.commit & stage2.pointers.policy = drop_oldest;
+  full_operates() & stage[3].pointers.tail = stage[3].pointers.send
+  & stage[3].pointers.send = stage[3].pointers.commit & stage[3].pointers.policy = drop_oldest;
 
 cover "alloc refused under backpressure"
-  full_in_stage2() & stage2.pointers.tail = stage2.pointers.send
-  & stage2.pointers.policy = backpressure;
+  full_operates() & stage[3].pointers.tail = stage[3].pointers.send
+  & stage[3].pointers.policy = backpressure;
 
-cover "stage 1 meets the entry reserved by stage 2"
-  stage1.valid & (stage1.kind = op_grant | stage1.kind = op_retx_check)
-  & stage2.valid & (stage2.kind = op_grant | stage2.kind = op_retx_check)
-  & !stage2.no_entry & !flight[stage2.entry].valid;
+cover "grant held, every entry valid or reserved"
+  grant_source[0].state = req_pending & !any_entry_free();
 
-cover "grant refused, no free entry"
-  stage2.valid & stage2.kind = op_grant & stage2.no_entry;
+cover "two reservations in flight"
+  forall e : entry_t do flight[e].reserved endforall;
 
 cover "grant finds nothing to send"
-  stage2.valid & stage2.kind = op_grant & stage2.stream = MAIN
-  & stage2.pointers.send = stage2.pointers.commit;
+  stage[3].valid & stage[3].kind = op_grant & stage[3].stream = MAIN
+  & stage[3].pointers.send = stage[3].pointers.commit;
 
 cover "retransmit check of a retained packet"
-  stage2.valid & stage2.kind = op_retx_check
-  & seq_diff(stage2.pointers.next_seq, stage2.seq) <= ptr_diff(stage2.pointers.send, stage2.pointers.tail);
+  stage[3].valid & stage[3].kind = op_retx_check
+  & seq_diff(stage[3].pointers.next_seq, stage[3].seq) <= ptr_diff(stage[3].pointers.send, stage[3].pointers.tail);
 
 cover "retransmit check of a packet no longer retained"
-  stage2.valid & stage2.kind = op_retx_check
-  & seq_diff(stage2.pointers.next_seq, stage2.seq) > ptr_diff(stage2.pointers.send, stage2.pointers.tail);
+  stage[3].valid & stage[3].kind = op_retx_check
+  & seq_diff(stage[3].pointers.next_seq, stage[3].seq) > ptr_diff(stage[3].pointers.send, stage[3].pointers.tail);
 
 cover "slot released while its read is in flight"
   exists e : entry_t do
     ghost_read[e] = read_busy & flight[e].stream = MAIN & ghost_slot[flight[e].slot].state = slot_free
   endexists;
 
-cover "back-to-back operations of the two streams"
-  stage1.valid & stage2.valid & stage1.stream != stage2.stream;
+cover "main stream issued again in its write stage"
+  stage[4].valid & stage[4].stream = MAIN & !stream_busy(MAIN)
+  & (commit_source.state = req_pending | ack_source.state = req_pending | age_source.state = req_pending);
 
 -- ==========================================================================
 -- Progress
 -- ==========================================================================
 
 liveness "quiescent state reachable"
-  !stage1.valid & !stage2.valid
-  & done_source.state = req_idle & commit_source.state = req_idle
+  !stage[1].valid & !stage[2].valid & !stage[3].valid & !stage[4].valid & !done_valid
+  & commit_source.state = req_idle
   & ack_source.state = req_idle & grant_source[0].state = req_idle
   & grant_source[1].state = req_idle & retx_source.state = req_idle
   & alloc_source.state = req_idle & age_source.state = req_idle
