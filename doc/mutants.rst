@@ -21,7 +21,17 @@ table was committed before any run. A row leaves it only if it does not
 build or its line is gone, and later draws only add rows. A line that moved
 is followed to its one new place.
 
-``make mutants`` runs ``dv/mutants/run.sh``. A mutant is killed when its test
+Rows M18 and M19 (framer) left the table because their lines are gone from
+the framer. Their places were taken by M31 and M32, the next control lines of
+the framer's draw (``draw.py framer --replace control control``). The rows of
+the report parser, the retransmit scheduler, the parity accumulator and the
+multiplier (M21 to M30) were drawn when their unit tests first passed. The
+port guard has no share of the 30, and its own deliberate test bugs
+(``make mutants-port_guard``) run outside CI.
+
+``make mutants`` runs ``dv/mutants/run.sh``. Each copy of the tree shares the
+checkers' Python packages of ``build/venv``, so a missing package is never
+taken for a kill. A mutant is killed when its test
 prints a FAIL line (a check, an assertion or the testbench's cycle watchdog)
 for a test that is not on the known-failure list. A build error or the
 wall-clock limit is no kill. Rows marked equivalent or waived in the table

@@ -35,6 +35,10 @@ UNITS = {
     "pacer":    ("jsn_pacer*.sv", "test-pacer"),
     "pathrate": ("jsn_pathrate*.sv", "test-pacer"),
     "framer":   ("jsn_framer*.sv", "test-framer"),
+    "report_rx": ("jsn_report_*.sv", "test-report_rx"),
+    "retx":     ("jsn_retx*.sv", "test-retx"),
+    "parity":   ("jsn_parity*.sv", "test-parity"),
+    "gf_mul":   ("jsn_gf_mul.sv", "test-parity"),
 }
 
 # Fault operators, tried in this order: (name, pattern, replacement)
@@ -125,18 +129,32 @@ def main():
     header = "id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\tresult"
     if not rows:
         rows = [header]
-    if any(r.split("\t")[1] == unit for r in rows[1:]):
-        sys.exit(f"draw.py: {unit} already drawn")
-    count = SHARE[unit]
+    drawn = [r.split("\t") for r in rows[1:] if r.split("\t")[1] == unit]
     lines = candidate_lines(unit)
     control = shuf([line for line in lines if line[2] == "control"], f"{unit}-control")
     data = shuf([line for line in lines if line[2] == "data"], f"{unit}-data")
-    # Half control, half datapath; a unit short of one kind takes the other
-    control_count = min(len(control), (count + 1) // 2)
-    data_count = min(len(data), count - control_count)
-    control_count = min(len(control), count - data_count)
-    picked = control[:control_count] + data[:data_count]
-    next_id = len(rows)
+    if len(sys.argv) > 2 and sys.argv[1:3] and sys.argv[2] == "--replace":
+        # Rows whose line is gone left the table. Their places are taken by
+        # the next lines of the same draw, of the same kind.
+        gone = [kind for kind in sys.argv[3:]]
+        taken = {(r[2], r[6]) for r in drawn}
+        picked = []
+        for kind in gone:
+            pool = control if kind == "control" else data
+            for line in pool:
+                if (line[0], line[3].strip()) not in taken and line not in picked:
+                    picked.append(line)
+                    break
+    else:
+        if drawn:
+            sys.exit(f"draw.py: {unit} already drawn")
+        count = SHARE[unit]
+        # Half control, half datapath; a unit short of one kind takes the other
+        control_count = min(len(control), (count + 1) // 2)
+        data_count = min(len(data), count - control_count)
+        control_count = min(len(control), count - data_count)
+        picked = control[:control_count] + data[:data_count]
+    next_id = 1 + max(int(r.split("\t")[0][1:]) for r in rows[1:]) if rows[1:] else 1
     for path, number, kind, text in picked:
         code = text.split("//")[0]
         for name, pattern, replacement in OPERATORS:

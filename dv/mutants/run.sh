@@ -19,7 +19,7 @@ run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local dir="$work/$id"
   rm -rf "$dir" && mkdir -p "$dir"
-  (cd "$root" && tar --exclude=./build --exclude=./.git -cf - .) | (cd "$dir" && tar -xf -)
+  (cd "$root" && tar --exclude='./build' --exclude='./build_*' --exclude=./.git -cf - .) | (cd "$dir" && tar -xf -)
   local current
   current=$(sed -n "${line}p" "$dir/$file" | sed -E 's/^[[:space:]]+//')
   # A line that moved is followed to its one new place
@@ -35,6 +35,10 @@ run_one() {
   local indent
   indent=$(sed -n "${line}p" "$dir/$file" | sed -E 's/^([[:space:]]*).*/\1/')
   NEWLINE="$indent$new" perl -i -pe "if (\$. == $line) { \$_ = \$ENV{NEWLINE} . \"\\n\" }" "$dir/$file"
+  # The copy shares the checkers' Python packages, so a missing package is
+  # never taken for a kill
+  mkdir -p "$dir/build"
+  if [[ -d "$root/build/venv" ]]; then ln -s "$root/build/venv" "$dir/build/venv"; fi
   (cd "$dir" && timeout "$limit" make --no-print-directory "$test" BUILD="$dir/build") > "$dir/run.log" 2>&1
   local rc=$?
   # A FAIL of a test on the known-failure list is no kill
