@@ -31,40 +31,90 @@ DRAM model              ``dv/tb/jsn_tb_axi_mem.sv``         Sparse 512-bit AXI4 
                                                             cycles (the read latency fixed or drawn per burst
                                                             from a range), random AWREADY, WREADY, ARREADY and RVALID,
                                                             read reordering between IDs, SLVERR on chosen bursts,
-                                                            stray responses after a reset, logs of written beats,
+                                                            stray responses on request, what the port guard owes
+                                                            in an engine reset, logs of written beats,
                                                             write responses and read addresses
 APB master              ``dv/tb/jsn_tb_apb_master.sv``      Read, write and expected-error accesses with a PREADY
                                                             watchdog
 MAC sink (one per port) ``dv/tb/jsn_tb_mac_sink.sv``        TREADY patterns (random, periodic, random long stalls),
-                                                            frame capture with TUSER aborts and the reset abort
-                                                            beat, drop patterns, pcap writer
+                                                            frame capture with TUSER aborts, the guard's end beat
+                                                            and the reset abort beat, underrun check, drop patterns (random, bursts,
+                                                            chosen sequence numbers, chosen retransmissions, a
+                                                            stream outage), pcap writer
+Report source (per port) ``dv/tb/jsn_tb_report_src.sv``     256-bit AXI4-Stream master for report ingress: report
+                                                            frames and other frames with optional TUSER, random
+                                                            TVALID gaps, reports lost at a set rate, log of the
+                                                            last beat of every frame
 Model                   ``dv/tlm/jsn_tlm_pkg.sv``           Register file, segmentation, ring and overflow policy,
                                                             counters, events, expected DRAM slots, frame builder,
-                                                            pacing ideal times
+                                                            pacing ideal times, report builder in the four header
+                                                            layouts, software receive queues, receiver model
 Testbench top           ``dv/top/tb_top.sv``                Clock, reset, time of day, watchdog, scoreboard, frame
-                                                            checker, report beat driver, helpers and test selection
+                                                            checker, report scheduler, event reader, helpers and
+                                                            test selection
 Test cases              ``dv/top/tests/*.svh``              One task per test
 Test list               ``dv/tests/cases/top_tests.txt``    Name, seed and plusargs of every test that
                                                             ``make test-top`` runs
 pcap checker            ``dv/top/check_pcap.py``            scapy check of every frame of every pcap file
-BFM self-test           ``dv/tb/jsn_tb_selftest.sv``        Memory model and MAC sink against known data
+BFM self-test           ``dv/tb/jsn_tb_selftest.sv``        Memory model, MAC sink, receiver model and report
+                                                            builder against known data
 ======================= =================================== ===========================================================
 
 The bus models assert the handshake rules of the block's outputs: VALID held
 and payload stable until READY on AW, W, AR and egress, contiguous TKEEP on
 egress, one read outstanding per ARID, and the AR attributes and 1 KB rule.
-A violation fails the test at once. The DRAM model also counts every write
-beat that lands on an address whose read burst has been accepted but not yet
-returned, and a test with any such beat fails, because a ring slot must never
-be overwritten while its read is in flight.
+A violation fails the test at once. In every test the following also fail
+the test at once.
 
-The output levels in reset are checked on every cycle of every test: every
-valid and ready output low while ``rst_n`` is low and for the two
-synchronizer edges after it rises, ``irq`` low and ``pready`` high with
-``pslverr`` low while ``rst_n`` is low. A violation is kept and fails the test
-at its end, so that the test's own checks still run and report first. The
-``irq``, ``pready`` and ``pslverr`` levels are not checked at the very first
-clock edge of the simulation. Verilator models an asynchronous reset by its
+* An egress underrun: TVALID low in any cycle after the first beat of a
+  frame was accepted and before its TLAST beat.
+* A DRAM write beat whose address lies in a read burst that is in flight,
+  from the AR handshake to the last R beat of the burst. The address is
+  checked at the W handshake when the burst's AW has been seen, and again
+  when the burst is complete, so a W beat ahead of its AW is caught too.
+
+An APB access that holds PREADY low for more than 64 cycles fails the test
+at its end. Accesses from several threads of a test take turns in the APB
+master, so a software thread can read the event queue while the test
+programs registers.
+
+Both resets are asserted just after time 0 and released together by the
+first reset of each test. Later resets assert ``rst_n`` alone. The memory
+model, the MAC sinks, the ingest source and the report sources are reset
+by ``por_n`` only, so they run on through an engine reset as the
+neighbours of the block would.
+
+The testbench takes the engine as in reset from the edge at which it
+samples ``rst_n`` low until the third edge after ``rst_n`` rises, or until
+the edge after the one that ends the last work the port guard owes,
+whichever is later. The outputs are checked on every cycle of every test,
+as in the table below. A violation is kept and fails the test at its end,
+so that the test's own checks still run and report first, except those of
+the bus models, which fail the test at once.
+
+========================= ==================================================================
+Output                    Check in reset
+========================= ==================================================================
+Every ready and valid     Low while ``por_n`` is low
+``irq``, ``pready``,      Low, high and low while the engine is in reset and ``por_n`` is
+``pslverr``               high
+AXI AW and AR             A handshake only for the request that was valid at the first edge
+                          in reset, held stable until accepted
+AXI W                     Beats only up to the number still due on every burst accepted or
+                          valid on AW at the first edge in reset, each with ``wstrb`` zero
+                          and ``wlast`` on the last beat of its burst
+AXI B and R               Never ``bvalid`` or ``rvalid`` without ready after the first edge
+                          in reset. The responses owed are not logged as commits or stray
+Egress                    At most one beat, with ``tlast``, ``tuser`` and ``tkeep`` of 1, and
+                          only when a frame was open or a beat valid at the first edge in
+                          reset. The first beat after the reset is the reset abort beat
+``s_ingest_tready``,      High only while a transfer that was in progress or valid at the
+``s_report_tready``       first edge in reset has not yet given its ``tlast``
+========================= ==================================================================
+
+The beats of an ingest transfer cut by an engine reset never reach the
+model. The ``irq``, ``pready`` and ``pslverr`` levels are not checked at the
+very first clock edge of the simulation. Verilator models an asynchronous reset by its
 edge, so a flop whose reset net starts low from a random initial state is
 cleared only by that first clock edge, where a chip's level-sensitive reset
 clears it at once. They are checked at every later edge and around every
@@ -98,9 +148,13 @@ the following.
 * Every register value the specification fixes, the access type of every
   register and which accesses must end with PSLVERR, including the range
   checks.
-* For departures, the grant order and sequence numbers, and each data frame
-  byte for byte.
+* For departures, the grant order and sequence numbers, and each data frame,
+  retransmission and probe byte for byte.
 * The ideal departure time of every frame of a stream.
+* The software receive queues (frames stored, dropped at 4,096 bytes with
+  each frame taking its length rounded up to 32 bytes, or at 128 frames, the
+  status words and window contents) and the counters of section 8.5 of the
+  interface specification.
 
 The scoreboard in ``tb_top`` passes every written DRAM beat to the model,
 which checks the burst attributes (ID 0, INCR, 64-byte beats, at most 16
@@ -133,6 +187,62 @@ event. A packet that lost its slot under the backpressure policy without
 being sent fails the test, and so does a committed packet that was neither
 sent nor dropped.
 
+The application header is checked in the packed layout of section 6.3 of
+the interface specification. Without receiver reports the release point of
+every frame is the stream's initial sequence number (0, or the value written
+to ``NEXT_SEQ``). With reports the model cannot see when an ACK point takes
+effect, so a frame may carry any release point from the last one carried by
+a frame of the same kind of its stream (data, or retransmission and probe)
+up to its own sequence number. The expected frame is then built with the
+release point seen.
+
+A frame with flag bit 0 is a retransmission. It must carry a sequence number
+that was granted before, and is compared byte for byte with that packet
+(zero group fields, flag bit 0, the path sequence number of its path). A
+frame with flag bit 2 is a probe. It must be header-only with zero sample
+time and group fields, and its sequence number must be the model's next
+sequence number or at most two beyond it, because a data frame granted
+before the probe may still leave after it. ``RETX_GRANTED`` and ``PROBES``
+count the frames of each kind seen.
+
+2.1 Receiver model
+------------------
+
+The receiver model (``tlm_receiver``) is written from section 7.9 of the
+interface specification. It takes every frame that a MAC sink kept, after
+its drop patterns, in the order of the port. For each stream it keeps the
+sequence numbers received, the ACK point and the end of the numbers known to
+exist. A data frame or retransmission shows that its own number exists, a
+probe that the numbers before its own exist. The ACK point moves past every
+received number and past every number below a release point, and the
+latter are recorded. For each path it keeps the echo (departure time of the
+newest frame received) and the loss fraction from the gaps in the path
+sequence numbers since the last report of the path.
+
+A stream reports after every ``report_every`` frames and on a timer while it
+has new frames or missing numbers. A report carries the ACK point and a map
+of 256 numbers from it. When numbers are missing beyond the first map,
+further reports with bases 256 apart follow, up to the 1,024 numbers of the
+window. Reports leave after a set delay (the network round trip), at least
+16 cycles apart over both ports, in the four header layouts in turn, on the
+port of the stream or alternating between ports. The report source loses
+reports at a set rate, and only the reports it sends count in
+``REPORTS_ACCEPTED_0`` and ``REPORTS_ACCEPTED_1``.
+
+A software thread reads the event queue every ``event_gap`` cycles
+(``EVENT_STATUS``, then ``EVENT_LO`` and ``EVENT_HI`` per event). At the end
+of a retransmission test every sequence number of each stream, from its
+initial one to ``NEXT_SEQ``, must have been delivered to the receiver or
+reported unrecoverable, exactly once and not both. A number delivered twice,
+a number that fell below a release point without an unrecoverable event and
+a drop event that the test does not expect fail the test. A retransmitted
+packet that a report shows present is closed without an event. The receiver
+model reports a number present only after it has received it, so such a
+number is counted as delivered and needs no event. The counters are
+compared with the model except ``EARLY_RECLAIM``, because an ACK point that
+frees a slot first makes a reclaim unnecessary at a time the model cannot
+see.
+
 The ideal times follow section 6.6 of the interface specification. The
 first frame's ideal time is its packet's commit, and each later one advances
 from the one before by the frame length (all bytes from the destination
@@ -150,11 +260,16 @@ reports it.
 of ``dv/tests/cases/top_tests.txt``, runs the pcap check as the test
 ``pcap_check`` and prints one verdict line per test and a final count. A test
 that ends without a verdict (assertion stop, crash, time-out) is counted as
-failed. The run takes about three minutes, most of it the build. ``make test-tb``
+failed. On the shared eight-core machine the unoptimized build takes about
+17 minutes and the run about 11 minutes. ``make test-tb``
 builds and runs the BFM self-test, which checks read data and reordering of
-the memory model, write error injection, stray responses after a reset, the
-sink's abort and drop handling, and reads the pcap file back. Logs and pcap
-files are written under ``build/top/``.
+the memory model, write error injection, stray responses ahead of a queued
+write response, the
+sink's abort and drop handling, and reads the pcap file back. It also checks
+the receiver model (ACK point, loss maps, probes, release points, a gap of
+600 numbers across the 32-bit wrap, duplicates) and the checksums of report
+frames in the four layouts. Logs and pcap files are written under
+``build/top/``.
 
 ``make measure-throughput-64`` builds the full-size testbench in
 ``build/top_full/``, runs ``measure_throughput_64`` and then the pcap check
@@ -190,6 +305,17 @@ Plusarg              Effect
                      ``measure_throughput_64`` (default and least 10)
 ``+APB_TRACE``       Print every APB access
 ==================== ================================================================
+
+``make measure-retx-latency`` runs ``measure_retx_latency`` on the reduced
+build and prints its figures and verdict like the other measurements.
+
+``make test-outage`` runs ``release_point_outage`` on the reduced build, with
+its own pcap folder (``build/top/pcap_outage/``) and pcap check, and prints
+the test's verdict with its run time in seconds and the check's verdict.
+Either failing fails the target. The test needs over 65,536 frames, which
+the unoptimized build cannot send within the time limit of ``make
+test-top``, so it is not in the test list, and ``make test`` does not run it.
+Its time limit is 10,800 seconds (``OUTAGE_TIMEOUT``).
 
 Every test prints ``PASS <test>`` or ``FAIL <test>: <reason>`` and ends with
 ``$finish``.
@@ -238,11 +364,13 @@ Test                      Seed Covers
                                limit are accepted. Mode commit on a disabled and an enabled stream,
                                TOD_HI latched across a carry, template index 255, and reserved bits
                                of registers without a range check reading as zero.
-``reset_mid_traffic``     9    Asynchronous reset with write responses outstanding. An ingest beat
-                               accepted in the first cycle after reset, an APB read started in that
-                               cycle completing like a later one, stray B and R responses counted,
-                               counters and slot numbers restarting at 0, the reset abort beat on
-                               each egress port.
+``reset_mid_traffic``     9    Engine reset with write responses outstanding (300-cycle latency),
+                               so the engine stays in reset after ``rst_n`` rises until they are
+                               drained. An ingest beat accepted in the first cycle after reset, an
+                               APB read started in that cycle completing like a later one, drained
+                               responses not counted as stray, two B responses and three R beats
+                               from a faulty controller counted, counters and slot numbers
+                               restarting at 0, the reset abort beat on each egress port.
 ========================= ==== ======================================================================
 
 4.2 With departures
@@ -278,30 +406,106 @@ Test                     Seed Covers
                               Drop events, DROP_OLDEST and EARLY_RECLAIM as decided in section 2.
 ``depart_write_error``   16   SLVERR on payload and descriptor bursts of two streams with departures
                               running. The dropped packets never depart, the sequence numbers stay
-                              consecutive, drop events and WRITE_ERROR. Passing a dropped slot
-                              releases the packets retained below it (EARLY_RECLAIM, TAIL_SLOT),
-                              once with three retained, once with two and once with none.
+                              consecutive, drop events and WRITE_ERROR. A dropped slot stays in
+                              the ring, so passing it releases nothing (EARLY_RECLAIM 0, TAIL_SLOT
+                              unchanged).
 ``depart_mode_commit``   17   IPv4 on one template changed to IPv6 with 802.1Q on another template
                               after about ten departures. Every frame is exact in one mode, the
                               mode changes once, no frame that started before the commit uses the
                               new mode and no frame read after the commit uses the old one.
-``depart_reset``         18   Reset while a frame is on the wire of each port and reads are in
-                              flight. The frames completed before it are checked, each port's first
-                              beat after reset is the abort beat, stray B and R responses are
-                              counted, an APB read, an ingest beat and a report beat on each report
-                              port are offered in the first cycle after reset, templates keep their
+``depart_reset``         18   Engine reset while a frame is on the wire of each port and reads are
+                              in flight. The frames completed before it are checked, each open
+                              frame ends with the guard's beat and each port's first beat after
+                              reset is the abort beat, the responses drained are not stray, an
+                              APB read, an ingest beat and a report beat on each report port are
+                              offered in the first cycle after reset, templates keep their
                               contents, and frames restart at sequence 0 and path sequence 0.
+``reset_engine_alone``   37   Engine reset with a write burst half sent (WREADY in 40% of
+                              cycles), reads outstanding (80-cycle latency), a frame open on each
+                              port and an ingest transfer in progress, the memory model and sinks
+                              running on. Every burst gets exactly its beats, those after the
+                              reset with zero strobes, every response and read beat is drained,
+                              each open frame ends with TLAST and TUSER, the cut transfer is
+                              discarded, and accesses in the first cycle after reset are taken.
+                              The packets after it are written and read back exactly.
 ``pcap_check``           none scapy check of every frame of every pcap file of the run (section 3).
 ======================== ==== ======================================================================
 
-4.3 Measurements
+4.3 Reports and retransmission
+------------------------------
+
+These tests run the receiver model of section 2.1 against the block. Every
+stream uses the backpressure policy, so no unsent packet is dropped, and the
+retransmit share of each path is one half. Each test ends with the
+exactly-once check, the counters and the pcap read-back unless the table
+says otherwise. The tests are listed in the table below.
+
+================================ ==== ====================================================================
+Test                             Seed Covers
+================================ ==== ====================================================================
+``retx_basic``                   19   1 KB packets on both ports (IPv4, and IPv6 with 802.1Q), 2% random
+                                      loss at both sinks, 2% of reports lost at the source, reports
+                                      alternating between the ports in all four layouts, reordered reads.
+``retx_loss_map_wrap``           20   ``NEXT_SEQ`` written to 0xFFFFFF00. Single losses before and after
+                                      the wrap and a run of 40 across it, so maps straddle the wrap.
+``retx_inflight_one_path``       21   A report after every frame, 20 cycles late, with random stalls of the
+                                      port, so loss bits repeat while the retransmission is granted and
+                                      not departed and before it could arrive. No duplicate.
+``retx_inflight_two_paths``      22   Every report copied 3,000 cycles later onto path 2, which is not the
+                                      stream's path A, with that path's newer echo and a stale ACK point.
+                                      No re-arm from path 2, no ACK point moving back.
+``retx_overwritten``             23   Four-slot ring, reports 4,000 cycles late. The lost packet has left
+                                      the ring: one unrecoverable event, a release point passes it.
+``retx_lost_retransmission``     24   A packet and its first two retransmissions lost, with 3% random loss
+                                      around it. It is sent a third time and delivered.
+``retx_event_queue_full``        25   100 unrecoverable packets, software reading four events every 3,000
+                                      cycles. Each reported once, no event lost, no overflow.
+``retx_tail_loss``               26   1,000 packets, the last one lost. A probe makes it known and it is
+                                      delivered.
+``retx_8k_read90``               27   8 KB packets, two streams per port, 2% loss, read data valid on 90%
+                                      of cycles at 26 cycles of latency. No underrun.
+``retx_path_change``             28   A stream moved between paths 0 and 1 four times under traffic with
+                                      2% loss. Every departure of a path keeps the bytes of any window
+                                      ending there within its depth plus its rate over the window (one
+                                      maximum frame of slack for the charge at grant).
+``report_software_queue``        29   Frames that are not reports, an errored report, queue 0 filled by
+                                      four 1,000-byte frames of 1,024 bytes each, so a 64-byte frame is
+                                      dropped, a frame over 4,096 bytes, 130 frames of 14 bytes on queue
+                                      1, of which 128 are kept (both limits meet there). Status, window
+                                      contents, pops, counters, INT_STATUS bits 3 and 4 and ``irq``.
+``report_reject``                30   Each rule of section 7.2 broken once (TUSER, EtherType, IPv4 version,
+                                      IHL, MF, offset, protocol, header checksum, lengths, trailing byte,
+                                      IPv6 version and next header, UDP port and checksum, zero checksum
+                                      over IPv6, type, stream, disabled stream, session). Each frame is
+                                      read back from software. No retransmission, release point still 0.
+                                      The same report with a zero checksum over IPv4 is accepted.
+``dr_unrecoverable_then_losses`` 31   Design review finding 1: a packet and all its retransmissions lost
+                                      until it leaves the ring, then losses from 1,025 numbers beyond it.
+``dr_ack_reorder_two_paths``     32   Finding 2: after 1,000 packets, a report on path 1 with the ACK point
+                                      300 back and every loss bit set, and one beyond ``NEXT_SEQ``
+                                      (``ACK_REJECTED``). No retransmission.
+``dr_reset_receiver_not_reset``  33   Finding 6: engine reset, new session. A report of the old session goes
+                                      to software, its ACK point under the new session is rejected, new
+                                      losses are recovered.
+``dr_fetched_ahead_waiting``     34   Finding 7: losses of a 256-byte stream reported while an 8 KB frame of
+                                      the same port is fetched and waiting. Each retransmission with the
+                                      port free leaves within 90 cycles of its report.
+``dr_other_port_refill``         35   Finding 8: the same while port 1 refills its buffer with 8 KB frames.
+================================ ==== ====================================================================
+
+``release_point_outage`` (seed 36) runs with ``make test-outage`` only
+(section 3). It sends 64-byte packets and loses every frame of the stream
+for 66,000 packets. The first 256 unrecoverable events after the outage must
+start at the old ACK point and skip nothing.
+
+4.4 Measurements
 ----------------
 
-Three tests measure the block's targets. They are not in the test list and
-run with ``make measure-pacing``, ``make measure-throughput`` and ``make
-measure-throughput-64``, each printing its figures, the target and whether
-it was met. A missed target fails the make target. All three check every
-frame against the model as in section 4.2.
+Four tests measure the block's targets. They are not in the test list and
+run with ``make measure-pacing``, ``make measure-throughput``, ``make
+measure-throughput-64`` and ``make measure-retx-latency``, each printing its
+figures, the target and whether it was met. A missed target fails the make
+target. All four check every frame against the model as in section 4.2.
 
 ``measure_pacing`` sends one IPv4 stream of 64-byte packets (138-byte frames)
 at e bytes per cycle (0x02B7E151, one frame every 50.8 cycles) with the
@@ -364,6 +568,9 @@ Departure offsets, 8 streams       within 260 cycles      within 43 cycles     `
 Payload rate, port 0, 64 streams   10 Gb/s                9.9998 Gb/s          ``make measure-throughput-64``
 Payload rate, port 1, 64 streams   10 Gb/s                10.0008 Gb/s         ``make measure-throughput-64``
 Departure offsets, 64 streams      within 260 cycles      within 80.8 cycles   ``make measure-throughput-64``
+Retransmission latency, port free  89.6 cycles            86 cycles            ``make measure-retx-latency``
+Added retransmission wait, both    none                   19 cycles            ``make measure-retx-latency``
+ports at 10 Gb/s
 ================================== ====================== ==================== ==============================
 
 The single stream's schedule phase is 50.8 cycles, and from a schedule
@@ -380,8 +587,21 @@ schedule phases are 318 to 462 cycles, within a gap of 13,422 cycles. Of
 5,760 read bursts, 500 were returned out of order and at most 6 were
 outstanding at once.
 
+``measure_retx_latency`` measures the cycles from the last beat of the first
+report that marks a packet lost to the first beat of its retransmission. In
+its first part a 256-byte stream loses every tenth packet on an otherwise
+idle port 0, with its path bucket full. Only retransmissions whose port had
+no frame on the wire when the report ended, and started none before them,
+count. The target is 64 cycles plus the DRAM read latency of 400 ns (25.6
+cycles), 89.6 cycles, and the memory model returns reads after 26 cycles.
+In its second part two 8 KB streams per port add 10 Gb/s of payload on each
+port, and the worst added wait over the first part is printed separately,
+without a target. The port-free figure is the worst of 20 retransmissions,
+and the added wait compares the worst of 18 under load (105 cycles, mean
+64.6) with it.
+
 The throughput tests measure new data only, without retransmissions, parity
-or 2% loss, because none of these run at the top level yet. Their streams are
+or 2% loss. Their streams are
 offered 10 Gb/s per port, so the figures show that the block keeps up with
 that load, not how far beyond it the block can go.
 
@@ -401,7 +621,14 @@ specification, not against the block.
   them.
 * A packet dropped by a write error keeps its packet number. Its descriptor
   may or may not be written.
-* The COUNT registers end at index 10. Address 0x12C is unmapped.
+* The COUNT registers end at index 21. Address 0x158 is unmapped.
+* A ``NEXT_SEQ`` write is refused while the stream is enabled or while any
+  slot has been allocated since reset (head differs from tail).
+* ``SWQ_POP0`` and ``SWQ_POP1`` read without an error, and their read value
+  is not checked. ``SWQ_STATUS`` gives a frame's exact length, and the
+  window reads zero beyond it.
+* A probe shows that the numbers before its own exist, so a receiver marks
+  its own number missing only once a frame with it has arrived.
 * The list of PSLVERR cases in the specification is complete. A write with
   reserved bits set to a register without a range check completes, and the
   bits read as zero.
@@ -416,12 +643,23 @@ specification, not against the block.
 * A write error or a drop event sets at least one bit of INT_STATUS. Reading
   every event and writing ones to INT_STATUS clears it and ``irq``.
 * The stray read count is per beat and the stray write count per response.
-* Without receiver reports the release point of a data frame is 0, so the
-  release distance equals the sequence number (saturating at 0xFFFF).
+* Without receiver reports the release point of every frame is the stream's
+  initial sequence number.
 * The path sequence number counts aborted frames too.
 * A slot dropped by a write error is passed when the grant of a later packet
-  of the stream moves the send counter beyond it. The tail then moves past the
-  dropped slot.
+  of the stream moves the send counter beyond it. The tail stays, and a new
+  packet of a full ring whose tail is a dropped slot reuses that slot without
+  a release or a count.
+* While ``por_n`` is low, ``pready`` is not checked, because section 2.2
+  gives it both as a ready output held low and as high during an engine
+  reset.
+* The engine may leave reset one edge after the edge that ends the guard's
+  work, and a port that accepts a transfer in the cycle after that passes.
+* An ingest or report beat that is valid but not yet taken when the engine
+  reset is asserted starts a transfer in progress. The tests assert the
+  reset only after a beat of the transfer has been taken.
+* The egress underrun check runs through an engine reset. An open frame must
+  stay valid until the guard's beat ends it (section 6.8).
 * Outside a parity group (k of 0) the group, index, k, r and sent fields and
   flag bit 1 of a data frame are zero.
 * A restarted schedule begins between its packet's commit and one gap after
@@ -435,17 +673,27 @@ specification, not against the block.
 
 The following are not covered by the top-level tests.
 
-* Receiver reports beyond a single beat after reset, acknowledgment,
-  retransmission, unrecoverable events and retention by age.
+* Retention by age, and report FIFO overflow (the report scheduler keeps
+  reports 16 cycles apart).
+* Two-path streams. Reports on a second path name a path that is not the
+  stream's path A, and the stream's frames stay on path A.
 * Parity groups and frames, and the reedsolo and galois checkers.
-* Rate changes in mid-traffic, path rates and depths that pace or stop a
-  stream, and the two-path split. Every path is set well above its streams.
+* Rate changes in mid-traffic. Path rates pace a stream only in
+  ``retx_path_change``, and every other path is set well above its streams.
 * Pacing offsets in the functional tests. Only the measurements check them.
 * Template reads, the CLOCK_ENABLE and INT_MASK fields beyond bit 0, and the
   widths of PACER_LEAD and GROUP_TIMEOUT, which the specification does not
   give.
-* The MAC sink drop patterns are built and covered by the BFM self-test, but
-  no top-level test uses them yet.
 * The functional tests in the full-size configuration, which runs the
   measurements only.
 * Seeds other than those of the test list.
+* A third write error of one stream (section 4.3 of the interface
+  specification). The model does not know whether the oldest dropped slot had
+  been departed past at that moment, so it predicts neither the early release
+  nor the held commits.
+* The software queue's 128-frame limit apart from its byte limit, because a
+  frame takes at least 32 bytes and 128 of them fill 4,096 bytes.
+* In an engine reset, ``bready`` and ``rready`` falling once everything owed
+  has returned, and an AW, AR or W valid that is never accepted. AXI outputs
+  are checked at their handshakes only.
+* A power-on reset in mid-test. ``por_n`` is asserted at time 0 only.

@@ -27,8 +27,12 @@ module jsn_tb_apb_master
   localparam realtime DriveDelay = 0.1;
 
   int unsigned watchdog_cycles = 4096;
+  int unsigned pready_bound = 64;
   bit          trace = 1'b0;
   int unsigned last_wait_cycles;
+  int unsigned longest_wait;
+  int unsigned next_ticket;
+  int unsigned serving;
 
   initial begin
     psel    = 1'b0;
@@ -38,6 +42,9 @@ module jsn_tb_apb_master
     pwdata  = '0;
     pstrb   = '0;
     pprot   = '0;
+    longest_wait = 0;
+    next_ticket  = 0;
+    serving      = 0;
   end
 
   // ========================================================================
@@ -46,8 +53,14 @@ module jsn_tb_apb_master
 
   // One transfer: setup phase, then access phase until PREADY. Fails the
   // test when PREADY stays low for watchdog_cycles.
+  // Accesses from several threads take turns by ticket, so a software
+  // thread can read events while a test programs registers.
   task automatic access (input bit write, input int unsigned addr, input int unsigned wdata,
                          input logic [3:0] strb, output int unsigned rdata, output bit error);
+    int unsigned ticket;
+    ticket = next_ticket;
+    next_ticket++;
+    while (serving != ticket) @(posedge clk);
     #(DriveDelay);
     psel    = 1'b1;
     penable = 1'b0;
@@ -64,10 +77,14 @@ module jsn_tb_apb_master
       @(posedge clk);
       if (pready) break;
       last_wait_cycles++;
+      if (last_wait_cycles == pready_bound + 1)
+        tb_defer($sformatf(
+                 "APB access to 0x%05h held PREADY low for more than %0d cycles", addr, pready_bound));
       if (last_wait_cycles >= watchdog_cycles)
         tb_fail($sformatf(
                 "APB access to 0x%05h held PREADY low for %0d cycles", addr, last_wait_cycles));
     end
+    if (last_wait_cycles > longest_wait) longest_wait = last_wait_cycles;
     rdata = prdata;
     error = pslverr;
     if (trace)
@@ -85,6 +102,7 @@ module jsn_tb_apb_master
     psel    = 1'b0;
     penable = 1'b0;
     pwrite  = 1'b0;
+    serving++;
   endtask
 
   task automatic write(input int unsigned addr, input int unsigned data);

@@ -7,6 +7,7 @@ module jsn_tb_axi_mem
 (
     input logic        clk,
     input logic        rst_n,
+    input logic        engine_rst_n,
     input logic [63:0] cycle,
 
     input  logic [  3:0] awid,
@@ -62,8 +63,6 @@ module jsn_tb_axi_mem
   longint unsigned write_error_burst        [$];
   longint unsigned read_error_addr          [$];
   longint unsigned read_error_burst         [$];
-  bit              stray_after_reset = 1'b0;
-  int unsigned     stray_read_beats = 0;
 
   // ========================================================================
   // State and statistics
@@ -78,12 +77,14 @@ module jsn_tb_axi_mem
     logic [3:0]      cache;
     logic [2:0]      prot;
     longint unsigned ordinal;
+    bit              guard;
   } address_t;
 
   typedef struct {
     logic [511:0] data;
     logic [63:0]  strb;
     logic         last;
+    bit           guard;
   } wbeat_t;
 
   typedef struct {
@@ -91,6 +92,7 @@ module jsn_tb_axi_mem
     logic [1:0]      resp;
     longint unsigned due;
     bit              stray;
+    bit              guard;
     longint unsigned ordinal;
   } response_t;
 
@@ -103,6 +105,7 @@ module jsn_tb_axi_mem
     longint unsigned ordinal;
     bit              error;
     bit              stray;
+    bit              guard;
   } read_t;
 
   logic            [511:0] memory               [longint unsigned];
@@ -116,6 +119,18 @@ module jsn_tb_axi_mem
   int                      r_current;
   bit                      in_reset;
   bit                      outstanding_id       [16];
+
+  // engine reset: what the port guard still owes
+  bit                      engine_reset;
+  bit                      guard_aw_pending;
+  bit                      guard_ar_pending;
+  int unsigned             guard_w_owed;
+  int unsigned             guard_bursts;
+  int unsigned             guard_w_beats;
+  int unsigned             guard_b_drained;
+  int unsigned             guard_r_drained;
+  int unsigned             guard_errors;
+  string                   guard_first_error;
 
   longint unsigned         write_bursts;
   longint unsigned         read_bursts;
@@ -155,6 +170,16 @@ module jsn_tb_axi_mem
     last_activity        = 0;
     write_over_read      = 0;
     write_over_read_addr = 0;
+    engine_reset         = 1'b0;
+    guard_aw_pending     = 1'b0;
+    guard_ar_pending     = 1'b0;
+    guard_w_owed         = 0;
+    guard_bursts         = 0;
+    guard_w_beats        = 0;
+    guard_b_drained      = 0;
+    guard_r_drained      = 0;
+    guard_errors         = 0;
+    guard_first_error    = "";
   end
 
   // ========================================================================
@@ -198,17 +223,43 @@ module jsn_tb_axi_mem
     return 1'b0;
   endfunction
 
-  // A beat of an accepted read that has not been returned yet
+  // An address inside a read burst from its AR handshake until its last
+  // beat has been returned
   function automatic bit read_pending(logic [39:0] addr);
     foreach (r_queue[i]) begin
-      longint unsigned first;
       if (r_queue[i].stray) continue;
-      first = longint'(r_queue[i].addr) + 64 * longint'(r_queue[i].sent);
-      if (longint'(addr) >= first &&
+      if (longint'(addr) >= longint'(r_queue[i].addr) &&
           longint'(addr) < longint'(r_queue[i].addr) + 64 * longint'(r_queue[i].beats))
         return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // Address of the W beat about to be queued, when its AW has been seen
+  function automatic bit next_w_address(output logic [39:0] addr);
+    int unsigned index;
+    index = w_queue.size();
+    foreach (aw_queue[i]) begin
+      if (index <= int'(aw_queue[i].len)) begin
+        addr = aw_queue[i].addr + 40'(64 * index);
+        return 1'b1;
+      end
+      index -= int'(aw_queue[i].len) + 1;
+    end
+    addr = '0;
+    return 1'b0;
+  endfunction
+
+  // A ring slot must never be written while a read of it is in flight.
+  // The check runs at the W handshake when the address is known and again
+  // when the burst completes, so a W beat ahead of its AW is caught too.
+  function automatic void check_overwrite(logic [39:0] addr);
+    if (!read_pending(addr)) return;
+    if (write_over_read == 0) write_over_read_addr = longint'(addr);
+    write_over_read++;
+    tb_fail($sformatf(
+            "DRAM write to 0x%0h while a read burst covering it is in flight, cycle %0d (%0d such beats, first at 0x%0h)",
+            addr, cycle, write_over_read, write_over_read_addr));
   endfunction
 
   function automatic int unsigned pending_writes();
@@ -223,34 +274,72 @@ module jsn_tb_axi_mem
   // Reset
   // ========================================================================
 
-  // The controller is not reset with the engine. In stray mode the write
-  // responses of complete bursts and every accepted read stay queued, and
-  // extra read beats are added, so they all arrive after the reset.
+  // Power-on reset clears the controller with the block
   function automatic void enter_reset();
     aw_queue.delete();
     w_queue.delete();
-    r_current = -1;
-    if (!stray_after_reset) begin
-      b_queue.delete();
-      r_queue.delete();
-      return;
+    b_queue.delete();
+    r_queue.delete();
+    r_current        = -1;
+    engine_reset     = 1'b0;
+    guard_aw_pending = 1'b0;
+    guard_ar_pending = 1'b0;
+    guard_w_owed     = 0;
+  endfunction
+
+  function automatic void guard_error(string text);
+    if (guard_errors == 0) guard_first_error = $sformatf("%s at cycle %0d", text, cycle);
+    guard_errors++;
+  endfunction
+
+  // The controller runs on through an engine reset. Everything presented
+  // before it is owed by the port guard, so it is marked here and kept
+  // away from the write and response logs.
+  function automatic void enter_engine_reset();
+    int unsigned due;
+    due = 0;
+    foreach (aw_queue[i]) begin
+      aw_queue[i].guard = 1'b1;
+      due += int'(aw_queue[i].len) + 1;
+      guard_bursts++;
     end
-    foreach (b_queue[i]) begin
-      b_queue[i].stray = 1'b1;
-      b_queue[i].due   = 0;
+    foreach (w_queue[i]) w_queue[i].guard = 1'b1;
+    foreach (b_queue[i]) b_queue[i].guard = 1'b1;
+    foreach (r_queue[i]) if (!r_queue[i].stray) r_queue[i].guard = 1'b1;
+    guard_aw_pending = awvalid;
+    guard_ar_pending = arvalid;
+    if (awvalid) begin
+      due += int'(awlen) + 1;
+      guard_bursts++;
     end
-    foreach (r_queue[i]) begin
-      r_queue[i].stray = 1'b1;
-      r_queue[i].sent  = 0;
-      r_queue[i].due   = 0;
+    guard_w_owed = due > w_queue.size() ? due - w_queue.size() : 0;
+  endfunction
+
+  // Nothing owed by the guard: every burst presented before the engine
+  // reset has its beats, and every response and read beat has returned
+  function automatic bit guard_done();
+    if (guard_aw_pending || guard_ar_pending || guard_w_owed != 0) return 1'b0;
+    foreach (aw_queue[i]) if (aw_queue[i].guard) return 1'b0;
+    foreach (b_queue[i]) if (b_queue[i].guard) return 1'b0;
+    foreach (r_queue[i]) if (r_queue[i].guard) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Responses that a faulty controller sends with nothing outstanding
+  function automatic void inject_stray(int unsigned writes, int unsigned read_beats);
+    for (int i = 0; i < int'(writes); i++) begin
+      response_t response;
+      response       = '{default: 0};
+      response.stray = 1'b1;
+      b_queue.push_front(response);
     end
-    if (stray_read_beats != 0) begin
+    if (read_beats != 0) begin
       read_t extra;
       extra       = '{default: 0};
       extra.id    = 4'(5);
-      extra.beats = stray_read_beats;
+      extra.beats = read_beats;
       extra.stray = 1'b1;
-      r_queue.push_back(extra);
+      r_queue.push_front(extra);
     end
   endfunction
 
@@ -264,8 +353,8 @@ module jsn_tb_axi_mem
       response_t response;
       bit        error;
       request = aw_queue.pop_front();
-      error = listed(write_error_burst, request.ordinal) ||
-          covers(write_error_addr, request.addr, int'(request.len) + 1);
+      error = !request.guard && (listed(write_error_burst, request.ordinal) ||
+          covers(write_error_addr, request.addr, int'(request.len) + 1));
       for (int b = 0; b <= int'(request.len); b++) begin
         wbeat_t          beat;
         axi_write_beat_t entry;
@@ -285,22 +374,24 @@ module jsn_tb_axi_mem
         entry.last       = beat.last;
         entry.resp       = error ? RespSlvErr : RespOkay;
         entry.cycle      = cycle;
-        if (read_pending(entry.addr)) begin
-          if (write_over_read == 0) begin
-            write_over_read_addr = longint'(entry.addr);
-            $display("NOTE memory: write to 0x%0h while a read of it is in flight, cycle %0d",
-                     write_over_read_addr, cycle);
-          end
-          write_over_read++;
-        end
+        check_overwrite(entry.addr);
         poke_beat(longint'(entry.addr), beat.data, beat.strb);
-        write_log.push_back(entry);
+        if (request.guard) begin
+          if (beat.last != (b == int'(request.len)))
+            guard_error($sformatf("WLAST %0b on beat %0d of a %0d-beat burst finished in reset",
+                                  beat.last, b, request.len + 1));
+        end else begin
+          if (beat.guard)
+            guard_error($sformatf("beat of the burst at 0x%0h sent in reset", request.addr));
+          write_log.push_back(entry);
+        end
       end
       if (error) write_errors++;
       response.id      = request.id;
       response.resp    = error ? RespSlvErr : RespOkay;
       response.due     = cycle + 64'(write_latency);
       response.stray   = 1'b0;
+      response.guard   = request.guard;
       response.ordinal = request.ordinal;
       b_queue.push_back(response);
     end
@@ -344,6 +435,7 @@ module jsn_tb_axi_mem
       if (!rst_n) begin
         if (!in_reset) enter_reset();
         in_reset = 1'b1;
+        engine_reset = 1'b0;
         awready <= 1'b0;
         wready  <= 1'b0;
         bvalid  <= 1'b0;
@@ -353,10 +445,16 @@ module jsn_tb_axi_mem
         foreach (outstanding_id[i]) outstanding_id[i] = 1'b0;
       end else begin
         in_reset = 1'b0;
+        if (!engine_rst_n && !engine_reset) enter_engine_reset();
+        engine_reset = !engine_rst_n;
 
         // address and data handshakes
         if (awvalid && awready) begin
           address_t request;
+          request.guard = guard_aw_pending;
+          if (!engine_rst_n && !guard_aw_pending)
+            guard_error($sformatf("new AW at 0x%0h in reset", awaddr));
+          guard_aw_pending = 1'b0;
           request.addr    = awaddr;
           request.len     = awlen;
           request.id      = awid;
@@ -370,10 +468,20 @@ module jsn_tb_axi_mem
           last_activity = cycle;
         end
         if (wvalid && wready) begin
-          wbeat_t beat;
-          beat.data = wdata;
-          beat.strb = wstrb;
-          beat.last = wlast;
+          wbeat_t      beat;
+          logic [39:0] beat_addr;
+          if (next_w_address(beat_addr)) check_overwrite(beat_addr);
+          beat.data  = wdata;
+          beat.strb  = wstrb;
+          beat.last  = wlast;
+          beat.guard = guard_w_owed != 0;
+          if (guard_w_owed != 0) begin
+            guard_w_owed--;
+            guard_w_beats++;
+            if (wstrb != '0) guard_error($sformatf("W beat in reset with WSTRB %h", wstrb));
+          end else if (!engine_rst_n) begin
+            guard_error("W beat in reset beyond the bursts owed");
+          end
           w_queue.push_back(beat);
           last_activity = cycle;
         end
@@ -384,6 +492,7 @@ module jsn_tb_axi_mem
           response_t done;
           done = b_queue.pop_front();
           if (done.stray) stray_b_sent++;
+          else if (done.guard) guard_b_drained++;
           else response_log.push_back('{ordinal: done.ordinal, cycle: cycle});
           last_activity = cycle;
         end
@@ -427,6 +536,10 @@ module jsn_tb_axi_mem
           request.error = listed(read_error_burst, read_bursts) ||
               covers(read_error_addr, araddr, int'(arlen) + 1);
           request.stray = 1'b0;
+          request.guard = guard_ar_pending;
+          if (!engine_rst_n && !guard_ar_pending)
+            guard_error($sformatf("new AR at 0x%0h in reset", araddr));
+          guard_ar_pending = 1'b0;
           if (request.error) read_errors++;
           read_bursts++;
           r_queue.push_back(request);
@@ -438,6 +551,7 @@ module jsn_tb_axi_mem
         // read data
         if (rvalid && rready) begin
           if (r_queue[r_current].stray) stray_r_sent++;
+          else if (r_queue[r_current].guard) guard_r_drained++;
           r_queue[r_current].sent++;
           if (r_queue[r_current].sent == r_queue[r_current].beats) begin
             if (!r_queue[r_current].stray) outstanding_id[r_queue[r_current].id] = 1'b0;
@@ -477,13 +591,16 @@ module jsn_tb_axi_mem
   else tb_fail("AWVALID dropped or AW changed before AWREADY");
 
   w_held :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+  // The guard replaces a W beat pending at the engine reset with its own
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && ($stable(
       wdata
   ) && $stable(
       wstrb
   ) && $stable(
       wlast
-  ))
+  ) || $fell(
+      engine_rst_n
+  )))
   else tb_fail("WVALID dropped or W changed before WREADY");
 
   ar_held :

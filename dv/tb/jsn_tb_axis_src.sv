@@ -7,6 +7,7 @@ module jsn_tb_axis_src
 (
     input  logic         clk,
     input  logic         rst_n,
+    input  logic         engine_rst_n,
     input  logic [ 63:0] tod_ns,
     input  logic [ 63:0] cycle,
     output logic         tvalid,
@@ -36,6 +37,14 @@ module jsn_tb_axis_src
   logic            [63:0] tod_register;
   bit                     aborted;
 
+  // A transfer in progress at an engine reset is cut. The port guard takes
+  // the rest of it, and none of its beats reach the model.
+  bit                     engine_reset;
+  bit                     in_transfer;
+  bit                     cut;
+  int unsigned            cut_transfers;
+  int unsigned            cut_beats;
+
   initial begin
     tvalid = 1'b0;
     tdata = '0;
@@ -43,22 +52,30 @@ module jsn_tb_axis_src
     tlast = 1'b0;
     tdest = '0;
     accepted_count = 0;
+    engine_reset   = 1'b0;
+    in_transfer    = 1'b0;
+    cut            = 1'b0;
+    cut_transfers  = 0;
+    cut_beats      = 0;
   end
 
   // ========================================================================
   // Transfer task
   // ========================================================================
 
-  // Sends one transfer and returns when its last beat is accepted. A reset
-  // abandons the rest of the transfer and sets aborted.
+  // Sends one transfer and returns when its last beat is accepted. An
+  // engine reset during the transfer sets aborted, and one at the start
+  // skips it. A power-on reset abandons the rest of the transfer.
   task automatic send(input int dest, input byte_queue_t bytes,
                       input ingest_fault_e fault = FaultNone, input int fault_beat = 0,
                       input bit fault_repeat = 1'b0);
-    int beats;
+    int          beats;
+    int unsigned cuts;
     if (dest < 0 || dest > 127) tb_fail($sformatf("TDEST %0d does not fit 7 bits", dest));
     beats = (bytes.size() + IngestBytes - 1) / IngestBytes;
+    cuts  = cut_transfers;
     #(DriveDelay);
-    aborted = !rst_n;
+    aborted = !rst_n || !engine_rst_n;
     if (aborted) return;
     for (int b = 0; b < beats; b++) begin
       logic [511:0] data;
@@ -96,6 +113,14 @@ module jsn_tb_axis_src
         end
       end
 
+      // A transfer not yet started when an engine reset comes is skipped
+      if (b == 0 && !engine_rst_n) begin
+        tvalid  = 1'b0;
+        tlast   = 1'b0;
+        aborted = 1'b1;
+        return;
+      end
+
       tvalid = 1'b1;
       tdata  = data;
       tkeep  = keep;
@@ -110,6 +135,7 @@ module jsn_tb_axis_src
     end
     tvalid = 1'b0;
     tlast  = 1'b0;
+    if (cut_transfers != cuts) aborted = 1'b1;
   endtask
 
   // Returns after the edge that accepts the beat (or one in reset), at the
@@ -166,7 +192,23 @@ module jsn_tb_axis_src
   initial begin
     forever begin
       @(posedge clk);
-      if (rst_n && tvalid && tready) begin
+      if (!rst_n) begin
+        in_transfer  = 1'b0;
+        cut          = 1'b0;
+        engine_reset = 1'b0;
+      end else if (!engine_rst_n && !engine_reset && (in_transfer || tvalid)) begin
+        cut = 1'b1;
+        cut_transfers++;
+      end
+      engine_reset = rst_n && !engine_rst_n;
+      if (rst_n && tvalid && tready && cut) begin
+        cut_beats++;
+        last_accept_cycle = cycle;
+        if (tlast) begin
+          cut         = 1'b0;
+          in_transfer = 1'b0;
+        end
+      end else if (rst_n && tvalid && tready) begin
         ingest_beat_t beat;
         beat.dest        = tdest;
         beat.data        = tdata;
@@ -177,6 +219,7 @@ module jsn_tb_axis_src
         accepted.push_back(beat);
         accepted_count++;
         last_accept_cycle = cycle;
+        in_transfer = !tlast;
       end
       tod_register <= tod_ns;
     end
@@ -199,7 +242,7 @@ module jsn_tb_axis_src
   ))
   else tb_fail("ingest source dropped TVALID or changed a beat before TREADY");
 
-  tready_in_reset :
+  quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !tready)
   else tb_defer("s_ingest_tready high in reset");
 `endif

@@ -9,6 +9,7 @@ module jsn_tb_mac_sink
 ) (
     input  logic         clk,
     input  logic         rst_n,
+    input  logic         engine_rst_n,
     input  logic [ 63:0] tod_ns,
     input  logic [ 63:0] cycle,
     input  logic         tvalid,
@@ -37,6 +38,15 @@ module jsn_tb_mac_sink
   int unsigned        drop_seqs                [$];
   int                 seq_offset = -1;
 
+  // Drops by application header, on top of the mode above. Data frames
+  // whose sequence number is in drop_data_seqs lose their first
+  // transmission, and each entry of drop_retx_seqs loses one
+  // retransmission of its number. drop_stream limits both to one stream.
+  int                 drop_stream = -1;
+  int unsigned        drop_data_seqs           [$];
+  int unsigned        drop_retx_seqs           [$];
+  int                 outage_stream = -1;
+
   // ========================================================================
   // Captured frames
   // ========================================================================
@@ -53,6 +63,12 @@ module jsn_tb_mac_sink
   bit                 after_reset;
   int unsigned        reset_aborts;
   int unsigned        first_beat_errors;
+  bit                 in_frame;
+  int unsigned        underruns;
+  bit                 engine_reset;
+  bit                 guard_owed;
+  int unsigned        guard_ends;
+  int unsigned        guard_errors;
 
   initial begin
     tready            = 1'b0;
@@ -61,7 +77,13 @@ module jsn_tb_mac_sink
     dropped_count     = 0;
     reset_aborts      = 0;
     first_beat_errors = 0;
+    in_frame          = 1'b0;
+    underruns         = 0;
     after_reset       = 1'b0;
+    engine_reset      = 1'b0;
+    guard_owed        = 1'b0;
+    guard_ends        = 0;
+    guard_errors      = 0;
     pcap_file         = 0;
     pcap_records      = 0;
     stall_left        = 0;
@@ -100,6 +122,7 @@ module jsn_tb_mac_sink
   // capture queue and the pcap file, marked dropped.
   function automatic bit drop_frame(egress_frame frame);
     int unsigned seq;
+    if (drop_by_header(frame)) return 1'b1;
     case (drop_mode)
       DropRandom: return ($urandom % 1000) < drop_per_mille;
       DropBurst: return (frame_count % (drop_burst_gap + drop_burst_len)) >= drop_burst_gap;
@@ -118,17 +141,60 @@ module jsn_tb_mac_sink
     endcase
   endfunction
 
+  function automatic bit drop_by_header(egress_frame frame);
+    int          app;
+    app_header_t header;
+    frame_kind_e kind;
+    app = app_offset(frame.bytes);
+    if (app < 0 || frame.bytes.size() < app + AppHeaderBytes) return 1'b0;
+    header = parse_app_header(frame.bytes, app);
+    kind   = header_kind(header);
+    if (outage_stream >= 0 && int'(header.stream) == outage_stream) return 1'b1;
+    if (drop_stream >= 0 && int'(header.stream) != drop_stream) return 1'b0;
+    if (kind == FrameData) foreach (drop_data_seqs[i]) if (drop_data_seqs[i] == header.seq) return 1'b1;
+    if (kind == FrameRetx) begin
+      foreach (drop_retx_seqs[i]) begin
+        if (drop_retx_seqs[i] == header.seq) begin
+          drop_retx_seqs.delete(i);
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // ========================================================================
   // Capture
   // ========================================================================
 
   // The departure time is the time-of-day register when the first beat is
   // accepted, which holds tod_ns of the cycle before.
-  // The first beat after every reset must be a lone abort beat
+  // At an engine reset the port guard owes one abort beat when a frame is
+  // open or a beat is offered. The first beat after every reset must then
+  // be a lone abort beat.
   initial begin
     forever begin
       @(posedge clk);
-      if (!rst_n) after_reset = 1'b1;
+      if (!rst_n) begin
+        after_reset  = 1'b1;
+        in_frame     = 1'b0;
+        guard_owed   = 1'b0;
+        engine_reset = 1'b0;
+        open_frame   = null;
+      end else if (!engine_rst_n && !engine_reset) begin
+        after_reset = 1'b1;
+        guard_owed  = in_frame || tvalid;
+      end
+      engine_reset = rst_n && !engine_rst_n;
+
+      // Once a frame has started TVALID must stay high up to TLAST
+      if (rst_n && in_frame && !tvalid) begin
+        underruns++;
+        tb_fail($sformatf("egress port %0d underrun: TVALID low inside a frame at cycle %0d",
+                          Port, cycle));
+      end
+      if (rst_n && tvalid && tready) in_frame = !tlast;
+
       if (rst_n && tvalid && tready) begin
         if (open_frame == null) begin
           open_frame               = new();
@@ -136,7 +202,21 @@ module jsn_tb_mac_sink
           open_frame.first_cycle   = cycle;
           open_frame.departure_tod = tod_register;
         end
-        if (after_reset) begin
+        if (guard_owed) begin
+          if (!(tlast && tuser && tkeep == 32'h1)) begin
+            guard_errors++;
+            tb_fail($sformatf(
+                    "egress port %0d: beat in reset with TLAST %b, TUSER %b, TKEEP %h at cycle %0d",
+                    Port, tlast, tuser, tkeep, cycle));
+          end
+          guard_ends++;
+          open_frame.reset_abort = 1'b1;
+          guard_owed = 1'b0;
+        end else if (!engine_rst_n) begin
+          guard_errors++;
+          tb_fail($sformatf("egress port %0d: beat in reset with no frame to end, cycle %0d",
+                            Port, cycle));
+        end else if (after_reset) begin
           if (tlast && tuser && tkeep == 32'h1) begin
             reset_aborts++;
             open_frame.reset_abort = 1'b1;
@@ -216,7 +296,8 @@ module jsn_tb_mac_sink
 
 `ifndef SYNTHESIS
   tvalid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+  // The guard replaces a beat pending at the engine reset with its own
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && ($stable(
       tdata
   ) && $stable(
       tkeep
@@ -224,7 +305,9 @@ module jsn_tb_mac_sink
       tlast
   ) && $stable(
       tuser
-  ))
+  ) || $fell(
+      engine_rst_n
+  )))
   else tb_fail($sformatf("egress port %0d dropped TVALID or changed a beat before TREADY", Port));
 
   quiet_in_reset :

@@ -70,7 +70,8 @@ module jsn_tb_selftest;
 
   jsn_tb_axi_mem u_mem (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n       (rst_n),
+      .engine_rst_n(rst_n),
       .cycle  (cycle),
       .awid   (awid),
       .awaddr (awaddr),
@@ -111,7 +112,8 @@ module jsn_tb_selftest;
       .Port(1)
   ) u_sink (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n       (rst_n),
+      .engine_rst_n(rst_n),
       .tod_ns(tod_ns),
       .cycle (cycle),
       .tvalid(tvalid),
@@ -192,6 +194,96 @@ module jsn_tb_selftest;
     #(DriveDelay);
     tvalid = 1'b0;
   endtask
+
+  // ========================================================================
+  // Receiver model and report builder
+  // ========================================================================
+
+  function automatic rx_frame_t rx_frame(int unsigned seq, frame_kind_e kind,
+                                         int unsigned release_point, int unsigned path_seq);
+    rx_frame_t frame;
+    frame.port                  = 0;
+    frame.kind                  = kind;
+    frame.cycle                 = 0;
+    frame.header                = '{default: 0};
+    frame.header.frame_type     = TypeData;
+    frame.header.session        = 32'h5A;
+    frame.header.stream         = 3;
+    frame.header.path           = 1;
+    frame.header.seq            = seq;
+    frame.header.release_point  = release_point;
+    frame.header.path_seq       = path_seq;
+    frame.header.departure_time = 64'(1000 + seq);
+    return frame;
+  endfunction
+
+  function automatic void check_receiver();
+    tlm_receiver receiver;
+    report_t     reports[$];
+    byte_queue_t bytes;
+    int unsigned path_seq;
+
+    // 0 to 9 with 3 and 7 lost: ACK 3, bits 0 and 4, loss 2 of 10 on path 1
+    receiver = new(8, 4);
+    path_seq = 0;
+    for (int unsigned n = 0; n < 10; n++) begin
+      if (n != 3 && n != 7) receiver.receive(rx_frame(n, FrameData, 0, path_seq));
+      path_seq++;
+    end
+    receiver.make_reports(3, reports);
+    if (reports.size() != 1 || reports[0].ack != 3 || reports[0].base != 3 ||
+        reports[0].map[15:0] != 16'h0011 || reports[0].echo != 1009 ||
+        reports[0].loss_fraction != 13107)
+      tb_fail($sformatf("receiver: ack %0d map %h loss %0d", reports[0].ack, reports[0].map[15:0],
+                        reports[0].loss_fraction));
+
+    // a probe at 12 shows that 10 and 11 exist, a release point of 5 passes 3
+    receiver.receive(rx_frame(12, FrameProbe, 5, path_seq));
+    reports.delete();
+    receiver.make_reports(3, reports);
+    if (reports[0].ack != 7 || reports[0].map[15:0] != 16'h0019 ||
+        receiver.streams[3].released_seq.size() != 1 || receiver.streams[3].released_seq[0] != 3)
+      tb_fail($sformatf("receiver after a probe: ack %0d map %h", reports[0].ack,
+                        reports[0].map[15:0]));
+
+    // 600 missing across the 32-bit wrap need three maps
+    receiver = new(8, 4);
+    receiver.receive(rx_frame(32'hFFFF_FF00, FrameData, 32'hFFFF_FF00, 0));
+    receiver.receive(rx_frame(32'hFFFF_FF00 + 601, FrameData, 32'hFFFF_FF00, 1));
+    reports.delete();
+    receiver.make_reports(3, reports);
+    if (reports.size() != 3 || reports[0].ack != 32'hFFFF_FF01 || reports[2].base != 32'h0000_0101 ||
+        reports[2].map[87:0] != '1 || reports[2].map[88] != 1'b0 || reports[1].map != '1)
+      tb_fail($sformatf("receiver across the wrap: %0d reports", reports.size()));
+    receiver.receive(rx_frame(32'hFFFF_FF00 + 2, FrameData, 32'hFFFF_FF00, 2));
+    receiver.receive(rx_frame(32'hFFFF_FF00 + 2, FrameRetx, 32'hFFFF_FF00, 3));
+    if (receiver.errors.size() != 1) tb_fail("receiver missed a duplicate");
+
+    // report frames: IPv4 header checksum and UDP checksum verify to 0xFFFF
+    for (int layout = 0; layout < 4; layout++) begin
+      int          ip;
+      int unsigned sum;
+      report_frame(layout[1], layout[0], 32'h4A53, reports[0], bytes);
+      ip = layout[0] ? 18 : 14;
+      if (bytes.size() != ip + (layout[1] ? 40 : 20) + 8 + ReportBytes)
+        tb_fail($sformatf("report layout %0d: %0d bytes", layout, bytes.size()));
+      if (!layout[1] && csum_bytes(bytes, ip, 20, 0) != 32'hFFFF)
+        tb_fail("report IPv4 header checksum");
+      if (layout[1]) begin
+        sum = csum_bytes(bytes, ip + 8, 32, 0);
+        sum = csum_add(sum, 8 + ReportBytes);
+        sum = csum_add(sum, 17);
+      end else begin
+        sum = csum_bytes(bytes, ip + 12, 8, 0);
+        sum = csum_add(sum, 17);
+        sum = csum_add(sum, 8 + ReportBytes);
+      end
+      sum = csum_bytes(bytes, ip + (layout[1] ? 40 : 20), 8 + ReportBytes, sum);
+      if (sum != 32'hFFFF) tb_fail($sformatf("report layout %0d UDP checksum", layout));
+      if (get_bytes(bytes, bytes.size() - 64 + 4, 4) != 64'(reports[0].ack))
+        tb_fail("report ACK point field");
+    end
+  endfunction
 
   // ========================================================================
   // Checks
@@ -278,28 +370,22 @@ module jsn_tb_selftest;
       if (in_order) tb_fail("reordering enabled, but every burst returned in order");
     end
 
-    // stray responses after a reset with a write response queued
-    u_mem.write_latency     = 50;
-    u_mem.stray_after_reset = 1'b1;
-    u_mem.stray_read_beats  = 2;
+    // stray responses ahead of a queued write response
+    u_mem.write_latency = 50;
     fork
       write_burst(32'h3000, 2, resp);
     join_none
     while (u_mem.b_queue.size() == 0) @(posedge clk);
-    #3;
-    rst_n = 1'b0;
-    disable fork;
+    u_mem.inject_stray(1, 2);
+    wait fork;
     #(DriveDelay);
-    awvalid = 1'b0;
-    wvalid  = 1'b0;
-    bready  = 1'b0;
-    rready  = 1'b0;
-    repeat (3) @(posedge clk);
-    #(DriveDelay);
-    rst_n  = 1'b1;
     bready = 1'b1;
     rready = 1'b1;
-    repeat (100) @(posedge clk);
+    repeat (80) @(posedge clk);
+    #(DriveDelay);
+    bready = 1'b0;
+    rready = 1'b0;
+    if (u_mem.b_queue.size() != 0) tb_fail("write response left behind a stray response");
     if (u_mem.stray_b_sent != 1 || u_mem.stray_r_sent != 2)
       tb_fail($sformatf(
               "stray responses %0d B and %0d R, expected 1 and 2",
@@ -346,6 +432,8 @@ module jsn_tb_selftest;
     if ($fgetc(file) != -1) tb_fail("pcap file longer than its records");
     $fclose(file);
 
+    check_receiver();
+    if (u_mem.guard_errors != 0) tb_fail(u_mem.guard_first_error);
     tb_verdict("PASS");
   end
 

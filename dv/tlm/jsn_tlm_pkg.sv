@@ -16,8 +16,14 @@ package jsn_tlm_pkg;
   localparam int AppHeaderBytes = 32;
   localparam int TemplateEntries = 256;
   localparam int TemplateBytes = 128;
-  localparam int NumCounters = 11;
+  localparam int NumCounters = 22;
   localparam int NumPorts = 2;
+  localparam int ReportBytes = 64;
+  localparam int LossMapBits = 256;
+  localparam int WindowPackets = 1024;
+  localparam int SwqBytes = 4096;
+  localparam int SwqFrames = 128;
+  localparam int SwqUnitBytes = 32;
 
   localparam longint unsigned CyclePs = 64'd15625;
 
@@ -39,7 +45,14 @@ package jsn_tlm_pkg;
   localparam int unsigned RegEventStatus = 32'h00038;
   localparam int unsigned RegReportPort = 32'h00040;
   localparam int unsigned RegGroupTimeout = 32'h00044;
+  localparam int unsigned RegProbeInterval = 32'h00048;
+  localparam int unsigned RegSwqStatus0 = 32'h00050;
+  localparam int unsigned RegSwqPop0 = 32'h00054;
+  localparam int unsigned RegSwqStatus1 = 32'h00058;
+  localparam int unsigned RegSwqPop1 = 32'h0005C;
   localparam int unsigned RegCountBase = 32'h00100;
+  localparam int unsigned SwqDataBase = 32'h10000;
+  localparam int unsigned SwqWindowBytes = 32'h01000;
 
   localparam int unsigned PathBase = 32'h01000;
   localparam int unsigned PathSpacing = 32'h00080;
@@ -89,6 +102,8 @@ package jsn_tlm_pkg;
   localparam int unsigned ModeParityMask = 32'h1F1F_073F;
   localparam int unsigned TickDivMask = 32'h0000_FFFF;
   localparam int unsigned ReportPortMask = 32'h0000_FFFF;
+  localparam int unsigned ProbeIntervalReset = 32'd1024;
+  localparam int unsigned ProbeIntervalMask = 32'h00FF_FFFF;
   localparam int unsigned EventOverflowBit = 32'h8000_0000;
   localparam int unsigned EventValidBit = 32'h8000_0000;
 
@@ -118,16 +133,40 @@ package jsn_tlm_pkg;
     CountPacketsIngested = 7,
     CountPacketsGranted  = 8,
     CountEventsLost      = 9,
-    CountEarlyReclaim    = 10
+    CountEarlyReclaim    = 10,
+    CountReportsAccepted0 = 11,
+    CountReportsAccepted1 = 12,
+    CountSwFrames0       = 13,
+    CountSwFrames1       = 14,
+    CountSwDrops0        = 15,
+    CountSwDrops1        = 16,
+    CountReportFifoDrops = 17,
+    CountAckRejected     = 18,
+    CountRetxGranted     = 19,
+    CountUnrecoverable   = 20,
+    CountProbes          = 21
   } count_e;
 
   localparam int EventDropOldest = 1;
   localparam int EventDropWrite = 2;
+  localparam int EventUnrecoverable = 3;
 
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
 
   localparam int TypeData = 1;
+  localparam int TypeReport = 3;
+
+  localparam int FlagRetx = 1;
+  localparam int FlagProbe = 4;
+
+  // Kinds of frame seen at an egress port
+  typedef enum int {
+    FrameData  = 0,
+    FrameRetx  = 1,
+    FrameProbe = 2,
+    FrameOther = 3
+  } frame_kind_e;
 
   typedef byte unsigned byte_queue_t[$];
 
@@ -158,6 +197,20 @@ package jsn_tlm_pkg;
     int          stream;
     int unsigned number;
   } event_t;
+
+  typedef struct {
+    byte unsigned bytes[$];
+    bit           error;
+  } swq_frame_t;
+
+  // Frame on a report ingress port
+  typedef struct {
+    byte unsigned    bytes[$];
+    bit              error;
+    bit              report;
+    int              tag;
+    longint unsigned last_cycle;
+  } report_src_frame_t;
 
   // ========================================================================
   // Bus records
@@ -452,6 +505,9 @@ package jsn_tlm_pkg;
     longint unsigned send;
     longint unsigned tail;
     int unsigned     next_seq;
+    int unsigned     first_seq;
+    int unsigned     last_release;
+    tlm_packet       by_seq        [int unsigned];
     tlm_packet       packets       [$];
     tlm_packet       blocked       [$];
     tlm_packet       sendable      [$];
@@ -479,6 +535,9 @@ package jsn_tlm_pkg;
       send          = 0;
       tail          = 0;
       next_seq      = 0;
+      first_seq     = 0;
+      last_release  = 0;
+      by_seq.delete();
       packets.delete();
       blocked.delete();
       sendable.delete();
@@ -517,7 +576,7 @@ package jsn_tlm_pkg;
     int unsigned     stream;
     int unsigned     path;
     int unsigned     seq;
-    int unsigned     release_distance;
+    int unsigned     release_point;
     int unsigned     group;
     int unsigned     index;
     int unsigned     k;
@@ -528,6 +587,44 @@ package jsn_tlm_pkg;
     longint unsigned sample_time;
     longint unsigned departure_time;
   } app_header_t;
+
+  // Fields of an egress frame's application header
+  function automatic app_header_t parse_app_header(const ref byte_queue_t frame, input int app);
+    app_header_t header;
+    int unsigned word;
+    header                = '{default: 0};
+    header.frame_type     = int'(frame[app]) >> 4;
+    header.flags          = int'(frame[app]) & 32'hF;
+    header.session        = int'(frame[app+1]);
+    word                  = 32'(get_bytes(frame, app + 2, 2));
+    header.stream         = word >> 9;
+    header.path           = (word >> 4) & 32'h1F;
+    header.r              = (word >> 1) & 32'h7;
+    header.seq            = 32'(get_bytes(frame, app + 4, 4));
+    header.release_point  = 32'(get_bytes(frame, app + 8, 4));
+    header.group          = 32'(get_bytes(frame, app + 12, 2));
+    word                  = 32'(get_bytes(frame, app + 14, 4));
+    header.index          = word >> 26;
+    header.k              = (word >> 20) & 32'h3F;
+    header.sent           = (word >> 14) & 32'h3F;
+    header.length         = word & 32'h3FFF;
+    header.path_seq       = 32'(get_bytes(frame, app + 18, 2));
+    header.sample_time    = get_bytes(frame, app + 20, 8);
+    header.departure_time = get_bytes(frame, app + 28, 4);
+    return header;
+  endfunction
+
+  // Serial-number order of 32-bit sequence numbers
+  function automatic int serial_diff(int unsigned a, int unsigned b);
+    return int'(a - b);
+  endfunction
+
+  function automatic frame_kind_e header_kind(app_header_t header);
+    if (header.frame_type != TypeData) return FrameOther;
+    if ((header.flags & FlagProbe) != 0) return FrameProbe;
+    if ((header.flags & FlagRetx) != 0) return FrameRetx;
+    return FrameData;
+  endfunction
 
   // ========================================================================
   // Frame builder
@@ -575,16 +672,13 @@ package jsn_tlm_pkg;
     // application header
     frame[app]   = 8'((header.frame_type << 4) | (header.flags & 32'hF));
     frame[app+1] = 8'(header.session);
-    frame[app+2] = 8'(header.stream);
-    frame[app+3] = 8'(header.path);
+    put16(frame, app + 2, ((header.stream & 32'h7F) << 9) | ((header.path & 32'h1F) << 4) |
+                              ((header.r & 32'h7) << 1));
     put32(frame, app + 4, header.seq);
-    put16(frame, app + 8, header.release_distance);
-    put16(frame, app + 10, header.group);
-    frame[app+12] = 8'(header.index);
-    frame[app+13] = 8'(header.k);
-    frame[app+14] = 8'(header.r);
-    frame[app+15] = 8'(header.sent);
-    put16(frame, app + 16, header.length);
+    put32(frame, app + 8, header.release_point);
+    put16(frame, app + 12, header.group);
+    put32(frame, app + 14, ((header.index & 32'h3F) << 26) | ((header.k & 32'h3F) << 20) |
+                              ((header.sent & 32'h3F) << 14) | (header.length & 32'h3FFF));
     put16(frame, app + 18, header.path_seq);
     put32(frame, app + 20, 32'(header.sample_time >> 32));
     put32(frame, app + 24, 32'(header.sample_time));
@@ -649,6 +743,7 @@ package jsn_tlm_pkg;
     int unsigned  pacer_lead;
     int unsigned  report_port;
     int unsigned  group_timeout;
+    int unsigned  probe_interval;
     int unsigned  path_regs                          []                [            4];
     byte unsigned templates                          [TemplateEntries] [TemplateBytes];
 
@@ -670,6 +765,14 @@ package jsn_tlm_pkg;
     bit           departures;
     int unsigned  path_seq                           [];
 
+    // Release points are known exactly only without reports. With reports
+    // a frame may carry any window base between the last one seen and its
+    // own sequence number.
+    bit           release_loose;
+
+    // software receive queues
+    swq_frame_t   swq                                [NumPorts]      [$];
+
     function new(int streams_count, int paths_count, int contexts_count);
       num_streams  = streams_count;
       num_paths    = paths_count;
@@ -678,6 +781,7 @@ package jsn_tlm_pkg;
       path_regs    = new[num_paths];
       path_seq     = new[num_paths];
       departures   = 1'b0;
+      release_loose = 1'b0;
       foreach (streams[s]) streams[s] = new();
       reset();
     endfunction
@@ -696,7 +800,9 @@ package jsn_tlm_pkg;
       pacer_lead     = PacerLeadReset;
       report_port    = ReportPortReset;
       group_timeout  = 0;
+      probe_interval = ProbeIntervalReset;
       event_overflow = 1'b0;
+      foreach (swq[p]) swq[p].delete();
       events.delete();
       in_transfer   = 1'b0;
       discarding    = 1'b0;
@@ -743,6 +849,7 @@ package jsn_tlm_pkg;
         st     = streams[(word-StreamBase)/StreamSpacing];
         offset = (word - StreamBase) % StreamSpacing;
         if (st.enabled && offset >= StreamSegment && offset <= StreamRingStride) return 1'b1;
+        if (offset == StreamNextSeq && (st.enabled || st.head != st.tail)) return 1'b1;
         case (offset)
           StreamSegment:    if (data == 0 || data > SegmentMax) return 1'b1;
           StreamRingSlots:  if (data > RingSlotsMax) return 1'b1;
@@ -769,6 +876,11 @@ package jsn_tlm_pkg;
           StreamRetention:  st.retention = data & RetentionMask;
           StreamMode:       st.mode_shadow = data & ModeMask;
           StreamModeParity: st.parity_shadow = data & ModeParityMask;
+          StreamNextSeq: begin
+            st.next_seq     = data;
+            st.first_seq    = data;
+            st.last_release = data;
+          end
           default:          ;
         endcase
         return 1'b0;
@@ -803,6 +915,9 @@ package jsn_tlm_pkg;
         RegPacerLead:    pacer_lead = data;
         RegReportPort:   report_port = data & ReportPortMask;
         RegGroupTimeout: group_timeout = data;
+        RegProbeInterval: probe_interval = data & ProbeIntervalMask;
+        RegSwqPop0:      if (data[0] && swq[0].size() != 0) void'(swq[0].pop_front());
+        RegSwqPop1:      if (data[0] && swq[1].size() != 0) void'(swq[1].pop_front());
         RegEventStatus:  if (data[31]) event_overflow = 1'b0;
         default:         ;
       endcase
@@ -825,11 +940,12 @@ package jsn_tlm_pkg;
       if (word >= PathBase && word < PathBase + PathSpacing * num_paths)
         return ((word - PathBase) % PathSpacing) <= PathRetxFraction;
       if (word >= TemplateBase && word < TemplateEnd) return 1'b1;
+      if (word >= SwqDataBase && word < SwqDataBase + NumPorts * SwqWindowBytes) return 1'b1;
       if (word >= RegCountBase && word < RegCountBase + 4 * NumCounters) return 1'b1;
       case (word)
         RegId, RegConfig, RegClockEnable, RegIntStatus, RegIntMask, RegTickDiv, RegPacerLead,
         RegTodLo, RegTodHi, RegEventLo, RegEventHi, RegEventStatus, RegReportPort,
-        RegGroupTimeout:
+        RegGroupTimeout, RegProbeInterval, RegSwqStatus0, RegSwqPop0, RegSwqStatus1, RegSwqPop1:
         return 1'b1;
         default: return 1'b0;
       endcase
@@ -837,10 +953,13 @@ package jsn_tlm_pkg;
 
     function bit reg_read_only(int unsigned word);
       if (word >= StreamBase && word < StreamBase + StreamSpacing * num_streams)
-        return ((word - StreamBase) % StreamSpacing) >= StreamModeActive;
+        return ((word - StreamBase) % StreamSpacing) >= StreamModeActive &&
+            ((word - StreamBase) % StreamSpacing) != StreamNextSeq;
       if (word >= RegCountBase && word < RegCountBase + 4 * NumCounters) return 1'b1;
+      if (word >= SwqDataBase && word < SwqDataBase + NumPorts * SwqWindowBytes) return 1'b1;
       case (word)
-        RegId, RegConfig, RegTodLo, RegTodHi, RegEventLo, RegEventHi: return 1'b1;
+        RegId, RegConfig, RegTodLo, RegTodHi, RegEventLo, RegEventHi, RegSwqStatus0, RegSwqStatus1:
+        return 1'b1;
         default: return 1'b0;
       endcase
     endfunction
@@ -891,6 +1010,22 @@ package jsn_tlm_pkg;
         return 1'b0;
       end
 
+      // oldest frame of a software queue, zero beyond its length
+      if (word >= SwqDataBase && word < SwqDataBase + NumPorts * SwqWindowBytes) begin
+        int port;
+        int first;
+        port  = int'((word - SwqDataBase) / SwqWindowBytes);
+        first = int'((word - SwqDataBase) % SwqWindowBytes);
+        if (swq[port].size() == 0) begin
+          mask = 0;
+          return 1'b0;
+        end
+        for (int i = 0; i < 4; i++)
+        if (first + i < swq[port][0].bytes.size())
+          data = data | (32'(swq[port][0].bytes[first+i]) << (8 * i));
+        return 1'b0;
+      end
+
       case (word)
         RegId: data = IdValue;
         RegConfig: data = 32'(num_streams) | (32'(num_paths) << 8) | (32'(num_contexts) << 16);
@@ -900,6 +1035,9 @@ package jsn_tlm_pkg;
         RegPacerLead: data = pacer_lead;
         RegReportPort: data = report_port;
         RegGroupTimeout: data = group_timeout;
+        RegProbeInterval: data = probe_interval;
+        RegSwqStatus0: data = swq_status(0);
+        RegSwqStatus1: data = swq_status(1);
         RegEventLo: data = (events.size() != 0) ? events[0].number : 0;
         RegEventHi: begin
           if (events.size() != 0) begin
@@ -910,6 +1048,37 @@ package jsn_tlm_pkg;
         default: mask = 0;
       endcase
       return 1'b0;
+    endfunction
+
+    function int unsigned swq_status(int port);
+      if (swq[port].size() == 0) return 0;
+      return (32'(swq[port].size()) << 16) | (swq[port][0].error ? 32'h8000 : 0) |
+          (32'(swq[port][0].bytes.size()) & 32'h3FFF);
+    endfunction
+
+    function int unsigned swq_used(int port);
+      int unsigned used;
+      used = 0;
+      foreach (swq[port][i]) used += swq_space(swq[port][i].bytes.size());
+      return used;
+    endfunction
+
+    function int unsigned swq_space(int unsigned length);
+      return (length + SwqUnitBytes - 1) / SwqUnitBytes * SwqUnitBytes;
+    endfunction
+
+    // A frame that is not an accepted report goes to its port's queue
+    function void swq_offer(int port, const ref byte_queue_t bytes, input bit error);
+      swq_frame_t entry;
+      if (bytes.size() > SwqBytes || swq_used(port) + swq_space(bytes.size()) > SwqBytes ||
+          swq[port].size() >= SwqFrames) begin
+        counts[port == 0 ? CountSwDrops0 : CountSwDrops1]++;
+        return;
+      end
+      entry.bytes = bytes;
+      entry.error = error;
+      swq[port].push_back(entry);
+      counts[port == 0 ? CountSwFrames0 : CountSwFrames1]++;
     endfunction
 
     // EVENT_HI read side effect
@@ -986,6 +1155,7 @@ package jsn_tlm_pkg;
           st.packets[st.tail].released = 1'b1;
           st.released.push_back(st.packets[st.tail]);
           st.tail++;
+          pass_dropped(st);
         end
         packet.number    = 32'(st.head);
         packet.slot_addr = st.slot_address(st.head);
@@ -1037,6 +1207,10 @@ package jsn_tlm_pkg;
     // Departures
     // ----------------------------------------------------------------------
 
+    function void pass_dropped(tlm_stream st);
+      while (st.tail < st.send && st.packets[st.tail].write_error) st.tail++;
+    endfunction
+
     // Next packet granted on a stream, or null
     function tlm_packet grant(int stream);
       tlm_stream st;
@@ -1046,18 +1220,13 @@ package jsn_tlm_pkg;
       packet         = st.sendable.pop_front();
       packet.granted = 1'b1;
       packet.seq     = st.next_seq;
+      st.by_seq[packet.seq] = packet;
       st.next_seq++;
 
-      // Passing a slot dropped by a write error releases the packets
-      // retained below it, so that retained sequence numbers stay consecutive
-      for (longint unsigned n = st.send; n < longint'(packet.number); n++) begin
-        if (!st.packets[n].write_error) continue;
-        if (st.send > st.tail) counts[CountEarlyReclaim] += 32'(st.send - st.tail);
-        st.tail = n + 1;
-        st.send = n + 1;
-      end
-
+      // Slots dropped by write errors are stepped over. They hold no packet,
+      // so the tail, the oldest retained packet, passes any at its place.
       st.send = longint'(packet.number) + 1;
+      pass_dropped(st);
       counts[CountPacketsGranted]++;
       return packet;
     endfunction
@@ -1097,7 +1266,9 @@ package jsn_tlm_pkg;
       st = streams[stream];
       while (st.released.size() != 0) begin
         victim = st.released.pop_front();
-        if (victim.granted) begin
+        if (victim.write_error) begin
+          continue;
+        end else if (victim.granted) begin
           counts[CountEarlyReclaim]++;
         end else if (!st.backpressure() && !victim.write_error) begin
           victim.dropped = 1'b1;
@@ -1143,27 +1314,42 @@ package jsn_tlm_pkg;
       return value;
     endfunction
 
-    // Expected data frame of a granted packet in a given mode
+    // Expected frame of a granted packet in a given mode. A probe has no
+    // packet and carries the sequence number it is given.
     function void data_frame(tlm_packet packet, int unsigned mode, int unsigned path_sequence,
-                             longint unsigned departure_time, ref byte_queue_t frame);
-      tlm_stream st;
+                             longint unsigned departure_time, ref byte_queue_t frame,
+                             input frame_kind_e kind = FrameData,
+                             input int unsigned release_point = 0, input int stream = -1,
+                             input int unsigned probe_seq = 0);
+      tlm_stream   st;
       app_header_t header;
-      int path;
-      logic [7:0] template_index;
-      st                      = streams[packet.stream];
-      template_index          = 8'(mode_template(mode));
-      path                    = mode_path_a(mode);
-      header                  = '{default: 0};
-      header.frame_type       = TypeData;
-      header.session          = st.session;
-      header.stream           = packet.stream;
-      header.path             = path;
-      header.seq              = packet.seq;
-      header.release_distance = packet.seq > 32'hFFFF ? 32'hFFFF : packet.seq;
-      header.length           = packet.length();
-      header.path_seq         = path_sequence & 32'hFFFF;
-      header.sample_time      = packet.sample_time;
-      header.departure_time   = departure_time;
+      byte_queue_t empty;
+      logic [7:0]  template_index;
+      if (packet != null) stream = packet.stream;
+      st                    = streams[stream];
+      template_index        = 8'(mode_template(mode));
+      header                = '{default: 0};
+      header.frame_type     = TypeData;
+      header.session        = st.session;
+      header.stream         = stream;
+      header.path           = mode_path_a(mode);
+      header.release_point  = release_loose ? release_point : st.first_seq;
+      header.path_seq       = path_sequence & 32'hFFFF;
+      header.departure_time = departure_time;
+      case (kind)
+        FrameRetx:  header.flags = FlagRetx;
+        FrameProbe: header.flags = FlagProbe;
+        default:    header.flags = 0;
+      endcase
+      if (kind == FrameProbe) begin
+        header.seq = probe_seq;
+        build_frame(templates[template_index], (mode & ModeIpv6) != 0, (mode & ModeVlan) != 0,
+                    header, empty, frame);
+        return;
+      end
+      header.seq         = packet.seq;
+      header.length      = packet.length();
+      header.sample_time = packet.sample_time;
       build_frame(templates[template_index], (mode & ModeIpv6) != 0, (mode & ModeVlan) != 0, header,
                   packet.payload, frame);
     endfunction
@@ -1392,6 +1578,269 @@ package jsn_tlm_pkg;
 
     function int unsigned allocated_packets(int stream);
       return 32'(streams[stream].head);
+    endfunction
+  endclass
+
+  // ========================================================================
+  // Receiver reports
+  // ========================================================================
+
+  typedef struct {
+    int unsigned      session;
+    int unsigned      stream;
+    int unsigned      path;
+    int unsigned      ack;
+    int unsigned      base;
+    int unsigned      loss_fraction;
+    int unsigned      echo;
+    logic [LossMapBits-1:0] map;
+  } report_t;
+
+  // IPv4 header checksum and UDP checksum of a frame whose IP header starts
+  // at ip. A UDP checksum of zero is sent as 0xFFFF.
+  function automatic void set_checksums(ref byte_queue_t frame, input int ip, input bit ipv6,
+                                        input bit udp_checksum = 1'b1);
+    int          udp;
+    int unsigned udp_length;
+    int unsigned sum;
+    udp        = ip + (ipv6 ? 40 : 20);
+    udp_length = 32'(get_bytes(frame, udp + 4, 2));
+    if (!ipv6) begin
+      put16(frame, ip + 10, 0);
+      sum = csum_bytes(frame, ip, 20, 0);
+      put16(frame, ip + 10, ~sum & 32'hFFFF);
+    end
+    put16(frame, udp + 6, 0);
+    if (!udp_checksum) return;
+    if (ipv6) begin
+      sum = csum_bytes(frame, ip + 8, 32, 0);
+      sum = csum_add(sum, udp_length >> 16);
+      sum = csum_add(sum, udp_length & 32'hFFFF);
+      sum = csum_add(sum, int'(frame[ip+6]));
+    end else begin
+      sum = csum_bytes(frame, ip + 12, 8, 0);
+      sum = csum_add(sum, int'(frame[ip+9]));
+      sum = csum_add(sum, udp_length);
+    end
+    sum = csum_bytes(frame, udp, udp_length, sum);
+    sum = ~sum & 32'hFFFF;
+    if (sum == 0) sum = 32'hFFFF;
+    put16(frame, udp + 6, sum);
+  endfunction
+
+  // Report frame in one of the four header layouts
+  function automatic void report_frame(input bit ipv6, input bit vlan, input int unsigned port,
+                                       input report_t report, ref byte_queue_t frame,
+                                       input bit udp_checksum = 1'b1);
+    int ip;
+    int udp;
+    int body;
+    frame = '{8'h02, 8'h4A, 8'h53, 8'h00, 8'h00, 8'h01, 8'h02, 8'h52, 8'h58, 8'h00, 8'h00, 8'h07};
+    if (vlan) frame = {frame, 8'h81, 8'h00, 8'h20, 8'h65};
+    frame = {frame, ipv6 ? 8'h86 : 8'h08, ipv6 ? 8'hDD : 8'h00};
+    ip    = frame.size();
+    if (ipv6) begin
+      frame = {frame, 8'h60, 8'h00, 8'h00, 8'h00, 8'h00, 8'(8 + ReportBytes), 8'd17, 8'd64};
+      for (int i = 0; i < 16; i++) frame.push_back(i == 0 ? 8'hFD : (i == 15 ? 8'h07 : 8'h00));
+      for (int i = 0; i < 16; i++) frame.push_back(i == 0 ? 8'hFD : (i == 15 ? 8'h01 : 8'h00));
+    end else begin
+      frame = {frame, 8'h45, 8'h00, 8'h00, 8'(28 + ReportBytes), 8'h56, 8'h78, 8'h40, 8'h00,
+               8'd64, 8'd17, 8'h00, 8'h00, 8'd10, 8'd0, 8'd9, 8'd7, 8'd10, 8'd0, 8'd0, 8'd1};
+    end
+    udp   = frame.size();
+    frame = {frame, 8'h4A, 8'h60, 8'(port >> 8), 8'(port), 8'h00, 8'(8 + ReportBytes), 8'h00,
+             8'h00};
+    body  = frame.size();
+    for (int i = 0; i < ReportBytes; i++) frame.push_back(8'h00);
+    frame[body]   = 8'(TypeReport << 4);
+    frame[body+1] = 8'(report.session);
+    frame[body+2] = 8'(report.stream);
+    frame[body+3] = 8'(report.path);
+    put32(frame, body + 4, report.ack);
+    put32(frame, body + 8, report.base);
+    put16(frame, body + 12, report.loss_fraction);
+    put32(frame, body + 16, report.echo);
+    for (int i = 0; i < LossMapBits / 8; i++) frame[body+32+i] = report.map[8*i+:8];
+    set_checksums(frame, ip, ipv6, udp_checksum);
+    if (udp != ip + (ipv6 ? 40 : 20)) $fatal(1, "report builder: wrong header length");
+  endfunction
+
+  // ========================================================================
+  // Receiver model
+  // ========================================================================
+
+  // One frame as the receiver sees it
+  typedef struct {
+    int              port;
+    frame_kind_e     kind;
+    app_header_t     header;
+    longint unsigned cycle;
+  } rx_frame_t;
+
+  class rx_stream_state;
+    bit              active;
+    int unsigned     session;
+    int              path;
+    int              port;
+    int unsigned     ack;
+    int unsigned     top;
+    bit              received      [int unsigned];
+    int unsigned     frames_since_report;
+    longint unsigned last_report;
+    int unsigned     delivered;
+    int unsigned     duplicates;
+    int unsigned     released;
+    int unsigned     released_seq  [$];
+  endclass
+
+  class rx_path_state;
+    bit          seen;
+    int unsigned next_path_seq;
+    int unsigned echo;
+    int unsigned got;
+    int unsigned lost;
+  endclass
+
+  // Reassembles each stream from the frames the MAC sinks keep and decides
+  // the reports, by the receiver rules of the interface specification.
+  class tlm_receiver;
+    rx_stream_state  streams       [];
+    rx_path_state    paths         [];
+    int unsigned     report_every;
+    longint unsigned report_timer;
+    int unsigned     max_maps;
+    bit              alternate_ports;
+    int unsigned     sent_reports;
+    string           errors        [$];
+
+    function new(int streams_count, int paths_count);
+      streams = new[streams_count];
+      paths   = new[paths_count];
+      foreach (streams[s]) streams[s] = new();
+      foreach (paths[p]) paths[p] = new();
+      report_every    = 16;
+      report_timer    = 2000;
+      max_maps        = WindowPackets / LossMapBits;
+      alternate_ports = 1'b0;
+      sent_reports    = 0;
+    endfunction
+
+    // The first frame of a new session restarts the stream. Its ACK point is
+    // taken from the release point.
+    function void start_stream(int stream, app_header_t header, int port);
+      rx_stream_state st;
+      st                     = streams[stream];
+      st.active              = 1'b1;
+      st.session             = header.session;
+      st.path                = int'(header.path);
+      st.port                = port;
+      st.ack                 = header.release_point;
+      st.top                 = header.release_point;
+      st.frames_since_report = 0;
+      st.received.delete();
+    endfunction
+
+    function void receive(rx_frame_t frame);
+      rx_stream_state st;
+      rx_path_state   path;
+      app_header_t    header;
+      int unsigned    stream;
+      header = frame.header;
+      stream = header.stream;
+      if (frame.kind == FrameOther || stream >= streams.size()) return;
+      if (!streams[stream].active || streams[stream].session != header.session)
+        start_stream(int'(stream), header, frame.port);
+      st      = streams[stream];
+      st.path = int'(header.path);
+      st.port = frame.port;
+
+      // path loss from the path sequence numbers, echo of the newest frame
+      path = paths[header.path];
+      if (path.seen) path.lost += (header.path_seq - path.next_path_seq) & 32'hFFFF;
+      path.seen          = 1'b1;
+      path.next_path_seq = (header.path_seq + 1) & 32'hFFFF;
+      path.got++;
+      path.echo = 32'(header.departure_time);
+
+      // sequence numbers that exist and those received
+      if (frame.kind == FrameProbe) begin
+        if (serial_diff(header.seq, st.top) > 0) st.top = header.seq;
+      end else begin
+        if (serial_diff(header.seq + 1, st.top) > 0) st.top = header.seq + 1;
+        if (serial_diff(header.seq, st.ack) < 0 || st.received.exists(header.seq)) begin
+          st.duplicates++;
+          errors.push_back($sformatf("stream %0d seq %0d received twice", stream, header.seq));
+        end else begin
+          st.received[header.seq] = 1'b1;
+          st.delivered++;
+        end
+      end
+
+      // ACK point past the release point and every received number
+      while (serial_diff(header.release_point, st.ack) > 0) begin
+        if (!st.received.exists(st.ack)) begin
+          st.released++;
+          st.released_seq.push_back(st.ack);
+        end else begin
+          st.received.delete(st.ack);
+        end
+        st.ack++;
+      end
+      if (serial_diff(st.top, st.ack) < 0) st.top = st.ack;
+      while (st.received.exists(st.ack)) begin
+        st.received.delete(st.ack);
+        st.ack++;
+      end
+      st.frames_since_report++;
+    endfunction
+
+    function bit missing(int stream);
+      return streams[stream].active && streams[stream].ack != streams[stream].top;
+    endfunction
+
+    // Loss maps from the ACK point to the highest number seen, in up to
+    // max_maps reports of 256 bits. A report is always sent, with an empty
+    // map when nothing is missing.
+    function void make_reports(int stream, ref report_t reports[$]);
+      rx_stream_state st;
+      rx_path_state   path;
+      report_t        report;
+      int unsigned    fraction;
+      st   = streams[stream];
+      path = paths[st.path];
+      if (path.got + path.lost == 0) fraction = 0;
+      else fraction = (path.lost * 32'd65536) / (path.got + path.lost);
+      if (fraction > 32'hFFFF) fraction = 32'hFFFF;
+      path.got  = 0;
+      path.lost = 0;
+
+      report               = '{default: 0};
+      report.session       = st.session;
+      report.stream        = stream;
+      report.path          = st.path;
+      report.ack           = st.ack;
+      report.loss_fraction = fraction;
+      report.echo          = path.echo;
+      for (int m = 0; m < int'(max_maps); m++) begin
+        int unsigned base;
+        bit          any;
+        base = st.ack + 32'(m * LossMapBits);
+        if (m != 0 && serial_diff(st.top, base) <= 0) break;
+        report.base = base;
+        report.map  = '0;
+        any         = 1'b0;
+        for (int i = 0; i < LossMapBits; i++) begin
+          int unsigned seq;
+          seq = base + 32'(i);
+          if (serial_diff(seq, st.top) >= 0) break;
+          if (!st.received.exists(seq)) begin
+            report.map[i] = 1'b1;
+            any           = 1'b1;
+          end
+        end
+        if (any || m == 0) reports.push_back(report);
+      end
+      st.frames_since_report = 0;
     endfunction
   endclass
 

@@ -11,6 +11,8 @@ import zlib
 APP_HEADER_BYTES = 32
 TYPE_DATA = 1
 TYPE_PARITY = 2
+FLAG_RETX = 1
+FLAG_PROBE = 4
 MAX_REPORTS = 20
 
 
@@ -38,18 +40,23 @@ def read_expect(path):
     rows = []
     complete = False
     with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            fields = line.split()
-            if not fields:
-                continue
-            if fields[0] == "end":
-                if len(fields) != 2 or int(fields[1]) != len(rows):
-                    raise ValueError(f"line {number}: end count does not match")
-                complete = True
-                continue
-            if complete or len(fields) != 4:
-                raise ValueError(f"line {number}: cannot parse '{line.strip()}'")
-            rows.append((int(fields[0]), int(fields[1]), int(fields[2]), int(fields[3], 16)))
+        lines = handle.readlines()
+    for number, line in enumerate(lines, 1):
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] == "end":
+            if len(fields) != 2 or int(fields[1]) != len(rows):
+                raise ValueError(f"line {number}: end count does not match")
+            complete = True
+            continue
+        # The last line of a file cut by a time-out may be partial
+        if not complete and number == len(lines) and not line.endswith("\n"):
+            print(f"NOTE pcap_check: {os.path.basename(path)}: partial last line {number} ignored")
+            continue
+        if complete or len(fields) != 4:
+            raise ValueError(f"line {number}: cannot parse '{line.strip()}'")
+        rows.append((int(fields[0]), int(fields[1]), int(fields[2]), int(fields[3], 16)))
     return rows, complete
 
 
@@ -115,12 +122,30 @@ def check_frame(raw):
     app = udp_bytes[8:8 + APP_HEADER_BYTES]
     payload = udp_bytes[8 + APP_HEADER_BYTES:]
     frame_type = app[0] >> 4
+    flags = app[0] & 0xF
     if frame_type not in (TYPE_DATA, TYPE_PARITY):
         problems.append(f"application header type {frame_type}")
-    length = int.from_bytes(app[16:18], "big")
+    word = int.from_bytes(app[2:4], "big")
+    stream = word >> 9
+    if word & 1:
+        problems.append("application header bit 0 of the word at offset 2 set")
+    length = int.from_bytes(app[14:18], "big") & 0x3FFF
     if length != len(payload):
         problems.append(f"application header length {length}, frame carries {len(payload)}")
-    return problems, app[2], int.from_bytes(app[4:8], "big"), payload
+    seq = int.from_bytes(app[4:8], "big")
+    release = int.from_bytes(app[8:12], "big")
+    if frame_type == TYPE_DATA and ((seq - release) & 0xFFFFFFFF) >= 1 << 31:
+        problems.append(f"release point {release} after sequence number {seq}")
+    if flags & FLAG_PROBE:
+        if length != 0 or int.from_bytes(app[20:28], "big") != 0:
+            problems.append("probe with a payload or a sample time")
+        if flags & FLAG_RETX:
+            problems.append("probe with the retransmission flag")
+    if flags & (FLAG_RETX | FLAG_PROBE):
+        if int.from_bytes(app[12:14], "big") != 0 or (int.from_bytes(app[14:18], "big") >> 14) != 0 \
+                or (word >> 1) & 7:
+            problems.append("retransmission or probe with group fields set")
+    return problems, stream, seq, payload
 
 
 # --------------------------------------------------------------------------
@@ -140,6 +165,12 @@ def check_file(path, report):
         report(f"{os.path.basename(expect_path)}: {error}")
         return 0, 1
 
+    # A simulation killed by its time-out leaves its pcap file unflushed. The
+    # test itself is failed for it, so the empty file is noted, not read.
+    if not complete and os.path.getsize(path) == 0:
+        print(f"NOTE pcap_check: {name}: empty, its test stopped early")
+        return 0, 0
+
     frames = 0
     bad = 0
     try:
@@ -147,6 +178,10 @@ def check_file(path, report):
             for index, packet in enumerate(reader):
                 frames += 1
                 raw = bytes(packet)
+                wire = getattr(packet, "wirelen", None) or len(raw)
+                if not complete and len(raw) < wire:
+                    print(f"NOTE pcap_check: {name} frame {index}: record cut by a time-out")
+                    continue
                 try:
                     problems, stream, seq, payload = check_frame(raw)
                 except Exception as error:  # a frame scapy cannot dissect is bad

@@ -24,15 +24,20 @@ module tb_top;
   // ========================================================================
 
   logic                   clk;
-  // rst_n resets the DUT asynchronously and is sampled by the bus models
+  // por_n resets the block and its neighbours, rst_n the engine alone. Both
+  // are asynchronous in the DUT and sampled by the bus models.
   /* verilator lint_off SYNCASYNCNET */
+  logic                   por_n;
   logic                   rst_n;
   /* verilator lint_on SYNCASYNCNET */
+  logic                   apb_rst_n;
+  bit                     engine_held;
+  bit                     guard_idle;
+  int unsigned            edges_since_rise;
   logic            [63:0] cycle;
   logic            [63:0] tod_ns;
   longint unsigned        tod_base;
   longint unsigned        tod_ps;
-  int unsigned            cycles_since_release;
   longint unsigned        watchdog_limit;
   string                  pcap_dir;
   int                     seed;
@@ -46,18 +51,23 @@ module tb_top;
     end
   end
 
-  // rst_n falls just after time 0, so asynchronous resets see an edge
+  // Both resets fall just after time 0, so asynchronous resets see an edge
   initial begin
+    por_n = 1'b1;
     rst_n = 1'b1;
-    #1 rst_n = 1'b0;
+    #1;
+    por_n = 1'b0;
+    rst_n = 1'b0;
   end
+
+  // The APB reset levels apply to an engine reset alone
+  assign apb_rst_n = rst_n || !por_n;
 
   initial begin
     cycle                = '0;
     tod_base             = 64'h0000_0005_0000_0000;
     tod_ps               = 0;
     tod_ns               = tod_base;
-    cycles_since_release = 0;
   end
 
   initial begin
@@ -136,15 +146,6 @@ module tb_top;
   logic                pslverr;
   logic                irq;
 
-  // Report ingress is idle except for single beats offered by a test
-  initial begin
-    s_report_tvalid = '0;
-    s_report_tdata  = '0;
-    s_report_tkeep  = '0;
-    s_report_tlast  = '0;
-    s_report_tuser  = '0;
-  end
-
   jsn_top #(
 `ifdef JSN_TB_FULL
       .Cfg(jsn_pkg::JsnCfgFull)
@@ -153,6 +154,7 @@ module tb_top;
 `endif
   ) u_dut (
       .clk            (clk),
+      .por_n          (por_n),
       .rst_n          (rst_n),
       .s_ingest_tvalid(s_ingest_tvalid),
       .s_ingest_tready(s_ingest_tready),
@@ -224,8 +226,9 @@ module tb_top;
   // ========================================================================
 
   jsn_tb_axis_src u_src (
-      .clk   (clk),
-      .rst_n (rst_n),
+      .clk         (clk),
+      .rst_n       (por_n),
+      .engine_rst_n(rst_n),
       .tod_ns(tod_ns),
       .cycle (cycle),
       .tvalid(s_ingest_tvalid),
@@ -237,8 +240,9 @@ module tb_top;
   );
 
   jsn_tb_axi_mem u_mem (
-      .clk    (clk),
-      .rst_n  (rst_n),
+      .clk         (clk),
+      .rst_n       (por_n),
+      .engine_rst_n(rst_n),
       .cycle  (cycle),
       .awid   (m_axi_awid),
       .awaddr (m_axi_awaddr),
@@ -277,7 +281,7 @@ module tb_top;
 
   jsn_tb_apb_master u_apb (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (apb_rst_n),
       .psel   (psel),
       .penable(penable),
       .pwrite (pwrite),
@@ -294,8 +298,9 @@ module tb_top;
     jsn_tb_mac_sink #(
         .Port(p)
     ) u_sink (
-        .clk   (clk),
-        .rst_n (rst_n),
+        .clk         (clk),
+        .rst_n       (por_n),
+        .engine_rst_n(rst_n),
         .tod_ns(tod_ns),
         .cycle (cycle),
         .tvalid(m_egress_tvalid[p]),
@@ -304,6 +309,22 @@ module tb_top;
         .tkeep (m_egress_tkeep[p]),
         .tlast (m_egress_tlast[p]),
         .tuser (m_egress_tuser[p])
+    );
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_report
+    jsn_tb_report_src #(
+        .Port(p)
+    ) u_report (
+        .clk   (clk),
+        .rst_n (por_n),
+        .cycle (cycle),
+        .tvalid(s_report_tvalid[p]),
+        .tready(s_report_tready[p]),
+        .tdata (s_report_tdata[p]),
+        .tkeep (s_report_tkeep[p]),
+        .tlast (s_report_tlast[p]),
+        .tuser (s_report_tuser[p])
     );
   end
 
@@ -326,7 +347,15 @@ module tb_top;
     longint unsigned slot_addr;
   } departure_t;
 
+  typedef struct {
+    int unsigned     seq;
+    longint unsigned first_cycle;
+    bit              dropped;
+  } retx_seen_t;
+
   aborted_t    aborted_frames[         $];
+  retx_seen_t  retx_frames   [NumStreams] [$];
+  int unsigned last_release_retx[NumStreams];
   departure_t  departures    [NumStreams] [$];
   int          checked_frames[  NumPorts];
   int          expect_file   [  NumPorts];
@@ -373,30 +402,101 @@ module tb_top;
   // Reset and watchdog checks
   // ========================================================================
 
-  // Ready outputs stay low in reset and for the two edges of the reset
-  // synchronizer after rst_n rises.
+  // While por_n is low every ready and valid output is low. During an
+  // engine reset the port guard may only finish what was owed at its
+  // start: the rest of a cut ingest or report transfer, and the AXI and
+  // egress work that the bus models check at each handshake. Pending
+  // responses must not be stalled.
   //
   // An asynchronous reset is modelled by its edge in Verilator, so a flop
   // whose reset net starts low from a random initial state is cleared only
   // at the first clock edge. pready, pslverr and irq are therefore not checked at
   // that one edge, where a chip's level-sensitive reset already holds them.
+  function automatic bit guard_busy();
+    return !u_mem.guard_done() || g_sink[0].u_sink.guard_owed || g_sink[1].u_sink.guard_owed;
+  endfunction
+
   initial begin
-    bit first_edge;
-    first_edge = 1'b1;
+    bit              first_edge;
+    bit              held;
+    bit              entry;
+    bit              ingest_allowed;
+    bit              report_open   [NumPorts];
+    bit              report_cut    [NumPorts];
+    int unsigned     cut_beats;
+    logic            ingest_tready;
+    logic            report_tready [NumPorts];
+    logic            report_tvalid [NumPorts];
+    logic            report_tlast  [NumPorts];
+    first_edge       = 1'b1;
+    engine_held      = 1'b1;
+    guard_idle       = 1'b1;
+    edges_since_rise = 0;
+    cut_beats        = 0;
+    foreach (report_open[p]) begin
+      report_open[p] = 1'b0;
+      report_cut[p]  = 1'b0;
+    end
     forever begin
       @(posedge clk);
-      if (!rst_n || cycles_since_release < 2) begin
+      held  = engine_held;
+      entry = por_n && !rst_n && edges_since_rise != 0;
+      if (!por_n) begin
         if (s_ingest_tready || m_axi_bready || m_axi_rready || s_report_tready != 0 ||
             m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_egress_tvalid != 0)
+          tb_defer("ready or valid output high while por_n is low");
+      end else if (held) begin
+        if (!first_edge && (irq !== 1'b0 || pready !== 1'b1 || pslverr !== 1'b0))
           tb_defer($sformatf(
-                   "ready or valid output high %0d cycles after rst_n rose", cycles_since_release));
-        if (!rst_n && !first_edge && (irq !== 1'b0 || pready !== 1'b1 || pslverr !== 1'b0))
-          tb_defer($sformatf(
-                   "in reset irq %b, pready %b, pslverr %b (expected 0, 1, 0)", irq, pready, pslverr
-                   ));
+                   "in engine reset irq %b, pready %b, pslverr %b (expected 0, 1, 0)", irq, pready,
+                   pslverr));
+        if (!entry && m_axi_bvalid && !m_axi_bready)
+          tb_defer("write response stalled in engine reset");
+        if (!entry && m_axi_rvalid && !m_axi_rready)
+          tb_defer("read data stalled in engine reset");
       end
-      if (!rst_n) cycles_since_release = 0;
-      else if (cycles_since_release < 1000) cycles_since_release++;
+      ingest_tready = s_ingest_tready;
+      for (int p = 0; p < NumPorts; p++) begin
+        report_tready[p] = s_report_tready[p];
+        report_tvalid[p] = s_report_tvalid[p];
+        report_tlast[p]  = s_report_tlast[p];
+      end
+
+      // after the bus models have taken this edge
+      #1;
+      if (por_n && held) begin
+        ingest_allowed = u_src.cut || u_src.cut_beats != cut_beats;
+        if (ingest_tready && !ingest_allowed)
+          tb_defer($sformatf("s_ingest_tready high in engine reset with no transfer to finish, cycle %0d",
+                             cycle));
+        for (int p = 0; p < NumPorts; p++) begin
+          if (entry) report_cut[p] = report_open[p] || report_tvalid[p];
+          if (report_tready[p] && !report_cut[p])
+            tb_defer($sformatf(
+                     "report port %0d TREADY high in engine reset with no transfer to finish", p));
+        end
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        if (!por_n) begin
+          report_open[p] = 1'b0;
+          report_cut[p]  = 1'b0;
+        end else if (report_tvalid[p] && report_tready[p]) begin
+          report_open[p] = !report_tlast[p];
+          if (report_tlast[p]) report_cut[p] = 1'b0;
+        end
+      end
+      cut_beats = u_src.cut_beats;
+
+      // The engine leaves reset on the third edge after rst_n rises, or on
+      // the edge after the one that ends the guard's work
+      if (!por_n || !rst_n) begin
+        edges_since_rise = 0;
+        engine_held      = 1'b1;
+      end else begin
+        if (edges_since_rise < 1000) edges_since_rise++;
+        if (engine_held && edges_since_rise >= 3 && guard_idle) engine_held = 1'b0;
+      end
+      guard_idle = !guard_busy();
       first_edge = 1'b0;
     end
   end
@@ -412,20 +512,34 @@ module tb_top;
   // Test helpers
   // ========================================================================
 
-  // Asserts rst_n between edges and releases it after cycles. Returns after
-  // the two synchronizer edges, at the start of the first cycle in which
-  // every port may accept a transfer.
+  // Asserts rst_n between edges and releases it after cycles. At the start
+  // of a test por_n is still low and is released with it.
   task automatic reset_dut(input int cycles = 8);
     @(posedge clk);
     #3;
     rst_n = 1'b0;
     repeat (cycles) @(posedge clk);
+    release_reset();
+  endtask
+
+  // Releases the resets between edges and returns in the first cycle in
+  // which the engine accepts a transfer, before its drive point ends
+  task automatic release_reset();
     @(negedge clk);
     drain_monitors();
     model.reset();
+    por_n = 1'b1;
     rst_n = 1'b1;
-    @(posedge clk);
-    @(posedge clk);
+    wait_engine_out();
+  endtask
+
+  task automatic wait_engine_out(input int limit = 100_000);
+    for (int c = 0; c < limit; c++) begin
+      @(posedge clk);
+      #1.5;
+      if (!engine_held) return;
+    end
+    tb_fail($sformatf("engine still in reset %0d cycles after rst_n rose", limit));
   endtask
 
   // Each pcap file gets an expected-content file beside it, one line per
@@ -463,6 +577,9 @@ module tb_top;
               u_mem.write_over_read,
               u_mem.write_over_read_addr
               ));
+    if (u_mem.guard_errors != 0)
+      tb_fail($sformatf("%0d AXI errors in engine reset, first: %s", u_mem.guard_errors,
+                        u_mem.guard_first_error));
     for (int p = 0; p < NumPorts; p++) begin
       int unsigned records;
       records = p == 0 ? g_sink[0].u_sink.pcap_records : g_sink[1].u_sink.pcap_records;
@@ -599,7 +716,8 @@ module tb_top;
 
   task automatic setup_stream(input int stream, input int segment_units,
                               input longint unsigned base, input int slots_log2, input int stride,
-                              input int unsigned mode, input int session);
+                              input int unsigned mode, input int session,
+                              input bit enable = 1'b1);
     reg_write(stream_reg(stream, StreamSegment), segment_units);
     reg_write(stream_reg(stream, StreamRingBaseLo), 32'(base));
     reg_write(stream_reg(stream, StreamRingBaseHi), 32'(base >> 32));
@@ -607,7 +725,7 @@ module tb_top;
     reg_write(stream_reg(stream, StreamRingStride), stride);
     reg_write(stream_reg(stream, StreamMode), mode);
     reg_write(stream_reg(stream, StreamCtrl), (session << 8) | CtrlCommit);
-    reg_write(stream_reg(stream, StreamCtrl), (session << 8) | CtrlEnable);
+    if (enable) reg_write(stream_reg(stream, StreamCtrl), (session << 8) | CtrlEnable);
   endtask
 
   task automatic set_enable(input int stream, input bit enable);
@@ -689,8 +807,8 @@ module tb_top;
     int unsigned bad[NumPorts];
     frames[0] = g_sink[0].u_sink.frame_count;
     frames[1] = g_sink[1].u_sink.frame_count;
-    aborts[0] = g_sink[0].u_sink.reset_aborts;
-    aborts[1] = g_sink[1].u_sink.reset_aborts;
+    aborts[0] = g_sink[0].u_sink.reset_aborts + g_sink[0].u_sink.guard_ends;
+    aborts[1] = g_sink[1].u_sink.reset_aborts + g_sink[1].u_sink.guard_ends;
     bad[0]    = g_sink[0].u_sink.first_beat_errors;
     bad[1]    = g_sink[1].u_sink.first_beat_errors;
     for (int p = 0; p < NumPorts; p++) begin
@@ -809,7 +927,7 @@ module tb_top;
       input int stream, input int path, input int port, input bit ipv6, input bit vlan,
       input int template_index, input longint unsigned base, input int segment_units,
       input int unsigned rate, input int slots_log2 = 7, input bit backpressure = 1'b0,
-      input bit load_template = 1'b1, input int session = -1);
+      input bit load_template = 1'b1, input int session = -1, input bit enable = 1'b1);
     byte unsigned entry[TemplateBytes];
     model.departures = 1'b1;
     if (load_template) begin
@@ -821,12 +939,13 @@ module tb_top;
     reg_write(stream_reg(stream, StreamRetention), 32'd1_000_000);
     setup_stream(stream, segment_units, base, slots_log2, 1 + segment_units, make_mode(
                  ipv6, vlan, template_index, path, backpressure),
-                 session < 0 ? 'hA0 + stream : session);
+                 session < 0 ? 'hA0 + stream : session, enable);
   endtask
 
   function automatic int unsigned frames_on(input int port);
-    return port == 0 ? g_sink[0].u_sink.frame_count - g_sink[0].u_sink.reset_aborts :
-                       g_sink[1].u_sink.frame_count - g_sink[1].u_sink.reset_aborts;
+    return port == 0 ?
+        g_sink[0].u_sink.frame_count - g_sink[0].u_sink.reset_aborts - g_sink[0].u_sink.guard_ends :
+        g_sink[1].u_sink.frame_count - g_sink[1].u_sink.reset_aborts - g_sink[1].u_sink.guard_ends;
   endfunction
 
   task automatic wait_frames(input int port, input int unsigned count, input int limit = 200_000);
@@ -905,13 +1024,23 @@ module tb_top;
     byte_queue_t expected;
     string       error;
     string       where;
+    app_header_t header;
+    frame_kind_e kind;
+    tlm_stream   st;
 
-    where = $sformatf("port %0d frame %0d (cycle %0d)", port, index, frame.first_cycle);
-    app   = app_offset(frame.bytes);
+    where  = $sformatf("port %0d frame %0d (cycle %0d)", port, index, frame.first_cycle);
+    app    = app_offset(frame.bytes);
+    header = '{default: 0};
+    kind   = FrameData;
+    if (app >= 0 && frame.bytes.size() >= app + AppHeaderBytes) begin
+      header = parse_app_header(frame.bytes, app);
+      kind   = header_kind(header);
+    end
     if (!frame.aborted) begin
       if (app < 0 || frame.bytes.size() < app + AppHeaderBytes)
         tb_fail($sformatf("%s: %0d bytes with no application header", where, frame.bytes.size()));
-      stream = int'(frame.bytes[app+2]);
+      if (kind == FrameOther) tb_fail($sformatf("%s: frame type %0d", where, header.frame_type));
+      stream = int'(header.stream);
     end else begin
       if (frame.bytes.size() < 6)
         tb_fail($sformatf(
@@ -919,14 +1048,18 @@ module tb_top;
       stream = int'(frame.bytes[5]);
     end
     if (stream >= NumStreams) tb_fail($sformatf("%s: stream %0d", where, stream));
+    st = model.streams[stream];
 
-    mode = mode_queue.exists(stream) ? mode_queue[stream][0] : model.streams[stream].mode_active;
+    mode = mode_queue.exists(stream) ? mode_queue[stream][0] : st.mode_active;
     path = mode_path_a(mode);
     if (int'(model.path_regs[path][0] & 1) != port)
       tb_fail($sformatf("%s: stream %0d sent on the wrong port (path %0d)", where, stream, path));
     path_sequence = model.next_path_seq(path);
+    if (kind == FrameRetx) model.counts[CountRetxGranted]++;
+    if (kind == FrameProbe) model.counts[CountProbes]++;
 
     if (frame.aborted) begin
+      if (kind != FrameData) return;
       packet = model.grant(stream);
       if (packet == null) tb_fail($sformatf("%s: aborted frame with no packet to carry", where));
       aborted_frames.push_back('{stream: stream, seq: packet.seq});
@@ -934,18 +1067,67 @@ module tb_top;
       return;
     end
 
-    packet = model.grant_match(stream, get_bytes(frame.bytes, app + 20, 8), allow_skip, error);
-    if (packet == null) tb_fail($sformatf("%s: %s", where, error));
-    where = $sformatf("%s, stream %0d seq %0d", where, stream, packet.seq);
-    model.data_frame(packet, mode, path_sequence, frame.departure_tod, expected);
+    // The window base is known only without reports. With them it must lie
+    // between the last one the stream's frames of this kind carried and the
+    // frame's own sequence number.
+    if (model.release_loose) begin
+      int unsigned last;
+      last = kind == FrameData ? st.last_release : last_release_retx[stream];
+      if (serial_diff(header.release_point, last) < 0 ||
+          serial_diff(header.seq, header.release_point) < 0 ||
+          serial_diff(header.release_point, st.first_seq) < 0)
+        tb_fail($sformatf(
+                "%s: stream %0d seq %0d release point %0d, expected %0d up to the sequence number",
+                where, stream, header.seq, header.release_point, last));
+      if (kind == FrameData) st.last_release = header.release_point;
+      else last_release_retx[stream] = header.release_point;
+    end
+
+    case (kind)
+      FrameRetx: begin
+        if (!st.by_seq.exists(header.seq))
+          tb_fail($sformatf(
+                  "%s: retransmission of stream %0d seq %0d, which was never sent",
+                  where, stream, header.seq));
+        packet = st.by_seq[header.seq];
+        where  = $sformatf("%s, retransmission of stream %0d seq %0d", where, stream, packet.seq);
+        model.data_frame(packet, mode, path_sequence, frame.departure_tod, expected, FrameRetx,
+                         header.release_point);
+      end
+      FrameProbe: begin
+        if (serial_diff(header.seq, st.next_seq) < 0 || serial_diff(header.seq, st.next_seq) > 2)
+          tb_fail($sformatf(
+                  "%s: probe of stream %0d with seq %0d, next sequence number %0d",
+                  where, stream, header.seq, st.next_seq));
+        where = $sformatf("%s, probe of stream %0d seq %0d", where, stream, header.seq);
+        packet = null;
+        model.data_frame(null, mode, path_sequence, frame.departure_tod, expected, FrameProbe,
+                         header.release_point, stream, header.seq);
+      end
+      default: begin
+        packet = model.grant_match(stream, get_bytes(frame.bytes, app + 20, 8), allow_skip, error);
+        if (packet == null) tb_fail($sformatf("%s: %s", where, error));
+        where = $sformatf("%s, stream %0d seq %0d", where, stream, packet.seq);
+        model.data_frame(packet, mode, path_sequence, frame.departure_tod, expected, FrameData,
+                         header.release_point);
+      end
+    endcase
     error = frame_diff(frame.bytes, expected, app);
 
     // one switch to the committed mode
     if (error != "" && mode_queue.exists(stream) && mode_queue[stream].size() > 1) begin
-      string second;
-      model.data_frame(packet, mode_queue[stream][1], path_sequence, frame.departure_tod, expected);
+      string       second;
+      int unsigned second_sequence;
+      second_sequence = model.path_seq[mode_path_a(mode_queue[stream][1])];
+      if (mode_path_a(mode_queue[stream][1]) == path) second_sequence = path_sequence;
+      model.data_frame(packet, mode_queue[stream][1], second_sequence, frame.departure_tod, expected,
+                       kind, header.release_point, stream, header.seq);
       second = frame_diff(frame.bytes, expected, app_offset(expected));
       if (second == "") begin
+        if (mode_path_a(mode_queue[stream][1]) != path) begin
+          model.path_seq[path]--;
+          void'(model.next_path_seq(mode_path_a(mode_queue[stream][1])));
+        end
         void'(mode_queue[stream].pop_front());
         mode_switch[stream] = stream_frames[stream];
         error = "";
@@ -955,14 +1137,31 @@ module tb_top;
     end
     if (error != "") tb_fail($sformatf("%s: %s", where, error));
 
-    departures[stream].push_back('{start: frame.first_cycle, commit: packet.commit_cycle,
-                                 committed: packet.committed, length: frame.bytes.size(),
-                                 slot_addr: packet.slot_addr});
-    stream_frames[stream]++;
+    if (kind == FrameData) begin
+      departures[stream].push_back('{start: frame.first_cycle, commit: packet.commit_cycle,
+                                   committed: packet.committed, length: frame.bytes.size(),
+                                   slot_addr: packet.slot_addr});
+      stream_frames[stream]++;
+    end
+    if (kind == FrameRetx) retx_frames[stream].push_back(
+        '{seq: header.seq, first_cycle: frame.first_cycle, dropped: frame.dropped});
     if (expect_file[port] != 0) begin
-      $fdisplay(expect_file[port], "%0d %0d %0d %08h", stream, packet.seq, packet.length(),
-                crc32_bytes(packet.payload, 0, packet.length()));
+      if (kind == FrameProbe) $fdisplay(expect_file[port], "%0d %0d 0 00000000", stream, header.seq);
+      else
+        $fdisplay(expect_file[port], "%0d %0d %0d %08h", stream, packet.seq, packet.length(),
+                  crc32_bytes(packet.payload, 0, packet.length()));
       expect_lines[port]++;
+    end
+
+    // what the receiver keeps
+    if (receiver != null && !frame.dropped) begin
+      rx_frame_t seen;
+      seen.port   = port;
+      seen.kind   = kind;
+      seen.header = header;
+      seen.cycle  = frame.last_cycle;
+      receiver.receive(seen);
+      if (kind != FrameProbe) note_delivery(stream, header.seq, where);
     end
   endtask
 
@@ -1064,25 +1263,524 @@ module tb_top;
   // ------------------------------------------------------------------------
 
   // Offers one report beat (a lone short frame) for up to cycles cycles.
-  // Returns the number of cycles it waited, or -1 when it was not taken.
+  // Returns the number of cycles it waited, or -1 when it was not taken. The
+  // frame is not a report, so it goes to the port's software queue.
   task automatic offer_report_beat(input int port, input int cycles, output int waited);
-    bit accepted;
-    #0.1;
-    s_report_tvalid[port] = 1'b1;
-    s_report_tdata[port]  = {8{32'hA5A5_0000 | 32'(port)}};
-    s_report_tkeep[port]  = 32'h0000_FFFF;
-    s_report_tlast[port]  = 1'b1;
-    s_report_tuser[port]  = 1'b0;
-    accepted              = 1'b0;
-    waited                = -1;
-    for (int c = 0; c < cycles && !accepted; c++) begin
-      @(posedge clk);
-      accepted = s_report_tready[port];
-      if (accepted) waited = c;
+    logic [255:0] data;
+    byte_queue_t  bytes;
+    data = {8{32'hA5A5_0000 | 32'(port)}};
+    if (port == 0) g_report[0].u_report.offer_beat(data, 32'h0000_FFFF, cycles, waited);
+    else g_report[1].u_report.offer_beat(data, 32'h0000_FFFF, cycles, waited);
+    if (waited < 0) return;
+    for (int i = 0; i < 16; i++) bytes.push_back(data[8*i+:8]);
+    model.swq_offer(port, bytes, 1'b0);
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Retransmission: receiver, reports, events
+  // ------------------------------------------------------------------------
+
+  typedef struct {
+    int              port;
+    int              layout;
+    report_t         report;
+    longint unsigned due;
+    longint unsigned queued;
+    bit              sent;
+    int              source_index;
+  } report_entry_t;
+
+  typedef struct {
+    int          kind;
+    int          stream;
+    int unsigned number;
+  } event_seen_t;
+
+  tlm_receiver     receiver;
+  report_entry_t   report_log       [$];
+  int              report_waiting   [$];
+  int unsigned     delivered        [NumStreams] [int unsigned];
+  int unsigned     unrecoverable    [NumStreams] [int unsigned];
+  event_seen_t     other_events     [$];
+  bit              threads_running;
+  bit              reports_automatic;
+  int unsigned     report_delay;
+  int unsigned     report_spacing;
+  int              report_layout;
+  int              report_port;
+  int unsigned     event_gap;
+  int unsigned     event_batch;
+  longint unsigned last_report_sent;
+  int unsigned     reports_built;
+  int              shadow_path;
+  int unsigned     shadow_delay;
+
+  function automatic void note_delivery(input int stream, input int unsigned seq,
+                                        input string where);
+    if (stream >= NumStreams) tb_fail($sformatf("%s: stream %0d", where, stream));
+    if (unrecoverable[stream].exists(seq))
+      tb_fail($sformatf("%s: delivered after its unrecoverable event", where));
+    if (delivered[stream].exists(seq))
+      tb_fail($sformatf("%s: delivered a second time", where));
+    delivered[stream][seq] = 1;
+  endfunction
+
+  function automatic void note_unrecoverable(input int stream, input int unsigned seq);
+    model.counts[CountUnrecoverable]++;
+    if (stream >= NumStreams) tb_fail($sformatf("unrecoverable event for stream %0d", stream));
+    if (unrecoverable[stream].exists(seq))
+      tb_fail($sformatf("second unrecoverable event for stream %0d seq %0d", stream, seq));
+    if (delivered[stream].exists(seq))
+      tb_fail($sformatf("unrecoverable event for stream %0d seq %0d, which was delivered", stream,
+                        seq));
+    unrecoverable[stream][seq] = 1;
+  endfunction
+
+  // Queues one report frame on a report port. Returns its index in the log.
+  function automatic int queue_report(input int port, input report_t report, input int layout,
+                                      input longint unsigned due);
+    report_entry_t entry;
+    entry.port         = port;
+    entry.layout       = layout;
+    entry.report       = report;
+    entry.due          = due;
+    entry.queued       = 0;
+    entry.sent         = 1'b0;
+    entry.source_index = -1;
+    report_log.push_back(entry);
+    begin
+      int position;
+      position = report_waiting.size();
+      while (position > 0 && report_log[report_waiting[position-1]].due > due) position--;
+      report_waiting.insert(position, report_log.size() - 1);
     end
-    #0.1;
-    s_report_tvalid[port] = 1'b0;
-    s_report_tlast[port]  = 1'b0;
+    return report_log.size() - 1;
+  endfunction
+
+  // Hands a report to its port now. A report lost at the source is not
+  // counted as accepted.
+  function automatic void launch_report(input int index);
+    byte_queue_t bytes;
+    int          layout;
+    int          port;
+    bit          taken;
+    layout = report_log[index].layout;
+    port   = report_log[index].port;
+    report_frame((layout & 2) != 0, (layout & 1) != 0, model.report_port, report_log[index].report,
+                 bytes);
+    taken = port == 0 ? g_report[0].u_report.queue_frame(bytes, 1'b0, 1'b1, index) :
+                        g_report[1].u_report.queue_frame(bytes, 1'b0, 1'b1, index);
+    report_log[index].queued = cycle;
+    if (!taken) return;
+    report_log[index].sent = 1'b1;
+    model.counts[port == 0 ? CountReportsAccepted0 : CountReportsAccepted1]++;
+  endfunction
+
+  // Cycle of the last beat of a report, or 0 while it has not left
+  function automatic longint unsigned report_end(input int index);
+    report_src_frame_t sent[$];
+    sent = report_log[index].port == 0 ? g_report[0].u_report.sent : g_report[1].u_report.sent;
+    foreach (sent[i]) if (sent[i].tag == index && sent[i].report) return sent[i].last_cycle;
+    return 0;
+  endfunction
+
+  // Reports of the receiver model: every report_every frames of a stream,
+  // and on the timer while a stream has something new or missing
+  task automatic report_scheduler();
+    while (threads_running) begin
+      @(negedge clk);
+      if (reports_automatic) begin
+        for (int s = 0; s < NumStreams; s++) begin
+          rx_stream_state st;
+          report_t        reports[$];
+          st = receiver.streams[s];
+          if (!st.active) continue;
+          if (st.frames_since_report < receiver.report_every &&
+              !(cycle - st.last_report >= receiver.report_timer &&
+                (st.frames_since_report != 0 || receiver.missing(s))))
+            continue;
+          receiver.make_reports(s, reports);
+          st.last_report = cycle;
+          foreach (reports[i]) begin
+            int port;
+            int layout;
+            port   = report_port >= 0 ? report_port :
+                     (receiver.alternate_ports ? int'(reports_built % 2) : st.port);
+            layout = report_layout >= 0 ? report_layout : int'(reports_built % 4);
+            void'(queue_report(port, reports[i], layout, cycle + 64'(report_delay)));
+            reports_built++;
+
+            // late copy naming another path, as a second path would carry it
+            if (shadow_path >= 0) begin
+              report_t copy;
+              copy      = reports[i];
+              copy.path = shadow_path;
+              copy.echo = receiver.paths[shadow_path].echo;
+              void'(queue_report(1 - port, copy, layout, cycle + 64'(shadow_delay)));
+            end
+          end
+        end
+      end
+
+      // Reports leave no closer than report_spacing apart over both ports,
+      // below the rate of one every 16 cycles that the block sustains.
+      if (report_waiting.size() != 0 && report_log[report_waiting[0]].due <= cycle &&
+          cycle - last_report_sent >= 64'(report_spacing)) begin
+        launch_report(report_waiting.pop_front());
+        last_report_sent = cycle;
+      end
+    end
+  endtask
+
+  // Software reads the event queue every event_gap cycles, at most
+  // event_batch events at a time
+  task automatic event_reader();
+    int unsigned level;
+    int unsigned number;
+    int unsigned high;
+    while (threads_running) begin
+      repeat (event_gap) @(posedge clk);
+      if (!threads_running) break;
+      u_apb.read(RegEventStatus, level);
+      level = level & 32'hFFFF;
+      if (level > event_batch) level = event_batch;
+      for (int unsigned i = 0; i < level; i++) begin
+        u_apb.read(RegEventLo, number);
+        u_apb.read(RegEventHi, high);
+        if ((high & EventValidBit) == 0) tb_fail("EVENT_HI not valid below the queue level");
+        if (((high >> 16) & 7) == EventUnrecoverable) note_unrecoverable(int'(high & 32'h7F), number);
+        else
+          other_events.push_back('{kind: int'((high >> 16) & 7), stream: int'(high & 32'h7F),
+                                   number: number});
+      end
+    end
+  endtask
+
+  task automatic frame_checker();
+    while (threads_running) begin
+      @(negedge clk);
+      drain_monitors();
+      check_new_frames(0);
+      check_new_frames(1);
+    end
+  endtask
+
+  // Sets up the receiver and starts the checker, report and event threads
+  task automatic start_retx(input int unsigned probe_ticks = 16);
+    model.release_loose = 1'b1;
+    receiver            = new(NumStreams, NumPaths);
+    reports_automatic   = 1'b1;
+    report_delay        = 200;
+    report_spacing      = 16;
+    report_layout       = -1;
+    report_port         = -1;
+    event_gap           = 200;
+    event_batch         = 64;
+    last_report_sent    = 0;
+    reports_built       = 0;
+    shadow_path         = -1;
+    shadow_delay        = 0;
+    threads_running     = 1'b1;
+    reg_write(RegProbeInterval, probe_ticks);
+    foreach (last_release_retx[s]) last_release_retx[s] = model.streams[s].first_seq;
+    fork
+      frame_checker();
+      report_scheduler();
+      event_reader();
+    join_none
+  endtask
+
+  function automatic bit stream_settled(input int stream);
+    rx_stream_state st;
+    st = receiver.streams[stream];
+    return stream_frames[stream] == int'(model.expected_frames(stream)) && st.active &&
+        st.ack == model.streams[stream].next_seq;
+  endfunction
+
+  // Waits until the receiver holds or has given up every sequence number of
+  // the streams, then reads the remaining events
+  task automatic wait_settled(input int streams[$], input int limit = 150_000);
+    int c;
+    for (c = 0; c < limit; c++) begin
+      bit done;
+      @(negedge clk);
+      done = report_waiting.size() == 0;
+      foreach (streams[i]) if (!stream_settled(streams[i])) done = 1'b0;
+      if (done) break;
+    end
+    if (c == limit) begin
+      string text;
+      text = "";
+      foreach (streams[i]) begin
+        rx_stream_state st;
+        st   = receiver.streams[streams[i]];
+        text = {text, $sformatf(
+                " stream %0d: %0d of %0d frames, receiver ACK %0d, next seq %0d, %0d retransmissions;",
+                streams[i], stream_frames[streams[i]], model.expected_frames(streams[i]), st.ack,
+                model.streams[streams[i]].next_seq, retx_frames[streams[i]].size())};
+      end
+      tb_fail({"not settled:", text});
+    end
+    repeat (2 * event_gap + 400) @(posedge clk);
+  endtask
+
+  // Stops the threads and checks every sequence number of the streams:
+  // delivered or reported unrecoverable, exactly once
+  task automatic finish_retx(input int streams[$], input bit allow_drop_events = 1'b0);
+    int unsigned level;
+
+    // Probes are turned off first, so that none is granted between the
+    // last frame check and the counter reads
+    reg_write(RegProbeInterval, 0);
+    repeat (1000) @(posedge clk);
+    threads_running = 1'b0;
+    repeat (event_gap + 50) @(posedge clk);
+    u_apb.read(RegEventStatus, level);
+    while ((level & 32'hFFFF) != 0) begin
+      int unsigned number;
+      int unsigned high;
+      u_apb.read(RegEventLo, number);
+      u_apb.read(RegEventHi, high);
+      if (((high >> 16) & 7) == EventUnrecoverable) note_unrecoverable(int'(high & 32'h7F), number);
+      else
+        other_events.push_back('{kind: int'((high >> 16) & 7), stream: int'(high & 32'h7F),
+                                 number: number});
+      u_apb.read(RegEventStatus, level);
+    end
+    drain_monitors();
+    check_new_frames(0);
+    check_new_frames(1);
+    if (receiver.errors.size() != 0)
+      tb_fail($sformatf("receiver: %s (%0d errors)", receiver.errors[0], receiver.errors.size()));
+    if (!allow_drop_events && other_events.size() != 0)
+      tb_fail($sformatf("%0d drop events, first kind %0d stream %0d number %0d",
+                        other_events.size(), other_events[0].kind, other_events[0].stream,
+                        other_events[0].number));
+    foreach (streams[i]) begin
+      int          s;
+      int unsigned first;
+      int unsigned count;
+      int unsigned lost;
+      s     = streams[i];
+      first = model.streams[s].first_seq;
+      count = model.streams[s].next_seq - first;
+      lost  = 0;
+      for (int unsigned n = 0; n < count; n++) begin
+        int unsigned seq;
+        seq = first + n;
+        if (!delivered[s].exists(seq) && !unrecoverable[s].exists(seq))
+          tb_fail($sformatf("stream %0d seq %0d neither delivered nor reported unrecoverable", s,
+                            seq));
+        if (unrecoverable[s].exists(seq)) lost++;
+      end
+      foreach (receiver.streams[s].released_seq[j])
+        if (!unrecoverable[s].exists(receiver.streams[s].released_seq[j]))
+          tb_fail($sformatf("stream %0d seq %0d fell below a release point without an event", s,
+                            receiver.streams[s].released_seq[j]));
+      $display("NOTE %s: stream %0d, %0d sequence numbers, %0d retransmissions, %0d unrecoverable",
+               current_test, s, count, retx_frames[s].size(), lost);
+    end
+    $display("NOTE %s: %0d reports built, %0d and %0d sent, %0d and %0d lost at the source",
+             current_test, report_log.size(), g_report[0].u_report.sent_reports,
+             g_report[1].u_report.sent_reports, g_report[0].u_report.dropped_reports,
+             g_report[1].u_report.dropped_reports);
+  endtask
+
+  // Counters against the model with EARLY_RECLAIM left out, because an ACK
+  // point that releases a slot first makes the reclaim unnecessary
+  task automatic check_retx_counters();
+    string report;
+    report = "";
+    for (int i = 0; i < NumCounters; i++) begin
+      int unsigned expected;
+      int unsigned mask;
+      int unsigned data;
+      if (i == CountEarlyReclaim) continue;
+      void'(model.reg_read(count_reg(count_e'(i)), expected, mask));
+      reg_read(count_reg(count_e'(i)), data);
+      if (((data ^ expected) & mask) != 0)
+        report = {report, $sformatf(" COUNT[%0d] %0d (expected %0d)", i, data, expected)};
+    end
+    if (report != "") tb_fail({"counters:", report});
+  endtask
+
+  task automatic check_next_seq(input int stream);
+    int unsigned data;
+    reg_read(stream_reg(stream, StreamNextSeq), data);
+    if (data != model.streams[stream].next_seq)
+      tb_fail($sformatf("stream %0d NEXT_SEQ %0d, expected %0d", stream, data,
+                        model.streams[stream].next_seq));
+  endtask
+
+  // Retransmission stream: one path per stream, retransmit share of half
+  // the path rate
+  task automatic setup_retx_stream(input int stream, input int path, input int port,
+                                   input bit ipv6, input bit vlan, input int template_index,
+                                   input longint unsigned base, input int segment_units,
+                                   input int unsigned rate, input int slots_log2 = 7,
+                                   input bit backpressure = 1'b1,
+                                   input int unsigned first_seq = 0, input bit set_seq = 1'b0);
+    setup_departing_stream(stream, path, port, ipv6, vlan, template_index, base, segment_units,
+                           rate, slots_log2, backpressure, 1'b1, -1, 1'b0);
+    reg_write(path_reg(path, PathRetxFraction), 32'h0000_8000);
+    if (set_seq) reg_write(stream_reg(stream, StreamNextSeq), first_seq);
+    set_enable(stream, 1'b1);
+  endtask
+
+
+  // With threads running, a stream is kept at most backlog packets ahead
+  // of its departures, so that its ring holds sent packets to resend
+  // rather than packets waiting for their first departure.
+  task automatic send_packets(input int streams[$], input int packets, input int bytes,
+                              input int backlog = 16);
+    for (int i = 0; i < packets; i++) begin
+      foreach (streams[j]) begin
+        while (threads_running &&
+               int'(model.allocated_packets(streams[j])) - stream_frames[streams[j]] >= backlog)
+          @(posedge clk);
+        send(streams[j], bytes);
+      end
+    end
+  endtask
+
+  // Common end of a retransmission test
+  task automatic end_retx_test(input int streams[$], input bit allow_drop_events = 1'b0,
+                               input int limit = 150_000);
+    wait_written();
+    wait_settled(streams, limit);
+    finish_retx(streams, allow_drop_events);
+    check_retx_counters();
+    foreach (streams[i]) check_next_seq(streams[i]);
+    check_pcap(0);
+    check_pcap(1);
+    pass_test();
+  endtask
+
+  // Latency of each first retransmission of a stream, from the last beat
+  // of the earliest report that marked its sequence number to its first
+  // beat. free is set when the port had no frame on the wire at the
+  // report's end and started none before the retransmission.
+  task automatic retx_latencies(input int stream, output int latency[$], output bit free[$]);
+    bit done[int unsigned];
+    latency.delete();
+    free.delete();
+    foreach (retx_frames[stream][i]) begin
+      int unsigned     seq;
+      longint unsigned start;
+      longint unsigned marked;
+      int              port;
+      egress_frame     frames[$];
+      bit              idle;
+      seq   = retx_frames[stream][i].seq;
+      start = retx_frames[stream][i].first_cycle;
+      if (done.exists(seq)) continue;
+      done[seq] = 1'b1;
+      marked    = 0;
+      foreach (report_log[r]) begin
+        longint unsigned ended;
+        int              offset;
+        if (!report_log[r].sent || report_log[r].report.stream != stream) continue;
+        offset = serial_diff(seq, report_log[r].report.base);
+        if (offset < 0 || offset >= LossMapBits || !report_log[r].report.map[offset]) continue;
+        ended = report_end(r);
+        if (ended == 0 || ended >= start) continue;
+        if (marked == 0 || ended < marked) marked = ended;
+      end
+      if (marked == 0) continue;
+      port   = int'(model.path_regs[mode_path_a(model.streams[stream].mode_active)][0] & 1);
+      frames = port == 0 ? g_sink[0].u_sink.frames : g_sink[1].u_sink.frames;
+      idle   = 1'b1;
+      foreach (frames[f]) begin
+        if (frames[f].reset_abort || frames[f].first_cycle == start) continue;
+        if (frames[f].first_cycle <= marked && frames[f].last_cycle >= marked) idle = 1'b0;
+        if (frames[f].first_cycle > marked && frames[f].first_cycle < start) idle = 1'b0;
+      end
+      latency.push_back(int'(start - marked));
+      free.push_back(idle);
+    end
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Software receive queues
+  // ------------------------------------------------------------------------
+
+  // Sends a frame that is not an accepted report and lets it settle
+  task automatic swq_send(input int port, input byte_queue_t bytes, input bit error);
+    if (port == 0) begin
+      void'(g_report[0].u_report.queue_frame(bytes, error, 1'b0));
+      do @(posedge clk); while (!g_report[0].u_report.idle());
+    end else begin
+      void'(g_report[1].u_report.queue_frame(bytes, error, 1'b0));
+      do @(posedge clk); while (!g_report[1].u_report.idle());
+    end
+    repeat (40) @(posedge clk);
+    model.swq_offer(port, bytes, error);
+  endtask
+
+  task automatic swq_check_status();
+    int unsigned data;
+    int unsigned expected;
+    reg_check(RegSwqStatus0, "SWQ_STATUS0");
+    reg_check(RegSwqStatus1, "SWQ_STATUS1");
+    reg_read(RegIntStatus, data);
+    expected = (model.swq[0].size() != 0 ? 32'h8 : 0) | (model.swq[1].size() != 0 ? 32'h10 : 0);
+    if ((data & 32'h18) != expected)
+      tb_fail($sformatf("INT_STATUS 0x%0h, expected bits 4:3 of 0x%0h", data, expected));
+  endtask
+
+  // Reads the oldest frame of a queue through its window and pops it
+  task automatic swq_read_pop(input int port);
+    int unsigned words;
+    reg_check(port == 0 ? RegSwqStatus0 : RegSwqStatus1, "SWQ_STATUS");
+    words = (model.swq[port][0].bytes.size() + 3) / 4;
+    for (int unsigned w = 0; w < words; w++)
+      reg_check(SwqDataBase + SwqWindowBytes * port + 4 * w, $sformatf("SWQ_DATA%0d", port));
+    reg_write(port == 0 ? RegSwqPop0 : RegSwqPop1, 1);
+  endtask
+
+  // A report with one header byte changed and its checksums made good
+  task automatic reject_v4(input byte_queue_t frame, input int offset, input byte unsigned value,
+                           input bit fix);
+    frame[offset] = value;
+    if (fix) set_checksums(frame, 14, 1'b0);
+    swq_send(0, frame, 1'b0);
+  endtask
+
+  task automatic reject_v6(input byte_queue_t frame, input int offset, input byte unsigned value);
+    frame[offset] = value;
+    set_checksums(frame, 18, 1'b1);
+    swq_send(1, frame, 1'b0);
+  endtask
+
+  task automatic reject_field(input report_t report, input int offset, input byte unsigned value);
+    byte_queue_t frame;
+    report_frame(1'b0, 1'b0, model.report_port, report, frame);
+    frame[42+offset] = value;
+    set_checksums(frame, 14, 1'b0);
+    swq_send(0, frame, 1'b0);
+  endtask
+
+  // Checks the latency of every first retransmission of a stream whose
+  // port was free against bound cycles
+  task automatic retx_figures(input int stream, input int bound);
+    int latency[$];
+    bit free[$];
+    int worst;
+    int counted;
+    retx_latencies(stream, latency, free);
+    worst   = 0;
+    counted = 0;
+    foreach (latency[i]) begin
+      if (!free[i]) continue;
+      counted++;
+      if (latency[i] > worst) worst = latency[i];
+    end
+    $display("NOTE %s: stream %0d, %0d retransmissions with the port free, worst %0d cycles from the report's end, %0d others",
+             current_test, stream, counted, worst, latency.size() - counted);
+    if (counted == 0) tb_fail($sformatf("no retransmission of stream %0d with the port free", stream));
+    if (worst > bound)
+      tb_fail($sformatf("retransmission of stream %0d left %0d cycles after its report, bound %0d",
+                        stream, worst, bound));
   endtask
 
   // Reads a port's pcap file back and compares it with the captured frames
@@ -1159,6 +1857,26 @@ module tb_top;
   `include "tests/depart_write_error.svh"
   `include "tests/depart_mode_commit.svh"
   `include "tests/depart_reset.svh"
+  `include "tests/reset_engine_alone.svh"
+  `include "tests/retx_basic.svh"
+  `include "tests/retx_loss_map_wrap.svh"
+  `include "tests/retx_inflight_one_path.svh"
+  `include "tests/retx_inflight_two_paths.svh"
+  `include "tests/retx_overwritten.svh"
+  `include "tests/retx_lost_retransmission.svh"
+  `include "tests/retx_event_queue_full.svh"
+  `include "tests/retx_tail_loss.svh"
+  `include "tests/retx_8k_read90.svh"
+  `include "tests/retx_path_change.svh"
+  `include "tests/report_software_queue.svh"
+  `include "tests/report_reject.svh"
+  `include "tests/dr_unrecoverable_then_losses.svh"
+  `include "tests/dr_ack_reorder_two_paths.svh"
+  `include "tests/dr_reset_receiver_not_reset.svh"
+  `include "tests/dr_fetched_ahead_waiting.svh"
+  `include "tests/dr_other_port_refill.svh"
+  `include "tests/release_point_outage.svh"
+  `include "tests/measure_retx_latency.svh"
 `endif
   `include "tests/measure_pacing.svh"
   `include "tests/measure_throughput.svh"
@@ -1203,6 +1921,26 @@ module tb_top;
       "depart_write_error":    test_depart_write_error();
       "depart_mode_commit":    test_depart_mode_commit();
       "depart_reset":          test_depart_reset();
+      "reset_engine_alone":    test_reset_engine_alone();
+      "retx_basic":            test_retx_basic();
+      "retx_loss_map_wrap":    test_retx_loss_map_wrap();
+      "retx_inflight_one_path": test_retx_inflight_one_path();
+      "retx_inflight_two_paths": test_retx_inflight_two_paths();
+      "retx_overwritten":      test_retx_overwritten();
+      "retx_lost_retransmission": test_retx_lost_retransmission();
+      "retx_event_queue_full": test_retx_event_queue_full();
+      "retx_tail_loss":        test_retx_tail_loss();
+      "retx_8k_read90":        test_retx_8k_read90();
+      "retx_path_change":      test_retx_path_change();
+      "report_software_queue": test_report_software_queue();
+      "report_reject":         test_report_reject();
+      "dr_unrecoverable_then_losses": test_dr_unrecoverable_then_losses();
+      "dr_ack_reorder_two_paths": test_dr_ack_reorder_two_paths();
+      "dr_reset_receiver_not_reset": test_dr_reset_receiver_not_reset();
+      "dr_fetched_ahead_waiting": test_dr_fetched_ahead_waiting();
+      "dr_other_port_refill":  test_dr_other_port_refill();
+      "release_point_outage":  test_release_point_outage();
+      "measure_retx_latency":  test_measure_retx_latency();
 `endif
       "measure_pacing":        test_measure_pacing();
       "measure_throughput":    test_measure_throughput();

@@ -11,6 +11,7 @@ FULL_SIM     := $(FULL_BUILD)/obj/Vtb_top
 TOP_LIST     := dv/tests/cases/top_tests.txt
 TOP_WAIVERS  := $(wildcard rtl/lint.vlt)
 TOP_TIMEOUT  ?= 300
+OUTAGE_TIMEOUT ?= 10800
 TOP_VFLAGS   ?=
 PCAP_PYTHON  := $(if $(wildcard $(BUILD)/venv/bin/python),$(BUILD)/venv/bin/python,$(or $(PYTHON),python3))
 
@@ -24,6 +25,7 @@ TOP_DV_FILES := dv/tlm/jsn_tlm_pkg.sv \
                 dv/tb/jsn_tb_axi_mem.sv \
                 dv/tb/jsn_tb_apb_master.sv \
                 dv/tb/jsn_tb_mac_sink.sv \
+                dv/tb/jsn_tb_report_src.sv \
                 dv/top/tb_top.sv
 TOP_RTL      := $(wildcard $(filter %.sv %.svh %.v,$(shell cat $(TOP_FILELIST) 2>/dev/null)))
 
@@ -35,7 +37,8 @@ BFM_FILES    := dv/tlm/jsn_tlm_pkg.sv \
 
 UNIT_TESTS += test-tb test-top
 
-.PHONY: test-tb test-top measure-pacing measure-throughput measure-throughput-64
+.PHONY: test-tb test-top test-outage measure-pacing measure-throughput measure-throughput-64 \
+        measure-retx-latency
 
 # The self-test uses only part of the model package, so its unused
 # parameters are not reported.
@@ -93,14 +96,39 @@ test-top: $(TOP_SIM)
 	[ $$failed -eq 0 ]
 
 # --------------------------------------------------------------------------
+# Long test, outside the test list
+# --------------------------------------------------------------------------
+
+# release_point_outage sends over 65,536 frames, which takes hours in the
+# -O0 build. It has its own pcap folder and check, and either failing
+# fails the target.
+test-outage: $(TOP_SIM)
+	@mkdir -p $(TOP_BUILD)/logs $(TOP_BUILD)/pcap_outage
+	@rm -f $(TOP_BUILD)/pcap_outage/*.pcap $(TOP_BUILD)/pcap_outage/*.expect
+	@name=release_point_outage; log=$(TOP_BUILD)/logs/$$name.log; start=$$(date +%s); \
+	timeout $(OUTAGE_TIMEOUT) $(TOP_SIM) +TEST=$$name +SEED=36 +PCAP_DIR=$(TOP_BUILD)/pcap_outage \
+	  +WATCHDOG=3000000 > $$log 2>&1 < /dev/null; \
+	verdict=$$(grep -E "^(PASS|FAIL) $$name" $$log | head -n 1); \
+	[ -n "$$verdict" ] || verdict="FAIL $$name: no verdict, see $$log"; \
+	echo "$$verdict ($$(( $$(date +%s) - start )) s)"; \
+	log=$(TOP_BUILD)/logs/pcap_check_outage.log; \
+	timeout $(OUTAGE_TIMEOUT) $(PCAP_PYTHON) dv/top/check_pcap.py $(TOP_BUILD)/pcap_outage > $$log 2>&1 < /dev/null; \
+	pcap=$$(grep -E "^(PASS|FAIL) pcap_check" $$log | head -n 1); \
+	[ -n "$$pcap" ] || pcap="FAIL pcap_check: no verdict, see $$log"; \
+	grep "^NOTE" $$log; \
+	echo "$$pcap"; \
+	case "$$verdict" in PASS*) ;; *) exit 1;; esac; \
+	case "$$pcap" in PASS*) ;; *) exit 1;; esac
+
+# --------------------------------------------------------------------------
 # Measurements of the block's targets, outside the test list
 # --------------------------------------------------------------------------
 
 # Each prints its MEASURE lines and a verdict. A missed target fails the
 # target and is printed as missed.
-measure-pacing measure-throughput: measure-%: $(TOP_SIM)
+measure-pacing measure-throughput measure-retx-latency: measure-%: $(TOP_SIM)
 	@mkdir -p $(TOP_BUILD)/logs $(TOP_BUILD)/pcap
-	@name=measure_$*; log=$(TOP_BUILD)/logs/$$name.log; \
+	@name=measure_$(subst -,_,$*); log=$(TOP_BUILD)/logs/$$name.log; \
 	timeout 1800 $(TOP_SIM) +TEST=$$name +SEED=20 +PCAP_DIR=$(TOP_BUILD)/pcap +WATCHDOG=4000000 \
 	  > $$log 2>&1 < /dev/null; \
 	grep -E "^MEASURE" $$log; \

@@ -10,8 +10,6 @@ task automatic test_depart_reset();
   int              report_waits [NumPorts];
   longint unsigned first_cycle;
   longint unsigned accept_cycle;
-  int unsigned     stray_writes;
-  int unsigned     stray_reads;
   int unsigned     first_waits;
   int              frames_before[NumPorts];
 
@@ -21,7 +19,6 @@ task automatic test_depart_reset();
   u_mem.ar_ready_percent         = 85;
   u_mem.write_latency            = 40;
   u_mem.read_latency             = 26;
-  u_mem.stray_after_reset        = 1'b1;
   u_src.gap_percent              = 5;
   g_sink[0].u_sink.ready_mode    = ReadyRandom;
   g_sink[0].u_sink.ready_percent = 70;
@@ -52,7 +49,8 @@ task automatic test_depart_reset();
             0
         ) >= 1 && frames_on(
             1
-        ) >= 1 && g_sink[0].u_sink.open_frame != null && g_sink[1].u_sink.open_frame != null)
+        ) >= 1 && g_sink[0].u_sink.open_frame != null && g_sink[1].u_sink.open_frame != null &&
+        !(u_src.tvalid && !u_src.in_transfer))
       break;
   end
   if (g_sink[0].u_sink.open_frame == null || g_sink[1].u_sink.open_frame == null)
@@ -65,16 +63,8 @@ task automatic test_depart_reset();
   rst_n            = 1'b0;
   wait fork;
   repeat (6) @(posedge clk);
-  stray_writes = u_mem.b_queue.size();
-  stray_reads  = 0;
-  foreach (u_mem.r_queue[i]) stray_reads += u_mem.r_queue[i].beats;
-  @(negedge clk);
-  drain_monitors();
-  model.reset();
   foreach (stream_frames[s]) stream_frames[s] = 0;
-  rst_n = 1'b1;
-  @(posedge clk);
-  @(posedge clk);
+  release_reset();
 
   // An APB read, an ingest beat and a report beat on each port offered in
   // the first cycle after reset
@@ -91,7 +81,7 @@ task automatic test_depart_reset();
   data  = apb_data;
   error = apb_error;
   // Kept to the end, so that the restart is still checked
-  if (!accepted || accept_cycle != first_cycle + 1)
+  if (!accepted || accept_cycle != first_cycle)
     tb_defer("ingest beat not accepted in the first cycle after reset");
   if (report_waits[0] != 0 || report_waits[1] != 0)
     tb_defer($sformatf(
@@ -103,7 +93,6 @@ task automatic test_depart_reset();
     tb_defer($sformatf("first APB read after reset: 0x%08h, error %0b", data, error));
   first_waits = u_apb.last_wait_cycles;
   u_src.idle();
-  wait (u_mem.stray_b_sent == stray_writes && u_mem.stray_r_sent == stray_reads);
   repeat (20) @(posedge clk);
   reg_read(RegId, data);
   if (first_waits != u_apb.last_wait_cycles)
@@ -113,20 +102,23 @@ task automatic test_depart_reset();
             u_apb.last_wait_cycles
             ));
 
-  // each port's first beat after reset is the abort beat
+  // The guard ends each open frame with an abort beat, and each port's
+  // first beat after reset is the reset abort beat
   for (int p = 0; p < NumPorts; p++) begin
     int unsigned aborts;
     int unsigned bad;
+    int unsigned ends;
     aborts = p == 0 ? g_sink[0].u_sink.reset_aborts : g_sink[1].u_sink.reset_aborts;
     bad    = p == 0 ? g_sink[0].u_sink.first_beat_errors : g_sink[1].u_sink.first_beat_errors;
-    if (aborts != 2 || bad != 0)
+    ends   = p == 0 ? g_sink[0].u_sink.guard_ends : g_sink[1].u_sink.guard_ends;
+    if (aborts != 2 || bad != 0 || ends != 1)
       tb_fail($sformatf(
-              "egress port %0d: %0d reset abort beats and %0d other first beats", p, aborts, bad));
+              "egress port %0d: %0d reset abort beats, %0d other first beats, %0d frames ended in reset",
+              p, aborts, bad, ends));
   end
 
-  // Restart with new sessions. The templates kept their contents.
-  model.counts[CountStrayWriteResp] = stray_writes;
-  model.counts[CountStrayReadResp]  = stray_reads;
+  // Restart with new sessions. The templates kept their contents. The
+  // responses drained in reset are not stray.
   check_counters();
   setup_departing_stream(0, 0, 0, 1'b0, 1'b0, 90, 64'h00_7100_0000, 16, 32'h1000_0000, 7, 1'b0,
                          1'b0, 'hB0);

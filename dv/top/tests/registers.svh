@@ -9,7 +9,8 @@ task automatic test_registers();
       RegTickDiv,
       RegPacerLead,
       RegReportPort,
-      RegGroupTimeout
+      RegGroupTimeout,
+      RegProbeInterval
   };
   int unsigned global_ro[$] = '{
       RegId,
@@ -18,6 +19,10 @@ task automatic test_registers();
       RegTodHi,
       RegEventLo,
       RegEventHi,
+      RegSwqStatus0,
+      RegSwqStatus1,
+      SwqDataBase,
+      SwqDataBase + SwqWindowBytes + 32'hFFC,
       RegCountBase,
       RegCountBase + 4 * CountPacketsIngested,
       RegCountBase + 4 * (NumCounters - 1)
@@ -27,7 +32,8 @@ task automatic test_registers();
       32'h00028,
       32'h0002C,
       32'h0003C,
-      32'h00048,
+      32'h0004C,
+      32'h00060,
       32'h000FC,
       RegCountBase + 4 * NumCounters,
       32'h00200,
@@ -36,7 +42,7 @@ task automatic test_registers();
       path_reg(NumPaths, PathPort),
       stream_reg(NumStreams, StreamCtrl),
       stream_reg(NumStreams + 3, StreamMode),
-      TemplateEnd,
+      SwqDataBase + NumPorts * SwqWindowBytes,
       32'hFFFFC
   };
   int unsigned ring_regs[$] = '{
@@ -179,9 +185,17 @@ task automatic test_registers();
     reg_write(stream_reg(s, StreamCtrl), 32'h0000_FF00);
     reg_check(stream_reg(s, StreamCtrl), "after write");
     for (int unsigned offset = StreamModeActive; offset < StreamSpacing; offset += 4) begin
+      if (offset == StreamNextSeq) continue;
       reg_write_error(stream_reg(s, offset), 32'hFFFF_FFFF);
       reg_check(stream_reg(s, offset), "after refused write");
     end
+
+    // NEXT_SEQ takes any value on a disabled stream with an empty ring
+    foreach (patterns[i]) begin
+      reg_write(stream_reg(s, StreamNextSeq), patterns[i] ^ 32'(s));
+      reg_check(stream_reg(s, StreamNextSeq), "after write");
+    end
+    reg_write(stream_reg(s, StreamNextSeq), 0);
   end
 
   // Mode commit on a disabled stream. The shadow alone changes nothing.
@@ -208,6 +222,8 @@ task automatic test_registers();
   reg_check(stream_reg(4, StreamCtrl), "after commit while enabled");
   reg_write(stream_reg(4, StreamRate), 32'h0100_0000);
   reg_check(stream_reg(4, StreamRate), "while enabled");
+  reg_write_error(stream_reg(4, StreamNextSeq), 32'h0000_1234);
+  reg_check(stream_reg(4, StreamNextSeq), "after refused write while enabled");
   set_enable(4, 1'b0);
   reg_check(stream_reg(4, StreamStatus), "after disable");
   reg_write(stream_reg(4, StreamRingSlots), 3);

@@ -9,16 +9,12 @@ task automatic test_reset_mid_traffic();
   bit              accepted;
   longint unsigned first_cycle;
   longint unsigned accept_cycle;
-  int unsigned     stray_writes;
-  int unsigned     stray_reads;
   int unsigned     first_waits;
 
   start_test("reset_mid_traffic");
   u_mem.aw_ready_percent  = 80;
   u_mem.w_ready_percent   = 80;
   u_mem.write_latency     = 300;
-  u_mem.stray_after_reset = 1'b1;
-  u_mem.stray_read_beats  = 3;
   u_src.gap_percent       = 10;
 
   setup_stream(0, 8, 64'h00_0B00_0000, 6, 9, 0, 'h80);
@@ -35,22 +31,20 @@ task automatic test_reset_mid_traffic();
   while (u_mem.write_bursts < 12) @(posedge clk);
   repeat (5) @(posedge clk);
 
-  // async assertion, then an APB read and an ingest beat in the first cycle
-  @(posedge clk);
-  #5;
+  // Engine reset alone. The guard finishes the cut transfer and drains the
+  // write responses, which keeps the engine in reset after rst_n rises.
+  // Then an APB read and an ingest beat in the first cycle.
+  // A first beat offered but not yet taken is avoided, because whether the
+  // guard takes it is not specified
+  do begin
+    @(posedge clk);
+    #5;
+  end while (u_src.tvalid && !u_src.in_transfer);
   rst_n = 1'b0;
   wait fork;
   repeat (6) @(posedge clk);
-  stray_writes = u_mem.b_queue.size();
-  stray_reads  = 0;
-  foreach (u_mem.r_queue[i]) stray_reads += u_mem.r_queue[i].beats;
-  if (stray_writes == 0) tb_fail("no write response outstanding at the reset");
-  @(negedge clk);
-  drain_monitors();
-  model.reset();
-  rst_n = 1'b1;
-  @(posedge clk);
-  @(posedge clk);
+  release_reset();
+  if (u_mem.guard_b_drained == 0) tb_fail("no write response outstanding at the reset");
   first_cycle = cycle;
   beat        = random_payload(20);
   fork
@@ -62,14 +56,16 @@ task automatic test_reset_mid_traffic();
   data  = apb_data;
   error = apb_error;
   if (!accepted) tb_fail("ingest beat not accepted in the first cycle after reset");
-  if (accept_cycle != first_cycle + 1) tb_fail("ingest beat accepted late");
+  if (accept_cycle != first_cycle) tb_fail("ingest beat accepted late");
   if (error || data != IdValue)
     tb_fail($sformatf("first APB read after reset: 0x%08h, error %0b", data, error));
   first_waits = u_apb.last_wait_cycles;
   u_src.idle();
 
-  // stray responses arrive before any new write and are counted
-  wait (u_mem.stray_b_sent == stray_writes && u_mem.stray_r_sent == stray_reads);
+  // Responses drained by the guard are not stray. Stray ones from a faulty
+  // controller, sent before any new write, are counted.
+  u_mem.inject_stray(2, 3);
+  wait (u_mem.stray_b_sent == 2 && u_mem.stray_r_sent == 3);
   repeat (20) @(posedge clk);
 
   // the first access completes like any later one
@@ -81,8 +77,8 @@ task automatic test_reset_mid_traffic();
             u_apb.last_wait_cycles
             ));
 
-  model.counts[CountStrayWriteResp] = stray_writes;
-  model.counts[CountStrayReadResp]  = stray_reads;
+  model.counts[CountStrayWriteResp] = 2;
+  model.counts[CountStrayReadResp]  = 3;
   check_counters();
   for (int s = 0; s < 2; s++) check_stream_pointers(s);
   reg_check(stream_reg(0, StreamCtrl), "after reset");
