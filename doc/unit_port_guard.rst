@@ -169,8 +169,10 @@ reset at the same time.
   later than its W beats and on at most 8 bursts open. Assertions check
   each of these.
 * A write response or read beat with nothing outstanding is not counted by
-  the guard, and ``a_write_underflow`` or ``a_read_underflow`` flags it in
-  simulation. It comes only from a faulty memory controller.
+  the guard. While the engine runs it reaches the engine, which counts it as
+  stray. While the guard drains, ``a_write_underflow`` or
+  ``a_read_underflow`` flags it in simulation. It comes only from a faulty
+  memory controller.
 
 9 Implementation notes
 ======================
@@ -214,8 +216,8 @@ Assertion                    Checks
 ``a_open_overflow``          At most 8 bursts open
 ``a_open_underflow``         No W beat without an open burst
 ``a_write_overflow``         The write response count does not wrap
-``a_write_underflow``        No write response with none outstanding
-``a_read_underflow``         No read beat on an idle ID
+``a_write_underflow``        No write response drained with none outstanding
+``a_read_underflow``         No read beat drained on an idle ID
 ``a_reset_pins``             In reset, each pin valid and ready is high only for an owed item
 ``a_reset_engine_side``      In reset, the engine sees no valid and no ready
 ``a_guard_aw_stable``        The guard holds AW until accepted

@@ -415,15 +415,18 @@ module jsn_port_guard
   assert property (@(posedge clk) disable iff (!guard_rst_n) aw_take |-> write_count_q != '1)
   else $error("jsn_port_guard: write response count overflowed");
 
+  // A response with nothing outstanding is legal at the pins while the
+  // engine runs (the engine counts it as stray), so only the guard's own
+  // draining is checked
   a_write_underflow :
   assert property (@(posedge clk) disable iff (!guard_rst_n)
-                   m_b_valid_i && m_b_ready_o |-> write_count_q != '0)
-  else $error("jsn_port_guard: write response with no write outstanding");
+                   in_reset && m_b_valid_i && m_b_ready_o |-> write_count_q != '0)
+  else $error("jsn_port_guard: write response drained with no write outstanding");
 
   a_read_underflow :
   assert property (@(posedge clk) disable iff (!guard_rst_n)
-                   m_r_valid_i && m_r_ready_o |-> read_busy_q[m_r_i.id])
-  else $error("jsn_port_guard: read data on idle ID %0d", m_r_i.id);
+                   in_reset && m_r_valid_i && m_r_ready_o |-> read_busy_q[m_r_i.id])
+  else $error("jsn_port_guard: read data drained on idle ID %0d", m_r_i.id);
 
   // Pins while the engine is in reset
   a_reset_pins :
