@@ -30,8 +30,7 @@ finding stays open in the known-issues list until it is.
      - Every data frame carries the window base as the release point. The
        receiver's ACK point passes packets that fell below a release point.
        The window base is the ACK point moved past closed packets.
-     - Message model of ``make model``. Top-level test open, because it
-       needs the report parser and retransmit scheduler.
+     - Message model of ``make model``. ``dr_unrecoverable_then_losses``.
    * - 2
      - A two-path stream gets ACK 900 on path A, then a late report on path
        B with ACK 600. The base moves back and a delivered packet is reported
@@ -39,19 +38,19 @@ finding stays open in the known-issues list until it is.
      - Correctness
      - An ACK point is taken only if it is ahead of the current one and not
        beyond the next sequence number.
-     - Message model of ``make model``. ``make test-bufmgr`` checks that an
-       ACK point moving back or beyond the next sequence number is ignored.
-       Top-level test with reports over two paths open.
+     - Message model of ``make model``. ``make test-bufmgr`` and
+       ``make test-retx`` check that an ACK point moving back or beyond the
+       next sequence number is ignored. ``dr_ack_reorder_two_paths``.
    * - 3
      - A repeated loss bit re-arms a retransmission that has not yet left,
        and the packet is sent twice. A fast path's reports re-arm a
        retransmission in flight on a slow path.
      - Requirement
-     - A per-stream count of retransmissions granted but not departed blocks
-       re-arming. The round mark is set at departure. A two-path stream
-       retransmits on its first path, and only that path's reports re-arm.
-     - Message model of ``make model``. Top-level test open, because it
-       needs the retransmit scheduler.
+     - A retransmission granted but not departed is never re-armed. Each
+       retransmitted packet keeps its own departure time, and only reports
+       of the retransmit path (path A) with a later echo re-arm it.
+     - Message model of ``make model``. ``retx_inflight_one_path``,
+       ``retx_inflight_two_paths``. ``make test-retx``.
    * - 4
      - A group closed by timeout or at k while the stream's next frame is
        already granted and fetched. That frame opens the next group in the
@@ -79,8 +78,7 @@ finding stays open in the known-issues list until it is.
        sequence number is rejected.
      - Top-level ``reset_mid_traffic`` and ``depart_reset`` check that
        sequence numbers restart at 0 and frames carry the session number.
-       The test against a receiver that is not reset is open, because it
-       needs the report parser.
+       ``dr_reset_receiver_not_reset`` runs a receiver that is not reset.
    * - 7
      - A new-data frame fetched just before a report ends makes the
        retransmission wait about 260 cycles against a target of about 90.
@@ -89,7 +87,8 @@ finding stays open in the known-issues list until it is.
        land in their own cut-through area of the egress buffer.
      - ``make test-dram_rd`` checks that a retransmission overtakes a
        fetched-ahead data frame (32 cycles from request to first beat at
-       26 cycles of read latency). Top-level latency test open.
+       26 cycles of read latency). ``dr_fetched_ahead_waiting`` and
+       ``make measure-retx-latency`` at the top level.
    * - 8
      - The other port refills an empty 8 KB buffer with 128 beats of reads
        just before a retransmission read, which then waits 25.6 + 128
@@ -99,7 +98,7 @@ finding stays open in the known-issues list until it is.
        the read channel returns them.
      - ``make test-dram_rd`` measures the retransmit latency with the other
        port refilling (at most 46 cycles from request to first beat at 26
-       cycles of read latency). Top-level latency test open.
+       cycles of read latency). ``dr_other_port_refill``.
    * - 9
      - A context of 32 KB cannot hold 4 rows of 16 + 8,192 bytes, and the
        last half-beat of each row spills into the next context.
@@ -133,3 +132,170 @@ finding stays open in the known-issues list until it is.
        16.4 Gb/s in the throughput test.
      - ``make measure-throughput``: the MAC sinks accept one beat per cycle,
        the port's 16.4 Gb/s.
+
+2 Second review of the plan
+===========================
+
+A second reading of the plan and the requirements worked six more cases
+through the design. The table below gives each case, the change and the test
+that covers it. Test names are those of ``dv/tests/cases/top_tests.txt`` and
+of the unit testbenches.
+
+.. list-table:: Second review
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 13
+     - An engine reset lands after the memory controller accepted a 16-beat
+       write address and six data beats. The controller still expects ten
+       beats and takes them from the next packet, and a read outstanding on
+       a reused ID returns as the new packet's payload.
+     - Correctness
+     - The port guard (``jsn_port_guard``) stays on the power-on reset. It
+       completes open write bursts with zero strobes, drains every response
+       and read beat, ends open egress frames with TLAST and TUSER, and holds
+       the engine in reset until it has drained.
+     - ``make test-port_guard`` (nine cases on seeds 1 to 3, resets at
+       random points under traffic).
+   * - 14
+     - A stream sends sequence numbers 0 to 999 and stops, and 999 is lost.
+       No later frame shows the receiver that 999 exists, so it is neither
+       delivered nor reported.
+     - Correctness
+     - A stream with unacknowledged sequence numbers that has sent nothing
+       for ``PROBE_INTERVAL`` sends a header-only probe on its retransmit
+       path with its next sequence number and release point.
+     - ``retx_tail_loss``. ``make test-retx`` (``probes``).
+   * - 15
+     - After an outage the first full loss maps of 64 streams close 16,384
+       packets at once. The event queue overflows and the sequence numbers
+       of the closed packets are lost to software.
+     - Requirement
+     - A packet is closed only in the cycle the event queue accepts its
+       unrecoverable event. Until then it stays pending and its stream is
+       passed over. Drop events never displace unrecoverable events.
+     - ``retx_event_queue_full``. ``make test-retx`` (``eventfull``),
+       ``make test-regs`` (event queue cases).
+   * - 16
+     - A retransmission is lost again while other packets of the stream are
+       retransmitted. A stream-wide round mark moves past the echo of every
+       later report, so the packet is never retried.
+     - Target
+     - Each retransmitted packet names one of 12 departure records of its
+       stream with the full departure time. The echo is compared with that
+       packet's own departure.
+     - ``retx_lost_retransmission``. ``make test-retx`` (``echo``).
+   * - 17
+     - After a path rate change the two-path split by byte totals sends
+       every frame to one path for as long as the history took to build.
+     - Correctness
+     - One signed, bounded accumulator per stream, which adds the frame
+       length times the other path's rate, and whose sign picks the path.
+     - Not built. Two-path streams are not in this release (known issues).
+   * - 18
+     - After an outage longer than 65,536 packets the saturated 16-bit
+       release distance makes the receiver skip packets that were never
+       reported.
+     - Correctness
+     - Every frame carries the full 32-bit release point.
+     - ``release_point_outage``. Header layout checked in every top-level
+       test and by ``check_pcap.py``.
+
+3 Review of the transmit path
+=============================
+
+A reading of the landed transmit path found the faults below. Each fault
+has a test that failed on the design as it stood.
+
+.. list-table:: Transmit path review
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 19
+     - An 8 KB retransmission passes a 16-beat retransmit area one burst at
+       a time and leaves with TVALID low inside the frame, which a 10G MAC
+       aborts.
+     - Correctness
+     - A 64-beat retransmit area, and a frame starts only when the data to
+       finish it will arrive in time.
+     - ``retx_8k_read90``. Every top-level test fails on TVALID low inside a
+       frame. ``make test-dram_rd`` (``gap_free_90``), ``make test-framer``.
+   * - 20
+     - Every ready data frame was urgent, so a waiting retransmission never
+       went first while data was ready.
+     - Target
+     - Each data frame carries a deadline (ideal time plus 260 cycles). The
+       framer sends the waiting retransmission first unless the fetched data
+       frame would then miss its deadline.
+     - ``dr_fetched_ahead_waiting``, ``make measure-retx-latency``,
+       ``make test-framer``.
+   * - 21
+     - With the read channel valid on 90% of cycles, 52 departures of the
+       64-stream run missed their slot by up to 372 cycles.
+     - Target
+     - Each port fetches up to 8 KB and seven frames ahead, and the read
+       engine serves first the frame with the earliest deadline.
+     - ``make test-pacer`` (``many_reads``, ``short_frames``).
+   * - 22
+     - Nine write errors on streams that are never granted hold the commit
+       of every stream. Passing a dropped slot released retained packets.
+     - Correctness
+     - Two dropped-slot records per stream in the pointer table. A third
+       write error releases early only when its oldest dropped slot was
+       already departed past.
+     - ``make test-bufmgr`` (``void-many-streams``, ``void-between-retained``,
+       ``void-overflow``, ``random-8``, ``random-9``). Partly open (known
+       issues).
+   * - 23
+     - A mode commit between a port's pick and its grant sends the frame on
+       a path whose bucket was never checked.
+     - Correctness
+     - The grant request carries the picked path. A data grant for a path
+       that is no longer path A answers ``GrantStale`` and the frame is
+       paced again on the new path.
+     - ``retx_path_change``, ``make test-pacer`` (``mode_race``),
+       ``make test-bufmgr`` (``stale-grant``).
+   * - 24
+     - The issued stream reaches the address pins of 22 macros through the
+       arbiter without a register (0.029 ns of slack before placement).
+     - Timing
+     - The issued operation is registered before the table RAM address.
+       The pacing table multiply and the 64-way bucket select have their
+       own registers.
+     - ``make synth``.
+   * - 25
+     - A read and a write of one address of a two-port macro in one cycle
+       are undefined in the macro.
+     - Correctness
+     - An assertion in ``jsn_ram_1r1w`` fires in every test, and every caller
+       forwards or avoids the case.
+     - Every unit and top-level test.
+   * - 26
+     - An APB access that commits a mode or reads stream status has no
+       time-out.
+     - Robustness
+     - The buffer manager issues such a request within 32 cycles. PREADY is
+       low for at most 52 cycles, asserted in the register unit.
+     - ``make test-regs`` (worst answer latencies), top-level tests.
+   * - 27
+     - The Rumur pipeline model followed an early two-stage plan.
+     - Method
+     - The model follows the buffer manager's pipeline as built.
+     - ``make model``.
+   * - 28
+     - The ingest staging buffer took 18 two-port macros with most words
+       unused.
+     - Area
+     - A single-port FIFO of two beats per word in 16 macros of 64 bits,
+       full at 8 KB.
+     - ``make test-ingest``, ``make area-ingest``.

@@ -11,15 +11,23 @@ this release. The top level ties off their inputs.
 =============================================== ===========================================
 Feature                                         State
 =============================================== ===========================================
-Report parser (``jsn_report_rx``)               Not built. Report ingress frames are accepted and discarded.
-Retransmit scheduler (``jsn_retx``)             Not built. The buffer manager's retransmit check and ACK inputs are idle.
-Parity encoder (``jsn_parity``, ``jsn_gf_mul``) Not built. Group fields of data frames are zero.
-Path rate law and two-path streams              Not built. Path rates are the programmed ``RATE``.
+Parity frames (``jsn_parity``, ``jsn_gf_mul``)  The multiplier, the coefficient table and the
+                                                accumulator are built and pass their unit
+                                                tests (``make test-parity``). They are not
+                                                wired into the top level, so group fields of
+                                                data frames are zero and no parity frame is
+                                                sent.
+Path rate law and two-path streams              Not built. Path rates are the programmed
+                                                ``RATE``. The report's path samples reach
+                                                ``jsn_pathrate`` and are not used.
 Statistics counter RAM, per-stream counters     Not built. Only the global counters exist.
 Clock gates per unit and ``CLOCK_ENABLE``       Not built. The register is stored only.
-Receiver model, reedsolo and galois checks      Not built.
+Receiver model parity recovery                  Not built, because no parity frame is sent.
 Coverage, formal and the remaining mutants      Not run.
 ``make pnr`` and gate-level simulation          Not run.
+Port guard counters                             The port guard does not count the beats it
+                                                completes or discards, and no register reads
+                                                them.
 =============================================== ===========================================
 
 2 Failing tests
@@ -28,16 +36,29 @@ Coverage, formal and the remaining mutants      Not run.
 Every test in the table below fails and stays in the suite. The file
 ``dv/tests/cases/known_failures.txt`` names them so they do not fail CI.
 
-=========================== =============================================================
-Test                        Reason
-=========================== =============================================================
-``pacer_drift``             At 90% load with mixed rates and frame sizes, 175 of 104,119
-                            departures start more than 260 cycles after their ideal slot
-                            (worst +349, ``make test-pacer``). Streams drift into clusters
-                            of three or four large frames that no order can serve in time,
-                            because a frame cannot be interrupted and the next frame is
-                            chosen when the current one starts.
-=========================== =============================================================
+=============================== =============================================================
+Test                            Reason
+=============================== =============================================================
+``dram_rd_gap_free_90_reorder`` When both ports start an 8 KB retransmission at once and the
+                                memory returns bursts out of order with the read channel
+                                valid on 90% of cycles, the other port's retransmit bursts
+                                can return ahead of a frame's words and the frame has gaps
+                                (5, 63 and 25 missing beats on seeds 2, 6 and 7 of 1 to 8,
+                                ``make test-dram_rd``).
+``depart_reorder``              With 26-cycle reads the read engine, which now asks for new
+                                data no faster than the read channel returns it, never has
+                                two bursts due at once, so the memory model returns none out
+                                of order and the test's precondition fails. Reordering is
+                                still exercised by ``retx_basic`` and the unit tests.
+``dr_other_port_refill``        A retransmission leaves 103 cycles after its report while
+                                port 1 refills its buffer with 8 KB frames, beyond the bound
+                                of 64 cycles plus the 26-cycle read latency (90 cycles).
+``pacer_drift``                 At 90% load with mixed rates and frame sizes, 174 of 104,119
+                                departures start more than 260 cycles after their ideal slot
+                                (worst +352, ``make test-pacer``). Streams drift into clusters
+                                of three or four large frames that no order can serve in time,
+                                because a frame cannot be interrupted.
+=============================== =============================================================
 
 3 Missed or partly measured targets
 ===================================
@@ -47,23 +68,23 @@ The targets in the table below are not met, or are measured only in part.
 ================================= ===============================================================
 Target                            State
 ================================= ===============================================================
-Throughput 2 x 10 Gb/s of new     New data only, because retransmission and loss need the report
-data plus 5% retransmission with  path. With 64 streams (``make measure-throughput-64``) port 0
-2% loss                           measured 9.9998 Gb/s and port 1 10.0008 Gb/s with 10.0000 Gb/s
-                                  offered, over 8 frames per stream after warm-up. The test
-                                  passes a port within a margin computed from the departure
-                                  offsets, so port 0 is below 10 Gb/s by less than the window's
-                                  error. The offered load has no headroom above 10 Gb/s.
-Pacing within 260 cycles          Missed in ``pacer_drift`` (section 2). With read data on only
-                                  90% of cycles, 52 departures of the 64-stream run missed by up
-                                  to 372 cycles. With reads of 26 to 52 cycles the worst offset
-                                  was 255 cycles.
-Retransmit latency                Not measured at the top level (no report path).
+Throughput 2 x 10 Gb/s of new     Measured for new data only (``make measure-throughput-64``,
+data plus 5% retransmission with  figures of the earlier release). Retransmissions under 2%
+2% loss                           loss are tested for correctness (``retx_basic``) but the
+                                  combined throughput is not measured.
+Pacing within 260 cycles          Missed in ``pacer_drift`` (section 2).
 Idle power under 10% of full load Not measured (no layout, no gate-level activity).
-Timing at 64 MHz                  Met before placement only (``make synth``). The buffer
-                                  manager's worst path has 0.029 ns of slack, with an unbuffered
-                                  fanout of 28 into 22 SRAM macros. Reset, hold, the fast corner
-                                  and wire delay are not timed.
+Timing at 64 MHz                  Not measured for this release. ``make synth`` was stopped
+                                  after 90 minutes, with its technology mapping more than 35
+                                  minutes into the retransmit scheduler's window module. The
+                                  last figure (previous release, before placement) was
+                                  0.029 ns of slack in the buffer manager. Reset, hold, the
+                                  fast corner and wire delay are not timed.
+Retransmit latency under load     ``dr_other_port_refill`` misses by 13 cycles (section 2). Met
+                                  with the port free (worst 86 cycles against 89.6,
+                                  ``make measure-retx-latency``). With data at 10 Gb/s on both
+                                  ports the worst was 105 cycles, because a frame on the wire
+                                  cannot be interrupted (added wait up to 19 cycles).
 CI time of ten minutes            ``make ci`` runs the mutants, the unit tests and the top-level
                                   tests, and takes longer than ten minutes on this machine.
 ================================= ===============================================================
@@ -74,33 +95,53 @@ CI time of ten minutes            ``make ci`` runs the mutants, the unit tests a
 The weaknesses below were found by tests, probes or reasoning and are not
 fixed.
 
-* The design has 364,836 cells at full size and 222,457 in the reduced
-  configuration, so ``make pnr`` must go unit by unit. No macro power grid is
-  written yet.
-* Nine write errors on streams that are never granted and whose rings never
-  fill hold the commit of every stream (the eighth fills the buffer manager's
-  table of dropped slots).
-* A dropped slot at ``send`` with nothing committed after it stays in the
-  buffer manager's table until its stream's next commit.
-* Passing a slot dropped by a write error releases the retained packets below
-  it early, even those the ACK point or age would have kept.
-* The Rumur pipeline model follows the buffer manager's first plan (two
-  stages, read done in the pipeline, one dropped slot per stream), not the
-  four-stage RTL with its shared table of dropped slots. It leaves out mode
-  commits, the age checkpoint queue and fairness.
-* The message model found that a stream that stops sending can leave a lost
-  packet neither delivered nor reported, because release points and
-  departure times travel only in data frames. The adopted fix, a probe frame
-  on the retransmit path, is not yet in the specification or the RTL.
-* The message model does not reach the rule that ignores loss bits at or
-  beyond base + 1,024, so that rule needs a directed test.
-* The message model retains one packet and has one frame in flight per
-  path. Its run times leave about twice their length below the five-minute
-  limit on a loaded machine.
+* The design is far above 40,000 cells at full size, so ``make pnr`` must go
+  unit by unit. No macro power grid is written yet.
+* A third write error of one stream while its two oldest dropped slots are
+  both unsent holds the commit of every stream until departures or
+  drop-oldest of that stream pass the oldest of them. A stream that is not
+  sent and whose ring does not fill holds them until it is sent again
+  (``make test-bufmgr``, ``random-8`` shows the waits).
+* A third write error of one stream whose oldest dropped slot was already
+  departed past releases the retained packets up to that slot early.
+* Retransmissions and probes are charged to their path when granted, not
+  when they depart, so the path bound of ``DEPTH`` plus the rate over a
+  window holds for data frames and is not measured with retransmissions on a
+  bucket-limited path.
+* The Rumur pipeline model follows the five-stage buffer manager without
+  write errors or void records, and allows one optional request at a time,
+  so a retransmit check meeting a reclaim of its slot is not covered.
+* The message model reaches the rule that ignores loss bits at or beyond
+  B + 1,024 but does not show it needed. It needs a directed test with a map
+  based above the ACK point.
+* A packet that the window base passes while its unrecoverable event is
+  already offered to the event queue is reported unrecoverable although the
+  receiver acknowledged it.
+* A stream with a packet waiting for the event queue is passed over as a
+  whole, so its other pending packets wait too.
+* A mode commit in the one or two cycles in which the retransmit scheduler
+  reads its second word could issue the check on the new port without
+  checking that port's budget (found by reading, no test).
+* The report-to-check latency of the retransmit scheduler exceeds 16 cycles
+  while other reports occupy it, or when the base walks over closed packets.
+* ``jsn_retx_window`` holds about 600 lines of logic and
+  ``jsn_dram_rd_buffer`` about 720 lines, at or past the split limit.
+* The software receive queue counts space in 32-byte units and holds at most
+  128 frames.
+* A W or egress beat that is pending when the engine reset is asserted is
+  replaced by the port guard's beat, so its data change while valid. An
+  AXI or AXI4-Stream protocol checker flags it.
+* The retransmit area has its own 16 macros per port instead of sharing the
+  data buffer's.
+* A retransmission longer than 2 KB starts only when its first 2 KB have
+  landed, which can push its first beat past 64 cycles plus the read latency
+  after the report.
+* ``make test-outage`` (``release_point_outage``, an outage of more than
+  65,536 packets) needs about three hours in the unoptimized simulation and
+  has not finished a run. It had sent 17,963 of the 66,100 frames it needs
+  after 38 minutes.
 * ``make measure-throughput`` fits one line through all of a port's frames,
-  which reads high when the streams of a port depart together. The sum of its
-  per-stream rates is about 9.999 Gb/s per port against the 10.003 Gb/s it
-  prints.
+  which reads high when the streams of a port depart together.
 * The top-level tests use one seed each, and the full-size configuration
   runs only the 64-stream measurement.
 * A restarted schedule may start anywhere from the commit to one gap later,
@@ -108,26 +149,13 @@ fixed.
 * The checksum adder tree of the ingest segmenter and the beat checks on the
   ingest port are combinational from the port, so the port's input delay
   counts against that path.
-* The ingest staging buffer (32 x 576 bits) maps to 18 two-port macros with
-  most words unused.
 * The buffer manager handles one operation of a stream every four cycles. The
   ingest rate limit for segments under 512 bytes follows from it.
 * Age release meets the 1.25 R bound only when the scan reaches every stream
   within ``floor(R/64) + 1`` ticks. At full size under a full pipeline with
   ``TICK_DIV`` 64 that needs R of 896 ticks or more.
-* A write response from before a reset that arrives after a new burst has been
-  issued is taken as the new burst's response. Read data from before a reset
-  that arrives after its ID was reused is taken as the new burst's data. With
-  one write ID and reused read IDs these cannot be told apart.
-* A retransmission that arrives in the last seven beats of a frame, after the
-  next data descriptor has been taken, waits one frame.
-* Frames shorter than 8 beats (9 with IPv6 and 802.1Q) leave idle cycles
-  between them, and frames under about 1.5 KB cannot fill a port, because the
-  next frame is fetched only when the current one starts.
-* A mode commit between a port's pick and its grant can charge the old path's
-  bucket.
-* The APB access that commits a mode or reads stream status has no time-out.
+* The PREADY bound of 52 cycles holds only while the buffer manager meets its
+  own bound. There is no hard time-out.
 * ``jsn_fifo`` refuses a push when full even if popped in the same cycle.
-* The same-address read and write of ``jsn_ram_1r1w`` returns old data in the
-  model and is undefined in the two-port macros. No caller is known to depend
-  on it, but this is not checked.
+* The parity accumulator gives readout no RAM cycles while another context
+  of the same port accumulates at one beat per cycle.

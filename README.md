@@ -6,54 +6,65 @@ each stream into packets, keeps every packet in a per-stream ring in external
 DRAM and sends the packets on two 256-bit egress ports at each stream's paced
 rate.
 
-This release holds the new-data path from ingest to the egress ports. Report
-parsing, selective retransmission, Reed-Solomon parity, the path rate law,
-two-path streams, the statistics counter RAM and the clock-gate control are
-not built yet. `doc/known_issues.rst` lists them with every known failure and
-missed target.
+This release holds the new-data path from ingest to the egress ports and
+selective retransmission: report parsing, the retransmit scheduler with its
+1,024-packet window, probes, unrecoverable events and the port guard that
+keeps the ports consistent across an engine reset. The parity multiplier,
+coefficient table and accumulator are built and tested as units but are not
+wired into the top level. The path rate law, two-path streams, the
+statistics counter RAM and the clock-gate control are not built yet.
+`doc/known_issues.rst` lists them with every known failure and missed target.
 
 ## Block diagram
 
 ```
-                 APB4        tod_ns                         irq
-                   |            |                            ^
-             +-----v----+  +----v------+                     |
-             | jsn_regs |  |jsn_timebase|--- time to every unit
-             +----+-----+  +-----------+
+                 APB4        tod_ns                              irq
+                   |            |                                 ^
+             +-----v----+  +----v-------+                         |
+             | jsn_regs |  |jsn_timebase|--- time to every unit  |
+             +----+-----+  +------------+                         |
                   | configuration bus, mode commits, events, counters
    ingest         v
   AXI4-S  +------------+ alloc/commit +------------+ grants  +-----------+
-  512 --->| jsn_ingest |------------->| jsn_bufmgr |<--------| jsn_pacer |<-+
-          +-----+------+              +-----+------+         +-----+-----+  |
-                | AW W B                    | read requests        |        |
-                v                           v                      v        |
-          +-------------------- AXI4 master 512-bit ----+   jsn_pathrate    |
-          |                DRAM (rings)                 |                   |
-          +--------------------------------------------+                   |
-                                   | AR R                                   |
-                              +----v--------+ descriptor info --------------+
-                              | jsn_dram_rd |
-                              | egress bufs |
-                              +--+-------+--+      jsn_template_ram
-                                 |       |              |
-                           +-----v--+ +--v-----+        |
-                           |framer 0| |framer 1|<-------+
-                           +----+---+ +---+----+
-                                |         |
-                          egress 0     egress 1   (AXI4-Stream, 256-bit)
+  512 --->| jsn_ingest |------------->| jsn_bufmgr |<--------| jsn_pacer |
+          +-----+------+              +--+------+--+         +-----+-----+
+                | AW W B        ACK, base|      |reads             |
+                |            +-----------+      |            jsn_pathrate
+                |            |  checks          v                  ^
+                |        +---+------+    +-------------+           | charges
+                |        | jsn_retx |<---| jsn_dram_rd |           |
+                |        +---+------+    | egress bufs |           |
+                |            ^           | retx areas  |           |
+                |            |           +--+-------+--+           |
+                |   +-----------------+     |       |              |
+                |   | jsn_report_fifo |  framer 0  framer 1 -------+
+                |   +---^---------^---+     |       |  departures
+                |       |         |         |       |
+                |  report_rx 0  report_rx 1 |       |
+                |       ^         ^         |       |
+          +-----v-------+---------+---------v-------v----------------+
+          |                 jsn_port_guard (por_n)                   |
+          +----+--------------+---------+----------+--------+------+
+               |              |         |          |        |
+          AXI4 master     report in 0 report in 1 egress 0 egress 1
+          (DRAM rings)    (256-bit AXI4-Stream)   (256-bit AXI4-Stream)
 ```
 
 ## Features in this release
 
 | Feature | Unit |
 |---|---|
-| Segmentation at a per-stream segment size, checksum partial, sample time, bursts that never cross 1 KB, descriptor written last, commit after every write response | `jsn_ingest` |
-| Per-stream ring counters, sequence numbers at the departure grant, release by ACK point and by age, drop-oldest and backpressure overflow policies, no slot overwritten while its read is in flight | `jsn_bufmgr` |
-| 16 read bursts outstanding on separate IDs, reorder by ID in 8 KB egress buffers, retransmit area, read errors as frame aborts, stray responses counted | `jsn_dram_rd` |
-| Reciprocal rate unit, ideal times from the previous ideal time, timing wheel, per-path ready lists, per-port choice at frame start | `jsn_pacer` |
-| Per-path token buckets with a retransmit sub-bucket | `jsn_pathrate` |
-| Ethernet, optional 802.1Q, IPv4 or IPv6 and UDP headers from templates, IPv4 and UDP checksums, application header, departure time, payload realignment, abort | `jsn_framer` |
-| APB4 registers with PSLVERR, shadowed stream modes with a commit handshake, event queue, global counters, interrupt | `jsn_regs` |
+| Segmentation at a per-stream segment size, checksum partial, sample time, bursts that never cross 1 KB, descriptor written last, commit after every write response, 8 KB single-port staging buffer | `jsn_ingest` |
+| Per-stream ring counters, sequence numbers at the departure grant, initial sequence number, release by ACK point and by age, drop-oldest and backpressure overflow policies, per-stream records of slots dropped by write errors, retransmit checks and probes, stale grants after a path change, no slot overwritten while its read is in flight | `jsn_bufmgr` |
+| 16 read bursts outstanding on separate IDs, reorder by ID in 8 KB egress buffers, 4 KB retransmit areas ahead of new data, earliest deadline first, a frame starts only when it can finish without a gap, read errors as frame aborts | `jsn_dram_rd` |
+| Reciprocal rate unit, ideal times from the previous ideal time, timing wheel, per-path ready lists, up to 8 KB fetched ahead per port, a deadline with every data frame | `jsn_pacer` |
+| Per-path token buckets charged at departure, with a retransmit sub-bucket | `jsn_pathrate` |
+| Ethernet, optional 802.1Q, IPv4 or IPv6 and UDP headers from templates, IPv4 and UDP checksums, 32-byte application header with the 32-bit release point, probes, retransmission ahead of a fetched data frame unless it would miss its deadline, abort | `jsn_framer` |
+| Report validation in four header layouts, software receive queues of 4 KB read through APB, one report FIFO for both ports | `jsn_report_rx`, `jsn_report_fifo` |
+| ACK point and window base, packet states over a 1,024-packet window, per-packet departure records, loss-map merge over any base and sequence wrap, round-robin selection within budget, probes, one unrecoverable event per closed packet | `jsn_retx` |
+| Completion of write bursts, draining of responses, end of open egress frames and discarding of cut ingress transfers across an engine reset | `jsn_port_guard` |
+| APB4 registers with PSLVERR and a 52-cycle PREADY bound, shadowed stream modes with a commit handshake, event queue in which unrecoverable events wait for space, global counters, interrupt | `jsn_regs` |
+| GF(2^8) Karatsuba multiplier, generated coefficient table and parity accumulator (unit level only) | `jsn_gf_mul`, `jsn_parity` |
 
 ## Using it
 
@@ -63,9 +74,11 @@ missed target.
 | `make test` | Every unit and top-level test, with the known-failure list |
 | `make elab` | Yosys elaboration of the full-size design: no unintended latch, loop, undriven or multiply driven net |
 | `make mutants` | The mutant table's deliberate test bugs, each run against its unit's test |
-| `make model` | The Rumur protocol models (outside CI) |
+| `make model` | The Rumur protocol models (outside CI, needs the Debian package `rumur`) |
 | `make synth` | Synthesis and slow-corner timing of the full-size design (outside CI) |
 | `make measure-pacing`, `make measure-throughput`, `make measure-throughput-64` | Pacing and throughput figures (outside CI) |
+| `make measure-retx-latency` | Retransmit latency from the end of a report to the first beat (outside CI) |
+| `make test-outage` | The release point after an outage of more than 65,536 packets (outside CI, long) |
 
 The test command, run by `.ci/run`, is:
 
@@ -79,41 +92,34 @@ scapy, reedsolo and galois from PyPI into a virtual environment in `build/`.
 
 ## Measured results
 
-Each figure below was measured by the make target in its row. Figures in
-clock cycles come from simulation at 64 MHz.
+Each figure below was measured by the make target in its row on the RTL of
+this release. Figures in clock cycles come from simulation at 64 MHz.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
+| Report end to the retransmission's first beat, port free, 400 ns reads | 64 cycles plus the DRAM latency (89.6 cycles) | worst 86 cycles over 20 retransmissions | `make measure-retx-latency` |
+| The same with data at 10 Gb/s on both ports | reported separately | worst 105, mean 64.6 cycles, added wait up to 19 cycles | `make measure-retx-latency` |
+| Departure offset, 64 streams at 10 Gb/s per port, read channel valid on 90% of cycles, 26 to 52-cycle reads out of order (96,005 departures, unit testbench) | within 260 cycles | -183 to +122 cycles | `make test-pacer` (`many_reads`) |
+| Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 174 of 104,119, worst +352 | `make test-pacer` (`pacer_drift`) |
+| 8 KB retransmission, both ports busy, read channel valid on 90% of cycles | no gap inside a frame | no gap at the top level; gaps on 3 of 8 seeds of the unit test with reordered reads | `make test` (`retx_8k_read90`), `make test-dram_rd` |
+
+The figures in the table below were measured on the previous release's RTL
+and have not been measured again since the pacer, the read engine and the
+buffer manager changed.
+
+| Figure | Target | Measured then | Make target |
+|---|---|---|---|
 | Stream mean rate over 10,000 packets, one stream | within 0.01% | +0.00019% | `make measure-pacing` |
-| Departure offset from the ideal slot, one stream | within 260 cycles | +10 to +106 cycles | `make measure-pacing` |
-| New-data payload rate, 8 streams, 8,192-byte payloads, 400 ns reads | 10 Gb/s per port | 10.003 and 10.002 Gb/s | `make measure-throughput` |
 | New-data payload rate, 64 streams, full-size configuration, 400 to 656 ns reads with reordering | 10 Gb/s per port | 9.9998 and 10.0008 Gb/s with 10.0000 offered | `make measure-throughput-64` |
-| Departure offset, 64 streams (640 departures) | within 260 cycles | within 80.8 cycles | `make measure-throughput-64` |
-| Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 175 of 104,119, worst +349 | `make test-pacer` (`pacer_drift`) |
-| Retransmission request to first beat in the read engine, port idle, 26-cycle reads | 64 cycles plus the DRAM latency for the whole block | 32 cycles | `make test-dram_rd` |
-| Worst setup slack per unit before placement, slow corner, 64 MHz | 0 or more | 0.029 ns (buffer manager), every other unit 3.8 ns or more | `make synth` |
+| Worst setup slack before placement, slow corner, 64 MHz | 0 or more | 0.029 ns (buffer manager) | `make synth` |
 
-The worst setup slack of each unit before placement, at the slow corner
-against 64 MHz on data pins, is given in the table below (`make synth`, full
-size, 364,836 cells, 129 SRAM macros).
-
-| Unit | Cells | Worst slack (ns) |
-|---|---|---|
-| `jsn_framer` (each of two) | 28,300 | 7.941 |
-| `jsn_bufmgr` | 40,309 | 0.029 |
-| `jsn_dram_rd` | 37,457 | 7.556 |
-| `jsn_ingest` | 24,045 | 6.459 |
-| `jsn_pacer` | 101,292 | 3.803 |
-| `jsn_pathrate` | 83,299 | 4.005 |
-| `jsn_regs` | 20,459 | 7.579 |
-| `jsn_template_ram` | 827 | 4.266 |
-| `jsn_timebase` | 449 | 11.424 |
-
-The throughput figures cover new data only. The target's 5% retransmission
-and 2% loss need the report path, which is not built. Port 0 of the 64-stream
-run measured 9.9998 Gb/s against 10.0000 Gb/s offered, which is within the
-measurement window's error and is listed in the known issues. The worst slack
-per unit is in `doc/synthesis.rst`. No layout has been made.
+`make synth` was started on this release's RTL and did not finish within 90
+minutes: its technology mapping had spent more than 35 minutes on the
+retransmit scheduler's window module when the run was stopped. Timing of
+this release is therefore not measured (known issues). The throughput
+target's 5% retransmission under 2% loss is tested for correctness
+(`retx_basic`) but its combined rate is not measured. No layout has been
+made.
 
 ## Documents
 
