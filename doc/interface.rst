@@ -423,6 +423,14 @@ ideal time. A new rate applies from the stream's next departure. A stream
 whose next ideal time has passed when its next packet commits restarts its
 schedule. A stream with rate 0 does not send.
 
+Two-path streams (``MODE`` bit 2) are not built in this release, and such a
+stream sends every frame on path A. When they are built, a two-path stream
+keeps one pacing schedule and one signed, bounded accumulator. A frame sent on
+path A adds its length times the rate of path B, a frame on path B subtracts
+its length times the rate of path A, both with the rates at that departure,
+and the sign picks the path of the next frame. A change of path rates then
+moves the split within a few frames, whatever the paths' history.
+
 6.7 Probe frames
 ----------------
 

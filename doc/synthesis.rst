@@ -212,3 +212,23 @@ The items below were not run by ``make synth``.
   which warns that its hierarchical mode is still in development (ORD-0011).
 * The buffer manager's read address has 0.029 ns of setup slack before
   placement (section 5.1).
+
+8 Macro count of the ingest staging buffer
+==========================================
+
+The ingest staging buffer was reorganized as a FIFO on a single-port RAM of
+two beats per word. Its macros and area before and after, from the macro
+Liberty files and ``make area-ingest`` (Yosys area of the standard cells of
+``jsn_ingest`` alone), are given in the table below. The rest of this
+document describes the previous release. ``make synth`` of the current
+release did not finish (README), so no unit has new timing or area figures.
+
+======================== =============================== ==============================
+Item                     Before                          After
+======================== =============================== ==============================
+Macros                   18 two-port 256 x 32            16 single-port 64 x 64
+Macro area               1,732,799 um2                   807,826 um2
+Standard cells           444,665 um2                     691,536 um2
+Unit total               2,177,464 um2                   1,499,362 um2
+Buffer depth             32 beats (2 KB)                 128 beats (8 KB)
+======================== =============================== ==============================

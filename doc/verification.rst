@@ -676,7 +676,11 @@ The following are not covered by the top-level tests.
 * Retention by age, and report FIFO overflow (the report scheduler keeps
   reports 16 cycles apart).
 * Two-path streams. Reports on a second path name a path that is not the
-  stream's path A, and the stream's frames stay on path A.
+  stream's path A, and the stream's frames stay on path A. The test plan for
+  them, once built, is a split that follows changing path rates: after one
+  path's rate is halved, the bytes per path over each following window of
+  64 frames must follow the new rate ratio within one maximum frame, however
+  long the stream ran at the old ratio.
 * Parity groups and frames, and the reedsolo and galois checkers.
 * Rate changes in mid-traffic. Path rates pace a stream only in
   ``retx_path_change``, and every other path is set well above its streams.
