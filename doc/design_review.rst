@@ -98,7 +98,8 @@ finding stays open in the known-issues list until it is.
        the read channel returns them.
      - ``make test-dram_rd`` measures the retransmit latency with the other
        port refilling (at most 46 cycles from request to first beat at 26
-       cycles of read latency). ``dr_other_port_refill``.
+       cycles of read latency). ``dr_other_port_refill`` fails at the top
+       level (103 cycles against 90) and is a known failure.
    * - 9
      - A context of 32 KB cannot hold 4 rows of 16 + 8,192 bytes, and the
        last half-beat of each row spills into the next context.
@@ -230,6 +231,9 @@ has a test that failed on the design as it stood.
        finish it will arrive in time.
      - ``retx_8k_read90``. Every top-level test fails on TVALID low inside a
        frame. ``make test-dram_rd`` (``gap_free_90``), ``make test-framer``.
+       With reordered reads two retransmissions started together still
+       leave gaps in the unit test (``dram_rd_gap_free_90_reorder``, known
+       failure).
    * - 20
      - Every ready data frame was urgent, so a waiting retransmission never
        went first while data was ready.
@@ -272,7 +276,8 @@ has a test that failed on the design as it stood.
      - The issued operation is registered before the table RAM address.
        The pacing table multiply and the 64-way bucket select have their
        own registers.
-     - ``make synth``.
+     - ``make synth``, which did not finish for this release (known
+       issues). Open.
    * - 25
      - A read and a write of one address of a two-port macro in one cycle
        are undefined in the macro.
