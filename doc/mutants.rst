@@ -40,17 +40,19 @@ are not run, and any other row that is not killed fails the target.
 2 Survivors
 ===========
 
-Four mutants survived their unit tests. Each is shown in the table below
+Five mutants survived their unit tests. Each is shown in the table below
 with its outcome. Every other row was killed by its unit test
 (``make mutants``).
 
 ==== ========================================== =================================================
 Row  Fault                                      Outcome
 ==== ========================================== =================================================
-M03  The reset loop of the ingest stream table  Waived. The extra iteration writes index
+M03  The reset loop of the ingest stream table  Equivalent. The extra iteration writes index
      runs one index past the last stream.       ``NumStreams`` of arrays of ``NumStreams``
-                                                entries, and a write out of range has no effect
-                                                in SystemVerilog, so the reset state is the same.
+                                                entries, and a write out of range has no effect.
+                                                Proved by ``dv/mutants/prove.sh M03 jsn_ingest
+                                                rtl/core/ingest.f`` (17,621 matched cells, 12
+                                                minutes).
 M08  ``<`` becomes ``<=`` in the first-burst    Equivalent. When the two values are equal the
      length of the read engine.                 assignment leaves the value unchanged. Proved by
                                                 Yosys ``equiv_make``, ``equiv_simple`` and
@@ -62,4 +64,11 @@ M10  The reset value of the read engine's       Waived. ``out_aborted_q`` is rea
                                                 ``out_valid_q`` also loads ``out_aborted_q``.
 M17  ``<`` becomes ``<=`` in the path rate's    Equivalent. A level of zero gives zero bytes by
      whole-byte clamp.                          either branch. Proved by ``dv/mutants/prove.sh``.
+M25  The free-record search of the retransmit  Waived. The search then never takes record 0
+     scheduler skips record 0.                  while another record is free, and takes it by
+                                                the default when it is the only free one. Every
+                                                record holds the same fields and is found by the
+                                                number stored with its packet, so no port shows
+                                                which free record was taken. The registers
+                                                differ, so the Yosys proof does not apply.
 ==== ========================================== =================================================
