@@ -10,15 +10,17 @@ FULL_BUILD   := $(BUILD)/top_full
 FULL_SIM     := $(FULL_BUILD)/obj/Vtb_top
 TOP_LIST     := dv/tests/cases/top_tests.txt
 TOP_WAIVERS  := $(wildcard rtl/lint.vlt)
-TOP_TIMEOUT  ?= 300
+TOP_TIMEOUT  ?= 1800
 OUTAGE_TIMEOUT ?= 10800
 TOP_VFLAGS   ?=
 PCAP_PYTHON  := $(if $(wildcard $(BUILD)/venv/bin/python),$(BUILD)/venv/bin/python,$(or $(PYTHON),python3))
 
-# The generated C++ is built without optimization. That keeps the build near
-# two minutes instead of over ten, and the tests are short enough to run
-# slower.
-TOP_OPT      := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+# The generated C++ is built without optimization, split into small files
+# and compiled on every core. The tests are short enough to run slower.
+TOP_OPT      := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
+                --output-split 20000 --output-split-cfuncs 2000
+NPROC        := $(shell nproc)
+TOP_JOBS     ?= $(NPROC)
 
 TOP_DV_FILES := dv/tlm/jsn_tlm_pkg.sv \
                 dv/tb/jsn_tb_axis_src.sv \
@@ -27,7 +29,7 @@ TOP_DV_FILES := dv/tlm/jsn_tlm_pkg.sv \
                 dv/tb/jsn_tb_mac_sink.sv \
                 dv/tb/jsn_tb_report_src.sv \
                 dv/top/tb_top.sv
-TOP_RTL      := $(wildcard $(filter %.sv %.svh %.v,$(shell cat $(TOP_FILELIST) 2>/dev/null)))
+TOP_RTL      := $(wildcard rtl/common/*.sv rtl/core/*.sv rtl/core/*.f rtl/common/*.f)
 
 BFM_SIM      := $(TOP_BUILD)/selftest/Vjsn_tb_selftest
 BFM_FILES    := dv/tlm/jsn_tlm_pkg.sv \
@@ -56,7 +58,7 @@ test-tb: $(BFM_SIM)
 
 $(TOP_SIM): $(TOP_FILELIST) $(TOP_RTL) $(TOP_DV_FILES) $(wildcard dv/top/tests/*.svh)
 	@mkdir -p $(TOP_BUILD)/obj
-	verilator --binary --timing -Wall --assert -j 2 --top-module tb_top $(TOP_OPT) $(TOP_VFLAGS) \
+	verilator --binary --timing -Wall --assert -j $(NPROC) --top-module tb_top $(TOP_OPT) $(TOP_VFLAGS) \
 	  --timescale 1ns/1ps -Mdir $(TOP_BUILD)/obj $(TOP_WAIVERS) -f $(TOP_FILELIST) +incdir+dv/top $(TOP_DV_FILES)
 
 # A test without a verdict line (crash, assertion stop, time-out) counts
@@ -64,24 +66,8 @@ $(TOP_SIM): $(TOP_FILELIST) $(TOP_RTL) $(TOP_DV_FILES) $(wildcard dv/top/tests/*
 test-top: $(TOP_SIM)
 	@mkdir -p $(TOP_BUILD)/logs $(TOP_BUILD)/pcap
 	@rm -f $(TOP_BUILD)/pcap/*.pcap $(TOP_BUILD)/pcap/*.expect
-	@passed=0; failed=0; notrun=0; \
-	while read -r line; do \
-	  line=$${line%%#*}; \
-	  set -- $$line; \
-	  [ $$# -ge 2 ] || continue; \
-	  name=$$1; seed=$$2; shift 2; \
-	  log=$(TOP_BUILD)/logs/$$name.log; \
-	  timeout $(TOP_TIMEOUT) $(TOP_SIM) +TEST=$$name +SEED=$$seed +PCAP_DIR=$(TOP_BUILD)/pcap "$$@" \
-	    > $$log 2>&1 < /dev/null; \
-	  verdict=$$(grep -E "^(PASS|FAIL|NOTRUN) $$name" $$log | head -n 1); \
-	  [ -n "$$verdict" ] || verdict="FAIL $$name: no verdict, see $$log"; \
-	  echo "$$verdict"; \
-	  case "$$verdict" in \
-	    PASS*)   passed=$$((passed + 1));; \
-	    NOTRUN*) notrun=$$((notrun + 1));; \
-	    *)       failed=$$((failed + 1));; \
-	  esac; \
-	done < $(TOP_LIST); \
+	@dv/top/run_list.sh $(TOP_SIM) $(TOP_LIST) $(TOP_BUILD)/logs $(TOP_BUILD)/pcap $(TOP_TIMEOUT) $(TOP_JOBS); \
+	read -r passed failed notrun < $(TOP_BUILD)/logs/run_list.count; \
 	log=$(TOP_BUILD)/logs/pcap_check.log; \
 	timeout $(TOP_TIMEOUT) $(PCAP_PYTHON) dv/top/check_pcap.py $(TOP_BUILD)/pcap > $$log 2>&1 < /dev/null; \
 	verdict=$$(grep -E "^(PASS|FAIL) pcap_check" $$log | head -n 1); \
@@ -141,7 +127,7 @@ measure-pacing measure-throughput measure-retx-latency: measure-%: $(TOP_SIM)
 # 64-stream measurement.
 $(FULL_SIM): $(TOP_FILELIST) $(TOP_RTL) $(TOP_DV_FILES) $(wildcard dv/top/tests/*.svh)
 	@mkdir -p $(FULL_BUILD)/obj
-	verilator --binary --timing -Wall --assert -j 2 --top-module tb_top $(TOP_OPT) $(TOP_VFLAGS) \
+	verilator --binary --timing -Wall --assert -j $(NPROC) --top-module tb_top $(TOP_OPT) $(TOP_VFLAGS) \
 	  +define+JSN_TB_FULL --timescale 1ns/1ps -Mdir $(FULL_BUILD)/obj $(TOP_WAIVERS) \
 	  -f $(TOP_FILELIST) +incdir+dv/top $(TOP_DV_FILES)
 
