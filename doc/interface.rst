@@ -423,13 +423,19 @@ ideal time. A new rate applies from the stream's next departure. A stream
 whose next ideal time has passed when its next packet commits restarts its
 schedule. A stream with rate 0 does not send.
 
-Two-path streams (``MODE`` bit 2) are not built in this release, and such a
-stream sends every frame on path A. When they are built, a two-path stream
-keeps one pacing schedule and one signed, bounded accumulator. A frame sent on
-path A adds its length times the rate of path B, a frame on path B subtracts
-its length times the rate of path A, both with the rates at that departure,
-and the sign picks the path of the next frame. A change of path rates then
-moves the split within a few frames, whatever the paths' history.
+A two-path stream (``MODE`` bit 2) keeps one pacing schedule and sends each
+data frame on path A or path B. It keeps one signed accumulator ``D``, which
+is zero when the mode is committed. The next data frame takes path A when
+``D`` is zero or negative and path B otherwise. When the length of a data
+frame granted on path A is known (its descriptor has been read), ``D`` grows
+by that length times the current ``RATE_NOW`` of path B, and for a frame on
+path B it shrinks by the length times the ``RATE_NOW`` of path A. Parity
+frames do not change ``D``. ``D`` saturates at plus and minus 2^47 (byte x
+8.24 rate units), so a change of path rates moves the split within a few
+frames whatever the paths' history. Over any window the bytes sent on the two
+paths therefore follow the ratio of their rates to within one maximum frame
+on each side. Retransmissions and probes of a two-path stream take path A.
+Parity groups are kept per path (section 6.9).
 
 6.7 Probe frames
 ----------------
@@ -458,6 +464,82 @@ A frame never has a gap. Once its first beat is valid, ``tvalid`` stays high
 until ``tlast``. A frame starts only when the data to finish it will arrive
 in time, with the read channel valid on as few as 90% of cycles and a read
 latency of 400 ns.
+
+6.9 Parity groups
+-----------------
+
+A stream with ``r`` above zero in its active parity mode (``PARITY_ACTIVE``)
+adds ``r`` parity frames to every group of up to ``k`` first-departure data
+frames. Groups are formed per path slot of the stream (path A and, for a
+two-path stream, path B), so every frame of a group leaves on one path and
+one port. Retransmissions and probes are never members.
+
+Membership is decided when a data frame is granted. The first grant on a slot
+with no open group opens a group with the stream's next group number (a
+16-bit count per stream that starts at 1 after reset and skips 0) and index
+0, and each further grant takes the next index. A group closes:
+
+* at the grant of its ``k``-th data frame, which carries flag bit 1 (last of
+  group),
+* when a mode commit of the stream is taken, which closes both slots' open
+  groups short, or
+* by the group timeout, when no data frame has been granted to the group for
+  ``GROUP_TIMEOUT`` ticks and every granted member has departed. The group
+  closes no later than one tick plus ``2 x streams`` cycles after both hold.
+  A ``GROUP_TIMEOUT`` of 0 turns the timeout off.
+
+A closed group owes ``r`` parity frames. They take the stream's next pacing
+slots on the group's path, ahead of its new data, and leave in index order.
+A data grant on the slot waits until the last parity frame of the group has
+been sent, so a group's context is never written by the next group before it
+has been read out. Parity frames count against the path's bucket like data
+frames, and the stream's rate counts their bytes.
+
+A short group (fewer than ``k`` members) is encoded as if its missing members
+were all zero, and its parity frames carry the number of members sent.
+
+A first-departure member that is aborted by a DRAM read error (section 6.5)
+poisons its group. The group's parity frames are then sent aborted (headers
+only, ``tuser`` set on ``tlast``), so none of them reaches the network, the
+context is freed after them and ``GROUPS_POISONED`` counts the group. The
+receiver recovers the group's lost members by retransmission.
+
+6.10 Parity frames
+------------------
+
+The code is systematic Reed-Solomon over GF(2^8) with the primitive
+polynomial x^8+x^4+x^3+x^2+1 (0x11d) and generator roots alpha^0 to
+alpha^(r-1), as reedsolo encodes with ``prim=0x11d`` and ``fcr=0``. Each
+member contributes a 16-byte metadata block followed by its payload, and the
+code runs down each byte column of these blocks. Member ``i`` (0 to k-1)
+gives the symbol of x^(k-1-i), and parity frame ``k + p`` carries reedsolo's
+parity symbol ``p`` of every column. Members shorter than the longest are
+padded with zero bytes. The metadata block is given in the table below, with
+big-endian fields.
+
+====== ======= =================================================
+Offset Bytes   Field
+====== ======= =================================================
+0      4       Sequence number
+4      8       Sample time
+12     2       Payload length in bytes
+14     1       Index in the group
+15     1       Flags, bit 1 last of group
+====== ======= =================================================
+
+A parity frame has type 2 and the stream's headers and template. Its payload
+is the metadata parity (16 bytes) followed by the payload parity, which is as
+long as the group's longest payload, so its payload length field is 16 plus
+that length. Its application header fields are set as follows:
+
+* Sequence number: the sequence number of the group's first member.
+* Release point and path sequence number: as for a data frame at its grant.
+* Group, k and r: those of the group. Index: ``k`` to ``k + r - 1``. Bits
+  19:14 of the word at offset 14: the number of members sent.
+* Flags: bit 1 on the last parity frame (index ``k + r - 1``).
+* Sample time: zero.
+
+The UDP checksum covers the parity payload like any other payload.
 
 7 Reports and retransmission
 ============================
@@ -764,21 +846,46 @@ A stream mode is written to ``MODE`` and ``MODE_PARITY`` and takes effect
 when 1 is written to the commit bit of ``CTRL``. The write completes once the
 buffer manager holds the new mode, which changes only between two departure
 grants of the stream. Every frame carries the mode it was granted with. The
-overflow policy applies from the next slot allocation.
+overflow policy applies from the next slot allocation. A taken commit closes
+the stream's open parity groups (section 6.9) and sets the two-path
+accumulator to zero.
+
+Parity contexts belong to ports. A mode with ``r`` above zero binds context
+A on the port of path A and, for a two-path mode, context B on the port of
+path B. A binding lasts until a taken commit of the stream no longer names
+that context and the context's last group has been read out. A commit
+completes with ``pslverr``, changes nothing and counts ``COMMIT_REFUSED``
+when:
+
+* a context it would bind is bound to another stream,
+* it is a two-path mode whose paths are equal, or
+* it is a two-path mode with ``r`` above zero whose two contexts are the same
+  context of one port.
+
+A path's ``PORT`` must not be written while a stream whose mode names the
+path is enabled.
 
 8.4 Path registers and templates
 --------------------------------
 
 The registers of path ``p`` are at ``0x01000 + 0x80 * p``, as in the table
-below. Offsets from 0x10 are unmapped.
+below. Offsets from 0x30 are unmapped.
 
 ====== ================= ====== ===== ================================================
 Offset Name              Access Reset Function
 ====== ================= ====== ===== ================================================
 0x00   PORT              RW     0     Bit 0 egress port of the path
-0x04   RATE              RW     0     Token rate in bytes per cycle, 8.24 fixed point
+0x04   RATE              RW     0     Token rate in bytes per cycle, 8.24 fixed point. A write also sets RATE_NOW
 0x08   DEPTH             RW     0     Bucket depth in bytes
 0x0C   RETX_FRACTION     RW     0     Retransmit share of the rate, 16-bit fraction of one
+0x10   FLOOR             RW     0     Lowest rate the rate law sets, 8.24
+0x14   CEILING           RW     0     Highest rate the rate law sets, 8.24
+0x18   LOSS_LIMIT        RW     0     Loss threshold, 16-bit fraction of one
+0x1C   RTT_LIMIT         RW     0     Smoothed RTT threshold in nanoseconds
+0x20   STEP              RW     0     Additive increase, 8.24
+0x24   SHIFT             RW     0     Bits 3:0 decrease shift n (0 turns the rate law off), bits 11:8 RTT gain g (0 to 8)
+0x28   RATE_NOW          RO     0     Current token rate, 8.24
+0x2C   SRTT              RO     0     Smoothed RTT in nanoseconds
 ====== ================= ====== ===== ================================================
 
 A data frame is picked only when its path's bucket holds the stream's maximum
@@ -799,6 +906,31 @@ lets the path reach its rate but not keep the 260-cycle bound of section 6.6.
 The bucket checked is that of path A when the frame is picked. If a mode
 commit moves path A before the frame is granted, the frame waits until the
 bucket of the new path holds it.
+
+The token bucket and the two-path split use ``RATE_NOW``. The rate law runs
+for each accepted report of the path whose echoed departure time is not zero,
+in the order the reports leave the report FIFO, as follows, with all values
+in fixed point and no division:
+
+1. The RTT sample is the low 32 bits of the time of day when the report is
+   taken minus the echoed departure time, in nanoseconds, as an unsigned
+   32-bit difference.
+2. The first sample of a path after reset sets ``SRTT`` to the sample. Each
+   later sample sets ``SRTT`` to ``SRTT + (sample - SRTT) / 2^g``, the
+   division being an arithmetic shift right of the signed 33-bit difference.
+3. A change is held off while the time since the path's last change, in
+   nanoseconds from the same time of day as step 1, is below ``SRTT`` as
+   updated in step 2. A report in the hold-off updates ``SRTT`` and changes
+   nothing else. A path that has not changed since reset is not held off.
+4. If the loss fraction of the report is above ``LOSS_LIMIT``, or ``SRTT`` is
+   above ``RTT_LIMIT`` with ``RTT_LIMIT`` not zero, ``RATE_NOW`` becomes
+   ``RATE_NOW - (RATE_NOW >> n)`` and ``RATE_DECREASE`` counts it. Otherwise
+   it becomes ``RATE_NOW + STEP``.
+5. The result is clamped to ``FLOOR`` and ``CEILING`` (the ceiling wins if
+   the floor is above it), and the time of the change is kept for step 3.
+
+A path with ``n`` of 0 keeps its rate. A write of ``RATE`` sets ``RATE_NOW``
+at once and does not start a hold-off.
 
 Template entry ``t`` is at ``0x08000 + 128 * t``. Word ``w`` of an entry
 holds bytes ``4w`` to ``4w + 3``, byte ``4w`` in bits 7:0. Only bytes 0 to 67
@@ -836,6 +968,10 @@ Index Name                  Counts
 19    RETX_GRANTED          Retransmissions granted
 20    UNRECOVERABLE         Unrecoverable events queued
 21    PROBES                Probe frames granted
+22    PARITY_FRAMES         Parity frames sent, poisoned groups' frames included
+23    GROUPS_POISONED       Parity groups poisoned by a read error
+24    COMMIT_REFUSED        Mode commits refused
+25    RATE_DECREASE         Rate decreases by the rate law, all paths
 ===== ===================== ================================================
 
 9 Events
@@ -889,6 +1025,10 @@ Retransmission departure and a report in one cycle   The report does not see the
 Report and a data grant in one cycle                 The report is checked against the next sequence number before the grant.
 Base passing a packet whose event is waiting         The packet is not closed. An event already offered is delivered, any other is dropped.
 A response after reset with no outstanding request   Accepted, discarded and counted.
+Group timeout and a data grant of the group's slot   Serialized in the buffer manager. A grant first makes the frame a member. A timeout first closes the group, and the grant answers ``GrantWait`` until the parity frames have been sent.
+Mode commit and a group's parity frames              The parity frames keep the group's k, r, path and context.
+Commit naming a context still in use                 Refused with ``pslverr`` until the other stream's binding ends.
+Report of a path and a RATE write                    Serialized in the path rate unit. The write sets ``RATE_NOW``, and a later report's change starts from it.
 ==================================================== ==============================================================
 
 11 Limits
@@ -907,6 +1047,6 @@ Retransmit window                   1,024 packets per stream
 Retransmissions awaiting outcome    12 per stream
 Report rate                         One report every 16 cycles, bursts of 16
 Software receive queue              4,096 bytes in 32-byte units and 128 frames per port
-Parity                              k up to 32, r up to 4, 32 contexts per port
+Parity                              k up to 32, r up to 4, 32 contexts per port, so at most 64 groups open at once
 Ingest rate                         One beat per cycle until the 8 KB staging buffer fills. Sustained, ``S / (S + 64)`` beats per cycle for segment size ``S``, because each packet adds its descriptor beat to the write channel. Segments of 512 bytes or more
 =================================== ===================================================

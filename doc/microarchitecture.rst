@@ -25,9 +25,12 @@ DRAM read engine   ``jsn_dram_rd``         Read bursts, 16 IDs, egress buffers a
                                            retransmit areas
 Pacing scheduler   ``jsn_pacer``           Reciprocal rates, ideal times, timing wheel,  ``unit_pacer.rst``
                                            ready lists, port choice
-Path rate          ``jsn_pathrate``        Token buckets and retransmit sub-buckets      ``unit_pacer.rst``
+Path rate          ``jsn_pathrate``        Token buckets, retransmit sub-buckets, rate   ``unit_pathrate.rst``
+                                           law
 Framer             ``jsn_framer`` (x2)     Headers, checksums, application header,       ``unit_framer.rst``
-                                           realignment, abort
+                                           realignment, abort, parity frames
+Parity encoder     ``jsn_parity`` (x2)     Reed-Solomon accumulation and row readout,    ``unit_parity.rst``
+                                           inside each framer
 Template RAM       ``jsn_template_ram``    Header templates shared by both framers       ``unit_framer.rst``
 Port guard         ``jsn_port_guard``      Completes and drains the ports across an      ``unit_port_guard.rst``
                                            engine reset, on the power-on reset
@@ -117,8 +120,9 @@ The register lets software choose the initial sequence number, and lets tests
 reach the 32-bit sequence wrap.
 
 The probe interval is a programmed number of ticks (``PROBE_INTERVAL``)
-rather than one smoothed round-trip time, because the smoothed round-trip
-time belongs to the path rate law, which is not built yet.
+rather than one smoothed round-trip time. The smoothed round-trip time is
+kept per path by the rate law, while a probe belongs to a stream, and a fixed
+interval lets software bound the probe load on a path.
 
 A retransmission is charged its stream's maximum frame in the path bucket and
 in the retransmit share, and the difference to its actual length is not
@@ -129,3 +133,30 @@ The plan (section 3) sizes the ingest staging buffer at 2 KB. A buffer that
 writes and reads one 64-byte beat per cycle needs 16 single-port macros of
 64 bits in any case, and those macros hold 8 KB, so the buffer is 8 KB
 (``stage_beats`` of 128) at the same macro count.
+
+The plan (section 8) closes a stream's open parity groups at the next grant
+after a mode commit. They are closed when the commit is taken instead, in the
+buffer manager's serialized path that takes the commit. A stream that stops
+after a commit then sends the short group's parity at once rather than after
+the group timeout, and the next grant always meets the new mode with no open
+group.
+
+The plan (section 8) sends no parity frames for a group poisoned by a read
+error. The parity frames of such a group are already granted and paced when
+the abort is seen in the framer, so they are sent aborted (headers only,
+``tuser`` set), and the MAC discards them. No parity frame of the group
+reaches the network, and the pacing and bucket accounting of the slots stay
+as granted.
+
+The length of a parity frame is known only when its group's last member has
+passed the encoder, after the parity frame was granted. The pacer advances
+the stream's ideal time by the stream's maximum frame plus the 16-byte
+metadata block for each parity frame, and the framer reports the true length
+when the group's last parity frame has left (``parity_done_t``).
+
+A parity context is bound to a stream until a commit of that stream no longer
+names it and the context's last group has been read out. A commit that names
+a context still bound to another stream is refused, as the plan states, and
+so is a commit that would bind one context of a port to both slots of a
+two-path stream.
+

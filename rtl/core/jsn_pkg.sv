@@ -166,10 +166,14 @@ package jsn_pkg;
     CntAckRejected     = 5'd18,
     CntRetxGranted     = 5'd19,
     CntUnrecoverable   = 5'd20,
-    CntProbes          = 5'd21
+    CntProbes          = 5'd21,
+    CntParityFrames    = 5'd22,
+    CntGroupsPoisoned  = 5'd23,
+    CntCommitRefused   = 5'd24,
+    CntRateDecrease    = 5'd25
   } global_count_e;
 
-  localparam int unsigned NumGlobalCounts = 22;
+  localparam int unsigned NumGlobalCounts = 26;
 
   // Per-path block: base + path * PathBlockBytes
   localparam logic [ApbAddrW-1:0] RegPathBase     = 20'h0_1000;
@@ -178,6 +182,14 @@ package jsn_pkg;
   localparam logic [6:0]          PathRate        = 7'h04;
   localparam logic [6:0]          PathDepth       = 7'h08;
   localparam logic [6:0]          PathRetxFrac    = 7'h0C;
+  localparam logic [6:0]          PathFloor       = 7'h10;
+  localparam logic [6:0]          PathCeiling     = 7'h14;
+  localparam logic [6:0]          PathLossLimit   = 7'h18;
+  localparam logic [6:0]          PathRttLimit    = 7'h1C;
+  localparam logic [6:0]          PathStep        = 7'h20;
+  localparam logic [6:0]          PathLawShift    = 7'h24;
+  localparam logic [6:0]          PathRateNow     = 7'h28;
+  localparam logic [6:0]          PathSrtt        = 7'h2C;
 
   // Per-stream block: base + stream * StreamBlockBytes
   localparam logic [ApbAddrW-1:0] RegStreamBase   = 20'h0_4000;
@@ -340,21 +352,27 @@ package jsn_pkg;
 
   // GrantStale answers a data grant picked for a path that a mode commit
   // has since replaced. Nothing is granted.
+  // GrantWait answers a data grant for a path slot whose closed group has
+  // parity frames owed or not yet read out. Nothing is granted.
   typedef enum logic [2:0] {
     GrantOk        = 3'd0,
     GrantEmpty     = 3'd1,
     GrantBelowAck  = 3'd2,
     GrantLeftRing  = 3'd3,
-    GrantStale     = 3'd4
+    GrantStale     = 3'd4,
+    GrantWait      = 3'd5
   } grant_status_e;
 
   // The deadline is the low 32 bits of the cycle counter by which a data
   // frame must start (ideal time plus 260 cycles). Zero for other kinds.
+  // The slot names path A (0) or path B (1) of a two-path stream. A parity
+  // grant names the slot and path of the closed group it serves.
   typedef struct packed {
     logic [StreamW-1:0]   stream;
     logic [PortW-1:0]     port;
     frame_kind_e          kind;
     logic [PathW-1:0]     path;
+    logic                 slot;
     logic [SeqW-1:0]      seq;
     logic [DeadlineW-1:0] deadline;
   } grant_req_t;
@@ -374,6 +392,11 @@ package jsn_pkg;
     logic [GroupW-1:0]   group;
     logic [GroupIndexW-1:0] group_index;
     logic                group_last;
+    logic                group_slot;
+    logic [KW-1:0]       group_k;
+    logic [RW-1:0]       group_r;
+    logic [CtxW-1:0]     group_ctx;
+    logic [GroupIndexW-1:0] group_sent;
   } frame_req_t;
 
   typedef struct packed {
@@ -391,6 +414,27 @@ package jsn_pkg;
     logic [StreamW-1:0] stream;
     logic               dropped;
   } sendable_note_t;
+
+  // Parity group closed, from the buffer manager to the pacer. The stream
+  // owes count parity frames on the path of the slot. A count of zero closes
+  // nothing that needs frames and is never sent.
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic               slot;
+    logic [PathW-1:0]   path;
+    logic [RW-1:0]      count;
+  } group_close_t;
+
+  // Last parity frame of a group has left its framer, to the buffer manager
+  // and the pacer. The slot may take data grants again. Length is the bytes
+  // of each of the group's count parity frames on the wire.
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic               slot;
+    logic [CtxW-1:0]    ctx;
+    logic [RW-1:0]      count;
+    logic [LenW-1:0]    length;
+  } parity_done_t;
 
   // ACK point and window base (release point) from the retransmit scheduler
   typedef struct packed {
@@ -494,20 +538,26 @@ package jsn_pkg;
   } report_t;
 
   // First beat of a frame accepted by the MAC, from a framer
+  // in_group marks a first departure that is a member of a parity group, and
+  // slot its path slot.
   typedef struct packed {
     logic [PortW-1:0]   port;
     frame_kind_e        kind;
     logic [StreamW-1:0] stream;
     logic [PathW-1:0]   path;
+    logic               in_group;
+    logic               slot;
     logic [SeqW-1:0]    seq;
     logic [31:0]        time_low;
   } depart_t;
 
-  // Path sample of an accepted report, to the path rate law
+  // Path sample of an accepted report, to the path rate law. The take time
+  // is the low word of the time of day when the report was taken.
   typedef struct packed {
     logic [PathW-1:0] path;
     logic [15:0]      loss_fraction;
     logic [31:0]      rtt;
+    logic [31:0]      take_time;
   } rate_sample_t;
 
   // Software receive queue of one report port, to the registers
