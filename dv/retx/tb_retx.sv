@@ -244,7 +244,8 @@ module tb_retx;
       expected.path = report.path;
       expected.loss_fraction = report.loss_fraction;
       expected.rtt = time_now.tod[31:0] - report.echo_time;
-      samples.push_back(expected);
+      expected.take_time = time_now.tod[31:0];
+      if (report.echo_time != '0) samples.push_back(expected);
       void'(reports.pop_front());
     end
 

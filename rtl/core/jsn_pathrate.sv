@@ -1,5 +1,5 @@
 // ==========================================================================
-// jsn_pathrate.sv : per-path token buckets and retransmit sub-buckets
+// jsn_pathrate.sv : path token buckets, retransmit shares and rate law
 // ==========================================================================
 
 module jsn_pathrate
@@ -25,16 +25,16 @@ module jsn_pathrate
     input logic        retx_charge_valid_i,
     input path_debit_t retx_charge_i,
 
-    // Path samples for the rate law, which is not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Report samples for the rate law
     input logic         rate_sample_valid_i,
     input rate_sample_t rate_sample_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Path state
     output logic         [Cfg.num_paths-1:0][PortW-1:0] path_port_o,
     output logic         [Cfg.num_paths-1:0][ LenW-1:0] path_tokens_o,
     output logic         [Cfg.num_paths-1:0][ LenW-1:0] retx_tokens_o,
+    output logic         [Cfg.num_paths-1:0][RateW-1:0] path_rate_o,
+    output logic         [Cfg.num_paths-1:0][     31:0] path_srtt_o,
     output count_pulse_t                                count_o
 );
 
@@ -68,11 +68,16 @@ module jsn_pathrate
 
   // Configuration
   logic        [ NumPaths-1:0] port;
-  logic        [    RateW-1:0] rate                [NumPaths];
   logic        [    RateW-1:0] retx_rate           [NumPaths];
   logic        [   DepthW-1:0] depth               [NumPaths];
   logic        [FractionW-1:0] fraction            [NumPaths];
   logic        [ NumPaths-1:0] dirty;
+
+  // Rate law
+  logic        [    RateW-1:0] rate_now            [NumPaths];
+  logic        [         31:0] srtt                [NumPaths];
+  logic        [ NumPaths-1:0] rate_set;
+  logic                        decrease;
 
   // Buckets, index 0 the path and 1 its retransmit share
   logic signed [   LevelW-1:0] level               [       2] [NumPaths];
@@ -146,14 +151,12 @@ module jsn_pathrate
     if (!rst_n) begin
       port <= '0;
       for (int unsigned path = 0; path < NumPaths; path++) begin
-        rate[path]     <= '0;
         depth[path]    <= '0;
         fraction[path] <= '0;
       end
     end else if (path_hit) begin
       unique case (cfg_offset)
         PathPort:     port[cfg_path] <= cfg_wr_i.data[0];
-        PathRate:     rate[cfg_path] <= cfg_wr_i.data;
         PathDepth:    depth[cfg_path] <= cfg_wr_i.data;
         PathRetxFrac: fraction[cfg_path] <= cfg_wr_i.data[FractionW-1:0];
         default:      ;
@@ -161,14 +164,16 @@ module jsn_pathrate
     end
   end
 
-  // A rate or fraction write marks the retransmit rate for recomputation
+  // A rate or fraction write, or a new rate from the law, marks the
+  // retransmit rate for recomputation
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dirty <= '0;
     end else begin
       dirty <= (dirty & ~((select.kind == OpConfig) ? (NumPaths'(1) << select.path) : '0))
              | ((path_hit && (cfg_offset == PathRate || cfg_offset == PathRetxFrac))
-                ? (NumPaths'(1) << cfg_path) : '0);
+                ? (NumPaths'(1) << cfg_path) : '0)
+             | rate_set;
     end
   end
 
@@ -179,6 +184,26 @@ module jsn_pathrate
       if (dirty[path]) dirty_path = PathIdxW'(path);
     end
   end
+
+  // ========================================================================
+  // Rate law
+  // ========================================================================
+
+  jsn_pathrate_law #(
+      .Cfg          (Cfg),
+      .rate_sample_t(rate_sample_t)
+  ) u_law (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .write_valid_i      (path_hit),
+      .write_i            (cfg_wr_i),
+      .rate_sample_valid_i(rate_sample_valid_i),
+      .rate_sample_i      (rate_sample_i),
+      .rate_now_o         (rate_now),
+      .srtt_o             (srtt),
+      .rate_set_o         (rate_set),
+      .decrease_o         (decrease)
+  );
 
   // ========================================================================
   // Debit queues
@@ -291,10 +316,10 @@ module jsn_pathrate
 
   always_comb begin
     if (select.kind == OpConfig) begin
-      multiplicand = rate[select.path];
+      multiplicand = rate_now[select.path];
       multiplier   = fraction[select.path];
     end else begin
-      multiplicand = select.retx ? retx_rate[select.path] : rate[select.path];
+      multiplicand = select.retx ? retx_rate[select.path] : rate_now[select.path];
       multiplier   = (elapsed > 32'(ElapsedMax)) ? ElapsedMax : elapsed[ElapsedW-1:0];
     end
   end
@@ -454,7 +479,17 @@ module jsn_pathrate
     end
   end
 
-  assign count_o = '0;
+  always_comb begin
+    for (int unsigned path = 0; path < NumPaths; path++) begin
+      path_rate_o[path] = rate_now[path];
+      path_srtt_o[path] = srtt[path];
+    end
+  end
+
+  always_comb begin
+    count_o                  = '0;
+    count_o[CntRateDecrease] = decrease;
+  end
 
   // ========================================================================
   // Assertions

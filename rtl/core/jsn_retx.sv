@@ -346,6 +346,7 @@ module jsn_retx
       retx_req_o.kind     <= issue_probe ? KindProbe : KindRetx;
       retx_req_o.seq      <= issue_probe ? probe_seq : select_seq;
       retx_req_o.deadline <= '0;
+      retx_req_o.slot     <= 1'b0;
     end
   end
 
@@ -501,7 +502,7 @@ module jsn_retx
       count_o             <= '0;
     end else begin
       retx_charge_valid_o <= answer_arrive && answer_ok;
-      rate_sample_valid_o <= report_valid_i && report_ready_o;
+      rate_sample_valid_o <= report_valid_i && report_ready_o && (report_i.echo_time != '0);
       count_o <= '0;
       count_o[CntAckRejected] <= ack_rejected;
       count_o[CntRetxGranted] <= answer_arrive && answer_ok && !flight_q[answer_port].probe;
@@ -519,6 +520,7 @@ module jsn_retx
       rate_sample_o.path          <= report_i.path;
       rate_sample_o.loss_fraction <= report_i.loss_fraction;
       rate_sample_o.rtt           <= time_i.tod[31:0] - report_i.echo_time;
+      rate_sample_o.take_time     <= time_i.tod[31:0];
     end
   end
 

@@ -7,5 +7,8 @@ rtl/core/jsn_pacer_wheel.sv
 rtl/core/jsn_pacer_ready.sv
 rtl/core/jsn_pacer_port.sv
 rtl/core/jsn_pacer_fetch.sv
+rtl/core/jsn_pacer_parity.sv
+rtl/core/jsn_pacer_split.sv
 rtl/core/jsn_pacer.sv
+rtl/core/jsn_pathrate_law.sv
 rtl/core/jsn_pathrate.sv

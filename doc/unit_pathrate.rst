@@ -1,0 +1,266 @@
+==========================================
+Path rate controller (``jsn_pathrate``)
+==========================================
+
+1 Design
+========
+
+The path rate controller keeps, for every path, a token bucket, a retransmit
+share and the path's current token rate ``RATE_NOW``. The buckets refill at
+``RATE_NOW``, and the share at ``RATE_NOW`` times ``RETX_FRACTION``. A
+``RATE`` write sets ``RATE_NOW`` directly. The rate law of section 8.4 of the
+interface specification then moves it with every report sample of the path:
+it keeps a smoothed round-trip time ``SRTT``, lowers the rate by a fraction
+when the report shows loss or the path's delay grows too large, and
+otherwise raises it by a fixed step, within a floor and a ceiling. A change
+is held off for one ``SRTT`` after the previous one.
+
+The unit is split into the two modules in the table below.
+
+====================== ===========================================================
+Module                 Content
+====================== ===========================================================
+``jsn_pathrate``       Address decode, ``PORT``, ``DEPTH``, ``RETX_FRACTION``, debit
+                       queues, bucket pipeline, outputs and ``RATE_DECREASE``
+``jsn_pathrate_law``   Law registers, ``RATE_NOW``, ``SRTT``, hold-off state and the
+                       three-stage law pipeline
+====================== ===========================================================
+
+The buckets, their four-stage pipeline, the charges and the reservations are
+described in section 6 of the pacer datasheet (``unit_pacer.rst``). Their
+behaviour is unchanged, except that every multiplication that used ``RATE``
+now uses ``RATE_NOW``, and a new ``RATE_NOW`` from the law marks the
+path's share rate for recomputation in the same way as a ``RATE`` write.
+
+2 Ports
+=======
+
+The ports are listed in the table below. Types are those of ``jsn_pkg``, and
+directions are seen from the unit. The unit takes ``Cfg`` and the type
+parameters ``path_debit_t`` and ``rate_sample_t``.
+
+=========================== === ======================== =================================================
+Port                        Dir Type                     Function
+=========================== === ======================== =================================================
+``clk``, ``rst_n``          in  logic                    Clock and asynchronous reset
+``time_i``                  in  ``time_t``               Cycle counter only
+``cfg_wr_valid_i``          in  logic                    Configuration bus
+``cfg_wr_i``                in  ``cfg_write_t``          Path registers at offsets 0x00 to 0x24
+``charge_valid_i``          in  logic                    Data or parity charge from the pacer
+``charge_i``                in  ``path_debit_t``         Path and bytes
+``refund_valid_i``          in  logic                    Parity refund from the pacer
+``refund_i``                in  ``path_debit_t``         Path and bytes
+``retx_charge_valid_i``     in  logic                    Retransmit or probe charge
+``retx_charge_i``           in  ``path_debit_t``         Path and bytes, charged to bucket and share
+``rate_sample_valid_i``     in  logic                    One report sample, at least 3 cycles apart
+``rate_sample_i``           in  ``rate_sample_t``        Path, loss fraction, RTT and take time
+``path_port_o``             out ``[paths][1]``           ``PORT`` of every path
+``path_tokens_o``           out ``[paths][14]``          Whole bytes in every path bucket
+``retx_tokens_o``           out ``[paths][14]``          Whole bytes in every retransmit share
+``path_rate_o``             out ``[paths][32]``          ``RATE_NOW`` of every path, 8.24
+``path_srtt_o``             out ``[paths][32]``          ``SRTT`` of every path, nanoseconds
+``count_o``                 out ``count_pulse_t``        ``RATE_DECREASE`` only
+=========================== === ======================== =================================================
+
+A sample whose path is not below ``Cfg.num_paths`` is ignored. The
+retransmit scheduler sends one sample for each report it takes whose echoed
+departure time is not zero, with ``rtt`` and ``take_time`` from the low word
+of the time of day in the cycle it takes the report.
+
+3 Registers and state
+=====================
+
+The law keeps the per-path flops in the table below. All of them reset to
+zero. The register unit keeps its own copy of the writable registers for
+read-back, and reads ``RATE_NOW`` and ``SRTT`` from ``path_rate_o`` and
+``path_srtt_o``.
+
+=============== ====== ======================================================
+Name            Bits   Content
+=============== ====== ======================================================
+``FLOOR``       32     Write data, 8.24
+``CEILING``     32     Write data, 8.24
+``LOSS_LIMIT``  16     Bits 15:0 of the write data
+``RTT_LIMIT``   32     Write data, nanoseconds
+``STEP``        32     Write data, 8.24
+``n``           4      Bits 3:0 of a ``SHIFT`` write
+``g``           4      Bits 11:8 of a ``SHIFT`` write
+``RATE_NOW``    32     Set by a ``RATE`` write and by the law
+``SRTT``        32     Set by every sample of the path
+have sample     1      Set by the first sample of the path
+last change     32     Take time of the path's last change by the law
+changed         1      Set by the first change of the path by the law
+=============== ====== ======================================================
+
+A ``g`` above 8 is kept and used as a shift like any other value. Writes to
+offsets 0x28 and 0x2C, and to offsets from 0x30, change nothing.
+
+4 Rate law
+==========
+
+4.1 Pipeline
+------------
+
+A sample passes through the three stages in the table below. The sample's
+``RATE_NOW``, ``SRTT`` and count pulse show on the outputs in the third cycle
+after the cycle in which ``rate_sample_valid_i`` is high. A new share rate
+follows through the bucket pipeline a few cycles later, when no charge is
+waiting.
+
+====== ====================================================================================
+Stage  Work
+====== ====================================================================================
+1      Path select of every register and state bit (registered into ``entry``), signed
+       33-bit difference ``sample - SRTT``, time since the last change, both candidate
+       rates ``RATE_NOW - (RATE_NOW >> n)`` and ``RATE_NOW + STEP`` (saturated at
+       2^32 - 1), loss compare
+2      ``SRTT + (difference >>> g)``, both candidates clamped to ``FLOOR`` and ``CEILING``
+       (registered into ``result``)
+3      Hold-off compare, RTT compare, choice of the candidate, write-back and count pulse
+====== ====================================================================================
+
+A first sample of a path enters stage 2 with an old ``SRTT`` and a gain of
+zero, so the sum gives the sample itself. The sum always lies between the old
+``SRTT`` and the sample, so it fits in 32 bits.
+
+Stage 3 writes the new ``SRTT`` and sets the have-sample flag for every
+sample. The change is applied when ``n`` is not zero and the path is not held
+off, that is, when the path has never changed or the time since its last
+change is at least the new ``SRTT``. Then the take time becomes the last
+change, the changed flag is set, ``RATE_NOW`` takes the decreased candidate
+when the loss fraction is above ``LOSS_LIMIT`` or ``RTT_LIMIT`` is not zero
+and the new ``SRTT`` is above it, and the increased candidate otherwise. The
+decrease pulses ``RATE_DECREASE`` on ``count_o`` in the next cycle, also when
+the clamp gives back the old rate. ``RATE_NOW`` is loaded only when its value
+changes, and only then is the share rate recomputed.
+
+4.2 Clamp
+---------
+
+The clamp gives ``CEILING`` when the value is above it, or when the value is
+below ``FLOOR`` and ``FLOOR`` is above ``CEILING``. Otherwise it gives
+``FLOOR`` for a value below ``FLOOR`` and the value itself in every other
+case. The ceiling therefore wins whenever the two limits cross.
+
+4.3 Throughput
+--------------
+
+Stages 1 and 2 hold one sample each, and two samples of one path must not
+overlap, so samples must be at least 3 cycles apart (``a_sample_spacing``).
+The retransmit scheduler sends at most one every 16 cycles. No sample is
+stalled or dropped.
+
+5 Requests that meet
+====================
+
+Every sample reads all registers and state of its path in the cycle in which
+it arrives. The order of a sample and a write of the same path is given in
+the table below.
+
+========================================================== ==========================================================
+Requests                                                   Outcome
+========================================================== ==========================================================
+Write of any path register before the sample's cycle       The sample uses the written value
+Write of ``FLOOR`` to ``SHIFT`` in the sample's cycle      The sample uses the old value. The write takes effect for
+or up to two cycles later                                  the next sample.
+``RATE`` write in the sample's cycle or up to two cycles   Ordered after the sample. The sample still writes ``SRTT``,
+later                                                      the last change and the count, and ``RATE_NOW`` keeps the
+                                                           written value. A later sample starts from it.
+``RATE`` write of another path while a sample is in flight Both take effect
+``RATE`` write and a hold-off                              The write does not start a hold-off, and a path still held
+                                                           off keeps the written value
+Reset with a sample in flight                              The sample is lost and every path returns to reset values
+========================================================== ==========================================================
+
+The write-back takes place two cycles after the sample's cycle. A ``RATE``
+write of the sample's path in any of these three cycles sets a flag carried
+by the sample, and the write-back of a flagged sample leaves ``RATE_NOW``
+alone. The written value is therefore never overwritten by a result computed
+from the older rate.
+
+6 Reset
+=======
+
+Reset clears every register and state flop of the law, the pipeline valid
+flags and the count pulse. A path's first sample after reset sets ``SRTT``
+to its RTT, and its first change is not held off.
+
+7 Verification
+==============
+
+The testbench ``dv/pathrate/tb_pathrate.sv`` drives ``jsn_pathrate`` with
+configuration writes and samples, and compares it with the rate model
+``jsn_tlm_rate_pkg`` (``dv/tlm/jsn_tlm_rate_pkg.sv``), which is written from
+the interface specification. Every stimulus is applied to the model in the
+order of section 5. Three cycles after every sample, ``path_rate_o`` and
+``path_srtt_o`` of every path are compared with the model, and one cycle
+later the number of ``RATE_DECREASE`` pulses. Any other bit of ``count_o``
+fails the run. The runs of ``make test-pathrate`` are listed in the table
+below. The full configuration (32 paths) is used unless noted.
+
+================= ========================================================================
+Run               Case
+================= ========================================================================
+``loss``          Loss above, at and below ``LOSS_LIMIT``, limits of 0xFFFF and above 16 bits
+``rtt``           Rising RTT through ``RTT_LIMIT``, a limit of 0, ``SRTT`` at the limit
+``holdoff``       Hold-off against the new ``SRTT``, a path never changed, a ``RATE`` write
+                  in the hold-off, take times wrapping through 2^32
+``floor``         Decreases to ``FLOOR``, rates of 0, 1 and 3, n of 15
+``ceiling``       Increases to ``CEILING``, saturation at 2^32 - 1, a rate above the ceiling
+``inverted``      ``CEILING`` below ``FLOOR``
+``noshift``       n of 0 with loss and RTT over the limits, then n of 1
+``gain``          g of 0, 1 and 8 with positive and negative differences, first sample
+``ratewrite``     ``RATE`` writes between samples, from 2 cycles before to 4 cycles after a
+                  sample, writes of other registers and of another path in flight, writes
+                  of read-only and unmapped offsets
+``spacing``       Two samples of one path 3, 4 and 5 cycles apart
+``bucket``        Refill of bucket and share over 1,000 cycles at ``RATE``, after a decrease
+                  and after an increase, within one refresh round (2 x paths + 8 cycles)
+``reset``         Random traffic with resets 1 to 3 cycles after a sample and a ``RATE`` write
+``random-1``,     Random registers and samples, mostly on four paths, random writes in
+``random-2``      every cycle including the cycles of samples in flight
+``wrap``          As ``random``, with take times starting 65,536 ns below 2^32
+``random-small``  As ``random`` in the reduced configuration (4 paths), with samples of
+                  paths 4 to 31
+================= ========================================================================
+
+The random runs fail unless they reach each of these cases at least once:
+decrease, increase, hold-off, floor, ceiling, crossed limits, n of 0 and a
+``RATE`` write to a path with a sample in flight. The counts are printed in
+each log.
+
+The bucket pipeline is also exercised by ``make test-pacer`` and by the
+top-level tests, which are owned by those units.
+
+8 Assertions
+============
+
+The unit checks the properties in the table below in simulation.
+
+============================== ==================================================================
+Assertion                      Property
+============================== ==================================================================
+``a_charge_fifo_space``,       Charge, refund and retransmit queues never overflow
+``a_refund_fifo_space``,
+``a_retx_fifo_space``
+``a_level_capped``             Level never above the depth after an update
+``a_sample_spacing``           No sample while another is in stage 1 or 2
+``a_rate_below_ceiling``       Both clamped candidates at most ``CEILING``
+``a_rate_above_floor``         Both clamped candidates at least ``FLOOR`` when ``FLOOR`` is at
+                               most ``CEILING``
+``a_srtt_between``             New ``SRTT`` between the old value and the sample
+``a_load_only_on_change``      ``RATE_NOW`` loaded by the law only for a change that applies
+``a_rate_set_one_hot``         At most one share recomputation requested per cycle
+============================== ==================================================================
+
+9 Open points
+=============
+
+The points below are known and not resolved.
+
+* Timing and area of the law have not been run in synthesis or layout. By
+  inspection the longest path is in stage 1, a 32-way select of
+  ``RATE_NOW`` followed by a barrel shift and a 32-bit subtraction.
+* Counted from the RTL, the law holds 218 flops per path (6,976 at full
+  size) and about 500 in its pipeline. The per-path values stay in flops
+  because ``path_rate_o`` and ``path_srtt_o`` show every path at once.
