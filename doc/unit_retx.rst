@@ -22,15 +22,21 @@ serializes every operation that reads or writes the window RAM: reports,
 check answers, event closes, selections and ``NEXT_SEQ`` writes. An operation
 on one stream therefore never meets another operation on the same stream.
 
-The unit is split into the modules in the table below.
+The unit is split into the modules in the table below. ``jsn_retx_window``
+instantiates the other window modules and keeps the step sequence of the
+engine.
 
 ===================== ============================================================
 Module                Content
 ===================== ============================================================
 ``jsn_retx``          Configuration snoop, probe scan, selection, checks in flight, charges, counters
-``jsn_retx_window``   Window engine, window and record RAMs, per-stream state, ACK and event outputs
+``jsn_retx_window``   Idle choices, step sequence and stream updates of the window engine
+``jsn_retx_stream``   Per-stream state in flops, stream flags, ACK and event outputs
+``jsn_retx_records``  Record RAM, allocation writes and departure stamps
+``jsn_retx_step``     Report fields, base moves, zero writes, walk and map word choice
+``jsn_retx_access``   Window RAM port, word read, selection and record allocation
 ``jsn_retx_word``     Map update, walk target and pending search of the word read
-``jsn_retx_pkg``      Window layout, state codes, serial arithmetic
+``jsn_retx_pkg``      Window layout, state codes, engine steps, serial arithmetic
 ===================== ============================================================
 
 2 Ports
@@ -327,7 +333,71 @@ Assertion                                Property
 ``a_seqset_room``, ``a_stamp_room``      No ``NEXT_SEQ`` write or departure stamp is lost
 ======================================== ===========================================================
 
-8 Open points
+8 Synthesis
+===========
+
+The unit was synthesized on its own at full size (128 streams) by the
+synthesis step of the OpenROAD flow and timed by OpenSTA at the slow corner
+against ``syn/constraints.sdc``, as ``syn/synth.mk`` does for the whole
+design. No make target covers a single unit, so the commands are given
+below. They were run in a build folder with ``TMPDIR=/tmp``, and the copy of
+``syn/config.mk`` sets ``DESIGN_NAME = jsn_retx`` and reads only
+``rtl/common``, ``jsn_pkg`` and the files of ``rtl/core/retx.f``, with
+``jsn_pkg.sv`` and ``jsn_retx.sv`` of commit 37a253b.
+
+.. code-block:: sh
+
+   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=<copy of syn/config.mk> \
+        WORK_HOME=<build folder> NUM_CORES=4 synth
+   sta -no_init -exit <script>
+
+The script reads the slow Liberty files of the cells and macros,
+``1_2_yosys.v`` and ``syn/constraints.sdc``, turns off recovery and removal
+checks and reports the worst slack. For the last row of the table, OpenROAD
+ran ``repair_design`` on the same netlist in an empty floorplan before the
+same report. Nothing was placed, so it used the wire load models of the
+Liberty files instead of parasitics. The results are given in the table
+below.
+
+=============================================== ===========================================
+Figure                                          Value
+=============================================== ===========================================
+Cells, macros included                          291,740
+Cells in ``jsn_retx_stream``                    243,630
+Buffers (``sg13g2_buf_*``)                      145,163
+Flops                                           27,307
+Macros                                          4 x RM_IHPSG13_1P_2048x64, 18 x RM_IHPSG13_2P_256x32
+Area, macros included                           7.65 mm2 (macros 3.70 mm2)
+Yosys CPU time                                  933 s (ABC 765 s)
+Worst setup slack at 64 MHz                     -657.1 ns
+Worst setup slack after ``repair_design``       -25.2 ns
+=============================================== ===========================================
+
+Every per-stream value is a flop, so each read of a stream value is a
+128-way multiplexer. The engine stream is read through one set of these
+multiplexers, and a report takes its ACK point, ``N`` and departed flags from
+them at its handshake, when the engine stream is the report's stream. The
+masks of the engine stream are updated once from that read and written back.
+Records are written with a one-hot mask, and the round-robin picks and the
+first-set searches isolate the lowest set bit instead of looping over every
+position. Before these changes the window engine was one module of about
+157,000 generic gates (Yosys ``synth -noabc``), and its ABC run in the same
+flow was stopped after 63 minutes of CPU time without ending.
+
+The first slack is set by nets that are not buffered, because ABC maps one
+module at a time and buffers no net that enters a module. The engine stream
+index drives 5,774 loads in ``jsn_retx_stream`` and the candidate register of
+``jsn_retx`` drives 1,026, with transitions of hundreds of nanoseconds. After
+``repair_design`` the worst path still starts at the candidate register,
+which was left with its 1,026 loads (21 ns). About 17 ns of logic follow,
+from the idle choice of the engine stream through the 128-way read, the walk
+target of the word module, the base move of ``jsn_retx_step`` and the logic
+of ``jsn_retx`` back into the departed flags of ``jsn_retx_stream``. That path
+joins the stream choice of a selection with the base move of a walk, which
+never fall in the same cycle, but the timing run counts it. The unit does not
+meet 64 MHz on this evidence.
+
+9 Open points
 =============
 
 The points below are known and not resolved.
@@ -337,8 +407,6 @@ The points below are known and not resolved.
 * An event already on the output is delivered when the base passes its packet
   before the queue takes it, with no close. The random runs show a few per
   run (``passed`` in the log).
-* ``jsn_retx_window`` still holds about 600 lines of logic. Only the map
-  update and the pending search were moved to ``jsn_retx_word``.
 * The selection compares the port and the budget of path A when it starts.
   A mode commit in the one or two cycles in which the second word is read
   issues the check on the new path and port without comparing them again,
@@ -347,8 +415,14 @@ The points below are known and not resolved.
   word to the report that triggers it, so the report to check latency then
   exceeds 16 cycles. The ``latency`` run covers one walk read, not a walk that
   moves.
-* Timing and area have not been run. The map write goes from the RAM output
-  through the code update to the RAM input in one cycle.
+* The unit misses 64 MHz before placement by 25.2 ns after buffering
+  (section 8). Paths that join steps of different states are not separated
+  by constraints, and the candidate register of ``jsn_retx`` drives 1,026
+  loads. The map write goes from the RAM output through the code update to
+  the RAM input in one cycle.
+* More than half of the cells of ``jsn_retx_stream`` (133,990) are
+  ``sg13g2_buf_1`` cells that the flow's ABC run adds, many of them in chains.
+  Their cause has not been found.
 * The window engine serves one operation at a time. The measured report rate
   meets the target, and under load the report to check latency exceeds 16
   cycles while other reports are in the engine.

@@ -38,6 +38,20 @@ package jsn_retx_pkg;
   localparam code_t CodeRecord = 4'd4;
 
   // ------------------------------------------------------------------------
+  // Window engine steps
+  // ------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StReport,
+    StZero,
+    StNext,
+    StWalk,
+    StMap,
+    StSelect
+  } window_state_e;
+
+  // ------------------------------------------------------------------------
   // Serial arithmetic
   // ------------------------------------------------------------------------
 
@@ -46,6 +60,14 @@ package jsn_retx_pkg;
     logic [SeqW-1:0] difference;
     difference = a - b;
     return difference[SeqW-1];
+  endfunction
+
+  // In-window sequence number of a window index
+  function automatic logic [SeqW-1:0] window_seq(input logic [SeqW-1:0] base,
+                                                 input logic [WindowW-1:0] index);
+    logic [WindowW-1:0] offset;
+    offset = index - base[WindowW-1:0];
+    return base + SeqW'(offset);
   endfunction
 
   // Echo later than a departure time: 0 < echo - departure < 2^31
@@ -77,12 +99,15 @@ package jsn_retx_pkg;
     return mask;
   endfunction
 
-  // Lowest set bit, valid with found
+  // Lowest set bit, 0 when none is set. The bit is isolated and its
+  // position ORed together, to avoid a chain of multiplexers 64 deep.
   function automatic logic [OffsetW-1:0] first_set(input logic [WordPackets-1:0] slots);
+    logic [WordPackets-1:0] lowest;
     logic [OffsetW-1:0] index;
-    index = '0;
-    for (int slot = WordPackets - 1; slot >= 0; slot--) begin
-      if (slots[slot]) index = OffsetW'(slot);
+    lowest = slots & ~(slots - 1'b1);
+    index  = '0;
+    for (int slot = 0; slot < WordPackets; slot++) begin
+      index = index | ({OffsetW{lowest[slot]}} & OffsetW'(slot));
     end
     return index;
   endfunction
