@@ -24,6 +24,12 @@ stream in the pointer table. Release by age uses a queue of five checkpoints
 per stream, kept in the pointer table, and a scan that visits every stream
 holding checkpoints.
 
+The unit also forms the parity groups of every stream and path slot, answers
+the parity frame grants and keeps the binding of parity contexts to streams
+(section 7). Group membership is decided by the grant operation in the same
+pipeline, so a group close, a grant and a mode commit of one stream never
+race.
+
 The unit is split into the modules in the table below.
 
 ======================= ===========================================================
@@ -35,6 +41,7 @@ Module                  Content
 ``jsn_bufmgr_age``      Checkpoint queue step of a grant or a scan
 ``jsn_bufmgr_inflight`` Table of reads in flight
 ``jsn_bufmgr_cfg``      Decode of the configuration bus and the configuration RAM
+``jsn_bufmgr_group``    Group RAM, slot flops, context binding, timeout walk
 ``jsn_bufmgr_pkg``      Table layout, operation and result types, serial arithmetic
 ======================= ===========================================================
 
@@ -50,11 +57,11 @@ Port               Dir Type                Function
 ``clk``, ``rst_n`` in  logic               Clock and asynchronous reset
 ``time_i``         in  ``time_t``          Tick pulse and tick counter
 ``cfg_wr_valid_i`` in  logic               Configuration write, one cycle
-``cfg_wr_i``       in  ``cfg_write_t``     ``RING_*``, ``RETENTION`` and ``NEXT_SEQ`` are used
+``cfg_wr_i``       in  ``cfg_write_t``     ``RING_*``, ``RETENTION``, ``NEXT_SEQ`` and ``GROUP_TIMEOUT`` are used
 ``alloc_req_*``    in  ``alloc_req_t``     Slot request of the ingest, valid and ready
 ``alloc_rsp_*``    out ``alloc_rsp_t``     Slot and address, valid only, in request order
 ``commit_*``       in  ``commit_req_t``    Commit of the ingest, valid and ready
-``grant_req_*``    in  ``grant_req_t``     Departure grant of the pacer, valid and ready
+``grant_req_*``    in  ``grant_req_t``     Data (``KindData``) or parity (``KindParity``) grant of the pacer, valid and ready
 ``grant_rsp_*``    out ``grant_rsp_t``     One response per grant, in order
 ``retx_req_*``     in  ``grant_req_t``     Retransmit check or probe (``KindProbe``), valid and ready
 ``retx_rsp_*``     out ``grant_rsp_t``     One response per check or probe, in order
@@ -62,11 +69,16 @@ Port               Dir Type                Function
 ``read_done_*``    in  ``read_done_t``     Last beat of a registered read, valid only
 ``ack_*``          in  ``ack_t``           ACK point and window base, valid and ready
 ``mode_commit_*``  in  ``mode_commit_t``   Active mode, valid and ready
+``mode_commit_refused_o`` out logic        Refusal, valid with ``mode_commit_ready_o``
+``path_port_i``    in  port per path       ``PORT`` of every path, for the context binding
+``group_close_*``  out ``group_close_t``   Closed group, one-cycle pulse, no ready
+``parity_done_*``  in  ``parity_done_t``   Last parity frame of a group sent, one per port
+``depart_*``       in  ``depart_t``        First beat of a frame accepted, one per port
 ``status_req_*``   in  stream              Status read, valid and ready
 ``status_rsp_*``   out ``stream_state_t``  Status, valid only
 ``sendable_*``     out ``sendable_note_t`` Commit (``dropped`` 0) or drop-oldest (``dropped`` 1)
 ``event_*``        out ``event_t``         ``EvDropOldest`` and ``EvDropWrite``
-``count_o``        out ``count_pulse_t``   ``DROP_OLDEST``, ``PACKETS_GRANTED``, ``EARLY_RECLAIM``
+``count_o``        out ``count_pulse_t``   ``DROP_OLDEST``, ``PACKETS_GRANTED``, ``EARLY_RECLAIM``, ``COMMIT_REFUSED``
 ================== === =================== =======================================================
 
 The alloc and commit ports load a holding register and are ready when it is
@@ -166,20 +178,23 @@ A grant first passes the void slots at ``send`` (at most two), which stay in
 the ring as retained slots and release nothing. If ``send != commit`` it then
 assigns ``seq = next_seq``, moves ``send`` and ``next_seq``, registers the read
 of the slot, answers ``GrantOk`` and issues the same ``frame_req_t`` as a read
-request. The frame carries the port, ``KindData``, the stream, ``path_a`` of
-the active mode as path, ``seq``, the window base ``B`` as release point, the
-deadline of the request, the active mode, the slot, its address and the read
-tag. The group fields are zero. ``PACKETS_GRANTED`` counts the grant.
+request. The frame carries the port, ``KindData``, the stream, the path of
+its slot in the active mode (``path_a`` for slot 0, ``path_b`` for slot 1),
+``seq``, the window base ``B`` as release point, the deadline of the request,
+the active mode, the slot, its address and the read tag. ``group_slot`` is
+the slot of the request, and the other group fields are those of section 7.1,
+or zero when the frame joins no group. ``PACKETS_GRANTED`` counts the grant.
 Otherwise the answer is ``GrantEmpty``. Disabled streams are granted like any
 other.
 
-The request carries the path that the pacer picked the frame for. A grant
-whose path differs from ``path_a`` of the active mode was picked before a
-mode commit that moved the stream, and the path it was checked against is no
-longer the path it would be sent on. It answers ``GrantStale`` and has no
-other effect: no void slot is passed, no pointer, checkpoint or read entry
-changes, and nothing is counted. The path field of retransmit checks and
-probes is ignored.
+The request carries the path and slot that the pacer picked the frame for. A
+grant whose path differs from the path of its slot in the active mode, or
+that names slot 1 of a mode without two paths, was picked before a mode
+commit that moved the stream. It answers ``GrantStale`` and has no other
+effect: no void slot is passed, no pointer, checkpoint or read entry
+changes, and nothing is counted. A grant that is not stale and whose slot
+waits for parity frames (section 7.2) answers ``GrantWait`` with the same
+lack of effect. The path field of retransmit checks and probes is ignored.
 
 3.5 Retransmit check and probe
 ------------------------------
@@ -220,7 +235,10 @@ are 0 after reset.
 
 A mode commit stores the mode as the active mode. Its handshake completes when
 it is issued, and every later operation on the stream sees the new mode,
-because the stream stays busy until the mode is written. A status read
+because the stream stays busy until the mode is written. A commit refused by
+the rules of section 7.4 is answered in the same cycle with
+``mode_commit_refused_o`` and passes the pipeline as an operation without
+effect. A status read
 answers with ``head``, ``commit``, ``send``, ``tail`` and ``next_seq`` after
 every earlier operation on the stream.
 
@@ -285,19 +303,23 @@ whose stream is free:
 1. the age scan, when it is due (section 6.4) and its stream has no register
    request waiting,
 2. a ``NEXT_SEQ`` write, a mode commit, a status read, in this order,
-3. a retransmit check or alloc that has waited 15 cycles, in this order,
-4. commit, ACK point, grant, retransmit check, alloc, age scan.
+3. a timeout close request (section 7.3),
+4. a retransmit check or alloc that has waited 15 cycles, in this order,
+5. commit, ACK point, grant, retransmit check, alloc, age scan.
 
 A waiting register request (class 2) reserves its stream, so no request of
-class 3 or 4 and no scan is issued on it. The stream is then free within
+class 3 to 5 and no scan is issued on it. Nothing is issued in the cycle
+after a mode commit or a timeout close, because either can close the groups
+of both slots and their two close pulses leave in consecutive cycles. The stream is then free within
 three cycles, and on it only the register requests before it can go first,
 each holding the stream for four cycles, while a due scan of another stream
 takes one cycle in four. By this count a mode commit or status read is
 issued about 16 cycles after it arrives at the latest. The bound stated and
-asserted for any traffic is 32 cycles (``a_register_wait``). Rule 3 keeps a steady flow of higher requests
+asserted for any traffic is 32 cycles (``a_register_wait``). Rule 4 keeps a steady flow of higher requests
 on one stream from holding off a lower one for good. A grant or retransmit
 check is not issued while every entry of the read table is valid or
-reserved. Its entry is reserved at issue and kept or freed in stage 4.
+reserved. Its entry is reserved at issue and kept or freed in stage 4. A
+parity grant takes an entry in the same way and always frees it.
 
 4.3 Holding registers
 ---------------------
@@ -362,7 +384,8 @@ enabled ones.
 
 At full size the two RAMs hold 128 x 657 and 128 x 97 bits (96,512 bits).
 They map to 21 and 4 two-port macros of 256 x 32, about 2.4 mm2 from the macro
-areas in the wrapper. As flops the same state needs 96,512 flops of 49 um2
+areas in the wrapper. The group RAM (128 x 168) and the tick RAM (128 x 64)
+of section 7.5 add 6 and 2 macros of 256 x 32, about 0.77 mm2. As flops the same state needs 96,512 flops of 49 um2
 (4.7 mm2) and a 128-to-1 read multiplexer for each of 754 bits, about 1 mm2
 more, and every flop is clocked. The RAMs are enabled only in the cycles of
 a read or a write, and a write enables only the columns of changed fields. One operation per cycle needs one read
@@ -431,7 +454,7 @@ With the ``Q`` above this is at most ``1.25 R`` whenever ``D <= floor(R/64) +
 ticks, so a push finds at most ``floor((R + D - 1)/Q)`` live entries. Under
 the same condition on ``D`` that is at most four for every ``R`` from 16 to
 2^24 - 1, so the queue of five never fills and the replacement rule is never
-used. The ``ops`` run of section 9 checks both statements for every such
+used. The ``ops`` run of section 10 checks both statements for every such
 ``R``.
 
 6.3 Stopped streams
@@ -473,16 +496,153 @@ Configuration        Streams    ``L`` (cycles) ``R`` for the 1.25 R bound
 
 An idle pipeline visits one stream per cycle, so ``L`` is then ``n + 1``.
 
-7 Reset
+7 Parity groups
+===============
+
+7.1 Membership
+--------------
+
+A data grant answered ``GrantOk`` on a stream whose active mode has ``k`` and
+``r`` both above zero makes its frame a member of the open group of its path
+slot (0 for path A, 1 for path B). A slot with no open group opens one with
+the stream's next group number, a 16-bit count per stream that is 1 after
+reset and skips 0, and stores the group's ``k``, ``r``, context (``ctx_a`` or
+``ctx_b`` of the slot), path and the sequence number of its first member. The
+group keeps these values through later mode commits. The group fields of
+member and parity frames are given in the table below.
+
+=============================== ========================= ================================
+Field                           Member ``i``              Parity frame ``j`` (0 to r-1)
+=============================== ========================= ================================
+``group``                       Group number              Group number
+``group_index``                 ``i`` (0 to k-1)          ``k + j``
+``group_last``                  ``i = k - 1``             ``j = r - 1``
+``group_slot``                  Slot of the request       Slot of the group
+``group_k``, ``group_r``        Those of the group        Those of the group
+``group_ctx``                   Context of the group      Context of the group
+``group_sent``                  0                         Members granted
+``seq``                         Its own sequence number   Sequence number of member 0
+=============================== ========================= ================================
+
+A mode with ``k`` of 0 forms no groups, even with ``r`` above zero. Its
+contexts are still bound (section 7.4).
+
+7.2 Close, parity grants and wait
+---------------------------------
+
+A group closes at the grant of its ``k``-th member, when a mode commit of its
+stream is taken (both slots, short), or by the timeout of section 7.3. A
+group is opened only by a member, so a group with no member never closes.
+At the close the slot owes ``r`` parity frames and its wait bit is set, and
+``group_close_o`` carries the stream, the slot, the group's path and
+``count = r`` for one cycle. A commit or timeout close of both slots sends
+slot 0 first and slot 1 in the next cycle.
+
+A ``KindParity`` grant for a slot that waits and owes frames answers
+``GrantOk`` with frame kind ``KindParity``, the port and deadline of the
+request, the group's path, the fields of section 7.1, the window base ``B``
+as release point and the current active mode. The frame has no slot, address
+or read tag, and no read is registered. It is issued as a read request like
+every granted frame, and the slot owes one frame less. A parity grant for a
+slot that owes nothing answers ``GrantEmpty``. Parity grants move no pointer
+and are not counted.
+
+The wait bit is cleared by ``parity_done_i`` of the stream and slot on
+either port. While it is set, every data grant of the slot answers
+``GrantWait``. A slot with no open group also waits while the context it
+would open a group on is busy with the closed group of the other slot, which
+happens after a commit that moves a context from one slot to the other.
+Both rules keep a context from being written by a new group before its
+parity frames have been read out.
+
+A departure with ``in_group`` set counts down the members of its stream and
+slot that were granted and have not left. The count is used only by the
+timeout.
+
+7.3 Group timeout
+-----------------
+
+``GROUP_TIMEOUT`` (bits 23:0 of the write to 0x44) is taken from the
+configuration bus, and 0 turns the timeout off. An open group is due for a
+timeout close when every member granted has departed and ``time_i.ticks``
+minus the tick of its last member grant is at least ``GROUP_TIMEOUT``. The
+tick of a grant is the tick count in the cycle the grant is issued.
+
+A walk visits one stream per cycle in round-robin order. It reads the grant
+ticks of the stream from the tick RAM only when one of its slots has an open
+group with every member departed, and compares them in the next cycle. A
+stream that is due loads the close request register with the due slots, and
+the arbiter issues the request as a timeout close (section 4.2). The request
+drops every slot that a later grant or close of its stream touches in stage
+4, and the close operation closes only slots that are still open. A candidate
+found while the register still holds another request sends the walk back to
+it. The walk stops while the timeout is off. The longest time from a group
+becoming due to its close decision in each run is listed in section 10.
+
+7.4 Context binding
+-------------------
+
+The binding table holds, for each port and context, the bound bit, the owner
+stream, a named bit (the owner's active mode names the context) and a busy
+bit (a group on the context is open or waits for its parity frames). The
+port of a context is ``path_port_i`` of the path that names it. A commit is
+refused in its issue cycle, with ``mode_commit_refused_o`` and one
+``COMMIT_REFUSED`` count, when any of the following holds:
+
+* it names a context bound to another stream,
+* it is a two-path mode whose paths are equal, or
+* it is a two-path mode with ``r`` above zero that names one context of one
+  port for both slots.
+
+A refused commit changes no mode, group or binding. A taken commit binds the
+contexts it names to its stream (context A on the port of path A, and
+context B on the port of path B for a two-path mode, when ``r`` is above
+zero) and clears the named bit of every other context its stream owns. The
+busy bit is set when a group opens on the context and cleared by
+``parity_done_i`` of that port and context. A binding ends in the cycle after
+it is neither named nor busy, so a commit of another stream issued two cycles
+after the last parity done can take the context. Paths and contexts beyond
+the configured numbers are refused by the register unit and bind nothing
+here.
+
+7.5 Group state
+---------------
+
+The state of the groups is kept as in the table below, with the bits per
+stream.
+
+=========================================================== =========== ====
+State                                                       Storage     Bits
+=========================================================== =========== ====
+Last group number                                           Group RAM   16
+Per slot: number, members, first sequence number, k, r,     Group RAM   152
+context, path, frames owed
+Per slot: tick of the last member grant                     Tick RAM    64
+Per slot: open bit and wait bit                             Flops       4
+Per slot: members not departed                              Flops       12
+Written bit of the group RAM                                Flops       1
+=========================================================== =========== ====
+
+The group RAM is read in stage 1 by grants, parity grants, mode commits and
+timeout closes only, and written in stage 4 with a mask of the bits that
+change. A stream never written reads as zero. The open, wait and departure
+state is in flops because departures and parity done arrive on two ports in
+any cycle without a handshake, and the walk reads them for every stream it
+visits. The binding table takes 640 flops at full size (two ports, 32
+contexts, 10 bits).
+
+8 Reset
 =======
 
 Reset clears the holding registers, the pipeline, the read table, the
-written bits of both RAMs, the scan state and the counter queue. Every
-stream then reads as zero pointers, sequence numbers and window base, no void
-records, an empty checkpoint queue, mode 0 and the register reset values of
-its ring configuration.
+written bits of the pointer, configuration and group RAMs, the scan state,
+the counter queue, the open, wait and departure state of every slot, the
+binding table, the timeout walk and ``GROUP_TIMEOUT``. Every stream then
+reads as zero pointers, sequence numbers and window base, no void records,
+an empty checkpoint queue, mode 0, no group (next group number 1) and the
+register reset values of its ring configuration.
 
-8 Timing
+9 Timing
 ========
 
 The operation logic of the operation stage (``jsn_bufmgr_ops`` with its
@@ -500,8 +660,8 @@ address pins of the 22 table macros. The issue register of stage 0 now ends
 that path, and the RAM address is driven by a register. The unit has not
 been synthesized or timed alone since, so no figure is given for it.
 
-9 Verification
-==============
+10 Verification
+===============
 
 ``make test-bufmgr`` builds two testbenches and runs the cases in the table
 below. Every run starts from random flop and RAM contents and prints
@@ -526,6 +686,13 @@ Run                 Content
 ``random-8``        As run 7 with 40% write errors and six streams without grants in every other
                     period
 ``random-9``        As run 1 with 40% write errors, every stream granted throughout
+``parity-1`` to 4   As run 1 with parity modes: random commits of one or two paths, ``k`` of 1 to 5,
+                    ``r`` of 0 to 3 and random contexts (many refused), data grants on both slots,
+                    parity grants for the owed frames and one in 200 for a random slot, framers
+                    that send departures and parity done in grant order per port, and a
+                    ``GROUP_TIMEOUT`` of 3 ticks. Run 2 has ticks of 16 cycles, ``R`` from 192
+                    and a timeout of 2, run 3 two resets and a timeout of 5, run 4 the load of
+                    run 6 with ticks of 32 cycles and ``R`` from 64
 ``ops``             Serial comparison, retransmit checks and ACK points across the sequence wrap,
                     stale grants against the full pointer word, and release by age across the
                     tick wrap at several ``R`` and ``D``
@@ -565,10 +732,28 @@ Case                         Expected
                              zero frame, moves no pointer and is not counted, also with a void
                              slot at ``send``. After a mode commit that moves path A, a grant
                              for the old path is stale and one for the new path is granted.
+``parity-group``             Members 0 to ``k - 1`` with their fields and a close at the
+                             ``k``-th, ``GrantWait`` after it, parity grants with index
+                             ``k`` to ``k + r - 1``, last flag, members sent, the first
+                             member's sequence number and no slot, ``GrantEmpty`` for a third,
+                             ``GrantWait`` until parity done, then the next group number
+``parity-commit``            A two-path stream with members on both slots, a commit that closes
+                             both short with two pulses, ``GrantWait`` on both slots, parity
+                             frames with the old ``k``, ``r`` and context, the new mode's group
+                             after parity done
+``parity-timeout``           No timeout close while a member has not departed for 8 ticks, a
+                             close after it departs, and a close of members that left at once
+                             only after the timeout
+``parity-refusal``           Refusals for a context of another stream, equal paths and one
+                             context twice on one port, counted, with the mode left as it was,
+                             a commit naming one context number on two ports taken, and a
+                             refused commit that leaves an open group open
+``parity-binding``           A context left by its owner's commit is refused to another stream
+                             until its last group's parity done, and taken after it
 ============================ ===================================================================
 
-The reference model (``dv/bufmgr/jsn_bufmgr_ref_pkg.sv``) follows sections 3
-and 6.2. It keeps the void slots of each stream as a set and finds the slot
+The reference model (``dv/bufmgr/jsn_bufmgr_ref_pkg.sv``) follows sections 3,
+6.2 and 7. It keeps the void slots of each stream as a set and finds the slot
 of a sequence number by walking down from ``send``, independently of the
 record arithmetic of the design. It predicts every response, note, event and
 counter total. The time of an alloc, a held commit and a release by age is
@@ -582,8 +767,24 @@ operation on its stream may issue. Every released packet is checked against
 ``R <= age <= 1.25 R``, every retained packet must be gone by ``1.25 R``, and
 every mode commit and status read must be taken within 32 cycles.
 
+The model predicts the group fields of every frame, every close at ``k`` and
+at a commit, every refusal and the binding table, with a binding free from
+the second cycle after its end as in section 7.4. A timeout close is the
+design's choice of time. The testbench observes it in stage 3, and the model
+accepts it only when the group is open, all its members have departed and
+the tick count at that moment is at least ``GROUP_TIMEOUT`` after the last
+member's grant. A group that has been due for longer than one tick plus
+``2 x streams`` cycles fails the run. Close pulses are matched by stream and
+slot and must arrive within 12 cycles of the model's close. The framers of
+the testbench hold a parity done while a grant of its stream was issued in
+the last four cycles, because the model takes a grant at its issue and the
+design checks the wait bit three cycles later.
+
 Each random run must reach every case of the random traffic, and a missing
-one is named in the ``FAIL`` line. A held commit and a release at a third
+one is named in the ``FAIL`` line. The ``parity`` runs must also reach
+members on both slots, closes at ``k``, at a commit and by the timeout,
+``GrantWait``, parity grants answered ``GrantOk`` and ``GrantEmpty``, parity
+done, and all three refusals. A held commit and a release at a third
 write error are required only in runs with idle streams. Backpressure waits
 are not required in ``random-8``, because its only backpressure streams are
 the two age streams, which get too few packets to fill their rings, and the
@@ -599,7 +800,21 @@ Run             Waiting cycles outside idle periods  Longest wait (cycles)
 ``random-9``    475                                  158
 =============== ==================================== ===========================
 
-10 Assertions
+The ``parity`` runs also print the longest time, in cycles, from a group
+becoming due for its timeout close to the close decision. The table below
+gives them with the bound checked, one tick plus ``2 x streams`` cycles
+(``make test-bufmgr``).
+
+=============== ============================ ===========================
+Run             Longest time due (cycles)    Bound checked (cycles)
+=============== ============================ ===========================
+``parity-1``    14                           80
+``parity-2``    18                           32
+``parity-3``    16                           80
+``parity-4``    20                           48
+=============== ============================ ===========================
+
+11 Assertions
 =============
 
 The assertions at the end of the modules are listed in the table below.
@@ -631,9 +846,22 @@ Assertion                  Checks
 ``a_queue_no_overflow``    The configuration write queue never overflows
 ``a_early_debt``           The early reclaim count does not overflow
 ``a_no_collision``         No read and write of one RAM address in a cycle (in the wrapper)
+``a_wait_grant_idle``      A ``GrantWait`` grant writes no table word, registers no read and counts nothing
+``a_parity_grant_idle``    A parity grant writes no pointer and counts nothing
+``a_refused_with_ready``   A refusal comes only with the commit's handshake
+``a_bubble_idle``          Nothing is issued in the cycle after a mode commit or timeout close
+``a_one_close_per_cycle``  No second close pulse in a cycle
+``a_close_count``          Every close pulse owes at least one parity frame
+``a_no_grant_waiting``     No data grant for a slot whose wait bit is set
+``a_close_open_group``     No close of a slot that already waits
+``a_member_bound``         A new group opens only on a context bound to its stream, named and not busy
+``a_binding_consistent``   A named or busy context is bound
+``a_parity_done_waiting``  A parity done names a waiting slot and a busy context of its port
+``a_departures_counted``   No departure of a member that was not granted
+``a_close_request_open``   A timeout close request names open groups only
 ========================== =========================================================
 
-11 Decisions and open points
+12 Decisions and open points
 ============================
 
 The design departs from the first description of the unit in the places
@@ -659,8 +887,30 @@ below, each for the reason given:
   due scan, to bound their wait for APB.
 * A probe takes a read table entry at issue like a check, although it
   registers no read, so that the issue logic does not decode the kind.
+  Parity grants do the same.
+* A slot with no open group also answers ``GrantWait`` while its context is
+  busy with the other slot's closed group (section 7.2). Without it, a commit
+  that moves a context from one slot to the other would let a new group
+  write the context before the old group's parity frames are read out. The
+  interface specification states the wait per slot only.
+* ``group_slot`` carries the request's slot on every data frame, also outside
+  a group, and a mode with ``k`` of 0 forms no groups.
+* The cycle after a mode commit or a timeout close issues nothing, so the
+  second close pulse of a two-slot close needs no queue.
 
 The points in the list below are open.
+
+* A data grant that answers ``GrantWait`` for a busy context of the other
+  slot ends with the parity done of that other slot. A pacer that retries
+  only after a parity done of the waiting slot itself would not retry.
+* The binding uses ``path_port_i`` at the commit and at the group's opening.
+  A path's ``PORT`` written while a stream naming it is enabled (which the
+  specification forbids) leaves a binding on the old port.
+* The ``parity`` runs keep a parity done at least four cycles after a grant
+  of its stream (section 10), so the meeting of a parity done and a data
+  grant of its slot in stage 3 is covered by the design's order only, not by
+  the model. A timeout close is accepted against the tick count at its
+  decision, which can be up to one tick later than the walk's comparison.
 
 * A third write error of one stream whose two void slots are both unsent
   waits (section 3.3), and the single commit port holds every later commit
@@ -679,6 +929,6 @@ The points in the list below are open.
   runs.
 * Grants, ACK points and commits have no starvation guard. A steady flow of
   commits on one stream could delay its grants.
-* The timing of section 8 is out of date, and ``make synth`` and
+* The timing of section 9 is out of date, and ``make synth`` and
   ``make pnr`` have not been run on this unit since the issue register was
   added.

@@ -24,6 +24,43 @@ package jsn_bufmgr_ref_pkg;
     int          tag;
   } read_entry_t;
 
+  // Parity group of one path slot
+  typedef struct {
+    bit          open;
+    bit          waiting;
+    bit [15:0]   number;
+    int unsigned members;
+    bit [31:0]   first_seq;
+    int unsigned k;
+    int unsigned r;
+    int unsigned ctx;
+    int unsigned path;
+    int unsigned port;
+    int unsigned owed;
+    int unsigned outstanding;
+    bit [31:0]   last_tick;
+    longint      eligible_since;
+  } group_t;
+
+  // Context binding of one port and context. A binding whose end is due
+  // is free for commits issued from cycle free_from on.
+  typedef struct {
+    bit          bound;
+    int unsigned owner;
+    bit          named;
+    bit          busy;
+    bit          releasing;
+    longint      free_from;
+  } binding_t;
+
+  typedef struct {
+    int unsigned stream;
+    int unsigned slot;
+    int unsigned path;
+    int unsigned count;
+    longint      due;
+  } close_t;
+
   // Serial-number order, a before b when b - a is positive as signed
   function automatic bit seq_before(bit [31:0] a, bit [31:0] b);
     return signed'(a - b) < 0;
@@ -49,6 +86,8 @@ package jsn_bufmgr_ref_pkg;
     bit     [11:0] stride;
     bit     [23:0] retention;
     bit     [31:0] grant_tick[bit [31:0]];
+    group_t        groups    [2];
+    bit     [15:0] last_number;
 
     function new();
       reset();
@@ -70,6 +109,19 @@ package jsn_bufmgr_ref_pkg;
       stride       = 12'd129;
       retention    = 0;
       grant_tick.delete();
+      last_number  = 0;
+      foreach (groups[slot]) begin
+        groups[slot]                = '{default: 0};
+        groups[slot].eligible_since = -1;
+      end
+    endfunction
+
+    function bit [PathW-1:0] slot_path(int unsigned slot);
+      return (slot != 0) ? mode.path_b : mode.path_a;
+    endfunction
+
+    function int unsigned slot_ctx(int unsigned slot);
+      return (slot != 0) ? int'(mode.ctx_b) : int'(mode.ctx_a);
     endfunction
 
     function bit [31:0] slots();
@@ -170,6 +222,29 @@ package jsn_bufmgr_ref_pkg;
     longint      count_granted;
     longint      count_drop;
     longint      count_early;
+    longint      count_refused;
+
+    // Parity groups
+    int unsigned num_ports;
+    int unsigned num_contexts;
+    int unsigned path_port                 [];
+    binding_t    bindings                  [][];
+    bit   [23:0] group_timeout;
+    longint      cycle_now;
+    close_t      expect_close              [$];
+    longint      seen_member;
+    longint      seen_close_k;
+    longint      seen_close_commit;
+    longint      seen_close_timeout;
+    longint      seen_grant_wait;
+    longint      seen_parity_ok;
+    longint      seen_parity_empty;
+    longint      seen_refused_foreign;
+    longint      seen_refused_paths;
+    longint      seen_refused_twice;
+    longint      seen_binding_held;
+    longint      seen_two_path_member;
+    longint      seen_ctx_handover_wait;
 
     // Statistics for coverage
     longint      seen_alloc                [alloc_action_e];
@@ -206,12 +281,26 @@ package jsn_bufmgr_ref_pkg;
       reset();
     endfunction
 
+    function void set_ports(int unsigned ports, int unsigned contexts, int unsigned port_of_path[]);
+      num_ports    = ports;
+      num_contexts = contexts;
+      path_port    = port_of_path;
+      bindings     = new[ports];
+      foreach (bindings[p]) bindings[p] = new[contexts];
+      foreach (bindings[p, c]) bindings[p][c] = '{default: 0};
+    endfunction
+
     function void reset();
       foreach (streams[s]) streams[s].reset();
       reads.delete();
       count_granted = 0;
       count_drop    = 0;
       count_early   = 0;
+      count_refused = 0;
+      group_timeout = 0;
+      cycle_now     = 0;
+      expect_close.delete();
+      foreach (bindings[p, c]) bindings[p][c] = '{default: 0};
     endfunction
 
     // ----------------------------------------------------------------------
@@ -221,6 +310,7 @@ package jsn_bufmgr_ref_pkg;
     function void cfg_write(bit [19:0] addr, bit [31:0] data);
       int unsigned stream;
       bit [5:0]    offset;
+      if (addr == RegGroupTimeout) group_timeout = data[23:0];
       if (addr < 20'h4000 || addr >= 20'h6000) return;
       stream = (32'(addr) - 32'h4000) >> 6;
       offset = addr[5:0];
@@ -436,10 +526,11 @@ package jsn_bufmgr_ref_pkg;
     // Departure grant
     // ----------------------------------------------------------------------
 
-    // A grant picked for a path other than path A takes nothing and moves
-    // no pointer, not even past void slots
+    // A grant picked for a path other than that of its slot takes nothing
+    // and moves no pointer, not even past void slots. Slot B needs a
+    // two-path mode.
     function grant_rsp_t grant(int unsigned s, bit [PortW-1:0] port, bit [PathW-1:0] path,
-                               bit [31:0] deadline, bit [31:0] now);
+                               bit [31:0] deadline, bit [31:0] now, int unsigned slot = 0);
       stream_model st;
       grant_rsp_t  rsp;
       st               = streams[s];
@@ -447,9 +538,14 @@ package jsn_bufmgr_ref_pkg;
       rsp.frame.port   = port;
       rsp.frame.kind   = KindData;
       rsp.frame.stream = StreamW'(s);
-      if (path != st.mode.path_a) begin
+      if ((slot != 0 && !st.mode.two_path) || path != st.slot_path(slot)) begin
         rsp.status = GrantStale;
         seen_grant_stale++;
+        return rsp;
+      end
+      if (grant_waits(s, slot)) begin
+        rsp.status = GrantWait;
+        seen_grant_wait++;
         return rsp;
       end
       if (st.void_run() > 0) begin
@@ -464,13 +560,15 @@ package jsn_bufmgr_ref_pkg;
         return rsp;
       end
       rsp.status              = GrantOk;
-      rsp.frame.path          = st.mode.path_a;
+      rsp.frame.path          = st.slot_path(slot);
       rsp.frame.seq           = st.next_seq;
       rsp.frame.release_point = st.window_base;
       rsp.frame.deadline      = deadline;
       rsp.frame.mode          = st.mode;
       rsp.frame.slot          = st.send;
       rsp.frame.addr          = st.address(st.send);
+      rsp.frame.group_slot    = 1'(slot);
+      if (st.mode.r != 0 && st.mode.k != 0) rsp.frame = join_group(s, slot, rsp.frame, now);
       st.grant_tick[st.send]  = now;
       add_read(s, st.send);
       st.next_seq++;
@@ -578,8 +676,299 @@ package jsn_bufmgr_ref_pkg;
       return "";
     endfunction
 
-    function void mode_commit(int unsigned s, mode_t mode);
-      streams[s].mode = mode;
+    // ----------------------------------------------------------------------
+    // Parity groups
+    // ----------------------------------------------------------------------
+
+    function int unsigned port_of(bit [PathW-1:0] path);
+      int unsigned index;
+      index = int'(path);
+      return path_port[index];
+    endfunction
+
+    // Bindings whose end has come by the cycle are freed
+    function void settle_bindings(longint now_cycle);
+      foreach (bindings[p, c]) begin
+        if (bindings[p][c].releasing && bindings[p][c].free_from <= now_cycle)
+          bindings[p][c] = '{default: 0};
+      end
+    endfunction
+
+    function void maybe_release(int unsigned p, int unsigned c, longint event_cycle);
+      if (bindings[p][c].bound && !bindings[p][c].named && !bindings[p][c].busy &&
+          !bindings[p][c].releasing) begin
+        bindings[p][c].releasing = 1;
+        bindings[p][c].free_from = event_cycle + 2;
+      end
+    endfunction
+
+    // The slot waits for the parity frames of its own group, and a slot with
+    // no open group also for another group still holding its context
+    function bit grant_waits(int unsigned s, int unsigned slot);
+      stream_model st;
+      int unsigned p;
+      int unsigned c;
+      st = streams[s];
+      if (st.groups[slot].waiting) return 1;
+      if (st.mode.r == 0 || st.groups[slot].open) return 0;
+      p = port_of(st.slot_path(slot));
+      c = st.slot_ctx(slot);
+      if (bindings[p][c].busy) begin
+        seen_ctx_handover_wait++;
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    function void close_group(int unsigned s, int unsigned slot);
+      group_t g;
+      g = streams[s].groups[slot];
+      g.open           = 0;
+      g.waiting        = 1;
+      g.owed           = g.r;
+      g.eligible_since = -1;
+      streams[s].groups[slot] = g;
+      expect_close.push_back('{stream: s, slot: slot, path: g.path, count: g.r, due: cycle_now});
+    endfunction
+
+    function frame_req_t join_group(int unsigned s, int unsigned slot, frame_req_t frame,
+                                    bit [31:0] now);
+      stream_model st;
+      group_t      g;
+      st = streams[s];
+      g  = st.groups[slot];
+      if (!g.open) begin
+        st.last_number = st.last_number + 1;
+        if (st.last_number == 0) st.last_number = 1;
+        g.open      = 1;
+        g.number    = st.last_number;
+        g.members   = 0;
+        g.first_seq = st.next_seq;
+        g.k         = int'(st.mode.k);
+        g.r         = int'(st.mode.r);
+        g.ctx       = st.slot_ctx(slot);
+        g.path      = int'(st.slot_path(slot));
+        g.port      = port_of(st.slot_path(slot));
+        g.owed      = 0;
+        bindings[g.port][g.ctx].busy = 1;
+      end
+      frame.group       = g.number;
+      frame.group_index = GroupIndexW'(g.members);
+      frame.group_last  = g.members == g.k - 1;
+      frame.group_k     = KW'(g.k);
+      frame.group_r     = RW'(g.r);
+      frame.group_ctx   = CtxW'(g.ctx);
+      g.members++;
+      g.outstanding++;
+      g.last_tick      = now;
+      g.eligible_since = -1;
+      st.groups[slot]  = g;
+      seen_member++;
+      if (slot != 0) seen_two_path_member++;
+      if (frame.group_last) begin
+        seen_close_k++;
+        close_group(s, slot);
+      end
+      return frame;
+    endfunction
+
+    function grant_rsp_t parity_grant(int unsigned s, int unsigned slot, bit [PortW-1:0] port,
+                                      bit [31:0] deadline);
+      stream_model st;
+      grant_rsp_t  rsp;
+      group_t      g;
+      st               = streams[s];
+      g                = st.groups[slot];
+      rsp              = '0;
+      rsp.frame.port   = port;
+      rsp.frame.kind   = KindParity;
+      rsp.frame.stream = StreamW'(s);
+      if (!g.waiting || g.owed == 0) begin
+        rsp.status = GrantEmpty;
+        seen_parity_empty++;
+        return rsp;
+      end
+      rsp.status              = GrantOk;
+      rsp.frame.path          = PathW'(g.path);
+      rsp.frame.seq           = g.first_seq;
+      rsp.frame.release_point = st.window_base;
+      rsp.frame.deadline      = deadline;
+      rsp.frame.mode          = st.mode;
+      rsp.frame.group         = g.number;
+      rsp.frame.group_index   = GroupIndexW'(g.k + g.r - g.owed);
+      rsp.frame.group_last    = g.owed == 1;
+      rsp.frame.group_slot    = 1'(slot);
+      rsp.frame.group_k       = KW'(g.k);
+      rsp.frame.group_r       = RW'(g.r);
+      rsp.frame.group_ctx     = CtxW'(g.ctx);
+      rsp.frame.group_sent    = GroupIndexW'(g.members);
+      g.owed--;
+      st.groups[slot] = g;
+      seen_parity_ok++;
+      return rsp;
+    endfunction
+
+    // Commit refusal and binding, in the cycle the commit is issued
+    function bit commit_refused(int unsigned s, mode_t mode, longint now_cycle);
+      int unsigned ports[2];
+      int unsigned ctxs [2];
+      bit          names[2];
+      settle_bindings(now_cycle);
+      ports[0] = port_of(mode.path_a);
+      ports[1] = port_of(mode.path_b);
+      ctxs[0]  = int'(mode.ctx_a);
+      ctxs[1]  = int'(mode.ctx_b);
+      names[0] = mode.r != 0;
+      names[1] = mode.r != 0 && mode.two_path;
+      if (mode.two_path && mode.path_a == mode.path_b) begin
+        seen_refused_paths++;
+        return 1;
+      end
+      for (int slot = 0; slot < 2; slot++) begin
+        if (names[slot] && bindings[ports[slot]][ctxs[slot]].bound &&
+            bindings[ports[slot]][ctxs[slot]].owner != s) begin
+          seen_refused_foreign++;
+          if (!bindings[ports[slot]][ctxs[slot]].named) seen_binding_held++;
+          return 1;
+        end
+      end
+      if (names[1] && ports[0] == ports[1] && ctxs[0] == ctxs[1]) begin
+        seen_refused_twice++;
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    // Returns 1 when the commit is refused, which changes nothing
+    function bit mode_commit(int unsigned s, mode_t mode, longint now_cycle = 0);
+      stream_model st;
+      bit          named[][];
+      st = streams[s];
+      if (commit_refused(s, mode, now_cycle)) begin
+        count_refused++;
+        return 1;
+      end
+      named = new[num_ports];
+      foreach (named[p]) named[p] = new[num_contexts];
+      if (mode.r != 0) begin
+        named[port_of(mode.path_a)][mode.ctx_a] = 1;
+        if (mode.two_path) named[port_of(mode.path_b)][mode.ctx_b] = 1;
+      end
+      foreach (bindings[p, c]) begin
+        if (named[p][c]) begin
+          bindings[p][c].bound     = 1;
+          bindings[p][c].owner     = s;
+          bindings[p][c].named     = 1;
+          bindings[p][c].releasing = 0;
+        end else if (bindings[p][c].bound && bindings[p][c].owner == s) begin
+          bindings[p][c].named = 0;
+          maybe_release(p, c, now_cycle);
+        end
+      end
+      for (int slot = 0; slot < 2; slot++) begin
+        if (st.groups[slot].open) begin
+          seen_close_commit++;
+          close_group(s, slot);
+        end
+      end
+      st.mode = mode;
+      return 0;
+    endfunction
+
+    function string depart(int unsigned s, int unsigned slot);
+      if (streams[s].groups[slot].outstanding == 0)
+        return $sformatf("departure of stream %0d slot %0d with no member outstanding", s, slot);
+      streams[s].groups[slot].outstanding--;
+      return "";
+    endfunction
+
+    function string parity_done(int unsigned port, int unsigned s, int unsigned slot,
+                                int unsigned ctx, longint now_cycle);
+      group_t g;
+      g = streams[s].groups[slot];
+      if (!g.waiting)
+        return $sformatf("parity done of stream %0d slot %0d, which does not wait", s, slot);
+      if (g.owed != 0 || g.ctx != ctx || g.port != port)
+        return $sformatf("parity done of stream %0d slot %0d before its frames", s, slot);
+      streams[s].groups[slot].waiting = 0;
+      bindings[port][ctx].busy = 0;
+      maybe_release(port, ctx, now_cycle);
+      return "";
+    endfunction
+
+    // A timeout close is the design's choice of time. It is accepted when
+    // every member has departed and no member was granted for the timeout.
+    function string timeout_close(int unsigned s, int unsigned slot, bit [31:0] now);
+      group_t g;
+      g = streams[s].groups[slot];
+      if (group_timeout == 0) return $sformatf("timeout close of stream %0d with the timeout off", s);
+      if (!g.open) return $sformatf("timeout close of stream %0d slot %0d with no group", s, slot);
+      if (g.outstanding != 0)
+        return $sformatf(
+            "timeout close of stream %0d slot %0d with %0d members not departed",
+            s,
+            slot,
+            g.outstanding
+        );
+      if (now - g.last_tick < 32'(group_timeout))
+        return $sformatf(
+            "timeout close of stream %0d slot %0d after %0d ticks, timeout %0d",
+            s,
+            slot,
+            now - g.last_tick,
+            group_timeout
+        );
+      seen_close_timeout++;
+      close_group(s, slot);
+      return "";
+    endfunction
+
+    // Open groups that the timeout should have closed by now. Returns the
+    // longest time a group has been due.
+    function string timeout_overdue(bit [31:0] now, longint now_cycle, longint bound,
+                                    inout longint longest);
+      if (group_timeout == 0) return "";
+      foreach (streams[s]) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          group_t g;
+          g = streams[s].groups[slot];
+          if (!g.open) continue;
+          if (g.outstanding == 0 && now - g.last_tick >= 32'(group_timeout)) begin
+            if (g.eligible_since < 0) streams[s].groups[slot].eligible_since = now_cycle;
+            else begin
+              if (now_cycle - g.eligible_since > longest) longest = now_cycle - g.eligible_since;
+              if (now_cycle - g.eligible_since > bound)
+                return $sformatf(
+                    "stream %0d slot %0d due for its timeout close for %0d cycles",
+                    s,
+                    slot,
+                    now_cycle - g.eligible_since
+                );
+            end
+          end else begin
+            streams[s].groups[slot].eligible_since = -1;
+          end
+        end
+      end
+      return "";
+    endfunction
+
+    function string match_close(group_close_t close);
+      foreach (expect_close[i]) begin
+        if (expect_close[i].stream == int'(close.stream) && expect_close[i].slot == int'(close.slot))
+        begin
+          if (expect_close[i].path != int'(close.path) || expect_close[i].count != int'(close.count))
+            return $sformatf(
+                "close %p, expected path %0d count %0d",
+                close,
+                expect_close[i].path,
+                expect_close[i].count
+            );
+          expect_close.delete(i);
+          return "";
+        end
+      end
+      return $sformatf("close %p not expected", close);
     endfunction
 
     function stream_state_t status(int unsigned s);

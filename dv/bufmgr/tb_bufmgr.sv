@@ -7,12 +7,16 @@ module tb_bufmgr;
   import jsn_pkg::*;
   import jsn_bufmgr_pkg::OpScan;
   import jsn_bufmgr_pkg::OpCommit;
+  import jsn_bufmgr_pkg::OpClose;
   import jsn_bufmgr_pkg::VoidRecords;
   import jsn_bufmgr_ref_pkg::*;
 
   localparam jsn_cfg_t Cfg = JsnCfgSmall;
   localparam int Streams = Cfg.num_streams;
   localparam int Reads = Cfg.num_reads_tracked;
+  localparam int Ports = Cfg.num_ports;
+  localparam int Paths = Cfg.num_paths;
+  localparam int Contexts = Cfg.num_parity_ctx;
   localparam int Stall = 200;
   localparam int RegisterBound = 32;
 
@@ -31,6 +35,8 @@ module tb_bufmgr;
   int unsigned                  idle_streams;
   int unsigned                  idle_ring_log2;
   bit                           check_late;
+  bit                           parity;
+  int unsigned                  group_timeout;
 
   int unsigned                  ring_log2         [Streams] = '{1, 2, 3, 1, 2, 3, 2, 3};
 
@@ -70,7 +76,15 @@ module tb_bufmgr;
   ack_t                         ack_req;
   logic                         mode_commit_valid;
   logic                         mode_commit_ready;
+  logic                         mode_commit_refused;
   mode_commit_t                 mode_commit;
+  logic           [Paths-1:0][PortW-1:0] path_port;
+  logic                         group_close_valid;
+  group_close_t                 group_close;
+  logic           [Ports-1:0]   parity_done_valid;
+  parity_done_t                 parity_done          [Ports];
+  logic           [Ports-1:0]   depart_valid;
+  depart_t                      depart               [Ports];
   logic                         status_req_valid;
   logic                         status_req_ready;
   logic           [StreamW-1:0] status_req_stream;
@@ -117,7 +131,15 @@ module tb_bufmgr;
       .ack_i              (ack_req),
       .mode_commit_valid_i(mode_commit_valid),
       .mode_commit_ready_o(mode_commit_ready),
+      .mode_commit_refused_o(mode_commit_refused),
       .mode_commit_i      (mode_commit),
+      .path_port_i        (path_port),
+      .group_close_valid_o(group_close_valid),
+      .group_close_o      (group_close),
+      .parity_done_valid_i(parity_done_valid),
+      .parity_done_i      (parity_done),
+      .depart_valid_i     (depart_valid),
+      .depart_i           (depart),
       .status_req_valid_i (status_req_valid),
       .status_req_ready_o (status_req_ready),
       .status_req_stream_i(status_req_stream),
@@ -367,15 +389,88 @@ module tb_bufmgr;
     grant_req_t       retx_req;
     bit               mode;
     mode_commit_t     mode_req;
+    bit               mode_refused;
+    longint           mode_cycle;
     bit               status;
     bit [StreamW-1:0] status_stream;
   } handshakes_t;
 
   handshakes_t last;
 
+  // Parity groups as the pacer and the framers see them
+  typedef struct {
+    frame_req_t  frame;
+    int unsigned due;
+  } egress_t;
+
+  typedef struct {
+    parity_done_t done;
+    int unsigned  due;
+  } done_item_t;
+
+  egress_t     egress_queue    [Ports][$];
+  done_item_t  done_queue      [Ports][$];
+  bit          framer_hold;
+  bit          done_hold;
+  bit          auto_parity;
+  int unsigned owed_count      [Streams][2];
+  int unsigned owed_path       [Streams][2];
+  longint      last_grant_issue[Streams];
+  longint      closes_seen     [Streams];
+  longint      seen_refused;
+  longint      timeout_longest;
+  bit          last_refused;
+  longint      refused_seen_count;
+  longint      parity_done_count;
+  localparam int unsigned CloseLatency = 12;
+
   always @(posedge clk) begin
     string message;
     if (rst_n) begin
+      model.cycle_now = longint'(cycle);
+
+      // Departures and parity frames done reach the model before the
+      // handshakes of the cycle before, as in the design's flops
+      for (int port = 0; port < Ports; port++) begin
+        if (depart_valid[port] && depart[port].in_group) begin
+          message = model.depart(int'(depart[port].stream), int'(depart[port].slot));
+          if (message != "") fail(message);
+        end
+        if (parity_done_valid[port]) begin
+          parity_done_count++;
+          message = model.parity_done(port, int'(parity_done[port].stream),
+                                      int'(parity_done[port].slot), int'(parity_done[port].ctx),
+                                      longint'(cycle));
+          if (message != "") fail(message);
+        end
+      end
+
+      // Timeout close, observed at its decision in stage 2
+      if (dut.s2_valid_q && dut.s2_q.op == OpClose) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if (dut.u_group.close_now[slot]) begin
+            message = model.timeout_close(int'(dut.s2_q.stream), slot, time_now.ticks);
+            if (message != "") fail(message);
+          end
+        end
+      end
+
+      // Group closes, matched by stream and slot
+      if (group_close_valid) begin
+        message = model.match_close(group_close);
+        if (message != "") fail(message);
+        closes_seen[int'(group_close.stream)]++;
+        owed_count[int'(group_close.stream)][int'(group_close.slot)] += int'(group_close.count);
+        owed_path[int'(group_close.stream)][int'(group_close.slot)] = int'(group_close.path);
+      end
+      foreach (model.expect_close[i]) begin
+        if (longint'(cycle) - model.expect_close[i].due > longint'(CloseLatency)) begin
+          fail($sformatf("close of stream %0d slot %0d not sent", model.expect_close[i].stream,
+                         model.expect_close[i].slot));
+          model.expect_close.delete(i);
+          break;
+        end
+      end
 
       // Read done
       if (read_done_valid) begin
@@ -464,13 +559,18 @@ module tb_bufmgr;
       if (last.grant) begin
         grant_rsp_t rsp;
         if (model.reads_count() >= Reads) fail("grant accepted with every read tag in use");
-        rsp = model.grant(
-          int'(last.grant_req.stream),
-          last.grant_req.port,
-          last.grant_req.path,
-          last.grant_req.deadline,
-          ticks_before[0]
-        );
+        if (last.grant_req.kind == KindParity)
+          rsp = model.parity_grant(int'(last.grant_req.stream), int'(last.grant_req.slot),
+                                   last.grant_req.port, last.grant_req.deadline);
+        else
+          rsp = model.grant(
+            int'(last.grant_req.stream),
+            last.grant_req.port,
+            last.grant_req.path,
+            last.grant_req.deadline,
+            ticks_before[0],
+            int'(last.grant_req.slot)
+          );
         expect_grant.push_back(rsp);
         if (rsp.status == GrantOk) expect_read.push_back(rsp.frame);
       end
@@ -483,7 +583,20 @@ module tb_bufmgr;
         expect_retx.push_back(rsp);
         if (rsp.status == GrantOk) expect_read.push_back(rsp.frame);
       end
-      if (last.mode) model.mode_commit(int'(last.mode_req.stream), last.mode_req.mode);
+      if (last.mode) begin
+        bit refused;
+        refused = model.mode_commit(int'(last.mode_req.stream), last.mode_req.mode,
+                                    last.mode_cycle);
+        if (refused != last.mode_refused)
+          fail($sformatf(
+               "mode commit of stream %0d refused %0d, expected %0d",
+               last.mode_req.stream,
+               last.mode_refused,
+               refused
+               ));
+        last_refused = last.mode_refused;
+        if (last.mode_refused) refused_seen_count++;
+      end
       if (last.status) expect_status.push_back(model.status(int'(last.status_stream)));
 
       // Responses
@@ -530,7 +643,9 @@ module tb_bufmgr;
           frame_req_t expected;
           expected = expect_read.pop_front();
           compare_frame("read request", read_req, expected);
-          if (read_req.kind != KindProbe) begin
+          egress_queue[model.port_of(read_req.path)].push_back('{frame: read_req,
+                                                                 due: cycle + $urandom_range(2, 40)});
+          if (read_req.kind != KindProbe && read_req.kind != KindParity) begin
             message = model.bind_tag(int'(read_req.stream), read_req.slot, int'(read_req.read_tag));
             if (message != "") fail(message);
             pending_reads.push_back('{tag: 32'(read_req.read_tag), stream: 32'(read_req.stream),
@@ -584,6 +699,10 @@ module tb_bufmgr;
       seen_granted += longint'(count[CntPacketsGranted]);
       seen_drop += longint'(count[CntDropOldest]);
       seen_early += longint'(count[CntEarlyReclaim]);
+      seen_refused += longint'(count[CntCommitRefused]);
+      if (seen_refused > model.count_refused)
+        fail($sformatf("%0d refused commits counted, %0d expected", seen_refused,
+                       model.count_refused));
       if (seen_granted > model.count_granted || seen_drop > model.count_drop ||
           seen_early > model.count_early)
         fail($sformatf(
@@ -595,8 +714,8 @@ module tb_bufmgr;
              model.count_drop,
              model.count_early
              ));
-      if ((count & ~((1 << CntPacketsGranted) | (1 << CntDropOldest) |
-                     (1 << CntEarlyReclaim))) != '0)
+      if ((count & ~((1 << CntPacketsGranted) | (1 << CntDropOldest) | (1 << CntEarlyReclaim) |
+                     (1 << CntCommitRefused))) != '0)
         fail("counter pulse on a counter of another unit");
 
       // Invariants and release by age
@@ -606,6 +725,10 @@ module tb_bufmgr;
         message = model.age_overdue(time_now.ticks);
         if (message != "") fail(message);
       end
+      message = model.timeout_overdue(time_now.ticks, longint'(cycle),
+                                      longint'(2 * Streams) + longint'(tick_div),
+                                      timeout_longest);
+      if (message != "") fail(message);
 
       // Progress
       if (alloc_pending.size() > 0) begin
@@ -676,12 +799,76 @@ module tb_bufmgr;
     last.ack_req       = ack_req;
     last.grant         = rst_n && grant_req_valid && grant_req_ready;
     last.grant_req     = grant_req;
+    if (last.grant) last_grant_issue[int'(grant_req.stream)] = longint'(cycle);
     last.retx          = rst_n && retx_req_valid && retx_req_ready;
     last.retx_req      = retx_req;
     last.mode          = rst_n && mode_commit_valid && mode_commit_ready;
     last.mode_req      = mode_commit;
+    last.mode_refused  = mode_commit_refused;
+    last.mode_cycle    = longint'(cycle);
     last.status        = rst_n && status_req_valid && status_req_ready;
     last.status_stream = status_req_stream;
+  end
+
+  // ========================================================================
+  // Framers and pacer for parity groups
+  // ========================================================================
+
+  // Each port sends its granted frames in grant order. A member's first
+  // beat is its departure, and the last parity frame of a group is
+  // followed by its parity done. A parity done is held while a grant of
+  // its stream was issued in the last four cycles, because the model takes
+  // a grant at its issue and the design checks the slot three cycles later.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      depart_valid      <= '0;
+      parity_done_valid <= '0;
+    end else begin
+      for (int port = 0; port < Ports; port++) begin
+        depart_valid[port]      <= 1'b0;
+        parity_done_valid[port] <= 1'b0;
+        if (!framer_hold && egress_queue[port].size() > 0 &&
+            egress_queue[port][0].due <= cycle && $urandom_range(3) == 0) begin
+          frame_req_t frame;
+          frame = egress_queue[port].pop_front().frame;
+          depart_valid[port] <= 1'b1;
+          depart[port] <= '{port: PortW'(port), kind: frame.kind, stream: frame.stream,
+                            path: frame.path,
+                            in_group: frame.kind == KindData && frame.group_r != '0,
+                            slot: frame.group_slot, seq: frame.seq, time_low: cycle};
+          if (frame.kind == KindParity && frame.group_last)
+            done_queue[port].push_back('{done: '{stream: frame.stream, slot: frame.group_slot,
+                                                 ctx: frame.group_ctx, count: frame.group_r,
+                                                 length: LenW'(200)},
+                                         due: cycle + $urandom_range(1, 20)});
+        end
+        if (!done_hold && done_queue[port].size() > 0 && done_queue[port][0].due <= cycle &&
+            longint'(cycle) - last_grant_issue[int'(done_queue[port][0].done.stream)] > 4) begin
+          parity_done_valid[port] <= 1'b1;
+          parity_done[port]       <= done_queue[port].pop_front().done;
+        end
+      end
+    end
+  end
+
+  // The pacer sends the owed parity frames of a slot first, and now and
+  // then one that nothing is owed for
+  always @(posedge clk) begin
+    if (rst_n && auto_parity && grant_queue.size() == 0) begin
+      int picked;
+      picked = -1;
+      for (int item = 0; item < 2 * Streams; item++) begin
+        if (picked < 0 && owed_count[item/2][item%2] > 0) picked = item;
+      end
+      if (picked >= 0 && $urandom_range(3) == 0) begin
+        owed_count[picked/2][picked%2]--;
+        parity_grant(picked / 2, picked % 2, owed_path[picked/2][picked%2]);
+      end else if (random_on && $urandom_range(199) == 0) begin
+        int unsigned s;
+        s = pick_stream();
+        parity_grant(s, 0, int'(model.streams[s].mode.path_a));
+      end
+    end
   end
 
   // ========================================================================
@@ -698,7 +885,27 @@ module tb_bufmgr;
     mode.path_a         = PathW'((stream + path_shift) % Cfg.num_paths);
     mode.path_b         = PathW'((stream + 1) % Cfg.num_paths);
     mode.k              = KW'(stream + 2);
-    mode.r              = RW'(stream % 4);
+    mode.r              = '0;
+    if (parity) begin
+      mode.k     = KW'(1 + stream % 5);
+      mode.r     = RW'(1 + stream % 3);
+      mode.ctx_a = CtxW'(stream / Ports);
+    end
+    return mode;
+  endfunction
+
+  // A random parity mode, which may name a context of another stream,
+  // equal paths or one context twice, and is then refused
+  function automatic mode_t random_parity_mode(int unsigned stream, bit backpressure);
+    mode_t mode;
+    mode          = make_mode(stream, backpressure);
+    mode.two_path = 1'($urandom_range(1));
+    mode.path_a   = PathW'($urandom_range(Paths - 1));
+    mode.path_b   = ($urandom_range(7) == 0) ? mode.path_a : PathW'($urandom_range(Paths - 1));
+    mode.k        = KW'($urandom_range(1, 5));
+    mode.r        = ($urandom_range(3) == 0) ? '0 : RW'($urandom_range(1, 3));
+    mode.ctx_a    = CtxW'($urandom_range(Contexts - 1));
+    mode.ctx_b    = CtxW'($urandom_range(Contexts - 1));
     return mode;
   endfunction
 
@@ -721,6 +928,7 @@ module tb_bufmgr;
 
   // Directed cases keep packets retained except on the stream of the age case
   task automatic configure_all();
+    if (parity) cfg_queue.push_back('{addr: RegGroupTimeout, data: group_timeout});
     for (int stream = 0; stream < Streams; stream++)
       configure(stream, (stream < int'(idle_streams)) ? idle_ring_log2 : ring_log2[stream],
                 (test_name == "directed" && stream != 6) ? 4000 : retention + stream * 3);
@@ -758,7 +966,8 @@ module tb_bufmgr;
             retx_req_valid || ack_queue.size() > 0 || ack_valid || mode_queue.size() > 0 ||
             mode_commit_valid || status_queue.size() > 0 || status_req_valid ||
             expect_grant.size() > 0 || expect_retx.size() > 0 || expect_status.size() > 0 ||
-            expect_read.size() > 0 || handshake_pending()) && waited < limit) begin
+            expect_read.size() > 0 || model.expect_close.size() > 0 || handshake_pending()) &&
+           waited < limit) begin
       @(posedge clk);
       waited++;
     end
@@ -776,17 +985,23 @@ module tb_bufmgr;
     if (waited >= limit) fail("reads did not finish");
   endtask
 
-  // The path is path A of the model's mode unless one is given
-  task automatic grant(int unsigned stream, int path = -1);
+  // The path is that of the slot in the model's mode unless one is given
+  task automatic grant(int unsigned stream, int path = -1, int unsigned slot = 0);
     bit [PathW-1:0] request_path;
-    request_path = (path < 0) ? model.streams[stream].mode.path_a : PathW'(path);
+    request_path = (path < 0) ? model.streams[stream].slot_path(slot) : PathW'(path);
     grant_queue.push_back('{stream: StreamW'(stream), port: PortW'(stream % 2), kind: KindData,
-                          path: request_path, seq: '0, deadline: $urandom()});
+                          path: request_path, slot: 1'(slot), seq: '0, deadline: $urandom()});
+  endtask
+
+  task automatic parity_grant(int unsigned stream, int unsigned slot, int unsigned path);
+    grant_queue.push_back('{stream: StreamW'(stream), port: PortW'(path_port[path]),
+                          kind: KindParity, path: PathW'(path), slot: 1'(slot), seq: '0,
+                          deadline: $urandom()});
   endtask
 
   task automatic probe(int unsigned stream);
     retx_queue.push_back('{stream: StreamW'(stream), port: PortW'(stream % 2), kind: KindProbe,
-                         path: '0, seq: '0, deadline: '0});
+                         path: '0, slot: 1'b0, seq: '0, deadline: '0});
   endtask
 
   // Window base of a report, usually at or above the ACK point, sometimes
@@ -803,7 +1018,7 @@ module tb_bufmgr;
 
   task automatic retx(int unsigned stream, bit [31:0] seq);
     retx_queue.push_back('{stream: StreamW'(stream), port: PortW'(stream % 2), kind: KindRetx,
-                         path: '0, seq: seq, deadline: '0});
+                         path: '0, slot: 1'b0, seq: seq, deadline: '0});
   endtask
 
   // Allocates and commits packets of one stream without errors
@@ -951,8 +1166,14 @@ module tb_bufmgr;
       if (grant_queue.size() == 0 && (load != 0 || $urandom_range(99) < 25)) begin
         int unsigned s;
         s = pick_stream();
-        if (!stream_idle(s))
-          grant(s, ($urandom_range(15) == 0) ? int'($urandom_range(Cfg.num_paths - 1)) : -1);
+        if (!stream_idle(s)) begin
+          int unsigned slot;
+          slot = 0;
+          if (parity && (model.streams[s].mode.two_path ? 1'($urandom_range(1)) :
+                         ($urandom_range(31) == 0)))
+            slot = 1;
+          grant(s, ($urandom_range(15) == 0) ? int'($urandom_range(Cfg.num_paths - 1)) : -1, slot);
+        end
       end
       if (retx_queue.size() == 0 && (load != 0 || $urandom_range(99) < 8)) begin
         int unsigned s;
@@ -978,12 +1199,16 @@ module tb_bufmgr;
         ack_queue.push_back('{stream: StreamW'(s), ack_point: point, base: pick_base(st, point)
                             });
       end
-      if (mode_queue.size() == 0 && $urandom_range(999) < 3) begin
+      if (mode_queue.size() == 0 && $urandom_range(999) < (parity ? 8 : 3)) begin
         int unsigned s;
         s = pick_stream();
-        mode_queue.push_back(
-            '{stream: StreamW'(s),
-            mode: make_mode(s, s >= idle_streams && 1'($urandom_range(1)), $urandom_range(1))});
+        if (parity)
+          mode_queue.push_back('{stream: StreamW'(s),
+                               mode: random_parity_mode(s, s >= idle_streams && 1'($urandom_range(1)))});
+        else
+          mode_queue.push_back(
+              '{stream: StreamW'(s),
+              mode: make_mode(s, s >= idle_streams && 1'($urandom_range(1)), $urandom_range(1))});
       end
       if (status_queue.size() == 0 && (load != 0 || $urandom_range(99) < 3))
         status_queue.push_back(pick_stream());
@@ -1012,10 +1237,16 @@ module tb_bufmgr;
     accepted_commits.delete();
     alloc_pending.delete();
     read_release = 0;
+    for (int port = 0; port < Ports; port++) begin
+      egress_queue[port].delete();
+      done_queue[port].delete();
+    end
+    owed_count = '{default: 0};
     model.reset();
     seen_granted = 0;
     seen_drop    = 0;
     seen_early   = 0;
+    seen_refused = 0;
     for (int stream = 0; stream < Streams; stream++) begin
       notes_seen[stream] = 0;
       write_drops_seen[stream].delete();
@@ -1722,6 +1953,277 @@ module tb_bufmgr;
     end_case("stale-grant");
   endtask
 
+  // ------------------------------------------------------------------------
+  // Parity groups
+  // ------------------------------------------------------------------------
+
+  function automatic mode_t parity_mode(int unsigned stream, int unsigned path_a, int unsigned k,
+                                        int unsigned r, int unsigned ctx_a, bit two_path = 1'b0,
+                                        int unsigned path_b = 0, int unsigned ctx_b = 0);
+    mode_t mode;
+    mode          = make_mode(stream, 1'b0);
+    mode.path_a   = PathW'(path_a);
+    mode.path_b   = PathW'(path_b);
+    mode.two_path = two_path;
+    mode.k        = KW'(k);
+    mode.r        = RW'(r);
+    mode.ctx_a    = CtxW'(ctx_a);
+    mode.ctx_b    = CtxW'(ctx_b);
+    return mode;
+  endfunction
+
+  task automatic expect_commit(int unsigned s, mode_t mode, bit refused, string what);
+    mode_queue.push_back('{stream: StreamW'(s), mode: mode});
+    wait_idle();
+    if (last_refused != refused)
+      fail($sformatf("%s: commit refused %0d, expected %0d", what, last_refused, refused));
+  endtask
+
+  task automatic expect_group(string what, int unsigned index, bit is_last, int unsigned k,
+                              int unsigned r, int unsigned ctx, int unsigned sent);
+    frame_req_t frame;
+    frame = last_grant.frame;
+    if (last_grant.status != GrantOk || 32'(frame.group_index) != index ||
+        frame.group_last != is_last || 32'(frame.group_k) != k || 32'(frame.group_r) != r ||
+        32'(frame.group_ctx) != ctx || 32'(frame.group_sent) != sent)
+      fail($sformatf(
+           "%s: %s index %0d last %0d k %0d r %0d ctx %0d sent %0d, expected %0d %0d %0d %0d %0d %0d",
+           what,
+           last_grant.status.name(),
+           frame.group_index,
+           frame.group_last,
+           frame.group_k,
+           frame.group_r,
+           frame.group_ctx,
+           frame.group_sent,
+           index,
+           is_last,
+           k,
+           r,
+           ctx,
+           sent
+           ));
+  endtask
+
+  task automatic wait_parity_done(int unsigned s, string what, int unsigned limit = 3000);
+    int unsigned waited;
+    waited = 0;
+    while ((model.streams[s].groups[0].waiting || model.streams[s].groups[1].waiting) &&
+           waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) fail($sformatf("%s: parity done never came", what));
+  endtask
+
+  // Sends the parity frames owed by a stream, and waits for them to leave
+  task automatic grant_owed(int unsigned s, string what);
+    wait_idle();
+    for (int slot = 0; slot < 2; slot++) begin
+      while (owed_count[s][slot] > 0) begin
+        owed_count[s][slot]--;
+        parity_grant(s, slot, owed_path[s][slot]);
+        expect_last_grant(GrantOk, what);
+      end
+    end
+  endtask
+
+  task automatic send_owed(int unsigned s, string what);
+    grant_owed(s, what);
+    wait_parity_done(s, what);
+  endtask
+
+  // A commit without parity closes the stream's groups and ends its bindings
+  task automatic leave_parity(int unsigned s);
+    expect_commit(s, make_mode(s, 1'b0), 1'b0, "commit without parity");
+    send_owed(s, "parity frames at the end of a case");
+    wait_reads();
+  endtask
+
+  // Membership, close at k, parity grants and GrantWait
+  task automatic directed_parity_group();
+    int unsigned s;
+    stream_model st;
+    bit [31:0] first;
+    bit [15:0] number;
+    longint closes_before;
+    begin_case();
+    s  = 2;
+    st = model.streams[s];
+    expect_commit(s, parity_mode(s, 2, 3, 2, 1), 1'b0, "parity mode");
+    fill(s, 6);
+    framer_hold   = 1'b1;
+    first         = st.next_seq;
+    closes_before = closes_seen[s];
+    for (int index = 0; index < 3; index++) begin
+      grant(s);
+      wait_idle();
+      expect_group("member", index, index == 2, 3, 2, 1, 0);
+    end
+    number = last_grant.frame.group;
+    if (closes_seen[s] != closes_before + 1) fail("no close at the k-th member");
+    grant(s);
+    expect_last_grant(GrantWait, "data grant after the close");
+    for (int index = 0; index < 2; index++) begin
+      parity_grant(s, 0, 2);
+      wait_idle();
+      expect_group("parity frame", 3 + index, index == 1, 3, 2, 1, 3);
+      if (last_grant.frame.kind != KindParity || last_grant.frame.seq != first ||
+          last_grant.frame.group != number || last_grant.frame.slot != 0 ||
+          last_grant.frame.addr != 0 || last_grant.frame.read_tag != 0 ||
+          last_grant.frame.path != 2)
+        fail($sformatf("parity frame %p", last_grant.frame));
+    end
+    owed_count[s][0] = 0;
+    parity_grant(s, 0, 2);
+    expect_last_grant(GrantEmpty, "parity grant with nothing owed");
+    grant(s);
+    expect_last_grant(GrantWait, "data grant before parity done");
+    framer_hold = 1'b0;
+    wait_parity_done(s, "first group");
+    grant(s);
+    wait_idle();
+    expect_group("first member of the next group", 0, 1'b0, 3, 2, 1, 0);
+    if (last_grant.frame.group != number + 1) fail("group number did not advance");
+    leave_parity(s);
+    end_case("parity-group");
+  endtask
+
+  // A commit closes the open groups of both slots short
+  task automatic directed_parity_commit();
+    int unsigned s;
+    longint closes_before;
+    begin_case();
+    s = 3;
+    expect_commit(s, parity_mode(s, 3, 4, 1, 2, 1'b1, 0, 2), 1'b0, "two-path parity mode");
+    fill(s, 6);
+    framer_hold = 1'b1;
+    grant(s, -1, 0);
+    grant(s, -1, 0);
+    wait_idle();
+    expect_group("slot A member", 1, 1'b0, 4, 1, 2, 0);
+    grant(s, -1, 1);
+    wait_idle();
+    expect_group("slot B member", 0, 1'b0, 4, 1, 2, 0);
+    if (last_grant.frame.path != 0 || last_grant.frame.group_slot != 1)
+      fail("slot B member not on path B");
+    closes_before = closes_seen[s];
+    expect_commit(s, parity_mode(s, 3, 5, 3, 3, 1'b1, 0, 2), 1'b0, "commit of new parity");
+    if (closes_seen[s] != closes_before + 2) fail("commit did not close both slots");
+    grant(s, -1, 0);
+    expect_last_grant(GrantWait, "slot A after the commit close");
+    grant(s, -1, 1);
+    expect_last_grant(GrantWait, "slot B after the commit close");
+    owed_count[s] = '{0, 0};
+    parity_grant(s, 0, 3);
+    wait_idle();
+    expect_group("slot A parity keeps the old k and r", 4, 1'b1, 4, 1, 2, 2);
+    parity_grant(s, 1, 0);
+    wait_idle();
+    expect_group("slot B parity keeps the old k and r", 4, 1'b1, 4, 1, 2, 1);
+    framer_hold = 1'b0;
+    wait_parity_done(s, "short groups");
+    grant(s, -1, 0);
+    wait_idle();
+    expect_group("slot A after parity done", 0, 1'b0, 5, 3, 3, 0);
+    leave_parity(s);
+    end_case("parity-commit");
+  endtask
+
+  // Timeout close, held while a member has not departed
+  task automatic directed_parity_timeout();
+    int unsigned s;
+    longint closes_before;
+    begin_case();
+    s = 4;
+    cfg_queue.push_back('{addr: RegGroupTimeout, data: 3});
+    expect_commit(s, parity_mode(s, 0, 8, 1, 0), 1'b0, "parity mode for the timeout");
+    fill(s, 4);
+    framer_hold   = 1'b1;
+    closes_before = closes_seen[s];
+    grant(s);
+    expect_last_grant(GrantOk, "member before the timeout");
+    repeat (tick_div * 8) @(posedge clk);
+    if (closes_seen[s] != closes_before) fail("timeout closed a group with a member in flight");
+    framer_hold = 1'b0;
+    repeat (tick_div * 5) @(posedge clk);
+    if (closes_seen[s] != closes_before + 1) fail("timeout did not close the group");
+    send_owed(s, "parity frame after the timeout");
+
+    // Members that leave at once, the close must wait for the timeout
+    closes_before = closes_seen[s];
+    grant(s);
+    grant(s);
+    wait_idle();
+    expect_group("second member", 1, 1'b0, 8, 1, 0, 0);
+    repeat (tick_div * 6) @(posedge clk);
+    if (closes_seen[s] != closes_before + 1) fail("timeout did not close the second group");
+    send_owed(s, "parity frame after the second timeout");
+    cfg_queue.push_back('{addr: RegGroupTimeout, data: 0});
+    leave_parity(s);
+    end_case("parity-timeout");
+  endtask
+
+  // Refused commits, which change nothing
+  task automatic directed_parity_refusal();
+    mode_t       mode_before;
+    longint      closes_before;
+    longint      refused_before;
+    bit   [15:0] number;
+    begin_case();
+    expect_commit(2, parity_mode(2, 2, 4, 1, 1), 1'b0, "owner of context 1 on port 0");
+    fill(2, 3);
+    grant(2);
+    wait_idle();
+    number = last_grant.frame.group;
+    expect_commit(5, parity_mode(5, 1, 2, 1, 0), 1'b0, "parity mode of stream 5");
+    mode_before    = model.streams[5].mode;
+    refused_before = model.count_refused;
+    expect_commit(5, parity_mode(5, 0, 2, 1, 1), 1'b1, "context of another stream");
+    expect_commit(5, parity_mode(5, 1, 2, 0, 0, 1'b1, 1, 0), 1'b1, "two paths that are equal");
+    expect_commit(5, parity_mode(5, 1, 2, 1, 2, 1'b1, 3, 2), 1'b1, "one context twice on a port");
+    if (model.streams[5].mode != mode_before) fail("refused commits changed the mode");
+    fill(5, 1);
+    grant(5);
+    expect_last_grant(GrantOk, "grant on the mode before the refusals");
+    expect_commit(5, parity_mode(5, 1, 2, 1, 2, 1'b1, 0, 2), 1'b0,
+                  "one context number on two ports");
+
+    // A refused commit of a stream with an open group keeps the group
+    closes_before = closes_seen[2];
+    expect_commit(2, parity_mode(2, 2, 4, 1, 1, 1'b1, 2, 0), 1'b1, "equal paths with a group open");
+    grant(2);
+    wait_idle();
+    expect_group("member after the refused commit", 1, 1'b0, 4, 1, 1, 0);
+    if (closes_seen[2] != closes_before || last_grant.frame.group != number)
+      fail("refused commit closed the open group");
+    check_counters("refusals");
+    repeat (4) @(posedge clk);
+    if (model.count_refused - refused_before != 4 || seen_refused != model.count_refused)
+      fail($sformatf("%0d refusals counted, %0d expected", seen_refused, model.count_refused));
+    leave_parity(5);
+    end_case("parity-refusal");
+  endtask
+
+  // A binding ends only after the parity done of its last group
+  task automatic directed_parity_binding();
+    begin_case();
+    framer_hold = 1'b1;
+    grant(2);
+    expect_last_grant(GrantOk, "third member of stream 2");
+    expect_commit(2, parity_mode(2, 2, 4, 1, 3), 1'b0, "stream 2 moves to context 3");
+    expect_commit(6, parity_mode(6, 0, 3, 2, 1), 1'b1, "context 1 still held");
+    grant_owed(2, "parity frame of the group closed by the commit");
+    expect_commit(6, parity_mode(6, 0, 3, 2, 1), 1'b1, "context 1 held until parity done");
+    framer_hold = 1'b0;
+    wait_parity_done(2, "group of the released context");
+    repeat (4) @(posedge clk);
+    expect_commit(6, parity_mode(6, 0, 3, 2, 1), 1'b0, "context 1 after parity done");
+    leave_parity(6);
+    leave_parity(2);
+    end_case("parity-binding");
+  endtask
+
   task automatic run_directed();
     directed_same_cycle();
     directed_reclaim_waits();
@@ -1737,6 +2239,11 @@ module tb_bufmgr;
     directed_void_retained();
     directed_void_overflow();
     directed_stale();
+    directed_parity_group();
+    directed_parity_commit();
+    directed_parity_timeout();
+    directed_parity_refusal();
+    directed_parity_binding();
     random_on = 1'b1;
     repeat (600) @(posedge clk);
     random_on = 1'b0;
@@ -1811,8 +2318,18 @@ module tb_bufmgr;
     $display("coverage: ack taken %0d ignored %0d releasing %0d, age releases %0d (%0d packets)",
              model.seen_ack_taken, model.seen_ack_ignored, model.seen_ack_release,
              model.seen_age_release, model.seen_age_packets);
-    $display("counters: granted %0d drop %0d early reclaim %0d", seen_granted, seen_drop,
-             seen_early);
+    $display("counters: granted %0d drop %0d early reclaim %0d commit refused %0d", seen_granted,
+             seen_drop, seen_early, seen_refused);
+    $display("coverage: members %0d (slot B %0d), closes at k %0d at commit %0d by timeout %0d",
+             model.seen_member, model.seen_two_path_member, model.seen_close_k,
+             model.seen_close_commit, model.seen_close_timeout);
+    $display("coverage: grant wait %0d (context handover %0d), parity ok %0d empty %0d, done %0d",
+             model.seen_grant_wait, model.seen_ctx_handover_wait, model.seen_parity_ok,
+             model.seen_parity_empty, parity_done_count);
+    $display("coverage: refused for a foreign context %0d (binding held %0d), equal paths %0d, one context twice %0d",
+             model.seen_refused_foreign, model.seen_binding_held, model.seen_refused_paths,
+             model.seen_refused_twice);
+    $display("groups: longest time due for a timeout close %0d cycles", timeout_longest);
     if (require && !backpressure_traffic())
       $display(
           "coverage: backpressure waits not required, every backpressure stream is an age stream"
@@ -1838,6 +2355,20 @@ module tb_bufmgr;
       if (model.seen_ack_release == 0) missing = {missing, " ack-release"};
       if (model.seen_ack_ignored == 0) missing = {missing, " ack-ignored"};
       if (model.seen_age_release == 0) missing = {missing, " age-release"};
+      if (parity) begin
+        if (model.seen_member == 0) missing = {missing, " member"};
+        if (model.seen_two_path_member == 0) missing = {missing, " slot-b-member"};
+        if (model.seen_close_k == 0) missing = {missing, " close-at-k"};
+        if (model.seen_close_commit == 0) missing = {missing, " close-at-commit"};
+        if (model.seen_close_timeout == 0) missing = {missing, " close-by-timeout"};
+        if (model.seen_grant_wait == 0) missing = {missing, " grant-wait"};
+        if (model.seen_parity_ok == 0) missing = {missing, " parity-ok"};
+        if (model.seen_parity_empty == 0) missing = {missing, " parity-empty"};
+        if (model.seen_refused_foreign == 0) missing = {missing, " refused-foreign"};
+        if (model.seen_refused_paths == 0) missing = {missing, " refused-paths"};
+        if (model.seen_refused_twice == 0) missing = {missing, " refused-twice"};
+        if (parity_done_count == 0) missing = {missing, " parity-done"};
+      end
       if (missing != "") fail({"cases of the random traffic never reached:", missing});
     end
   endtask
@@ -1853,10 +2384,31 @@ module tb_bufmgr;
     if (!$value$plusargs("LOAD=%d", load)) load = 0;
     if (!$value$plusargs("IDLE=%d", idle_streams)) idle_streams = 0;
     if (!$value$plusargs("IDLERING=%d", idle_ring_log2)) idle_ring_log2 = 4;
+    if (!$value$plusargs("PARITY=%d", parity)) parity = 1'b0;
+    if (!$value$plusargs("TIMEOUT=%d", group_timeout)) group_timeout = 3;
     check_late = 1'b1;
     void'($urandom(seed));
 
     model             = new(Streams, Reads, VoidRecords);
+    begin
+      int unsigned port_of_path[];
+      port_of_path = new[Paths];
+      foreach (port_of_path[path]) begin
+        port_of_path[path] = path % Ports;
+        path_port[path]    = PortW'(path % Ports);
+      end
+      model.set_ports(Ports, Contexts, port_of_path);
+    end
+    framer_hold        = 1'b0;
+    done_hold          = 1'b0;
+    auto_parity        = parity;
+    owed_count         = '{default: 0};
+    last_grant_issue   = '{default: -100};
+    closes_seen        = '{default: 0};
+    seen_refused       = 0;
+    timeout_longest    = 0;
+    refused_seen_count = 0;
+    parity_done_count  = 0;
     errors            = 0;
     commit_holds      = 0;
     wait_void         = 0;

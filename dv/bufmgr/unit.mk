@@ -26,7 +26,11 @@ BUFMGR_RUNS := \
   random-6:+TEST=random,+SEED=6,+LOAD=1,+verilator+rand+reset+2,+verilator+seed+6 \
   random-7:+TEST=random,+SEED=7,+IDLE=3,+ERRORS=25,+verilator+rand+reset+2,+verilator+seed+7 \
   random-8:+TEST=random,+SEED=8,+IDLE=6,+ERRORS=40,+verilator+rand+reset+2,+verilator+seed+8 \
-  random-9:+TEST=random,+SEED=9,+ERRORS=40,+verilator+rand+reset+2,+verilator+seed+9
+  random-9:+TEST=random,+SEED=9,+ERRORS=40,+verilator+rand+reset+2,+verilator+seed+9 \
+  parity-1:+TEST=random,+SEED=21,+PARITY=1,+verilator+rand+reset+2,+verilator+seed+21 \
+  parity-2:+TEST=random,+SEED=22,+PARITY=1,+TICKDIV=16,+RETENTION=192,+TIMEOUT=2,+ERRORS=10,+verilator+rand+reset+2,+verilator+seed+22 \
+  parity-3:+TEST=random,+SEED=23,+PARITY=1,+RESETS=2,+TIMEOUT=5,+verilator+rand+reset+2,+verilator+seed+23 \
+  parity-4:+TEST=random,+SEED=24,+PARITY=1,+LOAD=1,+TICKDIV=32,+RETENTION=64,+verilator+rand+reset+2,+verilator+seed+24
 
 # --------------------------------------------------------------------------
 # Build once, run every seed

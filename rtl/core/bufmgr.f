@@ -4,4 +4,5 @@ rtl/core/jsn_bufmgr_ops.sv
 rtl/core/jsn_bufmgr_inflight.sv
 rtl/core/jsn_bufmgr_cfg.sv
 rtl/core/jsn_bufmgr_arb.sv
+rtl/core/jsn_bufmgr_group.sv
 rtl/core/jsn_bufmgr.sv

@@ -18,7 +18,10 @@ module jsn_bufmgr
     parameter type      mode_commit_t   = jsn_pkg::mode_commit_t,
     parameter type      stream_state_t  = jsn_pkg::stream_state_t,
     parameter type      event_t         = jsn_pkg::event_t,
-    parameter type      sendable_note_t = jsn_pkg::sendable_note_t
+    parameter type      sendable_note_t = jsn_pkg::sendable_note_t,
+    parameter type      group_close_t   = jsn_pkg::group_close_t,
+    parameter type      parity_done_t   = jsn_pkg::parity_done_t,
+    parameter type      depart_t        = jsn_pkg::depart_t
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -37,7 +40,7 @@ module jsn_bufmgr
     input  logic                         commit_valid_i,
     output logic                         commit_ready_o,
     input  commit_req_t                  commit_i,
-    // Pacer, the kind and sequence fields of a grant request are not used
+    // Pacer, data and parity grants. The sequence field is not used.
     input  logic                         grant_req_valid_i,
     output logic                         grant_req_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -66,7 +69,16 @@ module jsn_bufmgr
     // Registers
     input  logic                         mode_commit_valid_i,
     output logic                         mode_commit_ready_o,
+    output logic                         mode_commit_refused_o,
     input  mode_commit_t                 mode_commit_i,
+    input  logic [Cfg.num_paths-1:0][PortW-1:0] path_port_i,
+    // Parity groups
+    output logic                         group_close_valid_o,
+    output group_close_t                 group_close_o,
+    input  logic [Cfg.num_ports-1:0]     parity_done_valid_i,
+    input  parity_done_t                 parity_done_i      [Cfg.num_ports],
+    input  logic [Cfg.num_ports-1:0]     depart_valid_i,
+    input  depart_t                      depart_i           [Cfg.num_ports],
     input  logic                         status_req_valid_i,
     output logic                         status_req_ready_o,
     input  logic           [StreamW-1:0] status_req_stream_i,
@@ -203,6 +215,18 @@ module jsn_bufmgr
   logic            [      SlotW-1:0] early_debt_q;
   logic                              count_granted_q;
   logic                              count_drop_q;
+  logic                              count_refused_q;
+
+  // Parity groups
+  logic                              mode_refused;
+  logic                              grant_wait;
+  logic                              parity_ok;
+  logic            [       SeqW-1:0] parity_seq;
+  member_t                           s3_member;
+  logic                              close_valid;
+  logic            [    StreamW-1:0] close_stream;
+  logic            [  PathSlots-1:0] close_mask;
+  logic                              close_take;
 
   // ========================================================================
   // Holding registers for alloc and commit
@@ -313,6 +337,8 @@ module jsn_bufmgr
       .status_stream_i(status_req_stream_i),
       .seq_valid_i    (seq_hold_q),
       .seq_stream_i   (seq_stream_q),
+      .close_valid_i  (close_valid),
+      .close_stream_i (close_stream),
       .read_free_i    (read_free),
       .stage1_valid_i (s0_valid_q),
       .stage1_stream_i(s0_q.stream),
@@ -334,11 +360,13 @@ module jsn_bufmgr
   assign mode_take           = issue_valid && (issue_op == OpMode);
   assign status_take         = issue_valid && (issue_op == OpStatus);
   assign seq_take            = issue_valid && (issue_op == OpSeq);
+  assign close_take          = issue_valid && (issue_op == OpClose);
 
   assign ack_ready_o         = rst_n && ack_take;
   assign grant_req_ready_o   = rst_n && grant_take;
   assign retx_req_ready_o    = rst_n && retx_take;
   assign mode_commit_ready_o = rst_n && mode_take;
+  assign mode_commit_refused_o = rst_n && mode_take && mode_refused;
   assign status_req_ready_o  = rst_n && status_take;
 
   always_comb begin
@@ -357,17 +385,24 @@ module jsn_bufmgr
         issue.base  = ack_i.base;
       end
       OpGrant: begin
-        issue.port     = grant_req_i.port;
-        issue.path     = grant_req_i.path;
-        issue.deadline = grant_req_i.deadline;
+        issue.op        = (grant_req_i.kind == KindParity) ? OpParity : OpGrant;
+        issue.port      = grant_req_i.port;
+        issue.path      = grant_req_i.path;
+        issue.path_slot = grant_req_i.slot;
+        issue.deadline  = grant_req_i.deadline;
       end
       OpRetx: begin
         issue.op    = (retx_req_i.kind == KindProbe) ? OpProbe : OpRetx;
         issue.port  = retx_req_i.port;
         issue.value = retx_req_i.seq;
       end
-      OpMode: issue.mode = mode_commit_i.mode;
-      OpSeq:  issue.value = seq_value_q;
+      // A refused commit passes the pipeline without effect
+      OpMode: begin
+        issue.op   = mode_refused ? OpNone : OpMode;
+        issue.mode = mode_commit_i.mode;
+      end
+      OpSeq:   issue.value = seq_value_q;
+      OpClose: issue.close_mask = close_mask;
       default: begin
       end
     endcase
@@ -452,8 +487,8 @@ module jsn_bufmgr
       .free_o(read_free),
       .free_tag_o(read_free_tag),
       .settle_i       (s3_valid_q && ((s3_op_q == OpGrant) || (s3_op_q == OpRetx) ||
-                                      (s3_op_q == OpProbe))),
-      .settle_keep_i(s3_result_q.read_valid && (s3_op_q != OpProbe)),
+                                      (s3_op_q == OpProbe) || (s3_op_q == OpParity))),
+      .settle_keep_i(s3_result_q.read_valid && (s3_op_q != OpProbe) && (s3_op_q != OpParity)),
       .settle_tag_i(s3_tag_q),
       .settle_stream_i(s3_stream_q),
       .settle_slot_i(s3_result_q.slot),
@@ -505,10 +540,57 @@ module jsn_bufmgr
       .checkpoint_i      (s2_word_q.checkpoint),
       .ring_i            (s2_ring_q),
       .victim_in_flight_i(victim_in_flight),
+      .grant_wait_i      (grant_wait),
+      .parity_ok_i       (parity_ok),
+      .parity_seq_i      (parity_seq),
       .pointers_o        (pointers_next),
       .checkpoint_o      (checkpoint_next),
       .checkpoint_write_o(checkpoint_groups),
       .result_o          (result)
+  );
+
+  jsn_bufmgr_group #(
+      .NUM_STREAMS  (Streams),
+      .NUM_PORTS    (Cfg.num_ports),
+      .NUM_PATHS    (Cfg.num_paths),
+      .NUM_CONTEXTS (Cfg.num_parity_ctx),
+      .group_close_t(group_close_t),
+      .parity_done_t(parity_done_t),
+      .depart_t     (depart_t)
+  ) u_group (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ticks_i            (time_i.ticks),
+      .cfg_wr_valid_i     (cfg_wr_valid_i),
+      .cfg_wr_i           (cfg_wr_i),
+      .path_port_i        (path_port_i),
+      .mode_take_i        (rst_n && mode_take),
+      .mode_commit_i      (mode_commit_i),
+      .mode_refused_o     (mode_refused),
+      .s0_valid_i         (s0_valid_q),
+      .s0_op_i            (s0_q.op),
+      .s0_stream_i        (s0_q.stream[IndexW-1:0]),
+      .s1_valid_i         (s1_valid_q),
+      .s1_op_i            (s1_q.op),
+      .s2_valid_i         (s2_valid_q),
+      .s2_op_i            (s2_q),
+      .s2_mode_i          (s2_word_q.pointers.mode),
+      .s2_status_i        (result.status),
+      .s2_seq_i           (result.seq),
+      .grant_wait_o       (grant_wait),
+      .parity_ok_o        (parity_ok),
+      .parity_seq_o       (parity_seq),
+      .s3_member_o        (s3_member),
+      .close_valid_o      (close_valid),
+      .close_stream_o     (close_stream),
+      .close_mask_o       (close_mask),
+      .close_take_i       (close_take),
+      .group_close_valid_o(group_close_valid_o),
+      .group_close_o      (group_close_o),
+      .parity_done_valid_i(parity_done_valid_i),
+      .parity_done_i      (parity_done_i),
+      .depart_valid_i     (depart_valid_i),
+      .depart_i           (depart_i)
   );
 
   always_comb begin
@@ -603,20 +685,32 @@ module jsn_bufmgr
     frame.stream = s3_stream_q;
     frame.seq    = s3_result_q.seq;
     unique case (s3_op_q)
-      OpRetx:  frame.kind = KindRetx;
-      OpProbe: frame.kind = KindProbe;
-      default: frame.kind = KindData;
+      OpRetx:   frame.kind = KindRetx;
+      OpProbe:  frame.kind = KindProbe;
+      OpParity: frame.kind = KindParity;
+      default:  frame.kind = KindData;
     endcase
     if (s3_result_q.status == GrantOk) begin
       frame.path          = s3_word_q.pointers.mode.path_a;
       frame.release_point = s3_word_q.pointers.window_base;
       frame.mode          = s3_word_q.pointers.mode;
-      if (s3_op_q != OpProbe) begin
+      if ((s3_op_q != OpProbe) && (s3_op_q != OpParity)) begin
         frame.slot     = s3_result_q.slot;
         frame.addr     = slot_address;
         frame.read_tag = s3_tag_q;
       end
-      if (s3_op_q == OpGrant) frame.deadline = s3_deadline_q;
+      if ((s3_op_q == OpGrant) || (s3_op_q == OpParity)) begin
+        frame.deadline    = s3_deadline_q;
+        frame.path        = s3_member.path;
+        frame.group       = s3_member.number;
+        frame.group_index = s3_member.index;
+        frame.group_last  = s3_member.last;
+        frame.group_slot  = s3_member.slot;
+        frame.group_k     = s3_member.k;
+        frame.group_r     = s3_member.r;
+        frame.group_ctx   = s3_member.ctx;
+        frame.group_sent  = s3_member.sent;
+      end
     end
   end
 
@@ -635,10 +729,11 @@ module jsn_bufmgr
       event_valid_o      <= 1'b0;
       count_granted_q    <= 1'b0;
       count_drop_q       <= 1'b0;
+      count_refused_q    <= 1'b0;
       early_debt_q       <= '0;
     end else begin
       alloc_rsp_valid_o <= s3_valid_q && (s3_op_q == OpAlloc) && s3_result_q.alloc_done;
-      grant_rsp_valid_o <= s3_valid_q && (s3_op_q == OpGrant);
+      grant_rsp_valid_o <= s3_valid_q && ((s3_op_q == OpGrant) || (s3_op_q == OpParity));
       retx_rsp_valid_o <= s3_valid_q && ((s3_op_q == OpRetx) || (s3_op_q == OpProbe));
       read_req_valid_o <= s3_valid_q && s3_result_q.read_valid;
       status_rsp_valid_o <= s3_valid_q && (s3_op_q == OpStatus);
@@ -646,6 +741,7 @@ module jsn_bufmgr
       event_valid_o <= s3_valid_q && s3_result_q.event_valid;
       count_granted_q <= s3_valid_q && s3_result_q.count_granted;
       count_drop_q <= s3_valid_q && s3_result_q.count_drop;
+      count_refused_q <= mode_take && mode_refused;
 
       // Released packets are counted one per cycle
       early_debt_q <= early_debt_q + (s3_valid_q ? s3_result_q.early_count : '0) -
@@ -659,7 +755,7 @@ module jsn_bufmgr
       alloc_rsp_o.slot   <= s3_result_q.slot;
       alloc_rsp_o.addr   <= slot_address;
     end
-    if (s3_valid_q && (s3_op_q == OpGrant)) begin
+    if (s3_valid_q && ((s3_op_q == OpGrant) || (s3_op_q == OpParity))) begin
       grant_rsp_o.status <= s3_result_q.status;
       grant_rsp_o.frame  <= frame;
     end
@@ -691,6 +787,7 @@ module jsn_bufmgr
     count_o[CntPacketsGranted] = count_granted_q;
     count_o[CntDropOldest]     = count_drop_q;
     count_o[CntEarlyReclaim]   = early_debt_q != '0;
+    count_o[CntCommitRefused]  = count_refused_q;
   end
 
   // ========================================================================
@@ -756,7 +853,8 @@ module jsn_bufmgr
 
   a_grant_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   grant_req_valid_i |-> grant_req_i.kind == KindData)
+                   grant_req_valid_i |-> (grant_req_i.kind == KindData) ||
+                   (grant_req_i.kind == KindParity))
   else $error("jsn_bufmgr: grant request of kind %0d", grant_req_i.kind);
 
   a_request_stream_range :
@@ -776,6 +874,25 @@ module jsn_bufmgr
                    s3_valid_q && (s3_op_q == OpGrant) && (s3_result_q.status == GrantStale) |->
                    !table_write && !s3_result_q.read_valid && !s3_result_q.count_granted)
   else $error("jsn_bufmgr: stale grant of stream %0d changed its state", s3_stream_q);
+
+  // A data grant that waits for parity frames changes nothing either
+  a_wait_grant_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s3_valid_q && (s3_result_q.status == GrantWait) |->
+                   (s3_op_q == OpGrant) && !table_write && !s3_result_q.read_valid &&
+                   !s3_result_q.count_granted)
+  else $error("jsn_bufmgr: waiting grant of stream %0d changed its state", s3_stream_q);
+
+  // A parity frame moves no pointer and registers no read
+  a_parity_grant_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s3_valid_q && (s3_op_q == OpParity) |-> !table_write &&
+                   !s3_result_q.count_granted)
+  else $error("jsn_bufmgr: parity grant of stream %0d changed its pointers", s3_stream_q);
+
+  a_refused_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_commit_refused_o |-> mode_commit_ready_o)
+  else $error("jsn_bufmgr: mode commit refused without its handshake");
 
   // Commits arrive in slot order
   a_commit_in_order :

@@ -29,6 +29,8 @@ module jsn_bufmgr_arb
     input  logic [StreamW-1:0] status_stream_i,
     input  logic               seq_valid_i,
     input  logic [StreamW-1:0] seq_stream_i,
+    input  logic               close_valid_i,
+    input  logic [StreamW-1:0] close_stream_i,
     input  logic               read_free_i,
     // Streams in stages 1 to 3
     input  logic               stage1_valid_i,
@@ -78,7 +80,9 @@ module jsn_bufmgr_arb
   logic                 mode_go;
   logic                 status_go;
   logic                 seq_go;
+  logic                 close_go;
   logic                 scan_go;
+  logic                 bubble_q;
 
   // Starvation guard for the classes below the grant
   typedef enum int unsigned {
@@ -188,6 +192,17 @@ module jsn_bufmgr_arb
   // Fixed priority
   // ========================================================================
 
+  // A mode commit or a timeout close can close two groups, whose pulses
+  // leave in two cycles. Nothing is issued in the cycle after it, so the
+  // second pulse never meets the close of the next operation.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bubble_q <= 1'b0;
+    end else begin
+      bubble_q <= issue_valid_o && ((issue_op_o == OpMode) || (issue_op_o == OpClose));
+    end
+  end
+
   // Register requests go in the order NEXT_SEQ write, mode commit, status
   // read when they meet on one stream
   always_comb begin
@@ -202,6 +217,7 @@ module jsn_bufmgr_arb
     status_go = status_valid_i && !busy(status_stream_i) &&
         !(seq_valid_i && (seq_stream_i == status_stream_i)) &&
         !(mode_valid_i && (mode_stream_i == status_stream_i));
+    close_go = close_valid_i && !busy(close_stream_i) && !reserved(close_stream_i);
     scan_go = target_valid_q && !busy(scan_stream) && !reserved(scan_stream);
 
     low_valid[LowRetx] = retx_valid_i && read_free_i;
@@ -228,6 +244,9 @@ module jsn_bufmgr_arb
     end else if (status_go) begin
       issue_op_o     = OpStatus;
       issue_stream_o = status_stream_i;
+    end else if (close_go) begin
+      issue_op_o     = OpClose;
+      issue_stream_o = close_stream_i;
     end else if (promoted[LowRetx]) begin
       issue_op_o     = OpRetx;
       issue_stream_o = retx_stream_i;
@@ -254,6 +273,11 @@ module jsn_bufmgr_arb
       issue_stream_o = scan_stream;
     end else begin
       issue_valid_o = 1'b0;
+    end
+    if (bubble_q) begin
+      issue_valid_o  = 1'b0;
+      issue_op_o     = OpNone;
+      issue_stream_o = '0;
     end
   end
 
@@ -291,25 +315,30 @@ module jsn_bufmgr_arb
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid_o |-> !busy(issue_stream_o))
   else $error("jsn_bufmgr_arb: stream %0d issued while in the pipeline", issue_stream_o);
 
+  a_bubble_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) bubble_q |-> !issue_valid_o)
+  else $error("jsn_bufmgr_arb: issue in the cycle after a mode commit or close");
+
   a_issue_stream_range :
   assert property (@(posedge clk) disable iff (!rst_n)
                    issue_valid_o |-> 32'(issue_stream_o) < Streams)
   else $error("jsn_bufmgr_arb: stream %0d beyond the stream count", issue_stream_o);
 
   a_scan_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) scan_due && scan_go |-> scan_issue)
+  assert property (@(posedge clk) disable iff (!rst_n) scan_due && scan_go && !bubble_q |-> scan_issue)
   else $error("jsn_bufmgr_arb: scan due but not issued");
 
   // A held target is visited within ScanGap cycles, plus three while its
   // stream is in the pipeline. Cycles in which a register request holds
   // the target stream are not counted, and its pass through the pipeline
-  // adds three more.
+  // adds three more. The idle cycle after a mode commit or a timeout close
+  // is not counted either.
   int unsigned scan_wait_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) scan_wait_count <= 0;
     else if (scan_issue || !target_valid_q) scan_wait_count <= 0;
-    else if (!reserved(scan_stream)) scan_wait_count <= scan_wait_count + 1;
+    else if (!reserved(scan_stream) && !bubble_q) scan_wait_count <= scan_wait_count + 1;
   end
 
   a_scan_interval :

@@ -19,6 +19,10 @@ module jsn_bufmgr_ops
     input  ring_cfg_t                         ring_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                              victim_in_flight_i,
+    // Parity group answers of stage 2
+    input  logic                              grant_wait_i,
+    input  logic                              parity_ok_i,
+    input  logic        [           SeqW-1:0] parity_seq_i,
     output pointers_t                         pointers_o,
     output checkpoint_t [NUM_CHECKPOINTS-1:0] checkpoint_o,
     output logic        [NUM_CHECKPOINTS-1:0] checkpoint_write_o,
@@ -55,6 +59,8 @@ module jsn_bufmgr_ops
   logic          [         SlotW-1:0] send_granted;
   logic                               grant_has;
   logic                               grant_stale;
+  logic                               grant_wait;
+  logic                               slot_path_ok;
   logic          [          SeqW-1:0] seq_distance;
   logic          [         SlotW-1:0] void_newer;
   logic          [         SlotW-1:0] void_older;
@@ -108,9 +114,14 @@ module jsn_bufmgr_ops
   assign send_granted = send_skipped + 1'b1;
   assign grant_has = send_skipped != current.commit;
 
-  // A data grant picked for a path other than path A answers GrantStale
-  // and leaves the stream as it was, void slots at send included
-  assign grant_stale = (op_i.op == OpGrant) && (op_i.path != current.mode.path_a);
+  // A data grant picked for a path other than that of its slot answers
+  // GrantStale and leaves the stream as it was, void slots at send included.
+  // Slot B exists only in a two-path mode.
+  assign slot_path_ok = op_i.path_slot ?
+      (current.mode.two_path && (op_i.path == current.mode.path_b)) :
+      (op_i.path == current.mode.path_a);
+  assign grant_stale = (op_i.op == OpGrant) && !slot_path_ok;
+  assign grant_wait = (op_i.op == OpGrant) && !grant_stale && grant_wait_i;
 
   // A write error needs no record when nothing is retained and only void
   // slots are unsent, because send and tail then pass them all
@@ -142,7 +153,7 @@ module jsn_bufmgr_ops
   // ========================================================================
 
   assign age_expire = op_i.op == OpScan;
-  assign age_grant = (op_i.op == OpGrant) && grant_has && !grant_stale;
+  assign age_grant = (op_i.op == OpGrant) && grant_has && !grant_stale && !grant_wait;
 
   jsn_bufmgr_age #(
       .NUM_CHECKPOINTS(Entries)
@@ -263,6 +274,8 @@ module jsn_bufmgr_ops
       OpGrant: begin
         if (grant_stale) begin
           result.status = GrantStale;
+        end else if (grant_wait) begin
+          result.status = GrantWait;
         end else begin
           next.send = send_skipped;
           if (grant_has) begin
@@ -300,6 +313,15 @@ module jsn_bufmgr_ops
         result.status     = GrantOk;
         result.read_valid = 1'b1;
         result.seq        = current.next_seq;
+      end
+
+      // Parity frame of a closed group, no slot and no read
+      OpParity: begin
+        if (parity_ok_i) begin
+          result.status     = GrantOk;
+          result.read_valid = 1'b1;
+          result.seq        = parity_seq_i;
+        end
       end
 
       // Initial sequence number
@@ -391,7 +413,7 @@ module jsn_bufmgr_ops
 
   always_comb begin
     result_o = result;
-    if (age_expire || ((op_i.op == OpGrant) && !grant_stale)) begin
+    if (age_expire || ((op_i.op == OpGrant) && !grant_stale && !grant_wait)) begin
       result_o.active = (settled.checkpoint_count != '0) || age_uncovered;
     end else begin
       result_o.active = (current.checkpoint_count != '0) ||

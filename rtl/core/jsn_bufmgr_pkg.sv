@@ -41,7 +41,9 @@ package jsn_bufmgr_pkg;
     OpStatus = 4'd7,
     OpScan   = 4'd8,
     OpProbe  = 4'd9,
-    OpSeq    = 4'd10
+    OpSeq    = 4'd10,
+    OpParity = 4'd11,
+    OpClose  = 4'd12
   } op_e;
 
   typedef struct packed {
@@ -57,6 +59,8 @@ package jsn_bufmgr_pkg;
     mode_t                mode;
     logic [ReadTagW-1:0]  tag;
     logic [TickW-1:0]     now;
+    logic                 path_slot;
+    logic [1:0]           close_mask;
   } op_t;
 
   // ------------------------------------------------------------------------
@@ -101,6 +105,44 @@ package jsn_bufmgr_pkg;
     logic commit;
     logic head;
   } pointer_groups_t;
+
+  // ------------------------------------------------------------------------
+  // Parity groups
+  // ------------------------------------------------------------------------
+
+  localparam int unsigned PathSlots = 2;
+  localparam int unsigned MembersW  = GroupIndexW;
+
+  // Group of one path slot. The fields stay after the close until the
+  // parity frames have been granted.
+  typedef struct packed {
+    logic [GroupW-1:0]   number;
+    logic [MembersW-1:0] members;
+    logic [SeqW-1:0]     first_seq;
+    logic [KW-1:0]       k;
+    logic [RW-1:0]       r;
+    logic [CtxW-1:0]     ctx;
+    logic [PathW-1:0]    path;
+    logic [RW-1:0]       owed;
+  } group_slot_t;
+
+  typedef struct packed {
+    group_slot_t [PathSlots-1:0] slot;
+    logic [GroupW-1:0]           last_number;
+  } group_word_t;
+
+  // Group fields of a granted data or parity frame
+  typedef struct packed {
+    logic [GroupW-1:0]      number;
+    logic [GroupIndexW-1:0] index;
+    logic                   last;
+    logic                   slot;
+    logic [KW-1:0]          k;
+    logic [RW-1:0]          r;
+    logic [CtxW-1:0]        ctx;
+    logic [GroupIndexW-1:0] sent;
+    logic [PathW-1:0]       path;
+  } member_t;
 
   // ------------------------------------------------------------------------
   // Ring configuration
