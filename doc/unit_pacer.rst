@@ -19,10 +19,14 @@ in its 8 KB data buffer. The bucket is charged when the frame departs. Every gra
 deadline, which the framer uses to order retransmissions against data frames.
 The path rate controller (``jsn_pathrate``) keeps the token buckets.
 
+Parity frames take the stream's pacing slots like data frames. When the
+buffer manager closes a parity group, the stream owes the group's parity
+frames, and the scheduler sends them at its next slots ahead of new data
+(section 4.5). A two-path stream sends each data frame on path A or path B of
+its mode from the sign of a per-stream accumulator (section 4.6).
+
 The top level instantiates both units side by side and connects them as in
-section 10. The rate law and the two-path split are not built yet, so the
-bucket rates come straight from the path ``RATE`` registers and every stream
-uses path A of its mode.
+section 10.
 
 The blocks of the scheduler are listed in the table below.
 
@@ -37,6 +41,8 @@ Timing wheel       ``jsn_pacer_wheel``  Bucket lists and releases
 Ready lists        ``jsn_pacer_ready``  One list of released streams per path
 Port choice        ``jsn_pacer_port``   Earliest eligible stream per port, deadline
 Fetch-ahead        ``jsn_pacer_fetch``  Port budgets, granted frames, path reservations, charges
+Parity groups      ``jsn_pacer_parity`` Owed parity frames, slot waits, corrections, refunds
+Two-path split     ``jsn_pacer_split``  Split accumulator per stream
 Round-robin pick   ``jsn_pacer_rr``     Pick over a request vector
 Path buckets       ``jsn_pathrate``     Token buckets and retransmit shares
 ================== ==================== ==============================================
@@ -217,10 +223,13 @@ The links are in a node RAM of one entry per stream that holds the next
 stream and that stream's key and maximum frame, so taking the head loads the
 new head with one read. The head is not offered in the cycle of that read.
 
-The path of a stream is path A of the last mode commit seen on the mode
-commit handshake (valid and ready both high), which is the mode the buffer
-manager uses for its next grant. The header bytes of the maximum frame come
-from the same commits, and ``SEGMENT`` from the configuration bus.
+The kind, slot and path of a released stream's next frame are decided at its
+release (sections 4.5 and 4.6), and the stream joins the ready list of that
+path. The mode is the one of the last mode commit seen on the mode commit
+handshake (valid and ready both high), which is the mode the buffer manager
+uses for its next grant. The header bytes of the maximum frame come from the
+same commits, and ``SEGMENT`` from the configuration bus. A parity frame is
+listed with its maximum frame plus 16 bytes.
 
 4.2 Port choice
 ---------------
@@ -248,15 +257,17 @@ is within 2^23 cycles of the pick.
 4.3 Grants and sendable counts
 ------------------------------
 
-A grant request carries the stream, the port, ``KindData``, the picked path
-and the deadline.
-A queue of four entries keeps the pick of every outstanding request (stream,
-port, path and reserved bytes), because responses return in request order.
+A grant request carries the stream, the port, the kind (``KindData`` or
+``KindParity``), the picked path, the slot and the deadline. A queue of four
+entries keeps the pick of every outstanding request (stream, port, path,
+kind, slot and reserved bytes), because responses return in request order.
 Each stream has a 17-bit count of sendable packets: a sendable note adds one,
-a note with ``dropped`` set removes one, and a ``GrantOk`` removes one.
-``GrantEmpty`` sets the count to zero, plus a commit note of the same cycle,
-because nothing was committed when the buffer manager looked. The stream is
-then idle and starts again at its next commit.
+a note with ``dropped`` set removes one, and a ``GrantOk`` of a data frame
+removes one. ``GrantEmpty`` of a data frame sets the count to zero, plus a
+commit note of the same cycle, because nothing was committed when the buffer
+manager looked. The stream is then idle and starts again at its next commit.
+Parity answers leave the count as it is. A stream starts when it has a
+sendable packet or owes parity frames.
 
 The buffer manager answers ``GrantStale`` when a mode commit has moved path A
 of the stream away from the picked path since the pick. Nothing was granted,
@@ -270,20 +281,26 @@ The stream states and their events are listed in the table below. Each event
 moves a stream out of exactly one state, so the events of one cycle never
 meet on a stream.
 
-========= ================================= ==========================================
-State     Left by                           Next state
-========= ================================= ==========================================
-Idle      Start taken by the pipeline       Start
-Start     Keep or placement written         Wheel
-Wheel     Release                           Ready, or Idle at ``RATE`` 0
-Ready     Pick                              Flight
-Flight    Descriptor info                   Sched
-Flight    ``GrantEmpty`` or ``GrantStale``  Idle
-Sched     Ideal time written                Wheel, or Idle with no packet or ``RATE`` 0
-========= ================================= ==========================================
+========= ========================================= ==========================================
+State     Left by                                   Next state
+========= ========================================= ==========================================
+Idle      Start taken by the pipeline               Start
+Start     Keep or placement written                 Wheel
+Wheel     Release                                   Ready, Hold for a waiting slot, or Idle at
+                                                    ``RATE`` 0
+Ready     Pick                                      Flight
+Flight    Descriptor info of a data frame           Sched
+Flight    ``GrantOk`` of a parity frame             Sched
+Flight    ``GrantWait``                             Sched (requeue)
+Flight    ``GrantEmpty`` or ``GrantStale``          Idle
+Sched     Ideal time written or requeue issued      Wheel, or Idle with nothing to send or
+                                                    ``RATE`` 0
+Hold      Correction of the held slot's parity done Wheel, or Idle with nothing to send
+========= ========================================= ==========================================
 
-A stream therefore has one frame between its pick and its descriptor, and
-may have more frames fetched ahead after their descriptors.
+A stream therefore has one frame between its pick and its descriptor (or
+its parity grant), and may have more frames fetched ahead after their
+descriptors.
 
 4.4 Fetch-ahead budget
 ----------------------
@@ -298,33 +315,129 @@ maximum frame of 8 KB of payload and its headers is longer than the buffer.
 ================== ======================================================
 Event              Bytes counted for the frame
 ================== ======================================================
-Pick               Maximum frame of the mode the ready list holds
-``GrantOk``        Maximum frame of the granted mode
+Pick               Maximum frame of the mode the ready list holds, plus
+                   16 for a parity frame
+``GrantOk``        Maximum frame of the granted mode, plus 16 for a
+                   parity frame
 ``GrantEmpty``     None, and the frame no longer counts
 ``GrantStale``     None, and the frame no longer counts
+``GrantWait``      None, and the frame no longer counts
 Descriptor info    Frame length (payload length plus the granted headers)
 Departure          None, and the frame no longer counts
 ================== ======================================================
 
 Granted frames are kept per port in grant order, which is the order in which
-they leave. A descriptor of kind ``KindData`` or ``KindParity`` updates the
-one frame of its stream that has no descriptor yet, so descriptors may return
-in any order. A departure of either kind (``depart_valid_i`` with
+they leave. A descriptor of kind ``KindData`` updates the one frame of its
+stream that has no descriptor yet, so descriptors may return in any order. A
+parity frame has no descriptor and keeps its grant bytes until it departs. A departure of either kind (``depart_valid_i`` with
 ``depart_i``) removes the oldest frame of its port. Descriptors and
 departures of kind ``KindRetx`` or ``KindProbe`` are ignored, because a
 retransmission or a probe starts without a pick and uses the port's
 retransmit area. The order between a retransmission and the next data frame
 is decided in the framer from the data frame's deadline.
 
+4.5 Parity frames
+-----------------
+
+A group close (``group_close_valid_i`` with ``group_close_i``) sets the owed
+count of its stream and slot to the group's ``count`` and keeps the group's
+path. The path stays with the group whatever later commits do to the mode.
+At each release the next frame is chosen as follows:
+
+#. A parity frame of slot A if slot A owes frames, else of slot B if slot B
+   owes frames. The frame goes to the ready list of the group's path with
+   the maximum frame plus 16 bytes.
+#. Otherwise a data frame on the slot of section 4.6 (slot A for a
+   single-path stream). If that slot waits for a parity done, the stream is
+   held and joins no list.
+
+A ``GrantOk`` of a parity frame takes one from the owed count and advances
+the ideal time as a frame of P bytes, where P is the maximum frame of the
+granted mode plus 16. The stream then goes back to the wheel without a
+descriptor, because the read engine sends none for a parity frame. After the
+``GrantOk`` of the last owed frame the slot waits until ``parity_done_i`` of
+its stream and slot arrives on the group's port. A held stream is requeued at
+its unchanged ideal time when the correction of that parity done passes the
+ideal-time pipeline. The time has passed by then, so the wheel releases the
+stream at once.
+
+A data grant answered ``GrantWait`` met a group that the buffer manager
+closed after the release (a timeout or a commit). Nothing was granted. The
+stream is requeued at its unchanged ideal time, sends the parity frames that
+the close has made owed, and then holds its data frame until the parity done.
+A ``GrantEmpty`` of a parity frame clears the owed count of the slot and
+leaves the stream idle. ``GrantStale`` and ``GrantWait`` are never expected
+for a parity frame.
+
+Each port keeps a queue of ten group records (stream, slot, path and P),
+written at the ``GrantOk`` of a group's last parity frame. A port sends its
+groups' parity frames in grant order, so a parity done always belongs to the
+oldest record of its port. At the parity done, the bytes paced and charged
+in excess of the true length L are C = ``count`` x max(P - L, 0). The group's
+path is refunded C in pieces of at most 16,383 bytes, one every other cycle,
+so the refund queue of ``jsn_pathrate`` never fills behind departure charges.
+A correction operation adds C to the stream's correction field in the pacing
+table (section 5).
+
+Each later ideal-time update of the stream (descriptor or parity grant) of
+F bytes takes back min(correction, F - 64) bytes and advances the ideal time
+by the rest, so an update always advances by at least 64 bytes. The ideal
+time therefore never moves back, and the bytes are taken back within the
+frames that follow a group, because every frame is longer than 64 bytes. The
+correction is exact with the reciprocal in the pacing table at those updates.
+A ``RATE`` write between the parity grants and those updates applies the new
+reciprocal to the bytes taken back. A parity frame longer than P, possible
+only after a change of headers between its grant and its parity done, is
+neither corrected nor refunded. A placement clears the correction field.
+
+4.6 Two-path split
+------------------
+
+Each stream has a signed 49-bit accumulator D in byte x 8.24 rate units,
+kept in a ``jsn_ram_1r1w`` of one word per stream, with its sign (D above
+zero) in flops. When the descriptor of a data frame of a stream that is
+two-path at that moment returns, D grows by the frame length (headers
+included) times ``path_rate_i`` of path B if the frame was granted on slot
+A, and shrinks by the length times ``path_rate_i`` of path A if the frame
+was on slot B. The paths are those of the stream's current mode, and the
+result saturates at plus and minus 2^47. At its release the stream's next
+data frame takes slot B while D is above zero, and slot A otherwise. Parity
+frames, retransmissions and probes leave D unchanged.
+
+The update has two stages after the descriptor cycle, in which D is read and
+the multiplier inputs are loaded. Stage 1 forms the 46-bit product of the
+14-bit length and the 32-bit rate between two registers. The multiply of the
+pacing table, 14 by 48 bits, has 3.8 ns of slack in the last synthesis run
+(``doc/synthesis.rst``), so the smaller product is given one cycle and is not
+split further. This unit has not been synthesized with it. Stage 2 adds or
+subtracts, saturates and writes D and its sign. A stream is released only
+after its descriptor has passed the ideal-time pipeline, which takes longer
+than the update, so every release sees the update of its previous frame. An
+assertion checks this.
+
+A taken mode commit (``mode_commit_valid_i`` and ``mode_commit_ready_i``)
+zeroes D through a per-stream flag. An update in flight at the commit lands
+on zero, and a commit in the cycle of the write wins over the write. Every
+update moves D towards the other sign, so D stays within one product
+(below 2^46), and the saturation is never reached in normal operation.
+
+A data grant on slot B answered ``GrantStale`` met a commit that changed
+path B or left two-path mode. The stream restarts as after a stale path A
+(section 4.3) and takes the slot and path of its new mode at its next
+release.
+
 5 Ideal-time pipeline
 =====================
 
-The pacing table holds the ideal time and the reciprocal of every stream in
-one ``jsn_ram_1r1w`` of 112 bits per stream, written with a bit mask. One
-operation issues per cycle, in the priority descriptor, reciprocal, placement
+The pacing table holds the ideal time, the reciprocal and the 18-bit
+correction of every stream in one ``jsn_ram_1r1w`` of 130 bits per stream,
+written with a bit mask. One operation issues per cycle, in the priority
+descriptor, parity advance or requeue, correction, reciprocal, placement
 result, start. An operation waits while another one of its stream is in the
-pipeline, so a read never overtakes a write of the same stream. The
-descriptor updates are those of data and parity frames.
+pipeline, so a read never overtakes a write of the same stream. The updates
+are those of data frames at their descriptor and of parity frames at their
+grant. A requeue reads the ideal time and writes nothing. A correction adds
+its bytes to the correction field.
 
 The stages are listed in the table below.
 
@@ -332,7 +445,7 @@ The stages are listed in the table below.
 Stage  Work
 ====== =========================================================================
 0      Arbitration and table read
-1      Table output register
+1      Bytes taken back from the correction, table output register
 2      Frame length (or maximum frame for a start) times the reciprocal
 3      Ideal-time sum, start decision, table write, wheel insert request
 ====== =========================================================================
@@ -368,9 +481,8 @@ Tokens          14 bits      Whole bytes of the level, 0 when negative, saturati
 The buckets are updated lazily. Every operation takes one bucket, multiplies
 its rate by the cycles since that bucket's last update (at most 65,535),
 adds the product, caps the sum at the depth and then applies its debit. The
-operations are, in priority order: a charge, a refund (the pacer sends
-none), a retransmit charge
-(path bucket, then share), a recomputation of a share rate after a ``RATE``
+operations are, in priority order: a charge, a refund (parity frames only),
+a retransmit charge (path bucket, then share), a recomputation of a share rate after a ``RATE``
 or ``RETX_FRACTION`` write, and a refresh of the next bucket in turn. The
 refreshes fill idle cycles, so the tokens seen by the pacer are never above
 the exact level and trail it by at most one round of refreshes. A full
@@ -391,21 +503,22 @@ Stage  Work
 4      Refill, cap, debit or credit, level write
 ====== =========================================================================
 
-A charge reaches the tokens five cycles after the pacer sends it.
-``rate_sample_valid_i`` and ``rate_sample_i`` are inputs of the rate law,
-which is not built yet.
+A charge reaches the tokens five cycles after the pacer sends it. The
+buckets fill at ``RATE_NOW``, which the rate law sets (``unit_pathrate.rst``).
 
 6.2 Charges
 -----------
 
 The pacer charges a data or parity frame to its path when the frame departs
 (``depart_valid_i`` of its port with ``depart_i`` of kind ``KindData`` or
-``KindParity``), with the frame length from its descriptor. An aborted frame
+``KindParity``), a data frame with its length from its descriptor and a
+parity frame with P, its maximum frame plus 16 bytes. An aborted frame
 departs like any other and is charged its length. Both ports may depart in
 one cycle, so each port keeps its last departure in a register and a
 round-robin pick sends one charge per cycle. A charge leaves the pacer one or
-two cycles after its departure. ``GrantOk``, ``GrantStale`` and
-``GrantEmpty`` charge nothing, and no refund is ever sent.
+two cycles after its departure. Grant answers charge nothing. The excess of
+the parity frames over their true length is refunded at the group's parity
+done (section 4.5), which is the only refund the pacer sends.
 
 The retransmit scheduler charges the path bucket and the share once for every
 granted retransmission or probe (``retx_charge_valid_i``), at the grant.
@@ -424,8 +537,10 @@ Pick               Maximum frame of the mode the ready list holds
 ``GrantOk``        Maximum frame of the granted mode
 ``GrantEmpty``     None
 ``GrantStale``     None
-Descriptor info    Frame length
-Departure          Frame length, until 8 cycles after the charge is sent
+``GrantWait``      None
+Descriptor info    Frame length (data frames)
+Departure          Frame length, or P for a parity frame, until 8 cycles
+                   after the charge is sent
 ================== ======================================================
 
 The charge takes five cycles to reach the tokens, so the reservation is held
@@ -512,13 +627,20 @@ Module                Checks
 ===================== ====================================================================
 ``jsn_pacer``         Grant request stable until taken; response only with a request
                       outstanding, for the requested stream and port; a ``GrantOk`` only on
-                      the picked path; no other status on a data grant; descriptor queue never
-                      overflows; descriptor only for a stream in flight; no drop note or
-                      grant on a zero count; count never overflows; every state event from
-                      its expected state
+                      the picked path and of the requested kind; no other status on a data
+                      grant and no wait or stale answer on a parity grant; descriptor and
+                      event queues never overflow; descriptor only for a stream in flight; no
+                      drop note or data grant on a zero count; count never overflows; no
+                      release with a split update in flight; no hold with parity owed; every
+                      state event from its expected state
 ``jsn_pacer_recip``   Result stable until taken; remainder below the divisor
 ``jsn_pacer_sched``   No placement request while the search is busy; never two operations
-                      of one stream in flight
+                      of one stream in flight; the correction field never saturates
+``jsn_pacer_parity``  A close only on a slot with nothing owed or waiting; a parity grant
+                      only with frames owed; every parity done matches its port's oldest
+                      group record and a waiting slot; record and done queues never overflow
+``jsn_pacer_split``   One update of a stream in flight at a time; the accumulator within
+                      plus and minus 2^47
 ``jsn_pacer_place``   Request only when idle; frame time at least one bucket and within the
                       wheel
 ``jsn_pacer_wheel``   No insert before the current bucket is known; detach only with the
@@ -526,7 +648,7 @@ Module                Checks
 ``jsn_pacer_ready``   Pop only of a ready head; push only to a configured path
 ``jsn_pacer_port``    A pick within the fetch-ahead budget and covered by its bucket after
                       the path's reservations; picked head unchanged
-``jsn_pacer_fetch``   Every data or parity descriptor matches exactly one granted frame;
+``jsn_pacer_fetch``   Every data descriptor matches exactly one granted frame;
                       every data or parity departure is the port's oldest described frame
                       of that stream; no grant or pick beyond 7 frames; bytes in range;
                       no departure charge lost before it is sent
@@ -542,8 +664,9 @@ Module                Checks
 
 The ports of ``jsn_pacer`` are listed in the table below. It takes ``Cfg``
 and the type parameters ``sendable_note_t``, ``mode_commit_t``,
-``grant_req_t``, ``grant_rsp_t``, ``desc_info_t``, ``depart_t`` and
-``path_debit_t``, with the ``jsn_pkg`` types as defaults.
+``grant_req_t``, ``grant_rsp_t``, ``desc_info_t``, ``depart_t``,
+``path_debit_t``, ``group_close_t`` and ``parity_done_t``, with the
+``jsn_pkg`` types as defaults.
 
 ======================== ===== ===================== ==============================================
 Port                     Dir   Type                  Function
@@ -555,23 +678,30 @@ Port                     Dir   Type                  Function
 ``sendable_valid_i``     in    1
 ``sendable_i``           in    ``sendable_note_t``   Commit or drop-oldest of one packet
 ``mode_commit_valid_i``  in    1                     Observed only
-``mode_commit_ready_i``  in    1                     Observed only
-``mode_commit_i``        in    ``mode_commit_t``     Path A and header of the stream
+``mode_commit_ready_i``  in    1                     Observed only, high only for a commit taken
+``mode_commit_i``        in    ``mode_commit_t``     Paths, two-path bit and header of the stream
 ``grant_req_valid_o``    out   1
 ``grant_req_ready_i``    in    1
-``grant_req_o``          out   ``grant_req_t``       Stream, port, ``KindData``, path, deadline
+``grant_req_o``          out   ``grant_req_t``       Stream, port, kind, path, slot, deadline
 ``grant_rsp_valid_i``    in    1                     One per request, in order
-``grant_rsp_i``          in    ``grant_rsp_t``       ``GrantOk``, ``GrantEmpty`` or ``GrantStale``
+``grant_rsp_i``          in    ``grant_rsp_t``       ``GrantOk``, ``GrantEmpty``, ``GrantStale``
+                                                     or ``GrantWait``
+``group_close_valid_i``  in    1                     One close per cycle at most
+``group_close_i``        in    ``group_close_t``     Stream, slot, path and parity frames owed
 ``desc_valid_i``         in    1
 ``desc_i``               in    ``desc_info_t``       Port, kind, stream and payload length
 ``depart_valid_i``       in    ``[num_ports]``       First beat of a frame taken by the MAC
 ``depart_i``             in    ``depart_t [ports]``  Kind and stream of that frame
+``parity_done_valid_i``  in    ``[num_ports]``       Last parity frame of a group sent
+``parity_done_i``        in    ``parity_done_t``     One per port: stream, slot, count and
+                                                     length of each parity frame
 ``charge_valid_o``       out   1                     Charge of a data or parity departure
 ``charge_o``             out   ``path_debit_t``      Path of the grant and frame length
-``refund_valid_o``       out   1                     Always 0
-``refund_o``             out   ``path_debit_t``      Always 0
+``refund_valid_o``       out   1                     Refund of parity bytes charged in excess
+``refund_o``             out   ``path_debit_t``      Group path and bytes, at most 16,383
 ``path_port_i``          in    ``[num_paths][1]``    ``PORT`` of every path
 ``path_tokens_i``        in    ``[num_paths][14]``   Whole bytes in every path bucket
+``path_rate_i``          in    ``[num_paths][32]``   ``RATE_NOW`` of every path, 8.24
 ``count_o``              out   ``count_pulse_t``     No counters, always zero
 ======================== ===== ===================== ==============================================
 
@@ -615,6 +745,9 @@ path.
                .charge_valid_o (charge_valid)    .charge_o       (charge)
                .refund_valid_o (refund_valid)    .refund_o       (refund)
                .path_port_i    (path_port)       .path_tokens_i  (path_tokens)
+               .path_rate_i    (path_rate)
+               .group_close_valid_i (group_close_valid) .group_close_i (group_close)
+               .parity_done_valid_i (parity_done_valid) .parity_done_i (parity_done)
                .count_o        (count_pacer)
 
   jsn_pathrate .clk (clk) .rst_n (rst_sync_n) .time_i (time_now)
@@ -624,7 +757,8 @@ path.
                .retx_charge_valid_i (retx_charge_valid) .retx_charge_i (retx_charge)
                .rate_sample_valid_i (rate_sample_valid) .rate_sample_i (rate_sample)
                .path_port_o    (path_port)       .path_tokens_o  (path_tokens)
-               .retx_tokens_o  (retx_tokens)     .count_o        (count_pathrate)
+               .retx_tokens_o  (retx_tokens)     .path_rate_o    (path_rate)
+               .count_o        (count_pathrate)
 
 11 Verification
 ===============
@@ -643,8 +777,14 @@ Buffer manager   Keeps a backlog of committed packets per stream and sends one
                  sendable note per cycle at most. Takes grant requests with random
                  ready and answers in order after 2 to 5 cycles, with the mode it
                  holds since the last mode commit handshake: ``GrantStale`` when the
-                 request's path is not path A of that mode, else ``GrantOk`` while a
-                 packet is committed.
+                 request's path is not the path of its slot in that mode,
+                 ``GrantWait`` on a slot whose group is closed and has not had its
+                 parity done, else ``GrantOk`` while a packet is committed. Forms
+                 parity groups per stream and slot as in interface section 6.9,
+                 closes them at the k-th grant, at a commit, and with the group
+                 timeout at a random cycle past ``GROUP_TIMEOUT`` once every member
+                 has departed, and sends one close per cycle. Grants the owed parity
+                 frames on the group's path.
 Read engine      Returns descriptor info 26 to 42 cycles after ``GrantOk``, one per
                  cycle, in grant order per port. In ``many_reads`` a read channel
                  shared by both ports instead delivers one 64-byte beat on 90 % of
@@ -656,7 +796,10 @@ Framer           Starts the port's oldest granted frame 2 cycles after its
                  left at 32 bytes per cycle. Adds 1 to 4 cycles of MAC backpressure
                  after 12 % of the frames. In ``retx_departure`` a retransmission or
                  probe of 74 to 1,600 bytes follows 20 % of the data frames, goes
-                 first at the port and sends its own descriptor info.
+                 first at the port and sends its own descriptor info. A parity frame
+                 starts 2 cycles after its grant with the headers, 16 bytes and the
+                 group's longest payload, and the parity done follows the tlast of
+                 the group's last parity frame.
 ================ ===================================================================
 
 The reference computes every reciprocal as floor(2^48 / ``RATE``) and every
@@ -675,6 +818,20 @@ every departure as bytes(i..j) <= ``DEPTH`` + path rate x (t(j) - t(i)).
 After a stale answer the next request of the stream must carry its new path,
 unless another mode commit has moved it since, and every request's port must
 be the port of its path.
+
+The reference also models the choice at every release from interface
+sections 6.6 and 6.9 and compares kind, slot and hold with the design's. It
+knows an owed parity frame from the cycle after its close and a waiting slot
+from the cycle after the last parity grant to the cycle of its parity done.
+Its accumulator follows the rule of 6.6 from the stand-ins' frame lengths
+and the ``path_rate_i`` of the descriptor cycle. Parity frames enter the
+ideal-time check with P bytes, and each parity done adds count x max(P - L,
+0) to a reference correction, which later updates take back as in section
+4.5. The design's correction operations give only the order in which the
+reference applies its own values. A data request with parity owed or on a
+waiting slot known at the stream's release, a parity request with nothing
+owed or for slot B with slot A owed, and a retry of a ``GrantWait`` before
+its parity done are errors.
 
 The plusarg ``+DEPTH=<bytes>`` replaces the ``DEPTH`` of every path, which
 is used to probe the rule of section 6.4.
@@ -736,6 +893,22 @@ Test               Config  Stimulus                                         Resu
                            20,000 on port 0, four streams asking 6 each,    granted off its picked path. Path 0 stayed
                            two of them moved between the paths at a         680 bytes under the bound at grants and 390
                            quarter of their grant requests                  at departures, path 1 454 and 400.
+``parity_groups``  Small   Four streams, k and r of 4 and 2, 8 and 1, 3     4,080 parity frames in 2,574 groups, 302 data
+                           and 4, 1 and 1, payloads of 64 bytes to the      frames held for a parity done, 2,573
+                           2 KB segment, 35 % of a port each                corrections of 2,594,248 bytes in all. Offsets
+                                                                            -245 to 97, none beyond 260 over 10,853
+                                                                            departures, no bucket exceeded, budget,
+                                                                            reservations and groups empty after draining
+``parity_wait``    Small   Four streams with k of 32 and r of 2 or 1,       5,340 parity frames in 3,975 groups, 434
+                           2 to 2.75 bytes per cycle, groups closed by      ``GrantWait`` answers, each retried after its
+                           the timeout at random past 20 cycles, then       parity done. Offsets -245 to 0, none beyond
+                           sources stopped with groups open                 260 over 9,557 departures, groups empty
+``two_path``       Small   Stream 0 on paths 0 and 1 (8 and 8, then 8 and   Every data frame on the slot of the reference
+                           16 bytes per cycle), a commit zeroing its        accumulator over 9,601 updates. Stream 1
+                           accumulator, then path B moved between paths 1   ratio 3.0002 for rates 12:4, lag 21.4 cycles
+                           and 3 at a quarter of its slot B requests.       of path rate for a bound of 530.5. 26 slot B
+                           Stream 1 on paths 2 and 3 (12 and 4) with        requests answered ``GrantStale``. Offsets -245
+                           groups of 4 and r of 1 on both slots             to 55, none beyond 260 over 11,001 departures
 ================== ======= ================================================ ==============================================
 
 ``many_streams``, ``many_mixed`` and ``many_reads`` run 1,500 packets per
@@ -777,8 +950,23 @@ No. Issue
 8   The ageing of ideal times over 2^38-cycle boundaries is not tested, because a test would
     need hours of simulated time.
 9   The 64-stream case over 10,000 packets runs only in ``make test-pacer-long``.
-10  The unit with its added pipeline registers has not been through ``make synth``.
+10  The unit with its added pipeline registers, the parity unit and the split accumulator
+    has not been through ``make synth``.
 11  The path state (levels, update times, rates and depths of 64 buckets at full size) and
     the per-stream counts are in flops, several thousand flip-flops in all. A path table in
-    RAM with only the token counts in flops would be smaller.
+    RAM with only the token counts in flops would be smaller. The parity state adds about
+    2,600 flops at full size (owed counts, waits and group paths per stream and slot) and
+    the modes about 800 (path B and the two-path bit).
+12  ``jsn_pacer.sv`` has about 1,040 lines, past the split guideline of about 600 lines of
+    logic. The sendable counts and the stream states are the candidates for a submodule.
+13  The saturation of the split accumulator is never reached in operation (section 4.6) and
+    no test forces it. It is covered only by the range assertion.
+14  A parity ``GrantEmpty``, a parity frame longer than P and a ``RATE`` write between a
+    group's parity grants and the updates that take its correction back are not tested.
+15  A stream with ``RATE`` 0 does not send the parity frames it owes, and its slots keep
+    waiting until a non-zero ``RATE`` restarts it.
+16  After a group with short frames the correction lets the stream's next frames follow at
+    intervals down to 64 bytes' worth, so the stream catches up at up to the port rate.
+    The 260-cycle bound is kept in ``parity_groups`` but is not shown for streams near the
+    port rate.
 === ========================================================================================

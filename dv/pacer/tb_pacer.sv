@@ -92,6 +92,12 @@ module tb_pacer;
   logic           [NumPaths-1:0][PortW-1:0] path_port;
   logic           [NumPaths-1:0][ LenW-1:0] path_tokens;
   logic           [NumPaths-1:0][ LenW-1:0] retx_tokens;
+  logic           [NumPaths-1:0][RateW-1:0] path_rate;
+  logic           [NumPaths-1:0][     31:0] path_srtt;
+  logic                                     group_close_valid;
+  group_close_t                             group_close;
+  logic           [NumPorts-1:0]            parity_done_valid;
+  parity_done_t                             parity_done       [NumPorts];
   count_pulse_t                             pacer_count;
   count_pulse_t                             pathrate_count;
 
@@ -113,16 +119,21 @@ module tb_pacer;
       .grant_req_o        (grant_req),
       .grant_rsp_valid_i  (grant_rsp_valid),
       .grant_rsp_i        (grant_rsp),
+      .group_close_valid_i(group_close_valid),
+      .group_close_i      (group_close),
       .desc_valid_i       (desc_valid),
       .desc_i             (desc),
       .depart_valid_i     (depart_valid),
       .depart_i           (depart),
+      .parity_done_valid_i(parity_done_valid),
+      .parity_done_i      (parity_done),
       .charge_valid_o     (charge_valid),
       .charge_o           (charge),
       .refund_valid_o     (refund_valid),
       .refund_o           (refund),
       .path_port_i        (path_port),
       .path_tokens_i      (path_tokens),
+      .path_rate_i        (path_rate),
       .count_o            (pacer_count)
   );
 
@@ -145,6 +156,8 @@ module tb_pacer;
       .path_port_o        (path_port),
       .path_tokens_o      (path_tokens),
       .retx_tokens_o      (retx_tokens),
+      .path_rate_o        (path_rate),
+      .path_srtt_o        (path_srtt),
       .count_o            (pathrate_count)
   );
 
@@ -174,6 +187,10 @@ module tb_pacer;
   bit          st_ipv6            [NumStreams];
   bit          st_vlan            [NumStreams];
   int          st_path            [NumStreams];
+  int          st_path_b          [NumStreams];
+  bit          st_two             [NumStreams];
+  int          st_k               [NumStreams];
+  int          st_r               [NumStreams];
   bit          src_on             [NumStreams];
   int          src_backlog        [NumStreams];
   longint      src_min_len        [NumStreams];
@@ -184,6 +201,10 @@ module tb_pacer;
   int unsigned pa_depth           [  NumPaths];
   int          pa_port            [  NumPaths];
   int          bm_path            [NumStreams];
+  int          bm_path_b          [NumStreams];
+  bit          bm_two             [NumStreams];
+  int          bm_k               [NumStreams];
+  int          bm_r               [NumStreams];
   bit          bm_ipv6            [NumStreams];
   bit          bm_vlan            [NumStreams];
   longint      mac_stall_pct = 12;
@@ -220,6 +241,15 @@ module tb_pacer;
     return 42 + 32 + (bm_vlan[stream] ? 4 : 0) + (bm_ipv6[stream] ? 20 : 0);
   endfunction
 
+  // A parity frame is paced and charged at the maximum frame plus 16 bytes
+  function automatic longint bm_parity_bytes(input int stream);
+    return longint'(st_segment[stream]) * 64 + bm_header_len(stream) + 16;
+  endfunction
+
+  function automatic int bm_slot_path(input int stream, input int slot);
+    return (slot != 0) ? bm_path_b[stream] : bm_path[stream];
+  endfunction
+
   function automatic int port_of(input int stream);
     return pa_port[st_path[stream]];
   endfunction
@@ -237,6 +267,13 @@ module tb_pacer;
   bit              ref_ideal_valid[NumStreams];
   bit              ref_scheduled  [NumStreams];
   longint unsigned ideal_q        [NumStreams] [$];
+  longint          ref_correct    [NumStreams];
+  longint          credit_q       [NumStreams] [2][$];
+  longint          ref_split      [NumStreams];
+  bit              expect_slot    [NumStreams];
+  bit              expect_parity  [NumStreams];
+  longint          release_time   [NumStreams];
+  longint          release_commits[NumStreams];
   longint          desc_len_q     [NumStreams] [$];
   longint          desc_time_q    [NumStreams] [$];
 
@@ -277,6 +314,18 @@ module tb_pacer;
   longint deadlines;
   longint mode_races;
   longint retx_departures;
+  longint requeues;
+  longint credits;
+  longint credit_bytes;
+  longint parity_grants;
+  longint parity_departures;
+  longint group_closes;
+  longint waits_answered;
+  longint wait_retries;
+  longint holds;
+  longint split_checked;
+  longint dep_path_bytes             [  NumPaths];
+  longint dep_slot_bytes             [NumStreams] [2];
   longint fetch_max_bytes            [  NumPorts];
   longint fetch_max_frames           [  NumPorts];
   longint budget_slack;
@@ -314,6 +363,16 @@ module tb_pacer;
     deadlines       = 0;
     mode_races      = 0;
     retx_departures = 0;
+    requeues        = 0;
+    credits         = 0;
+    credit_bytes    = 0;
+    parity_grants   = 0;
+    parity_departures = 0;
+    group_closes    = 0;
+    waits_answered  = 0;
+    wait_retries    = 0;
+    holds           = 0;
+    split_checked   = 0;
     for (int p = 0; p < NumPorts; p++) begin
       fetch_max_bytes[p]  = 0;
       fetch_max_frames[p] = 0;
@@ -327,6 +386,8 @@ module tb_pacer;
       rate_error[s]    = 0.0;
       rate_done[s]     = 1'b0;
       check_offsets[s] = 1'b1;
+      dep_slot_bytes[s][0] = 0;
+      dep_slot_bytes[s][1] = 0;
     end
     for (int p = 0; p < NumPaths; p++) begin
       pa_bytes[p]      = 0.0;
@@ -340,6 +401,7 @@ module tb_pacer;
       pd_best[p]       = 0.0;
       pd_seen[p]       = 1'b0;
       pd_excess[p]     = -1.0e30;
+      dep_path_bytes[p] = 0;
     end
   endtask
 
@@ -351,6 +413,8 @@ module tb_pacer;
     int     stream;
     int     port;
     int     path;
+    bit     parity;
+    int     slot;
     longint due;
   } pend_rsp_t;
 
@@ -367,7 +431,39 @@ module tb_pacer;
     longint beats_left;
     longint issue;
     bit     first_beat;
+    bit     parity;
+    bit     member;
+    int     slot;
+    bit     group_last;
+    int     group_count;
   } granted_t;
+
+  // Parity group of one stream and slot in the buffer manager stand-in
+  typedef struct {
+    bit     open;
+    int     members;
+    int     outstanding;
+    longint longest;
+    longint last_grant;
+    int     r;
+    int     path;
+    int     owed;
+    bit     pending;
+    longint close_time;
+    longint known_time;
+    bit     wait_open;
+    bit     wait_done;
+    longint done_time;
+    longint parity_bytes;
+  } group_t;
+
+  typedef struct {
+    longint due;
+    int     stream;
+    int     slot;
+    int     count;
+    longint length;
+  } done_entry_t;
 
   typedef struct {
     int     port;
@@ -418,6 +514,7 @@ module tb_pacer;
   bit           read_channel;
   int           retx_pct;
   bit           race_commits;
+  bit           race_path_b;
   int           race_paths     [         2];
   fetch_entry_t fetch_q        [  NumPorts] [$];
   fetch_pick_t  fetch_pick_q   [         $];
@@ -426,6 +523,13 @@ module tb_pacer;
   bit           stale_open     [NumStreams];
   longint       fetch_bytes    [  NumPorts];
   longint       fetch_frames   [  NumPorts];
+  group_t       group          [NumStreams] [2];
+  int           desc_slot      [NumStreams];
+  longint       desc_bytes     [NumStreams];
+  group_close_t close_q        [         $];
+  done_entry_t  done_q         [  NumPorts] [$];
+  int           group_timeout;
+  bit           split_expect   [NumStreams];
 
   task automatic clear_stand_ins();
     rsp_q.delete();
@@ -437,7 +541,9 @@ module tb_pacer;
     read_list.delete();
     retx_desc_q.delete();
     fetch_pick_q.delete();
+    close_q.delete();
     for (int p = 0; p < NumPorts; p++) begin
+      done_q[p].delete();
       port_q[p].delete();
       retx_q[p].delete();
       fetch_q[p].delete();
@@ -460,6 +566,21 @@ module tb_pacer;
       src_on[s]          = 1'b0;
       need[s]            = 1'b0;
       bm_path[s]         = 0;
+      bm_path_b[s]       = 0;
+      bm_two[s]          = 1'b0;
+      bm_k[s]            = 0;
+      bm_r[s]            = 0;
+      ref_correct[s]     = 0;
+      ref_split[s]       = 0;
+      expect_slot[s]     = 1'b0;
+      expect_parity[s]   = 1'b0;
+      release_time[s]    = 0;
+      release_commits[s] = 0;
+      split_expect[s]    = 1'b0;
+      for (int x = 0; x < 2; x++) begin
+        credit_q[s][x].delete();
+        group[s][x] = '{default: 0};
+      end
       bm_ipv6[s]         = 1'b0;
       bm_vlan[s]         = 1'b0;
       mode_commits[s]    = 0;
@@ -511,6 +632,17 @@ module tb_pacer;
     mode_q.push_back(stream);
   endtask
 
+  // Parity and two-path fields of the next mode commit of the stream
+  task automatic set_groups(input int stream, input int k, input int r);
+    st_k[stream] = k;
+    st_r[stream] = r;
+  endtask
+
+  task automatic set_two_path(input int stream, input int path_b);
+    st_two[stream]    = 1'b1;
+    st_path_b[stream] = path_b;
+  endtask
+
   task automatic set_rate(input int stream, input real bytes_per_cycle);
     st_rate[stream] = uint_t'(bytes_per_cycle * 16777216.0);
     write_cfg(stream_reg(StreamW'(stream), StrRate), st_rate[stream]);
@@ -535,7 +667,11 @@ module tb_pacer;
   wire        sched_valid = u_pacer.sched_valid;
   wire [ 6:0] sched_stream = u_pacer.sched_stream;
   wire [63:0] sched_ideal = u_pacer.sched_ideal;
-  wire [ 1:0] sched_kind = u_pacer.sched_kind;
+  wire [ 2:0] sched_kind = u_pacer.sched_kind;
+  wire        sched_slot = u_pacer.sched_slot;
+
+  // Minimum advance of an update that takes back a parity correction
+  localparam longint MinAdvance = 64;
 
   task automatic on_sched(input longint t);
     int              s;
@@ -546,13 +682,21 @@ module tb_pacer;
     longint          desc_time;
     s = int'(sched_stream);
     unique case (sched_kind)
-      2'd0: begin
+      3'd0: begin
+        longint consume;
         if (desc_len_q[s].size() == 0) begin
           error($sformatf("stream %0d ideal update with no descriptor", s));
           return;
         end
         length    = desc_len_q[s].pop_front();
         desc_time = desc_time_q[s].pop_front();
+
+        // Bytes owed back by earlier parity frames shorten the advance, down
+        // to MinAdvance bytes
+        consume   = (length > MinAdvance) ? length - MinAdvance : 0;
+        if (ref_correct[s] < consume) consume = ref_correct[s];
+        ref_correct[s] -= consume;
+        length -= consume;
         expected  = ref_ideal[s] + ulong_t'(length) * ref_recip[s];
         ambiguous = ref_prev_valid[s] && (desc_time - ref_write_time[s] < RecipWindow);
         other     = ref_ideal[s] + ulong_t'(length) * ref_recip_prev[s];
@@ -565,7 +709,26 @@ module tb_pacer;
           ref_ideal[s] = sched_ideal;
         end
       end
-      2'd1: begin
+      3'd3: begin
+        requeues++;
+        if (sched_ideal != ref_ideal[s]) begin
+          error($sformatf("stream %0d requeued at %0h, reference %0h", s, sched_ideal, ref_ideal[s]
+                ));
+        end
+        return;
+      end
+      3'd4: begin
+        int slot;
+        slot = int'(sched_slot);
+        if (credit_q[s][slot].size() == 0) begin
+          error($sformatf("stream %0d slot %0d correction with no parity done", s, slot));
+        end else begin
+          ref_correct[s] += credit_q[s][slot].pop_front();
+          credits++;
+        end
+        return;
+      end
+      3'd1: begin
         keeps++;
         if (!ref_ideal_valid[s]) begin
           error($sformatf("stream %0d kept a schedule it never had", s));
@@ -622,8 +785,9 @@ module tb_pacer;
             end
           end
         end
-        ref_ideal[s] = sched_ideal;
-        seg_n[s]     = 0;
+        ref_ideal[s]   = sched_ideal;
+        ref_correct[s] = 0;
+        seg_n[s]       = 0;
       end
     endcase
     ref_ideal_valid[s] = 1'b1;
@@ -725,7 +889,7 @@ module tb_pacer;
       fetch_pick_t pick;
       s          = int'(u_pacer.pick_stream);
       pick.port  = int'(u_pacer.pick_port);
-      pick.bytes = longint'(st_segment[s]) * 64 + bm_header_len(s);
+      pick.bytes = longint'(st_segment[s]) * 64 + bm_header_len(s) + (expect_parity[s] ? 16 : 0);
       fetch_pick_q.push_back(pick);
       fetch_bytes[pick.port] += pick.bytes;
       fetch_frames[pick.port]++;
@@ -743,6 +907,10 @@ module tb_pacer;
                         + (grant_rsp.frame.mode.ip_version == IpV6 ? 20 : 0);
         entry.bytes = longint'(st_segment[entry.stream]) * 64 + entry.header;
         entry.described = 1'b0;
+        if (grant_rsp.frame.kind == KindParity) begin
+          entry.bytes += 16;
+          entry.described = 1'b1;
+        end
         fetch_q[port].push_back(entry);
         fetch_bytes[port] += entry.bytes;
       end else begin
@@ -809,6 +977,143 @@ module tb_pacer;
   endtask
 
   // ========================================================================
+  // Parity groups and two-path split, as the pacer must see them
+  // ========================================================================
+
+  // A close reaches the pacer in the cycle its pulse is driven, and shows
+  // from the next cycle on
+  function automatic bit known_owed(input int stream, input int slot, input longint t);
+    return group[stream][slot].owed > 0 && group[stream][slot].close_time < t;
+  endfunction
+
+  // The slot waits from the cycle after its last parity grant response up
+  // to and including the cycle of its parity done
+  function automatic bit pacer_wait(input int stream, input int slot, input longint t);
+    group_t g;
+    g = group[stream][slot];
+    return g.known_time != 0 && g.known_time < t && !(g.done_time > g.known_time && g.done_time < t);
+  endfunction
+
+  // Next frame of a released stream from 6.6 and 6.9: owed parity first,
+  // slot A first, else the data slot from the sign of the accumulator
+  task automatic release_model(input longint t);
+    int s;
+    bit owed_a;
+    bit owed_b;
+    bit parity;
+    bit slot;
+    bit hold;
+    if (!u_pacer.release_valid) return;
+    s      = int'(u_pacer.release_stream);
+    owed_a = known_owed(s, 0, t);
+    owed_b = known_owed(s, 1, t);
+    parity = owed_a || owed_b;
+    slot   = owed_a ? 1'b0 : owed_b ? 1'b1 : (bm_two[s] && ref_split[s] > 0);
+    hold   = !parity && pacer_wait(s, int'(slot), t);
+    expect_parity[s]   = parity;
+    expect_slot[s]     = slot;
+    release_time[s]    = t;
+    release_commits[s] = mode_commits[s];
+    if (ref_rate_zero[s]) return;
+    if (u_pacer.release_parity != parity || u_pacer.release_slot != slot
+        || u_pacer.release_hold != hold) begin
+      error($sformatf(
+            "stream %0d released as parity %0d slot %0d hold %0d, reference %0d %0d %0d",
+            s,
+            u_pacer.release_parity,
+            u_pacer.release_slot,
+            u_pacer.release_hold,
+            parity,
+            slot,
+            hold
+            ));
+    end
+    if (hold) holds++;
+  endtask
+
+  // The accumulator of 6.6, in byte x 8.24 units: a frame on path A adds
+  // its length times RATE_NOW of path B, a frame on path B subtracts its
+  // length times RATE_NOW of path A, saturating at 2^47. A commit zeroes it
+  // before a descriptor of the same cycle.
+  task automatic split_model();
+    longint limit;
+    limit = longint'(1) << 47;
+    if (mode_commit_valid && mode_commit_ready) ref_split[int'(mode_commit.stream)] = 0;
+    if (desc_valid && desc.kind == KindData && bm_two[int'(desc.stream)]) begin
+      int     s;
+      longint product;
+      s = int'(desc.stream);
+      if (desc_slot[s] != 0) begin
+        product = desc_bytes[s] * longint'(path_rate[bm_path[s]]);
+        ref_split[s] -= product;
+      end else begin
+        product = desc_bytes[s] * longint'(path_rate[bm_path_b[s]]);
+        ref_split[s] += product;
+      end
+      if (ref_split[s] > limit) ref_split[s] = limit;
+      if (ref_split[s] < -limit) ref_split[s] = -limit;
+      split_checked++;
+    end
+  endtask
+
+  task automatic check_request_order(input int s, input int slot, input bit parity,
+                                     input longint t);
+    longint known;
+    known = release_time[s];
+    if (parity) begin
+      parity_grants++;
+      if (group[s][slot].owed == 0) begin
+        error($sformatf("stream %0d asked parity on slot %0d with none owed", s, slot));
+      end
+      if (slot == 1 && known_owed(s, 0, known)) begin
+        error($sformatf("stream %0d asked parity on slot B with slot A owed", s));
+      end
+      if (int'(grant_req.path) != group[s][slot].path) begin
+        error($sformatf("stream %0d parity on path %0d, group path %0d", s, grant_req.path,
+                        group[s][slot].path));
+      end
+      return;
+    end
+    for (int x = 0; x < 2; x++) begin
+      if (known_owed(s, x, known)) begin
+        error($sformatf("stream %0d asked data with parity owed on slot %0d", s, x));
+      end
+    end
+    if (pacer_wait(s, slot, known)) begin
+      error($sformatf("stream %0d asked data on slot %0d before its parity done", s, slot));
+    end
+    if (group[s][slot].wait_open) begin
+      if (group[s][slot].wait_done) begin
+        wait_retries++;
+        group[s][slot].wait_open = 1'b0;
+        group[s][slot].wait_done = 1'b0;
+      end else if (group[s][slot].close_time < known) begin
+        error($sformatf("stream %0d retried slot %0d before its parity done", s, slot));
+      end
+    end
+    if (bm_two[s] && release_commits[s] == mode_commits[s] && slot != int'(expect_slot[s])) begin
+      error($sformatf("stream %0d data on slot %0d, accumulator gives %0d", s, slot,
+                      expect_slot[s]));
+    end
+  endtask
+
+  // The group owes r parity frames and its data grants wait until its
+  // parity done. The close reaches the pacer through one pulse per cycle.
+  task automatic close_group(input int s, input int slot);
+    group_close_t close;
+    group[s][slot].open       = 1'b0;
+    group[s][slot].owed       = group[s][slot].r;
+    group[s][slot].pending    = 1'b1;
+    group[s][slot].close_time = 64'h7FFF_FFFF_FFFF_FFFF;
+    close.stream              = StreamW'(s);
+    close.slot                = slot[0];
+    close.path                = PathW'(group[s][slot].path);
+    close.count               = RW'(group[s][slot].r);
+    close_q.push_back(close);
+    group_closes++;
+  endtask
+
+  // ========================================================================
   // Stand-ins: buffer manager, read engine and framers
   // ========================================================================
 
@@ -824,6 +1129,8 @@ module tb_pacer;
       depart_valid      <= '0;
       retx_charge_valid <= 1'b0;
       rate_sample_valid <= 1'b0;
+      group_close_valid <= 1'b0;
+      parity_done_valid <= '0;
     end else begin
       longint t;
       longint next;
@@ -836,21 +1143,30 @@ module tb_pacer;
 
       fetch_compare();
       fetch_model();
+      release_model(t);
+      split_model();
 
       if (grant_req_valid && grant_req_ready) begin
         pend_rsp_t        entry;
         int               s;
+        int               slot;
+        bit               parity;
         logic      [31:0] expected;
-        s = int'(grant_req.stream);
-        if (grant_req.kind != KindData) error("grant request of a kind other than data");
-        if (int'(grant_req.port) != pa_port[bm_path[s]]) begin
+        s      = int'(grant_req.stream);
+        slot   = int'(grant_req.slot);
+        parity = (grant_req.kind == KindParity);
+        if (grant_req.kind != KindData && !parity) begin
+          error("grant request of a kind other than data or parity");
+        end
+        if (!parity && int'(grant_req.port) != pa_port[bm_slot_path(s, slot)]) begin
           error($sformatf(
                 "stream %0d requested on port %0d, its path is on port %0d",
                 s,
                 grant_req.port,
-                pa_port[bm_path[s]]
+                pa_port[bm_slot_path(s, slot)]
                 ));
         end
+        check_request_order(s, slot, parity, t);
         expected = 32'(ideal_cycles(ref_ideal[s]) + MaxOffset);
         deadlines++;
         if (grant_req.deadline != expected) begin
@@ -869,13 +1185,13 @@ module tb_pacer;
 
         // After a stale answer the stream must come back on its new path
         // unless another commit has moved it since
-        if (stale_open[s] && mode_commits[s] == stale_commits[s]
-            && int'(grant_req.path) != bm_path[s]) begin
+        if (!parity && stale_open[s] && mode_commits[s] == stale_commits[s]
+            && int'(grant_req.path) != bm_slot_path(s, slot)) begin
           error($sformatf(
                 "stream %0d requested again on path %0d after a stale answer, its path is %0d",
                 s,
                 grant_req.path,
-                bm_path[s]
+                bm_slot_path(s, slot)
                 ));
         end
         stale_open[s] = 1'b0;
@@ -883,6 +1199,8 @@ module tb_pacer;
         entry.stream = s;
         entry.port   = int'(grant_req.port);
         entry.path   = int'(grant_req.path);
+        entry.parity = parity;
+        entry.slot   = slot;
         entry.due    = t + rnd_range(GrantLatencyMin, GrantLatencyMax);
         if (entry.due <= last_rsp_due) entry.due = last_rsp_due + 1;
         last_rsp_due = entry.due;
@@ -891,6 +1209,11 @@ module tb_pacer;
         // Path change racing the grant: move the stream to the other path
         if (race_commits && (s % 2 == 0) && mode_q.size() == 0 && rnd_range(0, 3) == 0) begin
           st_path[s] = (st_path[s] == race_paths[0]) ? race_paths[1] : race_paths[0];
+          mode_q.push_back(s);
+        end
+        if (race_path_b && !parity && slot == 1 && s == 0 && mode_q.size() == 0
+            && rnd_range(0, 3) == 0) begin
+          st_path_b[s] = (st_path_b[s] == race_paths[0]) ? race_paths[1] : race_paths[0];
           mode_q.push_back(s);
         end
       end
@@ -915,40 +1238,102 @@ module tb_pacer;
       time_in.cycle   <= 32'(next);
 
       // Grant responses in request order, with the mode the buffer manager
-      // holds at that moment
+      // holds at that moment. Parity groups per stream and slot as in 6.9.
       grant_rsp_valid <= 1'b0;
       if (rsp_q.size() != 0 && rsp_q[0].due <= next) begin
         pend_rsp_t  entry;
         grant_rsp_t response;
         int         s;
+        int         x;
         entry                 = rsp_q.pop_front();
         s                     = entry.stream;
+        x                     = entry.slot;
         response              = '0;
         response.frame.port   = PortW'(entry.port);
-        response.frame.kind   = KindData;
+        response.frame.kind   = entry.parity ? KindParity : KindData;
         response.frame.stream = StreamW'(s);
-        if (entry.path != bm_path[s]) begin
+        response.frame.mode.ip_version = bm_ipv6[s] ? IpV6 : IpV4;
+        response.frame.mode.vlan       = bm_vlan[s];
+        response.frame.mode.path_a     = PathW'(bm_path[s]);
+        if (entry.parity) begin
+          if (group[s][x].owed > 0) begin
+            granted_t frame;
+            response.status     = GrantOk;
+            response.frame.path = PathW'(group[s][x].path);
+            group[s][x].owed--;
+            group[s][x].parity_bytes = bm_parity_bytes(s);
+            frame.stream      = s;
+            frame.port        = entry.port;
+            frame.path        = group[s][x].path;
+            frame.payload     = 16 + group[s][x].longest;
+            frame.header      = bm_header_len(s);
+            frame.desc_time   = next;
+            frame.desc_due    = next;
+            frame.data_done   = next;
+            frame.issue       = next;
+            frame.first_beat  = 1'b1;
+            frame.beats_left  = 0;
+            frame.parity      = 1'b1;
+            frame.member      = 1'b0;
+            frame.slot        = x;
+            frame.group_last  = (group[s][x].owed == 0);
+            frame.group_count = group[s][x].r;
+            if (frame.group_last) group[s][x].known_time = next;
+            granted[grant_id] = frame;
+            port_q[entry.port].push_back(grant_id);
+            grant_id++;
+            ideal_q[s].push_back(ref_ideal[s]);
+            desc_len_q[s].push_back(bm_parity_bytes(s));
+            desc_time_q[s].push_back(next);
+            ref_scheduled[s] = 1'b0;
+            on_path_grant(frame.path, frame.payload + frame.header, next);
+          end else begin
+            response.status = GrantEmpty;
+            error($sformatf("stream %0d parity grant on slot %0d with none owed", s, x));
+          end
+        end else if (entry.path != bm_slot_path(s, x) || (x != 0 && !bm_two[s])) begin
           // Picked for a path that a commit has since replaced
           response.status = GrantStale;
           mode_races++;
           stale_open[s]    = 1'b1;
           stale_commits[s] = mode_commits[s];
+        end else if (group[s][x].pending) begin
+          response.status = GrantWait;
+          waits_answered++;
+          group[s][x].wait_open = 1'b1;
+          group[s][x].wait_done = 1'b0;
         end else if (q_len[s].size() != 0) begin
           granted_t frame;
-          response.frame.path            = PathW'(bm_path[s]);
-          response.frame.mode.ip_version = bm_ipv6[s] ? IpV6 : IpV4;
-          response.frame.mode.vlan       = bm_vlan[s];
-          response.frame.mode.path_a     = PathW'(bm_path[s]);
+          response.frame.path            = PathW'(bm_slot_path(s, x));
           response.status                = GrantOk;
           frame.stream                   = s;
           frame.port                     = entry.port;
-          frame.path                     = bm_path[s];
+          frame.path                     = bm_slot_path(s, x);
           frame.payload                  = q_len[s].pop_front();
           frame.header                   = bm_header_len(s);
           frame.desc_time                = -1;
           frame.first_beat               = 1'b0;
           frame.beats_left               = 1 + (frame.payload + 63) / 64;
+          frame.parity                   = 1'b0;
+          frame.member                   = (bm_r[s] != 0);
+          frame.slot                     = x;
+          frame.group_last               = 1'b0;
+          frame.group_count              = 0;
           update_need(s);
+          if (frame.member) begin
+            if (!group[s][x].open) begin
+              group[s][x].open    = 1'b1;
+              group[s][x].members = 0;
+              group[s][x].longest = 0;
+              group[s][x].r       = bm_r[s];
+              group[s][x].path    = bm_slot_path(s, x);
+            end
+            group[s][x].members++;
+            group[s][x].outstanding++;
+            group[s][x].last_grant = next;
+            if (frame.payload > group[s][x].longest) group[s][x].longest = frame.payload;
+            if (group[s][x].members == bm_k[s]) close_group(s, x);
+          end
           if (read_channel) begin
             frame.issue     = next + rnd_range(ChannelLatencyMin, ChannelLatencyMax);
             frame.desc_due  = -1;
@@ -969,13 +1354,63 @@ module tb_pacer;
           grant_id++;
           ideal_q[s].push_back(ref_ideal[s]);
           ref_scheduled[s] = 1'b0;
-          on_path_grant(bm_path[s], frame.payload + frame.header, next);
+          on_path_grant(frame.path, frame.payload + frame.header, next);
         end else begin
           response.status = GrantEmpty;
           grant_empties++;
         end
         grant_rsp_valid <= 1'b1;
         grant_rsp       <= response;
+      end
+
+      // Group closes reach the pacer one per cycle. The group timeout closes
+      // an idle group whose members have all departed, at a random moment
+      // past GROUP_TIMEOUT, so that some closes race a data grant.
+      group_close_valid <= 1'b0;
+      if (close_q.size() != 0) begin
+        group_close_t close;
+        close = close_q.pop_front();
+        group[int'(close.stream)][int'(close.slot)].close_time = next;
+        group_close_valid <= 1'b1;
+        group_close       <= close;
+      end
+      if (group_timeout > 0) begin
+        for (int s = 0; s < NumStreams; s++) begin
+          for (int x = 0; x < 2; x++) begin
+            if (group[s][x].open && group[s][x].outstanding == 0
+                && next - group[s][x].last_grant >= longint'(group_timeout)
+                && rnd_range(0, 7) == 0) begin
+              close_group(s, x);
+            end
+          end
+        end
+      end
+
+      // Parity done after the tlast of a group's last parity frame
+      for (int p = 0; p < NumPorts; p++) begin
+        parity_done_valid[p] <= 1'b0;
+        if (done_q[p].size() != 0 && done_q[p][0].due <= next) begin
+          done_entry_t  done;
+          parity_done_t item;
+          longint       excess;
+          done = done_q[p].pop_front();
+          item = '0;
+          item.stream = StreamW'(done.stream);
+          item.slot   = done.slot[0];
+          item.count  = RW'(done.count);
+          item.length = LenW'(done.length);
+          parity_done_valid[p] <= 1'b1;
+          parity_done[p]       <= item;
+          group[done.stream][done.slot].pending   = 1'b0;
+          group[done.stream][done.slot].done_time = next;
+          if (group[done.stream][done.slot].wait_open) begin
+            group[done.stream][done.slot].wait_done = 1'b1;
+          end
+          excess = group[done.stream][done.slot].parity_bytes - done.length;
+          if (excess < 0) excess = 0;
+          credit_q[done.stream][done.slot].push_back(longint'(done.count) * excess);
+          credit_bytes += longint'(done.count) * excess;
+        end
       end
 
       // Read channel: one beat on 90 % of cycles, taken in turn from the
@@ -1036,6 +1471,8 @@ module tb_pacer;
           desc_list.delete(chosen);
           desc_len_q[granted[id].stream].push_back(granted[id].payload + granted[id].header);
           desc_time_q[granted[id].stream].push_back(next);
+          desc_slot[granted[id].stream]  = granted[id].slot;
+          desc_bytes[granted[id].stream] = granted[id].payload + granted[id].header;
         end else if (retx_desc_q.size() != 0) begin
           retx_frame_t retx;
           desc_info_t  info;
@@ -1083,10 +1520,25 @@ module tb_pacer;
             bytes         = frame.payload + frame.header;
             item          = '0;
             item.port     = PortW'(p);
-            item.kind     = KindData;
+            item.kind     = frame.parity ? KindParity : KindData;
             item.stream   = StreamW'(frame.stream);
             item.path     = PathW'(frame.path);
+            item.in_group = frame.member;
+            item.slot     = frame.slot[0];
             item.time_low = 32'(next);
+            if (frame.member) group[frame.stream][frame.slot].outstanding--;
+            if (frame.parity) begin
+              parity_departures++;
+              if (frame.group_last) begin
+                done_entry_t done;
+                done.due    = next + (bytes + PortBytes - 1) / PortBytes + 1;
+                done.stream = frame.stream;
+                done.slot   = frame.slot;
+                done.count  = frame.group_count;
+                done.length = bytes;
+                done_q[p].push_back(done);
+              end
+            end
             depart_valid[p] <= 1'b1;
             depart[p]       <= item;
             if (trace_stream >= 0 && p == port_of(trace_stream)) begin
@@ -1097,7 +1549,9 @@ module tb_pacer;
             if (rnd_range(0, 99) < mac_stall_pct) port_free[p] += rnd_range(1, 4);
             on_departure(frame.stream, bytes, next);
             on_path_depart(frame.path, bytes, next);
-            if (rnd_range(0, 99) < longint'(retx_pct)) begin
+            dep_path_bytes[frame.path] += frame.parity ? 0 : bytes;
+            if (!frame.parity) dep_slot_bytes[frame.stream][frame.slot] += bytes;
+            if (!frame.parity && rnd_range(0, 99) < longint'(retx_pct)) begin
               retx_frame_t retx;
               retx.port   = p;
               retx.stream = int'(rnd_range(0, longint'(NumStreams) - 1));
@@ -1164,10 +1618,17 @@ module tb_pacer;
       if (mode_commit_valid && mode_commit_ready) begin
         int s;
         s = int'(mode_commit.stream);
-        bm_path[s] = int'(mode_commit.mode.path_a);
-        bm_ipv6[s] = (mode_commit.mode.ip_version == IpV6);
-        bm_vlan[s] = mode_commit.mode.vlan;
+        bm_path[s]   = int'(mode_commit.mode.path_a);
+        bm_path_b[s] = int'(mode_commit.mode.path_b);
+        bm_two[s]    = mode_commit.mode.two_path;
+        bm_k[s]      = int'(mode_commit.mode.k);
+        bm_r[s]      = int'(mode_commit.mode.r);
+        bm_ipv6[s]   = (mode_commit.mode.ip_version == IpV6);
+        bm_vlan[s]   = mode_commit.mode.vlan;
         mode_commits[s]++;
+
+        // A taken commit closes the stream's open groups short
+        for (int x = 0; x < 2; x++) if (group[s][x].open) close_group(s, x);
         mode_commit_valid <= 1'b0;
         mode_commit_ready <= 1'b0;
         void'(mode_q.pop_front());
@@ -1183,6 +1644,10 @@ module tb_pacer;
         commit.mode.ip_version = st_ipv6[s] ? IpV6 : IpV4;
         commit.mode.vlan       = st_vlan[s];
         commit.mode.path_a     = PathW'(st_path[s]);
+        commit.mode.path_b     = PathW'(st_path_b[s]);
+        commit.mode.two_path   = st_two[s];
+        commit.mode.k          = KW'(st_k[s]);
+        commit.mode.r          = RW'(st_r[s]);
         mode_commit_valid <= 1'b1;
         mode_commit       <= commit;
         mode_wait = int'(rnd_range(0, 2));
@@ -1574,14 +2039,14 @@ module tb_pacer;
   // share of its bucket.
   task automatic test_bucket();
     int streams[$];
-    real path_rate;
+    real bucket_rate;
     real measured;
     real retx_expected;
     int retx_before;
     int main_before;
     streams   = '{0, 1, 2};
-    path_rate = 12.0;
-    setup_path(0, 0, path_rate, 40000);
+    bucket_rate = 12.0;
+    setup_path(0, 0, bucket_rate, 40000);
     setup_path(1, 0, 32.0, 65536);
     setup_path(3, 1, 8.0, 16000);
     write_cfg(path_reg(3, PathRetxFrac), 32'h4000);
@@ -1611,13 +2076,13 @@ module tb_pacer;
     measured = pa_total[0] / (pa_last_time[0] - pa_first_time[0]);
     $display(
         "figure %s: path 0 granted %.3f for a rate of %.3f, worst excess over the bound %.1f bytes",
-        test_name, measured, path_rate, pa_excess[0]);
+        test_name, measured, bucket_rate, pa_excess[0]);
     $display("figure %s: path 0 worst excess over the bound at departures %.1f bytes", test_name,
              pd_excess[0]);
     if (pa_excess[0] > 0.0) error("path 0 exceeded its bucket");
     if (pd_excess[0] > 0.0) error("path 0 exceeded its bucket at its departures");
     if (pa_excess[0] < -9000.0) error("path 0 never came within a frame of its bucket bound");
-    if (measured < 0.9 * path_rate) error("path 0 used less than 90 % of its rate");
+    if (measured < 0.9 * bucket_rate) error("path 0 used less than 90 % of its rate");
     if (pa_excess[1] > 0.0) error("path 1 exceeded its bucket");
     if (pd_excess[1] > 0.0) error("path 1 exceeded its bucket at its departures");
 
@@ -1782,6 +2247,173 @@ module tb_pacer;
     check_drained(streams);
   endtask
 
+  // Every owed parity frame has been granted and sent, and no group is open
+  task automatic check_groups_done(input int streams[$]);
+    foreach (streams[i]) begin
+      for (int x = 0; x < 2; x++) begin
+        group_t g;
+        g = group[streams[i]][x];
+        if (g.open || g.owed != 0 || g.pending) begin
+          error($sformatf(
+                "stream %0d slot %0d left with a group open %0d, %0d owed, done pending %0d",
+                streams[i],
+                x,
+                g.open,
+                g.owed,
+                g.pending
+                ));
+        end
+        if (credit_q[streams[i]][x].size() != 0) begin
+          error($sformatf("stream %0d slot %0d has a parity done with no correction", streams[i], x
+                ));
+        end
+      end
+    end
+  endtask
+
+  task automatic report_parity();
+    $display(
+        "figure %s: %0d groups closed, %0d parity grants, %0d parity departures, %0d corrections (%0d bytes)",
+        test_name, group_closes, parity_grants, parity_departures, credits, credit_bytes);
+    $display("figure %s: %0d holds for parity done, %0d requeues, %0d wait answers, %0d retries",
+             test_name, holds, requeues, waits_answered, wait_retries);
+  endtask
+
+  // Four single-path streams with parity groups of different k and r and
+  // payloads of 64 bytes up to the segment, so parity frames are often
+  // shorter than the length they were paced at
+  task automatic test_parity_groups();
+    int streams[$];
+    int k      [4];
+    int r      [4];
+    k = '{4, 8, 3, 1};
+    r = '{2, 1, 4, 1};
+    for (int p = 0; p < 4; p++) setup_path(p, p / 2, 32.0, 65536);
+    for (int s = 0; s < 4; s++) begin
+      set_groups(s, k[s], r[s]);
+      setup_stream(s, s, 32, s[0], s[1]);
+      streams.push_back(s);
+    end
+    wait_config();
+    start_streams(streams, 4);
+    foreach (streams[i]) src_min_len[streams[i]] = 64;
+    wait_cycles(64);
+    for (int s = 0; s < 4; s++) set_rate(s, port_share(max_frame(s), 0.7) / 2.0);
+    for (int s = 0; s < 4; s++) run_until_departures(s, 2500, 4_000_000);
+    report_parity();
+    report_offsets();
+    for (int p = 0; p < 4; p++) begin
+      if (pa_excess[p] > 0.0) error($sformatf("path %0d exceeded its bucket at its grants", p));
+      if (pd_excess[p] > 0.0) error($sformatf("path %0d exceeded its bucket at its departures", p));
+    end
+    if (parity_departures < 1000) error("too few parity frames were sent");
+    if (credits == 0 || credit_bytes == 0) error("no parity length correction was applied");
+    if (holds == 0) error("no data frame waited for its parity done");
+    group_timeout = 50;
+    check_drained(streams);
+    check_groups_done(streams);
+  endtask
+
+  // Groups of up to 32 close mostly by the timeout, at a random moment past
+  // it, so some closes fall between a stream's pick and its grant and are
+  // answered GrantWait. The sources stop with groups open, and the timeout
+  // closes them with no packet left to send.
+  task automatic test_parity_wait();
+    int streams[$];
+    streams = '{0, 1, 4, 5};
+    for (int p = 0; p < 4; p++) setup_path(p, p / 2, 32.0, 65536);
+    foreach (streams[i]) begin
+      set_groups(streams[i], 32, (i < 2) ? 2 : 1);
+      setup_stream(streams[i], streams[i] / 2, 9, 1'b0, 1'b1);
+    end
+    wait_config();
+    group_timeout = 20;
+    start_streams(streams, 3);
+    foreach (streams[i]) src_min_len[streams[i]] = 256;
+    wait_cycles(64);
+    foreach (streams[i]) set_rate(streams[i], 2.0 + 0.25 * real'(i));
+    foreach (streams[i]) run_until_departures(streams[i], 2000, 4_000_000);
+    report_parity();
+    report_offsets();
+    if (waits_answered < 10) error("too few group closes raced a data grant");
+    if (wait_retries < 10) error("too few frames were retried after a wait");
+    check_drained(streams);
+    check_groups_done(streams);
+  endtask
+
+  // Two-path streams. Stream 0 splits over paths 0 and 1, whose rates then
+  // change, its accumulator is zeroed by a commit and its path B moves.
+  // Stream 1 splits 3:1 over paths 2 and 3 with parity groups on both slots.
+  // The slot of every data frame is checked against the accumulator model,
+  // and the bytes of stream 1 per path against its rate ratio.
+  task automatic test_two_path();
+    int     streams[$];
+    real    rate_a;
+    real    rate_b;
+    real    lag;
+    real    bound;
+    longint largest;
+    streams = '{0, 1};
+    setup_path(0, 0, 8.0, 65536);
+    setup_path(1, 1, 8.0, 65536);
+    setup_path(2, 0, 12.0, 65536);
+    setup_path(3, 1, 4.0, 65536);
+    set_two_path(0, 1);
+    setup_stream(0, 0, 64, 1'b1, 1'b0);
+    set_two_path(1, 3);
+    set_groups(1, 4, 1);
+    setup_stream(1, 2, 32, 1'b0, 1'b0);
+    wait_config();
+    start_streams(streams, 4);
+    foreach (streams[i]) src_min_len[streams[i]] = 64;
+    wait_cycles(64);
+    set_rate(0, 6.0);
+    set_rate(1, 6.0);
+    run_until_departures(0, 1500, 4_000_000);
+
+    // Path 1 doubles its rate, which moves the split of stream 0
+    setup_path(1, 1, 16.0, 65536);
+    run_until_departures(0, 2500, 4_000_000);
+
+    // The same mode again zeroes the accumulator, then path B moves between
+    // paths 1 and 3 at a quarter of the slot B requests
+    mode_q.push_back(0);
+    run_until_departures(0, 3000, 4_000_000);
+    race_paths  = '{1, 3};
+    race_path_b = 1'b1;
+    run_until_departures(0, 4000, 4_000_000);
+    race_path_b = 1'b0;
+    run_until_departures(1, 4000, 4_000_000);
+    group_timeout = 50;
+    check_drained(streams);
+    check_groups_done(streams);
+
+    // Bytes per path follow the rates to within the accumulator's bound of
+    // one frame times the larger rate
+    rate_a  = real'(pa_rate[2]) / 16777216.0;
+    rate_b  = real'(pa_rate[3]) / 16777216.0;
+    largest = max_frame(1);
+    lag     = real'(dep_slot_bytes[1][0]) / rate_a - real'(dep_slot_bytes[1][1]) / rate_b;
+    bound   = real'(largest) * (rate_a > rate_b ? rate_a : rate_b) / (rate_a * rate_b);
+    $display(
+        "figure %s: stream 1 sent %0d data bytes on path 2 and %0d on path 3, ratio %.4f for rates %.1f:%.1f",
+        test_name, dep_slot_bytes[1][0], dep_slot_bytes[1][1],
+        real'(dep_slot_bytes[1][0]) / real'(dep_slot_bytes[1][1]), rate_a, rate_b);
+    $display("figure %s: stream 1 byte lag %.1f cycles of path rate, bound %.1f", test_name, lag,
+             bound);
+    if (lag > bound || lag < -bound) error("stream 1 bytes per path outside the rate ratio bound");
+    $display("figure %s: stream 0 sent %0d data bytes on slot A and %0d on slot B", test_name,
+             dep_slot_bytes[0][0], dep_slot_bytes[0][1]);
+    $display("figure %s: %0d descriptors of two-path streams updated the accumulator model",
+             test_name, split_checked);
+    $display("figure %s: %0d requests answered stale", test_name, mode_races);
+    report_parity();
+    report_offsets();
+    if (split_checked < 4000) error("too few accumulator updates");
+    if (mode_races < 5) error("too few slot B moves landed between pick and grant");
+    if (dep_slot_bytes[0][1] == 0 || dep_slot_bytes[1][1] == 0) error("path B never used");
+  endtask
+
   // ========================================================================
   // Main
   // ========================================================================
@@ -1797,19 +2429,29 @@ module tb_pacer;
     grant_rsp   = '0;
     desc        = '0;
     errors      = 0;
-    for (int p = 0; p < NumPorts; p++) depart[p] = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      depart[p]      = '0;
+      parity_done[p] = '0;
+    end
+    group_close   = '0;
+    group_timeout = 0;
     rate_sample  = '0;
     budget_exact = 1'b1;
     budget_slack = 0;
     read_channel = 1'b0;
     retx_pct     = 0;
     race_commits = 1'b0;
+    race_path_b  = 1'b0;
     for (int s = 0; s < NumStreams; s++) begin
       st_rate[s]    = 0;
       st_segment[s] = 128;
       st_ipv6[s]    = 1'b0;
       st_vlan[s]    = 1'b0;
       st_path[s]    = 0;
+      st_path_b[s]  = 0;
+      st_two[s]     = 1'b0;
+      st_k[s]       = 0;
+      st_r[s]       = 0;
       src_backlog[s] = 0;
       src_min_len[s] = 64;
     end
@@ -1847,6 +2489,9 @@ module tb_pacer;
       "rate_change":    test_rate_change();
       "restart":        test_restart();
       "bucket":         test_bucket();
+      "parity_groups":  test_parity_groups();
+      "parity_wait":    test_parity_wait();
+      "two_path":       test_two_path();
       "reset":          test_reset();
       default:          error($sformatf("unknown test %s", test_name));
     endcase

@@ -14,7 +14,7 @@ PACER_SRC         := dv/pacer/pacer.vlt rtl/core/jsn_pkg.sv \
                      $(shell cat rtl/core/pacer.f) \
                      dv/pacer/tb_pacer.sv
 PACER_SMALL_TESTS := one_stream eight_streams drift rate_change restart bucket reset \
-                     short_frames retx_departure mode_race
+                     short_frames retx_departure mode_race parity_groups parity_wait two_path
 PACER_FULL_TESTS  := many_streams many_mixed many_reads
 
 PACER_VFLAGS      := --binary --timing -Wall --assert -j 2 --top-module tb_pacer \

@@ -13,7 +13,9 @@ module jsn_pacer
     parameter type      grant_rsp_t     = jsn_pkg::grant_rsp_t,
     parameter type      desc_info_t     = jsn_pkg::desc_info_t,
     parameter type      depart_t        = jsn_pkg::depart_t,
-    parameter type      path_debit_t    = jsn_pkg::path_debit_t
+    parameter type      path_debit_t    = jsn_pkg::path_debit_t,
+    parameter type      group_close_t   = jsn_pkg::group_close_t,
+    parameter type      parity_done_t   = jsn_pkg::parity_done_t
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -34,12 +36,16 @@ module jsn_pacer
     output grant_req_t     grant_req_o,
     input  logic           grant_rsp_valid_i,
     input  grant_rsp_t     grant_rsp_i,
+    input  logic           group_close_valid_i,
+    input  group_close_t   group_close_i,
 
     // Read engine and framers
     input logic                           desc_valid_i,
     input desc_info_t                     desc_i,
     input logic       [Cfg.num_ports-1:0] depart_valid_i,
     input depart_t                        depart_i      [Cfg.num_ports],
+    input logic       [Cfg.num_ports-1:0] parity_done_valid_i,
+    input parity_done_t                   parity_done_i [Cfg.num_ports],
 
     // Path rate
     output logic                                       charge_valid_o,
@@ -48,6 +54,7 @@ module jsn_pacer
     output path_debit_t                                refund_o,
     input  logic        [Cfg.num_paths-1:0][PortW-1:0] path_port_i,
     input  logic        [Cfg.num_paths-1:0][ LenW-1:0] path_tokens_i,
+    input  logic        [Cfg.num_paths-1:0][RateW-1:0] path_rate_i,
 
     output count_pulse_t count_o
 );
@@ -71,8 +78,16 @@ module jsn_pacer
 
   typedef struct packed {
     logic [StreamW-1:0] stream;
+    logic [FrameW-1:0]  frame;
+    logic               requeue;
+  } event_op_t;
+
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
     logic [PortW-1:0]   port;
     logic [PathW-1:0]   path;
+    logic               parity;
+    logic               slot;
     logic [FrameW-1:0]  reserve;
   } outstanding_t;
 
@@ -132,6 +147,8 @@ module jsn_pacer
   stream_state_e                  state         [NumStreams];
   logic          [    CountW-1:0] count         [NumStreams];
   logic          [     PathW-1:0] path          [NumStreams];
+  logic          [     PathW-1:0] path_b        [NumStreams];
+  logic          [NumStreams-1:0] two_path;
   logic                           ipv6          [NumStreams];
   logic                           vlan          [NumStreams];
   logic          [ SegUnitsW-1:0] segment       [NumStreams];
@@ -140,6 +157,18 @@ module jsn_pacer
   logic          [NumStreams-1:0] has_packets;
   logic          [           1:0] age           [NumStreams];
   logic          [NumStreams-1:0] start_request;
+  logic          [NumStreams-1:0] next_parity;
+  logic          [NumStreams-1:0] next_slot;
+  logic          [NumStreams-1:0] hold_slot;
+  logic          [NumStreams-1:0] owed_any;
+  logic          [NumStreams-1:0] split_positive;
+  logic          [NumStreams-1:0] split_busy;
+  logic          [NumStreams-1:0][1:0] owed;
+  logic          [NumStreams-1:0][1:0] slot_wait;
+  logic          [NumStreams-1:0][1:0][PathW-1:0] group_path;
+  logic                           commit_taken;
+
+  assign commit_taken = mode_commit_valid_i && mode_commit_ready_i;
 
   function automatic logic [FrameW-1:0] stream_max_frame(input logic [IndexW-1:0] stream);
     return max_frame_bytes(segment[stream], ipv6[stream], vlan[stream]);
@@ -154,15 +183,19 @@ module jsn_pacer
     if (!rst_n) begin
       for (int unsigned stream = 0; stream < NumStreams; stream++) begin
         path[stream]    <= '0;
+        path_b[stream]  <= '0;
         ipv6[stream]    <= 1'b0;
         vlan[stream]    <= 1'b0;
         segment[stream] <= SegUnitsW'(128);
       end
+      two_path <= '0;
     end else begin
-      if (mode_commit_valid_i && mode_commit_ready_i) begin
-        path[IndexW'(mode_commit_i.stream)] <= mode_commit_i.mode.path_a;
-        ipv6[IndexW'(mode_commit_i.stream)] <= (mode_commit_i.mode.ip_version == IpV6);
-        vlan[IndexW'(mode_commit_i.stream)] <= mode_commit_i.mode.vlan;
+      if (commit_taken) begin
+        path[IndexW'(mode_commit_i.stream)]     <= mode_commit_i.mode.path_a;
+        path_b[IndexW'(mode_commit_i.stream)]   <= mode_commit_i.mode.path_b;
+        two_path[IndexW'(mode_commit_i.stream)] <= mode_commit_i.mode.two_path;
+        ipv6[IndexW'(mode_commit_i.stream)]     <= (mode_commit_i.mode.ip_version == IpV6);
+        vlan[IndexW'(mode_commit_i.stream)]     <= mode_commit_i.mode.vlan;
       end
       if (stream_hit && cfg_offset == StrSegment) begin
         segment[cfg_stream] <= cfg_wr_i.data[SegUnitsW-1:0];
@@ -181,7 +214,11 @@ module jsn_pacer
   logic                      rsp_valid;
   logic                      rsp_ok;
   logic                      rsp_stale;
+  logic                      rsp_wait;
   logic                      rsp_empty;
+  logic                      rsp_parity;
+  logic                      rsp_data_ok;
+  logic                      rsp_data_empty;
   logic         [IndexW-1:0] rsp_stream;
   logic                      rsp_same;
   logic         [CountW-1:0] note_count;
@@ -190,26 +227,30 @@ module jsn_pacer
   assign note_valid  = sendable_valid_i;
   assign note_stream = IndexW'(sendable_i.stream);
   assign rsp_valid   = grant_rsp_valid_i;
-  assign rsp_ok      = (grant_rsp_i.status == GrantOk);
-  assign rsp_stale   = (grant_rsp_i.status == GrantStale);
-  assign rsp_empty   = !rsp_ok && !rsp_stale;
-  assign rsp_stream  = IndexW'(outstanding.stream);
-  assign rsp_same    = note_valid && rsp_valid && (note_stream == rsp_stream);
+  assign rsp_ok         = (grant_rsp_i.status == GrantOk);
+  assign rsp_stale      = (grant_rsp_i.status == GrantStale);
+  assign rsp_wait       = (grant_rsp_i.status == GrantWait);
+  assign rsp_empty      = !rsp_ok && !rsp_stale && !rsp_wait;
+  assign rsp_parity     = outstanding.parity;
+  assign rsp_data_ok    = rsp_ok && !rsp_parity;
+  assign rsp_data_empty = rsp_empty && !rsp_parity;
+  assign rsp_stream     = IndexW'(outstanding.stream);
+  assign rsp_same       = note_valid && rsp_valid && (note_stream == rsp_stream);
 
   // An empty grant means nothing was committed when the buffer manager
-  // looked, so the count restarts from any note in the same cycle. A stale
-  // grant took nothing and leaves the count as it is.
+  // looked, so the count restarts from any note in the same cycle. Stale,
+  // wait and parity answers leave the count as it is.
   always_comb begin
     int signed value;
     value = 0;
-    if (rsp_same && rsp_empty) begin
+    if (rsp_same && rsp_data_empty) begin
       note_count = sendable_i.dropped ? '0 : CountW'(1);
     end else begin
       value = int'(count[note_stream]) + (sendable_i.dropped ? -1 : 1)
-            - ((rsp_same && rsp_ok) ? 1 : 0);
+            - ((rsp_same && rsp_data_ok) ? 1 : 0);
       note_count = (value < 0) ? '0 : CountW'(value);
     end
-    if (rsp_stale) rsp_count = count[rsp_stream];
+    if (rsp_parity || rsp_stale || rsp_wait) rsp_count = count[rsp_stream];
     else if (rsp_empty || count[rsp_stream] == '0) rsp_count = '0;
     else rsp_count = count[rsp_stream] - 1'b1;
   end
@@ -278,7 +319,7 @@ module jsn_pacer
   logic       [IndexW-1:0] start_index;
   start_req_t              start_req;
 
-  assign start_request = idle & has_packets & ~rate_zero;
+  assign start_request = idle & (has_packets | owed_any) & ~rate_zero;
 
   jsn_pacer_rr #(
       .WIDTH(NumStreams)
@@ -324,6 +365,111 @@ module jsn_pacer
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // Parity advances and requeues share a queue, because a response and a
+  // descriptor can arrive in one cycle
+  event_op_t event_in;
+  event_op_t event_out;
+  logic      event_push;
+  logic      event_out_valid;
+  logic      event_out_ready;
+  logic      event_in_ready;
+
+  jsn_fifo #(
+      .T    (event_op_t),
+      .DEPTH(DescDepth)
+  ) u_event_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (event_push),
+      .in_ready (event_in_ready),
+      .in_data  (event_in),
+      .out_valid(event_out_valid),
+      .out_ready(event_out_ready),
+      .out_data (event_out),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
+      .level    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ========================================================================
+  // Parity groups
+  // ========================================================================
+
+  logic                  credit_valid;
+  logic                  credit_ready;
+  logic [ StreamW-1:0]   credit_stream;
+  logic                  credit_slot;
+  logic [CorrectW-1:0]   credit_bytes;
+  logic [  FrameW-1:0]   rsp_charge;
+
+  jsn_pacer_parity #(
+      .Cfg          (Cfg),
+      .group_close_t(group_close_t),
+      .parity_done_t(parity_done_t),
+      .path_debit_t (path_debit_t)
+  ) u_parity (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .close_valid_i  (group_close_valid_i),
+      .close_i        (group_close_i),
+      .rsp_valid_i    (rsp_valid && rsp_parity && (rsp_ok || rsp_empty)),
+      .rsp_ok_i       (rsp_ok),
+      .rsp_stream_i   (outstanding.stream),
+      .rsp_slot_i     (outstanding.slot),
+      .rsp_port_i     (outstanding.port),
+      .rsp_bytes_i    (rsp_charge),
+      .done_valid_i   (parity_done_valid_i),
+      .done_i         (parity_done_i),
+      .owed_o         (owed),
+      .wait_o         (slot_wait),
+      .path_o         (group_path),
+      .credit_valid_o (credit_valid),
+      .credit_ready_i (credit_ready),
+      .credit_stream_o(credit_stream),
+      .credit_slot_o  (credit_slot),
+      .credit_bytes_o (credit_bytes),
+      .refund_valid_o (refund_valid_o),
+      .refund_o       (refund_o)
+  );
+
+  always_comb begin
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      owed_any[stream] = |owed[stream];
+    end
+  end
+
+  // ========================================================================
+  // Two-path split
+  // ========================================================================
+
+  logic              split_update;
+  logic [IndexW-1:0] split_stream;
+  logic [ RateW-1:0] split_rate;
+
+  // A frame on path A grows the accumulator by its length times the rate of
+  // path B, and a frame on path B shrinks it by its length times the rate
+  // of path A
+  assign split_stream = IndexW'(desc_in.stream);
+  assign split_update = desc_data && two_path[split_stream];
+  assign split_rate = next_slot[split_stream] ? path_rate_i[PathIdxW'(path[split_stream])]
+                                              : path_rate_i[PathIdxW'(path_b[split_stream])];
+
+  jsn_pacer_split #(
+      .Cfg(Cfg)
+  ) u_split (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .update_valid_i (split_update),
+      .update_stream_i(desc_in.stream),
+      .update_slot_i  (next_slot[split_stream]),
+      .update_length_i(desc_in.frame),
+      .update_rate_i  (split_rate),
+      .clear_valid_i  (commit_taken),
+      .clear_stream_i (mode_commit_i.stream),
+      .positive_o     (split_positive),
+      .busy_o         (split_busy)
+  );
+
   // ========================================================================
   // Ideal-time pipeline and phase search
   // ========================================================================
@@ -341,6 +487,7 @@ module jsn_pacer
   logic        [  IdealW-1:0]                      sched_ideal;
   /* verilator lint_on UNUSEDSIGNAL */
   sched_kind_e                                     sched_kind;
+  logic                                            sched_slot;
   logic        [ BucketW-1:0]                      wheel_cur;
   logic        [NumPorts-1:0][Cfg.wheel_slots-1:0] wheel_occupancy;
 
@@ -354,6 +501,16 @@ module jsn_pacer
       .desc_ready_o       (desc_out_ready),
       .desc_stream_i      (desc_out.stream),
       .desc_frame_i       (desc_out.frame),
+      .event_valid_i      (event_out_valid),
+      .event_ready_o      (event_out_ready),
+      .event_stream_i     (event_out.stream),
+      .event_frame_i      (event_out.frame),
+      .event_requeue_i    (event_out.requeue),
+      .credit_valid_i     (credit_valid),
+      .credit_ready_o     (credit_ready),
+      .credit_stream_i    (credit_stream),
+      .credit_slot_i      (credit_slot),
+      .credit_bytes_i     (credit_bytes),
       .start_valid_i      (start_valid),
       .start_ready_o      (start_ready),
       .start_i            (start_req),
@@ -372,7 +529,8 @@ module jsn_pacer
       .sched_valid_o      (sched_valid),
       .sched_stream_o     (sched_stream),
       .sched_ideal_o      (sched_ideal),
-      .sched_kind_o       (sched_kind)
+      .sched_kind_o       (sched_kind),
+      .sched_slot_o       (sched_slot)
   );
 
   jsn_pacer_place #(
@@ -402,11 +560,23 @@ module jsn_pacer
   logic                        insert_valid;
   wheel_insert_t               insert;
 
-  // A departure update with nothing left to send parks the stream instead
-  assign sched_index = IndexW'(sched_stream);
-  assign sched_go = (sched_kind != SchedDesc) || (packets_after(
-      sched_index
-  ) && !rate_zero[sched_index]);
+  logic sched_more;
+  logic sched_unhold;
+
+  // An update with nothing left to send parks the stream instead. A
+  // correction sends on only the stream it releases from its hold.
+  assign sched_index  = IndexW'(sched_stream);
+  assign sched_more   = (packets_after(sched_index) || owed_any[sched_index])
+                     && !rate_zero[sched_index];
+  assign sched_unhold = (state[sched_index] == StHold) && (hold_slot[sched_index] == sched_slot);
+
+  always_comb begin
+    unique case (sched_kind)
+      SchedKeep, SchedPlace: sched_go = 1'b1;
+      SchedCredit:           sched_go = sched_unhold && sched_more;
+      default:               sched_go = sched_more;
+    endcase
+  end
   assign release_tag = BucketW'((sched_ideal[IdealW-1:FracW] - IdealIntW'(lead)) >> BucketShift);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -453,9 +623,38 @@ module jsn_pacer
       .occupancy_o     (wheel_occupancy)
   );
 
+  // ========================================================================
+  // Next frame of a released stream
+  // ========================================================================
+
+  logic              release_parity;
+  logic              release_slot;
+  logic              release_hold;
+  logic [ PathW-1:0] release_path;
+  logic [FrameW-1:0] release_frame;
+
+  // Owed parity goes first, slot A before slot B. A data frame takes path B
+  // of a two-path stream while the accumulator is positive, and waits on a
+  // slot whose last group has not had its parity done.
+  assign release_index  = IndexW'(release_stream);
+  assign release_parity = owed_any[release_index];
+  assign release_slot   = release_parity ? !owed[release_index][0]
+                        : (two_path[release_index] && split_positive[release_index]);
+  assign release_hold   = !release_parity && slot_wait[release_index][release_slot];
+
+  always_comb begin
+    if (release_parity) begin
+      release_path  = group_path[release_index][release_slot];
+      release_frame = parity_frame_bytes(segment[release_index], ipv6[release_index],
+                                         vlan[release_index]);
+    end else begin
+      release_path  = release_slot ? path_b[release_index] : path[release_index];
+      release_frame = stream_max_frame(release_index);
+    end
+  end
+
   // A stream whose rate went to zero leaves at its release
-  assign release_index = IndexW'(release_stream);
-  assign push_valid    = release_valid && !rate_zero[release_index];
+  assign push_valid = release_valid && !rate_zero[release_index] && !release_hold;
 
   logic               pick_valid;
   logic [  PortW-1:0] pick_port;
@@ -469,9 +668,9 @@ module jsn_pacer
       .rst_n        (rst_n),
       .push_valid_i (push_valid),
       .push_stream_i(release_stream),
-      .push_path_i  (path[release_index]),
+      .push_path_i  (release_path),
       .push_key_i   (release_key),
-      .push_frame_i (stream_max_frame(release_index)),
+      .push_frame_i (release_frame),
       .pop_valid_i  (pick_valid),
       .pop_path_i   (pick_path),
       .head_valid_o (head_valid),
@@ -525,18 +724,25 @@ module jsn_pacer
 
   assign grant_space = req_in_ready && outstanding_in_ready;
 
+  logic [IndexW-1:0] pick_index;
+
+  assign pick_index = IndexW'(pick_stream);
+
   always_comb begin
     req_in          = '0;
     req_in.stream   = pick_stream;
     req_in.port     = pick_port;
-    req_in.kind     = KindData;
+    req_in.kind     = next_parity[pick_index] ? KindParity : KindData;
     req_in.path     = pick_path;
+    req_in.slot     = next_slot[pick_index];
     req_in.deadline = pick_deadline;
   end
 
   assign outstanding_in.stream  = pick_stream;
   assign outstanding_in.port    = pick_port;
   assign outstanding_in.path    = pick_path;
+  assign outstanding_in.parity  = next_parity[pick_index];
+  assign outstanding_in.slot    = next_slot[pick_index];
   assign outstanding_in.reserve = pick_frame;
 
   jsn_fifo #(
@@ -574,16 +780,22 @@ module jsn_pacer
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Buckets are charged at departure with the frame length, so nothing is
-  // ever refunded
-  logic              rsp_ipv6;
-  logic [FrameW-1:0] rsp_charge;
+  // Buckets are charged at departure with the frame length. A parity frame
+  // is charged its maximum, and the excess is refunded at its parity done.
+  logic rsp_ipv6;
 
   assign rsp_ipv6 = (grant_rsp_i.frame.mode.ip_version == IpV6);
-  assign rsp_charge = max_frame_bytes(segment[rsp_stream], rsp_ipv6, grant_rsp_i.frame.mode.vlan);
+  assign rsp_charge = rsp_parity ?
+      parity_frame_bytes(segment[rsp_stream], rsp_ipv6, grant_rsp_i.frame.mode.vlan) :
+      max_frame_bytes(segment[rsp_stream], rsp_ipv6, grant_rsp_i.frame.mode.vlan);
 
-  assign refund_valid_o = 1'b0;
-  assign refund_o = '0;
+  // A wait sends the frame round again, behind the parity frames that the
+  // close has since made owed, and it holds at its release until the
+  // group's parity done
+  assign event_push = rsp_valid && ((rsp_parity && rsp_ok) || rsp_wait);
+  assign event_in.stream  = outstanding.stream;
+  assign event_in.frame   = rsp_charge;
+  assign event_in.requeue = rsp_wait;
 
   // ========================================================================
   // Fetch-ahead frames
@@ -603,6 +815,7 @@ module jsn_pacer
       .pick_frame_i   (pick_frame),
       .rsp_valid_i    (rsp_valid),
       .rsp_ok_i       (rsp_ok),
+      .rsp_parity_i   (rsp_parity),
       .rsp_stream_i   (outstanding.stream),
       .rsp_port_i     (outstanding.port),
       .rsp_pick_path_i(outstanding.path),
@@ -637,7 +850,10 @@ module jsn_pacer
         state[stream] <= StIdle;
         age[stream]   <= 2'd2;
       end
-      idle <= '1;
+      idle        <= '1;
+      next_parity <= '0;
+      next_slot   <= '0;
+      hold_slot   <= '0;
     end else begin
       if (age_tick) begin
         for (int unsigned stream = 0; stream < NumStreams; stream++) begin
@@ -650,24 +866,39 @@ module jsn_pacer
         idle[start_index]  <= 1'b0;
       end
 
-      if (sched_valid) begin
+      // A correction for a stream that is not held on its slot leaves the
+      // stream where it is
+      if (sched_valid && (sched_kind != SchedCredit || sched_unhold)) begin
         state[sched_index] <= sched_go ? StWheel : StIdle;
         idle[sched_index]  <= !sched_go;
-        if (sched_kind != SchedKeep) age[sched_index] <= '0;
+        if (sched_kind == SchedDesc || sched_kind == SchedPlace) age[sched_index] <= '0;
       end
 
       if (release_valid) begin
-        state[release_index] <= push_valid ? StReady : StIdle;
-        idle[release_index]  <= !push_valid;
+        next_parity[release_index] <= release_parity;
+        next_slot[release_index]   <= release_slot;
+        if (rate_zero[release_index]) begin
+          state[release_index] <= StIdle;
+          idle[release_index]  <= 1'b1;
+        end else if (release_hold) begin
+          state[release_index]     <= StHold;
+          hold_slot[release_index] <= release_slot;
+        end else begin
+          state[release_index] <= StReady;
+        end
       end
 
-      if (pick_valid) state[IndexW'(pick_stream)] <= StFlight;
+      if (pick_valid) state[pick_index] <= StFlight;
 
       // A stale stream keeps its count, so it starts again from idle and
       // is released onto the ready list of its new path
-      if (rsp_valid && !rsp_ok) begin
-        state[rsp_stream] <= StIdle;
-        idle[rsp_stream]  <= 1'b1;
+      if (rsp_valid) begin
+        if (rsp_wait || (rsp_ok && rsp_parity)) begin
+          state[rsp_stream] <= StSched;
+        end else if (!rsp_ok) begin
+          state[rsp_stream] <= StIdle;
+          idle[rsp_stream]  <= 1'b1;
+        end
       end
 
       if (desc_data) state[IndexW'(desc_in.stream)] <= StSched;
@@ -718,8 +949,40 @@ module jsn_pacer
 
   a_response_status :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   grant_rsp_valid_i |-> rsp_ok || rsp_stale || grant_rsp_i.status == GrantEmpty)
+                   grant_rsp_valid_i |-> rsp_ok || rsp_stale || rsp_wait
+                   || grant_rsp_i.status == GrantEmpty)
   else $error("jsn_pacer: grant status %0d on a data grant", grant_rsp_i.status);
+
+  a_response_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grant_rsp_valid_i && rsp_ok |-> (grant_rsp_i.frame.kind == KindParity)
+                   == rsp_parity)
+  else $error("jsn_pacer: grant of stream %0d answered with another kind", outstanding.stream);
+
+  a_parity_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grant_rsp_valid_i && rsp_parity |-> !rsp_wait && !rsp_stale)
+  else $error("jsn_pacer: parity grant of stream %0d answered wait or stale", outstanding.stream);
+
+  a_event_fifo_space :
+  assert property (@(posedge clk) disable iff (!rst_n) event_push |-> event_in_ready)
+  else $error("jsn_pacer: event queue overflow");
+
+  a_release_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   release_valid |-> !split_busy[release_index])
+  else $error("jsn_pacer: stream %0d released with its split update in flight", release_index);
+
+  a_update_from_sched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sched_valid && (sched_kind == SchedDesc || sched_kind == SchedRequeue)
+                   |-> state[sched_index] == StSched)
+  else $error("jsn_pacer: update of stream %0d that is not waiting for one", sched_index);
+
+  a_hold_no_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   release_valid && release_hold |-> !owed_any[release_index])
+  else $error("jsn_pacer: stream %0d held with parity owed", release_index);
 
   a_desc_fifo_space :
   assert property (@(posedge clk) disable iff (!rst_n) desc_data |-> desc_in_ready)
@@ -738,7 +1001,7 @@ module jsn_pacer
 
   a_grant_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rsp_valid && rsp_ok |-> count[rsp_stream] != '0 || rsp_same)
+                   rsp_valid && rsp_data_ok |-> count[rsp_stream] != '0 || rsp_same)
   else $error("jsn_pacer: granted stream %0d had no sendable packet", rsp_stream);
 
   a_count_room :
@@ -748,7 +1011,8 @@ module jsn_pacer
 
   a_start_from_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   sched_valid && sched_kind != SchedDesc |-> state[sched_index] == StStart)
+                   sched_valid && (sched_kind == SchedKeep || sched_kind == SchedPlace)
+                   |-> state[sched_index] == StStart)
   else $error("jsn_pacer: start result for stream %0d not starting", sched_index);
 
   a_release_from_wheel :

@@ -23,6 +23,7 @@ module jsn_pacer_fetch
     // Grant responses
     input logic               rsp_valid_i,
     input logic               rsp_ok_i,
+    input logic               rsp_parity_i,
     input logic [StreamW-1:0] rsp_stream_i,
     input logic [  PortW-1:0] rsp_port_i,
     input logic [  PathW-1:0] rsp_pick_path_i,
@@ -109,8 +110,9 @@ module jsn_pacer_fetch
 
   assign grant_ok   = rsp_valid_i && rsp_ok_i;
 
-  // Descriptor match: the one frame of its stream not yet described
-  assign desc_frame = desc_valid_i && data_kind(desc_i.kind);
+  // Descriptor match: the one frame of its stream not yet described. A
+  // parity frame has no descriptor and counts at its grant length.
+  assign desc_frame = desc_valid_i && (desc_i.kind == KindData);
   assign desc_port  = desc_i.port;
 
   always_comb begin
@@ -163,7 +165,7 @@ module jsn_pacer_fetch
   always_ff @(posedge clk) begin
     if (grant_ok) begin
       entry[rsp_port_i][write_ptr[rsp_port_i]] <= '{
-          described: 1'b0,
+          described: rsp_parity_i,
           stream: rsp_stream_i,
           path: rsp_path_i,
           ipv6: rsp_ipv6_i,

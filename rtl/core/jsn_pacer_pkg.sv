@@ -20,6 +20,16 @@ package jsn_pacer_pkg;
   localparam int unsigned LeadW = 16;
   localparam int unsigned KeyW = 24;
 
+  // Parity frames and ideal-time corrections
+  localparam int unsigned ParityExtra = 16;
+  localparam int unsigned MinAdvance = 64;
+  localparam int unsigned CorrectW = 18;
+  localparam int unsigned RefundW = LenW + RW;
+
+  // Two-path accumulator, signed, saturating at +-2^47
+  localparam int unsigned SplitW = 49;
+  localparam int unsigned SplitProductW = LenW + RateW;
+
   // ------------------------------------------------------------------------
   // Timing wheel
   // ------------------------------------------------------------------------
@@ -57,13 +67,16 @@ package jsn_pacer_pkg;
     StWheel  = 3'd2,
     StReady  = 3'd3,
     StFlight = 3'd4,
-    StSched  = 3'd5
+    StSched  = 3'd5,
+    StHold   = 3'd6
   } stream_state_e;
 
-  typedef enum logic [1:0] {
-    SchedDesc  = 2'd0,
-    SchedKeep  = 2'd1,
-    SchedPlace = 2'd2
+  typedef enum logic [2:0] {
+    SchedDesc    = 3'd0,
+    SchedKeep    = 3'd1,
+    SchedPlace   = 3'd2,
+    SchedRequeue = 3'd3,
+    SchedCredit  = 3'd4
   } sched_kind_e;
 
   typedef struct packed {
@@ -99,6 +112,12 @@ package jsn_pacer_pkg;
   function automatic logic [FrameW-1:0] max_frame_bytes(input logic [SegUnitsW-1:0] segment,
                                                         input logic ipv6, input logic vlan);
     return FrameW'({segment, 6'b0}) + header_bytes(ipv6, vlan);
+  endfunction
+
+  // Bytes a parity frame is paced and charged at until its true length is known
+  function automatic logic [FrameW-1:0] parity_frame_bytes(input logic [SegUnitsW-1:0] segment,
+                                                           input logic ipv6, input logic vlan);
+    return max_frame_bytes(segment, ipv6, vlan) + FrameW'(ParityExtra);
   endfunction
 
 endpackage

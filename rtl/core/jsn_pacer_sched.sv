@@ -18,6 +18,20 @@ module jsn_pacer_sched
     input  logic [StreamW-1:0] desc_stream_i,
     input  logic [ FrameW-1:0] desc_frame_i,
 
+    // Parity advances and requeues after a wait
+    input  logic               event_valid_i,
+    output logic               event_ready_o,
+    input  logic [StreamW-1:0] event_stream_i,
+    input  logic [ FrameW-1:0] event_frame_i,
+    input  logic               event_requeue_i,
+
+    // Parity length corrections
+    input  logic                      credit_valid_i,
+    output logic                      credit_ready_o,
+    input  logic [       StreamW-1:0] credit_stream_i,
+    input  logic                      credit_slot_i,
+    input  logic [      CorrectW-1:0] credit_bytes_i,
+
     // Schedule starts
     input  logic       start_valid_i,
     output logic       start_ready_o,
@@ -43,18 +57,27 @@ module jsn_pacer_sched
     output logic                      sched_valid_o,
     output logic        [StreamW-1:0] sched_stream_o,
     output logic        [ IdealW-1:0] sched_ideal_o,
-    output sched_kind_e               sched_kind_o
+    output sched_kind_e               sched_kind_o,
+    output logic                      sched_slot_o
 );
 
   localparam int unsigned NumStreams = Cfg.num_streams;
   localparam int unsigned IndexW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
-  localparam int unsigned TableW = IdealW + RecipW;
+  localparam int unsigned TableW = IdealW + RecipW + CorrectW;
+  localparam int unsigned RecipLsb = CorrectW;
+  localparam int unsigned IdealLsb = RecipW + CorrectW;
 
-  typedef enum logic [1:0] {
+  localparam logic [TableW-1:0] MaskIdeal = {{IdealW{1'b1}}, {RecipW{1'b0}}, {CorrectW{1'b0}}};
+  localparam logic [TableW-1:0] MaskRecip = {{IdealW{1'b0}}, {RecipW{1'b1}}, {CorrectW{1'b0}}};
+  localparam logic [TableW-1:0] MaskCorrect = {{IdealW{1'b0}}, {RecipW{1'b0}}, {CorrectW{1'b1}}};
+
+  typedef enum logic [2:0] {
     OpDesc,
     OpStart,
     OpRecip,
-    OpPlace
+    OpPlace,
+    OpRequeue,
+    OpCredit
   } op_e;
 
   typedef struct packed {
@@ -64,6 +87,7 @@ module jsn_pacer_sched
     logic [FrameW-1:0]  frame;
     logic [PortW-1:0]   port;
     logic               fresh;
+    logic               slot;
     logic [IdealW-1:0]  value;
   } op_t;
 
@@ -72,6 +96,8 @@ module jsn_pacer_sched
   op_t                         stage2;
   op_t                         stage3;
   logic                        stall_desc;
+  logic                        stall_event;
+  logic                        stall_credit;
   logic                        stall_recip;
   logic                        stall_place;
   logic                        stall_start;
@@ -79,6 +105,13 @@ module jsn_pacer_sched
   logic        [   TableW-1:0] table_rd_data;
   logic        [   IdealW-1:0] table_ideal;
   logic        [   RecipW-1:0] table_recip;
+  logic        [ CorrectW-1:0] table_correct;
+  logic        [ CorrectW-1:0] consume;
+  logic                        credit_carry;
+  logic        [ CorrectW-1:0] stage1_correct;
+  logic        [   FrameW-1:0] stage1_frame;
+  logic        [ CorrectW-1:0] stage2_correct;
+  logic        [ CorrectW-1:0] stage3_correct;
   logic        [   IdealW-1:0] stage2_ideal;
   logic        [   RecipW-1:0] stage2_recip;
   logic        [ ProductW-1:0] product;
@@ -107,6 +140,8 @@ module jsn_pacer_sched
                         || (stage3.valid && stage3.op == OpStart);
 
   assign stall_desc = busy_stream(desc_stream_i);
+  assign stall_event = busy_stream(event_stream_i);
+  assign stall_credit = busy_stream(credit_stream_i);
   assign stall_recip = busy_stream(recip_stream_i);
   assign stall_place = busy_stream(place_done_stream_i);
   assign stall_start = busy_stream(start_i.stream) || start_in_flight || place_busy_i;
@@ -114,6 +149,8 @@ module jsn_pacer_sched
   always_comb begin
     issue              = '0;
     desc_ready_o       = 1'b0;
+    event_ready_o      = 1'b0;
+    credit_ready_o     = 1'b0;
     recip_ready_o      = 1'b0;
     place_done_ready_o = 1'b0;
     start_ready_o      = 1'b0;
@@ -124,6 +161,19 @@ module jsn_pacer_sched
       issue.op     = OpDesc;
       issue.stream = desc_stream_i;
       issue.frame  = desc_frame_i;
+    end else if (event_valid_i && !stall_event) begin
+      event_ready_o = 1'b1;
+      issue.valid   = 1'b1;
+      issue.op      = event_requeue_i ? OpRequeue : OpDesc;
+      issue.stream  = event_stream_i;
+      issue.frame   = event_frame_i;
+    end else if (credit_valid_i && !stall_credit) begin
+      credit_ready_o = 1'b1;
+      issue.valid    = 1'b1;
+      issue.op       = OpCredit;
+      issue.stream   = credit_stream_i;
+      issue.slot     = credit_slot_i;
+      issue.value    = IdealW'(credit_bytes_i);
     end else if (recip_valid_i && !stall_recip) begin
       recip_ready_o = 1'b1;
       issue.valid   = !recip_zero_i;
@@ -148,7 +198,7 @@ module jsn_pacer_sched
   end
 
   // ========================================================================
-  // Pacing table: ideal time and reciprocal per stream
+  // Pacing table: ideal time, reciprocal and correction per stream
   // ========================================================================
 
   jsn_ram_1r1w #(
@@ -160,17 +210,44 @@ module jsn_pacer_sched
       .wr_addr(IndexW'(stage3.stream)),
       .wr_mask(table_wr_mask),
       .wr_data(table_wr_data),
-      .rd_en  (issue.valid && (issue.op == OpDesc || issue.op == OpStart)),
+      .rd_en  (issue.valid && issue.op != OpRecip && issue.op != OpPlace),
       .rd_addr(IndexW'(issue.stream)),
       .rd_data(table_rd_data)
   );
 
-  assign table_ideal = table_rd_data[TableW-1:RecipW];
-  assign table_recip = table_rd_data[RecipW-1:0];
+  assign table_ideal   = table_rd_data[TableW-1:IdealLsb];
+  assign table_recip   = table_rd_data[IdealLsb-1:RecipLsb];
+  assign table_correct = table_rd_data[CorrectW-1:0];
 
   // ========================================================================
-  // Stages 1 and 2: table output register, then frame length times cycles
-  // per byte
+  // Stage 1: correction taken from this update
+  // ========================================================================
+
+  // Bytes owed back by parity frames shorten later updates, but every update
+  // still advances by at least MinAdvance bytes. A correction then never
+  // moves a scheduled ideal time back, and it is used up within the frames
+  // that follow because every frame is longer than MinAdvance.
+  always_comb begin
+    logic [CorrectW:0] sum;
+    logic [  FrameW-1:0] room;
+    room = (stage1.frame > FrameW'(MinAdvance)) ? stage1.frame - FrameW'(MinAdvance) : '0;
+    consume = (table_correct < CorrectW'(room)) ? table_correct : CorrectW'(room);
+    sum = {1'b0, table_correct} + {1'b0, stage1.value[CorrectW-1:0]};
+    credit_carry = sum[CorrectW];
+    stage1_frame = stage1.frame;
+    stage1_correct = table_correct;
+    unique case (stage1.op)
+      OpDesc: begin
+        stage1_frame   = stage1.frame - FrameW'(consume);
+        stage1_correct = table_correct - consume;
+      end
+      OpCredit: stage1_correct = sum[CorrectW] ? '1 : sum[CorrectW-1:0];
+      default: ;
+    endcase
+  end
+
+  // ========================================================================
+  // Stage 2: frame length times cycles per byte
   // ========================================================================
 
   // Operation fields and multiplier inputs load only with a valid operation
@@ -184,19 +261,24 @@ module jsn_pacer_sched
       stage2.valid <= stage1.valid;
       stage3.valid <= stage2.valid;
       if (issue.valid) stage1 <= issue;
-      if (stage1.valid) stage2 <= stage1;
+      if (stage1.valid) begin
+        stage2       <= stage1;
+        stage2.frame <= stage1_frame;
+      end
       if (stage2.valid) stage3 <= stage2;
     end
   end
 
   always_ff @(posedge clk) begin
     if (stage1.valid) begin
-      stage2_ideal <= table_ideal;
-      stage2_recip <= table_recip;
+      stage2_ideal   <= table_ideal;
+      stage2_recip   <= table_recip;
+      stage2_correct <= stage1_correct;
     end
     if (stage2.valid) begin
       stage3_ideal   <= stage2_ideal;
       stage3_product <= product;
+      stage3_correct <= stage2_correct;
     end
   end
 
@@ -218,18 +300,23 @@ module jsn_pacer_sched
       unique case (stage3.op)
         OpDesc: begin
           table_wr_en   = 1'b1;
-          table_wr_mask = {{IdealW{1'b1}}, {RecipW{1'b0}}};
-          table_wr_data = {next_ideal, {RecipW{1'b0}}};
+          table_wr_mask = MaskIdeal | MaskCorrect;
+          table_wr_data = {next_ideal, {RecipW{1'b0}}, stage3_correct};
         end
         OpPlace: begin
           table_wr_en   = 1'b1;
-          table_wr_mask = {{IdealW{1'b1}}, {RecipW{1'b0}}};
-          table_wr_data = {stage3.value, {RecipW{1'b0}}};
+          table_wr_mask = MaskIdeal | MaskCorrect;
+          table_wr_data = {stage3.value, {RecipW{1'b0}}, {CorrectW{1'b0}}};
         end
         OpRecip: begin
           table_wr_en   = 1'b1;
-          table_wr_mask = {{IdealW{1'b0}}, {RecipW{1'b1}}};
-          table_wr_data = {{IdealW{1'b0}}, stage3.value[RecipW-1:0]};
+          table_wr_mask = MaskRecip;
+          table_wr_data = {{IdealW{1'b0}}, stage3.value[RecipW-1:0], {CorrectW{1'b0}}};
+        end
+        OpCredit: begin
+          table_wr_en   = 1'b1;
+          table_wr_mask = MaskCorrect;
+          table_wr_data = {{IdealW{1'b0}}, {RecipW{1'b0}}, stage3_correct};
         end
         default: ;
       endcase
@@ -241,6 +328,7 @@ module jsn_pacer_sched
     sched_stream_o = stage3.stream;
     sched_ideal_o  = next_ideal;
     sched_kind_o   = SchedDesc;
+    sched_slot_o   = stage3.slot;
     if (stage3.valid) begin
       unique case (stage3.op)
         OpDesc: begin
@@ -255,6 +343,16 @@ module jsn_pacer_sched
           sched_valid_o = keep;
           sched_ideal_o = stage3_ideal;
           sched_kind_o  = SchedKeep;
+        end
+        OpRequeue: begin
+          sched_valid_o = 1'b1;
+          sched_ideal_o = stage3_ideal;
+          sched_kind_o  = SchedRequeue;
+        end
+        OpCredit: begin
+          sched_valid_o = 1'b1;
+          sched_ideal_o = stage3_ideal;
+          sched_kind_o  = SchedCredit;
         end
         default: ;
       endcase
@@ -296,6 +394,11 @@ module jsn_pacer_sched
                    and (stage1.valid && stage3.valid |-> stage1.stream != stage3.stream)
                    and (stage2.valid && stage3.valid |-> stage2.stream != stage3.stream))
   else $error("jsn_pacer_sched: two operations of one stream in flight");
+
+  a_correct_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage1.valid && stage1.op == OpCredit |-> !credit_carry)
+  else $error("jsn_pacer_sched: correction of stream %0d saturates", stage1.stream);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
