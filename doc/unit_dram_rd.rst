@@ -27,9 +27,10 @@ Module                    Contents
 ========================= ============================================================
 
 ``jsn_dram_rd_buffer`` is instantiated twice per port. The data buffer has
-``Cfg.egress_buf_beats`` beats (128 beats, 8 KB) and eight frame entries.
-The retransmit area has ``Cfg.retx_area_beats`` beats (64 beats, 4 KB) and
-four frame entries, and holds retransmissions and probes in request order.
+``Cfg.egress_buf_beats`` beats (128 beats, 8 KB) and eight frame entries, and
+holds data and parity frames in request order. The retransmit area has
+``Cfg.retx_area_beats`` beats (64 beats, 4 KB) and four frame entries, and
+holds retransmissions and probes in request order.
 Both keep their payload in ``jsn_ram_1r1w`` of 512-bit words.
 
 2 Ports
@@ -47,8 +48,9 @@ Port                  Dir   Type              Function
 ``cfg_wr_valid_i``    in    logic             Configuration write
 ``cfg_wr_i``          in    cfg_write_t       Only ``SEGMENT`` of each stream is decoded
 ``read_req_valid_i``  in    logic             Read request, valid only, always accepted
-``read_req_i``        in    frame_req_t       ``kind`` selects the data buffer (data) or the
-                                              retransmit area (retransmission, probe) of ``port``
+``read_req_i``        in    frame_req_t       ``kind`` selects the data buffer (data, parity) or
+                                              the retransmit area (retransmission, probe) of
+                                              ``port``
 ``ar_valid_o``        out   logic             AXI read address
 ``ar_ready_i``        in    logic
 ``ar_o``              out   axi_addr_t        ID, address, length (size 6 and INCR are fixed at the top)
@@ -74,7 +76,8 @@ the cycle after it arrives. The entry holds the ``frame_req_t``, the first
 burst length and, once the descriptor returns, its fields. The first burst
 length is fixed at this point from the stream's ``SEGMENT`` (section 4).
 
-Each port can hold eight data frames and four retransmissions or probes.
+Each port can hold eight data or parity frames and four retransmissions or
+probes.
 The buffer manager must not send a request to a buffer whose entries are
 all in use (assertion ``a_no_overflow``). An entry is in use from its
 request until its frame descriptor has been taken, its last beat has been
@@ -82,10 +85,17 @@ taken and its read done has been sent. A request can take it from the
 second cycle after the last of these. An aborted frame holds its entry
 until all its bursts have returned (section 8).
 
-A probe reads nothing. Its entry is marked landed, issued and done on
-arrival, with length, sample time, checksum partial and packet number 0.
-Its frame descriptor is presented in turn with the retransmissions of its
-port. It has no payload beat, no descriptor information and no read done.
+Probes and parity frames read nothing from DRAM. The entry of such a frame
+is marked landed, issued and done on arrival, with length, sample time,
+checksum partial and packet number 0, and its frame descriptor carries the
+``frame_req_t`` as granted. A probe is presented in turn with the
+retransmissions of its port, and a parity frame in turn with the data
+frames of its port, so a group's parity frames follow its members in grant
+order. Neither has a payload beat, descriptor information or a read done,
+and neither issues a burst (``a_quiet_no_burst``). The entry is freed in the
+cycle after its frame descriptor has been taken, once the frames ahead of it
+have been freed, so a run of parity frames frees one entry per cycle. The
+framer builds the parity frame's payload from its own context.
 
 ``SEGMENT`` is kept per stream in flops (8 bits, reset value 128) and is
 written when the configuration bus carries a write to
@@ -210,9 +220,9 @@ error (``a_write_free_location``).
 The descriptor beat is not written to the RAM. Its sample time, length,
 checksum partial and packet number (``descriptor_t``, length in bytes 8 to 9)
 go into the frame entry, and ``desc_info_t`` (port, kind, stream, path,
-length) is sent on ``desc_valid_o`` in the next cycle. A frame produces one
-``desc_valid_o`` whatever happens to it, with length 0 when its descriptor
-failed. Frames fetched ahead have their first bursts outstanding together,
+length) is sent on ``desc_valid_o`` in the next cycle. A frame that reads
+from DRAM produces one ``desc_valid_o`` whatever happens to it, with length 0
+when its descriptor failed. Frames fetched ahead have their first bursts outstanding together,
 so the information of one port can arrive out of request order when read
 data returns out of order.
 
@@ -279,6 +289,14 @@ The final beat of a frame is presented only when all bursts of the frame
 have returned. A read error on a beat that follows the payload in the first
 burst can still abort the frame this way. Between two frames of one buffer
 the beat output idles for two cycles while the frame entry is released.
+
+A parity frame between two data frames adds one cycle to this, because its
+entry is freed only after its descriptor has been taken. The framer sends
+the parity frame in that time (at least three beats of headers and
+metadata parity), so the next data frame's first beat is still ready when
+the framer asks for it. A framer that took a parity frame's descriptor and
+the next data frame's descriptor in consecutive cycles would find that
+frame's first beat one cycle late.
 
 8 Errors and stray beats
 ========================
@@ -380,7 +398,9 @@ Assertion                    Module                  Checks
 ``a_shrink_issue_frame``     buffer                  Space is returned only by the issuing frame
 ``a_read_landed``            buffer                  The reader takes landed words only
 ``a_no_same_address``        buffer                  No read and write of one word in a cycle
-``a_probe_quiet``            buffer                  No read beat belongs to a probe
+``a_quiet_no_beat``          buffer                  No read beat belongs to a probe or parity frame
+``a_quiet_no_burst``         buffer                  No burst is offered for a probe or parity frame
+``a_quiet_no_done``          buffer                  No read done for a probe or parity frame
 ``a_fd_stable``              buffer                  Frame descriptor held until taken
 ``a_beat_stable``            buffer                  Egress beat held until taken
 ``a_single_done``            buffer                  At most one frame completes per cycle
@@ -394,7 +414,8 @@ Assertion                    Module                  Checks
 ``a_rlast_count``            top                     RLAST comes with the burst's last beat
 ``a_rate_rule``              top                     New-data rate rule
 ``a_one_event``              top                     One descriptor, read done and error per cycle
-``a_no_parity_read``         top                     No read request for a parity frame
+``a_parity_to_data``         top                     A parity request goes to the data buffer of its
+                                                     port only
 ``a_port_range``             top                     Read requests name an existing port
 ============================ ======================= =============================================
 
@@ -413,12 +434,20 @@ the two counters. It checks the rate rule on each new-data burst against
 its own backlog model, and that no new-data burst is chosen once a
 retransmission is ready. Descriptor
 information is matched to the oldest frame of its stream whose descriptor
-has returned. A wire framer model, used where the table says so, takes one
+has returned. Frame entries are modelled as freed in request order, at most
+one per cycle and four cycles after the frame completes, and at the end of
+every test without a reset the counts of read dones and of descriptor
+information must equal the number of frames that read. A parity frame
+carries an address in a region that holds no slot, and an AR there fails
+the test. A wire framer model, used where the table says so, takes one
 frame at a time per port with retransmissions first, at the framer's
 earliest timing (start in the cycle after the previous last beat,
 descriptor taken in the cycle after the start, a payload beat every cycle
 from the cycle after that), and fails any cycle in a frame without a
-payload beat. The read channel can be made to carry no beat in one cycle of
+payload beat. It holds the port for three beats for a parity frame, the
+shortest the framer can send, and takes no beat from the engine for it.
+With ``refill`` set, a port's next 8 KB data frame is requested when the
+framer takes a data frame's descriptor. The read channel can be made to carry no beat in one cycle of
 every ten. An assertion message, an error or the cycle watchdog ends a run
 as failed. The tests are listed in the table below.
 
@@ -459,11 +488,26 @@ Test                            Content
                                 the earlier deadline must be read first
 ``short_fetch_ahead``           Wire framer. Port 0 with eight 256-byte, then eight 1,500-byte
                                 frames fetched ahead, refilled to 60 frames
+``parity_mixed``                Eight entries of port 0 filled with data frames and parity
+                                frames while its framer is stopped, the data frames read
+                                ahead. Then 240 rounds on both ports of runs of 1 to 4 parity
+                                frames, probes, retransmissions, data frames and data frames
+                                with read errors, with the conditions of
+                                ``reorder_backpressure``
+``parity_wire``                 Wire framer. Groups of four data frames and two parity frames,
+                                1,500 bytes on port 0 and 8,192 bytes on port 1, 160 requests,
+                                read channel valid on 9 cycles in 10
 =============================== ===============================================================
 
-All 16 tests pass for seeds 1, 2 and 3. ``gap_free_90_reorder`` counts
-its gaps as a known issue (section 13) and reported 5 for seed 2 and none
-for seeds 1 and 3.
+All 18 tests pass for seeds 1, 2 and 3. ``gap_free_90_reorder`` counts
+its gaps as a known issue (section 13) and reported none for seeds 1 to 3.
+
+Before this release the refill of ``gap_free_90`` and ``gap_free_90_reorder``
+was triggered only with the sequential framer model, so those two tests
+read their first data frames and then retransmissions only. They now refill
+as described, which raised the worst 8 KB retransmission figures below and
+changed the traffic that gave the gaps reported earlier for
+``gap_free_90_reorder`` (5 for seed 2).
 
 The figures measured by ``make test-dram_rd`` (seeds 1 to 3, 26-cycle read
 latency) are listed in the table below. The first figure is set against the
@@ -472,24 +516,25 @@ need of 2 x 10 Gb/s of payload, which is 39 bytes per cycle at 64 MHz.
 ======================================================== ===================== ===========
 Figure                                                   Measured              Need
 ======================================================== ===================== ===========
-Payload throughput, both ports, 8,192-byte payloads      50.7 to 51.1 B/cycle  39 B/cycle
+Payload throughput, both ports, 8,192-byte payloads      50.5 to 51.4 B/cycle  39 B/cycle
 Retransmit latency, port idle, slot at a page start      32 cycles
 Retransmit latency, port idle, slot at a page end        60 cycles
 Retransmit start, port idle, 8,192 bytes, any slot       90 cycles worst
-Retransmit latency, other port refilling, page start     36 to 47 cycles,
-                                                         mean 32.8 to 35.5
-Retransmit latency, other port refilling, any slot       74 to 76 cycles
+Retransmit latency, other port refilling, page start     43 to 46 cycles,
+                                                         mean 34.9 to 37.1
+Retransmit latency, other port refilling, any slot       71 to 75 cycles
 Retransmit latency, behind a fetched 8 KB data frame     32 cycles
 Retransmission through the retransmit area, 8,192 bytes  32.0 B/cycle          32 B/cycle
 8,192-byte retransmission, port idle, request to last    333 cycles
 beat
-8,192-byte retransmission, both ports busy, channel      start 91 to 98
+8,192-byte retransmission, both ports busy, channel      start 105 to 109
 valid 90%, worst                                         cycles, last beat
-                                                         352 to 455
+                                                         577 to 593
 Payload beats missing inside a frame, ``gap_free_90``    0                     0
-Payload beats missing inside a frame,                    0 (seeds 1 and 3),    0
-``gap_free_90_reorder``                                  5 (seed 2)
-Payload beats on the cycles of port 0, 256-byte frames   0.66 to 0.71
+Payload beats missing inside a frame,                    0                     0
+``gap_free_90_reorder``
+Payload beats missing inside a frame, ``parity_wire``    0                     0
+Payload beats on the cycles of port 0, 256-byte frames   0.65 to 0.72
 fetched ahead
 Payload beats on the cycles of port 0, 1,500-byte        0.958
 frames fetched ahead
@@ -523,7 +568,7 @@ payload beat.
   unused half of the data buffer's macros (section 10) is not built.
 * A retransmission longer than 32 words starts only when its first 32
   words have landed, at worst 90 cycles after the request with the port
-  idle and 92 cycles in ``gap_free_90``. The interface
+  idle and 109 cycles in ``gap_free_90``. The interface
   specification (section 7.7) asks for the first beat within 64 cycles plus
   the read latency of the report, which the start rule can exceed.
 * The start rule of the retransmit area rests on the rates of section 7.1
@@ -532,8 +577,17 @@ payload beat.
   for the rate rule. When both ports start an 8 KB retransmission together
   and the memory returns bursts out of order, the other port's bursts can
   return ahead of words this frame needs, and the frame has gaps.
-  ``gap_free_90_reorder`` shows this for some seeds. It reports the gaps as
-  a known issue and does not fail.
+  ``gap_free_90_reorder`` showed this for seed 2 before its refill was
+  made to work and shows no gap for seeds 1 to 3 now. It reports gaps as a
+  known issue and does not fail.
+* The data buffer frees the entry of a parity frame one cycle after its
+  descriptor is taken. The framer must spend at least two cycles on a
+  parity frame before it takes the next data frame's descriptor, or that
+  frame's first beat is late (section 7.2). The framer's parity frame is at
+  least three beats long, and the testbench models exactly that.
+* A parity frame takes a data frame entry of its port. The pacer's limit on
+  frames fetched ahead must count parity frames, or a request can find all
+  eight entries in use (``a_no_overflow``).
 * The retransmit area reserves whole bursts. When the first burst of a
   retransmission is cut short at a page end, up to 15 words of the area
   stay unused at the start, and fewer than words 32 to 63 are in flight

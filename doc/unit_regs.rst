@@ -8,16 +8,18 @@ jsn_regs register unit and jsn_timebase
 ``jsn_regs`` is the APB4 slave of the block. It decodes every access, keeps a
 copy of every writable register for readback, forwards each accepted write to
 the other units on the configuration bus, commits stream modes to the buffer
-manager, reads stream pointers from it, reads the software receive queues of
+manager, reads stream pointers from it, returns the current rate and
+smoothed RTT of each path from the path rate unit, reads the software receive queues of
 the report parsers, and holds the event queue, the global counters and the
 interrupt. ``jsn_timebase`` registers the time of day and
 supplies the cycle counter and the timer tick to every unit.
 
-The register unit is split into three modules, as shown below.
+The register unit is split into four modules, as shown below.
 
 .. code-block:: text
 
-   APB --> setup decode --> access sequencer --+--> jsn_regs_global (global and path registers)
+   APB --> setup decode --> access sequencer --+--> jsn_regs_global (global registers)
+                                               +--> jsn_regs_path (path registers, RATE_NOW, SRTT)
                                                +--> jsn_regs_events (events, counters, interrupt)
                                                +--> stream copy RAM (jsn_ram_sp)
                                                +--> mode commit and status handshakes
@@ -39,46 +41,50 @@ later, and every read returns the state before the execute cycle.
 The ports of ``jsn_regs`` are listed in the table below. Types are those of
 ``jsn_pkg``.
 
-======================= ===== ==================== ==========================================
-Port                    Dir   Type                 Function
-======================= ===== ==================== ==========================================
-``clk``                 in    logic                Clock
-``rst_n``               in    logic                Asynchronous reset, active low
-``psel_i``              in    logic                APB4 slave
-``penable_i``           in    logic
-``pwrite_i``            in    logic
-``paddr_i``             in    20 bits              Byte address, bits 1:0 ignored
-``pwdata_i``            in    32 bits
-``pstrb_i``             in    4 bits               Must be 4'b1111 on writes
-``pprot_i``             in    3 bits               Ignored
-``pready_o``            out   logic                Registered, high at rest and in reset
-``prdata_o``            out   32 bits              Registered
-``pslverr_o``           out   logic                Registered
-``irq_o``               out   logic                Interrupt, registered, level
-``time_i``              in    ``time_t``           Time base, only ``tod`` is used
-``cfg_wr_valid_o``      out   logic                Configuration write strobe
-``cfg_wr_o``            out   ``cfg_write_t``      Word address and data of the write
-``mode_commit_valid_o`` out   logic                Mode commit to the buffer manager
-``mode_commit_ready_i`` in    logic                High once the buffer manager holds the mode
-``mode_commit_o``       out   ``mode_commit_t``    Stream and decoded mode
-``status_req_valid_o``  out   logic                Stream status request
-``status_req_ready_i``  in    logic
-``status_req_stream_o`` out   7 bits               Stream
-``status_rsp_valid_i``  in    logic                Status response, valid only
-``status_rsp_i``        in    ``stream_state_t``   Pointers and next sequence number
-``event_valid_i``       in    logic                Drop event from the buffer manager, never held
-``event_i``             in    ``event_t``
-``unrec_valid_i``       in    logic                Unrecoverable event from the retransmit scheduler
-``unrec_ready_o``       out   logic                Low while the event queue is full
-``unrec_i``             in    ``event_t``
-``swq_status_i``        in    ``swq_status_t`` x2  Software queue state, index is the port
-``swq_read_o``          out   2 bits               Window read, one cycle
-``swq_word_o``          out   2 x 10 bits          Word of the oldest frame
-``swq_data_valid_i``    in    2 bits               Read answer, 2 cycles after ``swq_read_o``
-``swq_data_i``          in    2 x 32 bits
-``swq_pop_o``           out   2 bits               Removes the oldest frame, one cycle
-``count_i``             in    ``count_pulse_t``    OR of the units' counter pulses
-======================= ===== ==================== ==========================================
+========================= ===== ==================== ==========================================
+Port                      Dir   Type                 Function
+========================= ===== ==================== ==========================================
+``clk``                   in    logic                Clock
+``rst_n``                 in    logic                Asynchronous reset, active low
+``psel_i``                in    logic                APB4 slave
+``penable_i``             in    logic
+``pwrite_i``              in    logic
+``paddr_i``               in    20 bits              Byte address, bits 1:0 ignored
+``pwdata_i``              in    32 bits
+``pstrb_i``               in    4 bits               Must be 4'b1111 on writes
+``pprot_i``               in    3 bits               Ignored
+``pready_o``              out   logic                Registered, high at rest and in reset
+``prdata_o``              out   32 bits              Registered
+``pslverr_o``             out   logic                Registered
+``irq_o``                 out   logic                Interrupt, registered, level
+``time_i``                in    ``time_t``           Time base, only ``tod`` is used
+``cfg_wr_valid_o``        out   logic                Configuration write strobe
+``cfg_wr_o``              out   ``cfg_write_t``      Word address and data of the write
+``mode_commit_valid_o``   out   logic                Mode commit to the buffer manager
+``mode_commit_ready_i``   in    logic                High once the buffer manager has answered
+``mode_commit_refused_i`` in    logic                Valid with ``mode_commit_ready_i``, the
+                                                     commit was refused
+``mode_commit_o``         out   ``mode_commit_t``    Stream and decoded mode
+``status_req_valid_o``    out   logic                Stream status request
+``status_req_ready_i``    in    logic
+``status_req_stream_o``   out   7 bits               Stream
+``status_rsp_valid_i``    in    logic                Status response, valid only
+``status_rsp_i``          in    ``stream_state_t``   Pointers and next sequence number
+``event_valid_i``         in    logic                Drop event from the buffer manager, never held
+``event_i``               in    ``event_t``
+``unrec_valid_i``         in    logic                Unrecoverable event from the retransmit scheduler
+``unrec_ready_o``         out   logic                Low while the event queue is full
+``unrec_i``               in    ``event_t``
+``swq_status_i``          in    ``swq_status_t`` x2  Software queue state, index is the port
+``swq_read_o``            out   2 bits               Window read, one cycle
+``swq_word_o``            out   2 x 10 bits          Word of the oldest frame
+``swq_data_valid_i``      in    2 bits               Read answer, 2 cycles after ``swq_read_o``
+``swq_data_i``            in    2 x 32 bits
+``swq_pop_o``             out   2 bits               Removes the oldest frame, one cycle
+``count_i``               in    ``count_pulse_t``    OR of the units' counter pulses
+``path_rate_i``           in    num_paths x 32 bits  ``RATE_NOW`` of each path, packed
+``path_srtt_i``           in    num_paths x 32 bits  ``SRTT`` of each path, packed
+========================= ===== ==================== ==========================================
 
 The parameters are ``Cfg`` (``jsn_cfg_t``, sizes from ``num_streams``,
 ``num_paths``, ``num_parity_ctx``, ``num_templates`` and ``event_depth``) and
@@ -127,6 +133,7 @@ Stream register read from the stream copy RAM      2
 Stream register write                              1
 First write to a stream since reset                14 (13 more for the fill)
 ``CTRL`` write with the commit bit                 7 + n, 13 more on a first write
+``CTRL`` write with the commit bit, refused        4 + n, 13 more on a first write
 ``NEXT_SEQ``, ``SEND_SLOT``, ``TAIL_SLOT`` read    2 + r + d
 ``NEXT_SEQ`` write to a disabled stream            2 + r + d
 Software queue window read                         3
@@ -176,8 +183,8 @@ The regions of the address map are given in the table below. Sizes follow
 Region      Addresses                                Contents
 =========== ======================================== ========================================
 Global      0x00000 to 0x0005C                       19 registers at fixed addresses
-Counters    0x00100 + 4 n, n below 22                ``COUNT[n]``, read only
-Paths       0x01000 + 0x80 p, p below num_paths      Offsets 0x00 to 0x0C, others unmapped
+Counters    0x00100 + 4 n, n below 26                ``COUNT[n]``, read only
+Paths       0x01000 + 0x80 p, p below num_paths      Offsets 0x00 to 0x2C, others unmapped
 Streams     0x04000 + 0x40 s, s below num_streams    16 words
 Templates   0x08000 + 128 t, t below num_templates   32 words, write only
 Windows     0x10000 + 0x1000 p, p below 2            1,024 words of a software queue, read only
@@ -212,19 +219,22 @@ Ring geometry while the stream is enabled        Write
 ``MODE_PARITY`` k, r or context out of range     Write
 ``NEXT_SEQ`` of an enabled stream                Write
 ``NEXT_SEQ`` with ``head`` other than ``tail``   Write
+Path ``SHIFT`` with g (bits 11:8) above 8        Write
+Mode commit refused by the buffer manager        ``CTRL`` write with bit 1 set
 ================================================ ========================================
 
 A path, stream or template beyond the configured number is unmapped. The
 read-only registers are ``ID``, ``CONFIG``, ``TOD_LO``, ``TOD_HI``,
 ``EVENT_LO``, ``EVENT_HI``, ``SWQ_STATUS0``, ``SWQ_STATUS1``, ``COUNT[n]``,
-and of each stream ``MODE_ACTIVE``, ``PARITY_ACTIVE``, ``STATUS``,
-``SEND_SLOT`` and ``TAIL_SLOT``. ``SWQ_POP0`` and ``SWQ_POP1`` are write
+of each path ``RATE_NOW`` and ``SRTT``, and of each stream ``MODE_ACTIVE``,
+``PARITY_ACTIVE``, ``STATUS``, ``SEND_SLOT`` and ``TAIL_SLOT``. ``SWQ_POP0`` and ``SWQ_POP1`` are write
 only and read as zero without an error. The ring geometry is ``SEGMENT``, ``RING_BASE_LO``,
 ``RING_BASE_HI``, ``RING_SLOTS`` and ``RING_STRIDE``, and a stream is enabled
 while its ``CTRL`` bit 0 is set. In ``MODE`` path A and path B must be below
 ``num_paths`` and the template below ``num_templates``. In ``MODE_PARITY`` k
 must be at most 32, r at most 4, and context A and context B below
-``num_parity_ctx``.
+``num_parity_ctx``. In ``SHIFT`` only the g field is checked, like the
+fields of ``MODE``, and the reserved bits of the word are ignored.
 
 The rule that ``RING_STRIDE`` must be at least ``1 + SEGMENT / 64`` is not
 checked, because it spans two registers.
@@ -249,6 +259,12 @@ Path ``PORT``              0                              0
 Path ``RATE``              31:0                           0
 Path ``DEPTH``             31:0                           0
 Path ``RETX_FRACTION``     15:0                           0
+Path ``FLOOR``             31:0                           0
+Path ``CEILING``           31:0                           0
+Path ``LOSS_LIMIT``        15:0                           0
+Path ``RTT_LIMIT``         31:0                           0
+Path ``STEP``              31:0                           0
+Path ``SHIFT``             11:8 (g) and 3:0 (n)           0
 ``CTRL``                   15:8 and 0, bit 1 reads 0      0
 ``SEGMENT``                7:0                            128
 ``RING_BASE_LO``           31:6                           0
@@ -264,6 +280,12 @@ Path ``RETX_FRACTION``     15:0                           0
 ``CLOCK_ENABLE`` keeps all 32 bits until the clock gates of the units are
 assigned bits. ``STATUS`` bit 0 reads ``CTRL`` bit 0 of the stream.
 
+The path registers are kept in ``jsn_regs_path`` as flops, 233 bits per path
+(7,456 for 32 paths), each loaded only by a write to it. ``RATE`` reads back
+the value written, although the write also sets ``RATE_NOW`` in the path
+rate unit. ``RATE_NOW`` and ``SRTT`` return ``path_rate_i`` and
+``path_srtt_i`` of the path in the execute cycle.
+
 5 Configuration bus
 ===================
 
@@ -278,7 +300,8 @@ well. ``PROBE_INTERVAL`` reaches the retransmit scheduler this way.
 
 A ``CTRL`` write with the commit bit is sent after the mode commit handshake,
 so an enable in the same write reaches the other units only once the buffer
-manager holds the new mode.
+manager holds the new mode. A refused commit sends nothing. The path
+registers from ``FLOOR`` to ``SHIFT`` reach the path rate unit this way.
 
 6 Stream copy RAM
 =================
@@ -327,6 +350,17 @@ taken from the shadow words as in the table below.
 
 A commit to a stream never written commits the reset mode (all zero). A
 ``CTRL`` write without bit 1 sends no commit.
+
+The buffer manager answers every commit with ``mode_commit_ready_i`` and, in
+the same cycle, ``mode_commit_refused_i``, which is ignored while
+``mode_commit_ready_i`` is low. A refused commit completes the ``CTRL``
+write with ``pslverr`` in the cycle after the handshake. ``MODE_ACTIVE``,
+``PARITY_ACTIVE``, ``CTRL`` and the enable flag keep their values and
+nothing is sent on the configuration bus (``a_refused_commit_error``). The
+first-write fill, if the write started one, has already run and is not
+undone, which is invisible to software. The buffer manager counts
+``COMMIT_REFUSED``. The other units see the commit as not taken, because the
+top level gives them ``mode_commit_ready & !mode_commit_refused``.
 
 8 Stream status
 ===============
@@ -401,7 +435,13 @@ read pointer, a write pointer and a level, and takes two entries per cycle.
 12 Global counters
 ==================
 
-The 22 global counters are 32-bit flops that wrap. Counter ``n`` adds one in
+The 26 global counters (``NumGlobalCounts`` of ``jsn_pkg``) are 32-bit flops
+that wrap. The counter array, its read multiplexer and the address decode
+are sized from ``NumGlobalCounts``, and an elaboration check in
+``jsn_regs_events`` stops a build whose ``count_pulse_t`` or counter block
+does not match it. Counters 22 to 25 (``PARITY_FRAMES``,
+``GROUPS_POISONED``, ``COMMIT_REFUSED``, ``RATE_DECREASE``) are pulsed by
+the framers, the buffer manager and the path rate unit. Counter ``n`` adds one in
 the cycle after ``count_i[n]`` is high, at most one per cycle. ``EVENTS_LOST``
 is also pulsed by a lost event inside this unit, and a pulse from both in one
 cycle adds one. ``UNRECOVERABLE`` is counted from ``count_i`` like the
@@ -450,7 +490,10 @@ Unrecoverable and drop event                     As in the table of section 11.
 ``SWQ_POP`` write and a frame arriving           The pop removes the oldest frame. The report
                                                  parser queues the new one behind it.
 ``CTRL`` write with enable and commit            The enable reaches the other units after the
-                                                 buffer manager holds the new mode.
+                                                 buffer manager holds the new mode. If the
+                                                 commit is refused, the enable does not apply.
+``RATE_NOW`` or ``SRTT`` read and a change       The read returns the value in the execute
+                                                 cycle.
 Reset and an access in progress                  The access is dropped (section 3.3).
 ================================================ ==================================================
 
@@ -496,6 +539,9 @@ Assertion                           Checks
 ``a_apb_access_follows_setup``      The execute cycle is an access phase
 ``a_pready_low_in_access``          ``pready`` low while an access is in progress
 ``a_cfg_on_success``                A bus write only with a response without error
+``a_refused_commit_error``          A refused commit completes with ``pslverr`` and no bus write
+``a_read_only_refused``             No write of ``RATE_NOW`` or ``SRTT`` reaches the path registers
+``a_gain_in_range``                 No ``SHIFT`` write with g above 8 reaches the path registers
 ``a_pready_bound``                  ``pready`` low for at most 52 consecutive cycles
 ``a_swq_answer``                    A window read is answered exactly 2 cycles later
 ``a_swq_expected``                  A window answer comes only while one is awaited
@@ -565,6 +611,17 @@ Test                   Covers
 ``next_seq``           ``NEXT_SEQ`` writes with random enable and ring states
 ``header``             Header addresses, indices, kinds and masks against ``jsn_pkg``,
                        and a mode built from the header fields
+``path_registers``     Reset values of ``FLOOR`` to ``SRTT`` of every path, all-ones and
+                       random readback, ``SHIFT`` with g from 0 to 15 and reserved bits
+                       set, partial strobes, writes to ``RATE_NOW`` and ``SRTT``, reads
+                       and writes of offsets 0x30 to 0x7C, ``RATE_NOW`` and ``SRTT``
+                       following changing inputs, ``RATE`` keeping the value written
+``commit_refused``     Refused commits with delays 0 to 39: ``pslverr``, wait states,
+                       no bus write, active words and enable unchanged, a refused commit
+                       on the first write, random mix of taken and refused commits
+``counter_indices``    ``COUNT[22]`` to ``COUNT[25]`` count the pulses of
+                       ``CntParityFrames`` to ``CntRateDecrease``, ``COUNT[26]`` to
+                       ``COUNT[29]`` unmapped
 ``reset_and_count``    Time base reset values, default period
 ``period_change``      Writes before, on and after a tick, periods 1 and 65,535, zero and
                        other addresses ignored, random periods
@@ -577,8 +634,16 @@ counter register, because 2^32 pulses cannot be simulated.
 18.2 Results
 ------------
 
-``make test-regs`` reported 46 PASS lines and no FAIL: the header compile,
-21 tests in each of the two configurations and 3 time base tests.
+``make test-regs`` reported 52 PASS lines and no FAIL: the header compile,
+24 tests in each of the two configurations and 3 time base tests.
+
+The checks were tried against three deliberate test bugs, each applied to a
+copy of the tree and not kept: a refused commit taken as accepted was
+stopped by ``a_refused_commit_error``, a ``SHIFT`` check that accepts g of 9
+by ``a_gain_in_range``, and ``RATE_NOW`` read from the wrong path by the
+``reset_values``, ``access_types`` and ``path_registers`` checks. A counter
+decode that stops at 22 counters failed ``reset_values``, ``event_order``,
+``counters``, ``interrupt`` and ``counter_indices`` in both configurations.
 
 19 Limitations
 ==============

@@ -111,7 +111,11 @@
 #define JSN_COUNT_RETX_GRANTED      19u
 #define JSN_COUNT_UNRECOVERABLE     20u
 #define JSN_COUNT_PROBES            21u
-#define JSN_NUM_GLOBAL_COUNTS       22u
+#define JSN_COUNT_PARITY_FRAMES     22u
+#define JSN_COUNT_GROUPS_POISONED   23u
+#define JSN_COUNT_COMMIT_REFUSED    24u
+#define JSN_COUNT_RATE_DECREASE     25u
+#define JSN_NUM_GLOBAL_COUNTS       26u
 
 /* --------------------------------------------------------------------------
  * Path registers
@@ -124,12 +128,28 @@
 #define JSN_PATH_RATE            0x04u
 #define JSN_PATH_DEPTH           0x08u
 #define JSN_PATH_RETX_FRACTION   0x0Cu
+#define JSN_PATH_FLOOR           0x10u
+#define JSN_PATH_CEILING         0x14u
+#define JSN_PATH_LOSS_LIMIT      0x18u
+#define JSN_PATH_RTT_LIMIT       0x1Cu
+#define JSN_PATH_STEP            0x20u
+#define JSN_PATH_SHIFT           0x24u
+#define JSN_PATH_RATE_NOW        0x28u  /* read only */
+#define JSN_PATH_SRTT            0x2Cu  /* read only */
 
 #define JSN_REG_PATH(p, offset) \
   (JSN_REG_PATH_BASE + JSN_PATH_BLOCK_BYTES * (unsigned)(p) + (offset))
 
 #define JSN_PATH_PORT_MASK           0x00000001u
 #define JSN_PATH_RETX_FRACTION_MASK  0x0000FFFFu
+#define JSN_PATH_LOSS_LIMIT_MASK     0x0000FFFFu
+
+/* SHIFT: decrease shift n (0 turns the rate law off) and RTT gain g */
+#define JSN_SHIFT_N_SHIFT            0u
+#define JSN_SHIFT_N_MASK             0x0000000Fu
+#define JSN_SHIFT_G_SHIFT            8u
+#define JSN_SHIFT_G_MASK             0x00000F00u
+#define JSN_SHIFT_G_MAX              8u
 
 /* --------------------------------------------------------------------------
  * Stream registers

@@ -19,8 +19,14 @@ module tb_dram_rd;
   localparam int EgressBytes = EgressDataW / 8;
   localparam int Latency400ns = 26;
   localparam int ReleaseSlack = 4;
-  localparam longint WatchdogCycles = 1500000;
+  localparam longint WatchdogCycles = 3000000;
   localparam int NeedBytesPerCycle = 39;
+  // Parity frames carry addresses here, where no slot lies
+  localparam longint unsigned ParityTrapBase = RegionBase + 64'h10_0000;
+  localparam int unsigned ParityTrapBeats = 4096;
+  // The shortest parity frame (74 header bytes and 16 of metadata parity)
+  // keeps the framer busy for three 32-byte beats
+  localparam int ParityWireBeats = 3;
 
   // ========================================================================
   // Reference frame and burst records
@@ -63,6 +69,7 @@ module tb_dram_rd;
     longint                 fd_valid_cycle;
     longint                 first_ar_cycle;
     bit                     probe;
+    bit                     parity;
   endclass
 
   class burst_c;
@@ -178,6 +185,7 @@ module tb_dram_rd;
   bit                         gaps_known;
   longint                     wire_beats           [          Ports];
   int unsigned                last_started         [          Ports];
+  frame_c                     data_started         [          Ports];
 
   // Memory image
   bit          [AxiDataW-1:0] memory               [longint unsigned];
@@ -194,6 +202,8 @@ module tb_dram_rd;
   frame_c                     by_tag               [           Tags];
   frame_c                     in_progress          [          Ports]  [2];
   int                         in_dut               [          Ports]  [2];
+  frame_c                     entry_order          [          Ports]  [2] [$];
+  longint                     last_release         [          Ports]  [2];
   longint                     release_cycle        [              $];
   int                         release_port         [              $];
   int                         release_kind         [              $];
@@ -241,6 +251,11 @@ module tb_dram_rd;
   int                         reordered_beats;
   int                         short_first_bursts;
   frame_c                     watch_retx;
+  int                         reads_requested;
+  int                         dones_seen;
+  int                         infos_seen;
+  int                         parity_frames;
+  bit                         reset_in_test;
 
   function automatic void fail(string text);
     errors++;
@@ -396,10 +411,43 @@ module tb_dram_rd;
     return f;
   endfunction
 
+  // A parity frame reads nothing either. It is expected in order among the
+  // data frames of its port.
+  function automatic frame_c make_parity(int unsigned port);
+    frame_c      f;
+    int unsigned beat;
+    beat = $urandom % ParityTrapBeats;
+    f    = new();
+    serial++;
+    f.serial            = serial;
+    f.port              = port;
+    f.retx              = 1'b0;
+    f.parity            = 1'b1;
+    f.req               = random_request();
+    f.req.port          = PortW'(port);
+    f.req.kind          = KindParity;
+    f.req.addr          = AxiAddrW'(ParityTrapBase + BeatBytesLong * longint'(beat));
+    f.length            = 0;
+    f.payload           = new[0];
+    f.beats_done        = 1'b1;
+    f.done_seen         = 1'b1;
+    f.desc_seen         = 1'b1;
+    f.first_valid_cycle = -1;
+    f.first_beat_cycle  = -1;
+    f.fd_valid_cycle    = -1;
+    f.first_ar_cycle    = -1;
+    parity_frames++;
+    return f;
+  endfunction
+
+  function automatic bit reads_nothing(frame_c f);
+    return f.probe || f.parity;
+  endfunction
+
   function automatic void retire_frame(frame_c f);
     longint unsigned slot_beat;
     int unsigned     span;
-    if (f.probe) return;
+    if (reads_nothing(f)) return;
     slot_beat = f.slot / BeatBytesLong;
     span = MaxBurstBeats * (1 + f.burst_beats.size());
     for (longint unsigned index = 0; index < longint'(span); index++) begin
@@ -445,7 +493,8 @@ module tb_dram_rd;
       if (fd.packet_number != f.packet_number)
         fail($sformatf("frame %0d: packet number differs", f.serial));
     end
-    if (sequential_framer && !f.probe) in_progress[port][kind] = f;
+    if (sequential_framer && !reads_nothing(f)) in_progress[port][kind] = f;
+    if (kind == 0 && !reads_nothing(f)) data_started[port] = f;
     taken_fd[port][kind] = f;
   endfunction
 
@@ -507,6 +556,11 @@ module tb_dram_rd;
   function automatic void check_desc(desc_info_t info);
     frame_c f;
     int     kind;
+    infos_seen++;
+    if (info.kind == KindParity) begin
+      fail($sformatf("descriptor information for a parity frame, stream %0d", info.stream));
+      return;
+    end
     kind = (info.kind == KindRetx) ? 1 : 0;
     if (int'(info.port) >= Ports || expect_desc[info.port][kind].size() == 0) begin
       fail($sformatf("descriptor info for port %0d kind %0d with no frame expected", info.port, kind
@@ -545,6 +599,7 @@ module tb_dram_rd;
 
   function automatic void check_done(read_done_t done);
     frame_c f;
+    dones_seen++;
     f = by_tag[done.read_tag];
     if (f == null) begin
       fail($sformatf("read done for tag %0d with no read", done.read_tag));
@@ -583,6 +638,11 @@ module tb_dram_rd;
       fail($sformatf("AR %h len %0d crosses 1 KB", request.addr, request.len));
     if (id_outstanding[request.id])
       fail($sformatf("AR on ID %0d with a burst outstanding", request.id));
+    if (beat >= ParityTrapBase / BeatBytesLong &&
+        beat < ParityTrapBase / BeatBytesLong + longint'(ParityTrapBeats)) begin
+      fail($sformatf("AR %h at the address of a parity frame", request.addr));
+      return;
+    end
 
     // Stale bursts from before a reset stop at the reuse of their ID
     for (int position = pending.size() - 1; position >= 0; position--) begin
@@ -766,30 +826,51 @@ module tb_dram_rd;
   // Frame completion and reset
   // ========================================================================
 
+  function automatic bit completed(frame_c f);
+    return f.fd_seen && f.beats_done && f.done_seen && f.desc_seen;
+  endfunction
+
+  // Entries are freed in request order and at most one per cycle, so a
+  // probe or parity frame whose descriptor was taken early waits for the
+  // frames ahead of it
   function automatic void retire_completed();
     for (int index = live.size() - 1; index >= 0; index--) begin
       frame_c f;
       f = live[index];
-      if (f.fd_seen && f.beats_done && f.done_seen && f.desc_seen) begin
+      if (completed(f)) begin
         f.complete_cycle = cycle;
         retire_frame(f);
-        release_cycle.push_back(cycle + longint'(ReleaseSlack));
-        release_port.push_back(int'(f.port));
-        release_kind.push_back(int'(f.retx));
         live.delete(index);
       end
     end
-    while (release_cycle.size() > 0 && release_cycle[0] <= cycle) begin
-      in_dut[release_port[0]][release_kind[0]]--;
-      void'(release_cycle.pop_front());
-      void'(release_port.pop_front());
-      void'(release_kind.pop_front());
+    for (int port = 0; port < Ports; port++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        while (entry_order[port][kind].size() > 0 && completed(entry_order[port][kind][0])) begin
+          longint free_at;
+          void'(entry_order[port][kind].pop_front());
+          free_at = cycle + longint'(ReleaseSlack);
+          if (free_at <= last_release[port][kind]) free_at = last_release[port][kind] + 1;
+          last_release[port][kind] = free_at;
+          release_cycle.push_back(free_at);
+          release_port.push_back(port);
+          release_kind.push_back(kind);
+        end
+      end
+    end
+    for (int index = release_cycle.size() - 1; index >= 0; index--) begin
+      if (release_cycle[index] <= cycle) begin
+        in_dut[release_port[index]][release_kind[index]]--;
+        release_cycle.delete(index);
+        release_port.delete(index);
+        release_kind.delete(index);
+      end
     end
   endfunction
 
   // The engine forgets every frame at reset. Bursts still in the memory
   // model are returned afterwards as stray beats while their ID is idle.
   function automatic void flush_for_reset();
+    reset_in_test = 1'b1;
     foreach (live[index]) retire_frame(live[index]);
     live.delete();
     request_queue.delete();
@@ -800,7 +881,9 @@ module tb_dram_rd;
         expect_desc[port][kind].delete();
         in_progress[port][kind] = null;
         in_dut[port][kind]      = 0;
+        entry_order[port][kind].delete();
       end
+      data_started[port] = null;
     end
     release_cycle.delete();
     release_port.delete();
@@ -825,7 +908,7 @@ module tb_dram_rd;
   function automatic void issue(frame_c f);
     int kind;
     kind = f.retx ? 1 : 0;
-    for (int tag = 0; tag < Tags && !f.probe; tag++) begin
+    for (int tag = 0; tag < Tags && !reads_nothing(f); tag++) begin
       if (by_tag[tag] == null) begin
         by_tag[tag]    = f;
         f.req.read_tag = ReadTagW'(tag);
@@ -835,8 +918,10 @@ module tb_dram_rd;
     f.issued        = 1'b1;
     f.request_cycle = cycle + 1;
     in_dut[f.port][kind]++;
+    entry_order[f.port][kind].push_back(f);
     expect_fd[f.port][kind].push_back(f);
-    if (!f.probe) begin
+    if (!reads_nothing(f)) begin
+      reads_requested++;
       expect_beats[f.port][kind].push_back(f);
       expect_desc[f.port][kind].push_back(f);
     end
@@ -848,6 +933,8 @@ module tb_dram_rd;
   // after the last beat of the one before, its descriptor is taken in the
   // cycle after its start and its payload is taken every cycle from the
   // cycle after that. A payload beat missing inside a frame is an underrun.
+  // A parity frame comes from the framer's own context. It holds the port
+  // for at least three beats, and the model takes exactly three.
   function automatic void wire_monitor(int port);
     bit fd_fire[2];
     fd_fire[0] = data_fd_valid[port] && data_fd_ready[port];
@@ -875,11 +962,13 @@ module tb_dram_rd;
       if (fd_fire[kind] && taken_fd[port][kind] != null) begin
         frame_c f;
         f = taken_fd[port][kind];
-        if (!f.probe) begin
+        if (!reads_nothing(f)) begin
           wire_active[port] = 1'b1;
           wire_kind[port]   = kind;
           wire_need[port]   = cycle + 1;
           wire_frame[port]  = f;
+        end else if (f.parity) begin
+          wire_free[port] = cycle + longint'(ParityWireBeats) + 2;
         end
       end
     end
@@ -940,10 +1029,10 @@ module tb_dram_rd;
       end
       retire_completed();
 
-      // Next frame granted when a frame starts
+      // Next frame granted when a data frame starts
       for (int port = 0; port < Ports; port++) begin
-        if (refill[port] && in_progress[port][0] != null && in_progress[port][0].serial != last_started[port]) begin
-          last_started[port] = in_progress[port][0].serial;
+        if (refill[port] && data_started[port] != null && data_started[port].serial != last_started[port]) begin
+          last_started[port] = data_started[port].serial;
           request_queue.push_back(make_frame(port, 1'b0, 0, MaxPayload, -1, '{}));
         end
       end
@@ -1144,6 +1233,11 @@ module tb_dram_rd;
     stale_errors         = 0;
     reordered_beats      = 0;
     short_first_bursts   = 0;
+    reads_requested      = 0;
+    dones_seen           = 0;
+    infos_seen           = 0;
+    parity_frames        = 0;
+    reset_in_test        = 1'b0;
     $display("---- %s", name);
   endtask
 
@@ -1169,6 +1263,13 @@ module tb_dram_rd;
       fail($sformatf(
            "%0d frames with read errors, %0d counted", read_errors_expected, read_errors_counted));
     end
+    // One read done and one descriptor information per frame that reads,
+    // none for probes and parity frames. A reset drops some of both.
+    if (!reset_in_test && (dones_seen != reads_requested || infos_seen != reads_requested)) begin
+      fail($sformatf("%0d frames read, %0d read dones and %0d descriptor informations",
+                     reads_requested, dones_seen, infos_seen));
+    end
+    if (parity_frames > 0) $display("  parity frames %0d", parity_frames);
     if (errors == errors_at_start) begin
       $display("PASS %s", name);
       tests_passed++;
@@ -1763,6 +1864,96 @@ module tb_dram_rd;
     end_test("short_fetch_ahead", 40000);
   endtask
 
+  // ------------------------------------------------------------------------
+  // Parity frames among data frames, retransmissions and probes
+  // ------------------------------------------------------------------------
+
+  task automatic test_parity_mixed();
+    frame_c held[$];
+    bit     all_done;
+    begin_test("parity_mixed");
+
+    // Framer of port 0 stopped: parity frames share the eight entries, and
+    // the data frames between them are still read ahead
+    data_cap        = 8;
+    data_blocked[0] = 1'b1;
+    for (int index = 0; index < 8; index++) begin
+      if (index % 3 == 2) held.push_back(make_parity(0));
+      else held.push_back(make_frame(0, 1'b0, 0, random_range(1, 1024), -1, '{}));
+      request_queue.push_back(held[$]);
+    end
+    all_done = 1'b0;
+    for (int waited = 0; waited < 3000 && !all_done; waited++) begin
+      @(posedge clk);
+      all_done = (request_queue.size() == 0);
+      foreach (held[index]) all_done &= held[index].done_seen;
+    end
+    if (!all_done) fail("data frames between parity frames were not read ahead");
+    foreach (held[index]) if (held[index].fd_seen) fail("descriptor taken while stopped");
+    data_blocked[0] = 1'b0;
+    wait_drained(20000, "parity_mixed");
+
+    // Random mix on both ports with reordered read data and read errors
+    latency_min        = 8;
+    latency_max        = 90;
+    reorder            = 1'b1;
+    interleave         = 1'b1;
+    ar_ready_percent   = 50;
+    fd_ready_percent   = 50;
+    beat_ready_percent = 60;
+    retx_cap           = 4;
+    for (int round = 0; round < 240; round++) begin
+      int unsigned port;
+      int unsigned run;
+      port = random_range(0, Ports - 1);
+      case ($urandom % 8)
+        0, 1: begin
+          run = random_range(1, 4);
+          for (int index = 0; index < int'(run); index++) request_queue.push_back(make_parity(port));
+        end
+        2:       request_queue.push_back(make_probe(port));
+        3:       void'(request(port, 1'b1, 0, random_length()));
+        4:       void'(request_with_errors(port, 1'b0, 0, random_length(), -1, '{random_range(0, 2)}));
+        default: void'(request(port, 1'b0, 0, random_length()));
+      endcase
+      wait_request_space();
+    end
+    end_test("parity_mixed", 400000);
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Groups of data frames and their parity frames leave without a gap
+  // ------------------------------------------------------------------------
+
+  task automatic test_parity_wire();
+    int unsigned lengths[2] = '{1500, MaxPayload};
+    int unsigned members[Ports];
+    begin_test("parity_wire");
+    gaps_seen = 0;
+    write_segment(5, 24);
+    wait_cycles(4);
+    wire_framer  = 1'b1;
+    r_gap_period = 10;
+    r_gap_phase  = int'(random_range(0, 9));
+    data_cap     = 8;
+    for (int port = 0; port < Ports; port++) members[port] = 0;
+    for (int round = 0; round < 160; round++) begin
+      int unsigned port;
+      port = round % Ports;
+      if (members[port] == 4) begin
+        for (int index = 0; index < 2; index++) request_queue.push_back(make_parity(port));
+        members[port] = 0;
+      end else begin
+        if (port == 0) void'(request(port, 1'b0, 5, lengths[0]));
+        else void'(request(port, 1'b0, 0, lengths[1]));
+        members[port]++;
+      end
+      while (request_queue.size() > 2) @(posedge clk);
+    end
+    $display("  payload beats missing inside a frame: %0d", gaps_seen);
+    end_test("parity_wire", 100000);
+  endtask
+
   // ========================================================================
   // Sequence
   // ========================================================================
@@ -1783,7 +1974,10 @@ module tb_dram_rd;
     current            = null;
     current_stray      = 1'b0;
     watch_retx         = null;
-    for (int port = 0; port < Ports; port++) last_started[port] = 0;
+    for (int port = 0; port < Ports; port++) begin
+      last_started[port] = 0;
+      data_started[port] = null;
+    end
     in_reset        = 1'b1;
     rst_n           = 1'b0;
     read_req_valid  = 1'b0;
@@ -1819,6 +2013,8 @@ module tb_dram_rd;
     test_gap_free_reorder();
     test_port_order();
     test_short_fetch_ahead();
+    test_parity_mixed();
+    test_parity_wire();
 
     $display("tb_dram_rd: %0d passed, %0d failed, seed %0d", tests_passed, tests_failed, seed);
     $finish;

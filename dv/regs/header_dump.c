@@ -56,6 +56,10 @@ int main(void) {
   DUMP("CntRetxGranted", JSN_COUNT_RETX_GRANTED);
   DUMP("CntUnrecoverable", JSN_COUNT_UNRECOVERABLE);
   DUMP("CntProbes", JSN_COUNT_PROBES);
+  DUMP("CntParityFrames", JSN_COUNT_PARITY_FRAMES);
+  DUMP("CntGroupsPoisoned", JSN_COUNT_GROUPS_POISONED);
+  DUMP("CntCommitRefused", JSN_COUNT_COMMIT_REFUSED);
+  DUMP("CntRateDecrease", JSN_COUNT_RATE_DECREASE);
 
   /* Event kinds */
   DUMP("EvNone", JSN_EVENT_NONE);
@@ -70,7 +74,20 @@ int main(void) {
   DUMP("PathRate", JSN_PATH_RATE);
   DUMP("PathDepth", JSN_PATH_DEPTH);
   DUMP("PathRetxFrac", JSN_PATH_RETX_FRACTION);
+  DUMP("PathFloor", JSN_PATH_FLOOR);
+  DUMP("PathCeiling", JSN_PATH_CEILING);
+  DUMP("PathLossLimit", JSN_PATH_LOSS_LIMIT);
+  DUMP("PathRttLimit", JSN_PATH_RTT_LIMIT);
+  DUMP("PathStep", JSN_PATH_STEP);
+  DUMP("PathLawShift", JSN_PATH_SHIFT);
+  DUMP("PathRateNow", JSN_PATH_RATE_NOW);
+  DUMP("PathSrtt", JSN_PATH_SRTT);
   DUMP("PathReg3Rate", JSN_REG_PATH(3, JSN_PATH_RATE));
+  DUMP("PathReg3Srtt", JSN_REG_PATH(3, JSN_PATH_SRTT));
+  DUMP("LossLimitMask", JSN_PATH_LOSS_LIMIT_MASK);
+  DUMP("ShiftFieldMask", JSN_SHIFT_N_MASK | JSN_SHIFT_G_MASK);
+  DUMP("ShiftGainMax", JSN_SHIFT_G_MAX);
+  DUMP("ShiftWordN5G7", (5u << JSN_SHIFT_N_SHIFT) | (7u << JSN_SHIFT_G_SHIFT));
 
   /* Stream block */
   DUMP("RegStreamBase", JSN_REG_STREAM_BASE);

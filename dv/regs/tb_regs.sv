@@ -25,6 +25,8 @@ module tb_regs;
   localparam int SwqDelay = 2;
   localparam int PreadyLowMax = 52;
   localparam int StoredWords = 12;
+  localparam int PathWords = 10;
+  localparam int GlobalCounts = 26;
   localparam int AccessLimit = 2000;
   localparam longint CycleLimit = 2_000_000;
 
@@ -32,42 +34,45 @@ module tb_regs;
   // Clock, reset and DUT
   // ========================================================================
 
-  logic                         clk;
-  logic                         rst_n;
-  logic                         psel;
-  logic                         penable;
-  logic                         pwrite;
-  logic          [ApbAddrW-1:0] paddr;
-  logic          [ApbDataW-1:0] pwdata;
-  logic          [         3:0] pstrb;
-  logic          [         2:0] pprot;
-  logic                         pready;
-  logic          [ApbDataW-1:0] prdata;
-  logic                         pslverr;
-  logic                         irq;
-  time_t                        time_now;
-  logic                         cfg_wr_valid;
-  cfg_write_t                   cfg_wr;
-  logic                         mode_commit_valid;
-  logic                         mode_commit_ready;
-  mode_commit_t                 mode_commit;
-  logic                         status_req_valid;
-  logic                         status_req_ready;
-  logic          [ StreamW-1:0] status_req_stream;
-  logic                         status_rsp_valid;
-  stream_state_t                status_rsp;
-  logic                         event_valid;
-  event_t                       event_data;
-  logic                         unrec_valid;
-  logic                         unrec_ready;
-  event_t                       unrec_data;
-  swq_status_t                  swq_status        [NumPorts];
-  logic          [NumPorts-1:0] swq_read;
-  logic          [         9:0] swq_word          [NumPorts];
-  logic          [NumPorts-1:0] swq_data_valid;
-  logic          [        31:0] swq_data          [NumPorts];
-  logic          [NumPorts-1:0] swq_pop;
-  count_pulse_t                 count_pulse;
+  logic                               clk;
+  logic                               rst_n;
+  logic                               psel;
+  logic                               penable;
+  logic                               pwrite;
+  logic          [ApbAddrW-1:0]       paddr;
+  logic          [ApbDataW-1:0]       pwdata;
+  logic          [         3:0]       pstrb;
+  logic          [         2:0]       pprot;
+  logic                               pready;
+  logic          [ApbDataW-1:0]       prdata;
+  logic                               pslverr;
+  logic                               irq;
+  time_t                              time_now;
+  logic                               cfg_wr_valid;
+  cfg_write_t                         cfg_wr;
+  logic                               mode_commit_valid;
+  logic                               mode_commit_ready;
+  logic                               mode_commit_refused;
+  mode_commit_t                       mode_commit;
+  logic                               status_req_valid;
+  logic                               status_req_ready;
+  logic          [ StreamW-1:0]       status_req_stream;
+  logic                               status_rsp_valid;
+  stream_state_t                      status_rsp;
+  logic                               event_valid;
+  event_t                             event_data;
+  logic                               unrec_valid;
+  logic                               unrec_ready;
+  event_t                             unrec_data;
+  swq_status_t                        swq_status          [NumPorts];
+  logic          [NumPorts-1:0]       swq_read;
+  logic          [         9:0]       swq_word            [NumPorts];
+  logic          [NumPorts-1:0]       swq_data_valid;
+  logic          [        31:0]       swq_data            [NumPorts];
+  logic          [NumPorts-1:0]       swq_pop;
+  count_pulse_t                       count_pulse;
+  logic          [NumPaths-1:0][31:0] path_rate;
+  logic          [NumPaths-1:0][31:0] path_srtt;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -75,42 +80,45 @@ module tb_regs;
   jsn_regs #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .psel_i             (psel),
-      .penable_i          (penable),
-      .pwrite_i           (pwrite),
-      .paddr_i            (paddr),
-      .pwdata_i           (pwdata),
-      .pstrb_i            (pstrb),
-      .pprot_i            (pprot),
-      .pready_o           (pready),
-      .prdata_o           (prdata),
-      .pslverr_o          (pslverr),
-      .irq_o              (irq),
-      .time_i             (time_now),
-      .cfg_wr_valid_o     (cfg_wr_valid),
-      .cfg_wr_o           (cfg_wr),
-      .mode_commit_valid_o(mode_commit_valid),
-      .mode_commit_ready_i(mode_commit_ready),
-      .mode_commit_o      (mode_commit),
-      .status_req_valid_o (status_req_valid),
-      .status_req_ready_i (status_req_ready),
-      .status_req_stream_o(status_req_stream),
-      .status_rsp_valid_i (status_rsp_valid),
-      .status_rsp_i       (status_rsp),
-      .event_valid_i      (event_valid),
-      .event_i            (event_data),
-      .unrec_valid_i      (unrec_valid),
-      .unrec_ready_o      (unrec_ready),
-      .unrec_i            (unrec_data),
-      .swq_status_i       (swq_status),
-      .swq_read_o         (swq_read),
-      .swq_word_o         (swq_word),
-      .swq_data_valid_i   (swq_data_valid),
-      .swq_data_i         (swq_data),
-      .swq_pop_o          (swq_pop),
-      .count_i            (count_pulse)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .psel_i               (psel),
+      .penable_i            (penable),
+      .pwrite_i             (pwrite),
+      .paddr_i              (paddr),
+      .pwdata_i             (pwdata),
+      .pstrb_i              (pstrb),
+      .pprot_i              (pprot),
+      .pready_o             (pready),
+      .prdata_o             (prdata),
+      .pslverr_o            (pslverr),
+      .irq_o                (irq),
+      .time_i               (time_now),
+      .cfg_wr_valid_o       (cfg_wr_valid),
+      .cfg_wr_o             (cfg_wr),
+      .mode_commit_valid_o  (mode_commit_valid),
+      .mode_commit_ready_i  (mode_commit_ready),
+      .mode_commit_refused_i(mode_commit_refused),
+      .mode_commit_o        (mode_commit),
+      .status_req_valid_o   (status_req_valid),
+      .status_req_ready_i   (status_req_ready),
+      .status_req_stream_o  (status_req_stream),
+      .status_rsp_valid_i   (status_rsp_valid),
+      .status_rsp_i         (status_rsp),
+      .event_valid_i        (event_valid),
+      .event_i              (event_data),
+      .unrec_valid_i        (unrec_valid),
+      .unrec_ready_o        (unrec_ready),
+      .unrec_i              (unrec_data),
+      .swq_status_i         (swq_status),
+      .swq_read_o           (swq_read),
+      .swq_word_o           (swq_word),
+      .swq_data_valid_i     (swq_data_valid),
+      .swq_data_i           (swq_data),
+      .swq_pop_o            (swq_pop),
+      .count_i              (count_pulse),
+      .path_rate_i          (path_rate),
+      .path_srtt_i          (path_srtt)
   );
 
   longint cycle;
@@ -185,10 +193,11 @@ module tb_regs;
 
   function automatic logic [31:0] spec_path_mask(input int offset);
     case (offset)
-      'h0:     return 32'h0000_0001;
-      'h4:     return 32'hFFFF_FFFF;
-      'h8:     return 32'hFFFF_FFFF;
-      default: return 32'h0000_FFFF;
+      'h00:    return 32'h0000_0001;
+      'h0C:    return 32'h0000_FFFF;
+      'h18:    return 32'h0000_FFFF;
+      'h24:    return 32'h0000_0F0F;
+      default: return 32'hFFFF_FFFF;
     endcase
   endfunction
 
@@ -201,6 +210,7 @@ module tb_regs;
     AccSwq,
     AccCount,
     AccPath,
+    AccPathRo,
     AccStream,
     AccTemplate
   } access_e;
@@ -220,9 +230,11 @@ module tb_regs;
       default:                                                          ;
     endcase
     value = int'(addr);
-    if (value >= 'h00100 && value < 'h00100 + 4 * 22) return AccCount;
+    if (value >= 'h00100 && value < 'h00100 + 4 * GlobalCounts) return AccCount;
     if (value >= 'h10000 && value < 'h10000 + 'h1000 * NumPorts) return AccSwq;
-    if (value >= 'h01000 && value < 'h01000 + 'h80 * NumPaths && addr[6:0] <= 7'h0C) return AccPath;
+    if (value >= 'h01000 && value < 'h01000 + 'h80 * NumPaths && addr[6:0] <= 7'h24) return AccPath;
+    if (value >= 'h01000 && value < 'h01000 + 'h80 * NumPaths && addr[6:0] <= 7'h2C)
+      return AccPathRo;
     if (value >= 'h04000 && value < 'h04000 + 'h40 * NumStreams) return AccStream;
     if (value >= 'h08000 && value < 'h08000 + 128 * NumTemplates) return AccTemplate;
     return AccUnmapped;
@@ -296,7 +308,9 @@ module tb_regs;
   // ========================================================================
 
   logic [31:0] m_global[logic [19:0]];
-  logic [31:0] m_path[NumPaths][4];
+  logic [31:0] m_path[NumPaths][PathWords];
+  // The buffer manager stand-in refuses the next commits while this is set
+  bit commit_refuse;
   logic [31:0] m_stream[NumStreams][StoredWords];
   bit m_enabled[NumStreams];
   bit m_written[NumStreams];
@@ -322,7 +336,7 @@ module tb_regs;
     m_global.delete();
     foreach (rw_addrs[i]) m_global[rw_addrs[i]] = spec_global_reset(rw_addrs[i]);
     for (int path = 0; path < NumPaths; path++) begin
-      for (int offset = 0; offset < 4; offset++) m_path[path][offset] = '0;
+      for (int word = 0; word < PathWords; word++) m_path[path][word] = '0;
     end
     for (int stream = 0; stream < NumStreams; stream++) begin
       for (int word = 0; word < StoredWords; word++)
@@ -353,8 +367,10 @@ module tb_regs;
     if (access == AccUnmapped) return 1'b1;
     if (!write) return access == AccTemplate;
     if (strb != 4'hF) return 1'b1;
-    if (access == AccRo || access == AccCount || access == AccSwq) return 1'b1;
+    if (access == AccRo || access == AccCount || access == AccSwq || access == AccPathRo)
+      return 1'b1;
     if (addr == 20'h00018) return (data == 0) || (data > 65535);
+    if (access == AccPath && addr[6:0] == 7'h24) return data[11:8] > 8;
     if (access != AccStream) return 1'b0;
     stream = (int'(addr) - 'h04000) >> 6;
     word   = int'(addr[5:2]);
@@ -362,6 +378,7 @@ module tb_regs;
       return m_enabled[stream] || (m_status_table[stream].head != m_status_table[stream].tail);
     if (word >= 10) return 1'b1;
     if (word >= 1 && word <= 5 && m_enabled[stream]) return 1'b1;
+    if (word == 0 && data[1] && commit_refuse) return 1'b1;
     case (word)
       1: return (data == 0) || (data > 128);
       4: return data > 16;
@@ -412,7 +429,11 @@ module tb_regs;
       AccSwq:   return swq_value((int'(addr) - 'h10000) >> 12, int'(addr[11:2]));
       AccPath: begin
         path = (int'(addr) - 'h01000) >> 7;
-        return m_path[path][addr[3:2]];
+        return m_path[path][int'(addr[6:2])];
+      end
+      AccPathRo: begin
+        path = (int'(addr) - 'h01000) >> 7;
+        return (addr[6:0] == 7'h28) ? path_rate[path] : path_srtt[path];
       end
       AccStream: begin
         stream = (int'(addr) - 'h04000) >> 6;
@@ -462,7 +483,7 @@ module tb_regs;
       AccWo:   if (data[0]) m_swq_pops_expected[(addr==20'h0005C)?1 : 0]++;
       AccPath: begin
         path                    = (int'(addr) - 'h01000) >> 7;
-        m_path[path][addr[3:2]] = data & spec_path_mask(int'(addr[6:0]));
+        m_path[path][int'(addr[6:2])] = data & spec_path_mask(int'(addr[6:0]));
       end
       AccStream: begin
         stream = (int'(addr) - 'h04000) >> 6;
@@ -615,6 +636,29 @@ module tb_regs;
   end
 
   // ========================================================================
+  // Path rate unit stand-in
+  // ========================================================================
+
+  // RATE_NOW and SRTT of one random path change now and then
+  int path_input_rate;
+
+  initial begin
+    for (int path = 0; path < NumPaths; path++) begin
+      path_rate[path] = $urandom;
+      path_srtt[path] = $urandom;
+    end
+    forever begin
+      @(negedge clk);
+      if (int'($urandom_range(99)) < path_input_rate) begin
+        int path;
+        path            = $urandom_range(NumPaths - 1);
+        path_rate[path] = $urandom;
+        path_srtt[path] = $urandom;
+      end
+    end
+  end
+
+  // ========================================================================
   // Buffer manager stand-ins
   // ========================================================================
 
@@ -630,6 +674,7 @@ module tb_regs;
   initial
     forever begin
       @(negedge clk);
+      mode_commit_refused = 1'($urandom_range(1));
       if (!rst_n) begin
         mode_commit_ready = 1'b0;
         commit_pending    = 1'b0;
@@ -643,8 +688,9 @@ module tb_regs;
         if (commit_pending) begin
           check(mode_commit_valid && mode_commit == commit_first, "mode commit dropped or changed");
           if (commit_wait == 0) begin
-            mode_commit_ready = 1'b1;
-            commit_pending    = 1'b0;
+            mode_commit_ready   = 1'b1;
+            mode_commit_refused = commit_refuse;
+            commit_pending      = 1'b0;
             commit_log.push_back(mode_commit);
             commit_cycle_log.push_back(cycle);
           end else begin
@@ -980,9 +1026,9 @@ module tb_regs;
     for (logic [19:0] addr = 20'h0; addr <= 20'h0005C; addr += 4) begin
       if (spec_access(addr) != AccUnmapped) apb_check(addr);
     end
-    for (int index = 0; index < NumGlobalCounts; index++) apb_check(20'h00100 + 20'(4 * index));
+    for (int index = 0; index < GlobalCounts; index++) apb_check(20'h00100 + 20'(4 * index));
     for (int path = 0; path < NumPaths; path++) begin
-      for (int offset = 0; offset < 16; offset += 4) apb_check(path_addr(path, offset));
+      for (int offset = 0; offset < 'h30; offset += 4) apb_check(path_addr(path, offset));
     end
     for (int stream = 0; stream < NumStreams; stream++) begin
       for (int word = 0; word < 16; word++) apb_check(stream_addr(stream, word));
@@ -1016,14 +1062,19 @@ module tb_regs;
       expect_error(1'b1, 20'h00100 + 20'(4 * index), $urandom, 4'hF, "write to a counter");
     end
 
-    // Path registers of every path
+    // Path registers of every path, SHIFT with its gain in range
     for (int path = 0; path < NumPaths; path++) begin
-      for (int offset = 0; offset < 16; offset += 4) begin
-        apb_write(path_addr(path, offset), $urandom);
+      for (int offset = 0; offset < 'h28; offset += 4) begin
+        logic [31:0] value;
+        value = $urandom;
+        if (offset == 'h24) value[11:8] = 4'($urandom_range(8));
+        apb_write(path_addr(path, offset), value);
       end
+      expect_error(1'b1, path_addr(path, 'h28), $urandom, 4'hF, "write to RATE_NOW");
+      expect_error(1'b1, path_addr(path, 'h2C), $urandom, 4'hF, "write to SRTT");
     end
     for (int path = 0; path < NumPaths; path++) begin
-      for (int offset = 0; offset < 16; offset += 4) apb_check(path_addr(path, offset));
+      for (int offset = 0; offset < 'h30; offset += 4) apb_check(path_addr(path, offset));
     end
 
     // Stream registers, read-write and read-only words
@@ -1084,8 +1135,13 @@ module tb_regs;
       expect_error(1'b1, unmapped_addrs[i], 32'd0, 4'hF, $sformatf(
                    "write of unmapped %05h", unmapped_addrs[i]));
     end
-    expect_error(1'b0, 20'h00100 + 20'(4 * NumGlobalCounts), 32'd0, 4'h0, "counter beyond");
-    expect_error(1'b0, path_addr(0, 'h10), 32'd0, 4'h0, "path offset 0x10");
+    expect_error(1'b0, 20'h00100 + 20'(4 * GlobalCounts), 32'd0, 4'h0, "counter beyond");
+    expect_error(1'b0, path_addr(0, 'h30), 32'd0, 4'h0, "path offset 0x30");
+    expect_error(1'b1, path_addr(0, 'h30), 32'd1, 4'hF, "path offset 0x30");
+    expect_error(1'b1, path_addr(0, 'h28), 32'd1, 4'hF, "write to RATE_NOW");
+    expect_error(1'b1, path_addr(0, 'h2C), 32'd1, 4'hF, "write to SRTT");
+    expect_error(1'b1, path_addr(0, 'h24), 32'h0000_0900, 4'hF, "SHIFT g 9");
+    expect_ok(path_addr(0, 'h24), 32'h0000_080F, "SHIFT g 8, n 15");
     expect_error(1'b1, path_addr(0, 'h7C), 32'd1, 4'hF, "path offset 0x7C");
     expect_error(1'b1, path_addr(NumPaths, 'h4), 32'd1, 4'hF, "path beyond num_paths");
     expect_error(1'b0, path_addr(NumPaths, 'h0), 32'd1, 4'h0, "path read beyond num_paths");
@@ -1244,11 +1300,14 @@ module tb_regs;
     return expected;
   endfunction
 
+  // A refused commit (commit_refuse set) completes with pslverr three
+  // cycles earlier, sends no bus write and leaves every word as it was
   task automatic commit_and_check(input int stream, input logic [31:0] ctrl, input int delay);
     mode_commit_t expected;
     int           commits;
     int           cfg_writes;
     bit           written;
+    int           waits;
     expected         = spec_commit(stream, m_stream[stream][8], m_stream[stream][9]);
     written          = m_written[stream];
     commit_delay_max = delay;
@@ -1258,21 +1317,29 @@ module tb_regs;
     check(commit_log.size() == commits + 1, "commit write without one mode commit");
     if (commit_log.size() == commits + 1) begin
       // The access is held exactly as long as the handshake waits
-      check(last_wait_states == 7 + commit_delay_log[commits] + (written ? 0 : 13), $sformatf(
-            "commit with a wait of %0d took %0d wait states",
+      waits = (commit_refuse ? 4 : 7) + commit_delay_log[commits] + (written ? 0 : 13);
+      check(last_wait_states == waits, $sformatf(
+            "commit with a wait of %0d took %0d wait states, expected %0d",
             commit_delay_log[commits],
-            last_wait_states
+            last_wait_states,
+            waits
             ));
       check(commit_log[commits] == expected, $sformatf(
             "stream %0d committed %h, expected %h", stream, commit_log[commits], expected));
       check(last_complete_cycle > commit_cycle_log[commits],
             "commit write completed before the handshake");
-      check(cfg_cycle_log.size() == cfg_writes + 1, "commit write without one CTRL bus write");
-      if (cfg_cycle_log.size() == cfg_writes + 1) begin
-        check(cfg_cycle_log[cfg_writes] > commit_cycle_log[commits],
-              "CTRL bus write before the commit handshake");
+      if (commit_refuse) begin
+        check(cfg_cycle_log.size() == cfg_writes, "bus write for a refused commit");
+      end else begin
+        check(cfg_cycle_log.size() == cfg_writes + 1, "commit write without one CTRL bus write");
+        if (cfg_cycle_log.size() == cfg_writes + 1) begin
+          check(cfg_cycle_log[cfg_writes] > commit_cycle_log[commits],
+                "CTRL bus write before the commit handshake");
+        end
       end
     end
+    // The first-write fill runs before the commit, refused or not
+    m_written[stream] = 1'b1;
     for (int word = 0; word < 13; word++) apb_check(stream_addr(stream, word));
   endtask
 
@@ -2146,6 +2213,10 @@ module tb_regs;
     expected["CntRetxGranted"]      = 32'(CntRetxGranted);
     expected["CntUnrecoverable"]    = 32'(CntUnrecoverable);
     expected["CntProbes"]           = 32'(CntProbes);
+    expected["CntParityFrames"]     = 32'(CntParityFrames);
+    expected["CntGroupsPoisoned"]   = 32'(CntGroupsPoisoned);
+    expected["CntCommitRefused"]    = 32'(CntCommitRefused);
+    expected["CntRateDecrease"]     = 32'(CntRateDecrease);
     expected["EvNone"]              = 32'(EvNone);
     expected["EvDropOldest"]        = 32'(EvDropOldest);
     expected["EvDropWrite"]         = 32'(EvDropWrite);
@@ -2156,6 +2227,19 @@ module tb_regs;
     expected["PathRate"]            = 32'(PathRate);
     expected["PathDepth"]           = 32'(PathDepth);
     expected["PathRetxFrac"]        = 32'(PathRetxFrac);
+    expected["PathFloor"]           = 32'(PathFloor);
+    expected["PathCeiling"]         = 32'(PathCeiling);
+    expected["PathLossLimit"]       = 32'(PathLossLimit);
+    expected["PathRttLimit"]        = 32'(PathRttLimit);
+    expected["PathStep"]            = 32'(PathStep);
+    expected["PathLawShift"]        = 32'(PathLawShift);
+    expected["PathRateNow"]         = 32'(PathRateNow);
+    expected["PathSrtt"]            = 32'(PathSrtt);
+    expected["PathReg3Srtt"]        = 32'(RegPathBase) + 3 * PathBlockBytes + 32'(PathSrtt);
+    expected["LossLimitMask"]       = spec_path_mask('h18);
+    expected["ShiftFieldMask"]      = spec_path_mask('h24);
+    expected["ShiftGainMax"]        = 32'd8;
+    expected["ShiftWordN5G7"]       = 32'h0000_0705;
     expected["PathReg3Rate"]        = 32'(RegPathBase) + 3 * PathBlockBytes + 32'(PathRate);
     expected["RegStreamBase"]       = 32'(RegStreamBase);
     expected["StreamBlockBytes"]    = 32'(StreamBlockBytes);
@@ -2240,6 +2324,165 @@ module tb_regs;
   endtask
 
   // ========================================================================
+  // Rate law, parity and two-path registers
+  // ========================================================================
+
+  task automatic test_path_registers();
+    logic [31:0] value;
+    do_reset();
+    path_input_rate = 0;
+
+    // Reset values, then all ones and random data in every word
+    for (int path = 0; path < NumPaths; path++) begin
+      for (int offset = 'h10; offset < 'h30; offset += 4) apb_check(path_addr(path, offset));
+    end
+    for (int path = 0; path < NumPaths; path++) begin
+      for (int offset = 'h10; offset < 'h24; offset += 4) begin
+        apb_write(path_addr(path, offset), 32'hFFFF_FFFF);
+        apb_check(path_addr(path, offset));
+        apb_write(path_addr(path, offset), $urandom);
+        apb_check(path_addr(path, offset));
+      end
+    end
+
+    // SHIFT: n any value, g at most 8, reserved bits ignored
+    for (int gain = 0; gain < 16; gain++) begin
+      logic [31:0] shift;
+      shift = {20'hFFFFF, 4'(gain), 4'hF, 4'($urandom)};
+      if (gain > 8) begin
+        expect_error(1'b1, path_addr(NumPaths - 1, 'h24), shift, 4'hF, $sformatf("SHIFT g %0d", gain
+                     ));
+      end else begin
+        expect_ok(path_addr(NumPaths - 1, 'h24), shift, $sformatf("SHIFT g %0d", gain));
+      end
+      apb_check(path_addr(NumPaths - 1, 'h24));
+    end
+    expect_error(1'b1, path_addr(0, 'h24), 32'h0000_0F00, 4'h3, "partial strobe on SHIFT");
+    expect_error(1'b1, path_addr(0, 'h10), 32'h1, 4'h7, "partial strobe on FLOOR");
+
+    // Read-only words refuse writes, whatever their value
+    for (int path = 0; path < NumPaths; path++) begin
+      expect_error(1'b1, path_addr(path, 'h28), 32'd0, 4'hF, "write to RATE_NOW");
+      expect_error(1'b1, path_addr(path, 'h2C), 32'd0, 4'hF, "write to SRTT");
+    end
+
+    // Offsets from 0x30 are unmapped
+    for (int offset = 'h30; offset < 'h80; offset += 4) begin
+      expect_error(1'b0, path_addr(0, offset), 32'd0, 4'h0, $sformatf("read of offset %02h", offset
+                   ));
+      expect_error(1'b1, path_addr(NumPaths - 1, offset), 32'd0, 4'hF, $sformatf(
+                   "write of offset %02h", offset));
+    end
+
+    // RATE_NOW and SRTT follow the path rate unit, RATE keeps its write
+    path_input_rate = 50;
+    for (int index = 0; index < 200; index++) begin
+      int path;
+      path = $urandom_range(NumPaths - 1);
+      case ($urandom_range(
+          3
+      ))
+        0:       apb_write(path_addr(path, 'h04), $urandom);
+        1:       apb_check(path_addr(path, 'h28));
+        2:       apb_check(path_addr(path, 'h2C));
+        default: apb_check(path_addr(path, 'h04));
+      endcase
+    end
+    apb_write(path_addr(1, 'h04), 32'h0123_4567);
+    path_input_rate = 100;
+    wait_cycles(4 * NumPaths);
+    path_input_rate = 10;
+    apb_read(path_addr(1, 'h04), value);
+    check(value == 32'h0123_4567, "RATE does not read back the value written");
+    drain_cfg_check();
+    finish_test("path_registers");
+  endtask
+
+  task automatic test_commit_refused();
+    do_reset();
+
+    // A taken commit sets the active mode, a refused one leaves it
+    apb_write(stream_addr(1, 8), random_mode());
+    apb_write(stream_addr(1, 9), random_parity());
+    commit_and_check(1, 32'h0000_0000, 2);
+    for (int delay = 0; delay < 40; delay += 13) begin
+      apb_write(stream_addr(1, 8), random_mode());
+      apb_write(stream_addr(1, 9), random_parity());
+      commit_refuse = 1'b1;
+      commit_and_check(1, 32'h0000_7701, delay);
+      commit_refuse = 1'b0;
+    end
+
+    // The enable of a refused write does not apply, so ring writes pass
+    expect_ok(stream_addr(1, 4), 32'd5, "RING_SLOTS after a refused enabling commit");
+    commit_and_check(1, 32'h0000_0001, 1);
+    expect_error(1'b1, stream_addr(1, 4), 32'd6, 4'hF, "RING_SLOTS after a taken enabling commit");
+    commit_refuse = 1'b1;
+    commit_and_check(1, 32'h0000_0000, 0);
+    commit_refuse = 1'b0;
+    expect_error(1'b1, stream_addr(1, 4), 32'd6, 4'hF, "RING_SLOTS after a refused disable");
+
+    // Refused on the first write to a stream
+    commit_refuse = 1'b1;
+    commit_and_check(2, 32'h0000_0001, 3);
+    commit_refuse = 1'b0;
+
+    // Random streams, modes, delays and answers
+    for (int index = 0; index < 40; index++) begin
+      int stream;
+      stream = $urandom_range(NumStreams - 1);
+      if ($urandom_range(1) != 0) apb_write(stream_addr(stream, 8), random_mode());
+      if ($urandom_range(1) != 0) apb_write(stream_addr(stream, 9), random_parity());
+      commit_refuse = 1'($urandom_range(1));
+      commit_and_check(stream, {16'd0, 8'($urandom), 7'd0, 1'($urandom)}, $urandom_range(32));
+      commit_refuse = 1'b0;
+    end
+    drain_cfg_check();
+    finish_test("commit_refused");
+  endtask
+
+  task automatic pulse_counter(input int index, input int times);
+    @(posedge clk);
+    force_count       = 1'b1;
+    force_count_index = index;
+    repeat (times) @(posedge clk);
+    force_count = 1'b0;
+    wait_cycles(2);
+  endtask
+
+  // Counters 22 to 25 of the specification at 0x100 + 4n
+  task automatic test_counter_indices();
+    int          spec_index   [4] = '{22, 23, 24, 25};
+    int          package_index[4];
+    logic [31:0] value;
+    do_reset();
+    package_index = '{
+        int'(CntParityFrames),
+        int'(CntGroupsPoisoned),
+        int'(CntCommitRefused),
+        int'(CntRateDecrease)
+    };
+    check(NumGlobalCounts == GlobalCounts, $sformatf(
+          "jsn_pkg has %0d global counters, the specification %0d", NumGlobalCounts, GlobalCounts));
+    foreach (spec_index[i]) begin
+      check(package_index[i] == spec_index[i], $sformatf(
+            "jsn_pkg puts counter %0d at index %0d", spec_index[i], package_index[i]));
+    end
+    foreach (spec_index[i]) begin
+      pulse_counter(package_index[i], i + 3);
+      apb_read(20'h00100 + 20'(4 * spec_index[i]), value);
+      check(value == 32'(i + 3), $sformatf(
+            "COUNT[%0d] is %0d after %0d pulses", spec_index[i], value, i + 3));
+      for (int index = 0; index < GlobalCounts; index++) apb_check(20'h00100 + 20'(4 * index));
+    end
+    for (int index = GlobalCounts; index < GlobalCounts + 4; index++) begin
+      expect_error(1'b0, 20'h00100 + 20'(4 * index), 32'd0, 4'h0, $sformatf(
+                   "read of COUNT[%0d]", index));
+    end
+    finish_test("counter_indices");
+  endtask
+
+  // ========================================================================
   // Sequence
   // ========================================================================
 
@@ -2262,6 +2505,8 @@ module tb_regs;
     delay_fixed          = 1'b0;
     unrec_rate           = 0;
     unrec_serial         = 0;
+    commit_refuse        = 1'b0;
+    path_input_rate      = 10;
     for (int port = 0; port < NumPorts; port++) begin
       swq_status[port] = '0;
       m_swq_salt[port] = $urandom;
@@ -2296,6 +2541,9 @@ module tb_regs;
     test_pready_bound();
     test_next_seq();
     test_header();
+    test_path_registers();
+    test_commit_refused();
+    test_counter_indices();
 
     $display("%s: %0d tests failed, %0d cycles", Prefix, tests_failed, cycle);
     $finish;

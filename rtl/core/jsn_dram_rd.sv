@@ -116,13 +116,17 @@ module jsn_dram_rd
     first_single = ((SegUnitsW + 1)'(first_beats) == first_segment_beats);
   end
 
+  // Parity frames keep their place among the data frames of their port
   logic [Buffers-1:0] req_valid;
+  logic               req_retx;
+
+  assign req_retx = (read_req_i.kind == KindRetx) || (read_req_i.kind == KindProbe);
 
   always_comb begin
     for (int buffer = 0; buffer < Buffers; buffer++) begin
       req_valid[buffer] = read_req_valid_i
           && (read_req_i.port == PortW'(buffer >> 1))
-          && ((read_req_i.kind != KindData) == ((buffer & 1) == 1));
+          && (req_retx == ((buffer & 1) == 1));
     end
   end
 
@@ -570,10 +574,12 @@ module jsn_dram_rd
   ))
   else $error("jsn_dram_rd: two buffers reported an event in one cycle");
 
-  a_no_parity_read :
+  a_parity_to_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_req_valid_i |-> read_req_i.kind != KindParity)
-  else $error("jsn_dram_rd: read request for a parity frame");
+      read_req_valid_i && read_req_i.kind == KindParity |-> $onehot(
+      req_valid
+  ) && req_valid[2*read_req_i.port])
+  else $error("jsn_dram_rd: parity frame not queued with the data frames of its port");
 
   a_port_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -112,7 +112,7 @@ module jsn_dram_rd_buffer
   logic       [      Frames-1:0] done_sent_q;
   logic       [      Frames-1:0] fd_taken_q;
   logic       [      Frames-1:0] single_q;
-  logic       [      Frames-1:0] probe_q;
+  logic       [      Frames-1:0] quiet_q;
 
   logic       [        PtrW-1:0] head_q;
   logic       [        PtrW-1:0] tail_q;
@@ -251,7 +251,6 @@ module jsn_dram_rd_buffer
   logic [      CountW-1:0] free_count;
   logic                    release_head;
   logic                    tail_free;
-  logic                    probe_finish;
 
   logic [EgressIndexW+5:0] next_bytes;
 
@@ -260,7 +259,6 @@ module jsn_dram_rd_buffer
   assign out_advance = !out_valid_q || beat_ready_i;
   assign out_last_fire = out_valid_q && beat_ready_i && out_last_q;
   assign tail_free = out_last_fire && !out_aborted_q;
-  assign probe_finish = head_valid && probe_q[head_q] && !finished_q;
 
   // Index of the final egress beat, from the payload length
   assign head_last_beat = EgressIndexW'(((32'(length_q[head_q]) + EgressBytes - 1) >> EgressLsb)
@@ -306,7 +304,10 @@ module jsn_dram_rd_buffer
     free_count = '0;
     if (read_word) free_count = CountW'(1);
     else if (skip_rest || tail_free) free_count = skip_count;
-    release_head = head_valid && finished_q && fd_taken_q[head_q] && done_sent_q[head_q];
+    // A frame with no payload leaves as soon as its descriptor is taken, so a
+    // run of parity frames frees one entry per cycle
+    release_head = head_valid && (finished_q || quiet_q[head_q]) && fd_taken_q[head_q]
+        && done_sent_q[head_q];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -358,7 +359,6 @@ module jsn_dram_rd_buffer
         else finished_q <= 1'b1;
       end
       if (tail_free) read_ptr_q <= read_ptr_q + AddrW'(skip_count);
-      if (probe_finish) finished_q <= 1'b1;
 
       if (release_head) begin
         read_words_q      <= '0;
@@ -468,9 +468,10 @@ module jsn_dram_rd_buffer
     if (read_word) landed_next[read_ptr_q] = 1'b0;
   end
 
-  logic req_probe;
+  // Probes and parity frames read nothing from DRAM
+  logic req_quiet;
   logic issue_advance;
-  assign req_probe = (req_i.kind == KindProbe);
+  assign req_quiet = (req_i.kind == KindProbe) || (req_i.kind == KindParity);
   assign issue_advance = frame_valid_q[issue_ptr_q] && issue_done_q[issue_ptr_q];
 
   // Control flags and counts
@@ -484,7 +485,7 @@ module jsn_dram_rd_buffer
       done_sent_q    <= '0;
       fd_taken_q     <= '0;
       single_q       <= '0;
-      probe_q        <= '0;
+      quiet_q        <= '0;
       head_q         <= '0;
       tail_q         <= '0;
       issue_ptr_q    <= '0;
@@ -502,17 +503,18 @@ module jsn_dram_rd_buffer
         frame_valid_q[head_q] <= 1'b0;
         head_q                <= next_frame(head_q);
       end
-      // A probe reads nothing, so it is landed, issued and done on arrival
+      // A frame that reads nothing is landed, issued and done on arrival,
+      // so it sends no descriptor information and no read done
       if (req_valid_i) begin
         frame_valid_q[tail_q]  <= 1'b1;
-        first_issued_q[tail_q] <= req_probe;
-        desc_landed_q[tail_q]  <= req_probe;
+        first_issued_q[tail_q] <= req_quiet;
+        desc_landed_q[tail_q]  <= req_quiet;
         aborted_q[tail_q]      <= 1'b0;
-        issue_done_q[tail_q]   <= req_probe;
-        done_sent_q[tail_q]    <= req_probe;
+        issue_done_q[tail_q]   <= req_quiet;
+        done_sent_q[tail_q]    <= req_quiet;
         fd_taken_q[tail_q]     <= 1'b0;
         single_q[tail_q]       <= req_single_i;
-        probe_q[tail_q]        <= req_probe;
+        quiet_q[tail_q]        <= req_quiet;
         tail_q                 <= next_frame(tail_q);
       end
       case ({
@@ -690,9 +692,17 @@ module jsn_dram_rd_buffer
       payload_write && read_word |-> write_addr != read_ptr_q)
   else $error("jsn_dram_rd_buffer: read and write of word %0d in one cycle", write_addr);
 
-  a_probe_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_i |-> !probe_q[beat_frame])
-  else $error("jsn_dram_rd_buffer: read beat for a probe");
+  a_quiet_no_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid_i |-> !quiet_q[beat_frame])
+  else $error("jsn_dram_rd_buffer: read beat for a probe or parity frame");
+
+  a_quiet_no_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_valid_o |-> !quiet_q[issue_ptr_q])
+  else $error("jsn_dram_rd_buffer: burst offered for a probe or parity frame");
+
+  a_quiet_no_done :
+  assert property (@(posedge clk) disable iff (!rst_n) done_pick_valid |-> !quiet_q[done_pick])
+  else $error("jsn_dram_rd_buffer: read done for a probe or parity frame");
 
   a_read_landed :
   assert property (@(posedge clk) disable iff (!rst_n) read_word |-> landed_q[read_ptr_q])

@@ -15,46 +15,49 @@ module jsn_regs
     parameter  type         count_pulse_t  = jsn_pkg::count_pulse_t,
     localparam int unsigned SwqWordW       = $clog2(SwqWindowBytes / 4)
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              psel_i,
-    input  logic                              penable_i,
-    input  logic                              pwrite_i,
-    input  logic          [     ApbAddrW-1:0] paddr_i,
-    input  logic          [     ApbDataW-1:0] pwdata_i,
-    input  logic          [              3:0] pstrb_i,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         psel_i,
+    input  logic                                         penable_i,
+    input  logic                                         pwrite_i,
+    input  logic          [     ApbAddrW-1:0]            paddr_i,
+    input  logic          [     ApbDataW-1:0]            pwdata_i,
+    input  logic          [              3:0]            pstrb_i,
     /* verilator lint_off UNUSEDSIGNAL */  // PPROT is ignored by the block
-    input  logic          [              2:0] pprot_i,
+    input  logic          [              2:0]            pprot_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                              pready_o,
-    output logic          [     ApbDataW-1:0] prdata_o,
-    output logic                              pslverr_o,
-    output logic                              irq_o,
-    input  time_t                             time_i,
-    output logic                              cfg_wr_valid_o,
-    output cfg_write_t                        cfg_wr_o,
-    output logic                              mode_commit_valid_o,
-    input  logic                              mode_commit_ready_i,
-    output mode_commit_t                      mode_commit_o,
-    output logic                              status_req_valid_o,
-    input  logic                              status_req_ready_i,
-    output logic          [      StreamW-1:0] status_req_stream_o,
-    input  logic                              status_rsp_valid_i,
+    output logic                                         pready_o,
+    output logic          [     ApbDataW-1:0]            prdata_o,
+    output logic                                         pslverr_o,
+    output logic                                         irq_o,
+    input  time_t                                        time_i,
+    output logic                                         cfg_wr_valid_o,
+    output cfg_write_t                                   cfg_wr_o,
+    output logic                                         mode_commit_valid_o,
+    input  logic                                         mode_commit_ready_i,
+    input  logic                                         mode_commit_refused_i,
+    output mode_commit_t                                 mode_commit_o,
+    output logic                                         status_req_valid_o,
+    input  logic                                         status_req_ready_i,
+    output logic          [      StreamW-1:0]            status_req_stream_o,
+    input  logic                                         status_rsp_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // commit has no register
-    input  stream_state_t                     status_rsp_i,
+    input  stream_state_t                                status_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                              event_valid_i,
-    input  event_t                            event_i,
-    input  logic                              unrec_valid_i,
-    output logic                              unrec_ready_o,
-    input  event_t                            unrec_i,
-    input  swq_status_t                       swq_status_i       [Cfg.num_ports],
-    output logic          [Cfg.num_ports-1:0] swq_read_o,
-    output logic          [     SwqWordW-1:0] swq_word_o         [Cfg.num_ports],
-    input  logic          [Cfg.num_ports-1:0] swq_data_valid_i,
-    input  logic          [     ApbDataW-1:0] swq_data_i         [Cfg.num_ports],
-    output logic          [Cfg.num_ports-1:0] swq_pop_o,
-    input  count_pulse_t                      count_i
+    input  logic                                         event_valid_i,
+    input  event_t                                       event_i,
+    input  logic                                         unrec_valid_i,
+    output logic                                         unrec_ready_o,
+    input  event_t                                       unrec_i,
+    input  swq_status_t                                  swq_status_i         [Cfg.num_ports],
+    output logic          [Cfg.num_ports-1:0]            swq_read_o,
+    output logic          [     SwqWordW-1:0]            swq_word_o           [Cfg.num_ports],
+    input  logic          [Cfg.num_ports-1:0]            swq_data_valid_i,
+    input  logic          [     ApbDataW-1:0]            swq_data_i           [Cfg.num_ports],
+    output logic          [Cfg.num_ports-1:0]            swq_pop_o,
+    input  count_pulse_t                                 count_i,
+    input  logic          [Cfg.num_paths-1:0][RateW-1:0] path_rate_i,
+    input  logic          [Cfg.num_paths-1:0][     31:0] path_srtt_i
 );
 
   // ========================================================================
@@ -73,7 +76,7 @@ module jsn_regs
   localparam int unsigned TemplateEnd = int'(RegTemplateBase) + NumTemplates * TemplateBytes;
   localparam int unsigned SwqEnd = int'(RegSwqBase) + NumPorts * SwqWindowBytes;
 
-  localparam int unsigned PathShift = $clog2(PathBlockBytes);
+  localparam int unsigned PathBlockShift = $clog2(PathBlockBytes);
   localparam int unsigned StreamShift = $clog2(StreamBlockBytes);
   localparam int unsigned StreamIndexW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
   localparam int unsigned SwqShift = $clog2(SwqWindowBytes);
@@ -164,6 +167,9 @@ module jsn_regs
   localparam int unsigned MaxTickDiv = 65535;
   localparam int unsigned MaxK = 32;
   localparam int unsigned MaxR = 4;
+  localparam int unsigned MaxRttGain = 8;
+  localparam int unsigned RttGainLsb = 8;
+  localparam int unsigned RttGainW = 4;
 
   // ========================================================================
   // Declarations
@@ -220,6 +226,7 @@ module jsn_regs
   logic                          cfg_emit;
   logic                          status_capture;
   logic       [    ApbDataW-1:0] global_rdata;
+  logic       [    ApbDataW-1:0] path_rdata;
   logic       [    ApbDataW-1:0] events_rdata;
 
   logic                          pready_q;
@@ -246,14 +253,16 @@ module jsn_regs
   assign word_addr = {paddr_i[ApbAddrW-1:2], 2'b00};
 
   always_comb begin
-    logic [ ApbAddrW-1:0] stream_offset;
-    logic [PathShift-1:0] path_register;
-    logic                 read_only;
-    logic                 range_error;
-    logic                 locked;
+    logic [      ApbAddrW-1:0] stream_offset;
+    logic [PathBlockShift-1:0] path_register;
+    logic                      path_space;
+    logic                      read_only;
+    logic                      range_error;
+    logic                      locked;
 
     stream_offset = word_addr - RegStreamBase;
-    path_register = PathShift'(word_addr - RegPathBase);
+    path_register = PathBlockShift'(word_addr - RegPathBase);
+    path_space    = 1'b0;
     decode_word   = stream_offset[StreamShift-1:2];
     decode_stream = StreamIndexW'(stream_offset >> StreamShift);
 
@@ -274,7 +283,11 @@ module jsn_regs
           decode_kind = KindGlobal;
           read_only   = 1'b1;
         end else if (int'(word_addr) >= int'(RegPathBase) && int'(word_addr) < PathEnd) begin
-          if (path_register <= PathRetxFrac) decode_kind = KindGlobal;
+          path_space = 1'b1;
+          if (path_register <= PathSrtt) begin
+            decode_kind = KindGlobal;
+            read_only   = (path_register >= PathRateNow);
+          end
         end else if (int'(word_addr) >= int'(RegStreamBase) && int'(word_addr) < StreamEnd) begin
           decode_kind = KindStream;
           read_only   = (decode_word >= WordModeActive) && (decode_word != WordNextSeq);
@@ -292,6 +305,8 @@ module jsn_regs
     range_error = 1'b0;
     if (word_addr == RegTickDiv) begin
       range_error = (pwdata_i == '0) || (pwdata_i > MaxTickDiv);
+    end else if (path_space && path_register == PathLawShift) begin
+      range_error = (int'(pwdata_i[RttGainLsb+:RttGainW]) > MaxRttGain);
     end else if (decode_kind == KindStream) begin
       unique case (decode_word)
         WordSegment:    range_error = (pwdata_i == '0) || (pwdata_i > MaxSegmentUnits);
@@ -385,7 +400,7 @@ module jsn_regs
         end else if (req_kind_q != KindStream) begin
           global_access = 1'b1;
           cfg_emit      = req_write_q;
-          rdata_d       = global_rdata | events_rdata;
+          rdata_d       = global_rdata | path_rdata | events_rdata;
           load_rdata    = !req_write_q;
           respond       = 1'b1;
           state_d       = StIdle;
@@ -452,8 +467,16 @@ module jsn_regs
         state_d = StCommitWait;
       end
 
+      // A refused commit ends the access here, so no word of the stream
+      // changes and nothing goes on the configuration bus
       StCommitWait: begin
-        if (mode_commit_ready_i) state_d = StCommitActive;
+        if (mode_commit_ready_i && mode_commit_refused_i) begin
+          respond       = 1'b1;
+          respond_error = 1'b1;
+          state_d       = StIdle;
+        end else if (mode_commit_ready_i) begin
+          state_d = StCommitActive;
+        end
       end
 
       StCommitActive: begin
@@ -590,6 +613,20 @@ module jsn_regs
       .addr_i  (req_addr_q),
       .wdata_i (pwdata_i),
       .rdata_o (global_rdata)
+  );
+
+  jsn_regs_path #(
+      .Cfg(Cfg)
+  ) u_path (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .access_i   (global_access),
+      .write_i    (req_write_q),
+      .addr_i     (req_addr_q),
+      .wdata_i    (pwdata_i),
+      .path_rate_i(path_rate_i),
+      .path_srtt_i(path_srtt_i),
+      .rdata_o    (path_rdata)
   );
 
   jsn_regs_events #(
@@ -742,6 +779,12 @@ module jsn_regs
   a_pready_low_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) state_q != StIdle |-> !pready_o)
   else $error("jsn_regs: PREADY high while an access is in progress");
+
+  a_refused_commit_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == StCommitWait && mode_commit_ready_i && mode_commit_refused_i |=>
+                   pready_o && pslverr_o && !cfg_wr_valid_o)
+  else $error("jsn_regs: refused mode commit did not complete with an error");
 
   a_cfg_on_success :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_wr_valid_o |-> pready_o && !pslverr_o)

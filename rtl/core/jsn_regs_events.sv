@@ -267,6 +267,13 @@ module jsn_regs_events
     assert ((EventDepth & (EventDepth - 1)) == 0 && NumPorts == 2)
     else
       $fatal(1, "jsn_regs_events: event_depth %0d or num_ports %0d unusable", EventDepth, NumPorts);
+    assert ($bits(count_pulse_t) == NumGlobalCounts && CountEnd <= int'(RegPathBase))
+    else
+      $fatal(
+          1,
+          "jsn_regs_events: %0d counters do not fit the pulses or the counter block",
+          NumGlobalCounts
+      );
   end
 
   /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n

@@ -1,5 +1,5 @@
 // ==========================================================================
-// jsn_regs_global.sv : global and path configuration registers
+// jsn_regs_global.sv : global configuration registers
 // ==========================================================================
 
 module jsn_regs_global
@@ -20,12 +20,7 @@ module jsn_regs_global
     output logic  [ApbDataW-1:0] rdata_o
 );
 
-  localparam int unsigned NumPaths = Cfg.num_paths;
-  localparam int unsigned PathEnd = int'(RegPathBase) + NumPaths * PathBlockBytes;
-  localparam int unsigned PathShift = $clog2(PathBlockBytes);
-  localparam int unsigned PathIndexW = (NumPaths > 1) ? $clog2(NumPaths) : 1;
   localparam int unsigned GroupTimeoutW = 24;
-  localparam int unsigned RetxFractionW = 16;
   localparam int unsigned ProbeIntervalW = 24;
 
   localparam logic [15:0] TickDivReset = 16'd64;
@@ -40,24 +35,9 @@ module jsn_regs_global
   logic [              15:0] report_port_q;
   logic [ GroupTimeoutW-1:0] group_timeout_q;
   logic [ProbeIntervalW-1:0] probe_interval_q;
-
-  logic [      NumPaths-1:0] path_port_q;
-  logic [         RateW-1:0] path_rate_q      [NumPaths];
-  logic [              31:0] path_depth_q     [NumPaths];
-  logic [ RetxFractionW-1:0] path_retx_frac_q [NumPaths];
-
-  logic                      path_hit;
-  logic [      ApbAddrW-1:0] path_offset;
-  logic [    PathIndexW-1:0] path;
-  logic [     PathShift-1:0] path_register;
   logic                      write;
 
-  assign write         = access_i && write_i;
-
-  assign path_hit      = (int'(addr_i) >= int'(RegPathBase)) && (int'(addr_i) < PathEnd);
-  assign path_offset   = addr_i - RegPathBase;
-  assign path          = PathIndexW'(path_offset >> PathShift);
-  assign path_register = path_offset[PathShift-1:0];
+  assign write = access_i && write_i;
 
   // ========================================================================
   // Global registers
@@ -94,61 +74,28 @@ module jsn_regs_global
   end
 
   // ========================================================================
-  // Path registers
-  // ========================================================================
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      path_port_q <= '0;
-      for (int index = 0; index < NumPaths; index++) begin
-        path_rate_q[index]      <= '0;
-        path_depth_q[index]     <= '0;
-        path_retx_frac_q[index] <= '0;
-      end
-    end else if (write && path_hit) begin
-      unique case (path_register)
-        PathPort:     path_port_q[path] <= wdata_i[0];
-        PathRate:     path_rate_q[path] <= wdata_i;
-        PathDepth:    path_depth_q[path] <= wdata_i;
-        PathRetxFrac: path_retx_frac_q[path] <= wdata_i[RetxFractionW-1:0];
-        default:      ;
-      endcase
-    end
-  end
-
-  // ========================================================================
   // Read data
   // ========================================================================
 
   always_comb begin
     rdata_o = '0;
-    if (path_hit) begin
-      unique case (path_register)
-        PathPort:     rdata_o[0] = path_port_q[path];
-        PathRate:     rdata_o = path_rate_q[path];
-        PathDepth:    rdata_o = path_depth_q[path];
-        PathRetxFrac: rdata_o[RetxFractionW-1:0] = path_retx_frac_q[path];
-        default:      rdata_o = '0;
-      endcase
-    end else begin
-      unique case (addr_i)
-        RegId:            rdata_o = JsnIdValue;
-        RegConfig: begin
-          rdata_o[7:0]   = 8'(Cfg.num_streams);
-          rdata_o[15:8]  = 8'(Cfg.num_paths);
-          rdata_o[23:16] = 8'(Cfg.num_parity_ctx);
-        end
-        RegClockEnable:   rdata_o = clock_enable_q;
-        RegTickDiv:       rdata_o[15:0] = tick_div_q;
-        RegPacerLead:     rdata_o[15:0] = pacer_lead_q;
-        RegTodLo:         rdata_o = time_i.tod[31:0];
-        RegTodHi:         rdata_o = tod_high_q;
-        RegReportPort:    rdata_o[15:0] = report_port_q;
-        RegGroupTimeout:  rdata_o[GroupTimeoutW-1:0] = group_timeout_q;
-        RegProbeInterval: rdata_o[ProbeIntervalW-1:0] = probe_interval_q;
-        default:          rdata_o = '0;
-      endcase
-    end
+    unique case (addr_i)
+      RegId:            rdata_o = JsnIdValue;
+      RegConfig: begin
+        rdata_o[7:0]   = 8'(Cfg.num_streams);
+        rdata_o[15:8]  = 8'(Cfg.num_paths);
+        rdata_o[23:16] = 8'(Cfg.num_parity_ctx);
+      end
+      RegClockEnable:   rdata_o = clock_enable_q;
+      RegTickDiv:       rdata_o[15:0] = tick_div_q;
+      RegPacerLead:     rdata_o[15:0] = pacer_lead_q;
+      RegTodLo:         rdata_o = time_i.tod[31:0];
+      RegTodHi:         rdata_o = tod_high_q;
+      RegReportPort:    rdata_o[15:0] = report_port_q;
+      RegGroupTimeout:  rdata_o[GroupTimeoutW-1:0] = group_timeout_q;
+      RegProbeInterval: rdata_o[ProbeIntervalW-1:0] = probe_interval_q;
+      default:          rdata_o = '0;
+    endcase
   end
 
 endmodule

@@ -1,4 +1,5 @@
 rtl/core/jsn_timebase.sv
 rtl/core/jsn_regs_global.sv
+rtl/core/jsn_regs_path.sv
 rtl/core/jsn_regs_events.sv
 rtl/core/jsn_regs.sv
