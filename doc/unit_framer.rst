@@ -14,6 +14,12 @@ from the descriptor's payload partial and the departure time, so a frame is
 sent cut-through. Both framers read their templates from one
 ``jsn_template_ram``.
 
+Each framer also holds its port's parity encoder (``jsn_parity``, datasheet
+``unit_parity.rst``). The payload of every first departure in a parity group
+is accumulated into the group's context while the frame is sent, and the
+parity frames that the read engine queues behind the members are sent from
+the context's rows (section 9).
+
 The unit is built from the modules in the table below.
 
 ======================== ==================================================================
@@ -24,6 +30,10 @@ Module                   Contents
 ``jsn_framer_hdr``       Descriptor fields, template read, header assembly, checksum trees,
                          departure fill-in
 ``jsn_framer_align``     Header beats, payload realignment, output register, reset abort beat
+``jsn_framer_parity``    Parity feed and its FIFO, row preparation, parity payload source,
+                         poison marks, group done and counters
+``jsn_parity``           Parity encoder (``jsn_parity_lanes``, ``jsn_parity_readout``,
+                         ``jsn_gf_mul``)
 ======================== ==================================================================
 
 2 Ports
@@ -34,38 +44,43 @@ Module                   Contents
 
 The ports of ``jsn_framer`` are listed in the table below. The parameters
 are ``Cfg``, ``PortIndex`` (the egress port it serves) and the types
-``frame_desc_t``, ``egress_beat_t``, ``template_req_t`` and
-``template_rsp_t``.
+``frame_desc_t``, ``egress_beat_t``, ``template_req_t``, ``template_rsp_t``
+and ``parity_done_t``.
 
-===================== ===== ================= ======================================================
-Port                  Dir   Type              Function
-===================== ===== ================= ======================================================
-``clk``               in    logic             Clock
-``rst_n``             in    logic             Reset, asserted asynchronously, released synchronously
-``time_i``            in    time_t            ``tod[31:0]`` and ``cycle`` are used
-``cfg_wr_valid_i``    in    logic             Configuration write
-``cfg_wr_i``          in    cfg_write_t       Only ``CTRL`` of each stream is decoded
-``data_fd_*``         both  frame_desc_t      Data frame descriptors (valid, ready, data)
-``data_beat_*``       both  egress_beat_t     Data payload beats
-``retx_fd_*``         both  frame_desc_t      Retransmission frame descriptors
-``retx_beat_*``       both  egress_beat_t     Retransmission payload beats
-``tpl_req_valid_o``   out   logic             Template read to ``jsn_template_ram``, held until ready
-``tpl_req_ready_i``   in    logic
-``tpl_req_o``         out   template_req_t    Template index
-``tpl_rsp_valid_i``   in    logic             Template bytes, one cycle after ready
-``tpl_rsp_i``         in    template_rsp_t
-``m_tvalid_o``        out   logic             Egress AXI4-Stream
-``m_tready_i``        in    logic
-``m_tdata_o``         out   logic [255:0]
-``m_tkeep_o``         out   logic [31:0]
-``m_tlast_o``         out   logic
-``m_tuser_o``         out   logic             Abort, valid on the ``tlast`` beat
-``frame_start_o``     out   logic             The MAC takes the first beat of a frame
-``depart_valid_o``    out   logic             Departure, high with ``frame_start_o``
-``depart_o``          out   depart_t          Port, kind, stream, path, sequence number and
-                                              ``tod[31:0]`` of the departing frame
-``count_o``           out   count_pulse_t     Always zero, the framer owns no counter
-===================== ===== ================= ======================================================
+======================= ===== ================= ======================================================
+Port                    Dir   Type              Function
+======================= ===== ================= ======================================================
+``clk``                 in    logic             Clock
+``rst_n``               in    logic             Reset, asserted asynchronously, released synchronously
+``time_i``              in    time_t            ``tod[31:0]`` and ``cycle`` are used
+``cfg_wr_valid_i``      in    logic             Configuration write
+``cfg_wr_i``            in    cfg_write_t       Only ``CTRL`` of each stream is decoded
+``data_fd_*``           both  frame_desc_t      Data and parity frame descriptors (valid, ready, data)
+``data_beat_*``         both  egress_beat_t     Data payload beats
+``retx_fd_*``           both  frame_desc_t      Retransmission frame descriptors
+``retx_beat_*``         both  egress_beat_t     Retransmission payload beats
+``tpl_req_valid_o``     out   logic             Template read to ``jsn_template_ram``, held until ready
+``tpl_req_ready_i``     in    logic
+``tpl_req_o``           out   template_req_t    Template index
+``tpl_rsp_valid_i``     in    logic             Template bytes, one cycle after ready
+``tpl_rsp_i``           in    template_rsp_t
+``m_tvalid_o``          out   logic             Egress AXI4-Stream
+``m_tready_i``          in    logic
+``m_tdata_o``           out   logic [255:0]
+``m_tkeep_o``           out   logic [31:0]
+``m_tlast_o``           out   logic
+``m_tuser_o``           out   logic             Abort, valid on the ``tlast`` beat
+``frame_start_o``       out   logic             The MAC takes the first beat of a frame
+``depart_valid_o``      out   logic             Departure, high with ``frame_start_o``
+``depart_o``            out   depart_t          Port, kind, stream, path, sequence number and
+                                                ``tod[31:0]`` of the departing frame, ``in_group``
+                                                for a group member, ``slot`` the ``group_slot``
+``count_o``             out   count_pulse_t     Pulses of ``CntParityFrames`` and
+                                                ``CntGroupsPoisoned`` (section 9.5), other bits zero
+``parity_done_valid_o`` out   logic             The last parity frame of a group has ended
+``parity_done_o``       out   parity_done_t     Stream, slot, context, count and wire length of the
+                                                group's parity frames
+======================= ===== ================= ======================================================
 
 2.2 jsn_template_ram
 --------------------
@@ -157,14 +172,16 @@ register, or no frame is being sent. The builder copies the fields of the
 presented descriptor but does not take it. A descriptor is taken
 (``data_fd_ready_o`` or ``retx_fd_ready_o``) in the cycle after its frame
 starts, which is the cycle after header beat 0 is loaded into the output
-register. The read engine holds a presented descriptor unchanged, so the
+register. A parity descriptor is copied only once its row has been
+prepared, and its frame starts only when its first payload beat is ready
+(section 9). The read engine holds a presented descriptor unchanged, so the
 copy and the descriptor taken agree (``a_consume_valid``).
 
 ``TakeLead`` covers the header build (five cycles, section 5), one round
 lost to the other framer and one to a template write. A frame of fewer than
 eight beats (nine with IPv6 and 802.1Q) releases its header too late for
 the next header to be ready at its end, and the port idles between frames
-(section 10).
+(section 11).
 
 4.2 Order rule
 --------------
@@ -210,8 +227,12 @@ the cycle the descriptor is taken, for a template read granted at once.
 Cycle  Step
 ====== ==================================================================================
 0      Descriptor fields, session number and path sequence number registered. Group,
-       index, k, r and the last-of-group flag are registered as zero for a retransmission
-       or probe, and the length, checksum partial and sample time as zero for a probe
+       index, k, r and the last-of-group flag are taken from ``group``,
+       ``group_index``, ``group_k``, ``group_r`` and ``group_last`` for a group member
+       (data frame with ``group_r`` above zero) or parity frame, and are zero otherwise.
+       The members-sent field is ``group_sent`` for a parity frame and zero otherwise.
+       The length, checksum partial and sample time are zero for a probe, and the
+       sample time is zero for a parity frame
 1      Template read requested and granted, RAM read
 2      Template bytes arrive. The header register (98 bytes) is written with template
        bytes 0 to 65, the lengths, zero checksum fields and the application header
@@ -224,25 +245,27 @@ Cycle  Step
 Each round of template arbitration lost adds one cycle to steps 2 to 4.
 
 The application header follows the interface specification (section 6.3),
-with the fields in the table below. Every frame the framer sends has type 1.
+with the fields in the table below.
 
 ====== ====================================================================================
 Offset Contents
 ====== ====================================================================================
-0      Type 1 in bits 7:4. Flag bit 0 for a retransmission, bit 1 the last-of-group flag
-       of a data frame, bit 2 for a probe
+0      Type 2 for a parity frame, else 1, in bits 7:4. Flag bit 0 for a retransmission,
+       bit 1 the last-of-group flag of a member or parity frame, bit 2 for a probe
 1      Session number
 2      ``{stream, path, r, 0}``, 16 bits
 4      Sequence number, 32 bits
 8      ``release_point``, 32 bits
 12     Group number, 16 bits
-14     ``{group_index, k, 6'b0, length}``, 32 bits
+14     ``{group_index, k, members sent, length}``, 32 bits
 18     Path sequence number, 16 bits
 20     Sample time of the descriptor, 64 bits
 28     Departure time, filled at departure (section 7)
 ====== ====================================================================================
 
 A probe is a header-only frame with payload length 0 and UDP length 40.
+A parity frame takes its length and checksum partial from its row (section
+9.2) in place of the descriptor's, which are zero.
 It has no payload beats, so after the whole header beats the header tail is
 sent as the flush beat (section 8) with ``tlast`` set.
 
@@ -347,11 +370,122 @@ cycle where the output register must load is an underrun, and
 frame being sent) is high only while payload beats are being taken and the
 output register can load.
 
-9 Abort and reset
-=================
+9 Parity
+========
 
-9.1 Abort
----------
+9.1 Feed
+--------
+
+A group member is a data frame whose ``group_r`` is above zero.
+Retransmissions, probes and data frames with ``group_r`` zero are never
+fed. When a member starts, its 16-byte metadata block (interface
+specification, section 6.10) is pushed into the feed FIFO, built from the
+descriptor fields copied when its header was begun. Every payload beat that
+the output stage takes from ``data_beat_i`` is then pushed with its beat
+offset, as the read engine sent it and before realignment. The beat that
+carries ``last`` ends the member's feed. A beat with ``aborted`` set is not
+pushed, and it marks the member's context poisoned (section 9.4).
+
+The metadata block of a member with ``group_index`` 0 carries a clear flag.
+At the head of the FIFO the context is cleared first, and the block is
+passed to ``jsn_parity`` in a later cycle. This costs one cycle per group.
+
+The FIFO has four entries of 319 bits. The output stage never waits for it.
+Pushes come at most one per cycle, and each member adds at least one
+cycle without a push (header beat 1) for its metadata block. The encoder
+refuses a beat (``acc_ready_o`` low) only when two metadata blocks reach it in
+consecutive cycles, which needs a member without payload beats, so the FIFO
+drains in every header. ``a_acc_no_overflow`` checks that no push meets a
+full FIFO. The deepest level seen by ``make test-framer`` (seeds 1 to 3) is
+one entry, and no beat was refused.
+
+9.2 Row preparation
+-------------------
+
+A parity descriptor (``KindParity``, length 0, no payload beats) follows the
+group's members on ``data_fd``. While it is presented, the framer waits
+until no member is being fed and the feed FIFO is empty, so every member
+beat ahead of it has reached the encoder. It then requests row
+``group_index - group_k`` of ``group_ctx``. The encoder takes the request
+once the context has left its pipeline, and in the next cycle the row length
+and checksum are registered. The descriptor may then be copied for its
+header, with payload length 16 plus the row length and the row checksum as
+the payload partial. Until then the data input offers no descriptor to the
+header builder, and the retransmit input may go first by the order rule.
+
+For a poisoned context no row is requested. The header gives a payload
+length of 16 and a zero checksum partial.
+
+The preparation is kept until the descriptor is taken, so a header dropped
+by the order rule (section 4.2) is rebuilt without a new request.
+
+9.3 Parity payload
+------------------
+
+The row arrives from the encoder as a metadata beat (16 bytes) and
+``ceil(L / 32)`` payload beats for a row length ``L``. The payload of the
+parity frame is the metadata parity followed by the payload parity, so
+every row beat after the first is sent 16 bytes later. The source keeps the
+upper 16 bytes of each row beat and sends them in bytes 0 to 15 of the next
+beat, and a last row beat with more than 16 bytes gives one more beat. A
+row of length 0 gives its metadata beat alone. The source takes the
+metadata beat as soon as it arrives, before the frame starts.
+
+A parity frame starts only when its first payload beat is ready. From then
+on no member is fed, because members of later groups follow the parity
+frame on ``data_fd``, so the encoder's RAMs are free and its readout
+delivers one beat per cycle through its four-entry FIFO. The frame is
+therefore sent without a gap, as ``a_no_underrun`` and
+``a_no_source_underrun`` check.
+
+A poisoned group's parity frame is given one payload beat with ``keep``
+zero, ``last`` and ``aborted``. It leaves as its headers only, with
+``tuser`` on the ``tlast`` beat (section 10.1).
+
+9.4 Poison
+----------
+
+One poison mark is kept per context. It is set by an aborted beat of a
+member and cleared when a member with ``group_index`` 0 of that context
+starts. A parity descriptor reads the mark during its preparation, after
+every member has been fed.
+
+9.5 Group done and counters
+---------------------------
+
+After the MAC takes the ``tlast`` beat of a parity frame, the framer pulses
+the signals in the table below in the next cycle.
+
+============================== ==========================================================
+Signal                         Pulse
+============================== ==========================================================
+``count_o[CntParityFrames]``   Every parity frame, aborted ones included
+``count_o[CntGroupsPoisoned]`` The last parity frame (``group_last``) of a poisoned group
+``parity_done_valid_o``        The last parity frame of every group, poisoned or not
+============================== ==========================================================
+
+The fields of ``parity_done_o`` are listed in the table below.
+
+========== ==========================================================================
+Field      Value
+========== ==========================================================================
+``stream`` Stream of the parity frame
+``slot``   ``group_slot``
+``ctx``    ``group_ctx``
+``count``  ``group_r``
+``length`` Header bytes of the mode plus 16 plus the row length, or the header bytes
+           alone for a poisoned group
+========== ==========================================================================
+
+A parity frame departs with kind ``KindParity`` and takes a path sequence
+number like any other frame (section 4.3). ``depart_o.in_group`` is set for
+members only.
+
+10 Abort and reset
+==================
+
+10.1 Abort
+----------
 
 A payload beat with ``last`` and ``aborted`` set ends its frame. The output
 beat that holds that beat's bytes, or the flush beat after it, has
@@ -362,8 +496,8 @@ beat that holds the carried bytes only. The lengths and checksums in the
 headers are those of the descriptor, and the MAC discards the frame. Every
 descriptor taken gives exactly one frame.
 
-9.2 Reset
----------
+10.2 Reset
+----------
 
 Reset clears the control state: the builder and output sequencer, the
 output register's valid flag, the session numbers (to 0, the reset value of
@@ -380,7 +514,7 @@ the port from the second cycle. It ends any frame that the MAC had open.
 first cycle after reset is taken in that cycle, and its frame follows the
 abort beat.
 
-10 Timing, throughput and storage
+11 Timing, throughput and storage
 =================================
 
 The figures measured by ``make test-framer`` (seeds 1 to 3) are listed in
@@ -416,6 +550,9 @@ into the mismatch flop and the header builder's field registers. The
 longest internal paths are the template RAM output through the layout
 multiplexers into the header register and the UDP tree inputs, and
 ``time_i`` through two 16-bit end-around adders into the output register.
+A parity frame adds ``m_tready_i`` through the output stage's payload ready
+and the parity source into the pop of the encoder's readout FIFO, and the
+row request from ``data_fd_i`` through the context index into the encoder.
 No synthesis or static timing run has been made on this unit.
 
 The storage of the unit is listed in the table below.
@@ -431,9 +568,17 @@ Descriptor fields              about 230 bits per framer       Flops, loaded on 
 Checksum tree registers        about 830 bits per framer       Flops, held while idle
 Carry register                 30 bytes and keep per framer    Flops
 Output register                292 bits per framer             Flops
+Parity context store           1 MB and 32 x 512 bits per      ``jsn_ram_sp`` (datasheet
+                               framer                          ``unit_parity.rst``)
+Parity feed FIFO               4 x 319 bits per framer         Flops (``jsn_fifo``)
+Metadata block and group       about 220 bits per framer       Flops, loaded on a take or
+fields, held and sending                                       start of a member or parity
+                                                               frame
+Parity source carry            16 bytes and keep per framer    Flops
+Poison marks                   32 bits per framer              Flops
 ============================== =============================== =============================
 
-11 Assertions
+12 Assertions
 =============
 
 The concurrent assertions at the end of the modules are listed in the table
@@ -472,9 +617,23 @@ Assertion                    Module                Checks
 ``a_frame_length``           align                 A whole frame has the beats its length gives
 ``a_no_underrun``            align                 A payload beat is present whenever one must load
 ``a_no_beat_ready_idle``     align                 No payload ready outside a frame
+``a_acc_no_overflow``        parity                No push into a full feed FIFO
+``a_member_order``           parity                A member starts only after the previous one's feed
+                                                   has ended
+``a_parity_after_members``   parity                A parity header is begun only after its row is
+                                                   prepared
+``a_row_range``              parity                A parity descriptor's index lies in ``k`` to
+                                                   ``k + r - 1``
+``a_parity_no_data``         parity                No data beat taken during a parity frame
+``a_shift_source``           parity                Every row opens with its 16-byte metadata beat
+``a_no_source_underrun``     parity                A parity beat is present whenever one must load
+``a_done_single``            parity                No group done on two consecutive cycles
 ============================ ===================== ====================================================
 
-12 Verification
+The assertions of ``jsn_parity`` and ``jsn_parity_readout`` are listed in
+their own datasheet and run in the framer testbench too.
+
+13 Verification
 ===============
 
 ``make test-framer`` builds ``dv/framer/tb_framer.sv`` with Verilator
@@ -502,7 +661,24 @@ scapy (lengths, IPv4 checksum, UDP checksum recomputed by scapy, type,
 flags, payload length field, zero group fields of retransmissions and
 probes, header-only probes with zero sample time). When scapy is not
 installed that check reports NOTRUN. An assertion message or an error fails
-the run. The tests are listed in the table below.
+the run.
+
+Group members and parity frames are made by the testbench as the buffer
+manager and read engine would give them: members in index order with their
+group fields, a short group closed before its k-th member, and the group's
+r parity descriptors (length 0, no beats) queued behind its last member.
+The reference builder checks every header byte of a parity frame, its
+length (16 plus the longest whole member payload) and its checksums, and
+takes the parity payload from the frame. The metadata block and payload of
+every whole member and the payload of every whole parity frame are written
+to ``parity_frames.txt``, and ``dv/framer/check_parity_frames.py`` encodes
+every byte column with reedsolo (``prim=0x11d``, ``fcr=0``, ``c_exp=8``,
+``nsym=r``, members as message symbols in index order, missing members as
+zero) and compares each parity symbol with the frame. A missing reedsolo
+fails that check. A poisoned group must give aborted parity frames of
+headers only. ``parity_done_o``, ``depart_o.in_group``, ``depart_o.slot``
+and the two counter pulses are checked against the model, and every other
+bit of ``count_o`` must stay low. The tests are listed in the table below.
 
 =========================== ===================================================================
 Test                        Content
@@ -538,15 +714,43 @@ Test                        Content
 ``late_retx``               A retransmission or probe presented two to four beats before the
                             end of a 1,000-byte frame while the next data header is being
                             built or held, 12 rounds, every fourth data frame urgent
+``parity_full``             Five whole groups per port one after another, k and r of 6 and 2,
+                            1 and 1, 32 and 4, 12 and 3, 3 and 4, every layout, MAC ready 90%
+``parity_short``            Four short groups per port, 5 of 8, 1 of 32, 3 of 4 and 1 of 2
+                            members, r of 3, 2, 4 and 1
+``parity_adjacent``         Two groups per port with k 5, r 4 and 8,192-byte members in the
+                            two highest contexts, members alternating
+``parity_poisoned``         Per port a group poisoned in its third member, a whole group on
+                            the same context, a group poisoned by a failed descriptor at
+                            index 0, one poisoned in its last 8,192-byte member, and a whole
+                            group on that context
+``parity_traffic``          14 groups per port, up to three open on random contexts, k 1 to
+                            32, r 1 to 4, 30% short, 4% of members aborted, other data and
+                            retransmissions between members, MAC always ready
+``parity_backpressure``     As ``parity_traffic`` with 10 groups per port and MAC ready 55%
 =========================== ===================================================================
 
-All 13 tests pass for seeds 1, 2 and 3, each run from a random initial
-state, and the scapy check passes on the pcap files of every seed (1,135 to
-1,144 whole frames per seed, of which 46 to 52 are probes and 116 to 125
-aborted frames are not written). In ``late_retx`` the next data header was
-held in all 12 rounds of each seed when the retransmission arrived.
+All 19 tests pass for seeds 1, 2 and 3, each run from a random initial
+state, and the scapy and reedsolo checks pass on the files of every seed.
+The counts of ``make test-framer`` are listed in the table below.
 
-13 Limitations
+====================================== =========== =========== ===========
+Count                                  Seed 1      Seed 2      Seed 3
+====================================== =========== =========== ===========
+Whole frames in the pcap files         1,925       2,036       1,988
+Aborted frames (not written)           173         184         202
+Parity groups                          80          80          80
+Parity frames (whole)                  207 (167)   198 (159)   214 (159)
+Poisoned groups                        16          16          21
+Groups checked by reedsolo             64          64          59
+Parity bytes checked by reedsolo       981,416     730,758     828,745
+====================================== =========== =========== ===========
+
+In ``late_retx`` the next data header was held in all 12 rounds of each
+seed when the retransmission arrived. No parity frame had a gap, including
+those sent with MAC backpressure.
+
+14 Limitations
 ==============
 
 * Frames of fewer than eight beats (nine with IPv6 and 802.1Q) are
@@ -561,6 +765,14 @@ held in all 12 rounds of each seed when the retransmission arrived.
   testbench.
 * The checksum over the pseudo-header uses the protocol or next-header
   byte of the template, which software must set to 17.
-* The parity count field of the application header is always zero, because
-  the framer sends no parity frames.
+* A parity header is begun only after the previous member's feed has ended
+  and its row has been requested, and consecutive parity frames wait for
+  the previous row's readout to end. Parity frames are therefore preceded
+  by idle cycles on the port. Their number has not been measured.
+* The headers of a poisoned group's parity frames give a payload length of
+  16, because no row is read. The frames are discarded by the MAC.
+* The feed FIFO never held more than one entry in the tests, so its full
+  case has not been reached in simulation.
+* Parity frames have been simulated with the behavioural model of
+  ``jsn_ram_sp`` only.
 * Static timing and synthesis have not been run on this unit yet.

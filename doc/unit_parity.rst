@@ -9,8 +9,10 @@ jsn_parity parity encoder
 Every data beat of a parity-enabled first departure is multiplied by the
 coefficients of its frame's position in the group and XOR-accumulated into
 the group's context. When the group closes, each parity row is streamed to the
-framer together with its UDP payload checksum. One instance is placed per
-port.
+framer together with its UDP payload checksum. One instance is placed in
+each port's ``jsn_framer``, inside ``jsn_framer_parity``, which feeds it
+from the frames being sent and turns its rows into parity frames
+(``unit_framer.rst``, section 9).
 
 The unit is ``jsn_parity`` with ``jsn_parity_lanes`` (128 instances of the
 multiplier ``jsn_gf_mul``) and ``jsn_parity_readout`` below it. Types are in
@@ -166,14 +168,14 @@ beat order below is broken, for example two metadata blocks in a row.
 
 The context state is kept in flops. It is listed in the table below.
 
-=============== ============= ====================================================================
-State           Width         Meaning
-=============== ============= ====================================================================
-``length_q``    ``LenW``      Longest payload accumulated in the group, in bytes
-``meta_valid_q`` 1            A metadata block has been accumulated
-``rows_q``      ``RW``        r of the group
-``csum_q``      4 x 16        Row checksums
-=============== ============= ====================================================================
+================= ============= ====================================================================
+State             Width         Meaning
+================= ============= ====================================================================
+``length_q``      ``LenW``      Longest payload accumulated in the group, in bytes
+``meta_valid_q``  1             A metadata block has been accumulated
+``rows_q``        ``RW``        r of the group
+``csum_q``        4 x 16        Row checksums
+================= ============= ====================================================================
 
 6 Accumulation
 ==============
@@ -373,5 +375,7 @@ Readout ignores the even bank's accumulation use Killed by ``parity-reedsolo``
 
 The following were not run for this unit: synthesis and timing of
 ``jsn_parity`` in IHP SG13G2, the mapping of its RAMs onto SRAM macros, and
-simulation with the SRAM models. The unit is not yet wired into the top
-level.
+simulation with the SRAM models. Inside the framer the unit is covered by
+``make test-framer``, which checks the parity frames of every group against
+reedsolo (``unit_framer.rst``, section 13). The framer's parity ports are
+not yet wired into the top level.

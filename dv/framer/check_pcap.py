@@ -9,6 +9,8 @@ import sys
 
 APP_HEADER_BYTES = 32
 TYPE_DATA = 1
+TYPE_PARITY = 2
+META_BYTES = 16
 FLAG_RETX = 0x1
 FLAG_LAST = 0x2
 FLAG_PROBE = 0x4
@@ -73,8 +75,9 @@ def check_frame(frame, index, scapy):
     app = segment[8:]
     if len(app) < APP_HEADER_BYTES:
         return faults + [f"{where}: UDP payload of {len(app)} bytes"]
-    if app[0] >> 4 != TYPE_DATA:
-        faults.append(f"{where}: application header type {app[0] >> 4}")
+    kind = app[0] >> 4
+    if kind not in (TYPE_DATA, TYPE_PARITY):
+        faults.append(f"{where}: application header type {kind}")
     flags = app[0] & 0xF
     retx = bool(flags & FLAG_RETX)
     probe = bool(flags & FLAG_PROBE)
@@ -93,7 +96,22 @@ def check_frame(frame, index, scapy):
     if payload_length != len(app) - APP_HEADER_BYTES:
         faults.append(f"{where}: payload length field {payload_length}, payload "
                       f"{len(app) - APP_HEADER_BYTES}")
-    if (word14 >> 14) & 0x3F:
+    if kind == TYPE_PARITY:
+        index, k, sent = word14 >> 26, (word14 >> 20) & 0x3F, (word14 >> 14) & 0x3F
+        r = (ids >> 1) & 0x7
+        if flags & (FLAG_RETX | FLAG_PROBE):
+            faults.append(f"{where}: parity frame with flags {flags:#x}")
+        if group == 0 or r == 0 or k == 0 or not k <= index < k + r:
+            faults.append(f"{where}: parity frame with group {group}, index {index}, k {k}, r {r}")
+        if not 1 <= sent <= k:
+            faults.append(f"{where}: parity frame with {sent} members sent of k {k}")
+        if bool(flags & FLAG_LAST) != (index == k + r - 1):
+            faults.append(f"{where}: last-of-group flag {flags & FLAG_LAST} on index {index}")
+        if any(app[20:28]):
+            faults.append(f"{where}: parity frame with a sample time")
+        if payload_length < META_BYTES:
+            faults.append(f"{where}: parity payload of {payload_length} bytes")
+    elif (word14 >> 14) & 0x3F:
         faults.append(f"{where}: parity count field set in a frame of type 1")
     if (retx or probe) and any(group_fields):
         faults.append(f"{where}: group fields {group_fields} in a retransmission or probe")

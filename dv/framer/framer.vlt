@@ -17,3 +17,9 @@ lint_off -rule SYNCASYNCNET -file "*dv/framer/tb_framer.sv"
 
 // Class members are reached through handles, which lint does not follow
 lint_off -rule UNUSEDSIGNAL -file "*dv/framer/tb_framer.sv"
+
+// With the parity encoder in the build, Verilator reports the testbench's
+// own header_bytes and count as hidden by the unit's local names, which are
+// in other scopes
+lint_off -rule VARHIDDEN -file "*rtl/core/jsn_framer_hdr.sv" -match "*header_bytes*"
+lint_off -rule VARHIDDEN -file "*rtl/common/jsn_csum_tree.sv" -match "*count*"

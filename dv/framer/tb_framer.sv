@@ -18,6 +18,28 @@ module tb_framer;
   typedef byte unsigned byte_q_t[$];
 
   // ========================================================================
+  // Parity groups
+  // ========================================================================
+
+  class group_c;
+    int unsigned        gid;
+    int unsigned        port;
+    int unsigned        ctx;
+    int unsigned        slot;
+    int unsigned        stream;
+    int unsigned        path;
+    int unsigned        number;
+    int unsigned        k;
+    int unsigned        r;
+    int unsigned        sent;
+    int unsigned        template_index;
+    int unsigned        max_length;
+    bit          [31:0] first_seq;
+    bit                 poisoned;
+    string              member_lines   [$];
+  endclass
+
+  // ========================================================================
   // Frame records
   // ========================================================================
 
@@ -38,6 +60,10 @@ module tb_framer;
     longint       release_cycle;
     int unsigned  session;
     int unsigned  path_seq;
+    bit           member;
+    bit           parity;
+    int unsigned  row;
+    group_c       group;
   endclass
 
   typedef struct {
@@ -57,22 +83,22 @@ module tb_framer;
 
   logic          [Ports-1:0]                  data_fd_valid;
   logic          [Ports-1:0]                  data_fd_ready;
-  frame_desc_t                                data_fd         [Ports];
+  frame_desc_t                                data_fd           [Ports];
   logic          [Ports-1:0]                  data_beat_valid;
   logic          [Ports-1:0]                  data_beat_ready;
-  egress_beat_t                               data_beat       [Ports];
+  egress_beat_t                               data_beat         [Ports];
   logic          [Ports-1:0]                  retx_fd_valid;
   logic          [Ports-1:0]                  retx_fd_ready;
-  frame_desc_t                                retx_fd         [Ports];
+  frame_desc_t                                retx_fd           [Ports];
   logic          [Ports-1:0]                  retx_beat_valid;
   logic          [Ports-1:0]                  retx_beat_ready;
-  egress_beat_t                               retx_beat       [Ports];
+  egress_beat_t                               retx_beat         [Ports];
 
   logic          [Ports-1:0]                  tpl_req_valid;
   logic          [Ports-1:0]                  tpl_req_ready;
-  template_req_t                              tpl_req         [Ports];
+  template_req_t                              tpl_req           [Ports];
   logic          [Ports-1:0]                  tpl_rsp_valid;
-  template_rsp_t                              tpl_rsp         [Ports];
+  template_rsp_t                              tpl_rsp           [Ports];
 
   logic          [Ports-1:0]                  m_tvalid;
   logic          [Ports-1:0]                  m_tready;
@@ -82,8 +108,10 @@ module tb_framer;
   logic          [Ports-1:0]                  m_tuser;
   logic          [Ports-1:0]                  frame_start;
   logic          [Ports-1:0]                  depart_valid;
-  depart_t                                    departure       [Ports];
-  count_pulse_t                               count           [Ports];
+  depart_t                                    departure         [Ports];
+  count_pulse_t                               count             [Ports];
+  logic          [Ports-1:0]                  parity_done_valid;
+  parity_done_t                               parity_done       [Ports];
 
   jsn_template_ram #(
       .Cfg(Cfg)
@@ -104,38 +132,40 @@ module tb_framer;
         .Cfg      (Cfg),
         .PortIndex(port)
     ) dut (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .time_i           (time_now),
-        .cfg_wr_valid_i   (cfg_wr_valid),
-        .cfg_wr_i         (cfg_wr),
-        .data_fd_valid_i  (data_fd_valid[port]),
-        .data_fd_ready_o  (data_fd_ready[port]),
-        .data_fd_i        (data_fd[port]),
-        .data_beat_valid_i(data_beat_valid[port]),
-        .data_beat_ready_o(data_beat_ready[port]),
-        .data_beat_i      (data_beat[port]),
-        .retx_fd_valid_i  (retx_fd_valid[port]),
-        .retx_fd_ready_o  (retx_fd_ready[port]),
-        .retx_fd_i        (retx_fd[port]),
-        .retx_beat_valid_i(retx_beat_valid[port]),
-        .retx_beat_ready_o(retx_beat_ready[port]),
-        .retx_beat_i      (retx_beat[port]),
-        .tpl_req_valid_o  (tpl_req_valid[port]),
-        .tpl_req_ready_i  (tpl_req_ready[port]),
-        .tpl_req_o        (tpl_req[port]),
-        .tpl_rsp_valid_i  (tpl_rsp_valid[port]),
-        .tpl_rsp_i        (tpl_rsp[port]),
-        .m_tvalid_o       (m_tvalid[port]),
-        .m_tready_i       (m_tready[port]),
-        .m_tdata_o        (m_tdata[port]),
-        .m_tkeep_o        (m_tkeep[port]),
-        .m_tlast_o        (m_tlast[port]),
-        .m_tuser_o        (m_tuser[port]),
-        .frame_start_o    (frame_start[port]),
-        .depart_valid_o   (depart_valid[port]),
-        .depart_o         (departure[port]),
-        .count_o          (count[port])
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .time_i             (time_now),
+        .cfg_wr_valid_i     (cfg_wr_valid),
+        .cfg_wr_i           (cfg_wr),
+        .data_fd_valid_i    (data_fd_valid[port]),
+        .data_fd_ready_o    (data_fd_ready[port]),
+        .data_fd_i          (data_fd[port]),
+        .data_beat_valid_i  (data_beat_valid[port]),
+        .data_beat_ready_o  (data_beat_ready[port]),
+        .data_beat_i        (data_beat[port]),
+        .retx_fd_valid_i    (retx_fd_valid[port]),
+        .retx_fd_ready_o    (retx_fd_ready[port]),
+        .retx_fd_i          (retx_fd[port]),
+        .retx_beat_valid_i  (retx_beat_valid[port]),
+        .retx_beat_ready_o  (retx_beat_ready[port]),
+        .retx_beat_i        (retx_beat[port]),
+        .tpl_req_valid_o    (tpl_req_valid[port]),
+        .tpl_req_ready_i    (tpl_req_ready[port]),
+        .tpl_req_o          (tpl_req[port]),
+        .tpl_rsp_valid_i    (tpl_rsp_valid[port]),
+        .tpl_rsp_i          (tpl_rsp[port]),
+        .m_tvalid_o         (m_tvalid[port]),
+        .m_tready_i         (m_tready[port]),
+        .m_tdata_o          (m_tdata[port]),
+        .m_tkeep_o          (m_tkeep[port]),
+        .m_tlast_o          (m_tlast[port]),
+        .m_tuser_o          (m_tuser[port]),
+        .frame_start_o      (frame_start[port]),
+        .depart_valid_o     (depart_valid[port]),
+        .depart_o           (departure[port]),
+        .count_o            (count[port]),
+        .parity_done_valid_o(parity_done_valid[port]),
+        .parity_done_o      (parity_done[port])
     );
   end
 
@@ -281,6 +311,20 @@ module tb_framer;
   int unsigned         csum_ffff_frames;
   int unsigned         pcap_frames           [    Ports];
   int                  pcap_file             [    Ports];
+
+  // Parity model
+  int                  parity_dump;
+  int unsigned         group_serial;
+  parity_done_t        done_expected         [    Ports] [            $];
+  int unsigned         parity_frames_sent;
+  int unsigned         parity_frames_counted;
+  int unsigned         parity_frames_whole;
+  int unsigned         poisoned_sent;
+  int unsigned         poisoned_counted;
+  int unsigned         groups_closed;
+  int unsigned         dones_seen;
+  int unsigned         feed_level_max;
+  int unsigned         feed_stalls;
 
   // Stimulus controls
   int                  fd_rate;
@@ -532,6 +576,11 @@ module tb_framer;
     int unsigned  beats;
     int unsigned  full;
 
+    if (f.parity) begin
+      data_queue[f.port].push_back(f);
+      f.presented = 0;
+      return;
+    end
     if (f.retx) retx_queue[f.port].push_back(f);
     else data_queue[f.port].push_back(f);
 
@@ -585,6 +634,141 @@ module tb_framer;
   endfunction
 
   // ========================================================================
+  // Parity groups
+  // ========================================================================
+
+  function automatic string hex_bytes(const ref byte unsigned data[]);
+    string text;
+    text = "";
+    foreach (data[i]) text = {text, $sformatf("%02x", data[i])};
+    return (text.len() == 0) ? "-" : text;
+  endfunction
+
+  function automatic group_c new_group(int unsigned port, int unsigned ctx, int unsigned k,
+                                       int unsigned r, int unsigned layout);
+    group_c g;
+    g                = new();
+    g.gid            = group_serial++;
+    g.port           = port;
+    g.ctx            = ctx;
+    g.slot           = $urandom & 1;
+    g.stream         = random_range(0, Streams - 1);
+    g.path           = random_range(0, Paths - 1);
+    g.number         = random_range(1, 65535);
+    g.k              = k;
+    g.r              = r;
+    g.sent           = 0;
+    g.template_index = template_of(layout, 0);
+    g.max_length     = 0;
+    g.first_seq      = $urandom;
+    g.poisoned       = 1'b0;
+    return g;
+  endfunction
+
+  // Next member of a group. abort_kind 1 gives a random abort shape, 2 a
+  // failed descriptor.
+  function automatic frame_c make_member(group_c g, int unsigned length, int abort_kind = 0);
+    frame_c      f;
+    int unsigned index;
+    index = g.sent;
+    case (abort_kind)
+      1:       f = make_aborted(g.port, 1'b0, g.template_index, length);
+      2:       f = make_frame(g.port, 1'b0, g.template_index, length, -1, 0, 1);
+      default: f = make_frame(g.port, 1'b0, g.template_index, length);
+    endcase
+    f.member               = 1'b1;
+    f.group                = g;
+    f.fd.frame.stream      = StreamW'(g.stream);
+    f.fd.frame.path        = PathW'(g.path);
+    f.fd.frame.seq         = g.first_seq + index;
+    f.fd.frame.group       = GroupW'(g.number);
+    f.fd.frame.group_index = GroupIndexW'(index);
+    f.fd.frame.group_last  = (index == g.k - 1);
+    f.fd.frame.group_slot  = 1'(g.slot);
+    f.fd.frame.group_k     = KW'(g.k);
+    f.fd.frame.group_r     = RW'(g.r);
+    f.fd.frame.group_ctx   = CtxW'(g.ctx);
+    f.fd.frame.group_sent  = '0;
+    g.sent++;
+    if (f.aborted) begin
+      g.poisoned = 1'b1;
+    end else begin
+      byte unsigned meta[];
+      meta = new[16];
+      for (int b = 0; b < 4; b++) meta[b] = f.fd.frame.seq[8*(3-b)+:8];
+      for (int b = 0; b < 8; b++) meta[4+b] = f.fd.sample_time[8*(7-b)+:8];
+      meta[12] = 8'(f.length >> 8);
+      meta[13] = 8'(f.length);
+      meta[14] = 8'(index);
+      meta[15] = {6'd0, f.fd.frame.group_last, 1'b0};
+      g.member_lines.push_back(
+          $sformatf("M %0d %0d %s %s", g.gid, index, hex_bytes(meta), hex_bytes(f.payload)));
+      if (f.length > g.max_length) g.max_length = f.length;
+    end
+    return f;
+  endfunction
+
+  // Parity frame of row p, after every member has been made
+  function automatic frame_c make_parity(group_c g, int unsigned row);
+    frame_c f;
+    f                      = make_frame(g.port, 1'b0, g.template_index, 0);
+    f.parity               = 1'b1;
+    f.group                = g;
+    f.row                  = row;
+    f.fd.frame.kind        = KindParity;
+    f.fd.frame.stream      = StreamW'(g.stream);
+    f.fd.frame.path        = PathW'(g.path);
+    f.fd.frame.seq         = g.first_seq;
+    f.fd.frame.group       = GroupW'(g.number);
+    f.fd.frame.group_index = GroupIndexW'(g.k + row);
+    f.fd.frame.group_last  = (row == g.r - 1);
+    f.fd.frame.group_slot  = 1'(g.slot);
+    f.fd.frame.group_k     = KW'(g.k);
+    f.fd.frame.group_r     = RW'(g.r);
+    f.fd.frame.group_ctx   = CtxW'(g.ctx);
+    f.fd.frame.group_sent  = GroupIndexW'(g.sent);
+    f.fd.frame.read_tag    = '0;
+    f.fd.sample_time       = '0;
+    f.fd.csum              = '0;
+    f.fd.length            = '0;
+    f.fd.packet_number     = '0;
+    f.aborted              = g.poisoned;
+    f.abort_at             = 0;
+    f.abort_bytes          = 0;
+    // A poisoned frame's headers give the metadata row alone, all zero
+    f.length               = 16 + (g.poisoned ? 0 : g.max_length);
+    f.payload              = new[f.length];
+    foreach (f.payload[i]) f.payload[i] = 8'h00;
+    return f;
+  endfunction
+
+  // The group's members go to the dump for the reedsolo check, and its
+  // parity frames are queued behind them
+  task automatic close_group(group_c g);
+    if (parity_dump != 0) begin
+      $fwrite(parity_dump, "G %0d %0d %0d %0d %0d %0d\n", g.gid, g.k, g.r, g.sent, g.poisoned,
+              g.max_length);
+      foreach (g.member_lines[i]) $fwrite(parity_dump, "%s\n", g.member_lines[i]);
+    end
+    groups_closed++;
+    for (int row = 0; row < int'(g.r); row++) queue_frame(make_parity(g, row));
+  endtask
+
+  function automatic void check_done(int port);
+    parity_done_t expect_done;
+    dones_seen++;
+    if (done_expected[port].size() == 0) begin
+      fail($sformatf("port %0d: parity done %p with no group finished", port, parity_done[port]));
+      return;
+    end
+    expect_done = done_expected[port].pop_front();
+    if (parity_done[port] != expect_done) begin
+      fail($sformatf("port %0d: parity done %p, expected %p", port, parity_done[port], expect_done
+           ));
+    end
+  endfunction
+
+  // ========================================================================
   // Reference frame, built from the interface specification
   // ========================================================================
 
@@ -624,17 +808,21 @@ module tb_framer;
       bit [15:0] ids;
       bit [31:0] word14;
       bit [63:0] sample;
-      grouped = !f.retx;
-      ids = {f.fd.frame.stream, f.fd.frame.path, grouped ? f.fd.frame.mode.r : 3'd0, 1'b0};
+      grouped = f.member || f.parity;
+      ids = {f.fd.frame.stream, f.fd.frame.path, grouped ? f.fd.frame.group_r : 3'd0, 1'b0};
       word14 = {
         grouped ? f.fd.frame.group_index : 6'd0,
-        grouped ? f.fd.frame.mode.k : 6'd0,
-        6'd0,
+        grouped ? f.fd.frame.group_k : 6'd0,
+        f.parity ? f.fd.frame.group_sent : 6'd0,
         14'(f.length)
       };
-      sample = f.probe ? 64'd0 : f.fd.sample_time;
+      sample = (f.probe || f.parity) ? 64'd0 : f.fd.sample_time;
       frame[app] = {
-        4'd1, 1'b0, f.probe, grouped ? f.fd.frame.group_last : 1'b0, f.retx && !f.probe
+        f.parity ? 4'd2 : 4'd1,
+        1'b0,
+        f.probe,
+        grouped ? f.fd.frame.group_last : 1'b0,
+        f.retx && !f.probe
       };
       frame[app+1] = 8'(f.session);
       put16(frame, app + 2, ids);
@@ -703,7 +891,35 @@ module tb_framer;
     end
     f = expected[port].pop_front();
     rx_order[port].push_back(f.id);
+
+    // The parity payload is checked against reedsolo from the dump, so the
+    // reference takes it from the frame and checks headers and checksum
+    if (f.parity && !f.aborted) begin
+      for (int i = 0; i < int'(f.length); i++) begin
+        if (header_bytes(f.layout) + i < rx_bytes[port].size()) begin
+          f.payload[i] = rx_bytes[port][header_bytes(f.layout)+i];
+        end
+      end
+    end
     build_reference(f, rx_depart[port], reference);
+
+    if (f.parity) begin
+      parity_frames_sent++;
+      if (f.row == f.group.r - 1) begin
+        parity_done_t done;
+        done.stream = StreamW'(f.group.stream);
+        done.slot   = 1'(f.group.slot);
+        done.ctx    = CtxW'(f.group.ctx);
+        done.count  = RW'(f.group.r);
+        done.length = LenW'(header_bytes(f.layout) + (f.aborted ? 0 : f.length));
+        done_expected[port].push_back(done);
+        if (f.group.poisoned) poisoned_sent++;
+      end
+      if (!f.aborted && parity_dump != 0) begin
+        $fwrite(parity_dump, "P %0d %0d %s\n", f.group.gid, f.row, hex_bytes(f.payload));
+        parity_frames_whole++;
+      end
+    end
 
     if (f.aborted) begin
       frames_aborted++;
@@ -785,7 +1001,18 @@ module tb_framer;
     end
     if (expected[port].size() == 0) return;
     f = expected[port][0];
-    kind = f.probe ? KindProbe : (f.retx ? KindRetx : KindData);
+    kind = f.probe ? KindProbe : (f.retx ? KindRetx : (f.parity ? KindParity : KindData));
+    if (departure[port].in_group != f.member || departure[port].slot != f.fd.frame.group_slot) begin
+      fail($sformatf(
+           "port %0d frame %0d: departure in_group %0d slot %0d, expected %0d and %0d",
+           port,
+           f.id,
+           departure[port].in_group,
+           departure[port].slot,
+           f.member,
+           f.fd.frame.group_slot
+           ));
+    end
     if (departure[port].port != PortW'(port) || departure[port].kind != kind ||
         departure[port].stream != f.fd.frame.stream || departure[port].path != f.fd.frame.path ||
         departure[port].seq != f.fd.frame.seq || departure[port].time_low != time_now.tod[31:0]) begin
@@ -934,11 +1161,32 @@ module tb_framer;
 
         if (m_tvalid[port] && m_tready[port]) egress_beat(port);
         else if (frame_start[port]) fail($sformatf("port %0d: frame start without a beat", port));
-        if (|count[port]) fail($sformatf("port %0d: counter pulse %h", port, count[port]));
+        if ((count[port] & ~((count_pulse_t'(1) << CntParityFrames) |
+                             (count_pulse_t'(1) << CntGroupsPoisoned))) != '0) begin
+          fail($sformatf("port %0d: counter pulse %h", port, count[port]));
+        end
+        if (count[port][CntParityFrames]) parity_frames_counted++;
+        if (count[port][CntGroupsPoisoned]) poisoned_counted++;
+        if (parity_done_valid[port]) check_done(port);
       end
 
       // Configuration applies after this cycle's takes, as in the RAM and flops
       if (cfg_issued) apply_cfg(cfg_issued_entry);
+    end
+  end
+
+  // Feed FIFO of the parity encoder: deepest level and cycles the encoder
+  // refused a beat
+  for (genvar port = 0; port < Ports; port++) begin : g_feed
+    always @(negedge clk) begin
+      if (armed && rst_n) begin
+        if (int'(g_port[port].dut.u_parity.acc_level) > feed_level_max) begin
+          feed_level_max = int'(g_port[port].dut.u_parity.acc_level);
+        end
+        if (g_port[port].dut.u_parity.acc_valid && !g_port[port].dut.u_parity.acc_ready) begin
+          feed_stalls++;
+        end
+      end
     end
   end
 
@@ -958,6 +1206,7 @@ module tb_framer;
       rx_bytes[port]          = {};
       rx_in_frame[port]       = 1'b0;
       expect_reset_beat[port] = 1'b0;
+      done_expected[port]     = {};
       for (int path = 0; path < Paths; path++) path_seq_model[port][path] = 0;
       order_both[port] = '{default: 1'b0};
       order_retx[port] = '{default: 1'b0};
@@ -1122,6 +1371,27 @@ module tb_framer;
 
   task automatic end_test(string name);
     wait_drained(name);
+
+    // Counter pulses and the group done follow the last beat by a cycle
+    wait_cycles(4);
+    for (int port = 0; port < Ports; port++) begin
+      if (done_expected[port].size() != 0) begin
+        fail($sformatf("port %0d: %0d parity done pulses missing", port, done_expected[port].size()
+             ));
+        done_expected[port] = {};
+      end
+    end
+    if (parity_frames_counted != parity_frames_sent || poisoned_counted != poisoned_sent) begin
+      fail($sformatf(
+           "counted %0d parity frames and %0d poisoned groups, sent %0d and %0d",
+           parity_frames_counted,
+           poisoned_counted,
+           parity_frames_sent,
+           poisoned_sent
+           ));
+      parity_frames_counted = parity_frames_sent;
+      poisoned_counted      = poisoned_sent;
+    end
     if (errors == errors_at_start) begin
       tests_passed++;
       $display("PASS %s", name);
@@ -1646,6 +1916,164 @@ module tb_framer;
     end_test("late_retx");
   endtask
 
+  // ------------------------------------------------------------------------
+  // Parity groups
+  // ------------------------------------------------------------------------
+
+  // Groups one after another, every member whole
+  task automatic test_parity_full();
+    begin_test("parity_full");
+    setup_sessions(0, Streams);
+    ready_rate = 90;
+    for (int port = 0; port < Ports; port++) begin
+      int unsigned ks[5] = '{6, 1, 32, 12, 3};
+      int unsigned rs[5] = '{2, 1, 4, 3, 4};
+      for (int n = 0; n < 5; n++) begin
+        group_c      g;
+        int unsigned layout;
+        layout = (n + port) % 4;
+        g = new_group(port, 4 * n + port, ks[n], rs[n], layout);
+        for (int i = 0; i < int'(ks[n]); i++) begin
+          queue_frame(make_member(g, (ks[n] == 32) ? random_range(1, 200) : random_length(layout)));
+        end
+        close_group(g);
+      end
+    end
+    end_test("parity_full");
+  endtask
+
+  // Groups closed before their k-th member
+  task automatic test_parity_short();
+    begin_test("parity_short");
+    setup_sessions(0, Streams);
+    for (int port = 0; port < Ports; port++) begin
+      int unsigned ks   [4] = '{8, 32, 4, 2};
+      int unsigned sents[4] = '{5, 1, 3, 1};
+      int unsigned rs   [4] = '{3, 2, 4, 1};
+      for (int n = 0; n < 4; n++) begin
+        group_c g;
+        g = new_group(port, 8 + n, ks[n], rs[n], (n + 2 * port) % 4);
+        for (int i = 0; i < int'(sents[n]); i++) begin
+          queue_frame(make_member(g, random_length(n % 4)));
+        end
+        close_group(g);
+      end
+    end
+    end_test("parity_short");
+  endtask
+
+  // Two r = 4 groups of 8,192-byte members in the two highest contexts,
+  // members alternating
+  task automatic test_parity_adjacent();
+    begin_test("parity_adjacent");
+    setup_sessions(0, Streams);
+    for (int port = 0; port < Ports; port++) begin
+      group_c first;
+      group_c second;
+      first  = new_group(port, Cfg.num_parity_ctx - 2, 5, 4, port);
+      second = new_group(port, Cfg.num_parity_ctx - 1, 5, 4, 3 - port);
+      for (int i = 0; i < 5; i++) begin
+        queue_frame(make_member(first, 8192));
+        queue_frame(make_member(second, 8192));
+      end
+      close_group(first);
+      close_group(second);
+    end
+    end_test("parity_adjacent");
+  endtask
+
+  // A read error in a member sends the group's parity frames aborted. The
+  // next group on the same context is whole.
+  task automatic test_parity_poisoned();
+    begin_test("parity_poisoned");
+    setup_sessions(0, Streams);
+    ready_rate = 80;
+    for (int port = 0; port < Ports; port++) begin
+      group_c g;
+      g = new_group(port, 5, 5, 3, port);
+      for (int i = 0; i < 5; i++)
+      queue_frame(make_member(g, random_range(100, 3000), (i == 2) ? 1 : 0));
+      close_group(g);
+      g = new_group(port, 5, 4, 2, port + 1);
+      for (int i = 0; i < 4; i++) queue_frame(make_member(g, random_length(1)));
+      close_group(g);
+      g = new_group(port, 6, 3, 4, 2);
+      queue_frame(make_member(g, 500, 2));
+      queue_frame(make_member(g, 700));
+      close_group(g);
+      g = new_group(port, 6, 2, 1, 3);
+      queue_frame(make_member(g, 64));
+      queue_frame(make_member(g, 8192, 1));
+      close_group(g);
+      g = new_group(port, 6, 2, 2, 0);
+      queue_frame(make_member(g, 33));
+      queue_frame(make_member(g, 31));
+      close_group(g);
+    end
+    end_test("parity_poisoned");
+  endtask
+
+  // Groups open on several contexts of each port, with other data,
+  // retransmissions and aborts between members and MAC backpressure
+  task automatic test_parity_traffic(string name, int groups_per_port, int ready_percent);
+    group_c      open   [Ports] [ $];
+    int unsigned planned[Ports] [ $];
+    int unsigned made   [Ports];
+    bit          busy   [Ports] [];
+    begin_test(name);
+    setup_sessions(0, Streams);
+    ready_rate = ready_percent;
+    fd_rate    = 70;
+    for (int port = 0; port < Ports; port++) begin
+      made[port] = 0;
+      busy[port] = new[Cfg.num_parity_ctx];
+    end
+    forever begin
+      bit work;
+      work = 1'b0;
+      for (int port = 0; port < Ports; port++) begin
+        if (made[port] < groups_per_port && open[port].size() < 3 && chance(40)) begin
+          int unsigned ctx;
+          int unsigned k;
+          group_c      g;
+          do ctx = random_range(0, Cfg.num_parity_ctx - 1); while (busy[port][ctx]);
+          busy[port][ctx] = 1'b1;
+          k = chance(20) ? random_range(13, 32) : random_range(1, 12);
+          g = new_group(port, ctx, k, random_range(1, 4), random_range(0, 3));
+          open[port].push_back(g);
+          planned[port].push_back((k > 1 && chance(30)) ? random_range(1, k - 1) : k);
+          made[port]++;
+        end
+        if (open[port].size() > 0) begin
+          int          pick;
+          group_c      g;
+          int unsigned layout;
+          pick   = int'(random_range(0, open[port].size() - 1));
+          g      = open[port][pick];
+          layout = template_layout[g.template_index];
+          queue_frame(
+              make_member(
+              g, (g.k > 12) ? random_range(1, 600) : random_length(layout), chance(4) ? 1 : 0));
+          if (g.sent == planned[port][pick]) begin
+            close_group(g);
+            busy[port][g.ctx] = 1'b0;
+            open[port].delete(pick);
+            planned[port].delete(pick);
+          end
+        end
+        if (chance(30)) begin
+          int unsigned layout;
+          layout = random_range(0, 3);
+          queue_frame(make_frame(port, chance(50), template_of(layout, 0), random_length(layout)));
+        end
+        if (made[port] < groups_per_port || open[port].size() > 0) work = 1'b1;
+      end
+      if (!work) break;
+      while (data_queue[0].size() + retx_queue[0].size() > 6) @(negedge clk);
+    end
+    end_test(name);
+  endtask
+
   // ========================================================================
   // Main
   // ========================================================================
@@ -1698,6 +2126,18 @@ module tb_framer;
     tod_frozen = 1'b0;
     cfg_gap    = 0;
     pcap_open();
+    parity_dump = $fopen($sformatf("%s/parity_frames.txt", pcap_dir), "w");
+    if (parity_dump == 0) fail($sformatf("cannot open the parity dump in %s", pcap_dir));
+    group_serial          = 0;
+    parity_frames_sent    = 0;
+    parity_frames_counted = 0;
+    parity_frames_whole   = 0;
+    poisoned_sent         = 0;
+    poisoned_counted      = 0;
+    groups_closed         = 0;
+    dones_seen            = 0;
+    feed_level_max        = 0;
+    feed_stalls           = 0;
 
     // Templates of the lower half, written once. Reset keeps them.
     apply_reset(4);
@@ -1718,11 +2158,27 @@ module tb_framer;
     test_probes();
     test_order_deadline();
     test_late_retx();
+    test_parity_full();
+    test_parity_short();
+    test_parity_adjacent();
+    test_parity_poisoned();
+    test_parity_traffic("parity_traffic", 14, 100);
+    test_parity_traffic("parity_backpressure", 10, 55);
 
     pcap_close();
+    if (parity_dump != 0) begin
+      $fwrite(parity_dump, "END %0d %0d\n", groups_closed, parity_frames_whole);
+      $fclose(parity_dump);
+    end
     $display(
-        "  departures: %0d data, %0d retransmissions, %0d probes; %0d underruns, %0d order faults",
-        departures[KindData], departures[KindRetx], departures[KindProbe], underruns, order_faults);
+        "  parity: %0d groups, %0d parity frames (%0d whole), %0d poisoned groups, %0d done pulses",
+        groups_closed, parity_frames_sent, parity_frames_whole, poisoned_sent, dones_seen);
+    $display("  parity feed: deepest FIFO level %0d of 4, %0d cycles with a beat refused",
+             feed_level_max, feed_stalls);
+    $display(
+        "  departures: %0d data, %0d retransmissions, %0d probes, %0d parity; %0d underruns, %0d order faults",
+        departures[KindData], departures[KindRetx], departures[KindProbe], departures[KindParity],
+        underruns, order_faults);
     $display(
         "  frames %0d whole (%0d retransmissions, layouts %0d/%0d/%0d/%0d), %0d aborted, %0d reset beats",
         frames_good, frames_retx, frames_layout[0], frames_layout[1], frames_layout[2],

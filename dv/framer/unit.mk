@@ -27,9 +27,10 @@ $(FRAMER_BIN): $(FRAMER_SRC) rtl/common/common.f rtl/core/framer.f
 	  dv/framer/framer.vlt dv/framer/tb_framer.sv
 
 # One run per seed from a random initial state, each with its pcap files
-# checked by scapy. A run passes when it ends with no FAIL line, no assertion
-# message and the summary line with zero failures. The scapy check reports
-# NOTRUN when scapy is missing.
+# checked by scapy and its parity frames by reedsolo. A run passes when it
+# ends with no FAIL line, no assertion message and the summary line with zero
+# failures. The scapy check reports NOTRUN when scapy is missing, and the
+# reedsolo check fails when reedsolo is missing.
 test-framer: $(FRAMER_BIN)
 	@status=0; \
 	for seed in $(FRAMER_SEEDS); do \
@@ -44,5 +45,7 @@ test-framer: $(FRAMER_BIN)
 	    echo "PASS tb_framer seed $$seed"; \
 	  fi; \
 	  $(FRAMER_PY) dv/framer/check_pcap.py --label "framer-scapy seed $$seed" $$dir || status=1; \
+	  $(FRAMER_PY) dv/framer/check_parity_frames.py --label "framer-parity-reedsolo seed $$seed" \
+	    $$dir || status=1; \
 	done; \
 	exit $$status

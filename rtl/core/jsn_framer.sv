@@ -10,7 +10,8 @@ module jsn_framer
     parameter type         frame_desc_t   = jsn_pkg::frame_desc_t,
     parameter type         egress_beat_t  = jsn_pkg::egress_beat_t,
     parameter type         template_req_t = jsn_pkg::template_req_t,
-    parameter type         template_rsp_t = jsn_pkg::template_rsp_t
+    parameter type         template_rsp_t = jsn_pkg::template_rsp_t,
+    parameter type         parity_done_t  = jsn_pkg::parity_done_t
 ) (
     input logic  clk,
     input logic  rst_n,
@@ -50,7 +51,10 @@ module jsn_framer
     output logic         frame_start_o,
     output logic         depart_valid_o,
     output depart_t      depart_o,
-    output count_pulse_t count_o
+    output count_pulse_t count_o,
+
+    output logic         parity_done_valid_o,
+    output parity_done_t parity_done_o
 );
 
   // Cycles from taking a descriptor to its header being ready, plus one lost
@@ -106,6 +110,11 @@ module jsn_framer
   logic                              take;
   logic                              take_retx;
   frame_desc_t                       take_fd;
+  frame_desc_t                       data_fd;
+  logic                              data_usable;
+  logic        [           LenW-1:0] parity_length;
+  logic        [          CsumW-1:0] parity_csum;
+  logic                              parity_start_ok;
 
   // Retransmit duration in beats, header and payload
   function automatic logic [FrameBeatCountW-1:0] frame_beats(
@@ -143,9 +152,19 @@ module jsn_framer
   // read engine when the frame starts.
   assign take_open = rst_n && !hdr_busy && !hdr_ready &&
       (!align_active || (align_remaining <= FrameBeatCountW'(TakeLead)));
+  // A parity frame is taken only once its row length and checksum are known
+  always_comb begin
+    data_fd = data_fd_i;
+    if (data_fd_i.frame.kind == KindParity) begin
+      data_fd.length      = parity_length;
+      data_fd.csum        = parity_csum;
+      data_fd.sample_time = '0;
+    end
+  end
+
   assign take_retx = choose_retx;
-  assign take = take_open && (retx_fd_valid_i || data_fd_valid_i);
-  assign take_fd = take_retx ? retx_fd_i : data_fd_i;
+  assign take = take_open && (choose_retx || (data_fd_valid_i && data_usable));
+  assign take_fd = take_retx ? retx_fd_i : data_fd;
 
   // A header built for one input that has not started is dropped when the
   // order now favours the other input. Start waits one cycle for the check,
@@ -155,7 +174,7 @@ module jsn_framer
   logic consume_data_q;
   logic consume_retx_q;
 
-  assign hdr_retx    = (hdr_kind != KindData);
+  assign hdr_retx    = (hdr_kind == KindRetx) || (hdr_kind == KindProbe);
   assign hdr_held    = hdr_busy || (hdr_ready && !align_header_busy);
   assign hdr_discard = mismatch_q && hdr_ready && !align_header_busy;
 
@@ -239,6 +258,59 @@ module jsn_framer
   );
 
   // ========================================================================
+  // Parity
+  // ========================================================================
+
+  logic         align_beat_valid;
+  logic         align_beat_ready;
+  egress_beat_t align_beat;
+  logic         parity_valid;
+  logic         parity_ready;
+  egress_beat_t parity_beat;
+  logic         sending_parity;
+  logic         depart_in_group;
+  logic         depart_slot;
+
+  // The payload input of a parity frame is the row readout
+  assign align_beat_valid  = sending_parity ? parity_valid : data_beat_valid_i;
+  assign align_beat        = sending_parity ? parity_beat : data_beat_i;
+  assign data_beat_ready_o = align_beat_ready && !sending_parity;
+  assign parity_ready      = align_beat_ready && sending_parity;
+
+  jsn_framer_parity #(
+      .Cfg          (Cfg),
+      .frame_desc_t (frame_desc_t),
+      .egress_beat_t(egress_beat_t),
+      .parity_done_t(parity_done_t)
+  ) u_parity (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .fd_valid_i         (data_fd_valid_i),
+      .fd_i               (data_fd_i),
+      .fd_taken_i         (data_fd_ready_o),
+      .fd_usable_o        (data_usable),
+      .fd_length_o        (parity_length),
+      .fd_csum_o          (parity_csum),
+      .take_i             (take),
+      .take_data_i        (take && !take_retx),
+      .take_slot_i        (take_fd.frame.group_slot),
+      .start_i            (start),
+      .start_ok_o         (parity_start_ok),
+      .beat_fire_i        (data_beat_valid_i && data_beat_ready_o),
+      .beat_i             (data_beat_i),
+      .src_valid_o        (parity_valid),
+      .src_ready_i        (parity_ready),
+      .src_beat_o         (parity_beat),
+      .sending_o          (sending_parity),
+      .tlast_fire_i       (m_tvalid_o && m_tready_i && m_tlast_o),
+      .in_group_o         (depart_in_group),
+      .slot_o             (depart_slot),
+      .parity_done_valid_o(parity_done_valid_o),
+      .parity_done_o      (parity_done_o),
+      .count_o            (count_o)
+  );
+
+  // ========================================================================
   // Output
   // ========================================================================
 
@@ -247,7 +319,7 @@ module jsn_framer
   ) u_align (
       .clk              (clk),
       .rst_n            (rst_n),
-      .hdr_ready_i      (hdr_ready && !align_header_busy && !mismatch_q),
+      .hdr_ready_i      (hdr_ready && !align_header_busy && !mismatch_q && parity_start_ok),
       .header_i         (hdr_bytes),
       .layout_i         (hdr_layout),
       .retx_i           (hdr_retx),
@@ -260,9 +332,9 @@ module jsn_framer
       .active_o         (align_active),
       .header_busy_o    (align_header_busy),
       .remaining_o      (align_remaining),
-      .data_beat_valid_i(data_beat_valid_i),
-      .data_beat_ready_o(data_beat_ready_o),
-      .data_beat_i      (data_beat_i),
+      .data_beat_valid_i(align_beat_valid),
+      .data_beat_ready_o(align_beat_ready),
+      .data_beat_i      (align_beat),
       .retx_beat_valid_i(retx_beat_valid_i),
       .retx_beat_ready_o(retx_beat_ready_o),
       .retx_beat_i      (retx_beat_i),
@@ -284,9 +356,10 @@ module jsn_framer
   assign depart_o.kind     = hdr_kind;
   assign depart_o.stream   = hdr_stream;
   assign depart_o.path     = hdr_path;
+  assign depart_o.in_group = depart_in_group;
+  assign depart_o.slot     = depart_slot;
   assign depart_o.seq      = hdr_seq;
   assign depart_o.time_low = time_i.tod[31:0];
-  assign count_o           = '0;
 
   // ========================================================================
   // Assertions
@@ -330,7 +403,7 @@ module jsn_framer
   a_fd_kind :
   assert property (@(posedge clk) disable iff (!rst_n) take |->
       (take_retx ? (take_fd.frame.kind inside {KindRetx, KindProbe}) :
-                   (take_fd.frame.kind == KindData)))
+                   (take_fd.frame.kind inside {KindData, KindParity})))
   else
     $error(
         "jsn_framer: descriptor of kind %0d on the %s input",

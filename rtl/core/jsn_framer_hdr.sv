@@ -46,6 +46,7 @@ module jsn_framer_hdr
   localparam int unsigned UdpWords = 36;
   localparam int unsigned Ipv4Words = 9;
   localparam logic [3:0] TypeData = 4'd1;
+  localparam logic [3:0] TypeParity = 4'd2;
 
   // ========================================================================
   // Layout constants
@@ -124,6 +125,7 @@ module jsn_framer_hdr
   logic                                 group_last_q;
   logic           [             KW-1:0] k_q;
   logic           [             RW-1:0] r_q;
+  logic           [    GroupIndexW-1:0] sent_q;
   logic           [           LenW-1:0] length_q;
   logic           [          CsumW-1:0] payload_csum_q;
   logic           [          TimeW-1:0] sample_time_q;
@@ -132,16 +134,18 @@ module jsn_framer_hdr
   logic           [FrameBeatCountW-1:0] beats_q;
   header_layout_e                       take_layout;
   logic                                 take_grouped;
+  logic                                 take_parity;
   logic                                 take_probe;
   logic           [           LenW-1:0] take_length;
 
   assign take_layout  = header_layout_e'({fd_i.frame.mode.ip_version, fd_i.frame.mode.vlan});
-  assign take_grouped = (fd_i.frame.kind == KindData);
+  assign take_parity  = (fd_i.frame.kind == KindParity);
+  assign take_grouped = take_parity || (fd_i.frame.kind == KindData && fd_i.frame.group_r != '0);
   assign take_probe   = (fd_i.frame.kind == KindProbe);
   assign take_length  = take_probe ? '0 : fd_i.length;
 
-  // Only data frames carry group membership, and a probe carries no payload
-  // and no sample time
+  // Only group members and parity frames carry group fields, and neither a
+  // probe nor a parity frame carries a sample time
   always_ff @(posedge clk) begin
     if (take_i) begin
       layout_q       <= take_layout;
@@ -154,11 +158,12 @@ module jsn_framer_hdr
       group_q        <= take_grouped ? fd_i.frame.group : '0;
       index_q        <= take_grouped ? fd_i.frame.group_index : '0;
       group_last_q   <= take_grouped ? fd_i.frame.group_last : '0;
-      k_q            <= take_grouped ? fd_i.frame.mode.k : '0;
-      r_q            <= take_grouped ? fd_i.frame.mode.r : '0;
+      k_q            <= take_grouped ? fd_i.frame.group_k : '0;
+      r_q            <= take_grouped ? fd_i.frame.group_r : '0;
+      sent_q         <= take_parity ? fd_i.frame.group_sent : '0;
       length_q       <= take_length;
       payload_csum_q <= take_probe ? '0 : fd_i.csum;
-      sample_time_q  <= take_probe ? '0 : fd_i.sample_time;
+      sample_time_q  <= (take_probe || take_parity) ? '0 : fd_i.sample_time;
       session_q      <= session_i;
       path_seq_q     <= path_seq_i;
       beats_q        <= FrameBeatCountW'((header_bytes(take_layout) + int'(take_length) + 31) / 32);
@@ -204,11 +209,17 @@ module jsn_framer_hdr
   logic [31:0] app_group;
 
   assign app_ids   = {stream_q, path_q, r_q, 1'b0};
-  assign app_group = {index_q, k_q, 6'd0, length_q};
+  assign app_group = {index_q, k_q, sent_q, length_q};
 
   always_comb begin
-    app    = '0;
-    app[0] = {TypeData, 1'b0, kind_q == KindProbe, group_last_q, kind_q == KindRetx};
+    app = '0;
+    app[0] = {
+      (kind_q == KindParity) ? TypeParity : TypeData,
+      1'b0,
+      kind_q == KindProbe,
+      group_last_q,
+      kind_q == KindRetx
+    };
     app[1] = session_q;
     app[2] = app_ids[15:8];
     app[3] = app_ids[7:0];
