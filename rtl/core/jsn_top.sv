@@ -127,6 +127,8 @@ module jsn_top
 
   logic           mode_commit_valid;
   logic           mode_commit_ready;
+  logic           mode_commit_refused;
+  logic           mode_commit_taken;
   mode_commit_t   mode_commit;
   logic           status_req_valid;
   logic           status_req_ready;
@@ -231,6 +233,16 @@ module jsn_top
   path_debit_t                       refund;
   logic [Cfg.num_paths-1:0][PortW-1:0] path_port;
   logic [Cfg.num_paths-1:0][LenW-1:0]  path_tokens;
+  logic [Cfg.num_paths-1:0][RateW-1:0] path_rate;
+  logic [Cfg.num_paths-1:0][31:0]      path_srtt;
+
+  logic                              group_close_valid;
+  group_close_t                      group_close;
+  logic         [Cfg.num_ports-1:0]  parity_done_valid;
+  parity_done_t                      parity_done [Cfg.num_ports];
+
+  // A refused commit is not taken by the units that follow the buffer manager
+  assign mode_commit_taken = mode_commit_ready && !mode_commit_refused;
 
   // ------------------------------------------------------------------------
   // Time base and registers
@@ -276,6 +288,7 @@ module jsn_top
     .cfg_wr_o            (cfg_wr),
     .mode_commit_valid_o (mode_commit_valid),
     .mode_commit_ready_i (mode_commit_ready),
+    .mode_commit_refused_i (mode_commit_refused),
     .mode_commit_o       (mode_commit),
     .status_req_valid_o  (status_req_valid),
     .status_req_ready_i  (status_req_ready),
@@ -293,6 +306,8 @@ module jsn_top
     .swq_data_valid_i    (swq_data_valid),
     .swq_data_i          (swq_data),
     .swq_pop_o           (swq_pop),
+    .path_rate_i         (path_rate),
+    .path_srtt_i         (path_srtt),
     .count_i             (count_all)
   );
 
@@ -369,6 +384,7 @@ module jsn_top
     .ack_i               (ack),
     .mode_commit_valid_i (mode_commit_valid),
     .mode_commit_ready_o (mode_commit_ready),
+    .mode_commit_refused_o (mode_commit_refused),
     .mode_commit_i       (mode_commit),
     .status_req_valid_i  (status_req_valid),
     .status_req_ready_o  (status_req_ready),
@@ -377,6 +393,13 @@ module jsn_top
     .status_rsp_o        (status_rsp),
     .sendable_valid_o    (sendable_valid),
     .sendable_o          (sendable),
+    .group_close_valid_o (group_close_valid),
+    .group_close_o       (group_close),
+    .parity_done_valid_i (parity_done_valid),
+    .parity_done_i       (parity_done),
+    .depart_valid_i      (depart_valid),
+    .depart_i            (depart),
+    .path_port_i         (path_port),
     .event_valid_o       (event_valid),
     .event_o             (event_data),
     .count_o             (count_bufmgr)
@@ -435,7 +458,7 @@ module jsn_top
     .sendable_valid_i    (sendable_valid),
     .sendable_i          (sendable),
     .mode_commit_valid_i (mode_commit_valid),
-    .mode_commit_ready_i (mode_commit_ready),
+    .mode_commit_ready_i (mode_commit_taken),
     .mode_commit_i       (mode_commit),
     .grant_req_valid_o   (grant_req_valid),
     .grant_req_ready_i   (grant_req_ready),
@@ -452,6 +475,11 @@ module jsn_top
     .refund_o            (refund),
     .path_port_i         (path_port),
     .path_tokens_i       (path_tokens),
+    .path_rate_i         (path_rate),
+    .group_close_valid_i (group_close_valid),
+    .group_close_i       (group_close),
+    .parity_done_valid_i (parity_done_valid),
+    .parity_done_i       (parity_done),
     .count_o             (count_pacer)
   );
 
@@ -474,6 +502,8 @@ module jsn_top
     .path_port_o         (path_port),
     .path_tokens_o       (path_tokens),
     .retx_tokens_o       (retx_tokens),
+    .path_rate_o         (path_rate),
+    .path_srtt_o         (path_srtt),
     .count_o             (count_pathrate)
   );
 
@@ -531,6 +561,8 @@ module jsn_top
       .frame_start_o     (frame_start[port]),
       .depart_valid_o    (depart_valid[port]),
       .depart_o          (depart[port]),
+      .parity_done_valid_o (parity_done_valid[port]),
+      .parity_done_o     (parity_done[port]),
       .count_o           (count_framer[port])
     );
   end
@@ -592,7 +624,7 @@ module jsn_top
     .cfg_wr_valid_i      (cfg_wr_valid),
     .cfg_wr_i            (cfg_wr),
     .mode_commit_valid_i (mode_commit_valid),
-    .mode_commit_ready_i (mode_commit_ready),
+    .mode_commit_ready_i (mode_commit_taken),
     .mode_commit_i       (mode_commit),
     .report_valid_i      (report_fifo_valid),
     .report_ready_o      (report_fifo_ready),
