@@ -26,6 +26,10 @@ the framer. Their places were taken by M31 and M32, the next control lines of
 the framer's draw (``draw.py framer --replace control control``). The rows of
 the report parser, the retransmit scheduler, the parity accumulator and the
 multiplier (M21 to M30) were drawn when their unit tests first passed. The
+rate law, the buffer manager's parity groups, the framer's parity feed and
+the pacer's parity slots came after the first draw, and took one row each on
+top of the 30 (M33 to M36). Row M23 followed its line into
+``jsn_retx_access.sv`` when the window module was split. The
 port guard has no share of the 30, and its own deliberate test bugs
 (``make mutants-port_guard``) run outside CI.
 
@@ -40,7 +44,7 @@ are not run, and any other row that is not killed fails the target.
 2 Survivors
 ===========
 
-Five mutants survived their unit tests. Each is shown in the table below
+Six mutants survived their unit tests. Each is shown in the table below
 with its outcome. Every other row was killed by its unit test
 (``make mutants``).
 
@@ -71,4 +75,8 @@ M25  The free-record search of the retransmit  Waived. The search then never tak
                                                 number stored with its packet, so no port shows
                                                 which free record was taken. The registers
                                                 differ, so the Yosys proof does not apply.
+M33  ``<`` becomes ``<=`` in the lower clamp of  Equivalent. A value equal to the floor returns
+     the rate law.                              the floor by either branch. Proved by
+                                                ``dv/mutants/prove.sh M33 jsn_pathrate_law
+                                                rtl/core/pathrate.f``.
 ==== ========================================== =================================================
