@@ -9,4 +9,5 @@ rtl/core/jsn_pkg.sv
 -f rtl/core/report_rx.f
 -f rtl/core/retx.f
 -f rtl/core/port_guard.f
+rtl/core/jsn_count_merge.sv
 rtl/core/jsn_top.sv

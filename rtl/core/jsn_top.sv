@@ -144,6 +144,7 @@ module jsn_top
   count_pulse_t   count_pacer;
   count_pulse_t   count_pathrate;
   count_pulse_t   count_framer [Cfg.num_ports];
+  count_pulse_t   count_framers;
   count_pulse_t   count_report [Cfg.num_ports];
   count_pulse_t   count_report_fifo;
   count_pulse_t   count_retx;
@@ -259,11 +260,20 @@ module jsn_top
     .time_o         (time_now)
   );
 
+  // Both framers count parity frames and poisoned groups in one counter each
+  jsn_count_merge u_count_merge (
+    .clk      (clk),
+    .rst_n    (rst_sync_n),
+    .port0_i  (count_framer[0]),
+    .port1_i  (count_framer[1]),
+    .merged_o (count_framers)
+  );
+
   always_comb begin
     count_all = count_ingest | count_bufmgr | count_dram_rd | count_pacer | count_pathrate
-              | count_report_fifo | count_retx;
+              | count_report_fifo | count_retx | count_framers;
     for (int port = 0; port < Cfg.num_ports; port++) begin
-      count_all = count_all | count_framer[port] | count_report[port];
+      count_all = count_all | count_report[port];
     end
   end
 
