@@ -252,6 +252,69 @@ leaves open where a restarted schedule begins, so the testbench takes the
 phase between zero and one gap after the commit that centres the offsets, and
 reports it.
 
+2.2 Parity groups
+-----------------
+
+The model keeps one group per stream and path slot (``tlm_group``). It
+cannot see grants, so it forms the groups from the first-departure data
+frames in the order the checker takes them, which on one path is the order
+of their grants. The first such frame of a slot with no open group opens a
+group with the stream's next group number (from 1, skipping 0 at the wrap)
+in the parity mode committed for the stream. Where commits have been written
+since the last group opened, the oldest of them that gives the frame's k and
+r is taken. Each later frame takes the next index, and the frame at index
+``k - 1`` closes the group and carries flag bit 1. A data frame of the slot
+that leaves while a closed group still owes parity frames fails the test.
+
+A group still open when its first parity frame leaves is closed short there.
+That needs a commit of the stream since the group opened or a
+``GROUP_TIMEOUT`` other than 0. A group closed by the timeout must send its
+first parity frame no earlier than ``GROUP_TIMEOUT - 1`` ticks after the
+commit of its last member, because the grant follows the commit and the
+timeout counts whole ticks.
+
+The model encodes a closed group once, from the packets of its members. Each
+member gives its 16-byte metadata block (sequence number, sample time,
+length, index and flags as sent) and its payload, and the shorter members and
+the missing members of a short group count as zero. The code runs over
+GF(2^8) with the polynomial 0x11d, with exp and log tables built in the
+package, and divides each byte column by the generator with roots alpha^0 to
+alpha^(r-1) in a shift register of r symbols. Each parity frame is then built
+byte for byte like a data frame, with type 2, the group's path, k, r, number
+and members sent, the first member's sequence number, index ``k + p``, flag
+bit 1 on the last one and a zero sample time, and takes the next path
+sequence number of the group's path. ``PARITY_FRAMES`` counts every parity
+frame seen.
+
+A data frame aborted by a read error poisons its group, and
+``GROUPS_POISONED`` counts the group once. Every parity frame of a poisoned
+group must arrive with ``tuser`` and none of another group may. An aborted
+frame can carry any bytes after its headers, so the model decides its kind:
+a parity frame while a closed group of the stream owes them on the port, the
+type in its header while an open poisoned group could still close short, and
+a data frame otherwise.
+
+The model also predicts refused commits. A context of a port is bound to a
+stream while the stream's active mode names it with r above zero, or while a
+group of the stream in that context has not sent all its parity frames. A
+commit that would bind a context bound to another stream, a two-path commit
+with equal paths, and a two-path commit with r above zero that names one
+context of one port twice must complete with PSLVERR and count in
+``COMMIT_REFUSED``.
+
+The receiver model keeps, per stream, session and group number, the metadata
+block and payload of every member it received and every parity row. Once it
+holds a parity row and no more members are missing than parity rows were
+received, it solves the missing members and parity rows as erasures from the
+first u equations ``c(alpha^j) = 0`` of each column (u unknowns, member ``i``
+at degree ``k + r - 1 - i``, parity row ``p`` at degree ``r - 1 - p``). A
+rebuilt member is delivered, and the testbench compares its sequence number,
+sample time and payload with the packet that was ingested. A number lost
+from a stream with parity is left out of the loss maps for ``parity_hold``
+cycles after the receiver first knew of it, so that the group can rebuild
+it first. A retransmission that arrives after the number was rebuilt is a
+late copy, counted and not delivered again.
+
 3 Running
 =========
 
@@ -268,8 +331,12 @@ write response, the
 sink's abort and drop handling, and reads the pcap file back. It also checks
 the receiver model (ACK point, loss maps, probes, release points, a gap of
 600 numbers across the 32-bit wrap, duplicates) and the checksums of report
-frames in the four layouts. Logs and pcap files are written under
-``build/top/``.
+frames in the four layouts. It compares the model's Reed-Solomon encoder
+with five columns whose parity symbols reedsolo 1.7 computed (k of 3 to 32,
+r of 1 to 4, one short group), and rebuilds groups in which members and
+parity rows were lost (four members of k = 5, r = 4, two members and two
+rows, a short group of three of k = 8, four of k = 32). Logs and pcap files
+are written under ``build/top/``.
 
 ``make measure-throughput-64`` builds the full-size testbench in
 ``build/top_full/``, runs ``measure_throughput_64`` and then the pcap check
@@ -290,6 +357,17 @@ to a test that stopped early, and its frames beyond the written lines get the
 field checks only, which the check prints. If scapy cannot be imported, or no
 pcap file or expected-content file is found, the check fails.
 
+The pcap check also collects the parity groups of each file by stream,
+session and group number. For every group whose members and parity frames
+are all in the file, it builds each member's metadata block from its header,
+pads the members to the longest and the group to k members with zero bytes,
+encodes every column with reedsolo (``prim`` 0x11d, ``fcr`` 0, ``c_exp`` 8)
+and compares the parity symbols with the bytes of the parity frames. It also
+checks the parity frames' sequence number, members sent, sample time, flags
+and length. A group with a member or parity frame missing from the file (an
+aborted frame, or a test that stopped first) is printed as skipped with the
+reason and counted. If reedsolo cannot be imported the check fails.
+
 The plusargs are listed in the table below.
 
 ==================== ================================================================
@@ -303,6 +381,7 @@ Plusarg              Effect
 ``+PACKETS=<n>``     Departures measured by ``measure_pacing`` (default 10,000)
 ``+FRAMES=<n>``      Frames per stream sent by ``measure_throughput`` (default 30) and by
                      ``measure_throughput_64`` (default and least 10)
+``+PARITY``          Parity (k = 32, r = 4) on every stream of ``measure_throughput_64``
 ``+APB_TRACE``       Print every APB access
 ==================== ================================================================
 
@@ -605,6 +684,119 @@ or 2% loss. Their streams are
 offered 10 Gb/s per port, so the figures show that the block keeps up with
 that load, not how far beyond it the block can go.
 
+With ``+PARITY`` the 64-stream test gives every stream k = 32 and r = 4 in
+its own context (32 per port) and a group timeout of 256 ticks, longer than
+the frame gap. Each stream's 10 frames then form one group that the timeout
+closes after the last of them, and its four parity frames leave after every
+measured departure, so the figures are taken as without parity. The test
+also checks every parity frame and waits for all 256. The make target has no
+way to pass the plusarg, so this run is started by hand on the full-size
+build.
+
+4.5 Parity groups
+-----------------
+
+These tests set a parity mode on their streams and check every data frame's
+group fields and every parity frame byte for byte (section 2.2), the
+counters, and the parity columns in the pcap check. The tests with the
+receiver model end with its exactly-once check. The tests are listed in the
+table below.
+
+================================ ==== ====================================================================
+Test                             Seed Covers
+================================ ==== ====================================================================
+``parity_basic``                 38   k = 4, r = 2, one stream with the receiver, payloads of 1 to 1,024
+                                      bytes. One, two, and one member with one parity frame lost are
+                                      rebuilt, two members with a parity frame lost are resent, a group
+                                      loses both parity frames, and the last group, closed short by the
+                                      timeout with two members, rebuilds its second. No rebuilt member is
+                                      resent.
+``parity_timeout_short``         39   k = 8, r = 2, a timeout of 5 ticks. Three bursts of three packets
+                                      each close short, then frames of 138 to 1,098 bytes at one byte
+                                      per cycle put the next grant either side of the timeout, with long
+                                      port stalls holding fetched members. At least one group must time
+                                      out while the stream's next packet was committed and waiting, and
+                                      at least one must take a second member first.
+``parity_close_at_k_contention`` 40   Four streams on port 0 in contexts 0 to 3 with k of 3 to 6 and r of
+                                      1 to 4, offering more than the port carries with TREADY at 85%, and
+                                      one stream in context 0 of port 1. Every group closes at k, and each
+                                      stream sends ``r`` parity frames per group.
+``parity_r4_8k_adjacent``        41   r = 4, k = 5, 8 KB payloads (and 8,191, 3,000 to 5,000 and 1 byte)
+                                      in the adjacent contexts 1 and 2 of port 0 and context 1 of port 1,
+                                      read data on 90% of cycles. Four members of a group, and two
+                                      members with two parity frames of another, are rebuilt. A member
+                                      lost with every parity frame of its group is resent.
+``parity_read_error``            42   A payload read and a descriptor read fail once, in groups 2 and 6.
+                                      Both frames and all four parity frames of the two groups end with
+                                      TUSER, ``GROUPS_POISONED`` counts 2, both packets are resent, and a
+                                      loss in a healthy group is still rebuilt.
+``parity_commit_refused``        43   A commit naming context 2 of port 0, bound to another stream, is
+                                      refused, and so are a two-path mode with equal paths and one with
+                                      one context of one port for both paths. After the owner commits
+                                      r = 0 with a group of two members open, the commit is still refused
+                                      until that group's parity frame has left, then accepted, and the
+                                      new owner's groups use the context. ``COMMIT_REFUSED`` counts 4.
+``parity_mode_change``           44   k = 6, r = 2 changed to k = 3, r = 3 and another context with three
+                                      members in the open group, which closes short with k 6, r 2 and
+                                      three members sent. A second change under traffic, to k = 4, r = 1.
+``parity_two_path_groups``       45   A two-path stream with contexts on both ports. Every group stays on
+                                      one path, the group numbers are one count over both paths, and both
+                                      paths carry groups.
+================================ ==== ====================================================================
+
+4.6 Path rate law and two-path streams
+--------------------------------------
+
+The rate law is checked against the reference model ``jsn_tlm_rate_pkg``,
+which applies the five steps of the interface specification (section 8.4) to
+each report. The tests send their own reports with a chosen loss fraction and
+an echo set for the wanted RTT, read ``RATE_NOW``, ``SRTT`` and
+``RATE_DECREASE`` back after each report, and compare them with the model.
+The time at which the block takes a report is not fixed by the
+specification, so the test finds the take times, within 2 us of the report's
+last beat, for which the model matches the readback. The delay learned from
+the first report (15 to 16 ns) is used from then on. Each test turns the rate
+law off at its end, lets the receiver model settle the stream, and then
+checks every frame, counter and pcap file. The model has its own self-test
+of 110 cases worked out by hand (``dv/tlm/tb_jsn_tlm_rate.sv``), and the
+rate-law unit testbench compares the unit with it after every sample
+(``make test-pathrate``).
+
+The path monitor (``dv/top/jsn_tb_path_monitor.sv``) runs in every top-level
+test. It keeps a copy of each path's token bucket, filled at the rate in
+force and charged with each data or parity frame at its first beat, and so
+checks the bound of section 8.4, ``DEPTH`` plus ``RATE`` x W over every
+window W, at once. With the rate law on, the rate in force is the model's
+prediction for each report, and the higher of the old and new rate is kept
+until the report must have been taken. Retransmissions and probes are
+charged at grant and are left out, as the specification states.
+
+Two-path streams are checked through the accumulator rule of section 6.6.
+Data frames are taken in sequence order. From the mode commit, an
+accumulator starting at zero must keep every running value within one
+maximum frame times the other path's rate. Four frames after a path rate
+change, the same must hold for an accumulator starting anywhere the old
+rates allow. The tests are listed in the table below.
+
+========================= ==== ================================================================
+Test                      Seed Covers
+========================= ==== ================================================================
+``rate_decrease_loss``    46   Four reports with loss above ``LOSS_LIMIT``, then recovery by
+                               ``STEP``
+``rate_decrease_rtt``     47   Rising and falling RTT with g = 2, so ``SRTT`` crosses
+                               ``RTT_LIMIT``
+``rate_floor_ceiling``    48   The floor, the ceiling, a ceiling below the floor, ``RATE``
+                               written above the ceiling, saturation of the increase
+``rate_holdoff``          49   Hold-off, the new ``SRTT`` ending it, and a ``RATE`` write
+                               neither starting nor ending it
+``rate_change_mid_frame`` 50   Stream ``RATE`` and path ``RATE`` written while an 8 KB frame
+                               of that stream and path is on the wire
+``twopath_split``         51   Split of a two-path stream against the ratio of the path rates,
+                               before and after a rate change
+``twopath_retx_path_a``   52   Retransmissions and probes of a two-path stream under 3% loss
+                               leave on path A
+========================= ==== ================================================================
+
 5 Readings of the specification
 ===============================
 
@@ -621,7 +813,7 @@ specification, not against the block.
   them.
 * A packet dropped by a write error keeps its packet number. Its descriptor
   may or may not be written.
-* The COUNT registers end at index 21. Address 0x158 is unmapped.
+* The COUNT registers end at index 25. Address 0x168 is unmapped.
 * A ``NEXT_SEQ`` write is refused while the stream is enabled or while any
   slot has been allocated since reset (head differs from tail).
 * ``SWQ_POP0`` and ``SWQ_POP1`` read without an error, and their read value
@@ -664,6 +856,19 @@ specification, not against the block.
   flag bit 1 of a data frame are zero.
 * A restarted schedule begins between its packet's commit and one gap after
   it. The commit is taken as the write response to the descriptor burst.
+* A group number is one count per stream, shared by both path slots. A mode
+  with k or r of 0 forms no group.
+* A parity frame uses the template, IP version and tag of the mode its group
+  opened in. The tests change only the parity mode while a group is open.
+* The flags byte of a metadata block is the member's flag bits as sent,
+  which for a first-departure member is 0 or bit 1.
+* A parity frame carries the window base at its grant, which may be beyond
+  the first member's sequence number. It must lie between the release point
+  of the stream's previous parity frame and ``NEXT_SEQ``.
+* A refused commit has no effect at all, on the enable bit and session of
+  the same CTRL write included.
+* A binding ends once the context's last parity frame has left. The tests
+  commit into a freed context only after the model has seen that frame.
 * The mean rate of a stream is the slope of bytes against time over its
   departures, not the bytes divided by the time between the first and last
   departure.
@@ -681,7 +886,15 @@ The following are not covered by the top-level tests.
   path's rate is halved, the bytes per path over each following window of
   64 frames must follow the new rate ratio within one maximum frame, however
   long the stream ran at the old ratio.
-* Parity groups and frames, and the reedsolo and galois checkers.
+* The upper bound of the group timeout (one tick plus ``2 x streams``
+  cycles). The parity frames wait for the stream's pacing slot, so the close
+  itself is not seen. Only the lower bound is checked.
+* Group timeout against a data grant in the same cycle, and a commit racing
+  a grant, other than as traffic produces them. The model takes either
+  outcome that the frames show.
+* The group number's wrap from 65,535 to 1, which takes 65,535 groups.
+* The two-path split of data frames between the paths. ``parity_two_path_groups``
+  checks the groups, not the accumulator.
 * Rate changes in mid-traffic. Path rates pace a stream only in
   ``retx_path_change``, and every other path is set well above its streams.
 * Pacing offsets in the functional tests. Only the measurements check them.

@@ -63,6 +63,8 @@ module jsn_tb_axi_mem
   longint unsigned write_error_burst        [$];
   longint unsigned read_error_addr          [$];
   longint unsigned read_error_burst         [$];
+  // An address here fails the first read burst that covers it only
+  longint unsigned read_error_once          [$];
 
   // ========================================================================
   // State and statistics
@@ -535,6 +537,14 @@ module jsn_tb_axi_mem
           request.ordinal = read_bursts;
           request.error = listed(read_error_burst, read_bursts) ||
               covers(read_error_addr, araddr, int'(arlen) + 1);
+          foreach (read_error_once[i]) begin
+            if (read_error_once[i] >= longint'(araddr) &&
+                read_error_once[i] < longint'(araddr) + 64 * (longint'(arlen) + 1)) begin
+              request.error = 1'b1;
+              read_error_once.delete(i);
+              break;
+            end
+          end
           request.stray = 1'b0;
           request.guard = guard_ar_pending;
           if (!engine_rst_n && !guard_ar_pending)

@@ -41,10 +41,13 @@ module jsn_tb_mac_sink
   // Drops by application header, on top of the mode above. Data frames
   // whose sequence number is in drop_data_seqs lose their first
   // transmission, and each entry of drop_retx_seqs loses one
-  // retransmission of its number. drop_stream limits both to one stream.
+  // retransmission of its number. A parity frame is lost when its
+  // parity_drop_key is in drop_parity. drop_stream limits all three to one
+  // stream.
   int                 drop_stream = -1;
   int unsigned        drop_data_seqs           [$];
   int unsigned        drop_retx_seqs           [$];
+  int unsigned        drop_parity              [$];
   int                 outage_stream = -1;
 
   // ========================================================================
@@ -152,6 +155,10 @@ module jsn_tb_mac_sink
     if (outage_stream >= 0 && int'(header.stream) == outage_stream) return 1'b1;
     if (drop_stream >= 0 && int'(header.stream) != drop_stream) return 1'b0;
     if (kind == FrameData) foreach (drop_data_seqs[i]) if (drop_data_seqs[i] == header.seq) return 1'b1;
+    if (kind == FrameParity)
+      foreach (drop_parity[i])
+        if (drop_parity[i] == parity_drop_key(int'(header.stream), header.group, header.index))
+          return 1'b1;
     if (kind == FrameRetx) begin
       foreach (drop_retx_seqs[i]) begin
         if (drop_retx_seqs[i] == header.seq) begin

@@ -227,7 +227,7 @@ module jsn_tb_selftest;
     receiver = new(8, 4);
     path_seq = 0;
     for (int unsigned n = 0; n < 10; n++) begin
-      if (n != 3 && n != 7) receiver.receive(rx_frame(n, FrameData, 0, path_seq));
+      if (n != 3 && n != 7) void'(receiver.receive(rx_frame(n, FrameData, 0, path_seq)));
       path_seq++;
     end
     receiver.make_reports(3, reports);
@@ -238,7 +238,7 @@ module jsn_tb_selftest;
                         reports[0].loss_fraction));
 
     // a probe at 12 shows that 10 and 11 exist, a release point of 5 passes 3
-    receiver.receive(rx_frame(12, FrameProbe, 5, path_seq));
+    void'(receiver.receive(rx_frame(12, FrameProbe, 5, path_seq)));
     reports.delete();
     receiver.make_reports(3, reports);
     if (reports[0].ack != 7 || reports[0].map[15:0] != 16'h0019 ||
@@ -248,15 +248,15 @@ module jsn_tb_selftest;
 
     // 600 missing across the 32-bit wrap need three maps
     receiver = new(8, 4);
-    receiver.receive(rx_frame(32'hFFFF_FF00, FrameData, 32'hFFFF_FF00, 0));
-    receiver.receive(rx_frame(32'hFFFF_FF00 + 601, FrameData, 32'hFFFF_FF00, 1));
+    void'(receiver.receive(rx_frame(32'hFFFF_FF00, FrameData, 32'hFFFF_FF00, 0)));
+    void'(receiver.receive(rx_frame(32'hFFFF_FF00 + 601, FrameData, 32'hFFFF_FF00, 1)));
     reports.delete();
     receiver.make_reports(3, reports);
     if (reports.size() != 3 || reports[0].ack != 32'hFFFF_FF01 || reports[2].base != 32'h0000_0101 ||
         reports[2].map[87:0] != '1 || reports[2].map[88] != 1'b0 || reports[1].map != '1)
       tb_fail($sformatf("receiver across the wrap: %0d reports", reports.size()));
-    receiver.receive(rx_frame(32'hFFFF_FF00 + 2, FrameData, 32'hFFFF_FF00, 2));
-    receiver.receive(rx_frame(32'hFFFF_FF00 + 2, FrameRetx, 32'hFFFF_FF00, 3));
+    void'(receiver.receive(rx_frame(32'hFFFF_FF00 + 2, FrameData, 32'hFFFF_FF00, 2)));
+    void'(receiver.receive(rx_frame(32'hFFFF_FF00 + 2, FrameRetx, 32'hFFFF_FF00, 3)));
     if (receiver.errors.size() != 1) tb_fail("receiver missed a duplicate");
 
     // report frames: IPv4 header checksum and UDP checksum verify to 0xFFFF
@@ -282,6 +282,118 @@ module jsn_tb_selftest;
       if (sum != 32'hFFFF) tb_fail($sformatf("report layout %0d UDP checksum", layout));
       if (get_bytes(bytes, bytes.size() - 64 + 4, 4) != 64'(reports[0].ack))
         tb_fail("report ACK point field");
+    end
+  endfunction
+
+  // ========================================================================
+  // Reed-Solomon encoder and erasure decoder
+  // ========================================================================
+
+  // One column per message. The expected parity symbols are those of
+  // reedsolo 1.7 (rs_encode_msg, prim 0x11d, fcr 0) for the same messages.
+  typedef struct {
+    int           k;
+    int           r;
+    byte unsigned message[$];
+    byte unsigned parity[$];
+  } vector_t;
+
+  function automatic void check_rs_vectors();
+    vector_t      vectors[$];
+    byte unsigned gen    [$];
+    byte unsigned long_message[$];
+    for (int i = 0; i < 32; i++) long_message.push_back(8'((7 * i + 3) & 255));
+    vectors.push_back('{5, 4, '{1, 2, 3, 4, 5}, '{8'h49, 8'h7A, 8'h63, 8'h51}});
+    vectors.push_back('{4, 2, '{8'h80, 8'h00, 8'hFF, 8'h1D}, '{8'hDB, 8'hB9}});
+    vectors.push_back('{32, 4, long_message, '{8'h28, 8'hA2, 8'h2C, 8'hA6}});
+    vectors.push_back('{3, 1, '{9}, '{8'h09}});
+    vectors.push_back('{6, 3, '{8'h11, 8'h22, 8'h33}, '{8'hCD, 8'h7E, 8'hB3}});
+
+    rs_generator(4, gen);
+    if (gen != '{8'h01, 8'h0F, 8'h36, 8'h78, 8'h40}) tb_fail("generator polynomial of r = 4");
+    foreach (vectors[v]) begin
+      parity_block blocks[$];
+      parity_block rows  [$];
+      foreach (vectors[v].message[i]) begin
+        parity_block block;
+        block = new();
+        block.bytes.push_back(vectors[v].message[i]);
+        blocks.push_back(block);
+      end
+      rs_encode_columns(vectors[v].k, vectors[v].r, 1, blocks, rows);
+      foreach (vectors[v].parity[p])
+        if (rows[p].bytes[0] != vectors[v].parity[p])
+          tb_fail($sformatf("parity symbol %0d of vector %0d: %02h, reedsolo gives %02h", p, v,
+                            rows[p].bytes[0], vectors[v].parity[p]));
+    end
+  endfunction
+
+  function automatic rx_frame_t group_frame(frame_kind_e kind, int unsigned seq, int unsigned index,
+                                            int k, int r, int sent, const ref byte_queue_t payload,
+                                            input longint unsigned sample_time);
+    rx_frame_t frame;
+    frame                    = rx_frame(seq, kind, 0, 0);
+    frame.header.frame_type  = kind == FrameParity ? TypeParity : TypeData;
+    frame.header.group       = 9;
+    frame.header.index       = index;
+    frame.header.k           = k;
+    frame.header.r           = r;
+    frame.header.sent        = kind == FrameParity ? sent : 0;
+    frame.header.length      = payload.size();
+    frame.header.sample_time = sample_time;
+    frame.header.flags       = (kind == FrameData && int'(index) == k - 1) ||
+        (kind == FrameParity && int'(index) == k + r - 1) ? FlagLastOfGroup : 0;
+    frame.payload            = payload;
+    return frame;
+  endfunction
+
+  // Encodes a group with the model, loses members and parity rows, and
+  // checks the members the receiver rebuilds
+  function automatic void check_rs_erasures(int k, int r, int sent, int lost_members[$],
+                                            int lost_parity[$]);
+    tlm_receiver receiver;
+    tlm_group    group;
+    int          lengths[$];
+    int unsigned longest;
+    group   = new();
+    group.k = k;
+    group.r = r;
+    longest = 0;
+    for (int i = 0; i < sent; i++) begin
+      tlm_packet packet;
+      packet = new(3, 64'h5_0000_1000 + 64'(977 * i), 1024);
+      packet.seq = 32'h100 + 32'(i);
+      for (int j = 0; j < 40 + 97 * i % 200; j++) packet.payload.push_back(8'($urandom));
+      group.members.push_back(packet);
+      group.member_flags.push_back(i == k - 1 ? FlagLastOfGroup : 0);
+      if (packet.length() > longest) longest = packet.length();
+    end
+    group.encode();
+
+    receiver = new(8, 4);
+    for (int i = 0; i < sent; i++) begin
+      if (i inside {lost_members}) continue;
+      void'(receiver.receive(group_frame(FrameData, group.members[i].seq, i, k, r, sent,
+                                         group.members[i].payload,
+                                         group.members[i].sample_time)));
+    end
+    for (int p = 0; p < r; p++) begin
+      if (p inside {lost_parity}) continue;
+      if (group.rows[p].bytes.size() != MetadataBytes + longest) tb_fail("parity row length");
+      void'(receiver.receive(group_frame(FrameParity, group.members[0].seq, k + p, k, r, sent,
+                                         group.rows[p].bytes, 0)));
+    end
+    if (receiver.recovered.size() != lost_members.size() || receiver.errors.size() != 0)
+      tb_fail($sformatf("k %0d r %0d: %0d members rebuilt of %0d lost", k, r,
+                        receiver.recovered.size(), lost_members.size()));
+    foreach (receiver.recovered[m]) begin
+      tlm_packet packet;
+      packet = group.members[receiver.recovered[m].index];
+      if (receiver.recovered[m].seq != packet.seq ||
+          receiver.recovered[m].sample_time != packet.sample_time ||
+          receiver.recovered[m].payload != packet.payload)
+        tb_fail($sformatf("k %0d r %0d: member %0d rebuilt wrong", k, r,
+                          receiver.recovered[m].index));
     end
   endfunction
 
@@ -433,6 +545,11 @@ module jsn_tb_selftest;
     $fclose(file);
 
     check_receiver();
+    check_rs_vectors();
+    check_rs_erasures(5, 4, 5, '{0, 1, 2, 3}, '{});
+    check_rs_erasures(5, 4, 5, '{1, 4}, '{0, 2});
+    check_rs_erasures(8, 2, 3, '{2}, '{1});
+    check_rs_erasures(32, 4, 32, '{0, 15, 30, 31}, '{});
     if (u_mem.guard_errors != 0) tb_fail(u_mem.guard_first_error);
     tb_verdict("PASS");
   end

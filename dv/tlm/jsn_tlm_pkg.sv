@@ -16,7 +16,7 @@ package jsn_tlm_pkg;
   localparam int AppHeaderBytes = 32;
   localparam int TemplateEntries = 256;
   localparam int TemplateBytes = 128;
-  localparam int NumCounters = 22;
+  localparam int NumCounters = 26;
   localparam int NumPorts = 2;
   localparam int ReportBytes = 64;
   localparam int LossMapBits = 256;
@@ -82,6 +82,11 @@ package jsn_tlm_pkg;
   localparam int unsigned PathRate = 32'h04;
   localparam int unsigned PathDepth = 32'h08;
   localparam int unsigned PathRetxFraction = 32'h0C;
+  localparam int unsigned PathLossLimit = 32'h18;
+  localparam int unsigned PathShift = 32'h24;
+  localparam int unsigned PathRateNow = 32'h28;
+  localparam int unsigned PathSrtt = 32'h2C;
+  localparam int unsigned PathWords = 12;
 
   // reset values and field masks
   localparam int unsigned IdValue = 32'h4A53_0100;
@@ -116,6 +121,7 @@ package jsn_tlm_pkg;
 
   localparam int unsigned ModeIpv6 = 32'h0000_0001;
   localparam int unsigned ModeVlan = 32'h0000_0002;
+  localparam int unsigned ModeTwoPath = 32'h0000_0004;
   localparam int unsigned ModeBackpressure = 32'h0000_0008;
 
   // ========================================================================
@@ -144,7 +150,11 @@ package jsn_tlm_pkg;
     CountAckRejected     = 18,
     CountRetxGranted     = 19,
     CountUnrecoverable   = 20,
-    CountProbes          = 21
+    CountProbes          = 21,
+    CountParityFrames    = 22,
+    CountGroupsPoisoned  = 23,
+    CountCommitRefused   = 24,
+    CountRateDecrease    = 25
   } count_e;
 
   localparam int EventDropOldest = 1;
@@ -155,17 +165,23 @@ package jsn_tlm_pkg;
   localparam logic [1:0] RespSlvErr = 2'b10;
 
   localparam int TypeData = 1;
+  localparam int TypeParity = 2;
   localparam int TypeReport = 3;
 
   localparam int FlagRetx = 1;
+  localparam int FlagLastOfGroup = 2;
   localparam int FlagProbe = 4;
+
+  localparam int MetadataBytes = 16;
+  localparam int ParityMaxR = 4;
 
   // Kinds of frame seen at an egress port
   typedef enum int {
     FrameData  = 0,
     FrameRetx  = 1,
     FrameProbe = 2,
-    FrameOther = 3
+    FrameOther = 3,
+    FrameParity = 4
   } frame_kind_e;
 
   typedef byte unsigned byte_queue_t[$];
@@ -363,6 +379,158 @@ package jsn_tlm_pkg;
   endfunction
 
   // ========================================================================
+  // GF(2^8) and Reed-Solomon
+  // ========================================================================
+
+  localparam int GfPrimitive = 'h11D;
+
+  byte unsigned gf_exp[512];
+  int           gf_log[256];
+  bit           gf_ready = 1'b0;
+
+  function automatic void gf_init();
+    int value;
+    if (gf_ready) return;
+    value = 1;
+    for (int e = 0; e < 255; e++) begin
+      gf_exp[e]     = 8'(value);
+      gf_log[value] = e;
+      value         = value << 1;
+      if (value >= 256) value = value ^ GfPrimitive;
+    end
+    for (int e = 255; e < 512; e++) gf_exp[e] = gf_exp[e-255];
+    gf_log[0] = 0;
+    gf_ready  = 1'b1;
+  endfunction
+
+  function automatic byte unsigned gf_mul(byte unsigned a, byte unsigned b);
+    if (a == 0 || b == 0) return 8'h00;
+    return gf_exp[gf_log[a]+gf_log[b]];
+  endfunction
+
+  function automatic byte unsigned gf_inv(byte unsigned a);
+    return gf_exp[255-gf_log[a]];
+  endfunction
+
+  // alpha^e for any e of zero or more
+  function automatic byte unsigned gf_alpha(int e);
+    return gf_exp[e%255];
+  endfunction
+
+  // Generator with roots alpha^0 to alpha^(r-1), highest degree first
+  function automatic void rs_generator(input int r, output byte unsigned gen[$]);
+    byte unsigned next[$];
+    gf_init();
+    gen = '{8'h01};
+    for (int j = 0; j < r; j++) begin
+      next = '{};
+      for (int i = 0; i <= gen.size(); i++) next.push_back(8'h00);
+      foreach (gen[i]) begin
+        next[i]   = next[i] ^ gen[i];
+        next[i+1] = next[i+1] ^ gf_mul(gen[i], gf_alpha(j));
+      end
+      gen = next;
+    end
+  endfunction
+
+  // Inverse of a square matrix over GF(2^8), rows of width size. Returns 0
+  // when the matrix is singular.
+  function automatic bit gf_invert(input int size, ref byte unsigned matrix[ParityMaxR*ParityMaxR],
+                                   ref byte unsigned inverse[ParityMaxR*ParityMaxR]);
+    byte unsigned work[ParityMaxR*ParityMaxR];
+    work = matrix;
+    foreach (inverse[i]) inverse[i] = 8'h00;
+    for (int i = 0; i < size; i++) inverse[i*size+i] = 8'h01;
+    for (int col = 0; col < size; col++) begin
+      int           pivot;
+      byte unsigned scale;
+      pivot = -1;
+      for (int row = col; row < size; row++) if (work[row*size+col] != 0 && pivot < 0) pivot = row;
+      if (pivot < 0) return 1'b0;
+      for (int i = 0; i < size; i++) begin
+        byte unsigned swap;
+        swap                   = work[col*size+i];
+        work[col*size+i]       = work[pivot*size+i];
+        work[pivot*size+i]     = swap;
+        swap                   = inverse[col*size+i];
+        inverse[col*size+i]    = inverse[pivot*size+i];
+        inverse[pivot*size+i]  = swap;
+      end
+      scale = gf_inv(work[col*size+col]);
+      for (int i = 0; i < size; i++) begin
+        work[col*size+i]    = gf_mul(work[col*size+i], scale);
+        inverse[col*size+i] = gf_mul(inverse[col*size+i], scale);
+      end
+      for (int row = 0; row < size; row++) begin
+        byte unsigned factor;
+        if (row == col || work[row*size+col] == 0) continue;
+        factor = work[row*size+col];
+        for (int i = 0; i < size; i++) begin
+          work[row*size+i]    = work[row*size+i] ^ gf_mul(factor, work[col*size+i]);
+          inverse[row*size+i] = inverse[row*size+i] ^ gf_mul(factor, inverse[col*size+i]);
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Metadata block of a group member, big-endian fields
+  function automatic void metadata_block(input int unsigned seq, input longint unsigned sample_time,
+                                         input int unsigned length, input int unsigned index,
+                                         input int unsigned flags, ref byte_queue_t block);
+    block.delete();
+    for (int i = 3; i >= 0; i--) block.push_back(8'(seq >> (8 * i)));
+    for (int i = 7; i >= 0; i--) block.push_back(8'(sample_time >> (8 * i)));
+    block.push_back(8'(length >> 8));
+    block.push_back(8'(length));
+    block.push_back(8'(index));
+    block.push_back(8'(flags));
+  endfunction
+
+  // A member's column bytes: its metadata block, then its payload
+  class parity_block;
+    byte unsigned bytes[$];
+  endclass
+
+  // Systematic encoding down every byte column of up to k blocks. Missing
+  // members and bytes past a block's end are zero. Row p gets parity
+  // symbol p of each column, as reedsolo places it after the message.
+  function automatic void rs_encode_columns(input int k, input int r, input int width,
+                                            input parity_block blocks[$],
+                                            output parity_block rows[$]);
+    byte unsigned gen[$];
+    byte unsigned product[ParityMaxR][256];
+    rs_generator(r, gen);
+    for (int j = 0; j < r; j++)
+    for (int x = 0; x < 256; x++) product[j][x] = gf_mul(gen[j+1], 8'(x));
+    rows.delete();
+    for (int p = 0; p < r; p++) begin
+      parity_block row;
+      row = new();
+      rows.push_back(row);
+    end
+    for (int c = 0; c < width; c++) begin
+      byte unsigned remainder[ParityMaxR];
+      foreach (remainder[j]) remainder[j] = 8'h00;
+      for (int i = 0; i < k; i++) begin
+        byte unsigned symbol;
+        byte unsigned feedback;
+        symbol = 8'h00;
+        if (i < blocks.size() && c < blocks[i].bytes.size()) symbol = blocks[i].bytes[c];
+        feedback = symbol ^ remainder[0];
+        for (int j = 0; j < r - 1; j++) remainder[j] = remainder[j+1] ^ product[j][feedback];
+        remainder[r-1] = product[r-1][feedback];
+      end
+      for (int p = 0; p < r; p++) rows[p].bytes.push_back(remainder[p]);
+    end
+  endfunction
+
+  // Key of a parity frame in a MAC sink's drop list
+  function automatic int unsigned parity_drop_key(int stream, int unsigned group, int unsigned index);
+    return (32'(stream) << 22) | ((group & 32'hFFFF) << 6) | (index & 32'h3F);
+  endfunction
+
+  // ========================================================================
   // Register addresses
   // ========================================================================
 
@@ -414,6 +582,10 @@ package jsn_tlm_pkg;
   // Mode register fields
   function automatic int mode_path_a(int unsigned mode);
     return int'((mode >> 16) & 32'h1F);
+  endfunction
+
+  function automatic int mode_path_b(int unsigned mode);
+    return int'((mode >> 24) & 32'h1F);
   endfunction
 
   function automatic int mode_template(int unsigned mode);
@@ -513,6 +685,13 @@ package jsn_tlm_pkg;
     tlm_packet       sendable      [$];
     tlm_packet       released      [$];
 
+    // parity modes committed, and the cycle each commit completed
+    int unsigned     parity_history[$];
+    longint unsigned parity_taken  [$];
+    int unsigned     commits;
+    int unsigned     next_group;
+    int unsigned     last_release_parity;
+
     function new();
       reset();
     endfunction
@@ -542,6 +721,11 @@ package jsn_tlm_pkg;
       blocked.delete();
       sendable.delete();
       released.delete();
+      parity_history      = '{0};
+      parity_taken        = '{0};
+      commits             = 0;
+      next_group          = 1;
+      last_release_parity = 0;
     endfunction
 
     function longint unsigned ring_base();
@@ -562,6 +746,72 @@ package jsn_tlm_pkg;
 
     function bit backpressure();
       return (mode_active & ModeBackpressure) != 0;
+    endfunction
+  endclass
+
+  // Parity mode fields
+  function automatic int parity_k(int unsigned parity);
+    return int'(parity & 32'h3F);
+  endfunction
+
+  function automatic int parity_r(int unsigned parity);
+    return int'((parity >> 8) & 32'h7);
+  endfunction
+
+  function automatic int parity_context(int unsigned parity, int slot);
+    return int'((parity >> (slot == 0 ? 16 : 24)) & 32'h1F);
+  endfunction
+
+  function automatic bit parity_on(int unsigned parity);
+    return parity_k(parity) != 0 && parity_r(parity) != 0;
+  endfunction
+
+  // ========================================================================
+  // Parity group
+  // ========================================================================
+
+  class tlm_group;
+    int              stream;
+    int              path;
+    int              port;
+    int              context_index;
+    int unsigned     number;
+    int              k;
+    int              r;
+    int unsigned     mode;
+    tlm_packet       members       [$];
+    int unsigned     member_flags  [$];
+    longint unsigned member_start  [$];
+    bit              full;
+    bit              closed;
+    bit              poisoned;
+    int              parity_sent;
+    int unsigned     commits_at_open;
+    longint unsigned first_parity_cycle;
+    parity_block     rows          [$];
+
+    function bit finished();
+      return closed && parity_sent >= r;
+    endfunction
+
+    function int unsigned longest();
+      int unsigned length;
+      length = 0;
+      foreach (members[i]) if (members[i].length() > length) length = members[i].length();
+      return length;
+    endfunction
+
+    function void encode();
+      parity_block blocks[$];
+      foreach (members[i]) begin
+        parity_block block;
+        block = new();
+        metadata_block(members[i].seq, members[i].sample_time, members[i].length(), i,
+                       member_flags[i], block.bytes);
+        foreach (members[i].payload[j]) block.bytes.push_back(members[i].payload[j]);
+        blocks.push_back(block);
+      end
+      rs_encode_columns(k, r, MetadataBytes + int'(longest()), blocks, rows);
     endfunction
   endclass
 
@@ -620,6 +870,7 @@ package jsn_tlm_pkg;
   endfunction
 
   function automatic frame_kind_e header_kind(app_header_t header);
+    if (header.frame_type == TypeParity) return FrameParity;
     if (header.frame_type != TypeData) return FrameOther;
     if ((header.flags & FlagProbe) != 0) return FrameProbe;
     if ((header.flags & FlagRetx) != 0) return FrameRetx;
@@ -744,7 +995,7 @@ package jsn_tlm_pkg;
     int unsigned  report_port;
     int unsigned  group_timeout;
     int unsigned  probe_interval;
-    int unsigned  path_regs                          []                [            4];
+    int unsigned  path_regs                          []                [    PathWords];
     byte unsigned templates                          [TemplateEntries] [TemplateBytes];
 
     // statistics and events
@@ -772,6 +1023,10 @@ package jsn_tlm_pkg;
 
     // software receive queues
     swq_frame_t   swq                                [NumPorts]      [$];
+
+    // parity groups by stream and path, newest of each slot
+    tlm_group     slot_groups                        [int];
+    tlm_group     all_groups                         [$];
 
     function new(int streams_count, int paths_count, int contexts_count);
       num_streams  = streams_count;
@@ -812,6 +1067,8 @@ package jsn_tlm_pkg;
       burst_packet.delete();
       descriptor_burst.delete();
       foreach (path_seq[p]) path_seq[p] = 0;
+      slot_groups.delete();
+      all_groups.delete();
     endfunction
 
     // ----------------------------------------------------------------------
@@ -858,6 +1115,11 @@ package jsn_tlm_pkg;
           StreamModeParity: if (!parity_in_range(data)) return 1'b1;
           default:          ;
         endcase
+        if (offset == StreamCtrl && data[1] &&
+            commit_refusal(int'((word - StreamBase) / StreamSpacing)) != "") begin
+          counts[CountCommitRefused]++;
+          return 1'b1;
+        end
         case (offset)
           StreamCtrl: begin
             st.enabled = data[0];
@@ -865,6 +1127,9 @@ package jsn_tlm_pkg;
             if (data[1]) begin
               st.mode_active   = st.mode_shadow;
               st.parity_active = st.parity_shadow;
+              st.parity_history.push_back(st.parity_shadow);
+              st.parity_taken.push_back(64'hFFFF_FFFF_FFFF_FFFF);
+              st.commits++;
             end
           end
           StreamSegment:    st.segment_units = data;
@@ -877,9 +1142,10 @@ package jsn_tlm_pkg;
           StreamMode:       st.mode_shadow = data & ModeMask;
           StreamModeParity: st.parity_shadow = data & ModeParityMask;
           StreamNextSeq: begin
-            st.next_seq     = data;
-            st.first_seq    = data;
-            st.last_release = data;
+            st.next_seq            = data;
+            st.first_seq           = data;
+            st.last_release        = data;
+            st.last_release_parity = data;
           end
           default:          ;
         endcase
@@ -889,12 +1155,17 @@ package jsn_tlm_pkg;
       if (word >= PathBase && word < PathBase + PathSpacing * num_paths) begin
         int unsigned offset;
         offset = (word - PathBase) % PathSpacing;
+        if (offset == PathShift && ((data >> 8) & 32'hF) > 8) return 1'b1;
         case (offset)
           PathPort:         data = data & 32'h1;
           PathRetxFraction: data = data & 32'hFFFF;
+          PathLossLimit:    data = data & 32'hFFFF;
+          PathShift:        data = data & 32'h0F0F;
           default:          ;
         endcase
         path_regs[(word-PathBase)/PathSpacing][offset/4] = data;
+        // A RATE write also sets the current rate
+        if (offset == PathRate) path_regs[(word-PathBase)/PathSpacing][PathRateNow/4] = data;
         return 1'b0;
       end
 
@@ -938,7 +1209,7 @@ package jsn_tlm_pkg;
     function bit reg_mapped(int unsigned word);
       if (word >= StreamBase && word < StreamBase + StreamSpacing * num_streams) return 1'b1;
       if (word >= PathBase && word < PathBase + PathSpacing * num_paths)
-        return ((word - PathBase) % PathSpacing) <= PathRetxFraction;
+        return ((word - PathBase) % PathSpacing) <= PathSrtt;
       if (word >= TemplateBase && word < TemplateEnd) return 1'b1;
       if (word >= SwqDataBase && word < SwqDataBase + NumPorts * SwqWindowBytes) return 1'b1;
       if (word >= RegCountBase && word < RegCountBase + 4 * NumCounters) return 1'b1;
@@ -955,6 +1226,8 @@ package jsn_tlm_pkg;
       if (word >= StreamBase && word < StreamBase + StreamSpacing * num_streams)
         return ((word - StreamBase) % StreamSpacing) >= StreamModeActive &&
             ((word - StreamBase) % StreamSpacing) != StreamNextSeq;
+      if (word >= PathBase && word < PathBase + PathSpacing * num_paths)
+        return ((word - PathBase) % PathSpacing) >= PathRateNow;
       if (word >= RegCountBase && word < RegCountBase + 4 * NumCounters) return 1'b1;
       if (word >= SwqDataBase && word < SwqDataBase + NumPorts * SwqWindowBytes) return 1'b1;
       case (word)
@@ -999,6 +1272,9 @@ package jsn_tlm_pkg;
 
       if (word >= PathBase && word < PathBase + PathSpacing * num_paths) begin
         data = path_regs[(word-PathBase)/PathSpacing][((word-PathBase)%PathSpacing)/4];
+        // The rate law moves RATE_NOW and SRTT with every report. The rate
+        // tests compare them with the rate model, so they are not predicted here.
+        if (((word - PathBase) % PathSpacing) >= PathRateNow) mask = 0;
         return 1'b0;
       end
 
@@ -1320,7 +1596,10 @@ package jsn_tlm_pkg;
                              longint unsigned departure_time, ref byte_queue_t frame,
                              input frame_kind_e kind = FrameData,
                              input int unsigned release_point = 0, input int stream = -1,
-                             input int unsigned probe_seq = 0);
+                             input int unsigned probe_seq = 0, input int unsigned group = 0,
+                             input int unsigned index = 0, input int unsigned group_k = 0,
+                             input int unsigned group_r = 0, input int unsigned group_flags = 0,
+                             input int path = -1);
       tlm_stream   st;
       app_header_t header;
       byte_queue_t empty;
@@ -1332,7 +1611,7 @@ package jsn_tlm_pkg;
       header.frame_type     = TypeData;
       header.session        = st.session;
       header.stream         = stream;
-      header.path           = mode_path_a(mode);
+      header.path           = path < 0 ? mode_path_a(mode) : path;
       header.release_point  = release_loose ? release_point : st.first_seq;
       header.path_seq       = path_sequence & 32'hFFFF;
       header.departure_time = departure_time;
@@ -1350,8 +1629,249 @@ package jsn_tlm_pkg;
       header.seq         = packet.seq;
       header.length      = packet.length();
       header.sample_time = packet.sample_time;
+      if (kind == FrameData) begin
+        header.flags = group_flags;
+        header.group = group;
+        header.index = index;
+        header.k     = group_k;
+        header.r     = group_r;
+      end
       build_frame(templates[template_index], (mode & ModeIpv6) != 0, (mode & ModeVlan) != 0, header,
                   packet.payload, frame);
+    endfunction
+
+    // ----------------------------------------------------------------------
+    // Parity groups
+    // ----------------------------------------------------------------------
+
+    function int path_port(int path);
+      return int'(path_regs[path][0] & 1);
+    endfunction
+
+    function int slot_key(int stream, int path);
+      return stream * 64 + path;
+    endfunction
+
+    // A commit's APB write has completed, so the mode holds for every later
+    // grant
+    function void commit_complete(int stream, longint unsigned cycle);
+      tlm_stream st;
+      st = streams[stream];
+      if (st.parity_taken.size() != 0 && st.parity_taken[$] > cycle) st.parity_taken[$] = cycle;
+    endfunction
+
+    // Parity mode a new group of the stream opens with. The model does not
+    // see at which grant a commit took effect, so it tries the modes from
+    // the newest one complete when the packet committed (its grant came
+    // later) up to the newest written, and takes the first that gives the
+    // frame's k and r. Without a header the first of them is taken.
+    function int unsigned opening_parity(int stream, tlm_packet packet, bit seen,
+                                         app_header_t header);
+      tlm_stream st;
+      int        first;
+      st    = streams[stream];
+      first = 0;
+      foreach (st.parity_taken[i])
+        if (packet.committed && st.parity_taken[i] <= packet.commit_cycle) first = i;
+      repeat (first) begin
+        void'(st.parity_history.pop_front());
+        void'(st.parity_taken.pop_front());
+      end
+      if (!seen) return st.parity_history[0];
+      foreach (st.parity_history[i]) begin
+        int unsigned parity;
+        bit          match;
+        parity = st.parity_history[i];
+        if (!parity_on(parity)) match = header.group == 0;
+        else match = header.group != 0 && int'(header.k) == parity_k(parity) &&
+            int'(header.r) == parity_r(parity);
+        if (match) begin
+          repeat (i) begin
+            void'(st.parity_history.pop_front());
+            void'(st.parity_taken.pop_front());
+          end
+          return parity;
+        end
+      end
+      return st.parity_history[0];
+    endfunction
+
+    // Makes a first-departure data frame a member of its slot's group and
+    // returns its group fields. The frame takes the next index of the open
+    // group, or opens a new one. A group closed at k must have sent its
+    // parity frames before the slot's next data frame.
+    function string join_group(int stream, int path, int slot, tlm_packet packet, bit seen,
+                               app_header_t header, longint unsigned start,
+                               output app_header_t fields, output tlm_group group);
+      tlm_stream   st;
+      int          key;
+      int unsigned parity;
+      int          index;
+      st     = streams[stream];
+      key    = slot_key(stream, path);
+      fields = '{default: 0};
+      group  = slot_groups.exists(key) ? slot_groups[key] : null;
+      if (group != null && !group.finished() && group.closed)
+        return $sformatf(
+            "stream %0d seq %0d left on path %0d before the parity frames of group %0d (%0d of %0d sent)",
+            stream, packet.seq, path, group.number, group.parity_sent, group.r);
+      if (group == null || group.finished()) begin
+        parity = opening_parity(stream, packet, seen, header);
+        if (!parity_on(parity)) begin
+          group = null;
+          return "";
+        end
+        group                 = new();
+        group.stream          = stream;
+        group.path            = path;
+        group.port            = path_port(path);
+        group.context_index   = parity_context(parity, slot);
+        group.number          = st.next_group;
+        group.k               = parity_k(parity);
+        group.r               = parity_r(parity);
+        group.mode            = st.mode_active;
+        group.commits_at_open = st.commits;
+        st.next_group         = (st.next_group + 1) & 32'hFFFF;
+        if (st.next_group == 0) st.next_group = 1;
+        slot_groups[key] = group;
+        all_groups.push_back(group);
+      end
+      index = group.members.size();
+      group.members.push_back(packet);
+      group.member_start.push_back(start);
+      group.member_flags.push_back(index == group.k - 1 ? FlagLastOfGroup : 0);
+      if (index == group.k - 1) begin
+        group.full   = 1'b1;
+        group.closed = 1'b1;
+      end
+      fields.group = group.number;
+      fields.index = index;
+      fields.k     = group.k;
+      fields.r     = group.r;
+      fields.flags = group.member_flags[index];
+      return "";
+    endfunction
+
+    // Group of a stream that owes a parity frame on a port, path given
+    // when the frame's header is known. A group still open is closed
+    // short here, which needs the group timeout or a commit since it opened.
+    function string parity_owner(int stream, int port, int path, longint unsigned start,
+                                 output tlm_group group);
+      tlm_group found;
+      found = null;
+      foreach (slot_groups[key]) begin
+        tlm_group candidate;
+        candidate = slot_groups[key];
+        if (candidate.stream != stream || candidate.port != port || candidate.finished()) continue;
+        if (path >= 0 && candidate.path != path) continue;
+        if (found == null || (candidate.closed && !found.closed)) found = candidate;
+      end
+      group = found;
+      if (found == null)
+        return $sformatf("parity frame of stream %0d on port %0d with no group owing one", stream,
+                         port);
+      if (!found.closed) begin
+        if (group_timeout == 0 && streams[stream].commits == found.commits_at_open)
+          return $sformatf(
+              "group %0d of stream %0d closed short with %0d of %0d members, with the timeout off and no commit",
+              found.number, stream, found.members.size(), found.k);
+        found.closed = 1'b1;
+      end
+      if (found.parity_sent == 0) found.first_parity_cycle = start;
+      return "";
+    endfunction
+
+    // What an aborted frame of the stream on a port can be: 2 when a closed
+    // group owes parity frames there, so no data frame may come first, 1
+    // when an open group is poisoned and may close short, else 0
+    function int owes_parity(int stream, int port);
+      int state;
+      state = 0;
+      foreach (slot_groups[key]) begin
+        tlm_group group;
+        group = slot_groups[key];
+        if (group.stream != stream || group.port != port || group.finished()) continue;
+        if (group.closed) state = 2;
+        else if (group.poisoned && state == 0) state = 1;
+      end
+      return state;
+    endfunction
+
+    // Expected parity frame with index k + p of a group
+    function void parity_frame(tlm_group group, int p, int unsigned path_sequence,
+                               longint unsigned departure_time, int unsigned release_point,
+                               ref byte_queue_t frame);
+      tlm_stream   st;
+      app_header_t header;
+      logic [7:0]  template_index;
+      if (group.rows.size() == 0) group.encode();
+      st                    = streams[group.stream];
+      template_index        = 8'(mode_template(group.mode));
+      header                = '{default: 0};
+      header.frame_type     = TypeParity;
+      header.flags          = p == group.r - 1 ? FlagLastOfGroup : 0;
+      header.session        = st.session;
+      header.stream         = group.stream;
+      header.path           = group.path;
+      header.r              = group.r;
+      header.seq            = group.members[0].seq;
+      header.release_point  = release_loose ? release_point : st.first_seq;
+      header.group          = group.number;
+      header.index          = group.k + p;
+      header.k              = group.k;
+      header.sent           = group.members.size();
+      header.length         = MetadataBytes + group.longest();
+      header.path_seq       = path_sequence & 32'hFFFF;
+      header.departure_time = departure_time;
+      build_frame(templates[template_index], (group.mode & ModeIpv6) != 0,
+                  (group.mode & ModeVlan) != 0, header, group.rows[p].bytes, frame);
+    endfunction
+
+    // A context is bound to a stream while the stream's active mode names
+    // it or one of the stream's groups on it still owes parity frames
+    function int context_holder(int port, int context_index, int except);
+      foreach (streams[t]) begin
+        int unsigned mode;
+        int unsigned parity;
+        if (t == except) continue;
+        mode   = streams[t].mode_active;
+        parity = streams[t].parity_active;
+        if (parity_r(parity) != 0) begin
+          if (path_port(mode_path_a(mode)) == port && parity_context(parity, 0) == context_index)
+            return t;
+          if ((mode & ModeTwoPath) != 0 && path_port(mode_path_b(mode)) == port &&
+              parity_context(parity, 1) == context_index)
+            return t;
+        end
+      end
+      foreach (all_groups[i])
+        if (all_groups[i].stream != except && all_groups[i].port == port &&
+            all_groups[i].context_index == context_index && !all_groups[i].finished())
+          return all_groups[i].stream;
+      return -1;
+    endfunction
+
+    // Reason a commit of the stream's shadow mode is refused, or ""
+    function string commit_refusal(int stream);
+      int unsigned mode;
+      int unsigned parity;
+      int          holder;
+      bit          two_path;
+      mode     = streams[stream].mode_shadow;
+      parity   = streams[stream].parity_shadow;
+      two_path = (mode & ModeTwoPath) != 0;
+      if (two_path && mode_path_a(mode) == mode_path_b(mode)) return "two-path mode with equal paths";
+      if (parity_r(parity) == 0) return "";
+      if (two_path && path_port(mode_path_a(mode)) == path_port(mode_path_b(mode)) &&
+          parity_context(parity, 0) == parity_context(parity, 1))
+        return "two-path mode with one context for both paths";
+      holder = context_holder(path_port(mode_path_a(mode)), parity_context(parity, 0), stream);
+      if (holder >= 0) return $sformatf("context A bound to stream %0d", holder);
+      if (two_path) begin
+        holder = context_holder(path_port(mode_path_b(mode)), parity_context(parity, 1), stream);
+        if (holder >= 0) return $sformatf("context B bound to stream %0d", holder);
+      end
+      return "";
     endfunction
 
     // ----------------------------------------------------------------------
@@ -1675,7 +2195,32 @@ package jsn_tlm_pkg;
     frame_kind_e     kind;
     app_header_t     header;
     longint unsigned cycle;
+    byte unsigned    payload[$];
   } rx_frame_t;
+
+  // Member rebuilt from parity
+  typedef struct {
+    int              stream;
+    int unsigned     group;
+    int unsigned     seq;
+    longint unsigned sample_time;
+    int unsigned     index;
+    int unsigned     flags;
+    byte unsigned    payload[$];
+  } rx_recovered_t;
+
+  // Blocks of one parity group as received, by index
+  class rx_group;
+    int          stream;
+    int unsigned number;
+    int          k;
+    int          r;
+    int          sent;
+    int          width;
+    bit          done;
+    parity_block members[int];
+    parity_block parity [int];
+  endclass
 
   class rx_stream_state;
     bit              active;
@@ -1691,6 +2236,10 @@ package jsn_tlm_pkg;
     int unsigned     duplicates;
     int unsigned     released;
     int unsigned     released_seq  [$];
+    bit              parity_seen;
+    bit              recovered     [int unsigned];
+    longint unsigned missing_since [int unsigned];
+    int unsigned     late_copies;
   endclass
 
   class rx_path_state;
@@ -1713,6 +2262,16 @@ package jsn_tlm_pkg;
     int unsigned     sent_reports;
     string           errors        [$];
 
+    // A number lost from a stream with parity is left out of loss maps for
+    // parity_hold cycles, so that its group's parity frames can rebuild it
+    // before a retransmission is asked for.
+    longint unsigned now;
+    int unsigned     parity_hold;
+    rx_group         groups        [longint unsigned];
+    rx_recovered_t   recovered     [$];
+    int unsigned     groups_decoded;
+    int unsigned     groups_failed;
+
     function new(int streams_count, int paths_count);
       streams = new[streams_count];
       paths   = new[paths_count];
@@ -1723,6 +2282,10 @@ package jsn_tlm_pkg;
       max_maps        = WindowPackets / LossMapBits;
       alternate_ports = 1'b0;
       sent_reports    = 0;
+      now             = 0;
+      parity_hold     = 4000;
+      groups_decoded  = 0;
+      groups_failed   = 0;
     endfunction
 
     // The first frame of a new session restarts the stream. Its ACK point is
@@ -1737,17 +2300,25 @@ package jsn_tlm_pkg;
       st.ack                 = header.release_point;
       st.top                 = header.release_point;
       st.frames_since_report = 0;
+      st.parity_seen         = 1'b0;
       st.received.delete();
+      st.recovered.delete();
+      st.missing_since.delete();
     endfunction
 
-    function void receive(rx_frame_t frame);
+    // Takes one frame. Returns 0 for a parity frame and for a late copy of
+    // a member already rebuilt from parity.
+    function bit receive(rx_frame_t frame);
       rx_stream_state st;
       rx_path_state   path;
       app_header_t    header;
       int unsigned    stream;
+      int unsigned    old_top;
+      bit             fresh;
       header = frame.header;
       stream = header.stream;
-      if (frame.kind == FrameOther || stream >= streams.size()) return;
+      fresh  = frame.kind != FrameParity;
+      if (frame.kind == FrameOther || stream >= streams.size()) return 1'b0;
       if (!streams[stream].active || streams[stream].session != header.session)
         start_stream(int'(stream), header, frame.port);
       st      = streams[stream];
@@ -1763,18 +2334,25 @@ package jsn_tlm_pkg;
       path.echo = 32'(header.departure_time);
 
       // sequence numbers that exist and those received
+      old_top = st.top;
       if (frame.kind == FrameProbe) begin
         if (serial_diff(header.seq, st.top) > 0) st.top = header.seq;
-      end else begin
+      end else if (frame.kind != FrameParity) begin
         if (serial_diff(header.seq + 1, st.top) > 0) st.top = header.seq + 1;
         if (serial_diff(header.seq, st.ack) < 0 || st.received.exists(header.seq)) begin
-          st.duplicates++;
-          errors.push_back($sformatf("stream %0d seq %0d received twice", stream, header.seq));
+          if (st.recovered.exists(header.seq)) begin
+            st.late_copies++;
+            fresh = 1'b0;
+          end else begin
+            st.duplicates++;
+            errors.push_back($sformatf("stream %0d seq %0d received twice", stream, header.seq));
+          end
         end else begin
           st.received[header.seq] = 1'b1;
           st.delivered++;
         end
       end
+      note_missing(st, old_top);
 
       // ACK point past the release point and every received number
       while (serial_diff(header.release_point, st.ack) > 0) begin
@@ -1787,11 +2365,194 @@ package jsn_tlm_pkg;
         st.ack++;
       end
       if (serial_diff(st.top, st.ack) < 0) st.top = st.ack;
+      advance_ack(st);
+      st.frames_since_report++;
+
+      // parity groups
+      if (frame.kind == FrameParity) begin
+        take_block(int'(stream), header, frame.payload, 1'b1);
+      end else if (frame.kind == FrameData && header.group != 0) begin
+        st.parity_seen = 1'b1;
+        take_block(int'(stream), header, frame.payload, 1'b0);
+      end
+      return fresh;
+    endfunction
+
+    function void advance_ack(rx_stream_state st);
       while (st.received.exists(st.ack)) begin
         st.received.delete(st.ack);
+        st.missing_since.delete(st.ack);
         st.ack++;
       end
-      st.frames_since_report++;
+      if (st.missing_since.size() != 0) begin
+        int unsigned passed[$];
+        foreach (st.missing_since[seq]) if (serial_diff(seq, st.ack) < 0) passed.push_back(seq);
+        foreach (passed[i]) st.missing_since.delete(passed[i]);
+      end
+    endfunction
+
+    // Numbers the top of the stream passed without receiving them
+    function void note_missing(rx_stream_state st, int unsigned old_top);
+      int unsigned count;
+      count = 0;
+      for (int unsigned seq = old_top; serial_diff(seq, st.top) < 0 && count < 4096; seq++) begin
+        if (!st.received.exists(seq) && !st.missing_since.exists(seq)) st.missing_since[seq] = now;
+        count++;
+      end
+    endfunction
+
+    function bit withheld(rx_stream_state st, int unsigned seq);
+      return st.parity_seen && st.missing_since.exists(seq) &&
+          now - st.missing_since[seq] < longint'(parity_hold);
+    endfunction
+
+    // Stores a member's metadata block and payload, or a parity row, and
+    // tries to rebuild the group's missing members
+    function void take_block(int stream, app_header_t header, const ref byte_queue_t payload,
+                             input bit parity);
+      longint unsigned key;
+      rx_group         group;
+      parity_block     block;
+      key = (longint'(stream) << 32) | (longint'(header.session) << 16) | longint'(header.group);
+      if (!groups.exists(key) || (groups[key].done && !parity && header.index == 0)) begin
+        group        = new();
+        group.stream = stream;
+        group.number = header.group;
+        group.k      = int'(header.k);
+        group.r      = int'(header.r);
+        group.sent   = int'(header.k);
+        groups[key]  = group;
+      end
+      group = groups[key];
+      if (group.done) return;
+      block = new();
+      if (parity) begin
+        group.sent  = int'(header.sent);
+        group.width = int'(header.length);
+        foreach (payload[i]) block.bytes.push_back(payload[i]);
+        group.parity[int'(header.index)-group.k] = block;
+      end else begin
+        metadata_block(header.seq, header.sample_time, header.length, header.index,
+                       header.flags & FlagLastOfGroup, block.bytes);
+        foreach (payload[i]) block.bytes.push_back(payload[i]);
+        group.members[int'(header.index)] = block;
+      end
+      decode(group);
+    endfunction
+
+    // Erasure decoding. Every codeword column satisfies c(alpha^j) = 0 for
+    // j below r, where member i is the coefficient of x^(k+r-1-i) and
+    // parity row p that of x^(r-1-p). Members from the sent count to k are
+    // known zeros. The unknown members and parity rows are solved from the
+    // first u of those equations.
+    function void decode(rx_group group);
+      int           unknown [$];
+      int           known   [$];
+      int           missing [$];
+      byte unsigned matrix  [ParityMaxR*ParityMaxR];
+      byte unsigned inverse [ParityMaxR*ParityMaxR];
+      byte unsigned known_coef[$];
+      parity_block  rebuilt [$];
+      int           n;
+      int           u;
+      if (group.done || group.parity.size() == 0 || group.width == 0) return;
+      gf_init();
+      n = group.k + group.r;
+      for (int i = 0; i < group.sent; i++) if (!group.members.exists(i)) missing.push_back(i);
+      if (missing.size() == 0) begin
+        group.done = 1'b1;
+        group.members.delete();
+        group.parity.delete();
+        return;
+      end
+      if (missing.size() > group.parity.size()) return;
+
+      // positions by their degree in the codeword
+      foreach (missing[i]) unknown.push_back(n - 1 - missing[i]);
+      for (int p = 0; p < group.r; p++) begin
+        if (group.parity.exists(p)) known.push_back(group.r - 1 - p);
+        else unknown.push_back(group.r - 1 - p);
+      end
+      foreach (group.members[i]) if (i < group.sent) known.push_back(n - 1 - i);
+      u = unknown.size();
+      foreach (matrix[i]) matrix[i] = 8'h00;
+      for (int j = 0; j < u; j++)
+      for (int c = 0; c < u; c++) matrix[j*u+c] = gf_alpha(j * unknown[c]);
+      if (!gf_invert(u, matrix, inverse)) begin
+        groups_failed++;
+        group.done = 1'b1;
+        return;
+      end
+      for (int j = 0; j < u; j++) foreach (known[i]) known_coef.push_back(gf_alpha(j * known[i]));
+      foreach (missing[i]) begin
+        parity_block block;
+        block = new();
+        rebuilt.push_back(block);
+      end
+
+      for (int col = 0; col < group.width; col++) begin
+        byte unsigned syndrome[ParityMaxR];
+        foreach (syndrome[j]) syndrome[j] = 8'h00;
+        foreach (known[i]) begin
+          byte unsigned symbol;
+          int           degree;
+          degree = known[i];
+          symbol = 8'h00;
+          if (degree < group.r) begin
+            if (col < group.parity[group.r-1-degree].bytes.size())
+              symbol = group.parity[group.r-1-degree].bytes[col];
+          end else if (col < group.members[n-1-degree].bytes.size()) begin
+            symbol = group.members[n-1-degree].bytes[col];
+          end
+          if (symbol == 0) continue;
+          for (int j = 0; j < u; j++)
+          syndrome[j] = syndrome[j] ^ gf_mul(symbol, known_coef[j*known.size()+i]);
+        end
+        foreach (missing[m]) begin
+          byte unsigned value;
+          value = 8'h00;
+          for (int j = 0; j < u; j++) value = value ^ gf_mul(inverse[m*u+j], syndrome[j]);
+          rebuilt[m].bytes.push_back(value);
+        end
+      end
+
+      foreach (missing[m]) deliver(group, missing[m], rebuilt[m]);
+      groups_decoded++;
+      group.done = 1'b1;
+      group.members.delete();
+      group.parity.delete();
+    endfunction
+
+    // Takes a rebuilt member as received, unless a copy came first
+    function void deliver(rx_group group, int index, parity_block block);
+      rx_stream_state st;
+      rx_recovered_t  item;
+      int unsigned    length;
+      int unsigned    old_top;
+      st               = streams[group.stream];
+      item.stream      = group.stream;
+      item.group       = group.number;
+      item.seq         = 32'(get_bytes(block.bytes, 0, 4));
+      item.sample_time = get_bytes(block.bytes, 4, 8);
+      length           = 32'(get_bytes(block.bytes, 12, 2));
+      item.index       = int'(block.bytes[14]);
+      item.flags       = int'(block.bytes[15]);
+      if (item.index != index || MetadataBytes + length > group.width) begin
+        errors.push_back($sformatf(
+                         "stream %0d group %0d member %0d rebuilt with index %0d and length %0d",
+                         group.stream, group.number, index, item.index, length));
+        return;
+      end
+      for (int i = 0; i < int'(length); i++) item.payload.push_back(block.bytes[MetadataBytes+i]);
+      if (serial_diff(item.seq, st.ack) < 0 || st.received.exists(item.seq)) return;
+      st.received[item.seq]  = 1'b1;
+      st.recovered[item.seq] = 1'b1;
+      st.delivered++;
+      old_top = st.top;
+      if (serial_diff(item.seq + 1, st.top) > 0) st.top = item.seq + 1;
+      note_missing(st, old_top);
+      advance_ack(st);
+      recovered.push_back(item);
     endfunction
 
     function bit missing(int stream);
@@ -1833,7 +2594,7 @@ package jsn_tlm_pkg;
           int unsigned seq;
           seq = base + 32'(i);
           if (serial_diff(seq, st.top) >= 0) break;
-          if (!st.received.exists(seq)) begin
+          if (!st.received.exists(seq) && !withheld(st, seq)) begin
             report.map[i] = 1'b1;
             any           = 1'b1;
           end

@@ -15,11 +15,14 @@ package jsn_tlm_rate_pkg;
   localparam int unsigned RatePathRtt      = 32'h1C;
   localparam int unsigned RatePathStep     = 32'h20;
   localparam int unsigned RatePathShift    = 32'h24;
+  // The full-size testbench leaves out the rate tests that use these
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned RatePathRateNow  = 32'h28;
   localparam int unsigned RatePathSrtt     = 32'h2C;
 
   localparam int unsigned RateFractionMask = 32'h0000_FFFF;
   localparam int unsigned RateCountDecrease = 25;
+  /* verilator lint_on UNUSEDPARAM */
 
   // Departure seen at an egress port
   typedef struct {

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # ==========================================================================
-# check_pcap.py : scapy check of every egress pcap frame
+# check_pcap.py : scapy and reedsolo check of the egress pcap frames
 # ==========================================================================
 
 import glob
@@ -28,6 +28,15 @@ try:
     from scapy.utils import PcapReader, checksum
 except Exception as error:  # any import failure means no check was run
     fail_now(f"scapy cannot be imported ({error})")
+
+try:
+    import reedsolo
+except Exception as error:  # the parity columns cannot be checked without it
+    fail_now(f"reedsolo cannot be imported ({error})")
+
+FLAG_LAST_OF_GROUP = 2
+METADATA_BYTES = 16
+GF_PRIMITIVE = 0x11D
 
 
 # --------------------------------------------------------------------------
@@ -148,11 +157,171 @@ def check_frame(raw):
     return problems, stream, seq, payload
 
 
+def group_fields(raw):
+    """Application header fields that parity groups need, or None for a
+    frame outside every group."""
+    frame = Ether(raw)
+    layer = frame.payload
+    if isinstance(layer, Dot1Q):
+        layer = layer.payload
+    header_end = len(raw) - len(bytes(layer))
+    udp_offset = header_end + (40 if isinstance(layer, IPv6) else 20)
+    app = raw[udp_offset + 8:udp_offset + 8 + APP_HEADER_BYTES]
+    frame_type = app[0] >> 4
+    flags = app[0] & 0xF
+    group = int.from_bytes(app[12:14], "big")
+    if frame_type not in (TYPE_DATA, TYPE_PARITY) or group == 0 or flags & (FLAG_RETX | FLAG_PROBE):
+        return None
+    word = int.from_bytes(app[2:4], "big")
+    fields = int.from_bytes(app[14:18], "big")
+    return {
+        "parity": frame_type == TYPE_PARITY,
+        "flags": flags,
+        "session": app[1],
+        "stream": word >> 9,
+        "r": (word >> 1) & 7,
+        "seq": int.from_bytes(app[4:8], "big"),
+        "group": group,
+        "index": fields >> 26,
+        "k": (fields >> 20) & 0x3F,
+        "sent": (fields >> 14) & 0x3F,
+        "length": fields & 0x3FFF,
+        "sample": int.from_bytes(app[20:28], "big"),
+        "payload": raw[udp_offset + 8 + APP_HEADER_BYTES:],
+    }
+
+
+# --------------------------------------------------------------------------
+# Parity groups
+# --------------------------------------------------------------------------
+
+class Group:
+    def __init__(self, key, first):
+        self.key = key
+        self.first = first
+        self.members = {}
+        self.parity = {}
+        self.closed = False
+
+
+def collect_groups(frames):
+    """Groups of one file in wire order. A group ends with its last parity
+    frame, and a member index seen twice starts a new group under the same
+    number (a reset or a wrap of the group count)."""
+    groups = []
+    current = {}
+    for index, fields in frames:
+        key = (fields["stream"], fields["session"], fields["group"])
+        group = current.get(key)
+        slot = fields["index"]
+        if group is None or group.closed or \
+                (not fields["parity"] and (slot in group.members or group.parity)):
+            group = Group(key, index)
+            current[key] = group
+            groups.append(group)
+        if fields["parity"]:
+            group.parity[slot] = fields
+            if fields["flags"] & FLAG_LAST_OF_GROUP:
+                group.closed = True
+        else:
+            group.members[slot] = fields
+    return groups
+
+
+def metadata(fields):
+    return (fields["seq"].to_bytes(4, "big") + fields["sample"].to_bytes(8, "big")
+            + fields["length"].to_bytes(2, "big") + bytes([fields["index"]])
+            + bytes([fields["flags"] & FLAG_LAST_OF_GROUP]))
+
+
+def check_group(group):
+    """Returns (skip reason, problems) of one group."""
+    if not group.parity:
+        return "no parity frame in the pcap (aborted, or the test stopped first)", []
+    some = next(iter(group.parity.values()))
+    k, r, sent = some["k"], some["r"], some["sent"]
+    problems = []
+    for fields in list(group.parity.values()) + list(group.members.values()):
+        if (fields["k"], fields["r"]) != (k, r):
+            problems.append(f"k {fields['k']} r {fields['r']} in a group of k {k} r {r}")
+    if problems:
+        return None, problems
+    missing = [i for i in range(sent) if i not in group.members]
+    missing_parity = [k + p for p in range(r) if k + p not in group.parity]
+    if missing or missing_parity:
+        text = []
+        if missing:
+            text.append(f"members {missing} not in the pcap")
+        if missing_parity:
+            text.append(f"parity frames {missing_parity} not in the pcap")
+        return "; ".join(text), []
+    extra = [i for i in group.members if i >= sent]
+    if extra or not 0 < sent <= k:
+        return None, [f"{sent} members sent, members {sorted(group.members)} seen, k {k}"]
+
+    width = METADATA_BYTES + max(group.members[i]["length"] for i in range(sent))
+    blocks = []
+    for i in range(sent):
+        member = group.members[i]
+        block = metadata(member) + member["payload"]
+        blocks.append(block + bytes(width - len(block)))
+        want_flags = FLAG_LAST_OF_GROUP if i == k - 1 else 0
+        if member["flags"] & FLAG_LAST_OF_GROUP != want_flags:
+            problems.append(f"member {i} flags {member['flags']:#x}")
+    blocks += [bytes(width)] * (k - sent)
+    for p in range(r):
+        frame = group.parity[k + p]
+        if frame["seq"] != group.members[0]["seq"]:
+            problems.append(f"parity frame {k + p} seq {frame['seq']}, first member "
+                            f"{group.members[0]['seq']}")
+        if frame["sent"] != sent or frame["sample"] != 0:
+            problems.append(f"parity frame {k + p} sent {frame['sent']} sample time {frame['sample']:#x}")
+        if (frame["flags"] & FLAG_LAST_OF_GROUP != 0) != (p == r - 1):
+            problems.append(f"parity frame {k + p} flags {frame['flags']:#x}")
+        if len(frame["payload"]) != width:
+            problems.append(f"parity frame {k + p} carries {len(frame['payload'])} bytes, "
+                            f"expected {width}")
+    if problems:
+        return None, problems
+
+    generator = reedsolo.rs_generator_poly(r, fcr=0)
+    for column in range(width):
+        message = bytearray(blocks[i][column] for i in range(k))
+        parity = reedsolo.rs_encode_msg(message, r, fcr=0, gen=generator)[k:]
+        for p in range(r):
+            seen = group.parity[k + p]["payload"][column]
+            if seen != parity[p]:
+                return None, [f"parity frame {k + p} column {column}: {seen:#04x}, "
+                              f"reedsolo gives {parity[p]:#04x}"]
+    return None, []
+
+
+def check_parity(name, frames, complete, report):
+    """Checks every complete group of a file. Returns the groups checked,
+    skipped and bad."""
+    checked = skipped = bad = 0
+    for group in collect_groups(frames):
+        stream, session, number = group.key
+        where = f"{name} stream {stream} group {number} (frame {group.first})"
+        reason, problems = check_group(group)
+        if reason is not None:
+            skipped += 1
+            print(f"NOTE pcap_check: {where}: skipped, {reason}")
+        elif problems:
+            bad += 1
+            report(f"{where}: " + "; ".join(problems))
+        else:
+            checked += 1
+    if not complete and skipped:
+        print(f"NOTE pcap_check: {name}: its test stopped early, so {skipped} groups may be cut")
+    return checked, skipped, bad
+
+
 # --------------------------------------------------------------------------
 # Files
 # --------------------------------------------------------------------------
 
-def check_file(path, report):
+def check_file(path, report, totals):
     """Checks one pcap file. Returns the number of frames and of bad frames."""
     name = os.path.basename(path)
     expect_path = path[:-len(".pcap")] + ".expect"
@@ -173,6 +342,7 @@ def check_file(path, report):
 
     frames = 0
     bad = 0
+    members = []
     try:
         with PcapReader(path) as reader:
             for index, packet in enumerate(reader):
@@ -199,9 +369,18 @@ def check_file(path, report):
                 if problems:
                     bad += 1
                     report(f"{name} frame {index}: " + "; ".join(problems))
+                elif stream is not None:
+                    fields = group_fields(raw)
+                    if fields is not None:
+                        members.append((index, fields))
     except Exception as error:  # an unreadable file is a failed check
         report(f"{name}: cannot read ({error})")
         return frames, bad + 1
+
+    checked, skipped, group_bad = check_parity(name, members, complete, report)
+    totals["checked"] += checked
+    totals["skipped"] += skipped
+    bad += group_bad
 
     if complete and frames != len(rows):
         report(f"{name}: {frames} frames, the model predicted {len(rows)}")
@@ -226,13 +405,17 @@ def main():
         if len(reports) <= MAX_REPORTS:
             print(f"NOTE pcap_check: {text}")
 
+    reedsolo.init_tables(prim=GF_PRIMITIVE, generator=2, c_exp=8)
+    totals = {"checked": 0, "skipped": 0}
     frames = 0
     bad = 0
     for path in paths:
-        file_frames, file_bad = check_file(path, report)
+        file_frames, file_bad = check_file(path, report, totals)
         frames += file_frames
         bad += file_bad
     print(f"NOTE pcap_check: {frames} frames in {len(paths)} files")
+    print(f"NOTE pcap_check: {totals['checked']} parity groups checked against reedsolo, "
+          f"{totals['skipped']} skipped")
     if bad:
         fail_now(f"{bad} bad frames or files, first: {reports[0]}")
     print("PASS pcap_check")

@@ -328,6 +328,27 @@ module tb_top;
     );
   end
 
+
+  jsn_tb_path_monitor #(
+      .NumPaths(NumPaths)
+  ) u_path_mon (
+      .clk    (clk),
+      .rst_n  (rst_n && por_n),
+      .cycle  (cycle),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pready (pready),
+      .pslverr(pslverr),
+      .tvalid (m_egress_tvalid),
+      .tready (m_egress_tready),
+      .tdata  (m_egress_tdata),
+      .tkeep  (m_egress_tkeep),
+      .tlast  (m_egress_tlast)
+  );
+
   // ========================================================================
   // Model and scoreboard
   // ========================================================================
@@ -354,6 +375,10 @@ module tb_top;
   } retx_seen_t;
 
   aborted_t    aborted_frames[         $];
+  aborted_t    aborted_parity[         $];
+  int unsigned parity_frames [NumStreams];
+  int unsigned recovered_packets[NumStreams];
+  int unsigned timeout_closes;
   retx_seen_t  retx_frames   [NumStreams] [$];
   int unsigned last_release_retx[NumStreams];
   departure_t  departures    [NumStreams] [$];
@@ -546,8 +571,9 @@ module tb_top;
   // frame (stream, sequence, payload length, payload CRC-32) and a last
   // line "end <frames>" once the test has passed.
   task automatic start_test(input string name);
-    current_test = name;
-    model        = new(NumStreams, NumPaths, NumContexts);
+    current_test     = name;
+    model            = new(NumStreams, NumPaths, NumContexts);
+    counters_checked = CountProbes + 1;
     for (int p = 0; p < NumPorts; p++) begin
       string path;
       path = $sformatf("%s/%s_port%0d.pcap", pcap_dir, name, p);
@@ -626,6 +652,9 @@ module tb_top;
     if (model.reg_write(addr, data, 4'hF))
       tb_fail($sformatf("test writes 0x%05h, which should fail", addr));
     u_apb.write(addr, data);
+    if (addr >= StreamBase && addr < StreamBase + StreamSpacing * NumStreams &&
+        (addr - StreamBase) % StreamSpacing == StreamCtrl && (data & CtrlCommit) != 0)
+      model.commit_complete(int'((addr - StreamBase) / StreamSpacing), cycle);
   endtask
 
   task automatic reg_write_error(input int unsigned addr, input int unsigned data,
@@ -661,11 +690,16 @@ module tb_top;
               ));
   endtask
 
+  // Counters 22 to 25 came with parity and the path rate law. Tests of
+  // other features read the counters below them only, so they also run on
+  // a block built before those counters.
+  int counters_checked;
+
   // Reads every counter before failing, so one report shows them all
   task automatic check_counters();
     string report;
     report = "";
-    for (int i = 0; i < NumCounters; i++) begin
+    for (int i = 0; i < counters_checked; i++) begin
       int unsigned expected;
       int unsigned mask;
       int unsigned data;
@@ -1018,23 +1052,32 @@ module tb_top;
     int          stream;
     int          app;
     int          path;
+    int          slot;
+    int          parity_index;
     int unsigned mode;
     int unsigned path_sequence;
     tlm_packet   packet;
+    tlm_group    group;
+    app_header_t fields;
     byte_queue_t expected;
     string       error;
     string       where;
     app_header_t header;
     frame_kind_e kind;
     tlm_stream   st;
+    bit          seen;
 
     where  = $sformatf("port %0d frame %0d (cycle %0d)", port, index, frame.first_cycle);
     app    = app_offset(frame.bytes);
     header = '{default: 0};
     kind   = FrameData;
+    seen   = 1'b0;
+    group  = null;
+    fields = '{default: 0};
     if (app >= 0 && frame.bytes.size() >= app + AppHeaderBytes) begin
       header = parse_app_header(frame.bytes, app);
       kind   = header_kind(header);
+      seen   = kind != FrameOther;
     end
     if (!frame.aborted) begin
       if (app < 0 || frame.bytes.size() < app + AppHeaderBytes)
@@ -1046,31 +1089,87 @@ module tb_top;
         tb_fail($sformatf(
                 "%s: aborted frame of %0d bytes names no stream", where, frame.bytes.size()));
       stream = int'(frame.bytes[5]);
+
+      // A read error can leave any bytes after the headers, so the groups
+      // the model holds decide the kind first. The type is taken only
+      // where a poisoned open group may close short.
+      if (stream < NumStreams) begin
+        case (model.owes_parity(stream, port))
+          2: if (!seen || (kind != FrameRetx && kind != FrameProbe)) kind = FrameParity;
+          1: if (!seen) kind = FrameParity;
+          default: if (kind == FrameParity) kind = FrameData;
+        endcase
+        if (kind == FrameParity) seen = 1'b0;
+      end
     end
     if (stream >= NumStreams) tb_fail($sformatf("%s: stream %0d", where, stream));
     st = model.streams[stream];
 
+    // Data frames take path A, or path B of a two-path mode when the header
+    // names it. Parity frames take the path of their group.
     mode = mode_queue.exists(stream) ? mode_queue[stream][0] : st.mode_active;
     path = mode_path_a(mode);
-    if (int'(model.path_regs[path][0] & 1) != port)
+    slot = 0;
+    if (seen && kind == FrameData && (mode & ModeTwoPath) != 0 &&
+        int'(header.path) == mode_path_b(mode)) begin
+      path = mode_path_b(mode);
+      slot = 1;
+    end
+    if (kind == FrameParity) begin
+      error = model.parity_owner(stream, port, seen ? int'(header.path) : -1, frame.first_cycle,
+                                 group);
+      if (error != "") tb_fail($sformatf("%s: %s", where, error));
+      path = group.path;
+    end
+    if (model.path_port(path) != port)
       tb_fail($sformatf("%s: stream %0d sent on the wrong port (path %0d)", where, stream, path));
     path_sequence = model.next_path_seq(path);
     if (kind == FrameRetx) model.counts[CountRetxGranted]++;
     if (kind == FrameProbe) model.counts[CountProbes]++;
+    if (kind == FrameParity) model.counts[CountParityFrames]++;
 
     if (frame.aborted) begin
-      if (kind != FrameData) return;
-      packet = model.grant(stream);
-      if (packet == null) tb_fail($sformatf("%s: aborted frame with no packet to carry", where));
-      aborted_frames.push_back('{stream: stream, seq: packet.seq});
-      stream_frames[stream]++;
+      case (kind)
+        FrameData: begin
+          packet = model.grant(stream);
+          if (packet == null) tb_fail($sformatf("%s: aborted frame with no packet to carry", where));
+          error = model.join_group(stream, path, slot, packet, seen, header, frame.first_cycle,
+                                   fields, group);
+          if (error != "") tb_fail($sformatf("%s: %s", where, error));
+          if (group != null && !group.poisoned) begin
+            group.poisoned = 1'b1;
+            model.counts[CountGroupsPoisoned]++;
+          end
+          aborted_frames.push_back('{stream: stream, seq: packet.seq});
+          stream_frames[stream]++;
+        end
+        FrameParity: begin
+          if (!group.poisoned)
+            tb_fail($sformatf("%s: parity frame %0d of stream %0d group %0d aborted, no member was",
+                              where, group.k + group.parity_sent, stream, group.number));
+          check_timeout_close(group, frame.first_cycle, where);
+          group.parity_sent++;
+          parity_frames[stream]++;
+          aborted_parity.push_back('{stream: stream, seq: group.number});
+        end
+        default: ;
+      endcase
       return;
     end
 
     // The window base is known only without reports. With them it must lie
     // between the last one the stream's frames of this kind carried and the
-    // frame's own sequence number.
-    if (model.release_loose) begin
+    // frame's own sequence number. A parity frame carries the first
+    // member's sequence number, so its bound is the next sequence number.
+    if (model.release_loose && kind == FrameParity) begin
+      if (serial_diff(header.release_point, st.last_release_parity) < 0 ||
+          serial_diff(st.next_seq, header.release_point) < 0 ||
+          serial_diff(header.release_point, st.first_seq) < 0)
+        tb_fail($sformatf(
+                "%s: parity frame of stream %0d release point %0d, expected %0d up to %0d",
+                where, stream, header.release_point, st.last_release_parity, st.next_seq));
+      st.last_release_parity = header.release_point;
+    end else if (model.release_loose) begin
       int unsigned last;
       last = kind == FrameData ? st.last_release : last_release_retx[stream];
       if (serial_diff(header.release_point, last) < 0 ||
@@ -1083,6 +1182,7 @@ module tb_top;
       else last_release_retx[stream] = header.release_point;
     end
 
+    parity_index = 0;
     case (kind)
       FrameRetx: begin
         if (!st.by_seq.exists(header.seq))
@@ -1104,24 +1204,51 @@ module tb_top;
         model.data_frame(null, mode, path_sequence, frame.departure_tod, expected, FrameProbe,
                          header.release_point, stream, header.seq);
       end
+      FrameParity: begin
+        parity_index = group.parity_sent;
+        where = $sformatf("%s, parity frame %0d of stream %0d group %0d", where,
+                          group.k + parity_index, stream, group.number);
+        if (group.poisoned) tb_fail($sformatf("%s: not aborted in a poisoned group", where));
+        if (header.group != group.number || int'(header.index) != group.k + parity_index)
+          tb_fail($sformatf("%s: group %0d index %0d seen", where, header.group, header.index));
+        check_timeout_close(group, frame.first_cycle, where);
+        packet = null;
+        model.parity_frame(group, parity_index, path_sequence, frame.departure_tod,
+                           header.release_point, expected);
+        group.parity_sent++;
+        parity_frames[stream]++;
+      end
       default: begin
         packet = model.grant_match(stream, get_bytes(frame.bytes, app + 20, 8), allow_skip, error);
         if (packet == null) tb_fail($sformatf("%s: %s", where, error));
         where = $sformatf("%s, stream %0d seq %0d", where, stream, packet.seq);
+        error = model.join_group(stream, path, slot, packet, seen, header, frame.first_cycle,
+                                 fields, group);
+        if (error != "") tb_fail($sformatf("%s: %s", where, error));
+        if (header.group != fields.group || header.index != fields.index ||
+            header.k != fields.k || header.r != fields.r || header.sent != 0 ||
+            (header.flags & FlagLastOfGroup) != fields.flags)
+          tb_fail($sformatf(
+                  "%s: group %0d index %0d k %0d r %0d sent %0d flags %0h, expected group %0d index %0d k %0d r %0d sent 0 flags %0h",
+                  where, header.group, header.index, header.k, header.r, header.sent,
+                  header.flags, fields.group, fields.index, fields.k, fields.r, fields.flags));
         model.data_frame(packet, mode, path_sequence, frame.departure_tod, expected, FrameData,
-                         header.release_point);
+                         header.release_point, -1, 0, fields.group, fields.index, fields.k,
+                         fields.r, fields.flags, path);
       end
     endcase
     error = frame_diff(frame.bytes, expected, app);
 
     // one switch to the committed mode
-    if (error != "" && mode_queue.exists(stream) && mode_queue[stream].size() > 1) begin
+    if (error != "" && kind != FrameParity && mode_queue.exists(stream) &&
+        mode_queue[stream].size() > 1) begin
       string       second;
       int unsigned second_sequence;
       second_sequence = model.path_seq[mode_path_a(mode_queue[stream][1])];
       if (mode_path_a(mode_queue[stream][1]) == path) second_sequence = path_sequence;
       model.data_frame(packet, mode_queue[stream][1], second_sequence, frame.departure_tod, expected,
-                       kind, header.release_point, stream, header.seq);
+                       kind, header.release_point, stream, header.seq, fields.group, fields.index,
+                       fields.k, fields.r, fields.flags);
       second = frame_diff(frame.bytes, expected, app_offset(expected));
       if (second == "") begin
         if (mode_path_a(mode_queue[stream][1]) != path) begin
@@ -1147,6 +1274,11 @@ module tb_top;
         '{seq: header.seq, first_cycle: frame.first_cycle, dropped: frame.dropped});
     if (expect_file[port] != 0) begin
       if (kind == FrameProbe) $fdisplay(expect_file[port], "%0d %0d 0 00000000", stream, header.seq);
+      else if (kind == FrameParity)
+        $fdisplay(expect_file[port], "%0d %0d %0d %08h", stream, header.seq,
+                  group.rows[parity_index].bytes.size(),
+                  crc32_bytes(group.rows[parity_index].bytes, 0,
+                              group.rows[parity_index].bytes.size()));
       else
         $fdisplay(expect_file[port], "%0d %0d %0d %08h", stream, packet.seq, packet.length(),
                   crc32_bytes(packet.payload, 0, packet.length()));
@@ -1155,24 +1287,94 @@ module tb_top;
 
     // what the receiver keeps
     if (receiver != null && !frame.dropped) begin
-      rx_frame_t seen;
-      seen.port   = port;
-      seen.kind   = kind;
-      seen.header = header;
-      seen.cycle  = frame.last_cycle;
-      receiver.receive(seen);
-      if (kind != FrameProbe) note_delivery(stream, header.seq, where);
+      rx_frame_t kept;
+      kept.port   = port;
+      kept.kind   = kind;
+      kept.header = header;
+      kept.cycle  = frame.last_cycle;
+      for (int i = app + AppHeaderBytes; i < frame.bytes.size(); i++)
+        kept.payload.push_back(frame.bytes[i]);
+      receiver.now = cycle;
+      if (receiver.receive(kept) && kind != FrameProbe && kind != FrameParity)
+        note_delivery(stream, header.seq, where);
+      take_recovered();
     end
   endtask
 
-  // Checks the frames of a port captured since the last call
+  // A group closed short with no commit since it opened was closed by the
+  // timeout, which runs from the last member's grant. A grant follows the
+  // packet's commit, and the timeout counts whole ticks.
+  function automatic void check_timeout_close(input tlm_group group, input longint unsigned start,
+                                              input string where);
+    longint unsigned earliest;
+    tlm_packet       last;
+    if (group.full || group.parity_sent != 0) return;
+    if (model.streams[group.stream].commits != group.commits_at_open) return;
+    last     = group.members[group.members.size()-1];
+    earliest = last.commit_cycle + 64'(model.group_timeout - 1) * 64'(model.tick_div);
+    if (start < earliest)
+      tb_fail($sformatf(
+              "%s: group closed short by the timeout at cycle %0d, before cycle %0d (last member committed at %0d)",
+              where, start, earliest, last.commit_cycle));
+    timeout_closes++;
+  endfunction
+
+  // Members rebuilt by the receiver must equal the packets ingested
+  function automatic void take_recovered();
+    while (receiver.recovered.size() != 0) begin
+      rx_recovered_t item;
+      tlm_packet     packet;
+      string         where;
+      item  = receiver.recovered.pop_front();
+      where = $sformatf("stream %0d seq %0d rebuilt from group %0d", item.stream, item.seq,
+                        item.group);
+      if (!model.streams[item.stream].by_seq.exists(item.seq))
+        tb_fail($sformatf("%s: never sent", where));
+      packet = model.streams[item.stream].by_seq[item.seq];
+      if (item.sample_time != packet.sample_time)
+        tb_fail($sformatf("%s: sample time 0x%0h, expected 0x%0h", where, item.sample_time,
+                          packet.sample_time));
+      if (item.payload.size() != packet.payload.size())
+        tb_fail($sformatf("%s: %0d bytes, expected %0d", where, item.payload.size(),
+                          packet.payload.size()));
+      foreach (item.payload[i])
+        if (item.payload[i] != packet.payload[i])
+          tb_fail($sformatf("%s: payload byte %0d is %02h, expected %02h", where, i,
+                            item.payload[i], packet.payload[i]));
+      note_delivery(item.stream, item.seq, where);
+      recovered_packets[item.stream]++;
+    end
+  endfunction
+
+  // Checks the frames of a port captured since the last call. The checks
+  // run in one thread, and callers hand it the port and wait in the same
+  // time step. Verilator inlines a task at every call, and one copy of the
+  // checker keeps the generated C++ small enough to compile in minutes.
+  bit check_wanted[NumPorts];
+  bit check_skip  [NumPorts];
+
   task automatic check_new_frames(input int port, input bit allow_skip = 1'b0);
-    egress_frame frames[$];
-    frames = port == 0 ? g_sink[0].u_sink.frames : g_sink[1].u_sink.frames;
-    for (int i = checked_frames[port]; i < frames.size(); i++)
-      if (!frames[i].reset_abort) check_frame(port, i, frames[i], allow_skip);
-    checked_frames[port] = frames.size();
+    if (port < 0 || port >= NumPorts) tb_fail($sformatf("no egress port %0d", port));
+    check_skip[port]   = allow_skip;
+    check_wanted[port] = 1'b1;
+    wait (!check_wanted[port]);
   endtask
+
+  initial begin
+    check_wanted = '{default: 1'b0};
+    forever begin
+      wait (check_wanted[0] || check_wanted[1]);
+      for (int port = 0; port < NumPorts; port++) begin
+        egress_frame frames[$];
+        if (!check_wanted[port]) continue;
+        frames = port == 0 ? g_sink[0].u_sink.frames : g_sink[1].u_sink.frames;
+        for (int i = checked_frames[port]; i < frames.size(); i++)
+          if (!frames[i].reset_abort) check_frame(port, i, frames[i], check_skip[port]);
+        checked_frames[port] = frames.size();
+        check_wanted[port]   = 1'b0;
+      end
+    end
+  end
 
 
   // ------------------------------------------------------------------------
@@ -1389,6 +1591,7 @@ module tb_top;
   task automatic report_scheduler();
     while (threads_running) begin
       @(negedge clk);
+      receiver.now = cycle;
       if (reports_automatic) begin
         for (int s = 0; s < NumStreams; s++) begin
           rx_stream_state st;
@@ -1591,7 +1794,7 @@ module tb_top;
   task automatic check_retx_counters();
     string report;
     report = "";
-    for (int i = 0; i < NumCounters; i++) begin
+    for (int i = 0; i < counters_checked; i++) begin
       int unsigned expected;
       int unsigned mask;
       int unsigned data;
@@ -1832,6 +2035,139 @@ module tb_top;
     return value;
   endfunction
 
+  // ------------------------------------------------------------------------
+  // Parity
+  // ------------------------------------------------------------------------
+
+  function automatic int unsigned make_parity(input int k, input int r, input int context_a,
+                                              input int context_b = 0);
+    return 32'(k) | (32'(r) << 8) | (32'(context_a) << 16) | (32'(context_b) << 24);
+  endfunction
+
+  // Frame checker thread for tests without the receiver
+  task automatic start_checker();
+    threads_running = 1'b1;
+    fork
+      frame_checker();
+    join_none
+  endtask
+
+  function automatic bit groups_done(input int streams[$]);
+    foreach (model.all_groups[i])
+      foreach (streams[j])
+        if (model.all_groups[i].stream == streams[j] && !model.all_groups[i].finished())
+          return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Waits until every committed packet of the streams has left and every
+  // group has sent its parity frames
+  task automatic wait_parity_done(input int streams[$], input int limit = 300_000);
+    string text;
+    for (int c = 0; c < limit; c++) begin
+      bit done;
+      @(negedge clk);
+      if (!threads_running) begin
+        drain_monitors();
+        check_new_frames(0);
+        check_new_frames(1);
+      end
+      done = groups_done(streams);
+      foreach (streams[i])
+        if (stream_frames[streams[i]] != int'(model.expected_frames(streams[i]))) done = 1'b0;
+      if (done) return;
+    end
+    text = "";
+    foreach (model.all_groups[i]) begin
+      tlm_group group;
+      group = model.all_groups[i];
+      if (!group.finished())
+        text = {text, $sformatf(" stream %0d group %0d: %0d members of %0d, %0d of %0d parity frames;",
+                                group.stream, group.number, group.members.size(), group.k,
+                                group.parity_sent, group.r)};
+    end
+    tb_fail({"parity groups not done:", text});
+  endtask
+
+  // Groups the model formed for a stream, by how they closed
+  task automatic note_groups(input int stream);
+    int full;
+    int closed_short;
+    int poisoned;
+    int still_open;
+    full     = 0;
+    closed_short = 0;
+    poisoned = 0;
+    still_open = 0;
+    foreach (model.all_groups[i]) begin
+      tlm_group group;
+      group = model.all_groups[i];
+      if (group.stream != stream) continue;
+      if (!group.closed) still_open++;
+      else if (group.full) full++;
+      else closed_short++;
+      if (group.poisoned) poisoned++;
+    end
+    $display("NOTE %s: stream %0d, %0d groups closed at k, %0d short, %0d open, %0d poisoned, %0d parity frames, %0d members rebuilt",
+             current_test, stream, full, closed_short, still_open, poisoned, parity_frames[stream],
+             recovered_packets[stream]);
+  endtask
+
+  // Sends packets of random length, at most backlog ahead of departures
+  task automatic send_random(input int stream, input int packets, input int shortest,
+                             input int longest, input int backlog = 16);
+    for (int i = 0; i < packets; i++) begin
+      while (int'(model.allocated_packets(stream)) - stream_frames[stream] >= backlog)
+        @(posedge clk);
+      send(stream, shortest + int'($urandom % (longest - shortest + 1)));
+    end
+  endtask
+
+  // End of a parity test with the frame checker and no receiver
+  task automatic end_parity_test(input int streams[$], input int limit = 300_000);
+    string error;
+    wait_written();
+    wait_parity_done(streams, limit);
+    repeat (200) @(posedge clk);
+    threads_running = 1'b0;
+    @(negedge clk);
+    drain_monitors();
+    check_new_frames(0);
+    check_new_frames(1);
+    foreach (streams[i]) begin
+      error = model.resolve_releases(streams[i]);
+      if (error != "") tb_fail(error);
+      error = model.check_accounted(streams[i]);
+      if (error != "") tb_fail(error);
+      note_groups(streams[i]);
+    end
+    check_counters();
+    foreach (streams[i]) check_stream_pointers(streams[i]);
+    check_pcap(0);
+    check_pcap(1);
+  endtask
+
+  // End of a parity test with the receiver, up to the verdict
+  task automatic end_parity_retx(input int streams[$], input int limit = 150_000);
+    wait_written();
+    wait_parity_done(streams, limit);
+    wait_settled(streams, limit);
+    finish_retx(streams);
+    check_retx_counters();
+    foreach (streams[i]) begin
+      check_next_seq(streams[i]);
+      note_groups(streams[i]);
+    end
+    check_pcap(0);
+    check_pcap(1);
+  endtask
+
+  function automatic bit was_resent(input int stream, input int unsigned seq);
+    if (stream < 0 || stream >= NumStreams) return 1'b0;
+    foreach (retx_frames[stream][i]) if (retx_frames[stream][i].seq == seq) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // ========================================================================
   // Test cases
   // ========================================================================
@@ -1877,6 +2213,22 @@ module tb_top;
   `include "tests/dr_other_port_refill.svh"
   `include "tests/release_point_outage.svh"
   `include "tests/measure_retx_latency.svh"
+  `include "tests/rate_common.svh"
+  `include "tests/rate_decrease_loss.svh"
+  `include "tests/rate_decrease_rtt.svh"
+  `include "tests/rate_floor_ceiling.svh"
+  `include "tests/rate_holdoff.svh"
+  `include "tests/rate_change_mid_frame.svh"
+  `include "tests/twopath_split.svh"
+  `include "tests/twopath_retx_path_a.svh"
+  `include "tests/parity_basic.svh"
+  `include "tests/parity_timeout_short.svh"
+  `include "tests/parity_close_at_k_contention.svh"
+  `include "tests/parity_r4_8k_adjacent.svh"
+  `include "tests/parity_read_error.svh"
+  `include "tests/parity_commit_refused.svh"
+  `include "tests/parity_mode_change.svh"
+  `include "tests/parity_two_path_groups.svh"
 `endif
   `include "tests/measure_pacing.svh"
   `include "tests/measure_throughput.svh"
@@ -1941,6 +2293,21 @@ module tb_top;
       "dr_other_port_refill":  test_dr_other_port_refill();
       "release_point_outage":  test_release_point_outage();
       "measure_retx_latency":  test_measure_retx_latency();
+      "rate_decrease_loss":    test_rate_decrease_loss();
+      "rate_decrease_rtt":     test_rate_decrease_rtt();
+      "rate_floor_ceiling":    test_rate_floor_ceiling();
+      "rate_holdoff":          test_rate_holdoff();
+      "rate_change_mid_frame": test_rate_change_mid_frame();
+      "twopath_split":         test_twopath_split();
+      "twopath_retx_path_a":   test_twopath_retx_path_a();
+      "parity_basic":          test_parity_basic();
+      "parity_timeout_short":  test_parity_timeout_short();
+      "parity_close_at_k_contention": test_parity_close_at_k_contention();
+      "parity_r4_8k_adjacent": test_parity_r4_8k_adjacent();
+      "parity_read_error":     test_parity_read_error();
+      "parity_commit_refused": test_parity_commit_refused();
+      "parity_mode_change":    test_parity_mode_change();
+      "parity_two_path_groups": test_parity_two_path_groups();
 `endif
       "measure_pacing":        test_measure_pacing();
       "measure_throughput":    test_measure_throughput();

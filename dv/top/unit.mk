@@ -23,11 +23,13 @@ NPROC        := $(shell nproc)
 TOP_JOBS     ?= $(NPROC)
 
 TOP_DV_FILES := dv/tlm/jsn_tlm_pkg.sv \
+                dv/tlm/jsn_tlm_rate_pkg.sv \
                 dv/tb/jsn_tb_axis_src.sv \
                 dv/tb/jsn_tb_axi_mem.sv \
                 dv/tb/jsn_tb_apb_master.sv \
                 dv/tb/jsn_tb_mac_sink.sv \
                 dv/tb/jsn_tb_report_src.sv \
+                dv/top/jsn_tb_path_monitor.sv \
                 dv/top/tb_top.sv
 TOP_RTL      := $(wildcard rtl/common/*.sv rtl/core/*.sv rtl/core/*.f rtl/common/*.f)
 
@@ -132,11 +134,13 @@ $(FULL_SIM): $(TOP_FILELIST) $(TOP_RTL) $(TOP_DV_FILES) $(wildcard dv/top/tests/
 	  -f $(TOP_FILELIST) +incdir+dv/top $(TOP_DV_FILES)
 
 # The pcap check reads the frames of this run back and fails the target too.
+# MEASURE64_ARGS=+PARITY gives every stream k = 32 and r = 4.
+MEASURE64_ARGS ?=
 measure-throughput-64: $(FULL_SIM)
 	@mkdir -p $(FULL_BUILD)/logs $(FULL_BUILD)/pcap
 	@rm -f $(FULL_BUILD)/pcap/*.pcap $(FULL_BUILD)/pcap/*.expect
 	@name=measure_throughput_64; log=$(FULL_BUILD)/logs/$$name.log; \
-	timeout 1800 $(FULL_SIM) +TEST=$$name +SEED=21 +PCAP_DIR=$(FULL_BUILD)/pcap +WATCHDOG=1000000 \
+	timeout 1800 $(FULL_SIM) +TEST=$$name +SEED=21 +PCAP_DIR=$(FULL_BUILD)/pcap +WATCHDOG=1000000 $(MEASURE64_ARGS) \
 	  > $$log 2>&1 < /dev/null; \
 	grep -E "^MEASURE" $$log; \
 	verdict=$$(grep -E "^(PASS|FAIL) $$name" $$log | head -n 1); \

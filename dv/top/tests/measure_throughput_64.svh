@@ -52,6 +52,7 @@ task automatic test_measure_throughput_64();
   real         phase_low;
   real         phase_high;
   bit          missed;
+  bit          parity;
   string       error;
 
   start_test("measure_throughput_64");
@@ -82,9 +83,21 @@ task automatic test_measure_throughput_64();
   offered_gbps           = 32.0 * real'(rate) / 16777216.0 * 8192.0 / 8266.0 * 8.0 * 64.0e6 / 1.0e9;
   gap                    = 8266.0 * 16777216.0 / real'(rate);
 
+  // +PARITY gives every stream k = 32, r = 4 in its own context of its
+  // port (32 streams per port use all 32). The timeout exceeds the frame
+  // gap, so each stream's frames form one group that closes short after
+  // its last frame, and the parity frames leave after every measured one.
+  parity = $test$plusargs("PARITY");
+  if (parity) begin
+    counters_checked = NumCounters;
+    reg_write(RegGroupTimeout, 32'd256);
+  end
+
   // four streams on each of 16 paths
   for (int i = 0; i < Streams; i++) begin
     streams_used.push_back(wide_stream(i));
+    if (parity) reg_write(stream_reg(wide_stream(i), StreamModeParity), 32'd32 | (32'd4 << 8) |
+                          (32'(i / 2) << 16));
     setup_departing_stream(wide_stream(i), i % (NumPorts * PathsPerPort), i % 2, 1'b0, 1'b0,
                            wide_stream(i), 64'h02_0000_0000 + 64'h0010_0000 * wide_stream(i), 128,
                            rate, 3, 1'b1);
@@ -101,6 +114,15 @@ task automatic test_measure_throughput_64();
   wait_sent(streams_used);
   check_new_frames(0);
   check_new_frames(1);
+  if (parity) begin
+    wait_parity_done(streams_used, 400_000);
+    foreach (streams_used[i])
+      if (parity_frames[streams_used[i]] != 4)
+        tb_fail($sformatf("stream %0d sent %0d parity frames, expected 4", streams_used[i],
+                          parity_frames[streams_used[i]]));
+    $display("NOTE %s: %0d parity frames checked, %0d groups", current_test,
+             model.counts[CountParityFrames], model.all_groups.size());
+  end
 
   // every packet sent once, in order
   if (aborted_frames.size() != 0) tb_fail($sformatf("%0d aborted frames", aborted_frames.size()));

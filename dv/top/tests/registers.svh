@@ -38,7 +38,7 @@ task automatic test_registers();
       RegCountBase + 4 * NumCounters,
       32'h00200,
       32'h00FFC,
-      path_reg(0, 32'h10),
+      path_reg(0, 32'h30),
       path_reg(NumPaths, PathPort),
       stream_reg(NumStreams, StreamCtrl),
       stream_reg(NumStreams + 3, StreamMode),
