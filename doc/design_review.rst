@@ -59,7 +59,11 @@ finding stays open in the known-issues list until it is.
      - Membership, index and close are decided at grant. Parity frames take
        the stream's next slots on the path. The next data grant of the path
        slot waits until the last parity row has been read.
-     - Open (needs the parity encoder).
+     - ``parity_timeout_short`` (a group timed out while the stream's next
+       packet waited), ``parity_close_at_k_contention``. ``make test-bufmgr``
+       (``parity-1`` to ``parity-4``) and ``make test-pacer``
+       (``parity_wait``) check that no data grant of the slot passes the
+       group's parity frames.
    * - 5
      - A DRAM read error aborts a first-departure frame after half its bursts
        entered the parity accumulator, and the group's parity decodes a
@@ -67,7 +71,10 @@ finding stays open in the known-issues list until it is.
      - Correctness
      - An aborted first-departure frame poisons its group. No parity frames
        are sent and the context is freed.
-     - Open (needs the parity encoder).
+     - ``parity_read_error``. The parity frames of a poisoned group are sent
+       aborted, so the MAC discards them (a departure from the plan, in
+       ``microarchitecture.rst``). ``make test-framer``
+       (``parity_poisoned``).
    * - 6
      - After a reset in mid-traffic the engine restarts at sequence 0 while
        the receiver's ACK point is 5,000. The ACK releases everything and new
@@ -99,14 +106,16 @@ finding stays open in the known-issues list until it is.
      - ``make test-dram_rd`` measures the retransmit latency with the other
        port refilling (at most 46 cycles from request to first beat at 26
        cycles of read latency). ``dr_other_port_refill`` fails at the top
-       level (103 cycles against 90) and is a known failure.
+       level (102 cycles against 90) and is a known failure.
    * - 9
      - A context of 32 KB cannot hold 4 rows of 16 + 8,192 bytes, and the
        last half-beat of each row spills into the next context.
      - Correctness
      - Metadata columns are kept in a separate store, so a context is exactly
        4 x 8,192 bytes.
-     - Open (needs the parity encoder).
+     - ``parity_r4_8k_adjacent`` with the reedsolo check of every parity
+       column in the pcap check. ``make test-framer``
+       (``parity_adjacent``).
    * - 10
      - At full load a retransmission goes first at a frame boundary and the
        next data frame starts 510 cycles after its slot.
@@ -124,7 +133,10 @@ finding stays open in the known-issues list until it is.
      - Requirement
      - 32 contexts per port at full size. A commit that names a context
        bound to another stream is refused with an error status.
-     - Open (needs the parity encoder).
+     - ``parity_commit_refused``. ``make measure-throughput-64
+       MEASURE64_ARGS=+PARITY`` gives 64 streams k = 32 and r = 4 in their
+       own contexts, and every parity column matched reedsolo (its pacing
+       miss is in the known issues).
    * - 12
      - A 10GBASE-R line carries less than 10 Gb/s of new data with headers,
        preamble and gaps.
@@ -197,7 +209,9 @@ of the unit testbenches.
      - Correctness
      - One signed, bounded accumulator per stream, which adds the frame
        length times the other path's rate, and whose sign picks the path.
-     - Not built. Two-path streams are not in this release (known issues).
+     - ``twopath_split`` checks the bytes per path against the rate ratio
+       before and after a path rate change. ``make test-pacer``
+       (``two_path``).
    * - 18
      - After an outage longer than 65,536 packets the saturated 16-bit
        release distance makes the receiver skip packets that were never

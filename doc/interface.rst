@@ -756,6 +756,7 @@ Read-only register                               Write
 ``RING_SLOTS`` over 16                           Write
 ``RING_STRIDE`` of 0 or over 4,095               Write
 ``TICK_DIV`` of 0 or over 65,535                 Write
+Path ``SHIFT`` with g over 8                     Write
 ``MODE`` path or template out of range           Write
 ``MODE_PARITY`` k, r or context out of range     Write
 ``NEXT_SEQ`` when enabled or ring not empty      Write

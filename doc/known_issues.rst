@@ -6,23 +6,13 @@ Jacksnipe-CC known issues
 ========================
 
 The features in the table below are part of the requirements and are not in
-this release. The top level ties off their inputs.
+this release.
 
 =============================================== ===========================================
 Feature                                         State
 =============================================== ===========================================
-Parity frames (``jsn_parity``, ``jsn_gf_mul``)  The multiplier, the coefficient table and the
-                                                accumulator are built and pass their unit
-                                                tests (``make test-parity``). They are not
-                                                wired into the top level, so group fields of
-                                                data frames are zero and no parity frame is
-                                                sent.
-Path rate law and two-path streams              Not built. Path rates are the programmed
-                                                ``RATE``. The report's path samples reach
-                                                ``jsn_pathrate`` and are not used.
 Statistics counter RAM, per-stream counters     Not built. Only the global counters exist.
 Clock gates per unit and ``CLOCK_ENABLE``       Not built. The register is stored only.
-Receiver model parity recovery                  Not built, because no parity frame is sent.
 Coverage, formal and the remaining mutants      Not run.
 ``make pnr`` and gate-level simulation          Not run.
 Port guard counters                             The port guard does not count the beats it
@@ -39,18 +29,12 @@ Every test in the table below fails and stays in the suite. The file
 =============================== =============================================================
 Test                            Reason
 =============================== =============================================================
-``dram_rd_gap_free_90_reorder`` When both ports start an 8 KB retransmission at once and the
-                                memory returns bursts out of order with the read channel
-                                valid on 90% of cycles, the other port's retransmit bursts
-                                can return ahead of a frame's words and the frame has gaps
-                                (5, 63 and 25 missing beats on seeds 2, 6 and 7 of 1 to 8,
-                                ``make test-dram_rd``).
 ``depart_reorder``              With 26-cycle reads the read engine, which now asks for new
                                 data no faster than the read channel returns it, never has
                                 two bursts due at once, so the memory model returns none out
                                 of order and the test's precondition fails. Reordering is
                                 still exercised by ``retx_basic`` and the unit tests.
-``dr_other_port_refill``        A retransmission leaves 103 cycles after its report while
+``dr_other_port_refill``        A retransmission leaves 102 cycles after its report while
                                 port 1 refills its buffer with 8 KB frames, beyond the bound
                                 of 64 cycles plus the 26-cycle read latency (90 cycles).
 ``pacer_drift``                 At 90% load with mixed rates and frame sizes, 174 of 104,119
@@ -74,13 +58,19 @@ data plus 5% retransmission with  figures of the earlier release). Retransmissio
                                   combined throughput is not measured.
 Pacing within 260 cycles          Missed in ``pacer_drift`` (section 2).
 Idle power under 10% of full load Not measured (no layout, no gate-level activity).
-Timing at 64 MHz                  Not measured for this release. ``make synth`` was stopped
-                                  after 90 minutes, with its technology mapping more than 35
-                                  minutes into the retransmit scheduler's window module. The
-                                  last figure (previous release, before placement) was
-                                  0.029 ns of slack in the buffer manager. Reset, hold, the
-                                  fast corner and wire delay are not timed.
-Retransmit latency under load     ``dr_other_port_refill`` misses by 13 cycles (section 2). Met
+Timing at 64 MHz                  Not measured for the whole design in this release. The
+                                  retransmit scheduler alone (``jsn_retx``, flow synthesis
+                                  with the project SDC, slow corner, not a make target) has
+                                  -657.1 ns of slack as mapped and -25.2 ns after
+                                  ``repair_design``, because the engine's stream index drives
+                                  5,774 loads and about 17 ns of logic follow the candidate
+                                  register through the selection read into the stream
+                                  updates (``unit_retx.rst`` section 8). ``make synth`` of the
+                                  previous release stopped after 90 minutes in the mapping of
+                                  the window module, which is now split. The last full
+                                  figure (an earlier release, before placement) was 0.029 ns
+                                  of slack in the buffer manager.
+Retransmit latency under load     ``dr_other_port_refill`` misses by 12 cycles (section 2). Met
                                   with the port free (worst 86 cycles against 89.6,
                                   ``make measure-retx-latency``). With data at 10 Gb/s on both
                                   ports the worst was 105 cycles, because a frame on the wire
@@ -124,8 +114,37 @@ fixed.
   checking that port's budget (found by reading, no test).
 * The report-to-check latency of the retransmit scheduler exceeds 16 cycles
   while other reports occupy it, or when the base walks over closed packets.
-* ``jsn_retx_window`` holds about 600 lines of logic and
-  ``jsn_dram_rd_buffer`` about 720 lines, at or past the split limit.
+* ``jsn_pacer`` (about 1,040 lines), ``jsn_bufmgr`` (about 1,000 lines),
+  ``jsn_bufmgr_group`` (about 710 lines) and ``jsn_dram_rd_buffer`` (about
+  720 lines) are past the split limit of about 600 lines of logic.
+* After a commit moves a parity context from one path slot of a stream to
+  the other, a data grant on the new slot answers ``GrantWait`` until the
+  other slot's parity frames have left. The pacer puts the frame back on the
+  wheel at its unchanged ideal time, so it asks again and again until then
+  and takes grant cycles from other streams. Only random unit traffic
+  reaches this case (``make test-bufmgr``, ``parity-4``).
+* A stream with ``RATE`` 0 never sends the parity frames it owes, so its
+  context stays bound.
+* A parity frame is paced as the stream's maximum frame plus 16 bytes, and
+  the difference to its true length is taken back from the stream's later
+  frames at most 64 bytes short of their length each. A ``RATE`` write
+  before the difference is used up applies the new rate to it, and a parity
+  frame longer than that estimate is not corrected. None of these cases is
+  tested.
+* The two-path accumulator's saturation at 2^47 is covered only by an
+  assertion. With several frames of a two-path stream granted before their
+  lengths reach the accumulator, the split can stray beyond one maximum
+  frame per path. It held in every run (``twopath_split``).
+* The framer's four-entry parity feed FIFO never held more than one entry
+  in the unit tests, so its full case is covered only by its assertion. The
+  idle cycles before a parity frame (the row readout is prepared after the
+  previous member has passed the encoder) are not measured.
+* The header of an aborted parity frame of a poisoned group gives a payload
+  length of 16, because no row is read.
+* The rate law's ``SRTT`` readback at the top level is matched to the report
+  take time within a few nanoseconds. The exact arithmetic is checked by the
+  rate-law unit testbench (``make test-pathrate``) and the model's own
+  self-test.
 * The software receive queue counts space in 32-byte units and holds at most
   128 frames.
 * A W or egress beat that is pending when the engine reset is asserted is

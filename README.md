@@ -6,13 +6,13 @@ each stream into packets, keeps every packet in a per-stream ring in external
 DRAM and sends the packets on two 256-bit egress ports at each stream's paced
 rate.
 
-This release holds the new-data path from ingest to the egress ports and
-selective retransmission: report parsing, the retransmit scheduler with its
-1,024-packet window, probes, unrecoverable events and the port guard that
-keeps the ports consistent across an engine reset. The parity multiplier,
-coefficient table and accumulator are built and tested as units but are not
-wired into the top level. The path rate law, two-path streams, the
-statistics counter RAM and the clock-gate control are not built yet.
+This release holds the new-data path from ingest to the egress ports,
+selective retransmission (report parsing, the retransmit scheduler with its
+1,024-packet window, probes, unrecoverable events), packet-level
+Reed-Solomon parity with up to 4 parity frames per group of up to 32, the
+path rate law, two-path streams, and the port guard that keeps the ports
+consistent across an engine reset. The statistics counter RAM, the per-stream
+counters and the clock-gate control are not built yet.
 `doc/known_issues.rst` lists them with every known failure and missed target.
 
 ## Block diagram
@@ -57,14 +57,15 @@ statistics counter RAM and the clock-gate control are not built yet.
 | Segmentation at a per-stream segment size, checksum partial, sample time, bursts that never cross 1 KB, descriptor written last, commit after every write response, 8 KB single-port staging buffer | `jsn_ingest` |
 | Per-stream ring counters, sequence numbers at the departure grant, initial sequence number, release by ACK point and by age, drop-oldest and backpressure overflow policies, per-stream records of slots dropped by write errors, retransmit checks and probes, stale grants after a path change, no slot overwritten while its read is in flight | `jsn_bufmgr` |
 | 16 read bursts outstanding on separate IDs, reorder by ID in 8 KB egress buffers, 4 KB retransmit areas ahead of new data, earliest deadline first, a frame starts only when it can finish without a gap, read errors as frame aborts | `jsn_dram_rd` |
-| Reciprocal rate unit, ideal times from the previous ideal time, timing wheel, per-path ready lists, up to 8 KB fetched ahead per port, a deadline with every data frame | `jsn_pacer` |
-| Per-path token buckets charged at departure, with a retransmit sub-bucket | `jsn_pathrate` |
+| Reciprocal rate unit, ideal times from the previous ideal time, timing wheel, per-path ready lists, up to 8 KB fetched ahead per port, a deadline with every data frame, parity frames in the stream's next slots, two-path split by a signed accumulator of length times the other path's rate | `jsn_pacer` |
+| Per-path token buckets charged at departure, with a retransmit sub-bucket; rate law from the loss fraction and the smoothed RTT of each report, multiplicative decrease, additive increase, hold-off, floor and ceiling | `jsn_pathrate` |
 | Ethernet, optional 802.1Q, IPv4 or IPv6 and UDP headers from templates, IPv4 and UDP checksums, 32-byte application header with the 32-bit release point, probes, retransmission ahead of a fetched data frame unless it would miss its deadline, abort | `jsn_framer` |
 | Report validation in four header layouts, software receive queues of 4 KB read through APB, one report FIFO for both ports | `jsn_report_rx`, `jsn_report_fifo` |
 | ACK point and window base, packet states over a 1,024-packet window, per-packet departure records, loss-map merge over any base and sequence wrap, round-robin selection within budget, probes, one unrecoverable event per closed packet | `jsn_retx` |
 | Completion of write bursts, draining of responses, end of open egress frames and discarding of cut ingress transfers across an engine reset | `jsn_port_guard` |
-| APB4 registers with PSLVERR and a 52-cycle PREADY bound, shadowed stream modes with a commit handshake, event queue in which unrecoverable events wait for space, global counters, interrupt | `jsn_regs` |
-| GF(2^8) Karatsuba multiplier, generated coefficient table and parity accumulator (unit level only) | `jsn_gf_mul`, `jsn_parity` |
+| APB4 registers with PSLVERR and a 52-cycle PREADY bound, shadowed stream modes with a commit handshake and refused commits, per-path rate-law registers, event queue in which unrecoverable events wait for space, global counters, interrupt | `jsn_regs` |
+| Parity groups formed at the grant per stream and path, closed at k, at a mode commit or by the group timeout; parity contexts bound per port with refused commits; poisoned groups after a read error | `jsn_bufmgr` |
+| GF(2^8) Karatsuba multiplier (48 AND, 55 XOR before reduction), generated coefficient table, 128 multipliers and 32 contexts of 4 x 8 KB per port in single-port macros, running row checksums, parity frames from each framer | `jsn_gf_mul`, `jsn_parity`, `jsn_framer` |
 
 ## Using it
 
