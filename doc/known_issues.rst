@@ -52,11 +52,18 @@ The targets in the table below are not met, or are measured only in part.
 ================================= ===============================================================
 Target                            State
 ================================= ===============================================================
-Throughput 2 x 10 Gb/s of new     Measured for new data only (``make measure-throughput-64``,
-data plus 5% retransmission with  figures of the earlier release). Retransmissions under 2%
-2% loss                           loss are tested for correctness (``retx_basic``) but the
-                                  combined throughput is not measured.
-Pacing within 260 cycles          Missed in ``pacer_drift`` (section 2).
+Throughput 2 x 10 Gb/s of new     New data met (10.0086 and 10.0164 Gb/s with 10.0000
+data plus 5% retransmission with  offered, ``make measure-throughput-64``). Retransmissions
+2% loss                           under 2% loss are tested for correctness (``retx_basic``)
+                                  but the combined throughput is not measured.
+Pacing within 260 cycles          Missed in ``pacer_drift`` (section 2), and in the 64-stream
+                                  run of ``make measure-throughput-64``: 85 of 640 departures
+                                  beyond 260 cycles, worst 387.7, both early and late (22,
+                                  worst 328.3, with parity on every stream,
+                                  ``MEASURE64_ARGS=+PARITY``). An earlier release measured
+                                  every departure of that run within 81 cycles. The change
+                                  came with the fetch-ahead and deadline work of the pacer
+                                  and read engine, and its cause has not been found.
 Idle power under 10% of full load Not measured (no layout, no gate-level activity).
 Timing at 64 MHz                  Not measured for the whole design in this release. The
                                   retransmit scheduler alone (``jsn_retx``, flow synthesis

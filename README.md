@@ -102,25 +102,25 @@ this release. Figures in clock cycles come from simulation at 64 MHz.
 | The same with data at 10 Gb/s on both ports | reported separately | worst 105, mean 64.6 cycles, added wait up to 19 cycles | `make measure-retx-latency` |
 | Departure offset, 64 streams at 10 Gb/s per port, read channel valid on 90% of cycles, 26 to 52-cycle reads out of order (96,005 departures, unit testbench) | within 260 cycles | -183 to +122 cycles | `make test-pacer` (`many_reads`) |
 | Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 174 of 104,119, worst +352 | `make test-pacer` (`pacer_drift`) |
-| 8 KB retransmission, both ports busy, read channel valid on 90% of cycles | no gap inside a frame | no gap at the top level; gaps on 3 of 8 seeds of the unit test with reordered reads | `make test` (`retx_8k_read90`), `make test-dram_rd` |
+| 8 KB retransmission, both ports busy, read channel valid on 90% of cycles | no gap inside a frame | no gap at the top level or in the unit test with reordered reads (seeds 1 to 3) | `make test` (`retx_8k_read90`), `make test-dram_rd` |
+| Stream mean rate over 10,000 packets, one stream | within 0.01% | +0.00004%, offsets 9.2 to 35.6 cycles | `make measure-pacing` |
+| New-data payload rate, 64 streams, full-size configuration, 400 to 656 ns reads with reordering | 10 Gb/s per port | 10.0086 and 10.0164 Gb/s with 10.0000 offered | `make measure-throughput-64` |
+| Departures of the same run beyond 260 cycles of their ideal time | none | 85 of 640, worst 387.7 cycles (missed) | `make measure-throughput-64` |
+| The same run with parity k = 32, r = 4 on every stream | 10 Gb/s per port, every departure within 260 cycles | 10.0124 and 9.9997 Gb/s; 22 of 640 beyond 260 cycles, worst 328.3 (missed); all 64 groups match reedsolo | `make measure-throughput-64 MEASURE64_ARGS=+PARITY` |
 
-The figures in the table below were measured on the previous release's RTL
-and have not been measured again since the pacer, the read engine and the
-buffer manager changed.
+The figure in the table below was measured on an earlier release's RTL and
+has not been measured again since.
 
 | Figure | Target | Measured then | Make target |
 |---|---|---|---|
-| Stream mean rate over 10,000 packets, one stream | within 0.01% | +0.00019% | `make measure-pacing` |
-| New-data payload rate, 64 streams, full-size configuration, 400 to 656 ns reads with reordering | 10 Gb/s per port | 9.9998 and 10.0008 Gb/s with 10.0000 offered | `make measure-throughput-64` |
 | Worst setup slack before placement, slow corner, 64 MHz | 0 or more | 0.029 ns (buffer manager) | `make synth` |
 
-`make synth` was started on this release's RTL and did not finish within 90
-minutes: its technology mapping had spent more than 35 minutes on the
-retransmit scheduler's window module when the run was stopped. Timing of
-this release is therefore not measured (known issues). The throughput
-target's 5% retransmission under 2% loss is tested for correctness
-(`retx_basic`) but its combined rate is not measured. No layout has been
-made.
+`make synth` has not been run on this release's RTL. The retransmit
+scheduler alone, synthesized with the flow and the project SDC outside any
+make target, misses 64 MHz by 25.2 ns after buffering (known issues). The
+throughput target's 5% retransmission under 2% loss is tested for
+correctness (`retx_basic`) but its combined rate is not measured. No layout
+has been made.
 
 ## Documents
 
