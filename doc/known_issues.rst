@@ -61,9 +61,10 @@ Pacing within 260 cycles          Missed in ``pacer_drift`` (section 2), and in 
                                   beyond 260 cycles, worst 387.7, both early and late (22,
                                   worst 328.3, with parity on every stream,
                                   ``MEASURE64_ARGS=+PARITY``). An earlier release measured
-                                  every departure of that run within 81 cycles. The change
-                                  came with the fetch-ahead and deadline work of the pacer
-                                  and read engine, and its cause has not been found.
+                                  every departure of that run within 81 cycles. The miss was
+                                  first seen after the pacer's fetch-ahead and deadlines and
+                                  the read engine's rate rule changed, and its cause has not
+                                  been found.
 Idle power under 10% of full load Not measured (no layout, no gate-level activity).
 Timing at 64 MHz                  Not measured for the whole design in this release. The
                                   retransmit scheduler alone (``jsn_retx``, flow synthesis
