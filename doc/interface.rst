@@ -760,6 +760,8 @@ Path ``SHIFT`` with g over 8                     Write
 ``MODE`` path or template out of range           Write
 ``MODE_PARITY`` k, r or context out of range     Write
 ``NEXT_SEQ`` when enabled or ring not empty      Write
+``EVENT_THRESHOLD`` of 0 or over 64              Write
+Statistics counter (section 8.6)                 Write
 ================================================ ========================================
 
 A path, stream or template beyond the configured number is unmapped. The rule
@@ -767,16 +769,22 @@ that ``RING_STRIDE`` must be at least ``1 + SEGMENT / 64`` is not checked,
 because it spans two registers.
 
 The interrupt causes in ``INT_STATUS`` are listed in the table below.
-``irq`` is high while any cause is set whose ``INT_MASK`` bit is set.
+``irq`` is high while any cause is set whose ``INT_MASK`` bit is set. A
+sticky cause is set in the cycle after its event and stays set until
+software writes 1 to its bit. A write of 1 to a level cause has no effect.
 
 === ======================== ======== ==================================================
-Bit Cause                    Kind     Clear
+Bit Cause                    Kind     Set by
 === ======================== ======== ==================================================
-0   Event queue not empty    Level    Falls when the queue is empty
-1   Event lost               Sticky   Write 1 to bit 1
-2   DRAM error counted       Sticky   Write 1 to bit 2
-3   Software queue 0 frame   Level    Falls when software receive queue 0 is empty
-4   Software queue 1 frame   Level    Falls when software receive queue 1 is empty
+0   Event queue level        Level    At least ``EVENT_THRESHOLD`` events queued
+1   Event lost               Sticky   An event lost to a full queue (``EVENTS_LOST``)
+2   DRAM error               Sticky   A DRAM read or write error (``READ_ERROR``, ``WRITE_ERROR``)
+3   Software queue 0 frame   Level    Software receive queue 0 not empty
+4   Software queue 1 frame   Level    Software receive queue 1 not empty
+5   Commit refused           Sticky   A refused mode commit (``COMMIT_REFUSED``)
+6   Ingest error             Sticky   An ingest protocol error (``INGEST_PROTOCOL``)
+7   Stray response           Sticky   A stray write response or read beat (``STRAY_*``)
+8   Loss counted             Sticky   A count of a stream's ``DROPS`` or ``UNRECOVERABLE``
 === ======================== ======== ==================================================
 
 8.2 Global registers
@@ -789,7 +797,7 @@ Address   Name              Access Reset      Function
 ========= ================= ====== ========== ===========================================
 0x00000   ID                RO     0x4A530100 Block identifier and version
 0x00004   CONFIG            RO     size       Bits 7:0 streams, 15:8 paths, 23:16 parity contexts per port
-0x0000C   CLOCK_ENABLE      RW     0          Per-unit clock-enable override (1 keeps the clock on)
+0x0000C   CLOCK_ENABLE      RW     0          Bits 12:0, one per clock gate (section 8.7), 1 keeps the clock on
 0x00010   INT_STATUS        W1C    0          Interrupt causes
 0x00014   INT_MASK          RW     0          1 enables the cause
 0x00018   TICK_DIV          RW     64         Timer tick period in cycles (1 to 65,535)
@@ -799,6 +807,7 @@ Address   Name              Access Reset      Function
 0x00030   EVENT_LO          RO     0          Oldest event: number
 0x00034   EVENT_HI          RO     0          Oldest event: bit 31 valid, bits 18:16 kind, bits 6:0 stream. Reading pops it
 0x00038   EVENT_STATUS      W1C    0          Bits 15:0 level, bit 31 overflow (sticky)
+0x0003C   EVENT_THRESHOLD   RW     1          Bits 6:0, queue level that sets cause 0 (1 to 64)
 0x00040   REPORT_PORT       RW     0x4A53     UDP destination port of reports
 0x00044   GROUP_TIMEOUT     RW     0          Parity group timeout in ticks
 0x00048   PROBE_INTERVAL    RW     1024       Probe interval in ticks, 24 bits, 0 turns probes off
@@ -975,6 +984,107 @@ Index Name                  Counts
 25    RATE_DECREASE         Rate decreases by the rate law, all paths
 ===== ===================== ================================================
 
+25    RATE_DECREASE         Rate decreases by the rate law, all paths
+26    REPORTS_REJECTED_0    Frames on report port 0 with UDP destination port ``REPORT_PORT`` that were not accepted
+27    REPORTS_REJECTED_1    The same on report port 1
+===== ===================== ================================================
+
+A frame counted in ``REPORTS_REJECTED_n`` also goes to the software receive
+queue and is counted in ``SW_FRAMES_n`` or ``SW_DROPS_n``. ``WRITE_ERROR``,
+``READ_ERROR``, ``STRAY_WRITE_RESP`` and ``STRAY_READ_RESP`` are the AXI
+error and stray-response counts of the retention buffer port.
+
+8.6 Statistics counters
+-----------------------
+
+The statistics counters are 64 bits wide, start at zero after a reset and
+wrap. They are kept in a counter RAM that is updated by read-modify-write,
+so they cost no register area per stream. Each counter takes two words: the
+low word at its address and the high word four bytes above it. A read of a
+low word returns bits 31:0 and latches bits 63:32, and a read of any high
+word returns the latched value, so software reads the low word first and the
+high word next to get one consistent value. A read of a high word without a
+read of a low word since reset returns zero. Every statistics word is read
+only.
+
+The counters of stream ``s`` are at ``0x20000 + 0x80 * s + 8 * c``, with
+counter ``c`` from the table below.
+
+== =================== ==============================================================
+c  Name                Counts
+== =================== ==============================================================
+0  PACKETS_INGESTED    Packets committed to the ring
+1  BYTES_INGESTED      Payload bytes of those packets
+2  PACKETS_SENT        First departures of data frames, aborted frames included
+3  RETRANSMITTED       Departures of retransmitted frames
+4  PARITY_FRAMES       Departures of parity frames
+5  PROBES              Departures of probe frames
+6  DROPS               Drop events of the stream (drop-oldest and write error)
+7  UNRECOVERABLE       Unrecoverable events accepted by the event queue
+8  EARLY_RECLAIMS      Retained packets released early (``EARLY_RECLAIM``)
+9  PROTOCOL_ERRORS     Ingest transfers of the stream ended by a protocol error
+== =================== ==============================================================
+
+The counters of path ``p`` are at ``0x24000 + 0x20 * p + 8 * c``, and those
+of egress port ``n`` at ``0x24400 + 0x20 * n + 8 * c``, with ``c`` from the
+table below.
+
+== ================ ============================== ==============================
+c  Path counter     Counts                         Port counter
+== ================ ============================== ==============================
+0  FRAMES           Frames that left on the path   Frames that left on the port
+1  BYTES            Bytes of those frames          Bytes of those frames
+2  RATE_DECREASES   Decreases by the rate law      ``ABORTS``, frames ended with ``tuser``
+== ================ ============================== ==============================
+
+A frame is counted when its last beat is accepted by the MAC. Its bytes are
+the bytes of its beats whose ``tkeep`` bits are set, headers included. A
+frame counts on the path in its application header and on the port that sent
+it, aborted frames included. A drop is counted whether or not its event finds
+room in the event queue, so ``DROPS`` and ``UNRECOVERABLE`` of each stream
+are exact, and together with the events read they tell software how many
+events were lost for the stream.
+
+A read returns every count of an event that happened at least 32 cycles
+before the read's setup phase. A counter address whose ``c`` is not in the
+tables, or whose stream or path is beyond the configured number, is unmapped.
+``RATE_NOW`` and ``SRTT`` of a path (section 8.4) give the latest rate and
+smoothed RTT.
+
+8.7 Clock gates
+---------------
+
+Every unit runs on its own gated clock. A gate opens in every cycle in which
+its unit has work: a request or beat at its inputs, a configuration write, a
+timer it must count, or anything in flight. ``CLOCK_ENABLE`` keeps a gate
+open whatever the unit's activity. Gating is not seen at the ports or in any
+register, except in power. The register unit, the time base and the port
+guard are not gated. The gates are listed in the table below.
+
+=== ====================== ===================================================
+Bit Gate                   Unit
+=== ====================== ===================================================
+0   Ingest                 Ingest segmenter
+1   Buffer manager         Buffer manager and parity group state
+2   DRAM read              DRAM read engine and egress buffers
+3   Pacer                  Pacing scheduler
+4   Path rate              Path rate controller and rate law
+5   Framer 0               Framer and parity encoder of port 0
+6   Framer 1               Framer and parity encoder of port 1
+7   Report 0               Report parser and software queue of port 0
+8   Report 1               Report parser and software queue of port 1
+9   Report FIFO            Report FIFO
+10  Retransmit             Retransmit scheduler
+11  Template               Template RAM
+12  Statistics             Statistics counter RAM
+=== ====================== ===================================================
+
+When the block is idle, every gate is closed and no RAM is enabled. The block
+is idle when no transfer, beat or APB access is in progress, every ring is
+empty or fully acknowledged, every parity group is closed and sent, every
+report has been handled, and no probe is owed. A stream that is enabled but
+has nothing to send keeps no gate open.
+
 9 Events
 ========
 
@@ -1030,6 +1140,8 @@ Group timeout and a data grant of the group's slot   Serialized in the buffer ma
 Mode commit and a group's parity frames              The parity frames keep the group's k, r, path and context.
 Commit naming a context still in use                 Refused with ``pslverr`` until the other stream's binding ends.
 Report of a path and a RATE write                    Serialized in the path rate unit. The write sets ``RATE_NOW``, and a later report's change starts from it.
+Statistics read and a count of the same counter      The read returns the value before or after the count. A count at least 32 cycles before the read is included.
+Read of a high statistics word                       Returns the word latched by the last low-word read, whichever counter it was.
 ==================================================== ==============================================================
 
 11 Limits

@@ -2230,6 +2230,9 @@ module tb_top;
   `include "tests/parity_mode_change.svh"
   `include "tests/parity_two_path_groups.svh"
 `endif
+  `include "tests/suite_registers.svh"
+  `include "tests/suite_counters.svh"
+  `include "tests/suite_modes.svh"
   `include "tests/measure_pacing.svh"
   `include "tests/measure_throughput.svh"
   `include "tests/measure_throughput_64.svh"
@@ -2312,7 +2315,13 @@ module tb_top;
       "measure_pacing":        test_measure_pacing();
       "measure_throughput":    test_measure_throughput();
       "measure_throughput_64": test_measure_throughput_64();
-      default:                 tb_fail("unknown test");
+      default: begin
+        bit known;
+        run_suite_registers(name, known);
+        if (!known) run_suite_counters(name, known);
+        if (!known) run_suite_modes(name, known);
+        if (!known) tb_fail("unknown test");
+      end
     endcase
     if (!test_done) tb_fail("test returned without a verdict");
   end

@@ -134,6 +134,7 @@ package jsn_pkg;
   localparam logic [ApbAddrW-1:0] RegEventLo      = 20'h0_0030;
   localparam logic [ApbAddrW-1:0] RegEventHi      = 20'h0_0034;
   localparam logic [ApbAddrW-1:0] RegEventStatus  = 20'h0_0038;
+  localparam logic [ApbAddrW-1:0] RegEventThreshold = 20'h0_003C;
   localparam logic [ApbAddrW-1:0] RegReportPort   = 20'h0_0040;
   localparam logic [ApbAddrW-1:0] RegGroupTimeout = 20'h0_0044;
   localparam logic [ApbAddrW-1:0] RegProbeInterval = 20'h0_0048;
@@ -170,10 +171,12 @@ package jsn_pkg;
     CntParityFrames    = 5'd22,
     CntGroupsPoisoned  = 5'd23,
     CntCommitRefused   = 5'd24,
-    CntRateDecrease    = 5'd25
+    CntRateDecrease    = 5'd25,
+    CntReportsRejected0 = 5'd26,
+    CntReportsRejected1 = 5'd27
   } global_count_e;
 
-  localparam int unsigned NumGlobalCounts = 26;
+  localparam int unsigned NumGlobalCounts = 28;
 
   // Per-path block: base + path * PathBlockBytes
   localparam logic [ApbAddrW-1:0] RegPathBase     = 20'h0_1000;
@@ -219,7 +222,96 @@ package jsn_pkg;
   localparam logic [ApbAddrW-1:0] RegSwqBase      = 20'h1_0000;
   localparam int unsigned         SwqWindowBytes  = 'h1000;
 
+  // Statistics counters, 64 bits each: low word at +0, high word at +4
+  localparam logic [ApbAddrW-1:0] RegStatStreamBase = 20'h2_0000;
+  localparam int unsigned         StatStreamBytes   = 'h80;
+  localparam logic [ApbAddrW-1:0] RegStatPathBase   = 20'h2_4000;
+  localparam int unsigned         StatPathBytes     = 'h20;
+  localparam logic [ApbAddrW-1:0] RegStatPortBase   = 20'h2_4400;
+  localparam int unsigned         StatPortBytes     = 'h20;
+
   localparam logic [31:0]         JsnIdValue      = 32'h4A53_0100;
+
+  // ------------------------------------------------------------------------
+  // Statistics, interrupt causes and clock gates
+  // ------------------------------------------------------------------------
+
+  // Counter index inside a stream's statistics block (8 bytes each)
+  typedef enum logic [3:0] {
+    StatPacketsIngested = 4'd0,
+    StatBytesIngested   = 4'd1,
+    StatPacketsSent     = 4'd2,
+    StatRetransmitted   = 4'd3,
+    StatParityFrames    = 4'd4,
+    StatProbes          = 4'd5,
+    StatDrops           = 4'd6,
+    StatUnrecoverable   = 4'd7,
+    StatEarlyReclaims   = 4'd8,
+    StatProtocolErrors  = 4'd9
+  } stat_stream_e;
+
+  localparam int unsigned NumStreamStats = 10;
+
+  // Counter index inside a path's statistics block
+  typedef enum logic [1:0] {
+    StatPathFrames        = 2'd0,
+    StatPathBytes         = 2'd1,
+    StatPathRateDecreases = 2'd2
+  } stat_path_e;
+
+  localparam int unsigned NumPathStats = 3;
+
+  // Counter index inside a port's statistics block
+  typedef enum logic [1:0] {
+    StatPortFrames = 2'd0,
+    StatPortBytes  = 2'd1,
+    StatPortAborts = 2'd2
+  } stat_port_e;
+
+  localparam int unsigned NumPortStats = 3;
+
+  localparam int unsigned StatW        = 64;
+  localparam int unsigned StatAmountW  = 17;
+
+  typedef enum logic [1:0] {
+    StatRegionStream = 2'd0,
+    StatRegionPath   = 2'd1,
+    StatRegionPort   = 2'd2
+  } stat_region_e;
+
+  // INT_STATUS bits
+  typedef enum int unsigned {
+    IntEventLevel    = 0,
+    IntEventLost     = 1,
+    IntDramError     = 2,
+    IntSwq0          = 3,
+    IntSwq1          = 4,
+    IntCommitRefused = 5,
+    IntIngestError   = 6,
+    IntStrayResponse = 7,
+    IntLossCounted   = 8
+  } int_cause_e;
+
+  localparam int unsigned NumIntCauses = 9;
+
+  // CLOCK_ENABLE bits, one clock gate per unit
+  typedef enum int unsigned {
+    GateIngest     = 0,
+    GateBufmgr     = 1,
+    GateDramRd     = 2,
+    GatePacer      = 3,
+    GatePathrate   = 4,
+    GateFramer0    = 5,
+    GateFramer1    = 6,
+    GateReport0    = 7,
+    GateReport1    = 8,
+    GateReportFifo = 9,
+    GateRetx       = 10,
+    GateTemplate   = 11,
+    GateStats      = 12
+  } clock_gate_e;
+
+  localparam int unsigned NumClockGates = 13;
 
   // ------------------------------------------------------------------------
   // Stream mode
@@ -586,6 +678,19 @@ package jsn_pkg;
 
   // Global counter increments, one bit per global_count_e entry
   typedef logic [NumGlobalCounts-1:0] count_pulse_t;
+
+  // Per-stream count with an amount, to the statistics unit
+  typedef struct packed {
+    logic [StreamW-1:0]     stream;
+    logic [StatAmountW-1:0] amount;
+  } stat_stream_t;
+
+  // Statistics counter read, from the registers
+  typedef struct packed {
+    stat_region_e       region;
+    logic [StreamW-1:0] index;
+    logic [3:0]         counter;
+  } stat_read_t;
 
   // ------------------------------------------------------------------------
   // Helpers
