@@ -12,7 +12,9 @@ hierarchy -check -top jsn_top
 yosys proc
 
 # Latches: only the clock gate's latch is intended
-set latch_cells [tee -q -s result.string select -list t:\$dlatch t:\$adlatch t:\$dlatchsr]
+# read_slang inlines the wrapper, so the gate's latch is known by its output
+set latch_cells [tee -q -s result.string select -list t:\$dlatch t:\$adlatch t:\$dlatchsr %u %u \
+                   w:*u_gate.enable_latched %x:+\[Q\] %d]
 set unintended {}
 foreach cell [split $latch_cells "\n"] {
   set cell [string trim $cell]

@@ -21,7 +21,8 @@ module jsn_bufmgr
     parameter type      sendable_note_t = jsn_pkg::sendable_note_t,
     parameter type      group_close_t   = jsn_pkg::group_close_t,
     parameter type      parity_done_t   = jsn_pkg::parity_done_t,
-    parameter type      depart_t        = jsn_pkg::depart_t
+    parameter type      depart_t        = jsn_pkg::depart_t,
+    parameter type      stat_stream_t = jsn_pkg::stat_stream_t
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -88,8 +89,16 @@ module jsn_bufmgr
     output sendable_note_t               sendable_o,
     output logic                         event_valid_o,
     output event_t                       event_o,
-    output count_pulse_t                 count_o
+    output count_pulse_t                 count_o,
+    output logic                         active_o,
+    output logic                         stat_reclaim_valid_o,
+    output stat_stream_t                 stat_reclaim_o
 );
+
+  // Placeholder until the unit drives its activity and statistics
+  assign active_o = 1'b1;
+  assign stat_reclaim_valid_o = 1'b0;
+  assign stat_reclaim_o = '0;
 
   localparam int unsigned Streams = Cfg.num_streams;
   localparam int unsigned IndexW = (Streams > 1) ? $clog2(Streams) : 1;

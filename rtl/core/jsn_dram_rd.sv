@@ -46,8 +46,12 @@ module jsn_dram_rd
     input  logic         [Cfg.num_ports-1:0] retx_beat_ready_i,
     output egress_beat_t                     retx_beat_o      [Cfg.num_ports],
 
-    output count_pulse_t count_o
+    output count_pulse_t count_o,
+    output logic active_o
 );
+
+  // Placeholder until the unit drives its activity
+  assign active_o = 1'b1;
 
   // Buffer b serves port b/2, data when b is even and retransmissions when odd
   localparam int unsigned Buffers = 2 * Cfg.num_ports;

@@ -54,8 +54,12 @@ module jsn_framer
     output count_pulse_t count_o,
 
     output logic         parity_done_valid_o,
-    output parity_done_t parity_done_o
+    output parity_done_t parity_done_o,
+    output logic active_o
 );
+
+  // Placeholder until the unit drives its activity
+  assign active_o = 1'b1;
 
   // Cycles from taking a descriptor to its header being ready, plus one lost
   // round of template arbitration to the other framer and one to a write

@@ -8,7 +8,8 @@ module jsn_ingest
     parameter jsn_cfg_t Cfg          = JsnCfgDefault,
     parameter type      alloc_req_t  = jsn_pkg::alloc_req_t,
     parameter type      alloc_rsp_t  = jsn_pkg::alloc_rsp_t,
-    parameter type      commit_req_t = jsn_pkg::commit_req_t
+    parameter type      commit_req_t = jsn_pkg::commit_req_t,
+    parameter type      stat_stream_t = jsn_pkg::stat_stream_t
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -38,8 +39,20 @@ module jsn_ingest
     input  logic                           b_valid_i,
     output logic                           b_ready_o,
     input  axi_bresp_t                     b_i,
-    output count_pulse_t                   count_o
+    output count_pulse_t                   count_o,
+    output logic                           active_o,
+    output logic                           stat_commit_valid_o,
+    output stat_stream_t                   stat_commit_o,
+    output logic                           stat_protocol_valid_o,
+    output stat_stream_t                   stat_protocol_o
 );
+
+  // Placeholder until the unit drives its activity and statistics
+  assign active_o = 1'b1;
+  assign stat_commit_valid_o = 1'b0;
+  assign stat_commit_o = '0;
+  assign stat_protocol_valid_o = 1'b0;
+  assign stat_protocol_o = '0;
 
   // ========================================================================
   // Sizes

@@ -56,8 +56,12 @@ module jsn_pacer
     input  logic        [Cfg.num_paths-1:0][ LenW-1:0] path_tokens_i,
     input  logic        [Cfg.num_paths-1:0][RateW-1:0] path_rate_i,
 
-    output count_pulse_t count_o
+    output count_pulse_t count_o,
+    output logic active_o
 );
+
+  // Placeholder until the unit drives its activity
+  assign active_o = 1'b1;
 
   localparam int unsigned NumStreams = Cfg.num_streams;
   localparam int unsigned NumPaths = Cfg.num_paths;

@@ -35,8 +35,16 @@ module jsn_pathrate
     output logic         [Cfg.num_paths-1:0][ LenW-1:0] retx_tokens_o,
     output logic         [Cfg.num_paths-1:0][RateW-1:0] path_rate_o,
     output logic         [Cfg.num_paths-1:0][     31:0] path_srtt_o,
-    output count_pulse_t                                count_o
+    output count_pulse_t                                count_o,
+    output logic                                        active_o,
+    output logic                                        stat_decrease_valid_o,
+    output logic          [PathW-1:0]                   stat_decrease_path_o
 );
+
+  // Placeholder until the unit drives its activity and statistics
+  assign active_o = 1'b1;
+  assign stat_decrease_valid_o = 1'b0;
+  assign stat_decrease_path_o = '0;
 
   localparam int unsigned NumPaths = Cfg.num_paths;
   localparam int unsigned PathIdxW = (NumPaths > 1) ? $clog2(NumPaths) : 1;

@@ -224,11 +224,11 @@ package jsn_pkg;
 
   // Statistics counters, 64 bits each: low word at +0, high word at +4
   localparam logic [ApbAddrW-1:0] RegStatStreamBase = 20'h2_0000;
-  localparam int unsigned         StatStreamBytes   = 'h80;
+  localparam int unsigned         StatStreamBlockBytes = 'h80;
   localparam logic [ApbAddrW-1:0] RegStatPathBase   = 20'h2_4000;
-  localparam int unsigned         StatPathBytes     = 'h20;
+  localparam int unsigned         StatPathBlockBytes   = 'h20;
   localparam logic [ApbAddrW-1:0] RegStatPortBase   = 20'h2_4400;
-  localparam int unsigned         StatPortBytes     = 'h20;
+  localparam int unsigned         StatPortBlockBytes   = 'h20;
 
   localparam logic [31:0]         JsnIdValue      = 32'h4A53_0100;
 

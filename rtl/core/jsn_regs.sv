@@ -13,6 +13,7 @@ module jsn_regs
     parameter  type         event_t        = jsn_pkg::event_t,
     parameter  type         swq_status_t   = jsn_pkg::swq_status_t,
     parameter  type         count_pulse_t  = jsn_pkg::count_pulse_t,
+    parameter  type         stat_read_t    = jsn_pkg::stat_read_t,
     localparam int unsigned SwqWordW       = $clog2(SwqWindowBytes / 4)
 ) (
     input  logic                                         clk,
@@ -57,8 +58,22 @@ module jsn_regs
     output logic          [Cfg.num_ports-1:0]            swq_pop_o,
     input  count_pulse_t                                 count_i,
     input  logic          [Cfg.num_paths-1:0][RateW-1:0] path_rate_i,
-    input  logic          [Cfg.num_paths-1:0][     31:0] path_srtt_i
+    input  logic          [Cfg.num_paths-1:0][     31:0] path_srtt_i,
+    output logic          [NumClockGates-1:0]            clock_enable_o,
+    output logic                                         stat_read_valid_o,
+    output stat_read_t                                   stat_read_o,
+    input  logic                                         stat_read_rsp_valid_i,
+    input  logic          [         StatW-1:0]            stat_read_data_i
 );
+
+  // Placeholder until the register unit drives the gates and counter reads
+  assign clock_enable_o = '1;
+  assign stat_read_valid_o = 1'b0;
+  assign stat_read_o = '0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_stat;
+  assign unused_stat = ^{stat_read_rsp_valid_i, stat_read_data_i};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ========================================================================
   // Address map

@@ -15,8 +15,12 @@ module jsn_report_fifo
     output logic                             out_valid_o,
     input  logic                             out_ready_i,
     output report_t                          out_o,
-    output count_pulse_t                     count_o
+    output count_pulse_t                     count_o,
+    output logic active_o
 );
+
+  // Placeholder until the unit drives its activity
+  assign active_o = 1'b1;
 
   // ========================================================================
   // Sizes

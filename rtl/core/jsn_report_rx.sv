@@ -28,8 +28,12 @@ module jsn_report_rx
     output logic                           swq_data_valid_o,
     output logic         [           31:0] swq_data_o,
     input  logic                           swq_pop_i,
-    output count_pulse_t                   count_o
+    output count_pulse_t                   count_o,
+    output logic active_o
 );
+
+  // Placeholder until the unit drives its activity
+  assign active_o = 1'b1;
 
   // ========================================================================
   // Sizes and constants

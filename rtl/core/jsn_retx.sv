@@ -65,8 +65,12 @@ module jsn_retx
     output logic                                        unrec_valid_o,
     input  logic                                        unrec_ready_i,
     output event_t                                      unrec_o,
-    output count_pulse_t                                count_o
+    output count_pulse_t                                count_o,
+    output logic active_o
 );
+
+  // Placeholder until the unit drives its activity
+  assign active_o = 1'b1;
 
   localparam int unsigned Streams = Cfg.num_streams;
   localparam int unsigned Ports = Cfg.num_ports;

@@ -22,8 +22,12 @@ module jsn_template_ram
     output logic          [Readers-1:0] rd_req_ready_o,
     input  template_req_t               rd_req_i      [Readers],
     output logic          [Readers-1:0] rd_rsp_valid_o,
-    output template_rsp_t               rd_rsp_o      [Readers]
+    output template_rsp_t               rd_rsp_o      [Readers],
+    output logic active_o
 );
+
+  // Placeholder until the unit drives its activity
+  assign active_o = 1'b1;
 
   localparam int unsigned Entries = Cfg.num_templates;
   localparam int unsigned EntryW = (Entries > 1) ? $clog2(Entries) : 1;

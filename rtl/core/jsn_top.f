@@ -9,5 +9,6 @@ rtl/core/jsn_pkg.sv
 -f rtl/core/report_rx.f
 -f rtl/core/retx.f
 -f rtl/core/port_guard.f
+-f rtl/core/stats.f
 rtl/core/jsn_count_merge.sv
 rtl/core/jsn_top.sv

@@ -242,6 +242,23 @@ module jsn_top
   logic         [Cfg.num_ports-1:0]  parity_done_valid;
   parity_done_t                      parity_done [Cfg.num_ports];
 
+  logic [NumClockGates-1:0]          clock_enable;
+  logic [NumClockGates-1:0]          gate_active;
+  logic [NumClockGates-1:0]          gate_clk;
+
+  logic                              stat_commit_valid;
+  stat_stream_t                      stat_commit;
+  logic                              stat_protocol_valid;
+  stat_stream_t                      stat_protocol;
+  logic                              stat_reclaim_valid;
+  stat_stream_t                      stat_reclaim;
+  logic                              stat_decrease_valid;
+  logic [PathW-1:0]                  stat_decrease_path;
+  logic                              stat_read_valid;
+  stat_read_t                        stat_read;
+  logic                              stat_read_rsp_valid;
+  logic [StatW-1:0]                  stat_read_data;
+
   // A refused commit is not taken by the units that follow the buffer manager
   assign mode_commit_taken = mode_commit_ready && !mode_commit_refused;
 
@@ -275,6 +292,19 @@ module jsn_top
     for (int port = 0; port < Cfg.num_ports; port++) begin
       count_all = count_all | count_report[port];
     end
+  end
+
+  // ------------------------------------------------------------------------
+  // Clock gates
+  // ------------------------------------------------------------------------
+
+  for (genvar gate = 0; gate < NumClockGates; gate++) begin : g_gate
+    jsn_clock_gate u_gate (
+      .clk_i     (clk),
+      .en_i      (gate_active[gate] || clock_enable[gate]),
+      .test_en_i (1'b0),
+      .clk_o     (gate_clk[gate])
+    );
   end
 
   jsn_regs #(
@@ -318,7 +348,12 @@ module jsn_top
     .swq_pop_o           (swq_pop),
     .path_rate_i         (path_rate),
     .path_srtt_i         (path_srtt),
-    .count_i             (count_all)
+    .count_i             (count_all),
+    .clock_enable_o      (clock_enable),
+    .stat_read_valid_o   (stat_read_valid),
+    .stat_read_o         (stat_read),
+    .stat_read_rsp_valid_i (stat_read_rsp_valid),
+    .stat_read_data_i    (stat_read_data)
   );
 
   // ------------------------------------------------------------------------
@@ -328,7 +363,7 @@ module jsn_top
   jsn_ingest #(
     .Cfg (Cfg)
   ) u_ingest (
-    .clk               (clk),
+    .clk               (gate_clk[GateIngest]),
     .rst_n             (rst_sync_n),
     .time_i            (time_now),
     .cfg_wr_valid_i    (cfg_wr_valid),
@@ -356,13 +391,18 @@ module jsn_top
     .b_valid_i         (b_valid),
     .b_ready_o         (b_ready),
     .b_i               (b),
-    .count_o           (count_ingest)
+    .count_o           (count_ingest),
+    .active_o           (gate_active[GateIngest]),
+    .stat_commit_valid_o (stat_commit_valid),
+    .stat_commit_o      (stat_commit),
+    .stat_protocol_valid_o (stat_protocol_valid),
+    .stat_protocol_o    (stat_protocol)
   );
 
   jsn_bufmgr #(
     .Cfg (Cfg)
   ) u_bufmgr (
-    .clk                 (clk),
+    .clk                 (gate_clk[GateBufmgr]),
     .rst_n               (rst_sync_n),
     .time_i              (time_now),
     .cfg_wr_valid_i      (cfg_wr_valid),
@@ -412,7 +452,10 @@ module jsn_top
     .path_port_i         (path_port),
     .event_valid_o       (event_valid),
     .event_o             (event_data),
-    .count_o             (count_bufmgr)
+    .count_o             (count_bufmgr),
+    .active_o           (gate_active[GateBufmgr]),
+    .stat_reclaim_valid_o (stat_reclaim_valid),
+    .stat_reclaim_o     (stat_reclaim)
   );
 
   // ------------------------------------------------------------------------
@@ -422,7 +465,7 @@ module jsn_top
   jsn_dram_rd #(
     .Cfg (Cfg)
   ) u_dram_rd (
-    .clk               (clk),
+    .clk               (gate_clk[GateDramRd]),
     .rst_n             (rst_sync_n),
     .cfg_wr_valid_i    (cfg_wr_valid),
     .cfg_wr_i          (cfg_wr),
@@ -450,7 +493,8 @@ module jsn_top
     .retx_beat_valid_o (retx_beat_valid),
     .retx_beat_ready_i (retx_beat_ready),
     .retx_beat_o       (retx_beat),
-    .count_o           (count_dram_rd)
+    .count_o           (count_dram_rd),
+    .active_o           (gate_active[GateDramRd])
   );
 
   // ------------------------------------------------------------------------
@@ -460,7 +504,7 @@ module jsn_top
   jsn_pacer #(
     .Cfg (Cfg)
   ) u_pacer (
-    .clk                 (clk),
+    .clk                 (gate_clk[GatePacer]),
     .rst_n               (rst_sync_n),
     .time_i              (time_now),
     .cfg_wr_valid_i      (cfg_wr_valid),
@@ -490,13 +534,14 @@ module jsn_top
     .group_close_i       (group_close),
     .parity_done_valid_i (parity_done_valid),
     .parity_done_i       (parity_done),
-    .count_o             (count_pacer)
+    .count_o             (count_pacer),
+    .active_o           (gate_active[GatePacer])
   );
 
   jsn_pathrate #(
     .Cfg (Cfg)
   ) u_pathrate (
-    .clk                 (clk),
+    .clk                 (gate_clk[GatePathrate]),
     .rst_n               (rst_sync_n),
     .time_i              (time_now),
     .cfg_wr_valid_i      (cfg_wr_valid),
@@ -514,7 +559,10 @@ module jsn_top
     .retx_tokens_o       (retx_tokens),
     .path_rate_o         (path_rate),
     .path_srtt_o         (path_srtt),
-    .count_o             (count_pathrate)
+    .count_o             (count_pathrate),
+    .active_o           (gate_active[GatePathrate]),
+    .stat_decrease_valid_o (stat_decrease_valid),
+    .stat_decrease_path_o (stat_decrease_path)
   );
 
   // ------------------------------------------------------------------------
@@ -524,7 +572,7 @@ module jsn_top
   jsn_template_ram #(
     .Cfg (Cfg)
   ) u_template_ram (
-    .clk            (clk),
+    .clk            (gate_clk[GateTemplate]),
     .rst_n          (rst_sync_n),
     .cfg_wr_valid_i (cfg_wr_valid),
     .cfg_wr_i       (cfg_wr),
@@ -532,7 +580,8 @@ module jsn_top
     .rd_req_ready_o (tpl_req_ready),
     .rd_req_i       (tpl_req),
     .rd_rsp_valid_o (tpl_rsp_valid),
-    .rd_rsp_o       (tpl_rsp)
+    .rd_rsp_o       (tpl_rsp),
+    .active_o       (gate_active[GateTemplate])
   );
 
   for (genvar port = 0; port < Cfg.num_ports; port++) begin : g_port
@@ -540,7 +589,7 @@ module jsn_top
       .Cfg       (Cfg),
       .PortIndex (port)
     ) u_framer (
-      .clk               (clk),
+      .clk               (gate_clk[GateFramer0 + port]),
       .rst_n             (rst_sync_n),
       .time_i            (time_now),
       .cfg_wr_valid_i    (cfg_wr_valid),
@@ -573,7 +622,8 @@ module jsn_top
       .depart_o          (depart[port]),
       .parity_done_valid_o (parity_done_valid[port]),
       .parity_done_o     (parity_done[port]),
-      .count_o           (count_framer[port])
+      .count_o           (count_framer[port]),
+      .active_o           (gate_active[GateFramer0 + port])
     );
   end
 
@@ -586,7 +636,7 @@ module jsn_top
       .Cfg       (Cfg),
       .PortIndex (port)
     ) u_report_rx (
-      .clk              (clk),
+      .clk              (gate_clk[GateReport0 + port]),
       .rst_n            (rst_sync_n),
       .cfg_wr_valid_i   (cfg_wr_valid),
       .cfg_wr_i         (cfg_wr),
@@ -604,21 +654,23 @@ module jsn_top
       .swq_data_valid_o (swq_data_valid[port]),
       .swq_data_o       (swq_data[port]),
       .swq_pop_i        (swq_pop[port]),
-      .count_o          (count_report[port])
+      .count_o          (count_report[port]),
+      .active_o           (gate_active[GateReport0 + port])
     );
   end
 
   jsn_report_fifo #(
     .Cfg (Cfg)
   ) u_report_fifo (
-    .clk         (clk),
+    .clk         (gate_clk[GateReportFifo]),
     .rst_n       (rst_sync_n),
     .in_valid_i  (report_valid),
     .in_i        (report),
     .out_valid_o (report_fifo_valid),
     .out_ready_i (report_fifo_ready),
     .out_o       (report_fifo),
-    .count_o     (count_report_fifo)
+    .count_o     (count_report_fifo),
+    .active_o           (gate_active[GateReportFifo])
   );
 
   // ------------------------------------------------------------------------
@@ -628,7 +680,7 @@ module jsn_top
   jsn_retx #(
     .Cfg (Cfg)
   ) u_retx (
-    .clk                 (clk),
+    .clk                 (gate_clk[GateRetx]),
     .rst_n               (rst_sync_n),
     .time_i              (time_now),
     .cfg_wr_valid_i      (cfg_wr_valid),
@@ -661,7 +713,42 @@ module jsn_top
     .unrec_valid_o       (unrec_valid),
     .unrec_ready_i       (unrec_ready),
     .unrec_o             (unrec_event),
-    .count_o             (count_retx)
+    .count_o             (count_retx),
+    .active_o           (gate_active[GateRetx])
+  );
+
+  // ------------------------------------------------------------------------
+  // Statistics counters
+  // ------------------------------------------------------------------------
+
+  jsn_stats #(
+    .Cfg (Cfg)
+  ) u_stats (
+    .clk              (gate_clk[GateStats]),
+    .rst_n            (rst_sync_n),
+    .commit_valid_i   (stat_commit_valid),
+    .commit_i         (stat_commit),
+    .protocol_valid_i (stat_protocol_valid),
+    .protocol_i       (stat_protocol),
+    .reclaim_valid_i  (stat_reclaim_valid),
+    .reclaim_i        (stat_reclaim),
+    .drop_valid_i     (event_valid),
+    .drop_i           (event_data),
+    .unrec_valid_i    (unrec_valid && unrec_ready),
+    .unrec_i          (unrec_event),
+    .decrease_valid_i (stat_decrease_valid),
+    .decrease_path_i  (stat_decrease_path),
+    .depart_valid_i   (depart_valid),
+    .depart_i         (depart),
+    .egress_beat_i    (engine_tvalid & engine_tready),
+    .egress_keep_i    (engine_tkeep),
+    .egress_last_i    (engine_tlast),
+    .egress_user_i    (engine_tuser),
+    .read_valid_i     (stat_read_valid),
+    .read_i           (stat_read),
+    .read_rsp_valid_o (stat_read_rsp_valid),
+    .read_data_o      (stat_read_data),
+    .active_o         (gate_active[GateStats])
   );
 
   // ------------------------------------------------------------------------

@@ -1,0 +1,1 @@
+rtl/core/jsn_stats.sv
