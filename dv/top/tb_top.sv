@@ -2238,6 +2238,96 @@ module tb_top;
   `include "tests/measure_throughput_64.svh"
 
   // ========================================================================
+  // Test processes
+  // ========================================================================
+
+  bit dispatch_go  = 1'b0;
+  bit test_claimed = 1'b0;
+
+  `define JSN_TEST(name) \
+  initial begin \
+    wait (dispatch_go); \
+    if (current_test == `"name`") begin \
+      test_claimed = 1'b1; \
+      test_``name(); \
+      if (!test_done) tb_fail("test returned without a verdict"); \
+    end \
+  end
+
+  `define JSN_SUITE(suite) \
+  initial begin \
+    bit known; \
+    wait (dispatch_go); \
+    run_suite_``suite(current_test, known); \
+    if (known) begin \
+      test_claimed = 1'b1; \
+      if (!test_done) tb_fail("test returned without a verdict"); \
+    end \
+  end
+
+`ifndef JSN_TB_FULL
+  `JSN_TEST(ingest_basic)
+  `JSN_TEST(ingest_multi)
+  `JSN_TEST(ingest_disabled)
+  `JSN_TEST(ingest_protocol)
+  `JSN_TEST(write_error)
+  `JSN_TEST(overflow_drop_oldest)
+  `JSN_TEST(overflow_backpressure)
+  `JSN_TEST(registers)
+  `JSN_TEST(reset_mid_traffic)
+  `JSN_TEST(depart_basic)
+  `JSN_TEST(depart_read_error)
+  `JSN_TEST(depart_reorder)
+  `JSN_TEST(depart_modes)
+  `JSN_TEST(depart_backpressure)
+  `JSN_TEST(depart_overflow)
+  `JSN_TEST(depart_write_error)
+  `JSN_TEST(depart_mode_commit)
+  `JSN_TEST(depart_reset)
+  `JSN_TEST(reset_engine_alone)
+  `JSN_TEST(retx_basic)
+  `JSN_TEST(retx_loss_map_wrap)
+  `JSN_TEST(retx_inflight_one_path)
+  `JSN_TEST(retx_inflight_two_paths)
+  `JSN_TEST(retx_overwritten)
+  `JSN_TEST(retx_lost_retransmission)
+  `JSN_TEST(retx_event_queue_full)
+  `JSN_TEST(retx_tail_loss)
+  `JSN_TEST(retx_8k_read90)
+  `JSN_TEST(retx_path_change)
+  `JSN_TEST(report_software_queue)
+  `JSN_TEST(report_reject)
+  `JSN_TEST(dr_unrecoverable_then_losses)
+  `JSN_TEST(dr_ack_reorder_two_paths)
+  `JSN_TEST(dr_reset_receiver_not_reset)
+  `JSN_TEST(dr_fetched_ahead_waiting)
+  `JSN_TEST(dr_other_port_refill)
+  `JSN_TEST(release_point_outage)
+  `JSN_TEST(measure_retx_latency)
+  `JSN_TEST(rate_decrease_loss)
+  `JSN_TEST(rate_decrease_rtt)
+  `JSN_TEST(rate_floor_ceiling)
+  `JSN_TEST(rate_holdoff)
+  `JSN_TEST(rate_change_mid_frame)
+  `JSN_TEST(twopath_split)
+  `JSN_TEST(twopath_retx_path_a)
+  `JSN_TEST(parity_basic)
+  `JSN_TEST(parity_timeout_short)
+  `JSN_TEST(parity_close_at_k_contention)
+  `JSN_TEST(parity_r4_8k_adjacent)
+  `JSN_TEST(parity_read_error)
+  `JSN_TEST(parity_commit_refused)
+  `JSN_TEST(parity_mode_change)
+  `JSN_TEST(parity_two_path_groups)
+`endif
+  `JSN_TEST(measure_pacing)
+  `JSN_TEST(measure_throughput)
+  `JSN_TEST(measure_throughput_64)
+  `JSN_SUITE(registers)
+  `JSN_SUITE(counters)
+  `JSN_SUITE(modes)
+
+  // ========================================================================
   // Test selection
   // ========================================================================
 
@@ -2255,75 +2345,13 @@ module tb_top;
       tb_fail("no +TEST=<name> given");
     end
     current_test = name;
+    dispatch_go = 1'b1;
 
-    case (name)
-`ifndef JSN_TB_FULL
-      "ingest_basic":          test_ingest_basic();
-      "ingest_multi":          test_ingest_multi();
-      "ingest_disabled":       test_ingest_disabled();
-      "ingest_protocol":       test_ingest_protocol();
-      "write_error":           test_write_error();
-      "overflow_drop_oldest":  test_overflow_drop_oldest();
-      "overflow_backpressure": test_overflow_backpressure();
-      "registers":             test_registers();
-      "reset_mid_traffic":     test_reset_mid_traffic();
-      "depart_basic":          test_depart_basic();
-      "depart_read_error":     test_depart_read_error();
-      "depart_reorder":        test_depart_reorder();
-      "depart_modes":          test_depart_modes();
-      "depart_backpressure":   test_depart_backpressure();
-      "depart_overflow":       test_depart_overflow();
-      "depart_write_error":    test_depart_write_error();
-      "depart_mode_commit":    test_depart_mode_commit();
-      "depart_reset":          test_depart_reset();
-      "reset_engine_alone":    test_reset_engine_alone();
-      "retx_basic":            test_retx_basic();
-      "retx_loss_map_wrap":    test_retx_loss_map_wrap();
-      "retx_inflight_one_path": test_retx_inflight_one_path();
-      "retx_inflight_two_paths": test_retx_inflight_two_paths();
-      "retx_overwritten":      test_retx_overwritten();
-      "retx_lost_retransmission": test_retx_lost_retransmission();
-      "retx_event_queue_full": test_retx_event_queue_full();
-      "retx_tail_loss":        test_retx_tail_loss();
-      "retx_8k_read90":        test_retx_8k_read90();
-      "retx_path_change":      test_retx_path_change();
-      "report_software_queue": test_report_software_queue();
-      "report_reject":         test_report_reject();
-      "dr_unrecoverable_then_losses": test_dr_unrecoverable_then_losses();
-      "dr_ack_reorder_two_paths": test_dr_ack_reorder_two_paths();
-      "dr_reset_receiver_not_reset": test_dr_reset_receiver_not_reset();
-      "dr_fetched_ahead_waiting": test_dr_fetched_ahead_waiting();
-      "dr_other_port_refill":  test_dr_other_port_refill();
-      "release_point_outage":  test_release_point_outage();
-      "measure_retx_latency":  test_measure_retx_latency();
-      "rate_decrease_loss":    test_rate_decrease_loss();
-      "rate_decrease_rtt":     test_rate_decrease_rtt();
-      "rate_floor_ceiling":    test_rate_floor_ceiling();
-      "rate_holdoff":          test_rate_holdoff();
-      "rate_change_mid_frame": test_rate_change_mid_frame();
-      "twopath_split":         test_twopath_split();
-      "twopath_retx_path_a":   test_twopath_retx_path_a();
-      "parity_basic":          test_parity_basic();
-      "parity_timeout_short":  test_parity_timeout_short();
-      "parity_close_at_k_contention": test_parity_close_at_k_contention();
-      "parity_r4_8k_adjacent": test_parity_r4_8k_adjacent();
-      "parity_read_error":     test_parity_read_error();
-      "parity_commit_refused": test_parity_commit_refused();
-      "parity_mode_change":    test_parity_mode_change();
-      "parity_two_path_groups": test_parity_two_path_groups();
-`endif
-      "measure_pacing":        test_measure_pacing();
-      "measure_throughput":    test_measure_throughput();
-      "measure_throughput_64": test_measure_throughput_64();
-      default: begin
-        bit known;
-        run_suite_registers(name, known);
-        if (!known) run_suite_counters(name, known);
-        if (!known) run_suite_modes(name, known);
-        if (!known) tb_fail("unknown test");
-      end
-    endcase
-    if (!test_done) tb_fail("test returned without a verdict");
+    // Every test runs in its own process, so that the generated C++ stays in
+    // functions that the compiler can build in bounded memory.
+    #1;
+    if (!test_claimed) tb_fail("unknown test");
   end
+
 
 endmodule
