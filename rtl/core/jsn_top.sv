@@ -298,10 +298,12 @@ module jsn_top
   // Clock gates
   // ------------------------------------------------------------------------
 
+  // Gates stay open in reset. A reset that is low from power-up has no
+  // falling edge in simulation, so the flops take it on a clock edge.
   for (genvar gate = 0; gate < NumClockGates; gate++) begin : g_gate
     jsn_clock_gate u_gate (
       .clk_i     (clk),
-      .en_i      (gate_active[gate] || clock_enable[gate]),
+      .en_i      (gate_active[gate] || clock_enable[gate] || !rst_sync_n),
       .test_en_i (1'b0),
       .clk_o     (gate_clk[gate])
     );
