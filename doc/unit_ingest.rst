@@ -76,11 +76,16 @@ Port                  Dir   Type              Function
 ``b_ready_o``         out   logic             High except in reset
 ``b_i``               in    ``axi_bresp_t``   ID ignored
 ``count_o``           out   ``count_pulse_t`` Counter increments, one cycle after the event
+``active_o``          out   logic             Activity, enable of the unit's clock gate
+``stat_commit_valid_o``   out logic           Statistics pulse of a packet committed without error
+``stat_commit_o``     out   ``stat_stream_t`` Stream and payload bytes of that packet
+``stat_protocol_valid_o`` out logic           Statistics pulse of a protocol error
+``stat_protocol_o``   out   ``stat_stream_t`` Stream of the transfer, amount 1
 ===================== ===== ================= =============================================
 
 The parameters are ``Cfg`` (``jsn_cfg_t``, sizes from ``num_streams`` and
-``stage_beats``) and the type parameters ``alloc_req_t``, ``alloc_rsp_t`` and
-``commit_req_t``.
+``stage_beats``) and the type parameters ``alloc_req_t``, ``alloc_rsp_t``,
+``commit_req_t`` and ``stat_stream_t``.
 
 3 Configuration
 ===============
@@ -358,8 +363,8 @@ and are counted as stray. A response from before the reset that arrives after
 a new burst has been taken cannot be told apart from that burst's response,
 because both use ID 0, and is taken as its response.
 
-11 Counters
-===========
+11 Counters and statistics
+==========================
 
 The unit pulses the counter bits in the table below, each at most once per
 cycle and one cycle after the event.
@@ -374,6 +379,14 @@ Counter                Pulse
 ``CntPacketsIngested`` Commit taken without error
 ====================== ======================================================
 
+Two statistics outputs to ``jsn_stats`` are registered beside the counter
+pulses and are high in exactly the same cycles. ``stat_commit_valid_o``
+pulses with ``CntPacketsIngested`` and carries the record's stream and
+payload length in bytes (the descriptor's length, 1 to 8,192).
+``stat_protocol_valid_o`` pulses with ``CntIngestProtocol`` and carries the
+stream of the transfer, taken from its first beat, with an amount of 1. A
+packet committed with a write error gives no statistics pulse.
+
 12 Power
 ========
 
@@ -384,7 +397,32 @@ only on a load. The staging RAM is enabled only for a pair write, a lone even
 beat or a read, a half that holds no new beat is masked, and the head queue
 loads only arriving beats.
 
-13 Assertions
+13 Clock gating
+===============
+
+The unit runs on gate 0 of the block. ``active_o`` is high in every cycle in
+which a flop or the staging RAM of the unit can change. It is the OR of the
+terms below and is combinational from the unit's flops and inputs.
+
+* Reset, and the first cycle after it, in which the burst queue raises its
+  ready. A reset held from power-up has no falling edge, so it is applied by
+  the clock.
+* A configuration write, an ingest beat offered, an allocation response and
+  a write response, whatever their content.
+* An allocation request or commit waiting to be taken, a burst the scheduler
+  can load, AW or W valid, an entry in the burst queue, and outstanding
+  bursts.
+* Staging work: a push or pop, an even beat still to flush, a RAM read the
+  head queue has room for, or read data landing.
+* A packet close in its delay line, a beat in the checksum tree, and a
+  counter or statistics pulse that must fall.
+
+A packet left open by a source that has paused, with its beats already in
+DRAM or waiting in staging for more beats, keeps no gate open. The record
+contents hold while the gate is closed, and ``time_i.tod`` is read only in
+the cycle of a first beat, so no flop copies a free-running input.
+
+14 Assertions
 =============
 
 The concurrent assertions at the end of the module are listed in the table
@@ -410,18 +448,25 @@ Assertion                  Check
 ``a_aw_id``                AWID is 0
 ``a_bursts_per_packet``    Burst count of a packet does not wrap
 ``a_segment_range``        SEGMENT writes are between 1 and 128
+``a_active_inputs``        ``active_o`` is high with any input valid
+``a_active_stage``         ``active_o`` is high while the staging buffer has work
 (initial)                  ``Cfg.stage_beats`` is a power of two and at least 16
 ``a_no_overflow``          Staging: no beat pushed with ``stage_beats`` beats held
 ``a_queue_bound``          Staging: head queue holds at most four beats
 ``a_pop_valid``            Staging: no pop of an empty head queue
 ``a_written_order``        Staging: at most two beats wait for the RAM, the RAM holds at
                            most ``stage_beats`` unread beats
+``a_ram_busy``             Staging: the RAM is enabled only while the buffer reports work
 ========================== ==================================================================
 
-14 Verification
+The assertions are clocked by the gated clock, so they sample only cycles in
+which the gate is open. The testbench checks the activity rules on the free
+clock (section 15.1).
+
+15 Verification
 ===============
 
-14.1 Testbench
+15.1 Testbench
 --------------
 
 ``dv/ingest/tb_ingest.sv`` runs the unit in ``JsnCfgSmall`` with an AXI4-Stream
@@ -434,10 +479,23 @@ random bursts, stray responses after reset) and a sparse memory. The
 reference model (``dv/ingest/tb_ingest_pkg.sv`` and the model functions of
 the testbench) applies the rules of the interface specification to the beats
 the unit accepts. It predicts every allocation request, every payload byte and strobe, every
-descriptor, the order of bursts, every commit and every counter pulse. It
+descriptor, the order of bursts, every commit, every counter pulse and every
+statistics pulse with its stream and amount. It
 also checks that ``s_tready_o`` is low only with ``stage_beats`` beats staged
 or 16 packets open, and that every burst's beats had been accepted before its
 AW.
+
+The unit is clocked through a ``jsn_clock_gate`` enabled by its own
+``active_o``, as at the top level (``TB_UNGATED`` connects the free clock
+instead, and is not part of the test target). On every cycle of the free
+clock the testbench checks that ``active_o`` is high when any input valid is
+high and when the staging RAM is enabled. A second instance of the unit on
+the free clock takes the same inputs, and every output of the gated unit,
+``active_o`` included, must equal its output in every cycle (payloads while
+valid). The assertions of that instance, the activity assertions included,
+are evaluated in every cycle. At the end of each phase, four cycles after the last commit, the
+testbench checks that ``active_o`` is low and the staging RAM is not
+enabled.
 
 ``make test-ingest`` builds with Verilator (``--binary --timing -Wall
 --assert``) twice, with ``stage_beats`` of 32 and of 128 (``TB_STAGE_BEATS``),
@@ -445,7 +503,7 @@ and runs seeds 1, 2 and 3 on the first build and seed 4 on the second. Each run 
 failed, no assertion fired and every cover count reached, and prints
 ``PASS tb_ingest`` or ``FAIL tb_ingest``.
 
-14.2 Phases
+15.2 Phases
 -----------
 
 Each phase starts from a reset and ends when every packet is committed, with
@@ -473,10 +531,11 @@ rate_20g       8,192-byte segments at 61% source rate with 26-cycle responses
 throughput     8,192-byte segments with no backpressure, measured over 10,000 cycles
 ============== ===================================================================================
 
-14.3 Results
+15.3 Results
 ------------
 
-All four runs pass. The cover counts of seed 1 are in the table below.
+All four runs pass with the gated clock. The gate is open in more than 99%
+of the cycles of each run, because every phase keeps the unit busy. The cover counts of seed 1 are in the table below.
 
 ================================================ ===========
 Cover count                                      Seed 1

@@ -75,13 +75,32 @@ module tb_ingest;
   logic                           b_ready;
   axi_bresp_t                     b;
   count_pulse_t                   count;
+  logic                           active;
+  logic                           stat_commit_valid;
+  stat_stream_t                   stat_commit;
+  logic                           stat_protocol_valid;
+  stat_stream_t                   stat_protocol;
+  logic                           dut_clk;
+
+  // The unit runs on a clock gated by its own activity. TB_UNGATED gives
+  // it the free clock.
+`ifdef TB_UNGATED
+  assign dut_clk = clk;
+`else
+  jsn_clock_gate u_gate (
+      .clk_i    (clk),
+      .en_i     (active),
+      .test_en_i(1'b0),
+      .clk_o    (dut_clk)
+  );
+`endif
 
   jsn_ingest #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .time_i           (time_i),
+      .clk                  (dut_clk),
+      .rst_n                (rst_n),
+      .time_i               (time_i),
       .cfg_wr_valid_i   (cfg_wr_valid),
       .cfg_wr_i         (cfg_wr),
       .s_tvalid_i       (s_tvalid),
@@ -107,7 +126,70 @@ module tb_ingest;
       .b_valid_i        (b_valid),
       .b_ready_o        (b_ready),
       .b_i              (b),
-      .count_o          (count)
+      .count_o              (count),
+      .active_o             (active),
+      .stat_commit_valid_o  (stat_commit_valid),
+      .stat_commit_o        (stat_commit),
+      .stat_protocol_valid_o(stat_protocol_valid),
+      .stat_protocol_o      (stat_protocol)
+  );
+
+  // A second instance on the free clock takes the same inputs. Gating must
+  // not be seen at the ports, so every output must match it in every cycle.
+  logic                 twin_s_tready;
+  logic                 twin_alloc_req_valid;
+  alloc_req_t           twin_alloc_req;
+  logic                 twin_commit_valid;
+  commit_req_t          twin_commit;
+  logic                 twin_aw_valid;
+  axi_addr_t            twin_aw;
+  logic                 twin_w_valid;
+  axi_wdata_t           twin_w;
+  logic                 twin_b_ready;
+  count_pulse_t         twin_count;
+  logic                 twin_active;
+  logic                 twin_stat_commit_valid;
+  stat_stream_t         twin_stat_commit;
+  logic                 twin_stat_protocol_valid;
+  stat_stream_t         twin_stat_protocol;
+
+  jsn_ingest #(
+      .Cfg(Cfg)
+  ) u_twin (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .time_i               (time_i),
+      .cfg_wr_valid_i       (cfg_wr_valid),
+      .cfg_wr_i             (cfg_wr),
+      .s_tvalid_i           (s_tvalid),
+      .s_tready_o           (twin_s_tready),
+      .s_tdata_i            (s_tdata),
+      .s_tkeep_i            (s_tkeep),
+      .s_tlast_i            (s_tlast),
+      .s_tdest_i            (s_tdest),
+      .alloc_req_valid_o    (twin_alloc_req_valid),
+      .alloc_req_ready_i    (alloc_req_ready),
+      .alloc_req_o          (twin_alloc_req),
+      .alloc_rsp_valid_i    (alloc_rsp_valid),
+      .alloc_rsp_i          (alloc_rsp),
+      .commit_valid_o       (twin_commit_valid),
+      .commit_ready_i       (commit_ready),
+      .commit_o             (twin_commit),
+      .aw_valid_o           (twin_aw_valid),
+      .aw_ready_i           (aw_ready),
+      .aw_o                 (twin_aw),
+      .w_valid_o            (twin_w_valid),
+      .w_ready_i            (w_ready),
+      .w_o                  (twin_w),
+      .b_valid_i            (b_valid),
+      .b_ready_o            (twin_b_ready),
+      .b_i                  (b),
+      .count_o              (twin_count),
+      .active_o             (twin_active),
+      .stat_commit_valid_o  (twin_stat_commit_valid),
+      .stat_commit_o        (twin_stat_commit),
+      .stat_protocol_valid_o(twin_stat_protocol_valid),
+      .stat_protocol_o      (twin_stat_protocol)
   );
 
   initial begin
@@ -193,6 +275,8 @@ module tb_ingest;
   int                  ref_numbers          [            128];
   int                  expected             [NumGlobalCounts];
   int                  observed             [NumGlobalCounts];
+  stat_stream_t        stat_commit_queue    [              $];
+  stat_stream_t        stat_protocol_queue  [              $];
 
   // Buffer manager stand-in
   alloc_entry_t        alloc_queue          [              $];
@@ -226,6 +310,10 @@ module tb_ingest;
   int                  cover_payload_error;
   int                  cover_desc_error;
   int                  cover_error_close;
+
+  // Gate activity
+  longint              gate_cycles;
+  longint              gate_open_cycles;
 
   // ========================================================================
   // Helpers
@@ -281,6 +369,7 @@ module tb_ingest;
       fault = !keep_legal(keep) || (!last && keep != '1) || (!first && int'(dest) != ref_stream);
       if (fault) begin
         expected[CntIngestProtocol]++;
+        stat_protocol_queue.push_back('{stream: StreamW'(ref_stream), amount: StatAmountW'(1)});
         if (ref_open >= 0) begin
           ref_close(ref_open);
           cover_error_close++;
@@ -335,6 +424,8 @@ module tb_ingest;
       expected[c] = 0;
       observed[c] = 0;
     end
+    stat_commit_queue.delete();
+    stat_protocol_queue.delete();
     alloc_queue.delete();
     for (int s = 0; s < NumStreams; s++) begin
       slot_head[s]   = 0;
@@ -450,8 +541,13 @@ module tb_ingest;
                ));
     end
     if (!packet.failed) check_memory(packet);
-    if (packet.failed) expected[CntWriteError]++;
-    else expected[CntPacketsIngested]++;
+    if (packet.failed) begin
+      expected[CntWriteError]++;
+    end else begin
+      expected[CntPacketsIngested]++;
+      stat_commit_queue.push_back('{stream: StreamW'(packet.stream),
+                                  amount: StatAmountW'(packet.length)});
+    end
     slot_commit[packet.stream]++;
     packets.delete(committed);
     committed++;
@@ -629,6 +725,64 @@ module tb_ingest;
   endfunction
 
   // ========================================================================
+  // Statistics and activity checks
+  // ========================================================================
+
+  function automatic void check_stat(string name, logic valid, stat_stream_t seen,
+                                     logic count_pulse, ref stat_stream_t queue[$]);
+    stat_stream_t want;
+    if (valid != count_pulse) begin
+      tb_error($sformatf("%s statistics pulse %0d beside counter pulse %0d", name, valid,
+                         count_pulse));
+    end
+    if (!valid) return;
+    if (queue.size() == 0) begin
+      tb_error($sformatf("%s statistics pulse for stream %0d not expected", name, seen.stream));
+      return;
+    end
+    want = queue.pop_front();
+    if (seen !== want) begin
+      tb_error($sformatf("%s statistics stream %0d amount %0d, expected %0d %0d", name,
+                         seen.stream, seen.amount, want.stream, want.amount));
+    end
+  endfunction
+
+  function automatic void check_stats();
+    check_stat("commit", stat_commit_valid, stat_commit, count[CntPacketsIngested],
+               stat_commit_queue);
+    check_stat("protocol", stat_protocol_valid, stat_protocol, count[CntIngestProtocol],
+               stat_protocol_queue);
+  endfunction
+
+  // Sampled on the free clock, so a closed gate is seen
+  function automatic void check_activity();
+    gate_cycles++;
+    if (active) gate_open_cycles++;
+    if ((s_tvalid || cfg_wr_valid || alloc_rsp_valid || b_valid) && !active) begin
+      tb_error("input valid while the unit is inactive");
+    end
+    if (u_dut.u_stage.ram_enable && !active) tb_error("staging RAM enabled while inactive");
+    check_twin();
+  endfunction
+
+  function automatic void check_twin();
+    bit same;
+    same = (s_tready === twin_s_tready) && (alloc_req_valid === twin_alloc_req_valid) &&
+        (commit_valid === twin_commit_valid) && (aw_valid === twin_aw_valid) &&
+        (w_valid === twin_w_valid) && (b_ready === twin_b_ready) && (count === twin_count) &&
+        (active === twin_active) &&
+        (stat_commit_valid === twin_stat_commit_valid) &&
+        (stat_protocol_valid === twin_stat_protocol_valid);
+    if (same && alloc_req_valid) same = alloc_req === twin_alloc_req;
+    if (same && commit_valid) same = commit === twin_commit;
+    if (same && aw_valid) same = aw === twin_aw;
+    if (same && w_valid) same = w === twin_w;
+    if (same && stat_commit_valid) same = stat_commit === twin_stat_commit;
+    if (same && stat_protocol_valid) same = stat_protocol === twin_stat_protocol;
+    if (!same) tb_error("outputs differ from the instance on the free clock");
+  endfunction
+
+  // ========================================================================
   // Clocked models and drivers
   // ========================================================================
 
@@ -667,6 +821,8 @@ module tb_ingest;
     cover_payload_error  = 0;
     cover_desc_error     = 0;
     cover_error_close    = 0;
+    gate_cycles          = 0;
+    gate_open_cycles     = 0;
     reset_models();
 
     forever begin
@@ -741,6 +897,8 @@ module tb_ingest;
         if (b_taken) on_b();
 
         for (int c = 0; c < NumGlobalCounts; c++) observed[c] += int'(count[c]);
+        check_stats();
+        check_activity();
       end
 
       // Time of day steps 15.625 ns on average
@@ -920,6 +1078,10 @@ module tb_ingest;
       end
     end
     wait_cycles(4);
+    if (active) tb_error($sformatf("%s: unit still active once drained", phase));
+    if (u_dut.u_stage.ram_enable) begin
+      tb_error($sformatf("%s: staging RAM enabled once drained", phase));
+    end
   endtask
 
   task automatic check_counts(string phase);
@@ -940,6 +1102,10 @@ module tb_ingest;
       end
       if (!mine && observed[c] != 0)
         tb_error($sformatf("%s: counter %0d not owned but pulsed", phase, c));
+    end
+    if (stat_commit_queue.size() != 0 || stat_protocol_queue.size() != 0) begin
+      tb_error($sformatf("%s: %0d commit and %0d protocol statistics pulses missing", phase,
+                         stat_commit_queue.size(), stat_protocol_queue.size()));
     end
     $display("phase %-12s packets %5d disabled %3d protocol %3d write errors %3d stray %2d", phase,
              expected[CntPacketsIngested], expected[CntIngestDisabled],
@@ -1319,6 +1485,8 @@ module tb_ingest;
         cover_payload_error == 0 || cover_desc_error == 0 || cover_error_close == 0) begin
       tb_error("a cover count was never reached");
     end
+
+    $display("gate: open in %0d of %0d cycles", gate_open_cycles, gate_cycles);
 
     if (errors == 0) $display("PASS tb_ingest");
     else $display("FAIL tb_ingest: %0d errors", errors);

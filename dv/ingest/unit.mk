@@ -44,7 +44,7 @@ test-ingest: $(INGEST_BIN) $(INGEST_DEEP_BIN)
 	  build=$${run%%:*}; seed=$${run##*:}; \
 	  log=$(INGEST_DIR)/$$build.seed$$seed.log; \
 	  $(INGEST_DIR)/$$build/Vtb_ingest +SEED=$$seed > $$log 2>&1; code=$$?; \
-	  grep -E '^(phase|throughput|cover|ERROR)' $$log | sed "s/^/[$$build seed $$seed] /"; \
+	  grep -E '^(phase|throughput|cover|gate|ERROR)' $$log | sed "s/^/[$$build seed $$seed] /"; \
 	  if [ $$code -ne 0 ] || ! grep -q '^PASS tb_ingest$$' $$log || \
 	     grep -q -E '%Error|Assertion failed|^ERROR' $$log; then \
 	    grep -E '%Error|FAIL' $$log | head -n 5 | sed "s/^/[$$build seed $$seed] /"; \

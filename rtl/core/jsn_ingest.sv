@@ -5,10 +5,10 @@
 module jsn_ingest
   import jsn_pkg::*;
 #(
-    parameter jsn_cfg_t Cfg          = JsnCfgDefault,
-    parameter type      alloc_req_t  = jsn_pkg::alloc_req_t,
-    parameter type      alloc_rsp_t  = jsn_pkg::alloc_rsp_t,
-    parameter type      commit_req_t = jsn_pkg::commit_req_t,
+    parameter jsn_cfg_t Cfg           = JsnCfgDefault,
+    parameter type      alloc_req_t   = jsn_pkg::alloc_req_t,
+    parameter type      alloc_rsp_t   = jsn_pkg::alloc_rsp_t,
+    parameter type      commit_req_t  = jsn_pkg::commit_req_t,
     parameter type      stat_stream_t = jsn_pkg::stat_stream_t
 ) (
     input  logic                           clk,
@@ -46,13 +46,6 @@ module jsn_ingest
     output logic                           stat_protocol_valid_o,
     output stat_stream_t                   stat_protocol_o
 );
-
-  // Placeholder until the unit drives its activity and statistics
-  assign active_o = 1'b1;
-  assign stat_commit_valid_o = 1'b0;
-  assign stat_commit_o = '0;
-  assign stat_protocol_valid_o = 1'b0;
-  assign stat_protocol_o = '0;
 
   // ========================================================================
   // Sizes
@@ -322,6 +315,7 @@ module jsn_ingest
   logic                         csum_valid;
   logic [           15:0]       csum_sum;
   logic [CsumLatency-1:0]       first_tag;
+  logic [CsumLatency-1:0]       sum_tag;
   logic [           15:0]       csum_acc;
 
   // Big-endian words, dropped bytes read as zero
@@ -344,12 +338,14 @@ module jsn_ingest
       .out_sum  (csum_sum)
   );
 
-  // First-beat tags travel beside the tree
+  // Beat and first-beat tags travel beside the tree
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_tag <= '0;
+      sum_tag   <= '0;
     end else begin
       first_tag <= {first_tag[CsumLatency-2:0], open_packet};
+      sum_tag   <= {sum_tag[CsumLatency-2:0], write_beat};
     end
   end
 
@@ -411,6 +407,7 @@ module jsn_ingest
   logic       [IngestDataW-1:0] stage_data;
   logic       [ KeepIndexW-1:0] stage_last_byte;
   logic       [ KeepIndexW-1:0] keep_last_byte;
+  logic                         stage_busy;
 
   assign stage_full = (stage_wr_ptr - stage_rd_ptr) == stage_ptr_t'(StageBeats);
 
@@ -440,7 +437,8 @@ module jsn_ingest
       .pop_i      (stage_pop),
       .out_count_o(stage_count),
       .out_data_o (stage_data),
-      .out_side_o (stage_last_byte)
+      .out_side_o (stage_last_byte),
+      .busy_o     (stage_busy)
   );
 
   // Held low in reset. A full staging buffer, or a full record table when
@@ -458,6 +456,7 @@ module jsn_ingest
   logic [  AxiAddrW-1:0] payload_addr;
   logic [ BurstLenW-1:0] boundary_room;
   logic                  full_burst;
+  logic                  schedule_ready;
   logic                  aw_free;
   logic                  aw_load;
   logic [ BurstLenW-1:0] burst_beats;
@@ -475,8 +474,8 @@ module jsn_ingest
   assign full_burst = schedule_pending >= BeatCountW'(boundary_room);
   assign burst_beats = full_burst ? boundary_room : BurstLenW'(schedule_pending);
   assign aw_free = !aw_valid_o || aw_ready_i;
-  assign aw_load = aw_free && burst_queue_ready && schedule_live &&
-      (full_burst || rec_closed[schedule_index]);
+  assign schedule_ready = schedule_live && (full_burst || rec_closed[schedule_index]);
+  assign aw_load = aw_free && burst_queue_ready && schedule_ready;
   assign schedule_descriptor = aw_load && !full_burst && (schedule_pending == '0);
   assign aw_take = aw_valid_o && aw_ready_i;
 
@@ -651,6 +650,63 @@ module jsn_ingest
     end
   end
 
+  // ========================================================================
+  // Statistics
+  // ========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_commit_valid_o   <= 1'b0;
+      stat_protocol_valid_o <= 1'b0;
+    end else begin
+      stat_commit_valid_o   <= commit_take && !commit_o.write_error;
+      stat_protocol_valid_o <= accept && protocol_error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_take) begin
+      stat_commit_o.stream <= rec_stream[commit_index];
+      stat_commit_o.amount <= StatAmountW'(rec_length[commit_index]);
+    end
+    if (accept && protocol_error) begin
+      stat_protocol_o.stream <= beat_stream;
+      stat_protocol_o.amount <= StatAmountW'(1);
+    end
+  end
+
+  // ========================================================================
+  // Activity
+  // ========================================================================
+
+  // The gate is open in reset, because a reset held from power-up has no
+  // falling edge and is then applied by the clock alone. The burst queue
+  // raises its in_ready on the first edge after reset, so the gate stays
+  // open for that edge too.
+  logic settled_q;
+  logic close_pending;
+  logic pulses_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    close_pending = 1'b0;
+    for (int d = 0; d < CloseDelay; d++) close_pending = close_pending || close_valid[d];
+  end
+
+  assign pulses_pending = (count_o != '0) || stat_commit_valid_o || stat_protocol_valid_o;
+
+  assign active_o = !rst_n || !settled_q || cfg_wr_valid_i || s_tvalid_i || alloc_rsp_valid_i ||
+      b_valid_i || alloc_req_valid_o || commit_valid_o || schedule_ready || aw_valid_o ||
+      burst_valid || w_valid_o || (outstanding != '0) || stage_busy || close_pending ||
+      (sum_tag != '0) || (first_tag != '0) || pulses_pending;
+
   logic unused_inputs;
   assign unused_inputs = ^{time_i.cycle, time_i.tick, time_i.ticks, cfg_wr_i.data, b_i.id,
                            alloc_rsp_i.stream, burst_queue_level};
@@ -754,6 +810,16 @@ module jsn_ingest
   assert property (@(posedge clk) disable iff (!rst_n)
                    aw_load |-> schedule_bursts < BurstCountW'((1 << BurstCountW) - 1))
   else $error("jsn_ingest: burst count of a packet overflowed");
+
+  // Activity, checked whenever the gate is open
+  a_active_inputs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cfg_wr_valid_i || s_tvalid_i || alloc_rsp_valid_i || b_valid_i |-> active_o)
+  else $error("jsn_ingest: input valid while inactive");
+
+  a_active_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_busy |-> active_o)
+  else $error("jsn_ingest: staging RAM busy while inactive");
 
   // Configuration
   a_segment_range :

@@ -18,7 +18,8 @@ module jsn_ingest_stage
     input  logic              pop_i,
     output logic [CountW-1:0] out_count_o,
     output logic [ DataW-1:0] out_data_o,
-    output logic [ SideW-1:0] out_side_o
+    output logic [ SideW-1:0] out_side_o,
+    output logic              busy_o
 );
 
   // A RAM word holds two beats, so one port serves one write and one read
@@ -185,8 +186,13 @@ module jsn_ingest_stage
 
   // Beats arriving now are at the head from the next cycle
   assign out_count_o = count_q + CountW'(arrive_beats_q);
-  assign out_data_o  = queue_data_q[head_q];
-  assign out_side_o  = queue_side_q[head_q];
+  assign out_data_o = queue_data_q[head_q];
+  assign out_side_o = queue_side_q[head_q];
+
+  // An even beat still to flush, a read the queue has room for, or a read
+  // landing. Beats that wait for room in the queue need the pop first.
+  assign busy_o = push_i || pop_i || (even_valid_q && !even_written_q) || read_wanted ||
+      (arrive_beats_q != '0);
 
   // ========================================================================
   // Assertions
@@ -220,6 +226,10 @@ module jsn_ingest_stage
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) pop_i |-> count_q != '0)
   else $error("jsn_ingest_stage: pop of an empty head queue");
+
+  a_ram_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_enable |-> busy_o)
+  else $error("jsn_ingest_stage: RAM enabled while idle");
 
   a_written_order :
   assert property (@(posedge clk) disable iff (!rst_n)
