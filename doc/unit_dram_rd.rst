@@ -66,6 +66,7 @@ Port                  Dir   Type              Function
 ``retx_fd_*``         both  frame_desc_t      Retransmission frame descriptors per port
 ``retx_beat_*``       both  egress_beat_t     Retransmission payload beats per port
 ``count_o``           out   count_pulse_t     ``CntStrayReadResp`` and ``CntReadError`` pulses
+``active_o``          out   logic             Activity, enable of the unit's clock gate
 ===================== ===== ================= =====================================================
 
 3 Requests and frame entries
@@ -267,7 +268,7 @@ leaves this frame at least 0.4 words per cycle.
 
 Neither bound is enforced by the engine. Both assume that bursts return in
 issue order, and retransmit bursts of the other port do not wait for the
-rate rule (section 13).
+rate rule (section 14).
 
 7.2 Payload beats
 -----------------
@@ -367,7 +368,7 @@ A port therefore has 16 macros for its data buffer and 16 for its
 retransmit area, 32 in all, the same as with the 16-beat area. The
 retransmit area would fit in the unused half of the data buffer's macros
 (192 of 256 words), which would halve this to 16 per port. That needs a
-shared read port between the two beat readers and is not built (section 13).
+shared read port between the two beat readers and is not built (section 14).
 
 The longest paths are the burst candidate of each buffer through the
 selection into the AR register, the ID table and the buffer's issue state,
@@ -379,11 +380,37 @@ unread range in one cycle (128 7-bit comparisons per data buffer). No path
 has been timed yet. Yosys (``read_slang``, ``proc``, ``check``) was run by
 hand on the unit and reported no latch and no problem.
 
-11 Assertions
+11 Clock gating
+===============
+
+The unit runs on gate 2 of the block. ``active_o`` is high in every cycle in
+which a flop or a payload RAM of the unit can change, and is combinational
+from the unit's flops and inputs. It is the OR of the terms below.
+
+* Reset. A reset held from power-up has no falling edge, so it is applied by
+  the clock.
+* A configuration write, a read request and an R beat, stray beats included.
+* The R input register holding a beat, a stray count pulse that must fall,
+  and AR valid.
+* A read backlog above zero, because the rate counter must count down.
+* An outstanding ID. Its beats would open the gate by themselves, so this
+  term only keeps the gate open through the read latency.
+* A busy buffer. A buffer is busy while any frame entry is in use, which
+  covers bursts still to issue, beats still to land, a frame descriptor or
+  payload beats the framer has not taken and a read done not yet sent, and
+  while a descriptor information, read done or read error pulse must fall.
+
+The payload RAMs are enabled only for a landing beat or a beat read, and
+both need a busy buffer. The R input register is loaded only with a beat,
+and the flag of an issued ID sampled beside it is used only with that beat,
+so no stale copy of an input is read after a closed period.
+
+12 Assertions
 =============
 
 The concurrent assertions at the end of the two modules are listed in the
-table below. They are compiled when ``SYNTHESIS`` is not defined.
+table below. They are compiled when ``SYNTHESIS`` is not defined, and are
+clocked by the gated clock.
 
 ============================ ======================= =============================================
 Assertion                    Module                  Checks
@@ -404,6 +431,7 @@ Assertion                    Module                  Checks
 ``a_fd_stable``              buffer                  Frame descriptor held until taken
 ``a_beat_stable``            buffer                  Egress beat held until taken
 ``a_single_done``            buffer                  At most one frame completes per cycle
+``a_ram_busy``               buffer                  The payload RAM is enabled only while busy
 ``a_ar_stable``              top                     AR held until accepted
 ``a_ar_len``                 top                     At most 16 beats per burst
 ``a_ar_boundary``            top                     No burst crosses a 1 KB boundary
@@ -417,13 +445,25 @@ Assertion                    Module                  Checks
 ``a_parity_to_data``         top                     A parity request goes to the data buffer of its
                                                      port only
 ``a_port_range``             top                     Read requests name an existing port
+``a_active_inputs``          top                     ``active_o`` is high with any input valid
+``a_active_buffers``         top                     ``active_o`` is high while a buffer is busy
 ============================ ======================= =============================================
 
-12 Verification
+13 Verification
 ===============
 
 ``make test-dram_rd`` builds ``dv/dram_rd/tb_dram_rd.sv`` with Verilator
-(``--assert``) and runs it for seeds 1, 2 and 3. The testbench has its own
+(``--assert``) and runs it for seeds 1, 2 and 3. The unit is clocked through
+a ``jsn_clock_gate`` enabled by its own ``active_o`` (``TB_UNGATED`` gives it
+the free clock and is not part of the target). On the free clock the
+testbench checks that ``active_o`` is high with every read request,
+configuration write and R beat, and while a payload RAM is enabled. A
+second instance of the unit on the free clock takes the same inputs, and
+every output of the gated unit, ``active_o`` included, must equal its output
+in every cycle (payloads while valid). The assertions of that instance, the
+activity assertions included, are evaluated in every cycle. At the end of every test, once
+drained, ``active_o`` must fall within 1,000 cycles and no payload RAM may
+be enabled, and the share of cycles with the gate open is printed. The testbench has its own
 AXI read slave with a memory image of slots (descriptor and payload written
 by the testbench), latency between set bounds, reordering and beat
 interleaving between IDs, random ARREADY, error injection on chosen beats
@@ -500,7 +540,7 @@ Test                            Content
 =============================== ===============================================================
 
 All 18 tests pass for seeds 1, 2 and 3. ``gap_free_90_reorder`` counts
-its gaps as a known issue (section 13) and reported none for seeds 1 to 3.
+its gaps as a known issue (section 14) and reported none for seeds 1 to 3.
 
 Before this release the refill of ``gap_free_90`` and ``gap_free_90_reorder``
 was triggered only with the sequential framer model, so those two tests
@@ -561,7 +601,7 @@ read latency from the end of a report to the first beat leaving). The
 testbench checks the unit's share against that bound only, for the first
 payload beat.
 
-13 Limitations
+14 Limitations
 ==============
 
 * The retransmit area has its own 16 macros per port. Placing it in the

@@ -115,11 +115,26 @@ module tb_dram_rd;
   logic         [Ports-1:0] retx_beat_ready;
   egress_beat_t             retx_beat       [Ports];
   count_pulse_t             count;
+  logic                     dut_active;
+  logic                     dut_clk;
+
+  // The unit runs on a clock gated by its own activity. TB_UNGATED gives
+  // it the free clock.
+`ifdef TB_UNGATED
+  assign dut_clk = clk;
+`else
+  jsn_clock_gate u_gate (
+      .clk_i    (clk),
+      .en_i     (dut_active),
+      .test_en_i(1'b0),
+      .clk_o    (dut_clk)
+  );
+`endif
 
   jsn_dram_rd #(
       .Cfg(Cfg)
   ) dut (
-      .clk              (clk),
+      .clk              (dut_clk),
       .rst_n            (rst_n),
       .cfg_wr_valid_i   (cfg_wr_valid),
       .cfg_wr_i         (cfg_wr),
@@ -147,8 +162,93 @@ module tb_dram_rd;
       .retx_beat_valid_o(retx_beat_valid),
       .retx_beat_ready_i(retx_beat_ready),
       .retx_beat_o      (retx_beat),
-      .count_o          (count)
+      .count_o          (count),
+      .active_o         (dut_active)
   );
+
+  // A second instance on the free clock takes the same inputs. Gating must
+  // not be seen at the ports, so every output must match it in every cycle.
+  logic                     twin_ar_valid;
+  axi_addr_t                twin_ar;
+  logic                     twin_r_ready;
+  logic                     twin_read_done_valid;
+  read_done_t               twin_read_done;
+  logic                     twin_desc_valid;
+  desc_info_t               twin_desc_info;
+  logic         [Ports-1:0] twin_data_fd_valid;
+  frame_desc_t              twin_data_fd         [Ports];
+  logic         [Ports-1:0] twin_data_beat_valid;
+  egress_beat_t             twin_data_beat       [Ports];
+  logic         [Ports-1:0] twin_retx_fd_valid;
+  frame_desc_t              twin_retx_fd         [Ports];
+  logic         [Ports-1:0] twin_retx_beat_valid;
+  egress_beat_t             twin_retx_beat       [Ports];
+  count_pulse_t             twin_count;
+  logic                     twin_active;
+
+  jsn_dram_rd #(
+      .Cfg(Cfg)
+  ) twin (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_wr_valid_i   (cfg_wr_valid),
+      .cfg_wr_i         (cfg_wr),
+      .read_req_valid_i (read_req_valid),
+      .read_req_i       (read_req),
+      .ar_valid_o       (twin_ar_valid),
+      .ar_ready_i       (ar_ready),
+      .ar_o             (twin_ar),
+      .r_valid_i        (r_valid),
+      .r_ready_o        (twin_r_ready),
+      .r_i              (r),
+      .read_done_valid_o(twin_read_done_valid),
+      .read_done_o      (twin_read_done),
+      .desc_valid_o     (twin_desc_valid),
+      .desc_o           (twin_desc_info),
+      .data_fd_valid_o  (twin_data_fd_valid),
+      .data_fd_ready_i  (data_fd_ready),
+      .data_fd_o        (twin_data_fd),
+      .data_beat_valid_o(twin_data_beat_valid),
+      .data_beat_ready_i(data_beat_ready),
+      .data_beat_o      (twin_data_beat),
+      .retx_fd_valid_o  (twin_retx_fd_valid),
+      .retx_fd_ready_i  (retx_fd_ready),
+      .retx_fd_o        (twin_retx_fd),
+      .retx_beat_valid_o(twin_retx_beat_valid),
+      .retx_beat_ready_i(retx_beat_ready),
+      .retx_beat_o      (twin_retx_beat),
+      .count_o          (twin_count),
+      .active_o         (twin_active)
+  );
+
+  function automatic bit twin_matches();
+    bit same;
+    same = (ar_valid === twin_ar_valid) && (r_ready === twin_r_ready) &&
+        (read_done_valid === twin_read_done_valid) && (desc_valid === twin_desc_valid) &&
+        (data_fd_valid === twin_data_fd_valid) && (data_beat_valid === twin_data_beat_valid) &&
+        (retx_fd_valid === twin_retx_fd_valid) && (retx_beat_valid === twin_retx_beat_valid) &&
+        (count === twin_count) && (dut_active === twin_active);
+    if (same && ar_valid) same = ar === twin_ar;
+    if (same && read_done_valid) same = read_done === twin_read_done;
+    if (same && desc_valid) same = desc_info === twin_desc_info;
+    for (int port = 0; port < Ports; port++) begin
+      if (same && data_fd_valid[port]) same = data_fd[port] === twin_data_fd[port];
+      if (same && data_beat_valid[port]) same = data_beat[port] === twin_data_beat[port];
+      if (same && retx_fd_valid[port]) same = retx_fd[port] === twin_retx_fd[port];
+      if (same && retx_beat_valid[port]) same = retx_beat[port] === twin_retx_beat[port];
+    end
+    return same;
+  endfunction
+
+  // Payload RAM enables of every egress buffer
+  logic [2*Ports-1:0] ram_enable;
+
+  for (genvar port = 0; port < Ports; port++) begin : g_ram_enable
+    assign ram_enable[2*port] = dut.g_port[port].u_data.payload_write
+        || dut.g_port[port].u_data.read_word;
+    assign ram_enable[2*port+1] = dut.g_port[port].u_retx.payload_write
+        || dut.g_port[port].u_retx.read_word;
+  end
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -256,6 +356,8 @@ module tb_dram_rd;
   int                         infos_seen;
   int                         parity_frames;
   bit                         reset_in_test;
+  longint                     gate_cycles;
+  longint                     gate_open_cycles;
 
   function automatic void fail(string text);
     errors++;
@@ -974,6 +1076,19 @@ module tb_dram_rd;
     end
   endfunction
 
+  // Activity, sampled on the free clock so that a closed gate is seen
+  always @(posedge clk) begin
+    if (!in_reset && rst_n) begin
+      gate_cycles++;
+      if (dut_active) gate_open_cycles++;
+      if ((read_req_valid || cfg_wr_valid || r_valid) && !dut_active) begin
+        fail("input valid while the unit is inactive");
+      end
+      if ((ram_enable != '0) && !dut_active) fail("payload RAM enabled while inactive");
+      if (!twin_matches()) fail("outputs differ from the instance on the free clock");
+    end
+  end
+
   // Cycle watchdog for the whole run
   always @(posedge clk) begin
     if (cycle > WatchdogCycles) begin
@@ -1238,11 +1353,14 @@ module tb_dram_rd;
     infos_seen           = 0;
     parity_frames        = 0;
     reset_in_test        = 1'b0;
+    gate_cycles          = 0;
+    gate_open_cycles     = 0;
     $display("---- %s", name);
   endtask
 
   task automatic end_test(string name, int limit);
     int stale_wait;
+    int idle_wait;
     stray_percent = 0;
     wait_drained(limit, name);
     // Bursts from before a reset still return as stray beats, and each is
@@ -1253,6 +1371,17 @@ module tb_dram_rd;
       stale_wait++;
     end
     wait_cycles(8);
+
+    // Once drained the gate must close, after the read backlog has decayed
+    idle_wait = 0;
+    while (dut_active && idle_wait < 1000) begin
+      @(posedge clk);
+      idle_wait++;
+    end
+    if (dut_active) fail("unit still active 1000 cycles after the test drained");
+    if (ram_enable != '0) fail("payload RAM enabled once drained");
+    $display("  gate open in %0d of %0d cycles", gate_open_cycles, gate_cycles);
+
     $display(
         "  frames %0d, aborted %0d (descriptor %0d, beyond payload %0d), stray %0d, out-of-order picks %0d, first bursts under 3 beats %0d",
         frames_checked, frames_aborted, desc_failures, stale_errors, stray_sent, reordered_beats,

@@ -50,9 +50,6 @@ module jsn_dram_rd
     output logic active_o
 );
 
-  // Placeholder until the unit drives its activity
-  assign active_o = 1'b1;
-
   // Buffer b serves port b/2, data when b is even and retransmissions when odd
   localparam int unsigned Buffers = 2 * Cfg.num_ports;
   localparam int unsigned BufferW = $clog2(Buffers);
@@ -159,6 +156,8 @@ module jsn_dram_rd
   read_done_t                 buffer_done       [Buffers];
   logic       [  Buffers-1:0] buffer_read_error;
 
+  logic       [  Buffers-1:0] buffer_busy;
+
   axi_rdata_t                 r_q;
   logic                       r_valid_q;
 
@@ -208,7 +207,8 @@ module jsn_dram_rd
         .fd_o             (data_fd_o[port]),
         .beat_valid_o     (data_beat_valid_o[port]),
         .beat_ready_i     (data_beat_ready_i[port]),
-        .beat_o           (data_beat_o[port])
+        .beat_o           (data_beat_o[port]),
+        .busy_o           (buffer_busy[2*port])
     );
 
     jsn_dram_rd_buffer #(
@@ -255,7 +255,8 @@ module jsn_dram_rd
         .fd_o             (retx_fd_o[port]),
         .beat_valid_o     (retx_beat_valid_o[port]),
         .beat_ready_i     (retx_beat_ready_i[port]),
-        .beat_o           (retx_beat_o[port])
+        .beat_o           (retx_beat_o[port]),
+        .busy_o           (buffer_busy[2*port+1])
     );
   end
 
@@ -514,6 +515,17 @@ module jsn_dram_rd
   end
 
   // ========================================================================
+  // Activity
+  // ========================================================================
+
+  // The gate is open in reset, because a reset held from power-up has no
+  // falling edge and is then applied by the clock alone. An outstanding ID
+  // keeps the gate open for the whole read, although its beats would open
+  // it on their own.
+  assign active_o = !rst_n || cfg_wr_valid_i || read_req_valid_i || r_valid_i || r_valid_q
+      || stray_q || ar_valid_q || (backlog_q != '0) || (id_busy_q != '0) || (buffer_busy != '0);
+
+  // ========================================================================
   // Assertions
   // ========================================================================
 
@@ -584,6 +596,16 @@ module jsn_dram_rd
       req_valid
   ) && req_valid[2*read_req_i.port])
   else $error("jsn_dram_rd: parity frame not queued with the data frames of its port");
+
+  // Activity, checked whenever the gate is open
+  a_active_inputs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_wr_valid_i || read_req_valid_i || r_valid_i |-> active_o)
+  else $error("jsn_dram_rd: input valid while inactive");
+
+  a_active_buffers :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_busy != '0 |-> active_o)
+  else $error("jsn_dram_rd: egress buffer busy while inactive");
 
   a_port_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -62,7 +62,9 @@ module jsn_dram_rd_buffer
     output frame_desc_t  fd_o,
     output logic         beat_valid_o,
     input  logic         beat_ready_i,
-    output egress_beat_t beat_o
+    output egress_beat_t beat_o,
+
+    output logic busy_o
 );
 
   localparam int unsigned BoundaryBeats = BurstBoundary / BeatBytes;
@@ -636,6 +638,15 @@ module jsn_dram_rd_buffer
   end
 
   // ========================================================================
+  // Activity
+  // ========================================================================
+
+  // Every frame entry has work left until it is released: bursts to issue,
+  // beats to land, or a descriptor and beats the framer has not taken
+  assign busy_o = (frame_count_q != '0) || req_valid_i || beat_valid_i || out_valid_q
+      || desc_valid_o || read_done_valid_o || read_error_o;
+
+  // ========================================================================
   // Assertions
   // ========================================================================
 
@@ -721,6 +732,10 @@ module jsn_dram_rd_buffer
       beat_o
   ))
   else $error("jsn_dram_rd_buffer: egress beat changed before it was taken");
+
+  a_ram_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_write || read_word |-> busy_o)
+  else $error("jsn_dram_rd_buffer: payload RAM enabled while idle");
 
   a_single_done :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(done_ready))
