@@ -60,7 +60,14 @@ Port                        Dir Type                     Function
 ``path_rate_o``             out ``[paths][32]``          ``RATE_NOW`` of every path, 8.24
 ``path_srtt_o``             out ``[paths][32]``          ``SRTT`` of every path, nanoseconds
 ``count_o``                 out ``count_pulse_t``        ``RATE_DECREASE`` only
+``active_o``                out logic                    Activity, enable of the unit's clock gate
+``stat_decrease_valid_o``   out logic                    Statistics pulse of a rate decrease
+``stat_decrease_path_o``    out ``[5]``                  Path of that decrease
 =========================== === ======================== =================================================
+
+``stat_decrease_valid_o`` is the ``RATE_DECREASE`` pulse itself, so the two
+are high in exactly the same cycles, and ``stat_decrease_path_o`` is
+registered beside it from the sample's path.
 
 A sample whose path is not below ``Cfg.num_paths`` is ignored. The
 retransmit scheduler sends one sample for each report it takes whose echoed
@@ -185,7 +192,41 @@ Reset clears every register and state flop of the law, the pipeline valid
 flags and the count pulse. A path's first sample after reset sets ``SRTT``
 to its RTT, and its first change is not held off.
 
-7 Verification
+7 Clock gating
+==============
+
+The unit runs on gate 4 of the block. ``active_o`` is high in every cycle in
+which a flop of the unit can change, and is combinational from the unit's
+flops and inputs. It is the OR of the terms below.
+
+* Reset, and the first cycle after it, in which the debit queues raise their
+  ready. A reset held from power-up has no falling edge, so it is applied by
+  the clock.
+* A configuration write, a charge, a refund, a retransmit charge and a rate
+  sample, whatever their content.
+* An entry in a debit queue, a share rate marked for recomputation, a valid
+  bucket pipeline stage, a sample in the law pipeline, and a share
+  recomputation or ``RATE_DECREASE`` pulse that must fall.
+* A bucket that is not full and can gain tokens.
+
+The bucket outputs are flops and hold while the gate is closed. A bucket
+below its depth keeps the gate open until the refresh scan has filled it, so
+the refill of an open gate is never replaced by one computed after a closed
+period. A bucket is full only at the depth in force, so a ``DEPTH`` write
+reopens the gate for it. A full bucket needs no refresh, because its next
+operation caps the refill at the depth whatever the elapsed time. The
+refresh scan stops with the gate and resumes at the bucket where it
+stopped, which changes only the order of later refreshes.
+
+A bucket below its depth at a rate of zero (a path with no ``RATE``, or a
+share with a ``RETX_FRACTION`` of 0) cannot gain tokens, and after one
+refresh at that rate it no longer holds the gate open. Its time stamp may
+then be older than a closed period. The first operation of such a bucket at
+a new rate therefore counts at most one refresh round (2 x paths cycles) of
+elapsed time, which is what the refresh scan of an open gate would have left.
+The unit reads ``time_i.cycle`` live and copies no other unit's output.
+
+8 Verification
 ==============
 
 The testbench ``dv/pathrate/tb_pathrate.sv`` drives ``jsn_pathrate`` with
@@ -195,7 +236,24 @@ the interface specification. Every stimulus is applied to the model in the
 order of section 5. Three cycles after every sample, ``path_rate_o`` and
 ``path_srtt_o`` of every path are compared with the model, and one cycle
 later the number of ``RATE_DECREASE`` pulses. Any other bit of ``count_o``
-fails the run. The runs of ``make test-pathrate`` are listed in the table
+fails the run. Every ``stat_decrease_valid_o`` pulse must come with a
+``RATE_DECREASE`` pulse and carry the path of the oldest decrease of the
+model not yet seen, and every decrease of the model must have its pulse by
+the end of the run.
+
+The unit is clocked through a ``jsn_clock_gate`` enabled by its own
+``active_o`` (``TB_UNGATED`` gives it the free clock and is not part of the
+target). On the free clock the testbench checks that ``active_o`` is high
+with every sample and configuration write, and prints the share of cycles
+with the gate open. A second instance of the unit on the free clock takes
+the same inputs, and ``path_port_o``, ``path_rate_o``, ``path_srtt_o``,
+``count_o`` and the statistics outputs of the gated unit must equal its
+outputs in every cycle. The token outputs are not compared, because the
+refresh scan stops while the gate is closed and resumes at another bucket,
+so the two instances refresh in a different order. ``bucket`` and ``idle``
+check the refill of the gated unit against the rate instead. The assertions
+of the second instance, the activity assertions included, are evaluated in
+every cycle. The runs of ``make test-pathrate`` are listed in the table
 below. The full configuration (32 paths) is used unless noted.
 
 ================= ========================================================================
@@ -216,6 +274,9 @@ Run               Case
 ``spacing``       Two samples of one path 3, 4 and 5 cycles apart
 ``bucket``        Refill of bucket and share over 1,000 cycles at ``RATE``, after a decrease
                   and after an increase, within one refresh round (2 x paths + 8 cycles)
+``idle``          Buckets of 256 bytes that fill, a share and a path at a rate of 0, then
+                  no open cycle in 1,000 idle cycles, then a ``RATE`` written while the
+                  gate is closed refills within one refresh round over 1,000 cycles
 ``reset``         Random traffic with resets 1 to 3 cycles after a sample and a ``RATE`` write
 ``random-1``,     Random registers and samples, mostly on four paths, random writes in
 ``random-2``      every cycle including the cycles of samples in flight
@@ -232,7 +293,7 @@ each log.
 The bucket pipeline is also exercised by ``make test-pacer`` and by the
 top-level tests, which are owned by those units.
 
-8 Assertions
+9 Assertions
 ============
 
 The unit checks the properties in the table below in simulation.
@@ -251,10 +312,15 @@ Assertion                      Property
 ``a_srtt_between``             New ``SRTT`` between the old value and the sample
 ``a_load_only_on_change``      ``RATE_NOW`` loaded by the law only for a change that applies
 ``a_rate_set_one_hot``         At most one share recomputation requested per cycle
+``a_active_inputs``            ``active_o`` is high with any input valid
+``a_active_refresh``           ``active_o`` is high while a refresh can add tokens
 ============================== ==================================================================
 
-9 Open points
-=============
+The assertions are clocked by the gated clock, so they sample only cycles in
+which the gate is open.
+
+10 Open points
+==============
 
 The points below are known and not resolved.
 

@@ -56,13 +56,30 @@ module tb_pathrate;
   logic         [Paths-1:0][RateW-1:0] path_rate;
   logic         [Paths-1:0][     31:0] path_srtt;
   count_pulse_t                        count;
+  logic                                dut_active;
+  logic                                stat_decrease_valid;
+  logic         [PathW-1:0]            stat_decrease_path;
+  logic                                dut_clk;
+
+  // The unit runs on a clock gated by its own activity. TB_UNGATED gives
+  // it the free clock.
+`ifdef TB_UNGATED
+  assign dut_clk = clk;
+`else
+  jsn_clock_gate u_gate (
+      .clk_i    (clk),
+      .en_i     (dut_active),
+      .test_en_i(1'b0),
+      .clk_o    (dut_clk)
+  );
+`endif
 
   jsn_pathrate #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .time_i             (time_now),
+      .clk                  (dut_clk),
+      .rst_n                (rst_n),
+      .time_i               (time_now),
       .cfg_wr_valid_i     (cfg_wr_valid),
       .cfg_wr_i           (cfg_wr),
       .charge_valid_i     (1'b0),
@@ -78,7 +95,53 @@ module tb_pathrate;
       .retx_tokens_o      (retx_tokens),
       .path_rate_o        (path_rate),
       .path_srtt_o        (path_srtt),
-      .count_o            (count)
+      .count_o              (count),
+      .active_o             (dut_active),
+      .stat_decrease_valid_o(stat_decrease_valid),
+      .stat_decrease_path_o (stat_decrease_path)
+  );
+
+  // A second instance on the free clock takes the same inputs. Ports,
+  // rates, SRTTs, counts and statistics must match it in every cycle. The
+  // token outputs are left out, because the refresh scan stops while the
+  // gate is closed and resumes at another bucket.
+  logic         [Paths-1:0][PortW-1:0] twin_path_port;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [Paths-1:0][ LenW-1:0] twin_path_tokens;
+  logic         [Paths-1:0][ LenW-1:0] twin_retx_tokens;
+  logic                                twin_active;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [Paths-1:0][RateW-1:0] twin_path_rate;
+  logic         [Paths-1:0][     31:0] twin_path_srtt;
+  count_pulse_t                        twin_count;
+  logic                                twin_decrease_valid;
+  logic         [PathW-1:0]            twin_decrease_path;
+
+  jsn_pathrate #(
+      .Cfg(Cfg)
+  ) u_twin (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .time_i               (time_now),
+      .cfg_wr_valid_i       (cfg_wr_valid),
+      .cfg_wr_i             (cfg_wr),
+      .charge_valid_i       (1'b0),
+      .charge_i             ('0),
+      .refund_valid_i       (1'b0),
+      .refund_i             ('0),
+      .retx_charge_valid_i  (1'b0),
+      .retx_charge_i        ('0),
+      .rate_sample_valid_i  (sample_valid),
+      .rate_sample_i        (sample),
+      .path_port_o          (twin_path_port),
+      .path_tokens_o        (twin_path_tokens),
+      .retx_tokens_o        (twin_retx_tokens),
+      .path_rate_o          (twin_path_rate),
+      .path_srtt_o          (twin_path_srtt),
+      .count_o              (twin_count),
+      .active_o             (twin_active),
+      .stat_decrease_valid_o(twin_decrease_valid),
+      .stat_decrease_path_o (twin_decrease_path)
   );
 
   // ========================================================================
@@ -88,6 +151,9 @@ module tb_pathrate;
   rate_path_t  model           [Paths];
   longint      model_decreases;
   longint      dut_decreases;
+  int          decrease_paths  [    $];
+  longint      gate_cycles;
+  longint      gate_open_cycles;
   int unsigned take_time;
 
   // Checks due: the rates and SRTTs at a cycle, the decrease count at another
@@ -136,6 +202,46 @@ module tb_pathrate;
       if (count[CntRateDecrease]) dut_decreases <= dut_decreases + 1;
       if ((count & ~(count_pulse_t'(1) << CntRateDecrease)) != '0)
         fail("count other than RATE_DECREASE");
+    end
+  end
+
+  // Statistics pulse of each decrease, with the path the model decreased
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (stat_decrease_valid !== count[CntRateDecrease]) begin
+        fail($sformatf("decrease statistics pulse %0d beside counter pulse %0d",
+                       stat_decrease_valid, count[CntRateDecrease]));
+      end
+      if (stat_decrease_valid) begin
+        checks++;
+        if (decrease_paths.size() == 0) begin
+          fail($sformatf("decrease statistics pulse for path %0d not expected",
+                         stat_decrease_path));
+        end else if (int'(stat_decrease_path) != decrease_paths[0]) begin
+          fail($sformatf("decrease statistics for path %0d, model path %0d", stat_decrease_path,
+                         decrease_paths[0]));
+          void'(decrease_paths.pop_front());
+        end else begin
+          void'(decrease_paths.pop_front());
+        end
+      end
+    end
+  end
+
+  // Activity, sampled on the free clock so that a closed gate is seen
+  always @(posedge clk) begin
+    if (rst_n) begin
+      gate_cycles <= gate_cycles + 1;
+      if (dut_active) gate_open_cycles <= gate_open_cycles + 1;
+      if ((sample_valid || cfg_wr_valid) && !dut_active) begin
+        fail("input valid while the unit is inactive");
+      end
+      if (path_port !== twin_path_port || path_rate !== twin_path_rate ||
+          path_srtt !== twin_path_srtt || count !== twin_count ||
+          stat_decrease_valid !== twin_decrease_valid ||
+          (stat_decrease_valid && stat_decrease_path !== twin_decrease_path)) begin
+        fail("outputs differ from the instance on the free clock");
+      end
     end
   end
 
@@ -193,7 +299,10 @@ module tb_pathrate;
     if (path >= Paths) return;
     previous = model[path];
     rate_sample(model[path], loss, rtt, take, decreased);
-    if (decreased) model_decreases++;
+    if (decreased) begin
+      model_decreases++;
+      decrease_paths.push_back(path);
+    end
 
     if (previous.shift_n == 0) hit_law_off++;
     else if (model[path].last_change != take || !model[path].changed) hit_held++;
@@ -271,6 +380,7 @@ module tb_pathrate;
       rate_check_at.delete();
       count_check_at.delete();
       count_expected.delete();
+      decrease_paths.delete();
       flight_cycle = -100;
       flight_path  = -1;
     end
@@ -616,6 +726,47 @@ module tb_pathrate;
     check_tokens(Path, path_before, retx_before, Window, rate_before, model[Path].rate_now);
   endtask
 
+  // Buckets that fill, and a share at a zero rate, let the gate close. A
+  // rate written while it is closed refills from the write on.
+  task automatic test_idle();
+    localparam int Depth = 256;
+    localparam int Window = 1000;
+    int unsigned path_before;
+    int unsigned retx_before;
+    longint open_before;
+    write(0, 32'h08, Depth);
+    write(0, 32'h0C, 32'h8000);
+    setup_path(0, 32'h0100_0000, 0, 32'hFFFF_FFFF, 32'h1000, 0, 0, 0, 0);
+    write(1, 32'h08, Depth);
+    setup_path(1, 32'h0200_0000, 0, 32'hFFFF_FFFF, 32'h1000, 0, 0, 0, 0);
+    write(2, 32'h08, Depth);
+    write(2, 32'h0C, 32'h8000);
+    idle(2000);
+    drain();
+    checks++;
+    if (dut_active) fail("gate still open with every bucket full or at a zero rate");
+    if (path_tokens[0] != Depth || retx_tokens[0] != Depth || path_tokens[1] != Depth)
+      fail($sformatf("tokens %0d %0d %0d once full, depth %0d", path_tokens[0], retx_tokens[0],
+                     path_tokens[1], Depth));
+    if (retx_tokens[1] != 0 || path_tokens[2] != 0)
+      fail($sformatf("buckets at a zero rate hold %0d and %0d tokens", retx_tokens[1],
+                     path_tokens[2]));
+    open_before = gate_open_cycles;
+    idle(Window);
+    drain();
+    checks++;
+    if (gate_open_cycles != open_before)
+      fail($sformatf("gate open for %0d idle cycles", gate_open_cycles - open_before));
+
+    // Path 2 gets a rate after a long closed period
+    path_before = path_tokens[2];
+    retx_before = retx_tokens[2];
+    write(2, RatePathRate, 32'h0020_0000);
+    idle(Window - 1);
+    drain();
+    check_tokens(2, path_before, retx_before, Window, 32'h0020_0000, 32'h0020_0000);
+  endtask
+
   // ========================================================================
   // Random traffic
   // ========================================================================
@@ -727,6 +878,8 @@ module tb_pathrate;
     void'($urandom(seed));
     errors       = 0;
     checks       = 0;
+    gate_cycles      = 0;
+    gate_open_cycles = 0;
     now          = 0;
     time_now     = '0;
     rst_n        = 1'b0;
@@ -749,6 +902,7 @@ module tb_pathrate;
       "ratewrite": test_ratewrite();
       "spacing":   test_spacing();
       "bucket":    test_bucket();
+      "idle":      test_idle();
       "reset":     test_reset();
       "random":    test_random(cycles, 0);
       "wrap":      test_random(cycles, 1);
@@ -759,6 +913,9 @@ module tb_pathrate;
     drain();
     compare_paths();
     if (rate_check_at.size() != 0 || count_check_at.size() != 0) fail("checks left over");
+    if (decrease_paths.size() != 0)
+      fail($sformatf("%0d decrease statistics pulses missing", decrease_paths.size()));
+    $display("INFO %s: gate open in %0d of %0d cycles", test_name, gate_open_cycles, gate_cycles);
 
     $display(
         "INFO %s: %0d checks, cases: decrease %0d increase %0d held %0d floor %0d ceiling %0d inverted %0d law-off %0d rate-race %0d",

@@ -29,6 +29,7 @@ PATHRATE_RUNS := \
   full:ratewrite:+TEST=ratewrite,+SEED=9 \
   full:spacing:+TEST=spacing,+SEED=10 \
   full:bucket:+TEST=bucket,+SEED=11 \
+  full:idle:+TEST=idle,+SEED=13 \
   full:reset:+TEST=reset,+SEED=12 \
   full:random-1:+TEST=random,+SEED=21,+CYCLES=40000 \
   full:random-2:+TEST=random,+SEED=22,+CYCLES=40000 \

@@ -38,13 +38,8 @@ module jsn_pathrate
     output count_pulse_t                                count_o,
     output logic                                        active_o,
     output logic                                        stat_decrease_valid_o,
-    output logic          [PathW-1:0]                   stat_decrease_path_o
+    output logic         [        PathW-1:0]            stat_decrease_path_o
 );
-
-  // Placeholder until the unit drives its activity and statistics
-  assign active_o = 1'b1;
-  assign stat_decrease_valid_o = 1'b0;
-  assign stat_decrease_path_o = '0;
 
   localparam int unsigned NumPaths = Cfg.num_paths;
   localparam int unsigned PathIdxW = (NumPaths > 1) ? $clog2(NumPaths) : 1;
@@ -56,6 +51,7 @@ module jsn_pathrate
   localparam int unsigned LevelW = DepthW + FracW + 2;
   localparam int unsigned RefreshW = PathIdxW + 1;
   localparam int unsigned FifoDepth = 4;
+  localparam int unsigned RefreshRound = 2 * NumPaths;
 
   localparam logic [ElapsedW-1:0] ElapsedMax = '1;
 
@@ -86,11 +82,14 @@ module jsn_pathrate
   logic        [         31:0] srtt                [NumPaths];
   logic        [ NumPaths-1:0] rate_set;
   logic                        decrease;
+  logic        [    PathW-1:0] decrease_path;
+  logic                        law_busy;
 
   // Buckets, index 0 the path and 1 its retransmit share
   logic signed [   LevelW-1:0] level               [       2] [NumPaths];
   logic        [         31:0] last                [       2] [NumPaths];
   logic        [ NumPaths-1:0] full                [       2];
+  logic        [ NumPaths-1:0] idle_refill         [       2];
 
   // Debit queues
   logic                        charge_out_valid;
@@ -210,7 +209,9 @@ module jsn_pathrate
       .rate_now_o         (rate_now),
       .srtt_o             (srtt),
       .rate_set_o         (rate_set),
-      .decrease_o         (decrease)
+      .decrease_o         (decrease),
+      .decrease_path_o    (decrease_path),
+      .busy_o             (law_busy)
   );
 
   // ========================================================================
@@ -322,13 +323,31 @@ module jsn_pathrate
 
   assign elapsed = time_i.cycle - last[select.retx][select.path];
 
+  // A bucket last refreshed at a zero rate may carry a time stamp from
+  // before a closed clock gate. Its first operation at a new rate counts
+  // at most one refresh round, which is what an open gate would have left.
   always_comb begin
     if (select.kind == OpConfig) begin
       multiplicand = rate_now[select.path];
       multiplier   = fraction[select.path];
     end else begin
       multiplicand = select.retx ? retx_rate[select.path] : rate_now[select.path];
-      multiplier   = (elapsed > 32'(ElapsedMax)) ? ElapsedMax : elapsed[ElapsedW-1:0];
+      if (idle_refill[select.retx][select.path] && (elapsed > 32'(RefreshRound))) begin
+        multiplier = ElapsedW'(RefreshRound);
+      end else if (elapsed > 32'(ElapsedMax)) begin
+        multiplier = ElapsedMax;
+      end else begin
+        multiplier = elapsed[ElapsedW-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_refill[0] <= '1;
+      idle_refill[1] <= '1;
+    end else if (select.valid && (select.kind != OpConfig)) begin
+      idle_refill[select.retx][select.path] <= (multiplicand == '0);
     end
   end
 
@@ -499,6 +518,48 @@ module jsn_pathrate
     count_o[CntRateDecrease] = decrease;
   end
 
+  assign stat_decrease_valid_o = decrease;
+  assign stat_decrease_path_o  = decrease_path;
+
+  // ========================================================================
+  // Activity
+  // ========================================================================
+
+  // The refresh scan runs while a bucket below its depth can still gain
+  // tokens. A bucket at a zero rate needs one refresh at that rate first,
+  // so that its refill restarts from the time of the new rate.
+  logic settled_q;
+  logic refill_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    refill_pending = 1'b0;
+    for (int unsigned path = 0; path < NumPaths; path++) begin
+      if (!full[0][path] && ((rate_now[path] != '0) || !idle_refill[0][path])) begin
+        refill_pending = 1'b1;
+      end
+      if (!full[1][path] && ((retx_rate[path] != '0) || !idle_refill[1][path])) begin
+        refill_pending = 1'b1;
+      end
+    end
+  end
+
+  // The gate is open in reset, because a reset held from power-up has no
+  // falling edge and is then applied by the clock alone. The debit queues
+  // raise in_ready on the first edge after reset, so the gate stays open
+  // for that edge too.
+  assign active_o = !rst_n || !settled_q || cfg_wr_valid_i || charge_valid_i || refund_valid_i
+      || retx_charge_valid_i || rate_sample_valid_i || charge_out_valid || refund_out_valid
+      || retx_out_valid || (dirty != '0) || stage2.valid || stage3_valid || stage4_valid
+      || law_busy || refill_pending;
+
   // ========================================================================
   // Assertions
   // ========================================================================
@@ -516,6 +577,18 @@ module jsn_pathrate
   a_retx_fifo_space :
   assert property (@(posedge clk) disable iff (!rst_n) retx_charge_valid_i |-> retx_in_ready)
   else $error("jsn_pathrate: retransmit charge queue overflow");
+
+  // Activity, checked whenever the gate is open
+  a_active_inputs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cfg_wr_valid_i || charge_valid_i || refund_valid_i || retx_charge_valid_i
+                   || rate_sample_valid_i |-> active_o)
+  else $error("jsn_pathrate: input valid while inactive");
+
+  a_active_refresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   select.valid && (select.kind == OpRefresh) && (multiplicand != '0) |-> active_o)
+  else $error("jsn_pathrate: bucket refill pending while inactive");
 
   a_level_capped :
   assert property (@(posedge clk) disable iff (!rst_n)

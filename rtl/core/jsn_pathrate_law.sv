@@ -20,10 +20,12 @@ module jsn_pathrate_law
     input rate_sample_t rate_sample_i,
 
     // Path state
-    output logic [        RateW-1:0] rate_now_o[Cfg.num_paths],
-    output logic [             31:0] srtt_o    [Cfg.num_paths],
+    output logic [        RateW-1:0] rate_now_o     [Cfg.num_paths],
+    output logic [             31:0] srtt_o         [Cfg.num_paths],
     output logic [Cfg.num_paths-1:0] rate_set_o,
-    output logic                     decrease_o
+    output logic                     decrease_o,
+    output logic [        PathW-1:0] decrease_path_o,
+    output logic                     busy_o
 );
 
   localparam int unsigned NumPaths = Cfg.num_paths;
@@ -277,6 +279,14 @@ module jsn_pathrate_law
       decrease_o <= apply && slow;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (apply && slow) decrease_path_o <= PathW'(result.path);
+  end
+
+  // A sample in flight, or a pulse that must fall
+  assign busy_o = rate_sample_valid_i || entry_valid || result_valid || (rate_set_o != '0)
+      || decrease_o;
 
   // ========================================================================
   // Outputs
