@@ -23,11 +23,8 @@ module jsn_template_ram
     input  template_req_t               rd_req_i      [Readers],
     output logic          [Readers-1:0] rd_rsp_valid_o,
     output template_rsp_t               rd_rsp_o      [Readers],
-    output logic active_o
+    output logic                        active_o
 );
-
-  // Placeholder until the unit drives its activity
-  assign active_o = 1'b1;
 
   localparam int unsigned Entries = Cfg.num_templates;
   localparam int unsigned EntryW = (Entries > 1) ? $clog2(Entries) : 1;
@@ -149,6 +146,15 @@ module jsn_template_ram
   end
 
   // ========================================================================
+  // Activity
+  // ========================================================================
+
+  // The gate is open in reset, because a reset held from power-up has no
+  // falling edge and is then applied by the clock alone. The RAM output
+  // holds while the gate is closed, so a response stays readable.
+  assign active_o = !rst_n || cfg_wr_valid_i || (rd_req_valid_i != '0) || (rd_rsp_valid_o != '0);
+
+  // ========================================================================
   // Assertions
   // ========================================================================
 
@@ -165,6 +171,15 @@ module jsn_template_ram
   a_write_wins :
   assert property (@(posedge clk) disable iff (!rst_n) write_stored |-> grant == '0)
   else $error("jsn_template_ram: read granted in a write cycle");
+
+  a_active_inputs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_wr_valid_i || (rd_req_valid_i != '0) |-> active_o)
+  else $error("jsn_template_ram: input valid while inactive");
+
+  a_ram_active :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_enable |-> active_o)
+  else $error("jsn_template_ram: RAM enabled while inactive");
 
   logic [Readers-1:0][TemplateW-1:0] request_index;
 
