@@ -38,16 +38,413 @@ module jsn_stats
     output logic                                            active_o
 );
 
-  // Placeholder until the counter RAM is in
+  localparam int Streams = Cfg.num_streams;
+  localparam int Paths = Cfg.num_paths;
+  localparam int Ports = Cfg.num_ports;
+  localparam int StreamIndexW = (Streams > 1) ? $clog2(Streams) : 1;
+  localparam int PathIndexW = (Paths > 1) ? $clog2(Paths) : 1;
+  localparam int QueueDepth = 4;
+  localparam int MaxWait = 12;
+
+  // Words per bank, each a pair of counters (low half, high half)
+  localparam int IngestWords = Streams;
+  localparam int DepartWords = 2 * Streams;
+  localparam int PathWords = Paths;
+  localparam int DecreaseWords = (Paths + 1) / 2;
+  localparam int EventWords = 2 * Streams + DecreaseWords;
+
+  localparam int DepartAddrW = $clog2(DepartWords);
+  localparam int PathAddrW = (PathWords > 1) ? $clog2(PathWords) : 1;
+  localparam int EventAddrW = $clog2(EventWords);
+
+  // Event bank sources
+  localparam int EventSources = 5;
+  localparam int SourceDrop = 0;
+  localparam int SourceUnrec = 1;
+  localparam int SourceReclaim = 2;
+  localparam int SourceProtocol = 3;
+  localparam int SourceDecrease = 4;
+
+  typedef enum logic [2:0] {
+    BankIngest,
+    BankDepart,
+    BankPath,
+    BankEvent,
+    BankPort
+  } bank_e;
+
+  typedef logic [1:0][StatAmountW-1:0] amount_pair_t;
+
+  localparam logic [StatAmountW-1:0] One = StatAmountW'(1);
+
+  // ========================================================================
+  // Egress ports
+  // ========================================================================
+
+  logic        [Ports-1:0]                  end_valid;
+  frame_kind_e                              end_kind    [Ports];
+  logic        [Ports-1:0][    StreamW-1:0] end_stream;
+  logic        [Ports-1:0][      PathW-1:0] end_path;
+  logic        [Ports-1:0][StatAmountW-1:0] end_bytes;
+  logic        [Ports-1:0][      StatW-1:0] port_frames;
+  logic        [Ports-1:0][      StatW-1:0] port_bytes;
+  logic        [Ports-1:0][      StatW-1:0] port_aborts;
+
+  for (genvar port = 0; port < Ports; port++) begin : g_port
+    jsn_stats_egress #(
+        .depart_t(depart_t)
+    ) u_egress (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .depart_valid_i(depart_valid_i[port]),
+        .depart_i      (depart_i[port]),
+        .beat_i        (egress_beat_i[port]),
+        .keep_i        (egress_keep_i[port]),
+        .last_i        (egress_last_i[port]),
+        .user_i        (egress_user_i[port]),
+        .end_valid_o   (end_valid[port]),
+        .end_kind_o    (end_kind[port]),
+        .end_stream_o  (end_stream[port]),
+        .end_path_o    (end_path[port]),
+        .end_bytes_o   (end_bytes[port]),
+        .frames_o      (port_frames[port]),
+        .bytes_o       (port_bytes[port]),
+        .aborts_o      (port_aborts[port])
+    );
+  end
+
+  // ========================================================================
+  // Read decode
+  // ========================================================================
+
+  bank_e                         read_bank;
+  logic                          read_half;
+  logic       [StreamIndexW-1:0] read_stream;
+  logic       [  PathIndexW-1:0] read_path;
+  logic                          read_row;
+  logic       [  EventAddrW-1:0] read_event_addr;
+  logic       [       PortW-1:0] read_port;
+  stat_port_e                    read_port_counter;
+
+  assign read_stream = read_i.index[StreamIndexW-1:0];
+  assign read_path = read_i.index[PathIndexW-1:0];
+  assign read_port = read_i.index[PortW-1:0];
+  assign read_port_counter = stat_port_e'(read_i.counter[1:0]);
+
+  // Counters of one word differ in bit 0 of their index
+  always_comb begin
+    read_bank       = BankPort;
+    read_half       = read_i.counter[0];
+    read_row        = 1'b0;
+    read_event_addr = '0;
+    unique case (read_i.region)
+      StatRegionStream: begin
+        unique case (stat_stream_e'(read_i.counter))
+          StatPacketsIngested, StatBytesIngested: read_bank = BankIngest;
+          StatPacketsSent, StatRetransmitted: read_bank = BankDepart;
+          StatParityFrames, StatProbes: begin
+            read_bank = BankDepart;
+            read_row  = 1'b1;
+          end
+          StatDrops, StatUnrecoverable: read_bank = BankEvent;
+          default: begin
+            read_bank = BankEvent;
+            read_row  = 1'b1;
+          end
+        endcase
+        read_event_addr = EventAddrW'({read_stream, read_row});
+      end
+      StatRegionPath: begin
+        if (read_i.counter[1:0] == StatPathRateDecreases) begin
+          read_bank       = BankEvent;
+          read_half       = read_path[0];
+          read_event_addr = EventAddrW'(2 * Streams) + EventAddrW'(read_path >> 1);
+        end else begin
+          read_bank = BankPath;
+        end
+      end
+      default: read_bank = BankPort;
+    endcase
+  end
+
+  // ========================================================================
+  // Ingest bank: PACKETS_INGESTED, BYTES_INGESTED
+  // ========================================================================
+
+  logic [1:0][StatW-1:0] ingest_word;
+  logic                  ingest_busy;
+
+  jsn_stats_bank #(
+      .Sources   (1),
+      .Words     (IngestWords),
+      .QueueDepth(QueueDepth),
+      .MaxWait   (MaxWait)
+  ) u_ingest_bank (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid_i (commit_valid_i),
+      .push_addr_i  (commit_i.stream[StreamIndexW-1:0]),
+      .push_amount_i(amount_pair_t'({commit_i.amount, One})),
+      .read_valid_i (read_valid_i && (read_bank == BankIngest)),
+      .read_addr_i  (read_stream),
+      .read_word_o  (ingest_word),
+      .busy_o       (ingest_busy)
+  );
+
+  // ========================================================================
+  // Departure bank: PACKETS_SENT, RETRANSMITTED, PARITY_FRAMES, PROBES
+  // ========================================================================
+
+  logic         [Ports-1:0][DepartAddrW-1:0] depart_addr;
+  amount_pair_t [Ports-1:0]                  depart_amount;
+  logic         [Ports-1:0][  PathAddrW-1:0] path_addr;
+  amount_pair_t [Ports-1:0]                  path_amount;
+  logic         [      1:0][      StatW-1:0] depart_word;
+  logic                                      depart_busy;
+
+  // Kinds in order: data and retransmit in row 0, parity and probe in row 1
+  for (genvar port = 0; port < Ports; port++) begin : g_frame_end
+    assign depart_addr[port] = {end_stream[port][StreamIndexW-1:0], end_kind[port][1]};
+    assign depart_amount[port] = end_kind[port][0] ? amount_pair_t'({One, StatAmountW'(0)}) :
+                                                     amount_pair_t'({StatAmountW'(0), One});
+    assign path_addr[port] = end_path[port][PathAddrW-1:0];
+    assign path_amount[port] = amount_pair_t'({end_bytes[port], One});
+  end
+
+  jsn_stats_bank #(
+      .Sources   (Ports),
+      .Words     (DepartWords),
+      .QueueDepth(QueueDepth),
+      .MaxWait   (MaxWait)
+  ) u_depart_bank (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid_i (end_valid),
+      .push_addr_i  (depart_addr),
+      .push_amount_i(depart_amount),
+      .read_valid_i (read_valid_i && (read_bank == BankDepart)),
+      .read_addr_i  ({read_stream, read_row}),
+      .read_word_o  (depart_word),
+      .busy_o       (depart_busy)
+  );
+
+  // ========================================================================
+  // Path bank: path FRAMES, BYTES
+  // ========================================================================
+
+  logic [1:0][StatW-1:0] path_word;
+  logic                  path_busy;
+
+  jsn_stats_bank #(
+      .Sources   (Ports),
+      .Words     (PathWords),
+      .QueueDepth(QueueDepth),
+      .MaxWait   (MaxWait)
+  ) u_path_bank (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid_i (end_valid),
+      .push_addr_i  (path_addr),
+      .push_amount_i(path_amount),
+      .read_valid_i (read_valid_i && (read_bank == BankPath)),
+      .read_addr_i  (read_path),
+      .read_word_o  (path_word),
+      .busy_o       (path_busy)
+  );
+
+  // ========================================================================
+  // Event bank: DROPS, UNRECOVERABLE, EARLY_RECLAIMS, PROTOCOL_ERRORS and
+  // the paths' RATE_DECREASES
+  // ========================================================================
+
+  logic         [EventSources-1:0]                 event_valid;
+  logic         [EventSources-1:0][EventAddrW-1:0] event_addr;
+  amount_pair_t [EventSources-1:0]                 event_amount;
+  logic         [             1:0][     StatW-1:0] event_word;
+  logic                                            event_busy;
+
+  assign event_valid[SourceDrop] = drop_valid_i &&
+      ((drop_i.kind == EvDropOldest) || (drop_i.kind == EvDropWrite));
+  assign event_addr[SourceDrop] = EventAddrW'({drop_i.stream[StreamIndexW-1:0], 1'b0});
+  assign event_amount[SourceDrop] = amount_pair_t'({StatAmountW'(0), One});
+
+  assign event_valid[SourceUnrec] = unrec_valid_i;
+  assign event_addr[SourceUnrec] = EventAddrW'({unrec_i.stream[StreamIndexW-1:0], 1'b0});
+  assign event_amount[SourceUnrec] = amount_pair_t'({One, StatAmountW'(0)});
+
+  // A zero amount changes nothing, so it takes no RAM access
+  assign event_valid[SourceReclaim] = reclaim_valid_i && (reclaim_i.amount != '0);
+  assign event_addr[SourceReclaim] = EventAddrW'({reclaim_i.stream[StreamIndexW-1:0], 1'b1});
+  assign event_amount[SourceReclaim] = amount_pair_t'({StatAmountW'(0), reclaim_i.amount});
+
+  assign event_valid[SourceProtocol] = protocol_valid_i && (protocol_i.amount != '0);
+  assign event_addr[SourceProtocol] = EventAddrW'({protocol_i.stream[StreamIndexW-1:0], 1'b1});
+  assign event_amount[SourceProtocol] = amount_pair_t'({protocol_i.amount, StatAmountW'(0)});
+
+  // Two paths share a word
+  assign event_valid[SourceDecrease] = decrease_valid_i;
+  assign event_addr[SourceDecrease] = EventAddrW'(2 * Streams) +
+      EventAddrW'(decrease_path_i[PathIndexW-1:0] >> 1);
+  assign event_amount[SourceDecrease] = decrease_path_i[0] ?
+      amount_pair_t'({One, StatAmountW'(0)}) : amount_pair_t'({StatAmountW'(0), One});
+
+  jsn_stats_bank #(
+      .Sources   (EventSources),
+      .Words     (EventWords),
+      .QueueDepth(QueueDepth),
+      .MaxWait   (MaxWait)
+  ) u_event_bank (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid_i (event_valid),
+      .push_addr_i  (event_addr),
+      .push_amount_i(event_amount),
+      .read_valid_i (read_valid_i && (read_bank == BankEvent)),
+      .read_addr_i  (read_event_addr),
+      .read_word_o  (event_word),
+      .busy_o       (event_busy)
+  );
+
+  // ========================================================================
+  // Read response
+  // ========================================================================
+
+  logic                   read_s1_q;
+  bank_e                  read_bank_q;
+  logic                   read_half_q;
+  logic       [PortW-1:0] read_port_q;
+  stat_port_e             read_port_counter_q;
+  logic                   read_s2_q;
+  logic                   read_rsp_valid_q;
+  logic       [StatW-1:0] read_value;
+  logic       [StatW-1:0] read_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_s1_q        <= 1'b0;
+      read_s2_q        <= 1'b0;
+      read_rsp_valid_q <= 1'b0;
+    end else begin
+      read_s1_q        <= read_valid_i;
+      read_s2_q        <= read_s1_q;
+      read_rsp_valid_q <= read_s2_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_i) begin
+      read_bank_q         <= read_bank;
+      read_half_q         <= read_half;
+      read_port_q         <= read_port;
+      read_port_counter_q <= read_port_counter;
+    end
+  end
+
+  always_comb begin
+    unique case (read_bank_q)
+      BankIngest: read_value = ingest_word[read_half_q];
+      BankDepart: read_value = depart_word[read_half_q];
+      BankPath:   read_value = path_word[read_half_q];
+      BankEvent:  read_value = event_word[read_half_q];
+      default: begin
+        unique case (read_port_counter_q)
+          StatPortFrames: read_value = port_frames[read_port_q];
+          StatPortBytes:  read_value = port_bytes[read_port_q];
+          default:        read_value = port_aborts[read_port_q];
+        endcase
+      end
+    endcase
+  end
+
+  // The value is taken one cycle early and held for the response cycle
+  always_ff @(posedge clk) begin
+    if (read_s1_q) read_data_q <= read_value;
+  end
+
+  assign read_rsp_valid_o = read_rsp_valid_q;
+  assign read_data_o      = read_data_q;
+
+  // ========================================================================
+  // Activity
+  // ========================================================================
+
+  logic input_valid;
+  logic bank_busy;
+
+  assign input_valid = commit_valid_i || protocol_valid_i || reclaim_valid_i || drop_valid_i ||
+      unrec_valid_i || decrease_valid_i || (|depart_valid_i) || (|egress_beat_i) || read_valid_i;
+  assign bank_busy = ingest_busy || depart_busy || path_busy || event_busy;
+  assign active_o = input_valid || bank_busy || read_s1_q || read_s2_q || read_rsp_valid_q;
+
+  // Fields the counters do not use
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{commit_valid_i, commit_i, protocol_valid_i, protocol_i, reclaim_valid_i,
-                    reclaim_i, drop_valid_i, drop_i, unrec_valid_i, unrec_i, decrease_valid_i,
-                    decrease_path_i, depart_valid_i, egress_beat_i, egress_keep_i,
-                    egress_last_i, egress_user_i, read_valid_i, read_i, depart_i[0], clk, rst_n};
+  assign unused = ^{drop_i.number, unrec_i.kind, unrec_i.number, read_i.index};
   /* verilator lint_on UNUSEDSIGNAL */
-  assign read_rsp_valid_o = 1'b0;
-  assign read_data_o = '0;
-  assign active_o = 1'b0;
+
+  // ========================================================================
+  // Assertions
+  // ========================================================================
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
+  a_active_inputs :
+  assert property (@(posedge clk) input_valid |-> active_o)
+  else $error("jsn_stats: input valid while inactive");
+
+  a_active_ram :
+  assert property (@(posedge clk) bank_busy |-> active_o)
+  else $error("jsn_stats: bank busy while inactive");
+
+  a_read_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid_i |-> !read_s1_q && !read_s2_q)
+  else $error("jsn_stats: read before the previous response");
+
+  a_read_counter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   read_valid_i |-> (read_i.region == StatRegionStream &&
+                                     int'(read_i.index) < Streams &&
+                                     int'(read_i.counter) < NumStreamStats) ||
+                                    (read_i.region == StatRegionPath &&
+                                     int'(read_i.index) < Paths &&
+                                     int'(read_i.counter) < NumPathStats) ||
+                                    (read_i.region == StatRegionPort &&
+                                     int'(read_i.index) < Ports &&
+                                     int'(read_i.counter) < NumPortStats))
+  else $error("jsn_stats: read of an unmapped counter");
+
+  a_commit_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   commit_valid_i |-> int'(commit_i.stream) < Streams)
+  else $error("jsn_stats: commit stream %0d out of range", commit_i.stream);
+
+  a_event_streams :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!drop_valid_i || int'(drop_i.stream) < Streams) &&
+                   (!unrec_valid_i || int'(unrec_i.stream) < Streams) &&
+                   (!reclaim_valid_i || int'(reclaim_i.stream) < Streams) &&
+                   (!protocol_valid_i || int'(protocol_i.stream) < Streams))
+  else $error("jsn_stats: event stream out of range");
+
+  a_decrease_path :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   decrease_valid_i |-> int'(decrease_path_i) < Paths)
+  else $error("jsn_stats: decrease path %0d out of range", decrease_path_i);
+
+  for (genvar port = 0; port < Ports; port++) begin : g_end_checks
+    a_end_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     end_valid[port] |-> int'(end_stream[port]) < Streams &&
+                                         int'(end_path[port]) < Paths)
+    else
+      $error(
+          "jsn_stats: port %0d frame of stream %0d path %0d out of range",
+          port,
+          end_stream[port],
+          end_path[port]
+      );
+  end
+  /* verilator lint_on SYNCASYNCNET */
+`endif
 
 endmodule

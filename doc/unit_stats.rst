@@ -1,0 +1,327 @@
+=============================================
+Statistics counter RAM (``jsn_stats``)
+=============================================
+
+1 Design
+========
+
+The statistics unit keeps the 64-bit counters of section 8.6 of the
+interface specification for every stream, path and egress port. The stream
+and path counters are held in four counter RAMs (banks) and updated by
+read-modify-write, one operation per bank and cycle. Each RAM word holds a
+pair of counters, low half and high half, chosen so that one event changes
+one word of a bank at most. The six port counters are flops.
+
+Every count source writes into its own small queue in front of the bank it
+updates, and each bank takes one queue head per cycle in round-robin order.
+A register read is an operation of the same pipeline with priority over the
+queues, so it sees every update issued before it, including one still on
+its way into the RAM. No input has a ready, and at the rates of section 5
+no count is dropped.
+
+The unit is split into the modules in the table below.
+
+====================== ===============================================================
+Module                 Content
+====================== ===============================================================
+``jsn_stats``          Source mapping, read decode and response, activity
+``jsn_stats_bank``     Source queues, round robin, read-modify-write pipeline, word
+                       valid flags and the ``jsn_ram_1r1w`` of one bank
+``jsn_stats_egress``   Frame tracking, byte sum and the three counters of one port
+====================== ===============================================================
+
+2 Ports
+=======
+
+The ports are listed in the table below. Types are those of ``jsn_pkg``, and
+directions are seen from the unit. The unit takes ``Cfg`` and the type
+parameters ``stat_stream_t``, ``stat_read_t``, ``depart_t`` and ``event_t``.
+
+======================= === ========================= ======================================================
+Port                    Dir Type                      Function
+======================= === ========================= ======================================================
+``clk``, ``rst_n``      in  logic                     Gated clock and asynchronous reset
+``commit_valid_i``      in  logic                     Packet committed
+``commit_i``            in  ``stat_stream_t``         Stream and payload bytes
+``protocol_valid_i``    in  logic                     Ingest protocol errors
+``protocol_i``          in  ``stat_stream_t``         Stream and number of transfers
+``reclaim_valid_i``     in  logic                     Early reclaims
+``reclaim_i``           in  ``stat_stream_t``         Stream and number of packets, up to 2^17 - 1
+``drop_valid_i``        in  logic                     Event from the buffer manager
+``drop_i``              in  ``event_t``               Counted when the kind is ``EvDropOldest`` or ``EvDropWrite``
+``unrec_valid_i``       in  logic                     Unrecoverable event accepted by the event queue
+``unrec_i``             in  ``event_t``               Stream only
+``decrease_valid_i``    in  logic                     Rate decrease by the rate law
+``decrease_path_i``     in  ``[5]``                   Path of the decrease
+``depart_valid_i``      in  ``[ports]``               First beat of a frame accepted, with its beat
+``depart_i``            in  ``depart_t [ports]``      Kind, stream and path of the frame
+``egress_beat_i``       in  ``[ports]``               Beat accepted by the MAC
+``egress_keep_i``       in  ``[ports][32]``           ``tkeep`` of the beat, contiguous from byte 0
+``egress_last_i``       in  ``[ports]``               Last beat of the frame
+``egress_user_i``       in  ``[ports]``               Abort, on the last beat
+``read_valid_i``        in  logic                     Counter read, a one-cycle pulse
+``read_i``              in  ``stat_read_t``           Region, index and counter, always a mapped counter
+``read_rsp_valid_o``    out logic                     Response, exactly 3 cycles after ``read_valid_i``
+``read_data_o``         out ``[64]``                  Counter value, valid with ``read_rsp_valid_o``
+``active_o``            out logic                     Clock gate enable (section 7)
+======================= === ========================= ======================================================
+
+A read may follow the previous read 3 or more cycles later, that is, in the
+cycle of its response at the earliest (``a_read_spacing``). For a read in
+cycle t, ``read_data_o`` holds the value from cycle t + 2 until the update
+stage of the next read.
+
+3 Counter banks
+===============
+
+3.1 Layout
+----------
+
+The banks and their words are listed in the table below, for ``S`` streams
+and ``P`` paths. The low half of a word is bits 63:0. Stream ``s`` uses
+word ``s`` of the ingest bank and words ``2s`` and ``2s + 1`` of the
+departure and event banks. The rate decreases of paths ``2q`` and ``2q + 1``
+share event word ``2S + q``.
+
+============= ================ ===================== ===================== ===================================
+Bank          Words            Low half              High half             Updated by
+============= ================ ===================== ===================== ===================================
+Ingest        ``s``            ``PACKETS_INGESTED``  ``BYTES_INGESTED``    Commit
+Departure     ``2s``           ``PACKETS_SENT``      ``RETRANSMITTED``     Frame end of kind data or retransmit
+Departure     ``2s + 1``       ``PARITY_FRAMES``     ``PROBES``            Frame end of kind parity or probe
+Path          ``p``            Path ``FRAMES``       Path ``BYTES``        Frame end
+Event         ``2s``           ``DROPS``             ``UNRECOVERABLE``     Drop, unrecoverable
+Event         ``2s + 1``       ``EARLY_RECLAIMS``    ``PROTOCOL_ERRORS``   Reclaim, protocol error
+Event         ``2S + p / 2``   ``RATE_DECREASES``    ``RATE_DECREASES``    Decrease of an even or an odd path
+              (p even, odd)
+============= ================ ===================== ===================== ===================================
+
+A frame end updates one word in each of the departure and path banks and
+the counters of its port. Every other event updates one word of one bank.
+The counters of one word differ in bit 0 of their index ``c``, which selects
+the half on a read.
+
+3.2 Size
+--------
+
+Every bank is a ``jsn_ram_1r1w`` of 128-bit words. The sizes of the full
+configuration (128 streams, 32 paths) are given in the table below, with the
+macro tiling that the wrapper chooses for ``JSN_SRAM_MACROS`` builds. The
+path bank is at the 4,096-bit threshold and stays a flop array. In the
+reduced configuration (8 streams, 4 paths) every bank is a flop array.
+
+========== ====== ======== ========================================= =============
+Bank       Words  Bits     Implementation                            Valid flags
+========== ====== ======== ========================================= =============
+Ingest     128    16,384   4 macros 256x32, half of each in use      128
+Departure  256    32,768   4 macros 256x32                           256
+Path       32     4,096    Flop array                                32
+Event      288    36,864   4 macros 512x32                           288
+========== ====== ======== ========================================= =============
+
+The 12 macros take 1.37 mm2 by the areas in the wrapper's table. A write
+enables only the macro columns of the halves it changes.
+
+4 Pipeline
+==========
+
+4.1 Read-modify-write
+---------------------
+
+A bank operation takes the two stages in the table below.
+
+====== ============================================================================
+Stage  Work
+====== ============================================================================
+Issue  Read first, else the round-robin winner among the queue heads. The word's
+       valid flag is looked up and the RAM is read only when the word is valid
+       and not being written in this cycle.
+Update The old word is the forwarded word, the RAM data or zero. The amounts are
+       added to both halves, and a write stores the new word with the mask of
+       the halves that change. A read hands the selected half to the response.
+====== ============================================================================
+
+The 1R1W wrapper forbids a read and a write of one address in one cycle.
+When the operation in the update stage writes the word that the issue stage
+selects, the issue stage does not read the RAM and the update stage takes
+the word written one cycle earlier from a 128-bit register. A word written
+two or more cycles earlier is read from the RAM.
+
+4.2 Valid flags
+---------------
+
+RAM contents are not reset. Each word has a valid flag, cleared by reset and
+set by its first write. A word whose flag is clear reads as zero without a
+RAM access. The first write of a word stores both halves whatever its mask,
+so the half that did not change is written as zero.
+
+4.3 Read timing
+---------------
+
+A read presented in cycle t is issued in cycle t, passes the update stage in
+t + 1, where the value of the selected bank half or port counter is
+registered, and is answered in t + 3. A read includes every operation issued
+before cycle t. The port counters are read in t + 1 and include every frame
+that ended up to cycle t.
+
+5 Rates and queues
+==================
+
+The unit is designed for the input rates in the table below. Reads count in
+the bank they address.
+
+============================================== ============================================
+Source                                         Rate
+============================================== ============================================
+Commit                                         At most one in 2 cycles
+Departure, each port                           At most one in 3 cycles. Two ports may end
+                                               frames in one cycle.
+Drop, unrecoverable, reclaim, protocol error,  Each at most one in 2 cycles, together at
+rate decrease                                  most 8 in any 16 cycles
+Read                                           At most one in 3 cycles
+============================================== ============================================
+
+A port's next frame starts after the last beat of the previous one, so a
+port ends at most ``ceil(W / 3) + 1`` frames in any W cycles. The departure
+and path banks then see at most W + 4 operations in any W cycles, reads
+included, and never hold more than 4 operations in their queues. The ingest
+bank sees at most ``5W / 6 + 2`` operations and the event bank at most
+``5W / 6 + 9``, the second term being the event burst of 8. Every bank thus
+takes less than one operation per cycle over any long window.
+
+Each source queue is 4 entries deep, which holds the whole backlog of the
+departure and path banks in one queue and, in the event bank, the share of
+one source (at most one count in 2 cycles while the bank serves the others).
+A queue that is full and not popped in the cycle of a push fails
+``a_queue_overflow``.
+
+An operation waits at most 12 cycles from the cycle its event reaches the
+inputs to its issue (``a_queue_wait``). The longest wait measured by
+``make test-stats`` is 9 cycles, in the ``stress`` and ``meet`` runs. A read
+therefore includes every count of an event that reached the inputs 13 or
+more cycles before ``read_valid_i``, within the 32 cycles of the
+specification. The testbench checks every read against both bounds.
+
+6 Requests that meet
+====================
+
+The outcome of events that meet is given in the table below.
+
+================================================ ===================================================
+Requests                                         Outcome
+================================================ ===================================================
+Two ports end frames of one path in one cycle    Two path operations, queued per port, both counted
+Two ports end frames of one stream row           Two departure operations, both counted
+Drop and unrecoverable of one stream             Two operations on one word, one per queue
+Reclaim and protocol error of one stream         Two operations on one word, one per queue
+Decreases of paths 2q and 2q + 1                 Two operations on one word
+Operations on one word in consecutive cycles     The later one takes the forwarded word
+Read and a count of the same counter             The read returns the value before or after the
+                                                 count. A count 13 cycles old is included.
+Read in the first cycle after reset              Returns zero
+Reset with operations queued                     Queued counts are lost with every counter
+================================================ ===================================================
+
+7 Clock gating
+==============
+
+The unit runs on the gated clock of gate bit 12. ``active_o`` is high in a
+cycle in which any input valid, departure or beat is high, a read is
+presented, any source queue holds an entry, an update stage is valid, or a
+read is in its second or third cycle, including the cycle of the response so
+that the pulse falls. It is combinational from these inputs and flops.
+
+No flop samples a level input of another unit. The stage flops that load in
+every clocked cycle are clear before the gate can close, so nothing is stale
+after a closed period. When the unit is idle,
+``active_o`` is low and no RAM enable is high, because the RAM is read only
+by an issued operation and written only by its update stage.
+
+8 Reset
+=======
+
+Reset clears the valid flags, the queue pointers, the update stages, the
+read response, the open-frame state and the port counters. Every counter
+reads as zero from the first cycle after reset.
+
+9 Verification
+==============
+
+The testbench ``dv/stats/tb_stats.sv`` clocks the unit through a
+``jsn_clock_gate`` enabled by ``active_o``. It keeps its own reference
+counters, written from section 8.6 of the interface specification, together
+with two delayed copies that hold the counts 32 cycles and 13 cycles old.
+Every read is checked 3 cycles after it is presented. Its value must lie
+between each delayed copy and the current count (modulo 2^64), and a read
+after at least 32 quiet cycles must match exactly. The testbench also fails
+a run when a RAM enable is high while ``active_o`` is low, when
+``active_o`` is high after a quiet period, or on any assertion.
+
+The runs of ``make test-stats`` are listed in the table below. Each run is
+built for the full configuration and again for the reduced one (suffix
+``-small``), and starts from random flop and RAM contents.
+
+============= =========================================================================
+Run           Case
+============= =========================================================================
+``random``    Random traffic on every input, 30 % of it on two streams and two paths,
+              frames of 1 to 500 beats, aborts, amounts of 0 and near 2^17, reads
+              under traffic, quiet periods followed by reads, a sweep of every counter
+``stress``    Every source at its highest rate: commits every 2 cycles, one-beat
+              frames every 3 cycles on both ports, the event budget filled, a read
+              every 3 cycles
+``meet``      Both ports ending frames of one stream and path in one cycle, every
+              event source on one stream in that cycle, updates of one word in
+              consecutive cycles, reads in between. Unrecoverables and decreases
+              come in consecutive cycles, beyond the rates of section 5.
+``reset``     Reset at random points in traffic, a read in the first cycle after
+              reset, reads of zero, traffic again
+``wrap``      Counters of two streams and two paths preset 1,024 below 2^64 through
+              the RAM arrays, then random traffic through the wrap
+============= =========================================================================
+
+With ``+define+TB_UNGATED`` the testbench drives ``clk`` directly. The
+port counters are not preset, so their wrap through 2^64 is not exercised.
+The RAMs are simulated as flop arrays only, not as SRAM macro models.
+
+10 Assertions
+=============
+
+The unit checks the properties in the table below in simulation.
+
+========================== ==================================================================
+Assertion                  Property
+========================== ==================================================================
+``a_queue_overflow``       No push into a full source queue unless its head leaves
+``a_queue_wait``           No operation waits more than 12 cycles in its queue
+``a_ram_enable_cause``     A RAM enable only with a read or a busy bank
+``a_active_inputs``        ``active_o`` high with any input valid, departure, beat or read
+``a_active_ram``           ``active_o`` high while any bank is busy
+``a_read_spacing``         No read in the two cycles after a read
+``a_read_counter``         Every read names a mapped counter
+``a_commit_stream``,       Stream and path indices below the configured numbers
+``a_event_streams``,
+``a_decrease_path``,
+``a_end_range``
+``a_depart_on_beat``       A departure comes with a first beat and no frame open
+``a_beat_in_frame``        A beat without a departure belongs to an open frame
+``a_frame_bytes``          A frame holds fewer than 2^17 bytes
+========================== ==================================================================
+
+11 Open points
+==============
+
+The points below are known and not resolved.
+
+* Timing and area have not been run in synthesis. The longest path is
+  expected in the update stage, a 128-bit select of forwarded or RAM data
+  followed by two 64-bit additions and the write data of the RAM.
+* The rates of section 5 for the event bank sources are a design
+  assumption and are not enforced at the sources. A source that exceeds them
+  fails ``a_queue_overflow`` or ``a_queue_wait`` in simulation, and in silicon
+  could lose counts.
+* The source queues store the full amount fields even for sources whose
+  amounts are constant. Whether synthesis removes those flops has not been
+  checked.
+* The tests do not tell the round robin from a fixed priority, because both
+  keep every wait within the bound at the rates of section 5.
