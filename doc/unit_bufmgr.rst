@@ -51,35 +51,37 @@ Module                  Content
 Every port is listed in the table below. The types are those of ``jsn_pkg``.
 Directions are seen from the unit.
 
-================== === =================== =======================================================
-Port               Dir Type                Function
-================== === =================== =======================================================
-``clk``, ``rst_n`` in  logic               Clock and asynchronous reset
-``time_i``         in  ``time_t``          Tick pulse and tick counter
-``cfg_wr_valid_i`` in  logic               Configuration write, one cycle
-``cfg_wr_i``       in  ``cfg_write_t``     ``RING_*``, ``RETENTION``, ``NEXT_SEQ`` and ``GROUP_TIMEOUT`` are used
-``alloc_req_*``    in  ``alloc_req_t``     Slot request of the ingest, valid and ready
-``alloc_rsp_*``    out ``alloc_rsp_t``     Slot and address, valid only, in request order
-``commit_*``       in  ``commit_req_t``    Commit of the ingest, valid and ready
-``grant_req_*``    in  ``grant_req_t``     Data (``KindData``) or parity (``KindParity``) grant of the pacer, valid and ready
-``grant_rsp_*``    out ``grant_rsp_t``     One response per grant, in order
-``retx_req_*``     in  ``grant_req_t``     Retransmit check or probe (``KindProbe``), valid and ready
-``retx_rsp_*``     out ``grant_rsp_t``     One response per check or probe, in order
-``read_req_*``     out ``frame_req_t``     Frame of every ``GrantOk``, valid only
-``read_done_*``    in  ``read_done_t``     Last beat of a registered read, valid only
-``ack_*``          in  ``ack_t``           ACK point and window base, valid and ready
-``mode_commit_*``  in  ``mode_commit_t``   Active mode, valid and ready
-``mode_commit_refused_o`` out logic        Refusal, valid with ``mode_commit_ready_o``
-``path_port_i``    in  port per path       ``PORT`` of every path, for the context binding
-``group_close_*``  out ``group_close_t``   Closed group, one-cycle pulse, no ready
-``parity_done_*``  in  ``parity_done_t``   Last parity frame of a group sent, one per port
-``depart_*``       in  ``depart_t``        First beat of a frame accepted, one per port
-``status_req_*``   in  stream              Status read, valid and ready
-``status_rsp_*``   out ``stream_state_t``  Status, valid only
-``sendable_*``     out ``sendable_note_t`` Commit (``dropped`` 0) or drop-oldest (``dropped`` 1)
-``event_*``        out ``event_t``         ``EvDropOldest`` and ``EvDropWrite``
-``count_o``        out ``count_pulse_t``   ``DROP_OLDEST``, ``PACKETS_GRANTED``, ``EARLY_RECLAIM``, ``COMMIT_REFUSED``
-================== === =================== =======================================================
+========================= === =================== ==================================================================================
+Port                      Dir Type                Function
+========================= === =================== ==================================================================================
+``clk``, ``rst_n``        in  logic               Clock and asynchronous reset
+``time_i``                in  ``time_t``          Tick pulse and tick counter
+``cfg_wr_valid_i``        in  logic               Configuration write, one cycle
+``cfg_wr_i``              in  ``cfg_write_t``     ``RING_*``, ``RETENTION``, ``NEXT_SEQ`` and ``GROUP_TIMEOUT`` are used
+``alloc_req_*``           in  ``alloc_req_t``     Slot request of the ingest, valid and ready
+``alloc_rsp_*``           out ``alloc_rsp_t``     Slot and address, valid only, in request order
+``commit_*``              in  ``commit_req_t``    Commit of the ingest, valid and ready
+``grant_req_*``           in  ``grant_req_t``     Data (``KindData``) or parity (``KindParity``) grant of the pacer, valid and ready
+``grant_rsp_*``           out ``grant_rsp_t``     One response per grant, in order
+``retx_req_*``            in  ``grant_req_t``     Retransmit check or probe (``KindProbe``), valid and ready
+``retx_rsp_*``            out ``grant_rsp_t``     One response per check or probe, in order
+``read_req_*``            out ``frame_req_t``     Frame of every ``GrantOk``, valid only
+``read_done_*``           in  ``read_done_t``     Last beat of a registered read, valid only
+``ack_*``                 in  ``ack_t``           ACK point and window base, valid and ready
+``mode_commit_*``         in  ``mode_commit_t``   Active mode, valid and ready
+``mode_commit_refused_o`` out logic               Refusal, valid with ``mode_commit_ready_o``
+``path_port_i``           in  port per path       ``PORT`` of every path, for the context binding
+``group_close_*``         out ``group_close_t``   Closed group, one-cycle pulse, no ready
+``parity_done_*``         in  ``parity_done_t``   Last parity frame of a group sent, one per port
+``depart_*``              in  ``depart_t``        First beat of a frame accepted, one per port
+``status_req_*``          in  stream              Status read, valid and ready
+``status_rsp_*``          out ``stream_state_t``  Status, valid only
+``sendable_*``            out ``sendable_note_t`` Commit (``dropped`` 0) or drop-oldest (``dropped`` 1)
+``event_*``               out ``event_t``         ``EvDropOldest`` and ``EvDropWrite``
+``count_o``               out ``count_pulse_t``   ``DROP_OLDEST``, ``PACKETS_GRANTED``, ``EARLY_RECLAIM``, ``COMMIT_REFUSED``
+``stat_reclaim_*``        out ``stat_stream_t``   Stream and packets released early by one operation, valid only
+``active_o``              out logic               Clock gate request (section 9)
+========================= === =================== ==================================================================================
 
 The alloc and commit ports load a holding register and are ready when it is
 empty. The grant, retransmit, ACK, mode commit and status ports are ready in
@@ -258,6 +260,13 @@ field. The notes, events and counter pulses of an operation leave in the same
 cycle as its response would.
 ``EARLY_RECLAIM`` may count several packets for one operation, so its
 increments are queued and pulse one per cycle.
+
+An operation that releases packets early also sends one ``stat_reclaim_*``
+pulse with its stream and the number of packets released, in the cycle its
+response would leave. The amounts therefore add up to the ``EARLY_RECLAIM``
+increments. An alloc releases one packet, and a third write error releases
+the packets below the oldest void slot, fewer than the slots of the ring and
+so at most 2^16 - 1. The 17-bit amount never saturates (``a_reclaim_amount``).
 
 3.8 Read done
 -------------
@@ -454,7 +463,7 @@ With the ``Q`` above this is at most ``1.25 R`` whenever ``D <= floor(R/64) +
 ticks, so a push finds at most ``floor((R + D - 1)/Q)`` live entries. Under
 the same condition on ``D`` that is at most four for every ``R`` from 16 to
 2^24 - 1, so the queue of five never fills and the replacement rule is never
-used. The ``ops`` run of section 10 checks both statements for every such
+used. The ``ops`` run of section 11 checks both statements for every such
 ``R``.
 
 6.3 Stopped streams
@@ -465,11 +474,18 @@ close of the next scan visit, and the scan keeps visiting while the stream
 holds checkpoints or uncovered packets. A stream with neither is not
 scanned.
 
+An operation that moves ``tail`` up to ``send`` (an ACK point, a release by
+age, a reclaim, a drop-oldest or a write error) empties the checkpoint
+queue, because no retained packet is left for it to cover. A stream whose
+packets have all been acknowledged or released is therefore not scanned,
+and its next grant pushes a fresh checkpoint.
+
 6.4 Scan schedule
 -----------------
 
 The scan visits each scanned stream at most once per tick value, round robin
-from the last stream visited. It takes idle issue cycles, and it takes the
+from the last stream visited, except after a period with no stream scanned
+(section 9). It takes idle issue cycles, and it takes the
 first place after three cycles without a visit. A visit is therefore issued
 at most four cycles after the previous one, or seven when the stream to visit
 is still in the pipeline. The next stream to visit is held until it is
@@ -577,7 +593,13 @@ drops every slot that a later grant or close of its stream touches in stage
 4, and the close operation closes only slots that are still open. A candidate
 found while the register still holds another request sends the walk back to
 it. The walk stops while the timeout is off. The longest time from a group
-becoming due to its close decision in each run is listed in section 10.
+becoming due to its close decision in each run is listed in section 11.
+
+The walk runs in sweeps over every stream and rests in between. A group can
+become due only at a tick, at the departure of a member or at a
+``GROUP_TIMEOUT`` write, so each of these starts a sweep, a tick only while a
+group is open. A sweep in progress starts again from its full length. A
+return to a candidate adds one visit to the sweep.
 
 7.4 Context binding
 -------------------
@@ -642,8 +664,52 @@ reads as zero pointers, sequence numbers and window base, no void records,
 an empty checkpoint queue, mode 0, no group (next group number 1) and the
 register reset values of its ring configuration.
 
-9 Timing
-========
+9 Clock gating
+==============
+
+The unit runs on its own gated clock (gate 1), and ``active_o`` requests it.
+The output is high in every cycle in which a flop or a RAM of the unit can
+change, the parity group state included, and it is combinational from the
+inputs and the flops of the unit. It is the OR of the terms in the table
+below.
+
+================= ===========================================================================
+Group             Terms
+================= ===========================================================================
+Requests          Configuration write, an alloc or commit the holding register takes, the
+                  grant, retransmit check, ACK point, mode commit and status read valids, read
+                  done, parity done and departures
+Held requests     Alloc or commit held and free to issue, ``NEXT_SEQ`` write held,
+                  configuration write queued
+Pipeline          Stage 0 to 3 valid
+Outputs           Every registered response, note, event, counter and reclaim pulse, and
+                  early reclaim increments still queued
+Age scan          A tick while a stream is scanned, a held scan target or a stream left to
+                  visit in this tick, visits still marked with no stream scanned, the scan
+                  and promotion wait counters, the idle cycle after a mode commit or close
+Parity groups     A sweep starting or running, a walk read being compared, a close request
+                  held, a binding that ends, a group state write and a close pulse
+================= ===========================================================================
+
+A held alloc or commit that waits for another operation on its stream or
+for a read done needs no edge until then, because either one opens the gate.
+The RAMs are read by operations in stage 0 and by the walk, and written in
+stage 3 and from the configuration queue, so no RAM is enabled while
+``active_o`` is low.
+
+A scanned stream holds retained packets with checkpoints (section 6.3). The
+visits of a tick are forgotten once no stream is scanned, because the ticks
+that would clear them no longer open the gate, so a stream that becomes
+scanned again may be visited twice in one tick. With no open group a tick
+starts no sweep. An idle block, whose rings are
+empty or acknowledged and whose groups are closed and sent, therefore keeps
+``active_o`` low also at its ticks, whether its streams are enabled or not.
+Every run of ``tb_bufmgr`` (section 11) clocks the unit through
+``jsn_clock_gate`` enabled by ``active_o``, with the gate held open only
+while ``rst_n`` is low.
+
+10 Timing
+=========
 
 The operation logic of the operation stage (``jsn_bufmgr_ops`` with its
 checkpoint step) was synthesized alone with Yosys and ABC for the slow IHP
@@ -660,12 +726,21 @@ address pins of the 22 table macros. The issue register of stage 0 now ends
 that path, and the RAM address is driven by a register. The unit has not
 been synthesized or timed alone since, so no figure is given for it.
 
-10 Verification
+11 Verification
 ===============
 
 ``make test-bufmgr`` builds two testbenches and runs the cases in the table
 below. Every run starts from random flop and RAM contents and prints
 ``PASS name`` or ``FAIL name: reason``.
+
+``tb_bufmgr`` clocks the unit through ``jsn_clock_gate`` enabled by
+``active_o``, and ``TB_UNGATED`` builds it on the free clock instead. On the
+free clock the testbench fails a run when a request it offers, or an enable
+of any of the four RAMs, meets ``active_o`` low, and it prints the share of
+cycles with the gate open. After the drain of every random run, when every
+packet has been released by age and every group sent, ``active_o`` must fall
+within two ticks and 200 cycles and stay low for three ticks. The gate is
+also held open while ``rst_n`` is low (section 13).
 
 =================== ================================================================================
 Run                 Content
@@ -705,6 +780,9 @@ model.
 ============================ ===================================================================
 Case                         Expected
 ============================ ===================================================================
+``idle-after-ack``           Every stream granted and then acknowledged up to ``next_seq``, with
+                             ``R`` of 4,000 ticks. ``active_o`` falls within 100 cycles of the
+                             last ACK point and stays low for three ticks
 ``void-behind-unsent``       Two write errors behind an unsent packet are recorded, the grant
                              passes them with nothing released, checks find both retained
                              packets, the ACK point frees the records, and a void slot at
@@ -756,7 +834,11 @@ The reference model (``dv/bufmgr/jsn_bufmgr_ref_pkg.sv``) follows sections 3,
 6.2 and 7. It keeps the void slots of each stream as a set and finds the slot
 of a sequence number by walking down from ``send``, independently of the
 record arithmetic of the design. It predicts every response, note, event and
-counter total. The time of an alloc, a held commit and a release by age is
+counter total, and the number of packets each operation releases early on
+each stream, which every ``stat_reclaim_*`` pulse must match in order. The
+amounts must add up to the ``EARLY_RECLAIM`` pulses at every counter
+check, and the ``directed`` run must see an amount above one
+(``void-overflow``). The time of an alloc, a held commit and a release by age is
 the design's choice, so the testbench observes it (the alloc response, the
 commit note or event, and the scan decision in stage 3) and the model checks
 that it was allowed then, and that no alloc or commit waits longer than 200
@@ -796,8 +878,8 @@ write errors (``make test-bufmgr``).
 =============== ==================================== ===========================
 Run             Waiting cycles outside idle periods  Longest wait (cycles)
 =============== ==================================== ===========================
-``random-8``    4,199                                3,109
-``random-9``    475                                  158
+``random-8``    5,063                                3,015
+``random-9``    391                                  308
 =============== ==================================== ===========================
 
 The ``parity`` runs also print the longest time, in cycles, from a group
@@ -808,13 +890,13 @@ gives them with the bound checked, one tick plus ``2 x streams`` cycles
 =============== ============================ ===========================
 Run             Longest time due (cycles)    Bound checked (cycles)
 =============== ============================ ===========================
-``parity-1``    14                           80
+``parity-1``    19                           80
 ``parity-2``    18                           32
-``parity-3``    16                           80
-``parity-4``    20                           48
+``parity-3``    15                           80
+``parity-4``    19                           48
 =============== ============================ ===========================
 
-11 Assertions
+12 Assertions
 =============
 
 The assertions at the end of the modules are listed in the table below.
@@ -845,6 +927,9 @@ Assertion                  Checks
                            the cycles and pass of a register request on it
 ``a_queue_no_overflow``    The configuration write queue never overflows
 ``a_early_debt``           The early reclaim count does not overflow
+``a_reclaim_amount``       An operation releases fewer than 2^17 packets early
+``a_active_inputs``        ``active_o`` is high with every request the unit can take
+``a_active_rams``          No pointer table, configuration or tick RAM enable while ``active_o`` is low
 ``a_no_collision``         No read and write of one RAM address in a cycle (in the wrapper)
 ``a_wait_grant_idle``      A ``GrantWait`` grant writes no table word, registers no read and counts nothing
 ``a_parity_grant_idle``    A parity grant writes no pointer and counts nothing
@@ -861,7 +946,7 @@ Assertion                  Checks
 ``a_close_request_open``   A timeout close request names open groups only
 ========================== =========================================================
 
-12 Decisions and open points
+13 Decisions and open points
 ============================
 
 The design departs from the first description of the unit in the places
@@ -897,8 +982,24 @@ below, each for the reason given:
   a group, and a mode with ``k`` of 0 forms no groups.
 * The cycle after a mode commit or a timeout close issues nothing, so the
   second close pulse of a two-slot close needs no queue.
+* An operation that moves ``tail`` up to ``send`` empties the checkpoint
+  queue, and the timeout walk runs in sweeps started by ticks with a group
+  open, member departures and ``GROUP_TIMEOUT`` writes. Before, an
+  acknowledged stream stayed in the age scan for up to ``1.25 R`` and the walk
+  ran in every cycle, which kept the clock gate open in an idle block.
 
 The points in the list below are open.
+
+* ``a_active_inputs`` and ``a_active_rams`` are sampled on the gated clock,
+  so they only see cycles in which the gate is open. The checks that matter
+  are those of the testbench on the free clock (section 11).
+* The testbench holds the gate open while ``rst_n`` is low. The simulator
+  (Verilator 5.052) does not abort an assertion attempt when the
+  ``disable iff`` condition rises and falls between two edges of the
+  assertion clock, so a reset taken with the gate closed fails
+  ``a_commit_stable`` or ``a_alloc_req_stable`` after it (``directed``,
+  ``random-4`` and ``parity-3`` without the hold). The unit itself needs no
+  edge in reset.
 
 * A data grant that answers ``GrantWait`` for a busy context of the other
   slot ends with the parity done of that other slot. A pacer that retries
@@ -907,7 +1008,7 @@ The points in the list below are open.
   A path's ``PORT`` written while a stream naming it is enabled (which the
   specification forbids) leaves a binding on the old port.
 * The ``parity`` runs keep a parity done at least four cycles after a grant
-  of its stream (section 10), so the meeting of a parity done and a data
+  of its stream (section 11), so the meeting of a parity done and a data
   grant of its slot in stage 3 is covered by the design's order only, not by
   the model. A timeout close is accepted against the tick count at its
   decision, which can be up to one tick later than the walk's comparison.
@@ -929,6 +1030,6 @@ The points in the list below are open.
   runs.
 * Grants, ACK points and commits have no starvation guard. A steady flow of
   commits on one stream could delay its grants.
-* The timing of section 9 is out of date, and ``make synth`` and
+* The timing of section 10 is out of date, and ``make synth`` and
   ``make pnr`` have not been run on this unit since the issue register was
   added.

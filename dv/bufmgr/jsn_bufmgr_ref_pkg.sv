@@ -224,6 +224,9 @@ package jsn_bufmgr_ref_pkg;
     longint      count_early;
     longint      count_refused;
 
+    // Packets released early by each operation, per stream, in order
+    int unsigned early_amounts             [][$];
+
     // Parity groups
     int unsigned num_ports;
     int unsigned num_contexts;
@@ -278,6 +281,7 @@ package jsn_bufmgr_ref_pkg;
       num_void_records = void_records_count;
       streams          = new[streams_count];
       foreach (streams[s]) streams[s] = new();
+      early_amounts    = new[streams_count];
       reset();
     endfunction
 
@@ -297,6 +301,7 @@ package jsn_bufmgr_ref_pkg;
       count_drop    = 0;
       count_early   = 0;
       count_refused = 0;
+      foreach (early_amounts[s]) early_amounts[s].delete();
       group_timeout = 0;
       cycle_now     = 0;
       expect_close.delete();
@@ -426,7 +431,10 @@ package jsn_bufmgr_ref_pkg;
       seen_alloc[action]++;
       case (action)
         AllocReclaim: begin
-          if (!st.void_slots.exists(st.tail)) count_early++;
+          if (!st.void_slots.exists(st.tail)) begin
+            count_early++;
+            early_amounts[s].push_back(1);
+          end
           st.move_tail(st.tail + 1);
         end
         AllocVoid: begin
@@ -502,15 +510,19 @@ package jsn_bufmgr_ref_pkg;
         // With every record taken, the retained packets up to the oldest
         // void slot leave early, and the slot with them
         if (st.void_slots.num() >= num_void_records) begin
-          bit [31:0] oldest;
-          oldest = st.oldest_void();
+          bit [31:0]   oldest;
+          int unsigned released;
+          oldest   = st.oldest_void();
+          released = 0;
           seen_void_release++;
           for (bit [31:0] packet = st.tail; packet != oldest; packet++) begin
             if (!st.void_slots.exists(packet)) begin
               count_early++;
               seen_void_release_packets++;
+              released++;
             end
           end
+          if (released != 0) early_amounts[s].push_back(released);
           st.move_tail(oldest + 1);
         end
         st.void_slots[st.commit] = 1;

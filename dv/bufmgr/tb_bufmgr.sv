@@ -95,11 +95,32 @@ module tb_bufmgr;
   logic                         event_valid;
   event_t                       event_data;
   count_pulse_t                 count;
+  logic                         dut_active;
+  logic                         dut_clk;
+  logic                         stat_reclaim_valid;
+  stat_stream_t                 stat_reclaim;
+
+  // The unit runs on a clock gated by its own activity. TB_UNGATED gives
+  // it the free clock. The gate is also held open while rst_n is low. The
+  // simulator (Verilator 5.052) does not abort an assertion attempt whose
+  // disable iff condition rises and falls between two edges of its clock,
+  // so a reset with the gate closed would let an attempt started before it
+  // fail after it.
+`ifdef TB_UNGATED
+  assign dut_clk = clk;
+`else
+  jsn_clock_gate u_gate (
+      .clk_i    (clk),
+      .en_i     (dut_active || !rst_n),
+      .test_en_i(1'b0),
+      .clk_o    (dut_clk)
+  );
+`endif
 
   jsn_bufmgr #(
       .Cfg(Cfg)
   ) dut (
-      .clk                (clk),
+      .clk                (dut_clk),
       .rst_n              (rst_n),
       .time_i             (time_now),
       .cfg_wr_valid_i     (cfg_wr_valid),
@@ -149,8 +170,19 @@ module tb_bufmgr;
       .sendable_o         (sendable),
       .event_valid_o      (event_valid),
       .event_o            (event_data),
-      .count_o            (count)
+      .count_o            (count),
+      .active_o           (dut_active),
+      .stat_reclaim_valid_o(stat_reclaim_valid),
+      .stat_reclaim_o     (stat_reclaim)
   );
+
+  // RAM enables of the pointer table, the configuration store, the group
+  // RAM and the group tick RAM
+  logic ram_enable;
+
+  assign ram_enable = dut.s0_valid_q || dut.table_write || dut.u_cfg.write ||
+      dut.u_group.group_read_en || (dut.u_group.s3_valid_q && dut.u_group.s3_write_q) ||
+      dut.u_group.tick_write || dut.u_group.walk_read;
 
   // ========================================================================
   // Clock, reset and time
@@ -344,6 +376,12 @@ module tb_bufmgr;
   longint         seen_granted;
   longint         seen_drop;
   longint         seen_early;
+  longint         seen_reclaimed;
+  longint         reclaim_pulses;
+  longint         reclaim_multi;
+  int unsigned    reclaim_seen      [Streams][$];
+  longint         gate_cycles;
+  longint         gate_open_cycles;
   int unsigned    stall_alloc;
   int unsigned    stall_commit;
   int unsigned    stall_grant;
@@ -699,6 +737,33 @@ module tb_bufmgr;
       seen_granted += longint'(count[CntPacketsGranted]);
       seen_drop += longint'(count[CntDropOldest]);
       seen_early += longint'(count[CntEarlyReclaim]);
+
+      // Early releases per operation, matched per stream against the model
+      if (stat_reclaim_valid) begin
+        if (32'(stat_reclaim.stream) >= Streams || stat_reclaim.amount == '0)
+          fail($sformatf("reclaim statistic of stream %0d amount %0d", stat_reclaim.stream,
+                         stat_reclaim.amount));
+        else reclaim_seen[int'(stat_reclaim.stream)].push_back(int'(stat_reclaim.amount));
+        seen_reclaimed += longint'(stat_reclaim.amount);
+        reclaim_pulses++;
+        if (stat_reclaim.amount > 1) reclaim_multi++;
+      end
+      for (int stream = 0; stream < Streams; stream++) begin
+        while (reclaim_seen[stream].size() != 0 && model.early_amounts[stream].size() != 0) begin
+          int unsigned actual;
+          int unsigned expected;
+          actual   = reclaim_seen[stream].pop_front();
+          expected = model.early_amounts[stream].pop_front();
+          if (actual != expected)
+            fail($sformatf("stream %0d released %0d packets early in one operation, expected %0d",
+                           stream, actual, expected));
+        end
+        if (reclaim_seen[stream].size() > 1)
+          fail($sformatf("stream %0d reclaim statistic ahead of the model", stream));
+      end
+      if (seen_early > seen_reclaimed)
+        fail($sformatf("EARLY_RECLAIM %0d ahead of the reclaim statistics %0d", seen_early,
+                       seen_reclaimed));
       seen_refused += longint'(count[CntCommitRefused]);
       if (seen_refused > model.count_refused)
         fail($sformatf("%0d refused commits counted, %0d expected", seen_refused,
@@ -1108,6 +1173,14 @@ module tb_bufmgr;
       @(posedge clk);
       waited++;
     end
+    if (seen_reclaimed != seen_early)
+      fail($sformatf("%s: reclaim statistics sum to %0d, EARLY_RECLAIM %0d", what,
+                     seen_reclaimed, seen_early));
+    for (int stream = 0; stream < Streams; stream++) begin
+      if (reclaim_seen[stream].size() != 0 || model.early_amounts[stream].size() != 0)
+        fail($sformatf("%s: stream %0d reclaim statistics %0d unmatched, %0d missing", what,
+                       stream, reclaim_seen[stream].size(), model.early_amounts[stream].size()));
+    end
     if (waited >= limit)
       fail($sformatf(
            "%s: counters granted %0d drop %0d early %0d, expected %0d %0d %0d",
@@ -1247,9 +1320,11 @@ module tb_bufmgr;
     seen_drop    = 0;
     seen_early   = 0;
     seen_refused = 0;
+    seen_reclaimed = 0;
     for (int stream = 0; stream < Streams; stream++) begin
       notes_seen[stream] = 0;
       write_drops_seen[stream].delete();
+      reclaim_seen[stream].delete();
     end
     repeat (3) @(posedge clk);
   endtask
@@ -1447,6 +1522,43 @@ module tb_bufmgr;
 
   // Runs one directed case and prints its result line
   int unsigned case_errors;
+
+  // Every stream granted, then acknowledged up to next_seq: the checkpoint
+  // queues empty at once, so the gate closes long before R and stays closed
+  // across ticks
+  task automatic directed_idle_after_ack();
+    int unsigned waited;
+    begin_case();
+    for (int unsigned s = 0; s < Streams; s++) begin
+      fill(s, 1);
+      grant(s);
+      wait_idle();
+    end
+    wait_reads();
+    for (int unsigned s = 0; s < Streams; s++) begin
+      ack_queue.push_back('{stream: StreamW'(s), ack_point: model.streams[s].next_seq,
+                          base: model.streams[s].window_base});
+    end
+    wait_idle();
+    for (int unsigned s = 0; s < Streams; s++) begin
+      if (model.streams[s].tail != model.streams[s].send)
+        fail($sformatf("stream %0d keeps retained packets after its ACK point", s));
+    end
+    waited = 0;
+    while (dut_active && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (dut_active) fail("gate still open 100 cycles after the last ACK point");
+    repeat (3 * tick_div) begin
+      @(posedge clk);
+      if (dut_active) begin
+        fail("gate opened at a tick with every stream acknowledged");
+        break;
+      end
+    end
+    end_case("idle-after-ack");
+  endtask
 
   task automatic begin_case();
     case_errors = errors;
@@ -2229,6 +2341,7 @@ module tb_bufmgr;
     directed_reclaim_waits();
     directed_retx_reclaim();
     directed_ack();
+    directed_idle_after_ack();
     directed_void();
     directed_release_point();
     directed_next_seq();
@@ -2292,6 +2405,29 @@ module tb_bufmgr;
            ));
   endtask
 
+  // After the drain every packet has been released by age and every group
+  // closed and sent, so the gate must close and stay closed across ticks
+  task automatic check_idle_gate();
+    int unsigned waited;
+    waited = 0;
+    while (dut_active && waited < 2 * tick_div + 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (dut_active) begin
+      fail($sformatf("gate still open %0d cycles after the drain", waited));
+      return;
+    end
+    repeat (3 * tick_div) begin
+      @(posedge clk);
+      if (dut_active) begin
+        fail("gate opened in an idle block");
+        return;
+      end
+    end
+    $display("%s: gate closed %0d cycles after the drain", test_name, waited);
+  endtask
+
   // Only streams 4 and up outside the idle group use backpressure, and the
   // age streams get too few packets to fill their rings
   function automatic bit backpressure_traffic();
@@ -2310,6 +2446,10 @@ module tb_bufmgr;
              model.seen_void_release_packets);
     $display("commit waits: %0d cycles outside idle periods, longest %0d cycles on stream %0d",
              wait_void_granted, hold_longest, hold_stream);
+    $display("coverage: reclaim statistics %0d, of more than one packet %0d", reclaim_pulses,
+             reclaim_multi);
+    if (test_name == "directed" && reclaim_multi == 0)
+      fail("no reclaim statistic of more than one packet");
     $display("coverage: alloc waits on reads %0d on backpressure %0d", wait_in_flight,
              wait_backpressure);
     $display("coverage: grant empty %0d stale %0d, retransmit ok %0d below %0d left %0d",
@@ -2454,11 +2594,27 @@ module tb_bufmgr;
     if (test_name == "directed") run_directed();
     else run_random(cycles);
     drain();
+    if (test_name != "directed") check_idle_gate();
     report_coverage(test_name != "directed");
 
+    $display("%s: gate open in %0d of %0d cycles", test_name, gate_open_cycles, gate_cycles);
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;
+  end
+
+  // Activity, sampled on the free clock so that a closed gate is seen
+  always @(posedge clk) begin
+    if (rst_n) begin
+      gate_cycles++;
+      if (dut_active) gate_open_cycles++;
+      if ((cfg_wr_valid || (alloc_req_valid && alloc_req_ready) || (commit_valid && commit_ready) ||
+           grant_req_valid || retx_req_valid || ack_valid || mode_commit_valid ||
+           status_req_valid || read_done_valid || (parity_done_valid != '0) ||
+           (depart_valid != '0)) && !dut_active)
+        fail("input valid while the unit is inactive");
+      if (ram_enable && !dut_active) fail("RAM enabled while the unit is inactive");
+    end
   end
 
   // Cycle watchdog

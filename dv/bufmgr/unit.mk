@@ -36,8 +36,10 @@ BUFMGR_RUNS := \
 # Build once, run every seed
 # --------------------------------------------------------------------------
 
+# A failed build leaves no binary of an earlier one to run
 define bufmgr_build
   mkdir -p $(BUFMGR_BUILD)/$(1); \
+  rm -f $(BUFMGR_BUILD)/$(1)/V$(1); \
   if ! $(BUFMGR_VERILATOR) -Mdir $(BUFMGR_BUILD)/$(1) --top-module $(1) $(BUFMGR_SOURCES) \
       $(2) > $(BUFMGR_BUILD)/$(1)/build.log 2>&1; then \
     echo "FAIL bufmgr-$(1): build error, see $(BUFMGR_BUILD)/$(1)/build.log"; failed=1; \

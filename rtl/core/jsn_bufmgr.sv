@@ -22,7 +22,7 @@ module jsn_bufmgr
     parameter type      group_close_t   = jsn_pkg::group_close_t,
     parameter type      parity_done_t   = jsn_pkg::parity_done_t,
     parameter type      depart_t        = jsn_pkg::depart_t,
-    parameter type      stat_stream_t = jsn_pkg::stat_stream_t
+    parameter type      stat_stream_t   = jsn_pkg::stat_stream_t
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -94,11 +94,6 @@ module jsn_bufmgr
     output logic                         stat_reclaim_valid_o,
     output stat_stream_t                 stat_reclaim_o
 );
-
-  // Placeholder until the unit drives its activity and statistics
-  assign active_o = 1'b1;
-  assign stat_reclaim_valid_o = 1'b0;
-  assign stat_reclaim_o = '0;
 
   localparam int unsigned Streams = Cfg.num_streams;
   localparam int unsigned IndexW = (Streams > 1) ? $clog2(Streams) : 1;
@@ -225,6 +220,14 @@ module jsn_bufmgr
   logic                              count_granted_q;
   logic                              count_drop_q;
   logic                              count_refused_q;
+
+  // Activity
+  logic                              arb_busy;
+  logic                              group_busy;
+  logic                              cfg_busy;
+  logic                              request_busy;
+  logic                              pipeline_busy;
+  logic                              output_busy;
 
   // Parity groups
   logic                              mode_refused;
@@ -360,7 +363,8 @@ module jsn_bufmgr
       .active_i       (s3_result_q.active),
       .issue_valid_o  (issue_valid),
       .issue_op_o     (issue_op),
-      .issue_stream_o (issue_stream)
+      .issue_stream_o (issue_stream),
+      .busy_o         (arb_busy)
   );
 
   assign ack_take            = issue_valid && (issue_op == OpAck);
@@ -484,7 +488,8 @@ module jsn_bufmgr
       .write_o       (cfg_write),
       .seq_valid_o   (seq_write),
       .seq_stream_o  (seq_write_stream),
-      .seq_value_o   (seq_write_value)
+      .seq_value_o   (seq_write_value),
+      .busy_o        (cfg_busy)
   );
 
   jsn_bufmgr_inflight #(
@@ -569,6 +574,7 @@ module jsn_bufmgr
   ) u_group (
       .clk                (clk),
       .rst_n              (rst_n),
+      .tick_i             (time_i.tick),
       .ticks_i            (time_i.ticks),
       .cfg_wr_valid_i     (cfg_wr_valid_i),
       .cfg_wr_i           (cfg_wr_i),
@@ -599,7 +605,8 @@ module jsn_bufmgr
       .parity_done_valid_i(parity_done_valid_i),
       .parity_done_i      (parity_done_i),
       .depart_valid_i     (depart_valid_i),
-      .depart_i           (depart_i)
+      .depart_i           (depart_i),
+      .busy_o             (group_busy)
   );
 
   always_comb begin
@@ -729,17 +736,18 @@ module jsn_bufmgr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_rsp_valid_o  <= 1'b0;
-      grant_rsp_valid_o  <= 1'b0;
-      retx_rsp_valid_o   <= 1'b0;
-      read_req_valid_o   <= 1'b0;
-      status_rsp_valid_o <= 1'b0;
-      sendable_valid_o   <= 1'b0;
-      event_valid_o      <= 1'b0;
-      count_granted_q    <= 1'b0;
-      count_drop_q       <= 1'b0;
-      count_refused_q    <= 1'b0;
-      early_debt_q       <= '0;
+      alloc_rsp_valid_o    <= 1'b0;
+      grant_rsp_valid_o    <= 1'b0;
+      retx_rsp_valid_o     <= 1'b0;
+      read_req_valid_o     <= 1'b0;
+      status_rsp_valid_o   <= 1'b0;
+      sendable_valid_o     <= 1'b0;
+      event_valid_o        <= 1'b0;
+      count_granted_q      <= 1'b0;
+      count_drop_q         <= 1'b0;
+      count_refused_q      <= 1'b0;
+      early_debt_q         <= '0;
+      stat_reclaim_valid_o <= 1'b0;
     end else begin
       alloc_rsp_valid_o <= s3_valid_q && (s3_op_q == OpAlloc) && s3_result_q.alloc_done;
       grant_rsp_valid_o <= s3_valid_q && ((s3_op_q == OpGrant) || (s3_op_q == OpParity));
@@ -751,6 +759,7 @@ module jsn_bufmgr
       count_granted_q <= s3_valid_q && s3_result_q.count_granted;
       count_drop_q <= s3_valid_q && s3_result_q.count_drop;
       count_refused_q <= mode_take && mode_refused;
+      stat_reclaim_valid_o <= s3_valid_q && (s3_result_q.early_count != '0);
 
       // Released packets are counted one per cycle
       early_debt_q <= early_debt_q + (s3_valid_q ? s3_result_q.early_count : '0) -
@@ -789,6 +798,10 @@ module jsn_bufmgr
       event_o.stream <= s3_stream_q;
       event_o.number <= s3_result_q.event_number;
     end
+    if (s3_valid_q && (s3_result_q.early_count != '0)) begin
+      stat_reclaim_o.stream <= s3_stream_q;
+      stat_reclaim_o.amount <= StatAmountW'(s3_result_q.early_count);
+    end
   end
 
   always_comb begin
@@ -800,11 +813,56 @@ module jsn_bufmgr
   end
 
   // ========================================================================
+  // Activity
+  // ========================================================================
+
+  // Requests held by another unit keep the gate open until they are
+  // issued. A held alloc or commit that waits for an operation on its
+  // stream or for a read done needs no edge until then.
+  assign request_busy = cfg_wr_valid_i || alloc_accept || commit_accept || grant_req_valid_i ||
+      retx_req_valid_i || ack_valid_i || mode_commit_valid_i || status_req_valid_i ||
+      read_done_valid_i || (parity_done_valid_i != '0) || (depart_valid_i != '0) ||
+      (alloc_hold_q && !alloc_blocked_q && !alloc_issued_q) ||
+      (commit_hold_q && !commit_blocked_q && !commit_issued_q) || seq_hold_q;
+
+  assign pipeline_busy = s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q;
+
+  // Registered pulses and the early reclaim count fall at the next edge
+  assign output_busy = alloc_rsp_valid_o || grant_rsp_valid_o || retx_rsp_valid_o ||
+      read_req_valid_o || status_rsp_valid_o || sendable_valid_o || event_valid_o ||
+      count_granted_q || count_drop_q || count_refused_q || (early_debt_q != '0) ||
+      stat_reclaim_valid_o;
+
+  assign active_o = request_busy || pipeline_busy || output_busy || arb_busy || group_busy ||
+      cfg_busy;
+
+  // ========================================================================
   // Assertions
   // ========================================================================
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
+  // Activity, seen only while the gate is open unless CLOCK_ENABLE holds it
+  a_active_inputs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cfg_wr_valid_i || alloc_accept || commit_accept || grant_req_valid_i ||
+                   retx_req_valid_i || ack_valid_i || mode_commit_valid_i || status_req_valid_i ||
+                   read_done_valid_i || (parity_done_valid_i != '0) || (depart_valid_i != '0) |->
+                   active_o)
+  else $error("jsn_bufmgr: input valid while inactive");
+
+  a_active_rams :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !active_o |-> !s0_valid_q && !table_write && !cfg_write && !u_group.walk_read)
+  else $error("jsn_bufmgr: RAM enabled while inactive");
+
+  // An operation releases fewer packets than a ring has slots, 2^16 at
+  // most, so the statistics amount never saturates
+  a_reclaim_amount :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s3_valid_q |-> s3_result_q.early_count < (SlotW'(1) << StatAmountW))
+  else $error("jsn_bufmgr: %0d packets released at once", s3_result_q.early_count);
+
   // Handshakes
   a_alloc_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

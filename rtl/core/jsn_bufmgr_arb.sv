@@ -46,7 +46,9 @@ module jsn_bufmgr_arb
     // Issue
     output logic               issue_valid_o,
     output op_e                issue_op_o,
-    output logic [StreamW-1:0] issue_stream_o
+    output logic [StreamW-1:0] issue_stream_o,
+    // Scan or priority state that moves at the next edge
+    output logic               busy_o
 );
 
   localparam int unsigned Streams = NUM_STREAMS;
@@ -71,6 +73,7 @@ module jsn_bufmgr_arb
   logic [  StreamW-1:0] scan_stream;
   logic                 scan_due;
   logic                 scan_issue;
+  logic                 scanning;
 
   logic                 commit_go;
   logic                 ack_go;
@@ -155,6 +158,7 @@ module jsn_bufmgr_arb
   assign next_index = ahead_found ? ahead_index : any_index;
 
   assign target_load = !target_valid_q || scan_issue;
+  assign scanning = active_q != '0;
   assign scan_stream = StreamW'(target_q);
 
   // The scan takes the first place after ScanGap - 1 cycles without a
@@ -170,7 +174,9 @@ module jsn_bufmgr_arb
       target_q       <= '0;
       wait_q         <= '0;
     end else begin
-      if (tick_i) visited_q <= '0;
+      // The visits are also forgotten once no stream is scanned, because
+      // the ticks that would clear them then leave the gate closed
+      if (tick_i || !scanning) visited_q <= '0;
       if (scan_issue) visited_q[target_q] <= 1'b1;
 
       if (target_load) begin
@@ -304,6 +310,17 @@ module jsn_bufmgr_arb
       end
     end
   end
+
+  // ========================================================================
+  // Activity
+  // ========================================================================
+
+  // A tick needs an edge only while a stream is scanned. Between ticks the
+  // scan moves while it holds a target or has a stream left to visit, and
+  // the visits of the last scanned stream are cleared after it.
+  assign busy_o = (tick_i && scanning) || (!scanning && (visited_q != '0)) || target_valid_q ||
+      next_found || (wait_q != '0) || bubble_q || (low_wait_q[LowRetx] != '0) ||
+      (low_wait_q[LowAlloc] != '0);
 
   // ========================================================================
   // Assertions

@@ -20,7 +20,9 @@ module jsn_bufmgr_cfg
     // NEXT_SEQ writes go to the pointer table through the pipeline
     output logic                     seq_valid_o,
     output logic       [StreamW-1:0] seq_stream_o,
-    output logic       [   SeqW-1:0] seq_value_o
+    output logic       [   SeqW-1:0] seq_value_o,
+    // A queued write waits for the next edge
+    output logic                     busy_o
 );
 
   localparam int unsigned Streams = NUM_STREAMS;
@@ -142,6 +144,7 @@ module jsn_bufmgr_cfg
   end
 
   assign write_o = write;
+  assign busy_o = queue_valid;
 
   assign seq_valid_o = decode_hit && (decode_offset == StrNextSeq);
   assign seq_stream_o = decode_stream;

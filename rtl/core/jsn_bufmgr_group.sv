@@ -17,6 +17,7 @@ module jsn_bufmgr_group
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
+    input  logic                                 tick_i,
     input  logic          [           TickW-1:0] ticks_i,
     input  logic                                 cfg_wr_valid_i,
     input  cfg_write_t                           cfg_wr_i,
@@ -59,8 +60,10 @@ module jsn_bufmgr_group
     input  logic          [       NUM_PORTS-1:0] depart_valid_i,
     // Port, kind, path, sequence number and time are not used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  depart_t                              depart_i             [NUM_PORTS]
+    input  depart_t                              depart_i             [NUM_PORTS],
     /* verilator lint_on UNUSEDSIGNAL */
+    // Walk, binding or close pulse that moves at the next edge
+    output logic                                 busy_o
 );
 
   localparam int unsigned Streams = NUM_STREAMS;
@@ -157,6 +160,13 @@ module jsn_bufmgr_group
   logic         [     IndexW-1:0]                hold_stream_q;
   logic         [  PathSlots-1:0]                hold_mask_q;
   logic         [  PathSlots-1:0]                hold_live;
+  logic         [     IndexW:0]                  sweep_q;
+  logic                                          sweep_start;
+  logic                                          sweeping;
+  logic                                          walk_step;
+  logic                                          group_open;
+  logic                                          member_departed;
+  logic                                          binding_ending;
 
   function automatic logic group_op(input op_e op);
     return (op == OpGrant) || (op == OpParity) || (op == OpMode) || (op == OpClose);
@@ -552,6 +562,26 @@ module jsn_bufmgr_group
   // The walk visits one stream per cycle. Only a stream with an open group
   // whose members have all departed reads its grant ticks. A candidate
   // found while the close request is still held sends the walk back to it.
+  //
+  // A group can only become due at a tick, at the departure of a member or
+  // at a GROUP_TIMEOUT write, so each of these starts one sweep over every
+  // stream and the walk rests in between. A tick starts a sweep only while
+  // a group is open, so an idle block leaves the walk and its RAM alone.
+  always_comb begin
+    group_open = 1'b0;
+    for (int stream = 0; stream < Streams; stream++) begin
+      if (open_q[stream] != '0) group_open = 1'b1;
+    end
+    member_departed = 1'b0;
+    for (int port = 0; port < Ports; port++) begin
+      if (depart_valid_i[port] && depart_i[port].in_group) member_departed = 1'b1;
+    end
+  end
+
+  assign sweep_start = ((timeout_q != '0) && ((tick_i && group_open) || member_departed)) ||
+      (cfg_wr_valid_i && (cfg_wr_i.addr == RegGroupTimeout));
+  assign sweeping = (sweep_q != '0) && (timeout_q != '0);
+
   assign tick_write = s3_valid_q && s3_member_q;
   assign tick_write_mask = s3_member_slot_q ? {{TickW{1'b1}}, {TickW{1'b0}}} :
                                               {{TickW{1'b0}}, {TickW{1'b1}}};
@@ -579,7 +609,7 @@ module jsn_bufmgr_group
   end
 
   assign walk_collide = tick_write && (s3_stream_q == walk_q);
-  assign walk_read = walk_wanted && !walk_collide && !rewind;
+  assign walk_read = sweeping && walk_wanted && !walk_collide && !rewind;
 
   always_comb begin
     logic [PathSlots-1:0] busy_slots;
@@ -595,18 +625,33 @@ module jsn_bufmgr_group
   assign hold_free = !hold_q || close_take_i;
   assign rewind = candidate && !hold_free;
 
+  assign walk_step = !rewind && !walk_collide && sweeping;
+
+  // A rewind gives the sweep one more visit, which covers the stream it
+  // goes back to
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_q        <= '0;
       eval_valid_q  <= 1'b0;
       eval_stream_q <= '0;
+      sweep_q       <= '0;
     end else begin
       eval_valid_q <= walk_read;
       if (walk_read) eval_stream_q <= walk_q;
       if (rewind) begin
         walk_q <= eval_stream_q;
-      end else if (!walk_collide && (timeout_q != '0)) begin
+      end else if (walk_step) begin
         walk_q <= (32'(walk_q) == Streams - 1) ? '0 : walk_q + 1'b1;
+      end
+
+      if (sweep_start) begin
+        sweep_q <= (IndexW + 1)'(Streams);
+      end else if (timeout_q == '0) begin
+        sweep_q <= '0;
+      end else if (rewind) begin
+        if (32'(sweep_q) < Streams) sweep_q <= sweep_q + 1'b1;
+      end else if (walk_step) begin
+        sweep_q <= sweep_q - 1'b1;
       end
     end
   end
@@ -633,6 +678,17 @@ module jsn_bufmgr_group
       hold_mask_q <= hold_live;
     end
   end
+
+  // ========================================================================
+  // Activity
+  // ========================================================================
+
+  // A binding whose owner no longer names it and whose context is free ends
+  // at the next edge without any request
+  assign binding_ending = ((bound_q & ~named_q & ~busy_q) != '0);
+
+  assign busy_o = sweep_start || sweeping || eval_valid_q || hold_q || binding_ending ||
+      s3_valid_q || group_close_valid_o || spill_valid_q;
 
   // ========================================================================
   // Assertions

@@ -396,6 +396,13 @@ module jsn_bufmgr_ops
       settled.voids.valid[1] = 1'b0;
       settled.voids.slot[0]  = records.slot[1];
     end
+
+    // Checkpoints cover nothing once every retained packet has left, so
+    // the queue is emptied and the stream drops out of the age scan
+    if (((settled.tail != current.tail) || (settled.send != current.send)) &&
+        (settled.tail == settled.send)) begin
+      settled.checkpoint_count = '0;
+    end
   end
 
   // ========================================================================
@@ -404,7 +411,8 @@ module jsn_bufmgr_ops
 
   // A stream needs the age scan while it holds checkpoints or has granted
   // packets that no checkpoint covers yet. Operations other than grants
-  // and scans leave the queue as it is but can move send and tail.
+  // and scans leave the queue as it is but can move send and tail, and
+  // empty it.
   assign mark_send = checkpoint_i[queue_position(
       (CheckpointIdxW + 2)'(current.checkpoint_head) + (CheckpointIdxW + 2)'(current.checkpoint_count) +
       (CheckpointIdxW + 2)'(Entries - 1),
@@ -416,7 +424,7 @@ module jsn_bufmgr_ops
     if (age_expire || ((op_i.op == OpGrant) && !grant_stale && !grant_wait)) begin
       result_o.active = (settled.checkpoint_count != '0) || age_uncovered;
     end else begin
-      result_o.active = (current.checkpoint_count != '0) ||
+      result_o.active = (settled.checkpoint_count != '0) ||
           ((mark_send != settled.send) && (settled.tail != settled.send));
     end
   end
