@@ -65,6 +65,7 @@ Port                      Dir Type                 Function
 ``rate_sample_*``         out ``rate_sample_t``    Path, loss fraction and round-trip time of a report
 ``unrec_*``               out ``event_t``          ``EvUnrecoverable`` events, valid and ready
 ``count_o``               out ``count_pulse_t``    ``ACK_REJECTED``, ``RETX_GRANTED``, ``UNRECOVERABLE``, ``PROBES``
+``active_o``              out logic                Clock gate request (section 9)
 ========================= === ==================== ==================================================
 
 Every ready and valid output is low while ``rst_n`` is low.
@@ -224,7 +225,10 @@ non-OK answer.
 A scan runs every ``PROBE_INTERVAL`` ticks. A stream that had no data grant
 and no granted probe since the previous scan, and whose ``A`` differs from
 ``N``, becomes due. A probe therefore leaves one to two intervals after the
-last activity. A probe needs the same budget as a retransmission, is
+last activity. The tick counter of the scan counts only while some stream
+has ``A`` different from ``N``. A stream opens only with a data grant, which
+also marks it active, so neither the counter nor the marks left from a
+period with every stream closed can make it due early. A probe needs the same budget as a retransmission, is
 charged the header length and counts in ``PROBES``. An interval of 0 clears
 every due flag.
 
@@ -271,8 +275,16 @@ Every check is compared with the model's oldest pending packet when it
 appears, every ACK update must be a pair the model held, every event must
 close a waiting packet, and charges, rate samples and counters are compared
 one by one. After the traffic stops, no stream may keep a pending packet
-while it has a free record. The runs of ``make test-retx`` are listed in the
-table below.
+while it has a free record.
+
+Every run clocks the unit through ``jsn_clock_gate`` enabled by
+``active_o``, and ``TB_UNGATED`` builds it on the free clock instead. On the
+free clock the testbench fails a run when an input valid, a handshake or a
+RAM enable meets ``active_o`` low. After the traffic stops and the probe
+interval is set to 0, ``active_o`` must fall within 500 cycles and stay low
+for four ticks, and the log gives the share of cycles with the gate open.
+The gate is also held open while ``rst_n`` is low (section 10). The runs of
+``make test-retx`` are listed in the table below.
 
 =============== =====================================================================
 Run             Case
@@ -292,6 +304,7 @@ Run             Case
 ``present``     Packet shown present, then an older report marking it, base walk past it
 ``lateanswer``  Report moving ``A`` past ``q`` while the left-ring answer of ``q`` is held
 ``pathcommit``  Mode commit between a grant and reports on the new and the granted path
+``seqfirst``    ``NEXT_SEQ`` write as the first request after a reset, then a check
 ``rate``        400 reports back to back, five words each, base moving
 ``reset``       Random traffic with a reset in the middle
 ``random-1..3`` Random traffic on eight streams, some starting near 2^32
@@ -331,6 +344,8 @@ Assertion                                Property
 ``a_map_record_busy``                    A retransmitted code never refers to a free record
 ``a_report_bound``                       A report ends within 4 + 4 x 16 + 2 x 5 cycles
 ``a_seqset_room``, ``a_stamp_room``      No ``NEXT_SEQ`` write or departure stamp is lost
+``a_active_inputs``                      ``active_o`` is high with every input the unit takes
+``a_active_rams``                        No window or record RAM enable while ``active_o`` is low
 ======================================== ===========================================================
 
 8 Synthesis
@@ -397,8 +412,41 @@ joins the stream choice of a selection with the base move of a walk, which
 never fall in the same cycle, but the timing run counts it. The unit does not
 meet 64 MHz on this evidence.
 
-9 Open points
-=============
+9 Clock gating
+==============
+
+The unit runs on its own gated clock (gate 10), and ``active_o`` requests it.
+The output is high in every cycle in which a flop or a RAM of the unit can
+change, and it is combinational from the inputs and the flops of the unit.
+It is the OR of the terms in the table below.
+
+============== ================================================================================
+Group          Terms
+============== ================================================================================
+Inputs         Configuration write, report valid, data grant (``GrantOk`` and ``KindData``),
+               check answer, departure on a port with a check in flight, mode commit handshake
+Selection      A stream that wants a check or probe, a selection past its pick step
+Probe scan     A tick while the interval is above zero and some stream has ``A != N``, a due
+               flag of a closed stream or of an interval of 0
+Window engine  Engine step other than idle, ``NEXT_SEQ`` or close waiting, departure stamp
+               waiting, answer queued
+Outputs        Check request, ACK update or event waiting for its handshake, a stream with a
+               changed ``A`` or ``B``, a waiting packet whose event is not shown, a registered
+               charge, rate sample, counter or rejection pulse
+Reset          The first cycle after reset, which makes the answer and ``NEXT_SEQ`` queues ready
+============== ================================================================================
+
+A stream that wants a check but lacks budget keeps the gate open, because
+the buckets are level inputs from the path rate unit and the selection
+compares them in every other cycle. An event held by a full event queue
+keeps it open in the same way. The window and record RAMs are enabled only
+by engine steps, a selection read, a record allocation, a stamp and a report
+handshake, so neither RAM is enabled while ``active_o`` is low. With no
+report to handle, no check owed and every stream either closed or without a
+probe timer, ``active_o`` is low also at ticks.
+
+10 Open points
+==============
 
 The points below are known and not resolved.
 
@@ -423,6 +471,15 @@ The points below are known and not resolved.
 * More than half of the cells of ``jsn_retx_stream`` (133,990) are
   ``sg13g2_buf_1`` cells that the flow's ABC run adds, many of them in chains.
   Their cause has not been found.
+* ``a_active_inputs`` and ``a_active_rams`` are sampled on the gated clock,
+  so they only see cycles in which the gate is open. The checks that matter
+  are those of the testbench on the free clock (section 6).
+* The testbench holds the gate open while ``rst_n`` is low. The simulator
+  (Verilator 5.052) does not abort an assertion attempt when the
+  ``disable iff`` condition rises and falls between two edges of the
+  assertion clock, so a reset taken with the gate closed can fail an
+  assertion started before it. The unit needs the first edge after reset
+  only, which it requests itself.
 * The window engine serves one operation at a time. The measured report rate
   meets the target, and under load the report to check latency exceeds 16
   cycles while other reports are in the engine.

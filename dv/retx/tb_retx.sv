@@ -71,11 +71,30 @@ module tb_retx;
   logic                                unrec_ready;
   event_t                              unrec;
   count_pulse_t                        counts;
+  logic                                dut_active;
+  logic                                dut_clk;
+
+  // The unit runs on a clock gated by its own activity. TB_UNGATED gives
+  // it the free clock. The gate is also held open while rst_n is low. The
+  // simulator (Verilator 5.052) does not abort an assertion attempt whose
+  // disable iff condition rises and falls between two edges of its clock,
+  // so a reset with the gate closed would let an attempt started before it
+  // fail after it.
+`ifdef TB_UNGATED
+  assign dut_clk = clk;
+`else
+  jsn_clock_gate u_gate (
+      .clk_i    (clk),
+      .en_i     (dut_active || !rst_n),
+      .test_en_i(1'b0),
+      .clk_o    (dut_clk)
+  );
+`endif
 
   jsn_retx #(
       .Cfg(Cfg)
   ) dut (
-      .clk                (clk),
+      .clk                (dut_clk),
       .rst_n              (rst_n),
       .time_i             (time_now),
       .cfg_wr_valid_i     (cfg_wr_valid),
@@ -108,8 +127,15 @@ module tb_retx;
       .unrec_valid_o      (unrec_valid),
       .unrec_ready_i      (unrec_ready),
       .unrec_o            (unrec),
-      .count_o            (counts)
+      .count_o            (counts),
+      .active_o           (dut_active)
   );
+
+  // Window RAM and record RAM enables
+  logic ram_enable;
+
+  assign ram_enable = dut.u_window.u_access.win_en || dut.u_window.u_records.wr_en ||
+      dut.u_window.report_take;
 
   // ========================================================================
   // Environment state
@@ -159,6 +185,8 @@ module tb_retx;
   int unsigned          grant_queue       [      $];
   int                   depart_delay;
   int                   answer_delay;
+  longint               gate_cycles;
+  longint               gate_open_cycles;
 
   function automatic void fail(string reason);
     errors++;
@@ -730,12 +758,49 @@ module tb_retx;
     $finish;
   end
 
+  // Activity, sampled on the free clock so that a closed gate is seen
+  always @(posedge clk) begin
+    if (rst_n) begin
+      gate_cycles++;
+      if (dut_active) gate_open_cycles++;
+      if ((cfg_wr_valid || report_valid || (grant_valid && grant.status == GrantOk) ||
+           rsp_valid || mode_valid || (req_valid && req_ready) ||
+           (ack_valid && ack_ready) || (unrec_valid && unrec_ready)) && !dut_active)
+        fail("input or handshake while the unit is inactive");
+      if (ram_enable && !dut_active) fail("RAM enabled while the unit is inactive");
+    end
+  end
+
   // Cycle watchdog
   initial begin
     wait_cycles(2_000_000);
     fail("watchdog");
     $finish;
   end
+
+  // With no traffic, no probe timer and no check owed, the gate must close
+  // and stay closed across several ticks
+  task automatic check_idle_gate();
+    int unsigned waited;
+    waited = 0;
+    while (dut_active && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (dut_active) begin
+      fail("gate still open 500 cycles after the traffic ended");
+      return;
+    end
+    repeat (4 * TickDiv) begin
+      @(posedge clk);
+      if (dut_active) begin
+        fail("gate opened with nothing to do");
+        return;
+      end
+    end
+    $display("INFO %s: gate closed %0d cycles after the traffic ended, open in %0d of %0d cycles",
+             test_name, waited, gate_open_cycles, gate_cycles);
+  endtask
 
   task automatic finish_checks();
     traffic = 0;
@@ -745,6 +810,7 @@ module tb_retx;
     if (interval_ticks != 0) cfg_write_now(RegProbeInterval, 0);
     wait_cycles(200);
     settle(300);
+    check_idle_gate();
     for (int stream = 0; stream < Streams; stream++) begin
       stream_model state;
       state = model.streams[stream];

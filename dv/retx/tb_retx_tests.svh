@@ -70,6 +70,7 @@ task automatic run_test(string name);
     "present":     test_present();
     "lateanswer":  test_late_answer();
     "pathcommit":  test_path_commit();
+    "seqfirst":    test_seq_first();
     default:       fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -411,6 +412,20 @@ task automatic test_probes();
   probes = probe_requests[1];
   wait_cycles(4 * 8 * TickDiv);
   if (probe_requests[1] != probes) fail("probes with an interval of 0");
+endtask
+
+// A NEXT_SEQ write is the first request after a reset, which the unit has
+// spent with its gate closed
+task automatic test_seq_first();
+  apply_reset(4);
+  wait_cycles(20);
+  cfg_write_now(stream_reg(StreamW'(2), StrNextSeq), 32'h0000_1000);
+  set_mode(2, 2, 0, 0);
+  cfg_write_now(stream_reg(StreamW'(2), StrSegment), 16);
+  grants(2, 4);
+  send_report(2, 32'h0000_1001, 32'h0000_1001, map_of('{1}), 2, tod_low());
+  expect_check(2, 32'h0000_1002, 200, "check after a first NEXT_SEQ write");
+  settle(40);
 endtask
 
 // ==========================================================================

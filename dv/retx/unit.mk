@@ -33,6 +33,7 @@ RETX_RUNS := \
   present:+TEST=present,+SEED=15 \
   lateanswer:+TEST=lateanswer,+SEED=16 \
   pathcommit:+TEST=pathcommit,+SEED=17 \
+  seqfirst:+TEST=seqfirst,+SEED=18 \
   reset:+TEST=reset,+SEED=13,+CYCLES=40000 \
   random-1:+TEST=random,+SEED=21,+CYCLES=60000 \
   random-2:+TEST=random,+SEED=22,+CYCLES=60000 \
@@ -58,6 +59,7 @@ comma := ,
 test-retx:
 	@failed=0; \
 	mkdir -p $(RETX_BUILD); \
+	rm -f $(RETX_BUILD)/Vtb_retx; \
 	if ! $(RETX_VERILATOR) -Mdir $(RETX_BUILD) --top-module tb_retx $(RETX_SOURCES) \
 	    > $(RETX_BUILD)/build.log 2>&1; then \
 	  echo "FAIL retx: build error, see $(RETX_BUILD)/build.log"; failed=1; \

@@ -66,11 +66,8 @@ module jsn_retx
     input  logic                                        unrec_ready_i,
     output event_t                                      unrec_o,
     output count_pulse_t                                count_o,
-    output logic active_o
+    output logic                                        active_o
 );
-
-  // Placeholder until the unit drives its activity
-  assign active_o = 1'b1;
 
   localparam int unsigned Streams = Cfg.num_streams;
   localparam int unsigned Ports = Cfg.num_ports;
@@ -124,8 +121,10 @@ module jsn_retx
   logic [IntervalW-1:0] tick_count_q;
   logic [Streams-1:0] active_q;
   logic [Streams-1:0] due_q;
+  logic probe_tick;
   logic epoch;
   logic data_grant;
+  logic due_stale;
 
   // Window engine
   logic select_valid;
@@ -177,6 +176,14 @@ module jsn_retx
   logic answer_push;
   logic answer_fifo_ready;
 
+  // Activity
+  logic wake_q;
+  logic window_busy;
+  logic depart_busy;
+  logic request_busy;
+  logic select_busy;
+  logic output_busy;
+
   // ========================================================================
   // Configuration snoop
   // ========================================================================
@@ -217,8 +224,13 @@ module jsn_retx
   // ========================================================================
 
   // Every interval a stream without a data grant or probe since the last
-  // scan becomes due, so a probe follows one to two intervals after it
-  assign epoch = time_i.tick && (interval_q != '0) && (tick_count_q + 1'b1 >= interval_q);
+  // scan becomes due, so a probe follows one to two intervals after it.
+  // The timer counts only while a stream has sequence numbers that are not
+  // acknowledged. A stream opens only with a data grant, which marks it
+  // active, so the marks and the timer phase left from a closed period
+  // cannot make it due early.
+  assign probe_tick = time_i.tick && (interval_q != '0) && (open != '0);
+  assign epoch = probe_tick && (tick_count_q + 1'b1 >= interval_q);
   assign data_grant = grant_rsp_valid_i && (grant_rsp_i.status == GrantOk) &&
       (grant_rsp_i.frame.kind == KindData);
 
@@ -248,7 +260,7 @@ module jsn_retx
       end
       active_q <= active;
       due_q    <= due;
-      if (time_i.tick) tick_count_q <= epoch ? '0 : tick_count_q + 1'b1;
+      if (probe_tick) tick_count_q <= epoch ? '0 : tick_count_q + 1'b1;
     end
   end
 
@@ -492,7 +504,8 @@ module jsn_retx
       .unrec_valid_o       (unrec_valid_o),
       .unrec_ready_i       (unrec_ready_i),
       .unrec_o             (unrec_o),
-      .ack_rejected_o      (ack_rejected)
+      .ack_rejected_o      (ack_rejected),
+      .busy_o              (window_busy)
   );
 
   // ========================================================================
@@ -529,11 +542,58 @@ module jsn_retx
   end
 
   // ========================================================================
+  // Activity
+  // ========================================================================
+
+  // The first edge after reset makes the answer and NEXT_SEQ queues ready
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wake_q <= 1'b1;
+    else wake_q <= 1'b0;
+  end
+
+  // A due mark of a stream that closed, or of a timer turned off, is
+  // cleared at the next edge
+  assign due_stale = ((due_q & ~open) != '0) || ((interval_q == '0) && (due_q != '0));
+
+  always_comb begin
+    depart_busy = 1'b0;
+    for (int port = 0; port < Ports; port++) begin
+      if (depart_valid_i[port] && flight_q[port].busy) depart_busy = 1'b1;
+    end
+  end
+
+  assign request_busy = cfg_wr_valid_i || report_valid_i || data_grant || retx_rsp_valid_i ||
+      depart_busy || (mode_commit_valid_i && mode_commit_ready_i);
+
+  // A stream that wants a check or probe keeps the selection polling the
+  // budget, which other units change while the gate is closed
+  assign select_busy = (want != '0) || (arb_state_q != ArbPick) || probe_tick || due_stale;
+
+  assign output_busy = retx_req_valid_o || retx_charge_valid_o || rate_sample_valid_o ||
+      (count_o != '0) || answer_valid;
+
+  assign active_o = wake_q || request_busy || select_busy || output_busy || window_busy;
+
+  // ========================================================================
   // Assertions
   // ========================================================================
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
+  // Activity, seen only while the gate is open unless CLOCK_ENABLE holds it
+  a_active_inputs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cfg_wr_valid_i || report_valid_i || data_grant || retx_rsp_valid_i ||
+                   (stamp_valid != '0) || (mode_commit_valid_i && mode_commit_ready_i) |->
+                   active_o)
+  else $error("jsn_retx: input valid while inactive");
+
+  a_active_rams :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !active_o |-> !u_window.u_access.win_en && !u_window.u_records.wr_en &&
+                   !u_window.report_take)
+  else $error("jsn_retx: RAM enabled while inactive");
+
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    retx_req_valid_o && !retx_req_ready_i |=> retx_req_valid_o && $stable(

@@ -75,7 +75,9 @@ module jsn_retx_stream
     output logic                      unrec_valid_o,
     input  logic                      unrec_ready_i,
     output event_t                    unrec_o,
-    output logic   [StreamIndexW-1:0] unrec_stream_o
+    output logic   [StreamIndexW-1:0] unrec_stream_o,
+    // An update or event to send, or one waiting for its handshake
+    output logic                      busy_o
 );
 
   // ========================================================================
@@ -377,6 +379,8 @@ module jsn_retx_stream
       unrec_o.number <= window_seq(base_q[unrec_pick], wait_index_q[unrec_pick]);
     end
   end
+
+  assign busy_o = (dirty_q != '0) || ack_valid_o || unrec_any || unrec_valid_o;
 
   // ========================================================================
   // Assertions

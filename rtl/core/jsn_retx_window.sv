@@ -69,7 +69,9 @@ module jsn_retx_window
     output logic                             unrec_valid_o,
     input  logic                             unrec_ready_i,
     output event_t                           unrec_o,
-    output logic                             ack_rejected_o
+    output logic                             ack_rejected_o,
+    // Engine, queue, stamp or output that moves at the next edge
+    output logic                             busy_o
 );
 
   localparam int unsigned SeqsetDepth = 4;
@@ -179,6 +181,9 @@ module jsn_retx_window
   logic [Records-1:0] upd_busy_clear;
   logic [Records-1:0] upd_busy_set;
   logic upd_wait_set;
+
+  // Activity
+  logic stream_busy;
 
   // ========================================================================
   // Idle choices
@@ -290,7 +295,8 @@ module jsn_retx_window
       .unrec_valid_o     (unrec_valid_o),
       .unrec_ready_i     (unrec_ready_i),
       .unrec_o           (unrec_o),
-      .unrec_stream_o    (unrec_stream)
+      .unrec_stream_o    (unrec_stream),
+      .busy_o            (stream_busy)
   );
 
   // ========================================================================
@@ -553,9 +559,16 @@ module jsn_retx_window
     end
   end
 
-  assign record_free_valid_o  = (upd_busy_clear != '0) || seqset_take;
+  assign record_free_valid_o = (upd_busy_clear != '0) || seqset_take;
   assign record_free_stream_o = op_stream;
-  assign record_free_mask_o   = seqset_take ? '1 : upd_busy_clear;
+  assign record_free_mask_o = seqset_take ? '1 : upd_busy_clear;
+
+  // ========================================================================
+  // Activity
+  // ========================================================================
+
+  assign busy_o = (state_q != StIdle) || seqset_pending || close_pending_q || stamp_waiting ||
+      ack_rejected_o || stream_busy;
 
   // ========================================================================
   // Assertions
