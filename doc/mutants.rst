@@ -28,7 +28,8 @@ the report parser, the retransmit scheduler, the parity accumulator and the
 multiplier (M21 to M30) were drawn when their unit tests first passed. The
 rate law, the buffer manager's parity groups, the framer's parity feed and
 the pacer's parity slots came after the first draw, and took one row each on
-top of the 30 (M33 to M36). Row M23 followed its line into
+top of the 30 (M33 to M36). The statistics counter RAM took two rows (M37
+and M38), drawn when its unit test first passed. Row M23 followed its line into
 ``jsn_retx_access.sv`` when the window module was split. The
 port guard has no share of the 30, and its own deliberate test bugs
 (``make mutants-port_guard``) run outside CI.

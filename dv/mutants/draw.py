@@ -8,7 +8,7 @@ The 30 mutants are shared between the units by the table SHARE. A unit's
 rows are drawn once, when its own tests first pass, and later draws only add
 rows for other units. Units added to the design after the first draw (the
 rate law, parity groups, the parity feed and the parity pacing) take one row
-each on top of the 30. Lines are drawn with shuf from a fixed random source,
+each on top of the 30, and the statistics counter RAM takes two. Lines are drawn with shuf from a fixed random source,
 half from control lines and half from datapath lines, and each line gets the
 first operator of OPERATORS that applies to it.
 """
@@ -26,6 +26,7 @@ SHARE = {
     "pacer": 3, "pathrate": 1, "framer": 3, "report_rx": 2, "retx": 3,
     "parity": 4, "gf_mul": 1,
     "pathrate_law": 1, "bufmgr_group": 1, "framer_parity": 1, "pacer_parity": 1,
+    "stats": 2,
 }
 
 # Unit name: (file glob under rtl/core, make target that runs its tests)
@@ -46,6 +47,7 @@ UNITS = {
     "bufmgr_group":  ("jsn_bufmgr_group.sv", "test-bufmgr"),
     "framer_parity": ("jsn_framer_parity.sv", "test-framer"),
     "pacer_parity":  ("jsn_pacer_parity.sv", "test-pacer"),
+    "stats":         ("jsn_stats*.sv", "test-stats"),
 }
 
 # Fault operators, tried in this order: (name, pattern, replacement)
