@@ -10,8 +10,9 @@ copy of every writable register for readback, forwards each accepted write to
 the other units on the configuration bus, commits stream modes to the buffer
 manager, reads stream pointers from it, returns the current rate and
 smoothed RTT of each path from the path rate unit, reads the software receive queues of
-the report parsers, and holds the event queue, the global counters and the
-interrupt. ``jsn_timebase`` registers the time of day and
+the report parsers and the statistics counters of the statistics unit, and
+holds the event queue, the global counters, the interrupt and the clock gate
+enables. ``jsn_timebase`` registers the time of day and
 supplies the cycle counter and the timer tick to every unit.
 
 The register unit is split into four modules, as shown below.
@@ -24,6 +25,7 @@ The register unit is split into four modules, as shown below.
                                                +--> stream copy RAM (jsn_ram_sp)
                                                +--> mode commit and status handshakes
                                                +--> software queue window reads
+                                               +--> statistics counter reads
                                                +--> configuration bus register
 
 The address is decoded, and the access checked, in the setup phase, and the
@@ -84,13 +86,19 @@ Port                      Dir   Type                 Function
 ``count_i``               in    ``count_pulse_t``    OR of the units' counter pulses
 ``path_rate_i``           in    num_paths x 32 bits  ``RATE_NOW`` of each path, packed
 ``path_srtt_i``           in    num_paths x 32 bits  ``SRTT`` of each path, packed
+``clock_enable_o``        out   13 bits              ``CLOCK_ENABLE`` bits 12:0, from flops
+``stat_read_valid_o``     out   logic                Statistics counter read, one cycle
+``stat_read_o``           out   ``stat_read_t``      Region, block index and counter of the read
+``stat_read_rsp_valid_i`` in    logic                Read answer, 3 cycles after
+                                                     ``stat_read_valid_o``
+``stat_read_data_i``      in    64 bits              Counter value, valid with the answer
 ========================= ===== ==================== ==========================================
 
 The parameters are ``Cfg`` (``jsn_cfg_t``, sizes from ``num_streams``,
 ``num_paths``, ``num_parity_ctx``, ``num_templates`` and ``event_depth``) and
 the type parameters ``cfg_write_t``, ``time_t``, ``mode_commit_t``,
-``stream_state_t``, ``event_t``, ``swq_status_t`` and ``count_pulse_t``, all
-defaulting to the ``jsn_pkg`` types. ``num_ports`` must be 2.
+``stream_state_t``, ``event_t``, ``swq_status_t``, ``count_pulse_t`` and
+``stat_read_t``, all defaulting to the ``jsn_pkg`` types. ``num_ports`` must be 2.
 
 2.2 jsn_timebase
 ----------------
@@ -137,6 +145,8 @@ First write to a stream since reset                14 (13 more for the fill)
 ``NEXT_SEQ``, ``SEND_SLOT``, ``TAIL_SLOT`` read    2 + r + d
 ``NEXT_SEQ`` write to a disabled stream            2 + r + d
 Software queue window read                         3
+Statistics low word                                4
+Statistics high word                               1
 ================================================== ===============================
 
 Here ``n`` is the number of cycles that ``mode_commit_valid_o`` waits for
@@ -152,11 +162,14 @@ The buffer manager raises ``mode_commit_ready_i`` and ``status_req_ready_i``
 at most 32 cycles after the request appears (``n`` and ``r`` at most 32)
 under any traffic, and answers a status read four cycles after its handshake
 (``d`` of 4). The software queues answer a window read exactly two cycles
-after ``swq_read_o``. With these latencies ``pready_o`` is low for at most 52
-consecutive cycles, the case of a commit on the first write to a stream
-(20 + 32). A status read or ``NEXT_SEQ`` write takes at most 38 and every
-other access at most 14. The assertion ``a_pready_bound`` checks the 52
-cycles, and ``a_swq_answer`` the answer of the software queues. The latencies
+after ``swq_read_o``, and the statistics unit answers a low-word read
+exactly three cycles after ``stat_read_valid_o``. With these latencies
+``pready_o`` is low for at most 52 consecutive cycles, the case of a commit
+on the first write to a stream (20 + 32). A status read or ``NEXT_SEQ``
+write takes at most 38, a statistics low word 4 and every other access at
+most 14. The assertion ``a_pready_bound`` checks the 52 cycles,
+``a_swq_answer`` the answer of the software queues and ``a_stat_answer``
+that of the statistics unit. The latencies
 of the buffer manager are not checked in this unit, so a late answer shows
 as a failure of ``a_pready_bound``.
 
@@ -165,7 +178,8 @@ as a failure of ``a_pready_bound``.
 
 While ``rst_n`` is low, ``pready_o`` is high and ``pslverr_o``, ``irq_o``,
 ``cfg_wr_valid_o``, ``mode_commit_valid_o``, ``status_req_valid_o``,
-``unrec_ready_o``, ``swq_read_o`` and ``swq_pop_o`` are low. An access in progress when the reset arrives is dropped with no further
+``unrec_ready_o``, ``swq_read_o``, ``swq_pop_o``, ``stat_read_valid_o`` and
+``clock_enable_o`` are low. An access in progress when the reset arrives is dropped with no further
 effect. The unit starts on a setup phase, so an access that began during the
 reset completes with ``pready_o`` high and has no effect. An access whose
 setup phase is in the first cycle after the reset is served normally.
@@ -182,12 +196,17 @@ The regions of the address map are given in the table below. Sizes follow
 =========== ======================================== ========================================
 Region      Addresses                                Contents
 =========== ======================================== ========================================
-Global      0x00000 to 0x0005C                       19 registers at fixed addresses
-Counters    0x00100 + 4 n, n below 26                ``COUNT[n]``, read only
+Global      0x00000 to 0x0005C                       20 registers at fixed addresses
+Counters    0x00100 + 4 n, n below 28                ``COUNT[n]``, read only
 Paths       0x01000 + 0x80 p, p below num_paths      Offsets 0x00 to 0x2C, others unmapped
 Streams     0x04000 + 0x40 s, s below num_streams    16 words
 Templates   0x08000 + 128 t, t below num_templates   32 words, write only
 Windows     0x10000 + 0x1000 p, p below 2            1,024 words of a software queue, read only
+Stream stat 0x20000 + 0x80 s + 8 c, s below          Statistics counter c below 10, read only
+            num_streams
+Path stat   0x24000 + 0x20 p + 8 c, p below          Statistics counter c below 3, read only
+            num_paths
+Port stat   0x24400 + 0x20 n + 8 c, n below 2        Statistics counter c below 3, read only
 =========== ======================================== ========================================
 
 The template window is write only in this release. Its words go only to the
@@ -215,6 +234,7 @@ Ring geometry while the stream is enabled        Write
 ``RING_SLOTS`` over 16                           Write
 ``RING_STRIDE`` of 0 or over 4,095               Write
 ``TICK_DIV`` of 0 or over 65,535                 Write
+``EVENT_THRESHOLD`` of 0 or over 64              Write
 ``MODE`` path or template out of range           Write
 ``MODE_PARITY`` k, r or context out of range     Write
 ``NEXT_SEQ`` of an enabled stream                Write
@@ -227,7 +247,8 @@ A path, stream or template beyond the configured number is unmapped. The
 read-only registers are ``ID``, ``CONFIG``, ``TOD_LO``, ``TOD_HI``,
 ``EVENT_LO``, ``EVENT_HI``, ``SWQ_STATUS0``, ``SWQ_STATUS1``, ``COUNT[n]``,
 of each path ``RATE_NOW`` and ``SRTT``, and of each stream ``MODE_ACTIVE``,
-``PARITY_ACTIVE``, ``STATUS``, ``SEND_SLOT`` and ``TAIL_SLOT``. ``SWQ_POP0`` and ``SWQ_POP1`` are write
+``PARITY_ACTIVE``, ``STATUS``, ``SEND_SLOT`` and ``TAIL_SLOT``, and every
+statistics word. ``SWQ_POP0`` and ``SWQ_POP1`` are write
 only and read as zero without an error. The ring geometry is ``SEGMENT``, ``RING_BASE_LO``,
 ``RING_BASE_HI``, ``RING_SLOTS`` and ``RING_STRIDE``, and a stream is enabled
 while its ``CTRL`` bit 0 is set. In ``MODE`` path A and path B must be below
@@ -248,8 +269,9 @@ of the registers kept in this unit are given in the table below.
 ========================== ============================== ==========
 Register                   Stored bits                    Reset
 ========================== ============================== ==========
-``CLOCK_ENABLE``           31:0                           0
-``INT_MASK``               4:0                            0
+``CLOCK_ENABLE``           12:0                           0
+``INT_MASK``               8:0                            0
+``EVENT_THRESHOLD``        6:0                            1
 ``TICK_DIV``               15:0                           64
 ``PACER_LEAD``             15:0                           240
 ``REPORT_PORT``            15:0                           0x4A53
@@ -277,8 +299,9 @@ Path ``SHIFT``             11:8 (g) and 3:0 (n)           0
 ``MODE_PARITY``            28:24, 20:16, 10:8, 5:0        0
 ========================== ============================== ==========
 
-``CLOCK_ENABLE`` keeps all 32 bits until the clock gates of the units are
-assigned bits. ``STATUS`` bit 0 reads ``CTRL`` bit 0 of the stream.
+``CLOCK_ENABLE`` drives ``clock_enable_o`` from its flops, one bit per
+clock gate in the order of ``clock_gate_e``. ``EVENT_THRESHOLD`` is kept in
+``jsn_regs_events``. ``STATUS`` bit 0 reads ``CTRL`` bit 0 of the stream.
 
 The path registers are kept in ``jsn_regs_path`` as flops, 233 bits per path
 (7,456 for 32 paths), each loaded only by a write to it. ``RATE`` reads back
@@ -394,14 +417,29 @@ answer must come with ``swq_data_valid_i[p]`` exactly two cycles later and is
 returned as read data. ``swq_word_o`` of both ports holds the address bits of
 the last access and changes only on a new access.
 
-10 Time of day
+10 Statistics counters
+======================
+
+A statistics address is decoded in the setup phase into ``stat_read_o``
+(region, block index and counter) and registered. A read of a low word
+raises ``stat_read_valid_o`` for one cycle in the execute cycle and waits.
+The statistics unit answers with ``stat_read_rsp_valid_i`` for one cycle
+exactly three cycles later, and the unit returns bits 31:0 of
+``stat_read_data_i`` and latches bits 63:32. A read of a high word returns
+the latched word in the execute cycle and sends no request, whichever
+counter the last low-word read named. The latch is 0 after reset.
+``stat_read_o`` holds the last statistics address until the next one. As
+for the software queues there is no time-out, so a statistics unit that does
+not answer holds ``pready_o`` low.
+
+11 Time of day
 ==============
 
 A read of ``TOD_LO`` returns ``time_i.tod[31:0]`` of the execute cycle and
 latches ``time_i.tod[63:32]`` of the same cycle, which ``TOD_HI`` returns
 until the next ``TOD_LO`` read. Software reads ``TOD_LO`` first.
 
-11 Event queue
+12 Event queue
 ==============
 
 Events enter a queue of ``event_depth`` entries (64 in both configurations)
@@ -427,47 +465,58 @@ Free entries Unrecoverable event     Drop event            Order
 ============ ======================= ===================== ==========================
 
 A lost drop event pulses ``EVENTS_LOST`` and sets the overflow bit of
-``EVENT_STATUS`` (bit 31) and the overflow cause of ``INT_STATUS`` (bit 1).
+``EVENT_STATUS`` (bit 31) and the event lost cause of ``INT_STATUS`` (bit 1).
 These two are separate flags, each cleared by writing 1 to its own bit.
 ``EVENT_STATUS`` bits 15:0 show the level. The queue is a flop array with a
 read pointer, a write pointer and a level, and takes two entries per cycle.
 
-12 Global counters
+13 Global counters
 ==================
 
-The 26 global counters (``NumGlobalCounts`` of ``jsn_pkg``) are 32-bit flops
+The 28 global counters (``NumGlobalCounts`` of ``jsn_pkg``) are 32-bit flops
 that wrap. The counter array, its read multiplexer and the address decode
 are sized from ``NumGlobalCounts``, and an elaboration check in
 ``jsn_regs_events`` stops a build whose ``count_pulse_t`` or counter block
 does not match it. Counters 22 to 25 (``PARITY_FRAMES``,
 ``GROUPS_POISONED``, ``COMMIT_REFUSED``, ``RATE_DECREASE``) are pulsed by
-the framers, the buffer manager and the path rate unit. Counter ``n`` adds one in
+the framers, the buffer manager and the path rate unit, and counters 26 and
+27 (``REPORTS_REJECTED_0`` and ``_1``) by the report parsers. Counter ``n`` adds one in
 the cycle after ``count_i[n]`` is high, at most one per cycle. ``EVENTS_LOST``
 is also pulsed by a lost event inside this unit, and a pulse from both in one
 cycle adds one. ``UNRECOVERABLE`` is counted from ``count_i`` like the
 others, so the retransmit scheduler pulses it when ``unrec_ready_o`` takes its
-event. A counter loads only when it counts. The statistics counter
-RAM with per-stream counters is not part of this release.
+event. A counter loads only when it counts.
 
-13 Interrupt
+14 Interrupt
 ============
 
 The interrupt causes are given in the table below. ``irq_o`` is the register
-of ``|(INT_STATUS & INT_MASK)``, so it follows a cause by one cycle.
+of ``|(INT_STATUS & INT_MASK)``, so it follows a cause by one cycle. A sticky
+cause is set in the cycle after its source and cleared by writing 1 to its
+bit. A level cause follows its condition, and a write of 1 to it has no
+effect.
 
-=== ======================== ======== ==================================================
-Bit Cause                    Kind     Clear
-=== ======================== ======== ==================================================
-0   Event queue not empty    Level    None, it falls when the queue is empty
-1   Event lost               Sticky   Write 1 to bit 1
-2   DRAM error counted       Sticky   Write 1 to bit 2
-3   Software queue 0 frame   Level    None, it falls when ``swq_status_i[0].frames`` is 0
-4   Software queue 1 frame   Level    None, it falls when ``swq_status_i[1].frames`` is 0
-=== ======================== ======== ==================================================
+=== ======================== ======== ===========================================================
+Bit Cause                    Kind     Source
+=== ======================== ======== ===========================================================
+0   Event queue level        Level    Queue level at least ``EVENT_THRESHOLD``
+1   Event lost               Sticky   A drop event lost to a full queue
+2   DRAM error               Sticky   ``count_i`` of ``READ_ERROR`` or ``WRITE_ERROR``
+3   Software queue 0 frame   Level    ``swq_status_i[0].frames`` not 0
+4   Software queue 1 frame   Level    ``swq_status_i[1].frames`` not 0
+5   Commit refused           Sticky   ``count_i`` of ``COMMIT_REFUSED``
+6   Ingest error             Sticky   ``count_i`` of ``INGEST_PROTOCOL``
+7   Stray response           Sticky   ``count_i`` of ``STRAY_WRITE_RESP`` or ``STRAY_READ_RESP``
+8   Loss counted             Sticky   A drop event on ``event_valid_i`` (kind 1 or 2), queued or
+                                      lost, or an unrecoverable event taken
+                                      (``unrec_valid_i && unrec_ready_o``)
+=== ======================== ======== ===========================================================
 
-Bit 2 is set by a pulse of ``WRITE_ERROR`` or ``READ_ERROR`` on ``count_i``.
+Cause 8 is set by every event that the statistics unit counts in a
+stream's ``DROPS`` or ``UNRECOVERABLE``, so it is raised also when the
+event itself is lost.
 
-14 Requests that meet
+15 Requests that meet
 =====================
 
 The outcome wherever two requests meet in the register unit is given in the
@@ -485,7 +534,7 @@ Counter read and a pulse of that counter         The read returns the value befo
                                                  pulse is counted.
 W1C of a sticky bit and a new cause              The bit stays set.
 Lost event and an ``EVENTS_LOST`` pulse          One increment.
-Unrecoverable and drop event                     As in the table of section 11.
+Unrecoverable and drop event                     As in the table of section 12.
 ``EVENT_HI`` read and a waiting event            The unrecoverable event takes the freed entry.
 ``SWQ_POP`` write and a frame arriving           The pop removes the oldest frame. The report
                                                  parser queues the new one behind it.
@@ -494,10 +543,14 @@ Unrecoverable and drop event                     As in the table of section 11.
                                                  commit is refused, the enable does not apply.
 ``RATE_NOW`` or ``SRTT`` read and a change       The read returns the value in the execute
                                                  cycle.
+``EVENT_THRESHOLD`` write and a new event        Cause 0 compares the level after the event
+                                                 with the threshold after the write.
+Statistics high-word read after another low      Returns the word latched by the last low-word
+word                                             read, whichever counter it named.
 Reset and an access in progress                  The access is dropped (section 3.3).
 ================================================ ==================================================
 
-15 Time base
+16 Time base
 ============
 
 The time-of-day register loads ``tod_ns_i`` every cycle, so ``time_o.tod`` is
@@ -514,7 +567,7 @@ the bus write, so the period that starts with that tick has the new length. A
 write of 0 is ignored, and the register unit never sends one. With
 ``TICK_DIV`` of 1 the tick is high in every cycle.
 
-16 Power
+17 Power
 ========
 
 Only ``tod`` and the cycle and tick down counters change every cycle. The
@@ -524,7 +577,7 @@ the tick counter on a tick. The stream copy RAM is enabled only for an
 access. The software queue read and pop strobes are single cycles, and
 ``swq_word_o`` changes only with a new access.
 
-17 Assertions
+18 Assertions
 =============
 
 The modules end with the concurrent assertions below.
@@ -545,18 +598,21 @@ Assertion                           Checks
 ``a_pready_bound``                  ``pready`` low for at most 52 consecutive cycles
 ``a_swq_answer``                    A window read is answered exactly 2 cycles later
 ``a_swq_expected``                  A window answer comes only while one is awaited
+``a_stat_answer``                   A statistics read is answered exactly 3 cycles later
+``a_stat_expected``                 A statistics answer comes only while one is awaited
+``a_stat_read_only``                No write to a statistics word is taken
 ``a_level_bound``                   Event queue level at most ``event_depth``
 ``a_unrec_stable``                  A waiting unrecoverable event is held unchanged
 ``a_unrec_first``                   No drop event is queued past a waiting unrecoverable event
-``a_lost_only_full``                Drop events are lost only as in section 11
+``a_lost_only_full``                Drop events are lost only as in section 12
 ``a_tick_counts``                   The tick counter changes exactly with a tick
 ``a_tick_period``                   A tick comes only at the end of a period
 =================================== ============================================================
 
-18 Verification
+19 Verification
 ===============
 
-18.1 Testbenches
+19.1 Testbenches
 ----------------
 
 ``make test-regs`` compiles ``sw/jsn_regs.h`` with
@@ -569,12 +625,14 @@ random initial state.
 ``tb_regs`` drives the unit with an APB master task set (write, read,
 expected error, with a cycle watchdog per access), stand-ins for the buffer
 manager's commit and status handshakes with random delays (0 included), and
-generators of drop events, held unrecoverable events and counter pulses, and
+generators of drop events, held unrecoverable events and counter pulses,
 software queue stand-ins that answer window reads two cycles later and count
-pops. A reference model written from the specification predicts, in every
+pops, and a statistics unit stand-in that answers three cycles after each
+request with a value of its own for every counter and logs the requests. A reference model written from the specification predicts, in every
 execute cycle, the error and read data of the access and the configuration
 bus write, and follows the event queue with both sources, ``unrec_ready_o``,
-the counters, the sticky and level causes and ``irq_o`` cycle by cycle. ``tb_timebase``
+the counters, the sticky and level causes, ``irq_o`` and ``clock_enable_o``
+cycle by cycle, and the latched statistics high word. ``tb_timebase``
 checks every output in every cycle against a model of the tick period rule.
 
 The test cases are listed in the table below.
@@ -582,11 +640,14 @@ The test cases are listed in the table below.
 ====================== ==================================================================
 Test                   Covers
 ====================== ==================================================================
-``reset_values``       Reset value of every register of every path and stream
+``reset_values``       Reset value of every register of every path and stream, of
+                       ``clock_enable_o`` and of the statistics high word
 ``access_types``       Read-write readback with random and all-ones data, read-only
                        writes, template writes and reads, ignored address bits 1:0
 ``pslverr``            Every case of section 4.2 with the limits on both sides, no effect
-                       and no bus write on an error, ring writes while enabled
+                       and no bus write on an error, ring writes while enabled,
+                       statistics writes and unmapped statistics addresses with no
+                       request
 ``stream_readback``    First write and fill, random writes to every word of every stream
 ``mode_commit``        Decoded mode, access held until the handshake, bus write after it,
                        active words, enable by a commit, commit of an unwritten stream
@@ -596,7 +657,8 @@ Test                   Covers
 ``event_overflow``     Loss, ``EVENTS_LOST``, both overflow flags, clear and loss in one
                        cycle, pop and push on a full queue
 ``counters``           Random pulses, pulse in the access cycle of a read, wrap
-``interrupt``          Every cause raised, masked and cleared, cause and clear in one cycle
+``interrupt``          Causes 0 to 2 raised, masked and cleared, cause and clear in one
+                       cycle
 ``reset_mid_access``   Reset during a commit, a status read, a write, a fill and an event
                        read, each followed by an access in the first cycle after reset
 ``wait_states``        The wait states of section 3.1
@@ -619,9 +681,22 @@ Test                   Covers
 ``commit_refused``     Refused commits with delays 0 to 39: ``pslverr``, wait states,
                        no bus write, active words and enable unchanged, a refused commit
                        on the first write, random mix of taken and refused commits
-``counter_indices``    ``COUNT[22]`` to ``COUNT[25]`` count the pulses of
-                       ``CntParityFrames`` to ``CntRateDecrease``, ``COUNT[26]`` to
-                       ``COUNT[29]`` unmapped
+``counter_indices``    ``COUNT[22]`` to ``COUNT[27]`` count the pulses of
+                       ``CntParityFrames`` to ``CntReportsRejected1``, ``COUNT[28]`` to
+                       ``COUNT[31]`` unmapped
+``clock_enable``       ``clock_enable_o`` after reset, each bit alone, all ones, reserved
+                       bits, a refused partial write, random values
+``event_threshold``    Cause 0 below and at thresholds 1, 2, 7, 63 and 64, not cleared
+                       by W1C, falling after a pop, threshold lowered under the level,
+                       random thresholds 0 to 66 with events
+``interrupt_causes``   Causes 5 to 8 raised by each source, masked, kept by a W1C of
+                       other bits, cleared, set again in the cycle of the clear, cause 8
+                       from a drop event, an unrecoverable event and a lost drop event,
+                       not from counter pulses, random traffic with every mask
+``statistics``         Every counter of the first and last block of each region and some
+                       between, request fields, 4 and 1 wait states, high word of another
+                       counter, high word zero after reset, random mix with other
+                       traffic
 ``reset_and_count``    Time base reset values, default period
 ``period_change``      Writes before, on and after a tick, periods 1 and 65,535, zero and
                        other addresses ignored, random periods
@@ -631,11 +706,11 @@ Test                   Covers
 The counter wrap test presets a counter to all ones with a ``force`` on the
 counter register, because 2^32 pulses cannot be simulated.
 
-18.2 Results
+19.2 Results
 ------------
 
-``make test-regs`` reported 52 PASS lines and no FAIL: the header compile,
-24 tests in each of the two configurations and 3 time base tests.
+``make test-regs`` reported 60 PASS lines and no FAIL: the header compile,
+28 tests in each of the two configurations and 3 time base tests.
 
 The checks were tried against three deliberate test bugs, each applied to a
 copy of the tree and not kept: a refused commit taken as accepted was
@@ -644,14 +719,15 @@ by ``a_gain_in_range``, and ``RATE_NOW`` read from the wrong path by the
 ``reset_values``, ``access_types`` and ``path_registers`` checks. A counter
 decode that stops at 22 counters failed ``reset_values``, ``event_order``,
 ``counters``, ``interrupt`` and ``counter_indices`` in both configurations.
+These test bugs were run before the statistics reads, ``EVENT_THRESHOLD``
+and causes 5 to 8 were added, and have not been repeated since.
 
-19 Limitations
+20 Limitations
 ==============
 
 The items below are not part of this release.
 
-* The statistics counter RAM and the per-stream loss counters.
-* The per-unit clock gates. ``CLOCK_ENABLE`` is stored and broadcast only.
 * Template readback.
-* A time-out on the status and commit handshakes. The bound of section 3.2
-  holds only with the stated latencies of the buffer manager.
+* A time-out on the status and commit handshakes and on the statistics
+  read. The bound of section 3.2 holds only with the stated latencies of the
+  buffer manager and the statistics unit.

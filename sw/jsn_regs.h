@@ -21,6 +21,7 @@
 #define JSN_REG_EVENT_LO         0x00030u
 #define JSN_REG_EVENT_HI         0x00034u
 #define JSN_REG_EVENT_STATUS     0x00038u
+#define JSN_REG_EVENT_THRESHOLD  0x0003Cu
 #define JSN_REG_REPORT_PORT      0x00040u
 #define JSN_REG_GROUP_TIMEOUT    0x00044u
 #define JSN_REG_PROBE_INTERVAL   0x00048u
@@ -40,6 +41,7 @@
 #define JSN_REPORT_PORT_RESET    0x4A53u
 #define JSN_PROBE_INTERVAL_RESET 1024u
 #define JSN_PROBE_INTERVAL_MASK  0x00FFFFFFu
+#define JSN_EVENT_THRESHOLD_RESET 1u
 
 /* CONFIG */
 #define JSN_CONFIG_STREAMS_SHIFT   0u
@@ -49,12 +51,41 @@
 #define JSN_CONFIG_CONTEXTS_SHIFT  16u
 #define JSN_CONFIG_CONTEXTS_MASK   0x00FF0000u
 
-/* INT_STATUS and INT_MASK causes */
-#define JSN_INT_EVENT_PENDING    (1u << 0)
-#define JSN_INT_EVENT_OVERFLOW   (1u << 1)
+/* CLOCK_ENABLE, one bit per clock gate, 1 keeps the gate open */
+#define JSN_GATE_INGEST          (1u << 0)
+#define JSN_GATE_BUFMGR          (1u << 1)
+#define JSN_GATE_DRAM_RD         (1u << 2)
+#define JSN_GATE_PACER           (1u << 3)
+#define JSN_GATE_PATHRATE        (1u << 4)
+#define JSN_GATE_FRAMER0         (1u << 5)
+#define JSN_GATE_FRAMER1         (1u << 6)
+#define JSN_GATE_REPORT0         (1u << 7)
+#define JSN_GATE_REPORT1         (1u << 8)
+#define JSN_GATE_REPORT_FIFO     (1u << 9)
+#define JSN_GATE_RETX            (1u << 10)
+#define JSN_GATE_TEMPLATE        (1u << 11)
+#define JSN_GATE_STATS           (1u << 12)
+#define JSN_NUM_CLOCK_GATES      13u
+#define JSN_CLOCK_ENABLE_MASK    0x00001FFFu
+
+/* INT_STATUS and INT_MASK causes. Causes 0, 3 and 4 follow a level and
+   ignore a write of 1, the others are cleared by writing 1. */
+#define JSN_INT_EVENT_LEVEL      (1u << 0)
+#define JSN_INT_EVENT_LOST       (1u << 1)
 #define JSN_INT_DRAM_ERROR       (1u << 2)
 #define JSN_INT_SWQ0_FRAME       (1u << 3)
 #define JSN_INT_SWQ1_FRAME       (1u << 4)
+#define JSN_INT_COMMIT_REFUSED   (1u << 5)
+#define JSN_INT_INGEST_ERROR     (1u << 6)
+#define JSN_INT_STRAY_RESPONSE   (1u << 7)
+#define JSN_INT_LOSS_COUNTED     (1u << 8)
+#define JSN_NUM_INT_CAUSES       9u
+#define JSN_INT_MASK_ALL         0x000001FFu
+
+/* EVENT_THRESHOLD: queue level that sets cause 0 */
+#define JSN_EVENT_THRESHOLD_MIN  1u
+#define JSN_EVENT_THRESHOLD_MAX  64u
+#define JSN_EVENT_THRESHOLD_MASK 0x0000007Fu
 
 /* TICK_DIV */
 #define JSN_TICK_DIV_MIN         1u
@@ -115,7 +146,9 @@
 #define JSN_COUNT_GROUPS_POISONED   23u
 #define JSN_COUNT_COMMIT_REFUSED    24u
 #define JSN_COUNT_RATE_DECREASE     25u
-#define JSN_NUM_GLOBAL_COUNTS       26u
+#define JSN_COUNT_REPORTS_REJECTED_0 26u
+#define JSN_COUNT_REPORTS_REJECTED_1 27u
+#define JSN_NUM_GLOBAL_COUNTS       28u
 
 /* --------------------------------------------------------------------------
  * Path registers
@@ -244,5 +277,50 @@
 
 #define JSN_REG_SWQ_DATA(p, word) \
   (JSN_REG_SWQ_BASE + JSN_SWQ_WINDOW_BYTES * (unsigned)(p) + 4u * (unsigned)(word))
+
+/* --------------------------------------------------------------------------
+ * Statistics counters (read only), 64 bits each: read the low word first,
+ * which latches the high word returned by the next high-word read
+ * -------------------------------------------------------------------------- */
+
+#define JSN_REG_STAT_STREAM_BASE   0x20000u
+#define JSN_STAT_STREAM_BLOCK_BYTES 0x80u
+#define JSN_REG_STAT_PATH_BASE     0x24000u
+#define JSN_STAT_PATH_BLOCK_BYTES  0x20u
+#define JSN_REG_STAT_PORT_BASE     0x24400u
+#define JSN_STAT_PORT_BLOCK_BYTES  0x20u
+#define JSN_STAT_HIGH              4u
+
+#define JSN_REG_STAT_STREAM(s, c) \
+  (JSN_REG_STAT_STREAM_BASE + JSN_STAT_STREAM_BLOCK_BYTES * (unsigned)(s) + 8u * (unsigned)(c))
+#define JSN_REG_STAT_PATH(p, c) \
+  (JSN_REG_STAT_PATH_BASE + JSN_STAT_PATH_BLOCK_BYTES * (unsigned)(p) + 8u * (unsigned)(c))
+#define JSN_REG_STAT_PORT(n, c) \
+  (JSN_REG_STAT_PORT_BASE + JSN_STAT_PORT_BLOCK_BYTES * (unsigned)(n) + 8u * (unsigned)(c))
+
+/* Stream counters */
+#define JSN_STAT_PACKETS_INGESTED  0u
+#define JSN_STAT_BYTES_INGESTED    1u
+#define JSN_STAT_PACKETS_SENT      2u
+#define JSN_STAT_RETRANSMITTED     3u
+#define JSN_STAT_PARITY_FRAMES     4u
+#define JSN_STAT_PROBES            5u
+#define JSN_STAT_DROPS             6u
+#define JSN_STAT_UNRECOVERABLE     7u
+#define JSN_STAT_EARLY_RECLAIMS    8u
+#define JSN_STAT_PROTOCOL_ERRORS   9u
+#define JSN_NUM_STREAM_STATS       10u
+
+/* Path counters */
+#define JSN_STAT_PATH_FRAMES          0u
+#define JSN_STAT_PATH_BYTES           1u
+#define JSN_STAT_PATH_RATE_DECREASES  2u
+#define JSN_NUM_PATH_STATS            3u
+
+/* Egress port counters */
+#define JSN_STAT_PORT_FRAMES       0u
+#define JSN_STAT_PORT_BYTES        1u
+#define JSN_STAT_PORT_ABORTS       2u
+#define JSN_NUM_PORT_STATS         3u
 
 #endif /* JSN_REGS_H */

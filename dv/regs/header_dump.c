@@ -22,6 +22,7 @@ int main(void) {
   DUMP("RegEventLo", JSN_REG_EVENT_LO);
   DUMP("RegEventHi", JSN_REG_EVENT_HI);
   DUMP("RegEventStatus", JSN_REG_EVENT_STATUS);
+  DUMP("RegEventThreshold", JSN_REG_EVENT_THRESHOLD);
   DUMP("RegReportPort", JSN_REG_REPORT_PORT);
   DUMP("RegGroupTimeout", JSN_REG_GROUP_TIMEOUT);
   DUMP("RegProbeInterval", JSN_REG_PROBE_INTERVAL);
@@ -60,6 +61,75 @@ int main(void) {
   DUMP("CntGroupsPoisoned", JSN_COUNT_GROUPS_POISONED);
   DUMP("CntCommitRefused", JSN_COUNT_COMMIT_REFUSED);
   DUMP("CntRateDecrease", JSN_COUNT_RATE_DECREASE);
+  DUMP("CntReportsRejected0", JSN_COUNT_REPORTS_REJECTED_0);
+  DUMP("CntReportsRejected1", JSN_COUNT_REPORTS_REJECTED_1);
+  DUMP("Count27", JSN_REG_COUNT(JSN_COUNT_REPORTS_REJECTED_1));
+
+  /* Event threshold */
+  DUMP("EventThresholdReset", JSN_EVENT_THRESHOLD_RESET);
+  DUMP("EventThresholdMax", JSN_EVENT_THRESHOLD_MAX);
+  DUMP("EventThresholdMask", JSN_EVENT_THRESHOLD_MASK);
+
+  /* Interrupt causes */
+  DUMP("NumIntCauses", JSN_NUM_INT_CAUSES);
+  DUMP("IntEventLevel", JSN_INT_EVENT_LEVEL);
+  DUMP("IntEventLost", JSN_INT_EVENT_LOST);
+  DUMP("IntDramError", JSN_INT_DRAM_ERROR);
+  DUMP("IntSwq0", JSN_INT_SWQ0_FRAME);
+  DUMP("IntSwq1", JSN_INT_SWQ1_FRAME);
+  DUMP("IntCommitRefused", JSN_INT_COMMIT_REFUSED);
+  DUMP("IntIngestError", JSN_INT_INGEST_ERROR);
+  DUMP("IntStrayResponse", JSN_INT_STRAY_RESPONSE);
+  DUMP("IntLossCounted", JSN_INT_LOSS_COUNTED);
+
+  /* Clock gates */
+  DUMP("NumClockGates", JSN_NUM_CLOCK_GATES);
+  DUMP("GateIngest", JSN_GATE_INGEST);
+  DUMP("GateBufmgr", JSN_GATE_BUFMGR);
+  DUMP("GateDramRd", JSN_GATE_DRAM_RD);
+  DUMP("GatePacer", JSN_GATE_PACER);
+  DUMP("GatePathrate", JSN_GATE_PATHRATE);
+  DUMP("GateFramer0", JSN_GATE_FRAMER0);
+  DUMP("GateFramer1", JSN_GATE_FRAMER1);
+  DUMP("GateReport0", JSN_GATE_REPORT0);
+  DUMP("GateReport1", JSN_GATE_REPORT1);
+  DUMP("GateReportFifo", JSN_GATE_REPORT_FIFO);
+  DUMP("GateRetx", JSN_GATE_RETX);
+  DUMP("GateTemplate", JSN_GATE_TEMPLATE);
+  DUMP("GateStats", JSN_GATE_STATS);
+  DUMP("ClockEnableMask", JSN_CLOCK_ENABLE_MASK);
+
+  /* Statistics counters */
+  DUMP("RegStatStreamBase", JSN_REG_STAT_STREAM_BASE);
+  DUMP("StatStreamBlockBytes", JSN_STAT_STREAM_BLOCK_BYTES);
+  DUMP("RegStatPathBase", JSN_REG_STAT_PATH_BASE);
+  DUMP("StatPathBlockBytes", JSN_STAT_PATH_BLOCK_BYTES);
+  DUMP("RegStatPortBase", JSN_REG_STAT_PORT_BASE);
+  DUMP("StatPortBlockBytes", JSN_STAT_PORT_BLOCK_BYTES);
+  DUMP("NumStreamStats", JSN_NUM_STREAM_STATS);
+  DUMP("NumPathStats", JSN_NUM_PATH_STATS);
+  DUMP("NumPortStats", JSN_NUM_PORT_STATS);
+  DUMP("StatPacketsIngested", JSN_STAT_PACKETS_INGESTED);
+  DUMP("StatBytesIngested", JSN_STAT_BYTES_INGESTED);
+  DUMP("StatPacketsSent", JSN_STAT_PACKETS_SENT);
+  DUMP("StatRetransmitted", JSN_STAT_RETRANSMITTED);
+  DUMP("StatParityFrames", JSN_STAT_PARITY_FRAMES);
+  DUMP("StatProbes", JSN_STAT_PROBES);
+  DUMP("StatDrops", JSN_STAT_DROPS);
+  DUMP("StatUnrecoverable", JSN_STAT_UNRECOVERABLE);
+  DUMP("StatEarlyReclaims", JSN_STAT_EARLY_RECLAIMS);
+  DUMP("StatProtocolErrors", JSN_STAT_PROTOCOL_ERRORS);
+  DUMP("StatPathFrames", JSN_STAT_PATH_FRAMES);
+  DUMP("StatPathBytes", JSN_STAT_PATH_BYTES);
+  DUMP("StatPathRateDecreases", JSN_STAT_PATH_RATE_DECREASES);
+  DUMP("StatPortFrames", JSN_STAT_PORT_FRAMES);
+  DUMP("StatPortBytes", JSN_STAT_PORT_BYTES);
+  DUMP("StatPortAborts", JSN_STAT_PORT_ABORTS);
+  DUMP("StatStream5Drops", JSN_REG_STAT_STREAM(5, JSN_STAT_DROPS));
+  DUMP("StatStream5DropsHigh", JSN_REG_STAT_STREAM(5, JSN_STAT_DROPS) + JSN_STAT_HIGH);
+  DUMP("StatPath3Bytes", JSN_REG_STAT_PATH(3, JSN_STAT_PATH_BYTES));
+  DUMP("StatPort1Aborts", JSN_REG_STAT_PORT(1, JSN_STAT_PORT_ABORTS));
+  DUMP("StatPort1AbortsHigh", JSN_REG_STAT_PORT(1, JSN_STAT_PORT_ABORTS) + JSN_STAT_HIGH);
 
   /* Event kinds */
   DUMP("EvNone", JSN_EVENT_NONE);
@@ -121,8 +191,9 @@ int main(void) {
   DUMP("SwqData1w9", JSN_REG_SWQ_DATA(1, 9));
   DUMP("SwqStatusMask", JSN_SWQ_STATUS_LENGTH_MASK | JSN_SWQ_STATUS_ERROR |
                             JSN_SWQ_STATUS_FRAMES_MASK);
-  DUMP("IntMask", JSN_INT_EVENT_PENDING | JSN_INT_EVENT_OVERFLOW | JSN_INT_DRAM_ERROR |
-                      JSN_INT_SWQ0_FRAME | JSN_INT_SWQ1_FRAME);
+  DUMP("IntMask", JSN_INT_EVENT_LEVEL | JSN_INT_EVENT_LOST | JSN_INT_DRAM_ERROR |
+                      JSN_INT_SWQ0_FRAME | JSN_INT_SWQ1_FRAME | JSN_INT_COMMIT_REFUSED |
+                      JSN_INT_INGEST_ERROR | JSN_INT_STRAY_RESPONSE | JSN_INT_LOSS_COUNTED);
   DUMP("ProbeIntervalReset", JSN_PROBE_INTERVAL_RESET);
   DUMP("ProbeIntervalMask", JSN_PROBE_INTERVAL_MASK);
 

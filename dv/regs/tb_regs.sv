@@ -23,10 +23,14 @@ module tb_regs;
   localparam int EventDepth = Cfg.event_depth;
   localparam int NumPorts = Cfg.num_ports;
   localparam int SwqDelay = 2;
+  localparam int StatDelay = 3;
   localparam int PreadyLowMax = 52;
   localparam int StoredWords = 12;
   localparam int PathWords = 10;
-  localparam int GlobalCounts = 26;
+  localparam int GlobalCounts = 28;
+  localparam int IntCauses = 9;
+  localparam logic [8:0] StickyCauses = 9'b1_1110_0110;
+  localparam int ClockGates = 13;
   localparam int AccessLimit = 2000;
   localparam longint CycleLimit = 2_000_000;
 
@@ -73,6 +77,11 @@ module tb_regs;
   count_pulse_t                       count_pulse;
   logic          [NumPaths-1:0][31:0] path_rate;
   logic          [NumPaths-1:0][31:0] path_srtt;
+  logic          [        12:0]       clock_enable;
+  logic                               stat_read_valid;
+  stat_read_t                         stat_read;
+  logic                               stat_rsp_valid;
+  logic          [        63:0]       stat_rsp_data;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -118,7 +127,12 @@ module tb_regs;
       .swq_pop_o            (swq_pop),
       .count_i              (count_pulse),
       .path_rate_i          (path_rate),
-      .path_srtt_i          (path_srtt)
+      .path_srtt_i          (path_srtt),
+      .clock_enable_o       (clock_enable),
+      .stat_read_valid_o    (stat_read_valid),
+      .stat_read_o          (stat_read),
+      .stat_read_rsp_valid_i(stat_rsp_valid),
+      .stat_read_data_i     (stat_rsp_data)
   );
 
   longint cycle;
@@ -212,19 +226,53 @@ module tb_regs;
     AccPath,
     AccPathRo,
     AccStream,
-    AccTemplate
+    AccTemplate,
+    AccStatLow,
+    AccStatHigh
   } access_e;
 
   // Independent decode of the address map
+  // Statistics counter of an address, from the tables of the specification
+  function automatic bit spec_stat(input logic [19:0] addr, output int region, output int index,
+                                   output int counter);
+    int value;
+    value = int'(addr);
+    if (value >= 'h20000 && value < 'h20000 + 'h80 * NumStreams) begin
+      region  = int'(StatRegionStream);
+      index   = (value - 'h20000) / 'h80;
+      counter = ((value - 'h20000) % 'h80) / 8;
+      return counter < 10;
+    end
+    if (value >= 'h24000 && value < 'h24000 + 'h20 * NumPaths) begin
+      region  = int'(StatRegionPath);
+      index   = (value - 'h24000) / 'h20;
+      counter = ((value - 'h24000) % 'h20) / 8;
+      return counter < 3;
+    end
+    if (value >= 'h24400 && value < 'h24400 + 'h20 * 2) begin
+      region  = int'(StatRegionPort);
+      index   = (value - 'h24400) / 'h20;
+      counter = ((value - 'h24400) % 'h20) / 8;
+      return counter < 3;
+    end
+    region  = 0;
+    index   = 0;
+    counter = 0;
+    return 0;
+  endfunction
+
   function automatic access_e spec_access(input logic [19:0] byte_addr);
     logic [19:0] addr;
     int          value;
+    int          region;
+    int          index;
+    int          counter;
     addr = {byte_addr[19:2], 2'b00};
     case (addr)
       20'h00000, 20'h00004, 20'h00020, 20'h00024, 20'h00030, 20'h00034: return AccRo;
       20'h00050, 20'h00058:                                             return AccRo;
       20'h0000C, 20'h00014, 20'h00018, 20'h0001C, 20'h00040, 20'h00044: return AccRw;
-      20'h00048:                                                        return AccRw;
+      20'h00048, 20'h0003C:                                             return AccRw;
       20'h00010, 20'h00038:                                             return AccW1c;
       20'h00054, 20'h0005C:                                             return AccWo;
       default:                                                          ;
@@ -237,13 +285,15 @@ module tb_regs;
       return AccPathRo;
     if (value >= 'h04000 && value < 'h04000 + 'h40 * NumStreams) return AccStream;
     if (value >= 'h08000 && value < 'h08000 + 128 * NumTemplates) return AccTemplate;
+    if (spec_stat(addr, region, index, counter)) return addr[2] ? AccStatHigh : AccStatLow;
     return AccUnmapped;
   endfunction
 
   function automatic logic [31:0] spec_global_mask(input logic [19:0] addr);
     case (addr)
-      20'h0000C: return 32'hFFFF_FFFF;
-      20'h00014: return 32'h0000_001F;
+      20'h0000C: return 32'h0000_1FFF;
+      20'h00014: return 32'h0000_01FF;
+      20'h0003C: return 32'h0000_007F;
       20'h00018: return 32'h0000_FFFF;
       20'h0001C: return 32'h0000_FFFF;
       20'h00040: return 32'h0000_FFFF;
@@ -257,6 +307,7 @@ module tb_regs;
       20'h0001C: return 32'd240;
       20'h00040: return 32'h4A53;
       20'h00048: return 32'd1024;
+      20'h0003C: return 32'd1;
       default:   return 32'd0;
     endcase
   endfunction
@@ -265,8 +316,9 @@ module tb_regs;
   // Address and value lists
   // ========================================================================
 
-  logic [19:0] rw_addrs[7] = '{
+  logic [19:0] rw_addrs[8] = '{
       20'h0000C,
+      20'h0003C,
       20'h00014,
       20'h00018,
       20'h0001C,
@@ -284,11 +336,17 @@ module tb_regs;
       20'h00050,
       20'h00058
   };
-  logic [19:0] unmapped_addrs[14] = '{
+  logic [19:0] unmapped_addrs[20] = '{
       20'h00008,
       20'h0002C,
       20'h00028,
-      20'h0003C,
+      20'h1FFFC,
+      20'h20050,
+      20'h20078,
+      20'h24018,
+      20'h24458,
+      20'h24800,
+      20'h2FFFC,
       20'h0004C,
       20'h00060,
       20'h000FC,
@@ -317,8 +375,9 @@ module tb_regs;
   event_t m_events[$];
   logic [31:0] m_count[NumGlobalCounts];
   bit m_overflow;
-  bit m_int_overflow;
-  bit m_int_dram;
+  logic [IntCauses-1:0] m_int_sticky;
+  logic [63:0] m_stat_salt;
+  logic [31:0] m_stat_high;
   logic [31:0] m_tod_high;
   bit m_irq;
   stream_state_t m_status_table[NumStreams];
@@ -347,8 +406,8 @@ module tb_regs;
     m_events.delete();
     for (int index = 0; index < NumGlobalCounts; index++) m_count[index] = '0;
     m_overflow     = 1'b0;
-    m_int_overflow = 1'b0;
-    m_int_dram     = 1'b0;
+    m_int_sticky   = '0;
+    m_stat_high    = '0;
     m_tod_high     = '0;
     m_irq          = 1'b0;
     m_cfg_expected.delete();
@@ -367,9 +426,11 @@ module tb_regs;
     if (access == AccUnmapped) return 1'b1;
     if (!write) return access == AccTemplate;
     if (strb != 4'hF) return 1'b1;
-    if (access == AccRo || access == AccCount || access == AccSwq || access == AccPathRo)
+    if (access == AccRo || access == AccCount || access == AccSwq || access == AccPathRo ||
+        access == AccStatLow || access == AccStatHigh)
       return 1'b1;
     if (addr == 20'h00018) return (data == 0) || (data > 65535);
+    if (addr == 20'h0003C) return (data == 0) || (data > 64);
     if (access == AccPath && addr[6:0] == 7'h24) return data[11:8] > 8;
     if (access != AccStream) return 1'b0;
     stream = (int'(addr) - 'h04000) >> 6;
@@ -393,14 +454,21 @@ module tb_regs;
     endcase
   endfunction
 
-  function automatic logic [4:0] model_int_status();
-    return {
-      swq_status[1].frames != 0,
-      swq_status[0].frames != 0,
-      m_int_dram,
-      m_int_overflow,
-      m_events.size() != 0
-    };
+  function automatic logic [IntCauses-1:0] model_int_status();
+    logic [IntCauses-1:0] status;
+    status    = m_int_sticky & StickyCauses;
+    status[0] = m_events.size() >= int'(m_global[20'h0003C]);
+    status[3] = swq_status[0].frames != 0;
+    status[4] = swq_status[1].frames != 0;
+    return status;
+  endfunction
+
+  // Statistics unit stand-in values, 64 bits per counter
+  function automatic logic [63:0] stat_value(input int region, input int index, input int counter);
+    logic [63:0] value;
+    value = m_stat_salt ^ (64'(region) << 60) ^ (64'(index) * 64'h9E37_79B9_7F4A_7C15) ^
+        (64'(counter) * 64'h0123_4567_89AB_CDEF);
+    return value;
   endfunction
 
   function automatic logic [31:0] swq_value(input int port, input int word);
@@ -427,6 +495,14 @@ module tb_regs;
       AccCount: return m_count[(int'(addr)-'h00100)>>2];
       AccWo:    return 32'd0;
       AccSwq:   return swq_value((int'(addr) - 'h10000) >> 12, int'(addr[11:2]));
+      AccStatHigh: return m_stat_high;
+      AccStatLow: begin
+        int region;
+        int index;
+        int counter;
+        void'(spec_stat(addr, region, index, counter));
+        return stat_value(region, index, counter)[31:0];
+      end
       AccPath: begin
         path = (int'(addr) - 'h01000) >> 7;
         return m_path[path][int'(addr[6:2])];
@@ -451,7 +527,7 @@ module tb_regs;
     case (addr)
       20'h00000: return 32'h4A53_0100;
       20'h00004: return {8'd0, 8'(NumContexts), 8'(NumPaths), 8'(NumStreams)};
-      20'h00010: return {27'd0, model_int_status()};
+      20'h00010: return 32'(model_int_status());
       20'h00050: return swq_status_word(0);
       20'h00058: return swq_status_word(1);
       20'h00020: return time_now.tod[31:0];
@@ -527,7 +603,7 @@ module tb_regs;
         bit          pop;
         bit          lost;
         logic [19:0] addr;
-        logic [ 4:0] status_before;
+        logic [IntCauses-1:0] status_before;
         int          free;
 
         exec          = psel && penable && m_prev_setup;
@@ -536,7 +612,7 @@ module tb_regs;
         pop           = 1'b0;
 
         // Irq is a register of the status and mask before this edge
-        m_irq         = |(status_before & m_global[20'h00014][4:0]);
+        m_irq         = |(status_before & m_global[20'h00014][IntCauses-1:0]);
 
         if (exec) begin
           m_exec_cycle = cycle;
@@ -544,6 +620,13 @@ module tb_regs;
           m_exec_rdata = model_read(paddr);
           if (!m_exec_error && !pwrite) begin
             if (addr == 20'h00020) m_tod_high = time_now.tod[63:32];
+            if (spec_access(addr) == AccStatLow) begin
+              int region;
+              int index;
+              int counter;
+              void'(spec_stat(addr, region, index, counter));
+              m_stat_high = stat_value(region, index, counter)[63:32];
+            end
             pop = (addr == 20'h00034) && (m_events.size() != 0);
           end
         end
@@ -574,15 +657,19 @@ module tb_regs;
 
         // Sticky causes, a new cause wins over its clear
         if (exec && !m_exec_error && pwrite && addr == 20'h00010) begin
-          if (pwdata[1]) m_int_overflow = 1'b0;
-          if (pwdata[2]) m_int_dram = 1'b0;
+          m_int_sticky = m_int_sticky & ~pwdata[IntCauses-1:0];
         end
         if (exec && !m_exec_error && pwrite && addr == 20'h00038 && pwdata[31]) m_overflow = 1'b0;
         if (lost) begin
-          m_overflow     = 1'b1;
-          m_int_overflow = 1'b1;
+          m_overflow      = 1'b1;
+          m_int_sticky[1] = 1'b1;
         end
-        if (count_pulse[CntWriteError] || count_pulse[CntReadError]) m_int_dram = 1'b1;
+        if (count_pulse[CntWriteError] || count_pulse[CntReadError]) m_int_sticky[2] = 1'b1;
+        if (count_pulse[CntCommitRefused]) m_int_sticky[5] = 1'b1;
+        if (count_pulse[CntIngestProtocol]) m_int_sticky[6] = 1'b1;
+        if (count_pulse[CntStrayWriteResp] || count_pulse[CntStrayReadResp]) m_int_sticky[7] = 1'b1;
+        if ((event_valid && event_data.kind inside {EvDropOldest, EvDropWrite}) || m_unrec_taken)
+          m_int_sticky[8] = 1'b1;
 
         if (exec && !m_exec_error && pwrite) model_write(paddr, pwdata);
 
@@ -602,6 +689,8 @@ module tb_regs;
       @(negedge clk);
       if (rst_n && monitor_enable) begin
         check(irq == m_irq, $sformatf("irq %0b, expected %0b", irq, m_irq));
+        check(clock_enable == m_global[20'h0000C][ClockGates-1:0], $sformatf(
+              "clock_enable_o %04h, expected %04h", clock_enable, m_global[20'h0000C]));
         if (cfg_wr_valid) begin
           cfg_cycle_log.push_back(cycle);
           if (m_cfg_expected.size() == 0) begin
@@ -787,6 +876,37 @@ module tb_regs;
         if (swq_read[port]) swq_read_log.push_back(port * 1024 + int'(swq_word[port]));
         if (swq_pop[port]) swq_pop_count[port] <= swq_pop_count[port] + 1;
       end
+    end
+  end
+
+  // ========================================================================
+  // Statistics unit stand-in
+  // ========================================================================
+
+  // Answers exactly StatDelay cycles after the request with its own values
+  stat_read_t stat_pipe      [StatDelay-1];
+  bit         stat_pipe_valid[StatDelay-1];
+  stat_read_t stat_read_log  [$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < StatDelay - 1; stage++) stat_pipe_valid[stage] <= 1'b0;
+      stat_rsp_valid <= 1'b0;
+      stat_rsp_data  <= '0;
+    end else begin
+      stat_pipe_valid[0] <= stat_read_valid;
+      stat_pipe[0]       <= stat_read;
+      for (int stage = 1; stage < StatDelay - 1; stage++) begin
+        stat_pipe_valid[stage] <= stat_pipe_valid[stage-1];
+        stat_pipe[stage]       <= stat_pipe[stage-1];
+      end
+      stat_rsp_valid <= stat_pipe_valid[StatDelay-2];
+      stat_rsp_data <= stat_pipe_valid[StatDelay-2] ? stat_value(
+          int'(stat_pipe[StatDelay-2].region),
+          int'(stat_pipe[StatDelay-2].index),
+          int'(stat_pipe[StatDelay-2].counter)
+      ) : {$urandom, $urandom};
+      if (stat_read_valid) stat_read_log.push_back(stat_read);
     end
   end
 
@@ -1006,6 +1126,7 @@ module tb_regs;
     status_log.delete();
     cfg_cycle_log.delete();
     swq_read_log.delete();
+    stat_read_log.delete();
     for (int port = 0; port < NumPorts; port++) swq_status[port] = '0;
     monitor_enable = 1'b1;
   endtask
@@ -1027,6 +1148,11 @@ module tb_regs;
       if (spec_access(addr) != AccUnmapped) apb_check(addr);
     end
     for (int index = 0; index < GlobalCounts; index++) apb_check(20'h00100 + 20'(4 * index));
+    check(clock_enable == '0, "clock_enable_o after reset");
+    apb_check(20'h20004);
+    apb_check(20'h24004);
+    apb_check(20'h24424);
+    check(stat_read_log.size() == 0, "statistics request from a high-word read");
     for (int path = 0; path < NumPaths; path++) begin
       for (int offset = 0; offset < 'h30; offset += 4) apb_check(path_addr(path, offset));
     end
@@ -1045,6 +1171,8 @@ module tb_regs;
     foreach (rw_addrs[i]) begin
       if (rw_addrs[i] == 20'h00018) begin
         apb_write(rw_addrs[i], 32'($urandom_range(65535, 1)));
+      end else if (rw_addrs[i] == 20'h0003C) begin
+        apb_write(rw_addrs[i], 32'($urandom_range(64, 1)));
       end else begin
         apb_write(rw_addrs[i], $urandom);
       end
@@ -1176,6 +1304,43 @@ module tb_regs;
     expect_ok(20'h00018, 32'd1, "TICK_DIV 1");
     expect_ok(20'h00018, 32'd65535, "TICK_DIV 65535");
     apb_check(20'h00018);
+    expect_error(1'b1, 20'h0003C, 32'd0, 4'hF, "EVENT_THRESHOLD 0");
+    expect_error(1'b1, 20'h0003C, 32'd65, 4'hF, "EVENT_THRESHOLD 65");
+    expect_error(1'b1, 20'h0003C, 32'h0000_0081, 4'hF, "EVENT_THRESHOLD 0x81");
+    expect_error(1'b1, 20'h0003C, 32'h8000_0001, 4'hF, "EVENT_THRESHOLD with bit 31");
+    expect_error(1'b1, 20'h0003C, 32'd5, 4'h7, "partial strobe on EVENT_THRESHOLD");
+    apb_check(20'h0003C);
+    expect_ok(20'h0003C, 32'd64, "EVENT_THRESHOLD 64");
+    apb_check(20'h0003C);
+    expect_ok(20'h0003C, 32'd1, "EVENT_THRESHOLD 1");
+    apb_check(20'h0003C);
+
+    // Statistics words are read only, and addresses outside the tables
+    // are unmapped
+    expect_error(1'b1, 20'h20000, 32'd1, 4'hF, "write to a stream statistics low word");
+    expect_error(1'b1, 20'h20004, 32'd1, 4'hF, "write to a stream statistics high word");
+    expect_error(1'b1, 20'h20000 + 20'(NumStreams - 1) * 20'h80 + 20'h48, 32'd1, 4'hF,
+                 "write to the last stream statistics word");
+    expect_error(1'b1, 20'h24000 + 20'(NumPaths - 1) * 20'h20 + 20'h10, 32'd1, 4'hF,
+                 "write to the last path statistics word");
+    expect_error(1'b1, 20'h24434, 32'd1, 4'hF, "write to the last port statistics word");
+    expect_error(1'b1, 20'h24400, 32'd1, 4'h1, "partial strobe on a port statistics word");
+    expect_error(1'b0, 20'h20050, 32'd0, 4'h0, "stream statistics counter 10");
+    expect_error(1'b0, 20'h2007C, 32'd0, 4'h0, "stream statistics counter 15");
+    expect_error(1'b0, 20'h24018, 32'd0, 4'h0, "path statistics counter 3");
+    expect_error(1'b0, 20'h2441C, 32'd0, 4'h0, "port statistics counter 3");
+    expect_error(1'b0, 20'h24440, 32'd0, 4'h0, "port statistics of port 2");
+    if (NumStreams < 128) begin
+      expect_error(1'b0, 20'h20000 + 20'(NumStreams) * 20'h80, 32'd0, 4'h0,
+                   "stream statistics beyond num_streams");
+    end
+    if (NumPaths < 32) begin
+      expect_error(1'b0, 20'h24000 + 20'(NumPaths) * 20'h20, 32'd0, 4'h0,
+                   "path statistics beyond num_paths");
+    end
+    expect_error(1'b0, 20'h24800, 32'd0, 4'h0, "statistics region 0x24800");
+    expect_error(1'b0, 20'h2FFFC, 32'd0, 4'h0, "statistics region 0x2FFFC");
+    check(stat_read_log.size() == 0, "statistics request from a refused access");
     expect_error(1'b1, stream_addr(stream, 1), 32'd0, 4'hF, "SEGMENT 0");
     expect_error(1'b1, stream_addr(stream, 1), 32'd129, 4'hF, "SEGMENT 129");
     expect_error(1'b1, stream_addr(stream, 1), 32'h0000_0101, 4'hF, "SEGMENT 0x101");
@@ -1689,8 +1854,8 @@ module tb_regs;
       case ($urandom_range(
           5
       ))
-        0:       apb_write(20'h00014, 32'($urandom_range(7)));
-        1:       apb_write(20'h00010, 32'($urandom_range(7)));
+        0:       apb_write(20'h00014, 32'($urandom_range(511)));
+        1:       apb_write(20'h00010, 32'($urandom_range(511)));
         2:       apb_check(20'h00034);
         3:       apb_write(20'h00038, $urandom);
         default: apb_check(20'h00010);
@@ -2217,6 +2382,73 @@ module tb_regs;
     expected["CntGroupsPoisoned"]   = 32'(CntGroupsPoisoned);
     expected["CntCommitRefused"]    = 32'(CntCommitRefused);
     expected["CntRateDecrease"]     = 32'(CntRateDecrease);
+    expected["CntReportsRejected0"] = 32'(CntReportsRejected0);
+    expected["CntReportsRejected1"] = 32'(CntReportsRejected1);
+    expected["RegEventThreshold"]   = 32'(RegEventThreshold);
+    expected["EventThresholdReset"] = 32'd1;
+    expected["EventThresholdMax"]   = 32'd64;
+    expected["EventThresholdMask"]  = 32'h0000_007F;
+    expected["NumIntCauses"]        = 32'(NumIntCauses);
+    expected["IntEventLevel"]       = 32'(1) << IntEventLevel;
+    expected["IntEventLost"]        = 32'(1) << IntEventLost;
+    expected["IntDramError"]        = 32'(1) << IntDramError;
+    expected["IntSwq0"]             = 32'(1) << IntSwq0;
+    expected["IntSwq1"]             = 32'(1) << IntSwq1;
+    expected["IntCommitRefused"]    = 32'(1) << IntCommitRefused;
+    expected["IntIngestError"]      = 32'(1) << IntIngestError;
+    expected["IntStrayResponse"]    = 32'(1) << IntStrayResponse;
+    expected["IntLossCounted"]      = 32'(1) << IntLossCounted;
+    expected["NumClockGates"]       = 32'(NumClockGates);
+    expected["GateIngest"]          = 32'(1) << GateIngest;
+    expected["GateBufmgr"]          = 32'(1) << GateBufmgr;
+    expected["GateDramRd"]          = 32'(1) << GateDramRd;
+    expected["GatePacer"]           = 32'(1) << GatePacer;
+    expected["GatePathrate"]        = 32'(1) << GatePathrate;
+    expected["GateFramer0"]         = 32'(1) << GateFramer0;
+    expected["GateFramer1"]         = 32'(1) << GateFramer1;
+    expected["GateReport0"]         = 32'(1) << GateReport0;
+    expected["GateReport1"]         = 32'(1) << GateReport1;
+    expected["GateReportFifo"]      = 32'(1) << GateReportFifo;
+    expected["GateRetx"]            = 32'(1) << GateRetx;
+    expected["GateTemplate"]        = 32'(1) << GateTemplate;
+    expected["GateStats"]           = 32'(1) << GateStats;
+    expected["ClockEnableMask"]     = 32'h0000_1FFF;
+    expected["RegStatStreamBase"]   = 32'(RegStatStreamBase);
+    expected["StatStreamBlockBytes"] = 32'(StatStreamBlockBytes);
+    expected["RegStatPathBase"]     = 32'(RegStatPathBase);
+    expected["StatPathBlockBytes"]  = 32'(StatPathBlockBytes);
+    expected["RegStatPortBase"]     = 32'(RegStatPortBase);
+    expected["StatPortBlockBytes"]  = 32'(StatPortBlockBytes);
+    expected["NumStreamStats"]      = 32'(NumStreamStats);
+    expected["NumPathStats"]        = 32'(NumPathStats);
+    expected["NumPortStats"]        = 32'(NumPortStats);
+    expected["StatPacketsIngested"] = 32'(StatPacketsIngested);
+    expected["StatBytesIngested"]   = 32'(StatBytesIngested);
+    expected["StatPacketsSent"]     = 32'(StatPacketsSent);
+    expected["StatRetransmitted"]   = 32'(StatRetransmitted);
+    expected["StatParityFrames"]    = 32'(StatParityFrames);
+    expected["StatProbes"]          = 32'(StatProbes);
+    expected["StatDrops"]           = 32'(StatDrops);
+    expected["StatUnrecoverable"]   = 32'(StatUnrecoverable);
+    expected["StatEarlyReclaims"]   = 32'(StatEarlyReclaims);
+    expected["StatProtocolErrors"]  = 32'(StatProtocolErrors);
+    expected["StatPathFrames"]      = 32'(StatPathFrames);
+    expected["StatPathBytes"]       = 32'(StatPathBytes);
+    expected["StatPathRateDecreases"] = 32'(StatPathRateDecreases);
+    expected["StatPortFrames"]      = 32'(StatPortFrames);
+    expected["StatPortBytes"]       = 32'(StatPortBytes);
+    expected["StatPortAborts"]      = 32'(StatPortAborts);
+    expected["StatStream5Drops"]    = 32'(RegStatStreamBase) + 5 * StatStreamBlockBytes +
+        8 * 32'(StatDrops);
+    expected["StatStream5DropsHigh"] = 32'(RegStatStreamBase) + 5 * StatStreamBlockBytes +
+        8 * 32'(StatDrops) + 4;
+    expected["StatPath3Bytes"]      = 32'(RegStatPathBase) + 3 * StatPathBlockBytes +
+        8 * 32'(StatPathBytes);
+    expected["StatPort1Aborts"]     = 32'(RegStatPortBase) + 1 * StatPortBlockBytes +
+        8 * 32'(StatPortAborts);
+    expected["StatPort1AbortsHigh"] = 32'(RegStatPortBase) + 1 * StatPortBlockBytes +
+        8 * 32'(StatPortAborts) + 4;
+    expected["Count27"]             = 32'(RegCountBase) + 4 * 27;
     expected["EvNone"]              = 32'(EvNone);
     expected["EvDropOldest"]        = 32'(EvDropOldest);
     expected["EvDropWrite"]         = 32'(EvDropWrite);
@@ -2272,7 +2504,7 @@ module tb_regs;
     expected["SwqWindowBytes"]      = 32'(SwqWindowBytes);
     expected["SwqData1w9"]          = 32'(RegSwqBase) + SwqWindowBytes + 4 * 9;
     expected["SwqStatusMask"]       = 32'h00FF_BFFF;
-    expected["IntMask"]             = 32'h0000_001F;
+    expected["IntMask"]             = 32'h0000_01FF;
     expected["ProbeIntervalReset"]  = 32'd1024;
     expected["ProbeIntervalMask"]   = 32'h00FF_FFFF;
 
@@ -2452,15 +2684,17 @@ module tb_regs;
 
   // Counters 22 to 25 of the specification at 0x100 + 4n
   task automatic test_counter_indices();
-    int          spec_index   [4] = '{22, 23, 24, 25};
-    int          package_index[4];
+    int          spec_index   [6] = '{22, 23, 24, 25, 26, 27};
+    int          package_index[6];
     logic [31:0] value;
     do_reset();
     package_index = '{
         int'(CntParityFrames),
         int'(CntGroupsPoisoned),
         int'(CntCommitRefused),
-        int'(CntRateDecrease)
+        int'(CntRateDecrease),
+        int'(CntReportsRejected0),
+        int'(CntReportsRejected1)
     };
     check(NumGlobalCounts == GlobalCounts, $sformatf(
           "jsn_pkg has %0d global counters, the specification %0d", NumGlobalCounts, GlobalCounts));
@@ -2480,6 +2714,322 @@ module tb_regs;
                    "read of COUNT[%0d]", index));
     end
     finish_test("counter_indices");
+  endtask
+
+  // ========================================================================
+  // Clock enables, event threshold, interrupt causes and statistics
+  // ========================================================================
+
+  task automatic test_clock_enable();
+    do_reset();
+    check(clock_enable == '0, "clock_enable_o after reset");
+    for (int gate = 0; gate < ClockGates; gate++) begin
+      apb_write(20'h0000C, 32'(1) << gate);
+      apb_check(20'h0000C);
+      check(clock_enable == 13'(1 << gate), $sformatf("gate %0d alone", gate));
+    end
+    apb_write(20'h0000C, 32'hFFFF_FFFF);
+    apb_check(20'h0000C);
+    expect_error(1'b1, 20'h0000C, 32'h0, 4'h3, "partial strobe on CLOCK_ENABLE");
+    check(clock_enable == '1, "clock_enable_o after a refused write");
+    for (int index = 0; index < 40; index++) begin
+      apb_write(20'h0000C, $urandom);
+      apb_check(20'h0000C);
+    end
+    apb_write(20'h0000C, 32'h0);
+    check(clock_enable == '0, "clock_enable_o after clearing");
+    drain_cfg_check();
+    finish_test("clock_enable");
+  endtask
+
+  // Cause 0 follows the queue level against EVENT_THRESHOLD
+  task automatic test_event_threshold();
+    logic [31:0] value;
+    int          threshold;
+    int          thresholds[5] = '{1, 2, 7, 63, 64};
+    do_reset();
+    apb_check(20'h0003C);
+    apb_write(20'h00014, 32'h1);
+    foreach (thresholds[i]) begin
+      threshold = thresholds[i];
+      apb_write(20'h0003C, 32'(threshold));
+      while (m_events.size() < threshold - 1) begin
+        inject_event_in_access_idle();
+      end
+      wait_cycles(3);
+      apb_read(20'h00010, value);
+      check(!value[0], $sformatf("cause 0 at level %0d, threshold %0d", m_events.size(),
+                                 threshold));
+      check(!irq, $sformatf("irq at level %0d, threshold %0d", m_events.size(), threshold));
+      inject_event_in_access_idle();
+      wait_cycles(3);
+      apb_read(20'h00010, value);
+      check(value[0], $sformatf("no cause 0 at level %0d, threshold %0d", m_events.size(),
+                                threshold));
+      check(irq, $sformatf("no irq at level %0d, threshold %0d", m_events.size(), threshold));
+      apb_write(20'h00010, 32'h1);
+      apb_read(20'h00010, value);
+      check(value[0], "level cause 0 cleared by W1C");
+      apb_check(20'h00034);
+      wait_cycles(2);
+      apb_read(20'h00010, value);
+      check(!value[0], $sformatf("cause 0 after a pop below threshold %0d", threshold));
+      while (m_events.size() != 0) apb_check(20'h00034);
+    end
+
+    // Lowering the threshold under the level raises the cause
+    apb_write(20'h0003C, 32'd10);
+    repeat (5) inject_event_in_access_idle();
+    wait_cycles(2);
+    apb_check(20'h00010);
+    apb_write(20'h0003C, 32'd5);
+    apb_check(20'h00010);
+    apb_write(20'h0003C, 32'd6);
+    apb_check(20'h00010);
+
+    // Random thresholds with events and reads
+    event_rate = 10;
+    for (int index = 0; index < 200; index++) begin
+      case ($urandom_range(
+          3
+      ))
+        0:       apb_write(20'h0003C, 32'($urandom_range(66)));
+        1:       apb_check(20'h00034);
+        2:       apb_write(20'h00014, 32'($urandom_range(1)));
+        default: apb_check(20'h00010);
+      endcase
+    end
+    event_rate = 0;
+    wait_cycles(3);
+    while (m_events.size() != 0) apb_check(20'h00034);
+    drain_cfg_check();
+    finish_test("event_threshold");
+  endtask
+
+  // One drop event between accesses
+  task automatic inject_event_in_access_idle();
+    event_t single;
+    single.kind   = EvDropWrite;
+    single.stream = StreamW'($urandom_range(NumStreams - 1));
+    single.number = $urandom;
+    @(posedge clk);
+    force_event      = 1'b1;
+    force_event_data = single;
+    @(posedge clk);
+    force_event = 1'b0;
+    @(negedge clk);
+    @(negedge clk);
+  endtask
+
+  // Sticky causes 5 to 8: raised, masked, cleared, and a new cause in the
+  // cycle of the clear
+  task automatic sticky_cause(input int cause, input int source, input int counter = 0);
+    logic [31:0] value;
+    apb_write(20'h00014, 32'h0);
+    apb_write(20'h00010, 32'h1FF);
+    apb_read(20'h00010, value);
+    check(!value[cause], $sformatf("cause %0d set before its event", cause));
+    case (source)
+      0: pulse_counter(counter, 1);
+      1: inject_event_in_access_idle();
+      default: begin
+        unrec_rate = 100;
+        @(negedge clk);
+        @(negedge clk);
+        unrec_rate = 0;
+        wait_cycles(3);
+      end
+    endcase
+    apb_read(20'h00010, value);
+    check(value[cause], $sformatf("cause %0d not raised by source %0d", cause, source));
+    check(!irq, $sformatf("irq for cause %0d without mask", cause));
+    apb_write(20'h00014, 32'(StickyCauses) ^ (32'(1) << cause));
+    wait_cycles(2);
+    check(!irq, $sformatf("irq for cause %0d masked out", cause));
+    apb_write(20'h00014, 32'(1) << cause);
+    wait_cycles(2);
+    check(irq, $sformatf("no irq for cause %0d", cause));
+    apb_write(20'h00010, 32'h1FF ^ (32'(1) << cause));
+    apb_read(20'h00010, value);
+    check(value[cause], $sformatf("cause %0d cleared by a W1C of other bits", cause));
+    apb_write(20'h00010, 32'(1) << cause);
+    wait_cycles(2);
+    check(!irq, $sformatf("irq after W1C of cause %0d", cause));
+    apb_read(20'h00010, value);
+    check(!value[cause], $sformatf("cause %0d after W1C", cause));
+  endtask
+
+  task automatic test_interrupt_causes();
+    int          pulses [4] = '{int'(CntCommitRefused), int'(CntIngestProtocol),
+                                int'(CntStrayWriteResp), int'(CntStrayReadResp)};
+    logic [31:0] value;
+    do_reset();
+    apb_check(20'h00010);
+    apb_check(20'h00014);
+
+    // A counter pulse of each source sets its cause
+    sticky_cause(5, 0, int'(CntCommitRefused));
+    sticky_cause(6, 0, int'(CntIngestProtocol));
+    foreach (pulses[i]) begin
+      if (pulses[i] == int'(CntStrayWriteResp) || pulses[i] == int'(CntStrayReadResp)) begin
+        apb_write(20'h00010, 32'h1FF);
+        pulse_counter(pulses[i], 1);
+        apb_read(20'h00010, value);
+        check(value[7], $sformatf("stray response cause not raised by counter %0d", pulses[i]));
+        apb_write(20'h00010, 32'h80);
+        apb_read(20'h00010, value);
+        check(!value[7], "stray response cause after W1C");
+      end
+    end
+    sticky_cause(7, 0, int'(CntStrayWriteResp));
+    apb_write(20'h00010, 32'h1FF);
+
+    // Loss counted: a drop event, an unrecoverable event taken, and a drop
+    // event lost to a full queue
+    sticky_cause(8, 1);
+    sticky_cause(8, 2);
+    while (m_events.size() != 0) apb_check(20'h00034);
+    apb_write(20'h00010, 32'h1FF);
+    event_rate = 100;
+    wait_cycles(EventDepth + 4);
+    event_rate = 0;
+    wait_cycles(2);
+    apb_write(20'h00010, 32'h100);
+    apb_read(20'h00010, value);
+    check(!value[8], "loss cause after W1C");
+    inject_event_in_access_idle();
+    apb_read(20'h00010, value);
+    check(value[8] && value[1], "lost drop event did not set causes 1 and 8");
+    while (m_events.size() != 0) apb_check(20'h00034);
+
+    // A counter pulse alone does not count as a loss
+    apb_write(20'h00010, 32'h1FF);
+    pulse_counter(int'(CntDropOldest), 2);
+    pulse_counter(int'(CntUnrecoverable), 2);
+    apb_read(20'h00010, value);
+    check(!value[8], "loss cause from counter pulses alone");
+
+    // Causes in the cycle of their clear stay set
+    foreach (pulses[i]) begin
+      fork
+        apb_write(20'h00010, 32'h1FF);
+        inject_count_in_access(pulses[i]);
+      join
+      apb_check(20'h00010);
+    end
+
+    // Random pulses, events and accesses with every mask
+    event_rate = 5;
+    count_rate = 3;
+    unrec_rate = 5;
+    for (int index = 0; index < 300; index++) begin
+      case ($urandom_range(
+          4
+      ))
+        0:       apb_write(20'h00014, 32'($urandom_range(511)));
+        1:       apb_write(20'h00010, $urandom);
+        2:       apb_check(20'h00034);
+        3:       apb_write(20'h0003C, 32'($urandom_range(64, 1)));
+        default: apb_check(20'h00010);
+      endcase
+    end
+    event_rate = 0;
+    count_rate = 0;
+    unrec_rate = 0;
+    wait_cycles(4);
+    while (m_events.size() != 0) apb_check(20'h00034);
+    drain_cfg_check();
+    finish_test("interrupt_causes");
+  endtask
+
+  function automatic logic [19:0] stat_addr(input int region, input int index,
+                                            input int counter);
+    case (region)
+      0:       return 20'h20000 + 20'(index) * 20'h80 + 20'(counter) * 20'd8;
+      1:       return 20'h24000 + 20'(index) * 20'h20 + 20'(counter) * 20'd8;
+      default: return 20'h24400 + 20'(index) * 20'h20 + 20'(counter) * 20'd8;
+    endcase
+  endfunction
+
+  // Low word, request fields, then the latched high word
+  task automatic stat_pair(input int region, input int index, input int counter);
+    int requests;
+    requests = stat_read_log.size();
+    apb_check(stat_addr(region, index, counter));
+    expect_waits(1 + StatDelay, "statistics low word");
+    check(stat_read_log.size() == requests + 1, "low-word read without one statistics request");
+    if (stat_read_log.size() == requests + 1) begin
+      check(int'(stat_read_log[requests].region) == region &&
+                int'(stat_read_log[requests].index) == index &&
+                int'(stat_read_log[requests].counter) == counter, $sformatf(
+            "request %p for region %0d index %0d counter %0d",
+            stat_read_log[requests], region, index, counter));
+    end
+    apb_check(stat_addr(region, index, counter) + 20'd4);
+    expect_waits(1, "statistics high word");
+    check(stat_read_log.size() == requests + 1, "high-word read sent a statistics request");
+  endtask
+
+  task automatic test_statistics();
+    int counts[3] = '{10, 3, 3};
+    int blocks[3];
+    do_reset();
+    blocks = '{NumStreams, NumPaths, 2};
+    m_stat_salt = {$urandom, $urandom};
+
+    // High words read zero until the first low-word read
+    apb_check(20'h20004);
+    apb_check(20'h2404C);
+    apb_check(20'h2443C);
+
+    // Every counter of the first and last block of each region, and of
+    // some blocks between
+    for (int region = 0; region < 3; region++) begin
+      for (int index = 0; index < blocks[region]; index++) begin
+        if (index > 1 && index < blocks[region] - 1 && $urandom_range(3) != 0) continue;
+        for (int counter = 0; counter < counts[region]; counter++) begin
+          stat_pair(region, index, counter);
+        end
+      end
+    end
+
+    // A high-word read returns the last latched word, whichever counter
+    apb_check(stat_addr(0, 1, 6));
+    apb_check(stat_addr(1, 0, 2) + 20'd4);
+    apb_check(stat_addr(2, 1, 0) + 20'd4);
+    m_stat_salt = {$urandom, $urandom};
+    apb_check(stat_addr(0, NumStreams - 1, 9) + 20'd4);
+    apb_check(stat_addr(2, 0, 1));
+    apb_check(stat_addr(0, 0, 0) + 20'd4);
+
+    // Mixed with other traffic and changing values
+    event_rate = 10;
+    count_rate = 10;
+    for (int index = 0; index < 200; index++) begin
+      int region;
+      region = $urandom_range(2);
+      case ($urandom_range(
+          4
+      ))
+        0: apb_check(stat_addr(region, $urandom_range(blocks[region] - 1),
+                               $urandom_range(counts[region] - 1)));
+        1: apb_check(stat_addr(region, $urandom_range(blocks[region] - 1),
+                               $urandom_range(counts[region] - 1)) + 20'd4);
+        2: m_stat_salt = {$urandom, $urandom};
+        3: apb_check(20'h00034);
+        default: apb_check(20'h10000 + 20'($urandom_range(NumPorts * 1024 - 1)) * 20'd4);
+      endcase
+    end
+    event_rate = 0;
+    count_rate = 0;
+    wait_cycles(3);
+    while (m_events.size() != 0) apb_check(20'h00034);
+
+    // Reset clears the latched word
+    do_reset();
+    apb_check(20'h20004);
+    drain_cfg_check();
+    finish_test("statistics");
   endtask
 
   // ========================================================================
@@ -2507,6 +3057,7 @@ module tb_regs;
     unrec_serial         = 0;
     commit_refuse        = 1'b0;
     path_input_rate      = 10;
+    m_stat_salt          = {$urandom, $urandom};
     for (int port = 0; port < NumPorts; port++) begin
       swq_status[port] = '0;
       m_swq_salt[port] = $urandom;
@@ -2544,6 +3095,10 @@ module tb_regs;
     test_path_registers();
     test_commit_refused();
     test_counter_indices();
+    test_clock_enable();
+    test_event_threshold();
+    test_interrupt_causes();
+    test_statistics();
 
     $display("%s: %0d tests failed, %0d cycles", Prefix, tests_failed, cycle);
     $finish;

@@ -63,17 +63,8 @@ module jsn_regs
     output logic                                         stat_read_valid_o,
     output stat_read_t                                   stat_read_o,
     input  logic                                         stat_read_rsp_valid_i,
-    input  logic          [         StatW-1:0]            stat_read_data_i
+    input  logic          [        StatW-1:0]            stat_read_data_i
 );
-
-  // Placeholder until the register unit drives the gates and counter reads
-  assign clock_enable_o = '1;
-  assign stat_read_valid_o = 1'b0;
-  assign stat_read_o = '0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_stat;
-  assign unused_stat = ^{stat_read_rsp_valid_i, stat_read_data_i};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ========================================================================
   // Address map
@@ -90,19 +81,29 @@ module jsn_regs
   localparam int unsigned StreamEnd = int'(RegStreamBase) + NumStreams * StreamBlockBytes;
   localparam int unsigned TemplateEnd = int'(RegTemplateBase) + NumTemplates * TemplateBytes;
   localparam int unsigned SwqEnd = int'(RegSwqBase) + NumPorts * SwqWindowBytes;
+  localparam int unsigned StatStreamEnd = int'(RegStatStreamBase) +
+      NumStreams * StatStreamBlockBytes;
+  localparam int unsigned StatPathEnd = int'(RegStatPathBase) + NumPaths * StatPathBlockBytes;
+  localparam int unsigned StatPortEnd = int'(RegStatPortBase) + NumPorts * StatPortBlockBytes;
 
   localparam int unsigned PathBlockShift = $clog2(PathBlockBytes);
   localparam int unsigned StreamShift = $clog2(StreamBlockBytes);
   localparam int unsigned StreamIndexW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
   localparam int unsigned SwqShift = $clog2(SwqWindowBytes);
   localparam int unsigned PortIndexW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
+  localparam int unsigned StatStreamShift = $clog2(StatStreamBlockBytes);
+  localparam int unsigned StatPathShift = $clog2(StatPathBlockBytes);
+  localparam int unsigned StatCounterW = $bits(stat_read_o.counter);
+  localparam int unsigned StatIndexW = $bits(stat_read_o.index);
+  localparam int unsigned StatHighBit = 2;
 
   typedef enum logic [2:0] {
     KindUnmapped,
     KindGlobal,
     KindStream,
     KindTemplate,
-    KindSwq
+    KindSwq,
+    KindStat
   } kind_e;
 
   // ========================================================================
@@ -112,18 +113,23 @@ module jsn_regs
   // The buffer manager raises mode_commit_ready_i and status_req_ready_i at
   // most HandshakeWaitMax cycles after the request, and answers a status
   // read StatusDelayMax cycles after its handshake. The software queue
-  // answers SwqDelay cycles after swq_read_o.
+  // answers SwqDelay cycles after swq_read_o, the statistics unit StatDelay
+  // cycles after stat_read_valid_o.
   localparam int unsigned HandshakeWaitMax = 32;
   localparam int unsigned StatusDelayMax = 4;
   localparam int unsigned SwqDelay = 2;
+  localparam int unsigned StatDelay = 3;
   localparam int unsigned FillCycles = 12;
 
   // Cycles of each access with PREADY low, worst case
   localparam int unsigned CommitLow = 1 + FillCycles + 7 + HandshakeWaitMax;
   localparam int unsigned StatusLow = 2 + HandshakeWaitMax + StatusDelayMax;
   localparam int unsigned SwqLow = 1 + SwqDelay;
+  localparam int unsigned StatLow = 1 + StatDelay;
+  localparam int unsigned AnswerLow = (SwqLow > StatLow) ? SwqLow : StatLow;
   localparam int unsigned PreadyLowMax = (CommitLow > StatusLow) ?
-      ((CommitLow > SwqLow) ? CommitLow : SwqLow) : ((StatusLow > SwqLow) ? StatusLow : SwqLow);
+      ((CommitLow > AnswerLow) ? CommitLow : AnswerLow) :
+      ((StatusLow > AnswerLow) ? StatusLow : AnswerLow);
 
   // ========================================================================
   // Stream register words
@@ -180,6 +186,7 @@ module jsn_regs
   localparam int unsigned MaxSlotsLog2 = 16;
   localparam int unsigned MaxStride = 4095;
   localparam int unsigned MaxTickDiv = 65535;
+  localparam int unsigned MaxEventThreshold = 64;
   localparam int unsigned MaxK = 32;
   localparam int unsigned MaxR = 4;
   localparam int unsigned MaxRttGain = 8;
@@ -203,7 +210,8 @@ module jsn_regs
     StCommitCtrl,
     StStatusReq,
     StStatusRsp,
-    StSwqWait
+    StSwqWait,
+    StStatWait
   } state_e;
 
   state_e                        state_q;
@@ -225,6 +233,10 @@ module jsn_regs
   logic       [StreamIndexW-1:0] req_stream_index;
   logic       [  PortIndexW-1:0] req_port;
   logic                          ring_empty;
+  logic                          req_stat_high;
+  logic       [    ApbDataW-1:0] stat_high_q;
+  stat_read_t                    stat_read_q;
+  stat_read_t                    decode_stat;
 
   logic       [  NumStreams-1:0] stream_enabled_q;
   logic       [  NumStreams-1:0] stream_written_q;
@@ -274,18 +286,34 @@ module jsn_regs
     logic                      read_only;
     logic                      range_error;
     logic                      locked;
+    logic [      ApbAddrW-1:0] stat_offset;
 
-    stream_offset = word_addr - RegStreamBase;
-    path_register = PathBlockShift'(word_addr - RegPathBase);
-    path_space    = 1'b0;
-    decode_word   = stream_offset[StreamShift-1:2];
-    decode_stream = StreamIndexW'(stream_offset >> StreamShift);
+    stream_offset      = word_addr - RegStreamBase;
+    path_register      = PathBlockShift'(word_addr - RegPathBase);
+    path_space         = 1'b0;
+    decode_word        = stream_offset[StreamShift-1:2];
+    decode_stream      = StreamIndexW'(stream_offset >> StreamShift);
 
-    decode_kind   = KindUnmapped;
-    read_only     = 1'b0;
+    // Statistics counter, block index and counter from the address
+    decode_stat        = '0;
+    decode_stat.region = StatRegionStream;
+    if (int'(word_addr) < int'(RegStatPathBase)) begin
+      stat_offset         = word_addr - RegStatStreamBase;
+      decode_stat.index   = StatIndexW'(stat_offset >> StatStreamShift);
+      decode_stat.counter = StatCounterW'(stat_offset[StatStreamShift-1:3]);
+    end else begin
+      stat_offset         = word_addr - ((int'(word_addr) < int'(RegStatPortBase)) ?
+          RegStatPathBase : RegStatPortBase);
+      decode_stat.index = StatIndexW'(stat_offset >> StatPathShift);
+      decode_stat.counter = StatCounterW'(stat_offset[StatPathShift-1:3]);
+    end
+
+    decode_kind = KindUnmapped;
+    read_only   = 1'b0;
     unique case (word_addr)
       RegClockEnable, RegIntStatus, RegIntMask, RegTickDiv, RegPacerLead, RegEventStatus,
-      RegReportPort, RegGroupTimeout, RegProbeInterval, RegSwqPop0, RegSwqPop1: begin
+      RegEventThreshold, RegReportPort, RegGroupTimeout, RegProbeInterval, RegSwqPop0,
+      RegSwqPop1: begin
         decode_kind = KindGlobal;
       end
       RegId, RegConfig, RegTodLo, RegTodHi, RegEventLo, RegEventHi, RegSwqStatus0,
@@ -312,7 +340,20 @@ module jsn_regs
         end else if (int'(word_addr) >= int'(RegSwqBase) && int'(word_addr) < SwqEnd) begin
           decode_kind = KindSwq;
           read_only   = 1'b1;
+        end else if (int'(word_addr) >= int'(RegStatStreamBase) &&
+                     int'(word_addr) < StatStreamEnd) begin
+          decode_stat.region = StatRegionStream;
+          if (int'(decode_stat.counter) < NumStreamStats) decode_kind = KindStat;
+        end else if (int'(word_addr) >= int'(RegStatPathBase) && int'(word_addr) < StatPathEnd)
+        begin
+          decode_stat.region = StatRegionPath;
+          if (int'(decode_stat.counter) < NumPathStats) decode_kind = KindStat;
+        end else if (int'(word_addr) >= int'(RegStatPortBase) && int'(word_addr) < StatPortEnd)
+        begin
+          decode_stat.region = StatRegionPort;
+          if (int'(decode_stat.counter) < NumPortStats) decode_kind = KindStat;
         end
+        if (decode_kind == KindStat) read_only = 1'b1;
       end
     endcase
 
@@ -320,6 +361,8 @@ module jsn_regs
     range_error = 1'b0;
     if (word_addr == RegTickDiv) begin
       range_error = (pwdata_i == '0) || (pwdata_i > MaxTickDiv);
+    end else if (word_addr == RegEventThreshold) begin
+      range_error = (pwdata_i == '0) || (pwdata_i > MaxEventThreshold);
     end else if (path_space && path_register == PathLawShift) begin
       range_error = (int'(pwdata_i[RttGainLsb+:RttGainW]) > MaxRttGain);
     end else if (decode_kind == KindStream) begin
@@ -357,11 +400,13 @@ module jsn_regs
       req_error_q <= 1'b0;
       req_kind_q  <= KindUnmapped;
       req_addr_q  <= '0;
+      stat_read_q <= '0;
     end else if (state_q == StIdle && setup) begin
       req_write_q <= pwrite_i;
       req_error_q <= decode_error;
       req_kind_q  <= decode_kind;
       req_addr_q  <= word_addr;
+      if (decode_kind == KindStat) stat_read_q <= decode_stat;
     end
   end
 
@@ -374,6 +419,7 @@ module jsn_regs
   end
 
   assign req_port = PortIndexW'(req_addr_q[SwqShift+:PortIndexW]);
+  assign req_stat_high = req_addr_q[StatHighBit];
   assign ring_empty = status_rsp_i.head == status_rsp_i.tail;
 
   // ========================================================================
@@ -412,6 +458,13 @@ module jsn_regs
           state_d       = StIdle;
         end else if (req_kind_q == KindSwq) begin
           state_d = StSwqWait;
+        end else if (req_kind_q == KindStat && !req_stat_high) begin
+          state_d = StStatWait;
+        end else if (req_kind_q == KindStat) begin
+          rdata_d    = stat_high_q;
+          load_rdata = 1'b1;
+          respond    = 1'b1;
+          state_d    = StIdle;
         end else if (req_kind_q != KindStream) begin
           global_access = 1'b1;
           cfg_emit      = req_write_q;
@@ -545,6 +598,15 @@ module jsn_regs
         end
       end
 
+      StStatWait: begin
+        if (stat_read_rsp_valid_i) begin
+          rdata_d    = stat_read_data_i[ApbDataW-1:0];
+          load_rdata = 1'b1;
+          respond    = 1'b1;
+          state_d    = StIdle;
+        end
+      end
+
       default: state_d = StIdle;
     endcase
   end
@@ -620,14 +682,15 @@ module jsn_regs
       .Cfg   (Cfg),
       .time_t(time_t)
   ) u_global (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .time_i  (time_i),
-      .access_i(global_access),
-      .write_i (req_write_q),
-      .addr_i  (req_addr_q),
-      .wdata_i (pwdata_i),
-      .rdata_o (global_rdata)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .time_i        (time_i),
+      .access_i      (global_access),
+      .write_i       (req_write_q),
+      .addr_i        (req_addr_q),
+      .wdata_i       (pwdata_i),
+      .rdata_o       (global_rdata),
+      .clock_enable_o(clock_enable_o)
   );
 
   jsn_regs_path #(
@@ -748,6 +811,23 @@ module jsn_regs
   end
 
   // ========================================================================
+  // Statistics counter reads
+  // ========================================================================
+
+  // A low-word read latches the high word for the next high-word read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_high_q <= '0;
+    end else if (state_q == StStatWait && stat_read_rsp_valid_i) begin
+      stat_high_q <= stat_read_data_i[StatW-1:ApbDataW];
+    end
+  end
+
+  assign stat_read_valid_o = (state_q == StExec) && (req_kind_q == KindStat) && !req_error_q &&
+      !req_write_q && !req_stat_high;
+  assign stat_read_o = stat_read_q;
+
+  // ========================================================================
   // Assertions
   // ========================================================================
 
@@ -829,6 +909,21 @@ module jsn_regs
                      swq_data_valid_i[port] |-> state_q == StSwqWait && req_port == port)
     else $error("jsn_regs: software queue %0d answered without a read", port);
   end
+
+  a_stat_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stat_read_valid_o |-> ##StatDelay stat_read_rsp_valid_i)
+  else $error("jsn_regs: statistics read not answered in %0d cycles", StatDelay);
+
+  a_stat_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stat_read_rsp_valid_i |-> state_q == StStatWait)
+  else $error("jsn_regs: statistics answer without a read");
+
+  a_stat_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_q == StExec && req_kind_q == KindStat && req_write_q |-> req_error_q)
+  else $error("jsn_regs: write to a statistics counter taken");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

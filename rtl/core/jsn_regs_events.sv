@@ -35,12 +35,14 @@ module jsn_regs_events
   localparam int unsigned CountEnd = int'(RegCountBase) + 4 * NumGlobalCounts;
   localparam int unsigned CountIndexW = $clog2(NumGlobalCounts);
 
-  localparam int unsigned IntCauses = 5;
-  localparam int unsigned CauseNotEmpty = 0;
-  localparam int unsigned CauseOverflow = 1;
-  localparam int unsigned CauseDramError = 2;
-  localparam int unsigned CauseSwqFirst = 3;
+  localparam int unsigned IntCauses = NumIntCauses;
+  localparam int unsigned ThresholdW = 7;
+  localparam logic [ThresholdW-1:0] ThresholdReset = ThresholdW'(1);
   localparam int unsigned OverflowBit = 31;
+
+  localparam logic [IntCauses-1:0] StickyCauses = IntCauses'((1 << IntEventLost) |
+      (1 << IntDramError) | (1 << IntCommitRefused) | (1 << IntIngestError) |
+      (1 << IntStrayResponse) | (1 << IntLossCounted));
   localparam int unsigned PopBit = 0;
 
   logic                           head_valid;
@@ -53,20 +55,21 @@ module jsn_regs_events
   logic         [     LevelW-1:0] level_q;
   logic         [   PointerW-1:0] read_ptr_q;
   logic         [   PointerW-1:0] write_ptr_q;
-  event_t                         entries_q        [     EventDepth];
+  event_t                         entries_q      [     EventDepth];
   logic                           overflow_q;
-  logic                           int_overflow_q;
-  logic                           int_dram_error_q;
+  logic         [ ThresholdW-1:0] threshold_q;
+  logic         [  IntCauses-1:0] sticky_q;
+  logic         [  IntCauses-1:0] sticky_set;
   logic         [  IntCauses-1:0] int_status;
   logic         [  IntCauses-1:0] int_mask_q;
   logic         [  IntCauses-1:0] int_clear;
   logic                           overflow_clear;
-  logic                           dram_error;
+  logic                           loss_counted;
   logic                           irq_q;
   logic         [   NumPorts-1:0] swq_pop_q;
   logic         [   NumPorts-1:0] swq_pending;
   count_pulse_t                   increment;
-  logic         [           31:0] counts_q         [NumGlobalCounts];
+  logic         [           31:0] counts_q       [NumGlobalCounts];
   logic                           count_hit;
   logic         [   ApbAddrW-1:0] count_offset;
   logic         [CountIndexW-1:0] count_index;
@@ -80,9 +83,11 @@ module jsn_regs_events
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      int_mask_q <= '0;
-    end else if (access_i && write_i && addr_i == RegIntMask) begin
-      int_mask_q <= wdata_i[IntCauses-1:0];
+      int_mask_q  <= '0;
+      threshold_q <= ThresholdReset;
+    end else if (access_i && write_i) begin
+      if (addr_i == RegIntMask) int_mask_q <= wdata_i[IntCauses-1:0];
+      if (addr_i == RegEventThreshold) threshold_q <= wdata_i[ThresholdW-1:0];
     end
   end
 
@@ -105,8 +110,9 @@ module jsn_regs_events
       rdata_o = counts_q[count_index];
     end else begin
       unique case (addr_i)
-        RegIntStatus:  rdata_o[IntCauses-1:0] = int_status;
-        RegIntMask:    rdata_o[IntCauses-1:0] = int_mask_q;
+        RegIntStatus:      rdata_o[IntCauses-1:0] = int_status;
+        RegIntMask:        rdata_o[IntCauses-1:0] = int_mask_q;
+        RegEventThreshold: rdata_o[ThresholdW-1:0] = threshold_q;
         RegEventLo: begin
           if (head_valid) rdata_o = head.number;
         end
@@ -121,9 +127,9 @@ module jsn_regs_events
           rdata_o[OverflowBit] = overflow_q;
           rdata_o[15:0]        = 16'(level_q);
         end
-        RegSwqStatus0: rdata_o = swq_word(swq_status_i[0]);
-        RegSwqStatus1: rdata_o = swq_word(swq_status_i[NumPorts-1]);
-        default:       rdata_o = '0;
+        RegSwqStatus0:     rdata_o = swq_word(swq_status_i[0]);
+        RegSwqStatus1:     rdata_o = swq_word(swq_status_i[NumPorts-1]);
+        default:           rdata_o = '0;
       endcase
     end
   end
@@ -179,17 +185,29 @@ module jsn_regs_events
   end
 
   // ========================================================================
-  // Sticky flags
+  // Interrupt causes
   // ========================================================================
 
-  // A new cause in the cycle of its clear wins, so no cause is missed
-  assign dram_error = count_i[CntWriteError] || count_i[CntReadError];
+  // A lost drop event and a drop or unrecoverable event of a stream are
+  // seen here. The other sticky causes come from the counter pulses.
+  assign loss_counted = (event_valid_i && (event_i.kind inside {EvDropOldest, EvDropWrite})) ||
+      unrec_accept;
 
+  always_comb begin
+    sticky_set                   = '0;
+    sticky_set[IntEventLost]     = lost;
+    sticky_set[IntDramError]     = count_i[CntReadError] || count_i[CntWriteError];
+    sticky_set[IntCommitRefused] = count_i[CntCommitRefused];
+    sticky_set[IntIngestError]   = count_i[CntIngestProtocol];
+    sticky_set[IntStrayResponse] = count_i[CntStrayWriteResp] || count_i[CntStrayReadResp];
+    sticky_set[IntLossCounted]   = loss_counted;
+  end
+
+  // A new cause in the cycle of its clear wins, so no cause is missed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      overflow_q       <= 1'b0;
-      int_overflow_q   <= 1'b0;
-      int_dram_error_q <= 1'b0;
+      overflow_q <= 1'b0;
+      sticky_q   <= '0;
     end else begin
       if (lost) begin
         overflow_q <= 1'b1;
@@ -197,23 +215,9 @@ module jsn_regs_events
         overflow_q <= 1'b0;
       end
 
-      if (lost) begin
-        int_overflow_q <= 1'b1;
-      end else if (int_clear[CauseOverflow]) begin
-        int_overflow_q <= 1'b0;
-      end
-
-      if (dram_error) begin
-        int_dram_error_q <= 1'b1;
-      end else if (int_clear[CauseDramError]) begin
-        int_dram_error_q <= 1'b0;
-      end
+      sticky_q <= sticky_set | (sticky_q & ~int_clear & StickyCauses);
     end
   end
-
-  // ========================================================================
-  // Interrupt
-  // ========================================================================
 
   always_comb begin
     for (int port = 0; port < NumPorts; port++) begin
@@ -222,12 +226,15 @@ module jsn_regs_events
   end
 
   always_comb begin
-    int_status                          = '0;
-    int_status[CauseNotEmpty]           = head_valid;
-    int_status[CauseOverflow]           = int_overflow_q;
-    int_status[CauseDramError]          = int_dram_error_q;
-    int_status[CauseSwqFirst+:NumPorts] = swq_pending;
+    int_status                = sticky_q & StickyCauses;
+    int_status[IntEventLevel] = level_q >= LevelW'(threshold_q);
+    int_status[IntSwq0]       = swq_pending[0];
+    int_status[IntSwq1]       = swq_pending[NumPorts-1];
   end
+
+  // ========================================================================
+  // Interrupt
+  // ========================================================================
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -8,16 +8,19 @@ module jsn_regs_global
     parameter jsn_cfg_t Cfg    = JsnCfgDefault,
     parameter type      time_t = jsn_pkg::time_t
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
+    input  logic                      clk,
+    input  logic                      rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // only the time of day is read here
-    input  time_t                time_i,
+    input  time_t                     time_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                 access_i,
-    input  logic                 write_i,
-    input  logic  [ApbAddrW-1:0] addr_i,
-    input  logic  [ApbDataW-1:0] wdata_i,
-    output logic  [ApbDataW-1:0] rdata_o
+    input  logic                      access_i,
+    input  logic                      write_i,
+    input  logic  [     ApbAddrW-1:0] addr_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // no global field reaches bits 31:24
+    input  logic  [     ApbDataW-1:0] wdata_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic  [     ApbDataW-1:0] rdata_o,
+    output logic  [NumClockGates-1:0] clock_enable_o
 );
 
   localparam int unsigned GroupTimeoutW = 24;
@@ -28,7 +31,7 @@ module jsn_regs_global
   localparam logic [15:0] ReportPortReset = 16'h4A53;
   localparam logic [ProbeIntervalW-1:0] ProbeIntervalReset = ProbeIntervalW'(1024);
 
-  logic [      ApbDataW-1:0] clock_enable_q;
+  logic [ NumClockGates-1:0] clock_enable_q;
   logic [              15:0] tick_div_q;
   logic [              15:0] pacer_lead_q;
   logic [              31:0] tod_high_q;
@@ -53,7 +56,7 @@ module jsn_regs_global
       probe_interval_q <= ProbeIntervalReset;
     end else if (write) begin
       unique case (addr_i)
-        RegClockEnable:   clock_enable_q <= wdata_i;
+        RegClockEnable:   clock_enable_q <= wdata_i[NumClockGates-1:0];
         RegTickDiv:       tick_div_q <= wdata_i[15:0];
         RegPacerLead:     pacer_lead_q <= wdata_i[15:0];
         RegReportPort:    report_port_q <= wdata_i[15:0];
@@ -86,7 +89,7 @@ module jsn_regs_global
         rdata_o[15:8]  = 8'(Cfg.num_paths);
         rdata_o[23:16] = 8'(Cfg.num_parity_ctx);
       end
-      RegClockEnable:   rdata_o = clock_enable_q;
+      RegClockEnable:   rdata_o[NumClockGates-1:0] = clock_enable_q;
       RegTickDiv:       rdata_o[15:0] = tick_div_q;
       RegPacerLead:     rdata_o[15:0] = pacer_lead_q;
       RegTodLo:         rdata_o = time_i.tod[31:0];
@@ -97,5 +100,7 @@ module jsn_regs_global
       default:          rdata_o = '0;
     endcase
   end
+
+  assign clock_enable_o = clock_enable_q;
 
 endmodule
