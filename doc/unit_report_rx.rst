@@ -78,8 +78,9 @@ Port                 Dir   Type              Function
 ``swq_data_valid_o`` out   logic             Read answer, exactly two cycles after ``swq_read_i``
 ``swq_data_o``       out   32 bits           Byte ``4w`` in bits 7:0, zero beyond the frame
 ``swq_pop_i``        in    logic             Removes the oldest frame, no effect when empty
-``count_o``          out   count_pulse_t     ``REPORTS_ACCEPTED``, ``SW_FRAMES`` and ``SW_DROPS``
-                                             of port ``PortIndex``
+``count_o``          out   count_pulse_t     ``REPORTS_ACCEPTED``, ``REPORTS_REJECTED``,
+                                             ``SW_FRAMES`` and ``SW_DROPS`` of port ``PortIndex``
+``active_o``         out   logic             Clock gate enable (section 9), combinational
 ==================== ===== ================= =====================================================
 
 The parameters are ``Cfg`` (``jsn_cfg_t``), ``PortIndex`` (0 or 1, which
@@ -102,6 +103,7 @@ Port            Dir   Type                         Function
 ``out_ready_i`` in    logic                        Oldest report taken
 ``out_o``       out   report_t                     Oldest report, held until taken
 ``count_o``     out   count_pulse_t                ``REPORT_FIFO_DROPS``
+``active_o``    out   logic                        Clock gate enable (section 9), combinational
 =============== ===== ============================ ==============================================
 
 3 Parsing pipeline
@@ -233,6 +235,23 @@ The path byte is passed as its low five bits and is not checked, because
 section 7.2 has no rule for it. The zero fields of the report are not
 checked.
 
+A frame that is not accepted but whose UDP destination port equals
+``REPORT_PORT`` pulses ``REPORTS_REJECTED`` of its port once, in the cycle
+after the decision, together with ``SW_FRAMES`` or ``SW_DROPS``. The port is
+looked for in every frame whose header carries UDP, as in the table below.
+It is compared only when both of its bytes are in the frame, so a frame that
+ends before them is not counted. The field lies in beat 1 or beat 2.
+
+================= ===================================================================
+Header            UDP destination port
+================= ===================================================================
+IPv4              Version 4, IHL 5 to 15, fragment offset 0 (MF ignored), protocol
+                  17. The port is at byte 2 after the header of 4 x IHL bytes
+IPv6              Version 6, next header 17. The port is at byte 42 of the IP header.
+                  Extension headers are not followed
+Any other         Not UDP, never counted
+================= ===================================================================
+
 5 Software receive queue
 ========================
 
@@ -331,8 +350,26 @@ as zero. ``report_o``, the holding registers of the report FIFO, the read
 lane and mask, the read data and the last ``tkeep`` load only when their
 data is used. The configuration copy loads only on its writes.
 
-9 Assertions
-============
+9 Clock gating
+==============
+
+Each parser with its software queue and the report FIFO run on their own
+gated clocks (bits 7, 8 and 9 of ``CLOCK_ENABLE``). ``active_o`` is
+combinational and is never registered, so an ingress beat, a configuration
+write, a window read or a pop opens the gate in its own cycle. A parser is
+active while any of the inputs below is high or any of its internal states
+has to move: ``s_tvalid_i``, ``cfg_wr_valid_i``, ``swq_read_i``,
+``swq_pop_i``, the checksum tree stages, the frame end flag, the report
+pulse, a counter pulse, the held beat of the software queue and the two read
+stages. A queue that holds frames but is neither read nor popped is not
+active. The report FIFO is active while a report arrives or is held, while
+its level is not zero, while a counter pulse is high, and while its input
+ready is low. That ready is a register that is low in reset, so the first
+cycle after reset is clocked once to raise it. With no input and everything
+drained both units are inactive and their RAMs are not enabled.
+
+10 Assertions
+=============
 
 The concurrent assertions at the end of the modules are listed in the table
 below. They are compiled when ``SYNTHESIS`` is not defined.
@@ -347,7 +384,9 @@ Assertion                   Module       Check
 ``a_report_spacing``        parser       Two report pulses at least four cycles apart
 ``a_report_fields``         parser       Report port is ``PortIndex``, stream below ``Cfg.num_streams``
 ``a_report_or_queue``       parser       Every frame end has exactly one outcome: report, stored or dropped
-``a_count_single``          parser       At most one of the three counters per cycle
+``a_count_single``          parser       At most one of the three outcome counters per cycle
+``a_rejected_queued``       parser       A rejected report is also stored or dropped
+``a_active_inputs``         parser       ``active_o`` high with any input the parser takes
 (initial)                   queue        Whole beats, at most 4 KB, frame count fits ``SWQ_STATUS``
 ``a_used_bound``            queue        Used beats at most the buffer size
 ``a_frames_with_space``     queue        No frames exactly when no beats are used
@@ -357,17 +396,20 @@ Assertion                   Module       Check
 ``a_pop_empty_no_change``   queue        A pop of an empty queue changes no pointer or count
 ``a_read_latency``          queue        Every read answered exactly two cycles later
 ``a_head_occupies``         queue        Oldest frame occupies at least one and at most the used beats
+``a_ram_idle``              queue        No buffer read or write while the queue is inactive
 ``a_held_room``             FIFO         A port's report never arrives over its own held report
 ``a_drop_only_full``        FIFO         A report is dropped only with the FIFO full
+``a_active_inputs``         FIFO         ``active_o`` high with any arriving report
+``a_idle_empty``            FIFO         No output valid while inactive
 ``a_out_stable``            FIFO         Output held until taken
 =========================== ============ ================================================================
 
 The FIFO wrappers add their own overflow, underflow and level assertions.
 
-10 Verification
+11 Verification
 ===============
 
-10.1 Testbench
+11.1 Testbench
 --------------
 
 ``dv/report_rx/tb_report_rx.sv`` has two parsers (``PortIndex`` 0 and 1,
@@ -389,12 +431,24 @@ it. Bytes beyond the frame in the last beat and the data of idle cycles are
 random. A test passes with no error, and the run fails on any assertion
 message.
 
+Each parser and the report FIFO are clocked through their own
+``jsn_clock_gate`` with ``en_i`` tied to the unit's ``active_o``, so every
+test runs with the units gated. The gates are also held open while
+``rst_n`` is low, because Verilator 5.052 evaluates ``disable iff`` only at
+clock edges and an assertion attempt cut by a reset would otherwise fail at
+the first edge after it. The define ``TB_UNGATED`` keeps the gates open. At
+the end of every test, with all inputs idle and the queues drained, the
+testbench checks that ``active_o`` of all three units is low. The reference
+classifier also names every frame whose UDP destination port is
+``REPORT_PORT``, from the frame bytes, and the testbench checks
+``REPORTS_REJECTED`` of each port against it after every test.
+
 ``make test-report_rx`` builds with Verilator (``--binary --timing -Wall
 --assert``) and runs seeds 1, 2 and 3. Each test prints ``PASS`` or
 ``FAIL`` with its name, tagged with the seed, and a seed that stops early
 or misses its summary line fails as a whole.
 
-10.2 Tests
+11.2 Tests
 ----------
 
 The tests are listed in the table below. Rejected frames are sent on
@@ -437,22 +491,30 @@ Test                                    Content
 ``report_rx_reset_mid_frame``           Reset with frames queued, a report in the FIFO and a frame half
                                         sent on each port, then reports after the reset
 ``report_rx_first_cycle_after_reset``   A frame on each port from the first cycle after reset
+``report_rx_rejected_count``            Reports to ``REPORT_PORT`` with a bad UDP checksum, type 0x31,
+                                        ``tuser`` and UDP length 74 in every layout, IHL 6 to 15, a
+                                        first and a later fragment, other ports, protocol 6, ARP,
+                                        frames ending inside and just after the port field, a changed
+                                        ``REPORT_PORT``, 40 random frames
 ======================================= =============================================================
 
-10.3 Results
+11.3 Results
 ------------
 
-All 24 tests pass for seeds 1, 2 and 3 (``make test-report_rx``). With
-seed 1, ``report_rx_back_to_back`` and ``report_rx_random_gaps`` together
-send 415 accepted reports and 545 other frames, of which 422 are queued and
-123 dropped at a full queue.
+All 25 tests pass for seeds 1, 2 and 3 with the units gated
+(``make test-report_rx``). With seed 1, ``report_rx_back_to_back`` and
+``report_rx_random_gaps`` together send 425 accepted reports and 535 other
+frames, of which 409 are queued and 126 dropped at a full queue. In the
+seed 1 run the gate of parser 0 was closed in 21,188 of 45,022 cycles, that
+of parser 1 in 23,018 and that of the report FIFO in 43,689. The tests keep
+the ports busy, so these figures say nothing about an idle block.
 
 ``make lint-report_rx`` runs Verilator ``-Wall`` lint, slang and the Yosys
 structural checks (no latch, no combinational loop, no undriven or multiply
 driven net) on ``dv/report_rx/lint_report_rx.sv``, which holds both parsers
 and the report FIFO in ``JsnCfgFull``. All three pass.
 
-10.4 Planted test bugs
+11.4 Planted test bugs
 ----------------------
 
 The testbench was run with seed 1 against copies of the RTL, each with one
@@ -471,12 +533,18 @@ Test bug            Change                                                Result
 ``mf_ignored``      MF flag ignored                                       Caught, 14 test failures
 ``session_ignored`` Session number not compared                           Caught, 18 test failures
 ``tail_beat``       An empty last beat not counted at a pop               Caught by ``a_head_occupies``
+``pulse_hold``      Report pulse and counter pulses left out of           Caught by ``a_held_room``
+                    ``active_o``
+``reject_no_port``  Every frame that is not a report counted as rejected  Caught, 22 test failures
 =================== ===================================================== =================================
+
+The last two were run with the units gated, the others before the clock
+gates were added.
 
 The failure counts include later tests that inherit the wrong queue
 contents. The bug list is not part of ``make``.
 
-11 Known issues
+12 Known issues
 ===============
 
 The items in the table below differ from the specification or were not
@@ -500,5 +568,12 @@ Synthesis and timing                            Not run for these modules. The d
                                                 software queue pointer update
 Report FIFO model near full                     The testbench model is exact only while the FIFO output is
                                                 stalled or the FIFO is not full, and the tests keep to that
+``REPORTS_REJECTED`` over IPv6                  A UDP header behind IPv6 extension headers is not found, so
+                                                such a frame to ``REPORT_PORT`` is not counted
+Gates in reset in the testbench                 Held open while ``rst_n`` is low (section 11.1), so the
+                                                gated runs do not cover a unit clocked by its activity
+                                                alone during a reset
+Report FIFO activity                            Any level keeps the gate open, also while the retransmit
+                                                scheduler is not taking a report
 =============================================== ===============================================================
 

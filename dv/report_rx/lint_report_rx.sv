@@ -26,7 +26,8 @@ module lint_report_rx
     output count_pulse_t                   count_o,
     output logic                           out_valid_o,
     input  logic                           out_ready_i,
-    output report_t                        out_o
+    output report_t                        out_o,
+    output logic         [            2:0] active_o
 );
 
   logic         [1:0] report_valid;
@@ -57,7 +58,8 @@ module lint_report_rx
         .swq_data_valid_o(swq_data_valid_o[port]),
         .swq_data_o      (swq_data_o[port]),
         .swq_pop_i       (swq_pop_i[port]),
-        .count_o         (port_count[port])
+        .count_o         (port_count[port]),
+        .active_o        (active_o[port])
     );
   end
 
@@ -71,7 +73,8 @@ module lint_report_rx
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
       .out_o      (out_o),
-      .count_o    (fifo_count)
+      .count_o    (fifo_count),
+      .active_o   (active_o[2])
   );
 
   assign count_o = port_count[0] | port_count[1] | fifo_count;

@@ -113,13 +113,44 @@ module tb_report_rx;
   logic                           fifo_ready;
   report_t                        fifo_out;
   count_pulse_t                   fifo_count;
+  logic         [   NumPorts-1:0] parser_active;
+  logic         [   NumPorts-1:0] parser_clk;
+  logic                           fifo_active;
+  logic                           fifo_clk;
+
+  // Every unit runs on its own gated clock, opened by its activity only.
+  // TB_UNGATED keeps the gates open for comparison runs. The gates are also
+  // held open while rst_n is low, because Verilator 5.052 evaluates a
+  // disable iff only at clock edges, so an assertion attempt that a reset
+  // should end would otherwise fail at the first edge after the reset.
+`ifdef TB_UNGATED
+  localparam bit KeepClocks = 1'b1;
+`else
+  localparam bit KeepClocks = 1'b0;
+`endif
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_gate
+    jsn_clock_gate u_gate (
+        .clk_i    (clk),
+        .en_i     (parser_active[port]),
+        .test_en_i(KeepClocks || !rst_n),
+        .clk_o    (parser_clk[port])
+    );
+  end
+
+  jsn_clock_gate u_fifo_gate (
+      .clk_i    (clk),
+      .en_i     (fifo_active),
+      .test_en_i(KeepClocks || !rst_n),
+      .clk_o    (fifo_clk)
+  );
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
     jsn_report_rx #(
         .Cfg      (Cfg),
         .PortIndex(port)
     ) u_dut (
-        .clk             (clk),
+        .clk             (parser_clk[port]),
         .rst_n           (rst_n),
         .cfg_wr_valid_i  (cfg_wr_valid),
         .cfg_wr_i        (cfg_wr),
@@ -137,21 +168,23 @@ module tb_report_rx;
         .swq_data_valid_o(swq_data_valid[port]),
         .swq_data_o      (swq_data[port]),
         .swq_pop_i       (swq_pop[port]),
-        .count_o         (counts[port])
+        .count_o         (counts[port]),
+        .active_o        (parser_active[port])
     );
   end
 
   jsn_report_fifo #(
       .Cfg(Cfg)
   ) u_fifo (
-      .clk        (clk),
+      .clk        (fifo_clk),
       .rst_n      (rst_n),
       .in_valid_i (report_valid),
       .in_i       (report),
       .out_valid_o(fifo_valid),
       .out_ready_i(fifo_ready),
       .out_o      (fifo_out),
-      .count_o    (fifo_count)
+      .count_o    (fifo_count),
+      .active_o   (fifo_active)
   );
 
   initial begin
@@ -176,10 +209,13 @@ module tb_report_rx;
   int             model_accepted     [  NumPorts];
   int             model_sw_frames    [  NumPorts];
   int             model_sw_drops     [  NumPorts];
+  int             model_rejected     [  NumPorts];
   int             model_fifo_drops;
   int             dut_accepted       [  NumPorts];
   int             dut_sw_frames      [  NumPorts];
   int             dut_sw_drops       [  NumPorts];
+  int             dut_rejected       [  NumPorts];
+  longint         gated_cycles       [NumPorts+1];
   int             dut_fifo_drops;
   int             same_cycle_reports;
   longint         release_cycle;
@@ -451,6 +487,41 @@ module tb_report_rx;
     return 1;
   endfunction
 
+  // UDP destination port of any frame that carries a UDP header: IPv4 with
+  // any header length and fragment offset 0, or IPv6 with next header 17
+  function automatic bit model_to_report_port(frame_c frame);
+    byte unsigned d          [$];
+    int           n;
+    int           ip;
+    int           udp;
+    int           ether_type;
+    d = frame.data;
+    n = d.size();
+    if (n < 14) return 0;
+    ip = 14;
+    ether_type = be16(d, 12);
+    if (ether_type == 'h8100) begin
+      if (n < 18) return 0;
+      ether_type = be16(d, 16);
+      ip = 18;
+    end
+    if (ether_type == 'h0800) begin
+      if (n < ip + 20) return 0;
+      if (d[ip][7:4] != 4'h4 || d[ip][3:0] < 4'h5) return 0;
+      if ((be16(d, ip + 6) & 'h1FFF) != 0) return 0;
+      if (d[ip+9] != 8'd17) return 0;
+      udp = ip + 4 * int'(d[ip][3:0]);
+    end else if (ether_type == 'h86DD) begin
+      if (n < ip + 40) return 0;
+      if ((d[ip] >> 4) != 6 || d[ip+6] != 8'd17) return 0;
+      udp = ip + 40;
+    end else begin
+      return 0;
+    end
+    if (n < udp + 4) return 0;
+    return be16(d, udp + 2) == model_report_port;
+  endfunction
+
   // A frame that is not a report takes its length rounded up to whole
   // 32-byte beats, and at least one beat
   function automatic void model_frame_end(int port, frame_c frame);
@@ -461,6 +532,7 @@ module tb_report_rx;
       model_accepted[port]++;
       return;
     end
+    if (model_to_report_port(frame)) model_rejected[port]++;
     beats = frame_beats(frame);
     if (beats <= SwqBeats - model_used[port]) begin
       exp_swq[port].push_back(frame);
@@ -562,12 +634,16 @@ module tb_report_rx;
         own[int'(CntReportsAccepted0)+port] = 1'b1;
         own[int'(CntSwFrames0)+port] = 1'b1;
         own[int'(CntSwDrops0)+port] = 1'b1;
+        own[int'(CntReportsRejected0)+port] = 1'b1;
         if ((counts[port] & ~own) != '0)
           tb_error($sformatf("port %0d: foreign counter pulse", port));
         dut_accepted[port] += int'(counts[port][int'(CntReportsAccepted0)+port]);
         dut_sw_frames[port] += int'(counts[port][int'(CntSwFrames0)+port]);
         dut_sw_drops[port] += int'(counts[port][int'(CntSwDrops0)+port]);
+        dut_rejected[port] += int'(counts[port][int'(CntReportsRejected0)+port]);
+        gated_cycles[port] += longint'(!parser_active[port]);
       end
+      gated_cycles[NumPorts] += longint'(!fifo_active);
       if ((fifo_count & ~(count_pulse_t'(1) << CntReportFifoDrops)) != '0) begin
         tb_error("report FIFO: foreign counter pulse");
       end
@@ -710,11 +786,15 @@ module tb_report_rx;
     for (int s = 0; s < NumStreams; s++) stream_ctrl(s, 1'b1, pick(0, 255));
   endtask
 
+  // An enabled stream, if there is one
   function automatic spec_c good_spec(int layout);
     spec_c spec;
     int    stream;
     stream = pick(0, NumStreams - 1);
-    spec   = new(layout, stream, model_session[stream], model_report_port);
+    for (int attempt = 0; attempt < 4 * NumStreams && !model_enable[stream]; attempt++) begin
+      stream = pick(0, NumStreams - 1);
+    end
+    spec = new(layout, stream, model_session[stream], model_report_port);
     return spec;
   endfunction
 
@@ -837,6 +917,14 @@ module tb_report_rx;
     wait_cycles(6);
     wait_outputs();
     for (int port = 0; port < NumPorts; port++) begin
+      if (dut_rejected[port] != model_rejected[port]) begin
+        tb_error($sformatf(
+                 "port %0d rejected reports %0d, expected %0d",
+                 port,
+                 dut_rejected[port],
+                 model_rejected[port]
+                 ));
+      end
       if (dut_accepted[port] != model_accepted[port] || dut_sw_frames[port] != model_sw_frames[port] ||
           dut_sw_drops[port] != model_sw_drops[port]) begin
         tb_error($sformatf(
@@ -855,6 +943,13 @@ module tb_report_rx;
       tb_error($sformatf("report FIFO drops %0d, expected %0d", dut_fifo_drops, model_fifo_drops));
     end
     for (int port = 0; port < NumPorts; port++) drain_swq(port);
+
+    // With no input and everything drained, every gate is closed
+    wait_cycles(2);
+    if (parser_active != '0 || fifo_active) begin
+      tb_error($sformatf("units active while idle: parsers %b, FIFO %b", parser_active, fifo_active
+               ));
+    end
     $display("  %s: %0d reports, %0d frames queued, %0d dropped, %0d FIFO drops", test_name,
              model_accepted[0] + model_accepted[1] - accepted_at_start,
              model_sw_frames[0] + model_sw_frames[1] - queued_at_start,
@@ -1357,6 +1452,107 @@ module tb_report_rx;
     end_test();
   endtask
 
+  // Frames sent to REPORT_PORT and not accepted are counted once each,
+  // other UDP ports, other protocols and later fragments not at all
+  task automatic test_rejected_count();
+    spec_c  spec;
+    frame_c frame;
+    int     counted;
+    int     rejected_at_start;
+    int     udp;
+    int     new_port;
+    begin_test("report_rx_rejected_count");
+    rejected_at_start = model_rejected[0] + model_rejected[1];
+    counted = 0;
+
+    // Defects of each layout
+    for (int layout = 0; layout < NumLayouts; layout++) begin
+      spec = good_spec(layout);
+      spec.bad_udp_csum = 1;
+      reject_frame(layout, build_report(spec));
+      spec = good_spec(layout);
+      spec.report_type = 'h31;
+      reject_frame(layout + 1, build_report(spec));
+      frame = build_report(good_spec(layout));
+      frame.user = 1'b1;
+      reject_frame(layout, frame);
+      spec = good_spec(layout);
+      spec.udp_length_delta = 2;
+      reject_frame(layout + 1, build_report(spec));
+      counted += 4;
+    end
+
+    // IPv4 options move the port, up to beat 2
+    for (int ihl = 6; ihl <= 15; ihl++) begin
+      spec = good_spec(ihl % 2);
+      spec.ihl = ihl;
+      reject_frame(ihl, build_report(spec));
+      counted++;
+    end
+
+    // A first fragment carries the UDP header, a later one does not
+    spec = good_spec(0);
+    spec.more_fragments = 1;
+    reject_frame(0, build_report(spec));
+    spec = good_spec(1);
+    spec.fragment_offset = 'h20;
+    reject_frame(1, build_report(spec));
+    counted++;
+
+    // Other ports and protocols
+    for (int layout = 0; layout < NumLayouts; layout++) begin
+      spec = good_spec(layout);
+      spec.dst_port = model_report_port ^ (1 << pick(0, 15));
+      reject_frame(layout, build_report(spec));
+      spec = good_spec(layout);
+      spec.protocol = 6;
+      reject_frame(layout + 1, build_report(spec));
+      spec = good_spec(layout);
+      spec.ether_type = 'h0806;
+      reject_frame(layout, build_report(spec));
+    end
+
+    // Frames that end inside the port field and just after it
+    for (int layout = 0; layout < NumLayouts; layout++) begin
+      udp   = ((layout % 2 == 1) ? 18 : 14) + ((layout >= 2) ? 40 : 20);
+      frame = build_report(good_spec(layout));
+      while (frame.data.size() > udp + 3) void'(frame.data.pop_back());
+      reject_frame(layout, frame);
+      frame = build_report(good_spec(layout));
+      while (frame.data.size() > udp + 4) void'(frame.data.pop_back());
+      reject_frame(layout + 1, frame);
+      counted++;
+    end
+
+    // A new REPORT_PORT applies to the count as well
+    new_port = pick(1024, 65535);
+    if (new_port == ReportPortReset) new_port++;
+    cfg_write(RegReportPort, 32'(new_port));
+    wait_cycles(2);
+    spec = good_spec(2);
+    spec.dst_port = ReportPortReset;
+    reject_frame(0, build_report(spec));
+    spec = good_spec(3);
+    spec.bad_udp_csum = 1;
+    reject_frame(1, build_report(spec));
+    counted++;
+    cfg_write(RegReportPort, ReportPortReset);
+
+    // Random frames, back to back
+    for (int index = 0; index < 40; index++) begin
+      send_checked(index % NumPorts, random_frame(20, 300), 1'b0);
+    end
+
+    if (model_rejected[0] + model_rejected[1] - rejected_at_start < counted) begin
+      tb_error($sformatf(
+               "reference counted %0d rejected reports, the directed frames alone are %0d",
+               model_rejected[0] + model_rejected[1] - rejected_at_start,
+               counted
+               ));
+    end
+    end_test();
+  endtask
+
   // ========================================================================
   // Sequence
   // ========================================================================
@@ -1371,10 +1567,13 @@ module tb_report_rx;
     same_cycle_reports = 0;
     model_fifo_drops = 0;
     dut_fifo_drops = 0;
+    for (int unit = 0; unit <= NumPorts; unit++) gated_cycles[unit] = 0;
     for (int port = 0; port < NumPorts; port++) begin
       model_accepted[port]  = 0;
       model_sw_frames[port] = 0;
       model_sw_drops[port]  = 0;
+      model_rejected[port]  = 0;
+      dut_rejected[port]    = 0;
       dut_accepted[port]    = 0;
       dut_sw_frames[port]   = 0;
       dut_sw_drops[port]    = 0;
@@ -1391,7 +1590,11 @@ module tb_report_rx;
     cfg_wr = '0;
     fifo_ready_percent = 100;
     test_name = "reset";
-    rst_n = 1'b0;
+
+    // A falling edge of rst_n, because a gated unit sees no clock edge in
+    // reset and its flops are reset by the edge alone
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     wait_cycles(3);
     model_reset();
     @(negedge clk);
@@ -1422,7 +1625,13 @@ module tb_report_rx;
     test_fifo_full_drop();
     test_reset_mid_frame();
     test_first_cycle_after_reset();
+    test_rejected_count();
 
+    for (int unit = 0; unit <= NumPorts; unit++) begin
+      $display("  %s clock gate closed in %0d of %0d cycles",
+               (unit == NumPorts) ? "report FIFO" : $sformatf("parser %0d", unit),
+               gated_cycles[unit], cycle);
+    end
     $display("tb_report_rx: %0d passed, %0d failed, seed %0d", tests_passed, tests_failed, seed);
     $finish;
   end

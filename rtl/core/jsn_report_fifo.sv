@@ -16,11 +16,8 @@ module jsn_report_fifo
     input  logic                             out_ready_i,
     output report_t                          out_o,
     output count_pulse_t                     count_o,
-    output logic active_o
+    output logic                             active_o
 );
-
-  // Placeholder until the unit drives its activity
-  assign active_o = 1'b1;
 
   // ========================================================================
   // Sizes
@@ -120,6 +117,18 @@ module jsn_report_fifo
   end
 
   // ========================================================================
+  // Activity
+  // ========================================================================
+
+  // A report in the FIFO may move from the RAM to the prefetch stage or
+  // leave, so any level keeps the gate open. The retransmit scheduler takes
+  // a report every 16 cycles, so this costs little. The FIFO's ready is a
+  // register that is low in reset, so the first cycle after reset is
+  // clocked to raise it.
+  assign active_o = (in_valid_i != '0) || (held_valid_q != '0) || (level != '0) ||
+      !fifo_ready || (count_o != '0);
+
+  // ========================================================================
   // Assertions
   // ========================================================================
 
@@ -137,6 +146,14 @@ module jsn_report_fifo
   assert property (@(posedge clk) disable iff (!rst_n)
                    pick_valid && !fifo_ready |-> level == LevelW'(Depth))
   else $error("jsn_report_fifo: report dropped below full");
+
+  a_active_inputs :
+  assert property (@(posedge clk) disable iff (!rst_n) (in_valid_i != '0) |-> active_o)
+  else $error("jsn_report_fifo: report arrived with the clock gate closed");
+
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !active_o |-> !out_valid_o)
+  else $error("jsn_report_fifo: output valid with the clock gate closed");
 
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -29,11 +29,8 @@ module jsn_report_rx
     output logic         [           31:0] swq_data_o,
     input  logic                           swq_pop_i,
     output count_pulse_t                   count_o,
-    output logic active_o
+    output logic                           active_o
 );
-
-  // Placeholder until the unit drives its activity
-  assign active_o = 1'b1;
 
   // ========================================================================
   // Sizes and constants
@@ -51,11 +48,16 @@ module jsn_report_rx
   localparam int unsigned UdpLength = UdpHeaderBytes + ReportBytes;
   localparam int unsigned Ipv4HeaderBytes = 20;
   localparam int unsigned Ipv6HeaderBytes = 40;
+  localparam int unsigned PortPositionW = 7;
+  localparam int unsigned LaneW = $clog2(LaneCount);
 
   localparam logic [15:0] EtherTypeVlan = 16'h8100;
   localparam logic [15:0] EtherTypeIpv4 = 16'h0800;
   localparam logic [15:0] EtherTypeIpv6 = 16'h86DD;
   localparam logic [7:0] Ipv4VersionIhl = 8'h45;
+  localparam logic [3:0] Ipv4Version = 4'h4;
+  localparam logic [3:0] Ipv4MinIhl = 4'd5;
+  localparam logic [15:0] OffsetMask = 16'h1FFF;
   localparam logic [3:0] Ipv6Version = 4'h6;
   localparam logic [15:0] FragmentMask = 16'h3FFF;
   localparam logic [7:0] ProtocolUdp = 8'd17;
@@ -330,6 +332,80 @@ module jsn_report_rx
   end
 
   // ========================================================================
+  // UDP destination port of any frame
+  // ========================================================================
+
+  // A UDP frame sent to REPORT_PORT that is not accepted is counted as a
+  // rejected report. The port is found after an IPv4 header of any length
+  // (options included) or a fixed IPv6 header, and only in an unfragmented
+  // or first-fragment packet, which are the frames that carry a UDP header.
+  logic                     udp_now;
+  logic [PortPositionW-1:0] port_position_now;
+  logic                     udp_q;
+  logic [PortPositionW-1:0] port_position_q;
+  logic [             15:0] port_field;
+  logic                     port_in_beat;
+  logic                     port_match_q;
+  logic                     port_match_next;
+
+  always_comb begin
+    logic [15:0] ipv4_fragment;
+    logic [ 3:0] ihl;
+    logic [ 7:0] ipv4_protocol;
+    logic [ 3:0] ip_version;
+    logic [ 7:0] next_header;
+
+    ip_version = vlan_now ? s_tdata_i[8*ip_offset(1)+4+:4] : s_tdata_i[8*ip_offset(0)+4+:4];
+    ihl = vlan_now ? s_tdata_i[8*ip_offset(1)+:4] : s_tdata_i[8*ip_offset(0)+:4];
+    ipv4_fragment = vlan_now ? beat_be16(s_tdata_i, ip_offset(1) + 6) :
+        beat_be16(s_tdata_i, ip_offset(0) + 6);
+    ipv4_protocol = vlan_now ? beat_byte(s_tdata_i, ip_offset(1) + 9) :
+        beat_byte(s_tdata_i, ip_offset(0) + 9);
+    next_header = vlan_now ? beat_byte(s_tdata_i, ip_offset(1) + 6) :
+        beat_byte(s_tdata_i, ip_offset(0) + 6);
+
+    if (ipv6_now) begin
+      udp_now = (ip_version == Ipv6Version) && (next_header == ProtocolUdp);
+      port_position_now = PortPositionW'(ip_offset(int'(vlan_now)) + Ipv6HeaderBytes + 2);
+    end else begin
+      udp_now = ip_now && (ip_version == Ipv4Version) && (ihl >= Ipv4MinIhl) &&
+          ((ipv4_fragment & OffsetMask) == '0) && (ipv4_protocol == ProtocolUdp);
+      port_position_now = PortPositionW'(ip_offset(int'(vlan_now)) + 2) +
+          PortPositionW'({ihl, 2'b00});
+    end
+  end
+
+  // The port lies in beat 1 or 2 and starts at an even byte
+  always_comb begin
+    logic [LaneW-1:0] lane;
+    lane       = port_position_q[LaneW-1:0];
+    port_field = '0;
+    for (int even = 0; even < LaneCount; even += 2) begin
+      if (lane == LaneW'(even)) port_field = beat_be16(s_tdata_i, even);
+    end
+    port_in_beat = udp_q && !first_beat &&
+        (beat_index_q == BeatIndexW'(port_position_q >> LaneW)) &&
+        s_tkeep_i[lane] && s_tkeep_i[lane+1'b1];
+  end
+
+  assign port_match_next = !first_beat &&
+      (port_match_q || (port_in_beat && (port_field == report_port_q)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      udp_q           <= 1'b0;
+      port_position_q <= '0;
+      port_match_q    <= 1'b0;
+    end else if (accept) begin
+      port_match_q <= port_match_next;
+      if (first_beat) begin
+        udp_q           <= udp_now;
+        port_position_q <= port_position_now;
+      end
+    end
+  end
+
+  // ========================================================================
   // Report body
   // ========================================================================
 
@@ -436,6 +512,7 @@ module jsn_report_rx
   logic end_ok_q;
   logic end_ipv6_q;
   logic end_zero_q;
+  logic end_port_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -443,12 +520,14 @@ module jsn_report_rx
       end_ok_q   <= 1'b0;
       end_ipv6_q <= 1'b0;
       end_zero_q <= 1'b0;
+      end_port_q <= 1'b0;
     end else begin
       end_q <= accept && s_tlast_i;
       if (accept && s_tlast_i) begin
         end_ok_q   <= frame_ok_next && !s_tuser_i;
         end_ipv6_q <= beat_layout inside {LayoutV6, LayoutV6Vlan};
         end_zero_q <= checksum_zero_next;
+        end_port_q <= port_match_next;
       end
     end
   end
@@ -508,6 +587,7 @@ module jsn_report_rx
 
   logic swq_stored;
   logic swq_dropped;
+  logic swq_active;
 
   jsn_report_rx_swq #(
       .Cfg         (Cfg),
@@ -528,7 +608,8 @@ module jsn_report_rx
       .word_i      (swq_word_i),
       .data_valid_o(swq_data_valid_o),
       .data_o      (swq_data_o),
-      .pop_i       (swq_pop_i)
+      .pop_i       (swq_pop_i),
+      .active_o    (swq_active)
   );
 
   // ========================================================================
@@ -539,6 +620,12 @@ module jsn_report_rx
       CntReportsAccepted1;
   localparam global_count_e CountSwFrames = (PortIndex == 0) ? CntSwFrames0 : CntSwFrames1;
   localparam global_count_e CountSwDrops = (PortIndex == 0) ? CntSwDrops0 : CntSwDrops1;
+  localparam global_count_e CountRejected = (PortIndex == 0) ? CntReportsRejected0 :
+      CntReportsRejected1;
+
+  logic reject_report;
+
+  assign reject_report = end_q && end_port_q && !accept_report;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -550,8 +637,19 @@ module jsn_report_rx
       count_o[CountAccepted] <= accept_report;
       count_o[CountSwFrames] <= swq_stored;
       count_o[CountSwDrops]  <= swq_dropped;
+      count_o[CountRejected] <= reject_report;
     end
   end
+
+  // ========================================================================
+  // Activity
+  // ========================================================================
+
+  // Beats, bus writes and window accesses open the gate in their own cycle.
+  // The checksum trees, the frame end and the registered pulses keep it
+  // open until they have drained.
+  assign active_o = s_tvalid_i || cfg_wr_valid_i || swq_read_i || swq_pop_i || ip_tree_valid ||
+      udp_tree_valid || end_q || report_valid_o || (count_o != '0) || swq_active;
 
   // ========================================================================
   // Assertions
@@ -604,6 +702,16 @@ module jsn_report_rx
       {count_o[CountAccepted], count_o[CountSwFrames], count_o[CountSwDrops]}
   ))
   else $error("jsn_report_rx: two outcomes counted for one frame");
+
+  a_rejected_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   count_o[CountRejected] |-> count_o[CountSwFrames] || count_o[CountSwDrops])
+  else $error("jsn_report_rx: rejected report neither queued nor dropped");
+
+  a_active_inputs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s_tvalid_i || cfg_wr_valid_i || swq_read_i || swq_pop_i |-> active_o)
+  else $error("jsn_report_rx: input taken with the clock gate closed");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

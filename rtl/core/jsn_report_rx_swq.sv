@@ -23,7 +23,8 @@ module jsn_report_rx_swq
     input  logic        [            9:0] word_i,
     output logic                          data_valid_o,
     output logic        [           31:0] data_o,
-    input  logic                          pop_i
+    input  logic                          pop_i,
+    output logic                          active_o
 );
 
   // ========================================================================
@@ -259,6 +260,14 @@ module jsn_report_rx_swq
   end
 
   // ========================================================================
+  // Activity
+  // ========================================================================
+
+  // The held beat, the read pipeline and the inputs that change the queue.
+  // An idle queue with frames in it keeps nothing open.
+  assign active_o = beat_valid_i || held_valid_q || read_i || read_q || data_valid_o || pop_i;
+
+  // ========================================================================
   // Assertions
   // ========================================================================
 
@@ -306,6 +315,10 @@ module jsn_report_rx_swq
   a_read_latency :
   assert property (@(posedge clk) disable iff (!rst_n) read_i |-> ##2 data_valid_o)
   else $error("jsn_report_rx_swq: read answer not two cycles later");
+
+  a_ram_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !active_o |-> !write_beat && !read_ram)
+  else $error("jsn_report_rx_swq: buffer enabled while idle");
 
   a_head_occupies :
   assert property (@(posedge clk) disable iff (!rst_n)
