@@ -982,9 +982,6 @@ Index Name                  Counts
 23    GROUPS_POISONED       Parity groups poisoned by a read error
 24    COMMIT_REFUSED        Mode commits refused
 25    RATE_DECREASE         Rate decreases by the rate law, all paths
-===== ===================== ================================================
-
-25    RATE_DECREASE         Rate decreases by the rate law, all paths
 26    REPORTS_REJECTED_0    Frames on report port 0 with UDP destination port ``REPORT_PORT`` that were not accepted
 27    REPORTS_REJECTED_1    The same on report port 1
 ===== ===================== ================================================
