@@ -26,7 +26,7 @@ frames, and the scheduler sends them at its next slots ahead of new data
 its mode from the sign of a per-stream accumulator (section 4.6).
 
 The top level instantiates both units side by side and connects them as in
-section 10.
+section 11.
 
 The blocks of the scheduler are listed in the table below.
 
@@ -104,7 +104,7 @@ departure offset between the first and the last frame divided by the time T
 between them. That term is at most 520 / T with every offset within 260
 cycles. For 10,000 frames of 8,290 bytes at 28.6 bytes per cycle (T = 2.9 x
 10^6 cycles) the worst case is 0.018 %, although the measured errors in the
-tests are below 0.005 % (section 11).
+tests are below 0.005 % (section 12).
 
 2.3 Reciprocal unit
 -------------------
@@ -177,6 +177,12 @@ whose tag equals the detached bucket is released. An entry whose tag is a
 later lap was inserted beyond the horizon and goes back into the same slot.
 The next detach waits until the walker is idle. Empty buckets are skipped in
 one cycle each, so a wheel that fell behind catches up quickly.
+
+A wheel that holds no stream, with no operation and no walk in progress,
+has detached every bucket up to the current one. Its current bucket is then
+taken from the cycle counter as the next bucket after the current time, and
+the first insert into the empty wheel stores it. The position is therefore
+right after any time with the clock stopped (section 8).
 
 Two wheel operations on one slot in consecutive cycles would read a head
 that the RAM has not yet written. The head of the previous cycle's insert is
@@ -562,7 +568,7 @@ bound by up to the retransmit bytes charged while data frames of the path
 were between pick and departure. No data frame is picked until the level
 has recovered. A retransmission leaves at a time set by the framer, not at
 its charge, so the bound at the egress port does not include
-retransmissions and probes (section 12).
+retransmissions and probes (section 13).
 
 6.4 Depth
 ---------
@@ -592,13 +598,65 @@ All path registers reset to 0, so no stream leaves until its path has a
 =======
 
 Reset clears every stream to idle with a count of zero, a stale ideal time,
-a ``RATE`` of 0 and the register reset values, empties the wheel, the ready
-lists, the queues and the buckets, and sets the wheel's current bucket to
-the time of the first cycle after reset. A configuration write in that first
-cycle is taken. The tables in RAM are not cleared, because every entry is
-written before it is read.
+a ``RATE`` of 0 and the register reset values, and empties the wheel, the
+ready lists, the queues and the buckets. The empty wheel takes its position
+from the cycle counter (section 3.2). A configuration write in the first
+cycle after reset is taken. The tables in RAM are not cleared, because every
+entry is written before it is read.
 
-8 Limits
+8 Clock gating
+==============
+
+The scheduler runs on its own gated clock (gate 3), which ``active_o``
+requests. The output is combinational from the inputs and the flops of the
+unit, and it is high in every cycle in which a flop or a RAM of the unit can
+change. It is the OR of the terms in the table below.
+
+================= ===========================================================================
+Group             Terms
+================= ===========================================================================
+Inputs            Configuration write, sendable note, mode commit, grant response, group
+                  close, descriptor, departure and parity done valids
+Time              Bit 31 of ``time_i.cycle`` differing from its last sampled value, and the
+                  cycle at which the ideal times age (section 3.3)
+Streams           A stream that can start (idle, with a sendable packet or parity owed, and a
+                  non-zero rate)
+Pipelines         Reciprocal unit busy or a rate pending, descriptor and event queues not
+                  empty, ideal-time stages, phase search, wheel insert register, split stages
+Wheel             A bucket due for detach, a head write in flight or just written, the walker
+                  busy
+Ready lists       A head load from the node RAM
+Port choice       A ready head whose bucket covers it after the path's reservations, or a
+                  group winner waiting in stage 1
+Grants            A request queued for the buffer manager, a request waiting for its response
+Fetch-ahead       A departure charge waiting, a reservation still to be released
+Parity            A parity done queued, a correction or refund in progress
+================= ===========================================================================
+
+A stream on the wheel, held on its slot, waiting for a descriptor or for
+its parity done needs no edge, because the cycle counter, the descriptor or
+the parity done opens the gate. A wheel with streams in future buckets is
+clocked once per bucket of 16 cycles, in the cycle in which the next bucket
+becomes due. A ready head that its bucket does not cover waits with the
+clock stopped until the tokens from ``jsn_pathrate`` cover it.
+
+Every value that the unit measures against the cycle counter (ideal times,
+deadlines, due buckets) is formed from ``time_i.cycle`` in the cycle of
+use. Two registers hold a copy of it. The wrap detector of the 40-bit time
+is kept up to date by the first term of the time group. The wheel's current
+bucket is kept up to date by the due detaches while the wheel holds a
+stream, and is taken from the cycle counter while it is empty (section
+3.2). The port turn of section 4.2 advances only in clocked cycles, which
+changes the order of the two ports' offers but no rule.
+
+The RAMs are enabled only by a rate write, a divider load, a pipeline
+operation, a wheel operation, a ready-list push or pop and a split update,
+so none is enabled while ``active_o`` is low. A block whose streams are
+enabled but have nothing to send holds no stream on the wheel or in a ready
+list, and ``active_o`` is then low. The testbench clocks the unit through
+``jsn_clock_gate`` enabled by ``active_o`` alone (section 12).
+
+9 Limits
 ========
 
 The limits of the unit are listed in the table below.
@@ -617,8 +675,8 @@ Ready keys and deadlines                   Correct while all heads of a port lie
 Path number of a stream                    Below ``Cfg.num_paths``; higher bits are ignored
 ========================================== =============================================
 
-9 Assertions
-============
+10 Assertions
+=============
 
 The concurrent assertions are listed in the table below.
 
@@ -632,10 +690,13 @@ Module                Checks
                       event queues never overflow; descriptor only for a stream in flight; no
                       drop note or data grant on a zero count; count never overflows; no
                       release with a split update in flight; no hold with parity owed; every
-                      state event from its expected state
-``jsn_pacer_recip``   Result stable until taken; remainder below the divisor
+                      state event from its expected state; ``active_o`` high with any input
+                      valid and with any rate write, update, insert, push or pick
+``jsn_pacer_recip``   Result stable until taken; remainder below the divisor; rate RAM read
+                      only while busy
 ``jsn_pacer_sched``   No placement request while the search is busy; never two operations
-                      of one stream in flight; the correction field never saturates
+                      of one stream in flight; the correction field never saturates; table
+                      enabled only with an operation
 ``jsn_pacer_parity``  A close only on a slot with nothing owed or waiting; a parity grant
                       only with frames owed; every parity done matches its port's oldest
                       group record and a waiting slot; record and done queues never overflow
@@ -643,8 +704,8 @@ Module                Checks
                       plus and minus 2^47
 ``jsn_pacer_place``   Request only when idle; frame time at least one bucket and within the
                       wheel
-``jsn_pacer_wheel``   No insert before the current bucket is known; detach only with the
-                      walker idle; re-inserted entries are ahead of the current bucket
+``jsn_pacer_wheel``   Detach only with the walker idle; re-inserted entries are ahead of the
+                      current bucket; RAMs enabled only while busy or with an insert
 ``jsn_pacer_ready``   Pop only of a ready head; push only to a configured path
 ``jsn_pacer_port``    A pick within the fetch-ahead budget and covered by its bucket after
                       the path's reservations; picked head unchanged
@@ -656,10 +717,10 @@ Module                Checks
                       above the depth after an update
 ===================== ====================================================================
 
-10 Interfaces
+11 Interfaces
 =============
 
-10.1 jsn_pacer
+11.1 jsn_pacer
 --------------
 
 The ports of ``jsn_pacer`` are listed in the table below. It takes ``Cfg``
@@ -703,9 +764,10 @@ Port                     Dir   Type                  Function
 ``path_tokens_i``        in    ``[num_paths][14]``   Whole bytes in every path bucket
 ``path_rate_i``          in    ``[num_paths][32]``   ``RATE_NOW`` of every path, 8.24
 ``count_o``              out   ``count_pulse_t``     No counters, always zero
+``active_o``             out   1                     Clock gate request (section 8)
 ======================== ===== ===================== ==============================================
 
-10.2 jsn_pathrate
+11.2 jsn_pathrate
 -----------------
 
 The ports of ``jsn_pathrate`` are listed in the table below. It takes
@@ -732,7 +794,7 @@ Port                     Dir   Type                  Function
 ``count_o``              out   ``count_pulse_t``     No counters, always zero
 ======================== ===== ===================== ===========================================
 
-10.3 Top-level connection
+11.3 Top-level connection
 -------------------------
 
 The top level connects the two units as below, besides the common ports.
@@ -760,10 +822,10 @@ path.
                .retx_tokens_o  (retx_tokens)     .path_rate_o    (path_rate)
                .count_o        (count_pathrate)
 
-11 Verification
+12 Verification
 ===============
 
-11.1 Testbench
+12.1 Testbench
 --------------
 
 ``dv/pacer/tb_pacer.sv`` instantiates both units with stand-ins for the
@@ -836,6 +898,15 @@ its parity done are errors.
 The plusarg ``+DEPTH=<bytes>`` replaces the ``DEPTH`` of every path, which
 is used to probe the rule of section 6.4.
 
+The scheduler is clocked through ``jsn_clock_gate`` from the testbench
+clock, enabled by its ``active_o`` alone, and ``jsn_pathrate`` runs on the
+free clock. The plusarg ``+UNGATED`` holds the gate open. On the free clock
+the testbench fails a cycle in which ``active_o`` is low while an input valid
+is high or a RAM of the scheduler is enabled. Every test that ends with a
+drain also requires ``active_o`` to stay low for 256 cycles after it, with
+the streams still enabled and their sources stopped. Each test prints the
+share of cycles in which the gate was open.
+
 A model of section 4.4 counts the bytes and frames fetched ahead per port
 from the picks, responses, descriptors and departures. It checks the budget
 in every cycle and compares both counts with the design's in every cycle,
@@ -843,7 +914,7 @@ except in ``rate_change`` after its mode change. Tests that end with a drain
 stop the sources and check that the budgets and path reservations return to
 zero.
 
-11.2 Tests and results
+12.2 Tests and results
 ----------------------
 
 The tests and their results are listed in the table below. Ports are loaded
@@ -855,28 +926,31 @@ were measured by ``make test-pacer``, and each test reports as
 Test               Config  Stimulus                                         Result
 ================== ======= ================================================ ==============================================
 ``one_stream``     Small   One stream, 8 KB payloads, 28.6 bytes per cycle  Offsets -219 to 0, none beyond 260,
-                                                                            rate error 0.00021 %
+                                                                            rate error below 0.000001 %
 ``eight_streams``  Small   Four streams per port at equal rates, 4 KB,      Offsets -219 to 0, none beyond 260,
-                           IPv6 with 802.1Q on port 0, IPv4 on port 1       worst rate error 0.00005 %
-``drift``          Small   Four streams per port at 0.31 to 0.19 of the     174 of 104,119 departures beyond 260 (up to
-                           port, payloads of 8 KB down to 3 KB              352), worst rate error 0.0030 %. Known issue.
+                           IPv6 with 802.1Q on port 0, IPv4 on port 1       worst rate error 0.00032 %
+``drift``          Small   Four streams per port at 0.31 to 0.19 of the     176 of 104,119 departures beyond 260 (up to
+                           port, payloads of 8 KB down to 3 KB              353), worst rate error 0.0031 %. Known issue.
 ``many_streams``   Full    64 streams, 32 per port on 8 paths, 2 KB,        Offsets -219 to 0, none beyond 260 over
-                           equal rates, 1,500 packets per stream            96,040 departures, rate error 0.00075 %
+                           equal rates, 1,500 packets per stream            96,040 departures, rate error 0.00064 %
                                                                             (not judged), 3 frames fetched ahead at most
-``many_mixed``     Full    As ``many_streams`` at 73 % load, rates          Offsets -219 to 45, none beyond 260,
-                           spread by up to a fifth                          rate error 0.0040 % (not judged)
-``many_reads``     Full    As ``many_streams`` at 61 % load (10 Gb/s per    Offsets -183 to 122, none beyond 260 over
+``many_mixed``     Full    As ``many_streams`` at 73 % load, rates          Offsets -219 to 44, none beyond 260,
+                           spread by up to a fifth                          rate error 0.0039 % (not judged)
+``many_reads``     Full    As ``many_streams`` at 61 % load (10 Gb/s per    Offsets -184 to 125, none beyond 260 over
                            port) with the shared read channel               96,005 departures
-``rate_change``    Small   ``RATE`` 4 to 9 written 100 cycles into a        New rate from the next departure, 9.0074
+``rate_change``    Small   ``RATE`` 4 to 9 written 100 cycles into a        New rate from the next departure, 9.0075
                            frame on the wire, a change inside the           bytes per cycle over the next 1,200. ``RATE``
                            descriptor window of a 24 bytes per cycle        0 stops the stream and a new rate restarts
                            stream, a mode change, ``RATE`` 0 and back       it. None beyond 260.
 ``restart``        Small   Idle longer than a gap, idle shorter than a      7 placements, 2 kept schedules, 1 empty
                            gap, the only packet dropped while its grant     grant, 0 close placements. The stream with
                            is in flight, a stream with a gap of four        a gap of 16,572 cycles made 32 departures.
-                           wheel turns                                      Offsets -218 to 123, none beyond 260.
-``bucket``         Small   Two streams asking 20 bytes per cycle of a       Path granted 12.013 bytes per cycle, 540
-                           path of 12 and depth 40,000, bursts after        bytes under the bound at grants and 456 at
+                           wheel turns                                      Offsets -218 to 124, none beyond 260.
+``idle_wake``      Small   One stream at 8 bytes per cycle, stopped three   Gate closed in every cycle of the three idle
+                           times and idle for 100,000, 107,919 and          periods. 4 placed starts, offsets -217 to 0,
+                           115,838 cycles, then restarted                   none beyond 260 over 400 departures.
+``bucket``         Small   Two streams asking 20 bytes per cycle of a       Path granted 12.013 bytes per cycle, 480
+                           path of 12 and depth 40,000, bursts after        bytes under the bound at grants and 460 at
                            the bucket fills, a stream on path 1 beside      departures. Share tokens 16,000, then
                            it, a 5,000-byte retransmit charge on a          11,000. None beyond 260 on path 1.
                            share of a quarter
@@ -886,40 +960,67 @@ Test               Config  Stimulus                                         Resu
 ``short_frames``   Small   Four streams per port, payloads of 1,408 bytes   Offsets -218 to 0, none beyond 260 over
                            on port 0 and 256 bytes on port 1, 3,000         62,229 departures. Port 1 held up to 7 frames
                            packets per stream                               (2,310 bytes), port 0 up to 2 (2,964 bytes).
-``retx_departure`` Small   Four streams per port at 70 % load, 2 KB, with   3,141 retransmissions and probes, offsets
-                           retransmissions and probes between data frames   -219 to 0, budget equal to the model in
+``retx_departure`` Small   Four streams per port at 70 % load, 2 KB, with   3,244 retransmissions and probes, offsets
+                           retransmissions and probes between data frames   -219 to 1, budget equal to the model in
                                                                             every cycle and empty after draining
-``mode_race``      Small   Two paths of 10 bytes per cycle and depth        328 requests answered ``GrantStale``, none
+``mode_race``      Small   Two paths of 10 bytes per cycle and depth        264 requests answered ``GrantStale``, none
                            20,000 on port 0, four streams asking 6 each,    granted off its picked path. Path 0 stayed
-                           two of them moved between the paths at a         680 bytes under the bound at grants and 390
-                           quarter of their grant requests                  at departures, path 1 454 and 400.
-``parity_groups``  Small   Four streams, k and r of 4 and 2, 8 and 1, 3     4,080 parity frames in 2,574 groups, 302 data
-                           and 4, 1 and 1, payloads of 64 bytes to the      frames held for a parity done, 2,573
-                           2 KB segment, 35 % of a port each                corrections of 2,594,248 bytes in all. Offsets
-                                                                            -245 to 97, none beyond 260 over 10,853
+                           two of them moved between the paths at a         670 bytes under the bound at grants and 432
+                           quarter of their grant requests                  at departures, path 1 11,838 and 11,776.
+``parity_groups``  Small   Four streams, k and r of 4 and 2, 8 and 1, 3     4,118 parity frames in 2,608 groups, 292 data
+                           and 4, 1 and 1, payloads of 64 bytes to the      frames held for a parity done, 2,607
+                           2 KB segment, 35 % of a port each                corrections of 2,632,681 bytes in all. Offsets
+                                                                            -245 to 161, none beyond 260 over 10,978
                                                                             departures, no bucket exceeded, budget,
                                                                             reservations and groups empty after draining
-``parity_wait``    Small   Four streams with k of 32 and r of 2 or 1,       5,340 parity frames in 3,975 groups, 434
+``parity_wait``    Small   Four streams with k of 32 and r of 2 or 1,       5,309 parity frames in 3,958 groups, 409
                            2 to 2.75 bytes per cycle, groups closed by      ``GrantWait`` answers, each retried after its
                            the timeout at random past 20 cycles, then       parity done. Offsets -245 to 0, none beyond
-                           sources stopped with groups open                 260 over 9,557 departures, groups empty
+                           sources stopped with groups open                 260 over 9,506 departures, groups empty
 ``two_path``       Small   Stream 0 on paths 0 and 1 (8 and 8, then 8 and   Every data frame on the slot of the reference
-                           16 bytes per cycle), a commit zeroing its        accumulator over 9,601 updates. Stream 1
-                           accumulator, then path B moved between paths 1   ratio 3.0002 for rates 12:4, lag 21.4 cycles
-                           and 3 at a quarter of its slot B requests.       of path rate for a bound of 530.5. 26 slot B
+                           16 bytes per cycle), a commit zeroing its        accumulator over 9,540 updates. Stream 1
+                           accumulator, then path B moved between paths 1   ratio 2.9995 for rates 12:4, lag 62.9 cycles
+                           and 3 at a quarter of its slot B requests.       of path rate for a bound of 530.5. 22 slot B
                            Stream 1 on paths 2 and 3 (12 and 4) with        requests answered ``GrantStale``. Offsets -245
-                           groups of 4 and r of 1 on both slots             to 55, none beyond 260 over 11,001 departures
+                           groups of 4 and r of 1 on both slots             to 76, none beyond 260 over 10,927 departures
 ================== ======= ================================================ ==============================================
+
+Every test ran with the scheduler behind its clock gate (section 8). No cycle
+had an input valid or a RAM enabled with ``active_o`` low, and in the six
+tests that end with a drain ``active_o`` stayed low for the 256 cycles after
+it. The share of cycles with the gate open is listed in the table below.
+
+================== ==========
+Test               Gate open
+================== ==========
+``one_stream``     12.9 %
+``eight_streams``  36.7 %
+``drift``          45.3 %
+``many_streams``   56.1 %
+``many_mixed``     48.8 %
+``many_reads``     66.9 %
+``rate_change``    13.4 %
+``restart``        29.4 %
+``idle_wake``      4.5 %
+``bucket``         11.6 %
+``reset``          15.0 %
+``short_frames``   85.9 %
+``retx_departure`` 44.5 %
+``mode_race``      19.0 %
+``parity_groups``  52.7 %
+``parity_wait``    38.6 %
+``two_path``       21.0 %
+================== ==========
 
 ``many_streams``, ``many_mixed`` and ``many_reads`` run 1,500 packets per
 stream to keep the test within a minute, and ``short_frames`` 3,000. Their
 mean rates are printed but not judged, because the target is defined over
 10,000 packets. ``many_long`` (``make test-pacer-long``) runs the 10,000
 packets outside CI and was not run in this revision. With ``+LEAD=275``
-``drift`` has 59 departures beyond 260 (up to 317) and an earliest offset of
+``drift`` has 58 departures beyond 260 (up to 318) and an earliest offset of
 -254, which shows the cost of the reset lead of 240.
 
-12 Known issues
+13 Known issues
 ===============
 
 The known issues of the unit are listed in the table below.
@@ -957,7 +1058,7 @@ No. Issue
     RAM with only the token counts in flops would be smaller. The parity state adds about
     2,600 flops at full size (owed counts, waits and group paths per stream and slot) and
     the modes about 800 (path B and the two-path bit).
-12  ``jsn_pacer.sv`` has about 1,040 lines, past the split guideline of about 600 lines of
+12  ``jsn_pacer.sv`` has about 1,090 lines, past the split guideline of about 600 lines of
     logic. The sendable counts and the stream states are the candidates for a submodule.
 13  The saturation of the split accumulator is never reached in operation (section 4.6) and
     no test forces it. It is covered only by the range assertion.
@@ -969,4 +1070,16 @@ No. Issue
     intervals down to 64 bytes' worth, so the stream catches up at up to the port rate.
     The 260-cycle bound is kept in ``parity_groups`` but is not shown for streams near the
     port rate.
+17  The clock gate terms of the time group (a change of bit 31 of ``time_i.cycle`` and the
+    ageing cycle) are not exercised by any test, because they occur every 2^31 and 2^38
+    cycles.
+18  A wheel that holds a stream is clocked in the first cycle of every 16-cycle bucket to
+    skip the empty buckets one by one, so a slow stream keeps the gate open about 6 % of
+    the time between its frames.
+19  The deadline adder of the port choice, the late check of the ideal-time pipeline and
+    the wheel's due compare take ``time_i.cycle`` directly, so they switch in every cycle
+    also with the gate closed.
+20  The port turn advances only in clocked cycles, so the order in which the two ports are
+    offered picks differs from an ungated run and the figures of section 12.2 differ
+    slightly from those measured without the gate.
 === ========================================================================================

@@ -61,6 +61,25 @@ module tb_pacer;
   always #5 clk = ~clk;
 
   // ========================================================================
+  // Pacer clock gate
+  // ========================================================================
+
+  // The pacer runs on its own gated clock, enabled by its activity as at
+  // the top level. +UNGATED keeps the gate open in every cycle.
+  logic pacer_clk;
+  logic pacer_active;
+  bit   ungated;
+
+  initial ungated = $test$plusargs("UNGATED");
+
+  jsn_clock_gate u_pacer_gate (
+      .clk_i    (clk),
+      .en_i     (pacer_active || ungated),
+      .test_en_i(1'b0),
+      .clk_o    (pacer_clk)
+  );
+
+  // ========================================================================
   // DUT
   // ========================================================================
 
@@ -100,11 +119,14 @@ module tb_pacer;
   parity_done_t                             parity_done       [NumPorts];
   count_pulse_t                             pacer_count;
   count_pulse_t                             pathrate_count;
+  logic                                     pathrate_active;
+  logic                                     stat_decrease_valid;
+  logic           [   PathW-1:0]            stat_decrease_path;
 
   jsn_pacer #(
       .Cfg(Cfg)
   ) u_pacer (
-      .clk                (clk),
+      .clk                (pacer_clk),
       .rst_n              (rst_n),
       .time_i             (time_in),
       .cfg_wr_valid_i     (cfg_wr_valid),
@@ -134,7 +156,8 @@ module tb_pacer;
       .path_port_i        (path_port),
       .path_tokens_i      (path_tokens),
       .path_rate_i        (path_rate),
-      .count_o            (pacer_count)
+      .count_o            (pacer_count),
+      .active_o           (pacer_active)
   );
 
   jsn_pathrate #(
@@ -157,8 +180,11 @@ module tb_pacer;
       .path_tokens_o      (path_tokens),
       .retx_tokens_o      (retx_tokens),
       .path_rate_o        (path_rate),
-      .path_srtt_o        (path_srtt),
-      .count_o            (pathrate_count)
+      .path_srtt_o          (path_srtt),
+      .count_o              (pathrate_count),
+      .active_o             (pathrate_active),
+      .stat_decrease_valid_o(stat_decrease_valid),
+      .stat_decrease_path_o (stat_decrease_path)
   );
 
   // ========================================================================
@@ -1802,9 +1828,67 @@ module tb_pacer;
       end
     end
     $display("figure %s: budget and reservations empty after draining", test_name);
+
+    // The streams stay enabled with nothing to send, which must close the
+    // pacer's clock gate
+    begin
+      int open_cycles;
+      open_cycles = 0;
+      repeat (256) begin
+        @(posedge clk);
+        if (pacer_active) open_cycles++;
+      end
+      if (open_cycles != 0) begin
+        error($sformatf("pacer active in %0d of 256 cycles after draining", open_cycles));
+      end else begin
+        $display("figure %s: pacer inactive for 256 cycles after draining", test_name);
+      end
+    end
   endtask
 
+  // ========================================================================
+  // Activity on the free-running clock
+  // ========================================================================
+
+  // Checked on the testbench clock, because the pacer's own assertions see
+  // no edge while its gate is closed
+  longint active_cycles;
+  longint clocked_cycles;
+
+  initial begin
+    active_cycles  = 0;
+    clocked_cycles = 0;
+  end
+
+  /* verilator lint_off SYNCASYNCNET */  // counted only out of reset
+  always @(posedge clk) begin
+    if (rst_n) begin
+      clocked_cycles++;
+      if (pacer_active) active_cycles++;
+      if (!pacer_active) begin
+        if (cfg_wr_valid || sendable_valid || mode_commit_valid || grant_rsp_valid || desc_valid
+            || group_close_valid || (|depart_valid) || (|parity_done_valid)) begin
+          error("pacer inactive with an input valid");
+        end
+        if (u_pacer.u_recip.u_rate_ram.wr_en || u_pacer.u_recip.u_rate_ram.rd_en
+            || u_pacer.u_sched.u_table.wr_en || u_pacer.u_sched.u_table.rd_en
+            || u_pacer.u_wheel.u_head.wr_en || u_pacer.u_wheel.u_head.rd_en
+            || u_pacer.u_wheel.u_entry.wr_en || u_pacer.u_wheel.u_entry.rd_en
+            || u_pacer.u_ready.u_node.wr_en || u_pacer.u_ready.u_node.rd_en
+            || u_pacer.u_split.u_value.wr_en || u_pacer.u_split.u_value.rd_en) begin
+          error("pacer RAM enabled while the pacer is inactive");
+        end
+      end
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
   task automatic finish_test();
+    string gate_mode;
+    gate_mode = ungated ? "held open" : "gated";
+    $display("figure %s: pacer clock %s, enabled in %0d of %0d cycles (%.1f %%)", test_name,
+             gate_mode, active_cycles, clocked_cycles,
+             100.0 * real'(active_cycles) / real'((clocked_cycles > 0) ? clocked_cycles : 1));
     $display("figure %s: %0d grant deadlines checked against the reference", test_name, deadlines);
     if (deadlines == 0) error("no grant deadline was checked");
     if (errors == 0) $display("PASS %s", test_name);
@@ -2031,6 +2115,40 @@ module tb_pacer;
     $display("figure %s: stream 4 with a gap of %0d cycles made %0d departures", test_name,
              longint'((real'(max_frame(4)) / 0.5)), dep_count[4]);
     if (dep_count[4] < 20) error("the stream beyond the wheel horizon stalled");
+    report_offsets();
+  endtask
+
+  // The unit idles with its gate closed for many wheel turns. The stream
+  // then starts again, and its placement and departures must follow the
+  // cycle counter rather than the wheel position of the last clocked cycle.
+  task automatic test_idle_wake();
+    int     streams[$];
+    longint idle_cycles;
+    longint idle_active;
+    streams = '{0};
+    setup_path(0, 0, 32.0, 65536);
+    setup_stream(0, 0, 128, 1'b1, 1'b1);
+    wait_config();
+    start_streams(streams, 3);
+    wait_cycles(64);
+    set_rate(0, 8.0);
+    for (longint round = 0; round < 3; round++) begin
+      run_until_departures(0, 100 * (round + 1), 1_000_000);
+      set_source(0, 1'b0);
+      while (q_len[0].size() != 0) @(posedge clk);
+      while (u_pacer.state[0] != jsn_pacer_pkg::StIdle) @(posedge clk);
+      wait_cycles(1000);
+      idle_cycles = 100_000 + 7_919 * round;
+      idle_active = active_cycles;
+      wait_cycles(idle_cycles);
+      idle_active = active_cycles - idle_active;
+      $display("figure %s: pacer clocked in %0d of %0d idle cycles", test_name, idle_active,
+               idle_cycles);
+      if (idle_active != 0) error("pacer clocked while the block was idle");
+      set_source(0, 1'b1);
+    end
+    run_until_departures(0, 400, 1_000_000);
+    $display("figure %s: %0d placed starts, %0d kept", test_name, restarts, keeps);
     report_offsets();
   endtask
 
@@ -2488,6 +2606,7 @@ module tb_pacer;
       "mode_race":      test_mode_race();
       "rate_change":    test_rate_change();
       "restart":        test_restart();
+      "idle_wake":      test_idle_wake();
       "bucket":         test_bucket();
       "parity_groups":  test_parity_groups();
       "parity_wait":    test_parity_wait();

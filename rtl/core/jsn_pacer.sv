@@ -60,9 +60,6 @@ module jsn_pacer
     output logic active_o
 );
 
-  // Placeholder until the unit drives its activity
-  assign active_o = 1'b1;
-
   localparam int unsigned NumStreams = Cfg.num_streams;
   localparam int unsigned NumPaths = Cfg.num_paths;
   localparam int unsigned NumPorts = Cfg.num_ports;
@@ -103,6 +100,7 @@ module jsn_pacer
   logic                 cycle_high;
   logic [IdealIntW-1:0] now;
   logic                 age_tick;
+  logic                 cycle_turn;
 
   // The 32-bit cycle counter is extended so that the slowest rate's
   // inter-frame gap of about 2^37 cycles compares without wrapping.
@@ -116,8 +114,9 @@ module jsn_pacer
     end
   end
 
-  assign now      = {epoch, time_i.cycle};
-  assign age_tick = (now[AgeSpanW-1:0] == '0);
+  assign now        = {epoch, time_i.cycle};
+  assign age_tick   = (now[AgeSpanW-1:0] == '0);
+  assign cycle_turn = (cycle_high != time_i.cycle[31]);
 
   // ========================================================================
   // Configuration
@@ -290,6 +289,7 @@ module jsn_pacer
   logic [StreamW-1:0] recip_stream;
   logic [ RecipW-1:0] recip_value;
   logic               recip_zero;
+  logic               recip_busy;
 
   jsn_pacer_recip #(
       .Cfg(Cfg)
@@ -303,7 +303,8 @@ module jsn_pacer
       .recip_ready_i   (recip_ready),
       .recip_stream_o  (recip_stream),
       .recip_o         (recip_value),
-      .recip_zero_o    (recip_zero)
+      .recip_zero_o    (recip_zero),
+      .busy_o          (recip_busy)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -405,6 +406,7 @@ module jsn_pacer
   logic                  credit_slot;
   logic [CorrectW-1:0]   credit_bytes;
   logic [  FrameW-1:0]   rsp_charge;
+  logic                  parity_busy;
 
   jsn_pacer_parity #(
       .Cfg          (Cfg),
@@ -433,7 +435,8 @@ module jsn_pacer
       .credit_slot_o  (credit_slot),
       .credit_bytes_o (credit_bytes),
       .refund_valid_o (refund_valid_o),
-      .refund_o       (refund_o)
+      .refund_o       (refund_o),
+      .busy_o         (parity_busy)
   );
 
   always_comb begin
@@ -449,6 +452,7 @@ module jsn_pacer
   logic              split_update;
   logic [IndexW-1:0] split_stream;
   logic [ RateW-1:0] split_rate;
+  logic              split_active;
 
   // A frame on path A grows the accumulator by its length times the rate of
   // path B, and a frame on path B shrinks it by its length times the rate
@@ -471,7 +475,8 @@ module jsn_pacer
       .clear_valid_i  (commit_taken),
       .clear_stream_i (mode_commit_i.stream),
       .positive_o     (split_positive),
-      .busy_o         (split_busy)
+      .busy_o         (split_busy),
+      .update_busy_o  (split_active)
   );
 
   // ========================================================================
@@ -494,6 +499,7 @@ module jsn_pacer
   logic                                            sched_slot;
   logic        [ BucketW-1:0]                      wheel_cur;
   logic        [NumPorts-1:0][Cfg.wheel_slots-1:0] wheel_occupancy;
+  logic                                            sched_busy;
 
   jsn_pacer_sched #(
       .Cfg(Cfg)
@@ -534,7 +540,8 @@ module jsn_pacer
       .sched_stream_o     (sched_stream),
       .sched_ideal_o      (sched_ideal),
       .sched_kind_o       (sched_kind),
-      .sched_slot_o       (sched_slot)
+      .sched_slot_o       (sched_slot),
+      .busy_o             (sched_busy)
   );
 
   jsn_pacer_place #(
@@ -611,6 +618,8 @@ module jsn_pacer
   logic [NumPaths-1:0][StreamW-1:0] head_stream;
   logic [NumPaths-1:0][   KeyW-1:0] head_key;
   logic [NumPaths-1:0][ FrameW-1:0] head_frame;
+  logic                             wheel_busy;
+  logic                             ready_busy;
 
   jsn_pacer_wheel #(
       .Cfg(Cfg)
@@ -624,7 +633,8 @@ module jsn_pacer
       .release_stream_o(release_stream),
       .release_key_o   (release_key),
       .cur_o           (wheel_cur),
-      .occupancy_o     (wheel_occupancy)
+      .occupancy_o     (wheel_occupancy),
+      .busy_o          (wheel_busy)
   );
 
   // ========================================================================
@@ -680,7 +690,8 @@ module jsn_pacer
       .head_valid_o (head_valid),
       .head_stream_o(head_stream),
       .head_key_o   (head_key),
-      .head_frame_o (head_frame)
+      .head_frame_o (head_frame),
+      .busy_o       (ready_busy)
   );
 
   // ========================================================================
@@ -697,6 +708,7 @@ module jsn_pacer
   logic                                          outstanding_in_ready;
   grant_req_t                                    req_in;
   outstanding_t                                  outstanding_in;
+  logic                                          port_busy;
 
   jsn_pacer_port #(
       .Cfg(Cfg)
@@ -719,7 +731,8 @@ module jsn_pacer
       .pick_path_o    (pick_path),
       .pick_stream_o  (pick_stream),
       .pick_frame_o   (pick_frame),
-      .pick_deadline_o(pick_deadline)
+      .pick_deadline_o(pick_deadline),
+      .busy_o         (port_busy)
   );
 
   // ========================================================================
@@ -805,6 +818,8 @@ module jsn_pacer
   // Fetch-ahead frames
   // ========================================================================
 
+  logic fetch_busy;
+
   jsn_pacer_fetch #(
       .Cfg         (Cfg),
       .desc_info_t (desc_info_t),
@@ -839,7 +854,8 @@ module jsn_pacer
       .charge_o       (charge_o),
       .fetch_bytes_o  (fetch_bytes),
       .fetch_full_o   (fetch_full),
-      .reserved_o     (reserved)
+      .reserved_o     (reserved),
+      .busy_o         (fetch_busy)
   );
 
   // ========================================================================
@@ -910,6 +926,25 @@ module jsn_pacer
   end
 
   assign count_o = '0;
+
+  // ========================================================================
+  // Activity
+  // ========================================================================
+
+  // Streams on the wheel, held on a slot or waiting for a descriptor need
+  // no edge. The wheel and the port choice open the gate again from the
+  // cycle counter, the tokens and the reservations.
+  logic input_valid;
+
+  assign input_valid = cfg_wr_valid_i || sendable_valid_i || mode_commit_valid_i
+                    || grant_rsp_valid_i || group_close_valid_i || desc_valid_i
+                    || (|depart_valid_i) || (|parity_done_valid_i);
+
+  assign active_o = input_valid || cycle_turn || age_tick || start_valid || recip_busy
+                 || desc_out_valid || event_out_valid || sched_busy || place_busy
+                 || insert_valid || wheel_busy || ready_busy || port_busy
+                 || grant_req_valid_o || outstanding_valid || fetch_busy || parity_busy
+                 || split_active;
 
   // ========================================================================
   // Assertions
@@ -1037,6 +1072,15 @@ module jsn_pacer
   assert property (@(posedge clk) disable iff (!rst_n)
                    rsp_valid && !rsp_ok |-> state[rsp_stream] == StFlight)
   else $error("jsn_pacer: empty grant for stream %0d not in flight", rsp_stream);
+
+  a_active_inputs :
+  assert property (@(posedge clk) disable iff (!rst_n) input_valid |-> active_o)
+  else $error("jsn_pacer: input valid while the unit is inactive");
+
+  a_active_rams :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rate_write || desc_data || push_valid || pick_valid || insert_valid |-> active_o)
+  else $error("jsn_pacer: RAM access while the unit is inactive");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

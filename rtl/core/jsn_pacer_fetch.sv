@@ -51,7 +51,9 @@ module jsn_pacer_fetch
     // Budgets
     output logic [Cfg.num_ports-1:0][FetchBytesW-1:0] fetch_bytes_o,
     output logic [Cfg.num_ports-1:0]                  fetch_full_o,
-    output logic [Cfg.num_paths-1:0][   ReserveW-1:0] reserved_o
+    output logic [Cfg.num_paths-1:0][   ReserveW-1:0] reserved_o,
+
+    output logic busy_o
 );
 
   localparam int unsigned NumPorts = Cfg.num_ports;
@@ -339,6 +341,18 @@ module jsn_pacer_fetch
 
   always_comb begin
     for (int unsigned path = 0; path < NumPaths; path++) reserved_o[path] = reserved[path];
+  end
+
+  // ========================================================================
+  // Activity
+  // ========================================================================
+
+  // Charges waiting for the charge port and reservations still to release
+  always_comb begin
+    busy_o = |pending_valid;
+    for (int unsigned stage = 0; stage < ChargeDelay; stage++) begin
+      busy_o = busy_o || release_line[stage].valid;
+    end
   end
 
   // ========================================================================

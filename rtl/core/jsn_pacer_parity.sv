@@ -44,7 +44,9 @@ module jsn_pacer_parity
 
     // Path bucket credit
     output logic        refund_valid_o,
-    output path_debit_t refund_o
+    output path_debit_t refund_o,
+
+    output logic busy_o
 );
 
   localparam int unsigned NumStreams = Cfg.num_streams;
@@ -268,6 +270,9 @@ module jsn_pacer_parity
   assign refund_valid_o = (refund_left != '0) && !refund_gap;
   assign refund_o.path  = engine_path;
   assign refund_o.bytes = (refund_left > RefundW'(RefundMax)) ? RefundMax : LenW'(refund_left);
+
+  // Records wait for their parity done with the clock stopped
+  assign busy_o = (|done_valid) || credit_pending || (refund_left != '0) || refund_gap;
 
   // ========================================================================
   // Assertions

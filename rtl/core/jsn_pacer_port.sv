@@ -34,7 +34,9 @@ module jsn_pacer_port
     output logic [    PathW-1:0] pick_path_o,
     output logic [  StreamW-1:0] pick_stream_o,
     output logic [   FrameW-1:0] pick_frame_o,
-    output logic [DeadlineW-1:0] pick_deadline_o
+    output logic [DeadlineW-1:0] pick_deadline_o,
+
+    output logic busy_o
 );
 
   localparam int unsigned NumPaths = Cfg.num_paths;
@@ -54,6 +56,7 @@ module jsn_pacer_port
   } candidate_t;
 
   logic        [   PortW-1:0] turn;
+  logic        [NumPaths-1:0] covered;
   logic        [NumPaths-1:0] eligible;
   candidate_t                 group_best   [NumGroups];
   candidate_t                 group_reg    [NumGroups];
@@ -87,9 +90,10 @@ module jsn_pacer_port
   // and not yet charged at their departure are held back from the tokens.
   always_comb begin
     for (int unsigned path = 0; path < NumPaths; path++) begin
-      eligible[path] = head_valid_i[path] && (path_port_i[path] == turn)
-                    && (NeedW'(path_tokens_i[path])
-                        >= NeedW'(reserved_i[path]) + NeedW'(head_frame_i[path]));
+      covered[path] = head_valid_i[path]
+                   && (NeedW'(path_tokens_i[path])
+                       >= NeedW'(reserved_i[path]) + NeedW'(head_frame_i[path]));
+      eligible[path] = covered[path] && (path_port_i[path] == turn);
     end
   end
 
@@ -174,6 +178,14 @@ module jsn_pacer_port
   assign pick_stream_o = head_stream_i[winner.path];
   assign pick_frame_o = winner.frame;
   assign pick_deadline_o = now_i + DeadlineW'(slack) + DeadlineW'(SlotTolerance);
+
+  // ========================================================================
+  // Activity
+  // ========================================================================
+
+  // A head that its bucket does not cover waits with the clock stopped. The
+  // tokens and reservations it waits on are compared live.
+  assign busy_o = (|covered) || (stage1_valid && winner.valid);
 
   // ========================================================================
   // Assertions

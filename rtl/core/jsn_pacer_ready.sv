@@ -28,7 +28,9 @@ module jsn_pacer_ready
     output logic [Cfg.num_paths-1:0]              head_valid_o,
     output logic [Cfg.num_paths-1:0][StreamW-1:0] head_stream_o,
     output logic [Cfg.num_paths-1:0][   KeyW-1:0] head_key_o,
-    output logic [Cfg.num_paths-1:0][ FrameW-1:0] head_frame_o
+    output logic [Cfg.num_paths-1:0][ FrameW-1:0] head_frame_o,
+
+    output logic busy_o
 );
 
   localparam int unsigned NumStreams = Cfg.num_streams;
@@ -148,6 +150,8 @@ module jsn_pacer_ready
       head_frame_o[path]  = head_frame[path];
     end
   end
+
+  assign busy_o = load_valid;
 
   // ========================================================================
   // Assertions

@@ -19,7 +19,8 @@ module jsn_pacer_recip
     input  logic               recip_ready_i,
     output logic [StreamW-1:0] recip_stream_o,
     output logic [ RecipW-1:0] recip_o,
-    output logic               recip_zero_o
+    output logic               recip_zero_o,
+    output logic               busy_o
 );
 
   localparam int unsigned NumStreams = Cfg.num_streams;
@@ -150,6 +151,8 @@ module jsn_pacer_recip
   assign recip_zero_o   = (divisor == '0);
   assign recip_o        = quotient[QuotientW-1] ? {RecipW{1'b1}} : quotient[RecipW-1:0];
 
+  assign busy_o         = (state != DivIdle) || (|pending);
+
   // ========================================================================
   // Assertions
   // ========================================================================
@@ -164,6 +167,10 @@ module jsn_pacer_recip
       recip_stream_o
   ))
   else $error("jsn_pacer_recip: result changed before it was taken");
+
+  a_ram_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> busy_o)
+  else $error("jsn_pacer_recip: rate RAM read while idle");
 
   a_remainder_below_divisor :
   assert property (@(posedge clk) disable iff (!rst_n) (state == DivRun) |-> (remainder < divisor))

@@ -58,7 +58,9 @@ module jsn_pacer_sched
     output logic        [StreamW-1:0] sched_stream_o,
     output logic        [ IdealW-1:0] sched_ideal_o,
     output sched_kind_e               sched_kind_o,
-    output logic                      sched_slot_o
+    output logic                      sched_slot_o,
+
+    output logic busy_o
 );
 
   localparam int unsigned NumStreams = Cfg.num_streams;
@@ -378,12 +380,20 @@ module jsn_pacer_sched
                                 : SpanW'(gap_buckets);
   end
 
+  assign busy_o = stage1.valid || stage2.valid || stage3.valid;
+
   // ========================================================================
   // Assertions
   // ========================================================================
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
+  a_ram_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   table_wr_en || issue.valid |-> busy_o || desc_valid_i || event_valid_i
+                   || credit_valid_i || recip_valid_i || place_done_valid_i || start_valid_i)
+  else $error("jsn_pacer_sched: pacing table enabled with no operation");
+
   a_one_placement :
   assert property (@(posedge clk) disable iff (!rst_n) place_req_valid_o |-> !place_busy_i)
   else $error("jsn_pacer_sched: placement requested while the search is busy");

@@ -28,7 +28,8 @@ module jsn_pacer_split
 
     // Sign of the accumulator, 1 sends the next data frame on path B
     output logic [Cfg.num_streams-1:0] positive_o,
-    output logic [Cfg.num_streams-1:0] busy_o
+    output logic [Cfg.num_streams-1:0] busy_o,
+    output logic                       update_busy_o
 );
 
   localparam int unsigned NumStreams = Cfg.num_streams;
@@ -131,6 +132,8 @@ module jsn_pacer_split
   end
 
   assign positive_o = positive;
+
+  assign update_busy_o = stage1_valid || stage2_valid;
 
   always_comb begin
     busy_o = '0;

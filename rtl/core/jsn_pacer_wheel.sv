@@ -23,7 +23,9 @@ module jsn_pacer_wheel
 
     // Occupancy for the phase search
     output logic [      BucketW-1:0]                      cur_o,
-    output logic [Cfg.num_ports-1:0][Cfg.wheel_slots-1:0] occupancy_o
+    output logic [Cfg.num_ports-1:0][Cfg.wheel_slots-1:0] occupancy_o,
+
+    output logic busy_o
 );
 
   localparam int unsigned NumStreams = Cfg.num_streams;
@@ -66,8 +68,9 @@ module jsn_pacer_wheel
   logic                         slot1_occupied;
 
   // Current bucket
-  logic                         cur_valid;
+  logic                         wheel_empty;
   logic          [ BucketW-1:0] cur;
+  logic          [ BucketW-1:0] cur_live;
   logic          [ BucketW-1:0] now_bucket;
   logic signed   [ BucketW-1:0] due_distance;
   logic                         detach_due;
@@ -104,16 +107,21 @@ module jsn_pacer_wheel
   // Current bucket
   // ========================================================================
 
-  assign now_bucket   = now_bucket_i;
-  assign due_distance = now_bucket - cur;
-  assign detach_due   = cur_valid && !due_distance[BucketW-1];
-
   always_comb begin
     occupied_any = '0;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       occupied_any = occupied_any | occupancy[port];
     end
   end
+
+  // An empty wheel has detached every bucket up to now. Its position is
+  // taken from the cycle counter, because the clock may have been stopped
+  // for any time since the last detach.
+  assign wheel_empty = !(|occupied_any) && (op1 == WheelNone) && !walk_data_valid && !out_valid;
+  assign now_bucket = now_bucket_i;
+  assign cur_live = wheel_empty ? now_bucket + 1'b1 : cur;
+  assign due_distance = now_bucket - cur;
+  assign detach_due = !wheel_empty && !due_distance[BucketW-1];
 
   // A slot written by the insert in stage 1 is not empty yet in the flops
   assign slot_cur_empty = !occupied_any[SlotIdxW'(cur)]
@@ -136,8 +144,8 @@ module jsn_pacer_wheel
     reinsert_valid  = 1'b0;
     insert_distance = '0;
 
-    if (insert_valid_i && cur_valid) begin
-      insert_distance = insert_i.tag - cur;
+    if (insert_valid_i) begin
+      insert_distance = insert_i.tag - cur_live;
       immediate0      = insert_distance[BucketW-1];
       op0             = immediate0 ? WheelNone : WheelInsert;
     end else if (out_valid && !out_due) begin
@@ -156,13 +164,11 @@ module jsn_pacer_wheel
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_valid <= 1'b0;
-      cur       <= '0;
-    end else if (!cur_valid) begin
-      cur_valid <= 1'b1;
-      cur       <= now_bucket;
+      cur <= '0;
     end else if (op0 == WheelDetach) begin
       cur <= cur + 1'b1;
+    end else if (wheel_empty && op0 == WheelInsert) begin
+      cur <= cur_live;
     end
   end
 
@@ -328,11 +334,20 @@ module jsn_pacer_wheel
     end
   end
 
-  assign cur_o = cur;
+  assign cur_o = cur_live;
 
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) occupancy_o[port] = occupancy[port];
   end
+
+  // ========================================================================
+  // Activity
+  // ========================================================================
+
+  // A wheel that holds only future buckets waits with its clock stopped
+  // until the cycle counter reaches the next one
+  assign busy_o = detach_due || (op1 != WheelNone) || walk_data_valid || out_valid
+               || last_write_valid;
 
   // ========================================================================
   // Assertions
@@ -340,9 +355,10 @@ module jsn_pacer_wheel
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
-  a_insert_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) insert_valid_i |-> cur_valid)
-  else $error("jsn_pacer_wheel: insert before the current bucket is known");
+  a_ram_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   head_read || entry_wr_en || walk_read |-> busy_o || insert_valid_i)
+  else $error("jsn_pacer_wheel: RAM enabled while the wheel is idle");
 
   a_walker_not_clobbered :
   assert property (@(posedge clk) disable iff (!rst_n)
