@@ -80,6 +80,7 @@ Port                    Dir   Type              Function
 ``parity_done_valid_o`` out   logic             The last parity frame of a group has ended
 ``parity_done_o``       out   parity_done_t     Stream, slot, context, count and wire length of the
                                                 group's parity frames
+``active_o``            out   logic             Clock gate request (section 12)
 ======================= ===== ================= ======================================================
 
 2.2 jsn_template_ram
@@ -196,7 +197,9 @@ below, with 32-bit arithmetic.
   retransmission's length in beats, ``ceil((header bytes + L) / 32)``, with
   ``L`` taken as 0 for a probe.
 
-The choice is evaluated in every cycle. When a header is being built or is
+The choice is evaluated in every cycle in which both inputs present a
+descriptor. In any other cycle ``time_i.cycle`` is replaced by zero at the
+adder input, so the compare holds still on an idle port. When a header is being built or is
 held and has not started, and the choice now names the other input, the
 framer registers a mismatch. The start is held off while the mismatch is
 set, and a held header is dropped and rebuilt from the other input. A
@@ -578,7 +581,47 @@ Parity source carry            16 bytes and keep per framer    Flops
 Poison marks                   32 bits per framer              Flops
 ============================== =============================== =============================
 
-12 Assertions
+12 Clock gating
+===============
+
+Each framer runs on its own gated clock (gate 5 for port 0, gate 6 for
+port 1), which ``active_o`` requests. The parity feed and encoder of the
+port are on the same clock. The output is combinational from the inputs
+and the flops of the unit, and it is high in every cycle in which a flop or
+a RAM of the unit can change. It is the OR of the terms in the table below.
+
+================= ===========================================================================
+Group             Terms
+================= ===========================================================================
+Inputs            Configuration write, data and retransmission descriptors and beats
+                  presented, template response
+Header            Builder not idle (template request, template wait, checksum trees), a
+                  header held for the output
+Choice            Mismatch flag, descriptor ready pulses
+Output            Reset abort beat owed, a frame in progress, the output register holding a
+                  beat (also while ``m_tready_i`` is low)
+Parity feed       Row request waiting, a member's beats still to feed, the feed FIFO not
+                  empty, a readout beat taken, a flush beat, the group done and counter
+                  pulses
+Encoder           Accumulate, clear and readout request valids, pipeline stages 1 and 2,
+                  checksum stages, readout reads to issue or in flight, a readout beat taken
+================= ===========================================================================
+
+The encoder's readout needs no edge once its FIFO holds the next beats of
+the row, and a presented descriptor keeps the gate open through its valid
+until the frame starts. The departure time and the checksum fill-in are taken
+in the cycle in which the first beat leaves, which the output register
+keeps clocked. The parity RAMs are enabled only by an accumulation read or
+write-back and by a readout read, so none is enabled while ``active_o`` is
+low. A drained port has ``active_o`` low (section 14).
+
+The multiplier inputs (``s1_data`` and ``s1_coeff`` of ``jsn_parity``) load
+only when an accumulate beat is taken, and every checksum tree registers its
+words only with a valid input, so these hold still while no frame or parity
+data passes. The testbench clocks each framer through ``jsn_clock_gate``
+enabled by its ``active_o`` alone.
+
+13 Assertions
 =============
 
 The concurrent assertions at the end of the modules are listed in the table
@@ -602,6 +645,8 @@ Assertion                    Module                Checks
 ``a_fd_port``                framer                Descriptor is for ``PortIndex``
 ``a_fd_ranges``              framer                Stream and path inside the configuration
 ``a_frame_start_single``     framer                No frame start on two consecutive cycles
+``a_active_inputs``          framer                ``active_o`` high with any input valid
+``a_active_outputs``         framer                ``active_o`` high with any output valid or pulse
 ``a_take_idle``              header                A header build begins only with no header held
 ``a_discard_ready``          header                Only a held header is dropped
 ``a_template_range``         header                Template index of the mode inside the RAM
@@ -633,7 +678,7 @@ Assertion                    Module                Checks
 The assertions of ``jsn_parity`` and ``jsn_parity_readout`` are listed in
 their own datasheet and run in the framer testbench too.
 
-13 Verification
+14 Verification
 ===============
 
 ``make test-framer`` builds ``dv/framer/tb_framer.sv`` with Verilator
@@ -662,6 +707,16 @@ flags, payload length field, zero group fields of retransmissions and
 probes, header-only probes with zero sample time). When scapy is not
 installed that check reports NOTRUN. An assertion message or an error fails
 the run.
+
+Each framer is clocked through ``jsn_clock_gate`` from the testbench clock,
+enabled by its ``active_o`` alone, and the template RAM runs on the free
+clock. The plusarg ``+UNGATED`` holds the gates open. On the free clock the
+testbench fails a cycle in which a framer's ``active_o`` is low while one of
+its inputs is valid, one of its outputs is valid or one of its parity RAMs is
+enabled. At the end of every test, once both ports have drained, ``active_o``
+of both framers must stay low for 16 cycles. A run of seed 1 with
+``+UNGATED`` gave the same log, pcap files and parity dump as the gated run
+of the same build.
 
 Group members and parity frames are made by the testbench as the buffer
 manager and read engine would give them: members in index order with their
@@ -737,20 +792,26 @@ The counts of ``make test-framer`` are listed in the table below.
 ====================================== =========== =========== ===========
 Count                                  Seed 1      Seed 2      Seed 3
 ====================================== =========== =========== ===========
-Whole frames in the pcap files         1,925       2,036       1,988
-Aborted frames (not written)           173         184         202
+Whole frames in the pcap files         2,083       2,012       2,255
+Aborted frames (not written)           193         158         206
 Parity groups                          80          80          80
-Parity frames (whole)                  207 (167)   198 (159)   214 (159)
-Poisoned groups                        16          16          21
-Groups checked by reedsolo             64          64          59
-Parity bytes checked by reedsolo       981,416     730,758     828,745
+Parity frames (whole)                  207 (159)   206 (177)   213 (155)
+Poisoned groups                        19          13          21
+Groups checked by reedsolo             61          67          59
+Parity bytes checked by reedsolo       800,045     1,051,443   714,689
+Cycles with port 0 clocked             80.7 %      85.7 %      76.2 %
+Cycles with port 1 clocked             82.0 %      81.9 %      81.1 %
 ====================================== =========== =========== ===========
+
+The random initial state of a run depends on the signals of the build, so
+the stimulus of each seed changed with the clock gate and the counts differ
+from those of earlier revisions.
 
 In ``late_retx`` the next data header was held in all 12 rounds of each
 seed when the retransmission arrived. No parity frame had a gap, including
 those sent with MAC backpressure.
 
-14 Limitations
+15 Limitations
 ==============
 
 * Frames of fewer than eight beats (nine with IPv6 and 802.1Q) are
@@ -776,3 +837,8 @@ those sent with MAC backpressure.
 * Parity frames have been simulated with the behavioural model of
   ``jsn_ram_sp`` only.
 * Static timing and synthesis have not been run on this unit yet.
+* The assertion ``a_sum_held`` of ``jsn_csum_tree`` can fail at the first
+  edge after a reset that cut a checksum short, because the gate stays
+  closed during reset (``unit_parity.rst``, section 12). It did not fire in
+  ``reset_mid_frame`` for seeds 1 to 3.
+* Only seed 1 was compared between the gated and the ungated clock.

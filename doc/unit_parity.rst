@@ -88,6 +88,7 @@ Port                  Dir   Type                     Function
 ``rd_beat_o``         out   ``egress_beat_t``        ``aborted`` is always low
 ``row_csum_o``        out   ``CsumW`` bits           Checksum of the row being read
 ``row_length_o``      out   ``LenW`` bits            Payload length of the row being read
+``active_o``          out   logic                    Clock request, part of the framer's gate
 ===================== ===== ======================== ==========================================
 
 The parameters are listed in the table below.
@@ -266,8 +267,28 @@ Reset clears all context state, the pipeline valids and the readout. After a
 reset in mid-group every context reads as empty, and the stale RAM contents
 are hidden by the length rule.
 
-9 Assertions
-============
+9 Clock gating
+==============
+
+The unit shares the gated clock of its framer, and ``active_o`` is one term
+of the framer's request (``unit_framer.rst``, section 12). It is
+combinational from the inputs and the flops of the unit, and it is high
+while an accumulate beat, a clear or a readout request is presented, while
+stage 1 or 2 holds a beat, while a row checksum update is on its way
+(``CsumLatency`` cycles after the write-back), while the readout has a read
+to issue or a read in flight, and in a cycle in which a readout beat is
+taken. A readout whose remaining beats fill its FIFO waits for the framer
+with the clock stopped.
+
+Every RAM enable comes from stage 1, stage 2 or a readout read granted in
+that cycle, so no RAM is enabled while ``active_o`` is low. The multiplier
+inputs load only when a beat is taken, and the checksum trees register their
+words only with a valid write-back, so neither toggles while no beat
+passes. The testbench clocks the unit through ``jsn_clock_gate`` enabled by
+``active_o`` alone.
+
+10 Assertions
+=============
 
 The assertions at the end of ``jsn_parity`` and ``jsn_parity_readout`` are
 listed in the table below.
@@ -289,12 +310,15 @@ Assertion             Checks
 ``a_push_room``       The readout FIFO has room for every read
 ``a_no_beat_idle``    No readout beat outside a readout
 ``a_count_range``     No more reads than beats in the row
+``a_active_inputs``   ``active_o`` high with any request valid or a readout beat taken
+``a_active_meta``     Metadata RAM enabled only with ``active_o`` high
+``a_active_banks``    Row RAMs enabled only with ``active_o`` high
 ===================== =========================================================================
 
-10 Verification
+11 Verification
 ===============
 
-10.1 Tests
+11.1 Tests
 ----------
 
 ``make test-parity`` runs the checks in the table below. Every check prints
@@ -316,7 +340,7 @@ Check                    Content
 ``parity-zero``          Bytes past the row length are zero, and an empty context reads as one zero beat
 ======================== ===============================================================================
 
-10.2 Testbench
+11.2 Testbench
 --------------
 
 ``dv/parity/tb_parity.sv`` drives groups into the unit and writes every frame
@@ -326,8 +350,15 @@ random. Frames of the open groups interleave a whole frame at a time, and
 closed groups are read out (rows in random order, ``rd_beat_ready_i`` high
 for one row in three and random at 20 to 90% otherwise) while other groups
 accumulate. The testbench counts the cycles with ``acc_valid_i`` high and
-fails if any of them did not take a beat. The phases are listed in the table
-below.
+fails if any of them did not take a beat.
+
+The unit is clocked through ``jsn_clock_gate`` from the testbench clock,
+enabled by its ``active_o`` alone, and the plusarg ``+UNGATED`` holds the
+gate open. On the free clock the testbench fails the run if ``active_o`` is
+low in a cycle with a request valid, a readout beat taken or a RAM enabled,
+and after the last group has been read out ``active_o`` must stay low for 16
+cycles. The share of cycles with the gate open is printed as ``cover
+clock_enabled``. The phases are listed in the table below.
 
 ============ ==========================================================================================
 Phase        Content
@@ -340,21 +371,30 @@ reset        Up to six open groups, reset at a random cycle while a frame passes
 reuse        24 groups over the stale RAM contents, up to eight open
 ============ ==========================================================================================
 
-10.3 Results
+11.3 Results
 ------------
 
-All checks of ``make test-parity`` pass. The runs are summarized in the
-table below. Every cycle with ``acc_valid_i`` high took a beat.
+With the unit behind its clock gate, every check of ``make test-parity``
+passes except the full-size run with seed 2. That run stops at the first
+edge after its reset phase on the assertion ``a_sum_held`` of
+``jsn_csum_tree``. The reset cut a row checksum update short, and because
+the gate stays closed during reset, the assertion compares the sum with its
+value before the reset (section 12). The runs are summarized in the table
+below. Every cycle with ``acc_valid_i`` high took a beat, and no cycle had
+a request, a readout beat taken or a RAM enabled with ``active_o`` low.
 
-============== ======== ============ ============= ===============
-Run            Groups   Row columns  Beats taken   Cut by reset
-============== ======== ============ ============= ===============
-full, seed 1   67       1,163,373    114,200       7
-full, seed 2   66       1,194,033    131,620       6
-reduced, 3     66       1,283,467    104,690       4
-============== ======== ============ ============= ===============
+============== ======== ============ ============= =============== =================
+Run            Groups   Row columns  Beats taken   Cut by reset    Gate open
+============== ======== ============ ============= =============== =================
+full, seed 1   67       1,163,373    114,200       7               158,930 of 165,900
+full, seed 2   42       783,317      Not printed   6               Not printed
+reduced, 3     66       1,283,467    104,690       4               154,559 of 162,264
+============== ======== ============ ============= =============== =================
 
-10.4 Probe bugs
+The counts of seeds 1 and 3 are those that the ungated unit gave in the
+previous revision of this table, so the gate changed no beat of these runs.
+
+11.4 Probe bugs
 ---------------
 
 The deliberate test bugs in the table below were applied to copies of
@@ -370,12 +410,20 @@ Old words left out of the checksum delta         Killed by ``parity-csum``
 Readout ignores the even bank's accumulation use Killed by ``parity-reedsolo``
 ================================================ ===========================================================
 
-11 Open points
+12 Open points
 ==============
+
+The assertion ``a_sum_held`` of ``jsn_csum_tree`` compares the sum with its
+value at the previous clock edge. With a gated clock that edge can lie
+before a reset that cleared the tree's valid flags, and the run with seed 2
+fails on it (section 11.3). A form that exempts the first edge after reset,
+for example a flag set by reset and cleared by the next edge without a valid,
+removes the failure. With that change applied to a copy of the tree, seed 2
+passes every check with 66 groups and 1,194,033 row columns.
 
 The following were not run for this unit: synthesis and timing of
 ``jsn_parity`` in IHP SG13G2, the mapping of its RAMs onto SRAM macros, and
 simulation with the SRAM models. Inside the framer the unit is covered by
 ``make test-framer``, which checks the parity frames of every group against
-reedsolo (``unit_framer.rst``, section 13). The framer's parity ports are
+reedsolo (``unit_framer.rst``, section 14). The framer's parity ports are
 not yet wired into the top level.

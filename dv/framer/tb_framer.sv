@@ -112,6 +112,7 @@ module tb_framer;
   count_pulse_t                               count             [Ports];
   logic          [Ports-1:0]                  parity_done_valid;
   parity_done_t                               parity_done       [Ports];
+  logic                                       template_active;
 
   jsn_template_ram #(
       .Cfg(Cfg)
@@ -124,15 +125,31 @@ module tb_framer;
       .rd_req_ready_o(tpl_req_ready),
       .rd_req_i      (tpl_req),
       .rd_rsp_valid_o(tpl_rsp_valid),
-      .rd_rsp_o      (tpl_rsp)
+      .rd_rsp_o      (tpl_rsp),
+      .active_o      (template_active)
   );
 
+  // Each framer runs on its own gated clock, enabled by its activity as at
+  // the top level. +UNGATED keeps the gates open in every cycle.
+  logic [Ports-1:0] framer_clk;
+  logic [Ports-1:0] framer_active;
+  bit               ungated;
+
+  initial ungated = $test$plusargs("UNGATED");
+
   for (genvar port = 0; port < Ports; port++) begin : g_port
+    jsn_clock_gate u_gate (
+        .clk_i    (clk),
+        .en_i     (framer_active[port] || ungated),
+        .test_en_i(1'b0),
+        .clk_o    (framer_clk[port])
+    );
+
     jsn_framer #(
         .Cfg      (Cfg),
         .PortIndex(port)
     ) dut (
-        .clk                (clk),
+        .clk                (framer_clk[port]),
         .rst_n              (rst_n),
         .time_i             (time_now),
         .cfg_wr_valid_i     (cfg_wr_valid),
@@ -165,7 +182,8 @@ module tb_framer;
         .depart_o           (departure[port]),
         .count_o            (count[port]),
         .parity_done_valid_o(parity_done_valid[port]),
-        .parity_done_o      (parity_done[port])
+        .parity_done_o      (parity_done[port]),
+        .active_o           (framer_active[port])
     );
   end
 
@@ -195,6 +213,55 @@ module tb_framer;
     if (messages < 60) $display("[%0d] ERROR %s", cycle, text);
     messages++;
   endfunction
+
+  // ========================================================================
+  // Activity on the free-running clock
+  // ========================================================================
+
+  // Checked on the testbench clock, because the framers' own assertions see
+  // no edge while their gates are closed
+  localparam int unsigned ParityBanks = jsn_parity_pkg::ParityRows;
+
+  logic   [Ports-1:0]                  parity_meta_en;
+  logic   [Ports-1:0][ParityBanks-1:0] parity_bank_en;
+  longint                              active_cycles  [Ports];
+  longint                              clocked_cycles;
+  string                               gate_mode;
+
+  for (genvar port = 0; port < Ports; port++) begin : g_activity
+    assign parity_meta_en[port] = g_port[port].dut.u_parity.u_parity.meta_en;
+    for (genvar row = 0; row < ParityBanks; row++) begin : g_row
+      assign parity_bank_en[port][row] = g_port[port].dut.u_parity.u_parity.g_store[row].even_en
+          || g_port[port].dut.u_parity.u_parity.g_store[row].odd_en;
+    end
+  end
+
+  initial begin
+    clocked_cycles = 0;
+    for (int port = 0; port < Ports; port++) active_cycles[port] = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      clocked_cycles++;
+      for (int port = 0; port < Ports; port++) begin
+        if (framer_active[port]) begin
+          active_cycles[port]++;
+        end else begin
+          if (cfg_wr_valid || data_fd_valid[port] || data_beat_valid[port] || retx_fd_valid[port]
+              || retx_beat_valid[port] || tpl_rsp_valid[port]) begin
+            fail($sformatf("port %0d: framer inactive with an input valid", port));
+          end
+          if (parity_meta_en[port] || (|parity_bank_en[port])) begin
+            fail($sformatf("port %0d: parity RAM enabled while the framer is inactive", port));
+          end
+          if (m_tvalid[port] || tpl_req_valid[port] || parity_done_valid[port]) begin
+            fail($sformatf("port %0d: framer output valid while the framer is inactive", port));
+          end
+        end
+      end
+    end
+  end
 
   function automatic int unsigned random_range(int unsigned low, int unsigned high);
     return low + ($urandom % (high - low + 1));
@@ -1374,6 +1441,14 @@ module tb_framer;
 
     // Counter pulses and the group done follow the last beat by a cycle
     wait_cycles(4);
+
+    // A drained port must close its clock gate
+    for (int check = 0; check < 16; check++) begin
+      for (int port = 0; port < Ports; port++) begin
+        if (framer_active[port]) fail($sformatf("port %0d: framer active after draining", port));
+      end
+      @(negedge clk);
+    end
     for (int port = 0; port < Ports; port++) begin
       if (done_expected[port].size() != 0) begin
         fail($sformatf("port %0d: %0d parity done pulses missing", port, done_expected[port].size()
@@ -2183,6 +2258,12 @@ module tb_framer;
         "  frames %0d whole (%0d retransmissions, layouts %0d/%0d/%0d/%0d), %0d aborted, %0d reset beats",
         frames_good, frames_retx, frames_layout[0], frames_layout[1], frames_layout[2],
         frames_layout[3], frames_aborted, reset_beats);
+    gate_mode = ungated ? "held open" : "gated";
+    for (int port = 0; port < Ports; port++) begin
+      $display("  port %0d clock %s, enabled in %0d of %0d cycles (%.1f %%)", port, gate_mode,
+               active_cycles[port], clocked_cycles,
+               100.0 * real'(active_cycles[port]) / real'((clocked_cycles > 0) ? clocked_cycles : 1));
+    end
     $display("tb_framer: %0d passed, %0d failed, seed %0d", tests_passed, tests_failed, seed);
     $finish;
   end

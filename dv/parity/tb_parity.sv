@@ -40,11 +40,25 @@ module tb_parity;
   egress_beat_t               rd_beat;
   logic           [CsumW-1:0] row_csum;
   logic           [ LenW-1:0] row_length;
+  logic                       dut_clk;
+  logic                       dut_active;
+  bit                         ungated;
+
+  // The encoder runs on a gated clock, enabled by its own activity as in
+  // the framer. +UNGATED keeps the gate open in every cycle.
+  initial ungated = $test$plusargs("UNGATED");
+
+  jsn_clock_gate u_gate (
+      .clk_i    (clk),
+      .en_i     (dut_active || ungated),
+      .test_en_i(1'b0),
+      .clk_o    (dut_clk)
+  );
 
   jsn_parity #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk            (clk),
+      .clk            (dut_clk),
       .rst_n          (rst_n),
       .acc_valid_i    (acc_valid),
       .acc_ready_o    (acc_ready),
@@ -59,7 +73,8 @@ module tb_parity;
       .rd_beat_ready_i(rd_beat_ready),
       .rd_beat_o      (rd_beat),
       .row_csum_o     (row_csum),
-      .row_length_o   (row_length)
+      .row_length_o   (row_length),
+      .active_o       (dut_active)
   );
 
   // ========================================================================
@@ -84,6 +99,43 @@ module tb_parity;
       $finish;
     end
   end
+
+  // ========================================================================
+  // Activity on the free-running clock
+  // ========================================================================
+
+  // Checked on the testbench clock, because the unit's own assertions see
+  // no edge while its gate is closed
+  int                    active_cycles;
+  int                    clocked_cycles;
+  int                    inactive_faults;
+  logic [ParityRows-1:0] bank_enabled;
+  logic                  ram_enabled;
+
+  for (genvar row = 0; row < ParityRows; row++) begin : g_bank
+    assign bank_enabled[row] = u_dut.g_store[row].even_en || u_dut.g_store[row].odd_en;
+  end
+
+  assign ram_enabled = u_dut.meta_en || (|bank_enabled);
+
+  initial begin
+    active_cycles   = 0;
+    clocked_cycles  = 0;
+    inactive_faults = 0;
+  end
+
+  /* verilator lint_off SYNCASYNCNET */  // counted only out of reset
+  always @(posedge clk) begin
+    if (rst_n) begin
+      clocked_cycles <= clocked_cycles + 1;
+      if (dut_active) active_cycles <= active_cycles + 1;
+      if (!dut_active && (acc_valid || clear_valid || rd_req_valid || ram_enabled
+                          || (rd_beat_valid && rd_beat_ready))) begin
+        inactive_faults <= inactive_faults + 1;
+      end
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
 
   // ========================================================================
   // Group records and dump
@@ -460,6 +512,19 @@ module tb_parity;
       error($sformatf("%0d accumulate stall cycles", stall_cycles));
     end
     if (rd_stall_cycles == 0) error("readout never saw backpressure");
+
+    // Every group is read out, so the gate must be closed
+    repeat (8) @(negedge clk);
+    repeat (16) begin
+      if (dut_active) error("unit active after every group was read out");
+      @(negedge clk);
+    end
+    if (ungated) $display("cover clock_enabled %0d of %0d cycles, gate held open", active_cycles,
+                          clocked_cycles);
+    else $display("cover clock_enabled %0d of %0d cycles", active_cycles, clocked_cycles);
+    if (inactive_faults != 0) begin
+      error($sformatf("%0d cycles with a request or RAM enable while inactive", inactive_faults));
+    end
     $fdisplay(fd, "S %0d %0d", groups_done, rows_read);
     $fclose(fd);
     if (errors == 0) $display("PASS tb_parity");

@@ -58,9 +58,6 @@ module jsn_framer
     output logic active_o
 );
 
-  // Placeholder until the unit drives its activity
-  assign active_o = 1'b1;
-
   // Cycles from taking a descriptor to its header being ready, plus one lost
   // round of template arbitration to the other framer and one to a write
   localparam int unsigned TakeLead = 7;
@@ -106,6 +103,7 @@ module jsn_framer
   logic                              hdr_held;
   logic                              hdr_retx;
   logic                              align_active;
+  logic                              align_busy;
   logic                              align_header_busy;
   logic        [FrameBeatCountW-1:0] align_remaining;
   logic                              start;
@@ -137,12 +135,17 @@ module jsn_framer
   // The waiting retransmission or probe goes first unless the fetched data
   // frame would miss its deadline behind it (serial compare on the cycle
   // counter)
+  logic [DeadlineW-1:0] compare_cycle;
   logic [DeadlineW-1:0] retx_end;
   logic [DeadlineW-1:0] deadline_margin;
   logic                 data_urgent;
   logic                 choose_retx;
 
-  assign retx_end = time_i.cycle + DeadlineW'(frame_beats(
+  // The cycle counter enters the compare only while both inputs wait, so
+  // the adders hold still on an idle port
+  assign compare_cycle = (data_fd_valid_i && retx_fd_valid_i) ? time_i.cycle : '0;
+
+  assign retx_end = compare_cycle + DeadlineW'(frame_beats(
       retx_fd_i.frame.kind == KindProbe,
       header_layout_e'({retx_fd_i.frame.mode.ip_version, retx_fd_i.frame.mode.vlan}),
       retx_fd_i.length
@@ -274,6 +277,7 @@ module jsn_framer
   logic         sending_parity;
   logic         depart_in_group;
   logic         depart_slot;
+  logic         parity_busy;
 
   // The payload input of a parity frame is the row readout
   assign align_beat_valid  = sending_parity ? parity_valid : data_beat_valid_i;
@@ -311,7 +315,8 @@ module jsn_framer
       .slot_o             (depart_slot),
       .parity_done_valid_o(parity_done_valid_o),
       .parity_done_o      (parity_done_o),
-      .count_o            (count_o)
+      .count_o            (count_o),
+      .busy_o             (parity_busy)
   );
 
   // ========================================================================
@@ -336,6 +341,7 @@ module jsn_framer
       .active_o         (align_active),
       .header_busy_o    (align_header_busy),
       .remaining_o      (align_remaining),
+      .busy_o           (align_busy),
       .data_beat_valid_i(align_beat_valid),
       .data_beat_ready_o(align_beat_ready),
       .data_beat_i      (align_beat),
@@ -364,6 +370,20 @@ module jsn_framer
   assign depart_o.slot     = depart_slot;
   assign depart_o.seq      = hdr_seq;
   assign depart_o.time_low = time_i.tod[31:0];
+
+  // ========================================================================
+  // Activity
+  // ========================================================================
+
+  // A frame on the wire keeps the clock running until its last beat is
+  // taken, whatever tready does
+  logic input_valid;
+
+  assign input_valid = cfg_wr_valid_i || data_fd_valid_i || data_beat_valid_i || retx_fd_valid_i
+                    || retx_beat_valid_i || tpl_rsp_valid_i;
+
+  assign active_o = input_valid || hdr_busy || hdr_ready || mismatch_q || consume_data_q
+                 || consume_retx_q || align_busy || parity_busy;
 
   // ========================================================================
   // Assertions
@@ -427,6 +447,15 @@ module jsn_framer
     $error(
         "jsn_framer: stream %0d or path %0d out of range", take_fd.frame.stream, take_fd.frame.path
     );
+
+  a_active_inputs :
+  assert property (@(posedge clk) disable iff (!rst_n) input_valid |-> active_o)
+  else $error("jsn_framer: input valid while the unit is inactive");
+
+  a_active_outputs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tpl_req_valid_o || m_tvalid_o || parity_done_valid_o || (|count_o) |-> active_o)
+  else $error("jsn_framer: output valid while the unit is inactive");
 
   a_frame_start_single :
   assert property (@(posedge clk) disable iff (!rst_n) frame_start_o |=> !frame_start_o)

@@ -23,6 +23,7 @@ module jsn_framer_align
     output logic                                      active_o,
     output logic                                      header_busy_o,
     output logic           [FrameBeatCountW-1:0]      remaining_o,
+    output logic                                      busy_o,
 
     input  logic         data_beat_valid_i,
     output logic         data_beat_ready_o,
@@ -122,6 +123,7 @@ module jsn_framer_align
   assign active_o          = active_q;
   assign header_busy_o     = active_q && first_q;
   assign remaining_o       = remaining_q;
+  assign busy_o            = reset_beat_q || active_q || out_valid_q;
 
   // ========================================================================
   // Beat contents

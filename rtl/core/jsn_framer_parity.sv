@@ -45,7 +45,8 @@ module jsn_framer_parity
 
     output logic         parity_done_valid_o,
     output parity_done_t parity_done_o,
-    output count_pulse_t count_o
+    output count_pulse_t count_o,
+    output logic         busy_o
 );
 
   localparam int unsigned NumCtx = Cfg.num_parity_ctx;
@@ -338,6 +339,7 @@ module jsn_framer_parity
   logic         rd_beat_valid;
   logic         rd_beat_ready;
   egress_beat_t rd_beat;
+  logic         encoder_active;
 
   jsn_parity #(
       .Cfg      (Cfg),
@@ -360,7 +362,8 @@ module jsn_framer_parity
       .rd_beat_ready_i(rd_beat_ready),
       .rd_beat_o      (rd_beat),
       .row_csum_o     (row_csum),
-      .row_length_o   (row_length)
+      .row_length_o   (row_length),
+      .active_o       (encoder_active)
   );
 
   // ========================================================================
@@ -506,6 +509,14 @@ module jsn_framer_parity
     count_o[CntParityFrames]   = frame_count_q;
     count_o[CntGroupsPoisoned] = poisoned_count_q;
   end
+
+  // ========================================================================
+  // Activity
+  // ========================================================================
+
+  // A prepared row waits in the readout FIFO with the clock stopped
+  assign busy_o = encoder_active || prep_wait_q || acc_head_valid || feeding_q || shift_pop
+               || (state_q == ShiftFlush) || done_valid_q || frame_count_q || poisoned_count_q;
 
   // ========================================================================
   // Assertions

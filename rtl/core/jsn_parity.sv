@@ -31,7 +31,8 @@ module jsn_parity
     input  logic                 rd_beat_ready_i,
     output rd_beat_t             rd_beat_o,
     output logic     [CsumW-1:0] row_csum_o,
-    output logic     [ LenW-1:0] row_length_o
+    output logic     [ LenW-1:0] row_length_o,
+    output logic                 active_o
 );
 
   localparam int unsigned NumCtx = Cfg.num_parity_ctx;
@@ -465,6 +466,7 @@ module jsn_parity
   logic out_active;
   logic [CtxW-1:0] out_active_ctx;
   logic [CtxIndexW-1:0] request_index;
+  logic readout_busy;
 
   assign clear_ready_o = !ctx_busy(clear_ctx_i) && !(out_active && out_active_ctx == clear_ctx_i);
   assign request_index = CtxIndexW'(rd_req_i.ctx);
@@ -502,10 +504,19 @@ module jsn_parity
       .beat_ready_i    (rd_beat_ready_i),
       .beat_o          (rd_beat_o),
       .row_csum_o      (row_csum_o),
-      .row_length_o    (row_length_o)
+      .row_length_o    (row_length_o),
+      .busy_o          (readout_busy)
   );
 
   assign out_target = target_of(out_meta_beat ? ParityMeta : ParityPayload, out_beat[0]);
+
+  // ========================================================================
+  // Activity
+  // ========================================================================
+
+  // The row checksums settle CsumLatency cycles after the write-back
+  assign active_o = acc_valid_i || clear_valid_i || rd_req_valid_i || s1_valid || s2_valid
+                 || (|delay_valid) || readout_busy;
 
   // ========================================================================
   // Assertions
@@ -513,6 +524,23 @@ module jsn_parity
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
+  a_active_inputs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_valid_i || clear_valid_i || rd_req_valid_i || rd_beat_valid_o && rd_beat_ready_i |->
+      active_o)
+  else $error("jsn_parity: request while the unit is inactive");
+
+  a_active_meta :
+  assert property (@(posedge clk) disable iff (!rst_n) meta_en |-> active_o)
+  else $error("jsn_parity: metadata RAM enabled while the unit is inactive");
+
+  for (genvar row = 0; row < ParityRows; row++) begin : g_active_checks
+    a_active_banks :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_store[row].even_en || g_store[row].odd_en |-> active_o)
+    else $error("jsn_parity: row %0d RAM enabled while the unit is inactive", row);
+  end
+
   a_acc_held :
   assert property (@(posedge clk) disable iff (!rst_n) acc_valid_i && !acc_ready_o |=>
       acc_valid_i && $stable(

@@ -39,7 +39,8 @@ module jsn_parity_readout
     input  logic                 beat_ready_i,
     output rd_beat_t             beat_o,
     output logic     [CsumW-1:0] row_csum_o,
-    output logic     [ LenW-1:0] row_length_o
+    output logic     [ LenW-1:0] row_length_o,
+    output logic                 busy_o
 );
 
   localparam int unsigned Lanes = EgressKeepW;
@@ -180,6 +181,10 @@ module jsn_parity_readout
 
   assign pop    = beat_valid_o && beat_ready_i;
   assign finish = pop && beat_o.last;
+
+  // A row whose beats fill the FIFO waits for its frame with the clock
+  // stopped
+  assign busy_o = read_o || pending_q || pop;
 
   // ========================================================================
   // Assertions
