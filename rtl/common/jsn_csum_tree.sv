@@ -135,11 +135,19 @@ module jsn_csum_tree #(
     else $fatal(1, "jsn_csum_tree: PIPELINE %0d beyond %0d adder levels", PIPELINE, Levels);
   end
 
+  // A gated clock may have no edge between a reset and its release, so the
+  // past value at the first edge after a reset is from before the reset.
+  // That edge is not checked.
+  logic past_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) past_valid_q <= 1'b0;
+    else past_valid_q <= 1'b1;
+  end
+
   /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
   a_sum_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !out_valid && $past(
-      rst_n
-  ) |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !out_valid && past_valid_q |-> $stable(
       out_sum
   ))
   else $error("jsn_csum_tree: sum changed without a valid input");
