@@ -38,6 +38,8 @@ Report parser      ``jsn_report_rx`` (x2)  Report validation, software receive q
 Report FIFO        ``jsn_report_fifo``     Accepted reports of both ports, port 0 first  ``unit_report_rx.rst``
 Retransmit         ``jsn_retx``            ACK point, window base, packet states,        ``unit_retx.rst``
 scheduler                                  selection, probes, unrecoverable events
+Statistics         ``jsn_stats``           Statistics counter RAM, read-modify-write     ``unit_stats.rst``
+                                           from the units' count lines
 ================== ======================= ============================================= ===================
 
 2 Data flow
@@ -159,4 +161,29 @@ names it and the context's last group has been read out. A commit that names
 a context still bound to another stream is refused, as the plan states, and
 so is a commit that would bind one context of a port to both slots of a
 two-path stream.
+
+The plan (section 9) feeds the counter RAM from one event queue fed by all
+units. ``jsn_stats`` instead takes each unit's count line into a small queue
+of its own in front of the counter bank that the count updates, and each bank
+is updated by read-modify-write at one operation per cycle. One queue for all
+units would need several entries per cycle when two frames end together with
+a commit and a drop, and the per-source queues need no ready, so no unit is
+ever held by a count.
+
+The per-port counts of reports accepted and rejected, software frames and
+software queue drops stay 32-bit global counters (``REPORTS_ACCEPTED_n``,
+``REPORTS_REJECTED_n``, ``SW_FRAMES_n``, ``SW_DROPS_n``), because a flood of
+short frames on a report port can end a frame every two cycles on each port.
+Only the egress frames, bytes and aborts of each port are in the counter RAM.
+
+The plan (section 9) names counter events as an interrupt cause without
+defining them. Cause 8 (loss counted) is set by every count of a stream's
+``DROPS`` or ``UNRECOVERABLE``, so software learns of a loss even when its
+event was lost to a full queue.
+
+The plan (section 9) puts every unit behind a clock gate. The register unit,
+the time base and the port guard are not gated. The register unit must answer
+APB and take every unit's count pulses and events in any cycle, the time base
+follows the time of day, which changes every cycle, and the port guard runs on
+the power-on reset while the engine is in reset.
 

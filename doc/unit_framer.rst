@@ -101,6 +101,7 @@ Port                  Dir   Type              Function
 ``rd_req_i``          in    template_req_t    Template index, unpacked array ``[P]``
 ``rd_rsp_valid_o``    out   logic [P-1:0]     Response, one cycle after the grant
 ``rd_rsp_o``          out   template_rsp_t    Bytes 0 to 67 of the entry, unpacked array ``[P]``
+``active_o``          out   logic             Activity, enable of the unit's clock gate
 ===================== ===== ================= ======================================================
 
 The framer section of ``jsn_pkg`` holds the shared definitions, listed in
@@ -159,6 +160,19 @@ Write to an entry and a read of that entry     The read returns every word writt
 
 APB writes come at most every second cycle, so a framer loses at most one
 round to a write and one to the other framer.
+
+3.3 Clock gating
+----------------
+
+The template RAM runs on gate 11 of the block. ``active_o`` is high in reset,
+with any configuration write, with a read request of either framer, and
+while a response valid must fall. It is combinational from these inputs and
+flops. The RAM is enabled only for a template write or a granted read, so it
+is never enabled with the gate closed. The RAM output holds while the gate is
+closed, and a framer takes the template bytes in the cycle of
+``rd_rsp_valid_o``. The assertions ``a_active_inputs`` and ``a_ram_active``
+check both rules while the gate is open. The unit has no testbench of its own
+that gates it, so its gating is exercised only by the top-level tests.
 
 4 Choice of the next frame
 ==========================

@@ -770,29 +770,9 @@ Port                     Dir   Type                  Function
 11.2 jsn_pathrate
 -----------------
 
-The ports of ``jsn_pathrate`` are listed in the table below. It takes
-``Cfg`` and the type parameters ``path_debit_t`` and ``rate_sample_t``.
-
-======================== ===== ===================== ===========================================
-Port                     Dir   Type                  Function
-======================== ===== ===================== ===========================================
-``clk``, ``rst_n``       in    1
-``time_i``               in    ``time_t``            Cycle counter
-``cfg_wr_valid_i``       in    1                     Configuration bus
-``cfg_wr_i``             in    ``cfg_write_t``       ``PORT``, ``RATE``, ``DEPTH``, ``RETX_FRACTION``
-``charge_valid_i``       in    1
-``charge_i``             in    ``path_debit_t``      Debit of the path bucket
-``refund_valid_i``       in    1
-``refund_i``             in    ``path_debit_t``      Credit of the path bucket
-``retx_charge_valid_i``  in    1                     One per granted retransmission or probe
-``retx_charge_i``        in    ``path_debit_t``      Debit of the path bucket and its share
-``rate_sample_valid_i``  in    1                     Unused until the rate law is built
-``rate_sample_i``        in    ``rate_sample_t``     Path, loss fraction and round-trip time
-``path_port_o``          out   ``[num_paths][1]``
-``path_tokens_o``        out   ``[num_paths][14]``
-``retx_tokens_o``        out   ``[num_paths][14]``   Whole bytes in every retransmit share
-``count_o``              out   ``count_pulse_t``     No counters, always zero
-======================== ===== ===================== ===========================================
+The ports of ``jsn_pathrate`` are given in its own datasheet
+(``unit_pathrate.rst``, section 2), which also describes its clock gating and
+its count of rate decreases per path.
 
 11.3 Top-level connection
 -------------------------
