@@ -11,9 +11,8 @@ this release.
 =============================================== ===========================================
 Feature                                         State
 =============================================== ===========================================
-Statistics counter RAM, per-stream counters     Not built. Only the global counters exist.
-Clock gates per unit and ``CLOCK_ENABLE``       Not built. The register is stored only.
-Coverage, formal and the remaining mutants      Not run.
+Coverage, formal and the remaining mutants      Not run. Every unit now runs at the top level,
+                                                so these are the next checks to join CI.
 ``make pnr`` and gate-level simulation          Not run.
 Port guard counters                             The port guard does not count the beats it
                                                 completes or discards, and no register reads
@@ -122,9 +121,10 @@ fixed.
   checking that port's budget (found by reading, no test).
 * The report-to-check latency of the retransmit scheduler exceeds 16 cycles
   while other reports occupy it, or when the base walks over closed packets.
-* ``jsn_pacer`` (about 1,040 lines), ``jsn_bufmgr`` (about 1,000 lines),
-  ``jsn_bufmgr_group`` (about 710 lines) and ``jsn_dram_rd_buffer`` (about
-  720 lines) are past the split limit of about 600 lines of logic.
+* ``jsn_pacer`` (about 1,090 lines), ``jsn_bufmgr`` (about 1,070 lines),
+  ``jsn_regs`` (about 930 lines), ``jsn_ingest`` (about 830 lines),
+  ``jsn_bufmgr_group`` (about 770 lines) and ``jsn_dram_rd_buffer`` (about
+  750 lines) are past the split limit of about 600 lines of logic.
 * After a commit moves a parity context from one path slot of a stream to
   the other, a data grant on the new slot answers ``GrantWait`` until the
   other slot's parity frames have left. The pacer puts the frame back on the
@@ -186,3 +186,46 @@ fixed.
 * ``jsn_fifo`` refuses a push when full even if popped in the same cycle.
 * The parity accumulator gives readout no RAM cycles while another context
   of the same port accumulates at one beat per cycle.
+
+* The clock gates' activity assertions inside each unit (``a_active_inputs``
+  and the RAM enable checks) are clocked by the unit's own gated clock, so
+  they see only cycles in which the gate is open. The unit testbenches check
+  the same rules on the free-running clock, and the top-level idle test checks
+  that no gate opens and no RAM is enabled when the block is idle.
+* Each unit testbench holds its clock gate open while ``rst_n`` is low,
+  because Verilator 5.052 does not abort an assertion attempt whose
+  ``disable iff`` condition rises and falls between two edges of a gated
+  clock. The top level keeps every gate open in reset for the same reason and
+  because a reset that is low from power-up has no falling edge in
+  simulation. A unit clocked only by its own activity through a reset is
+  therefore not simulated.
+* Some activity terms are not needed by any test. Removing the staging
+  buffer's or the checksum tags' term from the ingest segmenter's activity, a
+  binding that is ending from the buffer manager's, or the probe-timer
+  condition from the retransmit scheduler's (its idle check turns probes off)
+  went undetected in copies of the RTL.
+* Several units keep their gate open while no state changes: a path bucket
+  below its depth (up to ``DEPTH / RATE`` cycles after a charge), the read
+  engine's request backlog as it decays (up to about 455 cycles after
+  traffic), a retransmission that waits for budget, an unrecoverable event
+  that waits for the event queue, a grant that waits for a read entry, and
+  the report FIFO while it holds a report. A timing wheel that holds a slow
+  stream is clocked once per 16-cycle bucket.
+* The pacer's deadline adder, late check and wheel due compare, and the
+  framer's deadline compare while both frames are presented, take
+  ``time_i.cycle`` directly and switch every cycle whatever the gate.
+* The pacer's wake-ups at bit 31 of the cycle counter and at the 40-bit wrap
+  of its time are not exercised by any test.
+* A path bucket at rate 0 stops holding the gate after one refresh. Its first
+  operation at a new rate counts at most 2 x paths cycles of elapsed time.
+* The statistics unit assumes that drops, unrecoverable events, early
+  reclaims, protocol errors and rate decreases each come at most once in two
+  cycles and at most eight together in 16 cycles. Nothing at the sources
+  enforces it, and above it a source queue overflows (an assertion in
+  simulation). Its tests cannot tell its round robin from a fixed priority,
+  and the wrap of the port counters past 2^64 is not tested.
+* The statistics counter RAM takes 12 macros (about 1.37 mm^2 by the RAM
+  wrapper's area table) and has not been synthesized.
+* A statistics read, like a status read and a mode commit, has no time-out.
+* ``REPORTS_REJECTED_n`` does not follow IPv6 extension headers, so such a
+  frame to ``REPORT_PORT`` is not counted.
