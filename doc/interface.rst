@@ -1037,7 +1037,9 @@ c  Path counter     Counts                         Port counter
 A frame is counted when its last beat is accepted by the MAC. Its bytes are
 the bytes of its beats whose ``tkeep`` bits are set, headers included. A
 frame counts on the path in its application header and on the port that sent
-it, aborted frames included. A drop is counted whether or not its event finds
+it, aborted frames included. The aborting beat that each egress port sends
+after an engine reset (section 2.2) counts as a frame and an abort of the
+port, and on no path or stream. A drop is counted whether or not its event finds
 room in the event queue, so ``DROPS`` and ``UNRECOVERABLE`` of each stream
 are exact, and together with the events read they tell software how many
 events were lost for the stream.

@@ -82,6 +82,8 @@ module jsn_stats
   // ========================================================================
 
   logic        [Ports-1:0]                  end_valid;
+  logic        [Ports-1:0]                  end_departed;
+  logic        [Ports-1:0]                  end_counted;
   frame_kind_e                              end_kind    [Ports];
   logic        [Ports-1:0][    StreamW-1:0] end_stream;
   logic        [Ports-1:0][      PathW-1:0] end_path;
@@ -89,6 +91,8 @@ module jsn_stats
   logic        [Ports-1:0][      StatW-1:0] port_frames;
   logic        [Ports-1:0][      StatW-1:0] port_bytes;
   logic        [Ports-1:0][      StatW-1:0] port_aborts;
+
+  assign end_counted = end_valid & end_departed;
 
   for (genvar port = 0; port < Ports; port++) begin : g_port
     jsn_stats_egress #(
@@ -103,6 +107,7 @@ module jsn_stats
         .last_i        (egress_last_i[port]),
         .user_i        (egress_user_i[port]),
         .end_valid_o   (end_valid[port]),
+        .end_departed_o(end_departed[port]),
         .end_kind_o    (end_kind[port]),
         .end_stream_o  (end_stream[port]),
         .end_path_o    (end_path[port]),
@@ -219,7 +224,7 @@ module jsn_stats
   ) u_depart_bank (
       .clk          (clk),
       .rst_n        (rst_n),
-      .push_valid_i (end_valid),
+      .push_valid_i (end_counted),
       .push_addr_i  (depart_addr),
       .push_amount_i(depart_amount),
       .read_valid_i (read_valid_i && (read_bank == BankDepart)),
@@ -243,7 +248,7 @@ module jsn_stats
   ) u_path_bank (
       .clk          (clk),
       .rst_n        (rst_n),
-      .push_valid_i (end_valid),
+      .push_valid_i (end_counted),
       .push_addr_i  (path_addr),
       .push_amount_i(path_amount),
       .read_valid_i (read_valid_i && (read_bank == BankPath)),
@@ -434,7 +439,7 @@ module jsn_stats
   for (genvar port = 0; port < Ports; port++) begin : g_end_checks
     a_end_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     end_valid[port] |-> int'(end_stream[port]) < Streams &&
+                     end_counted[port] |-> int'(end_stream[port]) < Streams &&
                                          int'(end_path[port]) < Paths)
     else
       $error(

@@ -18,6 +18,7 @@ module jsn_stats_egress
     input  logic                          last_i,
     input  logic                          user_i,
     output logic                          end_valid_o,
+    output logic                          end_departed_o,
     output frame_kind_e                   end_kind_o,
     output logic        [    StreamW-1:0] end_stream_o,
     output logic        [      PathW-1:0] end_path_o,
@@ -34,6 +35,7 @@ module jsn_stats_egress
   // ========================================================================
 
   logic                          open_q;
+  logic                          departed_q;
   frame_kind_e                   kind_q;
   logic        [    StreamW-1:0] stream_q;
   logic        [      PathW-1:0] path_q;
@@ -49,7 +51,10 @@ module jsn_stats_egress
   end
 
   assign bytes_before = depart_valid_i ? '0 : bytes_q;
-  assign end_valid_o  = beat_i && last_i;
+  // The abort beat that a port sends after an engine reset has no departure.
+  // It counts on the port only.
+  assign end_valid_o    = beat_i && last_i;
+  assign end_departed_o = depart_valid_i || (open_q && departed_q);
   assign end_kind_o   = depart_valid_i ? depart_i.kind : kind_q;
   assign end_stream_o = depart_valid_i ? depart_i.stream : stream_q;
   assign end_path_o   = depart_valid_i ? depart_i.path : path_q;
@@ -57,13 +62,15 @@ module jsn_stats_egress
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q   <= 1'b0;
-      kind_q   <= KindData;
+      open_q     <= 1'b0;
+      departed_q <= 1'b0;
+      kind_q     <= KindData;
       stream_q <= '0;
       path_q   <= '0;
       bytes_q  <= '0;
     end else if (beat_i) begin
-      open_q <= !last_i;
+      open_q     <= !last_i;
+      departed_q <= end_departed_o;
       if (depart_valid_i) begin
         kind_q   <= depart_i.kind;
         stream_q <= depart_i.stream;
@@ -106,10 +113,6 @@ module jsn_stats_egress
   a_depart_on_beat :
   assert property (@(posedge clk) disable iff (!rst_n) depart_valid_i |-> beat_i && !open_q)
   else $error("jsn_stats_egress: departure without a first beat");
-
-  a_beat_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_i && !depart_valid_i |-> open_q)
-  else $error("jsn_stats_egress: beat outside a frame");
 
   a_frame_bytes :
   assert property (@(posedge clk) disable iff (!rst_n)
