@@ -2254,6 +2254,10 @@ module tb_top;
     end \
   end
 
+  // A suite answers only when its test has ended, so the selection waits
+  // for every suite to decline a name before it calls the name unknown.
+  int suites_declined = 0;
+
   `define JSN_SUITE(suite) \
   initial begin \
     bit known; \
@@ -2262,6 +2266,8 @@ module tb_top;
     if (known) begin \
       test_claimed = 1'b1; \
       if (!test_done) tb_fail("test returned without a verdict"); \
+    end else begin \
+      suites_declined++; \
     end \
   end
 
@@ -2323,6 +2329,8 @@ module tb_top;
   `JSN_TEST(measure_pacing)
   `JSN_TEST(measure_throughput)
   `JSN_TEST(measure_throughput_64)
+  localparam int NumSuites = 3;
+
   `JSN_SUITE(registers)
   `JSN_SUITE(counters)
   `JSN_SUITE(modes)
@@ -2350,6 +2358,7 @@ module tb_top;
     // Every test runs in its own process, so that the generated C++ stays in
     // functions that the compiler can build in bounded memory.
     #1;
+    wait (test_claimed || suites_declined == NumSuites);
     if (!test_claimed) tb_fail("unknown test");
   end
 
