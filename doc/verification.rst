@@ -831,7 +831,7 @@ specification, not against the block.
   keep at least the values written by the tests (``DEPTH`` up to 0x12003).
 * APB accesses may take wait states. The first access after a reset must
   take no more than the same access later.
-* Path register offsets from 0x10 are unmapped.
+* Path register offsets from 0x30 are unmapped.
 * A write error or a drop event sets at least one bit of INT_STATUS. Reading
   every event and writing ones to INT_STATUS clears it and ``irq``.
 * The stray read count is per beat and the stray write count per response.
