@@ -797,6 +797,67 @@ Test                      Seed Covers
                                leave on path A
 ========================= ==== ================================================================
 
+4.7 Registers, interrupts and resets
+------------------------------------
+
+The register tests compare every register with the tables of the interface
+specification (section 8): reset value, access type, reserved bits and every
+PSLVERR case, including the statistics region (section 8.6), the new
+``EVENT_THRESHOLD`` and the refused commits. The expected values are written
+in the tests from the specification, because the model does not predict
+registers. The tests are listed in the table below.
+
+========================== ==== ====================================================================
+Test                       Seed Covers
+========================== ==== ====================================================================
+``registers``              8    Every global, counter, path, stream, template, window and
+                                statistics address at the reduced size, the address beyond each
+                                region, the three kinds of refused commit, partial strobes
+``regs_interrupts``        61   Every cause of ``INT_STATUS`` raised by traffic or errors, seen on
+                                ``irq`` only when masked in, sticky causes cleared by a write of 1,
+                                level causes falling with their condition
+``regs_event_overflow``    62   The event queue filled with drop events and overrun, the overflow
+                                bit, ``EVENTS_LOST``, the order of the queued events, unrecoverable
+                                events never displaced, per-stream ``DROPS`` counting the lost ones
+``regs_reset_first_cycle`` 63   An engine reset and a power-on reset in mid-traffic, then an APB
+                                access, an ingest beat and a report beat in the first cycle after
+                                each, and the statistics counters back at zero
+========================== ==== ====================================================================
+
+4.8 Stream modes
+----------------
+
+Each mode test commits one field of a stream's mode while the stream sends
+at a steady rate with frames fetched ahead. Every frame is rebuilt by the
+model in each mode in force, and the mode it matches is recorded. The switch
+must happen once, at a frame boundary, with every frame at or after the
+sequence number read from ``NEXT_SEQ`` just after the commit in the new mode,
+and ``MODE_ACTIVE`` and ``PARITY_ACTIVE`` must read the new mode. The tests
+are listed in the table below.
+
+========================= ==== =====================================================================
+Test                      Seed Covers
+========================= ==== =====================================================================
+``mode_ip_version``       60   IPv4 to IPv6 and back, with the template of each layout
+``mode_vlan``             61   802.1Q tag on and off
+``mode_template``         62   A second template prepared in an unused entry, then committed
+``mode_path``             63   Path A moved to a path of the other port
+``mode_two_paths``        64   One path to two and back, the split starting from zero
+``mode_parity_k_r``       65   k and r changed, the open group closed at the commit with the old
+                               k and r, the next group with the new ones
+``mode_parity_context``   66   A free context taken, a context bound to another stream refused
+``mode_overflow_policy``  67   Backpressure to drop-oldest while the ring is full, and back
+========================= ==== =====================================================================
+
+A template holds the headers of one layout, so the IP version and 802.1Q
+tests change the template index with the field. The fetch-ahead left one or
+two old-mode frames after each commit, and the switch fell at the
+``NEXT_SEQ`` read in every run. The model applies the overflow policy in
+force when it resolves releases, so ``mode_overflow_policy`` bounds each
+slot allocation itself and accepts either policy for a drop whose bounds
+straddle the commit. The parity context is not visible in frames, so
+``mode_parity_context`` checks it through the short group and the binding.
+
 5 Readings of the specification
 ===============================
 
@@ -898,9 +959,10 @@ The following are not covered by the top-level tests.
 * Rate changes in mid-traffic. Path rates pace a stream only in
   ``retx_path_change``, and every other path is set well above its streams.
 * Pacing offsets in the functional tests. Only the measurements check them.
-* Template reads, the CLOCK_ENABLE and INT_MASK fields beyond bit 0, and the
-  widths of PACER_LEAD and GROUP_TIMEOUT, which the specification does not
-  give.
+* Template reads, and the widths of PACER_LEAD and GROUP_TIMEOUT, which the
+  specification does not give.
+* A statistics high word other than zero, because no count reaches 2^32 in
+  simulation.
 * The functional tests in the full-size configuration, which runs the
   measurements only.
 * Seeds other than those of the test list.
@@ -913,4 +975,6 @@ The following are not covered by the top-level tests.
 * In an engine reset, ``bready`` and ``rready`` falling once everything owed
   has returned, and an AW, AR or W valid that is never accepted. AXI outputs
   are checked at their handshakes only.
-* A power-on reset in mid-test. ``por_n`` is asserted at time 0 only.
+* A power-on reset while a report frame is in progress. The report source
+  cannot abandon a frame, so ``regs_reset_first_cycle`` asserts ``por_n``
+  with both report ports idle.
