@@ -16,7 +16,9 @@ package jsn_tlm_pkg;
   localparam int AppHeaderBytes = 32;
   localparam int TemplateEntries = 256;
   localparam int TemplateBytes = 128;
+  // Tests of other features check the global counters below NumCounters
   localparam int NumCounters = 26;
+  localparam int NumGlobalCounters = 28;
   localparam int NumPorts = 2;
   localparam int ReportBytes = 64;
   localparam int LossMapBits = 256;
@@ -154,8 +156,46 @@ package jsn_tlm_pkg;
     CountParityFrames    = 22,
     CountGroupsPoisoned  = 23,
     CountCommitRefused   = 24,
-    CountRateDecrease    = 25
+    CountRateDecrease    = 25,
+    CountReportsRejected0 = 26,
+    CountReportsRejected1 = 27
   } count_e;
+
+  // Statistics counters, 64 bits at 8-byte spacing
+  localparam int unsigned StatStreamBase = 32'h20000;
+  localparam int unsigned StatStreamSpacing = 32'h00080;
+  localparam int unsigned StatPathBase = 32'h24000;
+  localparam int unsigned StatPathSpacing = 32'h00020;
+  localparam int unsigned StatPortBase = 32'h24400;
+  localparam int unsigned StatPortSpacing = 32'h00020;
+  localparam int NumStreamStats = 10;
+  localparam int NumPathStats = 3;
+  localparam int NumPortStats = 3;
+
+  typedef enum int {
+    StreamStatIngested      = 0,
+    StreamStatBytes         = 1,
+    StreamStatSent          = 2,
+    StreamStatRetransmitted = 3,
+    StreamStatParity        = 4,
+    StreamStatProbes        = 5,
+    StreamStatDrops         = 6,
+    StreamStatUnrecoverable = 7,
+    StreamStatReclaims      = 8,
+    StreamStatProtocol      = 9
+  } stream_stat_e;
+
+  typedef enum int {
+    PathStatFrames    = 0,
+    PathStatBytes     = 1,
+    PathStatDecreases = 2
+  } path_stat_e;
+
+  typedef enum int {
+    PortStatFrames = 0,
+    PortStatBytes  = 1,
+    PortStatAborts = 2
+  } port_stat_e;
 
   localparam int EventDropOldest = 1;
   localparam int EventDropWrite = 2;
@@ -544,6 +584,18 @@ package jsn_tlm_pkg;
 
   function automatic int unsigned count_reg(count_e index);
     return RegCountBase + 4 * index;
+  endfunction
+
+  function automatic int unsigned stream_stat_reg(int stream, int counter);
+    return StatStreamBase + StatStreamSpacing * stream + 8 * counter;
+  endfunction
+
+  function automatic int unsigned path_stat_reg(int path, int counter);
+    return StatPathBase + StatPathSpacing * path + 8 * counter;
+  endfunction
+
+  function automatic int unsigned port_stat_reg(int port, int counter);
+    return StatPortBase + StatPortSpacing * port + 8 * counter;
   endfunction
 
   function automatic int unsigned template_word(int entry, int word);
@@ -999,9 +1051,16 @@ package jsn_tlm_pkg;
     byte unsigned templates                          [TemplateEntries] [TemplateBytes];
 
     // statistics and events
-    int unsigned  counts                             [NumCounters    ];
+    int unsigned  counts                             [NumGlobalCounters];
     event_t       events                             [$              ];
     bit           event_overflow;
+
+    // Statistics counters that the packets alone do not give. Frame,
+    // unrecoverable and rate-law counts are entered by the testbench.
+    longint unsigned stream_stats                    []                [NumStreamStats];
+    longint unsigned path_stats                      []                [NumPathStats];
+    longint unsigned port_stats                      [NumPorts]        [NumPortStats];
+    int unsigned  stat_latch;
 
     // ingest
     bit           in_transfer;
@@ -1035,6 +1094,8 @@ package jsn_tlm_pkg;
       streams      = new[num_streams];
       path_regs    = new[num_paths];
       path_seq     = new[num_paths];
+      stream_stats = new[num_streams];
+      path_stats   = new[num_paths];
       departures   = 1'b0;
       release_loose = 1'b0;
       foreach (streams[s]) streams[s] = new();
@@ -1049,6 +1110,10 @@ package jsn_tlm_pkg;
       foreach (streams[s]) streams[s].reset();
       foreach (path_regs[p]) foreach (path_regs[p][i]) path_regs[p][i] = 0;
       foreach (counts[i]) counts[i] = 0;
+      foreach (stream_stats[s]) foreach (stream_stats[s][c]) stream_stats[s][c] = 0;
+      foreach (path_stats[p]) foreach (path_stats[p][c]) path_stats[p][c] = 0;
+      foreach (port_stats[n]) foreach (port_stats[n][c]) port_stats[n][c] = 0;
+      stat_latch     = 0;
       clock_enable   = 0;
       int_mask       = 0;
       tick_div       = TickDivReset;
@@ -1077,6 +1142,7 @@ package jsn_tlm_pkg;
 
     function void push_event(int kind, int stream, int unsigned number);
       event_t entry;
+      if (kind != EventUnrecoverable) stream_stats[stream][StreamStatDrops]++;
       if (events.size() >= EventDepth) begin
         counts[CountEventsLost]++;
         event_overflow = 1'b1;
@@ -1212,7 +1278,12 @@ package jsn_tlm_pkg;
         return ((word - PathBase) % PathSpacing) <= PathSrtt;
       if (word >= TemplateBase && word < TemplateEnd) return 1'b1;
       if (word >= SwqDataBase && word < SwqDataBase + NumPorts * SwqWindowBytes) return 1'b1;
-      if (word >= RegCountBase && word < RegCountBase + 4 * NumCounters) return 1'b1;
+      if (word >= RegCountBase && word < RegCountBase + 4 * NumGlobalCounters) return 1'b1;
+      if (word >= StatStreamBase && word < StatPortBase + StatPortSpacing * NumPorts) begin
+        longint unsigned value;
+        bit              high;
+        return stat_value(word, value, high);
+      end
       case (word)
         RegId, RegConfig, RegClockEnable, RegIntStatus, RegIntMask, RegTickDiv, RegPacerLead,
         RegTodLo, RegTodHi, RegEventLo, RegEventHi, RegEventStatus, RegReportPort,
@@ -1228,7 +1299,8 @@ package jsn_tlm_pkg;
             ((word - StreamBase) % StreamSpacing) != StreamNextSeq;
       if (word >= PathBase && word < PathBase + PathSpacing * num_paths)
         return ((word - PathBase) % PathSpacing) >= PathRateNow;
-      if (word >= RegCountBase && word < RegCountBase + 4 * NumCounters) return 1'b1;
+      if (word >= RegCountBase && word < RegCountBase + 4 * NumGlobalCounters) return 1'b1;
+      if (word >= StatStreamBase && word < StatPortBase + StatPortSpacing * NumPorts) return 1'b1;
       if (word >= SwqDataBase && word < SwqDataBase + NumPorts * SwqWindowBytes) return 1'b1;
       case (word)
         RegId, RegConfig, RegTodLo, RegTodHi, RegEventLo, RegEventHi, RegSwqStatus0, RegSwqStatus1:
@@ -1281,8 +1353,17 @@ package jsn_tlm_pkg;
       // template entries are write-only
       if (word >= TemplateBase && word < TemplateEnd) return 1'b1;
 
-      if (word >= RegCountBase && word < RegCountBase + 4 * NumCounters) begin
+      if (word >= RegCountBase && word < RegCountBase + 4 * NumGlobalCounters) begin
         data = expected_count(count_e'((word - RegCountBase) / 4));
+        return 1'b0;
+      end
+
+      // a high word returns what the last low-word read latched
+      if (word >= StatStreamBase && word < StatPortBase + StatPortSpacing * NumPorts) begin
+        longint unsigned value;
+        bit              high;
+        void'(stat_value(word, value, high));
+        data = high ? stat_latch : 32'(value);
         return 1'b0;
       end
 
@@ -1357,9 +1438,102 @@ package jsn_tlm_pkg;
       counts[port == 0 ? CountSwFrames0 : CountSwFrames1]++;
     endfunction
 
-    // EVENT_HI read side effect
+    // EVENT_HI read side effect, and the latch of a statistics low word
     function void reg_read_done(int unsigned addr);
-      if ((addr & 32'hF_FFFC) == RegEventHi && events.size() != 0) void'(events.pop_front());
+      int unsigned word;
+      word = addr & 32'hF_FFFC;
+      if (word == RegEventHi && events.size() != 0) void'(events.pop_front());
+      if (word >= StatStreamBase && word < StatPortBase + StatPortSpacing * NumPorts) begin
+        longint unsigned value;
+        bit              high;
+        if (stat_value(word, value, high) && !high) stat_latch = 32'(value >> 32);
+      end
+    endfunction
+
+    // ----------------------------------------------------------------------
+    // Statistics counters
+    // ----------------------------------------------------------------------
+
+    // Predicted value of the statistics counter at a word address. Returns
+    // 0 for an unmapped address. high is set for the counter's upper word.
+    function bit stat_value(int unsigned word, output longint unsigned value, output bit high);
+      int unsigned offset;
+      int          index;
+      int          counter;
+      value = 0;
+      high  = 1'b0;
+      if (word >= StatStreamBase && word < StatStreamBase + StatStreamSpacing * num_streams) begin
+        index   = int'((word - StatStreamBase) / StatStreamSpacing);
+        offset  = (word - StatStreamBase) % StatStreamSpacing;
+        counter = int'(offset / 8);
+        high    = offset % 8 != 0;
+        if (counter >= NumStreamStats) return 1'b0;
+        value = stream_stat(index, stream_stat_e'(counter));
+        return 1'b1;
+      end
+      if (word >= StatPathBase && word < StatPathBase + StatPathSpacing * num_paths) begin
+        index   = int'((word - StatPathBase) / StatPathSpacing);
+        offset  = (word - StatPathBase) % StatPathSpacing;
+        counter = int'(offset / 8);
+        high    = offset % 8 != 0;
+        if (counter >= NumPathStats) return 1'b0;
+        value = path_stats[index][counter];
+        return 1'b1;
+      end
+      if (word >= StatPortBase && word < StatPortBase + StatPortSpacing * NumPorts) begin
+        index   = int'((word - StatPortBase) / StatPortSpacing);
+        offset  = (word - StatPortBase) % StatPortSpacing;
+        counter = int'(offset / 8);
+        high    = offset % 8 != 0;
+        if (counter >= NumPortStats) return 1'b0;
+        value = port_stats[index][counter];
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function longint unsigned stat_expected(int unsigned word);
+      longint unsigned value;
+      bit              high;
+      void'(stat_value(word, value, high));
+      return value;
+    endfunction
+
+    // Packets and bytes ingested follow the committed packets, the other
+    // stream counters the counts entered
+    function longint unsigned stream_stat(int stream, stream_stat_e counter);
+      longint unsigned total;
+      if (counter != StreamStatIngested && counter != StreamStatBytes)
+        return stream_stats[stream][counter];
+      total = 0;
+      foreach (streams[stream].packets[i]) begin
+        tlm_packet packet;
+        packet = streams[stream].packets[i];
+        if (!packet.closed || packet.blocked || packet.write_error) continue;
+        total += counter == StreamStatIngested ? 64'd1 : 64'(packet.length());
+      end
+      return total;
+    endfunction
+
+    // One frame whose last beat the MAC accepted. The stream counts its
+    // retransmissions, parity frames and probes here and its first
+    // departures at the grant. A path below 0 is not known.
+    function void count_frame(int port, int stream, int path, frame_kind_e kind,
+                              int unsigned bytes, bit aborted);
+      port_stats[port][PortStatFrames]++;
+      port_stats[port][PortStatBytes] += 64'(bytes);
+      if (aborted) port_stats[port][PortStatAborts]++;
+      if (path >= 0 && path < num_paths) begin
+        path_stats[path][PathStatFrames]++;
+        path_stats[path][PathStatBytes] += 64'(bytes);
+      end
+      if (stream < 0 || stream >= num_streams) return;
+      case (kind)
+        FrameRetx:   stream_stats[stream][StreamStatRetransmitted]++;
+        FrameProbe:  stream_stats[stream][StreamStatProbes]++;
+        FrameParity: stream_stats[stream][StreamStatParity]++;
+        default:     ;
+      endcase
     endfunction
 
     // ----------------------------------------------------------------------
@@ -1391,6 +1565,7 @@ package jsn_tlm_pkg;
       if (error) begin
         if (current != null) close_packet();
         counts[CountIngestProtocol]++;
+        stream_stats[transfer_dest][StreamStatProtocol]++;
         discarding = 1'b1;
         if (beat.last) in_transfer = 1'b0;
         return;
@@ -1451,6 +1626,7 @@ package jsn_tlm_pkg;
         if (st.send > st.tail) begin
           st.tail++;
           counts[CountEarlyReclaim]++;
+          stream_stats[packet.stream][StreamStatReclaims]++;
         end else if (!st.backpressure()) begin
           tlm_packet victim;
           victim         = st.packets[st.send];
@@ -1504,6 +1680,7 @@ package jsn_tlm_pkg;
       st.send = longint'(packet.number) + 1;
       pass_dropped(st);
       counts[CountPacketsGranted]++;
+      stream_stats[stream][StreamStatSent]++;
       return packet;
     endfunction
 
@@ -1546,6 +1723,7 @@ package jsn_tlm_pkg;
           continue;
         end else if (victim.granted) begin
           counts[CountEarlyReclaim]++;
+          stream_stats[stream][StreamStatReclaims]++;
         end else if (!st.backpressure() && !victim.write_error) begin
           victim.dropped = 1'b1;
           foreach (st.sendable[i]) begin

@@ -23,6 +23,7 @@ NPROC        := $(shell nproc)
 TOP_JOBS     ?= $(NPROC)
 
 TOP_DV_FILES := dv/tlm/jsn_tlm_pkg.sv \
+                dv/top/jsn_tb_power_probe.sv \
                 dv/tlm/jsn_tlm_rate_pkg.sv \
                 dv/tb/jsn_tb_axis_src.sv \
                 dv/tb/jsn_tb_axi_mem.sv \
