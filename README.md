@@ -10,20 +10,22 @@ This release holds the new-data path from ingest to the egress ports,
 selective retransmission (report parsing, the retransmit scheduler with its
 1,024-packet window, probes, unrecoverable events), packet-level
 Reed-Solomon parity with up to 4 parity frames per group of up to 32, the
-path rate law, two-path streams, and the port guard that keeps the ports
-consistent across an engine reset. The statistics counter RAM, the per-stream
-counters and the clock-gate control are not built yet.
-`doc/known_issues.rst` lists them with every known failure and missed target.
+path rate law, two-path streams, the port guard that keeps the ports
+consistent across an engine reset, 64-bit statistics counters per stream,
+path and port in a counter RAM, and a clock gate per unit that closes when
+the unit is idle. `doc/known_issues.rst` lists every known failure, missed
+target and feature not yet checked.
 
 ## Block diagram
 
 ```
                  APB4        tod_ns                              irq
                    |            |                                 ^
-             +-----v----+  +----v-------+                         |
-             | jsn_regs |  |jsn_timebase|--- time to every unit  |
-             +----+-----+  +------------+                         |
-                  | configuration bus, mode commits, events, counters
++-----------+  +---v------+  +--v---------+                       |
+| jsn_stats |<-| jsn_regs |  |jsn_timebase|--- time to every unit |
++-----^-----+  +----+-----+  +------------+                       |
+      | counts      | configuration bus, mode commits, events, counters
+      | from every unit; one clock gate per unit (jsn_clock_gate)
    ingest         v
   AXI4-S  +------------+ alloc/commit +------------+ grants  +-----------+
   512 --->| jsn_ingest |------------->| jsn_bufmgr |<--------| jsn_pacer |
@@ -63,7 +65,9 @@ counters and the clock-gate control are not built yet.
 | Report validation in four header layouts, software receive queues of 4 KB read through APB, one report FIFO for both ports | `jsn_report_rx`, `jsn_report_fifo` |
 | ACK point and window base, packet states over a 1,024-packet window, per-packet departure records, loss-map merge over any base and sequence wrap, round-robin selection within budget, probes, one unrecoverable event per closed packet | `jsn_retx` |
 | Completion of write bursts, draining of responses, end of open egress frames and discarding of cut ingress transfers across an engine reset | `jsn_port_guard` |
-| APB4 registers with PSLVERR and a 52-cycle PREADY bound, shadowed stream modes with a commit handshake and refused commits, per-path rate-law registers, event queue in which unrecoverable events wait for space, global counters, interrupt | `jsn_regs` |
+| APB4 registers with PSLVERR and a 52-cycle PREADY bound, shadowed stream modes with a commit handshake and refused commits, per-path rate-law registers, event queue in which unrecoverable events wait for space with a sticky overflow flag and a lost-event count, 28 global counters, nine interrupt causes with mask and write-one-to-clear, consistent 64-bit statistics reads, clock-enable override | `jsn_regs` |
+| Statistics counter RAM: per-stream packets and bytes ingested, packets sent, retransmissions, parity frames, probes, drops, unrecoverable packets, early reclaims and protocol errors; per-path frames, bytes and rate decreases; per-port frames, bytes and aborts; read-modify-write at one update per cycle per bank from per-source queues | `jsn_stats` |
+| One clock gate per unit, open only while the unit has work or `CLOCK_ENABLE` holds it; RAMs enabled only on access; multiplier and checksum-tree inputs held when idle | every unit, `jsn_top` |
 | Parity groups formed at the grant per stream and path, closed at k, at a mode commit or by the group timeout; parity contexts bound per port with refused commits; poisoned groups after a read error | `jsn_bufmgr` |
 | GF(2^8) Karatsuba multiplier (48 AND, 55 XOR before reduction), generated coefficient table, 128 multipliers and 32 contexts of 4 x 8 KB per port in single-port macros, running row checksums, parity frames from each framer | `jsn_gf_mul`, `jsn_parity`, `jsn_framer` |
 
@@ -108,6 +112,11 @@ this release. Figures in clock cycles come from simulation at 64 MHz.
 | Departures of the same run beyond 260 cycles of their ideal time | none | 85 of 640, worst 387.7 cycles (missed) | `make measure-throughput-64` |
 | The same run with parity k = 32, r = 4 on every stream | 10 Gb/s per port, every departure within 260 cycles | 10.0124 and 9.9997 Gb/s; 22 of 640 beyond 260 cycles, worst 328.3 (missed); all 64 groups match reedsolo | `make measure-throughput-64 MEASURE64_ARGS=+PARITY` |
 
+The idle state is checked by the top-level test `idle_gates` (`make test`):
+with streams enabled and no traffic, no clock gate passes an edge and no RAM
+is enabled over 20,000 cycles. Idle and full-load power have not been
+measured, because there is no layout or gate-level activity yet.
+
 The figure in the table below was measured on an earlier release's RTL and
 has not been measured again since.
 
@@ -131,7 +140,7 @@ has been made.
 | `doc/unit_*.rst` | One datasheet per unit |
 | `doc/verification.rst` | Testbench, transaction-level model and test list |
 | `doc/design_review.rst` | Review findings and the tests that cover them |
-| `doc/known_issues.rst` | Known failures, missed targets and features not yet built |
+| `doc/known_issues.rst` | Known failures, missed targets and features not yet built or checked |
 | `doc/synthesis.rst` | Synthesis figures per unit |
 | `doc/mutants.rst` | Mutant method and survivors |
 | `sw/jsn_regs.h` | C register header |
