@@ -229,3 +229,22 @@ fixed.
 * A statistics read, like a status read and a mode commit, has no time-out.
 * ``REPORTS_REJECTED_n`` does not follow IPv6 extension headers, so such a
   frame to ``REPORT_PORT`` is not counted.
+* The mode tests change one field at a time, except that the IP version and
+  802.1Q tests also change the template index, because a template holds the
+  headers of one layout. Only one or two frames were fetched ahead at each
+  commit, so a switch far from the ``NEXT_SEQ`` read was never seen. The
+  model does not predict a change of the overflow policy or of the parity
+  context alone, and those tests check them through bounds and the group
+  binding. Each mode test runs one seed.
+* The statistics high words are checked only at zero, because no count
+  reaches 2^32 in simulation, so the low-word latch is never seen holding
+  another counter's nonzero word.
+* The model counts an aborted frame whose application header cannot be read
+  as a first departure on path A. An aborted parity frame of a poisoned group
+  would be counted wrongly by the model, and no counter test makes one.
+* A drop event and an unrecoverable event meeting with one queue entry free
+  is not made by any test. The order and exactly-once checks cover its
+  outcome.
+* The register tests write their expected values from the specification,
+  because the model does not predict registers, ``EARLY_RECLAIM`` or
+  ``DROP_OLDEST`` in the event tests.
