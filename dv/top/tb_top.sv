@@ -489,13 +489,20 @@ module tb_top;
 
       // after the bus models have taken this edge
       #1;
+
+      // The edge that sees the reset is taken before held rises, so a report
+      // transfer in progress is noted here. A beat offered but not yet taken
+      // is no transfer in progress.
+      for (int p = 0; p < NumPorts; p++) begin
+        if (entry) report_cut[p] = report_open[p] || (report_tvalid[p] && report_tready[p]);
+      end
+
       if (por_n && held) begin
         ingest_allowed = u_src.cut || u_src.cut_beats != cut_beats;
         if (ingest_tready && !ingest_allowed)
           tb_defer($sformatf("s_ingest_tready high in engine reset with no transfer to finish, cycle %0d",
                              cycle));
         for (int p = 0; p < NumPorts; p++) begin
-          if (entry) report_cut[p] = report_open[p] || report_tvalid[p];
           if (report_tready[p] && !report_cut[p])
             tb_defer($sformatf(
                      "report port %0d TREADY high in engine reset with no transfer to finish", p));
