@@ -975,6 +975,9 @@ The following are not covered by the top-level tests.
 * In an engine reset, ``bready`` and ``rready`` falling once everything owed
   has returned, and an AW, AR or W valid that is never accepted. AXI outputs
   are checked at their handshakes only.
+* The edge at which ``rst_n`` is first seen low. The testbench's check of
+  the port pins in reset starts at the next edge, and the port guard's own
+  assertion ``a_reset_pins`` covers that edge.
 * A power-on reset while a report frame is in progress. The report source
   cannot abandon a frame, so ``regs_reset_first_cycle`` asserts ``por_n``
   with both report ports idle.
