@@ -1536,6 +1536,12 @@ package jsn_tlm_pkg;
       endcase
     endfunction
 
+    // The lone abort beat that a port sends first after every reset counts
+    // as an aborted frame of the port alone, with the bytes its TKEEP keeps
+    function void count_reset_abort(int port, int unsigned bytes);
+      count_frame(port, -1, -1, FrameOther, bytes, 1'b1);
+    endfunction
+
     // ----------------------------------------------------------------------
     // Ingest segmentation
     // ----------------------------------------------------------------------

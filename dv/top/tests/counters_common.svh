@@ -5,6 +5,32 @@
 // Frames of each egress port already entered in the model
 int unsigned stat_counted[NumPorts];
 
+// Frame index of each abort beat that a port sends first after a reset,
+// as its MAC sink classifies it. Frames ended by the port guard in reset
+// are marked reset_abort too, but are not counted.
+int unsigned stat_reset_beats[NumPorts][$];
+
+initial begin
+  int unsigned seen[NumPorts];
+  seen = '{0, 0};
+  forever begin
+    @(negedge clk);
+    if (g_sink[0].u_sink.reset_aborts != seen[0]) begin
+      stat_reset_beats[0].push_back(g_sink[0].u_sink.frames.size() - 1);
+      seen[0] = g_sink[0].u_sink.reset_aborts;
+    end
+    if (g_sink[1].u_sink.reset_aborts != seen[1]) begin
+      stat_reset_beats[1].push_back(g_sink[1].u_sink.frames.size() - 1);
+      seen[1] = g_sink[1].u_sink.reset_aborts;
+    end
+  end
+end
+
+function automatic bit stat_reset_beat(input int unsigned beats[$], input int index);
+  foreach (beats[i]) if (beats[i] == index) return 1'b1;
+  return 1'b0;
+endfunction
+
 // Reads a 64-bit statistics counter, low word first
 task automatic stat_read(input int unsigned addr, output longint unsigned value);
   int unsigned low;
@@ -29,17 +55,20 @@ task automatic stat_send(input int streams[$], input int packets, input int shor
   end
 endtask
 
-// Counting restarts with the frames captured from now on
+// Counting restarts with the frames captured from now on. Call it right
+// after release_reset, before the abort beat after the reset can leave, or
+// that beat is not counted.
 function automatic void stat_restart();
   stat_counted[0] = g_sink[0].u_sink.frames.size();
   stat_counted[1] = g_sink[1].u_sink.frames.size();
 endfunction
 
-// Enters the frames captured since the last call in the model. The stream
-// and path are those of the application header. An aborted frame whose
-// header is cut or names another stream than its destination address
-// (where the test templates put the stream) is taken as a first departure
-// on the stream's path A.
+// Enters the frames captured since the last call in the model. The abort
+// beat after each reset counts on its port alone. The stream and path of
+// any other frame are those of the application header. An aborted frame
+// whose header is cut or names another stream than its destination
+// address (where the test templates put the stream) is taken as a first
+// departure on the stream's path A.
 function automatic void stat_take_frames();
   for (int port = 0; port < NumPorts; port++) begin
     egress_frame frames[$];
@@ -52,6 +81,10 @@ function automatic void stat_take_frames();
       int          stream;
       int          path;
       frame = frames[i];
+      if (stat_reset_beat(stat_reset_beats[port], i)) begin
+        model.count_reset_abort(port, frame.bytes.size());
+        continue;
+      end
       if (frame.reset_abort) continue;
       app    = app_offset(frame.bytes);
       kind   = FrameOther;

@@ -77,6 +77,18 @@ task automatic test_counters_reset();
   check_new_frames(1);
   stat_check("after the reset");
 
+  // Only the abort beat of each port counts, with its one byte
+  for (int p = 0; p < NumPorts; p++)
+    if (model.port_stats[p][PortStatFrames] != 1 || model.port_stats[p][PortStatBytes] != 1 ||
+        model.port_stats[p][PortStatAborts] != 1)
+      tb_fail($sformatf(
+              "port %0d: %0d frames, %0d bytes and %0d aborts entered after the reset, expected 1, 1 and 1",
+              p,
+              model.port_stats[p][PortStatFrames],
+              model.port_stats[p][PortStatBytes],
+              model.port_stats[p][PortStatAborts]
+              ));
+
   // Restart with new sessions. The templates kept their contents.
   reg_write(RegProbeInterval, 0);
   reg_write(RegGroupTimeout, 16);
