@@ -116,18 +116,24 @@ proc logic_levels {path_end} {
 # through logic have been counted. Recovery and removal are checked on the
 # placed design only.
 sta::set_recovery_removal_checks_enabled 0
+# The engine reset is the port guard's release register behind its two
+# synchronizers.
 set reset_registers {}
 foreach cell [all_registers -cells -edge_triggered] {
-  if {[string first ${root}u_reset_sync/ [get_full_name $cell]] == 0} {
+  set name [get_full_name $cell]
+  if {[string first ${root}u_port_guard/u_guard_sync/ $name] == 0 ||
+      [string first ${root}u_port_guard/u_engine_sync/ $name] == 0 ||
+      [string first ${root}u_port_guard/engine_q $name] == 0 ||
+      [string first ${root}u_port_guard/engine_rst_n_o $name] == 0} {
     lappend reset_registers $cell
   }
 }
 if {[llength $reset_registers] == 0} {
-  error "no reset synchronizer registers at ${root}u_reset_sync"
+  error "no reset registers at ${root}u_port_guard"
 }
 set reset_endpoints [llength [find_timing_paths -path_delay max -from $reset_registers \
   -group_path_count 100000000 -endpoint_path_count 1]]
-set_disable_timing [get_cells ${root}u_reset_sync/*]
+set_disable_timing $reset_registers
 
 # ==========================================================================
 # Cells per unit
