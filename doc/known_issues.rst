@@ -64,19 +64,21 @@ Pacing within 260 cycles          Missed in ``pacer_drift`` (section 2), and in 
                                   first seen after the pacer's fetch-ahead and deadlines and
                                   the read engine's rate rule changed, and its cause has not
                                   been found.
-Idle power under 10% of full load Not measured (no layout, no gate-level activity).
-Timing at 64 MHz                  Not measured for the whole design in this release. The
-                                  retransmit scheduler alone (``jsn_retx``, flow synthesis
-                                  with the project SDC, slow corner, not a make target) has
-                                  -657.1 ns of slack as mapped and -25.2 ns after
-                                  ``repair_design``, because the engine's stream index drives
-                                  5,774 loads and about 17 ns of logic follow the candidate
-                                  register through the selection read into the stream
-                                  updates (``unit_retx.rst`` section 8). ``make synth`` of the
-                                  previous release stopped after 90 minutes in the mapping of
-                                  the window module, which is now split. The last full
-                                  figure (an earlier release, before placement) was 0.029 ns
-                                  of slack in the buffer manager.
+Idle power under 10% of full load Not measured (no layout, no gate-level activity). The idle
+                                  state that the target rests on (every clock gate closed, no
+                                  RAM enabled) is checked by ``idle_gates`` (``make test``).
+Timing at 64 MHz                  Missed before placement in the reduced configuration
+                                  (``make synth-small``): the ingest port's ``tkeep`` to the
+                                  staging RAM's bit mask -73.7 ns, an unbuffered input of
+                                  several hundred loads, and the retransmit scheduler from
+                                  the report FIFO into its window -7.9 ns. Every other unit
+                                  meets 64 MHz, the buffer manager by 0.016 ns. The full-size
+                                  design was not synthesized on this release, and the
+                                  retransmit scheduler alone at full size (flow synthesis
+                                  with the project SDC, slow corner, not a make target) had
+                                  -25.2 ns after ``repair_design`` (``unit_retx.rst``
+                                  section 8). 26,850 endpoints reached by the engine reset
+                                  through logic are not timed before placement.
 Retransmit latency under load     ``dr_other_port_refill`` misses by 12 cycles (section 2). Met
                                   with the port free (worst 86 cycles against 89.6,
                                   ``make measure-retx-latency``). With data at 10 Gb/s on both

@@ -111,7 +111,46 @@ Unconstrained endpoints, each behind the reset synchronizer      5
 ================================================================ ==========
 
 ``make synth-small`` gave 222,457 cells, 14.4 mm2 with 109 macros, 35,277
-flops and a worst setup slack of 4.126 ns.
+flops and a worst setup slack of 4.126 ns on that commit.
+
+``make synth-small`` on the RTL of commit 943df12, with the clock gates, the
+statistics counter RAM and every unit of this release, gave the figures in
+the table below. The full-size design was not synthesized on this commit.
+
+======================= ======== ============ ======= ======== ========= ==========
+Unit                    Cells    Area (um2)   Flops   Macros   Endpoints WNS (ns)
+======================= ======== ============ ======= ======== ========= ==========
+(top)                   169      2,099        0       0        1,305     8.894
+13 clock gates          13       403          0       0        13        7.848
+g_port[0].u_framer      108,935  6,517,108    12,207  32       14,607    4.788
+g_port[1].u_framer      108,464  6,511,411    12,207  32       14,607    4.581
+g_report[0].u_report_rx 19,981   1,175,827    3,896   8        4,272     4.439
+g_report[1].u_report_rx 17,761   1,156,637    3,896   8        4,272     4.748
+u_bufmgr                59,187   3,016,408    8,109   21       9,570     0.016
+u_count_merge           140      2,693        28      0        2         14.864
+u_dram_rd               60,700   7,387,240    12,548  64       15,492    5.096
+u_ingest                34,733   1,527,532    7,397   16       9,572     -73.704
+u_pacer                 66,721   1,159,765    9,623   0        9,623     2.388
+u_pathrate              20,695   365,757      3,222   0        3,221     8.010
+u_port_guard            2,585    32,614       191     0        187       10.214
+u_regs                  43,175   868,860      9,083   0        9,083     8.899
+u_report_fifo           8,748    1,339,539    1,948   12       2,437     9.843
+u_retx                  38,474   2,636,607    3,170   22       4,971     -7.857
+u_stats                 42,200   911,711      9,244   0        9,244     2.092
+u_template_ram          828      846,231      12      9        1,190     3.968
+u_timebase              474      11,295       161     0        161       11.424
+Total                   633,983  35,469,733   96,942  224      113,829   -73.704
+======================= ======== ============ ======= ======== ========= ==========
+
+The two failing units have 2,132 failing endpoints. The worst path
+(-73.7 ns, 22 levels) runs from the ingest port's ``s_ingest_tkeep[63]``
+through the beat checks to the bit mask of the staging RAM, because an
+unbuffered input of several hundred loads has a transition far beyond the
+Liberty limit before placement. The retransmit scheduler's paths (-7.9 ns at
+worst, up to 89 levels) start at the report FIFO's read pointer and end in
+the window's records and stream state. The run also counted 26,850
+endpoints that the engine reset reaches through logic, 22,606 pins over the
+slew limit and 89 over the capacitance limit, all before buffering.
 
 4 Worst paths
 =============

@@ -117,16 +117,13 @@ with streams enabled and no traffic, no clock gate passes an edge and no RAM
 is enabled over 20,000 cycles. Idle and full-load power have not been
 measured, because there is no layout or gate-level activity yet.
 
-The figure in the table below was measured on an earlier release's RTL and
-has not been measured again since.
+| Worst setup slack before placement, slow corner, 64 MHz, reduced configuration (633,983 cells, 224 macros) | 0 or more | -73.7 ns from the ingest port's `tkeep` (unbuffered input), -7.9 ns in the retransmit scheduler, every other unit met (missed) | `make synth-small` |
 
-| Figure | Target | Measured then | Make target |
-|---|---|---|---|
-| Worst setup slack before placement, slow corner, 64 MHz | 0 or more | 0.029 ns (buffer manager) | `make synth` |
-
-`make synth` has not been run on this release's RTL. The retransmit
-scheduler alone, synthesized with the flow and the project SDC outside any
-make target, misses 64 MHz by 25.2 ns after buffering (known issues). The
+`make synth` (full size) has not been run on this release's RTL. Its last
+figure, on an earlier release, was 0.029 ns of slack in the buffer manager.
+The retransmit scheduler alone at full size, synthesized with the flow and
+the project SDC outside any make target, misses 64 MHz by 25.2 ns after
+buffering (known issues). The
 throughput target's 5% retransmission under 2% loss is tested for
 correctness (`retx_basic`) but its combined rate is not measured. No layout
 has been made.
