@@ -36,9 +36,9 @@ Test                            Reason
 ``dr_other_port_refill``        A retransmission leaves 102 cycles after its report while
                                 port 1 refills its buffer with 8 KB frames, beyond the bound
                                 of 64 cycles plus the 26-cycle read latency (90 cycles).
-``pacer_drift``                 At 90% load with mixed rates and frame sizes, 174 of 104,119
+``pacer_drift``                 At 90% load with mixed rates and frame sizes, 176 of 104,119
                                 departures start more than 260 cycles after their ideal slot
-                                (worst +352, ``make test-pacer``). Streams drift into clusters
+                                (worst +353, ``make test-pacer``). Streams drift into clusters
                                 of three or four large frames that no order can serve in time,
                                 because a frame cannot be interrupted.
 =============================== =============================================================

@@ -104,8 +104,8 @@ this release. Figures in clock cycles come from simulation at 64 MHz.
 |---|---|---|---|
 | Report end to the retransmission's first beat, port free, 400 ns reads | 64 cycles plus the DRAM latency (89.6 cycles) | worst 86 cycles over 20 retransmissions | `make measure-retx-latency` |
 | The same with data at 10 Gb/s on both ports | reported separately | worst 105, mean 64.6 cycles, added wait up to 19 cycles | `make measure-retx-latency` |
-| Departure offset, 64 streams at 10 Gb/s per port, read channel valid on 90% of cycles, 26 to 52-cycle reads out of order (96,005 departures, unit testbench) | within 260 cycles | -183 to +122 cycles | `make test-pacer` (`many_reads`) |
-| Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 174 of 104,119, worst +352 | `make test-pacer` (`pacer_drift`) |
+| Departure offset, 64 streams at 10 Gb/s per port, read channel valid on 90% of cycles, 26 to 52-cycle reads out of order (96,005 departures, unit testbench) | within 260 cycles | -184 to +125 cycles | `make test-pacer` (`many_reads`) |
+| Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 176 of 104,119, worst +353 | `make test-pacer` (`pacer_drift`) |
 | 8 KB retransmission, both ports busy, read channel valid on 90% of cycles | no gap inside a frame | no gap at the top level or in the unit test with reordered reads (seeds 1 to 3) | `make test` (`retx_8k_read90`), `make test-dram_rd` |
 | Stream mean rate over 10,000 packets, one stream | within 0.01% | +0.00004%, offsets 9.2 to 35.6 cycles | `make measure-pacing` |
 | New-data payload rate, 64 streams, full-size configuration, 400 to 656 ns reads with reordering | 10 Gb/s per port | 10.0086 and 10.0164 Gb/s with 10.0000 offered | `make measure-throughput-64` |
@@ -117,6 +117,10 @@ with streams enabled and no traffic, no clock gate passes an edge and no RAM
 is enabled over 20,000 cycles. Idle and full-load power have not been
 measured, because there is no layout or gate-level activity yet.
 
+The timing figure in the table below was measured on this release's RTL.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
 | Worst setup slack before placement, slow corner, 64 MHz, reduced configuration (633,983 cells, 224 macros) | 0 or more | -73.7 ns from the ingest port's `tkeep` (unbuffered input), -7.9 ns in the retransmit scheduler, every other unit met (missed) | `make synth-small` |
 
 `make synth` (full size) has not been run on this release's RTL. Its last
