@@ -82,8 +82,8 @@ Timing at 64 MHz                  Missed before placement in the reduced configu
 Retransmit latency under load     ``dr_other_port_refill`` misses by 12 cycles (section 2). Met
                                   with the port free (worst 86 cycles against 89.6,
                                   ``make measure-retx-latency``). With data at 10 Gb/s on both
-                                  ports the worst was 105 cycles, because a frame on the wire
-                                  cannot be interrupted (added wait up to 19 cycles).
+                                  ports the worst was 99 cycles, because a frame on the wire
+                                  cannot be interrupted (added wait up to 13 cycles).
 CI time of ten minutes            ``make ci`` runs the mutants, the unit tests and the top-level
                                   tests, and takes longer than ten minutes on this machine.
 ================================= ===============================================================

@@ -676,8 +676,8 @@ cycles), 89.6 cycles, and the memory model returns reads after 26 cycles.
 In its second part two 8 KB streams per port add 10 Gb/s of payload on each
 port, and the worst added wait over the first part is printed separately,
 without a target. The port-free figure is the worst of 20 retransmissions,
-and the added wait compares the worst of 18 under load (105 cycles, mean
-64.6) with it.
+and the added wait compares the worst of 18 under load (99 cycles, mean
+64.9) with it.
 
 The throughput tests measure new data only, without retransmissions, parity
 or 2% loss. Their streams are

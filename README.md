@@ -103,7 +103,7 @@ this release. Figures in clock cycles come from simulation at 64 MHz.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Report end to the retransmission's first beat, port free, 400 ns reads | 64 cycles plus the DRAM latency (89.6 cycles) | worst 86 cycles over 20 retransmissions | `make measure-retx-latency` |
-| The same with data at 10 Gb/s on both ports | reported separately | worst 105, mean 64.6 cycles, added wait up to 19 cycles | `make measure-retx-latency` |
+| The same with data at 10 Gb/s on both ports | reported separately | worst 99, mean 64.9 cycles over 18 retransmissions, added wait up to 13 cycles | `make measure-retx-latency` |
 | Departure offset, 64 streams at 10 Gb/s per port, read channel valid on 90% of cycles, 26 to 52-cycle reads out of order (96,005 departures, unit testbench) | within 260 cycles | -184 to +125 cycles | `make test-pacer` (`many_reads`) |
 | Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 176 of 104,119, worst +353 | `make test-pacer` (`pacer_drift`) |
 | 8 KB retransmission, both ports busy, read channel valid on 90% of cycles | no gap inside a frame | no gap at the top level or in the unit test with reordered reads (seeds 1 to 3) | `make test` (`retx_8k_read90`), `make test-dram_rd` |
