@@ -250,3 +250,7 @@ fixed.
 * The register tests write their expected values from the specification,
   because the model does not predict registers, ``EARLY_RECLAIM`` or
   ``DROP_OLDEST`` in the event tests.
+* Load enables on wide registers were not audited unit by unit. The idle
+  test checks only that every gate is closed and no RAM is enabled, and the
+  framer's deadline compare was the one wide input found switching on an idle
+  port and fixed.
