@@ -639,24 +639,25 @@ The figures measured are listed in the table below.
 ================================== ====================== ==================== ==============================
 Figure                             Target                 Measured             Make target
 ================================== ====================== ==================== ==============================
-Mean rate error, 10,000 packets    within 0.01%           +0.00019%            ``make measure-pacing``
-Departure offsets, one stream      within 260 cycles      +10 to +106 cycles   ``make measure-pacing``
+Mean rate error, 10,000 packets    within 0.01%           +0.00003%            ``make measure-pacing``
+Departure offsets, one stream      within 260 cycles      +24.2 to +50.0       ``make measure-pacing``
 Payload rate, port 0               10 Gb/s                10.003 Gb/s          ``make measure-throughput``
-Payload rate, port 1               10 Gb/s                10.002 Gb/s          ``make measure-throughput``
-Departure offsets, 8 streams       within 260 cycles      within 43 cycles     ``make measure-throughput``
-Payload rate, port 0, 64 streams   10 Gb/s                9.9998 Gb/s          ``make measure-throughput-64``
-Payload rate, port 1, 64 streams   10 Gb/s                10.0008 Gb/s         ``make measure-throughput-64``
-Departure offsets, 64 streams      within 260 cycles      within 80.8 cycles   ``make measure-throughput-64``
+Payload rate, port 1               10 Gb/s                10.006 Gb/s          ``make measure-throughput``
+Departure offsets, 8 streams       within 260 cycles      within 48.9 cycles   ``make measure-throughput``
+Payload rate, port 0, 64 streams   10 Gb/s                10.0086 Gb/s         ``make measure-throughput-64``
+Payload rate, port 1, 64 streams   10 Gb/s                10.0164 Gb/s         ``make measure-throughput-64``
+Departure offsets, 64 streams      within 260 cycles      81 of 640 beyond,    ``make measure-throughput-64``
+                                                          worst 383.7 (missed)
 Retransmission latency, port free  89.6 cycles            86 cycles            ``make measure-retx-latency``
-Added retransmission wait, both    none                   19 cycles            ``make measure-retx-latency``
+Added retransmission wait, both    none                   13 cycles            ``make measure-retx-latency``
 ports at 10 Gb/s
 ================================== ====================== ==================== ==============================
 
 The single stream's schedule phase is 50.8 cycles, and from a schedule
-started at the commit its offsets are +61 to +157 cycles. The phases of the
-eight streams of the throughput test are 313 to 736 cycles, within their gap
-of 1,678 cycles, and the four streams of each port are about 140 cycles
-apart.
+started at the commit its offsets are +75.0 to +100.8 cycles. The phases of
+the eight streams of the throughput test are 497.8 to 1,147.1 cycles, within
+their gap of 1,678 cycles. Every figure in the table was measured on the RTL
+of this release.
 
 In the 64-stream test the departures of port 0 lie within 80.8 cycles of
 their ideal times and those of port 1 within 36.4 cycles, which bounds the
