@@ -19,7 +19,7 @@ fixed list that applies to it (comparison, logic and arithmetic operators,
 constants). Reset branches and elaboration-time checks are not drawn. The
 table was committed before any run. A row leaves it only if it does not
 build or its line is gone, and later draws only add rows. A line that moved
-is followed to its one new place.
+is followed to its new place.
 
 Rows M18 and M19 (framer) left the table because their lines are gone from
 the framer. Their places were taken by M31 and M32, the next control lines of
@@ -29,7 +29,12 @@ multiplier (M21 to M30) were drawn when their unit tests first passed. The
 rate law, the buffer manager's parity groups, the framer's parity feed and
 the pacer's parity slots came after the first draw, and took one row each on
 top of the 30 (M33 to M36). The statistics counter RAM took two rows (M37
-and M38), drawn when its unit test first passed. Row M23 followed its line into
+and M38), drawn when its unit test first passed. Row M12 (register unit) left
+the table when the interrupt causes were rewritten and its line was gone, and
+its place was taken by M39, the next datapath line of the register unit's
+draw (``draw.py regs --replace data``). Where a row's text now appears more
+than once, the runner takes the place nearest to the row's line number, which
+keeps M21 on the report FIFO's held-valid line. Row M23 followed its line into
 ``jsn_retx_access.sv`` when the window module was split. The
 port guard has no share of the 30, and its own deliberate test bugs
 (``make mutants-port_guard``) run outside CI.

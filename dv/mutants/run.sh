@@ -22,15 +22,17 @@ run_one() {
   (cd "$root" && tar --exclude='./build' --exclude='./build_*' --exclude=./.git -cf - .) | (cd "$dir" && tar -xf -)
   local current
   current=$(sed -n "${line}p" "$dir/$file" | sed -E 's/^[[:space:]]+//')
-  # A line that moved is followed to its one new place
+  # A line that moved is followed to its new place, the nearest one to the
+  # row's line number where the same text now appears more than once
   if [[ "$current" != "$old" ]]; then
     local found
-    found=$(awk -v text="$old" '{ line = $0; sub(/^[ \t]+/, "", line) } line == text { print NR }' "$dir/$file")
-    if [[ $(echo "$found" | grep -c .) -ne 1 ]]; then
+    found=$(awk -v text="$old" -v row="$line" '{ l = $0; sub(/^[ \t]+/, "", l) }
+      l == text { d = NR - row; if (d < 0) d = -d; print d, NR }' "$dir/$file" | sort -n | head -n 1)
+    if [[ -z "$found" ]]; then
       printf '%s\tline gone\n' "$id"
       return
     fi
-    line=$found
+    line=${found#* }
   fi
   local indent
   indent=$(sed -n "${line}p" "$dir/$file" | sed -E 's/^([[:space:]]*).*/\1/')
