@@ -57,9 +57,9 @@ data plus 5% retransmission with  offered, ``make measure-throughput-64``). Retr
                                   but the combined throughput is not measured.
 Pacing within 260 cycles          Missed in ``pacer_drift`` (section 2), and in the 64-stream
                                   run of ``make measure-throughput-64``: 81 of 640 departures
-                                  beyond 260 cycles, worst 383.7, both early and late (22,
+                                  beyond 260 cycles, worst 383.7, both early and late (33,
                                   worst 328.3, with parity on every stream,
-                                  ``MEASURE64_ARGS=+PARITY``, on the previous release). An earlier release measured
+                                  ``MEASURE64_ARGS=+PARITY``). An earlier release measured
                                   every departure of that run within 81 cycles. The miss was
                                   first seen after the pacer's fetch-ahead and deadlines and
                                   the read engine's rate rule changed, and its cause has not

@@ -110,7 +110,7 @@ this release. Figures in clock cycles come from simulation at 64 MHz.
 | Stream mean rate over 10,000 packets, one stream | within 0.01% | +0.00003%, offsets 24.2 to 50.0 cycles | `make measure-pacing` |
 | New-data payload rate, 64 streams, full-size configuration, 400 to 656 ns reads with reordering | 10 Gb/s per port | 10.0086 and 10.0164 Gb/s with 10.0000 offered | `make measure-throughput-64` |
 | Departures of the same run beyond 260 cycles of their ideal time | none | 81 of 640, worst 383.7 cycles (missed) | `make measure-throughput-64` |
-| The same run with parity k = 32, r = 4 on every stream | 10 Gb/s per port, every departure within 260 cycles | 10.0124 and 9.9997 Gb/s; 22 of 640 beyond 260 cycles, worst 328.3 (missed); all 64 groups match reedsolo | `make measure-throughput-64 MEASURE64_ARGS=+PARITY` |
+| The same run with parity k = 32, r = 4 on every stream | 10 Gb/s per port, every departure within 260 cycles | 10.0038 and 9.9993 Gb/s; 33 of 640 beyond 260 cycles, worst 328.3 (missed); all 64 groups match reedsolo | `make measure-throughput-64 MEASURE64_ARGS=+PARITY` |
 
 The idle state is checked by the top-level test `idle_gates` (`make test`):
 with streams enabled and no traffic, no clock gate passes an edge and no RAM
