@@ -690,9 +690,11 @@ its own context (32 per port) and a group timeout of 256 ticks, longer than
 the frame gap. Each stream's 10 frames then form one group that the timeout
 closes after the last of them, and its four parity frames leave after every
 measured departure, so the figures are taken as without parity. The test
-also checks every parity frame and waits for all 256. The make target has no
-way to pass the plusarg, so this run is started by hand on the full-size
-build.
+also checks every parity frame and waits for all 256. The run is started with
+``make measure-throughput-64 MEASURE64_ARGS=+PARITY``. On the RTL of this
+release it gave 10.0038 and 9.9993 Gb/s, 33 of 640 departures beyond 260
+cycles (worst 328.3, missed), and its pcap check matched all 64 groups
+against reedsolo.
 
 4.5 Parity groups
 -----------------
