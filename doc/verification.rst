@@ -861,6 +861,40 @@ slot allocation itself and accepts either policy for a drop whose bounds
 straddle the commit. The parity context is not visible in frames, so
 ``mode_parity_context`` checks it through the short group and the binding.
 
+4.9 Statistics counters and the idle state
+------------------------------------------
+
+The model predicts every statistics counter of the interface specification
+(section 8.6) and the global counters from what the testbench sends and what
+the MAC sinks and the receiver model see: port and path frames and bytes from
+the captured frames (bytes with ``tkeep`` set, aborted frames and the abort
+beat after each reset included), stream counts from the committed packets,
+first departures, retransmissions, parity frames, probes, drop events (lost
+ones included) and unrecoverable events. A counter is read as its low word
+and then its high word. Every counter is read after more than 32 quiet
+cycles and compared.
+
+The idle test binds a probe into every RAM wrapper and clock gate by their
+port names (``dv/top/jsn_tb_power_probe.sv``). Each probe counts the RAM
+accesses and the edges that its gate passes, with its instance path. The
+tests are listed in the table below.
+
+==================== ==== ========================================================================
+Test                 Seed Covers
+==================== ==== ========================================================================
+``counters_traffic`` 60   Mixed traffic on several streams and paths with losses, retransmissions,
+                          parity and probes, then every counter
+``counters_errors``  61   Drops of both kinds, unrecoverable packets, early reclaims, protocol
+                          errors, aborts after read errors, rate decreases, rejected reports, and
+                          drops lost to a full event queue with ``DROPS`` still exact
+``counters_reset``   62   Counters at zero after an engine reset in mid-traffic, apart from the
+                          abort beat of each port, and counting again from zero
+``idle_gates``       63   Every gate and more than half the RAMs active under traffic, then no
+                          gate edge and no RAM access over 20,000 idle cycles with streams
+                          enabled, every gate open with ``CLOCK_ENABLE`` at all ones and closed
+                          again when it is cleared
+==================== ==== ========================================================================
+
 5 Readings of the specification
 ===============================
 
