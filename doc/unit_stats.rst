@@ -97,7 +97,9 @@ Event         ``2S + p / 2``   ``RATE_DECREASES``    ``RATE_DECREASES``    Decre
 ============= ================ ===================== ===================== ===================================
 
 A frame end updates one word in each of the departure and path banks and
-the counters of its port. Every other event updates one word of one bank.
+the counters of its port. A frame that began with no departure, which is the
+abort beat that each port sends after an engine reset, updates the counters
+of its port only. Every other event updates one word of one bank.
 The counters of one word differ in bit 0 of their index ``c``, which selects
 the half on a read.
 
@@ -304,7 +306,6 @@ Assertion                  Property
 ``a_decrease_path``,
 ``a_end_range``
 ``a_depart_on_beat``       A departure comes with a first beat and no frame open
-``a_beat_in_frame``        A beat without a departure belongs to an open frame
 ``a_frame_bytes``          A frame holds fewer than 2^17 bytes
 ========================== ==================================================================
 
