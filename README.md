@@ -80,7 +80,7 @@ target and feature not yet checked.
 | `make elab` | Yosys elaboration of the full-size design: no unintended latch, loop, undriven or multiply driven net |
 | `make mutants` | The mutant table's deliberate test bugs, each run against its unit's test |
 | `make model` | The Rumur protocol models (outside CI, needs the Debian package `rumur`) |
-| `make synth` | Synthesis and slow-corner timing of the full-size design (outside CI) |
+| `make synth`, `make synth-small` | Synthesis and slow-corner timing of the full-size or reduced design (outside CI) |
 | `make measure-pacing`, `make measure-throughput`, `make measure-throughput-64` | Pacing and throughput figures (outside CI) |
 | `make measure-retx-latency` | Retransmit latency from the end of a report to the first beat (outside CI) |
 | `make test-outage` | The release point after an outage of more than 65,536 packets (outside CI, long) |
