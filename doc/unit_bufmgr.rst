@@ -19,8 +19,8 @@ stages.
 The per-stream state is held in two RAMs behind ``jsn_ram_1r1w``, the pointer
 table and the ring configuration store. Reads of the same slot in flight are
 tracked in a small flop table that every alloc searches in parallel. The
-slots left empty by write errors (void slots) are kept as two records per
-stream in the pointer table. Release by age uses a queue of five checkpoints
+slots left empty by write errors (void slots) are kept as up to four runs
+per stream in the pointer table. Release by age uses a queue of five checkpoints
 per stream, kept in the pointer table, and a scan that visits every stream
 holding checkpoints.
 
@@ -98,7 +98,7 @@ reset the ports are held off only by the rules of section 4.
 
 Each stream holds the absolute slot counters ``head``, ``commit``, ``send``
 and ``tail``, the next sequence number, the ACK point, the window base ``B``,
-the active mode, two void records and its checkpoint queue. Every comparison of counters is made on 32-bit differences,
+the active mode, four void records and its checkpoint queue. Every comparison of counters is made on 32-bit differences,
 so the counters may wrap. The ring has ``N = 2^RING_SLOTS`` slots and is full
 when ``head - tail >= N``.
 
@@ -132,52 +132,62 @@ The slot becomes a void slot, which gets no sequence number and no note and
 is never read.
 
 A void slot stays in the ring like a packet and is released when ``tail``
-passes it. Each stream has two void records, the slots of its void slots in
-``[tail, commit)``, ordered by age. A record is retained when its slot lies
-in ``[tail, send)`` and unsent otherwise. A write-error commit is handled by
-the first rule in the table below that applies.
+passes it. Each stream has four void records. A record holds a run of
+consecutive void slots in ``[tail, commit)`` as its first slot and its
+length, and the records are ordered by slot. A run is retained when it lies
+in ``[tail, send)`` and unsent otherwise. Two runs are never adjacent,
+because a void slot right after the newest run makes that run longer, so a
+burst of write errors on one stream takes one record whatever its length. A
+write-error commit is handled by the first rule in the table below that
+applies.
 
 ============================================== ====================================================
 Stream state                                   Action
 ============================================== ====================================================
 Nothing retained, only void slots unsent       ``send`` and ``tail`` move to the slot + 1, every
                                                record is freed
-A void record free                             The slot is recorded
-Both records taken, the oldest retained        ``tail`` moves past the oldest void slot, which
-                                               releases the packets below it (``EARLY_RECLAIM``
-                                               counts each), and the slot is recorded
-Both records taken and unsent                  The commit waits in its holding register
+The newest run ends at the slot                The run grows by one
+A void record free                             A run of one slot is recorded
+All four records taken, the oldest retained    ``tail`` moves past the oldest run, which releases
+                                               the packets below it (``EARLY_RECLAIM`` counts
+                                               each), and a run of one slot is recorded
+All four records taken and unsent              The commit waits in its holding register
 ============================================== ====================================================
 
 When only void slots are left unsent after any operation, ``send`` passes
 them at once, and ``tail`` too when nothing is retained. A void slot at
 ``send`` with nothing committed after it therefore never waits for a later
-commit, and a void slot lies at ``send`` only while a packet follows it. A
-record is freed in the operation whose ``tail`` passes it (ACK point, age
-scan, reclaim, drop-oldest or the first or third rule above).
+commit, and a run lies at ``send`` only while a packet follows it. A record
+is freed in the operation whose ``tail`` passes the end of its run (ACK
+point, age scan, reclaim, drop-oldest or the first or fourth rule above). A
+``tail`` that enters a run (a reclaim or a reuse at ``send`` of a full ring)
+cuts the run to start at ``tail``.
 
-The bound is two void slots in ``[tail, commit)`` per stream, and streams do
-not share records. Passing a void slot releases nothing. The third rule is
-the only case in which a void slot causes an early release, and it needs
-three write errors of one stream before the ACK point or the age release
-has passed the first of them.
+The bound is four runs in ``[tail, commit)`` per stream, and streams do not
+share records. Passing a void slot releases nothing. The fourth rule is the
+only case in which a void slot causes an early release. It needs write
+errors of one stream in five places separated by packets, all before the
+ACK point or the age release has passed the first of them. Bursts of write
+errors on 1, 8 and 64 streams under traffic, and 1% random write errors
+over 20,000 packets, neither hold a commit nor release a packet early
+(section 11).
 
-A write-error commit waits only when both void slots of its stream are
-unsent, so that stream has not been granted across two void slots. The
+A write-error commit waits only when all four runs of its stream are
+unsent, so that stream has not been granted across any of them. The
 commit is issued again after every other operation on the stream, and it is
 taken once grants or drop-oldest allocs of the stream move ``send`` above the
-oldest void slot. With ``k`` packets unsent below that slot this takes at most
-``k + 1`` of them, and ``k <= N - 3``. Because there is one commit port, every
+oldest run. With ``k`` packets unsent below that run this takes at most
+``k + 1`` of them, and ``k <= N - 8``. Because there is one commit port, every
 later commit of every stream waits as well. A stream that is never granted
 (rate 0, or a path without tokens) and whose ring does not fill holds the
-port until it is granted. A granted stream whose unsent packets include two
-void slots holds it for up to ``k + 1`` of its own grant intervals.
+port until it is granted. A granted stream whose unsent packets include four
+runs holds it for up to ``k + 1`` of its own grant intervals.
 
 3.4 Departure grant
 -------------------
 
-A grant first passes the void slots at ``send`` (at most two), which stay in
-the ring as retained slots and release nothing. If ``send != commit`` it then
+A grant first passes the run of void slots at ``send``, which stays in the
+ring as retained slots and releases nothing. If ``send != commit`` it then
 assigns ``seq = next_seq``, moves ``send`` and ``next_seq``, registers the read
 of the slot, answers ``GrantOk`` and issues the same ``frame_req_t`` as a read
 request. The frame carries the port, ``KindData``, the stream, the path of
@@ -212,7 +222,7 @@ Otherwise                                                  ``GrantLeftRing`` Non
 ========================================================== ================= ====================================
 
 The slot of ``seq`` is found from ``d = next_seq - seq``. It is ``send - d``,
-moved down by one for every void record in the slots passed, newest record
+moved down by the length of every run in the slots passed, newest run
 first, so that exactly ``d`` packets lie between it and ``send``. A ``GrantOk``
 check answers with ``KindRetx``, the requested ``seq`` and the same fields as
 a grant with a deadline of zero, and issues the read request.
@@ -264,9 +274,9 @@ increments are queued and pulse one per cycle.
 An operation that releases packets early also sends one ``stat_reclaim_*``
 pulse with its stream and the number of packets released, in the cycle its
 response would leave. The amounts therefore add up to the ``EARLY_RECLAIM``
-increments. An alloc releases one packet, and a third write error releases
-the packets below the oldest void slot, fewer than the slots of the ring and
-so at most 2^16 - 1. The 17-bit amount never saturates (``a_reclaim_amount``).
+increments. An alloc releases one packet, and a write error that needs a
+fifth run releases the packets below the oldest run, fewer than the slots of
+the ring and so at most 2^16 - 1. The 17-bit amount never saturates (``a_reclaim_amount``).
 
 3.8 Read done
 -------------
@@ -298,10 +308,18 @@ issued while the stream is in stage 1, 2 or 3, so one stream takes at most
 one operation every four cycles. A stream in stage 4 may be issued again,
 because its table write lands at the end of that cycle and the new read
 follows one cycle later. The RAMs therefore never see a read and a write of
-one address in a cycle. The issue register keeps the arbiter's busy check
-and pick off the RAM address pins, and the read stage gives the RAM access
-(5.3 ns for a two-port macro at the slow corner) and the operation logic a
-cycle each.
+one address in a cycle. The issue register (``s0_q``) keeps the arbiter's
+busy check and pick off the address pins of the pointer table and the
+configuration RAM, and the read stage gives the RAM access (5.3 ns for a
+two-port macro at the slow corner) and the operation logic a cycle each.
+
+The issue register costs one cycle in every operation. A response, note or
+event leaves five cycles after the issue instead of four. One stream still
+takes one operation in four cycles, because the busy check covers the issue
+register, the read and the operation stage, and a write lands before the
+next read of its stream. The grant, retransmit, ACK, mode commit and status
+readies stay in the issue cycle. The group RAM is addressed from the same
+register.
 
 4.2 Issue priority
 ------------------
@@ -365,7 +383,7 @@ Field                                    Bits Use
 ``ack_point``                            32   ACK point
 ``window_base``                          32   Window base ``B``, the release point
 ``mode``                                 41   Active mode (``mode_t``)
-Void records                             66   Two slots and their valid bits
+Void records                             200  Four runs of first slot, 17-bit length and valid bit
 Checkpoint head and count                6    Checkpoint queue position
 Checkpoints                              320  Five entries of send counter and tick
 ======================================== ==== =====================================
@@ -391,12 +409,13 @@ enabled ones.
 5.3 Storage choice
 ------------------
 
-At full size the two RAMs hold 128 x 657 and 128 x 97 bits (96,512 bits).
-They map to 21 and 4 two-port macros of 256 x 32, about 2.4 mm2 from the macro
+At full size the two RAMs hold 128 x 791 and 128 x 97 bits (113,664 bits).
+They map to 25 and 4 two-port macros of 256 x 32, about 2.8 mm2 from the macro
 areas in the wrapper. The group RAM (128 x 168) and the tick RAM (128 x 64)
-of section 7.5 add 6 and 2 macros of 256 x 32, about 0.77 mm2. As flops the same state needs 96,512 flops of 49 um2
-(4.7 mm2) and a 128-to-1 read multiplexer for each of 754 bits, about 1 mm2
-more, and every flop is clocked. The RAMs are enabled only in the cycles of
+of section 7.5 add 6 and 2 macros of 256 x 32, about 0.77 mm2. As flops the
+same state needs 113,664 flops of 49 um2 (5.6 mm2) and a 128-to-1 read
+multiplexer for each of 888 bits, about 1.2 mm2 more, and every flop is
+clocked. The RAMs are enabled only in the cycles of
 a read or a write, and a write enables only the columns of changed fields. One operation per cycle needs one read
 and one write port, which the two-port macro gives without arbitration.
 
@@ -413,16 +432,24 @@ once, in two entries.
 5.5 Void records
 ----------------
 
-The two void records of a stream are part of its pointer table word, so they
-are read and written with the other fields and need no search or
-forwarding. Record 0 is the older when both are valid. A new record is
-always the newest, because it is the slot at ``commit``. The operation stage
-compares ``send`` and ``send + 1`` with both records for the run at ``send``,
-and compares ``send`` minus each record with the distance of a check or ACK
-point for the slot mapping of section 3.5. Records that ``tail`` passes are
-cleared and record 1 moves down. A write error with both records taken
-compares record 0 with ``send``, and when it is retained record 1 moves down
-and the new slot takes record 1.
+The four void records of a stream are part of its pointer table word, so
+they are read and written with the other fields and need no search or
+forwarding. Valid records form a prefix ordered by slot, record 0 the
+oldest. A new run is always the newest, because it starts at ``commit``, and
+a write error at the end of the newest run only adds one to its length. The
+operation stage compares ``send`` and ``tail`` with every run for the run at
+``send`` and the void slot at ``tail``. For the slot mapping of section 3.5
+it adds the lengths of the retained runs newer than each run and compares
+the packets between that run and ``send`` with the distance of a check or
+ACK point. The records are settled in a fifth entry that holds a new run,
+so that a write error with all four taken needs no separate shift. Runs that
+``tail`` passes are dropped from the front and the rest move down.
+
+A run is at most as long as the ring, so 17 bits of length are enough. The
+number of records trades the table width against the case of section 3.3
+that still waits or releases early. The information needed to place any
+number of separate void slots grows with the ring (up to 2^16 slots per
+stream), so no fixed number of records per stream removes that case.
 
 6 Release by age
 ================
@@ -718,19 +745,22 @@ SG13G2 corner (1.08 V, 125 C) and timed with OpenROAD after
 The longest path arrived at 18.1 ns against a 15.6 ns cycle, with two
 unbuffered nets of fanout 65 taking 6.7 ns. That run predates the void
 records, the window base and the probe, which change the ``send`` and
-``tail`` arithmetic of the stage, and it has not been taken again.
+``tail`` arithmetic of the stage, and the four void runs, which add a chain
+of three 17-bit additions and a 32-bit comparison per run to the slot
+mapping. It has not been taken again.
 
 ``make synth`` of the whole design found the worst path of the unit (0.029 ns
 of slack before placement) from the arbiter's busy check and pick to the
-address pins of the 22 table macros. The issue register of stage 0 now ends
-that path, and the RAM address is driven by a register. The unit has not
-been synthesized or timed alone since, so no figure is given for it.
+address pins of the table macros. The issue register of stage 0 now ends
+that path, and the address of the 29 macros of the pointer table (25) and
+the configuration RAM (4) is driven by a register. The unit has not been
+synthesized or timed alone since, so no figure is given for it.
 
 11 Verification
 ===============
 
-``make test-bufmgr`` builds two testbenches and runs the cases in the table
-below. Every run starts from random flop and RAM contents and prints
+``make test-bufmgr`` builds ``tb_bufmgr`` with 8 and with 64 streams and
+``tb_bufmgr_ops``, and runs the cases in the table below. Every run starts from random flop and RAM contents and prints
 ``PASS name`` or ``FAIL name: reason``.
 
 ``tb_bufmgr`` clocks the unit through ``jsn_clock_gate`` enabled by
@@ -768,10 +798,27 @@ Run                 Content
                     ``GROUP_TIMEOUT`` of 3 ticks. Run 2 has ticks of 16 cycles, ``R`` from 192
                     and a timeout of 2, run 3 two resets and a timeout of 5, run 4 the load of
                     run 6 with ticks of 32 cycles and ``R`` from 64
+``write-burst-1``,  As run 6 with no random write errors, rings of 128 slots and allocs in 15% of
+8 and 64            the cycles. Every 1,000 to 4,000 cycles a burst of 50 to 300 cycles fails every
+                    packet of 1 or 8 streams (64 of the 64-stream build) allocated in it. Ticks of
+                    512 cycles in the 64-stream build
+``write-random``    As the burst runs with 1% random write errors and no bursts, for at least
+                    20,000 packets
 ``ops``             Serial comparison, retransmit checks and ACK points across the sequence wrap,
                     stale grants against the full pointer word, and release by age across the
                     tick wrap at several ``R`` and ``D``
 =================== ================================================================================
+
+The ``write-*`` runs check two rules on top of the model. Every commit on
+the port must be taken within 64 cycles, and no write-error commit may wait
+in the holding register. Every release of a retained packet must come from
+its ACK point or its age, so a packet released for a new packet of a full
+ring or by a write error fails the run. The traffic keeps the rings from
+filling, so the first case does not arise. ``write-burst-64`` is built with
+64 streams (``-DTB_STREAMS=64``). On the design with two single-slot records
+all four runs failed: commits were held for up to 506 cycles on the port,
+retained packets were released by write errors, and the 64-stream run
+released packets early that the model kept.
 
 The named cases of the ``directed`` run are listed in the table below. After
 each group of commits a status read of every stream is compared with the
@@ -799,11 +846,11 @@ Case                         Expected
 ``void-between-retained``    Two void slots between packets that the ACK point and age keep,
                              no early release, a check of every retained sequence number, and
                              an ACK point that passes one void slot
-``void-overflow``            A third write error with the oldest void slot retained releases the
-                             two packets below it at once with no commit held, and checks of
-                             them answer ``GrantLeftRing``. A third write error with both void
-                             slots unsent behind one packet holds a later commit of another
-                             stream, still holds it with the oldest void slot at ``send``
+``void-overflow``            A write error that needs a fifth run with the oldest run retained
+                             releases the two packets below it at once with no commit held,
+                             and checks of them answer ``GrantLeftRing``. The same with all
+                             four runs unsent, each behind one packet, holds a later commit of
+                             another stream, still holds it with the oldest run at ``send``
                              after one grant, and the second grant ends the wait with one
                              packet released
 ``stale-grant``              A grant for a path other than path A answers ``GrantStale`` with a
@@ -842,8 +889,9 @@ check, and the ``directed`` run must see an amount above one
 the design's choice, so the testbench observes it (the alloc response, the
 commit note or event, and the scan decision in stage 3) and the model checks
 that it was allowed then, and that no alloc or commit waits longer than 200
-cycles once allowed. A write-error commit that fails in stage 3 must belong
-to a stream with both void slots recorded and unsent. Handshakes reach the model one cycle
+cycles once allowed. The model counts the runs of void slots of a stream
+from its set. A write-error commit that fails in stage 3 must belong to a
+stream with four runs recorded, all unsent, and no run ending at the slot. Handshakes reach the model one cycle
 late, because an alloc or commit answers in the cycle after the next
 operation on its stream may issue. Every released packet is checked against
 ``R <= age <= 1.25 R``, every retained packet must be gone by ``1.25 R``, and
@@ -866,21 +914,33 @@ Each random run must reach every case of the random traffic, and a missing
 one is named in the ``FAIL`` line. The ``parity`` runs must also reach
 members on both slots, closes at ``k``, at a commit and by the timeout,
 ``GrantWait``, parity grants answered ``GrantOk`` and ``GrantEmpty``, parity
-done, and all three refusals. A held commit and a release at a third
-write error are required only in runs with idle streams. Backpressure waits
+done, and all three refusals. A held commit and a release at a fifth run
+are required only in runs with idle streams. The ``write-*`` runs do not
+require reclaims, drop-oldest, alloc waits, void slots skipped at commit or
+checks of packets that left the ring, and the burst runs must reach a
+burst and a run made longer. Backpressure waits
 are not required in ``random-8``, because its only backpressure streams are
 the two age streams, which get too few packets to fill their rings, and the
 log says so. Every run also prints the number of cycles in which the oldest
-commit waited on void slots of a stream outside its idle periods, and the
-longest wait of any kind. The table below gives them for the runs with 40%
-write errors (``make test-bufmgr``).
+commit waited on void slots of a stream outside its idle periods, the
+longest wait of any kind, the longest wait of a commit on the port and the
+most runs one stream held. The table below gives them for the runs with
+write errors (``make test-bufmgr``). ``random-7`` and ``random-8`` reach the
+fifth run on purpose, with 25% and 40% write errors on streams without
+grants.
 
-=============== ==================================== ===========================
-Run             Waiting cycles outside idle periods  Longest wait (cycles)
-=============== ==================================== ===========================
-``random-8``    5,063                                3,015
-``random-9``    391                                  308
-=============== ==================================== ===========================
+================== ============================= ============ ============== =========
+Run                Waiting cycles outside idle   Longest wait Longest on the Most runs
+                   periods                       (cycles)     port (cycles)
+================== ============================= ============ ============== =========
+``random-7``       744                           2,315        2,311          4
+``random-8``       132                           2,126        2,135          4
+``random-9``       0                             0            14             4
+``write-burst-1``  0                             0            15             1
+``write-burst-8``  0                             0            18             1
+``write-burst-64`` 0                             0            11             3
+``write-random``   0                             0            20             3
+================== ============================= ============ ============== =========
 
 The ``parity`` runs also print the longest time, in cycles, from a group
 becoming due for its timeout close to the close decision. The table below
@@ -909,10 +969,11 @@ Assertion                  Checks
 ``a_commit_in_order``      A commit names the stream's ``commit`` slot
 ``a_pointer_order``        ``tail <= send <= commit <= head`` after every operation
 ``a_ring_bound``           ``head - tail <= N`` after every alloc
-``a_void_range``           Every void record lies in ``[tail, commit)`` of its stream
-``a_void_order``           Record 0 is valid and older when record 1 is valid
-``a_void_not_granted``     No read of a void slot
-``a_void_hold``            A held commit has a write error and both records taken and unsent
+``a_void_range``           Every run is at least one slot long and lies in ``[tail, commit)``
+``a_void_order``           Valid records form a prefix, ordered, with a packet between two runs
+``a_void_not_granted``     No read of a slot inside a run
+``a_void_hold``            A held commit has a write error, all four records taken and unsent,
+                           and no run ending at its slot
 ``a_seq_no_overwrite``     No ``NEXT_SEQ`` write is lost
 ``a_probe_no_slot``        A probe frame carries no slot and no address
 ``a_stale_grant_idle``     A stale grant writes no table word, registers no read and counts nothing
@@ -952,15 +1013,17 @@ Assertion                  Checks
 The design departs from the first description of the unit in the places
 below, each for the reason given:
 
-* Void slots are kept as two records per stream in the pointer table, and a
-  passed void slot stays in the ring until ``tail`` passes it. The earlier
-  shared table of eight entries let write errors of streams that were never
-  granted hold every commit, and passing a void slot released retained
-  packets early.
-* A third write error of a stream whose oldest void slot is retained
-  releases the packets up to that slot at once instead of waiting for
-  ``tail``. Waiting held the single commit port, and with it the commits of
-  every stream, for up to ``1.25 R``.
+* Void slots are kept as four runs per stream in the pointer table, and a
+  passed void slot stays in the ring until ``tail`` passes it. A shared
+  table let write errors of streams that were never granted hold every
+  commit, and two single slots per stream let any burst of three write
+  errors hold every commit or release retained packets early. A run takes
+  a burst of any length, so only write errors in five separate places of
+  one stream's ring reach the last two rules of section 3.3.
+* A write error that needs a fifth run of a stream whose oldest run is
+  retained releases the packets up to that run at once instead of waiting
+  for ``tail``. Waiting would hold the single commit port, and with it the
+  commits of every stream, for up to ``1.25 R``.
 * A full ring reuses a void slot at ``send`` without a drop, so a void slot is
   never reported a second time as ``EvDropOldest``.
 * An issue register was added ahead of the RAM address for timing. The
@@ -1013,13 +1076,14 @@ The points in the list below are open.
   the model. A timeout close is accepted against the tick count at its
   decision, which can be up to one tick later than the walk's comparison.
 
-* A third write error of one stream whose two void slots are both unsent
-  waits (section 3.3), and the single commit port holds every later commit
-  of every stream behind it. The wait is bounded by grants of that stream,
-  not by time. A stream that is never granted and whose ring does not fill
-  holds it without end. A granted stream with a backlog holds it for up to
-  ``k + 1`` of its grant intervals, which ``random-9`` shows on streams that
-  are granted throughout. Removing the wait needs storage per slot or the
+* A write error that needs a fifth run of one stream whose four runs are
+  all unsent waits (section 3.3), and the single commit port holds every
+  later commit of every stream behind it. The wait is bounded by grants of
+  that stream, not by time. A stream that is never granted and whose ring
+  does not fill holds it without end, which ``random-7`` and ``random-8``
+  show with 25% and 40% write errors. With the oldest run retained the
+  packets below it are released early instead. Removing both cases needs
+  storage per ring slot (up to 2^16 per stream, 8 Mbit at full size) or the
   loss of unsent packets, and the specification states neither.
 * The specification states the 1.25 R bound for every ``R`` of 16 ticks or
   more. It holds only under the condition of section 6.4, which depends on

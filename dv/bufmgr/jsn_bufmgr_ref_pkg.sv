@@ -193,6 +193,19 @@ package jsn_bufmgr_ref_pkg;
       return tail != send || !only_voids_unsent();
     endfunction
 
+    // A void slot right below commit takes the new one into its run
+    function bit extends_run();
+      return commit != tail && void_slots.exists(commit - 1);
+    endfunction
+
+    // Runs of consecutive void slots in [tail, commit)
+    function int unsigned void_runs();
+      int unsigned runs;
+      runs = 0;
+      foreach (void_slots[slot]) if (slot == tail || !void_slots.exists(slot - 1)) runs++;
+      return runs;
+    endfunction
+
     // Void slot nearest above tail, or commit when there is none
     function bit [31:0] oldest_void();
       bit [31:0] oldest;
@@ -215,6 +228,11 @@ package jsn_bufmgr_ref_pkg;
     int unsigned num_streams;
     int unsigned num_reads;
     int unsigned num_void_records;
+
+    // With retention_strict set, a packet released other than by its ACK
+    // point or its age is recorded here for the testbench to report
+    bit          retention_strict;
+    string       retention_breach;
     stream_model streams                   [];
     read_entry_t reads                     [$             ];
 
@@ -257,6 +275,8 @@ package jsn_bufmgr_ref_pkg;
     longint      seen_void_release;
     longint      seen_void_release_packets;
     longint      seen_void_run;
+    longint      seen_void_extend;
+    int unsigned void_runs_most;
     longint      seen_grant_empty;
     longint      seen_grant_stale;
     longint      seen_retx_ok;
@@ -279,6 +299,8 @@ package jsn_bufmgr_ref_pkg;
       num_streams      = streams_count;
       num_reads        = reads_count;
       num_void_records = void_records_count;
+      retention_strict = 1'b0;
+      retention_breach = "";
       streams          = new[streams_count];
       foreach (streams[s]) streams[s] = new();
       early_amounts    = new[streams_count];
@@ -434,6 +456,9 @@ package jsn_bufmgr_ref_pkg;
           if (!st.void_slots.exists(st.tail)) begin
             count_early++;
             early_amounts[s].push_back(1);
+            if (retention_strict)
+              retention_breach = $sformatf(
+                  "stream %0d slot %0d released early for a new packet", s, st.tail);
           end
           st.move_tail(st.tail + 1);
         end
@@ -466,13 +491,13 @@ package jsn_bufmgr_ref_pkg;
     // Commit
     // ----------------------------------------------------------------------
 
-    // A write-error commit waits only while its stream needs a record, has
-    // every record taken and has not sent past its oldest void slot
+    // A write-error commit waits only while its stream needs a new run, has
+    // a run in every record and has not sent past its oldest void slot
     function bit commit_can(int unsigned s, bit write_error);
       stream_model st;
       st = streams[s];
-      if (!write_error || !st.needs_record()) return 1;
-      if (st.void_slots.num() < num_void_records) return 1;
+      if (!write_error || !st.needs_record() || st.extends_run()) return 1;
+      if (st.void_runs() < num_void_records) return 1;
       return st.is_retained(st.oldest_void());
     endfunction
 
@@ -486,10 +511,10 @@ package jsn_bufmgr_ref_pkg;
         return $sformatf("commit of stream %0d slot %0d, expected slot %0d", s, slot, st.commit);
       if (!commit_can(s, write_error))
         return $sformatf(
-            "write-error commit of stream %0d slot %0d completed with %0d void slots, the oldest unsent",
+            "write-error commit of stream %0d slot %0d completed with %0d void runs, the oldest unsent",
             s,
             slot,
-            st.void_slots.num()
+            st.void_runs()
         );
       if (!write_error) begin
         st.commit++;
@@ -508,8 +533,8 @@ package jsn_bufmgr_ref_pkg;
         if (st.tail != st.send) seen_void_retained++;
 
         // With every record taken, the retained packets up to the oldest
-        // void slot leave early, and the slot with them
-        if (st.void_slots.num() >= num_void_records) begin
+        // run leave early, and the run with them
+        if (!st.extends_run() && st.void_runs() >= num_void_records) begin
           bit [31:0]   oldest;
           int unsigned released;
           oldest   = st.oldest_void();
@@ -523,8 +548,13 @@ package jsn_bufmgr_ref_pkg;
             end
           end
           if (released != 0) early_amounts[s].push_back(released);
-          st.move_tail(oldest + 1);
+          if (released != 0 && retention_strict)
+            retention_breach = $sformatf(
+                "stream %0d: %0d retained packets released early by a write error", s, released);
+          while (st.void_slots.exists(oldest)) oldest++;
+          st.move_tail(oldest);
         end
+        if (st.extends_run()) seen_void_extend++;
         st.void_slots[st.commit] = 1;
         st.commit++;
         if (st.only_voids_unsent()) seen_trailing_void++;
@@ -1107,8 +1137,9 @@ package jsn_bufmgr_ref_pkg;
           if (st.send != st.commit && st.only_voids_unsent())
             return $sformatf("stream %0d has only void slots unsent", s);
         end
-        if (st.void_slots.num() > num_void_records)
-          return $sformatf("stream %0d holds %0d void slots", s, st.void_slots.num());
+        if (st.void_runs() > num_void_records)
+          return $sformatf("stream %0d holds %0d void runs", s, st.void_runs());
+        if (st.void_runs() > void_runs_most) void_runs_most = st.void_runs();
       end
       return "";
     endfunction

@@ -11,7 +11,17 @@ module tb_bufmgr;
   import jsn_bufmgr_pkg::VoidRecords;
   import jsn_bufmgr_ref_pkg::*;
 
-  localparam jsn_cfg_t Cfg = JsnCfgSmall;
+  // TB_STREAMS builds the small configuration with more streams
+  function automatic jsn_cfg_t tb_cfg();
+    jsn_cfg_t cfg;
+    cfg = JsnCfgSmall;
+`ifdef TB_STREAMS
+    cfg.num_streams = `TB_STREAMS;
+`endif
+    return cfg;
+  endfunction
+
+  localparam jsn_cfg_t Cfg = tb_cfg();
   localparam int Streams = Cfg.num_streams;
   localparam int Reads = Cfg.num_reads_tracked;
   localparam int Ports = Cfg.num_ports;
@@ -19,6 +29,7 @@ module tb_bufmgr;
   localparam int Contexts = Cfg.num_parity_ctx;
   localparam int Stall = 200;
   localparam int RegisterBound = 32;
+  localparam int CommitBound = 64;
 
   // ========================================================================
   // Settings
@@ -37,8 +48,14 @@ module tb_bufmgr;
   bit                           check_late;
   bit                           parity;
   int unsigned                  group_timeout;
+  bit                           strict;
+  int unsigned                  burst_streams;
+  int unsigned                  ring_all;
+  int unsigned                  packets_min;
+  int unsigned                  alloc_rate;
 
-  int unsigned                  ring_log2         [Streams] = '{1, 2, 3, 1, 2, 3, 2, 3};
+  int unsigned                  ring_pattern      [8] = '{1, 2, 3, 1, 2, 3, 2, 3};
+  int unsigned                  ring_log2         [Streams];
 
   // ========================================================================
   // Design under test
@@ -397,6 +414,9 @@ module tb_bufmgr;
   longint         hold_longest;
   int unsigned    hold_stream;
   longint         commit_holds;
+  longint         commit_wait_run;
+  longint         commit_wait_longest;
+  longint         commits_done;
   longint         alloc_done_count;
   grant_rsp_t     last_grant;
   grant_rsp_t     last_retx;
@@ -530,6 +550,9 @@ module tb_bufmgr;
       // record, has both taken and has not sent past the oldest
       if (dut.s2_valid_q && dut.s2_q.op == OpCommit && !dut.result.commit_done) begin
         commit_holds++;
+        if (strict)
+          fail($sformatf("write-error commit of stream %0d held in the commit register",
+                         dut.s2_q.stream));
         if (!dut.s2_q.write_error) fail("commit without write error held");
         else if (model.commit_can(int'(dut.s2_q.stream), 1'b1))
           fail($sformatf(
@@ -558,7 +581,7 @@ module tb_bufmgr;
           alloc_done_count++;
           stall_alloc = 0;
           commit_queue.push_back('{stream: stream, slot: alloc_rsp.slot,
-                                 write_error: ($urandom_range(99) < error_percent),
+                                 write_error: pick_write_error(stream),
                                  due: cycle + $urandom_range(1, 30)});
         end
       end
@@ -574,6 +597,7 @@ module tb_bufmgr;
           bit           drop_write;
           item = accepted_commits.pop_front();
           stall_commit = 0;
+          commits_done++;
           message =
               model.commit_complete(item.stream, item.slot, item.write_error, note, drop_write);
           if (message != "") fail(message);
@@ -841,6 +865,22 @@ module tb_bufmgr;
         fail($sformatf(
              "register request waited: mode %0d status %0d cycles", stall_mode, stall_status));
       if (stall_alloc > Stall) fail("alloc not completed although the ring has room");
+
+      // Every commit on the port is taken within CommitBound cycles in the
+      // strict runs, and every release keeps the retention rule
+      if (commit_valid && !commit_ready) begin
+        commit_wait_run++;
+        if (commit_wait_run > commit_wait_longest) commit_wait_longest = commit_wait_run;
+        if (strict && commit_wait_run == longint'(CommitBound) + 1)
+          fail($sformatf("commit of stream %0d waited more than %0d cycles on the port",
+                         commit_req.stream, CommitBound));
+      end else begin
+        commit_wait_run = 0;
+      end
+      if (model.retention_breach != "") begin
+        fail(model.retention_breach);
+        model.retention_breach = "";
+      end
       if (stall_commit > Stall) fail("commit not completed although it can");
       if (stall_grant > Stall || stall_retx > Stall || stall_ack > Stall || stall_mode > Stall ||
           stall_status > Stall)
@@ -1232,9 +1272,45 @@ module tb_bufmgr;
     return stream;
   endfunction
 
+  // Write error bursts: every packet of the chosen streams allocated in a
+  // window of 50 to 300 cycles fails, with 1,000 to 4,000 cycles between
+  // windows
+  bit          burst_on    [Streams];
+  int unsigned burst_end;
+  int unsigned burst_next;
+  longint      bursts_seen;
+  longint      burst_errors;
+
+  function automatic bit pick_write_error(int unsigned stream);
+    if (burst_on[stream]) begin
+      burst_errors++;
+      return 1'b1;
+    end
+    return $urandom_range(99) < error_percent;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || !random_on || burst_streams == 0) begin
+      burst_on = '{default: 0};
+    end else if (cycle >= burst_end && burst_on.or() != 0) begin
+      burst_on   = '{default: 0};
+      burst_next = cycle + $urandom_range(1000, 4000);
+    end else if (cycle >= burst_next && burst_on.or() == 0) begin
+      int unsigned order[$];
+      int unsigned pool;
+      pool = (burst_streams < Streams - AgeStreams) ? Streams - AgeStreams : Streams;
+      for (int stream = 0; stream < int'(pool); stream++) order.push_back(stream);
+      order.shuffle();
+      for (int i = 0; i < int'(burst_streams) && i < int'(pool); i++) burst_on[order[i]] = 1'b1;
+      burst_end  = cycle + $urandom_range(50, 300);
+      burst_next = 32'hFFFF_FFFF;
+      bursts_seen++;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && random_on) begin
-      if (alloc_queue.size() == 0 && $urandom_range(99) < 30)
+      if (alloc_queue.size() == 0 && $urandom_range(99) < alloc_rate)
         alloc_queue.push_back(pick_busy_stream());
       if (grant_queue.size() == 0 && (load != 0 || $urandom_range(99) < 25)) begin
         int unsigned s;
@@ -1769,10 +1845,10 @@ module tb_bufmgr;
     end_case("void-between-retained");
   endtask
 
-  // A third write error of one stream with both records taken. With the
-  // oldest void slot sent past, the retained packets below it leave at
-  // once. With both void slots unsent, the commit waits and holds the
-  // commit of another stream until a grant of the first passes them.
+  // A write error that needs a fifth run of one stream. With the oldest run
+  // sent past, the retained packets below it leave at once. With every run
+  // unsent, the commit waits and holds the commit of another stream until
+  // a grant of the first passes the oldest run.
   task automatic directed_void_overflow();
     int unsigned         s;
     int unsigned         other;
@@ -1788,66 +1864,73 @@ module tb_bufmgr;
     st    = model.streams[s];
     set_ring(s, 4);
 
-    // Oldest void slot retained
+    // Oldest run retained, the later ones unsent behind a packet each
     fill(s, 2);
     repeat (2) grant(s);
     wait_idle();
     released     = st.next_seq - 2;
     early_before = model.count_early;
     holds_before = commit_holds;
-    ingest(s, 3, '{0, 1, 2});
-    wait_commits("third write error with the oldest void slot retained");
-    if (commit_holds != holds_before) fail("third write error waited for a retained void slot");
+    plan.delete();
+    plan.push_back('{stream: s, write_error: 1'b1});
+    for (int run = 0; run < VoidRecords; run++) begin
+      plan.push_back('{stream: s, write_error: 1'b0});
+      plan.push_back('{stream: s, write_error: 1'b1});
+    end
+    ingest_plan(plan);
+    wait_commits("fifth run with the oldest run retained");
+    if (commit_holds != holds_before) fail("fifth run waited for a retained run");
     if (model.count_early - early_before != 2)
       fail($sformatf(
-           "third write error released %0d packets, expected 2", model.count_early - early_before));
-    if (st.void_slots.num() != 2 || st.tail == st.send)
-      fail("records of the second and third void slots not kept");
-    check_counters("release at a third write error");
+           "fifth run released %0d packets, expected 2", model.count_early - early_before));
+    if (st.void_slots.num() != VoidRecords) fail("records of the later runs not kept");
+    check_counters("release at a fifth run");
     retx(s, released);
-    expect_last_retx(GrantLeftRing, "check of a packet released at a third write error");
+    expect_last_retx(GrantLeftRing, "check of a packet released at a fifth run");
     retx(s, released + 1);
-    expect_last_retx(GrantLeftRing, "check of a packet released at a third write error");
+    expect_last_retx(GrantLeftRing, "check of a packet released at a fifth run");
+    grant_all(s);
+    check_retained(s, "after a release at a fifth run");
     wait_reads();
     ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq, base: st.next_seq});
     wait_idle();
     if (st.void_slots.num() != 0) fail("void records left after the ACK point passed them");
 
-    // Both void slots unsent behind one packet, so the second grant passes
-    // them. After the first grant the oldest void slot lies at send.
+    // Every run unsent, each behind one packet, so the second grant passes
+    // the oldest. After the first grant the oldest run lies at send.
     holds_before = commit_holds;
     notes_before = notes_seen[other];
     early_before = model.count_early;
     plan.delete();
-    plan.push_back('{stream: s, write_error: 1'b0});
-    repeat (2) plan.push_back('{stream: s, write_error: 1'b1});
-    plan.push_back('{stream: s, write_error: 1'b0});
-    plan.push_back('{stream: s, write_error: 1'b1});
+    for (int run = 0; run <= VoidRecords; run++) begin
+      plan.push_back('{stream: s, write_error: 1'b0});
+      plan.push_back('{stream: s, write_error: 1'b1});
+    end
     plan.push_back('{stream: s, write_error: 1'b0});
     plan.push_back('{stream: other, write_error: 1'b0});
     ingest_plan(plan);
     repeat (Stall) @(posedge clk);
-    if (commit_holds == holds_before) fail("third write error with unsent void slots not held");
+    if (commit_holds == holds_before) fail("fifth run with every run unsent not held");
     if (notes_seen[other] != notes_before) fail("commit of another stream passed a held commit");
     grant(s);
     while (grant_queue.size() > 0 || grant_req_valid || last.grant || expect_grant.size() > 0)
       @(posedge clk);
-    if (last_grant.status != GrantOk) fail("grant below two unsent void slots not answered");
-    if (!st.void_slots.exists(st.send)) fail("oldest void slot not at send after one grant");
+    if (last_grant.status != GrantOk) fail("grant below unsent runs not answered");
+    if (!st.void_slots.exists(st.send)) fail("oldest run not at send after one grant");
     repeat (Stall) @(posedge clk);
-    if (notes_seen[other] != notes_before) fail("held commit taken with its void slot at send");
+    if (notes_seen[other] != notes_before) fail("held commit taken with its oldest run at send");
     if (model.count_early != early_before) fail("held write error released packets");
     grant(s);
-    wait_commits("third write error after the grant that passed its void slots");
+    wait_commits("fifth run after the grant that passed the oldest run");
     if (notes_seen[other] - notes_before != 1) fail("commit of another stream not taken");
     if (model.count_early - early_before != 1)
       fail($sformatf(
-           "grant and third write error released %0d packets, expected 1",
+           "grant and fifth run released %0d packets, expected 1",
            model.count_early - early_before
            ));
-    check_counters("held third write error");
+    check_counters("held fifth run");
     grant_all(s);
-    check_retained(s, "after a held third write error");
+    check_retained(s, "after a held fifth run");
     for (int stream = 0; stream < Streams; stream++) begin
       ack_queue.push_back('{stream: StreamW'(stream), ack_point: model.streams[stream].next_seq,
                           base: model.streams[stream].next_seq});
@@ -2446,6 +2529,10 @@ module tb_bufmgr;
              model.seen_void_release_packets);
     $display("commit waits: %0d cycles outside idle periods, longest %0d cycles on stream %0d",
              wait_void_granted, hold_longest, hold_stream);
+    $display("write errors: bursts %0d (%0d errors), runs extended %0d, most runs of a stream %0d",
+             bursts_seen, burst_errors, model.seen_void_extend, model.void_runs_most);
+    $display("commit port: %0d commits, longest wait %0d cycles", commits_done,
+             commit_wait_longest);
     $display("coverage: reclaim statistics %0d, of more than one packet %0d", reclaim_pulses,
              reclaim_multi);
     if (test_name == "directed" && reclaim_multi == 0)
@@ -2477,21 +2564,23 @@ module tb_bufmgr;
     if (require) begin
       string missing;
       missing = "";
-      if (model.seen_alloc[AllocReclaim] == 0) missing = {missing, " reclaim"};
-      if (model.seen_alloc[AllocDrop] == 0) missing = {missing, " drop-oldest"};
+      if (!strict && model.seen_alloc[AllocReclaim] == 0) missing = {missing, " reclaim"};
+      if (!strict && model.seen_alloc[AllocDrop] == 0) missing = {missing, " drop-oldest"};
+      if (burst_streams > 0 && bursts_seen == 0) missing = {missing, " burst"};
+      if (burst_streams > 0 && model.seen_void_extend == 0) missing = {missing, " run-extend"};
       if (model.seen_void_skip == 0) missing = {missing, " void-skip"};
       if (model.seen_void_record == 0) missing = {missing, " void-record"};
-      if (model.seen_void_commit_skip == 0) missing = {missing, " void-commit-skip"};
+      if (!strict && model.seen_void_commit_skip == 0) missing = {missing, " void-commit-skip"};
       if (idle_streams > 0 && commit_holds == 0) missing = {missing, " commit-hold"};
       if (idle_streams > 0 && model.seen_void_release == 0) missing = {missing, " void-release"};
-      if (wait_in_flight == 0) missing = {missing, " wait-in-flight"};
-      if (wait_backpressure == 0 && backpressure_traffic())
+      if (!strict && wait_in_flight == 0) missing = {missing, " wait-in-flight"};
+      if (!strict && wait_backpressure == 0 && backpressure_traffic())
         missing = {missing, " wait-backpressure"};
       if (model.seen_grant_empty == 0) missing = {missing, " grant-empty"};
       if (model.seen_grant_stale == 0) missing = {missing, " grant-stale"};
       if (model.seen_retx_ok == 0) missing = {missing, " retx-ok"};
       if (model.seen_retx_below == 0) missing = {missing, " retx-below"};
-      if (model.seen_retx_left == 0) missing = {missing, " retx-left"};
+      if (!strict && model.seen_retx_left == 0) missing = {missing, " retx-left"};
       if (model.seen_ack_release == 0) missing = {missing, " ack-release"};
       if (model.seen_ack_ignored == 0) missing = {missing, " ack-ignored"};
       if (model.seen_age_release == 0) missing = {missing, " age-release"};
@@ -2526,10 +2615,24 @@ module tb_bufmgr;
     if (!$value$plusargs("IDLERING=%d", idle_ring_log2)) idle_ring_log2 = 4;
     if (!$value$plusargs("PARITY=%d", parity)) parity = 1'b0;
     if (!$value$plusargs("TIMEOUT=%d", group_timeout)) group_timeout = 3;
+    if (!$value$plusargs("STRICT=%d", strict)) strict = 1'b0;
+    if (!$value$plusargs("BURST=%d", burst_streams)) burst_streams = 0;
+    if (!$value$plusargs("RING=%d", ring_all)) ring_all = 0;
+    if (!$value$plusargs("PACKETS=%d", packets_min)) packets_min = 0;
+    if (!$value$plusargs("ALLOCS=%d", alloc_rate)) alloc_rate = 30;
+    foreach (ring_log2[stream]) ring_log2[stream] = (ring_all != 0) ? ring_all : ring_pattern[stream % 8];
     check_late = 1'b1;
     void'($urandom(seed));
 
     model             = new(Streams, Reads, VoidRecords);
+    model.retention_strict = strict;
+    burst_end         = 0;
+    burst_next        = 2000;
+    bursts_seen       = 0;
+    burst_errors      = 0;
+    commit_wait_run   = 0;
+    commit_wait_longest = 0;
+    commits_done      = 0;
     begin
       int unsigned port_of_path[];
       port_of_path = new[Paths];
@@ -2591,9 +2694,14 @@ module tb_bufmgr;
           1 << idle_ring_log2,
           error_percent
       );
+    if (strict || burst_streams > 0)
+      $display("%s: %0d streams, %0d%% write errors, bursts on %0d streams, retention checked %0d",
+               test_name, Streams, error_percent, burst_streams, strict);
     if (test_name == "directed") run_directed();
     else run_random(cycles);
     drain();
+    if (commits_done < longint'(packets_min))
+      fail($sformatf("%0d packets committed, %0d asked for", commits_done, packets_min));
     if (test_name != "directed") check_idle_gate();
     report_coverage(test_name != "directed");
 

@@ -195,6 +195,7 @@ module jsn_bufmgr
   op_e                               s3_op_q;
   logic            [    StreamW-1:0] s3_stream_q;
   logic            [      PortW-1:0] s3_port_q;
+  logic            [      PathW-1:0] s3_path_q;
   logic            [   ReadTagW-1:0] s3_tag_q;
   logic            [  DeadlineW-1:0] s3_deadline_q;
   // Commit completion and age release are only needed in stage 2
@@ -407,6 +408,7 @@ module jsn_bufmgr
       OpRetx: begin
         issue.op    = (retx_req_i.kind == KindProbe) ? OpProbe : OpRetx;
         issue.port  = retx_req_i.port;
+        issue.path  = retx_req_i.path;
         issue.value = retx_req_i.seq;
       end
       // A refused commit passes the pipeline without effect
@@ -637,6 +639,7 @@ module jsn_bufmgr
       s3_op_q                <= s2_q.op;
       s3_stream_q            <= s2_q.stream;
       s3_port_q              <= s2_q.port;
+      s3_path_q              <= s2_q.path;
       s3_tag_q               <= s2_q.tag;
       s3_deadline_q          <= s2_q.deadline;
       s3_result_q            <= result;
@@ -707,7 +710,9 @@ module jsn_bufmgr
       default:  frame.kind = KindData;
     endcase
     if (s3_result_q.status == GrantOk) begin
-      frame.path          = s3_word_q.pointers.mode.path_a;
+      // A retransmission or probe names the path whose budget it was
+      // selected with, which a mode commit since then may have changed
+      frame.path          = s3_path_q;
       frame.release_point = s3_word_q.pointers.window_base;
       frame.mode          = s3_word_q.pointers.mode;
       if ((s3_op_q != OpProbe) && (s3_op_q != OpParity)) begin
@@ -984,21 +989,39 @@ module jsn_bufmgr
   ))
   else $error("jsn_bufmgr: stream %0d holds more packets than slots", s3_stream_q);
 
-  // Void records are ordered, lie in [tail, commit), are never granted,
-  // and hold a commit only when both records of its stream are taken and
-  // still unsent
+  // Void records form an ordered prefix of runs in [tail, commit) with a
+  // packet between two runs, are never granted, and hold a commit only when
+  // every record of its stream is taken, the oldest run still unsent
   logic [VoidRecords-1:0] record_outside;
+  logic [VoidRecords-1:0] record_unordered;
   logic [VoidRecords-1:0] record_granted;
+  logic [VoidRecords-1:0][SlotW-1:0] record_end;
+  logic [SlotW-1:0] held_newest_end;
 
   always_comb begin
     for (int record = 0; record < VoidRecords; record++) begin
+      record_end[record] = s3_word_q.pointers.voids.start[record] +
+          SlotW'(s3_word_q.pointers.voids.length[record]);
       record_outside[record] = s3_word_q.pointers.voids.valid[record] &&
-          ((s3_word_q.pointers.voids.slot[record] - s3_word_q.pointers.tail) >=
-           (s3_word_q.pointers.commit - s3_word_q.pointers.tail));
+          ((s3_word_q.pointers.voids.length[record] == '0) ||
+           ((s3_word_q.pointers.voids.start[record] - s3_word_q.pointers.tail) >=
+            (s3_word_q.pointers.commit - s3_word_q.pointers.tail)) ||
+           ((record_end[record] - s3_word_q.pointers.tail) >
+            (s3_word_q.pointers.commit - s3_word_q.pointers.tail)));
       record_granted[record] = s3_word_q.pointers.voids.valid[record] &&
           (s3_result_q.read_valid && (s3_op_q != OpProbe)) &&
-          (s3_word_q.pointers.voids.slot[record] == s3_result_q.slot);
+          ((s3_result_q.slot - s3_word_q.pointers.voids.start[record]) <
+           SlotW'(s3_word_q.pointers.voids.length[record]));
+      record_unordered[record] = 1'b0;
+      if (record > 0) begin
+        record_unordered[record] = s3_word_q.pointers.voids.valid[record] &&
+            (!s3_word_q.pointers.voids.valid[record-1] ||
+             ((record_end[record-1] - s3_word_q.pointers.tail) >=
+              (s3_word_q.pointers.voids.start[record] - s3_word_q.pointers.tail)));
+      end
     end
+    held_newest_end = s2_word_q.pointers.voids.start[VoidRecords-1] +
+        SlotW'(s2_word_q.pointers.voids.length[VoidRecords-1]);
   end
 
   a_void_range :
@@ -1006,11 +1029,7 @@ module jsn_bufmgr
   else $error("jsn_bufmgr: stream %0d void record outside [tail, commit)", s3_stream_q);
 
   a_void_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   s3_valid_q && s3_word_q.pointers.voids.valid[1] |->
-                   s3_word_q.pointers.voids.valid[0] &&
-                   ((s3_word_q.pointers.voids.slot[0] - s3_word_q.pointers.tail) <
-                    (s3_word_q.pointers.voids.slot[1] - s3_word_q.pointers.tail)))
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q |-> record_unordered == '0)
   else $error("jsn_bufmgr: stream %0d void records out of order", s3_stream_q);
 
   a_void_not_granted :
@@ -1021,7 +1040,8 @@ module jsn_bufmgr
   assert property (@(posedge clk) disable iff (!rst_n)
                    s2_valid_q && (s2_q.op == OpCommit) && !result.commit_done |->
                    s2_q.write_error && (s2_word_q.pointers.voids.valid == '1) &&
-                   ((s2_word_q.pointers.voids.slot[0] - s2_word_q.pointers.tail) >=
+                   (held_newest_end != s2_word_q.pointers.commit) &&
+                   ((s2_word_q.pointers.voids.start[0] - s2_word_q.pointers.tail) >=
                     (s2_word_q.pointers.send - s2_word_q.pointers.tail)))
   else $error("jsn_bufmgr: stream %0d commit held with a void record to spare", s2_q.stream);
 

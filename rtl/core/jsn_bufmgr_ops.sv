@@ -45,14 +45,28 @@ module jsn_bufmgr_ops
   logic                               unsent;
 
   // Void records
-  logic          [   VoidRecords-1:0] void_run;
+  logic          [   VoidRecords-1:0] record_at_send;
+  logic          [   VoidRecords-1:0] record_at_tail;
+  logic          [   VoidRecords-1:0] record_retained;
+  logic          [   VoidRecords-1:0] record_above;
+  logic          [VoidRecords-1:0][SlotW-1:0] record_end;
+  logic          [    VoidCountW-1:0] record_count;
+  logic          [         SlotW-1:0] newest_end;
+  logic                               record_extend;
   logic                               unsent_void;
   logic                               record_free;
   logic                               record_needed;
   logic                               oldest_retained;
-  void_records_t                      records;
+  logic          [         SlotW-1:0] void_newer;
+  logic          [         SlotW-1:0] void_above;
+
+  // Records with the new run, then as settled
+  logic          [     VoidRecords:0] run_valid;
+  logic          [VoidRecords:0][SlotW-1:0] run_start;
+  logic          [VoidRecords:0][SlotW-1:0] run_end;
+  logic          [     VoidRecords:0] run_passed;
+  logic          [    VoidCountW-1:0] passed_count;
   logic                               trailing_void;
-  logic          [   VoidRecords-1:0] record_passed;
 
   // Grant, retransmit check and ACK point
   logic          [         SlotW-1:0] send_skipped;
@@ -62,8 +76,6 @@ module jsn_bufmgr_ops
   logic                               grant_wait;
   logic                               slot_path_ok;
   logic          [          SeqW-1:0] seq_distance;
-  logic          [         SlotW-1:0] void_newer;
-  logic          [         SlotW-1:0] void_older;
   logic          [         SlotW-1:0] slot_distance;
   logic                               retx_unsent;
   logic                               retx_below_ack;
@@ -84,15 +96,6 @@ module jsn_bufmgr_ops
   logic                               age_uncovered;
   logic          [         SlotW-1:0] mark_send;
 
-  function automatic logic is_void(input void_records_t voids, input logic [SlotW-1:0] slot);
-    logic hit;
-    hit = 1'b0;
-    for (int record = 0; record < VoidRecords; record++) begin
-      if (voids.valid[record] && (voids.slot[record] == slot)) hit = 1'b1;
-    end
-    return hit;
-  endfunction
-
   assign current = pointers_i;
   assign slots = ring_slots(ring_i.slots_log2);
 
@@ -104,13 +107,33 @@ module jsn_bufmgr_ops
   assign retained = current.tail != current.send;
   assign unsent = current.send != current.commit;
 
-  // Run of void slots at send, at most one per record
-  assign void_run[0] = is_void(current.voids, current.send);
-  assign void_run[1] = void_run[0] && is_void(current.voids, current.send + 1'b1);
-  assign void_at_send = void_run[0];
-  assign void_at_tail = is_void(current.voids, current.tail);
+  // Position of every record against send and tail. A run starts at or
+  // above tail, and send is never strictly inside one.
+  always_comb begin
+    record_count = '0;
+    for (int record = 0; record < VoidRecords; record++) begin
+      record_end[record] = current.voids.start[record] + SlotW'(current.voids.length[record]);
+      record_at_send[record] = current.voids.valid[record] &&
+          ((current.send - current.voids.start[record]) < SlotW'(current.voids.length[record]));
+      record_at_tail[record] = current.voids.valid[record] &&
+          ((current.tail - current.voids.start[record]) < SlotW'(current.voids.length[record]));
+      record_retained[record] = current.voids.valid[record] &&
+          ((current.voids.start[record] - current.tail) < (current.send - current.tail));
+      if (current.voids.valid[record]) record_count = VoidCountW'(record + 1);
+    end
+  end
 
-  assign send_skipped = current.send + SlotW'(void_run[0]) + SlotW'(void_run[1]);
+  assign void_at_send = record_at_send != '0;
+  assign void_at_tail = record_at_tail != '0;
+
+  // A grant passes the whole run at send
+  always_comb begin
+    send_skipped = current.send;
+    for (int record = 0; record < VoidRecords; record++) begin
+      if (record_at_send[record]) send_skipped = record_end[record];
+    end
+  end
+
   assign send_granted = send_skipped + 1'b1;
   assign grant_has = send_skipped != current.commit;
 
@@ -124,21 +147,36 @@ module jsn_bufmgr_ops
   assign grant_wait = (op_i.op == OpGrant) && !grant_stale && grant_wait_i;
 
   // A write error needs no record when nothing is retained and only void
-  // slots are unsent, because send and tail then pass them all
+  // slots are unsent, because send and tail then pass them all. A write
+  // error right after the newest run makes that run longer.
   assign unsent_void = !grant_has;
   assign record_free = !current.voids.valid[VoidRecords-1];
   assign record_needed = retained || !unsent_void;
-  assign oldest_retained = (current.voids.slot[0] - current.tail) < (current.send - current.tail);
+  assign oldest_retained = record_retained[0];
+  assign record_extend = (record_count != '0) && (newest_end == current.commit);
 
-  // Sequence number to slot: step down from send, one more slot for every
-  // void record passed, newest record first
+  always_comb begin
+    newest_end = '0;
+    for (int record = 0; record < VoidRecords; record++) begin
+      if (current.voids.valid[record]) newest_end = record_end[record];
+    end
+  end
+
+  // Sequence number to slot. A retained run lies above the slot sought when
+  // fewer than the distance of packets lie between its end and send.
+  always_comb begin
+    void_newer = '0;
+    void_above = '0;
+    for (int record = VoidRecords - 1; record >= 0; record--) begin
+      record_above[record] = record_retained[record] &&
+          ((current.send - record_end[record] - void_newer) < seq_distance);
+      if (record_retained[record]) void_newer = void_newer + SlotW'(current.voids.length[record]);
+      if (record_above[record]) void_above = void_above + SlotW'(current.voids.length[record]);
+    end
+  end
+
   assign seq_distance = current.next_seq - op_i.value;
-  assign void_newer = SlotW'(current.voids.valid[1] &&
-                             ((current.send - current.voids.slot[1] - 1'b1) < seq_distance));
-  assign void_older = SlotW'(current.voids.valid[0] &&
-                             ((current.send - current.voids.slot[0] - 1'b1) <
-                              (seq_distance + void_newer)));
-  assign slot_distance = seq_distance + void_newer + void_older;
+  assign slot_distance = seq_distance + void_above;
 
   // Serial-number order of the requested sequence number, ACK point and base
   assign retx_unsent = !serial_before(op_i.value, current.next_seq);
@@ -233,7 +271,7 @@ module jsn_bufmgr_ops
           result.commit_done = 1'b1;
           next.commit        = current.commit + 1'b1;
           result.note_valid  = 1'b1;
-        end else if (!record_needed || record_free) begin
+        end else if (!record_needed || record_extend || record_free) begin
           result.commit_done = 1'b1;
           result.void_record = record_needed;
           next.commit        = current.commit + 1'b1;
@@ -245,14 +283,14 @@ module jsn_bufmgr_ops
           result.event_kind   = EvDropWrite;
           result.event_number = current.commit;
         end else if (oldest_retained) begin
-          // The retained packets below the oldest void slot are released
-          // early and its record is reused. When both void slots are still
-          // unsent, the commit waits for a grant or a drop-oldest instead.
+          // Every record is taken and the oldest run was sent past. The
+          // packets below it are released early and tail passes the run.
+          // When every run is still unsent, the commit waits instead.
           result.commit_done  = 1'b1;
           result.void_record  = 1'b1;
-          result.early_count  = current.voids.slot[0] - current.tail;
+          result.early_count  = current.voids.start[0] - current.tail;
           next.commit         = current.commit + 1'b1;
-          next.tail           = current.voids.slot[0] + 1'b1;
+          next.tail           = record_end[0];
           result.event_valid  = 1'b1;
           result.event_kind   = EvDropWrite;
           result.event_number = current.commit;
@@ -355,46 +393,67 @@ module jsn_bufmgr_ops
   // Void records
   // ========================================================================
 
-  // A new void slot lies above every record. When both are taken, the
-  // oldest has been released with the commit and record 1 moves down. When
-  // only void slots are left unsent, send passes them, and tail too when
-  // nothing is retained, so no void slot waits at send for a later commit.
-  // Records that tail passes are freed, oldest first.
+  // A new void slot lies above every record and either extends the newest
+  // run or opens one after it, in a fifth entry when every record is taken.
+  // When only void slots are left unsent, send passes them, and tail too
+  // when nothing is retained, so no void slot waits at send for a later
+  // commit. Runs that tail passes are freed and one that it enters is cut.
   always_comb begin
-    records = current.voids;
+    for (int record = 0; record < VoidRecords; record++) begin
+      run_valid[record] = current.voids.valid[record];
+      run_start[record] = current.voids.start[record];
+      run_end[record]   = record_end[record];
+    end
+    run_valid[VoidRecords] = 1'b0;
+    run_start[VoidRecords] = current.commit;
+    run_end[VoidRecords]   = current.commit + 1'b1;
     if (result.void_record) begin
-      if (records.valid[1]) begin
-        records.slot[0] = records.slot[1];
-        records.slot[1] = current.commit;
-      end else if (!records.valid[0]) begin
-        records.valid[0] = 1'b1;
-        records.slot[0]  = current.commit;
-      end else begin
-        records.valid[1] = 1'b1;
-        records.slot[1]  = current.commit;
+      for (int record = 0; record <= VoidRecords; record++) begin
+        if (record_extend && (record_count == VoidCountW'(record + 1))) begin
+          run_end[record] = current.commit + 1'b1;
+        end
+        if (!record_extend && (record_count == VoidCountW'(record))) begin
+          run_valid[record] = 1'b1;
+          run_start[record] = current.commit;
+          run_end[record]   = current.commit + 1'b1;
+        end
       end
     end
 
     settled = next;
-    trailing_void = ((next.commit - next.send) == SlotW'(1) && is_void(records, next.send)) ||
-        ((next.commit - next.send) == SlotW'(2) && is_void(records, next.send) &&
-         is_void(records, next.send + 1'b1));
+    trailing_void = 1'b0;
+    for (int record = 0; record <= VoidRecords; record++) begin
+      if (run_valid[record] && (next.send != next.commit) &&
+          ((next.send - run_start[record]) < (run_end[record] - run_start[record])) &&
+          (run_end[record] == next.commit)) begin
+        trailing_void = 1'b1;
+      end
+    end
     if (trailing_void) begin
       settled.send = next.commit;
       if (next.tail == next.send) settled.tail = next.commit;
     end
 
-    for (int record = 0; record < VoidRecords; record++) begin
-      record_passed[record] = records.valid[record] &&
-          ((records.slot[record] - current.tail) < (settled.tail - current.tail));
+    passed_count = '0;
+    for (int record = 0; record <= VoidRecords; record++) begin
+      run_passed[record] = run_valid[record] &&
+          ((run_end[record] - current.tail) <= (settled.tail - current.tail));
+      if (run_passed[record]) passed_count = VoidCountW'(record + 1);
+      if (run_valid[record] && !run_passed[record] &&
+          ((run_start[record] - current.tail) < (settled.tail - current.tail))) begin
+        run_start[record] = settled.tail;
+      end
     end
-    settled.voids = records;
-    if (record_passed[1]) begin
-      settled.voids.valid = '0;
-    end else if (record_passed[0]) begin
-      settled.voids.valid[0] = records.valid[1];
-      settled.voids.valid[1] = 1'b0;
-      settled.voids.slot[0]  = records.slot[1];
+
+    settled.voids = '0;
+    for (int record = 0; record < VoidRecords; record++) begin
+      for (int source = 0; source <= VoidRecords; source++) begin
+        if (32'(source) == 32'(record) + 32'(passed_count)) begin
+          settled.voids.valid[record]  = run_valid[source];
+          settled.voids.start[record]  = run_start[source];
+          settled.voids.length[record] = RunLengthW'(run_end[source] - run_start[source]);
+        end
+      end
     end
 
     // Checkpoints cover nothing once every retained packet has left, so

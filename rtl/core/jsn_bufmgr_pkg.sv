@@ -23,8 +23,11 @@ package jsn_bufmgr_pkg;
   localparam int unsigned BaseW = AxiAddrW - 6;
   localparam int unsigned SlotIndexW = 16;
 
-  // Void records per stream, each a slot left empty by a write error
-  localparam int unsigned VoidRecords = 2;
+  // Void records per stream, each a run of slots left empty by write
+  // errors. A run is no longer than the largest ring of 2^16 slots.
+  localparam int unsigned VoidRecords = 4;
+  localparam int unsigned VoidCountW = $clog2(VoidRecords + 1);
+  localparam int unsigned RunLengthW = SlotIndexW + 1;
 
   // ------------------------------------------------------------------------
   // Operations
@@ -72,10 +75,13 @@ package jsn_bufmgr_pkg;
     logic [TickW-1:0] tick;
   } checkpoint_t;
 
-  // Valid records are ordered, record 0 the older, and lie in [tail, commit)
+  // Valid records are a prefix ordered by slot, record 0 the oldest. Each
+  // covers [start, start + length) inside [tail, commit), and two records
+  // are never adjacent.
   typedef struct packed {
-    logic [VoidRecords-1:0][SlotW-1:0] slot;
-    logic [VoidRecords-1:0]            valid;
+    logic [VoidRecords-1:0][SlotW-1:0]      start;
+    logic [VoidRecords-1:0][RunLengthW-1:0] length;
+    logic [VoidRecords-1:0]                 valid;
   } void_records_t;
 
   typedef struct packed {
