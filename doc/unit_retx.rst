@@ -200,10 +200,17 @@ frame will leave.
 ---------------------
 
 A stream holds at most one packet that waits for the event queue. While it
-waits, the stream is not selected. The event output takes waiting streams
+waits, the stream is not selected. An event register takes waiting streams
 round robin. When the queue accepts the event the packet is closed, with one
 masked write, and ``B`` walks when the packet was at ``B``. A close waits in a
-one-entry register, and no new event is shown until it has been applied.
+one-entry register, and no new event is loaded until it has been applied.
+
+The held event is offered (``unrec_valid_o``) only in cycles in which
+``unrec_ready_i`` is high and no report of its stream is at the report input
+or in the window engine. It is therefore taken in every cycle in which it is
+offered, and ``unrec_valid_o`` depends on ``unrec_ready_i``. A report that
+moves ``B`` past the waiting packet empties the event register, so the
+packet returns to idle with no event and no count.
 
 4.4 Selection
 -------------
@@ -214,10 +221,12 @@ for when the stream is due and ``A != N``. Round robin picks one stream per
 two cycles. The candidate's budget (both buckets of path A at least the
 maximum frame, ``SEGMENT * 64`` plus the header length) is compared in the
 next cycle and again in every cycle the selection waits for the engine.
-A selection reads at most two words, finds the oldest pending packet from
-``B``, allocates the lowest free record and writes the check request. A port
-holds one check or probe from its request until its departure, or until a
-non-OK answer.
+When the engine takes the selection, path A, its port and the maximum frame
+are registered, and the check and its record use these values. A selection
+reads at most two words, finds the oldest pending packet from ``B``,
+allocates the lowest free record and writes the check request. A port holds
+one check or probe from its request until its departure, or until a non-OK
+answer.
 
 4.5 Probes
 ----------
@@ -255,8 +264,9 @@ Left-ring answer and a full event queue                The packet stays pending 
 Base passing a packet with a check in flight           The answer is dropped and the record freed. Charge and count stay.
 Report showing a retransmission present, older report  The packet is closed, and the older report's bit is ignored.
 Mode commit between a grant and a report of new path A Only reports of the granted path re-arm or close the packet.
-Base passing a waiting packet before its event shows   The wait is dropped and no event is sent.
-Base passing a packet whose event is on the output     The event is delivered when taken, and no close takes place.
+Base passing a waiting packet                          The wait and the held event are dropped, no event is sent.
+Event queue freeing while a report of the stream waits The event waits until the report has ended.
+Mode commit during a selection                         The check keeps the path, port and length of the selection.
 Mode commit with a check in flight                     The check keeps the path and port of its request.
 ``NEXT_SEQ`` write during an operation on the stream   The write waits in a queue of four until the engine is idle.
 Reset in mid-operation                                 Every flop is cleared, checks in flight are forgotten.
@@ -272,9 +282,10 @@ manager's answers from a retained window ``[tail, N)`` whose tail follows the
 ring size and the base, the framers' departures with random delays, a report
 source, random budgets and an event queue that stalls for long stretches.
 Every check is compared with the model's oldest pending packet when it
-appears, every ACK update must be a pair the model held, every event must
-close a waiting packet, and charges, rate samples and counters are compared
-one by one. After the traffic stops, no stream may keep a pending packet
+appears and must use path A or, within eight cycles of a mode commit, the
+path A before it, with budget on that path. Every ACK update must be a pair
+the model held, every event must close a waiting packet, and charges, rate
+samples and counters are compared one by one. After the traffic stops, no stream may keep a pending packet
 while it has a free record.
 
 Every run clocks the unit through ``jsn_clock_gate`` enabled by
@@ -286,29 +297,31 @@ for four ticks, and the log gives the share of cycles with the gate open.
 The gate is also held open while ``rst_n`` is low (section 10). The runs of
 ``make test-retx`` are listed in the table below.
 
-=============== =====================================================================
-Run             Case
-=============== =====================================================================
-``wrap``        ``N`` and ``B`` near 2^32, maps below and above the wrap
-``words``       Maps over two and over five words
-``notdeparted`` Report with a later echo before the retransmission departed
-``echo``        Echo earlier than, equal to and later than the departure
-``twopath``     Report from a path that is not path A
-``leftring``    One event, closed packet, base passes it once ``A`` reaches it
-``eventfull``   Event queue stalled for 1,000 cycles while another stream is served
-``ackorder``    ACK points out of order
-``ackbeyond``   ACK point beyond ``N`` rejected, ACK point equal to ``N`` taken
-``probes``      Probes after the interval, stop at ``A = N`` and at an interval of 0
-``latency``     Report to check, map over five words and a base move
-``edge``        Last entry of the window, in the low slots of the base word
-``present``     Packet shown present, then an older report marking it, base walk past it
-``lateanswer``  Report moving ``A`` past ``q`` while the left-ring answer of ``q`` is held
-``pathcommit``  Mode commit between a grant and reports on the new and the granted path
-``seqfirst``    ``NEXT_SEQ`` write as the first request after a reset, then a check
-``rate``        400 reports back to back, five words each, base moving
-``reset``       Random traffic with a reset in the middle
-``random-1..3`` Random traffic on eight streams, some starting near 2^32
-=============== =====================================================================
+================ =====================================================================
+Run              Case
+================ =====================================================================
+``wrap``         ``N`` and ``B`` near 2^32, maps below and above the wrap
+``words``        Maps over two and over five words
+``notdeparted``  Report with a later echo before the retransmission departed
+``echo``         Echo earlier than, equal to and later than the departure
+``twopath``      Report from a path that is not path A
+``leftring``     One event, closed packet, base passes it once ``A`` reaches it
+``eventfull``    Event queue stalled for 1,000 cycles while another stream is served
+``ackorder``     ACK points out of order
+``ackbeyond``    ACK point beyond ``N`` rejected, ACK point equal to ``N`` taken
+``probes``       Probes after the interval, stop at ``A = N`` and at an interval of 0
+``latency``      Report to check, map over five words and a base move
+``edge``         Last entry of the window, in the low slots of the base word
+``present``      Packet shown present, then an older report marking it, base walk past it
+``lateanswer``   Report moving ``A`` past ``q`` while the left-ring answer of ``q`` is held
+``pathcommit``   Mode commit between a grant and reports on the new and the granted path
+``seqfirst``     ``NEXT_SEQ`` write as the first request after a reset, then a check
+``passedevent``  Event queue full, a left-ring packet passed by a report, queue freed at 14 offsets
+``commitselect`` Mode commit to a path without budget at 48 offsets of two selections
+``rate``         400 reports back to back, five words each, base moving
+``reset``        Random traffic with a reset in the middle
+``random-1..3``  Random traffic on eight streams, some starting near 2^32
+================ =====================================================================
 
 The figures in the table below were measured by ``make test-retx``.
 
@@ -336,8 +349,10 @@ Assertion                                Property
 ``a_req_stable``                         Check request held stable until taken
 ``a_one_per_port``                       No check issued on a port with one in flight
 ``a_answer_room``, ``a_answer_expected`` Every answer has a check in flight and room in the queue
+``a_unrec_taken``                        An event is offered only while the queue has room
+``a_pass_hidden``                        A passed packet's event is held back, never taken
 ``a_issue_eligible``                     No check for a waiting or busy stream
-``a_ack_stable``, ``a_unrec_stable``     Outputs held stable until taken
+``a_ack_stable``, ``a_unrec_stable``     ACK update and held event stable until taken or dropped
 ``a_alloc_free``                         A record is never allocated twice
 ``a_event_waits``                        An event is shown only for a waiting packet
 ``a_code_legal``                         Code 3 is never written
@@ -430,8 +445,8 @@ Probe scan     A tick while the interval is above zero and some stream has ``A !
                flag of a closed stream or of an interval of 0
 Window engine  Engine step other than idle, ``NEXT_SEQ`` or close waiting, departure stamp
                waiting, answer queued
-Outputs        Check request, ACK update or event waiting for its handshake, a stream with a
-               changed ``A`` or ``B``, a waiting packet whose event is not shown, a registered
+Outputs        Check request or ACK update waiting for its handshake, a held event, a stream
+               with a changed ``A`` or ``B``, a waiting packet whose event is not held, a registered
                charge, rate sample, counter or rejection pulse
 Reset          The first cycle after reset, which makes the answer and ``NEXT_SEQ`` queues ready
 ============== ================================================================================
@@ -452,13 +467,6 @@ The points below are known and not resolved.
 
 * A stream with a waiting packet is not selected at all. Section 7.7 of the
   interface specification keeps its other pending packets eligible.
-* An event already on the output is delivered when the base passes its packet
-  before the queue takes it, with no close. The random runs show a few per
-  run (``passed`` in the log).
-* The selection compares the port and the budget of path A when it starts.
-  A mode commit in the one or two cycles in which the second word is read
-  issues the check on the new path and port without comparing them again,
-  which ``a_one_per_port`` would flag. No test commits a mode at that point.
 * A walk that passes a packet closed by a map can add up to four cycles per
   word to the report that triggers it, so the report to check latency then
   exceeds 16 cycles. The ``latency`` run covers one walk read, not a walk that

@@ -14,6 +14,7 @@ module tb_retx;
   localparam int TickDiv = 8;
   localparam int BudgetSlack = 6;
   localparam int LatencyLimit = 16;
+  localparam int PathSlack = 8;
 
   // ========================================================================
   // Settings
@@ -181,6 +182,9 @@ module tb_retx;
   longint               event_passed;
   bit                   hold_unrec;
   bit                   hold_tokens;
+  bit                   starve_path       [  Paths];
+  bit            [ 4:0] path_before       [Streams];
+  longint               path_changed      [Streams];
   bit                   unrec_hold_value;
   int unsigned          grant_queue       [      $];
   int                   depart_delay;
@@ -317,7 +321,10 @@ module tb_retx;
         if (model.streams[unrec.stream].in_window(unrec.number))
           fail($sformatf(
                "event for stream %0d seq %0h that is not waiting", unrec.stream, unrec.number));
-        else event_passed++;
+        else
+          fail($sformatf(
+               "event for stream %0d seq %0h that the base passed", unrec.stream, unrec.number));
+        event_passed++;
       end
     end
 
@@ -389,19 +396,22 @@ module tb_retx;
     departures[value.frame.port].push_back(entry);
   endfunction
 
-  // Legality of a check against the model in the cycle it appears
+  // Legality of a check against the model in the cycle it appears. A mode
+  // commit in the last few cycles lets the check keep the path A of its
+  // selection, whose budget it must have had.
   function automatic void check_request();
     stream_model stream;
     int unsigned budget;
     longint      oldest;
     stream = model.streams[req.stream];
     budget = 0;
-    foreach (token_history[stream.path_a][index]) begin
-      if (token_history[stream.path_a][index] > budget)
-        budget = token_history[stream.path_a][index];
+    if ((req.path != stream.path_a) &&
+        !((req.path == path_before[req.stream]) && ((now - path_changed[req.stream]) <= PathSlack)))
+      fail($sformatf("check on path %0d, path A %0d", req.path, stream.path_a));
+    foreach (token_history[req.path][index]) begin
+      if (token_history[req.path][index] > budget) budget = token_history[req.path][index];
     end
-    if (req.port != path_port[stream.path_a]) fail("check on a port other than path A's");
-    if (req.path != stream.path_a) fail("check on a path other than path A");
+    if (req.port != path_port[req.path]) fail("check on a port other than its path's");
     if (port_busy[req.port]) fail($sformatf("second check in flight on port %0d", req.port));
     if (stream.check_out) fail("second check in flight for a stream");
     if (req.deadline != 0) fail("check with a deadline");
@@ -431,7 +441,7 @@ module tb_retx;
     end
     port_busy[req.port] = 1;
     stream.check_out = 1;
-    stream.check_path = stream.path_a;
+    stream.check_path = req.path;
     stream.check_bytes = (req.kind == KindProbe) ? stream.header() : stream.max_frame();
   endfunction
 
@@ -523,8 +533,8 @@ module tb_retx;
     else if (now % 64 == 0) unrec_ready <= ($urandom % 100) >= event_stall_percent;
     if (hold_tokens) begin
       for (int path = 0; path < Paths; path++) begin
-        path_tokens[path] <= LenW'(16000);
-        retx_tokens[path] <= LenW'(16000);
+        path_tokens[path] <= starve_path[path] ? LenW'(0) : LenW'(16000);
+        retx_tokens[path] <= starve_path[path] ? LenW'(0) : LenW'(16000);
       end
     end else if (now % 200 == 0) begin
       for (int path = 0; path < Paths; path++) begin
@@ -619,6 +629,8 @@ module tb_retx;
     mode_commit <= value;
     @(posedge clk);
     mode_valid <= 1'b0;
+    path_before[stream] = model.streams[stream].path_a;
+    path_changed[stream] = now;
     model.streams[stream].path_a = 5'(path);
     model.streams[stream].ipv6   = ipv6;
     model.streams[stream].vlan   = vlan;
@@ -743,7 +755,14 @@ module tb_retx;
     ack_ready = 1'b1;
     depart_valid = '0;
     for (int port = 0; port < Ports; port++) depart[port] = '0;
-    for (int path = 0; path < Paths; path++) path_port[path] = PortW'(path % Ports);
+    for (int path = 0; path < Paths; path++) begin
+      path_port[path]   = PortW'(path % Ports);
+      starve_path[path] = 0;
+    end
+    for (int stream = 0; stream < Streams; stream++) begin
+      path_before[stream]  = 0;
+      path_changed[stream] = -1000;
+    end
     unrec_hold_value = 1;
     clear_environment();
     rst_n = 1'b0;

@@ -71,6 +71,8 @@ task automatic run_test(string name);
     "lateanswer":  test_late_answer();
     "pathcommit":  test_path_commit();
     "seqfirst":    test_seq_first();
+    "passedevent": test_passed_event();
+    "commitselect": test_commit_select();
     default:       fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -360,6 +362,106 @@ task automatic test_event_full();
   if (dut_unrecoverable != events + 4)
     fail($sformatf("event queue full: %0d events, 4 expected", dut_unrecoverable - events));
   for (int seq = 10; seq < 14; seq++) expect_state(0, seq, PktClosed, "after the queue drained");
+endtask
+
+// The base passes a packet whose event waits on a full queue, with the queue
+// freed at every cycle offset around the report that passes it. Another
+// stream's event waits behind it and must be delivered once.
+task automatic test_passed_event();
+  longint events;
+  bit [31:0] seq;
+  setup_stream(6, 1, 0, 16);
+  setup_stream(2, 2, 0, 16);
+  grants(6, 200);
+  grants(2, 200);
+  send_report(6, 30, 30, '0, 1, tod_low());
+  settle(20);
+  for (int offset = -2; offset < 12; offset++) begin
+    int unsigned waited;
+    seq = 44 + 2 * offset;
+    unrec_hold_value = 0;
+    events = dut_unrecoverable;
+    bm_force[6][seq] = GrantLeftRing;
+    bm_force[2][seq] = GrantLeftRing;
+
+    // Event of stream 6 first in line, stream 2 waiting behind it
+    send_report(6, model.streams[6].ack, seq, map_of('{0}), 1, tod_low());
+    waited = 0;
+    while (!model.streams[6].waiting() && (waited < 200)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 200) fail($sformatf("passed event: seq %0h does not wait", seq));
+    wait_cycles(10);
+    send_report(2, 0, seq, map_of('{0}), 2, tod_low());
+    waited = 0;
+    while (!model.streams[2].waiting() && (waited < 200)) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(10);
+
+    // Queue freed offset cycles after the passing report is presented, the
+    // event is taken first when it is freed earlier
+    if (offset < 0) begin
+      unrec_hold_value = 1;
+      wait_cycles(-offset);
+    end
+    fork
+      begin
+        repeat ((offset < 0) ? 0 : offset) @(posedge clk);
+        unrec_hold_value = 1;
+      end
+    join_none
+    send_report(6, seq + 1, seq + 1, '0, 1, tod_low());
+    wait_cycles(20);
+    unrec_hold_value = 1;
+    settle(40);
+    wait_cycles(20);
+
+    expect_state(2, seq, PktClosed, "passed event, other stream");
+    expect_state(6, seq, PktIdle, "passed event");
+    if (model.streams[6].base != seq + 1) fail("passed event: base");
+    if (dut_unrecoverable != model.unrecoverable)
+      fail($sformatf("passed event: %0d events, model %0d", dut_unrecoverable, model.unrecoverable));
+    if ((dut_unrecoverable - events) > 2) fail("passed event: more than two events");
+    $display("INFO passedevent offset %0d: %0d events", offset, dut_unrecoverable - events);
+  end
+endtask
+
+// A mode commit moves path A to a path without budget at every cycle offset
+// of two selections, the second of which reads two words. Every check must
+// go out on a path whose budget was compared.
+task automatic test_commit_select();
+  setup_stream(3, 1, 0, 16);
+  grants(3, 200);
+  hold_tokens = 1;
+  starve_path[2] = 1;
+  answer_delay = 4;
+  wait_cycles(4);
+  send_report(3, 32, 32, '0, 1, tod_low());
+  settle(20);
+  bm_force[3][40]  = GrantBelowAck;
+  bm_force[3][100] = GrantBelowAck;
+  for (int offset = 0; offset < 48; offset++) begin
+    longint checks;
+    checks = request_count;
+    fork
+      begin
+        repeat (offset) @(posedge clk);
+        set_mode(3, 2, 0, 0);
+      end
+    join_none
+    send_report(3, 32, 32, map_of('{8, 68}), 1, tod_low());
+    wait_cycles(60);
+    set_mode(3, 1, 0, 0);
+    settle(40);
+    expect_state(3, 40, PktIdle, "commit in selection");
+    expect_state(3, 100, PktIdle, "commit in selection");
+    if (request_count < checks + 2) fail("commit in selection: checks missing");
+  end
+  starve_path[2] = 0;
+  answer_delay = 0;
 endtask
 
 // ==========================================================================

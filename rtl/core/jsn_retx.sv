@@ -165,8 +165,15 @@ module jsn_retx
   logic [LenW-1:0] candidate_header;
   logic [LenW-1:0] candidate_frame;
   logic candidate_budget;
+  logic select_take;
+  logic [PathW-1:0] select_path_q;
+  logic [PortW-1:0] select_port_q;
+  logic [LenW-1:0] select_frame_q;
   logic issue_retx;
   logic issue_probe;
+  logic [PathW-1:0] issue_path;
+  logic [PortW-1:0] issue_port;
+  logic [LenW-1:0] issue_bytes;
 
   // Checks in flight
   flight_t flight_q[Ports];
@@ -308,6 +315,24 @@ module jsn_retx
   assign select_valid = (arb_state_q == ArbSelect) && want[candidate_q] && candidate_budget;
   assign issue_retx = (arb_state_q != ArbPick) && select_done && select_found;
 
+  // A retransmission keeps the path, port and frame length whose budget and
+  // port were compared when the window took the selection. A mode commit
+  // while the window reads its words must not move the check to a path and
+  // port that were never compared.
+  assign select_take = select_valid && select_ready;
+
+  always_ff @(posedge clk) begin
+    if (select_take) begin
+      select_path_q  <= candidate_path;
+      select_port_q  <= candidate_port;
+      select_frame_q <= candidate_frame;
+    end
+  end
+
+  assign issue_path  = issue_probe ? candidate_path : select_path_q;
+  assign issue_port  = issue_probe ? candidate_port : select_port_q;
+  assign issue_bytes = issue_probe ? candidate_header : select_frame_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arb_state_q   <= ArbPick;
@@ -357,8 +382,8 @@ module jsn_retx
   always_ff @(posedge clk) begin
     if (issue_retx || issue_probe) begin
       retx_req_o.stream   <= StreamW'(candidate_q);
-      retx_req_o.port     <= candidate_port;
-      retx_req_o.path     <= PathW'(candidate_path);
+      retx_req_o.port     <= issue_port;
+      retx_req_o.path     <= issue_path;
       retx_req_o.kind     <= issue_probe ? KindProbe : KindRetx;
       retx_req_o.seq      <= issue_probe ? probe_seq : select_seq;
       retx_req_o.deadline <= '0;
@@ -394,15 +419,15 @@ module jsn_retx
             record_free_mask[flight.record]) begin
           flight.live = 1'b0;
         end
-        if ((issue_retx || issue_probe) && (candidate_port == PortW'(port))) begin
+        if ((issue_retx || issue_probe) && (issue_port == PortW'(port))) begin
           flight.busy   = 1'b1;
           flight.probe  = issue_probe;
           flight.live   = issue_retx;
           flight.stream = StreamW'(candidate_q);
           flight.seq    = select_seq;
           flight.record = select_record;
-          flight.path   = candidate_path;
-          flight.bytes  = issue_probe ? candidate_header : candidate_frame;
+          flight.path   = issue_path;
+          flight.bytes  = issue_bytes;
         end
         flight_q[port] <= flight;
       end
@@ -474,7 +499,7 @@ module jsn_retx
       .select_valid_i      (select_valid),
       .select_ready_o      (select_ready),
       .select_stream_i     (candidate_q),
-      .select_path_i       (candidate_path),
+      .select_path_i       (select_path_q),
       .select_done_o       (select_done),
       .select_found_o      (select_found),
       .select_seq_o        (select_seq),
@@ -603,8 +628,8 @@ module jsn_retx
 
   a_one_per_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (issue_retx || issue_probe) |-> !port_busy[PortIndexW'(candidate_port)])
-  else $error("jsn_retx: second check in flight on port %0d", candidate_port);
+                   (issue_retx || issue_probe) |-> !port_busy[PortIndexW'(issue_port)])
+  else $error("jsn_retx: second check in flight on port %0d", issue_port);
 
   a_answer_room :
   assert property (@(posedge clk) disable iff (!rst_n) answer_push |-> answer_fifo_ready)

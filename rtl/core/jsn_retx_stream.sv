@@ -57,9 +57,11 @@ module jsn_retx_stream
     input  logic   [       Ports-1:0] stamp_valid_i,
     input  logic   [StreamIndexW-1:0] stamp_stream_i    [Ports],
     input  logic   [     RecordW-1:0] stamp_record_i    [Ports],
-    // Stream held by a running operation, close waiting
+    // Stream held by a running operation, report at the input, close waiting
     input  logic                      engine_busy_i,
     input  logic   [StreamIndexW-1:0] engine_stream_i,
+    input  logic                      report_valid_i,
+    input  logic   [StreamIndexW-1:0] report_stream_i,
     input  logic                      close_pending_i,
     // Stream flags for selection and probes
     output logic   [     Streams-1:0] pending_o,
@@ -124,6 +126,9 @@ module jsn_retx_stream
   logic unrec_any;
   logic [StreamIndexW-1:0] unrec_pointer_q;
   logic [StreamIndexW-1:0] unrec_stream_q;
+  logic unrec_held_q;
+  logic unrec_hide;
+  logic unrec_withdraw;
 
   // ========================================================================
   // Helpers
@@ -278,9 +283,8 @@ module jsn_retx_stream
             passed_q[stream]     <= 1'b0;
             wait_index_q[stream] <= upd_wait_index_i;
           end else if (upd_wait_passed_i) begin
-            // An event on the output is still delivered, its packet is gone
-            if (shown_q[stream]) passed_q[stream] <= 1'b1;
-            else wait_q[stream] <= 1'b0;
+            wait_q[stream]  <= 1'b0;
+            shown_q[stream] <= 1'b0;
           end
         end
         if (unrec_load && (unrec_pick == StreamIndexW'(stream))) shown_q[stream] <= 1'b1;
@@ -353,21 +357,31 @@ module jsn_retx_stream
   assign unrec_ready_streams = wait_q & ~shown_q & ~passed_q;
   assign unrec_any           = (unrec_ready_streams != '0);
   assign unrec_pick          = pick_from(unrec_ready_streams, unrec_pointer_q);
-  assign unrec_load          = unrec_any && !unrec_valid_o && !close_pending_i;
+  assign unrec_load          = unrec_any && !unrec_held_q && !close_pending_i;
   assign unrec_stream_o      = unrec_stream_q;
+
+  // The held event is offered only while the queue has room and no report
+  // of its stream is at the input or in the engine, so it is taken in every
+  // cycle it is offered. A report whose base passes the packet therefore
+  // always comes first, and the event is withdrawn before it was ever seen.
+  assign unrec_hide = (report_valid_i && (report_stream_i == unrec_stream_q)) ||
+      (engine_busy_i && (engine_stream_i == unrec_stream_q));
+  assign unrec_valid_o = unrec_held_q && unrec_ready_i && !unrec_hide;
+  assign unrec_withdraw = unrec_held_q && upd_wait_passed_i && !upd_reset_i &&
+      !upd_wait_clear_i && !upd_wait_set_i && (op_stream_i == unrec_stream_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unrec_valid_o   <= 1'b0;
+      unrec_held_q    <= 1'b0;
       unrec_pointer_q <= '0;
       unrec_stream_q  <= '0;
     end else begin
       if (unrec_load) begin
-        unrec_valid_o   <= 1'b1;
+        unrec_held_q    <= 1'b1;
         unrec_pointer_q <= unrec_pick + 1'b1;
         unrec_stream_q  <= unrec_pick;
-      end else if (unrec_ready_i) begin
-        unrec_valid_o <= 1'b0;
+      end else if (unrec_valid_o || unrec_withdraw) begin
+        unrec_held_q <= 1'b0;
       end
     end
   end
@@ -380,7 +394,7 @@ module jsn_retx_stream
     end
   end
 
-  assign busy_o = (dirty_q != '0) || ack_valid_o || unrec_any || unrec_valid_o;
+  assign busy_o = (dirty_q != '0) || ack_valid_o || unrec_any || unrec_held_q;
 
   // ========================================================================
   // Assertions
@@ -397,15 +411,27 @@ module jsn_retx_stream
 
   a_unrec_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   unrec_valid_o && !unrec_ready_i |=> unrec_valid_o && $stable(
+                   unrec_held_q && !unrec_valid_o && !unrec_withdraw |=> unrec_held_q && $stable(
       unrec_o
   ))
   else $error("jsn_retx_stream: event changed before it was taken");
+
+  a_unrec_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) unrec_valid_o |-> unrec_ready_i)
+  else $error("jsn_retx_stream: event offered to a full queue");
 
   a_event_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
                    unrec_valid_o |-> wait_q[unrec_stream_q] && shown_q[unrec_stream_q])
   else $error("jsn_retx_stream: event without a waiting packet");
+
+  // A report passes a waiting packet only while its event is held back
+  a_pass_hidden :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   upd_wait_passed_i && shown_q[op_stream_i] |->
+                   unrec_held_q && (unrec_stream_q == op_stream_i) && !unrec_valid_o &&
+                   !close_pending_i)
+  else $error("jsn_retx_stream: base passed a packet whose event was taken");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

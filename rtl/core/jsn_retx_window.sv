@@ -282,6 +282,8 @@ module jsn_retx_window
       .stamp_record_i    (stamp_record_i),
       .engine_busy_i     (state_q != StIdle),
       .engine_stream_i   (stream_q),
+      .report_valid_i    (report_valid_i),
+      .report_stream_i   (report_stream),
       .close_pending_i   (close_pending_q),
       .pending_o         (pending_o),
       .record_full_o     (record_full_o),
