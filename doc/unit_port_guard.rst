@@ -44,6 +44,7 @@ Port                    Dir   Type                    Function
 ``e_ingest_t*``         both  logic                   Ingest port valid and ready to the engine
 ``s_report_t*``         both  2 x logic               Report ports valid, ready and last at the pins
 ``e_report_t*``         both  2 x logic               Report ports valid and ready to the engine
+``count_o``             out   14 x 32-bit             Guard counters (section 8)
 ======================= ===== ======================= ==============================================
 
 3 Normal operation
@@ -63,7 +64,10 @@ Open bursts           8 x 4-bit lengths, FIFO     Bursts presented on AW whose W
 Write responses       8-bit count                 AW handshakes less B handshakes
 Read IDs              16 bits                     One bit per ID from the AR handshake to the RLAST beat
 Egress open           1 bit per port              First beat taken and the TLAST beat not yet taken
-Egress pending        1 bit per port              TVALID high and TREADY low at the last edge
+W stalled             1 bit and ``axi_wdata_t``   Engine WVALID high and WREADY low at the last edge,
+                                                  with a copy of the beat
+Egress stalled        1 bit and a beat per port   Engine TVALID high and TREADY low at the last edge,
+                                                  with a copy of TDATA, TKEEP, TLAST and TUSER
 Ingress open          1 bit per ingress port      Beat taken without TLAST
 ===================== =========================== =====================================================
 
@@ -75,9 +79,10 @@ puts it (``a_wlast_position``). The ingest unit has at most five bursts open
 and 160 write responses outstanding, so the FIFO depth of 8 and the 8-bit
 count leave margin.
 
-The AW and AR capture registers load only in the first cycle that a request
-waits for ready. The request is stable from then on, so the register holds
-the request shown at the pins without loading again.
+The AW, AR, W and egress capture registers load only in the first cycle that
+a request or beat waits for ready. The engine holds it stable from then on
+(``a_engine_*_stable``), so the register holds what the pins show without
+loading again. A beat that is taken without waiting is never copied.
 
 4 Engine reset
 ==============
@@ -90,17 +95,27 @@ sees no valid and no ready while it is in reset.
 Channel             Action while the engine is in reset
 =================== ==================================================================
 AW, AR              A pending request is held valid and stable until it is accepted.
-W                   Every beat still due on the open bursts is sent with WSTRB zero and
-                    WDATA zero, with WLAST on the last beat of each burst.
+W                   A beat pending at the reset is held unchanged until it is accepted.
+                    Every beat still due after it on the open bursts is sent with WSTRB
+                    zero and WDATA zero, with WLAST on the last beat of each burst.
 B                   BREADY is high while a write response is outstanding. Responses are
                     discarded.
 R                   RREADY is high while a read ID is busy. Data are discarded up to the
                     RLAST beat of each busy ID.
-Egress              An open frame or a pending beat is ended by one beat with TLAST and
+Egress              A beat pending at the reset is held unchanged until it is accepted.
+                    A frame still open after it is ended by one beat with TLAST and
                     TUSER set, TKEEP 1 and TDATA zero. The MAC discards the frame.
 Ingest, report      A port with a transfer in progress has TREADY high, and its beats
                     are discarded up to TLAST (section 6).
 =================== ==================================================================
+
+A beat is pending at the reset when VALID was high and READY low at the last
+clock edge before ``rst_n`` fell. The engine must present that beat again in
+the next cycle, but its outputs are reset with it, so the guard shows its
+copy instead. A held W beat is counted as one beat of its burst. A held
+egress beat with TLAST completes its frame, and the frame is neither aborted
+nor counted as an abort. A beat that the engine presents in the cycle in
+which ``rst_n`` falls, and that no edge has seen, is not held.
 
 Every other valid and ready output to the pins is low while the engine is in
 reset. A burst whose AW was accepted before the reset therefore receives
@@ -126,8 +141,11 @@ release. The engine can have a transfer accepted in that cycle.
 6 Ingest and report ports
 =========================
 
-A transfer in progress at the ingest port or a report port does not hold the
-engine in reset. The port stays with the guard until the TLAST beat of that
+A transfer is in progress from the handshake of its first beat to the
+handshake of its TLAST beat. A transfer offered at the reset whose first beat
+has not been taken waits with TREADY low and goes to the engine whole after
+the release. A transfer in progress at the ingest port or a report port does
+not hold the engine in reset. The port stays with the guard until the TLAST beat of that
 transfer has been taken, also after the engine has been released, and is
 then handed to the engine. The engine therefore never sees the middle of a
 transfer, and the next transfer reaches it whole. A port with no transfer in
@@ -141,41 +159,59 @@ engine. Every valid and ready output to the pins is then low. Nothing is
 completed, because the memory controller and the MACs are expected to be in
 reset at the same time.
 
-8 Limitations
+8 Counters
+==========
+
+The guard counts every request and beat that it holds, completes or
+discards, in the fourteen 32-bit counters of the table below. The counters
+are reset by ``por_n`` only and wrap. The register unit reads them as
+``GUARD_COUNT[n]`` (interface specification, section 8.8). A counter
+changes at the clock edge that completes the handshake it counts.
+
+====== ======================== ====================================================
+n      Counter                  Counts
+====== ======================== ====================================================
+0      ``GuardResets``          Edges at which the engine reset is low after a high one
+1      ``GuardAwHeld``          AW handshakes in reset (a pending request)
+2      ``GuardArHeld``          AR handshakes in reset
+3      ``GuardWHeld``           W handshakes in reset of the held engine beat
+4      ``GuardWZero``           W handshakes in reset of zero-strobe beats
+5      ``GuardBDrained``        B handshakes in reset
+6      ``GuardRDrained``        R handshakes in reset
+7, 8   ``GuardEgressHeld0/1``   Egress handshakes in reset of the held engine beat
+9, 10  ``GuardAbort0/1``        Egress handshakes in reset of abort beats
+11     ``GuardIngestDrop``      Ingest beats taken and discarded, also after the release
+12, 13 ``GuardReportDrop0/1``   Report beats taken and discarded, also after the release
+====== ======================== ====================================================
+
+The engine reset flop is low for at least two edges after any fall of
+``rst_n``, so a pulse shorter than a cycle counts once. A second pulse while
+the engine is still held counts no second reset. A power-on reset clears
+the counters and counts nothing.
+
+9 Limitations
 =============
 
-* A W beat that is pending (WVALID high, WREADY low) when the engine reset
-  is asserted is replaced by the guard's beat for the same position, with
-  WSTRB and WDATA zero. Its data and strobes change while WVALID is high,
-  which breaks the AXI rule that they stay stable. A protocol checker at the
-  pins that is reset with the memory controller flags it (in the ARM AXI4
-  checker, ``AXI4_ERRM_WDATA_STABLE`` and ``AXI4_ERRM_WSTRB_STABLE``). A
-  controller that latches data only on the handshake writes nothing for the
-  beat. Capturing the W beat (577 bits) would avoid this and was left out
-  for area.
-* A pending egress beat is replaced by the abort beat in the same way, so
-  TDATA, TKEEP and TUSER change while TVALID is high, and TLAST may rise. An
-  AXI4-Stream checker at the pins flags the TDATA, TKEEP and TUSER stability
-  rules. When the replaced beat was a frame's TLAST beat, that complete frame
-  is aborted.
 * When ``rst_n`` falls, the pins switch from the engine to the guard
   asynchronously, through the reset synchronizer and the engine reset flop.
   The multiplexer select has a fanout of about 1,400 and must settle before
   the next edge, so the path from ``rst_n`` to the pin outputs needs a
-  maximum-delay constraint. The AW and AR values are equal on both sides, so
-  only the W and egress beats of the two items above can change in that
-  cycle.
-* The guard relies on the engine to hold a pending AW or AR stable, on AW no
-  later than its W beats and on at most 8 bursts open. Assertions check
-  each of these.
+  maximum-delay constraint. Every value on the guard side comes from a flop,
+  so only the select is on that path. A pending AW, AR, W or egress beat has
+  the same value on both sides, and the pins do not change in that cycle.
+* The guard relies on the engine to hold a pending AW, AR, W or egress beat
+  stable, on AW no later than its W beats and on at most 8 bursts open.
+  Assertions check each of these. A beat changed by the engine while it
+  waits would leave the copy stale, and the pins would show the first value
+  after a reset.
 * A write response or read beat with nothing outstanding is not counted by
   the guard. While the engine runs it reaches the engine, which counts it as
   stray. While the guard drains, ``a_write_underflow`` or
   ``a_read_underflow`` flags it in simulation. It comes only from a faulty
   memory controller.
 
-9 Implementation notes
-======================
+10 Implementation notes
+=======================
 
 The storage of the unit is listed in the table below.
 
@@ -183,21 +219,41 @@ The storage of the unit is listed in the table below.
 Item                              Flops     Reset
 ================================= ========= ===========================================
 AW and AR capture registers       2 x 52    None, loaded on the first waiting cycle
+W capture register                577       None, loaded on the first waiting cycle
+Egress capture registers          2 x 290   None, loaded on the first waiting cycle
 Open-burst lengths                8 x 4     None, loaded when a burst is presented
-Pointers, counts and flags        50        ``por_n`` through ``jsn_reset_sync``
+Counters                          14 x 32   ``por_n`` through ``jsn_reset_sync``
+Pointers, counts and flags        52        ``por_n`` through ``jsn_reset_sync``
 Engine reset flop                 1         Synchronized ``rst_n`` and ``por_n``
 Reset synchronizers               2 x 2     ``por_n``, and ``rst_n`` with ``por_n``
 ================================= ========= ===========================================
 
-The logic is multiplexers and small comparisons. The longest paths are from
-the open-burst FIFO head through the WLAST comparison to ``m_w_o``, and from
-``m_b_ready_i``, ``m_r_ready_i`` and the ready inputs through the counters,
-which are short for a 64 MHz cycle. A Yosys run by hand (``read_slang``,
-``proc``, ``check -assert``, generic ``synth``) reported no latch and no problem and
-1,807 generic cells with 191 flops. No timing analysis in IHP SG13G2 has
-been run on the unit.
+The W and egress capture registers load only when a beat starts to wait,
+not in every cycle that the engine presents one. The engine's data then
+reach 1,157 flop inputs without toggling them while the neighbours are
+ready, so the registers cost clock and data power only under backpressure.
+The price is the load enable, which is a function of ``m_w_ready_i`` and
+``m_tready_i``. Each of these ready inputs fans out to the enables of 577
+or 290 flops, after its 4.0 ns input delay, which leaves about 11 ns for a
+buffer tree of a few stages. Loading in every valid cycle would take the
+ready inputs off the enables but would toggle the registers with every
+beat, at about 60% of cycles on W at full load. The registers have no
+reset, because the stall flags decide whether their contents are shown.
 
-10 Assertions
+The guard side of every multiplexer is driven from flops, so the path from
+``rst_n`` to the pins passes only the reset synchronizer's asynchronous
+clear, the engine reset flop and the final select.
+
+The remaining logic is multiplexers, small comparisons and the counter
+incrementers. The longest paths are from the open-burst FIFO head through the
+WLAST comparison to ``m_w_o``, and from ``m_b_ready_i``, ``m_r_ready_i`` and
+the ready inputs through the counter enables, which are short for a 64 MHz
+cycle. A Yosys run by hand (``read_slang`` with ``SYNTHESIS`` defined,
+``proc``, ``check -assert``, generic ``synth``) reported no latch and no
+problem and 6,631 generic cells with 1,798 flops, of which 1,293 have no
+reset. No timing analysis in IHP SG13G2 has been run on the unit.
+
+11 Assertions
 =============
 
 The concurrent assertions at the end of the module are listed in the table
@@ -212,6 +268,8 @@ Assertion                    Checks
 ``a_aw_len``                 Bursts of at most 16 beats
 ``a_engine_aw_stable``       The engine holds a pending AW stable
 ``a_engine_ar_stable``       The engine holds a pending AR stable
+``a_engine_w_stable``        The engine holds a pending W beat stable
+``a_engine_egress_stable``   The engine holds a pending egress beat stable, TUSER included
 ``a_read_id_free``           No AR on a busy ID
 ``a_open_overflow``          At most 8 bursts open
 ``a_open_underflow``         No W beat without an open burst
@@ -222,14 +280,14 @@ Assertion                    Checks
 ``a_reset_engine_side``      In reset, the engine sees no valid and no ready
 ``a_guard_aw_stable``        The guard holds AW until accepted
 ``a_guard_ar_stable``        The guard holds AR until accepted
-``a_guard_w_stable``         The guard holds its W beat until accepted
-``a_guard_egress_stable``    The guard holds its abort beat until accepted
+``a_guard_w_stable``         The guard holds its W beat, held or zero-strobe, until accepted
+``a_guard_egress_stable``    The guard holds its egress beat, held or abort, until accepted
 ``a_release_drained``        The engine is released only with nothing owed and ``rst_n``
                              synchronized high
 ``a_drained_on_release``     Nothing is owed in the first cycle after the release
 ============================ =================================================================
 
-11 Verification
+12 Verification
 ===============
 
 ``make test-port_guard`` lints the unit with Verilator (``-Wall``,
@@ -249,20 +307,24 @@ is held low for a fraction of a cycle up to eight cycles.
 The checks come from the models' own records of what was issued, not from
 the guard. The controller matches every W beat to its burst in AW order and
 requires the engine's data and strobes for beats taken while the engine runs
-and WSTRB zero for beats taken while it is in reset, with WLAST on the last
-beat. Each response carries the epoch (count of engine resets) of its
+and for the beat pending at the reset, and WSTRB zero for every other beat
+taken while the engine is in reset, with WLAST on the last beat. Each response carries the epoch (count of engine resets) of its
 request, and a response of an earlier epoch taken by the engine is an error.
 At each release the testbench requires that every burst has all its beats
 and its response, that every read burst has returned, that a pending AW or
-AR has been accepted and that every egress frame open or pending at the
-reset has ended with the abort beat. The MAC sinks check frame contents and
-take abort beats only in reset. The ingress checks require that a beat
-discarded by the guard belongs to a transfer cut by the reset and that the
-engine sees transfers from their first beat, in order. The pins are checked
-for AXI and stream stability, with the replacement of a pending W or egress
-beat at the reset counted apart (section 8). A test fails on any error, an
-assertion message or the cycle watchdog, and also when the case it aims at
-was not reached. The tests are listed in the table below.
+AR has been accepted, that the W and egress beats pending at the reset have
+been accepted and that every egress frame still open has ended with the
+abort beat. The MAC sinks check the data, TKEEP and TUSER of every engine
+beat (the engine stand-in ends one frame in seven with TUSER) and take abort
+beats only in reset and only after the held beat. The ingress checks
+require that a beat discarded by the guard belongs to a transfer cut by the
+reset and that the engine sees transfers from their first beat, in order.
+The pins are checked at every edge for AXI and stream stability, including
+the first edge after ``rst_n`` falls. The testbench counts the guard's
+events from the pins, with its own view of the engine reset, and compares
+all fourteen counters with ``count_o`` in the middle of every cycle. A test
+fails on any error, an assertion message or the cycle watchdog, and also
+when the case it aims at was not reached. The tests are listed in the table below.
 
 =========================== ==================================================================
 Test                        Content
@@ -283,37 +345,62 @@ Test                        Content
                             in the engine's first active cycle are accepted at once
 ``por_only``                8 power-on resets in traffic, half of them during a drain, with
                             the pins checked idle, then traffic and one engine reset
+``reset_w_stalled``         24 resets in the cycle after an edge at which a W beat waited,
+                            WREADY returned 1 to 20 cycles later, with held beats both last
+                            and not last in their burst
+``reset_egress_stalled``    24 resets in the cycle after an edge at which an egress beat
+                            waited, TREADY returned 1 to 20 cycles later, with held beats
+                            with and without TLAST and with TUSER
+``counters``                Every one of the fourteen counters has counted since the last
+                            power-on reset, with the cycle-by-cycle comparison of all tests
 =========================== ==================================================================
 
-All nine tests pass for seeds 1, 2 and 3 (``make test-port_guard``). Seeds 4
-to 11 were run by hand on the same binary and also pass. For seed 1 the run
-counted 209 engine resets, 35 AW and 46 AR requests completed by the guard,
-about 4,300 W beats sent with zero strobes, 291 abort beats, 421 discarded
-transfers (38 of them ending after the release), 55 replaced W beats and 93
-replaced egress beats. The ``cover`` lines of the log give these per seed.
+The tests run in the order of the table, except that ``por_only`` runs last.
+All twelve tests pass for seeds 1, 2 and 3 (``make test-port_guard``, 38 PASS
+lines with the two lint lines). For seed 1 the run counted 258 engine resets,
+38 AW and 38 AR requests completed by the guard, 4,751 W beats sent with zero
+strobes, 307 abort beats, 537 discarded transfers (40 of them ending after
+the release), 90 held W beats (11 of them last in their burst) and 138 held
+egress beats (33 with TLAST, 6 with TUSER). The counters were compared in
+54,643 cycles. The ``cover`` lines of the log give these per seed.
+
+The stalled-beat tests and the strict stability checks were first run
+against the guard that replaced a pending beat: 10 of the 11 tests of that
+build failed for seed 1, every one on a W or egress beat that changed
+before its ready.
 
 ``make mutants-port_guard`` runs ``dv/port_guard/mutants.sh``, which applies
 the deliberate test bugs in the table below to copies of the module and runs
 seed 1 with the guard's assertions compiled out. They are test bugs, never
-switches in the product.
+switches in the product. For this revision of the guard the script was not
+run whole. Every row marked killed ran on this revision, some of them with
+the testbench before its last change, which added the quiet AXI channels and
+the TREADY hold to ``reset_egress_stalled``. ``no_pending_egress`` lived
+before that change and was killed after it. The rows marked not run were
+killed on the previous revision of the guard only.
 
-===================== ========================================================= ======
-Mutant                Change                                                    Result
-===================== ========================================================= ======
-``no_drain``          Engine released without waiting for the drain             killed
-``wlast_always``      WLAST on every guard beat                                 killed
-``no_bready``         BREADY low in reset                                       killed
-``abort_no_tuser``    Abort beat without TUSER                                  killed
-``no_late_drop``      Ingress drop ends at the release                          killed
-``no_aw_hold``        Pending AW dropped at reset                               killed
-``reads_ignored``     Release without waiting for read bursts                   killed
-``no_pending_egress`` A pending beat without an open frame is not ended         killed
-``no_commit_bypass``  No length for a burst presented while none is open        killed
-``strobes_kept``      Engine W beat passed through in reset                     killed
-``ingress_leak``      Engine sees the rest of a cut ingress transfer            killed
-``commit_on_take``    Burst counted at the AW handshake, not when presented     killed
-===================== ========================================================= ======
+======================= ===================================================== =======
+Mutant                  Change                                                Result
+======================= ===================================================== =======
+``no_drain``            Engine released without waiting for the drain         killed
+``wlast_always``        WLAST on every guard beat                             killed
+``no_bready``           BREADY low in reset                                   killed
+``abort_no_tuser``      Abort beat without TUSER                              killed
+``no_late_drop``        Ingress drop ends at the release                      killed
+``no_aw_hold``          Pending AW dropped at reset                           killed
+``reads_ignored``       Release without waiting for read bursts               killed
+``no_pending_egress``   Release without waiting for a held egress beat        killed
+``no_commit_bypass``    No length for a burst presented while none is open    not run
+``strobes_kept``        Engine W beat passed through in reset                 not run
+``ingress_leak``        Engine sees the rest of a cut ingress transfer        not run
+``commit_on_take``      Burst counted at the AW handshake, not when presented not run
+``w_hold_lost``         Held W beat replaced by a zero-strobe beat            killed
+``egress_hold_lost``    Held egress beat replaced by the abort beat           killed
+``w_hold_one_cycle``    W beat held for one cycle of the reset only           killed
+``resets_every_cycle``  Every cycle in reset counted as an engine reset       killed
+``late_drop_uncounted`` Ingest drops after the release not counted            killed
+``held_as_zero``        Held W beat also counted as a zero-strobe beat        killed
+======================= ===================================================== =======
 
-Not run: formal proofs, coverage collection, gate-level simulation, and the
-guard inside ``jsn_top`` with the real engine units, which waits for the top
-level to instantiate it.
+Not run: formal proofs, coverage collection and gate-level simulation. The
+counter wrap at 2^32 is not simulated.

@@ -92,6 +92,7 @@ Port                      Dir   Type                 Function
 ``stat_read_rsp_valid_i`` in    logic                Read answer, 3 cycles after
                                                      ``stat_read_valid_o``
 ``stat_read_data_i``      in    64 bits              Counter value, valid with the answer
+``guard_count_i``         in    14 x 32 bits         Port guard counters, packed
 ========================= ===== ==================== ==========================================
 
 The parameters are ``Cfg`` (``jsn_cfg_t``, sizes from ``num_streams``,
@@ -198,6 +199,7 @@ Region      Addresses                                Contents
 =========== ======================================== ========================================
 Global      0x00000 to 0x0005C                       20 registers at fixed addresses
 Counters    0x00100 + 4 n, n below 28                ``COUNT[n]``, read only
+Guard       0x00200 + 4 n, n below 14                ``GUARD_COUNT[n]``, read only
 Paths       0x01000 + 0x80 p, p below num_paths      Offsets 0x00 to 0x2C, others unmapped
 Streams     0x04000 + 0x40 s, s below num_streams    16 words
 Templates   0x08000 + 128 t, t below num_templates   32 words, write only
@@ -487,6 +489,14 @@ cycle adds one. ``UNRECOVERABLE`` is counted from ``count_i`` like the
 others, so the retransmit scheduler pulses it when ``unrec_ready_o`` takes its
 event. A counter loads only when it counts.
 
+The 14 port guard counters (``NumGuardCounts``) are kept in
+``jsn_port_guard`` on the power-on reset and reach this unit on
+``guard_count_i``. A read of ``GUARD_COUNT[n]`` returns ``guard_count_i[n]``
+as it is in the cycle after the setup phase, through the same read path as
+the global counters. While this unit is in reset it answers every access at
+once with ``prdata`` zero, so the guard counters are read after the engine
+has left reset.
+
 14 Interrupt
 ============
 
@@ -697,6 +707,8 @@ Test                   Covers
                        between, request fields, 4 and 1 wait states, high word of another
                        counter, high word zero after reset, random mix with other
                        traffic
+``guard_counters``     Every ``GUARD_COUNT[n]`` with random input values, values changed
+                       between reads, refused writes, ``GUARD_COUNT[14]`` unmapped
 ``reset_and_count``    Time base reset values, default period
 ``period_change``      Writes before, on and after a tick, periods 1 and 65,535, zero and
                        other addresses ignored, random periods
@@ -709,8 +721,8 @@ counter register, because 2^32 pulses cannot be simulated.
 19.2 Results
 ------------
 
-``make test-regs`` reported 60 PASS lines and no FAIL: the header compile,
-28 tests in each of the two configurations and 3 time base tests.
+``make test-regs`` reported 62 PASS lines and no FAIL: the header compile,
+29 tests in each of the two configurations and 3 time base tests.
 
 The checks were tried against three deliberate test bugs, each applied to a
 copy of the tree and not kept: a refused commit taken as accepted was

@@ -33,6 +33,10 @@
 
 #define JSN_REG_COUNT(n)         (JSN_REG_COUNT_BASE + 4u * (unsigned)(n))
 
+#define JSN_REG_GUARD_COUNT_BASE 0x00200u
+
+#define JSN_REG_GUARD_COUNT(n)   (JSN_REG_GUARD_COUNT_BASE + 4u * (unsigned)(n))
+
 #define JSN_ID_VALUE             0x4A530100u
 
 /* Reset values */
@@ -149,6 +153,23 @@
 #define JSN_COUNT_REPORTS_REJECTED_0 26u
 #define JSN_COUNT_REPORTS_REJECTED_1 27u
 #define JSN_NUM_GLOBAL_COUNTS       28u
+
+/* Port guard counter indices */
+#define JSN_GUARD_RESETS            0u
+#define JSN_GUARD_AW_HELD           1u
+#define JSN_GUARD_AR_HELD           2u
+#define JSN_GUARD_W_HELD            3u
+#define JSN_GUARD_W_ZERO            4u
+#define JSN_GUARD_B_DRAINED         5u
+#define JSN_GUARD_R_DRAINED         6u
+#define JSN_GUARD_EGRESS_HELD_0     7u
+#define JSN_GUARD_EGRESS_HELD_1     8u
+#define JSN_GUARD_ABORT_0           9u
+#define JSN_GUARD_ABORT_1           10u
+#define JSN_GUARD_INGEST_DROP       11u
+#define JSN_GUARD_REPORT_DROP_0     12u
+#define JSN_GUARD_REPORT_DROP_1     13u
+#define JSN_NUM_GUARD_COUNTS        14u
 
 /* --------------------------------------------------------------------------
  * Path registers

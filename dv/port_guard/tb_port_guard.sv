@@ -104,6 +104,7 @@ module tb_port_guard;
   logic       [NumIngress-1:0]                  e_in_ready;
   logic       [NumIngress-1:0]                  e_in_ready_q;
   logic                                         e_r_ready_q;
+  logic       [NumGuardCounts-1:0][GuardCountW-1:0] guard_count;
 
   jsn_port_guard #(
       .Cfg(Cfg)
@@ -163,7 +164,8 @@ module tb_port_guard;
       .s_report_tready_o(s_in_ready[2:1]),
       .s_report_tlast_i (s_in_last[2:1]),
       .e_report_tvalid_o(e_in_valid[2:1]),
-      .e_report_tready_i(e_in_ready[2:1])
+      .e_report_tready_i(e_in_ready[2:1]),
+      .count_o          (guard_count)
   );
 
   // The engine's ready outputs follow its reset, as in the engine units
@@ -216,13 +218,21 @@ module tb_port_guard;
   int          guard_b_taken;
   int          guard_r_taken;
   int          abort_beats;
+  int          frames_ended;
   int          drops_done;
   int          drops_after_release;
   int          whole_transfers;
-  int          w_replaced;
-  int          egress_replaced;
+  int          w_held;
+  int          w_held_last;
+  int          egress_held;
+  int          egress_held_last;
+  int          egress_held_tuser;
   int          ids_reused;
   int          first_cycle_hits;
+
+  // Expected guard counters, from the pins since the last power-on reset
+  int unsigned model_count     [NumGuardCounts];
+  int          count_checks;
 
   function automatic void fail(string text);
     errors++;
@@ -269,6 +279,11 @@ module tb_port_guard;
   function automatic logic [EgressDataW-1:0] egress_data(int port, int unsigned serial,
                                                          int unsigned beat);
     return EgressDataW'({8'(port), 8'(beat), 32'(serial)});
+  endfunction
+
+  // Frames the engine itself ends with TUSER
+  function automatic bit engine_abort(int unsigned serial);
+    return serial % 7 == 3;
   endfunction
 
   function automatic bit is_abort(int port);
@@ -465,7 +480,7 @@ module tb_port_guard;
           e_tdata[port]  <= egress_data(port, eng_frame_serial[port], eng_frame_beat[port]);
           e_tkeep[port]  <= last ? EgressKeepW'(32'h0000_FFFF) : '1;
           e_tlast[port]  <= last;
-          e_tuser[port]  <= 1'b0;
+          e_tuser[port]  <= last && engine_abort(eng_frame_serial[port]);
         end else begin
           e_tvalid[port] <= 1'b0;
         end
@@ -488,6 +503,8 @@ module tb_port_guard;
   int unsigned                                   mac_serial     [  NumPorts];
   int unsigned                                   mac_beat       [  NumPorts];
   bit          [  NumPorts-1:0]                  egress_owed;
+  bit                                            w_held_owed;
+  bit          [  NumPorts-1:0]                  egress_held_owed;
   bit          [NumIngress-1:0]                  src_on;
   bit          [NumIngress-1:0]                  src_open;
   int unsigned                                   src_serial     [NumIngress];
@@ -513,8 +530,11 @@ module tb_port_guard;
   bit          [  NumPorts-1:0]                  prev_t_pend;
   logic        [  NumPorts-1:0][EgressDataW-1:0] prev_tdata;
   bit          [  NumPorts-1:0]                  prev_tlast;
+  logic        [  NumPorts-1:0][EgressKeepW-1:0] prev_tkeep;
+  bit          [  NumPorts-1:0]                  prev_tuser;
 
   function automatic void env_clear();
+    foreach (model_count[index]) model_count[index] = 0;
     ctl_aw_open.delete();
     ctl_w.delete();
     ctl_b.delete();
@@ -523,6 +543,8 @@ module tb_port_guard;
     ctl_r_on     = 1'b0;
     mac_open     = '0;
     egress_owed  = '0;
+    w_held_owed  = 1'b0;
+    egress_held_owed = '0;
     src_on       = '0;
     src_open     = '0;
     dropping     = '0;
@@ -553,14 +575,35 @@ module tb_port_guard;
     if (ctl_reads.size() != 0) begin
       fail($sformatf("released with %0d read bursts not returned", ctl_reads.size()));
     end
+    if (w_held_owed) fail("released before the W beat pending at reset was accepted");
     if (aw_owed) fail("released before the AW pending at reset was accepted");
     if (ar_owed) fail("released before the AR pending at reset was accepted");
     for (int port = 0; port < NumPorts; port++) begin
-      if (egress_owed[port] || mac_open[port]) begin
+      if (egress_owed[port] || egress_held_owed[port] || mac_open[port]) begin
         fail($sformatf("released with egress %0d frame not ended", port));
       end
     end
   endfunction
+
+  // Counters against the model, in the middle of every cycle. A difference
+  // is reported when it appears or changes, so that one miscount fails the
+  // test in which it happens and not every test after it.
+  logic [GuardCountW-1:0] count_offset[NumGuardCounts];
+
+  initial foreach (count_offset[index]) count_offset[index] = '0;
+
+  always @(negedge clk) begin : counter_check
+    logic [GuardCountW-1:0] offset;
+    for (int index = 0; index < NumGuardCounts; index++) begin
+      offset = guard_count[index] - GuardCountW'(model_count[index]);
+      if (offset != count_offset[index]) begin
+        fail($sformatf("guard counter %s is %0d, expected %0d",
+                       guard_count_e'(index), guard_count[index], model_count[index]));
+        count_offset[index] = offset;
+      end
+    end
+    count_checks++;
+  end
 
   // Pins stay idle while the guard is in power-on reset
   always @(posedge clk) begin : power_on_idle
@@ -573,7 +616,9 @@ module tb_port_guard;
   always @(negedge engine_rst_n) begin : reset_marks
     epoch++;
     resets++;
-    egress_owed = mac_open | prev_t_pend;
+    egress_owed = mac_open;
+    egress_held_owed = prev_t_pend;
+    w_held_owed = prev_w_pend;
     aw_owed = prev_aw_pend;
     aw_owed_serial = 32'(prev_aw.addr[31:6]);
     ar_owed = prev_ar_pend;
@@ -616,33 +661,27 @@ module tb_port_guard;
     end else begin
       cycle++;
 
+      if (prev_engine && !engine_rst_n) model_count[GuardResets]++;
+
       if (engine_rst_n && !prev_engine && dut.guard_rst_n) begin
         check_release();
         release_edge = cycle;
       end
 
-      // Pin rules, with the replacement of a pending W or egress beat at
-      // reset allowed and counted
+      // Pin rules, also across the reset edge
       if (prev_aw_pend && (!m_aw_valid || m_aw != prev_aw)) fail("AW changed before AWREADY");
       if (prev_ar_pend && (!m_ar_valid || m_ar != prev_ar)) fail("AR changed before ARREADY");
       if (prev_w_pend) begin
-        if (!m_w_valid) begin
-          fail("WVALID dropped before WREADY");
-        end else if (m_w != prev_w) begin
-          if (prev_engine && !engine_rst_n && m_w.strb == '0 && m_w.last == prev_w.last) begin
-            w_replaced++;
-          end else begin
-            fail("W changed before WREADY");
-          end
-        end
+        if (!m_w_valid) fail("WVALID dropped before WREADY");
+        else if (m_w != prev_w) fail("W changed before WREADY");
       end
       for (int port = 0; port < NumPorts; port++) begin
         if (!prev_t_pend[port]) continue;
         if (!m_tvalid[port]) begin
           fail($sformatf("egress %0d TVALID dropped before TREADY", port));
-        end else if (m_tdata[port] != prev_tdata[port] || m_tlast[port] != prev_tlast[port]) begin
-          if (prev_engine && !engine_rst_n && is_abort(port)) egress_replaced++;
-          else fail($sformatf("egress %0d beat changed before TREADY", port));
+        end else if (m_tdata[port] != prev_tdata[port] || m_tkeep[port] != prev_tkeep[port] ||
+                     m_tlast[port] != prev_tlast[port] || m_tuser[port] != prev_tuser[port]) begin
+          fail($sformatf("egress %0d beat changed before TREADY", port));
         end
       end
 
@@ -670,16 +709,28 @@ module tb_port_guard;
         burst.beat   = 0;
         ctl_aw_open.push_back(burst);
         if (m_aw.id != '0) fail("write ID other than 0");
-        if (!engine_rst_n) guard_aw_accepted++;
+        if (!engine_rst_n) begin
+          guard_aw_accepted++;
+          model_count[GuardAwHeld]++;
+        end
         if (aw_owed && burst.serial == aw_owed_serial) aw_owed = 1'b0;
       end
 
-      // Write data, matched to bursts in AW order
+      // Write data, matched to bursts in AW order. The beat pending at the
+      // reset is the engine's and is checked as such.
       if (m_w_valid && m_w_ready) begin
         beat.beat     = m_w;
-        beat.in_reset = !engine_rst_n;
+        beat.in_reset = !engine_rst_n && !w_held_owed;
         ctl_w.push_back(beat);
-        if (!engine_rst_n) guard_w_beats++;
+        if (!engine_rst_n && w_held_owed) begin
+          w_held_owed = 1'b0;
+          w_held++;
+          model_count[GuardWHeld]++;
+          if (m_w.last) w_held_last++;
+        end else if (!engine_rst_n) begin
+          guard_w_beats++;
+          model_count[GuardWZero]++;
+        end
       end
       while (ctl_w.size() > 0 && ctl_aw_open.size() > 0) begin
         beat  = ctl_w.pop_front();
@@ -725,7 +776,10 @@ module tb_port_guard;
         if (engine_rst_n && response.epoch != (epoch % 256)) begin
           fail("write response from before the reset reached the engine");
         end
-        if (!engine_rst_n) guard_b_taken++;
+        if (!engine_rst_n) begin
+          guard_b_taken++;
+          model_count[GuardBDrained]++;
+        end
       end
       if (!ctl_b_on && ctl_b.size() > 0 && ctl_b[0].ready_cycle <= cycle && chance(70)) begin
         ctl_b_on = 1'b1;
@@ -750,7 +804,10 @@ module tb_port_guard;
         read.sent        = 0;
         read.ready_cycle = cycle + 64'(random_range(3, read_latency_max));
         ctl_reads.push_back(read);
-        if (!engine_rst_n) guard_ar_accepted++;
+        if (!engine_rst_n) begin
+          guard_ar_accepted++;
+          model_count[GuardArHeld]++;
+        end
         if (ar_owed && read.serial == ar_owed_serial) ar_owed = 1'b0;
       end
 
@@ -760,7 +817,10 @@ module tb_port_guard;
         if (engine_rst_n && read.epoch != (epoch % 256)) begin
           fail($sformatf("read data of ID %0d from before the reset reached the engine", read.id));
         end
-        if (!engine_rst_n) guard_r_taken++;
+        if (!engine_rst_n) begin
+          guard_r_taken++;
+          model_count[GuardRDrained]++;
+        end
         read.sent++;
         if (read.sent > read.len) begin
           foreach (ctl_reads[index]) begin
@@ -798,20 +858,35 @@ module tb_port_guard;
       // MAC sinks
       for (int port = 0; port < NumPorts; port++) begin
         if (!(m_tvalid[port] && m_tready[port])) continue;
-        if (m_tuser[port]) begin
-          if (!is_abort(port))
-            fail($sformatf("egress %0d: TUSER on a beat that is not an abort", port));
+        if (is_abort(port)) begin
           if (engine_rst_n) fail($sformatf("egress %0d: abort beat from the engine", port));
-          if (!egress_owed[port])
+          if (!egress_owed[port] || egress_held_owed[port])
             fail($sformatf("egress %0d: abort beat with no frame owed", port));
           egress_owed[port] = 1'b0;
           mac_open[port]    = 1'b0;
           abort_beats++;
+          model_count[int'(GuardAbort0)+port]++;
+          frames_ended++;
         end else begin
-          if (!engine_rst_n) fail($sformatf("egress %0d: engine beat in reset", port));
+          if (!engine_rst_n && !egress_held_owed[port]) begin
+            fail($sformatf("egress %0d: engine beat in reset", port));
+          end else if (!engine_rst_n) begin
+            egress_held_owed[port] = 1'b0;
+            egress_owed[port] = !m_tlast[port];
+            egress_held++;
+            model_count[int'(GuardEgressHeld0)+port]++;
+            if (m_tlast[port]) egress_held_last++;
+            if (m_tlast[port] && mac_open[port]) frames_ended++;
+            if (m_tuser[port]) egress_held_tuser++;
+          end
           if (!mac_open[port]) begin
             mac_serial[port] = m_tdata[port][31:0];
             mac_beat[port]   = 0;
+          end
+          if (m_tkeep[port] != (m_tlast[port] ? EgressKeepW'(32'h0000_FFFF) : '1) ||
+              m_tuser[port] != (m_tlast[port] && engine_abort(mac_serial[port]))) begin
+            fail($sformatf("egress %0d: frame %0d beat %0d with wrong TKEEP or TUSER", port,
+                           mac_serial[port], mac_beat[port]));
           end
           if (m_tdata[port] != egress_data(port, mac_serial[port], mac_beat[port])) begin
             fail($sformatf(
@@ -833,6 +908,7 @@ module tb_port_guard;
         if (!(s_in_valid[index] && s_in_ready[index])) continue;
         seen = e_in_valid[index] && e_in_ready[index];
         if (!seen) begin
+          model_count[(index == 0) ? int'(GuardIngestDrop) : int'(GuardReportDrop0) + index - 1]++;
           if (!(dropping[index] && drop_serial[index] == src_serial[index])) begin
             fail($sformatf("ingress %0d: beat of transfer %0d discarded", index, src_serial[index]
                  ));
@@ -877,6 +953,8 @@ module tb_port_guard;
       prev_t_pend  = m_tvalid & ~m_tready;
       prev_tdata   = m_tdata;
       prev_tlast   = m_tlast;
+      prev_tkeep   = m_tkeep;
+      prev_tuser   = m_tuser;
 
       // Ready and valid choices for the next cycle
       m_aw_ready  <= !hold_aw_ready && chance(aw_ready_pct);
@@ -901,6 +979,8 @@ module tb_port_guard;
     CondIngress,
     CondPending,
     CondSourcesIdle,
+    CondWStall,
+    CondEgressStall,
     CondAny
   } condition_e;
 
@@ -921,6 +1001,8 @@ module tb_port_guard;
       CondIngress: return src_open[0] && (src_open[1] || src_open[2]);
       CondPending: return prev_aw_pend && prev_ar_pend;
       CondSourcesIdle: return src_open == '0 && s_in_valid == '0 && src_on == '0;
+      CondWStall: return prev_engine && prev_w_pend;
+      CondEgressStall: return prev_engine && prev_t_pend != '0;
       default: return 1'b1;
     endcase
   endfunction
@@ -1062,11 +1144,11 @@ module tb_port_guard;
   task automatic test_egress();
     int count_start;
     begin_test("reset_mid_egress");
-    count_start   = abort_beats;
+    count_start   = frames_ended;
     mac_ready_pct = 50;
     reset_on(CondEgress, Rounds, 4);
-    end_test("reset_mid_egress", abort_beats - count_start >= 2 * Rounds,
-             "frames open on both ports");
+    end_test("reset_mid_egress", frames_ended - count_start >= 2 * Rounds,
+             "frames open on both ports ended in reset");
   endtask
 
   task automatic test_ingress();
@@ -1093,7 +1175,7 @@ module tb_port_guard;
     begin_test("reset_aw_ar_pending");
     aw_start = guard_aw_accepted;
     ar_start = guard_ar_accepted;
-    w_start  = w_replaced;
+    w_start  = w_held;
     for (int round = 0; round < Rounds; round++) begin
       hold_aw_ready = 1'b1;
       hold_ar_ready = 1'b1;
@@ -1113,14 +1195,79 @@ module tb_port_guard;
       run_cycles(random_range(20, 100));
     end
     end_test("reset_aw_ar_pending",
-             guard_aw_accepted > aw_start && guard_ar_accepted > ar_start && w_replaced > w_start,
+             guard_aw_accepted > aw_start && guard_ar_accepted > ar_start && w_held > w_start,
              "AW, AR and W pending at reset");
   endtask
 
+  // The reset falls in the cycle after an edge at which the beat waited
+  task automatic test_w_stalled();
+    bit met;
+    int held_start;
+    int last_start;
+    begin_test("reset_w_stalled");
+    held_start = w_held;
+    last_start = w_held_last;
+    for (int round = 0; round < Rounds; round++) begin
+      w_ready_pct = 10;
+      write_pct   = 60;
+      wait_for(CondWStall, met);
+      if (!met) break;
+      fork
+        pulse_reset(random_range(0, 4));
+        begin
+          run_cycles(random_range(1, 20));
+          w_ready_pct = 70;
+        end
+      join
+      wait_release();
+      run_cycles(random_range(20, 100));
+    end
+    end_test("reset_w_stalled",
+             w_held - held_start >= Rounds && w_held_last > last_start &&
+             (w_held - held_start) > (w_held_last - last_start),
+             "W beats held at reset, last and not last of their burst");
+  endtask
+
+  task automatic test_egress_stalled();
+    bit met;
+    int held_start;
+    int last_start;
+    begin_test("reset_egress_stalled");
+    held_start = egress_held;
+    last_start = egress_held_last;
+
+    // No AXI traffic, so that only the held beat can delay the release
+    write_pct = 0;
+    read_pct  = 0;
+    run_cycles(300);
+    for (int round = 0; round < Rounds; round++) begin
+      mac_ready_pct = 10;
+      frame_pct     = 60;
+      wait_for(CondEgressStall, met);
+      if (!met) break;
+      fork
+        pulse_reset(random_range(0, 4));
+        begin
+          // The MAC may hold the beat past the third edge after rst_n rises
+          mac_ready_pct = 0;
+          run_cycles(random_range(1, 20));
+          mac_ready_pct = 75;
+        end
+      join
+      wait_release();
+      run_cycles(random_range(20, 100));
+    end
+    end_test("reset_egress_stalled",
+             egress_held - held_start >= Rounds && egress_held_last > last_start &&
+             (egress_held - held_start) > (egress_held_last - last_start) &&
+             egress_held_tuser > 0,
+             "egress beats held at reset, with and without TLAST, and with TUSER");
+  endtask
+
   task automatic test_random();
-    int replaced_start;
+    int held_start;
     begin_test("reset_random");
-    replaced_start = egress_replaced;
+    held_start = egress_held;
     for (int round = 0; round < 3 * Rounds; round++) begin
       aw_ready_pct  = random_range(20, 100);
       w_ready_pct   = random_range(20, 100);
@@ -1130,8 +1277,7 @@ module tb_port_guard;
       pulse_reset(random_range(0, 8));
       wait_release();
     end
-    end_test("reset_random", egress_replaced > replaced_start,
-             "pending egress beat replaced at reset");
+    end_test("reset_random", egress_held > held_start, "pending egress beat held at reset");
   endtask
 
   task automatic test_first_cycle();
@@ -1160,6 +1306,20 @@ module tb_port_guard;
       run_cycles(random_range(20, 100));
     end
     end_test("first_cycle_access", first_cycle_hits - count_start == 8, "eight releases");
+  endtask
+
+  // The counters are compared with the model in every cycle. This test
+  // requires that every counter has counted since the power-on reset.
+  task automatic test_counters();
+    bit every;
+    begin_test("counters");
+    pulse_reset(2);
+    wait_release();
+    run_cycles(100);
+    every = 1'b1;
+    foreach (model_count[index]) if (model_count[index] == 0) every = 1'b0;
+    $display("cover counters before power-on reset %0p", model_count);
+    end_test("counters", every, "every guard counter non-zero");
   endtask
 
   task automatic test_por();
@@ -1215,8 +1375,11 @@ module tb_port_guard;
     test_egress();
     test_ingress();
     test_pending();
+    test_w_stalled();
+    test_egress_stalled();
     test_random();
     test_first_cycle();
+    test_counters();
     test_por();
 
     $display("cover resets %0d, mid write %0d, reads out %0d, egress owed %0d, ingress open %0d",
@@ -1226,8 +1389,10 @@ module tb_port_guard;
              abort_beats);
     $display("cover drops %0d (%0d after release), whole transfers %0d, IDs reused %0d",
              drops_done, drops_after_release, whole_transfers, ids_reused);
-    $display("cover replaced W beats %0d, replaced egress beats %0d, first-cycle releases %0d",
-             w_replaced, egress_replaced, first_cycle_hits);
+    $display("cover held W beats %0d (%0d last), held egress beats %0d (%0d last, %0d TUSER)",
+             w_held, w_held_last, egress_held, egress_held_last, egress_held_tuser);
+    $display("cover first-cycle releases %0d", first_cycle_hits);
+    $display("cover counters checked in %0d cycles, last values %0p", count_checks, model_count);
     $display("tb_port_guard: %0d passed, %0d failed, seed %0d", tests_passed, tests_failed, seed);
     $finish;
   end

@@ -35,6 +35,22 @@ int main(void) {
 
   /* Counters */
   DUMP("NumGlobalCounts", JSN_NUM_GLOBAL_COUNTS);
+  DUMP("RegGuardCountBase", JSN_REG_GUARD_COUNT_BASE);
+  DUMP("NumGuardCounts", JSN_NUM_GUARD_COUNTS);
+  DUMP("GuardResets", JSN_GUARD_RESETS);
+  DUMP("GuardAwHeld", JSN_GUARD_AW_HELD);
+  DUMP("GuardArHeld", JSN_GUARD_AR_HELD);
+  DUMP("GuardWHeld", JSN_GUARD_W_HELD);
+  DUMP("GuardWZero", JSN_GUARD_W_ZERO);
+  DUMP("GuardBDrained", JSN_GUARD_B_DRAINED);
+  DUMP("GuardRDrained", JSN_GUARD_R_DRAINED);
+  DUMP("GuardEgressHeld0", JSN_GUARD_EGRESS_HELD_0);
+  DUMP("GuardEgressHeld1", JSN_GUARD_EGRESS_HELD_1);
+  DUMP("GuardAbort0", JSN_GUARD_ABORT_0);
+  DUMP("GuardAbort1", JSN_GUARD_ABORT_1);
+  DUMP("GuardIngestDrop", JSN_GUARD_INGEST_DROP);
+  DUMP("GuardReportDrop0", JSN_GUARD_REPORT_DROP_0);
+  DUMP("GuardReportDrop1", JSN_GUARD_REPORT_DROP_1);
   DUMP("CntIngestDisabled", JSN_COUNT_INGEST_DISABLED);
   DUMP("CntIngestProtocol", JSN_COUNT_INGEST_PROTOCOL);
   DUMP("CntWriteError", JSN_COUNT_WRITE_ERROR);

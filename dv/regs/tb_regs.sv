@@ -75,6 +75,7 @@ module tb_regs;
   logic          [        31:0]       swq_data            [NumPorts];
   logic          [NumPorts-1:0]       swq_pop;
   count_pulse_t                       count_pulse;
+  logic [NumGuardCounts-1:0][31:0]    guard_count;
   logic          [NumPaths-1:0][31:0] path_rate;
   logic          [NumPaths-1:0][31:0] path_srtt;
   logic          [        12:0]       clock_enable;
@@ -132,7 +133,8 @@ module tb_regs;
       .stat_read_valid_o    (stat_read_valid),
       .stat_read_o          (stat_read),
       .stat_read_rsp_valid_i(stat_rsp_valid),
-      .stat_read_data_i     (stat_rsp_data)
+      .stat_read_data_i     (stat_rsp_data),
+      .guard_count_i        (guard_count)
   );
 
   longint cycle;
@@ -228,7 +230,8 @@ module tb_regs;
     AccStream,
     AccTemplate,
     AccStatLow,
-    AccStatHigh
+    AccStatHigh,
+    AccGuard
   } access_e;
 
   // Independent decode of the address map
@@ -279,6 +282,7 @@ module tb_regs;
     endcase
     value = int'(addr);
     if (value >= 'h00100 && value < 'h00100 + 4 * GlobalCounts) return AccCount;
+    if (value >= 'h00200 && value < 'h00200 + 4 * 14) return AccGuard;
     if (value >= 'h10000 && value < 'h10000 + 'h1000 * NumPorts) return AccSwq;
     if (value >= 'h01000 && value < 'h01000 + 'h80 * NumPaths && addr[6:0] <= 7'h24) return AccPath;
     if (value >= 'h01000 && value < 'h01000 + 'h80 * NumPaths && addr[6:0] <= 7'h2C)
@@ -427,7 +431,7 @@ module tb_regs;
     if (!write) return access == AccTemplate;
     if (strb != 4'hF) return 1'b1;
     if (access == AccRo || access == AccCount || access == AccSwq || access == AccPathRo ||
-        access == AccStatLow || access == AccStatHigh)
+        access == AccStatLow || access == AccStatHigh || access == AccGuard)
       return 1'b1;
     if (addr == 20'h00018) return (data == 0) || (data > 65535);
     if (addr == 20'h0003C) return (data == 0) || (data > 64);
@@ -493,6 +497,7 @@ module tb_regs;
     ))
       AccRw:    return m_global[addr];
       AccCount: return m_count[(int'(addr)-'h00100)>>2];
+      AccGuard: return guard_count[(int'(addr)-'h00200)>>2];
       AccWo:    return 32'd0;
       AccSwq:   return swq_value((int'(addr) - 'h10000) >> 12, int'(addr[11:2]));
       AccStatHigh: return m_stat_high;
@@ -2356,6 +2361,22 @@ module tb_regs;
     expected["RegCountBase"]        = 32'(RegCountBase);
     expected["JsnIdValue"]          = JsnIdValue;
     expected["NumGlobalCounts"]     = 32'(NumGlobalCounts);
+    expected["RegGuardCountBase"]   = 32'(RegGuardCountBase);
+    expected["NumGuardCounts"]      = 32'(NumGuardCounts);
+    expected["GuardResets"]         = 32'(GuardResets);
+    expected["GuardAwHeld"]         = 32'(GuardAwHeld);
+    expected["GuardArHeld"]         = 32'(GuardArHeld);
+    expected["GuardWHeld"]          = 32'(GuardWHeld);
+    expected["GuardWZero"]          = 32'(GuardWZero);
+    expected["GuardBDrained"]       = 32'(GuardBDrained);
+    expected["GuardRDrained"]       = 32'(GuardRDrained);
+    expected["GuardEgressHeld0"]    = 32'(GuardEgressHeld0);
+    expected["GuardEgressHeld1"]    = 32'(GuardEgressHeld1);
+    expected["GuardAbort0"]         = 32'(GuardAbort0);
+    expected["GuardAbort1"]         = 32'(GuardAbort1);
+    expected["GuardIngestDrop"]     = 32'(GuardIngestDrop);
+    expected["GuardReportDrop0"]    = 32'(GuardReportDrop0);
+    expected["GuardReportDrop1"]    = 32'(GuardReportDrop1);
     expected["CntIngestDisabled"]   = 32'(CntIngestDisabled);
     expected["CntIngestProtocol"]   = 32'(CntIngestProtocol);
     expected["CntWriteError"]       = 32'(CntWriteError);
@@ -2720,6 +2741,24 @@ module tb_regs;
   // Clock enables, event threshold, interrupt causes and statistics
   // ========================================================================
 
+  // The guard counters come from outside the unit and are read only. They
+  // are not reset with the unit.
+  task automatic test_guard_counters();
+    for (int index = 0; index < NumGuardCounts; index++) guard_count[index] = $urandom;
+    do_reset();
+    for (int index = 0; index < NumGuardCounts; index++) apb_check(20'h00200 + 20'(4 * index));
+    for (int round = 0; round < 40; round++) begin
+      guard_count[$urandom_range(NumGuardCounts - 1)] = $urandom;
+      apb_check(20'h00200 + 20'(4 * $urandom_range(NumGuardCounts - 1)));
+    end
+    for (int index = 0; index < NumGuardCounts; index++) begin
+      expect_error(1'b1, 20'h00200 + 20'(4 * index), 32'd0, 4'hF, "guard counter write");
+    end
+    expect_error(1'b0, 20'h00200 + 20'(4 * NumGuardCounts), 32'd0, 4'h0,
+                 "read past the guard counters");
+    finish_test("guard_counters");
+  endtask
+
   task automatic test_clock_enable();
     do_reset();
     check(clock_enable == '0, "clock_enable_o after reset");
@@ -3069,6 +3108,7 @@ module tb_regs;
     pwdata  = '0;
     pstrb   = '0;
     pprot   = '0;
+    guard_count = '0;
     for (int stream = 0; stream < NumStreams; stream++) m_status_table[stream] = '0;
 
     test_reset_values();
@@ -3099,6 +3139,7 @@ module tb_regs;
     test_event_threshold();
     test_interrupt_causes();
     test_statistics();
+    test_guard_counters();
 
     $display("%s: %0d tests failed, %0d cycles", Prefix, tests_failed, cycle);
     $finish;

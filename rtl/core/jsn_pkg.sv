@@ -178,6 +178,29 @@ package jsn_pkg;
 
   localparam int unsigned NumGlobalCounts = 28;
 
+  // Port guard counters, index from RegGuardCountBase in 32-bit words
+  localparam logic [ApbAddrW-1:0] RegGuardCountBase = 20'h0_0200;
+
+  typedef enum logic [3:0] {
+    GuardResets       = 4'd0,
+    GuardAwHeld       = 4'd1,
+    GuardArHeld       = 4'd2,
+    GuardWHeld        = 4'd3,
+    GuardWZero        = 4'd4,
+    GuardBDrained     = 4'd5,
+    GuardRDrained     = 4'd6,
+    GuardEgressHeld0  = 4'd7,
+    GuardEgressHeld1  = 4'd8,
+    GuardAbort0       = 4'd9,
+    GuardAbort1       = 4'd10,
+    GuardIngestDrop   = 4'd11,
+    GuardReportDrop0  = 4'd12,
+    GuardReportDrop1  = 4'd13
+  } guard_count_e;
+
+  localparam int unsigned NumGuardCounts = 14;
+  localparam int unsigned GuardCountW    = 32;
+
   // Per-path block: base + path * PathBlockBytes
   localparam logic [ApbAddrW-1:0] RegPathBase     = 20'h0_1000;
   localparam int unsigned         PathBlockBytes  = 'h80;

@@ -62,7 +62,8 @@ module jsn_port_guard
     output logic       [1:0]                  s_report_tready_o,
     input  logic       [1:0]                  s_report_tlast_i,
     output logic       [1:0]                  e_report_tvalid_o,
-    input  logic       [1:0]                  e_report_tready_i
+    input  logic       [1:0]                  e_report_tready_i,
+    output logic       [NumGuardCounts-1:0][GuardCountW-1:0] count_o
 );
 
   // ========================================================================
@@ -168,6 +169,8 @@ module jsn_port_guard
   logic                  w_last;
   logic                  w_take;
   logic                  w_done;
+  logic                  w_stall_q;
+  axi_wdata_t            w_hold_q;
 
   // A burst presented in this cycle is the head when none is open
   assign head_len = (open_count_q == '0) ? BeatW'(e_aw_i.len) : burst_len_q[burst_head_q];
@@ -178,13 +181,24 @@ module jsn_port_guard
   assign w_take = m_w_valid_o && m_w_ready_i;
   assign w_done = w_take && w_last;
 
+  // A beat held at the reset goes first, then the zero-strobe beats
   always_comb begin
-    if (in_reset) begin
+    if (!in_reset) begin
+      m_w_o = e_w_i;
+    end else if (w_stall_q) begin
+      m_w_o = w_hold_q;
+    end else begin
       m_w_o      = '0;
       m_w_o.last = w_last;
-    end else begin
-      m_w_o = e_w_i;
     end
+  end
+
+  // An engine beat that waits at an edge must appear unchanged in the next
+  // cycle, also when the engine reset falls in between. The copy loads only
+  // in the first cycle that a beat waits, because the engine holds it from
+  // then on.
+  always_ff @(posedge clk) begin
+    if (!in_reset && e_w_valid_i && !m_w_ready_i && !w_stall_q) w_hold_q <= e_w_i;
   end
 
   always_ff @(posedge clk or negedge guard_rst_n) begin
@@ -193,7 +207,9 @@ module jsn_port_guard
       burst_tail_q <= '0;
       open_count_q <= '0;
       w_beat_q     <= '0;
+      w_stall_q    <= 1'b0;
     end else begin
+      w_stall_q    <= (in_reset ? w_stall_q : e_w_valid_i) && !m_w_ready_i;
       if (aw_commit) burst_tail_q <= burst_tail_q + 1'b1;
       if (w_done) burst_head_q <= burst_head_q + 1'b1;
       open_count_q <= open_count_q + OpenCountW'(aw_commit) - OpenCountW'(w_done);
@@ -264,28 +280,39 @@ module jsn_port_guard
   // Egress ports
   // ========================================================================
 
-  logic [NumPorts-1:0] egress_open_q;
-  logic [NumPorts-1:0] egress_pending_q;
-  logic [NumPorts-1:0] egress_owed;
-  logic [NumPorts-1:0] egress_take;
+  logic [NumPorts-1:0]                  egress_open_q;
+  logic [NumPorts-1:0]                  egress_stall_q;
+  logic [NumPorts-1:0]                  egress_owed;
+  logic [NumPorts-1:0]                  egress_take;
+  logic [NumPorts-1:0][EgressDataW-1:0] hold_tdata_q;
+  logic [NumPorts-1:0][EgressKeepW-1:0] hold_tkeep_q;
+  logic [NumPorts-1:0]                  hold_tlast_q;
+  logic [NumPorts-1:0]                  hold_tuser_q;
 
-  assign egress_owed = egress_open_q | egress_pending_q;
+  assign egress_owed = egress_open_q | egress_stall_q;
 
-  // The abort beat ends an open frame, or stands in for a pending beat
+  // A beat held at the reset goes first. The abort beat then ends the frame
+  // if the held beat left it open.
   always_comb begin
     for (int port = 0; port < NumPorts; port++) begin
-      if (in_reset) begin
-        m_tvalid_o[port] = egress_owed[port];
-        m_tdata_o[port]  = '0;
-        m_tkeep_o[port]  = EgressKeepW'(1);
-        m_tlast_o[port]  = 1'b1;
-        m_tuser_o[port]  = 1'b1;
-      end else begin
+      if (!in_reset) begin
         m_tvalid_o[port] = e_tvalid_i[port];
         m_tdata_o[port]  = e_tdata_i[port];
         m_tkeep_o[port]  = e_tkeep_i[port];
         m_tlast_o[port]  = e_tlast_i[port];
         m_tuser_o[port]  = e_tuser_i[port];
+      end else if (egress_stall_q[port]) begin
+        m_tvalid_o[port] = 1'b1;
+        m_tdata_o[port]  = hold_tdata_q[port];
+        m_tkeep_o[port]  = hold_tkeep_q[port];
+        m_tlast_o[port]  = hold_tlast_q[port];
+        m_tuser_o[port]  = hold_tuser_q[port];
+      end else begin
+        m_tvalid_o[port] = egress_open_q[port];
+        m_tdata_o[port]  = '0;
+        m_tkeep_o[port]  = EgressKeepW'(1);
+        m_tlast_o[port]  = 1'b1;
+        m_tuser_o[port]  = 1'b1;
       end
     end
   end
@@ -295,11 +322,23 @@ module jsn_port_guard
 
   always_ff @(posedge clk or negedge guard_rst_n) begin
     if (!guard_rst_n) begin
-      egress_open_q    <= '0;
-      egress_pending_q <= '0;
+      egress_open_q  <= '0;
+      egress_stall_q <= '0;
     end else begin
-      egress_open_q    <= (egress_open_q & ~egress_take) | (egress_take & ~m_tlast_o);
-      egress_pending_q <= m_tvalid_o & ~m_tready_i;
+      egress_open_q  <= (egress_open_q & ~egress_take) | (egress_take & ~m_tlast_o);
+      egress_stall_q <= (in_reset ? egress_stall_q : e_tvalid_i) & ~m_tready_i;
+    end
+  end
+
+  // Loaded as the W copy is
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < NumPorts; port++) begin
+      if (!in_reset && e_tvalid_i[port] && !m_tready_i[port] && !egress_stall_q[port]) begin
+        hold_tdata_q[port] <= e_tdata_i[port];
+        hold_tkeep_q[port] <= e_tkeep_i[port];
+        hold_tlast_q[port] <= e_tlast_i[port];
+        hold_tuser_q[port] <= e_tuser_i[port];
+      end
     end
   end
 
@@ -346,10 +385,51 @@ module jsn_port_guard
   end
 
   // ========================================================================
+  // Counters
+  // ========================================================================
+
+  logic                                       engine_seen_q;
+  logic [NumGuardCounts-1:0]                  count_event;
+  logic [NumGuardCounts-1:0][GuardCountW-1:0] count_q;
+
+  always_comb begin
+    count_event                  = '0;
+    count_event[GuardResets]     = engine_seen_q && in_reset;
+    count_event[GuardAwHeld]     = in_reset && aw_take;
+    count_event[GuardArHeld]     = in_reset && ar_take;
+    count_event[GuardWHeld]      = in_reset && w_stall_q && m_w_ready_i;
+    count_event[GuardWZero]      = in_reset && !w_stall_q && w_take;
+    count_event[GuardBDrained]   = in_reset && m_b_valid_i && m_b_ready_o;
+    count_event[GuardRDrained]   = in_reset && m_r_valid_i && m_r_ready_o;
+    count_event[GuardIngestDrop] = in_take[0] && in_drop[0];
+    for (int port = 0; port < NumPorts; port++) begin
+      count_event[int'(GuardEgressHeld0)+port] = in_reset && egress_stall_q[port] &&
+          m_tready_i[port];
+      count_event[int'(GuardAbort0)+port] = in_reset && !egress_stall_q[port] &&
+          egress_take[port];
+      count_event[int'(GuardReportDrop0)+port] = in_take[1+port] && in_drop[1+port];
+    end
+  end
+
+  always_ff @(posedge clk or negedge guard_rst_n) begin
+    if (!guard_rst_n) begin
+      engine_seen_q <= 1'b0;
+      count_q       <= '0;
+    end else begin
+      engine_seen_q <= engine_q;
+      for (int index = 0; index < NumGuardCounts; index++) begin
+        if (count_event[index]) count_q[index] <= count_q[index] + 1'b1;
+      end
+    end
+  end
+
+  assign count_o = count_q;
+
+  // ========================================================================
   // Drain
   // ========================================================================
 
-  assign drained = !aw_pending_q && !ar_pending_q && (open_count_q == '0) &&
+  assign drained = !aw_pending_q && !ar_pending_q && !w_stall_q && (open_count_q == '0) &&
       (write_count_q == '0) && (read_busy_q == '0) && (egress_owed == '0);
 
   // ========================================================================
@@ -395,6 +475,30 @@ module jsn_port_guard
       e_ar_i
   )))
   else $error("jsn_port_guard: engine changed AR before ARREADY");
+
+  a_engine_w_stable :
+  assert property (@(posedge clk) disable iff (!guard_rst_n)
+                   !in_reset && e_w_valid_i && !m_w_ready_i |=>
+                   in_reset || (e_w_valid_i && $stable(
+      e_w_i
+  )))
+  else $error("jsn_port_guard: engine changed W before WREADY");
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_engine_egress_check
+    a_engine_egress_stable :
+    assert property (@(posedge clk) disable iff (!guard_rst_n)
+                     !in_reset && e_tvalid_i[port] && !m_tready_i[port] |=>
+                     in_reset || (e_tvalid_i[port] && $stable(
+        e_tdata_i[port]
+    ) && $stable(
+        e_tkeep_i[port]
+    ) && $stable(
+        e_tlast_i[port]
+    ) && $stable(
+        e_tuser_i[port]
+    )))
+    else $error("jsn_port_guard: engine changed egress %0d beat before TREADY", port);
+  end
 
   a_read_id_free :
   assert property (@(posedge clk) disable iff (!guard_rst_n) ar_take |-> !read_busy_q[m_ar_o.id])
@@ -477,7 +581,11 @@ module jsn_port_guard
                      m_tvalid_o[port] && $stable(
         m_tdata_o[port]
     ) && $stable(
+        m_tkeep_o[port]
+    ) && $stable(
         m_tlast_o[port]
+    ) && $stable(
+        m_tuser_o[port]
     ))
     else $error("jsn_port_guard: egress %0d beat changed before TREADY", port);
   end

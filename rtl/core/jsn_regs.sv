@@ -63,7 +63,8 @@ module jsn_regs
     output logic                                         stat_read_valid_o,
     output stat_read_t                                   stat_read_o,
     input  logic                                         stat_read_rsp_valid_i,
-    input  logic          [        StatW-1:0]            stat_read_data_i
+    input  logic          [        StatW-1:0]            stat_read_data_i,
+    input  logic          [NumGuardCounts-1:0][GuardCountW-1:0] guard_count_i
 );
 
   // ========================================================================
@@ -77,6 +78,7 @@ module jsn_regs
   localparam int unsigned NumPorts = Cfg.num_ports;
 
   localparam int unsigned CountEnd = int'(RegCountBase) + 4 * NumGlobalCounts;
+  localparam int unsigned GuardCountEnd = int'(RegGuardCountBase) + 4 * NumGuardCounts;
   localparam int unsigned PathEnd = int'(RegPathBase) + NumPaths * PathBlockBytes;
   localparam int unsigned StreamEnd = int'(RegStreamBase) + NumStreams * StreamBlockBytes;
   localparam int unsigned TemplateEnd = int'(RegTemplateBase) + NumTemplates * TemplateBytes;
@@ -255,6 +257,7 @@ module jsn_regs
   logic       [    ApbDataW-1:0] global_rdata;
   logic       [    ApbDataW-1:0] path_rdata;
   logic       [    ApbDataW-1:0] events_rdata;
+  logic       [    ApbDataW-1:0] guard_rdata;
 
   logic                          pready_q;
   logic                          pslverr_q;
@@ -323,6 +326,10 @@ module jsn_regs
       end
       default: begin
         if (int'(word_addr) >= int'(RegCountBase) && int'(word_addr) < CountEnd) begin
+          decode_kind = KindGlobal;
+          read_only   = 1'b1;
+        end else if (int'(word_addr) >= int'(RegGuardCountBase) &&
+                     int'(word_addr) < GuardCountEnd) begin
           decode_kind = KindGlobal;
           read_only   = 1'b1;
         end else if (int'(word_addr) >= int'(RegPathBase) && int'(word_addr) < PathEnd) begin
@@ -468,7 +475,7 @@ module jsn_regs
         end else if (req_kind_q != KindStream) begin
           global_access = 1'b1;
           cfg_emit      = req_write_q;
-          rdata_d       = global_rdata | path_rdata | events_rdata;
+          rdata_d       = global_rdata | path_rdata | events_rdata | guard_rdata;
           load_rdata    = !req_write_q;
           respond       = 1'b1;
           state_d       = StIdle;
@@ -730,6 +737,20 @@ module jsn_regs
       .rdata_o      (events_rdata),
       .irq_o        (irq_o)
   );
+
+  // Port guard counters, kept in the guard on the power-on reset
+  localparam int unsigned GuardIndexW = $clog2(NumGuardCounts);
+
+  logic [GuardIndexW-1:0] guard_index;
+
+  assign guard_index = GuardIndexW'((req_addr_q - RegGuardCountBase) >> 2);
+
+  always_comb begin
+    guard_rdata = '0;
+    if (int'(req_addr_q) >= int'(RegGuardCountBase) && int'(req_addr_q) < GuardCountEnd) begin
+      guard_rdata = guard_count_i[guard_index];
+    end
+  end
 
   // ========================================================================
   // Stream flags and stream copy RAM

@@ -243,6 +243,7 @@ module jsn_top
   parity_done_t                      parity_done [Cfg.num_ports];
 
   logic [NumClockGates-1:0]          clock_enable;
+  logic [NumGuardCounts-1:0][GuardCountW-1:0] guard_count;
   logic [NumClockGates-1:0]          gate_active;
   logic [NumClockGates-1:0]          gate_clk;
 
@@ -355,7 +356,8 @@ module jsn_top
     .stat_read_valid_o   (stat_read_valid),
     .stat_read_o         (stat_read),
     .stat_read_rsp_valid_i (stat_read_rsp_valid),
-    .stat_read_data_i    (stat_read_data)
+    .stat_read_data_i    (stat_read_data),
+    .guard_count_i       (guard_count)
   );
 
   // ------------------------------------------------------------------------
@@ -821,7 +823,8 @@ module jsn_top
     .s_report_tready_o (s_report_tready),
     .s_report_tlast_i  (s_report_tlast),
     .e_report_tvalid_o (engine_report_tvalid),
-    .e_report_tready_i (engine_report_tready)
+    .e_report_tready_i (engine_report_tready),
+    .count_o           (guard_count)
   );
 
   assign m_axi_awid    = pin_aw.id;
