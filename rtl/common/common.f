@@ -5,3 +5,4 @@ rtl/common/jsn_reset_sync.sv
 rtl/common/jsn_fifo.sv
 rtl/common/jsn_fifo_ram.sv
 rtl/common/jsn_csum_tree.sv
+rtl/common/jsn_skid.sv
