@@ -65,6 +65,12 @@ module jsn_tb_axi_mem
   longint unsigned read_error_burst         [$];
   // An address here fails the first read burst that covers it only
   longint unsigned read_error_once          [$];
+  // Descriptor bursts that fail, keyed by stream x 2^32 + packet number
+  bit              write_error_packets      [longint unsigned];
+  // Random SLVERR on write bursts that start in [low, high)
+  int unsigned     write_error_per_mille = 0;
+  longint unsigned write_error_low = 0;
+  longint unsigned write_error_high = 0;
 
   // ========================================================================
   // State and statistics
@@ -126,9 +132,12 @@ module jsn_tb_axi_mem
   bit                      engine_reset;
   bit                      guard_aw_pending;
   bit                      guard_ar_pending;
+  bit                      guard_w_held;
+  bit                      w_waiting;
   int unsigned             guard_w_owed;
   int unsigned             guard_bursts;
   int unsigned             guard_w_beats;
+  int unsigned             guard_w_held_beats;
   int unsigned             guard_b_drained;
   int unsigned             guard_r_drained;
   int unsigned             guard_errors;
@@ -146,6 +155,10 @@ module jsn_tb_axi_mem
   int unsigned             write_over_read;
   longint unsigned         write_over_read_addr;
 
+  // marks the stray responses below for the protocol checker
+  logic                    b_injected;
+  logic                    r_injected;
+
   initial begin
     awready = 1'b0;
     wready  = 1'b0;
@@ -158,6 +171,8 @@ module jsn_tb_axi_mem
     rdata   = '0;
     rresp   = '0;
     rlast   = 1'b0;
+    b_injected = 1'b0;
+    r_injected = 1'b0;
     foreach (outstanding_id[i]) outstanding_id[i] = 1'b0;
     r_current            = -1;
     in_reset             = 1'b0;
@@ -175,9 +190,12 @@ module jsn_tb_axi_mem
     engine_reset         = 1'b0;
     guard_aw_pending     = 1'b0;
     guard_ar_pending     = 1'b0;
+    guard_w_held         = 1'b0;
+    w_waiting            = 1'b0;
     guard_w_owed         = 0;
     guard_bursts         = 0;
     guard_w_beats        = 0;
+    guard_w_held_beats   = 0;
     guard_b_drained      = 0;
     guard_r_drained      = 0;
     guard_errors         = 0;
@@ -217,6 +235,22 @@ module jsn_tb_axi_mem
   function automatic bit listed(longint unsigned list[$], longint unsigned ordinal);
     foreach (list[i]) if (list[i] == ordinal) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // A descriptor is a one-beat burst with full strobes and zero bytes from
+  // byte 18 on, which random payload does not give
+  function automatic bit descriptor_listed(logic [7:0] len, wbeat_t beat);
+    longint unsigned key;
+    if (write_error_packets.num() == 0 || len != 0 || beat.strb != '1) return 1'b0;
+    if (beat.data[511:144] != '0) return 1'b0;
+    key = (longint'(beat.data[135:128]) << 32) | longint'(beat.data[127:96]);
+    return write_error_packets.exists(key);
+  endfunction
+
+  function automatic bit write_error_drawn(logic [39:0] addr);
+    if (write_error_per_mille == 0) return 1'b0;
+    if (longint'(addr) < write_error_low || longint'(addr) >= write_error_high) return 1'b0;
+    return $urandom % 1000 < write_error_per_mille;
   endfunction
 
   function automatic bit stray_pending();
@@ -286,6 +320,8 @@ module jsn_tb_axi_mem
     engine_reset     = 1'b0;
     guard_aw_pending = 1'b0;
     guard_ar_pending = 1'b0;
+    guard_w_held     = 1'b0;
+    w_waiting        = 1'b0;
     guard_w_owed     = 0;
   endfunction
 
@@ -296,7 +332,9 @@ module jsn_tb_axi_mem
 
   // The controller runs on through an engine reset. Everything presented
   // before it is owed by the port guard, so it is marked here and kept
-  // away from the write and response logs.
+  // away from the write and response logs. A W beat that waited without
+  // WREADY at the edge before is held unchanged, and only the beats after
+  // it carry zero strobes.
   function automatic void enter_engine_reset();
     int unsigned due;
     due = 0;
@@ -310,6 +348,7 @@ module jsn_tb_axi_mem
     foreach (r_queue[i]) if (!r_queue[i].stray) r_queue[i].guard = 1'b1;
     guard_aw_pending = awvalid;
     guard_ar_pending = arvalid;
+    guard_w_held     = w_waiting;
     if (awvalid) begin
       due += int'(awlen) + 1;
       guard_bursts++;
@@ -327,13 +366,15 @@ module jsn_tb_axi_mem
     return 1'b1;
   endfunction
 
-  // Responses that a faulty controller sends with nothing outstanding
+  // Responses that a faulty controller sends with nothing outstanding.
+  // They go ahead of every queued response except one already presented.
   function automatic void inject_stray(int unsigned writes, int unsigned read_beats);
     for (int i = 0; i < int'(writes); i++) begin
       response_t response;
       response       = '{default: 0};
       response.stray = 1'b1;
-      b_queue.push_front(response);
+      if (bvalid && b_queue.size() != 0) b_queue.insert(1, response);
+      else b_queue.push_front(response);
     end
     if (read_beats != 0) begin
       read_t extra;
@@ -342,6 +383,7 @@ module jsn_tb_axi_mem
       extra.beats = read_beats;
       extra.stray = 1'b1;
       r_queue.push_front(extra);
+      if (r_current >= 0) r_current++;
     end
   endfunction
 
@@ -356,7 +398,8 @@ module jsn_tb_axi_mem
       bit        error;
       request = aw_queue.pop_front();
       error = !request.guard && (listed(write_error_burst, request.ordinal) ||
-          covers(write_error_addr, request.addr, int'(request.len) + 1));
+          covers(write_error_addr, request.addr, int'(request.len) + 1) ||
+          descriptor_listed(request.len, w_queue[0]) || write_error_drawn(request.addr));
       for (int b = 0; b <= int'(request.len); b++) begin
         wbeat_t          beat;
         axi_write_beat_t entry;
@@ -425,6 +468,7 @@ module jsn_tb_axi_mem
     rdata  <= request.stray ? '0 : peek_beat(longint'(request.addr) + 64 * request.sent);
     rresp  <= request.error ? RespSlvErr : RespOkay;
     rlast  <= (request.sent + 1 == request.beats);
+    r_injected <= request.stray;
   endtask
 
   // ========================================================================
@@ -480,7 +524,9 @@ module jsn_tb_axi_mem
           if (guard_w_owed != 0) begin
             guard_w_owed--;
             guard_w_beats++;
-            if (wstrb != '0) guard_error($sformatf("W beat in reset with WSTRB %h", wstrb));
+            if (guard_w_held) guard_w_held_beats++;
+            else if (wstrb != '0) guard_error($sformatf("W beat in reset with WSTRB %h", wstrb));
+            guard_w_held = 1'b0;
           end else if (!engine_rst_n) begin
             guard_error("W beat in reset beyond the bursts owed");
           end
@@ -488,6 +534,7 @@ module jsn_tb_axi_mem
           last_activity = cycle;
         end
         complete_writes();
+        w_waiting = wvalid && !wready;
 
         // write response
         if (bvalid && bready) begin
@@ -499,9 +546,10 @@ module jsn_tb_axi_mem
           last_activity = cycle;
         end
         if (b_queue.size() != 0 && b_queue[0].due <= cycle) begin
-          bvalid <= 1'b1;
-          bid    <= b_queue[0].id;
-          bresp  <= b_queue[0].resp;
+          bvalid     <= 1'b1;
+          bid        <= b_queue[0].id;
+          bresp      <= b_queue[0].resp;
+          b_injected <= b_queue[0].stray;
         end else begin
           bvalid <= 1'b0;
         end
@@ -584,48 +632,5 @@ module jsn_tb_axi_mem
       end
     end
   end
-
-  // ========================================================================
-  // Assertions
-  // ========================================================================
-
-`ifndef SYNTHESIS
-  aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
-      awaddr
-  ) && $stable(
-      awlen
-  ) && $stable(
-      awid
-  ))
-  else tb_fail("AWVALID dropped or AW changed before AWREADY");
-
-  w_held :
-  // The guard replaces a W beat pending at the engine reset with its own
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && ($stable(
-      wdata
-  ) && $stable(
-      wstrb
-  ) && $stable(
-      wlast
-  ) || $fell(
-      engine_rst_n
-  )))
-  else tb_fail("WVALID dropped or W changed before WREADY");
-
-  ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
-      araddr
-  ) && $stable(
-      arlen
-  ) && $stable(
-      arid
-  ))
-  else tb_fail("ARVALID dropped or AR changed before ARREADY");
-
-  quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !awvalid && !wvalid && !arvalid && !bready && !rready)
-  else tb_defer("AXI master valid or ready high in reset");
-`endif
 
 endmodule

@@ -99,8 +99,9 @@ module jsn_tb_report_src
     tuser  = 1'b0;
   endtask
 
-  // Offers a lone one-beat frame for up to cycles cycles. Returns the
-  // cycles it waited, or -1 when it was not taken.
+  // Offers a lone one-beat frame. Returns the cycles it waited, or -1 when
+  // it was not taken within cycles. The beat then stays offered until it
+  // is taken, because a VALID may not be withdrawn.
   task automatic offer_beat(input logic [255:0] data, input logic [31:0] keep, input int cycles,
                             output int waited);
     bit accepted;
@@ -117,6 +118,10 @@ module jsn_tb_report_src
       @(posedge clk);
       accepted = tready;
       if (accepted) waited = c;
+    end
+    while (!accepted) begin
+      @(posedge clk);
+      accepted = tready || !rst_n;
     end
     #(DriveDelay);
     tvalid = 1'b0;

@@ -124,6 +124,65 @@ module jsn_tb_selftest;
       .tuser (tuser)
   );
 
+  jsn_tb_axi_checker u_axi_check (
+      .clk       (clk),
+      .por_n     (rst_n),
+      .cycle     (cycle),
+      .awid      (awid),
+      .awaddr    (awaddr),
+      .awlen     (awlen),
+      .awsize    (3'd6),
+      .awburst   (2'b01),
+      .awcache   (4'b0011),
+      .awprot    (3'd0),
+      .awvalid   (awvalid),
+      .awready   (awready),
+      .wdata     (wdata),
+      .wstrb     (wstrb),
+      .wlast     (wlast),
+      .wvalid    (wvalid),
+      .wready    (wready),
+      .bid       (bid),
+      .bresp     (bresp),
+      .bvalid    (bvalid),
+      .bready    (bready),
+      .arid      (arid),
+      .araddr    (araddr),
+      .arlen     (arlen),
+      .arsize    (3'd6),
+      .arburst   (2'b01),
+      .arcache   (4'b0011),
+      .arprot    (3'd0),
+      .arvalid   (arvalid),
+      .arready   (arready),
+      .rid       (rid),
+      .rdata     (rdata),
+      .rresp     (rresp),
+      .rlast     (rlast),
+      .rvalid    (rvalid),
+      .rready    (rready),
+      .b_injected(u_mem.b_injected),
+      .r_injected(u_mem.r_injected)
+  );
+
+  jsn_tb_axis_checker #(
+      .Name     ("sink"),
+      .DataBytes(EgressBytes),
+      .Master   (1'b1)
+  ) u_sink_check (
+      .clk   (clk),
+      .por_n (rst_n),
+      .rst_n (rst_n),
+      .cycle (cycle),
+      .tvalid(tvalid),
+      .tready(tready),
+      .tdata (tdata),
+      .tkeep (tkeep),
+      .tlast (tlast),
+      .tuser (tuser),
+      .tdest (1'b0)
+  );
+
   // ========================================================================
   // AXI master tasks
   // ========================================================================

@@ -53,6 +53,7 @@ package jsn_tlm_pkg;
   localparam int unsigned RegSwqStatus1 = 32'h00058;
   localparam int unsigned RegSwqPop1 = 32'h0005C;
   localparam int unsigned RegCountBase = 32'h00100;
+  localparam int unsigned RegGuardBase = 32'h00200;
   localparam int unsigned SwqDataBase = 32'h10000;
   localparam int unsigned SwqWindowBytes = 32'h01000;
 
@@ -160,6 +161,52 @@ package jsn_tlm_pkg;
     CountReportsRejected0 = 26,
     CountReportsRejected1 = 27
   } count_e;
+
+  // Port guard counters, GUARD_COUNT[n]
+  localparam int NumGuardCounters = 14;
+
+  typedef enum int {
+    GuardResets        = 0,
+    GuardAwHeld        = 1,
+    GuardArHeld        = 2,
+    GuardWHeld         = 3,
+    GuardWZero         = 4,
+    GuardBDrained      = 5,
+    GuardRDrained      = 6,
+    GuardEgressHeld0   = 7,
+    GuardEgressHeld1   = 8,
+    GuardAbort0        = 9,
+    GuardAbort1        = 10,
+    GuardIngestDrop    = 11,
+    GuardReportDrop0   = 12,
+    GuardReportDrop1   = 13
+  } guard_count_e;
+
+  // Handshake pins of one clock edge, with the testbench's view of whether
+  // the engine is still held in reset
+  typedef struct {
+    bit                por_n;
+    bit                rst_n;
+    bit                engine_held;
+    bit                aw_valid;
+    bit                aw_ready;
+    bit                w_valid;
+    bit                w_ready;
+    bit                b_valid;
+    bit                b_ready;
+    bit                ar_valid;
+    bit                ar_ready;
+    bit                r_valid;
+    bit                r_ready;
+    bit [NumPorts-1:0] egress_valid;
+    bit [NumPorts-1:0] egress_ready;
+    bit                ingest_valid;
+    bit                ingest_ready;
+    bit                ingest_last;
+    bit [NumPorts-1:0] report_valid;
+    bit [NumPorts-1:0] report_ready;
+    bit [NumPorts-1:0] report_last;
+  } guard_pins_t;
 
   // Statistics counters, 64 bits at 8-byte spacing
   localparam int unsigned StatStreamBase = 32'h20000;
@@ -580,6 +627,10 @@ package jsn_tlm_pkg;
 
   function automatic int unsigned path_reg(int path, int unsigned offset);
     return PathBase + PathSpacing * path + offset;
+  endfunction
+
+  function automatic int unsigned guard_reg(guard_count_e index);
+    return RegGuardBase + 4 * int'(index);
   endfunction
 
   function automatic int unsigned count_reg(count_e index);
@@ -1087,6 +1138,20 @@ package jsn_tlm_pkg;
     tlm_group     slot_groups                        [int];
     tlm_group     all_groups                         [$];
 
+    // port guard, cleared by por_n only
+    int unsigned  guard_counts                       [NumGuardCounters];
+    bit           guard_window;
+    bit           guard_rst_low;
+    bit           guard_aw_held;
+    bit           guard_ar_held;
+    bit           guard_w_held;
+    bit           guard_egress_held                  [NumPorts];
+    guard_pins_t  guard_last;
+    bit           guard_ingest_open;
+    bit           guard_ingest_cut;
+    bit           guard_report_open                  [NumPorts];
+    bit           guard_report_cut                   [NumPorts];
+
     function new(int streams_count, int paths_count, int contexts_count);
       num_streams  = streams_count;
       num_paths    = paths_count;
@@ -1100,6 +1165,7 @@ package jsn_tlm_pkg;
       release_loose = 1'b0;
       foreach (streams[s]) streams[s] = new();
       reset();
+      guard_power_on();
     endfunction
 
     // ----------------------------------------------------------------------
@@ -1134,6 +1200,95 @@ package jsn_tlm_pkg;
       foreach (path_seq[p]) path_seq[p] = 0;
       slot_groups.delete();
       all_groups.delete();
+    endfunction
+
+    // ----------------------------------------------------------------------
+    // Port guard counters
+    // ----------------------------------------------------------------------
+
+    function void guard_power_on();
+      foreach (guard_counts[i]) guard_counts[i] = 0;
+      guard_window      = 1'b0;
+      guard_rst_low     = 1'b0;
+      guard_aw_held     = 1'b0;
+      guard_ar_held     = 1'b0;
+      guard_w_held      = 1'b0;
+      guard_ingest_open = 1'b0;
+      guard_ingest_cut  = 1'b0;
+      guard_last        = '{default: 0};
+      foreach (guard_egress_held[p]) begin
+        guard_egress_held[p] = 1'b0;
+        guard_report_open[p] = 1'b0;
+        guard_report_cut[p]  = 1'b0;
+      end
+    endfunction
+
+    // Takes the pins of every clock edge. The guard's work runs from the
+    // first edge that sees rst_n low to the edge at which the engine leaves
+    // reset. A request or beat that waited without ready at the edge
+    // before is held, and every other beat on W or egress in that time is
+    // the guard's own. An ingress transfer in progress at that first edge
+    // is discarded up to its TLAST, also after the engine has left reset.
+    function void guard_edge(guard_pins_t pins);
+      bit entry;
+      if (!pins.por_n) begin
+        guard_power_on();
+        return;
+      end
+      entry         = !pins.rst_n && !guard_rst_low;
+      guard_rst_low = !pins.rst_n;
+      if (pins.rst_n && !pins.engine_held) guard_window = 1'b0;
+      if (entry) begin
+        if (!pins.engine_held) guard_counts[GuardResets]++;
+        guard_window     = 1'b1;
+        guard_aw_held    = guard_last.aw_valid && !guard_last.aw_ready;
+        guard_ar_held    = guard_last.ar_valid && !guard_last.ar_ready;
+        guard_w_held     = guard_last.w_valid && !guard_last.w_ready;
+        guard_ingest_cut = guard_ingest_open;
+        for (int p = 0; p < NumPorts; p++) begin
+          guard_egress_held[p] = guard_last.egress_valid[p] && !guard_last.egress_ready[p];
+          guard_report_cut[p]  = guard_report_open[p];
+        end
+      end
+      guard_last = pins;
+
+      if (guard_window) begin
+        if (pins.aw_valid && pins.aw_ready && guard_aw_held) begin
+          guard_counts[GuardAwHeld]++;
+          guard_aw_held = 1'b0;
+        end
+        if (pins.ar_valid && pins.ar_ready && guard_ar_held) begin
+          guard_counts[GuardArHeld]++;
+          guard_ar_held = 1'b0;
+        end
+        if (pins.w_valid && pins.w_ready) begin
+          if (guard_w_held) guard_counts[GuardWHeld]++;
+          else guard_counts[GuardWZero]++;
+          guard_w_held = 1'b0;
+        end
+        if (pins.b_valid && pins.b_ready) guard_counts[GuardBDrained]++;
+        if (pins.r_valid && pins.r_ready) guard_counts[GuardRDrained]++;
+        for (int p = 0; p < NumPorts; p++) begin
+          if (pins.egress_valid[p] && pins.egress_ready[p]) begin
+            if (guard_egress_held[p]) guard_counts[GuardEgressHeld0+p]++;
+            else guard_counts[GuardAbort0+p]++;
+            guard_egress_held[p] = 1'b0;
+          end
+        end
+      end
+
+      if (pins.ingest_valid && pins.ingest_ready) begin
+        if (guard_ingest_cut) guard_counts[GuardIngestDrop]++;
+        if (pins.ingest_last) guard_ingest_cut = 1'b0;
+        guard_ingest_open = !pins.ingest_last;
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        if (pins.report_valid[p] && pins.report_ready[p]) begin
+          if (guard_report_cut[p]) guard_counts[GuardReportDrop0+p]++;
+          if (pins.report_last[p]) guard_report_cut[p] = 1'b0;
+          guard_report_open[p] = !pins.report_last[p];
+        end
+      end
     endfunction
 
     // ----------------------------------------------------------------------
@@ -1279,6 +1434,7 @@ package jsn_tlm_pkg;
       if (word >= TemplateBase && word < TemplateEnd) return 1'b1;
       if (word >= SwqDataBase && word < SwqDataBase + NumPorts * SwqWindowBytes) return 1'b1;
       if (word >= RegCountBase && word < RegCountBase + 4 * NumGlobalCounters) return 1'b1;
+      if (word >= RegGuardBase && word < RegGuardBase + 4 * NumGuardCounters) return 1'b1;
       if (word >= StatStreamBase && word < StatPortBase + StatPortSpacing * NumPorts) begin
         longint unsigned value;
         bit              high;
@@ -1300,6 +1456,7 @@ package jsn_tlm_pkg;
       if (word >= PathBase && word < PathBase + PathSpacing * num_paths)
         return ((word - PathBase) % PathSpacing) >= PathRateNow;
       if (word >= RegCountBase && word < RegCountBase + 4 * NumGlobalCounters) return 1'b1;
+      if (word >= RegGuardBase && word < RegGuardBase + 4 * NumGuardCounters) return 1'b1;
       if (word >= StatStreamBase && word < StatPortBase + StatPortSpacing * NumPorts) return 1'b1;
       if (word >= SwqDataBase && word < SwqDataBase + NumPorts * SwqWindowBytes) return 1'b1;
       case (word)
@@ -1355,6 +1512,11 @@ package jsn_tlm_pkg;
 
       if (word >= RegCountBase && word < RegCountBase + 4 * NumGlobalCounters) begin
         data = expected_count(count_e'((word - RegCountBase) / 4));
+        return 1'b0;
+      end
+
+      if (word >= RegGuardBase && word < RegGuardBase + 4 * NumGuardCounters) begin
+        data = guard_counts[(word-RegGuardBase)/4];
         return 1'b0;
       end
 

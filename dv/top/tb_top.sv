@@ -350,6 +350,108 @@ module tb_top;
   );
 
   // ========================================================================
+  // Protocol checkers
+  // ========================================================================
+
+  jsn_tb_axi_checker u_axi_check (
+      .clk       (clk),
+      .por_n     (por_n),
+      .cycle     (cycle),
+      .awid      (m_axi_awid),
+      .awaddr    (m_axi_awaddr),
+      .awlen     (m_axi_awlen),
+      .awsize    (m_axi_awsize),
+      .awburst   (m_axi_awburst),
+      .awcache   (m_axi_awcache),
+      .awprot    (m_axi_awprot),
+      .awvalid   (m_axi_awvalid),
+      .awready   (m_axi_awready),
+      .wdata     (m_axi_wdata),
+      .wstrb     (m_axi_wstrb),
+      .wlast     (m_axi_wlast),
+      .wvalid    (m_axi_wvalid),
+      .wready    (m_axi_wready),
+      .bid       (m_axi_bid),
+      .bresp     (m_axi_bresp),
+      .bvalid    (m_axi_bvalid),
+      .bready    (m_axi_bready),
+      .arid      (m_axi_arid),
+      .araddr    (m_axi_araddr),
+      .arlen     (m_axi_arlen),
+      .arsize    (m_axi_arsize),
+      .arburst   (m_axi_arburst),
+      .arcache   (m_axi_arcache),
+      .arprot    (m_axi_arprot),
+      .arvalid   (m_axi_arvalid),
+      .arready   (m_axi_arready),
+      .rid       (m_axi_rid),
+      .rdata     (m_axi_rdata),
+      .rresp     (m_axi_rresp),
+      .rlast     (m_axi_rlast),
+      .rvalid    (m_axi_rvalid),
+      .rready    (m_axi_rready),
+      .b_injected(u_mem.b_injected),
+      .r_injected(u_mem.r_injected)
+  );
+
+  jsn_tb_axis_checker #(
+      .Name     ("ingest port"),
+      .DataBytes(IngestBytes),
+      .DestW    (7),
+      .Master   (1'b0)
+  ) u_ingest_check (
+      .clk   (clk),
+      .por_n (por_n),
+      .rst_n (rst_n),
+      .cycle (cycle),
+      .tvalid(s_ingest_tvalid),
+      .tready(s_ingest_tready),
+      .tdata (s_ingest_tdata),
+      .tkeep (s_ingest_tkeep),
+      .tlast (s_ingest_tlast),
+      .tuser (1'b0),
+      .tdest (s_ingest_tdest)
+  );
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_check
+    jsn_tb_axis_checker #(
+        .Name     (p == 0 ? "egress port 0" : "egress port 1"),
+        .DataBytes(EgressBytes),
+        .Master   (1'b1)
+    ) u_egress_check (
+        .clk   (clk),
+        .por_n (por_n),
+        .rst_n (rst_n),
+        .cycle (cycle),
+        .tvalid(m_egress_tvalid[p]),
+        .tready(m_egress_tready[p]),
+        .tdata (m_egress_tdata[p]),
+        .tkeep (m_egress_tkeep[p]),
+        .tlast (m_egress_tlast[p]),
+        .tuser (m_egress_tuser[p]),
+        .tdest (1'b0)
+    );
+
+    jsn_tb_axis_checker #(
+        .Name     (p == 0 ? "report port 0" : "report port 1"),
+        .DataBytes(EgressBytes),
+        .Master   (1'b0)
+    ) u_report_check (
+        .clk   (clk),
+        .por_n (por_n),
+        .rst_n (rst_n),
+        .cycle (cycle),
+        .tvalid(s_report_tvalid[p]),
+        .tready(s_report_tready[p]),
+        .tdata (s_report_tdata[p]),
+        .tkeep (s_report_tkeep[p]),
+        .tlast (s_report_tlast[p]),
+        .tuser (s_report_tuser[p]),
+        .tdest (1'b0)
+    );
+  end
+
+  // ========================================================================
   // Model and scoreboard
   // ========================================================================
 
@@ -540,6 +642,37 @@ module tb_top;
     end
   end
 
+  // Handshakes at the pins for the model of the port guard counters.
+  // engine_held still holds its value from the edge before.
+  initial begin
+    guard_pins_t pins;
+    forever begin
+      @(posedge clk);
+      pins.por_n        = por_n;
+      pins.rst_n        = rst_n;
+      pins.engine_held  = engine_held;
+      pins.aw_valid     = m_axi_awvalid;
+      pins.aw_ready     = m_axi_awready;
+      pins.w_valid      = m_axi_wvalid;
+      pins.w_ready      = m_axi_wready;
+      pins.b_valid      = m_axi_bvalid;
+      pins.b_ready      = m_axi_bready;
+      pins.ar_valid     = m_axi_arvalid;
+      pins.ar_ready     = m_axi_arready;
+      pins.r_valid      = m_axi_rvalid;
+      pins.r_ready      = m_axi_rready;
+      pins.egress_valid = m_egress_tvalid;
+      pins.egress_ready = m_egress_tready;
+      pins.ingest_valid = s_ingest_tvalid;
+      pins.ingest_ready = s_ingest_tready;
+      pins.ingest_last  = s_ingest_tlast;
+      pins.report_valid = s_report_tvalid;
+      pins.report_ready = s_report_tready;
+      pins.report_last  = s_report_tlast;
+      if (model != null) model.guard_edge(pins);
+    end
+  end
+
   // ========================================================================
   // Test helpers
   // ========================================================================
@@ -573,6 +706,86 @@ module tb_top;
     end
     tb_fail($sformatf("engine still in reset %0d cycles after rst_n rose", limit));
   endtask
+
+  // ------------------------------------------------------------------------
+  // Beats waiting at an engine reset
+  // ------------------------------------------------------------------------
+
+  ready_mode_e     held_mode    [NumPorts];
+  int unsigned     held_percent [NumPorts];
+  bit              stalled_w;
+  logic    [576:0] stalled_w_beat;
+  bit              stalled_egress      [NumPorts];
+  logic    [289:0] stalled_egress_beat [NumPorts];
+
+  // Holds TREADY of a MAC sink low, or gives it back its pattern
+  task automatic hold_egress(input int port, input bit hold);
+    if (hold) begin
+      held_mode[port]    = port == 0 ? g_sink[0].u_sink.ready_mode : g_sink[1].u_sink.ready_mode;
+      held_percent[port] = port == 0 ? g_sink[0].u_sink.ready_percent : g_sink[1].u_sink.ready_percent;
+    end
+    if (port == 0) begin
+      g_sink[0].u_sink.ready_mode    = hold ? ReadyRandom : held_mode[0];
+      g_sink[0].u_sink.ready_percent = hold ? 0 : held_percent[0];
+    end else begin
+      g_sink[1].u_sink.ready_mode    = hold ? ReadyRandom : held_mode[1];
+      g_sink[1].u_sink.ready_percent = hold ? 0 : held_percent[1];
+    end
+  endtask
+
+  // Asserts rst_n between edges, notes the W and egress beats waiting at
+  // that moment and returns after cycles edges. The test holds the READY
+  // of those beats low before and gives it back after.
+  task automatic stall_reset(input int cycles);
+    stalled_w      = m_axi_wvalid && !m_axi_wready;
+    stalled_w_beat = {m_axi_wdata, m_axi_wstrb, m_axi_wlast};
+    for (int p = 0; p < NumPorts; p++) begin
+      stalled_egress[p] = m_egress_tvalid[p] && !m_egress_tready[p];
+      stalled_egress_beat[p] = {
+        m_egress_tdata[p], m_egress_tkeep[p], m_egress_tlast[p], m_egress_tuser[p]
+      };
+    end
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Each beat noted by stall_reset must be taken as it was, and its burst
+  // or frame must then be finished by the port guard
+  task automatic wait_stalled_taken(input int limit = 2000);
+    for (int c = 0; c < limit && (stalled_w || stalled_egress[0] || stalled_egress[1]); c++) begin
+      @(posedge clk);
+      if (stalled_w && m_axi_wvalid && m_axi_wready) begin
+        if ({m_axi_wdata, m_axi_wstrb, m_axi_wlast} !== stalled_w_beat)
+          tb_fail($sformatf(
+                  "W beat waiting at the engine reset taken with WSTRB %h WLAST %b, was %h %b",
+                  m_axi_wstrb, m_axi_wlast, stalled_w_beat[64:1], stalled_w_beat[0]));
+        stalled_w = 1'b0;
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        if (stalled_egress[p] && m_egress_tvalid[p] && m_egress_tready[p]) begin
+          if ({m_egress_tdata[p], m_egress_tkeep[p], m_egress_tlast[p], m_egress_tuser[p]} !==
+              stalled_egress_beat[p])
+            tb_fail($sformatf(
+                    "egress port %0d beat waiting at the engine reset taken with TKEEP %h TLAST %b TUSER %b, was %h %b %b",
+                    p, m_egress_tkeep[p], m_egress_tlast[p], m_egress_tuser[p],
+                    stalled_egress_beat[p][33:2], stalled_egress_beat[p][1], stalled_egress_beat[p][0]));
+          stalled_egress[p] = 1'b0;
+        end
+      end
+    end
+    if (stalled_w || stalled_egress[0] || stalled_egress[1])
+      tb_fail($sformatf("beats waiting at the engine reset not taken in %0d cycles", limit));
+
+    // the rest of the bursts and of each open frame
+    for (int c = 0; c < limit && stalled_owed(); c++) @(posedge clk);
+    if (stalled_owed())
+      tb_fail($sformatf("W beats or egress ends still owed %0d cycles after the waiting beats were taken",
+                        limit));
+  endtask
+
+  function automatic bit stalled_owed();
+    return u_mem.guard_w_owed != 0 || g_sink[0].u_sink.guard_owed || g_sink[1].u_sink.guard_owed;
+  endfunction
 
   // Each pcap file gets an expected-content file beside it, one line per
   // frame (stream, sequence, payload length, payload CRC-32) and a last
@@ -716,6 +929,22 @@ module tb_top;
         report = {report, $sformatf(" COUNT[%0d] %0d (expected %0d)", i, data, expected)};
     end
     if (report != "") tb_fail({"counters:", report});
+  endtask
+
+  // Reads every port guard counter before failing
+  task automatic check_guard_counters(input string what);
+    string report;
+    report = "";
+    for (int i = 0; i < NumGuardCounters; i++) begin
+      int unsigned expected;
+      int unsigned mask;
+      int unsigned data;
+      void'(model.reg_read(guard_reg(guard_count_e'(i)), expected, mask));
+      reg_read(guard_reg(guard_count_e'(i)), data);
+      if (((data ^ expected) & mask) != 0)
+        report = {report, $sformatf(" GUARD_COUNT[%0d] %0d (expected %0d)", i, data, expected)};
+    end
+    if (report != "") tb_fail({"port guard counters ", what, ":", report});
   endtask
 
   // Reads all three counters before failing, so one report shows them all
@@ -2012,7 +2241,7 @@ module tb_top;
     records = 0;
     foreach (frames[i]) begin
       int unsigned length;
-      if (frames[i].aborted) continue;
+      if (frames[i].aborted || frames[i].reset_abort) continue;
       void'(read_le(file, 4));
       void'(read_le(file, 4));
       length = read_le(file, 4);
@@ -2240,6 +2469,7 @@ module tb_top;
   `include "tests/suite_registers.svh"
   `include "tests/suite_counters.svh"
   `include "tests/suite_modes.svh"
+  `include "tests/suite_faults.svh"
   `include "tests/measure_pacing.svh"
   `include "tests/measure_throughput.svh"
   `include "tests/measure_throughput_64.svh"
@@ -2336,11 +2566,12 @@ module tb_top;
   `JSN_TEST(measure_pacing)
   `JSN_TEST(measure_throughput)
   `JSN_TEST(measure_throughput_64)
-  localparam int NumSuites = 3;
+  localparam int NumSuites = 4;
 
   `JSN_SUITE(registers)
   `JSN_SUITE(counters)
   `JSN_SUITE(modes)
+  `JSN_SUITE(faults)
 
   // ========================================================================
   // Test selection

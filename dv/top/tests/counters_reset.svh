@@ -76,6 +76,7 @@ task automatic test_counters_reset();
   check_new_frames(0);
   check_new_frames(1);
   stat_check("after the reset");
+  check_guard_counters("after the reset");
 
   // Only the abort beat of each port counts, with its one byte
   for (int p = 0; p < NumPorts; p++)
@@ -102,5 +103,6 @@ task automatic test_counters_reset();
   stat_send(streams, 10, '{100, 1}, '{1024, 1024});
   end_parity_test(streams);
   stat_check("after the restart");
+  check_guard_counters("after the restart");
   pass_test();
 endtask

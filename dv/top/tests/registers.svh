@@ -343,7 +343,9 @@ task automatic test_registers();
       SwqDataBase + SwqWindowBytes + 32'hFFC,
       RegCountBase,
       RegCountBase + 4 * CountPacketsIngested,
-      RegCountBase + 4 * (NumCounters - 1)
+      RegCountBase + 4 * (NumCounters - 1),
+      guard_reg(GuardResets),
+      guard_reg(GuardReportDrop1)
   };
   int unsigned unmapped[$] = '{
       32'h00008,
@@ -353,7 +355,8 @@ task automatic test_registers();
       32'h00060,
       32'h000FC,
       RegCountBase + 4 * RegsGlobalCounts,
-      32'h00200,
+      RegGuardBase + 4 * NumGuardCounters,
+      32'h002FC,
       32'h00FFC,
       path_reg(0, 32'h30),
       path_reg(NumPaths - 1, 32'h7C),

@@ -8,6 +8,7 @@ task automatic test_reset_engine_alone();
   bit              error;
   bit              accepted;
   bit              found;
+  int              waits;
   int              report_waits [NumPorts];
   longint unsigned first_cycle;
   longint unsigned accept_cycle;
@@ -43,7 +44,9 @@ task automatic test_reset_engine_alone();
   join_none
 
   // Wait for a write burst half sent, reads outstanding, a frame open on
-  // each port and an ingest transfer in progress
+  // each port and an ingest transfer in progress. Then WREADY and both
+  // TREADY are held low until a W beat and a beat of each frame have
+  // waited over an edge, and the reset comes while they wait.
   found = 1'b0;
   for (int c = 0; c < 200_000 && !found; c++) begin
     @(posedge clk);
@@ -51,14 +54,34 @@ task automatic test_reset_engine_alone();
     found = u_src.in_transfer && !u_src.cut && u_mem.aw_queue.size() != 0 &&
         u_mem.w_queue.size() != 0 && u_mem.w_queue.size() <= int'(u_mem.aw_queue[0].len) &&
         u_mem.r_queue.size() != 0 && g_sink[0].u_sink.in_frame && g_sink[1].u_sink.in_frame;
+    if (found) begin
+      u_mem.w_ready_percent = 0;
+      for (int p = 0; p < NumPorts; p++) hold_egress(p, 1'b1);
+      waits = 0;
+      for (int w = 0; w < 16 && waits < 2; w++) begin
+        @(posedge clk);
+        #3;
+        if (m_axi_wvalid && !m_axi_wready && m_egress_tvalid == 2'b11 && m_egress_tready == 2'b00)
+          waits++;
+        else waits = 0;
+      end
+      found = waits == 2 && u_src.in_transfer && !u_src.cut && u_mem.r_queue.size() != 0;
+      if (!found) begin
+        u_mem.w_ready_percent = 40;
+        for (int p = 0; p < NumPorts; p++) hold_egress(p, 1'b0);
+      end
+    end
   end
-  if (!found) tb_fail("no moment with a burst half sent, reads out, frames open and ingest busy");
+  if (!found)
+    tb_fail("no moment with a W beat and a beat of each frame waiting, reads out and ingest busy");
   drain_monitors();
   check_new_frames(0);
   check_new_frames(1);
   reads_open = u_mem.r_queue.size();
-  rst_n      = 1'b0;
-  repeat (8) @(posedge clk);
+  stall_reset(8);
+  u_mem.w_ready_percent = 40;
+  for (int p = 0; p < NumPorts; p++) hold_egress(p, 1'b0);
+  wait_stalled_taken();
   wait fork;
   foreach (stream_frames[s]) stream_frames[s] = 0;
   release_reset();
@@ -94,6 +117,11 @@ task automatic test_reset_engine_alone();
     tb_defer($sformatf("%0d AXI errors in engine reset, first: %s", u_mem.guard_errors,
                        u_mem.guard_first_error));
   if (u_mem.guard_w_beats == 0) tb_defer("no write beat completed in reset");
+  if (u_mem.guard_w_held_beats != 1 || g_sink[0].u_sink.held_beats != 1 ||
+      g_sink[1].u_sink.held_beats != 1)
+    tb_defer($sformatf(
+             "%0d W beats and %0d and %0d egress beats taken as held in reset, expected 1 each",
+             u_mem.guard_w_held_beats, g_sink[0].u_sink.held_beats, g_sink[1].u_sink.held_beats));
   if (u_mem.guard_r_drained == 0) tb_defer("no read beat drained in reset");
   if (u_src.cut_transfers != 1)
     tb_defer($sformatf("%0d ingest transfers cut, expected 1", u_src.cut_transfers));
@@ -112,6 +140,7 @@ task automatic test_reset_engine_alone();
   $display("NOTE %s: %0d write bursts and %0d beats finished in reset, %0d read bursts open drained as %0d beats, %0d write responses drained",
            current_test, u_mem.guard_bursts, u_mem.guard_w_beats, reads_open,
            u_mem.guard_r_drained, u_mem.guard_b_drained);
+  check_guard_counters("after the reset");
 
   // Restart with new sessions. Every frame must be exact, so data shifted
   // by a stray beat or stale read data would show.
@@ -149,5 +178,6 @@ task automatic test_reset_engine_alone();
   check_stream_pointers(1);
   check_pcap(0);
   check_pcap(1);
+  check_guard_counters("after the restart");
   pass_test();
 endtask

@@ -7,10 +7,14 @@ task automatic test_reset_mid_traffic();
   int unsigned     data;
   bit              error;
   bit              accepted;
+  int              waits;
   longint unsigned first_cycle;
   longint unsigned accept_cycle;
   int unsigned     first_waits;
 
+  // The sinks hold TREADY low from the start, so the abort beat after the
+  // first reset is still waiting when the engine reset comes
+  for (int p = 0; p < NumPorts; p++) hold_egress(p, 1'b1);
   start_test("reset_mid_traffic");
   u_mem.aw_ready_percent  = 80;
   u_mem.w_ready_percent   = 80;
@@ -31,20 +35,36 @@ task automatic test_reset_mid_traffic();
   while (u_mem.write_bursts < 12) @(posedge clk);
   repeat (5) @(posedge clk);
 
-  // Engine reset alone. The guard finishes the cut transfer and drains the
+  // Engine reset alone, with a W beat and the abort beat of each egress
+  // port waiting since the edge before. The guard finishes the cut
+  // transfer and drains the
   // write responses, which keeps the engine in reset after rst_n rises.
   // Then an APB read and an ingest beat in the first cycle.
   // A first beat offered but not yet taken is avoided, because whether the
   // guard takes it is not specified
-  do begin
+  u_mem.w_ready_percent = 0;
+  waits = 0;
+  for (int c = 0; c < 20_000 && waits < 2; c++) begin
     @(posedge clk);
     #5;
-  end while (u_src.tvalid && !u_src.in_transfer);
-  rst_n = 1'b0;
+    if (m_axi_wvalid && !m_axi_wready && m_egress_tvalid == 2'b11 && m_egress_tready == 2'b00 &&
+        !(u_src.tvalid && !u_src.in_transfer))
+      waits++;
+    else waits = 0;
+  end
+  if (waits < 2)
+    tb_fail("stimulus: no moment with a W beat and both abort beats waiting");
+  stall_reset(10);
+  u_mem.w_ready_percent = 80;
+  for (int p = 0; p < NumPorts; p++) hold_egress(p, 1'b0);
+  wait_stalled_taken();
   wait fork;
   repeat (6) @(posedge clk);
   release_reset();
   if (u_mem.guard_b_drained == 0) tb_fail("no write response outstanding at the reset");
+  if (model.guard_counts[GuardWHeld] != 1 || model.guard_counts[GuardEgressHeld0] != 1 ||
+      model.guard_counts[GuardEgressHeld1] != 1)
+    tb_fail("stimulus: the W beat and the abort beats were not waiting at the reset");
   first_cycle = cycle;
   beat        = random_payload(20);
   fork
@@ -82,6 +102,7 @@ task automatic test_reset_mid_traffic();
   check_counters();
   for (int s = 0; s < 2; s++) check_stream_pointers(s);
   reg_check(stream_reg(0, StreamCtrl), "after reset");
+  check_guard_counters("after the reset");
 
   // restart with new sessions: numbering starts again at slot 0
   setup_stream(0, 8, 64'h00_0B00_0000, 6, 9, 0, 'h90);
@@ -94,6 +115,7 @@ task automatic test_reset_mid_traffic();
   for (int s = 0; s < 2; s++) check_stream_pointers(s);
   check_events();
   check_dram_image();
+  check_guard_counters("after the restart");
 
   for (int p = 0; p < NumPorts; p++) begin
     int unsigned aborts;
