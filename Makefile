@@ -12,17 +12,47 @@ export TMPDIR := /tmp
 
 TOP_F       := rtl/core/jsn_top.f
 UNIT_TESTS  :=
+NPROC       ?= $(shell nproc)
+
+# With COVERAGE=1 every testbench is built with line and user coverage and
+# every run writes its own data file, so the tests of make test also give
+# make coverage. Use a build folder of its own, because make does not track
+# the flags of an existing build.
+COVERAGE           ?= 0
+COVERAGE_DIR       := $(BUILD)/coverage/runs
+COVERAGE_OUT       := $(BUILD)/coverage
+VERILATOR_COVERAGE := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+coverage_file       = +verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat
 
 include $(sort $(wildcard dv/*/unit.mk))
 -include model/model.mk
 -include syn/synth.mk
+-include syn/pnr.mk
+include dv/formal/formal.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test elab setup mutants clean
+.PHONY: all ci lint lint-verilator lint-slang test elab setup mutants coverage clean
 
 all: lint test elab
 
-# The test command of the README, run by .ci/run
-ci: lint test elab mutants
+# The test command of the README, run by .ci/run. Every target runs even
+# after one has failed, and the wall time of each is printed at the end.
+# Coverage and formal stay outside it until both pass (doc/known_issues.rst).
+CI_TARGETS := lint test elab mutants
+
+ci:
+	@rm -f $(BUILD)/ci_times.txt; \
+	failed=""; \
+	for target in $(CI_TARGETS); do \
+	  start=$$(date +%s); \
+	  echo "=== make $$target"; \
+	  $(MAKE) --no-print-directory $$target COVERAGE_REUSE=1 || failed="$$failed $$target"; \
+	  echo "$$target $$(( $$(date +%s) - start ))" >> $(BUILD)/ci_times.txt; \
+	done; \
+	echo "=== wall time per target on $(NPROC) cores"; \
+	awk '{ printf "%-10s %6d s\n", $$1, $$2; total += $$2 } \
+	  END { printf "%-10s %6d s\n", "total", total }' $(BUILD)/ci_times.txt; \
+	if [[ -n "$$failed" ]]; then echo "FAIL ci:$$failed"; exit 1; fi; \
+	echo "PASS ci"
 
 # --------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on both shipped configurations
@@ -50,14 +80,16 @@ lint-slang:
 # Tests: every unit.mk adds its target to UNIT_TESTS
 # --------------------------------------------------------------------------
 
-TEST_JOBS ?= 4
+TEST_JOBS ?= $(NPROC)
 
 # Unit and top-level tests run side by side, each into its own log, and the
-# logs are printed in order once all have ended.
+# logs are printed in order once all have ended. The top level starts first
+# because it takes longest.
 test:
-	@mkdir -p $(BUILD)/logs
-	@rm -f $(BUILD)/logs/*.log
-	@printf '%s\n' $(UNIT_TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
+	@mkdir -p $(BUILD)/logs $(COVERAGE_DIR)
+	@rm -f $(BUILD)/logs/*.log $(COVERAGE_DIR)/*.dat
+	@printf '%s\n' $(filter test-top,$(UNIT_TESTS)) $(filter-out test-top,$(UNIT_TESTS)) | \
+	  xargs -P $(TEST_JOBS) -I{} sh -c \
 	  '$(MAKE) --no-print-directory {} > $(BUILD)/logs/{}.log 2>&1; echo $$? > $(BUILD)/logs/{}.rc'
 	@for t in $(UNIT_TESTS); do \
 	  cat $(BUILD)/logs/$$t.log; \
@@ -80,8 +112,37 @@ elab:
 # Mutants: the rows of dv/mutants/mutants.tsv (deliberate test bugs)
 # --------------------------------------------------------------------------
 
+# The rows run side by side, each on its own copy and build without coverage
+MUTANT_JOBS ?= $(NPROC)
+
 mutants:
-	dv/mutants/run.sh
+	MUTANT_WORK=$(abspath $(BUILD))/mutants MUTANT_VENV=$(abspath $(BUILD))/venv \
+	  MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh
+
+# --------------------------------------------------------------------------
+# Coverage: RTL lines and branches and the test plan's cover points
+# --------------------------------------------------------------------------
+
+# Merges the data files of the last make test, which it runs first unless
+# called from make ci. Exclusions are listed in dv/coverage_exclusions.tsv
+# and section 7 of doc/verification.rst.
+COVERAGE_MINIMUM ?= 90
+
+coverage: $(if $(filter 1,$(COVERAGE_REUSE)),,test)
+	@[[ "$(COVERAGE)" == 1 ]] || \
+	  { echo "FAIL coverage: run as make coverage COVERAGE=1 BUILD=build_cov"; exit 1; }
+	@ls $(COVERAGE_DIR)/*.dat > /dev/null 2>&1 || \
+	  { echo "FAIL coverage: no data files in $(COVERAGE_DIR), run make test first"; exit 1; }
+	@rm -rf $(COVERAGE_OUT)/annotated $(COVERAGE_OUT)/merged.dat
+	@verilator_coverage --write $(COVERAGE_OUT)/merged.dat $(COVERAGE_DIR)/*.dat && \
+	  verilator_coverage --write-info $(COVERAGE_OUT)/coverage.info $(COVERAGE_OUT)/merged.dat && \
+	  verilator_coverage --annotate $(COVERAGE_OUT)/annotated --annotate-min 1 \
+	    $(COVERAGE_OUT)/merged.dat > /dev/null || \
+	  { echo "FAIL coverage: verilator_coverage could not merge $(COVERAGE_DIR)"; exit 1; }
+	@$(PYTHON) dv/coverage.py $(COVERAGE_OUT)/merged.dat --exclusions dv/coverage_exclusions.tsv \
+	  --document doc/verification.rst --cover-file dv/top/jsn_tb_cover.sv \
+	  --unhit $(COVERAGE_OUT)/unhit.txt --minimum $(COVERAGE_MINIMUM) | tee $(COVERAGE_OUT)/coverage.log; \
+	  exit $${PIPESTATUS[0]}
 
 # --------------------------------------------------------------------------
 # Python packages used by the checkers
@@ -94,4 +155,4 @@ setup:
 clean:
 	rm -rf $(BUILD)
 
-$(shell mkdir -p $(BUILD))
+$(shell mkdir -p $(BUILD) $(COVERAGE_DIR))

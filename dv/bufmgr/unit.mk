@@ -8,10 +8,12 @@ UNIT_TESTS += test-bufmgr
 
 BUFMGR_BUILD := $(BUILD)/bufmgr
 
-BUFMGR_SOURCES = dv/bufmgr/bufmgr.vlt -f rtl/common/common.f rtl/core/jsn_pkg.sv -f rtl/core/bufmgr.f
+BUFMGR_SOURCES = dv/bufmgr/bufmgr.vlt -f rtl/common/common.f rtl/core/jsn_pkg.sv -f rtl/core/bufmgr.f \
+                 dv/formal/formal.vlt dv/formal/jsn_formal_inflight.sv dv/formal/jsn_formal_arb.sv \
+                 dv/formal/jsn_formal_bufmgr.sv
 
 # Simulations are short, so the C++ is built without optimization
-BUFMGR_VERILATOR = $(VERILATOR) --binary --timing -Wall --assert -j 2 --timescale 1ns/1ps \
+BUFMGR_VERILATOR = $(VERILATOR) --binary --timing -Wall --assert -j 2 --timescale 1ns/1ps $(VERILATOR_COVERAGE) \
                    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Runs of tb_bufmgr: name, then plusargs (commas stand for spaces). Every
@@ -30,7 +32,14 @@ BUFMGR_RUNS := \
   parity-1:+TEST=random,+SEED=21,+PARITY=1,+verilator+rand+reset+2,+verilator+seed+21 \
   parity-2:+TEST=random,+SEED=22,+PARITY=1,+TICKDIV=16,+RETENTION=192,+TIMEOUT=2,+ERRORS=10,+verilator+rand+reset+2,+verilator+seed+22 \
   parity-3:+TEST=random,+SEED=23,+PARITY=1,+RESETS=2,+TIMEOUT=5,+verilator+rand+reset+2,+verilator+seed+23 \
-  parity-4:+TEST=random,+SEED=24,+PARITY=1,+LOAD=1,+TICKDIV=32,+RETENTION=64,+verilator+rand+reset+2,+verilator+seed+24
+  parity-4:+TEST=random,+SEED=24,+PARITY=1,+LOAD=1,+TICKDIV=32,+RETENTION=64,+verilator+rand+reset+2,+verilator+seed+24 \
+  write-burst-1:+TEST=random,+SEED=31,+STRICT=1,+BURST=1,+ERRORS=0,+RING=7,+LOAD=1,+ALLOCS=15,+verilator+rand+reset+2,+verilator+seed+31 \
+  write-burst-8:+TEST=random,+SEED=32,+STRICT=1,+BURST=8,+ERRORS=0,+RING=7,+LOAD=1,+ALLOCS=15,+verilator+rand+reset+2,+verilator+seed+32 \
+  write-random:+TEST=random,+SEED=33,+STRICT=1,+ERRORS=1,+RING=7,+LOAD=1,+ALLOCS=15,+CYCLES=190000,+PACKETS=20000,+verilator+rand+reset+2,+verilator+seed+33
+
+# Runs of tb_bufmgr built with 64 streams
+BUFMGR_WIDE_RUNS := \
+  write-burst-64:+TEST=random,+SEED=34,+STRICT=1,+BURST=64,+ERRORS=0,+RING=7,+LOAD=1,+ALLOCS=15,+TICKDIV=512,+verilator+rand+reset+2,+verilator+seed+34
 
 # --------------------------------------------------------------------------
 # Build once, run every seed
@@ -46,13 +55,26 @@ define bufmgr_build
   fi;
 endef
 
+# The same testbench with 64 streams
+define bufmgr_build_wide
+  mkdir -p $(BUFMGR_BUILD)/tb_bufmgr_wide; \
+  rm -f $(BUFMGR_BUILD)/tb_bufmgr_wide/Vtb_bufmgr; \
+  if ! $(BUFMGR_VERILATOR) -Mdir $(BUFMGR_BUILD)/tb_bufmgr_wide --top-module tb_bufmgr \
+      -DTB_STREAMS=64 $(BUFMGR_SOURCES) dv/bufmgr/jsn_bufmgr_ref_pkg.sv dv/bufmgr/tb_bufmgr.sv \
+      > $(BUFMGR_BUILD)/tb_bufmgr_wide/build.log 2>&1; then \
+    echo "FAIL bufmgr-tb_bufmgr_wide: build error, see $(BUFMGR_BUILD)/tb_bufmgr_wide/build.log"; \
+    failed=1; \
+  fi;
+endef
+
 define bufmgr_run
   name=$(word 1,$(subst :, ,$(1))); \
   args="$(subst $(comma), ,$(word 2,$(subst :, ,$(1))))"; \
-  log=$(BUFMGR_BUILD)/tb_bufmgr/$$name.log; \
-  if [[ ! -x $(BUFMGR_BUILD)/tb_bufmgr/Vtb_bufmgr ]]; then \
+  log=$(BUFMGR_BUILD)/$(2)/$$name.log; \
+  if [[ ! -x $(BUFMGR_BUILD)/$(2)/Vtb_bufmgr ]]; then \
     echo "FAIL bufmgr-$$name: not built"; failed=1; \
-  elif ! timeout 600 $(BUFMGR_BUILD)/tb_bufmgr/Vtb_bufmgr $$args > $$log 2>&1; then \
+  elif ! timeout 600 $(BUFMGR_BUILD)/$(2)/Vtb_bufmgr $$args \
+      $(call coverage_file,bufmgr-$$name) > $$log 2>&1; then \
     echo "FAIL bufmgr-$$name: simulation error, see $$log"; failed=1; \
   elif ! grep -q "^PASS " $$log || grep -q "^FAIL \|%Error\|Assertion failed" $$log; then \
     echo "FAIL bufmgr-$$name: see $$log"; failed=1; \
@@ -66,12 +88,15 @@ comma := ,
 test-bufmgr:
 	@failed=0; \
 	$(call bufmgr_build,tb_bufmgr,dv/bufmgr/jsn_bufmgr_ref_pkg.sv dv/bufmgr/tb_bufmgr.sv) \
-	$(foreach run,$(BUFMGR_RUNS),$(call bufmgr_run,$(run))) \
+	$(foreach run,$(BUFMGR_RUNS),$(call bufmgr_run,$(run),tb_bufmgr)) \
+	$(call bufmgr_build_wide) \
+	$(foreach run,$(BUFMGR_WIDE_RUNS),$(call bufmgr_run,$(run),tb_bufmgr_wide)) \
 	$(call bufmgr_build,tb_bufmgr_ops,dv/bufmgr/tb_bufmgr_ops.sv) \
 	log=$(BUFMGR_BUILD)/tb_bufmgr_ops/run.log; \
 	if [[ ! -x $(BUFMGR_BUILD)/tb_bufmgr_ops/Vtb_bufmgr_ops ]]; then \
 	  echo "FAIL bufmgr-ops: not built"; failed=1; \
-	elif ! timeout 600 $(BUFMGR_BUILD)/tb_bufmgr_ops/Vtb_bufmgr_ops > $$log 2>&1 || \
+	elif ! timeout 600 $(BUFMGR_BUILD)/tb_bufmgr_ops/Vtb_bufmgr_ops $(call coverage_file,bufmgr-ops) \
+	       > $$log 2>&1 || \
 	     ! grep -q "^PASS " $$log || grep -q "^FAIL \|%Error" $$log; then \
 	  echo "FAIL bufmgr-ops: see $$log"; failed=1; \
 	else \

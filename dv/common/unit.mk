@@ -7,7 +7,8 @@ UNIT_TESTS += test-common
 .PHONY: test-common elab-common
 
 COMMON_BUILD := $(BUILD)/common
-COMMON_TESTS := tb_ram_sp tb_ram_1r1w tb_fifo tb_fifo_ram tb_csum_tree tb_clock_gate tb_reset_sync
+COMMON_TESTS := tb_ram_sp tb_ram_1r1w tb_fifo tb_fifo_ram tb_csum_tree tb_clock_gate tb_reset_sync \
+                tb_skid
 
 # Testbenches run again on the IHP SG13G2 SRAM models
 COMMON_MACRO_TESTS := tb_ram_sp tb_ram_1r1w tb_fifo_ram
@@ -20,7 +21,7 @@ COMMON_SRAM_SIM     = $(wildcard $(COMMON_SRAM_DIR)/RM_IHPSG13_1P_*_bm_bist.v) \
 COMMON_SRAM_CELLS   = $(filter-out %_behavioral.v %_ideal.v,$(wildcard $(COMMON_SRAM_DIR)/RM_IHPSG13_*.v))
 
 # Simulations are short, so the C++ is built without optimization
-COMMON_VERILATOR = $(VERILATOR) --binary --timing -Wall --assert -j 2 --timescale 1ns/1ps \
+COMMON_VERILATOR = $(VERILATOR) --binary --timing -Wall --assert -j 2 --timescale 1ns/1ps $(VERILATOR_COVERAGE) \
                    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 COMMON_SRAM_FLAGS = -DJSN_SRAM_MACROS -DFUNCTIONAL dv/common/sram_models.vlt $(COMMON_SRAM_SIM)
@@ -34,7 +35,8 @@ define common_test
   if ! $(COMMON_VERILATOR) -Mdir $(COMMON_BUILD)/$(1) --top-module $(2) $(3) \
       -f rtl/common/common.f dv/common/$(2).sv > $(COMMON_BUILD)/$(1)/build.log 2>&1; then \
     echo "FAIL $(1): build error, see $(COMMON_BUILD)/$(1)/build.log"; failed=1; \
-  elif ! $(COMMON_BUILD)/$(1)/V$(2) > $(COMMON_BUILD)/$(1)/run.log 2>&1; then \
+  elif ! $(COMMON_BUILD)/$(1)/V$(2) $(call coverage_file,common-$(1)) \
+      > $(COMMON_BUILD)/$(1)/run.log 2>&1; then \
     echo "FAIL $(1): simulation error, see $(COMMON_BUILD)/$(1)/run.log"; failed=1; \
   elif ! grep -q "^TEST PASSED $(2)$$" $(COMMON_BUILD)/$(1)/run.log; then \
     echo "FAIL $(1): no pass line in $(COMMON_BUILD)/$(1)/run.log"; failed=1; \

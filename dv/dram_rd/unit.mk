@@ -19,7 +19,7 @@ UNIT_TESTS += test-dram_rd
 
 $(DRAM_RD_BIN): $(DRAM_RD_SRC) rtl/common/common.f rtl/core/dram_rd.f
 	@mkdir -p $(DRAM_RD_DIR)
-	verilator --binary --timing -Wall --assert -O2 -j 2 \
+	verilator --binary --timing -Wall --assert -O2 -j 2 $(VERILATOR_COVERAGE) \
 	  --top-module tb_dram_rd -Mdir $(DRAM_RD_DIR)/obj \
 	  -f rtl/common/common.f rtl/core/jsn_pkg.sv -f rtl/core/dram_rd.f \
 	  dv/dram_rd/dram_rd.vlt dv/dram_rd/tb_dram_rd.sv
@@ -32,7 +32,7 @@ test-dram_rd: $(DRAM_RD_BIN)
 	@status=0; \
 	for seed in $(DRAM_RD_SEEDS); do \
 	  log=$(DRAM_RD_DIR)/seed$$seed.log; \
-	  $(DRAM_RD_BIN) +seed=$$seed > $$log 2>&1; code=$$?; \
+	  $(DRAM_RD_BIN) +seed=$$seed $(call coverage_file,dram_rd-seed$$seed) > $$log 2>&1; code=$$?; \
 	  grep -E '^(PASS|FAIL) |^  ' $$log | sed "s/^/[seed $$seed] /"; \
 	  grep -E '^FAIL dram_rd_gap_free_90_reorder' $$log; \
 	  if [ $$code -ne 0 ] || grep -v -E '^FAIL dram_rd_gap_free_90_reorder' $$log \

@@ -20,7 +20,7 @@ UNIT_TESTS += test-framer
 
 $(FRAMER_BIN): $(FRAMER_SRC) rtl/common/common.f rtl/core/framer.f
 	@mkdir -p $(FRAMER_DIR)
-	verilator --binary --timing -Wall --assert -O2 -j 2 \
+	verilator --binary --timing -Wall --assert -O2 -j 2 $(VERILATOR_COVERAGE) \
 	  --x-assign unique --x-initial unique \
 	  --top-module tb_framer -Mdir $(FRAMER_DIR)/obj \
 	  -f rtl/common/common.f rtl/core/jsn_pkg.sv -f rtl/core/framer.f \
@@ -36,6 +36,7 @@ test-framer: $(FRAMER_BIN)
 	for seed in $(FRAMER_SEEDS); do \
 	  dir=$(FRAMER_DIR)/seed$$seed; mkdir -p $$dir; log=$$dir/sim.log; \
 	  $(FRAMER_BIN) +seed=$$seed +PCAP_DIR=$$dir +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    $(call coverage_file,framer-seed$$seed) \
 	    > $$log 2>&1; code=$$?; \
 	  grep -E '^(PASS|FAIL) |^  ' $$log | sed "s/^/[seed $$seed] /"; \
 	  if [ $$code -ne 0 ] || grep -q -E '^FAIL |%Error|%Warning|Assertion failed' $$log \

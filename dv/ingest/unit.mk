@@ -23,7 +23,7 @@ INGEST_DEEP_SEEDS ?= 4
 define ingest_build
 	@mkdir -p $(INGEST_DIR)
 	@echo "verilator tb_ingest $(2), log in $(INGEST_DIR)/build$(2).log"
-	@$(VERILATOR) --binary --timing -Wall --assert -j 2 --top-module tb_ingest $(3) \
+	@$(VERILATOR) --binary --timing -Wall --assert -j 2 $(VERILATOR_COVERAGE) --top-module tb_ingest $(3) \
 	  -Mdir $(1) dv/ingest/ingest.vlt rtl/core/jsn_pkg.sv \
 	  -f rtl/common/common.f -f rtl/core/ingest.f \
 	  dv/ingest/tb_ingest_pkg.sv dv/ingest/tb_ingest.sv > $(INGEST_DIR)/build$(2).log 2>&1 || \
@@ -43,7 +43,8 @@ test-ingest: $(INGEST_BIN) $(INGEST_DEEP_BIN)
 	           $(foreach seed,$(INGEST_DEEP_SEEDS),obj_stage128:$(seed)); do \
 	  build=$${run%%:*}; seed=$${run##*:}; \
 	  log=$(INGEST_DIR)/$$build.seed$$seed.log; \
-	  $(INGEST_DIR)/$$build/Vtb_ingest +SEED=$$seed > $$log 2>&1; code=$$?; \
+	  $(INGEST_DIR)/$$build/Vtb_ingest +SEED=$$seed $(call coverage_file,ingest-$$build-seed$$seed) \
+	    > $$log 2>&1; code=$$?; \
 	  grep -E '^(phase|throughput|cover|gate|ERROR)' $$log | sed "s/^/[$$build seed $$seed] /"; \
 	  if [ $$code -ne 0 ] || ! grep -q '^PASS tb_ingest$$' $$log || \
 	     grep -q -E '%Error|Assertion failed|^ERROR' $$log; then \

@@ -6,12 +6,13 @@
 # A mutant is killed when its test prints a FAIL line from a check, an
 # assertion or the testbench's cycle watchdog, for a test that is not on the
 # known-failure list. A build error or the wall-clock limit is not a kill.
-# Results go to build/mutants/results.tsv.
+# Results go to results.tsv in MUTANT_WORK (build/mutants by default).
 
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table="$root/dv/mutants/mutants.tsv"
-work="$root/build/mutants"
+work=${MUTANT_WORK:-$root/build/mutants}
+venv=${MUTANT_VENV:-$root/build/venv}
 limit=${MUTANT_TIMEOUT:-900}
 mkdir -p "$work"
 
@@ -40,8 +41,9 @@ run_one() {
   # The copy shares the checkers' Python packages, so a missing package is
   # never taken for a kill
   mkdir -p "$dir/build"
-  if [[ -d "$root/build/venv" ]]; then ln -s "$root/build/venv" "$dir/build/venv"; fi
-  (cd "$dir" && timeout "$limit" make --no-print-directory "$test" BUILD="$dir/build") > "$dir/run.log" 2>&1
+  if [[ -d "$venv" ]]; then ln -s "$venv" "$dir/build/venv"; fi
+  (cd "$dir" && timeout "$limit" make --no-print-directory "$test" BUILD="$dir/build" COVERAGE=0) \
+    > "$dir/run.log" 2>&1
   local rc=$?
   # A FAIL of a test on the known-failure list is no kill
   local known="$root/dv/tests/cases/known_failures.txt"
@@ -59,18 +61,18 @@ run_one() {
 }
 
 export -f run_one
-export root work limit
+export root work venv limit
 
 tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind op old new test result; do
   if [[ $# -gt 0 ]] && [[ ! " $* " =~ " $id " ]]; then continue; fi
   # Rows proved equivalent or waived in the table are not run
   case "$result" in equivalent* | waived* | "known survivor"*) continue ;; esac
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 6 -P "${MUTANT_JOBS:-4}" bash -c 'run_one "$@"' _ | sort > "$work/results.tsv"
+done | xargs -0 -r -n 6 -P "${MUTANT_JOBS:-$(nproc)}" bash -c 'run_one "$@"' _ | sort > "$work/results.tsv"
 
 cat "$work/results.tsv"
 killed=$(grep -c $'\tkilled' "$work/results.tsv")
 total=$(wc -l < "$work/results.tsv")
 echo "mutants: $killed of $total killed"
 echo "$killed passed, $((total - killed)) failed"
-[[ $killed -eq $total ]]
+[[ $total -gt 0 && $killed -eq $total ]]

@@ -17,7 +17,7 @@ PACER_SMALL_TESTS := one_stream eight_streams drift rate_change restart idle_wak
                      short_frames retx_departure mode_race parity_groups parity_wait two_path
 PACER_FULL_TESTS  := many_streams many_mixed many_reads
 
-PACER_VFLAGS      := --binary --timing -Wall --assert -j 2 --top-module tb_pacer \
+PACER_VFLAGS      := --binary --timing -Wall --assert -j 2 $(VERILATOR_COVERAGE) --top-module tb_pacer \
                      -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1"
 PACER_FILES       := dv/pacer/pacer.vlt rtl/core/jsn_pkg.sv -f rtl/common/common.f \
                      -f rtl/core/pacer.f dv/pacer/tb_pacer.sv
@@ -41,7 +41,7 @@ define pacer_run
 	for item in $(1); do \
 	  bin=$${item%%:*}; test=$${item##*:}; \
 	  log=$(PACER_DIR)/$$test.log; \
-	  $$bin +TEST=$$test > $$log 2>&1; code=$$?; \
+	  $$bin +TEST=$$test $(call coverage_file,pacer-$$test) > $$log 2>&1; code=$$?; \
 	  grep -E '^(figure|miss)' $$log; \
 	  if [ $$code -eq 0 ] && grep -q "^PASS $$test$$" $$log && \
 	     ! grep -q -E '%Error|Assertion failed|^ERROR' $$log; then \

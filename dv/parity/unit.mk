@@ -16,7 +16,7 @@ PARITY_RTL    := rtl/core/jsn_pkg.sv \
                  $(shell cat rtl/common/common.f) \
                  $(shell cat rtl/core/parity.f)
 
-PARITY_VERILATOR = $(VERILATOR) --binary --timing -Wall --assert -j 2 --timescale 1ns/1ps
+PARITY_VERILATOR = $(VERILATOR) --binary --timing -Wall --assert -j 2 --timescale 1ns/1ps $(VERILATOR_COVERAGE)
 
 UNIT_TESTS += test-parity
 
@@ -70,7 +70,8 @@ lint-parity:
 test-parity: $(GF_MUL_BIN) $(PARITY_BIN) $(PARITY_SMALL_BIN)
 	@status=0; \
 	$(MAKE) --no-print-directory BUILD=$(BUILD) lint-parity || status=1; \
-	if $(GF_MUL_BIN) +DUMP=$(PARITY_DIR)/gf_mul.txt > $(PARITY_DIR)/gf_mul.log 2>&1; then \
+	if $(GF_MUL_BIN) +DUMP=$(PARITY_DIR)/gf_mul.txt $(call coverage_file,parity-gf_mul) \
+	    > $(PARITY_DIR)/gf_mul.log 2>&1; then \
 	  $(PARITY_PY) dv/parity/check_gf_mul.py $(PARITY_DIR)/gf_mul.txt || status=1; \
 	else echo "FAIL gf-mul-galois: tb_gf_mul stopped, see $(PARITY_DIR)/gf_mul.log"; status=1; fi; \
 	$(PARITY_PY) dv/parity/gen_coeff.py --check || status=1; \
@@ -79,7 +80,8 @@ test-parity: $(GF_MUL_BIN) $(PARITY_BIN) $(PARITY_SMALL_BIN)
 	           $(foreach seed,$(PARITY_SMALL_SEEDS),obj_small:$(seed)); do \
 	  build=$${run%%:*}; seed=$${run##*:}; name="$$build seed $$seed"; \
 	  log=$(PARITY_DIR)/$$build.seed$$seed.log; dump=$(PARITY_DIR)/$$build.seed$$seed.txt; \
-	  $(PARITY_DIR)/$$build/Vtb_parity +SEED=$$seed +DUMP=$$dump +verilator+seed+$$seed > $$log 2>&1; \
+	  $(PARITY_DIR)/$$build/Vtb_parity +SEED=$$seed +DUMP=$$dump +verilator+seed+$$seed \
+	    $(call coverage_file,parity-$$build-seed$$seed) > $$log 2>&1; \
 	  code=$$?; \
 	  grep -E '^(phase|throughput|cover|ERROR)' $$log | sed "s/^/[$$name] /"; \
 	  if [ $$code -ne 0 ] || ! grep -q '^PASS tb_parity$$' $$log || \

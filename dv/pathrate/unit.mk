@@ -11,7 +11,7 @@ PATHRATE_BUILD := $(BUILD)/pathrate
 PATHRATE_SOURCES = dv/pathrate/pathrate.vlt -f rtl/common/common.f rtl/core/jsn_pkg.sv \
                    -f rtl/core/pathrate.f dv/tlm/jsn_tlm_rate_pkg.sv dv/pathrate/tb_pathrate.sv
 
-PATHRATE_VERILATOR = $(VERILATOR) --binary --timing -Wall --assert -j 2 --timescale 1ns/1ps \
+PATHRATE_VERILATOR = $(VERILATOR) --binary --timing -Wall --assert -j 2 --timescale 1ns/1ps $(VERILATOR_COVERAGE) \
                      --top-module tb_pathrate \
                      -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
@@ -40,6 +40,7 @@ define pathrate_run
   build=$(word 1,$(subst :, ,$(1))); \
   name=$(word 2,$(subst :, ,$(1))); \
   args="$(subst $(comma), ,$(word 3,$(subst :, ,$(1)))) +verilator+rand+reset+2"; \
+  args="$$args $(call coverage_file,pathrate-$$name)"; \
   log=$(PATHRATE_BUILD)/$$name.log; \
   if [[ ! -x $(PATHRATE_BUILD)/$$build/Vtb_pathrate ]]; then \
     echo "FAIL pathrate-$$name: not built"; failed=1; \

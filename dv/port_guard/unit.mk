@@ -16,7 +16,7 @@ PORT_GUARD_SRC   := rtl/lint.vlt dv/port_guard/port_guard.vlt rtl/core/jsn_pkg.s
 
 $(PORT_GUARD_BIN): $(PORT_GUARD_SRC) rtl/common/common.f rtl/core/port_guard.f
 	@mkdir -p $(PORT_GUARD_DIR)
-	@$(VERILATOR) --binary --timing -Wall --assert -j 2 --timescale 1ns/1ps \
+	@$(VERILATOR) --binary --timing -Wall --assert -j 2 --timescale 1ns/1ps $(VERILATOR_COVERAGE) \
 	  --top-module tb_port_guard -Mdir $(PORT_GUARD_DIR)/obj \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
 	  rtl/lint.vlt dv/port_guard/port_guard.vlt rtl/core/jsn_pkg.sv \
@@ -24,7 +24,7 @@ $(PORT_GUARD_BIN): $(PORT_GUARD_SRC) rtl/common/common.f rtl/core/port_guard.f
 	  dv/port_guard/tb_port_guard.sv > $(PORT_GUARD_DIR)/build.log 2>&1 || \
 	  { tail -n 30 $(PORT_GUARD_DIR)/build.log; echo "FAIL port_guard_build: see $(PORT_GUARD_DIR)/build.log"; exit 1; }
 
-# The guard is not yet in jsn_top.f, so the top-level lint does not see it
+# The guard alone, with its own warnings apart from those of the top level
 lint-port_guard:
 	@mkdir -p $(PORT_GUARD_DIR)
 	@if $(VERILATOR) --lint-only -Wall --top-module jsn_port_guard rtl/lint.vlt \
@@ -47,7 +47,7 @@ test-port_guard: lint-port_guard $(PORT_GUARD_BIN)
 	@status=0; \
 	for seed in $(PORT_GUARD_SEEDS); do \
 	  log=$(PORT_GUARD_DIR)/seed$$seed.log; \
-	  $(PORT_GUARD_BIN) +seed=$$seed > $$log 2>&1; code=$$?; \
+	  $(PORT_GUARD_BIN) +seed=$$seed $(call coverage_file,port_guard-seed$$seed) > $$log 2>&1; code=$$?; \
 	  grep -E '^(PASS|FAIL) ' $$log | sed "s/$$/ (seed $$seed)/"; \
 	  grep -E '^cover ' $$log | sed "s/^/[seed $$seed] /"; \
 	  if [ $$code -ne 0 ] || grep -q -E '%Error|%Warning|Assertion failed|^FAIL ' $$log \

@@ -5,12 +5,13 @@
 UNIT_TESTS += test-regs
 
 REGS_DIR   := $(BUILD)/regs
-REGS_FILES := -f rtl/common/common.f rtl/core/jsn_pkg.sv -f rtl/core/regs.f
+REGS_FILES := -f rtl/common/common.f rtl/core/jsn_pkg.sv -f rtl/core/regs.f \
+              dv/formal/formal.vlt dv/formal/jsn_formal_events.sv dv/formal/jsn_formal_regs.sv
 REGS_VLT   := dv/regs/regs.vlt
 
 # The simulations take well under a second, so the C++ is built without
 # optimization to save compile time.
-REGS_VFLAGS := --binary --timing -Wall --assert --x-assign unique --x-initial unique \
+REGS_VFLAGS := --binary --timing -Wall --assert --x-assign unique --x-initial unique $(VERILATOR_COVERAGE) \
                --timescale 1ns/1ps -j 2 \
                -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
@@ -22,7 +23,7 @@ define regs_run
     status=1; \
   else \
     $(REGS_DIR)/$(1)/V$(2) +verilator+rand+reset+2 +verilator+seed+$(4) +SEED=$(4) \
-      +HEADER=$(REGS_DIR)/header_values.txt > $(REGS_DIR)/$(1).log 2>&1; \
+      +HEADER=$(REGS_DIR)/header_values.txt $(call coverage_file,regs-$(1)) > $(REGS_DIR)/$(1).log 2>&1; \
     rc=$$?; \
     grep -E '^(PASS|FAIL) ' $(REGS_DIR)/$(1).log; \
     if [[ $$rc -ne 0 ]] || ! grep -q '^PASS ' $(REGS_DIR)/$(1).log || \

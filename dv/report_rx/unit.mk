@@ -13,15 +13,17 @@ REPORT_RX_SRC   := dv/report_rx/report_rx.vlt \
                    $(shell cat rtl/common/common.f) \
                    rtl/core/jsn_pkg.sv \
                    $(shell cat rtl/core/report_rx.f) \
-                   dv/report_rx/tb_report_rx.sv
+                   dv/report_rx/tb_report_rx.sv \
+                   dv/formal/formal.vlt dv/formal/jsn_formal_report_fifo.sv
 
 $(REPORT_RX_BIN): $(REPORT_RX_SRC) rtl/common/common.f rtl/core/report_rx.f
 	@mkdir -p $(REPORT_RX_DIR)
 	@echo "verilator tb_report_rx, log in $(REPORT_RX_DIR)/build.log"
-	@$(VERILATOR) --binary --timing -Wall --assert -j 2 --top-module tb_report_rx \
+	@$(VERILATOR) --binary --timing -Wall --assert -j 2 $(VERILATOR_COVERAGE) --top-module tb_report_rx \
 	  -Mdir $(REPORT_RX_DIR)/obj dv/report_rx/report_rx.vlt \
 	  -f rtl/common/common.f rtl/core/jsn_pkg.sv -f rtl/core/report_rx.f \
-	  dv/report_rx/tb_report_rx.sv > $(REPORT_RX_DIR)/build.log 2>&1 || \
+	  dv/report_rx/tb_report_rx.sv dv/formal/formal.vlt dv/formal/jsn_formal_report_fifo.sv \
+	  > $(REPORT_RX_DIR)/build.log 2>&1 || \
 	  { tail -n 30 $(REPORT_RX_DIR)/build.log; echo "FAIL report_rx_build: build error"; exit 1; }
 
 # Every test prints its own verdict, tagged here with the seed. A seed that
@@ -31,7 +33,7 @@ test-report_rx: $(REPORT_RX_BIN)
 	@status=0; \
 	for seed in $(REPORT_RX_SEEDS); do \
 	  log=$(REPORT_RX_DIR)/seed$$seed.log; \
-	  $(REPORT_RX_BIN) +SEED=$$seed > $$log 2>&1; code=$$?; \
+	  $(REPORT_RX_BIN) +SEED=$$seed $(call coverage_file,report_rx-seed$$seed) > $$log 2>&1; code=$$?; \
 	  grep -E '^(PASS|FAIL) ' $$log | sed "s/\$$/ (seed $$seed)/"; \
 	  grep -q '^FAIL ' $$log && status=1; \
 	  if [ $$code -ne 0 ] || grep -q -E '%Error|Assertion failed' $$log || \

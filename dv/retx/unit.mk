@@ -11,7 +11,7 @@ RETX_BUILD := $(BUILD)/retx
 RETX_SOURCES = dv/retx/retx.vlt -f rtl/common/common.f rtl/core/jsn_pkg.sv -f rtl/core/retx.f \
                dv/retx/jsn_retx_ref_pkg.sv dv/retx/tb_retx.sv
 
-RETX_VERILATOR = $(VERILATOR) --binary --timing -Wall --assert -j 2 --timescale 1ns/1ps \
+RETX_VERILATOR = $(VERILATOR) --binary --timing -Wall --assert -j 2 --timescale 1ns/1ps $(VERILATOR_COVERAGE) \
                  -Idv/retx -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # Runs of tb_retx: name, then plusargs (commas stand for spaces). Every run
@@ -34,6 +34,8 @@ RETX_RUNS := \
   lateanswer:+TEST=lateanswer,+SEED=16 \
   pathcommit:+TEST=pathcommit,+SEED=17 \
   seqfirst:+TEST=seqfirst,+SEED=18 \
+  passedevent:+TEST=passedevent,+SEED=19 \
+  commitselect:+TEST=commitselect,+SEED=20 \
   reset:+TEST=reset,+SEED=13,+CYCLES=40000 \
   random-1:+TEST=random,+SEED=21,+CYCLES=60000 \
   random-2:+TEST=random,+SEED=22,+CYCLES=60000 \
@@ -42,6 +44,7 @@ RETX_RUNS := \
 define retx_run
   name=$(word 1,$(subst :, ,$(1))); \
   args="$(subst $(comma), ,$(word 2,$(subst :, ,$(1)))) +verilator+rand+reset+2"; \
+  args="$$args $(call coverage_file,retx-$$name)"; \
   log=$(RETX_BUILD)/$$name.log; \
   if [[ ! -x $(RETX_BUILD)/Vtb_retx ]]; then \
     echo "FAIL retx-$$name: not built"; failed=1; \

@@ -11,7 +11,7 @@ STATS_BUILD := $(BUILD)/stats
 STATS_SOURCES = dv/stats/stats.vlt -f rtl/common/common.f rtl/core/jsn_pkg.sv \
                 -f rtl/core/stats.f dv/stats/tb_stats.sv
 
-STATS_VERILATOR = $(VERILATOR) --binary --timing -Wall --assert -j 2 --timescale 1ns/1ps \
+STATS_VERILATOR = $(VERILATOR) --binary --timing -Wall --assert -j 2 --timescale 1ns/1ps $(VERILATOR_COVERAGE) \
                   --top-module tb_stats \
                   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
@@ -35,6 +35,7 @@ define stats_run
   build=$(word 1,$(subst :, ,$(1))); \
   name=$(word 2,$(subst :, ,$(1))); \
   args="$(subst $(comma), ,$(word 3,$(subst :, ,$(1)))) +verilator+rand+reset+2"; \
+  args="$$args $(call coverage_file,stats-$$name)"; \
   log=$(STATS_BUILD)/$$name.log; \
   if [[ ! -x $(STATS_BUILD)/$$build/Vtb_stats ]]; then \
     echo "FAIL stats-$$name: not built"; failed=1; \

@@ -2,20 +2,21 @@
 # ==========================================================================
 # run_list.sh : run the top-level test list side by side
 # ==========================================================================
-# Usage: run_list.sh SIM LIST LOGDIR PCAPDIR TIMEOUT JOBS
+# Usage: run_list.sh SIM LIST LOGDIR PCAPDIR TIMEOUT JOBS [COVERAGEDIR]
 # Prints one verdict per test in list order. A test without a verdict line
 # (crash, assertion stop, time-out) counts as failed.
 set -u
-sim=$1 list=$2 logs=$3 pcap=$4 limit=$5 jobs=$6
+sim=$1 list=$2 logs=$3 pcap=$4 limit=$5 jobs=$6 coverage=${7:-$3}
 
 run_one() {
   local name=$1 seed=$2
   shift 2
   timeout "$limit" "$sim" +TEST="$name" +SEED="$seed" +PCAP_DIR="$pcap" "$@" \
+    +verilator+coverage+file+"$coverage/top-$name.dat" \
     > "$logs/$name.log" 2>&1 < /dev/null
 }
 export -f run_one
-export sim logs pcap limit
+export sim logs pcap limit coverage
 
 names=()
 while read -r line; do

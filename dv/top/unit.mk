@@ -19,7 +19,7 @@ PCAP_PYTHON  := $(if $(wildcard $(BUILD)/venv/bin/python),$(BUILD)/venv/bin/pyth
 # and compiled on every core. The tests are short enough to run slower.
 TOP_OPT      := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
                 --output-split 20000 --output-split-cfuncs 2000
-NPROC        := $(shell nproc)
+NPROC        ?= $(shell nproc)
 TOP_JOBS     ?= $(NPROC)
 
 TOP_DV_FILES := dv/tlm/jsn_tlm_pkg.sv \
@@ -30,7 +30,10 @@ TOP_DV_FILES := dv/tlm/jsn_tlm_pkg.sv \
                 dv/tb/jsn_tb_apb_master.sv \
                 dv/tb/jsn_tb_mac_sink.sv \
                 dv/tb/jsn_tb_report_src.sv \
+                dv/tb/jsn_tb_axi_checker.sv \
+                dv/tb/jsn_tb_axis_checker.sv \
                 dv/top/jsn_tb_path_monitor.sv \
+                dv/top/jsn_tb_cover.sv \
                 dv/top/tb_top.sv
 TOP_RTL      := $(wildcard rtl/common/*.sv rtl/core/*.sv rtl/core/*.f rtl/common/*.f)
 
@@ -38,6 +41,8 @@ BFM_SIM      := $(TOP_BUILD)/selftest/Vjsn_tb_selftest
 BFM_FILES    := dv/tlm/jsn_tlm_pkg.sv \
                 dv/tb/jsn_tb_axi_mem.sv \
                 dv/tb/jsn_tb_mac_sink.sv \
+                dv/tb/jsn_tb_axi_checker.sv \
+                dv/tb/jsn_tb_axis_checker.sv \
                 dv/tb/jsn_tb_selftest.sv
 
 UNIT_TESTS += test-tb test-top
@@ -62,14 +67,15 @@ test-tb: $(BFM_SIM)
 $(TOP_SIM): $(TOP_FILELIST) $(TOP_RTL) $(TOP_DV_FILES) $(wildcard dv/top/tests/*.svh)
 	@mkdir -p $(TOP_BUILD)/obj
 	verilator --binary --timing -Wall --assert -j $(NPROC) --top-module tb_top $(TOP_OPT) $(TOP_VFLAGS) \
-	  --timescale 1ns/1ps -Mdir $(TOP_BUILD)/obj $(TOP_WAIVERS) -f $(TOP_FILELIST) +incdir+dv/top $(TOP_DV_FILES)
+	  $(VERILATOR_COVERAGE) --timescale 1ns/1ps -Mdir $(TOP_BUILD)/obj $(TOP_WAIVERS) -f $(TOP_FILELIST) +incdir+dv/top $(TOP_DV_FILES)
 
 # A test without a verdict line (crash, assertion stop, time-out) counts
 # as failed. The pcap check runs last, over the files of this run only.
 test-top: $(TOP_SIM)
 	@mkdir -p $(TOP_BUILD)/logs $(TOP_BUILD)/pcap
 	@rm -f $(TOP_BUILD)/pcap/*.pcap $(TOP_BUILD)/pcap/*.expect
-	@dv/top/run_list.sh $(TOP_SIM) $(TOP_LIST) $(TOP_BUILD)/logs $(TOP_BUILD)/pcap $(TOP_TIMEOUT) $(TOP_JOBS); \
+	@dv/top/run_list.sh $(TOP_SIM) $(TOP_LIST) $(TOP_BUILD)/logs $(TOP_BUILD)/pcap $(TOP_TIMEOUT) $(TOP_JOBS) \
+	  $(COVERAGE_DIR); \
 	read -r passed failed notrun < $(TOP_BUILD)/logs/run_list.count; \
 	log=$(TOP_BUILD)/logs/pcap_check.log; \
 	timeout $(TOP_TIMEOUT) $(PCAP_PYTHON) dv/top/check_pcap.py $(TOP_BUILD)/pcap > $$log 2>&1 < /dev/null; \
@@ -96,6 +102,7 @@ test-outage: $(TOP_SIM)
 	@rm -f $(TOP_BUILD)/pcap_outage/*.pcap $(TOP_BUILD)/pcap_outage/*.expect
 	@name=release_point_outage; log=$(TOP_BUILD)/logs/$$name.log; start=$$(date +%s); \
 	timeout $(OUTAGE_TIMEOUT) $(TOP_SIM) +TEST=$$name +SEED=36 +PCAP_DIR=$(TOP_BUILD)/pcap_outage \
+	  +verilator+coverage+file+$(TOP_BUILD)/logs/$$name.dat \
 	  +WATCHDOG=3000000 > $$log 2>&1 < /dev/null; \
 	verdict=$$(grep -E "^(PASS|FAIL) $$name" $$log | head -n 1); \
 	[ -n "$$verdict" ] || verdict="FAIL $$name: no verdict, see $$log"; \
@@ -119,6 +126,7 @@ measure-pacing measure-throughput measure-retx-latency: measure-%: $(TOP_SIM)
 	@mkdir -p $(TOP_BUILD)/logs $(TOP_BUILD)/pcap
 	@name=measure_$(subst -,_,$*); log=$(TOP_BUILD)/logs/$$name.log; \
 	timeout 1800 $(TOP_SIM) +TEST=$$name +SEED=20 +PCAP_DIR=$(TOP_BUILD)/pcap +WATCHDOG=4000000 \
+	  +verilator+coverage+file+$(TOP_BUILD)/logs/$$name.dat \
 	  > $$log 2>&1 < /dev/null; \
 	grep -E "^MEASURE" $$log; \
 	verdict=$$(grep -E "^(PASS|FAIL) $$name" $$log | head -n 1); \
@@ -149,6 +157,67 @@ measure-throughput-64: $(FULL_SIM)
 	echo "$$verdict"; \
 	log=$(FULL_BUILD)/logs/pcap_check.log; \
 	timeout $(TOP_TIMEOUT) $(PCAP_PYTHON) dv/top/check_pcap.py $(FULL_BUILD)/pcap > $$log 2>&1 < /dev/null; \
+	pcap=$$(grep -E "^(PASS|FAIL) pcap_check" $$log | head -n 1); \
+	[ -n "$$pcap" ] || pcap="FAIL pcap_check: no verdict, see $$log"; \
+	grep "^NOTE" $$log; \
+	echo "$$pcap"; \
+	case "$$verdict" in PASS*) ;; *) exit 1;; esac; \
+	case "$$pcap" in PASS*) ;; *) exit 1;; esac
+
+# --------------------------------------------------------------------------
+# Long write error runs and throughput with loss, outside the test list
+# --------------------------------------------------------------------------
+
+# write_error_random sends 20,000 packets on the reduced build, and the 8-
+# and 64-stream bursts need the full-size configuration. Each test and the
+# pcap check over their files must pass.
+WRITE_ERROR_TIMEOUT ?= 3600
+WRITE_ERROR_PCAP    := $(TOP_BUILD)/pcap_write_errors
+WRITE_ERROR_RUNS    := "$(TOP_SIM) write_error_random 71 +WATCHDOG=2000000" \
+                       "$(FULL_SIM) write_error_bursts_8 72" \
+                       "$(FULL_SIM) write_error_bursts_64 73"
+
+.PHONY: test-write-errors measure-throughput-loss
+
+test-write-errors: $(TOP_SIM) $(FULL_SIM)
+	@mkdir -p $(TOP_BUILD)/logs $(WRITE_ERROR_PCAP)
+	@rm -f $(WRITE_ERROR_PCAP)/*.pcap $(WRITE_ERROR_PCAP)/*.expect
+	@failed=0; \
+	for run in $(WRITE_ERROR_RUNS); do \
+	  set -- $$run; sim=$$1; name=$$2; seed=$$3; shift 3; \
+	  log=$(TOP_BUILD)/logs/$$name.log; start=$$(date +%s); \
+	  timeout $(WRITE_ERROR_TIMEOUT) $$sim +TEST=$$name +SEED=$$seed +PCAP_DIR=$(WRITE_ERROR_PCAP) \
+	    "$$@" +verilator+coverage+file+$(TOP_BUILD)/logs/$$name.dat > $$log 2>&1 < /dev/null; \
+	  verdict=$$(grep -E "^(PASS|FAIL) $$name" $$log | head -n 1); \
+	  [ -n "$$verdict" ] || verdict="FAIL $$name: no verdict, see $$log"; \
+	  echo "$$verdict ($$(( $$(date +%s) - start )) s)"; \
+	  case "$$verdict" in PASS*) ;; *) failed=1;; esac; \
+	done; \
+	log=$(TOP_BUILD)/logs/pcap_check_write_errors.log; \
+	timeout $(TOP_TIMEOUT) $(PCAP_PYTHON) dv/top/check_pcap.py $(WRITE_ERROR_PCAP) > $$log 2>&1 < /dev/null; \
+	pcap=$$(grep -E "^(PASS|FAIL) pcap_check" $$log | head -n 1); \
+	[ -n "$$pcap" ] || pcap="FAIL pcap_check: no verdict, see $$log"; \
+	grep "^NOTE" $$log; \
+	echo "$$pcap"; \
+	case "$$pcap" in PASS*) ;; *) failed=1;; esac; \
+	[ $$failed -eq 0 ]
+
+# 64 streams at 10 Gb/s per port with 2% loss on both sinks, 2,048 data
+# frames per port. The figures and the pcap check must both pass.
+LOSS_TIMEOUT ?= 7200
+measure-throughput-loss: $(FULL_SIM)
+	@mkdir -p $(FULL_BUILD)/logs $(FULL_BUILD)/pcap_loss
+	@rm -f $(FULL_BUILD)/pcap_loss/*.pcap $(FULL_BUILD)/pcap_loss/*.expect
+	@name=measure_throughput_loss; log=$(FULL_BUILD)/logs/$$name.log; start=$$(date +%s); \
+	timeout $(LOSS_TIMEOUT) $(FULL_SIM) +TEST=$$name +SEED=22 +PCAP_DIR=$(FULL_BUILD)/pcap_loss \
+	  +WATCHDOG=4000000 > $$log 2>&1 < /dev/null; \
+	grep -E "^MEASURE" $$log | grep -v " MISS "; \
+	echo "$$(grep -c " MISS " $$log) departures printed as misses in $$log"; \
+	verdict=$$(grep -E "^(PASS|FAIL) $$name" $$log | head -n 1); \
+	[ -n "$$verdict" ] || verdict="FAIL $$name: no verdict, see $$log"; \
+	echo "$$verdict ($$(( $$(date +%s) - start )) s)"; \
+	log=$(FULL_BUILD)/logs/pcap_check_loss.log; \
+	timeout $(TOP_TIMEOUT) $(PCAP_PYTHON) dv/top/check_pcap.py $(FULL_BUILD)/pcap_loss > $$log 2>&1 < /dev/null; \
 	pcap=$$(grep -E "^(PASS|FAIL) pcap_check" $$log | head -n 1); \
 	[ -n "$$pcap" ] || pcap="FAIL pcap_check: no verdict, see $$log"; \
 	grep "^NOTE" $$log; \
