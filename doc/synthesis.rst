@@ -25,6 +25,7 @@ File                         Content
 ``syn/synth.mk``             Targets ``synth`` and ``synth-small``, OpenSTA script
 ``syn/report.py``            Reader of the OpenSTA summary
 ``syn/jsn_synth_small.sv``   Wrapper that selects ``JsnCfgSmall``
+``syn/pnr.mk`` and others    Layout unit by unit (``doc/layout.rst``)
 ============================ ===================================================
 
 The flow settings are listed in the table below.
@@ -48,9 +49,10 @@ the timing run about 2 minutes.
 2 Constraints
 =============
 
-Every port except ``clk`` and ``rst_n`` carries separate minimum and maximum
-delays. Both sides of every interface are taken to be registers in the
-neighbouring blocks. The values are listed in the table below.
+Every port except ``clk`` carries separate minimum and maximum delays, the
+reset inputs included. Both sides of every interface are taken to be
+registers in the neighbouring blocks, and for a unit laid out on its own the
+reset comes from the register of the reset synchronizer. The values are listed in the table below.
 
 ============== ========= ========= ===============================================
 Ports          Min (ns)  Max (ns)  Reason
@@ -61,7 +63,7 @@ Outputs        -0.1      4.0       Max covers the route to the receiving registe
 
 Inputs are driven by ``sg13g2_buf_4`` and every output carries 6 fF.
 
-``rst_n`` is not timed before placement. The synchronized reset is one
+The reset is not timed before placement. The synchronized reset is one
 unbuffered net of about 30,000 loads until placement, with a transition of
 hundreds of nanoseconds that would spread into every gate it reaches. The
 synthesis timing run therefore takes the reset synchronizer out of timing,
@@ -230,7 +232,8 @@ stage 2 would remove the 64-way select from the path.
 
 The items below were not run by ``make synth``.
 
-* Placement, clock tree, routing and every check of ``make pnr``.
+* Placement, clock tree, routing and every check of ``make pnr``, which
+  are described in ``doc/layout.rst``.
 * Hold checks, and every check at the fast and typical corners.
 * Recovery and removal checks, and the 2,966 endpoints that the reset
   reaches through logic.
@@ -244,9 +247,6 @@ The items below were not run by ``make synth``.
 
 * Both configurations are far past 40,000 cells (364,836 full and 222,457
   reduced), so ``make pnr`` must take the design unit by unit.
-* ``syn/config.mk`` names no macro power grid yet. The platform grid does not
-  join ``VDD!``, ``VDDARRAY!`` and ``VSS!`` of the macros, so a layout needs
-  its own ``PDN_TCL`` first.
 * The hierarchical netlist is read by OpenROAD with ``link_design -hier``,
   which warns that its hierarchical mode is still in development (ORD-0011).
 * The buffer manager's read address has 0.029 ns of setup slack before

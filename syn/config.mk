@@ -14,12 +14,24 @@ JSN_SIZE ?= full
 
 export PLATFORM = ihp-sg13g2
 
-ifeq ($(JSN_SIZE),small)
+# JSN_UNIT names one unit under jsn_top for make pnr, laid out on its own
+JSN_UNIT ?=
+
+ifneq ($(JSN_UNIT),)
+  export DESIGN_NAME     = $(JSN_UNIT)
+  export DESIGN_NICKNAME = $(JSN_UNIT)_$(JSN_SIZE)
+else ifeq ($(JSN_SIZE),small)
   export DESIGN_NAME     = jsn_synth_small
   export DESIGN_NICKNAME = jsn_synth_small
 else
   export DESIGN_NAME     = jsn_top
   export DESIGN_NICKNAME = jsn_top
+endif
+
+ifneq ($(JSN_UNIT),)
+  ifeq ($(JSN_SIZE),small)
+    export VERILOG_TOP_PARAMS = Cfg jsn_pkg::JsnCfgSmall
+  endif
 endif
 
 # Source list, expanded from the nested file lists of rtl/core/jsn_top.f
@@ -36,7 +48,7 @@ undefine jsn_read_list
 undefine jsn_check
 
 export VERILOG_FILES = $(JSN_FILE_LIST)
-ifeq ($(JSN_SIZE),small)
+ifeq ($(JSN_SIZE)$(JSN_UNIT),small)
   export VERILOG_FILES += $(SYN_DIR)/jsn_synth_small.sv
 endif
 
@@ -57,6 +69,12 @@ export SYNTH_ARGS         = -noabc
 # reported per unit, and OpenROAD reads the netlist hierarchically.
 export SYNTH_HIERARCHICAL    = 1
 export OPENROAD_HIERARCHICAL = 1
+
+# A unit on its own is flattened, because its layout is reported whole
+ifneq ($(JSN_UNIT),)
+  export SYNTH_HIERARCHICAL    = 0
+  export OPENROAD_HIERARCHICAL = 0
+endif
 
 # --------------------------------------------------------------------------
 # SRAM macros
@@ -105,8 +123,45 @@ endif
 
 export PLACE_DENSITY = 0.60
 
-# The platform grid stops at TopMetal1 and TopMetal2 over the standard cell
-# rows. A layout also needs a macro grid that joins VDD!, VDDARRAY! and VSS!
-# of every macro from Metal4 with Metal5 stripes, connected up to TopMetal1,
-# with VDD! and VDDARRAY! tied to VDD. Set PDN_TCL to such a grid before
-# make pnr, because synthesis and timing do not read it.
+# Floorplan of each unit at the size that make pnr lays it out: die width
+# and height, then the macro halo across and along the rows, all in um. The
+# SRAM pins sit on one long edge in Metal2, and routing cannot cross a macro
+# on Metal2 to Metal4, so the halo along the rows leaves channels wide enough
+# for the pins of the two macros that face each other. Vertical routes can
+# only pass beside the macros, so the die of jsn_report_fifo and jsn_stats
+# leaves a band of about 600 um next to two columns of macros. The units
+# from jsn_regs down are sized from their synthesis area and have not been
+# laid out yet.
+#                          width height halo_x halo_y
+jsn_floorplan.jsn_template_ram  = 1900   1500     20     60
+jsn_floorplan.jsn_timebase      =  200    200     20     20
+jsn_floorplan.jsn_count_merge   =  160    160     20     20
+jsn_floorplan.jsn_report_fifo   = 2200   1700     20     60
+jsn_floorplan.jsn_stats         = 2300   2100     20     60
+jsn_floorplan.jsn_regs          = 1300   1300     20     60
+jsn_floorplan.jsn_pathrate      =  840    840     20     20
+jsn_floorplan.jsn_report_rx     = 1800   1800     20     60
+jsn_floorplan.jsn_framer        = 3400   3400     20     60
+jsn_floorplan.jsn_port_guard    =  300    300     20     20
+jsn_floorplan.jsn_ingest        = 2000   2200     20     60
+jsn_floorplan.jsn_bufmgr        = 2600   2600     20     60
+jsn_floorplan.jsn_dram_rd       = 4000   4000     20     60
+jsn_floorplan.jsn_pacer         = 1500   1500     20     60
+jsn_floorplan.jsn_retx          = 2600   2600     20     60
+
+ifneq ($(JSN_UNIT),)
+  jsn_floorplan := $(or $(jsn_floorplan.$(JSN_UNIT)),$(error config.mk: no floorplan for $(JSN_UNIT)))
+  jsn_die_width  := $(word 1,$(jsn_floorplan))
+  jsn_die_height := $(word 2,$(jsn_floorplan))
+  export DIE_AREA  = 0 0 $(jsn_die_width) $(jsn_die_height)
+  export CORE_AREA = 20 20 $(shell echo $$(($(jsn_die_width) - 20))) $(shell echo $$(($(jsn_die_height) - 20)))
+  export MACRO_PLACE_HALO      = $(word 3,$(jsn_floorplan)) $(word 4,$(jsn_floorplan))
+  export PDN_TCL               = $(SYN_DIR)/pdn.tcl
+  export PRE_CTS_TCL           = $(SYN_DIR)/pnr_repair.tcl
+  export PRE_GLOBAL_ROUTE_TCL  = $(SYN_DIR)/pnr_repair.tcl
+  export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_report.tcl
+endif
+
+# The platform grid does not join VDD!, VDDARRAY! and VSS! of the SRAM
+# macros, so a unit layout takes its grid from syn/pdn.tcl. Synthesis and
+# timing of the whole design do not read it.

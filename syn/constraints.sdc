@@ -14,10 +14,7 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Port groups
 # --------------------------------------------------------------------------
 
-# por_n and rst_n are not timed before placement and get no delay here. The
-# reset nets are unbuffered until then, so their recovery and removal figures
-# mean nothing. Both only clear reset synchronizers, which retime the release.
-set data_inputs  [delete_from_list [all_inputs -no_clocks] [get_ports {rst_n por_n}]]
+set data_inputs  [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
 # --------------------------------------------------------------------------
@@ -36,7 +33,7 @@ set_load 0.006 $data_outputs
 
 # Every source is a register in a neighbouring block (AXI4 and AXI4-Stream
 # with register slices at the boundary, the APB4 bridge, the time-of-day
-# counter). 4.0 ns covers its clock-to-output at the slow corner and a route
+# counter, and for a unit under jsn_top the reset synchronizer). 4.0 ns covers its clock-to-output at the slow corner and a route
 # of up to a few millimetres across the die, and leaves three quarters of
 # the period inside the block.
 set_input_delay -max 4.0 -clock clk $data_inputs
@@ -65,4 +62,7 @@ set_output_delay -min -0.1 -clock clk $data_outputs
 # the path from rst_n through the guard's select to the outputs is bounded
 # on its own. One period keeps the switch-over inside the cycle in which the
 # reset is asserted.
-set_max_delay $clk_period -from [get_ports rst_n] -to [all_outputs]
+set engine_reset [get_ports -quiet rst_n]
+if {[llength $engine_reset] > 0} {
+  set_max_delay $clk_period -from $engine_reset -to [all_outputs]
+}

@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 # ==========================================================================
-# report.py : per-unit cells and setup slack from OpenSTA
+# report.py : per-unit cells, slack and routing of synthesis and layout
 # ==========================================================================
 
+import json
 import re
 import sys
 from pathlib import Path
@@ -89,9 +90,138 @@ def parse(path):
     return header, units, endpoints
 
 
+# ==========================================================================
+# Layout
+# ==========================================================================
+
+PNR_SECTIONS = ("[timing]", "[end]")
+PNR_HEADER_KEYS = {
+    "design": str,
+    "period": float,
+    "cells": int,
+    "macros": int,
+    "area": float,
+    "core_area": float,
+    "routed_nets": int,
+    "unrouted_nets": int,
+}
+CORNERS = ("slow", "fast")
+CHECKS = ("setup", "hold")
+DRC_METRIC = "detailedroute__route__drc_errors"
+
+
+def only_file(folder, pattern):
+    found = sorted(folder.glob(pattern))
+    if len(found) != 1:
+        raise ReportError(f"{folder}: expected one {pattern}, found {len(found)}")
+    return found[0]
+
+
+def parse_pnr(work):
+    summary = only_file(work, "reports/*/*/base/6_units.rpt")
+    lines = summary.read_text().splitlines()
+    if not lines or lines[0] != "jsn-pnr-summary 1":
+        raise ReportError(f"{summary}: not a layout summary from syn/pnr_report.tcl")
+
+    positions = []
+    for section in PNR_SECTIONS:
+        if lines.count(section) != 1:
+            raise ReportError(f"{summary}: section {section} missing or repeated")
+        positions.append(lines.index(section))
+    if positions != sorted(positions) or positions[-1] != len(lines) - 1:
+        raise ReportError(f"{summary}: sections out of order or text after [end]")
+
+    header = {}
+    for number, line in enumerate(lines[1:positions[0]], start=2):
+        try:
+            key, value = line.split("\t")
+            header[key] = PNR_HEADER_KEYS[key](value)
+        except (KeyError, ValueError):
+            raise ReportError(f"{summary}:{number}: cannot parse header line: {line!r}")
+    for key in PNR_HEADER_KEYS:
+        if key not in header:
+            raise ReportError(f"{summary}: header has no {key}")
+
+    timing = {}
+    for number in range(positions[0] + 1, positions[1]):
+        line = lines[number]
+        try:
+            corner, check, worst, total, startpoint, endpoint = line.split("\t")
+            timing[corner, check] = (float(worst), float(total), startpoint, endpoint)
+        except ValueError:
+            raise ReportError(f"{summary}:{number + 1}: cannot parse timing line: {line!r}")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in timing:
+                raise ReportError(f"{summary}: no {check} timing at the {corner} corner")
+
+    route_log = only_file(work, "logs/*/*/base/5_2_route.json")
+    try:
+        drc = int(json.loads(route_log.read_text())[DRC_METRIC])
+    except (KeyError, ValueError) as error:
+        raise ReportError(f"{route_log}: no readable {DRC_METRIC} ({error})")
+    return header, timing, drc
+
+
+def pnr_main(arguments):
+    title = (f"{'Unit':<18} {'Size':<5} {'Cells':>7} {'Macros':>6} {'Area um2':>10} {'Util':>5} "
+             + " ".join(f"{corner + ' ' + check:>17}" for corner in CORNERS for check in CHECKS)
+             + f" {'DRC':>5} {'Routed':>6}")
+    print("Layout per unit, WNS / TNS in ns")
+    print(title)
+    print("-" * len(title))
+
+    errors = []
+    findings = []
+    for argument in arguments:
+        try:
+            unit, size, folder = argument.split(":", 2)
+        except ValueError:
+            print(f"FAIL pnr report: cannot parse argument {argument!r}")
+            return 2
+        try:
+            header, timing, drc = parse_pnr(Path(folder))
+        except ReportError as error:
+            print(f"{unit:<18} {size:<5} no report")
+            errors.append(str(error))
+            continue
+
+        routed = header["unrouted_nets"] == 0 and header["routed_nets"] > 0
+        slacks = " ".join(f"{timing[corner, check][0]:>8.3f}/{timing[corner, check][1]:<8.3f}"
+                          for corner in CORNERS for check in CHECKS)
+        print(f"{unit:<18} {size:<5} {header['cells']:>7} {header['macros']:>6} "
+              f"{header['area']:>10.0f} {100 * header['area'] / header['core_area']:>4.0f}% "
+              f"{slacks} {drc:>5} {'yes' if routed else 'no':>6}")
+
+        for corner in CORNERS:
+            for check in CHECKS:
+                worst, _, startpoint, endpoint = timing[corner, check]
+                if worst < 0:
+                    findings.append(f"{unit}: {check} at {corner} {worst:.3f} ns, "
+                                    f"{startpoint} -> {endpoint}")
+        if drc:
+            findings.append(f"{unit}: {drc} router DRC violations")
+        if not routed:
+            findings.append(f"{unit}: {header['unrouted_nets']} nets not routed")
+
+    print("-" * len(title))
+    for finding in findings:
+        print(f"FAIL pnr: {finding}")
+    for error in errors:
+        print(f"FAIL pnr report: {error}")
+    return 1 if findings or errors else 0
+
+
+# ==========================================================================
+# Synthesis
+# ==========================================================================
+
 def main():
+    if len(sys.argv) > 2 and sys.argv[1] == "--pnr":
+        return pnr_main(sys.argv[2:])
     if len(sys.argv) != 2:
-        print("usage: report.py SUMMARY_RPT", file=sys.stderr)
+        print("usage: report.py SUMMARY_RPT | report.py --pnr UNIT:SIZE:WORK_DIR ...",
+              file=sys.stderr)
         return 2
     try:
         header, units, endpoints = parse(Path(sys.argv[1]))

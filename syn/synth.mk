@@ -1,5 +1,5 @@
 # ==========================================================================
-# synth.mk : synthesis and slow-corner timing with the OpenROAD flow
+# synth.mk : synthesis, slow-corner timing and netlist reset check
 # ==========================================================================
 
 BUILD        ?= build
@@ -237,3 +237,43 @@ puts "\nSetup checks"
 check_setup -verbose
 sta::redirect_file_end
 endef
+
+# --------------------------------------------------------------------------
+# Gate-level reset check
+# --------------------------------------------------------------------------
+
+GLS_WORK    := $(abspath $(BUILD)/gls)
+GLS_NETLIST ?= $(SYNTH_WORK)/results/ihp-sg13g2/jsn_top/base/1_2_yosys.v
+GLS_TIMEOUT ?= 7200
+CELL_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+SRAM_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+
+.PHONY: gls-reset
+
+# The netlist of make synth runs in Icarus from unknown values, with the
+# PDK's own cell and SRAM models read where they lie. Only the models of the
+# macros that the netlist instantiates are compiled.
+gls-reset:
+	@test -f "$(GLS_NETLIST)" || \
+	  { echo "FAIL gls_reset: no netlist $(GLS_NETLIST), run make synth first"; exit 1; }
+	@command -v iverilog >/dev/null || { echo "FAIL gls_reset: iverilog not on PATH"; exit 1; }
+	@mkdir -p $(GLS_WORK)
+	@set -o pipefail; \
+	macros=$$(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' $(GLS_NETLIST) | sort -u); \
+	models=""; \
+	for macro in $$macros; do \
+	  test -f $(SRAM_MODELS)/$$macro.v || { echo "FAIL gls_reset: no model for $$macro"; exit 1; }; \
+	  models="$$models $(SRAM_MODELS)/$$macro.v"; \
+	done; \
+	iverilog -g2012 -gno-specify -o $(GLS_WORK)/gls_reset.vvp -s gls_reset_tb \
+	  $(GLS_NETLIST) $(CELL_MODELS)/sg13g2_stdcell.v $(CELL_MODELS)/sg13g2_udp.v $$models \
+	  $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+	  $(SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
+	  syn/gls_reset_tb.sv > $(GLS_WORK)/compile.log 2>&1 || \
+	  { echo "FAIL gls_reset: compile, see $(GLS_WORK)/compile.log"; exit 1; }; \
+	timeout $(GLS_TIMEOUT) vvp -n $(GLS_WORK)/gls_reset.vvp > $(GLS_WORK)/gls_reset.log 2>&1 < /dev/null; \
+	grep "^FIRST" $(GLS_WORK)/gls_reset.log; \
+	verdict=$$(grep -E "^(PASS|FAIL) gls_reset" $(GLS_WORK)/gls_reset.log | head -n 1); \
+	[ -n "$$verdict" ] || verdict="FAIL gls_reset: no verdict, see $(GLS_WORK)/gls_reset.log"; \
+	echo "$$verdict"; \
+	case "$$verdict" in PASS*) ;; *) exit 1;; esac

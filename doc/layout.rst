@@ -1,0 +1,253 @@
+======
+Layout
+======
+
+1 Design flow
+=============
+
+The design is laid out unit by unit. A unit is a module at the first
+instance level under ``jsn_top``, and each is taken on its own through the
+stock OpenROAD flow for IHP SG13G2, from synthesis to the final report, with
+the SRAM macros, both timing corners and the clock of 64 MHz. ``make pnr``
+runs every unit of the table in ``syn/pnr.mk`` in turn and then
+``syn/report.py``, which prints one line per unit. ``make pnr UNITS="..."``
+runs a subset. Each run uses ``nproc`` cores unless ``PNR_CORES`` is given.
+
+A unit passes when every signal net is routed, the router reports no DRC
+violation, and neither setup nor hold slack is negative at the slow or the
+fast corner. The target fails when a unit does not pass, when the flow of a
+unit fails, or when a report or one of its sections is missing.
+
+The files are listed in the table below.
+
+============================ ===================================================
+File                         Content
+============================ ===================================================
+``syn/pnr.mk``               Target ``pnr``, with the table of units and their sizes
+``syn/config.mk``            Flow configuration shared with ``make synth``, and the floorplan of each unit
+``syn/constraints.sdc``      Clock and port delays, shared with ``make synth``
+``syn/pdn.tcl``              Power grid with the SRAM macro straps
+``syn/pnr_repair.tcl``       Buffer limit of the flow's timing repair
+``syn/pnr_report.tcl``       Per-corner summary, written by the flow's final report step
+``syn/report.py``            Reader of the summaries and of the router's DRC count
+============================ ===================================================
+
+Each unit is built in ``$(BUILD)/pnr/<unit>``, with the flow's log in
+``flow.log`` there, and the table of the last run is kept in
+``$(BUILD)/pnr/units.txt``.
+
+2 Units and sizes
+=================
+
+A unit is selected by ``JSN_UNIT`` in ``syn/config.mk``, which makes the
+module the flow's top and flattens it. A unit past 40,000 cells at full size
+is laid out with ``JsnCfgSmall``. For such a unit ``JSN_SIZE=small`` passes
+``JsnCfgSmall`` to the unit's ``Cfg`` parameter (``VERILOG_TOP_PARAMS``), as
+``jsn_top`` does in the reduced configuration. Every other parameter of a
+unit keeps its default, the package type that ``jsn_top`` also uses. The
+framers and the report receivers are laid out once, as port 0, because
+``PortIndex`` only changes constants. The 13 clock gates are single library
+cells and are not laid out on their own.
+
+The units and their sizes are listed in the table below. A cell count is
+that of the unit at full size, except where the row gives the reduced count
+because no full-size count exists.
+
+================ ======= ====================== ===============================
+Unit             Size    Cells at full size     Source of the cell count
+================ ======= ====================== ===============================
+jsn_template_ram Full    641 and 9 macros       Flow synthesis of the unit
+jsn_timebase     Full    About 470              ``make synth-small``
+jsn_count_merge  Full    About 140              ``make synth-small``
+jsn_report_fifo  Full    9,977 and 12 macros    Flow synthesis of the unit
+jsn_stats        Full    38,921 and 12 macros   Flow synthesis of the unit
+jsn_regs         Reduced 102,957 and 2 macros   Flow synthesis of the unit
+jsn_pathrate     Reduced 83,299                 ``make synth``, earlier release
+jsn_report_rx    Full    Not counted            None
+jsn_framer       Reduced 108,935 at reduced     ``make synth-small``
+jsn_port_guard   Full    About 2,600            ``make synth-small``
+jsn_ingest       Full    Not counted            None
+jsn_bufmgr       Reduced 59,187 at reduced      ``make synth-small``
+jsn_dram_rd      Reduced 60,700 at reduced      ``make synth-small``
+jsn_pacer        Reduced 101,292                ``make synth``, earlier release
+jsn_retx         Full    Not counted            None
+================ ======= ====================== ===============================
+
+3 Flow settings
+===============
+
+The settings beyond those of synthesis (``doc/synthesis.rst``, section 1) are
+listed in the table below.
+
+======================== ========================================================
+Setting                  Value
+======================== ========================================================
+Corners                  Slow (1.08 V, 125 C) and fast (1.32 V), standard cells and macros
+Hold margin              0.2 ns (``HOLD_SLACK_MARGIN``)
+Placement density        0.60
+Macro placement          The flow's macro placer, with the halo of section 4
+Parasitics               OpenRCX with the platform's rules, on the routed unit
+Timing repair            Buffers up to 60 % of the instances (``syn/pnr_repair.tcl``)
+Cores                    ``nproc``, or ``PNR_CORES``
+======================== ========================================================
+
+The flow's timing repair stops by default once its buffers reach 20 % of the
+instances. The time-of-day input of ``jsn_timebase`` goes straight to 64
+registers, and each bit needs hold buffers to wait out the insertion delay of
+the clock tree, which takes the small unit past that limit. The limit is
+raised for every unit, and the hold target is unchanged.
+
+Every port of a unit carries the minimum and maximum delays of
+``doc/synthesis.rst``, section 2, including ``rst_n``, which inside
+``jsn_top`` comes from the reset synchronizer's register.
+
+4 Floorplan and power grid
+==========================
+
+Each unit has a fixed die, with the core 20 um inside it for the power ring.
+The SRAM pins lie along one long edge of the macro in Metal2, and a signal
+cannot cross a macro on Metal2 to Metal4. The halo along the rows therefore
+leaves a channel of 120 um between two rows of macros, which holds the pins
+of both. A first layout of ``jsn_template_ram`` with a halo of 20 um on every
+side had a horizontal overflow in global routing in those channels and was
+stopped.
+
+Routes can pass a macro vertically only beside it, so the dies of
+``jsn_report_fifo`` and ``jsn_stats`` leave a band of about 600 um next to
+two columns of macros. The floorplans of these five units are listed in the
+table below. The other units are sized in ``syn/config.mk`` from the
+synthesis area of the whole design, and their floorplans have not been
+tried.
+
+==================== ============= ============= ===============
+Unit                 Die (um)      Core (um)     Halo (um)
+==================== ============= ============= ===============
+jsn_template_ram     1900 x 1500   1860 x 1460   20 x 60
+jsn_timebase         200 x 200     160 x 160     20 x 20
+jsn_count_merge      160 x 160     120 x 120     20 x 20
+jsn_report_fifo      2200 x 1700   2160 x 1660   20 x 60
+jsn_stats            2300 x 2100   2260 x 2060   20 x 60
+==================== ============= ============= ===============
+
+The standard cell grid is that of the platform, with Metal1 rails, TopMetal1
+and TopMetal2 stripes and a ring on both. The macro supply pins ``VDD!`` and
+``VDDARRAY!`` are joined to ``VDD`` and ``VSS!`` to ``VSS``. Over each macro,
+Metal5 straps 2 um wide at a pitch of 12 um cross its vertical Metal4 supply
+bars, and vias join them down to the bars and up to the TopMetal1 stripes.
+
+5 Results per unit
+==================
+
+The layouts below were run on a copy of the RTL of commit 8445ef8 with the
+``syn/`` files of this release, by ``make pnr UNITS=<unit> PNR_CORES=3`` on a
+machine shared with other builds. The routed units are listed in the table
+below, as printed by ``syn/report.py``. Slack is in ns, given as the worst
+slack and the total negative slack, from the extracted parasitics of the
+routed unit. Cells exclude fill, tap and decap cells, and the utilization is
+the cell and macro area over the core area.
+
+========================= ================
+Figure                    jsn_timebase
+========================= ================
+Size                      Full
+Cells                     911
+Macros                    0
+Area (um2)                17,128
+Utilization               69 %
+Slow setup WNS / TNS      7.170 / 0.000
+Slow hold WNS / TNS       0.399 / 0.000
+Fast setup WNS / TNS      9.835 / 0.000
+Fast hold WNS / TNS       0.193 / 0.000
+Router DRC violations     0
+Every net routed          Yes (1,013 nets)
+========================= ================
+
+``jsn_timebase`` passes. Its worst setup path runs from the port
+``cfg_wr_i`` to the tick divider's count (``remaining_q``), and
+its worst hold path at the fast corner is the cycle counter's own feedback
+(``cycle_q[30]``). The flow added 164 hold buffers at the clock tree step.
+
+The units in the table below had not finished when this document was
+written. Their figures are the flow's own metrics after the stage named,
+worst over both corners, and are not results.
+
+==================== ============================================================
+Unit                 State
+==================== ============================================================
+jsn_template_ram     In global routing, at the ninth of 30 extra iterations to remove overflow. After the clock tree, setup slack 2.317 ns and hold slack 0.203 ns with 4,427 instances.
+jsn_report_fifo      Started after ``jsn_timebase`` finished, in synthesis.
+==================== ============================================================
+
+``make pnr`` over the whole table has not been run, so the release does not
+yet pass it.
+
+6 Units not laid out
+====================
+
+The units in the table below were not laid out in this release.
+
+==================== ===============================================================
+Unit                 Reason
+==================== ===============================================================
+jsn_retx             Being redesigned for timing and retransmission
+jsn_bufmgr           Being changed
+jsn_port_guard       Being changed
+jsn_ingest           Being changed
+jsn_stats            Not reached, floorplan not tried
+jsn_regs             Not reached, floorplan not tried
+jsn_pathrate         Not reached, floorplan not tried
+jsn_report_rx        Not reached, floorplan not tried
+jsn_framer           Not reached, floorplan not tried
+jsn_count_merge      Not reached, floorplan not tried
+jsn_dram_rd          Not reached, floorplan not tried
+jsn_pacer            Not reached, floorplan not tried
+==================== ===============================================================
+
+7 Netlist reset check
+=====================
+
+``make gls-reset`` compiles the netlist of ``make synth`` in Icarus with the
+PDK's cell models and the PDK's models of the SRAM macros that the netlist
+instantiates, all read from the PDK where they lie, and runs
+``syn/gls_reset_tb.sv``. The testbench starts every register at an unknown
+value, holds ``por_n`` and ``rst_n`` low for 32 cycles each with every input
+idle, and then checks for 200 cycles that every control output is known
+(``s_ingest_tready``, every AXI VALID and READY, both egress VALIDs, both
+report READYs, ``pready``, ``pslverr`` and ``irq``). It prints
+``PASS gls_reset`` or ``FAIL gls_reset``, and a missing netlist, a compile
+error or a run without a verdict fails the target.
+
+The target has been run only on two hand-written stand-ins for the netlist,
+each with one library register and one SRAM macro model. The stand-in whose
+outputs come from the reset register passed, and the stand-in that drives
+``irq`` from the macro's unread output failed, as it should. It has not been
+run on a netlist of ``make synth``, and the top-level test on the netlist has
+not been written.
+
+8 Power
+=======
+
+Idle and full-load power have not been measured. ``jsn_timebase`` is routed,
+but no gate-level activity has been recorded, and OpenSTA's
+``report_power`` has not been run with activity on any unit. Every unit
+counts as not measured.
+
+9 Known issues
+==============
+
+* Only ``jsn_timebase`` has been routed. ``make pnr`` over the whole table
+  has not been run (section 5).
+* The first floorplan of ``jsn_template_ram`` (halo of 20 um, die 1900 x
+  1100 um) had horizontal overflow in global routing in the channels between
+  facing macro rows. The second floorplan (section 4) still reported a
+  weighted routing congestion of 1.43 in global placement and again needed
+  extra iterations against overflow in global routing. Two columns of
+  macros leave little room for vertical routes between the upper and lower
+  halves, and the unit has 1,166 ports. A wider die with a free band beside
+  the macros, as given to ``jsn_report_fifo`` and ``jsn_stats``, is the next
+  floorplan to try.
+* Pin access in detailed routing took about 25 minutes for 425 cell patterns
+  of ``jsn_timebase`` on the shared machine.
+* The floorplans of every unit except ``jsn_template_ram`` and
+  ``jsn_timebase`` are untried estimates, and the floorplan of
+  ``jsn_report_fifo`` was being tried when this was written.
