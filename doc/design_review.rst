@@ -173,8 +173,10 @@ of the unit testbenches.
        completes open write bursts with zero strobes, drains every response
        and read beat, ends open egress frames with TLAST and TUSER, and holds
        the engine in reset until it has drained.
-     - ``make test-port_guard`` (nine cases on seeds 1 to 3, resets at
-       random points under traffic).
+     - ``make test-port_guard`` (twelve cases on seeds 1 to 3, resets at
+       random points under traffic and in the cycle after a stalled W or
+       egress beat), ``reset_mid_traffic`` and ``reset_engine_alone`` with
+       the protocol checkers of the top-level testbench.
    * - 14
      - A stream sends sequence numbers 0 to 999 and stops, and 999 is lost.
        No later frame shows the receiver that 999 exists, so it is neither
@@ -266,14 +268,17 @@ has a test that failed on the design as it stood.
      - ``make test-pacer`` (``many_reads``, ``short_frames``).
    * - 22
      - Nine write errors on streams that are never granted hold the commit
-       of every stream. Passing a dropped slot released retained packets.
+       of every stream. Passing a dropped slot released retained packets. A
+       burst of three write errors on one stream held every commit or
+       released retained packets early.
      - Correctness
-     - Two dropped-slot records per stream in the pointer table. A third
-       write error releases early only when its oldest dropped slot was
-       already departed past.
-     - ``make test-bufmgr`` (``void-many-streams``, ``void-between-retained``,
-       ``void-overflow``, ``random-8``, ``random-9``). Partly open (known
-       issues).
+     - Four runs of dropped slots per stream in the pointer table, a burst
+       of any length in one run. A write error that needs a fifth run
+       releases early only when the oldest run was already departed past.
+     - ``make test-bufmgr`` (``void-overflow``, ``write-burst-1``,
+       ``write-burst-8``, ``write-burst-64``, ``write-random``,
+       ``random-7``, ``random-8``), ``write_error_bursts_1``. Partly open
+       (known issues).
    * - 23
      - A mode commit between a port's pick and its grant sends the frame on
        a path whose bucket was never checked.
@@ -290,8 +295,8 @@ has a test that failed on the design as it stood.
      - The issued operation is registered before the table RAM address.
        The pacing table multiply and the 64-way bucket select have their
        own registers.
-     - ``make synth``, which did not finish for this release (known
-       issues). Open.
+     - The issued operation is registered (``s0_q``) ahead of the table
+       address. ``make synth`` was not run on this release. Open.
    * - 25
      - A read and a write of one address of a two-port macro in one cycle
        are undefined in the macro.
@@ -318,3 +323,30 @@ has a test that failed on the design as it stood.
      - A single-port FIFO of two beats per word in 16 macros of 64 bits,
        full at 8 KB.
      - ``make test-ingest``, ``make area-ingest``.
+   * - 29
+     - A packet that the window base passes while its unrecoverable event
+       waits for a full event queue is reported unrecoverable although the
+       receiver acknowledged it.
+     - Correctness
+     - The event is offered only while the queue has room and no report of
+       its stream is at the input or running, and a report that passes the
+       packet withdraws it.
+     - ``retx_event_withdrawn``. ``make test-retx`` (``passedevent``).
+   * - 30
+     - A mode commit while the retransmit scheduler reads its second word
+       issues the check on the new path, whose budget was never compared.
+       The retransmission then named the new path in its header.
+     - Correctness
+     - The path, port and frame length are registered when the selection is
+       taken, and the buffer manager names the request's path in the frame.
+     - ``retx_path_change_offsets``. ``make test-retx`` (``commitselect``).
+   * - 31
+     - A W or egress beat waits for READY when ``rst_n`` falls. The guard's
+       own beat replaced it, so its data changed while valid.
+     - Correctness
+     - The guard keeps a copy of a beat from the first cycle it waits and
+       shows it until taken, then completes the burst with zero strobes or
+       ends the frame with TLAST and TUSER.
+     - ``make test-port_guard`` (``reset_w_stalled``,
+       ``reset_egress_stalled``), ``reset_mid_traffic``,
+       ``reset_engine_alone``.

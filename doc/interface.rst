@@ -121,14 +121,17 @@ the reset, as in the table below. Every other ready and valid output is low.
 Port           Action while the engine is in reset
 ============== ===========================================================
 AXI AW, AR     A pending request is held valid and stable until accepted
-AXI W          Beats still due on every burst presented on AW are sent with
-               ``wstrb`` zero, with ``wlast`` on the last beat of each burst
+AXI W          A pending beat is held valid and unchanged until accepted.
+               Beats still due after it on every burst presented on AW are
+               sent with ``wstrb`` zero, with ``wlast`` on the last beat of
+               each burst.
 AXI B, R       ``bready`` and ``rready`` are high until every response and
                every burst up to ``rlast`` has returned. Responses are
                discarded.
-Egress         An open frame or a pending beat is ended by one beat with
-               ``tlast`` and ``tuser`` set (``tkeep`` of 1). The MAC
-               discards the frame.
+Egress         A pending beat is held valid and unchanged until accepted. A
+               frame still open after it is ended by one beat with ``tlast``
+               and ``tuser`` set (``tkeep`` of 1). The MAC discards the
+               frame.
 Ingest, report A transfer in progress is taken and discarded up to ``tlast``
 ============== ===========================================================
 
@@ -137,11 +140,16 @@ later, on the first edge at which nothing is owed on the AXI and egress
 ports. Every AXI and egress port accepts a transfer from the first cycle
 after that. An ingest or report port whose transfer was cut by the reset goes
 to the engine after that transfer's ``tlast``, so the engine sees whole
-transfers only. No response from before the reset reaches the engine. A W or
-egress beat that is pending when the reset is asserted is replaced by the
-guard's beat, so its data change while valid. Each egress port also sends one
-beat with ``tlast`` and ``tuser`` set as its first beat after every engine
-reset, which the MAC discards.
+transfers only. No response from before the reset reaches the engine.
+
+A request or beat is pending at the reset when its valid was high and its
+ready low at the last ``clk`` edge before ``rst_n`` fell. Its payload and
+valid do not change at the pins across the reset, as AXI4 and AXI4-Stream
+require. A transfer is in progress at an ingest or report port from the
+handshake of its first beat to that of its ``tlast`` beat. A first beat that
+is offered but not taken at the reset waits with ``tready`` low. Each egress
+port also sends one beat with ``tlast`` and ``tuser`` set as its first beat
+after every engine reset, which the MAC discards.
 
 A reset clears every ring pointer, so retained packets are lost, and the
 sequence numbers of every stream restart at zero. Software must give each
@@ -250,17 +258,18 @@ before commit. It never gets a sequence number, a drop event (``DROP_WRITE``,
 section 9.1) carries its packet number, and ``WRITE_ERROR`` counts it. Its
 slot stays in the ring without a packet until the stream's tail passes it,
 and departures and retransmissions step over it. Each stream remembers up to
-two such slots between its tail and its commit point, independently of other
-streams. A third write error of the same stream, when its oldest dropped slot
-has already been departed past, releases the retained packets up to that
-slot at once, and ``EARLY_RECLAIM`` counts each of them. This is the only
-case in which a dropped slot causes the release of a retained packet. A third
-write error while both dropped slots are still unsent holds the commit of
+four runs of consecutive dropped slots between its tail and its commit
+point, independently of other streams, and a burst of write errors of any
+length on one stream takes one run. A write error that needs a fifth run of
+the same stream, when its oldest run has already been departed past,
+releases the retained packets up to that run at once, and
+``EARLY_RECLAIM`` counts each of them. This is the only case in which a
+dropped slot causes the release of a retained packet. A write error that
+needs a fifth run while all four runs are still unsent holds the commit of
 every stream until departures or drop-oldest of that stream pass the oldest
-of them, which takes at most one more than the number of packets waiting
-below it. A stream that is not sent (rate 0, or a path without tokens) and
-whose ring does not fill holds the commits of every stream until it is sent
-again.
+run, which takes at most one more than the number of packets waiting below
+it. A stream that is not sent (rate 0, or a path without tokens) and whose
+ring does not fill holds the commits of every stream until it is sent again.
 
 4.4 Reads
 ---------
@@ -695,10 +704,15 @@ An answer changes the packet only while the packet is still pending in the
 window, that is, ``B`` has not passed it and no report has changed it since
 its check. Any other answer is dropped. It sends no event and closes nothing.
 A retained answer that is dropped still counts in ``RETX_GRANTED`` and is
-charged, because the read is registered and the frame leaves.
+charged, because the read is registered and the frame leaves. A packet that
+waits for the event queue when ``B`` passes it returns to idle and sends no
+event, also when the queue frees in the cycle the report is taken.
 
 A retransmission leaves on path A of the stream's mode at its check and that path's port,
-with the release point of its check. From the end of the report that marks a
+with the release point of its check. Path A and the budget are taken together
+when the scheduler starts the selection, so a mode commit during a selection
+applies from the next check. The retransmission leaves on that path and names
+it in its application header. From the end of the report that marks a
 packet, with its path within budget and the port free, its first beat leaves
 within 64 cycles plus the DRAM read latency.
 
@@ -816,6 +830,7 @@ Address   Name              Access Reset      Function
 0x00058   SWQ_STATUS1       RO     0          Software queue 1, layout of ``SWQ_STATUS0``
 0x0005C   SWQ_POP1          WO     0          Write 1 to bit 0 to remove the oldest frame of queue 1
 0x00100   COUNT[n]          RO     0          Global counters (table 8.5), at 0x100 + 4n
+0x00200   GUARD_COUNT[n]    RO     0          Port guard counters (table 8.8), at 0x200 + 4n
 0x10000   SWQ_DATA0[w]      RO     0          Oldest frame of queue 0, bytes 4w to 4w+3 (byte 4w in bits 7:0), w below 1,024
 0x11000   SWQ_DATA1[w]      RO     0          Oldest frame of queue 1, same layout
 ========= ================= ====== ========== ===========================================
@@ -966,7 +981,7 @@ Index Name                  Counts
 7     PACKETS_INGESTED      Packets committed
 8     PACKETS_GRANTED       Data departures granted
 9     EVENTS_LOST           Events lost to a full event queue
-10    EARLY_RECLAIM         Retained packets released early for a new packet or a third write error (section 4.3)
+10    EARLY_RECLAIM         Retained packets released early for a new packet or a fifth dropped run (section 4.3)
 11    REPORTS_ACCEPTED_0    Reports accepted on port 0
 12    REPORTS_ACCEPTED_1    Reports accepted on port 1
 13    SW_FRAMES_0           Frames stored in software queue 0
@@ -1083,6 +1098,52 @@ is idle when no transfer, beat or APB access is in progress, every ring is
 empty or fully acknowledged, every parity group is closed and sent, every
 report has been handled, and no probe is owed. A stream that is enabled but
 has nothing to send keeps no gate open.
+
+8.8 Port guard counters
+-----------------------
+
+The port guard counts what it holds, completes and discards across an engine
+reset. Its counters are 32 bits, wrap, and are reset by ``por_n`` only, so
+they keep their values through an engine reset and no write clears them. A
+write completes with ``pslverr`` (read-only register). A beat or response is
+counted in the cycle after its handshake at the pins, so a read returns every
+count of a handshake that happened before the read's setup phase.
+
+While the engine is in reset the register unit is in reset too, and a read of
+a guard counter completes at once with ``prdata`` zero and ``pslverr`` low, as
+every access does then (section 2.2). The counters go on counting, and a read
+after the release returns the counts of the reset. The counters of register
+``GUARD_COUNT[n]`` at ``0x00200 + 4 * n`` are listed in the table below.
+
+===== ===================== ==================================================================
+n     Name                  Counts
+===== ===================== ==================================================================
+0     GUARD_RESETS          Engine resets asserted while ``por_n`` is high. An ``rst_n`` pulse
+                            before the engine has left reset is not counted again.
+1     GUARD_AW_HELD         AW requests pending at an engine reset and accepted while it lasts
+2     GUARD_AR_HELD         AR requests pending at an engine reset and accepted while it lasts
+3     GUARD_W_HELD          Engine W beats pending at an engine reset and accepted unchanged
+4     GUARD_W_ZERO          W beats sent by the guard with ``wstrb`` zero
+5     GUARD_B_DRAINED       Write responses taken and discarded during an engine reset
+6     GUARD_R_DRAINED       Read beats taken and discarded during an engine reset
+7     GUARD_EGRESS_HELD_0   Engine beats of egress port 0 pending at an engine reset and
+                            accepted unchanged
+8     GUARD_EGRESS_HELD_1   The same on egress port 1
+9     GUARD_ABORT_0         Beats with ``tlast`` and ``tuser`` sent by the guard on egress
+                            port 0
+10    GUARD_ABORT_1         The same on egress port 1
+11    GUARD_INGEST_DROP     Ingest beats taken and discarded by the guard, also after the
+                            release
+12    GUARD_REPORT_DROP_0   Beats of report port 0 taken and discarded by the guard, also
+                            after the release
+13    GUARD_REPORT_DROP_1   The same on report port 1
+===== ===================== ==================================================================
+
+A held beat is counted in ``GUARD_W_HELD`` or ``GUARD_EGRESS_HELD_n`` only,
+also when it is the last beat of its burst or frame. A held egress beat
+without ``tlast`` is followed by one guard beat, counted in
+``GUARD_ABORT_n``. A power-on reset counts in none of the counters. An
+address from ``0x00238`` to ``0x002FC`` is unmapped.
 
 9 Events
 ========

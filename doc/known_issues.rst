@@ -11,12 +11,33 @@ this release.
 =============================================== ===========================================
 Feature                                         State
 =============================================== ===========================================
-Coverage, formal and the remaining mutants      Not run. Every unit now runs at the top level,
-                                                so these are the next checks to join CI.
-``make pnr`` and gate-level simulation          Not run.
-Port guard counters                             The port guard does not count the beats it
-                                                completes or discards, and no register reads
-                                                them.
+``make coverage`` in CI                         The target, its reader (``dv/coverage.py``)
+                                                and 30 cover points of the test plan
+                                                (``dv/top/jsn_tb_cover.sv``) are in, but the
+                                                top-level testbench has not been built with
+                                                coverage, so no total figure exists and no
+                                                cover point is confirmed hit. The target is
+                                                not in ``make ci``.
+``make formal`` in CI                           Five of six proofs pass. The read engine's
+                                                ordering proof (``dram_rd``) did not finish
+                                                its first BMC step in 39 minutes at the formal
+                                                size and is held out, so the target fails and
+                                                is not in ``make ci``. Its property is not
+                                                bound into ``make test-dram_rd`` either.
+``make pnr``                                    Only ``jsn_timebase`` is routed, and it
+                                                passes (``doc/layout.rst``).
+                                                ``jsn_template_ram`` overflowed in global
+                                                routing in both floorplans tried. The other
+                                                units are not laid out.
+Gate-level simulation                           ``make gls-reset`` has been run only on
+                                                stand-in netlists. No top-level test has run
+                                                on the netlist.
+Registered inputs                               The ingest, report, AXI R and B and APB
+                                                inputs reach unit logic without a register
+                                                (``tod_ns`` is registered in the time base).
+                                                ``jsn_skid`` is built and unit-tested but not
+                                                instantiated. Registering APB needs
+                                                ``pready`` to rest low.
 =============================================== ===========================================
 
 2 Failing tests
@@ -33,6 +54,12 @@ Test                            Reason
                                 two bursts due at once, so the memory model returns none out
                                 of order and the test's precondition fails. Reordering is
                                 still exercised by ``retx_basic`` and the unit tests.
+``write_error_bursts_1``        A write error that needs a fifth run of dropped slots of one
+                                stream still releases retained packets early (stream 0
+                                sequence number 2 answered as left the ring,
+                                ``EARLY_RECLAIM`` 12) and holds the commits of the other
+                                streams (14 departures up to 1,168 cycles beyond the commit
+                                bound). The buffer manager keeps four runs per stream.
 ``dr_other_port_refill``        A retransmission leaves 102 cycles after its report while
                                 port 1 refills its buffer with 8 KB frames, beyond the bound
                                 of 64 cycles plus the 26-cycle read latency (90 cycles).
@@ -55,6 +82,9 @@ Throughput 2 x 10 Gb/s of new     New data met (10.0086 and 10.0164 Gb/s with 10
 data plus 5% retransmission with  offered, ``make measure-throughput-64``). Retransmissions
 2% loss                           under 2% loss are tested for correctness (``retx_basic``)
                                   but the combined throughput is not measured.
+                                  ``make measure-throughput-loss`` (64 streams,
+                                  2% loss, 2,048 data frames per port) is written
+                                  and has not been run.
 Pacing within 260 cycles          Missed in ``pacer_drift`` (section 2), and in the 64-stream
                                   run of ``make measure-throughput-64``: 81 of 640 departures
                                   beyond 260 cycles, worst 383.7, both early and late (33,
@@ -64,7 +94,7 @@ Pacing within 260 cycles          Missed in ``pacer_drift`` (section 2), and in 
                                   first seen after the pacer's fetch-ahead and deadlines and
                                   the read engine's rate rule changed, and its cause has not
                                   been found.
-Idle power under 10% of full load Not measured (no layout, no gate-level activity). The idle
+Idle power under 10% of full load Not measured (one unit routed, no gate-level activity). The idle
                                   state that the target rests on (every clock gate closed, no
                                   RAM enabled) is checked by ``idle_gates`` (``make test``).
 Timing at 64 MHz                  Missed before placement in the reduced configuration
@@ -94,15 +124,30 @@ CI time of ten minutes            ``make ci`` runs the mutants, the unit tests a
 The weaknesses below were found by tests, probes or reasoning and are not
 fixed.
 
-* The design is far above 40,000 cells at full size, so ``make pnr`` must go
-  unit by unit. No macro power grid is written yet.
-* A third write error of one stream while its two oldest dropped slots are
-  both unsent holds the commit of every stream until departures or
-  drop-oldest of that stream pass the oldest of them. A stream that is not
-  sent and whose ring does not fill holds them until it is sent again
-  (``make test-bufmgr``, ``random-8`` shows the waits).
-* A third write error of one stream whose oldest dropped slot was already
-  departed past releases the retained packets up to that slot early.
+* The design is far above 40,000 cells at full size, so ``make pnr`` goes
+  unit by unit. The macro power grid (``syn/pdn.tcl``) was checked to join
+  the supply pins of the template RAM's macros after the grid step, and no
+  unit with macros has been routed.
+* Unit floorplans other than those of ``jsn_template_ram`` and
+  ``jsn_timebase`` are untried estimates, and the reduced-size path of
+  ``make pnr`` (``VERILOG_TOP_PARAMS``) has not been run through the flow.
+* A write error that needs a fifth run of dropped slots of one stream
+  (write errors in five places of its ring separated by packets) while all
+  four runs are unsent holds the commit of every stream until departures or
+  drop-oldest of that stream pass the oldest run. A stream that is not sent
+  and whose ring does not fill holds them until it is sent again
+  (``make test-bufmgr``, ``random-7`` and ``random-8`` show the waits,
+  ``write_error_bursts_1``).
+* The same case with the oldest run already departed past releases the
+  retained packets below that run early. No fixed number of records per
+  stream removes either case, because placing any number of separate
+  dropped slots needs storage per ring slot (up to 2^16 per stream).
+* The operation stage of the buffer manager has not been timed since the
+  four dropped-slot runs lengthened its slot mapping, and the pointer table
+  grew from 21 to 25 macros.
+* ``write_error_random`` (20,000 packets, ``make test-write-errors``) had no
+  verdict after 28 minutes on a loaded machine. ``write_error_bursts_8`` and
+  ``write_error_bursts_64`` have not been run.
 * Retransmissions and probes are charged to their path when granted, not
   when they depart, so the path bound of ``DEPTH`` plus the rate over a
   window holds for data frames and is not measured with retransmissions on a
@@ -113,14 +158,19 @@ fixed.
 * The message model reaches the rule that ignores loss bits at or beyond
   B + 1,024 but does not show it needed. It needs a directed test with a map
   based above the ACK point.
-* A packet that the window base passes while its unrecoverable event is
-  already offered to the event queue is reported unrecoverable although the
-  receiver acknowledged it.
+* The retransmit scheduler offers an unrecoverable event only in cycles in
+  which the event queue has room and no report of its stream is at its input
+  or running, so ``unrec_valid`` depends combinationally on ``unrec_ready``.
+  While the event is held back, a drop event can take the last free queue
+  entry. The unrecoverable event waits and is not lost.
+* A ``NEXT_SEQ`` write to a stream whose unrecoverable event the retransmit
+  scheduler already holds still delivers that event after the write. No test
+  writes ``NEXT_SEQ`` while an event is held.
 * A stream with a packet waiting for the event queue is passed over as a
   whole, so its other pending packets wait too.
-* A mode commit in the one or two cycles in which the retransmit scheduler
-  reads its second word could issue the check on the new port without
-  checking that port's budget (found by reading, no test).
+* A retransmission selected before a mode commit that changes the stream's
+  path A leaves on the old path, whose budget it was selected with, and
+  names that path in its application header.
 * The report-to-check latency of the retransmit scheduler exceeds 16 cycles
   while other reports occupy it, or when the base walks over closed packets.
 * ``jsn_pacer`` (about 1,090 lines), ``jsn_bufmgr`` (about 1,070 lines),
@@ -157,9 +207,40 @@ fixed.
   self-test.
 * The software receive queue counts space in 32-byte units and holds at most
   128 frames.
-* A W or egress beat that is pending when the engine reset is asserted is
-  replaced by the port guard's beat, so its data change while valid. An
-  AXI or AXI4-Stream protocol checker flags it.
+* The port guard's copies of a pending W or egress beat load in the first
+  waiting cycle, so ``m_axi_wready`` and each egress ``tready`` drive the
+  load enables of 577 or 290 flops. No timing analysis has been run on the
+  guard.
+* The guard shows a held beat correctly only if the engine kept the beat
+  stable while it waited. ``a_engine_w_stable`` and
+  ``a_engine_egress_stable`` check this in simulation.
+* The ``GUARD_COUNT`` wrap at 2^32 is not simulated. Four port guard
+  mutants (``no_commit_bypass``, ``strobes_kept``, ``ingress_leak``,
+  ``commit_on_take``) were not rerun on the guard with held beats.
+* The model counts the abort beat sent first after every engine reset
+  outside ``GUARD_ABORT_n``, and a reset abort beat still waiting at the
+  next engine reset in ``GUARD_EGRESS_HELD_n``. The specification does not
+  state either case.
+* Exclusive ownership of ring slots is proved on the buffer manager's read
+  table only (``make formal``, ``inflight``). The ingest write path and the
+  whole buffer manager are in no proof. The port check (no allocation of an
+  address with a read in flight) and the five-cycle responses run in
+  simulation only (``make test-bufmgr``).
+* One event per closed packet is proved at the event queue only
+  (``events``). That the retransmit scheduler closes a packet exactly on
+  that handshake is not proved.
+* The APB wait-state bound is proved to a depth of 60 cycles from reset
+  only (``regs``, abc bmc3).
+* The register datasheet (section 3.2) and ``StatusDelayMax`` give 4 cycles
+  from a status handshake to its answer. The buffer manager answers in 5
+  (``make test-bufmgr``), so a status read takes 39 cycles, not 38. The
+  52-cycle bound holds.
+* Toggle coverage is not collected. Bodies of functions that are evaluated
+  only at elaboration (``stream_field_mask`` in ``jsn_regs.sv``,
+  ``level_count`` in ``jsn_csum_tree.sv``, ``slot_byte`` in
+  ``jsn_report_rx.sv``) are counted as lines and never hit. They are not
+  excluded. The path rate unit test does not reach the charge and refund
+  selection of ``jsn_pathrate.sv``.
 * The retransmit area has its own 16 macros per port instead of sharing the
   data buffer's.
 * A retransmission longer than 2 KB starts only when its first 2 KB have

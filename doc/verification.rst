@@ -45,6 +45,10 @@ Report source (per port) ``dv/tb/jsn_tb_report_src.sv``     256-bit AXI4-Stream 
                                                             frames and other frames with optional TUSER, random
                                                             TVALID gaps, reports lost at a set rate, log of the
                                                             last beat of every frame
+AXI4 checker            ``dv/tb/jsn_tb_axi_checker.sv``     Handshake rules of the DRAM port, W beats per burst,
+                                                            responses and read beats against outstanding IDs
+AXI4-Stream checker     ``dv/tb/jsn_tb_axis_checker.sv``    Handshake rules of one stream port, TKEEP rules on
+(per port)                                                  egress, TREADY in reset on ingest and report ports
 Model                   ``dv/tlm/jsn_tlm_pkg.sv``           Register file, segmentation, ring and overflow policy,
                                                             counters, events, expected DRAM slots, frame builder,
                                                             pacing ideal times, report builder in the four header
@@ -60,11 +64,46 @@ BFM self-test           ``dv/tb/jsn_tb_selftest.sv``        Memory model, MAC si
                                                             builder against known data
 ======================= =================================== ===========================================================
 
-The bus models assert the handshake rules of the block's outputs: VALID held
-and payload stable until READY on AW, W, AR and egress, contiguous TKEEP on
-egress, one read outstanding per ARID, and the AR attributes and 1 KB rule.
-A violation fails the test at once. In every test the following also fail
-the test at once.
+Protocol checkers sit on every AXI4 and AXI4-Stream port of the block: the
+DRAM port, both egress ports, both report ports and the ingest port. They
+check both sides of each port, so the testbench's own sources and memory
+model are held to the same rules as the block. Their rules are listed in the
+table below.
+
+==================== ===================================================================
+Port                 Rule
+==================== ===================================================================
+Every port           A VALID that is high without READY stays high at the next edge,
+                     with every payload signal of its channel unchanged
+DRAM port            Exactly AWLEN + 1 W beats per burst, in AW order, with WLAST on
+                     the last one only. The beats of a burst may come before its AW.
+DRAM port            A B response only for an ID with a write burst whose AW and last
+                     W beat have both been taken, and an R beat only for an ID with a
+                     read burst outstanding, RLAST on its ARLEN + 1-th beat
+DRAM port            AWVALID, WVALID, ARVALID, BREADY and RREADY low while ``por_n``
+                     is low
+Egress               TKEEP contiguous from byte 0 and not zero, and all ones on every
+                     beat without TLAST. TVALID low while ``por_n`` is low
+Ingest, report       TREADY low while ``por_n`` is low, and while ``rst_n`` is low
+                     high only until the TLAST of a transfer that was in progress at
+                     the first edge that saw the reset
+==================== ===================================================================
+
+The handshake rules hold across an engine reset, because the port guard
+holds a request or beat that is already presented until it is taken
+(section 2.2 of the interface specification). Only ``por_n`` may drop a
+VALID, so the checkers' assertions are disabled while it is low and their
+scoreboards are cleared. The memory model marks the stray responses that a
+test injects on purpose, and the checker counts those apart. The TKEEP rules
+are not applied to ingest, because the ingest source breaks them on purpose.
+A violation of a handshake, burst or response rule fails the test at once
+with the port, the rule and the cycle. A level in ``por_n`` or in ``rst_n``
+is kept and fails the test at its end, as the reset checks below do.
+Concurrent assertions check the handshake, TKEEP and level rules, and
+procedural scoreboards the beat counts and outstanding IDs. The bus models
+check the AR attributes, the 1 KB rule and one read outstanding per ARID.
+
+In every test the following also fail the test at once.
 
 * An egress underrun: TVALID low in any cycle after the first beat of a
   frame was accepted and before its TLAST beat.
@@ -90,7 +129,8 @@ the edge after the one that ends the last work the port guard owes,
 whichever is later. The outputs are checked on every cycle of every test,
 as in the table below. A violation is kept and fails the test at its end,
 so that the test's own checks still run and report first, except those of
-the bus models, which fail the test at once.
+the bus models and the handshake checks of the protocol checkers, which fail
+the test at once.
 
 ========================= ==================================================================
 Output                    Check in reset
@@ -101,19 +141,23 @@ Every ready and valid     Low while ``por_n`` is low
 AXI AW and AR             A handshake only for the request that was valid at the first edge
                           in reset, held stable until accepted
 AXI W                     Beats only up to the number still due on every burst accepted or
-                          valid on AW at the first edge in reset, each with ``wstrb`` zero
-                          and ``wlast`` on the last beat of its burst
+                          valid on AW at the first edge in reset, and ``wlast`` on the last
+                          beat of its burst. A beat valid at that edge is taken unchanged,
+                          and every later one has ``wstrb`` zero
 AXI B and R               Never ``bvalid`` or ``rvalid`` without ready after the first edge
                           in reset. The responses owed are not logged as commits or stray
-Egress                    At most one beat, with ``tlast``, ``tuser`` and ``tkeep`` of 1, and
-                          only when a frame was open or a beat valid at the first edge in
-                          reset. The first beat after the reset is the reset abort beat
+Egress                    A beat valid at the first edge in reset is taken unchanged. A frame
+                          still open after it, or open at that edge, is ended by one beat with
+                          ``tlast``, ``tuser`` and ``tkeep`` of 1, and no other beat is sent.
+                          The first beat after the reset is the reset abort beat
 ``s_ingest_tready``,      High only while a transfer that was in progress or valid at the
 ``s_report_tready``       first edge in reset has not yet given its ``tlast``
 ========================= ==================================================================
 
 The beats of an ingest transfer cut by an engine reset never reach the
-model. The ``irq``, ``pready`` and ``pslverr`` levels are not checked at the
+model. A frame open at an engine reset is neither compared with the model nor
+written to the pcap file, even when a beat taken unchanged in the reset
+completes it without ``tuser``. The ``irq``, ``pready`` and ``pslverr`` levels are not checked at the
 very first clock edge of the simulation. Verilator models an asynchronous reset by its
 edge, so a flop whose reset net starts low from a random initial state is
 cleared only by that first clock edge, where a chip's level-sensitive reset
@@ -315,6 +359,23 @@ cycles after the receiver first knew of it, so that the group can rebuild
 it first. A retransmission that arrives after the number was rebuilt is a
 late copy, counted and not delivered again.
 
+2.3 Port guard counters
+-----------------------
+
+The model predicts the port guard counters (section 8.8 of the interface
+specification) from the handshakes at the pins, which ``tb_top`` passes to
+it at every clock edge. The guard's work is taken to run from the first edge
+that sees ``rst_n`` low to the edge at which the testbench takes the engine
+as out of reset (section 1). An engine reset is counted when the engine was
+out of reset at that first edge. An AW or AR request, W beat or egress beat
+that waited without ready at the edge before is pending (section 2.2 of the
+interface specification) and counts as held when it is taken. Every other W
+and egress beat taken in the guard's work is the guard's own, and every B
+response and R beat taken in it is drained. An ingest or report transfer
+that was in progress at that first edge counts every beat taken up to its
+``tlast``, also after the engine has left reset. The counts are cleared only while ``por_n`` is low, so they survive
+the model's reset at each engine reset.
+
 3 Running
 =========
 
@@ -325,7 +386,8 @@ of ``dv/tests/cases/top_tests.txt``, runs the pcap check as the test
 that ends without a verdict (assertion stop, crash, time-out) is counted as
 failed. On the shared eight-core machine the unoptimized build takes about
 17 minutes and the run about 11 minutes. ``make test-tb``
-builds and runs the BFM self-test, which checks read data and reordering of
+builds and runs the BFM self-test, with the protocol checkers on its AXI4 and
+egress ports, which checks read data and reordering of
 the memory model, write error injection, stray responses ahead of a queued
 write response, the
 sink's abort and drop handling, and reads the pcap file back. It also checks
@@ -396,6 +458,29 @@ the unoptimized build cannot send within the time limit of ``make
 test-top``, so it is not in the test list, and ``make test`` does not run it.
 Its time limit is 10,800 seconds (``OUTAGE_TIMEOUT``).
 
+``make test-write-errors`` runs ``write_error_random`` (seed 71, 20,000
+packets, ``+PACKETS`` sets another count) on the reduced build and
+``write_error_bursts_8`` and ``write_error_bursts_64`` (seeds 72 and 73) on
+the full-size build, then the pcap check over their files in
+``build/top/pcap_write_errors/``. Each run's verdict is printed with its run
+time, and any failure fails the target. These runs are not in the test list
+because the random run is long and the bursts need the full-size
+configuration. ``write_error_random`` was started once and had no verdict
+after 28 minutes on a loaded machine, so its length is not known.
+
+``make measure-throughput-loss`` runs ``measure_throughput_loss`` on the
+full-size build with its own pcap folder (``build/top_full/pcap_loss/``) and
+prints its figures, its verdict and the pcap check's. The test sends 64
+frames on each of the 64 streams of ``measure_throughput_64`` (2,048 data
+frames per port) with 2% random loss on both sinks and the receiver model
+reporting. It prints the new payload rate of each port by the slopes of
+``measure_throughput_64``, the retransmitted payload rate of each port, the
+offset of every departure, the mean and worst latency from the end of the
+report that marks a packet to its first retransmission, and
+``DROP_OLDEST`` and ``EARLY_RECLAIM``. It ends with the exactly-once check.
+Neither this target nor the full-size runs of ``make test-write-errors``
+has been run on this release.
+
 Every test prints ``PASS <test>`` or ``FAIL <test>: <reason>`` and ends with
 ``$finish``.
 
@@ -445,11 +530,15 @@ Test                      Seed Covers
                                of registers without a range check reading as zero.
 ``reset_mid_traffic``     9    Engine reset with write responses outstanding (300-cycle latency),
                                so the engine stays in reset after ``rst_n`` rises until they are
-                               drained. An ingest beat accepted in the first cycle after reset, an
+                               drained. The reset comes while a W beat waits with WREADY low and
+                               the first abort beat of each egress port waits with TREADY low. Each
+                               is taken unchanged and the burst is finished. An ingest beat
+                               accepted in the first cycle after reset, an
                                APB read started in that cycle completing like a later one, drained
                                responses not counted as stray, two B responses and three R beats
                                from a faulty controller counted, counters and slot numbers
-                               restarting at 0, the reset abort beat on each egress port.
+                               restarting at 0, the reset abort beat on each egress port, the
+                               port guard counters after the reset and after the restart.
 ========================= ==== ======================================================================
 
 4.2 With departures
@@ -502,11 +591,15 @@ Test                     Seed Covers
 ``reset_engine_alone``   37   Engine reset with a write burst half sent (WREADY in 40% of
                               cycles), reads outstanding (80-cycle latency), a frame open on each
                               port and an ingest transfer in progress, the memory model and sinks
-                              running on. Every burst gets exactly its beats, those after the
-                              reset with zero strobes, every response and read beat is drained,
-                              each open frame ends with TLAST and TUSER, the cut transfer is
-                              discarded, and accesses in the first cycle after reset are taken.
-                              The packets after it are written and read back exactly.
+                              running on. WREADY and both TREADY are held low until a W beat and
+                              a beat of each frame wait, and stay low for 8 cycles of the reset.
+                              The waiting beats are taken unchanged, every burst gets exactly its
+                              beats, those after the held one with zero strobes, every response
+                              and read beat is drained, each open frame ends with TLAST and TUSER,
+                              the cut transfer is discarded, and accesses in the first cycle after
+                              reset are taken. The packets after it are written and read back
+                              exactly. The port guard counters are read after the reset and at
+                              the end.
 ``pcap_check``           none scapy check of every frame of every pcap file of the run (section 3).
 ======================== ==== ======================================================================
 
@@ -813,9 +906,10 @@ registers. The tests are listed in the table below.
 ========================== ==== ====================================================================
 Test                       Seed Covers
 ========================== ==== ====================================================================
-``registers``              8    Every global, counter, path, stream, template, window and
-                                statistics address at the reduced size, the address beyond each
-                                region, the three kinds of refused commit, partial strobes
+``registers``              8    Every global, counter, guard counter, path, stream, template,
+                                window and statistics address at the reduced size, the address
+                                beyond each region, the three kinds of refused commit, partial
+                                strobes
 ``regs_interrupts``        61   Every cause of ``INT_STATUS`` raised by traffic or errors, seen on
                                 ``irq`` only when masked in, sticky causes cleared by a write of 1,
                                 level causes falling with their condition
@@ -888,12 +982,80 @@ Test                 Seed Covers
                           errors, aborts after read errors, rate decreases, rejected reports, and
                           drops lost to a full event queue with ``DROPS`` still exact
 ``counters_reset``   62   Counters at zero after an engine reset in mid-traffic, apart from the
-                          abort beat of each port, and counting again from zero
+                          abort beat of each port, and counting again from zero. The port guard
+                          counters keep the counts of the reset
 ``idle_gates``       63   Every gate and more than half the RAMs active under traffic, then no
                           gate edge and no RAM access over 20,000 idle cycles with streams
                           enabled, every gate open with ``CLOCK_ENABLE`` at all ones and closed
                           again when it is cleared
 ==================== ==== ========================================================================
+
+4.10 Write errors and retransmit races
+--------------------------------------
+
+These tests inject DRAM write errors under traffic with the receiver model
+running, and race the retransmit scheduler against a full event queue and a
+mode commit. A write error is a SLVERR response that the memory model gives
+to the descriptor burst of a chosen packet (``write_error_packets``, by
+stream and packet number) or to 1 in 1,000 write bursts in an address range
+(``write_error_per_mille``).
+
+The write error tests use 128-slot rings under the backpressure policy and a
+retention time far beyond the test, so no ring fills and a retained packet
+may be released only when the ACK point passes it. An unrecoverable event,
+which is a check answered as left the ring, or any ``EARLY_RECLAIM`` then
+shows a release before its time, and the test fails with the first such
+sequence number. A ring that fills in the model fails the test, because the
+rule cannot be checked. The drop events must name exactly the packets whose
+bursts failed, once each and in the order of the model.
+
+The commit wait of every stream without write errors is bounded from the
+pacing rule of section 6.6 of the interface specification. A frame starts
+within 260 cycles of its ideal time. The ideal time follows the previous one
+by the previous frame's gap (its length over the rate), or lies at most one
+gap after the packet's commit when the schedule restarts, and the previous
+ideal time lies at most 260 cycles after the previous start. Every packet
+must therefore start by ``max(commit + gap, previous start + 260 + previous
+gap) + 260``. A 330-byte frame every 200 cycles gives a bound of 460 cycles
+after the commit when the stream is not backlogged. A packet still waiting
+30,000 cycles beyond its bound ends the test.
+
+The tests are listed in the table below.
+
+============================ ==== =================================================================
+Test                         Seed Covers
+============================ ==== =================================================================
+``write_error_bursts_1``     68   Stream 0 of 8 loses the descriptor bursts of packets 6, 10, 14, 18
+                                  and 22, each passed by a departure before the next. Every stream
+                                  loses sequence number 2, which its reports, 6,200 cycles late, ask
+                                  for after those errors while every packet from it up is retained.
+                                  Then 16 packets back to back with errors on 42, 44, 46, 48 and 50,
+                                  five dropped runs unsent at once behind six waiting packets, while
+                                  streams 1 to 7 keep sending at their pace within the commit bound
+``write_error_bursts_8``,    72,  The same on 8 and 64 of 16 and 128 streams of the full-size build,
+``write_error_bursts_64``    73   at a frame every 224 and 1,792 cycles (``make test-write-errors``)
+``write_error_random``       71   20,000 packets of 256 bytes on 8 streams, 1% of the write bursts of
+                                  streams 0 to 3 failing at random, 2% random loss on both sinks and
+                                  reports 3,000 cycles late (``make test-write-errors``)
+``retx_event_withdrawn``     69   Event queue filled with 64 drop events and not read. A packet that
+                                  has left a four-slot ring is reported lost and waits for the queue.
+                                  A late copy reaches the receiver, whose report's ACK point passes
+                                  the packet. Software then drains the queue: no event for that
+                                  packet, one for a later lost packet, the 64 drops in order
+``retx_path_change_offsets`` 70   A lost packet reported on path 0 (port 0, share of half the rate)
+                                  and a mode commit moving the stream to path 1 (port 1,
+                                  ``RETX_FRACTION`` 0) written 0 to 56 cycles after the report's last
+                                  beat, one offset per round. The retransmission leaves on path 0 or
+                                  waits, and after a commit back to path 0 it is delivered. A replica
+                                  of each path's retransmit share, empty at reset and charged at each
+                                  retransmission's or probe's first beat, must hold the frame. Both
+                                  outcomes must occur over the sweep
+============================ ==== =================================================================
+
+The share replica charges a retransmission when it leaves, after the block
+charged it at its grant, so it is lenient by the refill in between. With a
+``RETX_FRACTION`` of 0 the share of path 1 never gains a byte, and any
+retransmission or probe on that path fails the test.
 
 5 Readings of the specification
 ===============================
@@ -945,11 +1107,17 @@ specification, not against the block.
   reset.
 * The engine may leave reset one edge after the edge that ends the guard's
   work, and a port that accepts a transfer in the cycle after that passes.
-* An ingest or report beat that is valid but not yet taken when the engine
-  reset is asserted starts a transfer in progress. The tests assert the
-  reset only after a beat of the transfer has been taken.
+* The tests assert an engine reset only after a beat of the ingest transfer
+  has been taken, so a first beat that waits through the reset (section 2.2)
+  is not covered. The protocol checkers and the port guard model take such
+  a beat as no transfer in progress, and the reset check in ``tb_top`` also
+  allows the guard to take it.
 * The egress underrun check runs through an engine reset. An open frame must
   stay valid until the guard's beat ends it (section 6.8).
+* A pending request or beat taken at the first edge that sees ``rst_n`` low
+  counts as held, and a B response or R beat taken at that edge is drained.
+* A held egress beat with ``tlast`` completes its frame, and no guard beat
+  follows, whether or not it has ``tuser``.
 * Outside a parity group (k of 0) the group, index, k, r and sent fields and
   flag bit 1 of a data frame are zero.
 * A restarted schedule begins between its packet's commit and one gap after
@@ -1003,18 +1171,323 @@ The following are not covered by the top-level tests.
 * The functional tests in the full-size configuration, which runs the
   measurements only.
 * Seeds other than those of the test list.
-* A third write error of one stream (section 4.3 of the interface
-  specification). The model does not know whether the oldest dropped slot had
-  been departed past at that moment, so it predicts neither the early release
-  nor the held commits.
+* The release or hold caused by write errors is not predicted by the model.
+  The write error tests of section 4.10 check it through the retention rule
+  and the commit bound instead.
 * The software queue's 128-frame limit apart from its byte limit, because a
   frame takes at least 32 bytes and 128 of them fill 4,096 bytes.
 * In an engine reset, ``bready`` and ``rready`` falling once everything owed
-  has returned, and an AW, AR or W valid that is never accepted. AXI outputs
-  are checked at their handshakes only.
+  has returned. An AW, AR or W valid that is never accepted is seen by the
+  protocol checkers only while it stays valid, and a W burst still open at
+  the end of a test is not reported.
+* The port guard counters after a second ``rst_n`` pulse that comes before
+  the engine has left reset, and a read of a guard counter while the engine
+  is in reset.
 * The edge at which ``rst_n`` is first seen low. The testbench's check of
   the port pins in reset starts at the next edge, and the port guard's own
   assertion ``a_reset_pins`` covers that edge.
 * A power-on reset while a report frame is in progress. The report source
   cannot abandon a frame, so ``regs_reset_first_cycle`` asserts ``por_n``
   with both report ports idle.
+
+7 Coverage
+==========
+
+With ``COVERAGE=1`` every testbench of ``make test`` is built with
+Verilator's line and user coverage (``--coverage-line --coverage-user``), and
+every run writes its own data file to ``build/coverage/runs/``. The tests
+then run once for both targets. The target is run as ``make coverage
+COVERAGE=1 BUILD=build_cov``, in a build folder of its own, because make does
+not track the flags of an existing build. The default is ``COVERAGE=0``. ``make coverage`` merges the files with ``verilator_coverage``,
+writes the annotated sources to ``build/coverage/annotated/`` and an info
+file to ``build/coverage/coverage.info``, and reads the merged file with
+``dv/coverage.py``, which prints a table per unit, the hits of every cover
+point and the verdicts. It lists every line and arm that no test reached in
+``build/coverage/unhit.txt``. Run alone, ``make coverage`` runs ``make
+test`` first, and within ``make ci`` it reads the files of the test run
+before it. The mutant runs build without coverage.
+Toggle coverage is not collected.
+
+7.1 Line and branch figures
+---------------------------
+
+Verilator 5.052 places a line point on every block of statements and on
+every arm of an if or case statement, and a branch point on both arms of an
+if without an else and of the conditional operator. The figures of ``make
+coverage`` are defined from these points, over the files under ``rtl/``,
+merged over instances and over all testbenches:
+
+* A line is a source line that lies in a line or branch point. It is hit
+  when any point on it was hit.
+* A branch is a decision arm, that is every branch point and every line
+  point that is an arm of an if, else or case. It is hit when it was hit in
+  any instance.
+
+Code that no build of any testbench elaborates has no points and is not
+counted. The target fails when the total line or branch figure is below
+90% (``COVERAGE_MINIMUM``), when a cover point of section 7.2 has no hit or
+when no cover point is found. Units are named by file, as in the table
+below.
+
+============ ==================================================================
+Unit         Files
+============ ==================================================================
+common       ``rtl/common/*``
+bufmgr       ``jsn_bufmgr*``
+dram_rd      ``jsn_dram_rd*``
+framer       ``jsn_framer*``, ``jsn_template_ram``
+ingest       ``jsn_ingest*``
+pacer        ``jsn_pacer*``
+parity       ``jsn_parity*``, ``jsn_gf_mul``
+pathrate     ``jsn_pathrate*``
+port_guard   ``jsn_port_guard``
+regs         ``jsn_regs*``, ``jsn_timebase``
+report_rx    ``jsn_report_*``
+retx         ``jsn_retx*``
+stats        ``jsn_stats*``
+top          ``jsn_top``, ``jsn_count_merge``, ``jsn_pkg``
+============ ==================================================================
+
+7.2 Cover points
+----------------
+
+The test plan's cases are cover properties of ``jsn_tb_cover``
+(``dv/top/jsn_tb_cover.sv``), which is bound into ``jsn_top`` in the
+top-level testbench and reaches the units' signals by their instance names.
+Nothing is counted in the first microsecond of a run, which holds the first
+reset and in which the module's own flops still hold random values. The
+cover points are listed in the table below.
+
+========================================== ====================================================
+Cover point                                Case
+========================================== ====================================================
+``cover_loss_map_across_wrap``             Report taken whose loss map runs across the 32-bit
+                                           sequence wrap and marks a loss
+``cover_loss_of_retransmission_in_flight`` Loss bit applied to a packet whose retransmission
+                                           is in flight and not yet re-armed
+``cover_report_of_overwritten_packet``     Retransmission request answered ``GrantLeftRing``
+``cover_group_closed_short_by_timeout``    Timeout close of an open parity group
+``cover_rate_change_mid_packet``           Stream or path ``RATE`` write while an egress frame
+                                           is open
+``cover_overflow_drop_oldest``             Allocation that drops the oldest unsent packet
+``cover_overflow_backpressure``            Allocation held on a full ring of unsent packets
+                                           under the backpressure policy
+``cover_commit_<field>``                   Taken mode commit that changes the field from the
+                                           stream's active mode, one point for each of
+                                           ``ip_version``, ``vlan``, ``two_path``,
+                                           ``overflow``, ``template``, ``path_a``,
+                                           ``path_b``, ``k``, ``r``, ``context_a`` and
+                                           ``context_b``
+``cover_interrupt_<cause>``                Cause set in ``INT_STATUS``, one point for each of
+                                           the nine causes
+``cover_engine_reset_mid_traffic``         ``rst_n`` asserted alone within 31 cycles of a
+                                           valid on any port
+``cover_power_on_reset_mid_traffic``       ``por_n`` asserted within 31 cycles of a valid on
+                                           any port
+========================================== ====================================================
+
+7.3 Exclusions
+--------------
+
+``dv/coverage.py`` drops the points whose line lies in a range of
+``dv/coverage_exclusions.tsv``, and fails if a range is not also listed
+here. No range is excluded.
+
+7.4 Run time of make ci
+-----------------------
+
+``make ci`` runs ``lint``, ``test``, ``elab`` and ``mutants`` in that order.
+``coverage`` and ``formal`` stay outside it until both pass, because the
+coverage build of the top-level testbench has not been run to completion
+and ``make formal`` holds out the read engine proof (known issues). Each
+target runs even after an earlier one failed, the
+run fails if any failed, and the wall time of every target is printed at
+the end. The parallelism follows ``nproc``: ``TEST_JOBS`` unit targets run
+side by side, the top-level test list runs ``TOP_JOBS`` tests at once, the
+top-level testbench is compiled with ``-j`` ``NPROC`` and ``MUTANT_JOBS``
+mutant rows run side by side, each on its own copy of the tree and built
+without coverage. Every testbench is built once per configuration and runs
+all its seeds and tests from that build. The top-level test list is started
+first, because its build and run take longest.
+
+8 Formal proofs
+===============
+
+``make formal`` runs the SymbiYosys proofs in ``dv/formal/*.sby``, up to
+``FORMAL_JOBS`` tasks at a time (``nproc`` by default), and prints one
+``PASS`` or ``FAIL`` line per task with its engine, its depth and its time.
+Each task is given ``FORMAL_LIMIT`` seconds (900). An error, a time-out, an
+undecided proof and a proof held out all fail the target. A proof is held
+out by a ``# held out:`` line in its sby file, which gives the reason, and
+``FORMAL_RUN_HELD=1`` runs it anyway.
+
+Every proof binds a property module (``dv/formal/jsn_formal_<name>.sv``) into
+one RTL module, reads the RTL with ``read_slang`` and drives the module from
+an environment (``jsn_formal_<name>_top.sv``). The environment's assumptions
+are the rules that the neighbouring units guarantee, and the free values of
+the proof come from ``jsn_formal_free``, which the bound module reaches by the
+name ``u_free``, because ``read_slang`` drops the ``anyconst`` and ``anyseq``
+attributes. The RTL's own concurrent assertions are compiled out, since
+``read_slang`` defines ``SYNTHESIS``. The property modules follow one item
+chosen by the solver (a report, a read tag, an event) with ghost state, so
+that ordering and exactly-once can be written as one-expression assertions.
+Every proof has a cover task beside it, which must reach each of its cover
+statements, so that assumptions which exclude the tracked cases fail the
+target.
+
+The same property modules are bound into the unit testbenches, where the
+properties are written as concurrent assertions with implications. Whenever
+no item is followed, the next one is picked by a local LFSR (the read
+table takes the next tag handed out), so the testbenches' own random
+sequences are unchanged. They are compiled into ``make test-report_rx``,
+``make test-regs`` and ``make test-bufmgr``.
+
+8.1 Formal configuration
+------------------------
+
+The proofs use ``JsnCfgFormal`` of ``jsn_formal_env.sv``. Its fields that
+differ from ``JsnCfgSmall`` are listed in the table below. The product's
+configurations are not changed, and the RAM wrappers use their flop model,
+because ``JSN_SRAM_MACROS`` is not defined.
+
+===================== ======= ===================
+Field                 Formal  ``JsnCfgSmall``
+===================== ======= ===================
+``num_streams``       4       8
+``num_read_ids``      4       16
+``egress_buf_beats``  16      128
+``retx_area_beats``   16      64
+``num_reads_tracked`` 4       8
+``event_depth``       4       64
+``report_fifo_depth`` 4       16
+===================== ======= ===================
+
+The report FIFO proof also gives ``jsn_report_fifo`` a 4-bit report type in
+place of ``report_t``. The FIFO passes reports through without reading them,
+so the width does not change its control. The read table proof uses the
+product's eight entries.
+
+8.2 Proofs
+----------
+
+The proofs are listed in the table below. An unbounded proof holds in every
+reachable state. A bounded proof holds for every input sequence up to its
+depth in cycles from reset.
+
+================ =========================== ========================================== ========= ============
+Proof            Module                      Property                                   Engine    Depth
+================ =========================== ========================================== ========= ============
+``report_fifo``  ``jsn_report_fifo``         A report that arrives is taken into the    abc pdr   Unbounded
+                                             FIFO within one cycle with its data, or
+                                             dropped and counted. A report in the FIFO
+                                             stays within its level and leaves at the
+                                             pop that its position gives, with its data
+``inflight``     ``jsn_bufmgr_inflight``     A registered read is found by every        abc pdr   Unbounded
+                                             search of its stream and slot until its
+                                             read done, its tag is not handed out
+                                             again before then, and a hit names the
+                                             read of that slot
+``arb``          ``jsn_bufmgr_arb``          A mode commit, status read or ``NEXT_SEQ`` abc pdr   Unbounded
+                                             write is issued within 32 cycles of its
+                                             request under any other traffic
+``events``       ``jsn_regs_events``         An unrecoverable event taken at its        abc pdr   Unbounded
+                                             handshake (the close of its packet), or
+                                             a drop event queued, stays within the
+                                             level and is read by exactly the
+                                             ``EVENT_HI`` read that its position gives,
+                                             with its content. A drop event not
+                                             queued adds one to ``EVENTS_LOST``
+``regs``         ``jsn_regs``                ``PREADY`` is low for at most 52 cycles in  abc bmc3  60 cycles
+                                             a row, and a ``CTRL`` write with the
+                                             commit bit holds it low for at most 20
+                                             cycles beyond the buffer manager's wait
+``dram_rd``      ``jsn_dram_rd``             Payload word ``i`` of a frame is presented  smtbmc    Held out
+                                             as beats ``2i`` and ``2i + 1`` of that                   (24 cycles
+                                             frame, after it returned and with its                    set)
+                                             data, whatever order the bursts returned
+                                             in
+================ =========================== ========================================== ========= ============
+
+The ``regs`` proof is bounded because PDR did not close in 11 minutes.
+Its depth covers every access that starts within the first eight cycles
+after reset with the longest wait of the buffer manager (52 cycles), and the
+longest access, the commit of a first write to a stream, can start there
+because every stream is unwritten after reset.
+
+The exclusive ownership of a ring slot is proved on the buffer manager's
+side only, by ``inflight``, together with the RTL assertion
+``a_alloc_not_in_flight``, which checks in simulation that an alloc completes
+only when the search of its victim slot missed. The ingest write path is not
+part of any proof.
+
+8.3 Environment assumptions
+---------------------------
+
+The assumptions of each environment are listed in the table below. Every
+environment holds reset in the first cycle and releases it for good.
+
+=============== ===================================================================
+Proof           Assumptions
+=============== ===================================================================
+``report_fifo`` A port sends a report at most every four cycles and none in the
+                first cycle after reset
+``inflight``    A reservation only with an entry free, a settle only of a reserved
+                tag, a read done only of a registered tag
+``arb``         The stages hold the streams issued one, two and three cycles
+                before. Register requests are held until issued, a mode commit
+                and a status read never wait together, and a ``NEXT_SEQ`` write
+                comes only after the status read of the previous one. Every other
+                request, ``read_free_i``, the tick and the scan inputs are free
+``events``      An unrecoverable event is held with its content until taken
+``regs``        APB setup then access phase with the request held until
+                ``PREADY``. The buffer manager raises its readies within 32
+                cycles and answers a status read five cycles after its
+                handshake, the software queues answer two cycles after a window
+                read and the statistics three cycles after a low-word read
+``dram_rd``     No configuration write. At most three requests per buffer, no
+                read error and no stray beat. Each burst returns on its ID in
+                address order, IDs interleave freely, and every beat carries its
+                word address in bits 33:0 of both halves
+=============== ===================================================================
+
+The buffer manager's readies within 32 cycles, assumed by ``regs``, are what
+``arb`` proves. The five-cycle status answer is checked in simulation by the
+bound ``jsn_formal_bufmgr`` only.
+
+8.4 Results
+-----------
+
+The results of ``make formal`` (``FORMAL_JOBS=2``) are listed in the table
+below. The run took 6 minutes. The machine was shared with other jobs and
+loaded far beyond its eight cores, so the times are an upper bound of what
+two free cores need. The target fails on the held-out ``dram_rd`` tasks.
+
+=================================== ====== =================
+Task                                Result Time (s)
+=================================== ====== =================
+``formal_arb_prove``                PASS   73
+``formal_arb_cover``                PASS   20
+``formal_dram_rd_bmc``              FAIL   Not run, held out
+``formal_dram_rd_cover``            FAIL   Not run, held out
+``formal_events_prove``             PASS   238
+``formal_events_cover``             PASS   7
+``formal_inflight_prove``           PASS   88
+``formal_inflight_cover``           PASS   9
+``formal_regs_bmc``                 PASS   99
+``formal_regs_cover``               PASS   39
+``formal_report_fifo_prove``        PASS   89
+``formal_report_fifo_cover``        PASS   7
+=================================== ====== =================
+
+The ``dram_rd`` proof is held out. At the formal size ``yosys-smtbmc`` with
+Boolector did not finish the first BMC step in 39 minutes. Its property
+module is not yet bound into ``make test-dram_rd`` either, so the ordering
+property runs nowhere.
+
+The properties of the whole buffer manager (``jsn_formal_bufmgr``) are not
+proved. Its Yosys preparation at the formal size took over 3 minutes and its
+AIGER conversion used 2.8 GB without finishing. They run in simulation in
+``make test-bufmgr``: an alloc never hands out the DRAM address of a data or
+retransmit read that is in flight, grant, retransmit and status responses
+leave five cycles after their handshake, and a mode commit or status read
+is ready within 32 cycles.

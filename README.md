@@ -57,15 +57,15 @@ target and feature not yet checked.
 | Feature | Unit |
 |---|---|
 | Segmentation at a per-stream segment size, checksum partial, sample time, bursts that never cross 1 KB, descriptor written last, commit after every write response, 8 KB single-port staging buffer | `jsn_ingest` |
-| Per-stream ring counters, sequence numbers at the departure grant, initial sequence number, release by ACK point and by age, drop-oldest and backpressure overflow policies, per-stream records of slots dropped by write errors, retransmit checks and probes, stale grants after a path change, no slot overwritten while its read is in flight | `jsn_bufmgr` |
+| Per-stream ring counters, sequence numbers at the departure grant, initial sequence number, release by ACK point and by age, drop-oldest and backpressure overflow policies, four runs of slots dropped by write errors per stream, retransmit checks and probes, stale grants after a path change, no slot overwritten while its read is in flight | `jsn_bufmgr` |
 | 16 read bursts outstanding on separate IDs, reorder by ID in 8 KB egress buffers, 4 KB retransmit areas ahead of new data, earliest deadline first, a frame starts only when it can finish without a gap, read errors as frame aborts | `jsn_dram_rd` |
 | Reciprocal rate unit, ideal times from the previous ideal time, timing wheel, per-path ready lists, up to 8 KB fetched ahead per port, a deadline with every data frame, parity frames in the stream's next slots, two-path split by a signed accumulator of length times the other path's rate | `jsn_pacer` |
 | Per-path token buckets charged at departure, with a retransmit sub-bucket; rate law from the loss fraction and the smoothed RTT of each report, multiplicative decrease, additive increase, hold-off, floor and ceiling | `jsn_pathrate` |
 | Ethernet, optional 802.1Q, IPv4 or IPv6 and UDP headers from templates, IPv4 and UDP checksums, 32-byte application header with the 32-bit release point, probes, retransmission ahead of a fetched data frame unless it would miss its deadline, abort | `jsn_framer` |
 | Report validation in four header layouts, software receive queues of 4 KB read through APB, one report FIFO for both ports | `jsn_report_rx`, `jsn_report_fifo` |
 | ACK point and window base, packet states over a 1,024-packet window, per-packet departure records, loss-map merge over any base and sequence wrap, round-robin selection within budget, probes, one unrecoverable event per closed packet | `jsn_retx` |
-| Completion of write bursts, draining of responses, end of open egress frames and discarding of cut ingress transfers across an engine reset | `jsn_port_guard` |
-| APB4 registers with PSLVERR and a 52-cycle PREADY bound, shadowed stream modes with a commit handshake and refused commits, per-path rate-law registers, event queue in which unrecoverable events wait for space with a sticky overflow flag and a lost-event count, 28 global counters, nine interrupt causes with mask and write-one-to-clear, consistent 64-bit statistics reads, clock-enable override | `jsn_regs` |
+| A W or egress beat pending at an engine reset held unchanged until taken, completion of write bursts, draining of responses, end of open egress frames and discarding of cut ingress transfers across an engine reset, 14 counters of what it held, completed and discarded (`GUARD_COUNT`) | `jsn_port_guard` |
+| APB4 registers with PSLVERR and a 52-cycle PREADY bound, shadowed stream modes with a commit handshake and refused commits, per-path rate-law registers, event queue in which unrecoverable events wait for space with a sticky overflow flag and a lost-event count, 28 global counters, 14 port guard counters, nine interrupt causes with mask and write-one-to-clear, consistent 64-bit statistics reads, clock-enable override | `jsn_regs` |
 | Statistics counter RAM: per-stream packets and bytes ingested, packets sent, retransmissions, parity frames, probes, drops, unrecoverable packets, early reclaims and protocol errors; per-path frames, bytes and rate decreases; per-port frames, bytes and aborts; read-modify-write at one update per cycle per bank from per-source queues | `jsn_stats` |
 | One clock gate per unit, open only while the unit has work or `CLOCK_ENABLE` holds it; RAMs enabled only on access; multiplier and checksum-tree inputs held when idle | every unit, `jsn_top` |
 | Parity groups formed at the grant per stream and path, closed at k, at a mode commit or by the group timeout; parity contexts bound per port with refused commits; poisoned groups after a read error | `jsn_bufmgr` |
@@ -80,6 +80,11 @@ target and feature not yet checked.
 | `make elab` | Yosys elaboration of the full-size design: no unintended latch, loop, undriven or multiply driven net |
 | `make mutants` | The mutant table's deliberate test bugs, each run against its unit's test |
 | `make model` | The Rumur protocol models (outside CI, needs the Debian package `rumur`) |
+| `make formal` | SymbiYosys proofs at the formal size (outside CI, fails while the read engine proof is held out) |
+| `make coverage COVERAGE=1 BUILD=build_cov` | Line and branch coverage of the RTL and the test plan's cover points from the tests (outside CI, not yet run to completion) |
+| `make pnr`, `make pnr UNITS="..."` | Layout unit by unit with the OpenROAD flow (outside CI, `doc/layout.rst`) |
+| `make gls-reset` | The synthesized netlist in Icarus from X, checking every control output after reset (outside CI) |
+| `make test-write-errors`, `make measure-throughput-loss` | Long write-error runs and the throughput run with 2% loss (outside CI, not yet run to completion) |
 | `make synth`, `make synth-small` | Synthesis and slow-corner timing of the full-size or reduced design (outside CI) |
 | `make measure-pacing`, `make measure-throughput`, `make measure-throughput-64` | Pacing and throughput figures (outside CI) |
 | `make measure-retx-latency` | Retransmit latency from the end of a report to the first beat (outside CI) |
@@ -91,7 +96,7 @@ The test command, run by `.ci/run`, is:
 make setup && make ci
 ```
 
-`make ci` runs `lint test elab mutants`. The tools are those of the rtl-flow
+`make ci` runs `lint test elab mutants` and prints the wall time of each target at the end. The tools are those of the rtl-flow
 machine (Verilator 5.052, slang, Yosys with read_slang). `make setup` puts
 scapy, reedsolo and galois from PyPI into a virtual environment in `build/`.
 
@@ -115,9 +120,13 @@ this release. Figures in clock cycles come from simulation at 64 MHz.
 The idle state is checked by the top-level test `idle_gates` (`make test`):
 with streams enabled and no traffic, no clock gate passes an edge and no RAM
 is enabled over 20,000 cycles. Idle and full-load power have not been
-measured, because there is no layout or gate-level activity yet.
+measured, because only one unit is routed and no gate-level activity has
+been recorded.
 
-The timing figure in the table below was measured on this release's RTL.
+The timing figure in the table below was measured on the RTL of commit
+943df12. The buffer manager, retransmit scheduler, port guard and register
+unit have changed since, and neither synthesis target was run on this
+release.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -129,8 +138,14 @@ The retransmit scheduler alone at full size, synthesized with the flow and
 the project SDC outside any make target, misses 64 MHz by 25.2 ns after
 buffering (known issues). The
 throughput target's 5% retransmission under 2% loss is tested for
-correctness (`retx_basic`) but its combined rate is not measured. No layout
-has been made.
+correctness (`retx_basic`) but its combined rate is not measured.
+
+`make pnr` lays the design out unit by unit (`doc/layout.rst`). Of its 15
+units only `jsn_timebase` has been routed: every net routed, no DRC
+violation, worst setup slack 7.170 ns and hold slack 0.193 ns over the slow
+and fast corners at 64 MHz. `jsn_template_ram` overflowed in global routing
+in both floorplans tried, and the other units are not laid out, so `make
+pnr` has not passed.
 
 ## Documents
 
@@ -143,5 +158,6 @@ has been made.
 | `doc/design_review.rst` | Review findings and the tests that cover them |
 | `doc/known_issues.rst` | Known failures, missed targets and features not yet built or checked |
 | `doc/synthesis.rst` | Synthesis figures per unit |
+| `doc/layout.rst` | Layout unit by unit, floorplans and results |
 | `doc/mutants.rst` | Mutant method and survivors |
 | `sw/jsn_regs.h` | C register header |
