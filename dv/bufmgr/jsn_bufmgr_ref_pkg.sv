@@ -623,7 +623,7 @@ package jsn_bufmgr_ref_pkg;
     endfunction
 
     // A probe reads nothing and moves no pointer
-    function grant_rsp_t probe(int unsigned s, bit [PortW-1:0] port);
+    function grant_rsp_t probe(int unsigned s, bit [PortW-1:0] port, bit [PathW-1:0] path);
       stream_model st;
       grant_rsp_t  rsp;
       st                      = streams[s];
@@ -632,7 +632,7 @@ package jsn_bufmgr_ref_pkg;
       rsp.frame.port          = port;
       rsp.frame.kind          = KindProbe;
       rsp.frame.stream        = StreamW'(s);
-      rsp.frame.path          = st.mode.path_a;
+      rsp.frame.path          = path;
       rsp.frame.seq           = st.next_seq;
       rsp.frame.release_point = st.window_base;
       rsp.frame.mode          = st.mode;
@@ -644,7 +644,8 @@ package jsn_bufmgr_ref_pkg;
     // Retransmit check
     // ----------------------------------------------------------------------
 
-    function grant_rsp_t retx(int unsigned s, bit [PortW-1:0] port, bit [31:0] seq);
+    function grant_rsp_t retx(int unsigned s, bit [PortW-1:0] port, bit [31:0] seq,
+                             bit [PathW-1:0] path);
       stream_model st;
       grant_rsp_t rsp;
       bit [31:0] distance;
@@ -670,7 +671,7 @@ package jsn_bufmgr_ref_pkg;
         if (void_slot - slot < st.send - slot) seen_retx_over_void++;
       end
       rsp.status              = GrantOk;
-      rsp.frame.path          = st.mode.path_a;
+      rsp.frame.path          = path;
       rsp.frame.release_point = st.window_base;
       rsp.frame.mode          = st.mode;
       rsp.frame.slot          = slot;

@@ -640,8 +640,10 @@ module tb_bufmgr;
         grant_rsp_t rsp;
         if (model.reads_count() >= Reads) fail("retransmit check accepted with every tag in use");
         if (last.retx_req.kind == KindProbe)
-          rsp = model.probe(int'(last.retx_req.stream), last.retx_req.port);
-        else rsp = model.retx(int'(last.retx_req.stream), last.retx_req.port, last.retx_req.seq);
+          rsp = model.probe(int'(last.retx_req.stream), last.retx_req.port, last.retx_req.path);
+        else
+          rsp = model.retx(int'(last.retx_req.stream), last.retx_req.port, last.retx_req.seq,
+                           last.retx_req.path);
         expect_retx.push_back(rsp);
         if (rsp.status == GrantOk) expect_read.push_back(rsp.frame);
       end
@@ -1106,7 +1108,7 @@ module tb_bufmgr;
 
   task automatic probe(int unsigned stream);
     retx_queue.push_back('{stream: StreamW'(stream), port: PortW'(stream % 2), kind: KindProbe,
-                         path: '0, slot: 1'b0, seq: '0, deadline: '0});
+                         path: PathW'(model.streams[stream].mode.path_a), slot: 1'b0, seq: '0, deadline: '0});
   endtask
 
   // Window base of a report, usually at or above the ACK point, sometimes
@@ -1123,7 +1125,7 @@ module tb_bufmgr;
 
   task automatic retx(int unsigned stream, bit [31:0] seq);
     retx_queue.push_back('{stream: StreamW'(stream), port: PortW'(stream % 2), kind: KindRetx,
-                         path: '0, slot: 1'b0, seq: seq, deadline: '0});
+                         path: PathW'(model.streams[stream].mode.path_a), slot: 1'b0, seq: seq, deadline: '0});
   endtask
 
   // Allocates and commits packets of one stream without errors

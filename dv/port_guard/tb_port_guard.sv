@@ -1240,7 +1240,13 @@ module tb_port_guard;
     write_pct = 0;
     read_pct  = 0;
     run_cycles(300);
-    for (int round = 0; round < Rounds; round++) begin
+
+    // Rounds go on until every held kind has been seen, up to eight times
+    // the usual count, because a held TUSER beat is rare on some seeds
+    for (int round = 0; round < 8 * Rounds; round++) begin
+      if (round >= Rounds && egress_held_last > last_start &&
+          (egress_held - held_start) > (egress_held_last - last_start) && egress_held_tuser > 0)
+        break;
       mac_ready_pct = 10;
       frame_pct     = 60;
       wait_for(CondEgressStall, met);
