@@ -168,9 +168,6 @@ fixed.
   writes ``NEXT_SEQ`` while an event is held.
 * A stream with a packet waiting for the event queue is passed over as a
   whole, so its other pending packets wait too.
-* A retransmission selected before a mode commit that changes the stream's
-  path A leaves on the old path, whose budget it was selected with, and
-  names that path in its application header.
 * The report-to-check latency of the retransmit scheduler exceeds 16 cycles
   while other reports occupy it, or when the base walks over closed packets.
 * ``jsn_pacer`` (about 1,090 lines), ``jsn_bufmgr`` (about 1,070 lines),
