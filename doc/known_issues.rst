@@ -114,8 +114,11 @@ Retransmit latency under load     ``dr_other_port_refill`` misses by 12 cycles (
                                   ``make measure-retx-latency``). With data at 10 Gb/s on both
                                   ports the worst was 99 cycles, because a frame on the wire
                                   cannot be interrupted (added wait up to 13 cycles).
-CI time of ten minutes            ``make ci`` runs the mutants, the unit tests and the top-level
-                                  tests, and takes longer than ten minutes on this machine.
+CI time of half an hour           One ``.ci/run`` on this 8-core machine took 37 s of lint,
+                                  1,128 s of tests, 178 s of elaboration and over 1,900 s of
+                                  mutants (rows side by side, each running its unit's whole
+                                  test), about 55 minutes without coverage and formal. The
+                                  mutant rows do not stop at their first kill.
 ================================= ===============================================================
 
 4 Weaknesses
