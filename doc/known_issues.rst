@@ -115,9 +115,9 @@ Retransmit latency under load     ``dr_other_port_refill`` misses by 12 cycles (
                                   ports the worst was 99 cycles, because a frame on the wire
                                   cannot be interrupted (added wait up to 13 cycles).
 CI time of half an hour           One ``.ci/run`` on this 8-core machine took 37 s of lint,
-                                  1,128 s of tests, 178 s of elaboration and over 1,900 s of
+                                  1,128 s of tests, 178 s of elaboration and 2,162 s of
                                   mutants (rows side by side, each running its unit's whole
-                                  test), about 55 minutes without coverage and formal. The
+                                  test), 3,505 s in all without coverage and formal. The
                                   mutant rows do not stop at their first kill.
 ================================= ===============================================================
 
