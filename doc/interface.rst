@@ -189,9 +189,10 @@ descriptor (section 4.2).
 ================= ==========================================================
 Field             Definition
 ================= ==========================================================
-Packet number     The stream's absolute slot number of the packet. It counts
-                  every packet of the stream that got a slot since reset,
-                  starting at 0.
+Packet number     The stream's ingest count. It counts every packet of the
+                  stream that got a slot since reset, starting at 0, and
+                  never moves back, so a packet written into a slot freed by
+                  a write error (section 4.3) has a number of its own.
 Payload length    Number of payload bytes, 1 to 8,192.
 Checksum partial  Ones'-complement sum with end-around carry of the payload
                   taken as big-endian 16-bit words (byte ``2i`` is the high
@@ -253,23 +254,35 @@ payload burst of the packet. Every write uses ID 0, so responses return in
 order.
 
 A packet is committed, and becomes sendable, only when every burst of it has
-its write response. A response other than OKAY on any burst drops the packet
-before commit. It never gets a sequence number, a drop event (``DROP_WRITE``,
-section 9.1) carries its packet number, and ``WRITE_ERROR`` counts it. Its
-slot stays in the ring without a packet until the stream's tail passes it,
-and departures and retransmissions step over it. Each stream remembers up to
-four runs of consecutive dropped slots between its tail and its commit
-point, independently of other streams, and a burst of write errors of any
-length on one stream takes one run. A write error that needs a fifth run of
-the same stream, when its oldest run has already been departed past,
-releases the retained packets up to that run at once, and
-``EARLY_RECLAIM`` counts each of them. This is the only case in which a
-dropped slot causes the release of a retained packet. A write error that
-needs a fifth run while all four runs are still unsent holds the commit of
-every stream until departures or drop-oldest of that stream pass the oldest
-run, which takes at most one more than the number of packets waiting below
-it. A stream that is not sent (rate 0, or a path without tokens) and whose
-ring does not fill holds the commits of every stream until it is sent again.
+its write response. Because every write uses ID 0, responses and commits
+return in allocation order, so the packet of a failed write is always at its
+stream's commit point.
+
+A response other than OKAY on any burst of a live packet drops the packet
+before commit. The stream's head is set back to the packet's slot, and every
+packet of the stream allocated after it, whose writes are still under way,
+is discarded at its own commit. The next packet of the stream is written
+into the failed slot. Its writes follow the abandoned ones on the same ID, so
+the slot ends up holding the new packet. A response other than OKAY for a
+packet that is already being discarded changes nothing further, and it does
+not set the head back again. The ring therefore never holds a slot without a
+packet, and [tail, commit) stays contiguous whatever the number of write
+errors, on one stream or on many.
+
+Each write error of a live packet sends one drop event of kind 2 (section
+9.1). Its number is the failed packet's number, and its count is the number
+of packets dropped with it, that is the failed packet and every packet of
+the stream allocated after it. ``WRITE_ERROR`` and the stream's ``DROPS``
+count each dropped packet. A dropped packet never gets a sequence number.
+
+If the packet written into a failed slot fails too, the stream is stopped.
+Its drop event has kind 4 instead of 2, with the same number and count, the
+DRAM error interrupt cause is set, and ``STATUS`` bit 1 of the stream reads
+1. Transfers to a stopped stream are discarded as for a disabled stream
+(section 3.1), while its committed packets are still sent and retained as
+usual. A write of ``CTRL`` with bit 0 clear ends the stop. A packet that
+commits in the failed slot ends the watch on that slot, so only a repeated
+failure of the same slot stops the stream.
 
 4.4 Reads
 ---------
@@ -297,13 +310,11 @@ Slots in [tail, send) have been sent at least once and are retained. Slots in
 [send, commit) wait to be sent. ``NEXT_SEQ``, ``SEND_SLOT`` and ``TAIL_SLOT``
 read them.
 
-Packets are committed in slot order. A departure grant takes the first
-packet at or after send, passing slots dropped by write errors (section 4.3),
-assigns the stream's next sequence number (``NEXT_SEQ``, 0 after reset or as
-written, incremented by one per grant) and moves send. Retained packets
-therefore carry consecutive sequence numbers, and the slot of a retained
-sequence number is found by subtraction from send, one slot further for each
-dropped slot passed.
+Packets are committed in slot order. A departure grant takes the packet at
+send, assigns the stream's next sequence number (``NEXT_SEQ``, 0 after reset
+or as written, incremented by one per grant) and moves send. Retained
+packets therefore carry consecutive sequence numbers, and the slot of a
+retained sequence number is found by subtraction from send.
 
 5.2 Release
 -----------
@@ -819,7 +830,7 @@ Address   Name              Access Reset      Function
 0x00020   TOD_LO            RO     0          Time-of-day register, low word (reading it latches TOD_HI)
 0x00024   TOD_HI            RO     0          Latched high word
 0x00030   EVENT_LO          RO     0          Oldest event: number
-0x00034   EVENT_HI          RO     0          Oldest event: bit 31 valid, bits 18:16 kind, bits 6:0 stream. Reading pops it
+0x00034   EVENT_HI          RO     0          Oldest event: bit 31 valid, bits 30:19 count, bits 18:16 kind, bits 6:0 stream. Reading pops it
 0x00038   EVENT_STATUS      W1C    0          Bits 15:0 level, bit 31 overflow (sticky)
 0x0003C   EVENT_THRESHOLD   RW     1          Bits 6:0, queue level that sets cause 0 (1 to 64)
 0x00040   REPORT_PORT       RW     0x4A53     UDP destination port of reports
@@ -857,7 +868,7 @@ Offset Name              Access Reset Function
 0x24   MODE_PARITY       RW     0     Shadow parity mode: bits 5:0 k, bits 10:8 r, bits 20:16 context A, bits 28:24 context B
 0x28   MODE_ACTIVE       RO     0     Active mode, layout of MODE
 0x2C   PARITY_ACTIVE     RO     0     Active parity mode, layout of MODE_PARITY
-0x30   STATUS            RO     0     Bit 0 enabled
+0x30   STATUS            RO     0     Bit 0 enabled, bit 1 stopped by a repeated write error (section 4.3)
 0x34   NEXT_SEQ          RW     0     Next sequence number. A write sets the initial sequence number
 0x38   SEND_SLOT         RO     0     Send counter
 0x3C   TAIL_SLOT         RO     0     Tail counter
@@ -1152,9 +1163,21 @@ address from ``0x00238`` to ``0x002FC`` is unmapped.
 ---------------
 
 Drop and unrecoverable events enter an event queue of 64 entries, which
-software reads through ``EVENT_LO`` and ``EVENT_HI``. The event kinds are 1
-drop-oldest, 2 drop on write error and 3 unrecoverable. The number is the
-packet number for drops and the sequence number for unrecoverable packets.
+software reads through ``EVENT_LO`` and ``EVENT_HI``. The event kinds are
+listed in the table below. The number is the packet number for drops and the
+sequence number for unrecoverable packets. The count is the number of
+packets that a write error dropped (section 4.3), saturating at 4,095, and
+is 1 for the other kinds.
+
+==== ================================ ===================================
+Kind Event                            Number
+==== ================================ ===================================
+1    Drop-oldest                      Packet number of the dropped packet
+2    Drop on write error              Packet number of the failed packet
+3    Unrecoverable                    Sequence number
+4    Drop on write error, stream      Packet number of the failed packet
+     stopped
+==== ================================ ===================================
 
 An unrecoverable event waits for space, and its packet is closed in the cycle
 in which the queue accepts the event. A packet that ``B`` passes while its
@@ -1195,6 +1218,8 @@ NEXT_SEQ write and another operation of the stream   Serialized in the buffer ma
 Retransmission departure and a report in one cycle   The report does not see the departure, so it cannot re-arm that retransmission.
 Report and a data grant in one cycle                 The report is checked against the next sequence number before the grant.
 Base passing a packet whose event is waiting         The packet is not closed. An event already offered is delivered, any other is dropped.
+Write error and a drop-oldest allocation that waits  The allocation takes the slot that the write error frees. The failed packet is counted once, as a write error.
+Write error of a packet being discarded              The packet is dropped with the others. The head is not set back again and no event is sent.
 A response after reset with no outstanding request   Accepted, discarded and counted.
 Group timeout and a data grant of the group's slot   Serialized in the buffer manager. A grant first makes the frame a member. A timeout first closes the group, and the grant answers ``GrantWait`` until the parity frames have been sent.
 Mode commit and a group's parity frames              The parity frames keep the group's k, r, path and context.
