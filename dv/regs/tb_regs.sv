@@ -540,7 +540,7 @@ module tb_regs;
       20'h00030: return (m_events.size() != 0) ? m_events[0].number : 32'd0;
       20'h00034: begin
         if (m_events.size() == 0) return 32'd0;
-        return {1'b1, 12'd0, 3'(m_events[0].kind), 9'd0, m_events[0].stream};
+        return {1'b1, m_events[0].count, 3'(m_events[0].kind), 9'd0, m_events[0].stream};
       end
       20'h00038: return {m_overflow, 15'd0, 16'(m_events.size())};
       default:   return 32'd0;
@@ -944,6 +944,8 @@ module tb_regs;
           event_data.kind   = event_kind_e'($urandom_range(2, 1));
           event_data.stream = StreamW'($urandom_range(NumStreams - 1));
           event_data.number = $urandom;
+          event_data.count  = (event_data.kind == EvDropWrite) ? EventCountW'($urandom_range(4095, 1)) :
+                                                                  EventCountW'(1);
         end
         for (int index = 0; index < NumGlobalCounts; index++) begin
           count_pulse[index] = (int'($urandom_range(99)) < count_rate) ||
@@ -975,6 +977,7 @@ module tb_regs;
           unrec_data.kind   = EvUnrecoverable;
           unrec_data.stream = StreamW'($urandom_range(NumStreams - 1));
           unrec_data.number = 32'(unrec_serial);
+          unrec_data.count  = EventCountW'(1);
           unrec_serial++;
         end
       end
@@ -2208,10 +2211,12 @@ module tb_regs;
     do_reset();
     drop.kind   = EvDropOldest;
     drop.stream = 7'd1;
+    drop.count  = EventCountW'(1);
     for (int free = 2; free >= 0; free--) begin
       while (m_events.size() != 0) apb_check(20'h00034);
       force_event_data.kind   = EvDropWrite;
       force_event_data.stream = '0;
+      force_event_data.count  = EventCountW'(1);
       @(posedge clk);
       force_event = 1'b1;
       for (int fill = 0; fill < EventDepth - free; fill++) begin
@@ -2851,6 +2856,7 @@ module tb_regs;
     single.kind   = EvDropWrite;
     single.stream = StreamW'($urandom_range(NumStreams - 1));
     single.number = $urandom;
+    single.count  = EventCountW'($urandom_range(4095, 1));
     @(posedge clk);
     force_event      = 1'b1;
     force_event_data = single;

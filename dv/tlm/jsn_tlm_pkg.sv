@@ -299,6 +299,7 @@ package jsn_tlm_pkg;
     int          kind;
     int          stream;
     int unsigned number;
+    int unsigned count;
   } event_t;
 
   typedef struct {
@@ -1295,7 +1296,7 @@ package jsn_tlm_pkg;
     // Events
     // ----------------------------------------------------------------------
 
-    function void push_event(int kind, int stream, int unsigned number);
+    function void push_event(int kind, int stream, int unsigned number, int unsigned count = 1);
       event_t entry;
       if (kind != EventUnrecoverable) stream_stats[stream][StreamStatDrops]++;
       if (events.size() >= EventDepth) begin
@@ -1306,6 +1307,7 @@ package jsn_tlm_pkg;
       entry.kind   = kind;
       entry.stream = stream;
       entry.number = number;
+      entry.count  = count;
       events.push_back(entry);
     endfunction
 
@@ -1560,7 +1562,8 @@ package jsn_tlm_pkg;
         RegEventLo: data = (events.size() != 0) ? events[0].number : 0;
         RegEventHi: begin
           if (events.size() != 0) begin
-            data = EventValidBit | (32'(events[0].kind) << 16) | 32'(events[0].stream);
+            data = EventValidBit | ((events[0].count & 32'hFFF) << 19) | (32'(events[0].kind) << 16) |
+                   32'(events[0].stream);
           end
         end
         RegEventStatus: data = 32'(events.size()) | (event_overflow ? EventOverflowBit : 0);

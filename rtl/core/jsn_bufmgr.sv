@@ -802,6 +802,7 @@ module jsn_bufmgr
       event_o.kind   <= s3_result_q.event_kind;
       event_o.stream <= s3_stream_q;
       event_o.number <= s3_result_q.event_number;
+      event_o.count  <= EventCountW'(1);
     end
     if (s3_valid_q && (s3_result_q.early_count != '0)) begin
       stat_reclaim_o.stream <= s3_stream_q;

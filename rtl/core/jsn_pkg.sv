@@ -690,13 +690,18 @@ package jsn_pkg;
     EvNone          = 3'd0,
     EvDropOldest    = 3'd1,
     EvDropWrite     = 3'd2,
-    EvUnrecoverable = 3'd3
+    EvUnrecoverable = 3'd3,
+    EvDropWriteStop = 3'd4
   } event_kind_e;
 
+  // Packets dropped with one write error, saturating; 1 for other kinds
+  localparam int unsigned EventCountW = 12;
+
   typedef struct packed {
-    event_kind_e        kind;
-    logic [StreamW-1:0] stream;
-    logic [31:0]        number;
+    event_kind_e            kind;
+    logic [StreamW-1:0]     stream;
+    logic [31:0]            number;
+    logic [EventCountW-1:0] count;
   } event_t;
 
   // Global counter increments, one bit per global_count_e entry

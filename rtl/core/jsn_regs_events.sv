@@ -119,6 +119,7 @@ module jsn_regs_events
         RegEventHi: begin
           if (head_valid) begin
             rdata_o[31]          = 1'b1;
+            rdata_o[30:19]       = head.count;
             rdata_o[18:16]       = 3'(head.kind);
             rdata_o[StreamW-1:0] = head.stream;
           end

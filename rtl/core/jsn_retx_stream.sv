@@ -391,6 +391,7 @@ module jsn_retx_stream
       unrec_o.kind   <= EvUnrecoverable;
       unrec_o.stream <= StreamW'(unrec_pick);
       unrec_o.number <= window_seq(base_q[unrec_pick], wait_index_q[unrec_pick]);
+      unrec_o.count  <= EventCountW'(1);
     end
   end
 

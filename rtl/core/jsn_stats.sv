@@ -384,7 +384,7 @@ module jsn_stats
   // Fields the counters do not use
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{drop_i.number, unrec_i.kind, unrec_i.number, read_i.index};
+  assign unused = ^{drop_i.number, drop_i.count, unrec_i.kind, unrec_i.number, unrec_i.count, read_i.index};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ========================================================================

@@ -21,7 +21,7 @@ localparam int unsigned RegsStatPortStep    = 32'h00020;
 localparam int          RegsStreamStats     = 10;
 localparam int          RegsPathStats       = 3;
 localparam int          RegsPortStats       = 3;
-localparam int unsigned RegsEventHiFields   = 32'h8007_007F;
+localparam int unsigned RegsEventHiFields   = 32'hFFFF_007F;
 
 // INT_STATUS bits
 localparam int unsigned RegsIntEventLevel   = 32'h001;
