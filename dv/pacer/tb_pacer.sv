@@ -235,6 +235,7 @@ module tb_pacer;
   bit          bm_vlan            [NumStreams];
   longint      mac_stall_pct = 12;
   int          trace_stream = -1;
+  int          departure_log = 0;
   int          lead_setting;
   int          depth_setting;
   longint      lead = LeadReset;
@@ -824,7 +825,8 @@ module tb_pacer;
   // Departure checks
   // ========================================================================
 
-  task automatic on_departure(input int stream, input longint frame_bytes, input longint t);
+  task automatic on_departure(input int stream, input longint frame_bytes, input longint t,
+                              input int port);
     int              s;
     longint unsigned ideal;
     longint          offset;
@@ -838,6 +840,12 @@ module tb_pacer;
     end
     ideal  = ideal_q[s].pop_front();
     offset = t - ideal_cycles(ideal);
+
+    // Departure log for the offline feasibility check
+    if (departure_log != 0) begin
+      $fdisplay(departure_log, "%0d %0d %0d %0d %0d", port, s, ideal_cycles(ideal), t,
+                (frame_bytes + PortBytes - 1) / PortBytes);
+    end
     if (check_offsets[s]) begin
       if (offset < offset_min) offset_min = offset;
       if (offset > offset_max) offset_max = offset;
@@ -1573,7 +1581,7 @@ module tb_pacer;
             end
             port_free[p] = next + (bytes + PortBytes - 1) / PortBytes;
             if (rnd_range(0, 99) < mac_stall_pct) port_free[p] += rnd_range(1, 4);
-            on_departure(frame.stream, bytes, next);
+            on_departure(frame.stream, bytes, next, p);
             on_path_depart(frame.path, bytes, next);
             dep_path_bytes[frame.path] += frame.parity ? 0 : bytes;
             if (!frame.parity) dep_slot_bytes[frame.stream][frame.slot] += bytes;
@@ -1891,6 +1899,7 @@ module tb_pacer;
              100.0 * real'(active_cycles) / real'((clocked_cycles > 0) ? clocked_cycles : 1));
     $display("figure %s: %0d grant deadlines checked against the reference", test_name, deadlines);
     if (deadlines == 0) error("no grant deadline was checked");
+    if (departure_log != 0) $fclose(departure_log);
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;
@@ -2580,6 +2589,16 @@ module tb_pacer;
     end
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "one_stream";
     if (!$value$plusargs("TRACE=%d", trace_stream)) trace_stream = -1;
+    begin
+      string log_name;
+      if ($value$plusargs("DEPARTURE_LOG=%s", log_name)) begin
+        departure_log = $fopen(log_name, "w");
+        if (departure_log == 0) begin
+          $display("ERROR cannot open departure log %s", log_name);
+          $finish;
+        end
+      end
+    end
     if (!$value$plusargs("DEPTH=%d", depth_setting)) depth_setting = 0;
     clear_measurements();
     apply_reset(1'b0, none);

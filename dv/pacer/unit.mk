@@ -61,3 +61,18 @@ test-pacer: $(PACER_SMALL_BIN) $(PACER_FULL_BIN)
 # 64 streams over the full 10,000 packets, several minutes, outside CI
 test-pacer-long: $(PACER_FULL_BIN)
 	$(call pacer_run,$(PACER_FULL_BIN):many_long)
+
+# --------------------------------------------------------------------------
+# Offline feasibility of the drift run's late departures (outside CI)
+# --------------------------------------------------------------------------
+
+# Fails while any departure beyond 260 cycles lies outside every interval
+# whose windows need more port time than it has (dv/pacer/check_feasible.py).
+.PHONY: check-pacer-feasibility
+
+check-pacer-feasibility: $(PACER_SMALL_BIN)
+	@$(PACER_SMALL_BIN) +TEST=drift +DEPARTURE_LOG=$(PACER_DIR)/drift_departures.txt \
+	  > $(PACER_DIR)/drift_feasibility.log 2>&1; \
+	grep -E '^figure drift: [0-9]+ departures' $(PACER_DIR)/drift_feasibility.log || \
+	  { echo "FAIL feasibility: the drift run printed no departure figure"; exit 1; }
+	$(PYTHON) dv/pacer/check_feasible.py $(PACER_DIR)/drift_departures.txt
