@@ -76,6 +76,7 @@ def main():
     late = early = explained = 0
     unexplained = []
     worst_margin = None
+    closest = None
     for port in sorted(ports):
         frames = sorted(ports[port])
         lows = [ideal - arguments.bound for ideal, _, _, _ in frames]
@@ -95,12 +96,16 @@ def main():
             else:
                 unexplained.append((port, stream, ideal, offset,
                                     f"best interval short by {-best[0]} cycles" if best else "no interval"))
+            if best is not None and (closest is None or best[0] > closest):
+                closest = best[0]
             if best is not None and (worst_margin is None or best[0] < worst_margin[0]):
                 worst_margin = (best[0], port, stream, ideal, offset, best[1], best[2], best[3])
 
     total = sum(len(frames) for frames in ports.values())
     print(f"feasibility: {total} departures, {late} late and {early} early beyond {arguments.bound} cycles")
     print(f"feasibility: {explained} of {late} late departures lie in an infeasible interval")
+    if closest is not None:
+        print(f"feasibility: largest excess of needed over available cycles around a late departure {closest}")
     if worst_margin is not None:
         excess, port, stream, ideal, offset, a, b, needed = worst_margin
         print(f"feasibility: smallest excess {excess} cycles (port {port}, stream {stream}, ideal {ideal}, "
