@@ -335,8 +335,8 @@ packet is retained, the stream's overflow policy decides.
 
 * Drop-oldest releases the oldest unsent packet, which never had a sequence
   number. The drop is counted (``DROP_OLDEST``) and reported as a drop event
-  with the packet number. If the oldest unsent packet is still being written,
-  the new packet waits for its commit.
+  with the packet's slot number (section 9.1). If the oldest unsent packet is
+  still being written, the new packet waits for its commit.
 * Backpressure holds the ingest port (``s_ingest_tready`` low) until a slot
   frees. This stalls every stream, because the port carries them all.
 
@@ -992,7 +992,7 @@ Index Name                  Counts
 7     PACKETS_INGESTED      Packets committed
 8     PACKETS_GRANTED       Data departures granted
 9     EVENTS_LOST           Events lost to a full event queue
-10    EARLY_RECLAIM         Retained packets released early for a new packet or a fifth dropped run (section 4.3)
+10    EARLY_RECLAIM         Retained packets released early for a new packet (section 5.3)
 11    REPORTS_ACCEPTED_0    Reports accepted on port 0
 12    REPORTS_ACCEPTED_1    Reports accepted on port 1
 13    SW_FRAMES_0           Frames stored in software queue 0
@@ -1042,7 +1042,7 @@ c  Name                Counts
 3  RETRANSMITTED       Departures of retransmitted frames
 4  PARITY_FRAMES       Departures of parity frames
 5  PROBES              Departures of probe frames
-6  DROPS               Drop events of the stream (drop-oldest and write error)
+6  DROPS               Packets of the stream dropped by drop-oldest and write errors
 7  UNRECOVERABLE       Unrecoverable events accepted by the event queue
 8  EARLY_RECLAIMS      Retained packets released early (``EARLY_RECLAIM``)
 9  PROTOCOL_ERRORS     Ingest transfers of the stream ended by a protocol error
@@ -1164,15 +1164,22 @@ address from ``0x00238`` to ``0x002FC`` is unmapped.
 
 Drop and unrecoverable events enter an event queue of 64 entries, which
 software reads through ``EVENT_LO`` and ``EVENT_HI``. The event kinds are
-listed in the table below. The number is the packet number for drops and the
-sequence number for unrecoverable packets. The count is the number of
-packets that a write error dropped (section 4.3), saturating at 4,095, and
-is 1 for the other kinds.
+listed in the table below. The count is the number of packets that a write
+error dropped (section 4.3), saturating at 4,095, and is 1 for the other
+kinds.
+
+The number of a drop-oldest event is the slot number of the dropped packet,
+which counts the packets of its stream committed before it. The packet
+number is larger by the counts of the stream's write-error events of lower
+packet number, so the two are equal until the stream's first write error.
+The event does not carry the packet number itself, because after a write
+error the packet numbers of the unsent packets are no longer consecutive and
+only their descriptors in memory hold them.
 
 ==== ================================ ===================================
 Kind Event                            Number
 ==== ================================ ===================================
-1    Drop-oldest                      Packet number of the dropped packet
+1    Drop-oldest                      Slot number of the dropped packet
 2    Drop on write error              Packet number of the failed packet
 3    Unrecoverable                    Sequence number
 4    Drop on write error, stream      Packet number of the failed packet

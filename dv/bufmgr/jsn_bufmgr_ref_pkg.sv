@@ -14,7 +14,6 @@ package jsn_bufmgr_ref_pkg;
     AllocWait,
     AllocPlain,
     AllocReclaim,
-    AllocVoid,
     AllocDrop
   } alloc_action_e;
 
@@ -78,7 +77,9 @@ package jsn_bufmgr_ref_pkg;
     bit     [31:0] next_seq;
     bit     [31:0] ack_point;
     bit     [31:0] window_base;
-    bit            void_slots[bit [31:0]];
+    bit     [31:0] number;
+    int unsigned   discard;
+    bit            watch;
     longint        unsent_notes;
     mode_t         mode;
     bit     [33:0] base;
@@ -101,7 +102,9 @@ package jsn_bufmgr_ref_pkg;
       next_seq    = 0;
       ack_point   = 0;
       window_base = 0;
-      void_slots.delete();
+      number      = 0;
+      discard     = 0;
+      watch       = 0;
       unsent_notes = 0;
       mode         = '0;
       base         = 0;
@@ -134,89 +137,23 @@ package jsn_bufmgr_ref_pkg;
       return (40'(base) << 6) + 40'(index) * 40'(stride) * 40'd64;
     endfunction
 
-    // Void slots from send onwards without a packet between them
-    function int unsigned void_run();
-      int unsigned run;
-      run = 0;
-      while (void_slots.exists(send + run)) run++;
-      return run;
-    endfunction
-
-    // Every slot in [send, commit) is void
-    function bit only_voids_unsent();
-      return send + void_run() == commit;
-    endfunction
-
-    // Void slots at send are passed and stay recorded below send
-    function void skip_voids();
-      while (void_slots.exists(send)) send++;
-    endfunction
-
-    // With only void slots unsent, send passes them, and tail as well when
-    // nothing is retained
-    function void settle();
-      if (send == commit || !only_voids_unsent()) return;
-      if (tail == send) begin
-        send = commit;
-        move_tail(commit);
-      end else begin
-        send = commit;
-      end
-    endfunction
-
-    // Packets and void slots released from the tail are forgotten
+    // Packets released from the tail are forgotten
     function void move_tail(bit [31:0] new_tail);
       while (tail != new_tail) begin
         grant_tick.delete(tail);
-        void_slots.delete(tail);
         tail++;
       end
     endfunction
 
     // Slot of the retained packet d sequence numbers below next_seq, found
-    // by walking down from send over the void slots; returns 0 when the
-    // walk leaves [tail, send)
+    // by walking down from send; returns 0 when the walk leaves [tail, send)
     function bit slot_of(bit [31:0] distance, output bit [31:0] slot);
-      bit [31:0] packets;
-      slot    = send;
-      packets = 0;
-      while (packets != distance) begin
+      slot = send;
+      for (bit [31:0] packets = 0; packets != distance; packets++) begin
         if (slot == tail) return 0;
         slot--;
-        if (!void_slots.exists(slot)) packets++;
       end
       return 1;
-    endfunction
-
-    // Write errors of the stream that need a record now
-    function bit needs_record();
-      return tail != send || !only_voids_unsent();
-    endfunction
-
-    // A void slot right below commit takes the new one into its run
-    function bit extends_run();
-      return commit != tail && void_slots.exists(commit - 1);
-    endfunction
-
-    // Runs of consecutive void slots in [tail, commit)
-    function int unsigned void_runs();
-      int unsigned runs;
-      runs = 0;
-      foreach (void_slots[slot]) if (slot == tail || !void_slots.exists(slot - 1)) runs++;
-      return runs;
-    endfunction
-
-    // Void slot nearest above tail, or commit when there is none
-    function bit [31:0] oldest_void();
-      bit [31:0] oldest;
-      oldest = commit;
-      foreach (void_slots[slot]) if (slot - tail < oldest - tail) oldest = slot;
-      return oldest;
-    endfunction
-
-    // Void slot sent past, so it lies in [tail, send)
-    function bit is_retained(bit [31:0] slot);
-      return slot - tail < send - tail;
     endfunction
   endclass
 
@@ -227,7 +164,6 @@ package jsn_bufmgr_ref_pkg;
   class bufmgr_model;
     int unsigned num_streams;
     int unsigned num_reads;
-    int unsigned num_void_records;
 
     // With retention_strict set, a packet released other than by its ACK
     // point or its age is recorded here for the testbench to report
@@ -241,6 +177,7 @@ package jsn_bufmgr_ref_pkg;
     longint      count_drop;
     longint      count_early;
     longint      count_refused;
+    longint      count_write_error;
 
     // Packets released early by each operation, per stream, in order
     int unsigned early_amounts             [][$];
@@ -269,14 +206,15 @@ package jsn_bufmgr_ref_pkg;
 
     // Statistics for coverage
     longint      seen_alloc                [alloc_action_e];
-    longint      seen_void_skip;
-    longint      seen_void_record;
-    longint      seen_void_commit_skip;
-    longint      seen_void_release;
-    longint      seen_void_release_packets;
-    longint      seen_void_run;
-    longint      seen_void_extend;
-    int unsigned void_runs_most;
+    longint      seen_rewind;
+    longint      seen_rewind_behind;
+    longint      seen_rewind_retained;
+    longint      seen_discard;
+    longint      seen_discard_error;
+    longint      seen_stop;
+    longint      seen_watch_cleared;
+    longint      seen_rewind_full;
+    int unsigned rewind_count_most;
     longint      seen_grant_empty;
     longint      seen_grant_stale;
     longint      seen_retx_ok;
@@ -287,18 +225,13 @@ package jsn_bufmgr_ref_pkg;
     longint      seen_ack_release;
     longint      seen_base_taken;
     longint      seen_probe;
-    longint      seen_retx_over_void;
-    longint      seen_void_retained;
-    longint      seen_trailing_void;
     longint      seen_age_release;
     longint      seen_age_packets;
     longint      seen_write_error;
 
-    function new(int unsigned streams_count, int unsigned reads_count,
-                 int unsigned void_records_count);
+    function new(int unsigned streams_count, int unsigned reads_count);
       num_streams      = streams_count;
       num_reads        = reads_count;
-      num_void_records = void_records_count;
       retention_strict = 1'b0;
       retention_breach = "";
       streams          = new[streams_count];
@@ -323,6 +256,7 @@ package jsn_bufmgr_ref_pkg;
       count_drop    = 0;
       count_early   = 0;
       count_refused = 0;
+      count_write_error = 0;
       foreach (early_amounts[s]) early_amounts[s].delete();
       group_timeout = 0;
       cycle_now     = 0;
@@ -398,17 +332,6 @@ package jsn_bufmgr_ref_pkg;
     endfunction
 
     // ----------------------------------------------------------------------
-    // Void slots
-    // ----------------------------------------------------------------------
-
-    function int unsigned void_total();
-      int unsigned total;
-      total = 0;
-      foreach (streams[s]) total += streams[s].void_slots.num();
-      return total;
-    endfunction
-
-    // ----------------------------------------------------------------------
     // Alloc
     // ----------------------------------------------------------------------
 
@@ -418,7 +341,6 @@ package jsn_bufmgr_ref_pkg;
       st = streams[s];
       if (st.head - st.tail < st.slots()) action = AllocPlain;
       else if (st.tail != st.send) action = AllocReclaim;
-      else if (st.void_slots.exists(st.send)) action = AllocVoid;
       else if (st.mode.overflow == OvfDropOldest && st.send != st.commit) action = AllocDrop;
       else return AllocWait;
       if (in_flight(s, st.head - st.slots())) return AllocWait;
@@ -453,37 +375,32 @@ package jsn_bufmgr_ref_pkg;
       seen_alloc[action]++;
       case (action)
         AllocReclaim: begin
-          if (!st.void_slots.exists(st.tail)) begin
-            count_early++;
-            early_amounts[s].push_back(1);
-            if (retention_strict)
-              retention_breach = $sformatf(
-                  "stream %0d slot %0d released early for a new packet", s, st.tail);
-          end
+          count_early++;
+          early_amounts[s].push_back(1);
+          if (retention_strict)
+            retention_breach = $sformatf(
+                "stream %0d slot %0d released early for a new packet", s, st.tail);
           st.move_tail(st.tail + 1);
-        end
-        AllocVoid: begin
-          st.send++;
-          st.move_tail(st.tail + 1);
-          st.settle();
         end
         AllocDrop: begin
           drop              = 1;
           drop_event.kind   = EvDropOldest;
           drop_event.stream = StreamW'(s);
           drop_event.number = st.send;
+          drop_event.count  = EventCountW'(1);
           st.send++;
           st.move_tail(st.tail + 1);
           st.unsent_notes--;
           count_drop++;
-          st.settle();
         end
         default: ;
       endcase
       rsp.stream = StreamW'(s);
       rsp.slot   = st.head;
       rsp.addr   = st.address(st.head);
+      rsp.number = st.number;
       st.head++;
+      st.number++;
       return "";
     endfunction
 
@@ -491,86 +408,68 @@ package jsn_bufmgr_ref_pkg;
     // Commit
     // ----------------------------------------------------------------------
 
-    // A write-error commit waits only while its stream needs a new run, has
-    // a run in every record and has not sent past its oldest void slot
-    function bit commit_can(int unsigned s, bit write_error);
-      stream_model st;
-      st = streams[s];
-      if (!write_error || !st.needs_record() || st.extends_run()) return 1;
-      if (st.void_runs() < num_void_records) return 1;
-      return st.is_retained(st.oldest_void());
-    endfunction
-
+    // A commit never waits. After a write error of a live packet the
+    // packets of its stream allocated behind it are discarded at their
+    // commits, whatever their own write responses. A write error of a live
+    // packet sets head back to its slot, and the slot is watched until a
+    // packet commits in it; a second failure there stops the stream.
     function string commit_complete(int unsigned s, bit [31:0] slot, bit write_error,
-                                    output bit note, output bit drop_write);
+                                    output bit note, output commit_rsp_t rsp,
+                                    output bit drop_valid, output event_t drop_event);
       stream_model st;
+      bit [31:0]   lost;
       st         = streams[s];
       note       = 0;
-      drop_write = 0;
+      drop_valid = 0;
+      drop_event = '0;
+      rsp        = '0;
+      rsp.stream = StreamW'(s);
+      if (st.discard != 0) begin
+        seen_discard++;
+        if (write_error) seen_discard_error++;
+        st.discard--;
+        rsp.dropped = 1;
+        count_write_error++;
+        return "";
+      end
       if (slot != st.commit)
         return $sformatf("commit of stream %0d slot %0d, expected slot %0d", s, slot, st.commit);
-      if (!commit_can(s, write_error))
-        return $sformatf(
-            "write-error commit of stream %0d slot %0d completed with %0d void runs, the oldest unsent",
-            s,
-            slot,
-            st.void_runs()
-        );
       if (!write_error) begin
+        if (st.watch) seen_watch_cleared++;
+        st.watch = 0;
         st.commit++;
         st.unsent_notes++;
         note = 1;
         return "";
       end
-      seen_write_error++;
-      if (!st.needs_record()) begin
-        seen_void_commit_skip++;
-        st.commit++;
-        st.send = st.commit;
-        st.move_tail(st.commit);
-      end else begin
-        seen_void_record++;
-        if (st.tail != st.send) seen_void_retained++;
-
-        // With every record taken, the retained packets up to the oldest
-        // run leave early, and the run with them
-        if (!st.extends_run() && st.void_runs() >= num_void_records) begin
-          bit [31:0]   oldest;
-          int unsigned released;
-          oldest   = st.oldest_void();
-          released = 0;
-          seen_void_release++;
-          for (bit [31:0] packet = st.tail; packet != oldest; packet++) begin
-            if (!st.void_slots.exists(packet)) begin
-              count_early++;
-              seen_void_release_packets++;
-              released++;
-            end
-          end
-          if (released != 0) early_amounts[s].push_back(released);
-          if (released != 0 && retention_strict)
-            retention_breach = $sformatf(
-                "stream %0d: %0d retained packets released early by a write error", s, released);
-          while (st.void_slots.exists(oldest)) oldest++;
-          st.move_tail(oldest);
-        end
-        if (st.extends_run()) seen_void_extend++;
-        st.void_slots[st.commit] = 1;
-        st.commit++;
-        if (st.only_voids_unsent()) seen_trailing_void++;
-        st.settle();
-      end
-      drop_write = 1;
+      lost = st.head - st.commit;
+      seen_rewind++;
+      if (lost > 1) seen_rewind_behind++;
+      if (st.tail != st.send) seen_rewind_retained++;
+      if (st.head - st.tail == st.slots()) seen_rewind_full++;
+      if (lost > rewind_count_most) rewind_count_most = lost;
+      drop_valid        = 1;
+      drop_event.kind   = st.watch ? EvDropWriteStop : EvDropWrite;
+      drop_event.stream = StreamW'(s);
+      drop_event.number = st.number - lost;
+      drop_event.count  = (lost > 4095) ? EventCountW'(4095) : EventCountW'(lost);
+      rsp.dropped       = 1;
+      rsp.stopped       = st.watch;
+      if (st.watch) seen_stop++;
+      count_write_error++;
+      st.head    = st.commit;
+      st.discard = lost - 1;
+      st.watch   = 1;
       return "";
     endfunction
 
     // ----------------------------------------------------------------------
+    // Departure grant    // ----------------------------------------------------------------------
     // Departure grant
     // ----------------------------------------------------------------------
 
     // A grant picked for a path other than that of its slot takes nothing
-    // and moves no pointer, not even past void slots. Slot B needs a
-    // two-path mode.
+    // and moves no pointer. Slot B needs a two-path mode.
     function grant_rsp_t grant(int unsigned s, bit [PortW-1:0] port, bit [PathW-1:0] path,
                                bit [31:0] deadline, bit [31:0] now, int unsigned slot = 0);
       stream_model st;
@@ -589,12 +488,6 @@ package jsn_bufmgr_ref_pkg;
         rsp.status = GrantWait;
         seen_grant_wait++;
         return rsp;
-      end
-      if (st.void_run() > 0) begin
-        if (st.void_run() > 1) seen_void_run++;
-        if (st.tail != st.send) seen_void_retained++;
-        seen_void_skip++;
-        st.skip_voids();
       end
       if (st.send == st.commit) begin
         rsp.status = GrantEmpty;
@@ -617,8 +510,6 @@ package jsn_bufmgr_ref_pkg;
       st.send++;
       st.unsent_notes--;
       count_granted++;
-      if (st.send != st.commit && st.only_voids_unsent()) seen_trailing_void++;
-      st.settle();
       return rsp;
     endfunction
 
@@ -666,9 +557,6 @@ package jsn_bufmgr_ref_pkg;
         rsp.status = GrantLeftRing;
         seen_retx_left++;
         return rsp;
-      end
-      foreach (st.void_slots[void_slot]) begin
-        if (void_slot - slot < st.send - slot) seen_retx_over_void++;
       end
       rsp.status              = GrantOk;
       rsp.frame.path          = path;
@@ -1047,10 +935,6 @@ package jsn_bufmgr_ref_pkg;
         );
       slot = st.tail;
       while (slot != new_tail) begin
-        if (st.void_slots.exists(slot)) begin
-          slot++;
-          continue;
-        end
         if (!st.grant_tick.exists(slot))
           return $sformatf("age release of stream %0d slot %0d that was never granted", s, slot);
         age = now - st.grant_tick[slot];
@@ -1119,28 +1003,11 @@ package jsn_bufmgr_ref_pkg;
           );
         if (st.next_seq - st.ack_point > 32'h7FFF_FFFF)
           return $sformatf("stream %0d ACK point beyond the next sequence number", s);
-        begin
-          int unsigned unsent_voids;
-          unsent_voids = 0;
-          foreach (st.void_slots[slot]) begin
-            if (slot - st.tail >= st.commit - st.tail)
-              return $sformatf("stream %0d void slot %0d outside [tail, commit)", s, slot);
-            if (slot - st.send < st.commit - st.send) unsent_voids++;
-          end
-          if (st.unsent_notes + longint'(unsent_voids) != longint'(unsent))
-            return $sformatf(
-                "stream %0d holds %0d noted and %0d void slots in %0d unsent",
-                s,
-                st.unsent_notes,
-                unsent_voids,
-                unsent
-            );
-          if (st.send != st.commit && st.only_voids_unsent())
-            return $sformatf("stream %0d has only void slots unsent", s);
-        end
-        if (st.void_runs() > num_void_records)
-          return $sformatf("stream %0d holds %0d void runs", s, st.void_runs());
-        if (st.void_runs() > void_runs_most) void_runs_most = st.void_runs();
+        if (st.unsent_notes != longint'(unsent))
+          return $sformatf("stream %0d holds %0d noted packets in %0d unsent", s,
+                           st.unsent_notes, unsent);
+        if (st.discard >= st.slots())
+          return $sformatf("stream %0d has %0d commits to discard", s, st.discard);
       end
       return "";
     endfunction

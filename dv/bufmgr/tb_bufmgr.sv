@@ -8,7 +8,6 @@ module tb_bufmgr;
   import jsn_bufmgr_pkg::OpScan;
   import jsn_bufmgr_pkg::OpCommit;
   import jsn_bufmgr_pkg::OpClose;
-  import jsn_bufmgr_pkg::VoidRecords;
   import jsn_bufmgr_ref_pkg::*;
 
   // TB_STREAMS builds the small configuration with more streams
@@ -74,6 +73,8 @@ module tb_bufmgr;
   logic                         commit_valid;
   logic                         commit_ready;
   commit_req_t                  commit_req;
+  logic                         commit_rsp_valid;
+  commit_rsp_t                  commit_rsp;
   logic                         grant_req_valid;
   logic                         grant_req_ready;
   grant_req_t                   grant_req;
@@ -150,6 +151,8 @@ module tb_bufmgr;
       .commit_valid_i     (commit_valid),
       .commit_ready_o     (commit_ready),
       .commit_i           (commit_req),
+      .commit_rsp_valid_o (commit_rsp_valid),
+      .commit_rsp_o       (commit_rsp),
       .grant_req_valid_i  (grant_req_valid),
       .grant_req_ready_o  (grant_req_ready),
       .grant_req_i        (grant_req),
@@ -408,12 +411,9 @@ module tb_bufmgr;
   int unsigned    stall_status;
   longint         wait_in_flight;
   longint         wait_backpressure;
-  longint         wait_void;
-  longint         wait_void_granted;
-  longint         hold_run;
-  longint         hold_longest;
-  int unsigned    hold_stream;
   longint         commit_holds;
+  longint         seen_write_error;
+  longint         event_count_total;
   longint         commit_wait_run;
   longint         commit_wait_longest;
   longint         commits_done;
@@ -421,11 +421,10 @@ module tb_bufmgr;
   grant_rsp_t     last_grant;
   grant_rsp_t     last_retx;
 
-  // Sendable notes and write drop events of each stream
-  typedef bit [31:0] slot_list_t[$];
-
+  // Sendable notes, write drop events and stops of each stream
   longint     notes_seen      [Streams];
-  slot_list_t write_drops_seen[Streams];
+  longint     write_drops_seen[Streams];
+  longint     stops_seen      [Streams];
 
   function automatic void compare_frame(string what, frame_req_t actual, frame_req_t expected);
     frame_req_t masked;
@@ -546,18 +545,10 @@ module tb_bufmgr;
         if (message != "") fail(message);
       end
 
-      // A write-error commit is held only while its own stream needs a void
-      // record, has both taken and has not sent past the oldest
+      // A commit never waits in the holding register
       if (dut.s2_valid_q && dut.s2_q.op == OpCommit && !dut.result.commit_done) begin
         commit_holds++;
-        if (strict)
-          fail($sformatf("write-error commit of stream %0d held in the commit register",
-                         dut.s2_q.stream));
-        if (!dut.s2_q.write_error) fail("commit without write error held");
-        else if (model.commit_can(int'(dut.s2_q.stream), 1'b1))
-          fail($sformatf(
-               "write-error commit of stream %0d held although the model takes it", dut.s2_q.stream
-               ));
+        fail($sformatf("commit of stream %0d held in the commit register", dut.s2_q.stream));
       end
 
       // Alloc completion
@@ -581,30 +572,34 @@ module tb_bufmgr;
           alloc_done_count++;
           stall_alloc = 0;
           commit_queue.push_back('{stream: stream, slot: alloc_rsp.slot,
-                                 write_error: pick_write_error(stream),
+                                 write_error: pick_write_error(stream) ||
+                                              bad_slot(stream, alloc_rsp.slot),
                                  due: cycle + $urandom_range(1, 30)});
         end
       end
 
-      // Commit completion shows as a sendable note or a write drop event
-      if ((sendable_valid && !sendable.dropped) ||
-          (event_valid && event_data.kind == EvDropWrite)) begin
+      // Commit responses, in commit order
+      if (commit_rsp_valid) begin
         if (accepted_commits.size() == 0) begin
-          fail("commit completed without a request");
+          fail("commit response without a request");
         end else begin
           commit_item_t item;
+          commit_rsp_t  expected;
           bit           note;
-          bit           drop_write;
+          bit           drop_valid;
+          event_t       drop_event;
           item = accepted_commits.pop_front();
           stall_commit = 0;
           commits_done++;
-          message =
-              model.commit_complete(item.stream, item.slot, item.write_error, note, drop_write);
+          message = model.commit_complete(item.stream, item.slot, item.write_error, note,
+                                          expected, drop_valid, drop_event);
           if (message != "") fail(message);
+          else if (commit_rsp !== expected)
+            fail($sformatf("commit response %p, expected %p", commit_rsp, expected));
           if (note) expect_note.push_back('{stream: StreamW'(item.stream), dropped: 1'b0});
-          if (drop_write)
-            expect_event.push_back('{kind: EvDropWrite, stream: StreamW'(item.stream),
-                                   number: item.slot});
+          if (drop_valid) expect_event.push_back(drop_event);
+          if (commit_rsp.dropped) seen_write_error++;
+          if (commit_rsp.stopped) stops_seen[int'(commit_rsp.stream)]++;
         end
       end
 
@@ -754,8 +749,10 @@ module tb_bufmgr;
           expected = expect_event.pop_front();
           if (event_data !== expected)
             fail($sformatf("event %p, expected %p", event_data, expected));
-          if (event_data.kind == EvDropWrite)
-            write_drops_seen[int'(event_data.stream)].push_back(event_data.number);
+          if (event_data.kind == EvDropWrite || event_data.kind == EvDropWriteStop) begin
+            write_drops_seen[int'(event_data.stream)]++;
+            event_count_total += longint'(event_data.count);
+          end
         end
       end
 
@@ -836,24 +833,8 @@ module tb_bufmgr;
       end else begin
         stall_alloc = 0;
       end
-      if (accepted_commits.size() > 0) begin
-        if (model.commit_can(accepted_commits[0].stream, accepted_commits[0].write_error)) begin
-          stall_commit++;
-          hold_run = 0;
-        end else begin
-          stall_commit = 0;
-          wait_void++;
-          if (!stream_idle(accepted_commits[0].stream)) wait_void_granted++;
-          hold_run++;
-          if (hold_run > hold_longest) begin
-            hold_longest = hold_run;
-            hold_stream  = accepted_commits[0].stream;
-          end
-        end
-      end else begin
-        stall_commit = 0;
-        hold_run     = 0;
-      end
+      if (accepted_commits.size() > 0) stall_commit++;
+      else stall_commit = 0;
 
       // Each waiting request has its own bound
       stall_grant  = (grant_req_valid && !grant_req_ready && model.reads_count() < Reads) ?
@@ -868,12 +849,12 @@ module tb_bufmgr;
              "register request waited: mode %0d status %0d cycles", stall_mode, stall_status));
       if (stall_alloc > Stall) fail("alloc not completed although the ring has room");
 
-      // Every commit on the port is taken within CommitBound cycles in the
-      // strict runs, and every release keeps the retention rule
+      // Every commit on the port is taken within CommitBound cycles, and in
+      // the strict runs every release keeps the retention rule
       if (commit_valid && !commit_ready) begin
         commit_wait_run++;
         if (commit_wait_run > commit_wait_longest) commit_wait_longest = commit_wait_run;
-        if (strict && commit_wait_run == longint'(CommitBound) + 1)
+        if (commit_wait_run == longint'(CommitBound) + 1)
           fail($sformatf("commit of stream %0d waited more than %0d cycles on the port",
                          commit_req.stream, CommitBound));
       end else begin
@@ -883,7 +864,7 @@ module tb_bufmgr;
         fail(model.retention_breach);
         model.retention_breach = "";
       end
-      if (stall_commit > Stall) fail("commit not completed although it can");
+      if (stall_commit > Stall) fail("commit not completed");
       if (stall_grant > Stall || stall_retx > Stall || stall_ack > Stall || stall_mode > Stall ||
           stall_status > Stall)
         fail($sformatf(
@@ -1161,7 +1142,8 @@ module tb_bufmgr;
       if (first + i < commit_queue.size()) begin
         if (commit_queue[first+i].stream != plan[i].stream)
           fail("alloc responses out of request order");
-        commit_queue[first+i].write_error = plan[i].write_error;
+        commit_queue[first+i].write_error = plan[i].write_error ||
+            bad_slot(plan[i].stream, commit_queue[first+i].slot);
       end
     end
     commit_hold = 1'b0;
@@ -1218,6 +1200,9 @@ module tb_bufmgr;
     if (seen_reclaimed != seen_early)
       fail($sformatf("%s: reclaim statistics sum to %0d, EARLY_RECLAIM %0d", what,
                      seen_reclaimed, seen_early));
+    if (seen_write_error != model.count_write_error || event_count_total != seen_write_error)
+      fail($sformatf("%s: %0d commits dropped, %0d expected, drop events count %0d", what,
+                     seen_write_error, model.count_write_error, event_count_total));
     for (int stream = 0; stream < Streams; stream++) begin
       if (reclaim_seen[stream].size() != 0 || model.early_amounts[stream].size() != 0)
         fail($sformatf("%s: stream %0d reclaim statistics %0d unmatched, %0d missing", what,
@@ -1250,8 +1235,8 @@ module tb_bufmgr;
 
   // The first idle_streams streams are not granted in every other period
   // of IdlePeriod cycles, like streams at rate 0. Their rings are larger
-  // and drop the oldest packet, so their void slots fill the table and are
-  // passed by drop-oldest as well as by grants.
+  // and drop the oldest packet, so write errors meet drop-oldest as well
+  // as grants.
   localparam int unsigned IdlePeriod = 3000;
 
   function automatic bit stream_idle(int unsigned stream);
@@ -1282,6 +1267,15 @@ module tb_bufmgr;
   int unsigned burst_next;
   longint      bursts_seen;
   longint      burst_errors;
+
+  // Every write to slot index bad_index of stream bad_stream fails
+  int          bad_stream;
+  bit [31:0]   bad_index;
+
+  function automatic bit bad_slot(int unsigned stream, bit [31:0] slot);
+    return int'(stream) == bad_stream &&
+        (slot & (model.streams[stream].slots() - 1)) == bad_index;
+  endfunction
 
   function automatic bit pick_write_error(int unsigned stream);
     if (burst_on[stream]) begin
@@ -1399,9 +1393,12 @@ module tb_bufmgr;
     seen_early   = 0;
     seen_refused = 0;
     seen_reclaimed = 0;
+    seen_write_error = 0;
+    event_count_total = 0;
     for (int stream = 0; stream < Streams; stream++) begin
       notes_seen[stream] = 0;
-      write_drops_seen[stream].delete();
+      write_drops_seen[stream] = 0;
+      stops_seen[stream] = 0;
       reclaim_seen[stream].delete();
     end
     repeat (3) @(posedge clk);
@@ -1656,11 +1653,8 @@ module tb_bufmgr;
     int unsigned packets;
     st        = model.streams[s];
     ok_before = model.seen_retx_ok;
-    packets   = 0;
-    for (bit [31:0] slot = st.tail; slot != st.send; slot++) begin
-      if (!st.void_slots.exists(slot)) packets++;
-    end
-    first = st.next_seq - packets;
+    packets   = st.send - st.tail;
+    first     = st.next_seq - packets;
     for (seq = first; seq != st.next_seq; seq++) begin
       if (!seq_before(seq, st.ack_point)) retx(s, seq);
     end
@@ -1672,12 +1666,17 @@ module tb_bufmgr;
            ));
   endtask
 
-  // Write errors behind an unsent packet, passed by grants with nothing
-  // released, and a void slot reused by a full ring
-  task automatic directed_void();
+  // A write error behind a retained and an unsent packet sets head back to
+  // the failed slot, the packet behind it is discarded, and the next
+  // packet takes the failed slot with a number of its own
+  task automatic directed_rewind();
     int unsigned s;
     stream_model st;
     longint      early_before;
+    bit [31:0]   failed;
+    bit [31:0]   number_before;
+    longint      events_before;
+    longint      dropped_before;
     begin_case();
     s  = 4;
     st = model.streams[s];
@@ -1685,57 +1684,83 @@ module tb_bufmgr;
     grant(s);
     wait_idle();
     wait_reads();
-    early_before = model.count_early;
+    early_before  = model.count_early;
+    failed        = st.head + 1;
+    number_before = st.number;
+    events_before = write_drops_seen[s];
+    dropped_before = model.count_write_error;
     ingest(s, 3, '{1, 2});
     wait_commits("two write errors behind an unsent packet");
-    if (st.void_slots.num() != 2) fail("two write errors did not leave two void records");
-    grant(s);
-    expect_last_grant(GrantOk, "grant ahead of two void slots");
-    if (st.send != st.commit) fail("void slots with nothing after them were not passed");
-    grant(s);
-    expect_last_grant(GrantEmpty, "grant after two void slots");
-    if (st.void_slots.num() != 2) fail("void records freed before tail passed them");
-    check_retained(s, "two void slots above the retained packets");
+    if (st.head != failed || st.commit != failed) fail("head not set back to the failed slot");
+    if (write_drops_seen[s] - events_before != 1)
+      fail("two consecutive write errors did not send exactly one event");
+    if (model.count_write_error - dropped_before != 2) fail("write error did not drop both packets");
+    fill(s, 1);
+    if (st.commit != failed + 1) fail("packet after a rewind not in the failed slot");
+    if (st.number != number_before + 4) fail("packet number moved back");
+    if (st.watch) fail("commit in the failed slot did not end the watch");
+    grant_all(s);
+    check_retained(s, "after a rewind");
     ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq, base: st.next_seq});
     wait_idle();
-    if (st.void_slots.num() != 0) fail("void records left after tail passed them");
-    if (model.count_early != early_before) fail("void slots released retained packets");
-    check_counters("two write errors");
-
-    // A void slot at send of a full ring with nothing retained is reused
-    ingest(s, 3, '{1});
-    wait_commits("write error between two packets");
-    grant(s);
-    wait_idle();
     wait_reads();
-    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq, base: st.window_base});
-    wait_idle();
-    if (st.tail != st.send || !st.void_slots.exists(st.send)) fail("no void slot at send");
-    fill(s, st.slots() - (st.head - st.tail));
-    early_before = model.seen_alloc[AllocVoid];
-    fill(s, 1);
-    if (model.seen_alloc[AllocVoid] == early_before) fail("void slot at the front was not reused");
-    grant_all(s);
-    wait_reads();
-    end_case("void-behind-unsent");
+    if (model.count_early != early_before) fail("a write error released retained packets");
+    check_counters("rewind");
+    end_case("rewind-behind-unsent");
   endtask
 
-  // Write errors on many streams that are never granted, more than eight
-  // at once, then a void slot left at send with nothing after it
-  task automatic directed_void_streams();
-    packet_plan_t plan         [      $];
-    longint       notes_before [Streams];
-    longint       holds_before;
-    int unsigned  records;
+  // Two and three consecutive write errors of one stream, a failed slot
+  // that fails again and stops the stream, and a commit that ends the watch
+  task automatic directed_rewind_consecutive();
+    int unsigned s;
+    stream_model st;
+    bit [31:0]   failed;
+    longint      events_before;
+    begin_case();
+    s  = 3;
+    st = model.streams[s];
+    set_ring(s, 4);
+
+    // Two in a row with a packet behind them, then three in a row starting
+    // at the failed slot, which stops the stream
+    failed        = st.head;
+    events_before = write_drops_seen[s];
+    ingest(s, 3, '{0, 1});
+    wait_commits("two consecutive write errors");
+    if (st.head != failed || st.discard != 0) fail("two consecutive errors not one rewind");
+    if (write_drops_seen[s] - events_before != 1) fail("two consecutive errors, not one event");
+    ingest(s, 4, '{0, 1, 2});
+    wait_commits("failed slot written again and failing");
+    if (stops_seen[s] != 1) fail("second failure of the slot did not stop the stream");
+    if (st.head != failed) fail("stop did not set head back to the failed slot");
+    ingest(s, 4, '{1, 2});
+    wait_commits("write errors after a commit in the watched slot");
+    if (st.watch != 1 || st.commit != failed + 1) fail("errors after a good commit not one rewind");
+    if (stops_seen[s] != 1) fail("failure of a new slot stopped the stream");
+    if (write_drops_seen[s] - events_before != 3) fail("consecutive errors sent extra events");
+    fill(s, 2);
+    if (st.watch) fail("commit in the failed slot did not end the watch");
+    grant_all(s);
+    check_retained(s, "after consecutive write errors");
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq, base: st.next_seq});
+    wait_idle();
+    wait_reads();
+    check_counters("consecutive write errors");
+    end_case("rewind-consecutive");
+  endtask
+
+  // Write errors on every stream at once, interleaved, with nothing
+  // granted on six of them; no commit waits and nothing is released
+  task automatic directed_rewind_streams();
+    packet_plan_t plan        [$];
+    longint       notes_before[Streams];
+    longint       early_before;
     begin_case();
     for (int stream = 0; stream < Streams; stream++) begin
       set_ring(stream, 5);
       notes_before[stream] = notes_seen[stream];
     end
-
-    // Two recorded void slots on each of six streams, and write errors
-    // with nothing unsent on the last two, interleaved over the streams
-    holds_before = commit_holds;
+    early_before = model.count_early;
     plan.delete();
     for (int packet = 0; packet < 6; packet++) begin
       for (int stream = 0; stream < Streams; stream++) begin
@@ -1745,201 +1770,113 @@ module tb_bufmgr;
       end
     end
     ingest_plan(plan);
-    wait_commits("write errors on eight streams without grants");
-    records = 0;
-    for (int stream = 0; stream < Streams; stream++) begin
-      records += model.streams[stream].void_slots.num();
-      if (stream < 6 && notes_seen[stream] - notes_before[stream] != 4)
-        fail($sformatf(
-             "stream %0d: %0d packets became sendable, expected 4",
-             stream,
-             notes_seen[stream] - notes_before[stream]
-             ));
+    wait_commits("write errors on every stream");
+    for (int stream = 0; stream < 6; stream++) begin
+      if (notes_seen[stream] - notes_before[stream] != 1)
+        fail($sformatf("stream %0d: %0d packets became sendable, expected 1", stream,
+                       notes_seen[stream] - notes_before[stream]));
     end
-    if (records != 12) fail($sformatf("%0d void records, expected 12", records));
-    if (commit_holds != holds_before) fail("a commit waited for a void record");
-
-    // Grants on every other stream while the others stay idle
     for (int stream = 0; stream < 6; stream += 2) grant_all(stream);
-    for (int stream = 0; stream < 6; stream += 2) check_retained(stream, "grants past void slots");
+    for (int stream = 0; stream < 6; stream += 2) check_retained(stream, "grants after rewinds");
     for (int stream = 1; stream < 6; stream += 2) grant_all(stream);
-    check_counters("void slots on many streams");
-    if (model.count_early != seen_early) fail("early reclaim counted");
-
-    // Tail passes the void slots, which frees their records
+    plan.delete();
+    for (int packet = 0; packet < 3; packet++) begin
+      for (int stream = 0; stream < Streams; stream++) plan.push_back('{stream: stream, write_error: 1'b0});
+    end
+    ingest_plan(plan);
+    wait_commits("packets in the failed slots");
+    for (int stream = 0; stream < Streams; stream++) grant_all(stream);
+    for (int stream = 0; stream < Streams; stream++) check_retained(stream, "after the rewinds");
+    if (model.count_early != early_before) fail("write errors released retained packets");
+    check_counters("write errors on many streams");
     for (int stream = 0; stream < Streams; stream++) begin
       ack_queue.push_back('{stream: StreamW'(stream), ack_point: model.streams[stream].next_seq,
                           base: model.streams[stream].next_seq});
     end
     wait_idle();
     wait_reads();
-
-    // A void slot at send with nothing after it, with and without retained
-    // packets below it
-    ingest(6, 1, '{0});
-    wait_commits("write error with nothing retained or unsent");
-    if (model.streams[6].void_slots.num() != 0) fail("void slot with nothing around it recorded");
-    ingest(1, 2, '{1});
-    wait_commits("write error behind an unsent packet");
-    grant(1);
-    expect_last_grant(GrantOk, "grant ahead of a trailing void slot");
-    if (model.streams[1].send != model.streams[1].commit)
-      fail("trailing void slot not passed at the grant");
-    status_queue.push_back(1);
-    wait_idle();
-    for (int stream = 0; stream < Streams; stream++) begin
-      ack_queue.push_back('{stream: StreamW'(stream), ack_point: model.streams[stream].next_seq,
-                          base: model.streams[stream].next_seq});
-    end
-    wait_idle();
-    records = 0;
-    for (int stream = 0; stream < Streams; stream++)
-      records += model.streams[stream].void_slots.num();
-    if (records != 0) fail($sformatf("%0d void records left after the ACK points", records));
-    wait_reads();
-    end_case("void-many-streams");
+    end_case("rewind-many-streams");
   endtask
 
-  // A void slot between retained packets that the ACK point and the age
-  // keep, and a retransmit check of every retained sequence number
-  task automatic directed_void_retained();
-    int unsigned        s;
-    stream_model        st;
-    longint             early_before;
-    longint             over_before;
-    bit          [31:0] middle;
+  // A full ring of packets still being written with drop-oldest: the
+  // waiting alloc takes the slot that a write error of the oldest frees,
+  // and nothing is counted as drop-oldest
+  task automatic directed_rewind_drop_oldest();
+    int unsigned s;
+    stream_model st;
+    longint      done_before;
+    longint      drops_before;
+    bit [31:0]   failed;
+    begin_case();
+    s  = 7;
+    st = model.streams[s];
+    set_ring(s, 2);
+    mode_queue.push_back('{stream: StreamW'(s), mode: make_mode(s, 1'b0)});
+    wait_idle();
+    commit_hold = 1'b1;
+    failed = st.head;
+    repeat (st.slots()) alloc_queue.push_back(s);
+    while (alloc_queue.size() > 0 || alloc_pending.size() > 0 || alloc_req_valid) @(posedge clk);
+    done_before  = alloc_done_count;
+    drops_before = model.count_drop;
+    alloc_queue.push_back(s);
+    repeat (50) @(posedge clk);
+    if (alloc_done_count != done_before) fail("drop-oldest took a packet still being written");
+    foreach (commit_queue[i]) if (commit_queue[i].slot == failed) commit_queue[i].write_error = 1'b1;
+    commit_hold = 1'b0;
+    wait_commits("write error under a waiting drop-oldest alloc");
+    if (alloc_done_count == done_before) fail("waiting alloc did not take the freed slot");
+    if (model.count_drop != drops_before) fail("failed packet counted as drop-oldest");
+    if (st.commit != failed + 1) fail("waiting alloc did not reuse the failed slot");
+    grant_all(s);
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq, base: st.next_seq});
+    wait_idle();
+    wait_reads();
+    check_counters("write error under drop-oldest");
+    end_case("rewind-drop-oldest");
+  endtask
+
+  // Every write to one slot of a stream fails. The stream stops at the
+  // second failure and, as the ingest would, takes no more packets, while
+  // the other streams carry on
+  task automatic directed_slot_fails();
+    int unsigned s;
+    stream_model st;
+    packet_plan_t plan [$];
+    longint      events_before;
+    longint      notes_before;
     begin_case();
     s  = 2;
     st = model.streams[s];
-    set_ring(s, 4);
-    fill(s, 2);
-    repeat (2) grant(s);
-    wait_idle();
-    early_before = model.count_early;
-    over_before  = model.seen_retx_over_void;
-    ingest(s, 5, '{1, 3});
-    wait_commits("two write errors between packets");
-    grant_all(s);
-    wait_reads();
-    if (st.void_slots.num() != 2 || st.tail == st.send)
-      fail("void slots between retained packets not kept");
-    if (model.count_early != early_before) fail("passing a void slot released retained packets");
-    check_retained(s, "void slots between retained packets");
-    if (model.seen_retx_over_void == over_before)
-      fail("no check reached a packet below a void slot");
-
-    // The ACK point moves to the packet above the first void slot
-    middle = st.next_seq - 2;
-    ack_queue.push_back('{stream: StreamW'(s), ack_point: middle, base: middle - 1});
-    wait_idle();
-    if (st.void_slots.num() != 1) fail("ACK point did not free exactly the passed void record");
-    check_retained(s, "after the ACK point passed a void slot");
-    retx(s, middle - 1);
-    expect_last_retx(GrantBelowAck, "check below the ACK point");
-    if (last_retx.frame.release_point != 0) fail("release point on a check below the ACK point");
-    retx(s, middle);
-    expect_last_retx(GrantOk, "check at the ACK point");
-    if (last_retx.frame.release_point != middle - 1) fail("check without the window base");
-    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq, base: st.next_seq});
-    wait_idle();
-    wait_reads();
-    check_counters("void slots between retained packets");
-    end_case("void-between-retained");
-  endtask
-
-  // A write error that needs a fifth run of one stream. With the oldest run
-  // sent past, the retained packets below it leave at once. With every run
-  // unsent, the commit waits and holds the commit of another stream until
-  // a grant of the first passes the oldest run.
-  task automatic directed_void_overflow();
-    int unsigned         s;
-    int unsigned         other;
-    stream_model         st;
-    longint              early_before;
-    longint              holds_before;
-    longint              notes_before;
-    bit           [31:0] released;
-    packet_plan_t        plan         [$];
-    begin_case();
-    s     = 3;
-    other = 4;
-    st    = model.streams[s];
-    set_ring(s, 4);
-
-    // Oldest run retained, the later ones unsent behind a packet each
-    fill(s, 2);
-    repeat (2) grant(s);
-    wait_idle();
-    released     = st.next_seq - 2;
-    early_before = model.count_early;
-    holds_before = commit_holds;
-    plan.delete();
-    plan.push_back('{stream: s, write_error: 1'b1});
-    for (int run = 0; run < VoidRecords; run++) begin
+    set_ring(s, 2);
+    bad_stream    = s;
+    bad_index     = (st.head + 1) & (st.slots() - 1);
+    events_before = write_drops_seen[s];
+    notes_before  = notes_seen[1];
+    for (int packet = 0; packet < 12 && stops_seen[s] == 0; packet++) begin
+      plan.delete();
       plan.push_back('{stream: s, write_error: 1'b0});
-      plan.push_back('{stream: s, write_error: 1'b1});
-    end
-    ingest_plan(plan);
-    wait_commits("fifth run with the oldest run retained");
-    if (commit_holds != holds_before) fail("fifth run waited for a retained run");
-    if (model.count_early - early_before != 2)
-      fail($sformatf(
-           "fifth run released %0d packets, expected 2", model.count_early - early_before));
-    if (st.void_slots.num() != VoidRecords) fail("records of the later runs not kept");
-    check_counters("release at a fifth run");
-    retx(s, released);
-    expect_last_retx(GrantLeftRing, "check of a packet released at a fifth run");
-    retx(s, released + 1);
-    expect_last_retx(GrantLeftRing, "check of a packet released at a fifth run");
-    grant_all(s);
-    check_retained(s, "after a release at a fifth run");
-    wait_reads();
-    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq, base: st.next_seq});
-    wait_idle();
-    if (st.void_slots.num() != 0) fail("void records left after the ACK point passed them");
-
-    // Every run unsent, each behind one packet, so the second grant passes
-    // the oldest. After the first grant the oldest run lies at send.
-    holds_before = commit_holds;
-    notes_before = notes_seen[other];
-    early_before = model.count_early;
-    plan.delete();
-    for (int run = 0; run <= VoidRecords; run++) begin
       plan.push_back('{stream: s, write_error: 1'b0});
-      plan.push_back('{stream: s, write_error: 1'b1});
+      plan.push_back('{stream: 1, write_error: 1'b0});
+      ingest_plan(plan);
+      wait_commits("packets on a slot that always fails");
     end
-    plan.push_back('{stream: s, write_error: 1'b0});
-    plan.push_back('{stream: other, write_error: 1'b0});
-    ingest_plan(plan);
-    repeat (Stall) @(posedge clk);
-    if (commit_holds == holds_before) fail("fifth run with every run unsent not held");
-    if (notes_seen[other] != notes_before) fail("commit of another stream passed a held commit");
-    grant(s);
-    while (grant_queue.size() > 0 || grant_req_valid || last.grant || expect_grant.size() > 0)
-      @(posedge clk);
-    if (last_grant.status != GrantOk) fail("grant below unsent runs not answered");
-    if (!st.void_slots.exists(st.send)) fail("oldest run not at send after one grant");
-    repeat (Stall) @(posedge clk);
-    if (notes_seen[other] != notes_before) fail("held commit taken with its oldest run at send");
-    if (model.count_early != early_before) fail("held write error released packets");
-    grant(s);
-    wait_commits("fifth run after the grant that passed the oldest run");
-    if (notes_seen[other] - notes_before != 1) fail("commit of another stream not taken");
-    if (model.count_early - early_before != 1)
-      fail($sformatf(
-           "grant and fifth run released %0d packets, expected 1",
-           model.count_early - early_before
-           ));
-    check_counters("held fifth run");
+    if (stops_seen[s] != 1) fail("slot that always fails did not stop the stream");
+    if (write_drops_seen[s] - events_before != 2)
+      fail($sformatf("%0d events for a slot that always fails, expected 2",
+                     write_drops_seen[s] - events_before));
+    if (notes_seen[1] == notes_before) fail("other stream did not commit");
+    bad_stream = -1;
     grant_all(s);
-    check_retained(s, "after a held fifth run");
-    for (int stream = 0; stream < Streams; stream++) begin
+    grant_all(1);
+    for (int stream = 1; stream <= 2; stream++) begin
       ack_queue.push_back('{stream: StreamW'(stream), ack_point: model.streams[stream].next_seq,
                           base: model.streams[stream].next_seq});
     end
     wait_idle();
     wait_reads();
-    end_case("void-overflow");
+    check_counters("slot that always fails");
+    end_case("slot-always-fails");
   endtask
 
   // Release point from the window base on grants, checks and probes, and
@@ -2089,7 +2026,7 @@ module tb_bufmgr;
   endtask
 
   // Grants for a path other than path A, before and after a mode commit
-  // that moves path A, with a void slot at send
+  // that moves path A, after a rewind
   task automatic directed_stale();
     int unsigned             s;
     stream_model             st;
@@ -2104,7 +2041,7 @@ module tb_bufmgr;
     first_path  = st.mode.path_a;
     second_path = PathW'((int'(first_path) + 1) % Cfg.num_paths);
 
-    fill(s, 1);
+    fill(s, 2);
     ingest(s, 2, '{0});
     wait_commits("stale grant setup");
     send_before = st.send;
@@ -2120,14 +2057,13 @@ module tb_bufmgr;
     grant(s);
     expect_last_grant(GrantOk, "grant for path A");
 
-    // Send now rests on the void slot, which a stale grant must not pass
-    if (!st.void_slots.exists(st.send)) fail("no void slot at send");
+    // The second packet waits at send, which a stale grant must not pass
     send_before = st.send;
     grant(s, int'(second_path));
-    expect_last_grant(GrantStale, "grant for another path at a void slot");
+    expect_last_grant(GrantStale, "grant for another path after a rewind");
     status_queue.push_back(s);
     wait_idle();
-    if (st.send != send_before) fail("stale grant passed the void slot");
+    if (st.send != send_before) fail("stale grant moved send");
 
     // The commit moves path A, so the old path is now stale
     mode_queue.push_back('{stream: StreamW'(s), mode: make_mode(s, 1'b0, 1)});
@@ -2427,15 +2363,16 @@ module tb_bufmgr;
     directed_retx_reclaim();
     directed_ack();
     directed_idle_after_ack();
-    directed_void();
+    directed_rewind();
     directed_release_point();
     directed_next_seq();
     directed_overflow();
     directed_age();
     restart();
-    directed_void_streams();
-    directed_void_retained();
-    directed_void_overflow();
+    directed_rewind_streams();
+    directed_rewind_consecutive();
+    directed_rewind_drop_oldest();
+    directed_slot_fails();
     directed_stale();
     directed_parity_group();
     directed_parity_commit();
@@ -2485,6 +2422,9 @@ module tb_bufmgr;
            ));
     for (int stream = 0; stream < Streams; stream++) status_queue.push_back(stream);
     wait_idle();
+    if (seen_write_error != model.count_write_error || event_count_total != seen_write_error)
+      fail($sformatf("%0d commits dropped, %0d expected, drop events count %0d",
+                     seen_write_error, model.count_write_error, event_count_total));
     if (expect_note.size() > 0 || expect_event.size() > 0)
       fail($sformatf("%0d notes and %0d events never came", expect_note.size(), expect_event.size()
            ));
@@ -2520,25 +2460,20 @@ module tb_bufmgr;
   endfunction
 
   task automatic report_coverage(bit require);
-    $display("coverage: alloc plain %0d reclaim %0d void %0d drop %0d",
-             model.seen_alloc[AllocPlain], model.seen_alloc[AllocReclaim],
-             model.seen_alloc[AllocVoid], model.seen_alloc[AllocDrop]);
-    $display("coverage: write errors %0d recorded %0d skipped at commit %0d",
-             model.seen_write_error, model.seen_void_record, model.seen_void_commit_skip);
-    $display("coverage: grant void skips %0d of two or more %0d, commits held %0d (%0d cycles)",
-             model.seen_void_skip, model.seen_void_run, commit_holds, wait_void);
-    $display("coverage: third write errors releasing %0d (%0d packets)", model.seen_void_release,
-             model.seen_void_release_packets);
-    $display("commit waits: %0d cycles outside idle periods, longest %0d cycles on stream %0d",
-             wait_void_granted, hold_longest, hold_stream);
-    $display("write errors: bursts %0d (%0d errors), runs extended %0d, most runs of a stream %0d",
-             bursts_seen, burst_errors, model.seen_void_extend, model.void_runs_most);
+    $display("coverage: alloc plain %0d reclaim %0d drop %0d", model.seen_alloc[AllocPlain],
+             model.seen_alloc[AllocReclaim], model.seen_alloc[AllocDrop]);
+    $display("coverage: rewinds %0d (with packets behind %0d, retained below %0d, full ring %0d)",
+             model.seen_rewind, model.seen_rewind_behind, model.seen_rewind_retained,
+             model.seen_rewind_full);
+    $display("coverage: discarded %0d (failed %0d), stops %0d, watches ended %0d",
+             model.seen_discard, model.seen_discard_error, model.seen_stop,
+             model.seen_watch_cleared);
+    $display("write errors: bursts %0d (%0d errors), packets dropped %0d, most in one event %0d",
+             bursts_seen, burst_errors, seen_write_error, model.rewind_count_most);
     $display("commit port: %0d commits, longest wait %0d cycles", commits_done,
              commit_wait_longest);
-    $display("coverage: reclaim statistics %0d, of more than one packet %0d", reclaim_pulses,
-             reclaim_multi);
-    if (test_name == "directed" && reclaim_multi == 0)
-      fail("no reclaim statistic of more than one packet");
+    $display("coverage: reclaim statistics %0d", reclaim_pulses);
+    if (reclaim_multi != 0) fail("reclaim statistic of more than one packet");
     $display("coverage: alloc waits on reads %0d on backpressure %0d", wait_in_flight,
              wait_backpressure);
     $display("coverage: grant empty %0d stale %0d, retransmit ok %0d below %0d left %0d",
@@ -2569,12 +2504,14 @@ module tb_bufmgr;
       if (!strict && model.seen_alloc[AllocReclaim] == 0) missing = {missing, " reclaim"};
       if (!strict && model.seen_alloc[AllocDrop] == 0) missing = {missing, " drop-oldest"};
       if (burst_streams > 0 && bursts_seen == 0) missing = {missing, " burst"};
-      if (burst_streams > 0 && model.seen_void_extend == 0) missing = {missing, " run-extend"};
-      if (model.seen_void_skip == 0) missing = {missing, " void-skip"};
-      if (model.seen_void_record == 0) missing = {missing, " void-record"};
-      if (!strict && model.seen_void_commit_skip == 0) missing = {missing, " void-commit-skip"};
-      if (idle_streams > 0 && commit_holds == 0) missing = {missing, " commit-hold"};
-      if (idle_streams > 0 && model.seen_void_release == 0) missing = {missing, " void-release"};
+      if (error_percent + burst_streams > 0) begin
+        if (model.seen_rewind == 0) missing = {missing, " rewind"};
+        if (model.seen_rewind_behind == 0) missing = {missing, " rewind-behind"};
+        if (model.seen_discard == 0) missing = {missing, " discard"};
+        if (model.seen_watch_cleared == 0) missing = {missing, " watch-cleared"};
+      end
+      if (error_percent >= 25 && model.seen_stop == 0) missing = {missing, " stop"};
+      if (error_percent >= 25 && model.seen_discard_error == 0) missing = {missing, " discard-error"};
       if (!strict && wait_in_flight == 0) missing = {missing, " wait-in-flight"};
       if (!strict && wait_backpressure == 0 && backpressure_traffic())
         missing = {missing, " wait-backpressure"};
@@ -2626,7 +2563,7 @@ module tb_bufmgr;
     check_late = 1'b1;
     void'($urandom(seed));
 
-    model             = new(Streams, Reads, VoidRecords);
+    model             = new(Streams, Reads);
     model.retention_strict = strict;
     burst_end         = 0;
     burst_next        = 2000;
@@ -2656,12 +2593,13 @@ module tb_bufmgr;
     parity_done_count  = 0;
     errors            = 0;
     commit_holds      = 0;
-    wait_void         = 0;
-    wait_void_granted = 0;
-    hold_run          = 0;
-    hold_longest      = 0;
-    hold_stream       = 0;
+    bad_stream        = -1;
+    bad_index         = 0;
+    seen_write_error  = 0;
+    event_count_total = 0;
     notes_seen        = '{default: 0};
+    write_drops_seen  = '{default: 0};
+    stops_seen        = '{default: 0};
     cycle             = 0;
     tick_count        = 0;
     read_hold         = 1'b0;

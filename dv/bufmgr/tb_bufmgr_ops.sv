@@ -208,8 +208,8 @@ module tb_bufmgr_ops;
   endtask
 
   // A grant for a path other than path A answers GrantStale and changes
-  // nothing, also with a void slot at send and checkpoints queued
-  task automatic check_stale(bit [PathW-1:0] path_a, bit [PathW-1:0] path, bit void_at_send);
+  // nothing, also after a rewind and with checkpoints queued
+  task automatic check_stale(bit [PathW-1:0] path_a, bit [PathW-1:0] path, bit rewound);
     pointers                  = '0;
     pointers.next_seq         = 32'h0000_0100;
     pointers.tail             = 32'd30;
@@ -218,9 +218,9 @@ module tb_bufmgr_ops;
     pointers.head             = 32'd44;
     pointers.mode.path_a      = path_a;
     pointers.checkpoint_count = 3'd2;
-    pointers.voids.valid[0]   = void_at_send;
-    pointers.voids.start[0]   = 32'd40;
-    pointers.voids.length[0]  = RunLengthW'(1);
+    pointers.discard          = rewound ? DiscardW'(3) : '0;
+    pointers.watch            = rewound;
+    pointers.number           = 32'h0000_0200;
     checkpoint                = '0;
     checkpoint[0].send        = 32'd32;
     checkpoint[0].tick        = 32'd5;

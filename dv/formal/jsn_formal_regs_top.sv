@@ -181,6 +181,7 @@ module jsn_formal_regs_top
       .status_rsp_i         (status_rsp),
       .event_valid_i        (event_valid),
       .event_i              (event_in),
+      .stream_stopped_i     ('0),
       .unrec_valid_i        (unrec_valid),
       .unrec_ready_o        (unrec_ready),
       .unrec_i              (unrec),

@@ -35,6 +35,10 @@ module tb_ingest;
   // Packet records of the design (unit datasheet, commit queue)
   localparam int CommitQueue = 16;
 
+  // Packet numbers of the stand-in run ahead of the slots, as after write
+  // errors, so the descriptor must carry the number of the alloc response
+  localparam logic [31:0] NumberOffset = 32'h0010_0003;
+
   // Throughput target with 8,192-byte segments and the margin of the check
   localparam real ThroughputTarget = 128.0 / 129.0;
   localparam real ThroughputMargin = 0.002;
@@ -65,6 +69,9 @@ module tb_ingest;
   logic                           commit_valid;
   logic                           commit_ready;
   commit_req_t                    commit;
+  logic                           commit_rsp_valid;
+  commit_rsp_t                    commit_rsp;
+  logic [NumStreams-1:0]          stopped;
   logic                           aw_valid;
   logic                           aw_ready;
   axi_addr_t                      aw;
@@ -117,6 +124,9 @@ module tb_ingest;
       .commit_valid_o   (commit_valid),
       .commit_ready_i   (commit_ready),
       .commit_o         (commit),
+      .commit_rsp_valid_i(commit_rsp_valid),
+      .commit_rsp_i     (commit_rsp),
+      .stopped_o        (stopped),
       .aw_valid_o       (aw_valid),
       .aw_ready_i       (aw_ready),
       .aw_o             (aw),
@@ -141,6 +151,7 @@ module tb_ingest;
   alloc_req_t           twin_alloc_req;
   logic                 twin_commit_valid;
   commit_req_t          twin_commit;
+  logic [NumStreams-1:0] twin_stopped;
   logic                 twin_aw_valid;
   axi_addr_t            twin_aw;
   logic                 twin_w_valid;
@@ -175,6 +186,9 @@ module tb_ingest;
       .commit_valid_o       (twin_commit_valid),
       .commit_ready_i       (commit_ready),
       .commit_o             (twin_commit),
+      .commit_rsp_valid_i   (commit_rsp_valid),
+      .commit_rsp_i         (commit_rsp),
+      .stopped_o            (twin_stopped),
       .aw_valid_o           (twin_aw_valid),
       .aw_ready_i           (aw_ready),
       .aw_o                 (twin_aw),
@@ -211,6 +225,8 @@ module tb_ingest;
   int                  alloc_latency_min;
   int                  alloc_latency_max;
   int                  p_berror_permille;
+  int                  p_discard_permille;
+  int                  p_stop_permille;
   bit                  alloc_hold;
   int                  strays_on_reset;
   int                  error_payload_budget;
@@ -232,6 +248,16 @@ module tb_ingest;
     int     stream;
     longint ready_cycle;
   } alloc_entry_t;
+
+  // Commit response of the stand-in. A packet without a write error of its
+  // own may be dropped too, as the buffer manager does behind a failed one.
+  typedef struct {
+    int          stream;
+    int          length;
+    bit          dropped;
+    bit          stopped;
+    longint      due;
+  } commit_answer_t;
 
   typedef struct {
     int          packet;
@@ -273,6 +299,8 @@ module tb_ingest;
   bit                  ref_enable           [            128];
   int                  ref_segment          [            128];
   int                  ref_numbers          [            128];
+  bit                  ref_stopped          [            128];
+  int                  counted;
   int                  expected             [NumGlobalCounts];
   int                  observed             [NumGlobalCounts];
   stat_stream_t        stat_commit_queue    [              $];
@@ -282,6 +310,8 @@ module tb_ingest;
   alloc_entry_t        alloc_queue          [              $];
   int                  slot_head            [     NumStreams];
   int                  slot_commit          [     NumStreams];
+  commit_answer_t      answer_queue         [              $];
+  commit_answer_t      answer_sent          [              $];
 
   // Write slave
   burst_entry_t        burst_queue          [              $];
@@ -305,6 +335,8 @@ module tb_ingest;
 
   // Cover counts, each must be reached by the run
   int                  cover_records_full;
+  int                  cover_dropped_answers;
+  int                  cover_stops;
   int                  cover_w_before_aw;
   int                  cover_boundary_split;
   int                  cover_payload_error;
@@ -361,7 +393,7 @@ module tb_ingest;
 
     if (first) begin
       ref_stream  = int'(dest);
-      ref_discard = !(int'(dest) < NumStreams && ref_enable[dest]);
+      ref_discard = !(int'(dest) < NumStreams && ref_enable[dest] && !ref_stopped[dest]);
       if (ref_discard) expected[CntIngestDisabled]++;
     end
 
@@ -404,6 +436,7 @@ module tb_ingest;
     logic [6:0] stream = write.addr[12:6];
     if (write.addr[19:13] != 7'd2) return;
     if (write.addr[5:0] == StrCtrl) ref_enable[stream] = write.data[0];
+    if (write.addr[5:0] == StrCtrl && !write.data[0]) ref_stopped[stream] = 0;
     if (write.addr[5:0] == StrSegment) ref_segment[stream] = int'(write.data);
   endfunction
 
@@ -412,6 +445,9 @@ module tb_ingest;
     opened          = 0;
     requested       = 0;
     committed       = 0;
+    counted         = 0;
+    answer_queue.delete();
+    answer_sent.delete();
     ref_in_transfer = 0;
     ref_discard     = 0;
     ref_open        = -1;
@@ -419,6 +455,7 @@ module tb_ingest;
       ref_enable[s]  = 0;
       ref_segment[s] = 128;
       ref_numbers[s] = 0;
+      ref_stopped[s] = 0;
     end
     for (int c = 0; c < NumGlobalCounts; c++) begin
       expected[c] = 0;
@@ -541,16 +578,44 @@ module tb_ingest;
                ));
     end
     if (!packet.failed) check_memory(packet);
-    if (packet.failed) begin
-      expected[CntWriteError]++;
-    end else begin
-      expected[CntPacketsIngested]++;
-      stat_commit_queue.push_back('{stream: StreamW'(packet.stream),
-                                  amount: StatAmountW'(packet.length)});
+    begin
+      commit_answer_t answer;
+      answer.stream  = packet.stream;
+      answer.length  = packet.length;
+      answer.dropped = packet.failed || (pick(0, 999) < p_discard_permille);
+      answer.stopped = answer.dropped && (pick(0, 999) < p_stop_permille);
+      answer.due     = cycle + longint'(pick(1, 6));
+      if (answer_queue.size() > 0 && answer_queue[$].due > answer.due)
+        answer.due = answer_queue[$].due;
+      answer_queue.push_back(answer);
     end
     slot_commit[packet.stream]++;
     packets.delete(committed);
     committed++;
+  endfunction
+
+  // The record of a packet is freed at its commit response, which decides
+  // how it is counted
+  function automatic void on_commit_response();
+    commit_answer_t answer;
+    if (counted >= committed || answer_sent.size() == 0) begin
+      tb_error("commit response not expected");
+      return;
+    end
+    answer = answer_sent.pop_front();
+    if (answer.dropped) begin
+      expected[CntWriteError]++;
+      cover_dropped_answers++;
+    end else begin
+      expected[CntPacketsIngested]++;
+      stat_commit_queue.push_back('{stream: StreamW'(answer.stream),
+                                  amount: StatAmountW'(answer.length)});
+    end
+    if (answer.stopped) begin
+      ref_stopped[answer.stream] = 1;
+      cover_stops++;
+    end
+    counted++;
   endfunction
 
   // ========================================================================
@@ -758,7 +823,7 @@ module tb_ingest;
   function automatic void check_activity();
     gate_cycles++;
     if (active) gate_open_cycles++;
-    if ((s_tvalid || cfg_wr_valid || alloc_rsp_valid || b_valid) && !active) begin
+    if ((s_tvalid || cfg_wr_valid || alloc_rsp_valid || commit_rsp_valid || b_valid) && !active) begin
       tb_error("input valid while the unit is inactive");
     end
     if (u_dut.u_stage.ram_enable && !active) tb_error("staging RAM enabled while inactive");
@@ -770,7 +835,7 @@ module tb_ingest;
     same = (s_tready === twin_s_tready) && (alloc_req_valid === twin_alloc_req_valid) &&
         (commit_valid === twin_commit_valid) && (aw_valid === twin_aw_valid) &&
         (w_valid === twin_w_valid) && (b_ready === twin_b_ready) && (count === twin_count) &&
-        (active === twin_active) &&
+        (active === twin_active) && (stopped === twin_stopped) &&
         (stat_commit_valid === twin_stat_commit_valid) &&
         (stat_protocol_valid === twin_stat_protocol_valid);
     if (same && alloc_req_valid) same = alloc_req === twin_alloc_req;
@@ -804,6 +869,8 @@ module tb_ingest;
     alloc_req_ready      = 1'b0;
     alloc_rsp_valid      = 1'b0;
     alloc_rsp            = '0;
+    commit_rsp_valid     = 1'b0;
+    commit_rsp           = '0;
     commit_ready         = 1'b0;
     aw_ready             = 1'b0;
     w_ready              = 1'b0;
@@ -816,6 +883,8 @@ module tb_ingest;
     first_cycle_beats    = 0;
     cfg_coincident       = 0;
     cover_records_full   = 0;
+    cover_dropped_answers = 0;
+    cover_stops          = 0;
     cover_w_before_aw    = 0;
     cover_boundary_split = 0;
     cover_payload_error  = 0;
@@ -875,25 +944,27 @@ module tb_ingest;
         // Staging and record occupancy are the only reasons for TREADY low
         if (!s_tready) begin
           tready_low_cycles++;
-          if (write_beats - w_payload_beats < StageBeats && opened - committed < CommitQueue) begin
+          if (write_beats - w_payload_beats < StageBeats && opened - counted < CommitQueue) begin
             tb_error($sformatf(
                      "TREADY low with %0d beats staged and %0d packets open",
                      write_beats - w_payload_beats,
-                     opened - committed
+                     opened - counted
                      ));
           end
         end
 
-        // Buffer manager side
+        // Buffer manager side. A stop takes effect after the beats of the
+        // cycle and after a CTRL write in the same cycle.
         if (alloc_req_valid && alloc_req_ready) on_alloc_request();
         if (commit_valid && commit_ready) on_commit();
+        if (commit_rsp_valid) on_commit_response();
 
         // Write channels
         if (aw_valid && aw_ready) on_aw();
         if (w_valid && w_ready) w_pending.push_back(w);
         while (burst_queue.size() > 0 && w_pending.size() > 0) on_w_beat(w_pending.pop_front());
         if (w_pending.size() > 0) cover_w_before_aw++;
-        if (opened - committed >= CommitQueue) cover_records_full++;
+        if (opened - counted >= CommitQueue) cover_records_full++;
         if (b_taken) on_b();
 
         for (int c = 0; c < NumGlobalCounts; c++) observed[c] += int'(count[c]);
@@ -934,6 +1005,15 @@ module tb_ingest;
       alloc_req_ready <= chance(p_alloc_ready);
       commit_ready    <= chance(p_commit_ready);
       alloc_rsp_valid <= 1'b0;
+      commit_rsp_valid <= 1'b0;
+      if (rst_n && answer_queue.size() > 0 && answer_queue[0].due <= cycle) begin
+        commit_answer_t answer;
+        answer = answer_queue.pop_front();
+        answer_sent.push_back(answer);
+        commit_rsp_valid <= 1'b1;
+        commit_rsp <= '{stream: StreamW'(answer.stream), dropped: answer.dropped,
+                        stopped: answer.stopped};
+      end
       if (alloc_queue.size() > 0) head = alloc_queue[0];
       if (rst_n && !alloc_hold && alloc_queue.size() > 0 && head.ready_cycle <= cycle) begin
         if (slot_head[head.stream] - slot_commit[head.stream] < (1 << ring_log2[head.stream])) begin
@@ -943,13 +1023,15 @@ module tb_ingest;
             tb_error($sformatf(
                      "packet %0d numbered %0d, slot %0d", head.id, packets[head.id].number, slot));
           end
-          packets[head.id].addr     = slot_addr(head.stream, slot);
-          packets[head.id].has_slot = 1;
+          packets[head.id].addr          = slot_addr(head.stream, slot);
+          packets[head.id].has_slot      = 1;
+          packets[head.id].packet_number = 32'(slot) + NumberOffset * 32'(head.stream + 1);
           alloc_rsp_valid <= 1'b1;
           alloc_rsp <= '{
               stream: StreamW'(head.stream),
               slot: SlotW'(slot),
-              addr: slot_addr(head.stream, slot)
+              addr: slot_addr(head.stream, slot),
+              number: packets[head.id].packet_number
           };
         end
       end
@@ -1005,6 +1087,8 @@ module tb_ingest;
     alloc_latency_min = 1;
     alloc_latency_max = 1;
     p_berror_permille = 0;
+    p_discard_permille = 0;
+    p_stop_permille   = 0;
     alloc_hold        = 0;
   endtask
 
@@ -1061,6 +1145,7 @@ module tb_ingest;
 
   function automatic bit idle();
     return source_queue.size() == 0 && cfg_queue.size() == 0 && !s_tvalid && committed == opened &&
+        counted == committed && !commit_rsp_valid &&
         burst_queue.size() == 0 && bresp_queue.size() == 0 && w_pending.size() == 0 &&
         alloc_queue.size() == 0 && !b_valid;
   endfunction
@@ -1281,6 +1366,24 @@ module tb_ingest;
     for (int i = 0; i < 60; i++) send(pick(0, 3), pick(1, 2000));
     drain("write_error");
     check_counts("write_error");
+
+    // Packets dropped behind a failed one, and stops that discard later
+    // transfers until a CTRL write with bit 0 clear
+    p_discard_permille = 150;
+    p_stop_permille    = 150;
+    for (int i = 0; i < 60; i++) send(pick(0, 3), pick(1, 2000));
+    drain("write_error");
+    check_counts("write_error");
+    for (int stream = 0; stream < 4; stream++) begin
+      write_cfg(stream, StrCtrl, 32'h0000_5A00);
+      write_cfg(stream, StrCtrl, 32'h0000_5A01);
+    end
+    p_discard_permille = 0;
+    p_stop_permille    = 0;
+    for (int i = 0; i < 8; i++) send(i % 4, pick(1, 300));
+    drain("write_error");
+    check_counts("write_error");
+    if (cover_stops == 0 || cover_dropped_answers == 0) tb_error("no stop or dropped commit seen");
   endtask
 
   task automatic phase_alloc_hold();

@@ -65,6 +65,8 @@ module tb_regs;
   stream_state_t                      status_rsp;
   logic                               event_valid;
   event_t                             event_data;
+  // Streams stopped by a repeated write error, as the ingest reports them
+  logic [NumStreams-1:0]              stream_stopped;
   logic                               unrec_valid;
   logic                               unrec_ready;
   event_t                             unrec_data;
@@ -117,6 +119,7 @@ module tb_regs;
       .status_rsp_i         (status_rsp),
       .event_valid_i        (event_valid),
       .event_i              (event_data),
+      .stream_stopped_i     (stream_stopped),
       .unrec_valid_i        (unrec_valid),
       .unrec_ready_o        (unrec_ready),
       .unrec_i              (unrec_data),
@@ -520,7 +523,7 @@ module tb_regs;
         stream = (int'(addr) - 'h04000) >> 6;
         word   = int'(addr[5:2]);
         case (word)
-          12:      return {31'd0, m_enabled[stream]};
+          12:      return {30'd0, stream_stopped[stream], m_enabled[stream]};
           13:      return m_status_table[stream].next_seq;
           14:      return m_status_table[stream].send;
           15:      return m_status_table[stream].tail;
@@ -3085,6 +3088,7 @@ module tb_regs;
     int seed;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
+    for (int stream = 0; stream < NumStreams; stream++) stream_stopped[stream] = 1'($urandom);
     cycle                = 0;
     errors               = 0;
     checks               = 0;

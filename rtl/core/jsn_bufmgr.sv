@@ -10,6 +10,7 @@ module jsn_bufmgr
     parameter type      alloc_req_t     = jsn_pkg::alloc_req_t,
     parameter type      alloc_rsp_t     = jsn_pkg::alloc_rsp_t,
     parameter type      commit_req_t    = jsn_pkg::commit_req_t,
+    parameter type      commit_rsp_t    = jsn_pkg::commit_rsp_t,
     parameter type      grant_req_t     = jsn_pkg::grant_req_t,
     parameter type      grant_rsp_t     = jsn_pkg::grant_rsp_t,
     parameter type      frame_req_t     = jsn_pkg::frame_req_t,
@@ -41,6 +42,8 @@ module jsn_bufmgr
     input  logic                         commit_valid_i,
     output logic                         commit_ready_o,
     input  commit_req_t                  commit_i,
+    output logic                         commit_rsp_valid_o,
+    output commit_rsp_t                  commit_rsp_o,
     // Pacer, data and parity grants. The sequence field is not used.
     input  logic                         grant_req_valid_i,
     output logic                         grant_req_ready_o,
@@ -131,11 +134,9 @@ module jsn_bufmgr
   logic            [   ReadTagW-1:0] alloc_read_tag_q;
   logic            [    StreamW-1:0] alloc_stream_q;
   logic                              commit_hold_q;
-  logic                              commit_blocked_q;
   logic                              commit_issued_q;
   commit_req_t                       commit_q;
   logic                              alloc_wake;
-  logic                              commit_wake;
   logic                              seq_hold_q;
   logic            [    StreamW-1:0] seq_stream_q;
   logic            [       SeqW-1:0] seq_value_q;
@@ -217,7 +218,7 @@ module jsn_bufmgr
   frame_req_t                        frame;
 
   // Outputs
-  logic            [      SlotW-1:0] early_debt_q;
+  logic                              count_early_q;
   logic                              count_granted_q;
   logic                              count_drop_q;
   logic                              count_refused_q;
@@ -245,15 +246,17 @@ module jsn_bufmgr
   // Holding registers for alloc and commit
   // ========================================================================
 
-  // An alloc or commit that cannot complete stays here and is issued again
-  // only after another operation on its stream or after the read it waits
-  // for has returned. A waiting request therefore never takes pipeline
-  // slots from the operations that free the ring.
+  // An alloc that cannot complete stays here and is issued again only
+  // after another operation on its stream or after the read it waits for
+  // has returned. A waiting alloc therefore never takes pipeline slots from
+  // the operations that free the ring. A commit always completes.
   assign victim_read_done = read_done_valid_i && (read_done_i.read_tag == victim_tag);
+  // A commit can set head back, which changes the victim slot, so it also
+  // wakes an alloc that waits for a read.
   assign alloc_wake  = alloc_read_wait_q ?
-      (read_done_valid_i && (read_done_i.read_tag == alloc_read_tag_q)) :
+      ((read_done_valid_i && (read_done_i.read_tag == alloc_read_tag_q)) ||
+       (s3_valid_q && (s3_op_q == OpCommit) && (s3_stream_q == alloc_stream_q))) :
       (cfg_write || (s3_valid_q && (s3_op_q != OpAlloc) && (s3_stream_q == alloc_stream_q)));
-  assign commit_wake = s3_valid_q && (s3_op_q != OpCommit) && (s3_stream_q == commit_q.stream);
 
   // Readies are forced low in reset, when the holding registers are empty
   assign alloc_accept = alloc_req_valid_i && !alloc_hold_q;
@@ -268,7 +271,6 @@ module jsn_bufmgr
       alloc_issued_q    <= 1'b0;
       alloc_read_wait_q <= 1'b0;
       commit_hold_q     <= 1'b0;
-      commit_blocked_q  <= 1'b0;
       commit_issued_q   <= 1'b0;
     end else begin
       if (alloc_accept) begin
@@ -285,13 +287,9 @@ module jsn_bufmgr
       else if (s2_valid_q && (s2_q.op == OpAlloc)) alloc_issued_q <= 1'b0;
 
       if (commit_accept) begin
-        commit_hold_q    <= 1'b1;
-        commit_blocked_q <= 1'b0;
+        commit_hold_q <= 1'b1;
       end else if (s2_valid_q && (s2_q.op == OpCommit)) begin
-        commit_hold_q    <= !result.commit_done;
-        commit_blocked_q <= !result.commit_done && !commit_wake;
-      end else if (commit_wake) begin
-        commit_blocked_q <= 1'b0;
+        commit_hold_q <= 1'b0;
       end
       if (issue_valid && (issue_op == OpCommit)) commit_issued_q <= 1'b1;
       else if (s2_valid_q && (s2_q.op == OpCommit)) commit_issued_q <= 1'b0;
@@ -334,7 +332,7 @@ module jsn_bufmgr
       .clk            (clk),
       .rst_n          (rst_n),
       .tick_i         (time_i.tick),
-      .commit_valid_i (commit_hold_q && !commit_blocked_q && !commit_issued_q),
+      .commit_valid_i (commit_hold_q && !commit_issued_q),
       .commit_stream_i(commit_q.stream),
       .ack_valid_i    (ack_valid_i),
       .ack_stream_i   (ack_i.stream),
@@ -620,7 +618,9 @@ module jsn_bufmgr
     groups.ack_point = pointers_next.ack_point != s2_word_q.pointers.ack_point;
     groups.mode = pointers_next.mode != s2_word_q.pointers.mode;
     groups.window_base = pointers_next.window_base != s2_word_q.pointers.window_base;
-    groups.voids = pointers_next.voids != s2_word_q.pointers.voids;
+    groups.number = pointers_next.number != s2_word_q.pointers.number;
+    groups.rewind = (pointers_next.discard != s2_word_q.pointers.discard) ||
+        (pointers_next.watch != s2_word_q.pointers.watch);
     groups.checkpoint_ptrs =
         (pointers_next.checkpoint_head != s2_word_q.pointers.checkpoint_head) ||
         (pointers_next.checkpoint_count != s2_word_q.pointers.checkpoint_count);
@@ -671,7 +671,11 @@ module jsn_bufmgr
     if (s3_groups_q.ack_point) table_mask.pointers.ack_point = '1;
     if (s3_groups_q.mode) table_mask.pointers.mode = '1;
     if (s3_groups_q.window_base) table_mask.pointers.window_base = '1;
-    if (s3_groups_q.voids) table_mask.pointers.voids = '1;
+    if (s3_groups_q.number) table_mask.pointers.number = '1;
+    if (s3_groups_q.rewind) begin
+      table_mask.pointers.discard = '1;
+      table_mask.pointers.watch   = '1;
+    end
     if (s3_groups_q.checkpoint_ptrs) begin
       table_mask.pointers.checkpoint_head  = '1;
       table_mask.pointers.checkpoint_count = '1;
@@ -742,6 +746,7 @@ module jsn_bufmgr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_rsp_valid_o    <= 1'b0;
+      commit_rsp_valid_o   <= 1'b0;
       grant_rsp_valid_o    <= 1'b0;
       retx_rsp_valid_o     <= 1'b0;
       read_req_valid_o     <= 1'b0;
@@ -751,10 +756,11 @@ module jsn_bufmgr
       count_granted_q      <= 1'b0;
       count_drop_q         <= 1'b0;
       count_refused_q      <= 1'b0;
-      early_debt_q         <= '0;
+      count_early_q        <= 1'b0;
       stat_reclaim_valid_o <= 1'b0;
     end else begin
       alloc_rsp_valid_o <= s3_valid_q && (s3_op_q == OpAlloc) && s3_result_q.alloc_done;
+      commit_rsp_valid_o <= s3_valid_q && (s3_op_q == OpCommit);
       grant_rsp_valid_o <= s3_valid_q && ((s3_op_q == OpGrant) || (s3_op_q == OpParity));
       retx_rsp_valid_o <= s3_valid_q && ((s3_op_q == OpRetx) || (s3_op_q == OpProbe));
       read_req_valid_o <= s3_valid_q && s3_result_q.read_valid;
@@ -764,11 +770,8 @@ module jsn_bufmgr
       count_granted_q <= s3_valid_q && s3_result_q.count_granted;
       count_drop_q <= s3_valid_q && s3_result_q.count_drop;
       count_refused_q <= mode_take && mode_refused;
-      stat_reclaim_valid_o <= s3_valid_q && (s3_result_q.early_count != '0);
-
-      // Released packets are counted one per cycle
-      early_debt_q <= early_debt_q + (s3_valid_q ? s3_result_q.early_count : '0) -
-          SlotW'(early_debt_q != '0);
+      count_early_q <= s3_valid_q && s3_result_q.early;
+      stat_reclaim_valid_o <= s3_valid_q && s3_result_q.early;
     end
   end
 
@@ -777,6 +780,12 @@ module jsn_bufmgr
       alloc_rsp_o.stream <= s3_stream_q;
       alloc_rsp_o.slot   <= s3_result_q.slot;
       alloc_rsp_o.addr   <= slot_address;
+      alloc_rsp_o.number <= s3_word_q.pointers.number - 1'b1;
+    end
+    if (s3_valid_q && (s3_op_q == OpCommit)) begin
+      commit_rsp_o.stream  <= s3_stream_q;
+      commit_rsp_o.dropped <= s3_result_q.commit_dropped;
+      commit_rsp_o.stopped <= s3_result_q.commit_stop;
     end
     if (s3_valid_q && ((s3_op_q == OpGrant) || (s3_op_q == OpParity))) begin
       grant_rsp_o.status <= s3_result_q.status;
@@ -802,11 +811,11 @@ module jsn_bufmgr
       event_o.kind   <= s3_result_q.event_kind;
       event_o.stream <= s3_stream_q;
       event_o.number <= s3_result_q.event_number;
-      event_o.count  <= EventCountW'(1);
+      event_o.count  <= s3_result_q.event_count;
     end
-    if (s3_valid_q && (s3_result_q.early_count != '0)) begin
+    if (s3_valid_q && s3_result_q.early) begin
       stat_reclaim_o.stream <= s3_stream_q;
-      stat_reclaim_o.amount <= StatAmountW'(s3_result_q.early_count);
+      stat_reclaim_o.amount <= StatAmountW'(1);
     end
   end
 
@@ -814,7 +823,7 @@ module jsn_bufmgr
     count_o                    = '0;
     count_o[CntPacketsGranted] = count_granted_q;
     count_o[CntDropOldest]     = count_drop_q;
-    count_o[CntEarlyReclaim]   = early_debt_q != '0;
+    count_o[CntEarlyReclaim]   = count_early_q;
     count_o[CntCommitRefused]  = count_refused_q;
   end
 
@@ -823,21 +832,20 @@ module jsn_bufmgr
   // ========================================================================
 
   // Requests held by another unit keep the gate open until they are
-  // issued. A held alloc or commit that waits for an operation on its
-  // stream or for a read done needs no edge until then.
+  // issued. A held alloc that waits for an operation on its stream or for
+  // a read done needs no edge until then.
   assign request_busy = cfg_wr_valid_i || alloc_accept || commit_accept || grant_req_valid_i ||
       retx_req_valid_i || ack_valid_i || mode_commit_valid_i || status_req_valid_i ||
       read_done_valid_i || (parity_done_valid_i != '0) || (depart_valid_i != '0) ||
       (alloc_hold_q && !alloc_blocked_q && !alloc_issued_q) ||
-      (commit_hold_q && !commit_blocked_q && !commit_issued_q) || seq_hold_q;
+      (commit_hold_q && !commit_issued_q) || seq_hold_q;
 
   assign pipeline_busy = s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q;
 
   // Registered pulses and the early reclaim count fall at the next edge
-  assign output_busy = alloc_rsp_valid_o || grant_rsp_valid_o || retx_rsp_valid_o ||
+  assign output_busy = alloc_rsp_valid_o || commit_rsp_valid_o || grant_rsp_valid_o || retx_rsp_valid_o ||
       read_req_valid_o || status_rsp_valid_o || sendable_valid_o || event_valid_o ||
-      count_granted_q || count_drop_q || count_refused_q || (early_debt_q != '0) ||
-      stat_reclaim_valid_o;
+      count_granted_q || count_drop_q || count_refused_q || count_early_q || stat_reclaim_valid_o;
 
   assign active_o = request_busy || pipeline_busy || output_busy || arb_busy || group_busy ||
       cfg_busy;
@@ -861,13 +869,6 @@ module jsn_bufmgr
   assert property (@(posedge clk) disable iff (!rst_n)
                    !active_o |-> !s0_valid_q && !table_write && !cfg_write && !u_group.walk_read)
   else $error("jsn_bufmgr: RAM enabled while inactive");
-
-  // An operation releases fewer packets than a ring has slots, 2^16 at
-  // most, so the statistics amount never saturates
-  a_reclaim_amount :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   s3_valid_q |-> s3_result_q.early_count < (SlotW'(1) << StatAmountW))
-  else $error("jsn_bufmgr: %0d packets released at once", s3_result_q.early_count);
 
   // Handshakes
   a_alloc_req_stable :
@@ -967,10 +968,10 @@ module jsn_bufmgr
   assert property (@(posedge clk) disable iff (!rst_n) mode_commit_refused_o |-> mode_commit_ready_o)
   else $error("jsn_bufmgr: mode commit refused without its handshake");
 
-  // Commits arrive in slot order
+  // Live commits arrive in slot order
   a_commit_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   s2_valid_q && (s2_q.op == OpCommit) |->
+                   s2_valid_q && (s2_q.op == OpCommit) && (s2_word_q.pointers.discard == '0) |->
                    s2_q.slot == s2_word_q.pointers.commit)
   else $error("jsn_bufmgr: commit of slot %0d, expected %0d", s2_q.slot, s2_word_q.pointers.commit);
 
@@ -990,61 +991,22 @@ module jsn_bufmgr
   ))
   else $error("jsn_bufmgr: stream %0d holds more packets than slots", s3_stream_q);
 
-  // Void records form an ordered prefix of runs in [tail, commit) with a
-  // packet between two runs, are never granted, and hold a commit only when
-  // every record of its stream is taken, the oldest run still unsent
-  logic [VoidRecords-1:0] record_outside;
-  logic [VoidRecords-1:0] record_unordered;
-  logic [VoidRecords-1:0] record_granted;
-  logic [VoidRecords-1:0][SlotW-1:0] record_end;
-  logic [SlotW-1:0] held_newest_end;
-
-  always_comb begin
-    for (int record = 0; record < VoidRecords; record++) begin
-      record_end[record] = s3_word_q.pointers.voids.start[record] +
-          SlotW'(s3_word_q.pointers.voids.length[record]);
-      record_outside[record] = s3_word_q.pointers.voids.valid[record] &&
-          ((s3_word_q.pointers.voids.length[record] == '0) ||
-           ((s3_word_q.pointers.voids.start[record] - s3_word_q.pointers.tail) >=
-            (s3_word_q.pointers.commit - s3_word_q.pointers.tail)) ||
-           ((record_end[record] - s3_word_q.pointers.tail) >
-            (s3_word_q.pointers.commit - s3_word_q.pointers.tail)));
-      record_granted[record] = s3_word_q.pointers.voids.valid[record] &&
-          (s3_result_q.read_valid && (s3_op_q != OpProbe)) &&
-          ((s3_result_q.slot - s3_word_q.pointers.voids.start[record]) <
-           SlotW'(s3_word_q.pointers.voids.length[record]));
-      record_unordered[record] = 1'b0;
-      if (record > 0) begin
-        record_unordered[record] = s3_word_q.pointers.voids.valid[record] &&
-            (!s3_word_q.pointers.voids.valid[record-1] ||
-             ((record_end[record-1] - s3_word_q.pointers.tail) >=
-              (s3_word_q.pointers.voids.start[record] - s3_word_q.pointers.tail)));
-      end
-    end
-    held_newest_end = s2_word_q.pointers.voids.start[VoidRecords-1] +
-        SlotW'(s2_word_q.pointers.voids.length[VoidRecords-1]);
-  end
-
-  a_void_range :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q |-> record_outside == '0)
-  else $error("jsn_bufmgr: stream %0d void record outside [tail, commit)", s3_stream_q);
-
-  a_void_order :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q |-> record_unordered == '0)
-  else $error("jsn_bufmgr: stream %0d void records out of order", s3_stream_q);
-
-  a_void_not_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q |-> record_granted == '0)
-  else $error("jsn_bufmgr: stream %0d void slot %0d read", s3_stream_q, s3_result_q.slot);
-
-  a_void_hold :
+  // A rewind leaves head at the failed slot with every later packet to
+  // discard, and only a failure of a watched slot stops the stream
+  a_rewind :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   s2_valid_q && (s2_q.op == OpCommit) && !result.commit_done |->
-                   s2_q.write_error && (s2_word_q.pointers.voids.valid == '1) &&
-                   (held_newest_end != s2_word_q.pointers.commit) &&
-                   ((s2_word_q.pointers.voids.start[0] - s2_word_q.pointers.tail) >=
-                    (s2_word_q.pointers.send - s2_word_q.pointers.tail)))
-  else $error("jsn_bufmgr: stream %0d commit held with a void record to spare", s2_q.stream);
+                   s3_valid_q && (s3_op_q == OpCommit) && s3_result_q.event_valid |->
+                   (s3_word_q.pointers.head == s3_word_q.pointers.commit) &&
+                   s3_word_q.pointers.watch && ((s3_result_q.event_count == '1) ||
+                   (32'(s3_word_q.pointers.discard) + 1 == 32'(s3_result_q.event_count))))
+  else $error("jsn_bufmgr: stream %0d rewind out of step", s3_stream_q);
+
+  a_stop_watched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s2_valid_q && result.commit_stop |->
+                   s2_word_q.pointers.watch && s2_q.write_error &&
+                   (s2_word_q.pointers.discard == '0))
+  else $error("jsn_bufmgr: stream %0d stopped without a watched slot", s2_q.stream);
 
   // A NEXT_SEQ write is taken before the next one arrives
   a_seq_no_overwrite :
@@ -1071,11 +1033,6 @@ module jsn_bufmgr
   a_one_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_issued_q |-> alloc_hold_q)
   else $error("jsn_bufmgr: alloc in the pipeline without a holding register");
-
-  a_early_debt :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   s3_valid_q |-> (early_debt_q + s3_result_q.early_count) >= early_debt_q)
-  else $error("jsn_bufmgr: early reclaim count overflow");
 
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |->

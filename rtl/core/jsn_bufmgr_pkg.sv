@@ -23,11 +23,8 @@ package jsn_bufmgr_pkg;
   localparam int unsigned BaseW = AxiAddrW - 6;
   localparam int unsigned SlotIndexW = 16;
 
-  // Void records per stream, each a run of slots left empty by write
-  // errors. A run is no longer than the largest ring of 2^16 slots.
-  localparam int unsigned VoidRecords = 4;
-  localparam int unsigned VoidCountW = $clog2(VoidRecords + 1);
-  localparam int unsigned RunLengthW = SlotIndexW + 1;
+  // Commits still to discard after a rewind, fewer than the largest ring
+  localparam int unsigned DiscardW = SlotIndexW;
 
   // ------------------------------------------------------------------------
   // Operations
@@ -75,17 +72,13 @@ package jsn_bufmgr_pkg;
     logic [TickW-1:0] tick;
   } checkpoint_t;
 
-  // Valid records are a prefix ordered by slot, record 0 the oldest. Each
-  // covers [start, start + length) inside [tail, commit), and two records
-  // are never adjacent.
+  // A write error of a live packet sets head back to its slot and leaves
+  // the packets allocated after it to be discarded at their commits. The
+  // watch bit marks the commit slot as one that failed.
   typedef struct packed {
-    logic [VoidRecords-1:0][SlotW-1:0]      start;
-    logic [VoidRecords-1:0][RunLengthW-1:0] length;
-    logic [VoidRecords-1:0]                 valid;
-  } void_records_t;
-
-  typedef struct packed {
-    void_records_t             voids;
+    logic [SeqW-1:0]           number;
+    logic [DiscardW-1:0]       discard;
+    logic                      watch;
     logic [SeqW-1:0]           window_base;
     logic [CheckpointIdxW-1:0] checkpoint_head;
     logic [CheckpointIdxW-1:0] checkpoint_count;
@@ -100,7 +93,8 @@ package jsn_bufmgr_pkg;
 
   // Field groups of pointers_t, each written only when it changes
   typedef struct packed {
-    logic voids;
+    logic number;
+    logic rewind;
     logic window_base;
     logic checkpoint_ptrs;
     logic mode;
@@ -177,19 +171,21 @@ package jsn_bufmgr_pkg;
   typedef struct packed {
     logic             alloc_done;
     logic             commit_done;
+    logic             commit_dropped;
+    logic             commit_stop;
     grant_status_e    status;
     logic             read_valid;
     logic [SlotW-1:0] slot;
     logic [SeqW-1:0]  seq;
     logic             event_valid;
     event_kind_e      event_kind;
-    logic [SlotW-1:0] event_number;
+    logic [SeqW-1:0]  event_number;
+    logic [EventCountW-1:0] event_count;
     logic             note_valid;
     logic             note_dropped;
     logic             count_granted;
     logic             count_drop;
-    logic [SlotW-1:0] early_count;
-    logic             void_record;
+    logic             early;
     logic             age_release;
     logic             active;
   } op_result_t;

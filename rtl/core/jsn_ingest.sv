@@ -9,6 +9,7 @@ module jsn_ingest
     parameter type      alloc_req_t   = jsn_pkg::alloc_req_t,
     parameter type      alloc_rsp_t   = jsn_pkg::alloc_rsp_t,
     parameter type      commit_req_t  = jsn_pkg::commit_req_t,
+    parameter type      commit_rsp_t  = jsn_pkg::commit_rsp_t,
     parameter type      stat_stream_t = jsn_pkg::stat_stream_t
 ) (
     input  logic                           clk,
@@ -30,6 +31,9 @@ module jsn_ingest
     output logic                           commit_valid_o,
     input  logic                           commit_ready_i,
     output commit_req_t                    commit_o,
+    input  logic                           commit_rsp_valid_i,
+    input  commit_rsp_t                    commit_rsp_i,
+    output logic [Cfg.num_streams-1:0]     stopped_o,
     output logic                           aw_valid_o,
     input  logic                           aw_ready_i,
     output axi_addr_t                      aw_o,
@@ -87,15 +91,17 @@ module jsn_ingest
   // Record pointers
   // ========================================================================
 
-  // Records are opened at the first beat and freed at commit. The pointers
-  // follow one another: commit, write response, write schedule, allocation
-  // response, allocation request and open.
+  // Records are opened at the first beat and freed at the commit's
+  // response. The pointers follow one another: commit response, commit,
+  // write response, write schedule, allocation response, allocation
+  // request and open.
   rec_ptr_t                   open_ptr;
   rec_ptr_t                   request_ptr;
   rec_ptr_t                   response_ptr;
   rec_ptr_t                   schedule_ptr;
   rec_ptr_t                   bresp_ptr;
   rec_ptr_t                   commit_ptr;
+  rec_ptr_t                   counted_ptr;
   logic     [BurstCountW-1:0] schedule_bursts;
 
   // ========================================================================
@@ -103,6 +109,7 @@ module jsn_ingest
   // ========================================================================
 
   logic                       stream_enable   [NumStreams];
+  logic     [ NumStreams-1:0] stream_stopped;
   logic     [  SegUnitsW-1:0] stream_segment  [NumStreams];
   logic                       cfg_stream_hit;
   logic     [ StreamIdxW-1:0] cfg_stream;
@@ -125,6 +132,23 @@ module jsn_ingest
       if (cfg_offset == StrSegment) stream_segment[cfg_stream] <= cfg_wr_i.data[SegUnitsW-1:0];
     end
   end
+
+  // A repeated write error of one slot stops its stream until a CTRL write
+  // with bit 0 clear. A stop in the same cycle as that write wins.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_stopped <= '0;
+    end else begin
+      if (cfg_stream_hit && (cfg_offset == StrCtrl) && !cfg_wr_i.data[0]) begin
+        stream_stopped[cfg_stream] <= 1'b0;
+      end
+      if (commit_rsp_valid_i && commit_rsp_i.stopped) begin
+        stream_stopped[StreamIdxW'(commit_rsp_i.stream)] <= 1'b1;
+      end
+    end
+  end
+
+  assign stopped_o = stream_stopped;
 
   // ========================================================================
   // Beat classification
@@ -160,7 +184,8 @@ module jsn_ingest
   assign accept = s_tvalid_i && s_tready_o;
   assign first_beat = !in_transfer_q;
   assign dest_in_range = 32'(s_tdest_i) < NumStreams;
-  assign dest_enabled = dest_in_range && stream_enable[StreamIdxW'(s_tdest_i)];
+  assign dest_enabled = dest_in_range && stream_enable[StreamIdxW'(s_tdest_i)] &&
+      !stream_stopped[StreamIdxW'(s_tdest_i)];
   assign beat_stream = first_beat ? s_tdest_i : transfer_stream_q;
 
   // Contiguous from byte 0: no kept byte above a dropped one
@@ -223,6 +248,7 @@ module jsn_ingest
   logic [    StreamW-1:0] rec_stream          [NumRecords];
   logic [      TimeW-1:0] rec_time            [NumRecords];
   logic [      SlotW-1:0] rec_slot            [NumRecords];
+  logic [           31:0] rec_number          [NumRecords];
   logic [   AxiAddrW-1:0] rec_addr            [NumRecords];
   logic [ BeatCountW-1:0] rec_beats           [NumRecords];
   logic [       LenW-1:0] rec_length          [NumRecords];
@@ -244,9 +270,11 @@ module jsn_ingest
   logic                   bresp_failed;
   logic                   commit_take;
   logic [    RecIdxW-1:0] response_index;
+  logic [    RecIdxW-1:0] counted_index;
 
   assign response_index = response_ptr[RecIdxW-1:0];
-  assign records_full = (open_ptr - commit_ptr) == rec_ptr_t'(NumRecords);
+  assign counted_index = counted_ptr[RecIdxW-1:0];
+  assign records_full = (open_ptr - counted_ptr) == rec_ptr_t'(NumRecords);
   assign need_record = !packet_open_q && !(in_transfer_q && discard_q);
 
   always_ff @(posedge clk) begin
@@ -256,8 +284,9 @@ module jsn_ingest
     end
     if (write_beat) rec_beats[beat_index] <= beats_next;
     if (alloc_rsp_valid_i) begin
-      rec_slot[response_index] <= alloc_rsp_i.slot;
-      rec_addr[response_index] <= alloc_rsp_i.addr;
+      rec_slot[response_index]   <= alloc_rsp_i.slot;
+      rec_addr[response_index]   <= alloc_rsp_i.addr;
+      rec_number[response_index] <= alloc_rsp_i.number;
     end
     if (finalize) begin
       rec_length[finalize_index] <= finalize_length;
@@ -289,6 +318,7 @@ module jsn_ingest
       schedule_ptr <= '0;
       bresp_ptr    <= '0;
       commit_ptr   <= '0;
+      counted_ptr  <= '0;
     end else begin
       if (open_packet) open_ptr <= open_ptr + 1'b1;
       if (request_take) request_ptr <= request_ptr + 1'b1;
@@ -296,6 +326,7 @@ module jsn_ingest
       if (schedule_descriptor) schedule_ptr <= schedule_ptr + 1'b1;
       if (bresp_take && bresp_last) bresp_ptr <= bresp_ptr + 1'b1;
       if (commit_take) commit_ptr <= commit_ptr + 1'b1;
+      if (commit_rsp_valid_i) counted_ptr <= counted_ptr + 1'b1;
     end
   end
 
@@ -578,7 +609,7 @@ module jsn_ingest
     descriptor.sample_time   = rec_time[w_index_q];
     descriptor.length        = 16'(rec_length[w_index_q]);
     descriptor.csum          = rec_csum[w_index_q];
-    descriptor.packet_number = rec_slot[w_index_q];
+    descriptor.packet_number = rec_number[w_index_q];
     descriptor.stream        = 8'(rec_stream[w_index_q]);
   end
 
@@ -644,9 +675,9 @@ module jsn_ingest
       count_o                     <= '0;
       count_o[CntIngestDisabled]  <= accept && first_beat && !dest_enabled;
       count_o[CntIngestProtocol]  <= accept && protocol_error;
-      count_o[CntWriteError]      <= commit_take && commit_o.write_error;
+      count_o[CntWriteError]      <= commit_rsp_valid_i && commit_rsp_i.dropped;
       count_o[CntStrayWriteResp]  <= bresp_stray;
-      count_o[CntPacketsIngested] <= commit_take && !commit_o.write_error;
+      count_o[CntPacketsIngested] <= commit_rsp_valid_i && !commit_rsp_i.dropped;
     end
   end
 
@@ -654,20 +685,23 @@ module jsn_ingest
   // Statistics
   // ========================================================================
 
+  // A packet is counted at its commit response, which tells whether the
+  // buffer manager kept it
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stat_commit_valid_o   <= 1'b0;
       stat_protocol_valid_o <= 1'b0;
     end else begin
-      stat_commit_valid_o   <= commit_take && !commit_o.write_error;
+      stat_commit_valid_o   <= commit_rsp_valid_i && !commit_rsp_i.dropped;
       stat_protocol_valid_o <= accept && protocol_error;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (commit_take) begin
-      stat_commit_o.stream <= rec_stream[commit_index];
-      stat_commit_o.amount <= StatAmountW'(rec_length[commit_index]);
+    if (commit_rsp_valid_i) begin
+      stat_commit_o.stream <= rec_stream[counted_index];
+      stat_commit_o.amount <= StatAmountW'(rec_length[counted_index]);
     end
     if (accept && protocol_error) begin
       stat_protocol_o.stream <= beat_stream;
@@ -703,13 +737,13 @@ module jsn_ingest
   assign pulses_pending = (count_o != '0) || stat_commit_valid_o || stat_protocol_valid_o;
 
   assign active_o = !rst_n || !settled_q || cfg_wr_valid_i || s_tvalid_i || alloc_rsp_valid_i ||
-      b_valid_i || alloc_req_valid_o || commit_valid_o || schedule_ready || aw_valid_o ||
+      commit_rsp_valid_i || b_valid_i || alloc_req_valid_o || commit_valid_o || schedule_ready || aw_valid_o ||
       burst_valid || w_valid_o || (outstanding != '0) || stage_busy || close_pending ||
       (sum_tag != '0) || (first_tag != '0) || pulses_pending;
 
   logic unused_inputs;
   assign unused_inputs = ^{time_i.cycle, time_i.tick, time_i.ticks, cfg_wr_i.data, b_i.id,
-                           alloc_rsp_i.stream, burst_queue_level};
+                           alloc_rsp_i.stream, burst_queue_level, commit_rsp_i.stream};
 
   // ========================================================================
   // Assertions
@@ -781,6 +815,12 @@ module jsn_ingest
                    alloc_rsp_valid_i |-> alloc_rsp_i.stream == rec_stream[response_index])
   else $error("jsn_ingest: allocation response for another stream");
 
+  a_commit_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   commit_rsp_valid_i |-> (counted_ptr != commit_ptr) &&
+                   (commit_rsp_i.stream == rec_stream[counted_index]))
+  else $error("jsn_ingest: commit response with no commit outstanding");
+
   a_response_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
                    alloc_rsp_valid_i |-> alloc_rsp_i.addr[BeatBits-1:0] == '0)
@@ -814,7 +854,8 @@ module jsn_ingest
   // Activity, checked whenever the gate is open
   a_active_inputs :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   cfg_wr_valid_i || s_tvalid_i || alloc_rsp_valid_i || b_valid_i |-> active_o)
+                   cfg_wr_valid_i || s_tvalid_i || alloc_rsp_valid_i || commit_rsp_valid_i ||
+                   b_valid_i |-> active_o)
   else $error("jsn_ingest: input valid while inactive");
 
   a_active_stage :

@@ -442,10 +442,13 @@ package jsn_pkg;
     logic [StreamW-1:0] stream;
   } alloc_req_t;
 
+  // The packet number is the stream's ingest count, which a write error
+  // never moves back
   typedef struct packed {
     logic [StreamW-1:0]  stream;
     logic [SlotW-1:0]    slot;
     logic [AxiAddrW-1:0] addr;
+    logic [31:0]         number;
   } alloc_rsp_t;
 
   typedef struct packed {
@@ -453,6 +456,14 @@ package jsn_pkg;
     logic [SlotW-1:0]   slot;
     logic               write_error;
   } commit_req_t;
+
+  // Outcome of one commit, in commit order. A dropped packet was lost to a
+  // write error of its own or of an earlier packet of its stream.
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic               dropped;
+    logic               stopped;
+  } commit_rsp_t;
 
   // ------------------------------------------------------------------------
   // Departure grants

@@ -47,6 +47,7 @@ module jsn_regs
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                         event_valid_i,
     input  event_t                                       event_i,
+    input  logic          [Cfg.num_streams-1:0]          stream_stopped_i,
     input  logic                                         unrec_valid_i,
     output logic                                         unrec_ready_o,
     input  event_t                                       unrec_i,
@@ -508,6 +509,7 @@ module jsn_regs
           end
         end else if (req_word == WordStatus) begin
           rdata_d[0] = stream_enabled_q[req_stream_index];
+          rdata_d[1] = stream_stopped_i[req_stream_index];
           load_rdata = 1'b1;
           respond    = 1'b1;
           state_d    = StIdle;

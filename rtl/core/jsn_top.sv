@@ -110,6 +110,9 @@ module jsn_top
   logic           commit_valid;
   logic           commit_ready;
   commit_req_t    commit_req;
+  logic           commit_rsp_valid;
+  commit_rsp_t    commit_rsp;
+  logic [Cfg.num_streams-1:0] stream_stopped;
 
   logic           grant_req_valid;
   logic           grant_req_ready;
@@ -340,6 +343,7 @@ module jsn_top
     .status_rsp_i        (status_rsp),
     .event_valid_i       (event_valid),
     .event_i             (event_data),
+    .stream_stopped_i    (stream_stopped),
     .unrec_valid_i       (unrec_valid),
     .unrec_ready_o       (unrec_ready),
     .unrec_i             (unrec_event),
@@ -386,6 +390,9 @@ module jsn_top
     .commit_valid_o    (commit_valid),
     .commit_ready_i    (commit_ready),
     .commit_o          (commit_req),
+    .commit_rsp_valid_i (commit_rsp_valid),
+    .commit_rsp_i      (commit_rsp),
+    .stopped_o         (stream_stopped),
     .aw_valid_o        (aw_valid),
     .aw_ready_i        (aw_ready),
     .aw_o              (aw),
@@ -419,6 +426,8 @@ module jsn_top
     .commit_valid_i      (commit_valid),
     .commit_ready_o      (commit_ready),
     .commit_i            (commit_req),
+    .commit_rsp_valid_o  (commit_rsp_valid),
+    .commit_rsp_o        (commit_rsp),
     .grant_req_valid_i   (grant_req_valid),
     .grant_req_ready_o   (grant_req_ready),
     .grant_req_i         (grant_req),
