@@ -34,16 +34,18 @@ The two models are listed in the table below.
    * - ``model/jsn_bufmgr_pipe.m``
      - The buffer manager pipeline cycle by cycle: five stages, the pointer
        table, the read table with entries reserved at issue, read done
-       outside the pipeline, the alloc holding register, the issue priority
-       and the per-stream stall.
+       outside the pipeline, the alloc holding register, the issue priority,
+       the per-stream stall, and write errors with the rewind of ``head``
+       and the count of commits to discard.
      - No slot written while its read is in flight, counter order, retained
-       slots carry consecutive sequence numbers, no operation lost, the
-       pipeline can always drain.
+       slots carry consecutive sequence numbers, a live commit names the
+       commit point, every packet being written is live or to be discarded,
+       no operation lost, the pipeline can always drain.
 
 The message model follows sections 5, 6.3, 6.7, 7 and 9.1 of the
 specification as changed for the full release point, the per-packet
 departure record, probes and the event queue. The pipeline model follows the
-buffer manager of this release without its void records (section 3).
+buffer manager of this release, write errors included (section 3).
 
 2 Message model
 ===============
@@ -250,8 +252,16 @@ The main stream takes every operation. A second stream takes only grants,
 which is all it needs to share the read table and the issue slot with the
 main stream. The read engine returns the last beat of a read at any time and
 then gives its read done, one per cycle. The checker keeps its own view of
-every slot (free, being written, committed, sent with its sequence number)
-and of every read.
+every slot (free, being written, committed, sent with its sequence number,
+or still written by a packet to be discarded) and of every read.
+
+The segmenter keeps the slots of its packets in allocation order, up to
+``2N - 1`` of them (``N`` live and ``N - 1`` to be discarded), and hands each
+commit over with or without a write error, chosen freely. Any number of
+errors in a row, an error on a packet already being discarded, a second
+failure of the failed slot and an error under a waiting drop-oldest alloc
+are therefore all reached. The stop itself is a matter of the ingest and is
+not modelled, so the segmenter goes on allocating after it.
 
 The sizes are listed in the table below.
 
@@ -280,6 +290,9 @@ The sizes are listed in the table below.
    * - Optional requests waiting at once
      - 1
      - one per source
+   * - Packets being written
+     - 3 (``2N - 1``)
+     - ``N`` per stream plus those to discard
 
 Allocs, retransmit checks, age scans and grants of the second stream start
 only while no other of them waits. Commits, grants of the main stream and
@@ -319,6 +332,14 @@ The checks are listed in the table below.
    * - Unsent slots committed or being written, grants only of committed
        slots, drops only of committed packets
      - Invariant and assertions
+   * - A live commit names the commit point and a written slot, a discarded
+       commit never does
+     - At every commit
+   * - Packets being written number ``head - commit`` plus the count to
+       discard
+     - Invariant
+   * - No slot still written by a discarded packet is read
+     - Invariant
    * - Every read holds its own entry, a reserved entry belongs to a grant or
        check in the pipeline, an entry is filled only when reserved
      - Invariants and assertions
@@ -513,7 +534,10 @@ only in stages 1 and 2 gives a table read before the stream's last write
 (1,762 states, copy ``pipe_stall12``). Ignoring a read done in the cycle of
 the alloc's search passes (7,937,833 states with two optional requests, copy
 ``pipe_lost_wake``), for the reason given in section 3.3. The copies of the
-first plan's pipeline model were not run again.
+first plan's pipeline model were not run again. A copy in which a write
+error of a packet being discarded also sets ``head`` back, to that packet's
+slot, fails the invariant that unsent slots are committed or being written
+(4,640 states, copy ``pipe_rewind_twice``).
 
 6 Results
 =========
@@ -533,9 +557,9 @@ message model took 118 s and 101 s in the two runs of ``make model``.
      - Time
      - Result
    * - ``jsn_bufmgr_pipe``
-     - 1,463,761
-     - 4,177,792
-     - 45 s
+     - 3,440,107
+     - 10,098,400
+     - 219 s
      - No error
    * - ``jsn_protocol``
      - 558,517
@@ -558,49 +582,64 @@ number of states in which each holds.
      - States
    * - Pipeline
      - Alloc waits for the read done of its victim
-     - 6,528
+     - 11,200
    * - Pipeline
      - Read done in the cycle of the alloc search
-     - 5,704
+     - 9,720
    * - Pipeline
      - Held alloc woken by a read done
-     - 21,184
+     - 43,552
    * - Pipeline
      - Held alloc woken by another operation
-     - 8,443
+     - 29,267
    * - Pipeline
      - Reclaim of the oldest retained slot
-     - 3,478
+     - 5,694
    * - Pipeline
      - Drop of the oldest unsent packet
-     - 1,350
+     - 3,150
    * - Pipeline
      - Drop-oldest waits for a commit
-     - 360
+     - 1,620
    * - Pipeline
      - Alloc refused under backpressure
-     - 1,710
+     - 4,770
+   * - Pipeline
+     - Write error with a packet behind it
+     - 7,356
+   * - Pipeline
+     - Write error of a packet being discarded
+     - 9,438
+   * - Pipeline
+     - Failed slot fails again
+     - 33,126
+   * - Pipeline
+     - Write error frees the slot a drop-oldest alloc waits for
+     - 360
+   * - Pipeline
+     - Alloc of the failed slot
+     - 5,094
    * - Pipeline
      - Grant held, every entry valid or reserved
-     - 263,358
+     - 526,374
    * - Pipeline
      - Two reservations in flight
-     - 2,952
+     - 5,952
    * - Pipeline
      - Grant finds nothing to send
-     - 10,744
+     - 24,560
    * - Pipeline
      - Retransmit check of a retained packet
-     - 2,504
+     - 4,044
    * - Pipeline
      - Retransmit check of a packet no longer retained
-     - 11,372
+     - 27,324
    * - Pipeline
      - Slot released while its read is in flight
-     - 158,082
+     - 276,778
    * - Pipeline
      - Main stream issued again in its write stage
-     - 401,430
+     - 1,044,374
    * - Message
      - Late report with an older ACK point
      - 67,804
@@ -688,5 +727,9 @@ number of states in which each holds.
 * The limit of 12 retransmissions awaiting outcome is not reached, and
   neither are sender reset, sessions, parity recovery and the wrap of the
   departure time (section 2.4).
-* The pipeline model leaves out write errors and void records, and a
-  retransmit check meeting a reclaim of its slot (section 3).
+* The pipeline model leaves out a retransmit check meeting a reclaim of its
+  slot, the stop of a stream after a second failure of its failed slot, the
+  packet numbers and the event counts (section 3). The numbers and counts
+  are checked by the unit testbench against its reference model.
+* The pipeline model took 219 s of its 300 s limit on a loaded machine
+  (section 6), so a further source of requests will need a smaller model.

@@ -18,11 +18,12 @@ stages.
 
 The per-stream state is held in two RAMs behind ``jsn_ram_1r1w``, the pointer
 table and the ring configuration store. Reads of the same slot in flight are
-tracked in a small flop table that every alloc searches in parallel. The
-slots left empty by write errors (void slots) are kept as up to four runs
-per stream in the pointer table. Release by age uses a queue of five checkpoints
-per stream, kept in the pointer table, and a scan that visits every stream
-holding checkpoints.
+tracked in a small flop table that every alloc searches in parallel. A DRAM
+write error never leaves an empty slot in the ring. The stream's head is set
+back to the failed slot, and a count in the pointer table discards the
+packets allocated behind it at their commits. Release by age uses a queue of
+five checkpoints per stream, kept in the pointer table, and a scan that
+visits every stream holding checkpoints.
 
 The unit also forms the parity groups of every stream and path slot, answers
 the parity frame grants and keeps the binding of parity contexts to streams
@@ -61,6 +62,7 @@ Port                      Dir Type                Function
 ``alloc_req_*``           in  ``alloc_req_t``     Slot request of the ingest, valid and ready
 ``alloc_rsp_*``           out ``alloc_rsp_t``     Slot and address, valid only, in request order
 ``commit_*``              in  ``commit_req_t``    Commit of the ingest, valid and ready
+``commit_rsp_*``          out ``commit_rsp_t``    Outcome of every commit (kept, dropped, stream stopped), valid only, in order
 ``grant_req_*``           in  ``grant_req_t``     Data (``KindData``) or parity (``KindParity``) grant of the pacer, valid and ready
 ``grant_rsp_*``           out ``grant_rsp_t``     One response per grant, in order
 ``retx_req_*``            in  ``grant_req_t``     Retransmit check or probe (``KindProbe``), valid and ready
@@ -77,9 +79,9 @@ Port                      Dir Type                Function
 ``status_req_*``          in  stream              Status read, valid and ready
 ``status_rsp_*``          out ``stream_state_t``  Status, valid only
 ``sendable_*``            out ``sendable_note_t`` Commit (``dropped`` 0) or drop-oldest (``dropped`` 1)
-``event_*``               out ``event_t``         ``EvDropOldest`` and ``EvDropWrite``
+``event_*``               out ``event_t``         ``EvDropOldest``, ``EvDropWrite`` and ``EvDropWriteStop``
 ``count_o``               out ``count_pulse_t``   ``DROP_OLDEST``, ``PACKETS_GRANTED``, ``EARLY_RECLAIM``, ``COMMIT_REFUSED``
-``stat_reclaim_*``        out ``stat_stream_t``   Stream and packets released early by one operation, valid only
+``stat_reclaim_*``        out ``stat_stream_t``   Stream of a packet released early, amount 1, valid only
 ``active_o``              out logic               Clock gate request (section 9)
 ========================= === =================== ==================================================================================
 
@@ -98,8 +100,10 @@ reset the ports are held off only by the rules of section 4.
 
 Each stream holds the absolute slot counters ``head``, ``commit``, ``send``
 and ``tail``, the next sequence number, the ACK point, the window base ``B``,
-the active mode, four void records and its checkpoint queue. Every comparison of counters is made on 32-bit differences,
-so the counters may wrap. The ring has ``N = 2^RING_SLOTS`` slots and is full
+the active mode, its checkpoint queue and the write error state of section
+3.3: the ingest count ``number``, the count ``discard`` of commits to
+discard and the ``watch`` bit. Every comparison of counters is made on
+32-bit differences, so the counters may wrap. The ring has ``N = 2^RING_SLOTS`` slots and is full
 when ``head - tail >= N``.
 
 3.2 Alloc
@@ -111,84 +115,71 @@ table below that applies decides, and the alloc waits when none does.
 ===================================== ============================================ ==================================
 Ring state                            Action                                        Reported
 ===================================== ============================================ ==================================
-``tail != send``                      ``tail`` + 1, the oldest retained slot        ``EARLY_RECLAIM`` unless void
-``send`` is a void slot               ``tail`` + 1 and ``send`` + 1                Nothing
+``tail != send``                      ``tail`` + 1, the oldest retained slot        ``EARLY_RECLAIM``
 Drop-oldest and ``send != commit``    ``tail`` + 1 and ``send`` + 1                 ``EvDropOldest`` (slot), note, ``DROP_OLDEST``
 Otherwise                             Wait                                          Nothing
 ===================================== ============================================ ==================================
 
 In every case the alloc also waits while a read of slot ``h - N`` of the
 stream is in flight. A waiting alloc has no effect at all. The response
-carries the stream, ``h`` and ``RING_BASE + (h mod N) * RING_STRIDE * 64``, and
-``head`` moves to ``h + 1``. The overflow policy is read from the active mode
+carries the stream, ``h``, ``RING_BASE + (h mod N) * RING_STRIDE * 64`` and the
+packet number ``number``, and ``head`` and ``number`` move on by one. The overflow policy is read from the active mode
 of each attempt.
 
-3.3 Commit and void slots
--------------------------
+3.3 Commit and write errors
+---------------------------
 
-A commit without error moves ``commit`` and sends a sendable note. A commit
-with ``write_error`` moves ``commit`` and sends ``EvDropWrite`` with its slot.
-The slot becomes a void slot, which gets no sequence number and no note and
-is never read.
+Every write uses one AXI ID, so commits arrive in allocation order and the
+packet of a failed write is always at its stream's commit point. Every
+commit completes in the operation stage and is answered on ``commit_rsp_*``
+five cycles after its issue, in the cycle its note or event leaves. A commit
+is handled by the first rule in the table below that applies.
 
-A void slot stays in the ring like a packet and is released when ``tail``
-passes it. Each stream has four void records. A record holds a run of
-consecutive void slots in ``[tail, commit)`` as its first slot and its
-length, and the records are ordered by slot. A run is retained when it lies
-in ``[tail, send)`` and unsent otherwise. Two runs are never adjacent,
-because a void slot right after the newest run makes that run longer, so a
-burst of write errors on one stream takes one record whatever its length. A
-write-error commit is handled by the first rule in the table below that
-applies.
+=============================== ============================================== ================================
+Stream state and commit         Action                                         Reported
+=============================== ============================================== ================================
+``discard != 0``                ``discard`` - 1, the packet is dropped         ``dropped``
+No write error                  ``commit`` + 1, ``watch`` cleared              Note
+Write error, ``watch`` clear    Rewind (below), ``watch`` set                  ``EvDropWrite``, ``dropped``
+Write error, ``watch`` set      Rewind (below)                                 ``EvDropWriteStop``, ``dropped``,
+                                                                               ``stopped``
+=============================== ============================================== ================================
 
-============================================== ====================================================
-Stream state                                   Action
-============================================== ====================================================
-Nothing retained, only void slots unsent       ``send`` and ``tail`` move to the slot + 1, every
-                                               record is freed
-The newest run ends at the slot                The run grows by one
-A void record free                             A run of one slot is recorded
-All four records taken, the oldest retained    ``tail`` moves past the oldest run, which releases
-                                               the packets below it (``EARLY_RECLAIM`` counts
-                                               each), and a run of one slot is recorded
-All four records taken and unsent              The commit waits in its holding register
-============================================== ====================================================
+A rewind drops the failed packet and every packet of the stream allocated
+after it, ``k = head - commit`` packets in all. It sets ``head`` to
+``commit`` and ``discard`` to ``k - 1``. Those ``k - 1`` packets are still
+being written and commit next, each of them dropped whatever its own write
+response, so an error on a packet already being discarded never rewinds
+again. The next alloc of the stream takes the failed slot. The event
+carries the failed packet's number, ``number - k``, and the count ``k``
+saturated at 4,095. The ``watch`` bit marks the commit slot as one that
+failed. It is cleared by the next packet that commits there, so only a
+second failure of the same slot sets ``stopped``.
 
-When only void slots are left unsent after any operation, ``send`` passes
-them at once, and ``tail`` too when nothing is retained. A void slot at
-``send`` with nothing committed after it therefore never waits for a later
-commit, and a run lies at ``send`` only while a packet follows it. A record
-is freed in the operation whose ``tail`` passes the end of its run (ACK
-point, age scan, reclaim, drop-oldest or the first or fourth rule above). A
-``tail`` that enters a run (a reclaim or a reuse at ``send`` of a full ring)
-cuts the run to start at ``tail``.
+``discard`` never exceeds ``N - 1``, and a live commit finds it at zero, so
+a rewind never meets discards of an earlier one. Pointers in ``[tail,
+commit)`` stay contiguous, no retained packet is released and no other
+stream is held, whatever the number of write errors.
 
-The bound is four runs in ``[tail, commit)`` per stream, and streams do not
-share records. Passing a void slot releases nothing. The fourth rule is the
-only case in which a void slot causes an early release. It needs write
-errors of one stream in five places separated by packets, all before the
-ACK point or the age release has passed the first of them. Bursts of write
-errors on 1, 8 and 64 streams under traffic, and 1% random write errors
-over 20,000 packets, neither hold a commit nor release a packet early
-(section 11).
+The buffer manager does not stop anything itself. The ingest discards the
+stream's later transfers on ``stopped`` (``doc/unit_ingest.rst``), and counts
+``WRITE_ERROR`` on every ``dropped`` answer and ``PACKETS_INGESTED`` and the
+byte statistics on every other. A packet already accepted by the ingest when
+its stream stops is still allocated and written, into the failed slot, and a
+failure there sends another ``EvDropWriteStop``. This takes at most as many
+events as the ingest has records (16).
 
-A write-error commit waits only when all four runs of its stream are
-unsent, so that stream has not been granted across any of them. The
-commit is issued again after every other operation on the stream, and it is
-taken once grants or drop-oldest allocs of the stream move ``send`` above the
-oldest run. With ``k`` packets unsent below that run this takes at most
-``k + 1`` of them, and ``k <= N - 8``. Because there is one commit port, every
-later commit of every stream waits as well. A stream that is never granted
-(rate 0, or a path without tokens) and whose ring does not fill holds the
-port until it is granted. A granted stream whose unsent packets include four
-runs holds it for up to ``k + 1`` of its own grant intervals.
+A drop-oldest alloc that waits because every slot of a full ring is still
+being written is woken by the commit of its stream. A write error of that
+commit frees slots by the rewind, so the alloc takes the failed slot and no
+``EvDropOldest`` is sent. The drop-oldest event number is the slot of the
+dropped packet, because the packet numbers of the unsent packets are not
+consecutive after a rewind and are not kept.
 
 3.4 Departure grant
 -------------------
 
-A grant first passes the run of void slots at ``send``, which stays in the
-ring as retained slots and releases nothing. If ``send != commit`` it then
-assigns ``seq = next_seq``, moves ``send`` and ``next_seq``, registers the read
+If ``send != commit`` a grant assigns ``seq = next_seq``, moves ``send`` and ``next_seq``, registers the read
 of the slot, answers ``GrantOk`` and issues the same ``frame_req_t`` as a read
 request. The frame carries the port, ``KindData``, the stream, the path of
 its slot in the active mode (``path_a`` for slot 0, ``path_b`` for slot 1),
@@ -203,8 +194,8 @@ The request carries the path and slot that the pacer picked the frame for. A
 grant whose path differs from the path of its slot in the active mode, or
 that names slot 1 of a mode without two paths, was picked before a mode
 commit that moved the stream. It answers ``GrantStale`` and has no other
-effect: no void slot is passed, no pointer, checkpoint or read entry
-changes, and nothing is counted. A grant that is not stale and whose slot
+effect: no pointer, checkpoint or read entry changes, and nothing is
+counted. A grant that is not stale and whose slot
 waits for parity frames (section 7.2) answers ``GrantWait`` with the same
 lack of effect. The path field of retransmit checks and probes is ignored.
 
@@ -221,9 +212,8 @@ Slot of ``seq`` at or above ``tail``                       ``GrantOk``       Rea
 Otherwise                                                  ``GrantLeftRing`` None
 ========================================================== ================= ====================================
 
-The slot of ``seq`` is found from ``d = next_seq - seq``. It is ``send - d``,
-moved down by the length of every run in the slots passed, newest run
-first, so that exactly ``d`` packets lie between it and ``send``. A ``GrantOk``
+The slot of ``seq`` is found from ``d = next_seq - seq`` as ``send - d``,
+because retained packets carry consecutive sequence numbers. A ``GrantOk``
 check answers with ``KindRetx``, the requested ``seq`` and the same fields as
 a grant with a deadline of zero, and issues the read request.
 
@@ -257,8 +247,8 @@ every earlier operation on the stream.
 A configuration write of ``NEXT_SEQ`` (offset 0x34) with value ``v`` sets
 ``next_seq``, the ACK point and ``B`` to ``v``. It waits in its holding
 register until it is issued like any other operation of its stream. The
-register unit forwards it only while the ring is empty, so no void record or
-retained packet is affected.
+register unit forwards it only while the ring is empty, so no retained
+packet is affected.
 
 3.7 Responses
 -------------
@@ -268,15 +258,10 @@ response other than ``GrantOk`` carries the port, the kind, the stream and the
 requested sequence number (zero for a grant) and zero in every other frame
 field. The notes, events and counter pulses of an operation leave in the same
 cycle as its response would.
-``EARLY_RECLAIM`` may count several packets for one operation, so its
-increments are queued and pulse one per cycle.
 
-An operation that releases packets early also sends one ``stat_reclaim_*``
-pulse with its stream and the number of packets released, in the cycle its
-response would leave. The amounts therefore add up to the ``EARLY_RECLAIM``
-increments. An alloc releases one packet, and a write error that needs a
-fifth run releases the packets below the oldest run, fewer than the slots of
-the ring and so at most 2^16 - 1. The 17-bit amount never saturates (``a_reclaim_amount``).
+Only an alloc into a full ring releases a packet early, one at a time. It
+pulses ``EARLY_RECLAIM`` and sends one ``stat_reclaim_*`` pulse with its
+stream and an amount of 1, in the cycle its response would leave.
 
 3.8 Read done
 -------------
@@ -352,14 +337,14 @@ parity grant takes an entry in the same way and always frees it.
 ---------------------
 
 The alloc, the commit and the ``NEXT_SEQ`` write each wait in a holding
-register. A held alloc or commit that fails in stage 3 is not issued again
-until something can have changed:
+register. A commit always completes in stage 3. A held alloc that fails in
+stage 3 is not issued again until something can have changed:
 
 * an alloc that found its victim slot in flight waits for the read done of
-  that tag,
+  that tag or a commit of its stream, which can set ``head`` back and so
+  change the victim,
 * any other alloc waits for another operation on its stream or a
-  configuration write,
-* a held commit waits for another operation on its stream.
+  configuration write.
 
 A waiting request therefore takes no pipeline slots from the operations that
 free the ring. A ``NEXT_SEQ`` write is issued within 32 cycles. The register
@@ -383,7 +368,8 @@ Field                                    Bits Use
 ``ack_point``                            32   ACK point
 ``window_base``                          32   Window base ``B``, the release point
 ``mode``                                 41   Active mode (``mode_t``)
-Void records                             200  Four runs of first slot, 17-bit length and valid bit
+``number``                               32   Ingest count, the next packet number
+``discard`` and ``watch``                17   Commits to discard and the failed-slot bit
 Checkpoint head and count                6    Checkpoint queue position
 Checkpoints                              320  Five entries of send counter and tick
 ======================================== ==== =====================================
@@ -409,13 +395,14 @@ enabled ones.
 5.3 Storage choice
 ------------------
 
-At full size the two RAMs hold 128 x 791 and 128 x 97 bits (113,664 bits).
-They map to 25 and 4 two-port macros of 256 x 32, about 2.8 mm2 from the macro
+At full size the two RAMs hold 128 x 640 and 128 x 97 bits (94,336 bits).
+They map to 20 and 4 two-port macros of 256 x 32, about 2.3 mm2 from the macro
 areas in the wrapper. The group RAM (128 x 168) and the tick RAM (128 x 64)
 of section 7.5 add 6 and 2 macros of 256 x 32, about 0.77 mm2. As flops the
-same state needs 113,664 flops of 49 um2 (5.6 mm2) and a 128-to-1 read
-multiplexer for each of 888 bits, about 1.2 mm2 more, and every flop is
-clocked. The RAMs are enabled only in the cycles of
+same state needs 94,336 flops of 49 um2 (4.6 mm2) and a 128-to-1 read
+multiplexer for each of 737 bits, about 1.0 mm2 more (scaled from 1.2 mm2
+for the 888 bits of the earlier word), and every flop is clocked. The RAMs
+are enabled only in the cycles of
 a read or a write, and a write enables only the columns of changed fields. One operation per cycle needs one read
 and one write port, which the two-port macro gives without arbitration.
 
@@ -429,27 +416,17 @@ compares its stream and victim slot with every entry in stage 3. Two reads of
 one slot (a first departure and its retransmission) may be in flight at
 once, in two entries.
 
-5.5 Void records
+5.5 Rewind state
 ----------------
 
-The four void records of a stream are part of its pointer table word, so
-they are read and written with the other fields and need no search or
-forwarding. Valid records form a prefix ordered by slot, record 0 the
-oldest. A new run is always the newest, because it starts at ``commit``, and
-a write error at the end of the newest run only adds one to its length. The
-operation stage compares ``send`` and ``tail`` with every run for the run at
-``send`` and the void slot at ``tail``. For the slot mapping of section 3.5
-it adds the lengths of the retained runs newer than each run and compares
-the packets between that run and ``send`` with the distance of a check or
-ACK point. The records are settled in a fifth entry that holds a new run,
-so that a write error with all four taken needs no separate shift. Runs that
-``tail`` passes are dropped from the front and the rest move down.
-
-A run is at most as long as the ring, so 17 bits of length are enough. The
-number of records trades the table width against the case of section 3.3
-that still waits or releases early. The information needed to place any
-number of separate void slots grows with the ring (up to 2^16 slots per
-stream), so no fixed number of records per stream removes that case.
+The write error state is part of the pointer table word, so it is read and
+written with the other fields and needs no search or forwarding. A rewind
+changes ``head``, ``discard`` and ``watch`` and nothing else, and the drop
+event's number and count come from ``number``, ``head`` and ``commit``. The
+slot mapping of section 3.5 is a single subtraction. A per-stream count was
+chosen over an allocation epoch carried by the ingest, because the count
+needs no field in the alloc response or the commit request and the epoch
+would still need the stream's current value at the commit.
 
 6 Release by age
 ================
@@ -502,8 +479,7 @@ holds checkpoints or uncovered packets. A stream with neither is not
 scanned.
 
 An operation that moves ``tail`` up to ``send`` (an ACK point, a release by
-age, a reclaim, a drop-oldest or a write error) empties the checkpoint
-queue, because no retained packet is left for it to cover. A stream whose
+age, a reclaim or a drop-oldest) empties the checkpoint queue, because no retained packet is left for it to cover. A stream whose
 packets have all been acknowledged or released is therefore not scanned,
 and its next grant pushes a fresh checkpoint.
 
@@ -687,8 +663,8 @@ Reset clears the holding registers, the pipeline, the read table, the
 written bits of the pointer, configuration and group RAMs, the scan state,
 the counter queue, the open, wait and departure state of every slot, the
 binding table, the timeout walk and ``GROUP_TIMEOUT``. Every stream then
-reads as zero pointers, sequence numbers and window base, no void records,
-an empty checkpoint queue, mode 0, no group (next group number 1) and the
+reads as zero pointers, sequence numbers, packet number and window base,
+nothing to discard, no watched slot, an empty checkpoint queue, mode 0, no group (next group number 1) and the
 register reset values of its ring configuration.
 
 9 Clock gating
@@ -706,11 +682,11 @@ Group             Terms
 Requests          Configuration write, an alloc or commit the holding register takes, the
                   grant, retransmit check, ACK point, mode commit and status read valids, read
                   done, parity done and departures
-Held requests     Alloc or commit held and free to issue, ``NEXT_SEQ`` write held,
+Held requests     Alloc held and free to issue, commit held, ``NEXT_SEQ`` write held,
                   configuration write queued
 Pipeline          Stage 0 to 3 valid
-Outputs           Every registered response, note, event, counter and reclaim pulse, and
-                  early reclaim increments still queued
+Outputs           Every registered response, commit answer, note, event, counter and
+                  reclaim pulse
 Age scan          A tick while a stream is scanned, a held scan target or a stream left to
                   visit in this tick, visits still marked with no stream scanned, the scan
                   and promotion wait counters, the idle cycle after a mode commit or close
@@ -718,8 +694,8 @@ Parity groups     A sweep starting or running, a walk read being compared, a clo
                   held, a binding that ends, a group state write and a close pulse
 ================= ===========================================================================
 
-A held alloc or commit that waits for another operation on its stream or
-for a read done needs no edge until then, because either one opens the gate.
+A held alloc that waits for another operation on its stream or for a read
+done needs no edge until then, because either one opens the gate.
 The RAMs are read by operations in stage 0 and by the walk, and written in
 stage 3 and from the configuration queue, so no RAM is enabled while
 ``active_o`` is low.
@@ -743,16 +719,18 @@ checkpoint step) was synthesized alone with Yosys and ABC for the slow IHP
 SG13G2 corner (1.08 V, 125 C) and timed with OpenROAD after
 ``repair_design`` without placement, with its inputs 0.5 ns after the clock.
 The longest path arrived at 18.1 ns against a 15.6 ns cycle, with two
-unbuffered nets of fanout 65 taking 6.7 ns. That run predates the void
-records, the window base and the probe, which change the ``send`` and
-``tail`` arithmetic of the stage, and the four void runs, which add a chain
-of three 17-bit additions and a 32-bit comparison per run to the slot
-mapping. It has not been taken again.
+unbuffered nets of fanout 65 taking 6.7 ns. That run predates the window
+base and the probe, which change the ``send`` and ``tail`` arithmetic of the
+stage, and has not been taken again. The void records that came after it
+are gone. The slot mapping of a check or ACK point is one 32-bit subtraction
+from ``send`` again, and the rewind adds to the commit only a 32-bit
+subtraction for the event number and a 12-bit saturation for its count,
+neither on the slot mapping.
 
 ``make synth`` of the whole design found the worst path of the unit (0.029 ns
 of slack before placement) from the arbiter's busy check and pick to the
 address pins of the table macros. The issue register of stage 0 now ends
-that path, and the address of the 29 macros of the pointer table (25) and
+that path, and the address of the 24 macros of the pointer table (20) and
 the configuration RAM (4) is driven by a register. The unit has not been
 synthesized or timed alone since, so no figure is given for it.
 
@@ -787,7 +765,7 @@ Run                 Content
                     waiting in every cycle with status reads as fast as APB allows (run 6)
 ``random-7``        As run 1 with 25% write errors, and streams 0 to 2 on rings of 16 slots with
                     drop-oldest and without grants in every other period of 3,000 cycles, so that
-                    write errors wait for records and drop-oldest passes void slots
+                    write errors meet full rings and drop-oldest
 ``random-8``        As run 7 with 40% write errors and six streams without grants in every other
                     period
 ``random-9``        As run 1 with 40% write errors, every stream granted throughout
@@ -809,16 +787,13 @@ Run                 Content
                     tick wrap at several ``R`` and ``D``
 =================== ================================================================================
 
-The ``write-*`` runs check two rules on top of the model. Every commit on
-the port must be taken within 64 cycles, and no write-error commit may wait
-in the holding register. Every release of a retained packet must come from
-its ACK point or its age, so a packet released for a new packet of a full
-ring or by a write error fails the run. The traffic keeps the rings from
-filling, so the first case does not arise. ``write-burst-64`` is built with
-64 streams (``-DTB_STREAMS=64``). On the design with two single-slot records
-all four runs failed: commits were held for up to 506 cycles on the port,
-retained packets were released by write errors, and the 64-stream run
-released packets early that the model kept.
+Every run checks two rules on top of the model. Every commit on the port
+must be taken within 64 cycles, and no commit may wait in the holding
+register. The ``write-*`` runs also check that every release of a retained
+packet comes from its ACK point or its age, so a packet released for a new
+packet of a full ring fails the run. Their traffic keeps the rings from
+filling, so that case does not arise. ``write-burst-64`` is built with 64
+streams (``-DTB_STREAMS=64``).
 
 The named cases of the ``directed`` run are listed in the table below. After
 each group of commits a status read of every stream is compared with the
@@ -830,32 +805,32 @@ Case                         Expected
 ``idle-after-ack``           Every stream granted and then acknowledged up to ``next_seq``, with
                              ``R`` of 4,000 ticks. ``active_o`` falls within 100 cycles of the
                              last ACK point and stays low for three ticks
-``void-behind-unsent``       Two write errors behind an unsent packet are recorded, the grant
-                             passes them with nothing released, checks find both retained
-                             packets, the ACK point frees the records, and a void slot at
-                             ``send`` of a full ring is reused without an event
+``rewind-behind-unsent``     Two write errors in a row behind a retained and an unsent packet
+                             give one event of count 2, ``head`` at the failed slot, the next
+                             packet in that slot with a number four above the first, no
+                             release, and checks that find every retained packet
 ``release-point-and-probe``  A window base is taken, a base beyond ``next_seq`` or behind is
                              not, grants and checks carry it, a probe answers ``next_seq`` and
                              the base with no slot and moves no pointer or counter
 ``next-seq``                 A ``NEXT_SEQ`` write on an empty ring sets the next sequence
                              number, ACK point and base, across the sequence wrap
-``void-many-streams``        12 void records on six streams that are never granted, and write
-                             errors with nothing unsent on two more, interleaved, with no commit
-                             waiting. Grants of half the streams, checks of every retained
-                             packet, then a void slot at ``send`` with nothing after it
-``void-between-retained``    Two void slots between packets that the ACK point and age keep,
-                             no early release, a check of every retained sequence number, and
-                             an ACK point that passes one void slot
-``void-overflow``            A write error that needs a fifth run with the oldest run retained
-                             releases the two packets below it at once with no commit held,
-                             and checks of them answer ``GrantLeftRing``. The same with all
-                             four runs unsent, each behind one packet, holds a later commit of
-                             another stream, still holds it with the oldest run at ``send``
-                             after one grant, and the second grant ends the wait with one
-                             packet released
+``rewind-many-streams``      Write errors on all eight streams at once, interleaved, six of them
+                             behind a committed packet, with grants on half of them, then
+                             packets in every failed slot, checks of every retained packet, no
+                             release and no commit held
+``rewind-consecutive``       Two errors in a row with a packet behind them (one event of count
+                             3), then three in a row starting at the failed slot, which stops
+                             the stream (``EvDropWriteStop``, count 4), then a good commit in the
+                             failed slot and two more errors, which rewind without a stop
+``rewind-drop-oldest``       A ring of four slots, all being written, with drop-oldest and a
+                             fifth alloc waiting. The oldest commit fails, the alloc takes the
+                             failed slot and nothing counts as drop-oldest
+``slot-always-fails``        Every write to one slot of a stream fails. The stream stops at the
+                             second failure with two events, takes no more packets, and another
+                             stream commits throughout
 ``stale-grant``              A grant for a path other than path A answers ``GrantStale`` with a
-                             zero frame, moves no pointer and is not counted, also with a void
-                             slot at ``send``. After a mode commit that moves path A, a grant
+                             zero frame, moves no pointer and is not counted, also after a
+                             rewind. After a mode commit that moves path A, a grant
                              for the old path is stale and one for the new path is granted.
 ``parity-group``             Members 0 to ``k - 1`` with their fields and a close at the
                              ``k``-th, ``GrantWait`` after it, parity grants with index
@@ -877,25 +852,24 @@ Case                         Expected
                              until its last group's parity done, and taken after it
 ============================ ===================================================================
 
-The reference model (``dv/bufmgr/jsn_bufmgr_ref_pkg.sv``) follows sections 3,
-6.2 and 7. It keeps the void slots of each stream as a set and finds the slot
-of a sequence number by walking down from ``send``, independently of the
-record arithmetic of the design. It predicts every response, note, event and
-counter total, and the number of packets each operation releases early on
-each stream, which every ``stat_reclaim_*`` pulse must match in order. The
-amounts must add up to the ``EARLY_RECLAIM`` pulses at every counter
-check, and the ``directed`` run must see an amount above one
-(``void-overflow``). The time of an alloc, a held commit and a release by age is
-the design's choice, so the testbench observes it (the alloc response, the
-commit note or event, and the scan decision in stage 3) and the model checks
-that it was allowed then, and that no alloc or commit waits longer than 200
-cycles once allowed. The model counts the runs of void slots of a stream
-from its set. A write-error commit that fails in stage 3 must belong to a
-stream with four runs recorded, all unsent, and no run ending at the slot. Handshakes reach the model one cycle
-late, because an alloc or commit answers in the cycle after the next
-operation on its stream may issue. Every released packet is checked against
-``R <= age <= 1.25 R``, every retained packet must be gone by ``1.25 R``, and
-every mode commit and status read must be taken within 32 cycles.
+The reference model (``dv/bufmgr/jsn_bufmgr_ref_pkg.sv``) follows section 4.3
+of the interface specification for write errors and sections 3, 6.2 and 7
+here. It keeps the same counters as the design and finds the slot of a
+sequence number by walking down from ``send``. It predicts every response,
+commit answer, note, event with its number and count, and counter total,
+and the stream of every ``stat_reclaim_*`` pulse. The dropped commit answers
+must equal the model's dropped packets and the sum of the write-error event
+counts at every counter check. The time of an alloc and a release by age is
+the design's choice, so the testbench observes it (the alloc response and
+the scan decision in stage 3) and the model checks that it was allowed then,
+and that no alloc or commit waits longer than 200 cycles once allowed.
+Handshakes reach the model one cycle late, because an alloc or commit
+answers in the cycle after the next operation on its stream may issue.
+Every released packet is checked against ``R <= age <= 1.25 R``, every
+retained packet must be gone by ``1.25 R``, and every mode commit and status
+read must be taken within 32 cycles. The testbench stands in for the ingest,
+so a stopped stream keeps taking packets in the random runs, which changes
+nothing in this unit.
 
 The model predicts the group fields of every frame, every close at ``k`` and
 at a commit, every refusal and the binding table, with a binding free from
@@ -914,33 +888,30 @@ Each random run must reach every case of the random traffic, and a missing
 one is named in the ``FAIL`` line. The ``parity`` runs must also reach
 members on both slots, closes at ``k``, at a commit and by the timeout,
 ``GrantWait``, parity grants answered ``GrantOk`` and ``GrantEmpty``, parity
-done, and all three refusals. A held commit and a release at a fifth run
-are required only in runs with idle streams. The ``write-*`` runs do not
-require reclaims, drop-oldest, alloc waits, void slots skipped at commit or
-checks of packets that left the ring, and the burst runs must reach a
-burst and a run made longer. Backpressure waits
-are not required in ``random-8``, because its only backpressure streams are
-the two age streams, which get too few packets to fill their rings, and the
-log says so. Every run also prints the number of cycles in which the oldest
-commit waited on void slots of a stream outside its idle periods, the
-longest wait of any kind, the longest wait of a commit on the port and the
-most runs one stream held. The table below gives them for the runs with
-write errors (``make test-bufmgr``). ``random-7`` and ``random-8`` reach the
-fifth run on purpose, with 25% and 40% write errors on streams without
-grants.
+done, and all three refusals. Runs with write errors must reach a rewind
+with packets behind it, a discarded commit and a commit that ends a watch,
+and runs with 25% or more errors also a stop and an error on a discarded
+packet. The ``write-*`` runs do not require reclaims, drop-oldest, alloc
+waits or checks of packets that left the ring, and the burst runs must
+reach a burst. Backpressure waits are not required in ``random-8``, because
+its only backpressure streams are the two age streams, which get too few
+packets to fill their rings, and the log says so. Every run also prints the
+rewinds, discarded commits, stops, the packets dropped, the most packets in
+one event and the longest wait of a commit on the port. The table below
+gives them for the runs with write errors (``make test-bufmgr``).
 
-================== ============================= ============ ============== =========
-Run                Waiting cycles outside idle   Longest wait Longest on the Most runs
-                   periods                       (cycles)     port (cycles)
-================== ============================= ============ ============== =========
-``random-7``       744                           2,315        2,311          4
-``random-8``       132                           2,126        2,135          4
-``random-9``       0                             0            14             4
-``write-burst-1``  0                             0            15             1
-``write-burst-8``  0                             0            18             1
-``write-burst-64`` 0                             0            11             3
-``write-random``   0                             0            20             3
-================== ============================= ============ ============== =========
+================== ======= ========= ===== ======= ============ ==============
+Run                Rewinds Discarded Stops Dropped Most in one  Longest on the
+                                                   event        port (cycles)
+================== ======= ========= ===== ======= ============ ==============
+``random-7``       707     338       161   1,045   5            15
+``random-8``       1,779   1,229     717   3,008   5            14
+``random-9``       1,136   476       451   1,612   5            15
+``write-burst-1``  37      22        24    59      4            17
+``write-burst-8``  143     71        76    214     3            15
+``write-burst-64`` 156     7         18    163     2            11
+``write-random``   196     112       1     308     4            27
+================== ======= ========= ===== ======= ============ ==============
 
 The ``parity`` runs also print the longest time, in cycles, from a group
 becoming due for its timeout close to the close decision. The table below
@@ -966,14 +937,12 @@ Assertion                  Checks
 ========================== =========================================================
 ``a_*_stable``             Valid held and data stable until ready, on every input port
 ``a_ready_low_in_reset``   No ready in reset
-``a_commit_in_order``      A commit names the stream's ``commit`` slot
+``a_commit_in_order``      A commit with nothing to discard names the stream's ``commit`` slot
 ``a_pointer_order``        ``tail <= send <= commit <= head`` after every operation
 ``a_ring_bound``           ``head - tail <= N`` after every alloc
-``a_void_range``           Every run is at least one slot long and lies in ``[tail, commit)``
-``a_void_order``           Valid records form a prefix, ordered, with a packet between two runs
-``a_void_not_granted``     No read of a slot inside a run
-``a_void_hold``            A held commit has a write error, all four records taken and unsent,
-                           and no run ending at its slot
+``a_rewind``               A write-error event leaves ``head`` at ``commit``, ``watch`` set and
+                           ``discard`` one below the event's count (unless saturated)
+``a_stop_watched``         A stop comes only from a live write error on a watched slot
 ``a_seq_no_overwrite``     No ``NEXT_SEQ`` write is lost
 ``a_probe_no_slot``        A probe frame carries no slot and no address
 ``a_stale_grant_idle``     A stale grant writes no table word, registers no read and counts nothing
@@ -987,8 +956,6 @@ Assertion                  Checks
 ``a_scan_interval``        The held scan target is visited within seven cycles, not counting
                            the cycles and pass of a register request on it
 ``a_queue_no_overflow``    The configuration write queue never overflows
-``a_early_debt``           The early reclaim count does not overflow
-``a_reclaim_amount``       An operation releases fewer than 2^17 packets early
 ``a_active_inputs``        ``active_o`` is high with every request the unit can take
 ``a_active_rams``          No pointer table, configuration or tick RAM enable while ``active_o`` is low
 ``a_no_collision``         No read and write of one RAM address in a cycle (in the wrapper)
@@ -1013,19 +980,22 @@ Assertion                  Checks
 The design departs from the first description of the unit in the places
 below, each for the reason given:
 
-* Void slots are kept as four runs per stream in the pointer table, and a
-  passed void slot stays in the ring until ``tail`` passes it. A shared
-  table let write errors of streams that were never granted hold every
-  commit, and two single slots per stream let any burst of three write
-  errors hold every commit or release retained packets early. A run takes
-  a burst of any length, so only write errors in five separate places of
-  one stream's ring reach the last two rules of section 3.3.
-* A write error that needs a fifth run of a stream whose oldest run is
-  retained releases the packets up to that run at once instead of waiting
-  for ``tail``. Waiting would hold the single commit port, and with it the
-  commits of every stream, for up to ``1.25 R``.
-* A full ring reuses a void slot at ``send`` without a drop, so a void slot is
-  never reported a second time as ``EvDropOldest``.
+* A DRAM write error sets the stream's ``head`` back to the failed slot
+  instead of leaving an empty slot in the ring. The tables of empty slots
+  used before (one shared table, two single slots per stream, four runs per
+  stream) each let write errors of one stream hold every commit or release
+  retained packets early, and no fixed number of records per stream can
+  avoid that. The packets behind the failed one are discarded by a count in
+  the pointer table, which needs no field in the ingest interfaces.
+* The drop-oldest event carries the slot number, not the packet number
+  (interface specification, section 9.1). After a rewind the packet numbers
+  of the unsent packets have gaps, and only the descriptors in memory hold
+  them, so the packet number of a dropped packet would need storage per
+  ring slot.
+* The buffer manager answers every commit on ``commit_rsp_*``. The ingest
+  hands a commit over before the buffer manager knows whether it is
+  discarded, so ``PACKETS_INGESTED``, ``WRITE_ERROR`` and the byte statistics
+  are counted at the answer, and the ingest frees the record there.
 * An issue register was added ahead of the RAM address for timing. The
   per-stream stall still covers three stages, because the write stage lands
   before the next read of its stream.
@@ -1076,22 +1046,20 @@ The points in the list below are open.
   the model. A timeout close is accepted against the tick count at its
   decision, which can be up to one tick later than the walk's comparison.
 
-* A write error that needs a fifth run of one stream whose four runs are
-  all unsent waits (section 3.3), and the single commit port holds every
-  later commit of every stream behind it. The wait is bounded by grants of
-  that stream, not by time. A stream that is never granted and whose ring
-  does not fill holds it without end, which ``random-7`` and ``random-8``
-  show with 25% and 40% write errors. With the oldest run retained the
-  packets below it are released early instead. Removing both cases needs
-  storage per ring slot (up to 2^16 per stream, 8 Mbit at full size) or the
-  loss of unsent packets, and the specification states neither.
+* A packet that the ingest accepted before its stream stopped is still
+  written into the failed slot, and a failure there sends another
+  ``EvDropWriteStop`` (section 3.3), up to 16 of them. The specification
+  does not say whether such a packet is kept.
+* A write error drops the packets of its stream still being written,
+  whether or not their own writes succeed. With one failing slot and a
+  steady flow this loses every packet in flight each time, which the
+  stop after the second failure bounds.
 * The specification states the 1.25 R bound for every ``R`` of 16 ticks or
   more. It holds only under the condition of section 6.4, which depends on
   ``TICK_DIV``, the number of scanned streams and the spacing of register
   requests.
-* The ``ops`` run ties the record inputs of the operation logic to empty
-  records. The void rules are exercised by the ``directed`` and ``random``
-  runs.
+* The ``ops`` run checks stale grants after a rewind but not the commit
+  rules, which the ``directed`` and ``random`` runs cover.
 * Grants, ACK points and commits have no starvation guard. A steady flow of
   commits on one stream could delay its grants.
 * The timing of section 10 is out of date, and ``make synth`` and

@@ -36,8 +36,8 @@ acts on it.
    b_i --> response tracker --> record --> commit_o             burst queue
 
 Several packets are in flight at once. A packet holds one of 16 packet
-records from its first beat until its commit is taken, so the records are
-also the commit queue.
+records from its first beat until the buffer manager answers its commit, so
+the records are also the commit queue.
 
 2 Ports
 =======
@@ -62,10 +62,13 @@ Port                  Dir   Type              Function
 ``alloc_req_ready_i`` in    logic
 ``alloc_req_o``       out   ``alloc_req_t``
 ``alloc_rsp_valid_i`` in    logic             Allocation response, in request order
-``alloc_rsp_i``       in    ``alloc_rsp_t``   Stream, absolute slot and slot address
+``alloc_rsp_i``       in    ``alloc_rsp_t``   Stream, absolute slot, slot address and packet number
 ``commit_valid_o``    out   logic             Commit request, in packet order
 ``commit_ready_i``    in    logic
 ``commit_o``          out   ``commit_req_t``  Stream, slot and write error
+``commit_rsp_valid_i``   in logic             Commit answer, one per commit, in commit order
+``commit_rsp_i``      in    ``commit_rsp_t``  Stream, packet dropped, stream stopped
+``stopped_o``         out   streams x 1 bit   Streams stopped by a repeated write error, for ``STATUS`` bit 1
 ``aw_valid_o``        out   logic             AXI write address
 ``aw_ready_i``        in    logic
 ``aw_o``              out   ``axi_addr_t``    ID always 0, length at most 15
@@ -77,7 +80,7 @@ Port                  Dir   Type              Function
 ``b_i``               in    ``axi_bresp_t``   ID ignored
 ``count_o``           out   ``count_pulse_t`` Counter increments, one cycle after the event
 ``active_o``          out   logic             Activity, enable of the unit's clock gate
-``stat_commit_valid_o``   out logic           Statistics pulse of a packet committed without error
+``stat_commit_valid_o``   out logic           Statistics pulse of a packet kept by the buffer manager
 ``stat_commit_o``     out   ``stat_stream_t`` Stream and payload bytes of that packet
 ``stat_protocol_valid_o`` out logic           Statistics pulse of a protocol error
 ``stat_protocol_o``   out   ``stat_stream_t`` Stream of the transfer, amount 1
@@ -85,7 +88,7 @@ Port                  Dir   Type              Function
 
 The parameters are ``Cfg`` (``jsn_cfg_t``, sizes from ``num_streams`` and
 ``stage_beats``) and the type parameters ``alloc_req_t``, ``alloc_rsp_t``,
-``commit_req_t`` and ``stat_stream_t``.
+``commit_req_t``, ``commit_rsp_t`` and ``stat_stream_t``.
 
 3 Configuration
 ===============
@@ -102,7 +105,13 @@ SEGMENT    bits 7:0 128     Segment size in beats, looked up at a packet's first
 ========== ======== ======= ================================================
 
 Both lookups read the flops before the write of the same cycle, so a write
-that meets a first beat applies from the next transfer or packet. The register
+that meets a first beat applies from the next transfer or packet.
+
+A commit answer with ``stopped`` set stops its stream, and a CTRL write with
+bit 0 clear ends the stop. A stream that is stopped is treated as disabled
+at the first beat of a transfer. The stop bit is read in the same way as the
+enable, and a stop and a CTRL write of the same cycle leave the stream
+stopped. The register
 unit refuses SEGMENT values outside 1 to 128, and an assertion checks that
 none arrives.
 
@@ -120,7 +129,8 @@ in the table below, in order of precedence.
 =============================================== =========================================================
 Beat                                            Outcome
 =============================================== =========================================================
-First beat, stream disabled or beyond the table Transfer discarded up to ``tlast``, ``CntIngestDisabled``
+First beat, stream disabled, stopped or beyond  Transfer discarded up to ``tlast``, ``CntIngestDisabled``
+the table
 Later beat of a discarded transfer              Discarded
 Protocol error                                  Beat discarded, open packet closed at the previous beat,
                                                 rest of the transfer discarded, ``CntIngestProtocol``
@@ -236,20 +246,22 @@ macros are full, and the buffer holds 8 KB.
 6 Packet records
 ================
 
-Six pointers of five bits (record index and wrap) walk the 16 records in the
-same order: open, allocation request, allocation response, burst schedule,
-write response and commit. A record is free when commit has passed it. The
-fields of a record are given in the table below.
+Seven pointers of five bits (record index and wrap) walk the 16 records in
+the same order: open, allocation request, allocation response, burst
+schedule, write response, commit and commit answer. A record is free when
+the commit answer has passed it. The fields of a record are given in the
+table below.
 
 ============= ====== ======================== ==========================================
 Field         Bits   Written at               Read by
 ============= ====== ======================== ==========================================
-stream        7      Open                     Allocation request, descriptor, commit
+stream        7      Open                     Allocation request, descriptor, commit, answer
 sample time   64     Open                     Descriptor
 beats         8      Every written beat       Burst scheduler
-slot          32     Allocation response      Descriptor (packet number), commit
+slot          32     Allocation response      Commit
+packet number 32     Allocation response      Descriptor
 address       40     Allocation response      Burst scheduler
-length        14     Close                    Descriptor
+length        14     Close                    Descriptor, answer
 checksum      16     Close                    Descriptor
 closed        1      Open (clear), close      Burst scheduler
 bursts        4      Descriptor burst loaded  Response tracker
@@ -299,10 +311,12 @@ burst count. Any response other than OKAY on any burst of the packet marks it
 with a write error. After the last response the tracker moves on, and the
 record becomes ready to commit.
 
-Commits are presented in record order with stream, slot and write error. A
-commit without error pulses ``CntPacketsIngested`` and one with error pulses
-``CntWriteError``, once per packet. The buffer manager drops a packet with a
-write error and reports the drop event.
+Commits are presented in record order with stream, slot and write error. The
+buffer manager answers each one in the same order. It drops a packet with a
+write error and every packet of the same stream allocated after it, and
+reports one drop event for them. An answer marked dropped pulses
+``CntWriteError`` and any other pulses ``CntPacketsIngested``, once per
+packet, so ``WRITE_ERROR`` counts every packet a write error drops.
 
 A count of bursts whose AW was taken and whose response has not come back
 detects stray responses. A response that arrives while the count is zero is
@@ -374,9 +388,9 @@ Counter                Pulse
 ====================== ======================================================
 ``CntIngestDisabled``  First beat of a transfer to a disabled stream
 ``CntIngestProtocol``  First protocol error of a transfer
-``CntWriteError``      Commit taken with write error
+``CntWriteError``      Commit answered as dropped
 ``CntStrayWriteResp``  Write response with no burst outstanding
-``CntPacketsIngested`` Commit taken without error
+``CntPacketsIngested`` Commit answered as kept
 ====================== ======================================================
 
 Two statistics outputs to ``jsn_stats`` are registered beside the counter
@@ -385,7 +399,7 @@ pulses with ``CntPacketsIngested`` and carries the record's stream and
 payload length in bytes (the descriptor's length, 1 to 8,192).
 ``stat_protocol_valid_o`` pulses with ``CntIngestProtocol`` and carries the
 stream of the transfer, taken from its first beat, with an amount of 1. A
-packet committed with a write error gives no statistics pulse.
+dropped packet gives no statistics pulse.
 
 12 Power
 ========
@@ -407,8 +421,8 @@ terms below and is combinational from the unit's flops and inputs.
 * Reset, and the first cycle after it, in which the burst queue raises its
   ready. A reset held from power-up has no falling edge, so it is applied by
   the clock.
-* A configuration write, an ingest beat offered, an allocation response and
-  a write response, whatever their content.
+* A configuration write, an ingest beat offered, an allocation response, a
+  commit answer and a write response, whatever their content.
 * An allocation request or commit waiting to be taken, a burst the scheduler
   can load, AW or W valid, an entry in the burst queue, and outstanding
   bursts.
@@ -441,6 +455,7 @@ Assertion                  Check
 ``a_burst_queue_overflow`` No burst loaded while the burst queue is full
 ``a_response_expected``    No allocation response without a request outstanding
 ``a_response_stream``      Allocation response is for the stream of the record it fills
+``a_answer_expected``      Commit answer only with a commit outstanding, for its stream
 ``a_response_aligned``     Slot address is 64-byte aligned
 ``a_outstanding_bound``    Outstanding bursts within 16 packets of at most 10 bursts
 ``a_aw_len``               AWLEN at most 15
@@ -472,8 +487,10 @@ clock (section 15.1).
 ``dv/ingest/tb_ingest.sv`` runs the unit in ``JsnCfgSmall`` with an AXI4-Stream
 source (random ``tvalid`` gaps, protocol faults on chosen beats), a buffer
 manager stand-in (allocation answers in request order after a random delay,
-a hold switch, small rings that wait for commits, random ``ready`` on
-requests and commits), an AXI write slave (random AWREADY and WREADY, write
+with packet numbers that run ahead of the slots, a hold switch, small rings
+that wait for commits, random ``ready`` on requests and commits, commit
+answers one to six cycles after the commit that drop chosen packets and stop
+their streams), an AXI write slave (random AWREADY and WREADY, write
 responses after a random latency in order, error responses on chosen or
 random bursts, stray responses after reset) and a sparse memory. The
 reference model (``dv/ingest/tb_ingest_pkg.sv`` and the model functions of
@@ -521,7 +538,9 @@ disabled       Disabled and out-of-range streams, errors inside a disabled trans
 protocol       Every protocol error kind on first beats, middle beats, last beats and the first
                beat after a segment boundary, several errors in one transfer
 write_error    Error responses on a payload burst, on a descriptor, on both and on two bursts of
-               one packet, then 8% random errors under backpressure
+               one packet, then 8% random errors under backpressure, then 15% of the other
+               packets answered as dropped and 15% of the drops stopping their stream, and a
+               CTRL write with bit 0 clear and one with bit 0 set that resume every stream
 alloc_hold     Allocation held until staging fills and TREADY drops, two-slot ring with slow commits
 random         400 transfers on six streams with random segment sizes, lengths, faults, errors,
                backpressure, and segment changes of a disabled stream

@@ -74,6 +74,7 @@ Port                      Dir   Type                 Function
 ``status_rsp_i``          in    ``stream_state_t``   Pointers and next sequence number
 ``event_valid_i``         in    logic                Drop event from the buffer manager, never held
 ``event_i``               in    ``event_t``
+``stream_stopped_i``      in    streams x 1 bit      Streams stopped by a repeated write error, from the ingest
 ``unrec_valid_i``         in    logic                Unrecoverable event from the retransmit scheduler
 ``unrec_ready_o``         out   logic                Low while the event queue is full
 ``unrec_i``               in    ``event_t``
@@ -303,7 +304,8 @@ Path ``SHIFT``             11:8 (g) and 3:0 (n)           0
 
 ``CLOCK_ENABLE`` drives ``clock_enable_o`` from its flops, one bit per
 clock gate in the order of ``clock_gate_e``. ``EVENT_THRESHOLD`` is kept in
-``jsn_regs_events``. ``STATUS`` bit 0 reads ``CTRL`` bit 0 of the stream.
+``jsn_regs_events``. ``STATUS`` bit 0 reads ``CTRL`` bit 0 of the stream and
+bit 1 its bit of ``stream_stopped_i``.
 
 The path registers are kept in ``jsn_regs_path`` as flops, 233 bits per path
 (7,456 for 32 paths), each loaded only by a write to it. ``RATE`` reads back

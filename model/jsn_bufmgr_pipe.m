@@ -15,6 +15,10 @@ const
   PORTS       : 2;
   OUTSTANDING : 1;
 
+  -- packets allocated and not yet handed to the commit port, live ones
+  -- and those to be discarded behind a write error
+  WRITING     : 2 * SLOTS - 1;
+
   -- stream 0 takes every operation, stream 1 only grants and read done
   MAIN        : 0;
   OTHER       : 1;
@@ -38,6 +42,7 @@ type
 
   -- a held alloc waits for a read done of its tag or for another operation
   request_t : enum { req_idle, req_pending, req_issued, req_wait_read, req_wait_op };
+  writing_t : 0..WRITING;
 
   pointers_t : record
     head      : ptr_t;
@@ -47,6 +52,8 @@ type
     next_seq  : seq_t;
     ack       : seq_t;
     policy    : policy_t;
+    discard   : count_t;
+    watch     : boolean;
   end;
 
   -- one request source with one outstanding request
@@ -55,6 +62,8 @@ type
     stream    : stream_t;
     seq       : seq_t;
     entry     : entry_t;
+    slot      : ptr_t;
+    failed    : boolean;
   end;
 
   -- pipeline stage
@@ -70,6 +79,7 @@ type
     hit_done  : boolean;
     fill      : boolean;
     slot      : ptr_t;
+    failed    : boolean;
   end;
 
   flight_t : record
@@ -80,7 +90,7 @@ type
   end;
 
   -- checker's view of slots and reads
-  slot_state_t : enum { slot_free, slot_writing, slot_ready, slot_sent };
+  slot_state_t : enum { slot_free, slot_writing, slot_ready, slot_sent, slot_discarding };
   ghost_slot_t : record
     state     : slot_state_t;
     seq       : seq_t;
@@ -109,7 +119,10 @@ var
 
   ghost_slot    : array [slot_t] of ghost_slot_t;
   ghost_read    : array [entry_t] of read_state_t;
-  uncommitted   : count_t;
+
+  -- slots of the packets the segmenter is writing, in allocation order
+  writing       : array [0..WRITING-1] of ptr_t;
+  writing_count : writing_t;
 
 -- ==========================================================================
 -- Arithmetic
@@ -273,12 +286,37 @@ begin
 
   switch op.kind
 
-  -- commit
+  -- commit. Packets behind a failed one are discarded first. A write
+  -- error of a live packet sets head back to its slot, and a second
+  -- failure of that slot stops the stream.
   case op_commit:
-    assert op.pointers.commit != op.pointers.head "commit with no slot allocated";
-    assert ghost_slot[slot_of(op.pointers.commit)].state = slot_writing "commit of a slot not written";
-    ghost_slot[slot_of(op.pointers.commit)].state := slot_ready;
-    pointers.commit := ptr_add(op.pointers.commit, 1);
+    if op.pointers.discard != 0 then
+      assert op.slot != op.pointers.commit "discarded packet at the commit point";
+      if ghost_slot[slot_of(op.slot)].state = slot_discarding then
+        release_slot(op.slot);
+      endif;
+      pointers.discard := op.pointers.discard - 1;
+    else
+      assert op.slot = op.pointers.commit "live commit of a slot other than the commit point";
+      assert op.pointers.commit != op.pointers.head "commit with no slot allocated";
+      assert ghost_slot[slot_of(op.pointers.commit)].state = slot_writing "commit of a slot not written";
+      if op.failed then
+        a := op.pointers.commit;
+        while a != op.pointers.head do
+          undefine ghost_slot[slot_of(a)];
+          ghost_slot[slot_of(a)].state := slot_discarding;
+          a := ptr_add(a, 1);
+        endwhile;
+        release_slot(op.pointers.commit);
+        pointers.discard := ptr_diff(op.pointers.head, op.pointers.commit) - 1;
+        pointers.head    := op.pointers.commit;
+        pointers.watch := true;
+      else
+        ghost_slot[slot_of(op.pointers.commit)].state := slot_ready;
+        pointers.commit := ptr_add(op.pointers.commit, 1);
+        pointers.watch  := false;
+      endif;
+    endif;
     clear_source(commit_source);
 
   -- ACK release
@@ -360,9 +398,11 @@ begin
                  & flight[e].slot = slot_of(op.pointers.head))
           "slot overwritten while its read is in flight";
       endfor;
+      undefine ghost_slot[slot_of(op.pointers.head)];
       ghost_slot[slot_of(op.pointers.head)].state := slot_writing;
       pointers.head := ptr_add(op.pointers.head, 1);
-      uncommitted := uncommitted + 1;
+      writing[writing_count] := op.pointers.head;
+      writing_count := writing_count + 1;
       clear_source(alloc_source);
     endif;
 
@@ -412,6 +452,10 @@ begin
   if k = op_ack | k = op_retx_check then
     op.seq := source.seq;
   endif;
+  if k = op_commit then
+    op.slot  := source.slot;
+    op.failed := source.failed;
+  endif;
   if k = op_grant | k = op_retx_check then
     found := false;
     for e : entry_t do
@@ -459,7 +503,7 @@ begin
     if op.kind = op_ack | op.kind = op_retx_check then
       op.seq := seq_sub(op.seq, j);
     endif;
-    if !isundefined(op.fill) & op.fill then
+    if (op.kind = op_commit | !isundefined(op.fill) & op.fill) & !isundefined(op.slot) then
       op.slot := ptr_sub(op.slot, k);
     endif;
     if !isundefined(op.pointers.head) then
@@ -511,6 +555,14 @@ begin
     if retx_source.state != req_idle then
       retx_source.seq := seq_sub(retx_source.seq, j);
     endif;
+    if commit_source.state = req_pending then
+      commit_source.slot := ptr_sub(commit_source.slot, k);
+    endif;
+    for i : 0..WRITING-1 do
+      if i < writing_count then
+        writing[i] := ptr_sub(writing[i], k);
+      endif;
+    endfor;
   endif;
 end;
 
@@ -528,11 +580,14 @@ begin
   pointers.next_seq := 0;
   pointers.ack      := 0;
   pointers.policy   := policy;
+  pointers.discard  := 0;
+  pointers.watch    := false;
   for i : slot_t do
     undefine ghost_slot[i];
     ghost_slot[i].state := slot_free;
   endfor;
-  uncommitted := 0;
+  undefine writing;
+  writing_count := 0;
   for e : entry_t do
     undefine flight[e];
     flight[e].valid    := false;
@@ -650,14 +705,26 @@ begin
   alloc_source.stream := MAIN;
 end;
 
-rule "commit request"
-  commit_source.state = req_idle & uncommitted > 0
-==>
-begin
-  uncommitted          := uncommitted - 1;
-  commit_source.state  := req_pending;
-  commit_source.stream := MAIN;
-end;
+-- The segmenter hands commits over in allocation order, each with or
+-- without a write error
+ruleset failed : boolean do
+  rule "commit request"
+    commit_source.state = req_idle & writing_count > 0
+  ==>
+  begin
+    commit_source.state  := req_pending;
+    commit_source.stream := MAIN;
+    commit_source.slot   := writing[0];
+    commit_source.failed := failed;
+    for i : 0..WRITING-2 do
+      if i + 1 < writing_count then
+        writing[i] := writing[i + 1];
+      endif;
+    endfor;
+    writing_count := writing_count - 1;
+    undefine writing[writing_count];
+  end;
+endruleset;
 
 ruleset p : port_t do
   rule "grant request"
@@ -735,8 +802,13 @@ invariant "unsent slots are committed or being written"
 invariant "no slot written while its read is in flight"
   forall e : entry_t do
     ghost_read[e] != read_busy | flight[e].stream != MAIN
-    | ghost_slot[flight[e].slot].state != slot_writing
+    | (ghost_slot[flight[e].slot].state != slot_writing
+       & ghost_slot[flight[e].slot].state != slot_discarding)
   endforall;
+
+invariant "every packet being written is live or to be discarded"
+  writing_count + (commit_source.state = req_idle ? 0 : 1)
+  = ptr_diff(pointers.head, pointers.commit) + pointers.discard;
 
 invariant "every registered read holds an entry"
   forall e : entry_t do
@@ -816,6 +888,29 @@ cover "drop-oldest waits for a commit"
 cover "alloc refused under backpressure"
   full_operates() & stage[3].pointers.tail = stage[3].pointers.send
   & stage[3].pointers.policy = backpressure;
+
+function commit_fails() : boolean;
+begin
+  return stage[3].valid & stage[3].kind = op_commit & stage[3].failed;
+end;
+
+cover "write error with a packet behind it"
+  commit_fails() & stage[3].pointers.discard = 0
+  & ptr_diff(stage[3].pointers.head, stage[3].pointers.commit) > 1;
+
+cover "write error of a packet being discarded"
+  commit_fails() & stage[3].pointers.discard != 0;
+
+cover "failed slot fails again"
+  commit_fails() & stage[3].pointers.discard = 0 & stage[3].pointers.watch;
+
+cover "write error frees the slot a drop-oldest alloc waits for"
+  commit_fails() & stage[3].pointers.discard = 0 & alloc_source.state = req_wait_op
+  & stage[3].pointers.policy = drop_oldest
+  & ptr_diff(stage[3].pointers.head, stage[3].pointers.tail) = SLOTS;
+
+cover "alloc of the failed slot"
+  alloc_operates() & stage[3].pointers.watch & stage[3].pointers.head = stage[3].pointers.commit;
 
 cover "grant held, every entry valid or reserved"
   grant_source[0].state = req_pending & !any_entry_free();

@@ -815,7 +815,7 @@ module jsn_ingest
                    alloc_rsp_valid_i |-> alloc_rsp_i.stream == rec_stream[response_index])
   else $error("jsn_ingest: allocation response for another stream");
 
-  a_commit_response_expected :
+  a_answer_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
                    commit_rsp_valid_i |-> (counted_ptr != commit_ptr) &&
                    (commit_rsp_i.stream == rec_stream[counted_index]))
