@@ -225,9 +225,9 @@ The following are not in the message model:
 ------------
 
 The pipeline model follows the buffer manager as described in
-``doc/unit_bufmgr.rst`` and built in ``rtl/core/jsn_bufmgr*.sv`` in the working
-tree on top of commit 6486cd8 (five stages, issue register in front of the
-address stage, per-stream void records). Both were read again before the
+``doc/unit_bufmgr.rst`` and built in ``rtl/core/jsn_bufmgr*.sv`` (five stages,
+issue register in front of the address stage, write errors by rewind of
+``head`` and a count of commits to discard). Both were read again before the
 results below were taken. The RTL names its stage registers ``s0_q`` to
 ``s3_q`` for stages 1 to 4.
 
@@ -354,8 +354,8 @@ The checks are listed in the table below.
 
 The following are not in the pipeline model:
 
-* write errors and the void records, so the slot mapping across void slots
-  and the held commit are covered only by ``make test-bufmgr``,
+* the packet numbers, the drop event counts and the stop of a stream, which
+  are covered only by ``make test-bufmgr``,
 * probes, mode commits, status reads, ``NEXT_SEQ`` writes, configuration
   writes and the window base,
 * the register request classes, the promotion after 15 cycles and the scan
