@@ -1050,6 +1050,10 @@ The points in the list below are open.
   written into the failed slot, and a failure there sends another
   ``EvDropWriteStop`` (section 3.3), up to 16 of them. The specification
   does not say whether such a packet is kept.
+* The ``watch`` bit is kept through a stop and a new ``RING_BASE``, so after
+  the ring has been moved one failure of the watched slot number stops the
+  stream again. The specification names only a repeated failure of the same
+  slot.
 * A write error drops the packets of its stream still being written,
   whether or not their own writes succeed. With one failing slot and a
   steady flow this loses every packet in flight each time, which the
