@@ -554,19 +554,23 @@ throughput     8,192-byte segments with no backpressure, measured over 10,000 cy
 ------------
 
 All four runs pass with the gated clock. The gate is open in more than 99%
-of the cycles of each run, because every phase keeps the unit busy. The cover counts of seed 1 are in the table below.
+of the cycles of each run, because every phase keeps the unit busy. The
+cover counts of seed 1 are in the table below. A record is now held until
+the commit answer, so more cycles have 16 packets open than before.
 
 ================================================ ===========
 Cover count                                      Seed 1
 ================================================ ===========
-Cycles with 16 packets open                      6,493
-W beats taken before their AW                    384
-Payload bursts cut short at a 1 KB boundary      602
-Payload bursts with an error response            61
+Cycles with 16 packets open                      10,718
+W beats taken before their AW                    422
+Payload bursts cut short at a 1 KB boundary      534
+Payload bursts with an error response            71
 Descriptor bursts with an error response         49
 Packets closed by a protocol error               20
 Beats accepted in the first cycle after reset    2
 Enable writes in the cycle of a first beat       2
+Commits answered as dropped                      138
+Streams stopped by a commit answer               5
 ================================================ ===========
 
 The testbench does not run the full-size configuration, which is only linted,

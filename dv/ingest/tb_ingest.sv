@@ -1589,6 +1589,8 @@ module tb_ingest;
       tb_error("a cover count was never reached");
     end
 
+    $display("cover: commits answered as dropped %0d, streams stopped %0d", cover_dropped_answers,
+             cover_stops);
     $display("gate: open in %0d of %0d cycles", gate_open_cycles, gate_cycles);
 
     if (errors == 0) $display("PASS tb_ingest");
