@@ -157,7 +157,7 @@ failed. It is cleared by the next packet that commits there, so only a
 second failure of the same slot sets ``stopped``.
 
 ``discard`` never exceeds ``N - 1``, and a live commit finds it at zero, so
-a rewind never meets discards of an earlier one. Pointers in ``[tail,
+a rewind never meets discards of an earlier one. The slots in ``[tail,
 commit)`` stay contiguous, no retained packet is released and no other
 stream is held, whatever the number of write errors.
 
