@@ -441,7 +441,17 @@ rate, so lateness does not accumulate. A stream takes the path A of its mode
 and that path's port. A frame may start up to 260 cycles before or after its
 ideal time. A new rate applies from the stream's next departure. A stream
 whose next ideal time has passed when its next packet commits restarts its
-schedule. A stream with rate 0 does not send.
+schedule.
+
+A stream with rate 0 sends no data frames, but the parity frames it owes
+(section 6.9) still leave. Each is due as soon as the previous frame of the
+stream has been granted, so they follow one another at the pace that the
+path's bucket allows (section 8.4), in index order, and the group's context
+is freed after the last of them. This holds for groups closed before the
+rate became 0 and for groups closed later by the timeout. With a
+``GROUP_TIMEOUT`` of 0, an open group of a stream with rate 0 stays open
+until a mode commit of the stream closes it short. A non-zero rate written
+afterwards restarts the stream's schedule as after any idle time.
 
 A two-path stream (``MODE`` bit 2) keeps one pacing schedule and sends each
 data frame on path A or path B. It keeps one signed accumulator ``D``, which
