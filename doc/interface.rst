@@ -1052,7 +1052,7 @@ c  Name                Counts
 3  RETRANSMITTED       Departures of retransmitted frames
 4  PARITY_FRAMES       Departures of parity frames
 5  PROBES              Departures of probe frames
-6  DROPS               Drop events of the stream (drop-oldest and write error)
+6  DROPS               Packets of the stream dropped by drop-oldest or a write error
 7  UNRECOVERABLE       Unrecoverable events accepted by the event queue
 8  EARLY_RECLAIMS      Retained packets released early (``EARLY_RECLAIM``)
 9  PROTOCOL_ERRORS     Ingest transfers of the stream ended by a protocol error
@@ -1075,10 +1075,14 @@ the bytes of its beats whose ``tkeep`` bits are set, headers included. A
 frame counts on the path in its application header and on the port that sent
 it, aborted frames included. The aborting beat that each egress port sends
 after an engine reset (section 2.2) counts as a frame and an abort of the
-port, and on no path or stream. A drop is counted whether or not its event finds
-room in the event queue, so ``DROPS`` and ``UNRECOVERABLE`` of each stream
-are exact, and together with the events read they tell software how many
-events were lost for the stream.
+port, and on no path or stream. A drop event of any kind (1, 2 or 4, section
+9.1) adds its count to ``DROPS``, so ``DROPS`` equals the packets dropped.
+A drop is counted whether or not its event finds room in the event queue, so
+``DROPS`` and ``UNRECOVERABLE`` of each stream are exact, and together with
+the events read they tell software how many events were lost for the stream.
+Every count is kept whatever the rate and order of the events, including
+drops and unrecoverable events in every cycle, protocol errors back to back
+and rate decreases of every path in consecutive cycles.
 
 A read returns every count of an event that happened at least 32 cycles
 before the read's setup phase. A counter address whose ``c`` is not in the

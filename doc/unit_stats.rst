@@ -12,12 +12,18 @@ read-modify-write, one operation per bank and cycle. Each RAM word holds a
 pair of counters, low half and high half, chosen so that one event changes
 one word of a bank at most. The six port counters are flops.
 
-Every count source writes into its own small queue in front of the bank it
-updates, and each bank takes one queue head per cycle in round-robin order.
-A register read is an operation of the same pipeline with priority over the
-queues, so it sees every update issued before it, including one still on
-its way into the RAM. No input has a ready, and at the rates of section 5
-no count is dropped.
+The sources of the ingest, departure and path banks write into small
+queues in front of their bank, and each bank takes one queue head per cycle
+in round-robin order. The five sources of the event bank (drops,
+unrecoverable events, early reclaims, protocol errors and rate decreases)
+instead add their counts into a table of pending amounts with one entry per
+counter (section 5.2), which a drain empties into the RAM one word per
+cycle. A table entry merges any number of counts, so no event source is
+limited in rate and none waits. A register read is an operation of the
+bank pipeline with priority over the queues and the drain, so it sees every
+update issued before it, including one still on its way into the RAM. A
+read of an event counter also adds the counter's pending amount. No input
+has a ready, and no count is lost.
 
 The unit is split into the modules in the table below.
 
@@ -27,6 +33,8 @@ Module                 Content
 ``jsn_stats``          Source mapping, read decode and response, activity
 ``jsn_stats_bank``     Source queues, round robin, read-modify-write pipeline, word
                        valid flags and the ``jsn_ram_1r1w`` of one bank
+``jsn_stats_merge``    Pending amounts of the event bank, drain and read of a
+                       pending amount
 ``jsn_stats_egress``   Frame tracking, byte sum and the three counters of one port
 ====================== ===============================================================
 
@@ -44,11 +52,11 @@ Port                    Dir Type                      Function
 ``commit_valid_i``      in  logic                     Packet committed
 ``commit_i``            in  ``stat_stream_t``         Stream and payload bytes
 ``protocol_valid_i``    in  logic                     Ingest protocol errors
-``protocol_i``          in  ``stat_stream_t``         Stream and number of transfers
+``protocol_i``          in  ``stat_stream_t``         Stream. Each pulse counts one transfer, the amount is not used
 ``reclaim_valid_i``     in  logic                     Early reclaims
 ``reclaim_i``           in  ``stat_stream_t``         Stream and number of packets, up to 2^17 - 1
 ``drop_valid_i``        in  logic                     Event from the buffer manager
-``drop_i``              in  ``event_t``               Counted when the kind is ``EvDropOldest`` or ``EvDropWrite``
+``drop_i``              in  ``event_t``               Kinds ``EvDropOldest``, ``EvDropWrite`` and ``EvDropWriteStop`` add ``count``
 ``unrec_valid_i``       in  logic                     Unrecoverable event accepted by the event queue
 ``unrec_i``             in  ``event_t``               Stream only
 ``decrease_valid_i``    in  logic                     Rate decrease by the rate law
@@ -118,11 +126,13 @@ Bank       Words  Bits     Implementation                            Valid flags
 Ingest     128    16,384   4 macros 256x32, half of each in use      128
 Departure  256    32,768   4 macros 256x32                           256
 Path       32     4,096    Flop array                                32
-Event      288    36,864   4 macros 512x32                           288
+Event      272    34,816   4 macros 512x32                           272
 ========== ====== ======== ========================================= =============
 
 The 12 macros take 1.37 mm2 by the areas in the wrapper's table. A write
-enables only the macro columns of the halves it changes.
+enables only the macro columns of the halves it changes. The pending amounts
+of the event bank (section 5.2) are 8,608 flops in the full configuration
+and 412 in the reduced one.
 
 4 Pipeline
 ==========
@@ -169,8 +179,11 @@ that ended up to cycle t.
 5 Rates and queues
 ==================
 
-The unit is designed for the input rates in the table below. Reads count in
-the bank they address.
+5.1 Queued banks
+----------------
+
+The ingest, departure and path banks are designed for the input rates in
+the table below. Reads count in the bank they address.
 
 ============================================== ============================================
 Source                                         Rate
@@ -178,8 +191,6 @@ Source                                         Rate
 Commit                                         At most one in 2 cycles
 Departure, each port                           At most one in 3 cycles. Two ports may end
                                                frames in one cycle.
-Drop, unrecoverable, reclaim, protocol error,  Each at most one in 2 cycles, together at
-rate decrease                                  most 8 in any 16 cycles
 Read                                           At most one in 3 cycles
 ============================================== ============================================
 
@@ -187,22 +198,52 @@ A port's next frame starts after the last beat of the previous one, so a
 port ends at most ``ceil(W / 3) + 1`` frames in any W cycles. The departure
 and path banks then see at most W + 4 operations in any W cycles, reads
 included, and never hold more than 4 operations in their queues. The ingest
-bank sees at most ``5W / 6 + 2`` operations and the event bank at most
-``5W / 6 + 9``, the second term being the event burst of 8. Every bank thus
-takes less than one operation per cycle over any long window.
-
-Each source queue is 4 entries deep, which holds the whole backlog of the
-departure and path banks in one queue and, in the event bank, the share of
-one source (at most one count in 2 cycles while the bank serves the others).
-A queue that is full and not popped in the cycle of a push fails
+bank sees at most ``5W / 6 + 2`` operations. Each source queue is 4 entries
+deep. A queue that is full and not popped in the cycle of a push fails
 ``a_queue_overflow``.
 
 An operation waits at most 12 cycles from the cycle its event reaches the
-inputs to its issue (``a_queue_wait``). The longest wait measured by
-``make test-stats`` is 9 cycles, in the ``stress`` and ``meet`` runs. A read
-therefore includes every count of an event that reached the inputs 13 or
-more cycles before ``read_valid_i``, within the 32 cycles of the
-specification. The testbench checks every read against both bounds.
+inputs to its issue (``a_queue_wait``). A read therefore includes every
+count of a commit or frame end that reached the inputs 13 or more cycles
+before ``read_valid_i``, within the 32 cycles of the specification. The
+testbench checks every read against both bounds.
+
+5.2 Event bank
+--------------
+
+Each event source adds its amount in the cycle after its valid to a pending
+amount of its stream or path, given in the table below. The sources never
+wait, and any number of them may name one stream in one cycle.
+
+=================== ================ ========================= ============================
+Source              Pending amount   Width, full (reduced)     Added per event
+=================== ================ ========================= ============================
+Drop                Per stream       21 (17) bits              ``count``, up to 4,095
+Unrecoverable       Per stream       9 (5) bits                1
+Early reclaim       Per stream       26 (22) bits              ``amount``, up to 2^17 - 1
+Protocol error      Per stream       9 (5) bits                1
+Rate decrease       Per path         9 (5) bits                1
+=================== ================ ========================= ============================
+
+A word of the event bank is busy while either of its pending amounts is not
+zero. In every cycle without a read, the drain takes the first busy word at
+or after the word following the last one it took, issues it as a
+read-modify-write that adds both pending amounts, and clears them. A count
+that arrives in that cycle starts the word again. Between two takes of a
+word, every other word is taken at most once, and reads take at most one
+cycle in 3, so a word waits at most ``E + E / 2 + 4`` cycles (436 for the
+272 words of the full configuration, 31 for the 18 of the reduced one). A
+word takes at most one count of each source per cycle while it waits, and
+the widths of the table hold that many counts of the largest amount. No
+pending amount can therefore overflow, whatever the inputs do.
+``a_word_wait`` checks the wait and ``a_drop_range``, ``a_reclaim_range``
+and ``a_count_range`` the widths.
+
+A read of an event counter is issued like any other read and registers the
+pending amount of its word in the issue cycle. The update stage adds it to
+the RAM value. The drain never takes a word in a read cycle, so every count
+is either in the RAM, or forwarded, or pending, and never in two of them. A
+read includes every count that reached the inputs before the read's cycle.
 
 6 Requests that meet
 ====================
@@ -214,14 +255,17 @@ Requests                                         Outcome
 ================================================ ===================================================
 Two ports end frames of one path in one cycle    Two path operations, queued per port, both counted
 Two ports end frames of one stream row           Two departure operations, both counted
-Drop and unrecoverable of one stream             Two operations on one word, one per queue
-Reclaim and protocol error of one stream         Two operations on one word, one per queue
-Decreases of paths 2q and 2q + 1                 Two operations on one word
+Drop and unrecoverable of one stream             Both added to the word's pending amounts
+Reclaim and protocol error of one stream         Both added to the word's pending amounts
+Decreases of paths 2q and 2q + 1                 Both added to the word's pending amounts
+An event count and the drain of its word         The drain takes the old amount, the count
+                                                 starts the word again
 Operations on one word in consecutive cycles     The later one takes the forwarded word
 Read and a count of the same counter             The read returns the value before or after the
-                                                 count. A count 13 cycles old is included.
+                                                 count. A commit or frame end 13 cycles old, and
+                                                 an event count one cycle old, is included.
 Read in the first cycle after reset              Returns zero
-Reset with operations queued                     Queued counts are lost with every counter
+Reset with operations queued or pending          Those counts are lost with every counter
 ================================================ ===================================================
 
 7 Clock gating
@@ -229,9 +273,9 @@ Reset with operations queued                     Queued counts are lost with eve
 
 The unit runs on the gated clock of gate bit 12. ``active_o`` is high in a
 cycle in which any input valid, departure or beat is high, a read is
-presented, any source queue holds an entry, an update stage is valid, or a
-read is in its second or third cycle, including the cycle of the response so
-that the pulse falls. It is combinational from these inputs and flops.
+presented, any source queue holds an entry, a pending amount is not zero,
+an update stage is valid, or a read is in its second or third cycle,
+including the cycle of the response so that the pulse falls. It is combinational from these inputs and flops.
 
 No flop samples a level input of another unit. The stage flops that load in
 every clocked cycle are clear before the gate can close, so nothing is stale
@@ -242,9 +286,9 @@ by an issued operation and written only by its update stage.
 8 Reset
 =======
 
-Reset clears the valid flags, the queue pointers, the update stages, the
-read response, the open-frame state and the port counters. Every counter
-reads as zero from the first cycle after reset.
+Reset clears the valid flags, the queue pointers, the pending amounts, the
+update stages, the read response, the open-frame state and the port
+counters. Every counter reads as zero from the first cycle after reset.
 
 9 Verification
 ==============
@@ -255,7 +299,10 @@ counters, written from section 8.6 of the interface specification, together
 with two delayed copies that hold the counts 32 cycles and 13 cycles old.
 Every read is checked 3 cycles after it is presented. Its value must lie
 between each delayed copy and the current count (modulo 2^64), and a read
-after at least 32 quiet cycles must match exactly. The testbench also fails
+after at least 32 quiet cycles must match exactly. Drops of
+kinds 2 and 4 carry counts from 1 to 4,095, and the model adds the count.
+Before its idle check the testbench waits at most the drain bound of section
+5.2 for the pending amounts to reach the RAM. The testbench also fails
 a run when a RAM enable is high while ``active_o`` is low, when
 ``active_o`` is high after a quiet period, or on any assertion.
 
@@ -269,17 +316,24 @@ Run           Case
 ``random``    Random traffic on every input, 30 % of it on two streams and two paths,
               frames of 1 to 500 beats, aborts, amounts of 0 and near 2^17, reads
               under traffic, quiet periods followed by reads, a sweep of every counter
-``stress``    Every source at its highest rate: commits every 2 cycles, one-beat
-              frames every 3 cycles on both ports, the event budget filled, a read
-              every 3 cycles
+``stress``    Every source at a high rate: commits every 2 cycles, one-beat
+              frames every 3 cycles on both ports, each event source in 60 % of
+              cycles, a read every 3 cycles
 ``meet``      Both ports ending frames of one stream and path in one cycle, every
               event source on one stream in that cycle, updates of one word in
-              consecutive cycles, reads in between. Unrecoverables and decreases
-              come in consecutive cycles, beyond the rates of section 5.
+              consecutive cycles, reads in between, a write-error drop of 4,095
+              packets
 ``reset``     Reset at random points in traffic, a read in the first cycle after
               reset, reads of zero, traffic again
 ``wrap``      Counters of two streams and two paths preset 1,024 below 2^64 through
               the RAM arrays, then random traffic through the wrap
+``burst``     Four rounds of the worst event bursts at once: drop-oldest on 64
+              streams in 64 cycles, 300 write-error drops of kinds 2 and 4 with
+              counts up to 4,095, 256 unrecoverable events of one stream in
+              consecutive cycles, a protocol error and an early reclaim in every
+              cycle on changing streams, decreases of every path in consecutive
+              cycles, frames on both ports and a read of an event counter every 3
+              cycles
 ============= =========================================================================
 
 With ``+define+TB_UNGATED`` the testbench drives ``clk`` directly. The
@@ -296,6 +350,11 @@ Assertion                  Property
 ========================== ==================================================================
 ``a_queue_overflow``       No push into a full source queue unless its head leaves
 ``a_queue_wait``           No operation waits more than 12 cycles in its queue
+``a_word_wait``            No event word stays busy beyond the bound of section 5.2
+``a_drop_range``,          No pending amount of the event bank beyond its width
+``a_reclaim_range``,
+``a_count_range``
+``a_drain_read``           No drain in a read cycle
 ``a_ram_enable_cause``     A RAM enable only with a read or a busy bank
 ``a_active_inputs``        ``active_o`` high with any input valid, departure, beat or read
 ``a_active_ram``           ``active_o`` high while any bank is busy
@@ -317,10 +376,11 @@ The points below are known and not resolved.
 * Timing and area have not been run in synthesis. The longest path is
   expected in the update stage, a 128-bit select of forwarded or RAM data
   followed by two 64-bit additions and the write data of the RAM.
-* The rates of section 5 for the event bank sources are a design
-  assumption and are not enforced at the sources. A source that exceeds them
-  fails ``a_queue_overflow`` or ``a_queue_wait`` in simulation, and in silicon
-  could lose counts.
+* The pending amounts of the event bank are 8,608 flops at full size, and
+  the drain and the read select them through 128-way multiplexers. Their
+  area and timing have not been run in synthesis.
+* The protocol error input counts one transfer per pulse, as the ingest
+  sends it. An amount above 1 on ``protocol_i`` would be counted as 1.
 * The source queues store the full amount fields even for sources whose
   amounts are constant. Whether synthesis removes those flops has not been
   checked.

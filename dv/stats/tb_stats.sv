@@ -22,6 +22,7 @@ module tb_stats;
   localparam int ReadGap = 3;
   localparam int SpecLag = 32;
   localparam int MaxAmount = 2 ** StatAmountW - 1;
+  localparam int MaxDropCount = 2 ** EventCountW - 1;
   localparam int MaxFrameBeats = 500;
   localparam int Watchdog = 4_000_000;
 
@@ -51,7 +52,10 @@ module tb_stats;
   int unsigned hit_reset_read;
   int unsigned hit_busy_read;
   int unsigned hit_wrap;
+  int unsigned hit_drop_count;
+  int unsigned hit_burst;
   longint      wait_max;
+  longint      merge_wait_max;
 
   function automatic void fail(string reason);
     errors++;
@@ -336,8 +340,6 @@ module tb_stats;
   longint  last_depart     [Ports];
   longint  last_end        [Ports];
   int      last_end_path   [Ports];
-  longint  event_times     [    $];
-  longint  last_event      [    4];
 
   // Open frames
   bit      frame_open      [Ports];
@@ -394,30 +396,12 @@ module tb_stats;
     last_commit   = -100;
     last_decrease = -100;
     last_read     = -100;
-    event_times.delete();
-    for (int source = 0; source < 4; source++) last_event[source] = -100;
     for (int port = 0; port < Ports; port++) begin
       last_depart[port]   = -100;
       last_end[port]      = -100;
       last_end_path[port] = -1;
       frame_open[port]    = 1'b0;
     end
-  endfunction
-
-  // The event bank sources together bring at most 8 counts in 16 cycles,
-  // each at most one in 2 cycles
-  function automatic bit budget_left();
-    while (event_times.size() != 0 && event_times[0] <= now - 16) void'(event_times.pop_front());
-    return event_times.size() < 8;
-  endfunction
-
-  function automatic bit event_allowed(int source);
-    return budget_left() && (now - last_event[source] >= 2);
-  endfunction
-
-  function automatic void take_event(int source);
-    event_times.push_back(now);
-    last_event[source] = now;
   endfunction
 
   function automatic void drive_commit(int stream, int amount);
@@ -429,31 +413,38 @@ module tb_stats;
     count(stream_id(stream, StatBytesIngested), longint'(amount));
   endfunction
 
-  function automatic void drive_protocol(int stream, int amount);
+  // One transfer per pulse, as the ingest sends it
+  function automatic void drive_protocol(int stream);
     protocol_valid  = 1'b1;
     protocol.stream = StreamW'(stream);
-    protocol.amount = StatAmountW'(amount);
-    if (amount != 0) take_event(0);
-    count(stream_id(stream, StatProtocolErrors), longint'(amount));
+    protocol.amount = StatAmountW'(1);
+    count(stream_id(stream, StatProtocolErrors), 1);
   endfunction
 
   function automatic void drive_reclaim(int stream, int amount);
     reclaim_valid  = 1'b1;
     reclaim.stream = StreamW'(stream);
     reclaim.amount = StatAmountW'(amount);
-    if (amount != 0) take_event(1);
     count(stream_id(stream, StatEarlyReclaims), longint'(amount));
   endfunction
 
-  function automatic void drive_drop(int stream, event_kind_e kind);
+  // Every drop kind adds the packets of its event
+  function automatic void drive_drop(int stream, event_kind_e kind, int packets);
     drop_valid  = 1'b1;
     drop.stream = StreamW'(stream);
     drop.kind   = kind;
     drop.number = $urandom;
-    if (kind == EvDropOldest || kind == EvDropWrite) begin
-      take_event(2);
-      count(stream_id(stream, StatDrops), 1);
+    drop.count  = EventCountW'(packets);
+    if (kind == EvDropOldest || kind == EvDropWrite || kind == EvDropWriteStop) begin
+      count(stream_id(stream, StatDrops), longint'(packets));
+      if (packets > 1) hit_drop_count++;
     end
+  endfunction
+
+  function automatic int pick_drop_count(event_kind_e kind);
+    if (kind != EvDropWrite && kind != EvDropWriteStop) return 1;
+    if (chance(20)) return MaxDropCount;
+    return urand(1, chance(50) ? 4 : MaxDropCount);
   endfunction
 
   function automatic void drive_unrec(int stream);
@@ -461,7 +452,6 @@ module tb_stats;
     unrec.stream = StreamW'(stream);
     unrec.kind   = EvUnrecoverable;
     unrec.number = $urandom;
-    take_event(3);
     count(stream_id(stream, StatUnrecoverable), 1);
   endfunction
 
@@ -469,7 +459,6 @@ module tb_stats;
     decrease_valid = 1'b1;
     decrease_path  = PathW'(path);
     last_decrease  = now;
-    event_times.push_back(now);
     count(path_id(path, StatPathRateDecreases), 1);
   endfunction
 
@@ -554,26 +543,28 @@ module tb_stats;
   endfunction
 
   function automatic void random_events();
-    int meeting;
+    int          meeting;
+    event_kind_e kind;
     meeting = 0;
     if (now - last_commit >= 2 && chance(commit_rate)) drive_commit(pick_stream(), pick_amount());
-    if (chance(rare_rate) && event_allowed(0)) begin
-      drive_protocol(pick_stream(), pick_amount());
+    if (chance(rare_rate)) begin
+      drive_protocol(pick_stream());
       meeting++;
     end
-    if (chance(rare_rate) && event_allowed(1)) begin
+    if (chance(rare_rate)) begin
       drive_reclaim(pick_stream(), pick_amount());
       meeting++;
     end
-    if (chance(rare_rate) && event_allowed(2)) begin
-      drive_drop(pick_stream(), event_kind_e'(urand(0, 3)));
+    if (chance(rare_rate)) begin
+      kind = event_kind_e'(urand(0, 4));
+      drive_drop(pick_stream(), kind, pick_drop_count(kind));
       meeting++;
     end
-    if (chance(rare_rate) && event_allowed(3)) begin
+    if (chance(rare_rate)) begin
       drive_unrec(pick_stream());
       meeting++;
     end
-    if (now - last_decrease >= 16 && chance(decrease_rate) && budget_left()) begin
+    if (now - last_decrease >= 16 && chance(decrease_rate)) begin
       drive_decrease(pick_path());
       meeting++;
     end
@@ -631,6 +622,7 @@ module tb_stats;
     traffic_on = 1'b0;
     while (frame_open[0] || frame_open[Ports-1]) step_random();
     repeat (SpecLag) step_random();
+    drain_merge();
     check_idle();
     if (sweep_all) begin
       for (int id = 0; id < Counters; id++) begin
@@ -647,6 +639,17 @@ module tb_stats;
     end
     repeat (ReadLatency + 1) step_random();
     check_idle();
+  endtask
+
+  // Merged counts reach the RAM within the merge's wait bound, one word a
+  // cycle when nothing else happens
+  task automatic drain_merge();
+    int left;
+    left = u_dut.u_event_merge.MaxCounts;
+    while (active && left > 0) begin
+      step_random();
+      left--;
+    end
   endtask
 
   function automatic void check_idle();
@@ -678,10 +681,8 @@ module tb_stats;
       if (longint'(u_dut.u_path_bank.wait_seen[source]) > wait_max)
         wait_max = u_dut.u_path_bank.wait_seen[source];
     end
-    for (int source = 0; source < 5; source++) begin
-      if (longint'(u_dut.u_event_bank.wait_seen[source]) > wait_max)
-        wait_max = u_dut.u_event_bank.wait_seen[source];
-    end
+    if (longint'(u_dut.u_event_merge.wait_seen) > merge_wait_max)
+      merge_wait_max = u_dut.u_event_merge.wait_seen;
   end
 
   initial begin
@@ -784,10 +785,10 @@ module tb_stats;
       hit_port_meet++;
       hit_same_path_meet++;
       if (frame_info[0].kind[1] == frame_info[1].kind[1]) hit_same_stream_meet++;
-      drive_drop(stream, EvDropOldest);
+      drive_drop(stream, EvDropOldest, 1);
       drive_unrec(stream);
       drive_reclaim(stream, MaxAmount);
-      drive_protocol(stream, MaxAmount);
+      drive_protocol(stream);
       drive_commit(stream, MaxAmount);
       drive_decrease(path);
       hit_max_amount += 3;
@@ -800,7 +801,7 @@ module tb_stats;
       if (Paths > 1) drive_decrease(path ^ 1);
       hit_back_to_back++;
       step_begin();
-      drive_drop(stream, EvDropWrite);
+      drive_drop(stream, EvDropWrite, MaxDropCount);
       step_begin();
       start_frame(0, 1, KindData, stream, path);
       drive_beat(0, EgressKeepW, 1'b0);
@@ -821,6 +822,52 @@ module tb_stats;
       end
     end
     quiet_and_sweep(1'b1);
+  endtask
+
+  // The worst bursts of the event sources, all at once and beyond any
+  // spacing: drop-oldest on 64 streams in 64 cycles, write errors with
+  // their packet counts, a loss map of 256 unrecoverable packets, a
+  // protocol error and an early reclaim every cycle, and a decrease on every
+  // path in consecutive cycles. Reads of event counters every 3 cycles
+  // take as many cycles from the merge as they can.
+  task automatic test_burst();
+    int          loss_stream;
+    int          protocol_stream;
+    int          burst_cycles;
+    event_kind_e kind;
+    set_stress_knobs();
+    traffic_on   = 1'b0;
+    burst_cycles = 2 * u_dut.u_event_merge.MaxCounts + 400;
+    for (int round = 0; round < 4; round++) begin
+      loss_stream     = urand(0, Streams - 1);
+      protocol_stream = urand(0, Streams - 1);
+      for (int cycle = 0; cycle < burst_cycles; cycle++) begin
+        step_begin();
+        if (cycle < 64) begin
+          drive_drop((cycle + round) % Streams, EvDropOldest, 1);
+        end else if (cycle < 64 + 300) begin
+          kind = chance(50) ? EvDropWrite : EvDropWriteStop;
+          drive_drop(urand(0, Streams - 1), kind, pick_drop_count(kind));
+        end else if (chance(30)) begin
+          drive_drop(pick_stream(), EvDropOldest, 1);
+        end
+        if (cycle >= 8 && cycle < 8 + 256) drive_unrec(loss_stream);
+        else if (chance(20)) drive_unrec(pick_stream());
+        drive_protocol(protocol_stream);
+        protocol_stream = (protocol_stream + 1 + 2 * (cycle % 3)) % Streams;
+        drive_reclaim(urand(0, Streams - 1), chance(50) ? MaxAmount : pick_amount());
+        if (cycle >= 16 && cycle < 16 + Paths) drive_decrease(cycle - 16);
+        else if (cycle >= 200 && cycle < 200 + 4 * Paths) drive_decrease((cycle / 4) % Paths);
+        random_ports();
+        if (read_allowed()) begin
+          if (chance(80)) issue_read(stream_id(urand(0, Streams - 1), urand(6, 9)));
+          else issue_read(path_id(urand(0, Paths - 1), StatPathRateDecreases));
+        end
+        hit_event_meet++;
+        if (u_dut.u_event_merge.busy_o) hit_burst++;
+      end
+      quiet_and_sweep(round == 3);
+    end
   endtask
 
   task automatic test_reset();
@@ -915,6 +962,9 @@ module tb_stats;
     exact_checks         = 0;
     window_reads         = 0;
     wait_max             = 0;
+    merge_wait_max       = 0;
+    hit_drop_count       = 0;
+    hit_burst            = 0;
     hit_port_meet        = 0;
     hit_same_path_meet   = 0;
     hit_same_stream_meet = 0;
@@ -946,11 +996,14 @@ module tb_stats;
       "meet", "meet-small": test_meet();
       "reset", "reset-small": test_reset();
       "wrap", "wrap-small": test_wrap();
+      "burst", "burst-small": test_burst();
       default: fail("unknown test");
     endcase
 
     $display("%s: %0d checks, %0d exact reads, %0d reads within the window, longest queue wait %0d",
              test_name, checks, exact_checks, window_reads, wait_max);
+    $display("%s: longest merged word wait %0d of %0d, drops of several packets %0d, burst cycles %0d",
+             test_name, merge_wait_max, u_dut.u_event_merge.MaxCounts, hit_drop_count, hit_burst);
     $display("%s: meets %0d (path %0d, stream row %0d), event meets %0d, back-to-back %0d",
              test_name, hit_port_meet, hit_same_path_meet, hit_same_stream_meet, hit_event_meet,
              hit_back_to_back);
@@ -971,6 +1024,8 @@ module tb_stats;
     if (test_name.substr(0, 4) == "reset" && hit_reset_read == 0) fail("no read after reset");
     if (test_name.substr(0, 3) == "wrap" && hit_wrap == 0) fail("no counter wrapped");
     if (test_name.substr(0, 3) == "meet" && hit_back_to_back == 0) fail("no back-to-back update");
+    if (hit_drop_count == 0) fail("no drop of several packets");
+    if (test_name.substr(0, 4) == "burst" && hit_burst == 0) fail("no burst");
     if (errors == 0 && checks == 0) fail("nothing checked");
     if (errors == 0) $display("PASS %s", test_name);
     $finish;

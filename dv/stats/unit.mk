@@ -25,11 +25,13 @@ STATS_RUNS := \
   full:meet:+TEST=meet,+SEED=4 \
   full:reset:+TEST=reset,+SEED=5 \
   full:wrap:+TEST=wrap,+SEED=6,+CYCLES=40000 \
+  full:burst:+TEST=burst,+SEED=7 \
   small:random-small:+TEST=random,+SEED=11,+CYCLES=40000 \
   small:stress-small:+TEST=stress,+SEED=12,+CYCLES=40000 \
   small:meet-small:+TEST=meet,+SEED=13 \
   small:reset-small:+TEST=reset,+SEED=14 \
-  small:wrap-small:+TEST=wrap,+SEED=15,+CYCLES=20000
+  small:wrap-small:+TEST=wrap,+SEED=15,+CYCLES=20000 \
+  small:burst-small:+TEST=burst,+SEED=16
 
 define stats_run
   build=$(word 1,$(subst :, ,$(1))); \

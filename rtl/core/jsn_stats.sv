@@ -57,14 +57,6 @@ module jsn_stats
   localparam int PathAddrW = (PathWords > 1) ? $clog2(PathWords) : 1;
   localparam int EventAddrW = $clog2(EventWords);
 
-  // Event bank sources
-  localparam int EventSources = 5;
-  localparam int SourceDrop = 0;
-  localparam int SourceUnrec = 1;
-  localparam int SourceReclaim = 2;
-  localparam int SourceProtocol = 3;
-  localparam int SourceDecrease = 4;
-
   typedef enum logic [2:0] {
     BankIngest,
     BankDepart,
@@ -178,6 +170,7 @@ module jsn_stats
 
   logic [1:0][StatW-1:0] ingest_word;
   logic                  ingest_busy;
+  logic                  ingest_ready;
 
   jsn_stats_bank #(
       .Sources   (1),
@@ -189,6 +182,7 @@ module jsn_stats
       .rst_n        (rst_n),
       .push_valid_i (commit_valid_i),
       .push_addr_i  (commit_i.stream[StreamIndexW-1:0]),
+      .push_ready_o (ingest_ready),
       .push_amount_i(amount_pair_t'({commit_i.amount, One})),
       .read_valid_i (read_valid_i && (read_bank == BankIngest)),
       .read_addr_i  (read_stream),
@@ -206,6 +200,7 @@ module jsn_stats
   amount_pair_t [Ports-1:0]                  path_amount;
   logic         [      1:0][      StatW-1:0] depart_word;
   logic                                      depart_busy;
+  logic         [Ports-1:0]                  depart_ready;
 
   // Kinds in order: data and retransmit in row 0, parity and probe in row 1
   for (genvar port = 0; port < Ports; port++) begin : g_frame_end
@@ -226,6 +221,7 @@ module jsn_stats
       .rst_n        (rst_n),
       .push_valid_i (end_counted),
       .push_addr_i  (depart_addr),
+      .push_ready_o (depart_ready),
       .push_amount_i(depart_amount),
       .read_valid_i (read_valid_i && (read_bank == BankDepart)),
       .read_addr_i  ({read_stream, read_row}),
@@ -239,6 +235,7 @@ module jsn_stats
 
   logic [1:0][StatW-1:0] path_word;
   logic                  path_busy;
+  logic      [Ports-1:0] path_ready;
 
   jsn_stats_bank #(
       .Sources   (Ports),
@@ -250,6 +247,7 @@ module jsn_stats
       .rst_n        (rst_n),
       .push_valid_i (end_counted),
       .push_addr_i  (path_addr),
+      .push_ready_o (path_ready),
       .push_amount_i(path_amount),
       .read_valid_i (read_valid_i && (read_bank == BankPath)),
       .read_addr_i  (read_path),
@@ -262,53 +260,79 @@ module jsn_stats
   // the paths' RATE_DECREASES
   // ========================================================================
 
-  logic         [EventSources-1:0]                 event_valid;
-  logic         [EventSources-1:0][EventAddrW-1:0] event_addr;
-  amount_pair_t [EventSources-1:0]                 event_amount;
-  logic         [             1:0][     StatW-1:0] event_word;
-  logic                                            event_busy;
+  // Widest pending count of the merge, an amount times the counts a word
+  // can take while it waits
+  localparam int EventAmountW = StatAmountW + $clog2(EventWords + EventWords / 2 + 5);
 
-  assign event_valid[SourceDrop] = drop_valid_i &&
-      ((drop_i.kind == EvDropOldest) || (drop_i.kind == EvDropWrite));
-  assign event_addr[SourceDrop] = EventAddrW'({drop_i.stream[StreamIndexW-1:0], 1'b0});
-  assign event_amount[SourceDrop] = amount_pair_t'({StatAmountW'(0), One});
+  logic                                           drain_valid;
+  logic                                           drain_ready;
+  logic                        [EventAddrW-1:0]   drain_addr;
+  logic [1:0][EventAmountW-1:0]                   drain_amount;
+  logic [1:0][EventAmountW-1:0]                   read_pending;
+  logic [1:0][       StatW-1:0]                   event_ram_word;
+  logic [1:0][       StatW-1:0]                   event_word;
+  logic                                           merge_busy;
+  logic                                           event_bank_busy;
+  logic                                           event_busy;
+  logic                                           drop_counted;
 
-  assign event_valid[SourceUnrec] = unrec_valid_i;
-  assign event_addr[SourceUnrec] = EventAddrW'({unrec_i.stream[StreamIndexW-1:0], 1'b0});
-  assign event_amount[SourceUnrec] = amount_pair_t'({One, StatAmountW'(0)});
+  // Every drop kind counts the packets of its event
+  assign drop_counted = drop_valid_i && ((drop_i.kind == EvDropOldest) ||
+      (drop_i.kind == EvDropWrite) || (drop_i.kind == EvDropWriteStop));
 
-  // A zero amount changes nothing, so it takes no RAM access
-  assign event_valid[SourceReclaim] = reclaim_valid_i && (reclaim_i.amount != '0);
-  assign event_addr[SourceReclaim] = EventAddrW'({reclaim_i.stream[StreamIndexW-1:0], 1'b1});
-  assign event_amount[SourceReclaim] = amount_pair_t'({StatAmountW'(0), reclaim_i.amount});
-
-  assign event_valid[SourceProtocol] = protocol_valid_i && (protocol_i.amount != '0);
-  assign event_addr[SourceProtocol] = EventAddrW'({protocol_i.stream[StreamIndexW-1:0], 1'b1});
-  assign event_amount[SourceProtocol] = amount_pair_t'({protocol_i.amount, StatAmountW'(0)});
-
-  // Two paths share a word
-  assign event_valid[SourceDecrease] = decrease_valid_i;
-  assign event_addr[SourceDecrease] = EventAddrW'(2 * Streams) +
-      EventAddrW'(decrease_path_i[PathIndexW-1:0] >> 1);
-  assign event_amount[SourceDecrease] = decrease_path_i[0] ?
-      amount_pair_t'({One, StatAmountW'(0)}) : amount_pair_t'({StatAmountW'(0), One});
+  // Counts merge per stream and path ahead of the RAM, so no source waits
+  // and none can outrun the bank
+  jsn_stats_merge #(
+      .Streams(Streams),
+      .Paths  (Paths),
+      .AmountW(EventAmountW)
+  ) u_event_merge (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .drop_valid_i     (drop_counted && (drop_i.count != '0)),
+      .drop_stream_i    (drop_i.stream),
+      .drop_count_i     (drop_i.count),
+      .unrec_valid_i    (unrec_valid_i),
+      .unrec_stream_i   (unrec_i.stream),
+      .reclaim_valid_i  (reclaim_valid_i && (reclaim_i.amount != '0)),
+      .reclaim_stream_i (reclaim_i.stream),
+      .reclaim_amount_i (reclaim_i.amount),
+      .protocol_valid_i (protocol_valid_i),
+      .protocol_stream_i(protocol_i.stream),
+      .decrease_valid_i (decrease_valid_i),
+      .decrease_path_i  (decrease_path_i),
+      .read_valid_i     (read_valid_i && (read_bank == BankEvent)),
+      .read_addr_i      (read_event_addr),
+      .read_pending_o   (read_pending),
+      .drain_valid_o    (drain_valid),
+      .drain_ready_i    (drain_ready),
+      .drain_addr_o     (drain_addr),
+      .drain_amount_o   (drain_amount),
+      .busy_o           (merge_busy)
+  );
 
   jsn_stats_bank #(
-      .Sources   (EventSources),
+      .Sources   (1),
       .Words     (EventWords),
-      .QueueDepth(QueueDepth),
-      .MaxWait   (MaxWait)
+      .QueueDepth(0),
+      .MaxWait   (MaxWait),
+      .AmountW   (EventAmountW)
   ) u_event_bank (
       .clk          (clk),
       .rst_n        (rst_n),
-      .push_valid_i (event_valid),
-      .push_addr_i  (event_addr),
-      .push_amount_i(event_amount),
+      .push_valid_i (drain_valid),
+      .push_ready_o (drain_ready),
+      .push_addr_i  (drain_addr),
+      .push_amount_i(drain_amount),
       .read_valid_i (read_valid_i && (read_bank == BankEvent)),
       .read_addr_i  (read_event_addr),
-      .read_word_o  (event_word),
-      .busy_o       (event_busy)
+      .read_word_o  (event_ram_word),
+      .busy_o       (event_bank_busy)
   );
+
+  assign event_word[0] = event_ram_word[0] + StatW'(read_pending[0]);
+  assign event_word[1] = event_ram_word[1] + StatW'(read_pending[1]);
+  assign event_busy    = merge_busy || event_bank_busy;
 
   // ========================================================================
   // Read response
@@ -384,7 +408,8 @@ module jsn_stats
   // Fields the counters do not use
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{drop_i.number, drop_i.count, unrec_i.kind, unrec_i.number, unrec_i.count, read_i.index};
+  assign unused = ^{drop_i.number, unrec_i.kind, unrec_i.number, unrec_i.count, protocol_i.amount,
+                    read_i.index, ingest_ready, depart_ready, path_ready};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ========================================================================

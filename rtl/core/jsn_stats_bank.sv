@@ -9,28 +9,30 @@ module jsn_stats_bank
     parameter  int Words      = 256,
     parameter  int QueueDepth = 4,
     parameter  int MaxWait    = 16,
+    parameter  int AmountW    = StatAmountW,
     localparam int AddrWidth  = (Words > 1) ? $clog2(Words) : 1
 ) (
-    input  logic                                                 clk,
-    input  logic                                                 rst_n,
-    input  logic [  Sources-1:0]                                 push_valid_i,
-    input  logic [  Sources-1:0][AddrWidth-1:0]                  push_addr_i,
-    input  logic [  Sources-1:0][          1:0][StatAmountW-1:0] push_amount_i,
-    input  logic                                                 read_valid_i,
-    input  logic [AddrWidth-1:0]                                 read_addr_i,
-    output logic [          1:0][    StatW-1:0]                  read_word_o,
-    output logic                                                 busy_o
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic [  Sources-1:0]                             push_valid_i,
+    output logic [  Sources-1:0]                             push_ready_o,
+    input  logic [  Sources-1:0][AddrWidth-1:0]              push_addr_i,
+    input  logic [  Sources-1:0][          1:0][AmountW-1:0] push_amount_i,
+    input  logic                                             read_valid_i,
+    input  logic [AddrWidth-1:0]                             read_addr_i,
+    output logic [          1:0][  StatW-1:0]                read_word_o,
+    output logic                                             busy_o
 );
 
   localparam int SourceWidth = (Sources > 1) ? $clog2(Sources) : 1;
   localparam int PtrWidth = (QueueDepth > 1) ? $clog2(QueueDepth) : 1;
-  localparam int LevelWidth = $clog2(QueueDepth + 1);
+  localparam int LevelWidth = (QueueDepth > 0) ? $clog2(QueueDepth + 1) : 1;
   localparam logic [PtrWidth-1:0] LastEntry = PtrWidth'(QueueDepth - 1);
   localparam logic [SourceWidth-1:0] LastSource = SourceWidth'(Sources - 1);
 
   typedef struct packed {
-    logic [AddrWidth-1:0]        addr;
-    logic [1:0][StatAmountW-1:0] amount;
+    logic [AddrWidth-1:0]    addr;
+    logic [1:0][AmountW-1:0] amount;
   } op_t;
 
   // ========================================================================
@@ -38,16 +40,28 @@ module jsn_stats_bank
   // ========================================================================
 
   logic [Sources-1:0] queue_valid;
-  logic [Sources-1:0] queue_full;
   logic [Sources-1:0] pop;
   op_t                queue_head  [Sources];
 
-  for (genvar source = 0; source < Sources; source++) begin : g_queue
+  // Without queues (QueueDepth 0) a source holds its operation until it is
+  // issued, and push_ready_o is the issue
+  if (QueueDepth == 0) begin : g_direct
+    for (genvar source = 0; source < Sources; source++) begin : g_source
+      assign queue_valid[source] = push_valid_i[source];
+      assign queue_head[source]  = '{addr: push_addr_i[source], amount: push_amount_i[source]};
+    end
+    assign push_ready_o = pop;
+  end else begin : g_queued
+    assign push_ready_o = '1;
+  end
+
+  for (genvar source = 0; source < Sources && QueueDepth > 0; source++) begin : g_queue
     op_t                   entry  [QueueDepth];
     logic [  PtrWidth-1:0] wr_ptr;
     logic [  PtrWidth-1:0] rd_ptr;
     logic [LevelWidth-1:0] level;
     logic                  push;
+    logic                  full;
 
     assign push = push_valid_i[source];
 
@@ -71,7 +85,7 @@ module jsn_stats_bank
     end
 
     assign queue_valid[source] = (level != '0);
-    assign queue_full[source]  = (level == LevelWidth'(QueueDepth));
+    assign full                = (level == LevelWidth'(QueueDepth));
     assign queue_head[source]  = entry[rd_ptr];
   end
 
@@ -220,10 +234,10 @@ module jsn_stats_bank
 
 `ifndef SYNTHESIS
   /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
-  for (genvar source = 0; source < Sources; source++) begin : g_queue_checks
+  for (genvar source = 0; source < Sources && QueueDepth > 0; source++) begin : g_queue_checks
     a_queue_overflow :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     push_valid_i[source] && queue_full[source] |-> pop[source])
+                     push_valid_i[source] && g_queue[source].full |-> pop[source])
     else $error("jsn_stats_bank: queue %0d overflow, a count is lost", source);
 
     a_push_addr_range :
@@ -250,9 +264,17 @@ module jsn_stats_bank
   always_ff @(posedge clk) edge_count <= edge_count + 1;
 
   // Longest wait seen, for the testbench report
+  /* verilator lint_off UNUSEDSIGNAL */
   longint unsigned wait_seen[Sources];
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  for (genvar source = 0; source < Sources; source++) begin : g_wait_checks
+  if (QueueDepth == 0) begin : g_direct_wait
+    for (genvar source = 0; source < Sources; source++) begin : g_source
+      assign wait_seen[source] = 0;
+    end
+  end
+
+  for (genvar source = 0; source < Sources && QueueDepth > 0; source++) begin : g_wait_checks
     longint unsigned pushed_at[QueueDepth];
     longint unsigned waited;
 
