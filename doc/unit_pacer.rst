@@ -114,9 +114,9 @@ per stream) and marks the stream pending. One shared restoring divider takes
 pending streams in round-robin order and computes 2^48 / ``RATE`` in 49
 steps. With the divider free, the reciprocal reaches the pacing table 52 to
 56 cycles after the write. A second write to the same stream before its turn
-replaces the first, so the last value written always applies. A result of
-zero (``RATE`` 0) leaves the pacing table unchanged and only marks the stream
-as stopped.
+replaces the first, so the last value written always applies. A ``RATE``
+of 0 writes a reciprocal of 0 into the pacing table and marks the stream as
+stopped.
 
 2.4 Rate changes
 ----------------
@@ -130,8 +130,17 @@ old one. That is 52 to 56 cycles after the write with the reciprocal unit
 free, plus up to 52 cycles for each other stream's write waiting ahead.
 
 A ``RATE`` of 0 parks the stream when it is next released from the wheel or
-when its next descriptor returns. A frame already in a ready list still
-leaves. A later non-zero ``RATE`` starts the stream again (section 3.3).
+when its next descriptor returns, unless it owes parity frames. A frame
+already in a ready list still leaves. A later non-zero ``RATE`` starts the
+stream again (section 3.3).
+
+A stopped stream that owes parity frames keeps running for them. It starts
+from idle when a group closes, its releases carry the parity frames in index
+order, and it parks once nothing is owed. Its reciprocal of 0 leaves the
+ideal time unchanged by every update, so each parity frame is released as
+soon as the previous one has been granted and waits in the ready list only
+for its path's bucket. The first parity frame after a start is placed as in
+section 3.3 with a gap of 0, at most one frame time ahead.
 
 3 Timing wheel
 ==============
@@ -191,7 +200,8 @@ forwarded in that case.
 3.3 Restart and phase placement
 -------------------------------
 
-A stream starts when it is idle, has a sendable packet and a non-zero rate.
+A stream starts when it is idle and has a sendable packet and a non-zero
+rate, or owes parity frames.
 This happens at its first commit, when it ran out of packets and a new one
 commits, after an empty or stale grant, and when a non-zero ``RATE`` follows
 0.
@@ -293,14 +303,14 @@ State     Left by                                   Next state
 Idle      Start taken by the pipeline               Start
 Start     Keep or placement written                 Wheel
 Wheel     Release                                   Ready, Hold for a waiting slot, or Idle at
-                                                    ``RATE`` 0
+                                                    ``RATE`` 0 with no parity frame owed
 Ready     Pick                                      Flight
 Flight    Descriptor info of a data frame           Sched
 Flight    ``GrantOk`` of a parity frame             Sched
 Flight    ``GrantWait``                             Sched (requeue)
 Flight    ``GrantEmpty`` or ``GrantStale``          Idle
-Sched     Ideal time written or requeue issued      Wheel, or Idle with nothing to send or
-                                                    ``RATE`` 0
+Sched     Ideal time written or requeue issued      Wheel, or Idle with nothing to send. At
+                                                    ``RATE`` 0 only owed parity frames count.
 Hold      Correction of the held slot's parity done Wheel, or Idle with nothing to send
 ========= ========================================= ==========================================
 
@@ -953,6 +963,11 @@ Test               Config  Stimulus                                         Resu
                                                                             -245 to 161, none beyond 260 over 10,978
                                                                             departures, no bucket exceeded, budget,
                                                                             reservations and groups empty after draining
+``zero_rate``      Small   Streams 0 (k 8, r 2, 8 bytes per cycle) and 2    In each of three rounds every group finished
+                           (k 6, r 4, 2.5 bytes per cycle on a path of 3    and no data frame left at ``RATE`` 0. 1 to 4
+                           bytes per cycle and 12,000 bytes), ``RATE`` 0    parity frames per stream and round left after
+                           written three times in traffic with a group      the write, no bucket exceeded
+                           timeout of 50, then the rates written again
 ``parity_wait``    Small   Four streams with k of 32 and r of 2 or 1,       5,309 parity frames in 3,958 groups, 409
                            2 to 2.75 bytes per cycle, groups closed by      ``GrantWait`` answers, each retried after its
                            the timeout at random past 20 cycles, then       parity done. Offsets -245 to 0, none beyond
@@ -1044,8 +1059,8 @@ No. Issue
     no test forces it. It is covered only by the range assertion.
 14  A parity ``GrantEmpty``, a parity frame longer than P and a ``RATE`` write between a
     group's parity grants and the updates that take its correction back are not tested.
-15  A stream with ``RATE`` 0 does not send the parity frames it owes, and its slots keep
-    waiting until a non-zero ``RATE`` restarts it.
+15  The offsets of parity frames sent at ``RATE`` 0 are not checked against an ideal time,
+    because that time no longer advances.
 16  After a group with short frames the correction lets the stream's next frames follow at
     intervals down to 64 bytes' worth, so the stream catches up at up to the port rate.
     The 260-cycle bound is kept in ``parity_groups`` but is not shown for streams near the

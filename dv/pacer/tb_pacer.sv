@@ -325,6 +325,7 @@ module tb_pacer;
   longint offset_max;
   longint errors;
   longint dep_count                  [NumStreams];
+  longint parity_dep_count           [NumStreams];
   longint seg_first                  [NumStreams];
   longint seg_n                      [NumStreams];
   real    seg_bytes                  [NumStreams];
@@ -405,6 +406,7 @@ module tb_pacer;
     end
     for (int s = 0; s < NumStreams; s++) begin
       dep_count[s]     = 0;
+      parity_dep_count[s] = 0;
       last_dep[s]      = 0;
       seg_n[s]         = 0;
       seg_bytes[s]     = 0.0;
@@ -1040,7 +1042,7 @@ module tb_pacer;
     expect_slot[s]     = slot;
     release_time[s]    = t;
     release_commits[s] = mode_commits[s];
-    if (ref_rate_zero[s]) return;
+    if (ref_rate_zero[s] && !parity) return;
     if (u_pacer.release_parity != parity || u_pacer.release_slot != slot
         || u_pacer.release_hold != hold) begin
       error($sformatf(
@@ -1555,6 +1557,7 @@ module tb_pacer;
             if (frame.member) group[frame.stream][frame.slot].outstanding--;
             if (frame.parity) begin
               parity_departures++;
+              parity_dep_count[frame.stream]++;
               if (frame.group_last) begin
                 done_entry_t done;
                 done.due    = next + (bytes + PortBytes - 1) / PortBytes + 1;
@@ -1690,7 +1693,10 @@ module tb_pacer;
       int s;
       s = int'(entry.addr[12:6]);
       if (entry.data == 0) begin
-        ref_rate_zero[s] = 1'b1;
+        ref_prev_valid[s] = 1'b1;
+        ref_recip_prev[s] = ref_recip[s];
+        ref_recip[s]      = 0;
+        ref_rate_zero[s]  = 1'b1;
       end else begin
         ref_prev_valid[s] = !ref_rate_zero[s];
         ref_recip_prev[s] = ref_recip[s];
@@ -2432,6 +2438,70 @@ module tb_pacer;
     check_groups_done(streams);
   endtask
 
+  // RATE 0 on streams with parity groups, one of them on a path held by its
+  // bucket. Groups closed before the write and groups closed after it by
+  // the timeout still send their parity frames, no data frame leaves once
+  // the frames fetched ahead are out, every group finishes, and a new rate
+  // starts the streams again.
+  task automatic test_zero_rate();
+    int     streams     [$];
+    longint data_stopped[NumStreams];
+    longint parity_at   [NumStreams];
+    longint data_after;
+    streams = '{0, 2};
+    setup_path(0, 0, 32.0, 65536);
+    setup_path(1, 1, 3.0, 12000);
+    set_groups(0, 8, 2);
+    set_groups(2, 6, 4);
+    setup_stream(0, 0, 32, 1'b0, 1'b0);
+    setup_stream(2, 1, 16, 1'b1, 1'b0);
+    wait_config();
+    group_timeout = 50;
+    start_streams(streams, 4);
+    wait_cycles(64);
+    set_rate(0, 8.0);
+    set_rate(2, 2.5);
+    for (int round = 0; round < 3; round++) begin
+      run_until_departures(0, dep_count[0] + 200 + 37 * round, 4_000_000);
+      run_until_departures(2, dep_count[2] + 60 + 7 * round, 4_000_000);
+      foreach (streams[i]) begin
+        parity_at[streams[i]] = parity_dep_count[streams[i]];
+        check_offsets[streams[i]] = 1'b0;
+        set_rate(streams[i], 0.0);
+        wait_cycles(rnd_range(0, 300));
+      end
+
+      // Frames fetched ahead leave first, then only parity frames
+      wait_cycles(4000);
+      foreach (streams[i]) begin
+        data_stopped[streams[i]] = dep_count[streams[i]] - parity_dep_count[streams[i]];
+      end
+      wait_cycles(60_000);
+      foreach (streams[i]) begin
+        int st;
+        st = streams[i];
+        data_after = dep_count[st] - parity_dep_count[st] - data_stopped[st];
+        if (data_after != 0) error($sformatf("stream %0d sent %0d data frames at RATE 0", st, data_after));
+        $display("figure %s: round %0d stream %0d sent %0d parity frames at RATE 0", test_name,
+                 round, st, parity_dep_count[st] - parity_at[st]);
+      end
+      check_groups_done(streams);
+      if (parity_dep_count[0] == parity_at[0] && parity_dep_count[2] == parity_at[2]) begin
+        error("no parity frame left at RATE 0");
+      end
+
+      // A new rate starts the streams again
+      set_rate(0, 8.0);
+      set_rate(2, 2.5);
+    end
+    run_until_departures(0, dep_count[0] + 100, 4_000_000);
+    run_until_departures(2, dep_count[2] + 30, 4_000_000);
+    report_parity();
+    for (int p = 0; p < 2; p++) begin
+      if (pd_excess[p] > 0.0) error($sformatf("path %0d exceeded its bucket at its departures", p));
+    end
+  endtask
+
   // Groups of up to 32 close mostly by the timeout, at a random moment past
   // it, so some closes fall between a stream's pick and its grant and are
   // answered GrantWait. The sources stop with groups open, and the timeout
@@ -2610,6 +2680,7 @@ module tb_pacer;
       "bucket":         test_bucket();
       "parity_groups":  test_parity_groups();
       "parity_wait":    test_parity_wait();
+      "zero_rate":      test_zero_rate();
       "two_path":       test_two_path();
       "reset":          test_reset();
       default:          error($sformatf("unknown test %s", test_name));

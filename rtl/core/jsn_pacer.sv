@@ -324,7 +324,8 @@ module jsn_pacer
   logic       [IndexW-1:0] start_index;
   start_req_t              start_req;
 
-  assign start_request = idle & (has_packets | owed_any) & ~rate_zero;
+  // A stream at rate 0 still runs for the parity frames it owes
+  assign start_request = idle & ((has_packets & ~rate_zero) | owed_any);
 
   jsn_pacer_rr #(
       .WIDTH(NumStreams)
@@ -577,8 +578,8 @@ module jsn_pacer
   // An update with nothing left to send parks the stream instead. A
   // correction sends on only the stream it releases from its hold.
   assign sched_index  = IndexW'(sched_stream);
-  assign sched_more   = (packets_after(sched_index) || owed_any[sched_index])
-                     && !rate_zero[sched_index];
+  assign sched_more   = (packets_after(sched_index) && !rate_zero[sched_index])
+                     || owed_any[sched_index];
   assign sched_unhold = (state[sched_index] == StHold) && (hold_slot[sched_index] == sched_slot);
 
   always_comb begin
@@ -667,8 +668,10 @@ module jsn_pacer
     end
   end
 
-  // A stream whose rate went to zero leaves at its release
-  assign push_valid = release_valid && !rate_zero[release_index] && !release_hold;
+  // A stream whose rate went to zero leaves at its release, unless parity
+  // frames are owed
+  assign push_valid = release_valid && (!rate_zero[release_index] || release_parity)
+                   && !release_hold;
 
   logic               pick_valid;
   logic [  PortW-1:0] pick_port;
@@ -897,7 +900,7 @@ module jsn_pacer
       if (release_valid) begin
         next_parity[release_index] <= release_parity;
         next_slot[release_index]   <= release_slot;
-        if (rate_zero[release_index]) begin
+        if (rate_zero[release_index] && !release_parity) begin
           state[release_index] <= StIdle;
           idle[release_index]  <= 1'b1;
         end else if (release_hold) begin

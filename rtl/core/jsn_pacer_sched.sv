@@ -178,10 +178,10 @@ module jsn_pacer_sched
       issue.value    = IdealW'(credit_bytes_i);
     end else if (recip_valid_i && !stall_recip) begin
       recip_ready_o = 1'b1;
-      issue.valid   = !recip_zero_i;
+      issue.valid   = 1'b1;
       issue.op      = OpRecip;
       issue.stream  = recip_stream_i;
-      issue.value   = IdealW'(recip_i);
+      issue.value   = recip_zero_i ? '0 : IdealW'(recip_i);
     end else if (place_done_valid_i && !stall_place) begin
       place_done_ready_o = 1'b1;
       issue.valid        = 1'b1;
