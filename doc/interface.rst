@@ -702,18 +702,21 @@ report that arrives later cannot make it pending again.
 
 A stream is eligible for a retransmission when it has a pending packet, no
 packet waiting for the event queue, fewer than 12 retransmitted packets, and
-its retransmit path has budget: the path bucket and the retransmit share
-both hold the stream's maximum frame. Eligible streams are served
-round-robin, and each turn takes the stream's oldest pending packet. The
-buffer manager then checks its sequence number (section 5.4 of the buffer
-manager datasheet) with one of three outcomes.
+its retransmit path has budget: the path bucket holds the stream's maximum
+frame on top of the frames picked on the path and not yet departed, and the
+retransmit share holds it too. The maximum frame is held on the path from
+that check until the frame departs, or until a check that grants nothing.
+Eligible streams are served round-robin, and each turn takes the stream's
+oldest pending packet. The buffer manager then checks its sequence number
+(section 5.4 of the buffer manager datasheet) with one of three outcomes.
 
 ============================ ============================================================
 Outcome                      Effect
 ============================ ============================================================
 Retained                     The read is registered and goes ahead of new-data reads. The
                              packet becomes retransmitted, ``RETX_GRANTED`` counts it and
-                             the path bucket and share are charged the maximum frame.
+                             the share is charged the maximum frame. The path bucket is
+                             charged it when the frame departs (section 8.4).
 Before the ACK point         The packet returns to idle.
 Left the ring                The packet becomes closed in the cycle the event queue accepts
                              its unrecoverable event, and ``UNRECOVERABLE`` counts it.
@@ -743,9 +746,9 @@ within 64 cycles plus the DRAM read latency.
 While ``A`` differs from ``N``, a stream that has had no data grant and no
 probe for ``PROBE_INTERVAL`` ticks sends a probe (section 6.7) on path A.
 The probe is sent between one and two intervals after the last data grant or
-probe. It needs the same budget as a retransmission, is charged the probe
-length to both buckets, and counts in ``PROBES``. A ``PROBE_INTERVAL`` of 0
-turns probes off.
+probe. It needs the same budget as a retransmission, holds and is charged
+the probe length in the same way, and counts in ``PROBES``. A
+``PROBE_INTERVAL`` of 0 turns probes off.
 
 7.9 Receiver rules
 ------------------
@@ -936,12 +939,16 @@ Offset Name              Access Reset Function
 
 A data frame is picked only when its path's bucket holds the stream's maximum
 frame (``SEGMENT`` plus the headers of its mode, section 6.1) on top of the
-bytes of the path's frames that were picked and have not yet departed. The
-bucket is charged with the frame length when the frame's first beat leaves
-the port, so the bytes of data frames leaving a path in any window of W
-cycles are at most ``DEPTH`` + ``RATE`` x W. Retransmissions and probes are
-charged when they are granted and are not included in this bound. The rate
-and depth count the same bytes as the pacing rate (section 6.6).
+bytes of the path's frames that were picked or checked and have not yet
+departed. A retransmission or probe is checked in the same way (section
+7.7). The bucket is charged with the frame's bytes when its first beat
+leaves the port: a data frame its length, a parity frame its maximum
+length (the excess is returned when the group's parity frames are done), a
+retransmission its maximum frame and a probe its length. Every frame is
+thus covered when it is committed and charged when it leaves, so the bytes
+of the frames of every kind leaving a path in any window of W cycles are at
+most ``DEPTH`` + ``RATE`` x W. The rate and depth count the same bytes as
+the pacing rate (section 6.6).
 
 A path whose ``DEPTH`` is below the largest maximum frame of its streams
 never sends, so software must set ``RATE`` and ``DEPTH`` of every path in
@@ -1239,6 +1246,7 @@ Group timeout and a data grant of the group's slot   Serialized in the buffer ma
 Mode commit and a group's parity frames              The parity frames keep the group's k, r, path and context.
 Commit naming a context still in use                 Refused with ``pslverr`` until the other stream's binding ends.
 Report of a path and a RATE write                    Serialized in the path rate unit. The write sets ``RATE_NOW``, and a later report's change starts from it.
+Retransmit budget check and a data pick on one path  The check counts every data frame that the pick of that cycle or the next can take, so the two never count on the same bytes.
 Statistics read and a count of the same counter      The read returns the value before or after the count. A count at least 32 cycles before the read is included.
 Read of a high statistics word                       Returns the word latched by the last low-word read, whichever counter it was.
 ==================================================== ==============================================================

@@ -498,8 +498,9 @@ The buckets are updated lazily. Every operation takes one bucket, multiplies
 its rate by the cycles since that bucket's last update (at most 65,535),
 adds the product, caps the sum at the depth and then applies its debit. The
 operations are, in priority order: a charge, a refund (parity frames only),
-a retransmit charge (path bucket, then share), a recomputation of a share rate after a ``RATE``
-or ``RETX_FRACTION`` write, and a refresh of the next bucket in turn. The
+the path charge of a departed retransmission or probe, a share charge of a
+granted one, a recomputation of a share rate after a ``RATE`` or
+``RETX_FRACTION`` write, and a refresh of the next bucket in turn. The
 refreshes fill idle cycles, so the tokens seen by the pacer are never above
 the exact level and trail it by at most one round of refreshes. A full
 bucket is not refreshed, because its next operation caps the refill at the
@@ -536,8 +537,9 @@ two cycles after its departure. Grant answers charge nothing. The excess of
 the parity frames over their true length is refunded at the group's parity
 done (section 4.5), which is the only refund the pacer sends.
 
-The retransmit scheduler charges the path bucket and the share once for every
-granted retransmission or probe (``retx_charge_valid_i``), at the grant.
+The retransmit scheduler charges the share once for every granted
+retransmission or probe (``retx_charge_valid_i``), at the grant. Its path
+charge follows at the departure (section 6.4).
 
 6.3 Reservations
 ----------------
@@ -570,17 +572,43 @@ a stream to another path between its pick and its grant is answered
 ``GrantStale``, and the frame is picked again against the bucket of the new
 path.
 
-Retransmissions and probes hold no reservation. Their charge at the grant
-can take tokens that data frames already picked count on, and those frames
-still depart. The bytes charged to a path in a window, data frames at their
-departure and retransmissions and probes at their grant, then exceed the
-bound by up to the retransmit bytes charged while data frames of the path
-were between pick and departure. No data frame is picked until the level
-has recovered. A retransmission leaves at a time set by the framer, not at
-its charge, so the bound at the egress port does not include
-retransmissions and probes (section 13).
+Retransmissions and probes are held in ``jsn_pathrate`` instead (section
+6.4). The tokens that the pacer sees already lack their bytes, and the
+retransmit scheduler compares its budget with ``retx_path_tokens_o``, the
+tokens less the reservations, less a pick of the cycle and less every head
+that the cycle's port turn may pick in the next one. A check and a pick
+therefore never count on the same bytes, whichever cycle each falls in, and
+the bound holds for frames of every kind.
 
-6.4 Depth
+6.4 Retransmit holds
+--------------------
+
+The retransmit scheduler sends a claim in the cycle after it compares the
+budget of a retransmission (when the engine takes the selection) or of a
+probe, with the path and the maximum frame or probe length. ``jsn_pathrate``
+keeps one hold per port, because the scheduler has at most one frame per
+port from its check to its departure. The stages of a hold are given in the
+table below.
+
+=================== ================================================================
+Event               Effect
+=================== ================================================================
+Claim               Subtracted from the path's tokens in its own cycle and held from
+                    the next
+Release             A selection that finds no packet or a non-OK answer ends the hold
+Grant               ``retx_charge_valid_i`` charges the share. The hold stays.
+Departure           The first beat of a retransmission or probe on the port turns the
+                    hold into a debit of the path bucket, still subtracted from the
+                    tokens
+Debit written       The path bucket is charged, and the bytes leave the holds in the
+                    same cycle
+=================== ================================================================
+
+The retransmission's actual length is not known to the unit, so the path is
+charged the maximum frame. ``a_hold_single``, ``a_hold_release`` and
+``a_hold_departure`` check the order of these events.
+
+6.5 Depth
 ---------
 
 ``DEPTH`` must cover the frames a path holds between pick and departure.
@@ -773,6 +801,7 @@ Port                     Dir   Type                  Function
 ``path_port_i``          in    ``[num_paths][1]``    ``PORT`` of every path
 ``path_tokens_i``        in    ``[num_paths][14]``   Whole bytes in every path bucket
 ``path_rate_i``          in    ``[num_paths][32]``   ``RATE_NOW`` of every path, 8.24
+``retx_path_tokens_o``   out   ``[num_paths][14]``   Tokens left to a retransmit check (section 6.3)
 ``count_o``              out   ``count_pulse_t``     No counters, always zero
 ``active_o``             out   1                     Clock gate request (section 8)
 ======================== ===== ===================== ==============================================
@@ -797,7 +826,7 @@ path.
                .charge_valid_o (charge_valid)    .charge_o       (charge)
                .refund_valid_o (refund_valid)    .refund_o       (refund)
                .path_port_i    (path_port)       .path_tokens_i  (path_tokens)
-               .path_rate_i    (path_rate)
+               .path_rate_i    (path_rate)       .retx_path_tokens_o (retx_path_tokens)
                .group_close_valid_i (group_close_valid) .group_close_i (group_close)
                .parity_done_valid_i (parity_done_valid) .parity_done_i (parity_done)
                .count_o        (count_pacer)
@@ -807,6 +836,9 @@ path.
                .charge_valid_i (charge_valid)    .charge_i       (charge)
                .refund_valid_i (refund_valid)    .refund_i       (refund)
                .retx_charge_valid_i (retx_charge_valid) .retx_charge_i (retx_charge)
+               .retx_claim_valid_i (retx_claim_valid) .retx_claim_i (retx_claim)
+               .retx_release_i (retx_release)
+               .depart_valid_i (depart_valid)    .depart_i       (depart)
                .rate_sample_valid_i (rate_sample_valid) .rate_sample_i (rate_sample)
                .path_port_o    (path_port)       .path_tokens_o  (path_tokens)
                .retx_tokens_o  (retx_tokens)     .path_rate_o    (path_rate)
@@ -848,7 +880,10 @@ Framer           Starts the port's oldest granted frame 2 cycles after its
                  left at 32 bytes per cycle. Adds 1 to 4 cycles of MAC backpressure
                  after 12 % of the frames. In ``retx_departure`` a retransmission or
                  probe of 74 to 1,600 bytes follows 20 % of the data frames, goes
-                 first at the port and sends its own descriptor info. A parity frame
+                 first at the port and sends its own descriptor info. These frames
+                 claim no budget, so their departures are not passed to
+                 ``jsn_pathrate``. The holds are tested by ``make test-pathrate``.
+                 A parity frame
                  starts 2 cycles after its grant with the headers, 16 bytes and the
                  group's longest payload, and the parity done follows the tlast of
                  the group's last parity frame.
@@ -886,7 +921,7 @@ owed or for slot B with slot A owed, and a retry of a ``GrantWait`` before
 its parity done are errors.
 
 The plusarg ``+DEPTH=<bytes>`` replaces the ``DEPTH`` of every path, which
-is used to probe the rule of section 6.4.
+is used to probe the rule of section 6.5.
 
 The scheduler is clocked through ``jsn_clock_gate`` from the testbench
 clock, enabled by its ``active_o`` alone, and ``jsn_pathrate`` runs on the
@@ -1028,9 +1063,9 @@ No. Issue
     time. Frames are not interrupted and start no earlier than about 220 cycles before their
     ideal time, so no order serves such a cluster in time. The test stays in the suite as a
     known failure.
-2   Retransmissions and probes are charged at their grant and hold no reservation, so the
-    bucket bound at the egress port covers data and parity frames only (section 6.3). No
-    test measures the bound with retransmissions on a path that is limited by its bucket.
+2   The bucket bound with retransmissions on a path limited by its bucket is measured in
+    ``make test-pathrate`` against a stand-in pacer and retransmit scheduler, not with this
+    unit. The top-level measurement is owned by the top-level tests.
 3   A stream has one frame between pick and descriptor, which limits one stream to one frame
     per pick-to-descriptor latency.
 4   Ready lists keep release order. A stream released late, for example right after a

@@ -27,10 +27,11 @@ Module                 Content
 ====================== ===========================================================
 
 The buckets, their four-stage pipeline, the charges and the reservations are
-described in section 6 of the pacer datasheet (``unit_pacer.rst``). Their
-behaviour is unchanged, except that every multiplication that used ``RATE``
-now uses ``RATE_NOW``, and a new ``RATE_NOW`` from the law marks the
-path's share rate for recomputation in the same way as a ``RATE`` write.
+described in section 6 of the pacer datasheet (``unit_pacer.rst``), and the
+holds of retransmissions and probes in section 6.4 there. Every
+multiplication uses ``RATE_NOW``, and a new ``RATE_NOW`` from the law marks
+the path's share rate for recomputation in the same way as a ``RATE``
+write.
 
 2 Ports
 =======
@@ -50,12 +51,17 @@ Port                        Dir Type                     Function
 ``charge_i``                in  ``path_debit_t``         Path and bytes
 ``refund_valid_i``          in  logic                    Parity refund from the pacer
 ``refund_i``                in  ``path_debit_t``         Path and bytes
-``retx_charge_valid_i``     in  logic                    Retransmit or probe charge
-``retx_charge_i``           in  ``path_debit_t``         Path and bytes, charged to bucket and share
+``retx_charge_valid_i``     in  logic                    Retransmit or probe granted
+``retx_charge_i``           in  ``path_debit_t``         Path and bytes, charged to the share
+``retx_claim_valid_i``      in  logic                    Retransmit or probe budget checked, one cycle later
+``retx_claim_i``            in  ``path_debit_t``         Path and bytes, held on the path bucket
+``retx_release_i``          in  ``[ports]``              Check of the port that granted nothing
+``depart_valid_i``          in  ``[ports]``              First beat of a frame accepted
+``depart_i``                in  ``depart_t [ports]``     Kind and path of that frame
 ``rate_sample_valid_i``     in  logic                    One report sample, at least 3 cycles apart
 ``rate_sample_i``           in  ``rate_sample_t``        Path, loss fraction, RTT and take time
 ``path_port_o``             out ``[paths][1]``           ``PORT`` of every path
-``path_tokens_o``           out ``[paths][14]``          Whole bytes in every path bucket
+``path_tokens_o``           out ``[paths][14]``          Whole bytes in every path bucket, less the holds
 ``retx_tokens_o``           out ``[paths][14]``          Whole bytes in every retransmit share
 ``path_rate_o``             out ``[paths][32]``          ``RATE_NOW`` of every path, 8.24
 ``path_srtt_o``             out ``[paths][32]``          ``SRTT`` of every path, nanoseconds
@@ -283,7 +289,20 @@ Run               Case
 ``wrap``          As ``random``, with take times starting 65,536 ns below 2^32
 ``random-small``  As ``random`` in the reduced configuration (4 paths), with samples of
                   paths 4 to 31
+``charge``        400,000 cycles of frames on path 5 (port 1, 2 bytes per cycle, depth
+                  3,000, share of one half) from a stand-in pacer, retransmit scheduler
+                  and port: data frames of up to 1,500 bytes picked against the tokens
+                  less the reservations, 10 % of them lost and retransmitted at 1,500
+                  bytes, probes of 66 bytes, each claimed at its check and answered one
+                  cycle later, one answer in ten granting nothing. A monitor bucket of
+                  the path's ``RATE`` and ``DEPTH`` takes every departure and must
+                  never fall below minus one cycle of the rate.
+``charge_late``   As ``charge``, with answers 1 to 60 cycles after the check
 ================= ========================================================================
+
+The plusarg ``+CLAIM_AT_ANSWER`` sends each claim with its answer instead
+of at the check. It is not part of the target and shows what the claim
+prevents.
 
 The random runs fail unless they reach each of these cases at least once:
 decrease, increase, hold-off, floor, ceiling, crossed limits, n of 0 and a
@@ -305,6 +324,10 @@ Assertion                      Property
 ``a_refund_fifo_space``,
 ``a_retx_fifo_space``
 ``a_level_capped``             Level never above the depth after an update
+``a_hold_single``              No claim on a port whose hold is still open
+``a_hold_release``             A release only for a port with a hold
+``a_hold_departure``           A retransmit or probe departure only for a port with a hold on
+                               its path and no debit still waiting
 ``a_sample_spacing``           No sample while another is in stage 1 or 2
 ``a_rate_below_ceiling``       Both clamped candidates at most ``CEILING``
 ``a_rate_above_floor``         Both clamped candidates at least ``FLOOR`` when ``FLOOR`` is at

@@ -59,9 +59,11 @@ Port                      Dir Type                 Function
 ``ack_*``                 out ``ack_t``            ACK point and base of a stream, valid and ready
 ``depart_*``              in  ``depart_t``         First beat of every frame, one per port
 ``path_port_i``           in  port per path        Egress port of each path
-``path_tokens_i``         in  bytes per path       Whole bytes in each path bucket
+``path_tokens_i``         in  bytes per path       Whole bytes in each path bucket less holds and frames picked
 ``retx_tokens_i``         in  bytes per path       Whole bytes in each retransmit share
-``retx_charge_*``         out ``path_debit_t``     Charge of a granted check, valid only
+``retx_charge_*``         out ``path_debit_t``     Share charge of a granted check, valid only
+``retx_claim_*``          out ``path_debit_t``     Path and bytes whose budget was just compared, valid only
+``retx_release_o``        out ``[ports]``          The port's claim granted nothing (no packet found or non-OK answer)
 ``rate_sample_*``         out ``rate_sample_t``    Path, loss fraction and round-trip time of a report
 ``unrec_*``               out ``event_t``          ``EvUnrecoverable`` events, valid and ready
 ``count_o``               out ``count_pulse_t``    ``ACK_REJECTED``, ``RETX_GRANTED``, ``UNRECOVERABLE``, ``PROBES``
@@ -222,7 +224,11 @@ two cycles. The candidate's budget (both buckets of path A at least the
 maximum frame, ``SEGMENT * 64`` plus the header length) is compared in the
 next cycle and again in every cycle the selection waits for the engine.
 When the engine takes the selection, path A, its port and the maximum frame
-are registered, and the check and its record use these values. A selection
+are registered, and the check and its record use these values. They are
+also sent as a claim in the next cycle, which the path rate unit holds on
+the path until the frame departs, and which is released if the selection
+finds no packet or the answer is not OK. A probe is claimed in the same way
+when it is issued. A selection
 reads at most two words, finds the oldest pending packet from ``B``,
 allocates the lowest free record and writes the check request. A port holds
 one check or probe from its request until its departure, or until a non-OK

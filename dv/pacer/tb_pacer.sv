@@ -108,8 +108,14 @@ module tb_pacer;
   path_debit_t                              refund;
   logic                                     retx_charge_valid;
   path_debit_t                              retx_charge;
+  logic                                     retx_claim_valid;
+  path_debit_t                              retx_claim;
   logic           [NumPaths-1:0][PortW-1:0] path_port;
   logic           [NumPaths-1:0][ LenW-1:0] path_tokens;
+  /* verilator lint_off UNUSEDSIGNAL */  // the stand-in retransmissions take no budget
+  logic           [NumPaths-1:0][ LenW-1:0] retx_path_tokens;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [NumPorts-1:0]            pathrate_depart_valid;
   logic           [NumPaths-1:0][ LenW-1:0] retx_tokens;
   logic           [NumPaths-1:0][RateW-1:0] path_rate;
   logic           [NumPaths-1:0][     31:0] path_srtt;
@@ -156,9 +162,17 @@ module tb_pacer;
       .path_port_i        (path_port),
       .path_tokens_i      (path_tokens),
       .path_rate_i        (path_rate),
+      .retx_path_tokens_o (retx_path_tokens),
       .count_o            (pacer_count),
       .active_o           (pacer_active)
   );
+
+  // The stand-in's retransmissions and probes have no grant charge, so the
+  // path rate unit sees the departures of data and parity frames only
+  for (genvar port = 0; port < NumPorts; port++) begin : g_pathrate_depart
+    assign pathrate_depart_valid[port] = depart_valid[port]
+        && (depart[port].kind == KindData || depart[port].kind == KindParity);
+  end
 
   jsn_pathrate #(
       .Cfg(Cfg)
@@ -174,6 +188,11 @@ module tb_pacer;
       .refund_i           (refund),
       .retx_charge_valid_i(retx_charge_valid),
       .retx_charge_i      (retx_charge),
+      .retx_claim_valid_i (retx_claim_valid),
+      .retx_claim_i       (retx_claim),
+      .retx_release_i     ('0),
+      .depart_valid_i     (pathrate_depart_valid),
+      .depart_i           (depart),
       .rate_sample_valid_i(rate_sample_valid),
       .rate_sample_i      (rate_sample),
       .path_port_o        (path_port),
@@ -1156,6 +1175,7 @@ module tb_pacer;
       desc_valid        <= 1'b0;
       depart_valid      <= '0;
       retx_charge_valid <= 1'b0;
+      retx_claim_valid  <= 1'b0;
       rate_sample_valid <= 1'b0;
       group_close_valid <= 1'b0;
       parity_done_valid <= '0;
@@ -2220,6 +2240,11 @@ module tb_pacer;
     retx_before = int'(retx_tokens[3]);
     main_before = int'(path_tokens[3]);
     @(posedge clk);
+    retx_claim_valid  <= 1'b1;
+    retx_claim.path   <= PathW'(3);
+    retx_claim.bytes  <= LenW'(5000);
+    @(posedge clk);
+    retx_claim_valid  <= 1'b0;
     retx_charge_valid <= 1'b1;
     retx_charge.path  <= PathW'(3);
     retx_charge.bytes <= LenW'(5000);
@@ -2611,6 +2636,7 @@ module tb_pacer;
     none        = '{default: '0};
     time_in     = '0;
     retx_charge = '0;
+    retx_claim  = '0;
     cfg_wr      = '0;
     sendable    = '0;
     mode_commit = '0;

@@ -13,6 +13,7 @@ module tb_pathrate;
   localparam jsn_cfg_t Cfg = JsnCfgFull;
 `endif
   localparam int Paths = Cfg.num_paths;
+  localparam int Ports = Cfg.num_ports;
   localparam int LawLatency = 3;
   localparam int ReportGap = 16;
   localparam int RefreshLag = 2 * Paths + 8;
@@ -60,6 +61,15 @@ module tb_pathrate;
   logic                                stat_decrease_valid;
   logic         [PathW-1:0]            stat_decrease_path;
   logic                                dut_clk;
+  logic                                charge_valid;
+  path_debit_t                         charge;
+  logic                                retx_charge_valid;
+  path_debit_t                         retx_charge;
+  logic                                retx_claim_valid;
+  path_debit_t                         retx_claim;
+  logic         [Ports-1:0]            retx_release;
+  logic         [Ports-1:0]            depart_valid;
+  depart_t                             depart           [Ports];
 
   // The unit runs on a clock gated by its own activity. TB_UNGATED gives
   // it the free clock.
@@ -82,12 +92,17 @@ module tb_pathrate;
       .time_i               (time_now),
       .cfg_wr_valid_i     (cfg_wr_valid),
       .cfg_wr_i           (cfg_wr),
-      .charge_valid_i     (1'b0),
-      .charge_i           ('0),
+      .charge_valid_i     (charge_valid),
+      .charge_i           (charge),
       .refund_valid_i     (1'b0),
       .refund_i           ('0),
-      .retx_charge_valid_i(1'b0),
-      .retx_charge_i      ('0),
+      .retx_charge_valid_i(retx_charge_valid),
+      .retx_charge_i      (retx_charge),
+      .retx_claim_valid_i (retx_claim_valid),
+      .retx_claim_i       (retx_claim),
+      .retx_release_i     (retx_release),
+      .depart_valid_i     (depart_valid),
+      .depart_i           (depart),
       .rate_sample_valid_i(sample_valid),
       .rate_sample_i      (sample),
       .path_port_o        (path_port),
@@ -125,12 +140,17 @@ module tb_pathrate;
       .time_i               (time_now),
       .cfg_wr_valid_i       (cfg_wr_valid),
       .cfg_wr_i             (cfg_wr),
-      .charge_valid_i       (1'b0),
-      .charge_i             ('0),
+      .charge_valid_i       (charge_valid),
+      .charge_i             (charge),
       .refund_valid_i       (1'b0),
       .refund_i             ('0),
-      .retx_charge_valid_i  (1'b0),
-      .retx_charge_i        ('0),
+      .retx_charge_valid_i  (retx_charge_valid),
+      .retx_charge_i        (retx_charge),
+      .retx_claim_valid_i   (retx_claim_valid),
+      .retx_claim_i         (retx_claim),
+      .retx_release_i       (retx_release),
+      .depart_valid_i       (depart_valid),
+      .depart_i             (depart),
       .rate_sample_valid_i  (sample_valid),
       .rate_sample_i        (sample),
       .path_port_o          (twin_path_port),
@@ -768,6 +788,233 @@ module tb_pathrate;
   endtask
 
   // ========================================================================
+  // Frames on a path held by its bucket
+  // ========================================================================
+
+  // A stand-in for the pacer, the retransmit scheduler and the port sends
+  // data frames, retransmissions and probes on one path. Data frames are
+  // picked when the tokens cover the reservations and a maximum frame, and
+  // charged at their departure. A retransmission or probe is checked against
+  // the tokens less the reservations and against the share, claimed at the
+  // check, answered up to grant_delay cycles later and departs later still.
+  // One answer in ten grants nothing and releases the claim. A monitor
+  // bucket of the path's RATE and DEPTH takes every departure.
+  localparam int TrafficPath = 5;
+  localparam int TrafficPort = 1;
+  localparam int MaxFrame = 1500;
+  localparam int ProbeFrame = 66;
+
+  typedef struct {
+    longint due;
+    int     bytes;
+    int     charge;
+    bit     retx;
+    bit     probe;
+  } wire_frame_t;
+
+  typedef struct {
+    longint at;
+    int     bytes;
+    int     length;
+    int     reserve;
+    bit     retx;
+    bit     probe;
+  } grant_t;
+
+  typedef struct {
+    longint at;
+    int     bytes;
+  } release_t;
+
+  bit          traffic_on;
+  int          grant_delay_max;
+  int          loss_percent;
+  real         monitor_rate;
+  real         monitor_depth;
+  real         monitor_level;
+  real         monitor_low;
+  longint      port_free_at;
+  int          reserved;
+  int          retx_pending;
+  bit          retx_flight;
+  int          same_cycle_hold;
+  wire_frame_t wire_q       [$];
+  grant_t      grant_q      [$];
+  release_t    release_q    [$];
+  int          data_charge_q[$];
+  int          data_frames;
+  int          retx_frames;
+  int          probe_frames;
+  int          retx_raced;
+  int          retx_released;
+  bit          claim_at_answer;
+
+  function automatic int free_tokens();
+    return int'(path_tokens[TrafficPath]) - reserved - same_cycle_hold;
+  endfunction
+
+  function automatic void monitor_depart(int bytes);
+    monitor_level -= real'(bytes);
+    if (monitor_level < monitor_low) monitor_low = monitor_level;
+  endfunction
+
+  function automatic void wire_insert(wire_frame_t frame);
+    int position;
+    position = 0;
+    while (position < wire_q.size() && wire_q[position].due <= frame.due) position++;
+    wire_q.insert(position, frame);
+  endfunction
+
+  always @(negedge clk) begin
+    charge_valid      <= 1'b0;
+    retx_charge_valid <= 1'b0;
+    retx_claim_valid  <= 1'b0;
+    retx_release      <= '0;
+    depart_valid      <= '0;
+    if (traffic_on && rst_n) begin
+      same_cycle_hold = 0;
+      monitor_level   = (monitor_level + monitor_rate > monitor_depth) ? monitor_depth
+                      : monitor_level + monitor_rate;
+
+      // Reservations end 8 cycles after their charge is sent
+      while (release_q.size() != 0 && release_q[0].at <= now) begin
+        reserved -= release_q[0].bytes;
+        void'(release_q.pop_front());
+      end
+
+      // Departures, one frame at a time on the port
+      if (wire_q.size() != 0 && wire_q[0].due <= now && now >= port_free_at) begin
+        wire_frame_t frame;
+        depart_t     item;
+        frame = wire_q.pop_front();
+        item = '0;
+        item.port = PortW'(TrafficPort);
+        item.kind = frame.probe ? KindProbe : (frame.retx ? KindRetx : KindData);
+        item.path = PathW'(TrafficPath);
+        depart[TrafficPort] <= item;
+        depart_valid[TrafficPort] <= 1'b1;
+        monitor_depart(frame.bytes);
+        port_free_at = now + longint'((frame.bytes + 31) / 32);
+        if (frame.retx || frame.probe) begin
+          retx_flight = 1'b0;
+        end else begin
+          data_charge_q.push_back(frame.charge);
+          if (urand(0, 99) < loss_percent) retx_pending++;
+        end
+      end
+
+      // Data charges, one per cycle
+      if (data_charge_q.size() != 0) begin
+        int bytes;
+        bytes = data_charge_q.pop_front();
+        charge_valid <= 1'b1;
+        charge.path  <= PathW'(TrafficPath);
+        charge.bytes <= LenW'(bytes);
+        release_q.push_back('{now + 8, bytes});
+      end
+
+      // Answers: data frames learn their length, retransmissions and probes
+      // are charged to the share, or release their claim
+      while (grant_q.size() != 0 && grant_q[0].at <= now) begin
+        grant_t      grant;
+        wire_frame_t frame;
+        grant = grant_q.pop_front();
+        if ((grant.retx || grant.probe) && !claim_at_answer && urand(0, 9) == 0) begin
+          retx_release[TrafficPort] <= 1'b1;
+          retx_flight = 1'b0;
+          retx_released++;
+          if (grant.retx) retx_pending++;
+        end else begin
+          if (grant.retx || grant.probe) begin
+            retx_charge_valid <= 1'b1;
+            retx_charge.path  <= PathW'(TrafficPath);
+            retx_charge.bytes <= LenW'(grant.bytes);
+            if (claim_at_answer) begin
+              retx_claim_valid <= 1'b1;
+              retx_claim.path  <= PathW'(TrafficPath);
+              retx_claim.bytes <= LenW'(grant.bytes);
+            end
+          end else begin
+            reserved += grant.length - grant.reserve;
+          end
+          frame = '{now + longint'(urand(20, 150)), grant.length, grant.length, grant.retx,
+                    grant.probe};
+          wire_insert(frame);
+        end
+      end
+
+      // Retransmit selection, one frame on the port at a time, claimed at
+      // the check
+      if (!retx_flight && (retx_pending != 0 || urand(0, 999) < 2)) begin
+        bit probe;
+        int bytes;
+        probe = (retx_pending == 0);
+        bytes = probe ? ProbeFrame : MaxFrame;
+        if (free_tokens() >= bytes && int'(retx_tokens[TrafficPath]) >= bytes) begin
+          int delay;
+          retx_flight = 1'b1;
+          if (probe) probe_frames++;
+          else begin
+            retx_pending--;
+            retx_frames++;
+          end
+          if (!claim_at_answer) begin
+            retx_claim_valid <= 1'b1;
+            retx_claim.path  <= PathW'(TrafficPath);
+            retx_claim.bytes <= LenW'(bytes);
+            same_cycle_hold += bytes;
+          end
+          delay = urand(1, grant_delay_max);
+          if (delay > 1) retx_raced++;
+          grant_q.push_back('{now + longint'(delay), bytes, bytes, 0, !probe, probe});
+        end
+      end
+
+      // Data picks every other cycle
+      if (now[0] && free_tokens() >= MaxFrame) begin
+        reserved += MaxFrame;
+        grant_q.push_back('{now + longint'(urand(8, 40)), 0,
+                        (urand(0, 1) == 0) ? MaxFrame : urand(200, MaxFrame), MaxFrame, 0, 0});
+        data_frames++;
+      end
+    end
+  end
+
+  task automatic test_charge(int unsigned length, int grant_delay);
+    write(TrafficPath, 32'h00, TrafficPort);
+    write(TrafficPath, 32'h08, 3000);
+    write(TrafficPath, 32'h0C, 32'h8000);
+    setup_path(TrafficPath, 32'h0200_0000, 0, 32'hFFFF_FFFF, 32'hFFFF, 0, 0, 0, 0);
+    drain();
+    monitor_rate    = 2.0;
+    monitor_depth   = 3000.0;
+    monitor_level   = 3000.0;
+    monitor_low     = 3000.0;
+    port_free_at    = 0;
+    reserved        = 0;
+    retx_pending    = 0;
+    retx_flight     = 1'b0;
+    grant_delay_max = grant_delay;
+    loss_percent    = 10;
+    traffic_on      = 1'b1;
+    idle(length);
+    drain();
+    traffic_on = 1'b0;
+    idle(1000);
+    drain();
+    checks++;
+    $display("INFO %s: %0d data frames, %0d retransmissions, %0d probes, %0d answered 2 or more cycles after their check, %0d released",
+             test_name, data_frames, retx_frames, probe_frames, retx_raced, retx_released);
+    $display("INFO %s: monitor bucket low point %.1f bytes, excess over DEPTH + RATE x W %.1f bytes",
+             test_name, monitor_low, (monitor_low < 0.0) ? -monitor_low : 0.0);
+    if (data_frames < 100 || retx_frames < 10 || probe_frames < 3) fail("too few frames of a kind");
+    // One cycle of the path rate is allowed for a charge that waits behind another
+    if (monitor_low < -monitor_rate) begin
+      fail($sformatf("path %0d exceeded DEPTH + RATE x W by %.1f bytes", TrafficPath, -monitor_low));
+    end
+  endtask
+
+  // ========================================================================
   // Random traffic
   // ========================================================================
 
@@ -888,6 +1135,24 @@ module tb_pathrate;
     cfg_wr_valid = 1'b0;
     cfg_wr       = '0;
     reset_hold   = 0;
+    traffic_on   = 1'b0;
+    charge_valid = 1'b0;
+    charge       = '0;
+    retx_charge_valid = 1'b0;
+    retx_charge  = '0;
+    retx_claim_valid = 1'b0;
+    retx_claim   = '0;
+    retx_release = '0;
+    retx_released = 0;
+    // Claims sent with the answer instead of at the check show what the
+    // claim prevents (not a CI run)
+    claim_at_answer = $test$plusargs("CLAIM_AT_ANSWER");
+    depart_valid = '0;
+    for (int port_index = 0; port_index < Ports; port_index++) depart[port_index] = '0;
+    data_frames  = 0;
+    retx_frames  = 0;
+    probe_frames = 0;
+    retx_raced   = 0;
     reset_unit();
 
     case (test_name)
@@ -906,6 +1171,8 @@ module tb_pathrate;
       "reset":     test_reset();
       "random":    test_random(cycles, 0);
       "wrap":      test_random(cycles, 1);
+      "charge":    test_charge(cycles, 1);
+      "charge_late": test_charge(cycles, 60);
       default:     fail("unknown test");
     endcase
 

@@ -34,6 +34,8 @@ PATHRATE_RUNS := \
   full:random-1:+TEST=random,+SEED=21,+CYCLES=40000 \
   full:random-2:+TEST=random,+SEED=22,+CYCLES=40000 \
   full:wrap:+TEST=wrap,+SEED=23,+CYCLES=40000 \
+  full:charge:+TEST=charge,+SEED=24,+CYCLES=400000 \
+  full:charge_late:+TEST=charge_late,+SEED=25,+CYCLES=400000 \
   small:random-small:+TEST=random,+SEED=31,+CYCLES=20000
 
 define pathrate_run

@@ -66,6 +66,12 @@ module tb_retx;
   logic         [Paths-1:0][ LenW-1:0] retx_tokens;
   logic                                charge_valid;
   path_debit_t                         charge;
+  logic                                claim_valid;
+  path_debit_t                         claim;
+  logic         [Ports-1:0]            release_port;
+  bit                                  claim_open          [Ports];
+  path_debit_t                         claim_held          [Ports];
+  int unsigned                         claims_released;
   logic                                sample_valid;
   rate_sample_t                        sample;
   logic                                unrec_valid;
@@ -123,6 +129,9 @@ module tb_retx;
       .retx_tokens_i      (retx_tokens),
       .retx_charge_valid_o(charge_valid),
       .retx_charge_o      (charge),
+      .retx_claim_valid_o (claim_valid),
+      .retx_claim_o       (claim),
+      .retx_release_o     (release_port),
       .rate_sample_valid_o(sample_valid),
       .rate_sample_o      (sample),
       .unrec_valid_o      (unrec_valid),
@@ -339,6 +348,32 @@ module tb_retx;
     if ((counts & ~(count_pulse_t'(1) << CntAckRejected) & ~(count_pulse_t'(1) << CntRetxGranted) &
          ~(count_pulse_t'(1) << CntUnrecoverable) & ~(count_pulse_t'(1) << CntProbes)) != '0)
       fail("counter pulse outside the scheduler's counters");
+    // Claims: one per port from the check to the departure or the release,
+    // and every charge matches the claim of its port
+    for (int port = 0; port < Ports; port++) begin
+      if (release_port[port]) begin
+        if (!claim_open[port]) fail($sformatf("release on port %0d without a claim", port));
+        claim_open[port] = 1'b0;
+        claims_released++;
+      end
+      if (depart_valid[port] && (depart[port].kind == KindRetx || depart[port].kind == KindProbe))
+      begin
+        if (!claim_open[port]) fail($sformatf("departure on port %0d without a claim", port));
+        claim_open[port] = 1'b0;
+      end
+    end
+    if (claim_valid) begin
+      int port;
+      port = int'(path_port[claim.path]);
+      if (claim_open[port]) fail($sformatf("second claim on port %0d", port));
+      claim_open[port] = 1'b1;
+      claim_held[port] = claim;
+    end
+    if (charge_valid) begin
+      if (!claim_open[int'(path_port[charge.path])] ||
+          claim_held[int'(path_port[charge.path])] != charge)
+        fail($sformatf("charge path %0d bytes %0d without its claim", charge.path, charge.bytes));
+    end
     if (charge_valid) begin
       if (charges.size() == 0) fail("charge without a granted check");
       else if (charges.pop_front() != charge)
@@ -698,6 +733,7 @@ module tb_retx;
   task automatic apply_reset(int unsigned length);
     rst_n <= 1'b0;
     wait_cycles(length);
+    for (int port = 0; port < Ports; port++) claim_open[port] = 1'b0;
     model.reset_all();
     model.ack_rejected = 0;
     model.retx_granted = 0;
@@ -764,6 +800,8 @@ module tb_retx;
       path_changed[stream] = -1000;
     end
     unrec_hold_value = 1;
+    claims_released = 0;
+    for (int port = 0; port < Ports; port++) claim_open[port] = 1'b0;
     clear_environment();
     rst_n = 1'b0;
     wait_cycles(4);
@@ -772,6 +810,7 @@ module tb_retx;
 
     run_test(test_name);
     finish_checks();
+    $display("INFO %s: %0d budget claims released unused", test_name, claims_released);
 
     if (errors == 0) $display("PASS %s", test_name);
     $finish;

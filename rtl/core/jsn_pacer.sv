@@ -55,6 +55,7 @@ module jsn_pacer
     input  logic        [Cfg.num_paths-1:0][PortW-1:0] path_port_i,
     input  logic        [Cfg.num_paths-1:0][ LenW-1:0] path_tokens_i,
     input  logic        [Cfg.num_paths-1:0][RateW-1:0] path_rate_i,
+    output logic        [Cfg.num_paths-1:0][ LenW-1:0] retx_path_tokens_o,
 
     output count_pulse_t count_o,
     output logic active_o
@@ -713,6 +714,25 @@ module jsn_pacer
   outstanding_t                                  outstanding_in;
   logic                                          port_busy;
 
+  // Tokens left to a retransmission or probe once the frames picked are
+  // covered. A pick of this cycle and every head that this cycle's turn may
+  // pick in the next one count as picked, so a check never takes bytes that
+  // a pick decided in the same cycle counts on.
+  logic [NumPaths-1:0] port_eligible;
+
+  always_comb begin
+    for (int unsigned path_index = 0; path_index < NumPaths; path_index++) begin
+      logic [ReserveW+1:0] claimed;
+      claimed = (ReserveW + 2)'(reserved[path_index]);
+      if (pick_valid && pick_path == PathW'(path_index)) begin
+        claimed = claimed + (ReserveW + 2)'(pick_frame);
+      end
+      if (port_eligible[path_index]) claimed = claimed + (ReserveW + 2)'(head_frame[path_index]);
+      retx_path_tokens_o[path_index] = ((ReserveW + 2)'(path_tokens_i[path_index]) > claimed)
+          ? LenW'((ReserveW + 2)'(path_tokens_i[path_index]) - claimed) : '0;
+    end
+  end
+
   jsn_pacer_port #(
       .Cfg(Cfg)
   ) u_port (
@@ -735,6 +755,7 @@ module jsn_pacer
       .pick_stream_o  (pick_stream),
       .pick_frame_o   (pick_frame),
       .pick_deadline_o(pick_deadline),
+      .eligible_o     (port_eligible),
       .busy_o         (port_busy)
   );
 

@@ -36,6 +36,9 @@ module jsn_pacer_port
     output logic [   FrameW-1:0] pick_frame_o,
     output logic [DeadlineW-1:0] pick_deadline_o,
 
+    // Heads that this cycle's turn may pick in the next cycle
+    output logic [Cfg.num_paths-1:0] eligible_o,
+
     output logic busy_o
 );
 
@@ -171,6 +174,8 @@ module jsn_pacer_port
   // The ideal time lies within 2^23 cycles of now, so its low 32 bits
   // follow from the key and the cycle counter.
   assign slack = winner.key - now_i[KeyW-1:0];
+
+  assign eligible_o = eligible;
 
   assign pick_valid_o = take;
   assign pick_port_o = stage1_port;

@@ -7,7 +7,8 @@ module jsn_pathrate
 #(
     parameter jsn_cfg_t Cfg           = JsnCfgDefault,
     parameter type      path_debit_t  = jsn_pkg::path_debit_t,
-    parameter type      rate_sample_t = jsn_pkg::rate_sample_t
+    parameter type      rate_sample_t = jsn_pkg::rate_sample_t,
+    parameter type      depart_t      = jsn_pkg::depart_t
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -24,6 +25,17 @@ module jsn_pathrate
     input path_debit_t refund_i,
     input logic        retx_charge_valid_i,
     input path_debit_t retx_charge_i,
+
+    // Retransmit and probe budget claimed at the check, or released unused
+    input logic                            retx_claim_valid_i,
+    input path_debit_t                     retx_claim_i,
+    input logic        [Cfg.num_ports-1:0] retx_release_i,
+
+    // Departures, for the path charge of retransmissions and probes
+    input logic    [Cfg.num_ports-1:0] depart_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // kind and path only
+    input depart_t                     depart_i      [Cfg.num_ports],
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Report samples for the rate law
     input logic         rate_sample_valid_i,
@@ -42,6 +54,7 @@ module jsn_pathrate
 );
 
   localparam int unsigned NumPaths = Cfg.num_paths;
+  localparam int unsigned NumPorts = Cfg.num_ports;
   localparam int unsigned PathIdxW = (NumPaths > 1) ? $clog2(NumPaths) : 1;
   localparam int unsigned FracW = 24;
   localparam int unsigned DepthW = 32;
@@ -66,6 +79,8 @@ module jsn_pathrate
     logic                valid;
     op_kind_e            kind;
     logic                retx;
+    logic                held;
+    logic [PortW-1:0]    port;
     logic [PathIdxW-1:0] path;
     logic [LenW-1:0]     bytes;
   } op_t;
@@ -101,7 +116,21 @@ module jsn_pathrate
   logic                        retx_out_valid;
   logic                        retx_take;
   path_debit_t                 retx_out;
-  logic                        retx_phase;
+
+  // Retransmit and probe bytes held on the path bucket from the check to
+  // the departure, then as a debit until the bucket is charged
+  logic        [ NumPorts-1:0] hold_valid;
+  logic        [ PathIdxW-1:0] hold_path           [NumPorts];
+  logic        [     LenW-1:0] hold_bytes          [NumPorts];
+  logic        [ NumPorts-1:0] debit_valid;
+  logic        [ NumPorts-1:0] debit_due;
+  logic        [ PathIdxW-1:0] debit_path          [NumPorts];
+  logic        [     LenW-1:0] debit_bytes         [NumPorts];
+  logic        [ NumPorts-1:0] retx_depart;
+  logic        [    PortW-1:0] claim_port;
+  logic        [ PathIdxW-1:0] claim_path;
+  logic                        debit_select;
+  logic        [    PortW-1:0] debit_port;
   logic                        charge_in_ready;
   logic                        refund_in_ready;
   logic                        retx_in_ready;
@@ -112,10 +141,14 @@ module jsn_pathrate
   logic                        stage3_valid;
   op_kind_e                    stage3_kind;
   logic                        stage3_retx;
+  logic                        stage3_held;
+  logic        [    PortW-1:0] stage3_port;
   logic        [ PathIdxW-1:0] stage3_path;
   logic                        stage4_valid;
   op_kind_e                    stage4_kind;
   logic                        stage4_retx;
+  logic                        stage4_held;
+  logic        [    PortW-1:0] stage4_port;
   logic        [ PathIdxW-1:0] stage4_path;
   logic signed [   LevelW-1:0] stage4_level;
   logic        [ ProductW-1:0] stage4_product;
@@ -270,13 +303,83 @@ module jsn_pathrate
   );
 
   // ========================================================================
+  // Retransmit and probe holds
+  // ========================================================================
+
+  // A retransmission or probe holds its bytes against the path's tokens
+  // from the check of its budget, in the cycle after the check, so the
+  // pacer never picks a data frame on the same bytes. Its departure turns
+  // the hold into a debit of the path bucket, which keeps the bytes out of
+  // the tokens until the bucket is charged. A check that grants nothing
+  // releases its hold. The retransmit scheduler has at most one frame per
+  // port from its check to its departure.
+  assign claim_path = PathIdxW'(retx_claim_i.path);
+  assign claim_port = port[claim_path];
+
+  always_comb begin
+    for (int unsigned port_index = 0; port_index < NumPorts; port_index++) begin
+      retx_depart[port_index] = depart_valid_i[port_index]
+          && (depart_i[port_index].kind == KindRetx || depart_i[port_index].kind == KindProbe);
+    end
+  end
+
+  always_comb begin
+    debit_select = 1'b0;
+    debit_port   = '0;
+    for (int port_index = int'(NumPorts) - 1; port_index >= 0; port_index--) begin
+      if (debit_due[port_index]) begin
+        debit_select = 1'b1;
+        debit_port   = PortW'(port_index);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid  <= '0;
+      debit_valid <= '0;
+      debit_due   <= '0;
+    end else begin
+      for (int unsigned port_index = 0; port_index < NumPorts; port_index++) begin
+        if (select.valid && select.held && select.port == PortW'(port_index)) begin
+          debit_due[port_index] <= 1'b0;
+        end
+        if (stage4_valid && stage4_held && stage4_port == PortW'(port_index)) begin
+          debit_valid[port_index] <= 1'b0;
+        end
+        if (retx_depart[port_index]) begin
+          hold_valid[port_index]  <= 1'b0;
+          debit_valid[port_index] <= 1'b1;
+          debit_due[port_index]   <= 1'b1;
+        end
+        if (retx_release_i[port_index]) hold_valid[port_index] <= 1'b0;
+        if (retx_claim_valid_i && claim_port == PortW'(port_index)) hold_valid[port_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retx_claim_valid_i) begin
+      hold_path[claim_port]  <= claim_path;
+      hold_bytes[claim_port] <= retx_claim_i.bytes;
+    end
+    for (int unsigned port_index = 0; port_index < NumPorts; port_index++) begin
+      if (retx_depart[port_index]) begin
+        debit_path[port_index]  <= hold_path[port_index];
+        debit_bytes[port_index] <= hold_bytes[port_index];
+      end
+    end
+  end
+
+  // ========================================================================
   // Stage 1: one bucket operation per cycle
   // ========================================================================
 
-  // A retransmission is charged to the path bucket and then to its share.
-  // Refreshes fill idle cycles in turn, so tokens seen by the pacer lag by
-  // at most one round. A full bucket is skipped, because its next operation
-  // caps the refill at the depth whatever the elapsed time.
+  // A retransmission is charged to its share at the grant and to the path
+  // bucket at its departure. Refreshes fill idle cycles in turn, so tokens
+  // seen by the pacer lag by at most one round. A full bucket is skipped,
+  // because its next operation caps the refill at the depth whatever the
+  // elapsed time.
   always_comb begin
     logic [PathIdxW-1:0] path;
     logic                retx;
@@ -299,12 +402,19 @@ module jsn_pathrate
       select.kind  = OpCredit;
       path         = PathIdxW'(refund_out.path);
       select.bytes = refund_out.bytes;
+    end else if (debit_select) begin
+      select.valid = 1'b1;
+      select.kind  = OpCharge;
+      select.held  = 1'b1;
+      select.port  = debit_port;
+      path         = debit_path[debit_port];
+      select.bytes = debit_bytes[debit_port];
     end else if (retx_out_valid) begin
-      retx_take    = retx_phase;
+      retx_take    = 1'b1;
       select.valid = 1'b1;
       select.kind  = OpCharge;
       path         = PathIdxW'(retx_out.path);
-      retx         = retx_phase;
+      retx         = 1'b1;
       select.bytes = retx_out.bytes;
     end else if (dirty_valid) begin
       select.valid = 1'b1;
@@ -353,7 +463,6 @@ module jsn_pathrate
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retx_phase          <= 1'b0;
       refresh             <= '0;
       stage2              <= '0;
       stage2_multiplicand <= '0;
@@ -369,7 +478,6 @@ module jsn_pathrate
         stage2_multiplier   <= multiplier;
         if (select.kind != OpConfig) last[select.retx][select.path] <= time_i.cycle;
       end
-      if (retx_out_valid && !charge_out_valid && !refund_out_valid) retx_phase <= !retx_phase;
       if (select.kind == OpRefresh) begin
         refresh <= (refresh == RefreshW'(2 * NumPaths - 1)) ? '0 : refresh + 1'b1;
       end
@@ -387,6 +495,8 @@ module jsn_pathrate
       stage3_valid   <= 1'b0;
       stage3_kind    <= OpRefresh;
       stage3_retx    <= 1'b0;
+      stage3_held    <= 1'b0;
+      stage3_port    <= '0;
       stage3_path    <= '0;
       stage3_product <= '0;
       ceiling        <= '0;
@@ -397,6 +507,8 @@ module jsn_pathrate
       if (stage2.valid) begin
         stage3_kind <= stage2.kind;
         stage3_retx <= stage2.retx;
+        stage3_held <= stage2.held;
+        stage3_port <= stage2.port;
         stage3_path <= stage2.path;
         stage3_product <= product;
         ceiling <= LevelW'({depth[stage2.path], {FracW{1'b0}}});
@@ -421,6 +533,8 @@ module jsn_pathrate
       stage4_valid        <= 1'b0;
       stage4_kind         <= OpRefresh;
       stage4_retx         <= 1'b0;
+      stage4_held         <= 1'b0;
+      stage4_port         <= '0;
       stage4_path         <= '0;
       stage4_level        <= '0;
       stage4_product      <= '0;
@@ -432,6 +546,8 @@ module jsn_pathrate
       if (stage3_valid) begin
         stage4_kind         <= stage3_kind;
         stage4_retx         <= stage3_retx;
+        stage4_held         <= stage3_held;
+        stage4_port         <= stage3_port;
         stage4_path         <= stage3_path;
         stage4_level        <= forward ? next_level : level[stage3_retx][stage3_path];
         stage4_product      <= stage3_product;
@@ -498,10 +614,25 @@ module jsn_pathrate
     return value[FracW+:LenW];
   endfunction
 
+  // Held bytes, a claim of this cycle and debits not yet written leave the
+  // tokens of their path
   always_comb begin
+    logic signed [LevelW-1:0] held;
     for (int unsigned path = 0; path < NumPaths; path++) begin
+      held = '0;
+      if (retx_claim_valid_i && claim_path == PathIdxW'(path)) begin
+        held = held + LevelW'({retx_claim_i.bytes, {FracW{1'b0}}});
+      end
+      for (int unsigned port_index = 0; port_index < NumPorts; port_index++) begin
+        if (hold_valid[port_index] && (hold_path[port_index] == PathIdxW'(path))) begin
+          held = held + LevelW'({hold_bytes[port_index], {FracW{1'b0}}});
+        end
+        if (debit_valid[port_index] && (debit_path[port_index] == PathIdxW'(path))) begin
+          held = held + LevelW'({debit_bytes[port_index], {FracW{1'b0}}});
+        end
+      end
       path_port_o[path]   = port[path];
-      path_tokens_o[path] = whole_bytes(level[0][path]);
+      path_tokens_o[path] = whole_bytes(level[0][path] - held);
       retx_tokens_o[path] = whole_bytes(level[1][path]);
     end
   end
@@ -558,7 +689,8 @@ module jsn_pathrate
   assign active_o = !rst_n || !settled_q || cfg_wr_valid_i || charge_valid_i || refund_valid_i
       || retx_charge_valid_i || rate_sample_valid_i || charge_out_valid || refund_out_valid
       || retx_out_valid || (dirty != '0) || stage2.valid || stage3_valid || stage4_valid
-      || law_busy || refill_pending;
+      || law_busy || refill_pending || retx_claim_valid_i || (retx_release_i != '0)
+      || (retx_depart != '0) || (debit_due != '0);
 
   // ========================================================================
   // Assertions
@@ -589,6 +721,28 @@ module jsn_pathrate
   assert property (@(posedge clk) disable iff (!rst_n)
                    select.valid && (select.kind == OpRefresh) && (multiplicand != '0) |-> active_o)
   else $error("jsn_pathrate: bucket refill pending while inactive");
+
+  for (genvar port_index = 0; port_index < NumPorts; port_index++) begin : g_hold_checks
+    a_hold_single :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     retx_claim_valid_i && claim_port == PortW'(port_index)
+                     |-> !hold_valid[port_index] || retx_release_i[port_index]
+                         || retx_depart[port_index])
+    else $error("jsn_pathrate: second retransmit claim on port %0d", port_index);
+
+    a_hold_release :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     retx_release_i[port_index] |-> hold_valid[port_index])
+    else $error("jsn_pathrate: release on port %0d without a claim", port_index);
+
+    a_hold_departure :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     retx_depart[port_index] |-> hold_valid[port_index] && !debit_due[port_index]
+                     && (!debit_valid[port_index] || (stage4_valid && stage4_held
+                                                      && stage4_port == PortW'(port_index)))
+                     && (PathIdxW'(depart_i[port_index].path) == hold_path[port_index]))
+    else $error("jsn_pathrate: retransmit departure on port %0d without its claim", port_index);
+  end
 
   a_level_capped :
   assert property (@(posedge clk) disable iff (!rst_n)

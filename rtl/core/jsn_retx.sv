@@ -60,6 +60,9 @@ module jsn_retx
     input  logic         [Cfg.num_paths-1:0][ LenW-1:0] retx_tokens_i,
     output logic                                        retx_charge_valid_o,
     output path_debit_t                                 retx_charge_o,
+    output logic                                        retx_claim_valid_o,
+    output path_debit_t                                 retx_claim_o,
+    output logic         [Cfg.num_ports-1:0]            retx_release_o,
     output logic                                        rate_sample_valid_o,
     output rate_sample_t                                rate_sample_o,
     output logic                                        unrec_valid_o,
@@ -391,6 +394,30 @@ module jsn_retx
     end
   end
 
+  // The budget compared at a selection or probe is claimed on the path at
+  // once, and released when the check grants nothing. A selection that ends
+  // empty in the cycle it is taken claims nothing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retx_claim_valid_o <= 1'b0;
+      retx_release_o     <= '0;
+    end else begin
+      retx_claim_valid_o <= (select_take && !(select_done && !select_found)) || issue_probe;
+      for (int port = 0; port < Ports; port++) begin
+        retx_release_o[port] <= ((arb_state_q != ArbPick) && !select_take && select_done &&
+                                 !select_found && (select_port_q == PortW'(port)))
+                             || (answer_arrive && !answer_ok && answer_port == PortIndexW'(port));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select_take || issue_probe) begin
+      retx_claim_o.path  <= candidate_path;
+      retx_claim_o.bytes <= issue_probe ? candidate_header : candidate_frame;
+    end
+  end
+
   // ========================================================================
   // Checks in flight
   // ========================================================================
@@ -595,7 +622,7 @@ module jsn_retx
   assign select_busy = (want != '0) || (arb_state_q != ArbPick) || probe_tick || due_stale;
 
   assign output_busy = retx_req_valid_o || retx_charge_valid_o || rate_sample_valid_o ||
-      (count_o != '0) || answer_valid;
+      retx_claim_valid_o || (retx_release_o != '0) || (count_o != '0) || answer_valid;
 
   assign active_o = wake_q || request_busy || select_busy || output_busy || window_busy;
 

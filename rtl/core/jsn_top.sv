@@ -206,6 +206,9 @@ module jsn_top
   path_debit_t                       charge;
   logic                              retx_charge_valid;
   path_debit_t                       retx_charge;
+  logic                              retx_claim_valid;
+  path_debit_t                       retx_claim;
+  logic [Cfg.num_ports-1:0]          retx_release;
   logic [Cfg.num_paths-1:0][LenW-1:0]  retx_tokens;
   logic                              rate_sample_valid;
   rate_sample_t                      rate_sample;
@@ -234,6 +237,7 @@ module jsn_top
   path_debit_t                       refund;
   logic [Cfg.num_paths-1:0][PortW-1:0] path_port;
   logic [Cfg.num_paths-1:0][LenW-1:0]  path_tokens;
+  logic [Cfg.num_paths-1:0][LenW-1:0]  retx_path_tokens;
   logic [Cfg.num_paths-1:0][RateW-1:0] path_rate;
   logic [Cfg.num_paths-1:0][31:0]      path_srtt;
 
@@ -534,6 +538,7 @@ module jsn_top
     .path_port_i         (path_port),
     .path_tokens_i       (path_tokens),
     .path_rate_i         (path_rate),
+    .retx_path_tokens_o  (retx_path_tokens),
     .group_close_valid_i (group_close_valid),
     .group_close_i       (group_close),
     .parity_done_valid_i (parity_done_valid),
@@ -556,6 +561,11 @@ module jsn_top
     .refund_i            (refund),
     .retx_charge_valid_i (retx_charge_valid),
     .retx_charge_i       (retx_charge),
+    .retx_claim_valid_i  (retx_claim_valid),
+    .retx_claim_i        (retx_claim),
+    .retx_release_i      (retx_release),
+    .depart_valid_i      (depart_valid),
+    .depart_i            (depart),
     .rate_sample_valid_i (rate_sample_valid),
     .rate_sample_i       (rate_sample),
     .path_port_o         (path_port),
@@ -708,10 +718,13 @@ module jsn_top
     .depart_valid_i      (depart_valid),
     .depart_i            (depart),
     .path_port_i         (path_port),
-    .path_tokens_i       (path_tokens),
+    .path_tokens_i       (retx_path_tokens),
     .retx_tokens_i       (retx_tokens),
     .retx_charge_valid_o (retx_charge_valid),
     .retx_charge_o       (retx_charge),
+    .retx_claim_valid_o  (retx_claim_valid),
+    .retx_claim_o        (retx_claim),
+    .retx_release_o      (retx_release),
     .rate_sample_valid_o (rate_sample_valid),
     .rate_sample_o       (rate_sample),
     .unrec_valid_o       (unrec_valid),
