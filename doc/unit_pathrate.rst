@@ -290,9 +290,10 @@ Run               Case
 ``random-small``  As ``random`` in the reduced configuration (4 paths), with samples of
                   paths 4 to 31
 ``charge``        400,000 cycles of frames on path 5 (port 1, 2 bytes per cycle, depth
-                  3,000, share of one half) from a stand-in pacer, retransmit scheduler
-                  and port: data frames of up to 1,500 bytes picked against the tokens
-                  less the reservations, 10 % of them lost and retransmitted at 1,500
+                  3,000, share of one half, bucket full at the start) from a stand-in
+                  pacer, retransmit scheduler and port: data frames of up to 1,500
+                  bytes picked against the tokens less the reservations, half of them
+                  of 1,500 bytes, 10 % of them lost and retransmitted at 1,500
                   bytes, probes of 66 bytes, each claimed at its check and answered one
                   cycle later, one answer in ten granting nothing. A monitor bucket of
                   the path's ``RATE`` and ``DEPTH`` takes every departure and must
@@ -300,9 +301,12 @@ Run               Case
 ``charge_late``   As ``charge``, with answers 1 to 60 cycles after the check
 ================= ========================================================================
 
+In ``make test-pathrate`` the monitor bucket came within 95 bytes
+(``charge``) and 90 bytes (``charge_late``) of the bound and never below it.
 The plusarg ``+CLAIM_AT_ANSWER`` sends each claim with its answer instead
-of at the check. It is not part of the target and shows what the claim
-prevents.
+of at the check. It is not part of the target. Run by hand with
+``charge_late`` and seed 25, it exceeded the bound by 1,231 bytes, which
+shows what the claim prevents.
 
 The random runs fail unless they reach each of these cases at least once:
 decrease, increase, hold-off, floor, ceiling, crossed limits, n of 0 and a

@@ -985,6 +985,9 @@ module tb_pathrate;
     write(TrafficPath, 32'h08, 3000);
     write(TrafficPath, 32'h0C, 32'h8000);
     setup_path(TrafficPath, 32'h0200_0000, 0, 32'hFFFF_FFFF, 32'hFFFF, 0, 0, 0, 0);
+
+    // The bucket fills first, so the monitor starts from the same level
+    idle(2000);
     drain();
     monitor_rate    = 2.0;
     monitor_depth   = 3000.0;
