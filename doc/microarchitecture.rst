@@ -163,12 +163,15 @@ so is a commit that would bind one context of a port to both slots of a
 two-path stream.
 
 The plan (section 9) feeds the counter RAM from one event queue fed by all
-units. ``jsn_stats`` instead takes each unit's count line into a small queue
-of its own in front of the counter bank that the count updates, and each bank
-is updated by read-modify-write at one operation per cycle. One queue for all
-units would need several entries per cycle when two frames end together with
-a commit and a drop, and the per-source queues need no ready, so no unit is
-ever held by a count.
+units. ``jsn_stats`` instead takes the commits and frame ends into small
+queues of their own in front of the counter bank that each updates, and each
+bank is updated by read-modify-write at one operation per cycle. One queue
+for all units would need several entries per cycle when two frames end
+together with a commit and a drop. The drops, unrecoverable events, early
+reclaims, protocol errors and rate decreases have no bound on their rate, so
+they are added into pending amounts per stream and path, which the event
+bank drains one word per cycle and a read adds in. No unit is ever held by
+a count, and no count can be lost.
 
 The per-port counts of reports accepted and rejected, software frames and
 software queue drops stay 32-bit global counters (``REPORTS_ACCEPTED_n``,
