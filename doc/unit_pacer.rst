@@ -939,6 +939,12 @@ except in ``rate_change`` after its mode change. Tests that end with a drain
 stop the sources and check that the budgets and path reservations return to
 zero.
 
+A build with the macro ``JSN_TB_TIME_HOOK`` adds the task
+``preset_wraps`` to ``jsn_pacer`` and the task ``preset_cycle`` to
+``jsn_timebase``. A top-level test calls them right after reset to start the
+time just before bit 31 of the cycle counter or the 40-bit time wraps, which
+simulation cannot reach by counting. No other build contains them.
+
 12.2 Tests and results
 ----------------------
 

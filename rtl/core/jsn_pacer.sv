@@ -115,6 +115,17 @@ module jsn_pacer
     end
   end
 
+`ifdef JSN_TB_TIME_HOOK
+  // Testbench hook, called after reset with the cycle counter preset: the
+  // extended time starts from a given count of 32-bit wraps
+  /* verilator lint_off MULTIDRIVEN */
+  task automatic preset_wraps(input logic [EpochW-1:0] wraps);
+    epoch      = wraps;
+    cycle_high = time_i.cycle[31];
+  endtask
+  /* verilator lint_on MULTIDRIVEN */
+`endif
+
   assign now        = {epoch, time_i.cycle};
   assign age_tick   = (now[AgeSpanW-1:0] == '0);
   assign cycle_turn = (cycle_high != time_i.cycle[31]);

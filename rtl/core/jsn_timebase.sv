@@ -46,6 +46,16 @@ module jsn_timebase
     end
   end
 
+`ifdef JSN_TB_TIME_HOOK
+  // Testbench hook, called after reset: the cycle counter jumps to a value
+  // that simulation cannot reach by counting
+  /* verilator lint_off MULTIDRIVEN */
+  task automatic preset_cycle(input logic [31:0] value);
+    cycle_q = value;
+  endtask
+  /* verilator lint_on MULTIDRIVEN */
+`endif
+
   // ========================================================================
   // Tick period
   // ========================================================================
