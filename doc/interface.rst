@@ -441,7 +441,17 @@ rate, so lateness does not accumulate. A stream takes the path A of its mode
 and that path's port. A frame may start up to 260 cycles before or after its
 ideal time. A new rate applies from the stream's next departure. A stream
 whose next ideal time has passed when its next packet commits restarts its
-schedule. A stream with rate 0 does not send.
+schedule.
+
+A stream with rate 0 sends no data frames, but the parity frames it owes
+(section 6.9) still leave. Each is due as soon as the previous frame of the
+stream has been granted, so they follow one another at the pace that the
+path's bucket allows (section 8.4), in index order, and the group's context
+is freed after the last of them. This holds for groups closed before the
+rate became 0 and for groups closed later by the timeout. With a
+``GROUP_TIMEOUT`` of 0, an open group of a stream with rate 0 stays open
+until a mode commit of the stream closes it short. A non-zero rate written
+afterwards restarts the stream's schedule as after any idle time.
 
 A two-path stream (``MODE`` bit 2) keeps one pacing schedule and sends each
 data frame on path A or path B. It keeps one signed accumulator ``D``, which
@@ -692,18 +702,21 @@ report that arrives later cannot make it pending again.
 
 A stream is eligible for a retransmission when it has a pending packet, no
 packet waiting for the event queue, fewer than 12 retransmitted packets, and
-its retransmit path has budget: the path bucket and the retransmit share
-both hold the stream's maximum frame. Eligible streams are served
-round-robin, and each turn takes the stream's oldest pending packet. The
-buffer manager then checks its sequence number (section 5.4 of the buffer
-manager datasheet) with one of three outcomes.
+its retransmit path has budget: the path bucket holds the stream's maximum
+frame on top of the frames picked on the path and not yet departed, and the
+retransmit share holds it too. The maximum frame is held on the path from
+that check until the frame departs, or until a check that grants nothing.
+Eligible streams are served round-robin, and each turn takes the stream's
+oldest pending packet. The buffer manager then checks its sequence number
+(section 5.4 of the buffer manager datasheet) with one of three outcomes.
 
 ============================ ============================================================
 Outcome                      Effect
 ============================ ============================================================
 Retained                     The read is registered and goes ahead of new-data reads. The
                              packet becomes retransmitted, ``RETX_GRANTED`` counts it and
-                             the path bucket and share are charged the maximum frame.
+                             the share is charged the maximum frame. The path bucket is
+                             charged it when the frame departs (section 8.4).
 Before the ACK point         The packet returns to idle.
 Left the ring                The packet becomes closed in the cycle the event queue accepts
                              its unrecoverable event, and ``UNRECOVERABLE`` counts it.
@@ -733,9 +746,9 @@ within 64 cycles plus the DRAM read latency.
 While ``A`` differs from ``N``, a stream that has had no data grant and no
 probe for ``PROBE_INTERVAL`` ticks sends a probe (section 6.7) on path A.
 The probe is sent between one and two intervals after the last data grant or
-probe. It needs the same budget as a retransmission, is charged the probe
-length to both buckets, and counts in ``PROBES``. A ``PROBE_INTERVAL`` of 0
-turns probes off.
+probe. It needs the same budget as a retransmission, holds and is charged
+the probe length in the same way, and counts in ``PROBES``. A
+``PROBE_INTERVAL`` of 0 turns probes off.
 
 7.9 Receiver rules
 ------------------
@@ -926,12 +939,16 @@ Offset Name              Access Reset Function
 
 A data frame is picked only when its path's bucket holds the stream's maximum
 frame (``SEGMENT`` plus the headers of its mode, section 6.1) on top of the
-bytes of the path's frames that were picked and have not yet departed. The
-bucket is charged with the frame length when the frame's first beat leaves
-the port, so the bytes of data frames leaving a path in any window of W
-cycles are at most ``DEPTH`` + ``RATE`` x W. Retransmissions and probes are
-charged when they are granted and are not included in this bound. The rate
-and depth count the same bytes as the pacing rate (section 6.6).
+bytes of the path's frames that were picked or checked and have not yet
+departed. A retransmission or probe is checked in the same way (section
+7.7). The bucket is charged with the frame's bytes when its first beat
+leaves the port: a data frame its length, a parity frame its maximum
+length (the excess is returned when the group's parity frames are done), a
+retransmission its maximum frame and a probe its length. Every frame is
+thus covered when it is committed and charged when it leaves, so the bytes
+of the frames of every kind leaving a path in any window of W cycles are at
+most ``DEPTH`` + ``RATE`` x W. The rate and depth count the same bytes as
+the pacing rate (section 6.6).
 
 A path whose ``DEPTH`` is below the largest maximum frame of its streams
 never sends, so software must set ``RATE`` and ``DEPTH`` of every path in
@@ -1042,7 +1059,7 @@ c  Name                Counts
 3  RETRANSMITTED       Departures of retransmitted frames
 4  PARITY_FRAMES       Departures of parity frames
 5  PROBES              Departures of probe frames
-6  DROPS               Packets of the stream dropped by drop-oldest and write errors
+6  DROPS               Packets of the stream dropped by drop-oldest or a write error
 7  UNRECOVERABLE       Unrecoverable events accepted by the event queue
 8  EARLY_RECLAIMS      Retained packets released early (``EARLY_RECLAIM``)
 9  PROTOCOL_ERRORS     Ingest transfers of the stream ended by a protocol error
@@ -1065,10 +1082,14 @@ the bytes of its beats whose ``tkeep`` bits are set, headers included. A
 frame counts on the path in its application header and on the port that sent
 it, aborted frames included. The aborting beat that each egress port sends
 after an engine reset (section 2.2) counts as a frame and an abort of the
-port, and on no path or stream. A drop is counted whether or not its event finds
-room in the event queue, so ``DROPS`` and ``UNRECOVERABLE`` of each stream
-are exact, and together with the events read they tell software how many
-events were lost for the stream.
+port, and on no path or stream. A drop event of any kind (1, 2 or 4, section
+9.1) adds its count to ``DROPS``, so ``DROPS`` equals the packets dropped.
+A drop is counted whether or not its event finds room in the event queue, so
+``DROPS`` and ``UNRECOVERABLE`` of each stream are exact, and together with
+the events read they tell software how many events were lost for the stream.
+Every count is kept whatever the rate and order of the events, including
+drops and unrecoverable events in every cycle, protocol errors back to back
+and rate decreases of every path in consecutive cycles.
 
 A read returns every count of an event that happened at least 32 cycles
 before the read's setup phase. A counter address whose ``c`` is not in the
@@ -1232,6 +1253,7 @@ Group timeout and a data grant of the group's slot   Serialized in the buffer ma
 Mode commit and a group's parity frames              The parity frames keep the group's k, r, path and context.
 Commit naming a context still in use                 Refused with ``pslverr`` until the other stream's binding ends.
 Report of a path and a RATE write                    Serialized in the path rate unit. The write sets ``RATE_NOW``, and a later report's change starts from it.
+Retransmit budget check and a data pick on one path  The check counts every data frame that the pick of that cycle or the next can take, so the two never count on the same bytes.
 Statistics read and a count of the same counter      The read returns the value before or after the count. A count at least 32 cycles before the read is included.
 Read of a high statistics word                       Returns the word latched by the last low-word read, whichever counter it was.
 ==================================================== ==============================================================

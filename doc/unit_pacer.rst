@@ -114,9 +114,9 @@ per stream) and marks the stream pending. One shared restoring divider takes
 pending streams in round-robin order and computes 2^48 / ``RATE`` in 49
 steps. With the divider free, the reciprocal reaches the pacing table 52 to
 56 cycles after the write. A second write to the same stream before its turn
-replaces the first, so the last value written always applies. A result of
-zero (``RATE`` 0) leaves the pacing table unchanged and only marks the stream
-as stopped.
+replaces the first, so the last value written always applies. A ``RATE``
+of 0 writes a reciprocal of 0 into the pacing table and marks the stream as
+stopped.
 
 2.4 Rate changes
 ----------------
@@ -130,8 +130,17 @@ old one. That is 52 to 56 cycles after the write with the reciprocal unit
 free, plus up to 52 cycles for each other stream's write waiting ahead.
 
 A ``RATE`` of 0 parks the stream when it is next released from the wheel or
-when its next descriptor returns. A frame already in a ready list still
-leaves. A later non-zero ``RATE`` starts the stream again (section 3.3).
+when its next descriptor returns, unless it owes parity frames. A frame
+already in a ready list still leaves. A later non-zero ``RATE`` starts the
+stream again (section 3.3).
+
+A stopped stream that owes parity frames keeps running for them. It starts
+from idle when a group closes, its releases carry the parity frames in index
+order, and it parks once nothing is owed. Its reciprocal of 0 leaves the
+ideal time unchanged by every update, so each parity frame is released as
+soon as the previous one has been granted and waits in the ready list only
+for its path's bucket. The first parity frame after a start is placed as in
+section 3.3 with a gap of 0, at most one frame time ahead.
 
 3 Timing wheel
 ==============
@@ -191,7 +200,8 @@ forwarded in that case.
 3.3 Restart and phase placement
 -------------------------------
 
-A stream starts when it is idle, has a sendable packet and a non-zero rate.
+A stream starts when it is idle and has a sendable packet and a non-zero
+rate, or owes parity frames.
 This happens at its first commit, when it ran out of packets and a new one
 commits, after an empty or stale grant, and when a non-zero ``RATE`` follows
 0.
@@ -293,14 +303,14 @@ State     Left by                                   Next state
 Idle      Start taken by the pipeline               Start
 Start     Keep or placement written                 Wheel
 Wheel     Release                                   Ready, Hold for a waiting slot, or Idle at
-                                                    ``RATE`` 0
+                                                    ``RATE`` 0 with no parity frame owed
 Ready     Pick                                      Flight
 Flight    Descriptor info of a data frame           Sched
 Flight    ``GrantOk`` of a parity frame             Sched
 Flight    ``GrantWait``                             Sched (requeue)
 Flight    ``GrantEmpty`` or ``GrantStale``          Idle
-Sched     Ideal time written or requeue issued      Wheel, or Idle with nothing to send or
-                                                    ``RATE`` 0
+Sched     Ideal time written or requeue issued      Wheel, or Idle with nothing to send. At
+                                                    ``RATE`` 0 only owed parity frames count.
 Hold      Correction of the held slot's parity done Wheel, or Idle with nothing to send
 ========= ========================================= ==========================================
 
@@ -488,8 +498,9 @@ The buckets are updated lazily. Every operation takes one bucket, multiplies
 its rate by the cycles since that bucket's last update (at most 65,535),
 adds the product, caps the sum at the depth and then applies its debit. The
 operations are, in priority order: a charge, a refund (parity frames only),
-a retransmit charge (path bucket, then share), a recomputation of a share rate after a ``RATE``
-or ``RETX_FRACTION`` write, and a refresh of the next bucket in turn. The
+the path charge of a departed retransmission or probe, a share charge of a
+granted one, a recomputation of a share rate after a ``RATE`` or
+``RETX_FRACTION`` write, and a refresh of the next bucket in turn. The
 refreshes fill idle cycles, so the tokens seen by the pacer are never above
 the exact level and trail it by at most one round of refreshes. A full
 bucket is not refreshed, because its next operation caps the refill at the
@@ -526,8 +537,9 @@ two cycles after its departure. Grant answers charge nothing. The excess of
 the parity frames over their true length is refunded at the group's parity
 done (section 4.5), which is the only refund the pacer sends.
 
-The retransmit scheduler charges the path bucket and the share once for every
-granted retransmission or probe (``retx_charge_valid_i``), at the grant.
+The retransmit scheduler charges the share once for every granted
+retransmission or probe (``retx_charge_valid_i``), at the grant. Its path
+charge follows at the departure (section 6.4).
 
 6.3 Reservations
 ----------------
@@ -560,17 +572,43 @@ a stream to another path between its pick and its grant is answered
 ``GrantStale``, and the frame is picked again against the bucket of the new
 path.
 
-Retransmissions and probes hold no reservation. Their charge at the grant
-can take tokens that data frames already picked count on, and those frames
-still depart. The bytes charged to a path in a window, data frames at their
-departure and retransmissions and probes at their grant, then exceed the
-bound by up to the retransmit bytes charged while data frames of the path
-were between pick and departure. No data frame is picked until the level
-has recovered. A retransmission leaves at a time set by the framer, not at
-its charge, so the bound at the egress port does not include
-retransmissions and probes (section 13).
+Retransmissions and probes are held in ``jsn_pathrate`` instead (section
+6.4). The tokens that the pacer sees already lack their bytes, and the
+retransmit scheduler compares its budget with ``retx_path_tokens_o``, the
+tokens less the reservations, less a pick of the cycle and less every head
+that the cycle's port turn may pick in the next one. A check and a pick
+therefore never count on the same bytes, whichever cycle each falls in, and
+the bound holds for frames of every kind.
 
-6.4 Depth
+6.4 Retransmit holds
+--------------------
+
+The retransmit scheduler sends a claim in the cycle after it compares the
+budget of a retransmission (when the engine takes the selection) or of a
+probe, with the path and the maximum frame or probe length. ``jsn_pathrate``
+keeps one hold per port, because the scheduler has at most one frame per
+port from its check to its departure. The stages of a hold are given in the
+table below.
+
+=================== ================================================================
+Event               Effect
+=================== ================================================================
+Claim               Subtracted from the path's tokens in its own cycle and held from
+                    the next
+Release             A selection that finds no packet or a non-OK answer ends the hold
+Grant               ``retx_charge_valid_i`` charges the share. The hold stays.
+Departure           The first beat of a retransmission or probe on the port turns the
+                    hold into a debit of the path bucket, still subtracted from the
+                    tokens
+Debit written       The path bucket is charged, and the bytes leave the holds in the
+                    same cycle
+=================== ================================================================
+
+The retransmission's actual length is not known to the unit, so the path is
+charged the maximum frame. ``a_hold_single``, ``a_hold_release`` and
+``a_hold_departure`` check the order of these events.
+
+6.5 Depth
 ---------
 
 ``DEPTH`` must cover the frames a path holds between pick and departure.
@@ -763,6 +801,7 @@ Port                     Dir   Type                  Function
 ``path_port_i``          in    ``[num_paths][1]``    ``PORT`` of every path
 ``path_tokens_i``        in    ``[num_paths][14]``   Whole bytes in every path bucket
 ``path_rate_i``          in    ``[num_paths][32]``   ``RATE_NOW`` of every path, 8.24
+``retx_path_tokens_o``   out   ``[num_paths][14]``   Tokens left to a retransmit check (section 6.3)
 ``count_o``              out   ``count_pulse_t``     No counters, always zero
 ``active_o``             out   1                     Clock gate request (section 8)
 ======================== ===== ===================== ==============================================
@@ -787,7 +826,7 @@ path.
                .charge_valid_o (charge_valid)    .charge_o       (charge)
                .refund_valid_o (refund_valid)    .refund_o       (refund)
                .path_port_i    (path_port)       .path_tokens_i  (path_tokens)
-               .path_rate_i    (path_rate)
+               .path_rate_i    (path_rate)       .retx_path_tokens_o (retx_path_tokens)
                .group_close_valid_i (group_close_valid) .group_close_i (group_close)
                .parity_done_valid_i (parity_done_valid) .parity_done_i (parity_done)
                .count_o        (count_pacer)
@@ -797,6 +836,9 @@ path.
                .charge_valid_i (charge_valid)    .charge_i       (charge)
                .refund_valid_i (refund_valid)    .refund_i       (refund)
                .retx_charge_valid_i (retx_charge_valid) .retx_charge_i (retx_charge)
+               .retx_claim_valid_i (retx_claim_valid) .retx_claim_i (retx_claim)
+               .retx_release_i (retx_release)
+               .depart_valid_i (depart_valid)    .depart_i       (depart)
                .rate_sample_valid_i (rate_sample_valid) .rate_sample_i (rate_sample)
                .path_port_o    (path_port)       .path_tokens_o  (path_tokens)
                .retx_tokens_o  (retx_tokens)     .path_rate_o    (path_rate)
@@ -838,7 +880,10 @@ Framer           Starts the port's oldest granted frame 2 cycles after its
                  left at 32 bytes per cycle. Adds 1 to 4 cycles of MAC backpressure
                  after 12 % of the frames. In ``retx_departure`` a retransmission or
                  probe of 74 to 1,600 bytes follows 20 % of the data frames, goes
-                 first at the port and sends its own descriptor info. A parity frame
+                 first at the port and sends its own descriptor info. These frames
+                 claim no budget, so their departures are not passed to
+                 ``jsn_pathrate``. The holds are tested by ``make test-pathrate``.
+                 A parity frame
                  starts 2 cycles after its grant with the headers, 16 bytes and the
                  group's longest payload, and the parity done follows the tlast of
                  the group's last parity frame.
@@ -876,7 +921,7 @@ owed or for slot B with slot A owed, and a retry of a ``GrantWait`` before
 its parity done are errors.
 
 The plusarg ``+DEPTH=<bytes>`` replaces the ``DEPTH`` of every path, which
-is used to probe the rule of section 6.4.
+is used to probe the rule of section 6.5.
 
 The scheduler is clocked through ``jsn_clock_gate`` from the testbench
 clock, enabled by its ``active_o`` alone, and ``jsn_pathrate`` runs on the
@@ -893,6 +938,12 @@ in every cycle and compares both counts with the design's in every cycle,
 except in ``rate_change`` after its mode change. Tests that end with a drain
 stop the sources and check that the budgets and path reservations return to
 zero.
+
+A build with the macro ``JSN_TB_TIME_HOOK`` adds the task
+``preset_wraps`` to ``jsn_pacer`` and the task ``preset_cycle`` to
+``jsn_timebase``. A top-level test calls them right after reset to start the
+time just before bit 31 of the cycle counter or the 40-bit time wraps, which
+simulation cannot reach by counting. No other build contains them.
 
 12.2 Tests and results
 ----------------------
@@ -953,6 +1004,11 @@ Test               Config  Stimulus                                         Resu
                                                                             -245 to 161, none beyond 260 over 10,978
                                                                             departures, no bucket exceeded, budget,
                                                                             reservations and groups empty after draining
+``zero_rate``      Small   Streams 0 (k 8, r 2, 8 bytes per cycle) and 2    In each of three rounds every group finished
+                           (k 6, r 4, 2.5 bytes per cycle on a path of 3    and no data frame left at ``RATE`` 0. 1 to 4
+                           bytes per cycle and 12,000 bytes), ``RATE`` 0    parity frames per stream and round left after
+                           written three times in traffic with a group      the write, no bucket exceeded
+                           timeout of 50, then the rates written again
 ``parity_wait``    Small   Four streams with k of 32 and r of 2 or 1,       5,309 parity frames in 3,958 groups, 409
                            2 to 2.75 bytes per cycle, groups closed by      ``GrantWait`` answers, each retried after its
                            the timeout at random past 20 cycles, then       parity done. Offsets -245 to 0, none beyond
@@ -1013,9 +1069,9 @@ No. Issue
     time. Frames are not interrupted and start no earlier than about 220 cycles before their
     ideal time, so no order serves such a cluster in time. The test stays in the suite as a
     known failure.
-2   Retransmissions and probes are charged at their grant and hold no reservation, so the
-    bucket bound at the egress port covers data and parity frames only (section 6.3). No
-    test measures the bound with retransmissions on a path that is limited by its bucket.
+2   The bucket bound with retransmissions on a path limited by its bucket is measured in
+    ``make test-pathrate`` against a stand-in pacer and retransmit scheduler, not with this
+    unit. The top-level measurement is owned by the top-level tests.
 3   A stream has one frame between pick and descriptor, which limits one stream to one frame
     per pick-to-descriptor latency.
 4   Ready lists keep release order. A stream released late, for example right after a
@@ -1044,8 +1100,8 @@ No. Issue
     no test forces it. It is covered only by the range assertion.
 14  A parity ``GrantEmpty``, a parity frame longer than P and a ``RATE`` write between a
     group's parity grants and the updates that take its correction back are not tested.
-15  A stream with ``RATE`` 0 does not send the parity frames it owes, and its slots keep
-    waiting until a non-zero ``RATE`` restarts it.
+15  The offsets of parity frames sent at ``RATE`` 0 are not checked against an ideal time,
+    because that time no longer advances.
 16  After a group with short frames the correction lets the stream's next frames follow at
     intervals down to 64 bytes' worth, so the stream catches up at up to the port rate.
     The 260-cycle bound is kept in ``parity_groups`` but is not shown for streams near the

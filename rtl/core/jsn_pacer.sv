@@ -55,6 +55,7 @@ module jsn_pacer
     input  logic        [Cfg.num_paths-1:0][PortW-1:0] path_port_i,
     input  logic        [Cfg.num_paths-1:0][ LenW-1:0] path_tokens_i,
     input  logic        [Cfg.num_paths-1:0][RateW-1:0] path_rate_i,
+    output logic        [Cfg.num_paths-1:0][ LenW-1:0] retx_path_tokens_o,
 
     output count_pulse_t count_o,
     output logic active_o
@@ -113,6 +114,17 @@ module jsn_pacer
       if (cycle_high && !time_i.cycle[31]) epoch <= epoch + 1'b1;
     end
   end
+
+`ifdef JSN_TB_TIME_HOOK
+  // Testbench hook, called after reset with the cycle counter preset: the
+  // extended time starts from a given count of 32-bit wraps
+  /* verilator lint_off MULTIDRIVEN */
+  task automatic preset_wraps(input logic [EpochW-1:0] wraps);
+    epoch      = wraps;
+    cycle_high = time_i.cycle[31];
+  endtask
+  /* verilator lint_on MULTIDRIVEN */
+`endif
 
   assign now        = {epoch, time_i.cycle};
   assign age_tick   = (now[AgeSpanW-1:0] == '0);
@@ -324,7 +336,8 @@ module jsn_pacer
   logic       [IndexW-1:0] start_index;
   start_req_t              start_req;
 
-  assign start_request = idle & (has_packets | owed_any) & ~rate_zero;
+  // A stream at rate 0 still runs for the parity frames it owes
+  assign start_request = idle & ((has_packets & ~rate_zero) | owed_any);
 
   jsn_pacer_rr #(
       .WIDTH(NumStreams)
@@ -577,8 +590,8 @@ module jsn_pacer
   // An update with nothing left to send parks the stream instead. A
   // correction sends on only the stream it releases from its hold.
   assign sched_index  = IndexW'(sched_stream);
-  assign sched_more   = (packets_after(sched_index) || owed_any[sched_index])
-                     && !rate_zero[sched_index];
+  assign sched_more   = (packets_after(sched_index) && !rate_zero[sched_index])
+                     || owed_any[sched_index];
   assign sched_unhold = (state[sched_index] == StHold) && (hold_slot[sched_index] == sched_slot);
 
   always_comb begin
@@ -667,8 +680,10 @@ module jsn_pacer
     end
   end
 
-  // A stream whose rate went to zero leaves at its release
-  assign push_valid = release_valid && !rate_zero[release_index] && !release_hold;
+  // A stream whose rate went to zero leaves at its release, unless parity
+  // frames are owed
+  assign push_valid = release_valid && (!rate_zero[release_index] || release_parity)
+                   && !release_hold;
 
   logic               pick_valid;
   logic [  PortW-1:0] pick_port;
@@ -710,6 +725,25 @@ module jsn_pacer
   outstanding_t                                  outstanding_in;
   logic                                          port_busy;
 
+  // Tokens left to a retransmission or probe once the frames picked are
+  // covered. A pick of this cycle and every head that this cycle's turn may
+  // pick in the next one count as picked, so a check never takes bytes that
+  // a pick decided in the same cycle counts on.
+  logic [NumPaths-1:0] port_eligible;
+
+  always_comb begin
+    for (int unsigned path_index = 0; path_index < NumPaths; path_index++) begin
+      logic [ReserveW+1:0] claimed;
+      claimed = (ReserveW + 2)'(reserved[path_index]);
+      if (pick_valid && pick_path == PathW'(path_index)) begin
+        claimed = claimed + (ReserveW + 2)'(pick_frame);
+      end
+      if (port_eligible[path_index]) claimed = claimed + (ReserveW + 2)'(head_frame[path_index]);
+      retx_path_tokens_o[path_index] = ((ReserveW + 2)'(path_tokens_i[path_index]) > claimed)
+          ? LenW'((ReserveW + 2)'(path_tokens_i[path_index]) - claimed) : '0;
+    end
+  end
+
   jsn_pacer_port #(
       .Cfg(Cfg)
   ) u_port (
@@ -732,6 +766,7 @@ module jsn_pacer
       .pick_stream_o  (pick_stream),
       .pick_frame_o   (pick_frame),
       .pick_deadline_o(pick_deadline),
+      .eligible_o     (port_eligible),
       .busy_o         (port_busy)
   );
 
@@ -897,7 +932,7 @@ module jsn_pacer
       if (release_valid) begin
         next_parity[release_index] <= release_parity;
         next_slot[release_index]   <= release_slot;
-        if (rate_zero[release_index]) begin
+        if (rate_zero[release_index] && !release_parity) begin
           state[release_index] <= StIdle;
           idle[release_index]  <= 1'b1;
         end else if (release_hold) begin
