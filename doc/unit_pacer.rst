@@ -13,9 +13,9 @@ schedule follows the programmed rate and never the actual departures. A
 timing wheel releases each stream a programmable lead before its ideal time
 into the ready list of its path. Each port then takes, among the paths bound
 to it whose token bucket covers the stream's largest frame on top of the
-path's frames still on their way to the port, the ready stream with the
-earliest ideal time, and fetches it ahead as long as the frames it holds fit
-in its 8 KB data buffer. The bucket is charged when the frame departs. Every grant request carries the frame's
+path's frames still on their way to the port, the ready stream whose ideal
+time plus the wire time of its largest frame is earliest, and fetches it
+ahead as long as the frames it holds fit in its 8 KB data buffer. The bucket is charged when the frame departs. Every grant request carries the frame's
 deadline, which the framer uses to order retransmissions against data frames.
 The path rate controller (``jsn_pathrate``) keeps the token buckets.
 
@@ -246,19 +246,28 @@ pipeline stages:
 #. The eligible paths of the port are found: a ready head, the path bound to
    the port by its ``PORT`` register, and a bucket that holds the head's
    maximum frame on top of the bytes reserved on the path (section 6.3).
-   Groups of eight paths are reduced to their earliest release key.
+   Each head gets a finish key, its release key plus its maximum frame in
+   cycles of 32 bytes. Groups of eight paths are reduced to their earliest
+   finish key.
 #. The group winners are reduced to one path. If the winner fits the port's
    fetch-ahead budget (section 4.4), the head is taken, a grant request is
    queued and the budget is charged.
+
+The finish key is the latest end of the frame that the 260-cycle bound
+allows, less 260. Frames are never interrupted, and an order on the ideal
+time alone lets a long frame go ahead of shorter frames due a few cycles
+later, which can then start beyond the bound. The order applies only to the
+heads of the ready lists, because each list keeps release order (section
+4.1).
 
 Keys compare as signed differences modulo 2^24, and ties go to the lower
 path number. An earliest frame that does not fit waits, and no smaller frame
 passes it, because frames leave the port in the order they are granted.
 
 The deadline of a grant request is the low 32 bits of the frame's ideal time
-plus 260 cycles, in units of ``time_i.cycle``. It is formed from the release
-key and the cycle counter, which gives the exact value while the ideal time
-is within 2^23 cycles of the pick.
+plus 260 cycles, in units of ``time_i.cycle``. It is formed from the finish
+key less the frame cycles and from the cycle counter, which gives the exact
+value while the ideal time is within 2^23 cycles of the pick.
 
 4.3 Grants and sendable counts
 ------------------------------
@@ -909,8 +918,8 @@ Test               Config  Stimulus                                         Resu
                                                                             rate error below 0.000001 %
 ``eight_streams``  Small   Four streams per port at equal rates, 4 KB,      Offsets -219 to 0, none beyond 260,
                            IPv6 with 802.1Q on port 0, IPv4 on port 1       worst rate error 0.00032 %
-``drift``          Small   Four streams per port at 0.31 to 0.19 of the     176 of 104,119 departures beyond 260 (up to
-                           port, payloads of 8 KB down to 3 KB              353), worst rate error 0.0031 %. Known issue.
+``drift``          Small   Four streams per port at 0.31 to 0.19 of the     57 of 104,119 departures beyond 260 (up to
+                           port, payloads of 8 KB down to 3 KB              330), worst rate error 0.0032 %. Known issue.
 ``many_streams``   Full    64 streams, 32 per port on 8 paths, 2 KB,        Offsets -219 to 0, none beyond 260 over
                            equal rates, 1,500 packets per stream            96,040 departures, rate error 0.00064 %
                                                                             (not judged), 3 frames fetched ahead at most
@@ -940,17 +949,17 @@ Test               Config  Stimulus                                         Resu
 ``short_frames``   Small   Four streams per port, payloads of 1,408 bytes   Offsets -218 to 0, none beyond 260 over
                            on port 0 and 256 bytes on port 1, 3,000         62,229 departures. Port 1 held up to 7 frames
                            packets per stream                               (2,310 bytes), port 0 up to 2 (2,964 bytes).
-``retx_departure`` Small   Four streams per port at 70 % load, 2 KB, with   3,244 retransmissions and probes, offsets
-                           retransmissions and probes between data frames   -219 to 1, budget equal to the model in
+``retx_departure`` Small   Four streams per port at 70 % load, 2 KB, with   3,233 retransmissions and probes, offsets
+                           retransmissions and probes between data frames   -219 to 0, budget equal to the model in
                                                                             every cycle and empty after draining
 ``mode_race``      Small   Two paths of 10 bytes per cycle and depth        264 requests answered ``GrantStale``, none
                            20,000 on port 0, four streams asking 6 each,    granted off its picked path. Path 0 stayed
                            two of them moved between the paths at a         670 bytes under the bound at grants and 432
                            quarter of their grant requests                  at departures, path 1 11,838 and 11,776.
-``parity_groups``  Small   Four streams, k and r of 4 and 2, 8 and 1, 3     4,118 parity frames in 2,608 groups, 292 data
-                           and 4, 1 and 1, payloads of 64 bytes to the      frames held for a parity done, 2,607
-                           2 KB segment, 35 % of a port each                corrections of 2,632,681 bytes in all. Offsets
-                                                                            -245 to 161, none beyond 260 over 10,978
+``parity_groups``  Small   Four streams, k and r of 4 and 2, 8 and 1, 3     4,132 parity frames in 2,624 groups, 325 data
+                           and 4, 1 and 1, payloads of 64 bytes to the      frames held for a parity done, 2,624
+                           2 KB segment, 35 % of a port each                corrections of 2,566,787 bytes in all. Offsets
+                                                                            -245 to 89, none beyond 260 over 11,032
                                                                             departures, no bucket exceeded, budget,
                                                                             reservations and groups empty after draining
 ``parity_wait``    Small   Four streams with k of 32 and r of 2 or 1,       5,309 parity frames in 3,958 groups, 409
@@ -958,11 +967,11 @@ Test               Config  Stimulus                                         Resu
                            the timeout at random past 20 cycles, then       parity done. Offsets -245 to 0, none beyond
                            sources stopped with groups open                 260 over 9,506 departures, groups empty
 ``two_path``       Small   Stream 0 on paths 0 and 1 (8 and 8, then 8 and   Every data frame on the slot of the reference
-                           16 bytes per cycle), a commit zeroing its        accumulator over 9,540 updates. Stream 1
-                           accumulator, then path B moved between paths 1   ratio 2.9995 for rates 12:4, lag 62.9 cycles
-                           and 3 at a quarter of its slot B requests.       of path rate for a bound of 530.5. 22 slot B
+                           16 bytes per cycle), a commit zeroing its        accumulator over 9,620 updates. Stream 1
+                           accumulator, then path B moved between paths 1   ratio 2.9969 for rates 12:4, lag 412.8 cycles
+                           and 3 at a quarter of its slot B requests.       of path rate for a bound of 530.5. 33 slot B
                            Stream 1 on paths 2 and 3 (12 and 4) with        requests answered ``GrantStale``. Offsets -245
-                           groups of 4 and r of 1 on both slots             to 76, none beyond 260 over 10,927 departures
+                           groups of 4 and r of 1 on both slots             to 76, none beyond 260 over 11,027 departures
 ================== ======= ================================================ ==============================================
 
 Every test ran with the scheduler behind its clock gate (section 8). No cycle
@@ -987,9 +996,9 @@ Test               Gate open
 ``short_frames``   85.9 %
 ``retx_departure`` 44.5 %
 ``mode_race``      19.0 %
-``parity_groups``  52.7 %
+``parity_groups``  52.8 %
 ``parity_wait``    38.6 %
-``two_path``       21.0 %
+``two_path``       21.1 %
 ================== ==========
 
 ``many_streams``, ``many_mixed`` and ``many_reads`` run 1,500 packets per
@@ -997,8 +1006,10 @@ stream to keep the test within a minute, and ``short_frames`` 3,000. Their
 mean rates are printed but not judged, because the target is defined over
 10,000 packets. ``many_long`` (``make test-pacer-long``) runs the 10,000
 packets outside CI and was not run in this revision. With ``+LEAD=275``
-``drift`` has 58 departures beyond 260 (up to 318) and an earliest offset of
--254, which shows the cost of the reset lead of 240.
+``drift`` has 15 departures beyond 260 (up to 295) and an earliest offset of
+-254, which shows the cost of the reset lead of 240. Ordered on the ideal
+time alone (section 4.2), ``drift`` had 176 departures beyond 260 (up to
+353), and 58 with ``+LEAD=275``.
 
 13 Known issues
 ===============
@@ -1008,11 +1019,16 @@ The known issues of the unit are listed in the table below.
 === ========================================================================================
 No. Issue
 === ========================================================================================
-1   ``pacer_drift`` fails the 260-cycle bound on 0.17 % of departures. At 90 % load, streams
-    of different rates drift into clusters of three or four large frames within a frame
-    time. Frames are not interrupted and start no earlier than about 220 cycles before their
-    ideal time, so no order serves such a cluster in time. The test stays in the suite as a
-    known failure.
+1   ``pacer_drift`` fails the 260-cycle bound on 57 of 104,119 departures (up to 330). At
+    90 % load, streams of different rates drift into clusters of four frames of 3 KB to 8 KB
+    within a frame time. A port picks its next frame when the frame ahead of it starts, up
+    to one frame time before the picked frame starts, and sees only the streams released by
+    then, at their ideal time less the lead. A shorter frame due a few cycles after a long
+    one is often released after the long one was picked and waits behind it. Two streams of
+    one path also keep release order in their ready list (issue 4). Each of the 28 such
+    departures on port 0 follows one of the two. ``make check-pacer-feasibility`` finds none
+    of the 57 in a cluster that no order could serve, so the misses come from the pick and
+    not from the load. The test stays in the suite as a known failure.
 2   Retransmissions and probes are charged at their grant and hold no reservation, so the
     bucket bound at the egress port covers data and parity frames only (section 6.3). No
     test measures the bound with retransmissions on a path that is limited by its bucket.

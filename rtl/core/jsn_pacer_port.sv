@@ -47,11 +47,12 @@ module jsn_pacer_port
   localparam int unsigned PathIdxW = (NumPaths > 1) ? $clog2(NumPaths) : 1;
   localparam int unsigned NeedW = ReserveW + 1;
   localparam int unsigned BufBytes = Cfg.egress_buf_beats * BeatBytes;
+  localparam int unsigned WireShift = 5;  // 32 bytes per cycle on the port
 
   typedef struct packed {
     logic                valid;
     logic [PathIdxW-1:0] path;
-    logic [KeyW-1:0]     key;
+    logic [KeyW-1:0]     finish;
     logic [FrameW-1:0]   frame;
   } candidate_t;
 
@@ -69,16 +70,22 @@ module jsn_pacer_port
   logic signed [    KeyW-1:0] slack;
 
   // ========================================================================
-  // Earliest ideal time
+  // Earliest finish
   // ========================================================================
 
-  // Keys are ideal times modulo 2^24. Ties go to the lower path number.
-  function automatic logic earlier(input logic challenger_valid,
-                                   input logic [KeyW-1:0] challenger_key, input logic holder_valid,
-                                   input logic [KeyW-1:0] holder_key);
+  // Frames are ordered by their ideal time plus their own cycles on the
+  // wire. Frames are never interrupted, and ordering on the ideal time
+  // alone lets a long frame go ahead of shorter ones due a few cycles later,
+  // which then start beyond the bound. Keys are ideal times modulo 2^24 and
+  // ties go to the lower path number.
+  function automatic logic [KeyW-1:0] wire_cycles(input logic [FrameW-1:0] frame);
+    return KeyW'(frame >> WireShift);
+  endfunction
+
+  function automatic candidate_t first_of(input candidate_t holder, input candidate_t challenger);
     logic signed [KeyW-1:0] distance;
-    distance = challenger_key - holder_key;
-    return challenger_valid && (!holder_valid || distance < 0);
+    distance = challenger.finish - holder.finish;
+    return (challenger.valid && (!holder.valid || distance < 0)) ? challenger : holder;
   endfunction
 
   // ========================================================================
@@ -103,16 +110,16 @@ module jsn_pacer_port
       for (int unsigned leaf = 0; leaf < GroupPow; leaf++) begin
         level[leaf] = '0;
         if (leaf < GroupSize && group * GroupSize + leaf < NumPaths) begin
-          level[leaf].valid = eligible[group*GroupSize+leaf];
-          level[leaf].path  = PathIdxW'(group * GroupSize + leaf);
-          level[leaf].key   = head_key_i[group*GroupSize+leaf];
-          level[leaf].frame = head_frame_i[group*GroupSize+leaf];
+          level[leaf].valid  = eligible[group*GroupSize+leaf];
+          level[leaf].path   = PathIdxW'(group * GroupSize + leaf);
+          level[leaf].finish = head_key_i[group*GroupSize+leaf]
+                             + wire_cycles(head_frame_i[group*GroupSize+leaf]);
+          level[leaf].frame  = head_frame_i[group*GroupSize+leaf];
         end
       end
       for (int unsigned width = GroupPow; width > 1; width = width / 2) begin
         for (int unsigned pair = 0; pair < width / 2; pair++) begin
-          level[pair] = earlier(level[2*pair+1].valid, level[2*pair+1].key, level[2*pair].valid,
-                                level[2*pair].key) ? level[2*pair+1] : level[2*pair];
+          level[pair] = first_of(level[2*pair], level[2*pair+1]);
         end
       end
       group_best[group] = level[0];
@@ -149,8 +156,7 @@ module jsn_pacer_port
     end
     for (int unsigned width = FinalPow; width > 1; width = width / 2) begin
       for (int unsigned pair = 0; pair < width / 2; pair++) begin
-        level[pair] = earlier(level[2*pair+1].valid, level[2*pair+1].key, level[2*pair].valid,
-                              level[2*pair].key) ? level[2*pair+1] : level[2*pair];
+        level[pair] = first_of(level[2*pair], level[2*pair+1]);
       end
     end
     winner = level[0];
@@ -169,8 +175,8 @@ module jsn_pacer_port
   assign take = stage1_valid && winner_ok && winner_fits && grant_space_i;
 
   // The ideal time lies within 2^23 cycles of now, so its low 32 bits
-  // follow from the key and the cycle counter.
-  assign slack = winner.key - now_i[KeyW-1:0];
+  // follow from the finish key, the frame cycles and the cycle counter.
+  assign slack = winner.finish - wire_cycles(winner.frame) - now_i[KeyW-1:0];
 
   assign pick_valid_o = take;
   assign pick_port_o = stage1_port;
