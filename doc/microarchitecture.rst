@@ -107,6 +107,23 @@ the only place that sees both frames ready, so a retransmission that becomes
 ready after the data frame was fetched still goes first, and the
 retransmission's actual length is known there.
 
+The plan (section 6) has each port take the earliest ideal time among the
+eligible frames. The port takes the earliest ideal time plus the frame's
+cycles on the wire instead. A frame cannot be interrupted, so the earliest
+ideal time puts a long frame ahead of a short one due a few cycles later,
+which then starts beyond its bound, while ordering on the end of each frame
+serves both (``make test-pacer``, ``drift``, went from 176 to 57 departures
+beyond 260 cycles, ``unit_pacer.rst`` section 4.2).
+
+The plan (section 5) reports a drop-oldest drop with the packet's ingest
+number. The event carries the dropped slot's number instead (interface
+section 9.1). After a write error rewinds a stream's head (plan section 11),
+the ingest numbers of the unsent packets have gaps that only their
+descriptors in DRAM hold, and keeping them in the buffer manager would need
+storage per ring slot. Software maps a slot number to its packet number
+with the stream's write-error events, which give the first lost number and
+the count of every gap.
+
 The plan (section 7) keeps a coarse departure stamp of up to 4 bits in each
 window entry. A stamp that small cannot tell an echo a little later than a
 retransmission from one a little earlier, so either a duplicate or a late
