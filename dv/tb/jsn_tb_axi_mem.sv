@@ -61,6 +61,8 @@ module jsn_tb_axi_mem
   int unsigned     r_valid_percent = 100;
   longint unsigned write_error_addr         [$];
   longint unsigned write_error_burst        [$];
+  // An address here fails the first write burst that covers it only
+  longint unsigned write_error_once         [$];
   longint unsigned read_error_addr          [$];
   longint unsigned read_error_burst         [$];
   // An address here fails the first read burst that covers it only
@@ -71,6 +73,9 @@ module jsn_tb_axi_mem
   int unsigned     write_error_per_mille = 0;
   longint unsigned write_error_low = 0;
   longint unsigned write_error_high = 0;
+  // Rings of this size from write_error_low listed here draw no random error
+  longint unsigned write_error_ring_bytes = 0;
+  bit              write_error_quiet        [longint unsigned];
 
   // ========================================================================
   // State and statistics
@@ -232,6 +237,18 @@ module jsn_tb_axi_mem
     return 1'b0;
   endfunction
 
+  function automatic bit covers_once(logic [39:0] addr, int unsigned beats);
+    int hit;
+    hit = -1;
+    foreach (write_error_once[i])
+      if (hit < 0 && write_error_once[i] >= longint'(addr) &&
+          write_error_once[i] < longint'(addr) + 64 * beats)
+        hit = i;
+    if (hit < 0) return 1'b0;
+    write_error_once.delete(hit);
+    return 1'b1;
+  endfunction
+
   function automatic bit listed(longint unsigned list[$], longint unsigned ordinal);
     foreach (list[i]) if (list[i] == ordinal) return 1'b1;
     return 1'b0;
@@ -250,6 +267,9 @@ module jsn_tb_axi_mem
   function automatic bit write_error_drawn(logic [39:0] addr);
     if (write_error_per_mille == 0) return 1'b0;
     if (longint'(addr) < write_error_low || longint'(addr) >= write_error_high) return 1'b0;
+    if (write_error_ring_bytes != 0 &&
+        write_error_quiet.exists((longint'(addr) - write_error_low) / write_error_ring_bytes))
+      return 1'b0;
     return $urandom % 1000 < write_error_per_mille;
   endfunction
 
@@ -397,7 +417,8 @@ module jsn_tb_axi_mem
       response_t response;
       bit        error;
       request = aw_queue.pop_front();
-      error = !request.guard && (listed(write_error_burst, request.ordinal) ||
+      error = !request.guard && (covers_once(request.addr, int'(request.len) + 1) ||
+          listed(write_error_burst, request.ordinal) ||
           covers(write_error_addr, request.addr, int'(request.len) + 1) ||
           descriptor_listed(request.len, w_queue[0]) || write_error_drawn(request.addr));
       for (int b = 0; b <= int'(request.len); b++) begin

@@ -247,6 +247,8 @@ package jsn_tlm_pkg;
   localparam int EventDropOldest = 1;
   localparam int EventDropWrite = 2;
   localparam int EventUnrecoverable = 3;
+  localparam int EventWriteStop = 4;
+  localparam int EventCountMax = 4095;
 
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
@@ -300,6 +302,7 @@ package jsn_tlm_pkg;
     int          stream;
     int unsigned number;
     int unsigned count;
+    int          rewind;
   } event_t;
 
   typedef struct {
@@ -711,6 +714,14 @@ package jsn_tlm_pkg;
     bit              blocked;
     bit              dropped;
     bit              write_error;
+    bit              failed;
+    bit              discarded;
+    bit              placed;
+    bit              undecided;
+    bit              waiting;
+    bit              written;
+    longint unsigned write_cycle;
+    longint unsigned slot;
     bit              granted;
     bit              released;
     int unsigned     seq;
@@ -757,6 +768,29 @@ package jsn_tlm_pkg;
   endclass
 
   // ========================================================================
+  // Write error
+  // ========================================================================
+
+  // A write error of a live packet and the packets dropped with it. The
+  // block decides which later packets were allocated before it set the
+  // head back, so a packet allocated while the rewind is open is placed by
+  // the slot its first write goes to.
+  class tlm_rewind;
+    int              stream;
+    int              kind;
+    int unsigned     number;
+    int unsigned     count;
+    longint unsigned slot;
+    longint unsigned next_slot;
+    longint unsigned cycle;
+    bit              open;
+    int unsigned     discarded_errors;
+    longint unsigned last_error_cycle;
+    bit              reused;
+    bit              took_waiting;
+  endclass
+
+  // ========================================================================
   // Stream state
   // ========================================================================
 
@@ -788,6 +822,17 @@ package jsn_tlm_pkg;
     tlm_packet       blocked       [$];
     tlm_packet       sendable      [$];
     tlm_packet       released      [$];
+
+    // write errors
+    longint unsigned ingested;
+    bit              stopped;
+    bit              watching;
+    longint unsigned watch_slot;
+    tlm_packet       slots         [longint unsigned];
+    tlm_packet       writing       [$];
+    tlm_packet       undecided     [$];
+    tlm_packet       waiting       [$];
+    tlm_rewind       rewind;
 
     // parity modes committed, and the cycle each commit completed
     int unsigned     parity_history[$];
@@ -825,6 +870,15 @@ package jsn_tlm_pkg;
       blocked.delete();
       sendable.delete();
       released.delete();
+      ingested      = 0;
+      stopped       = 1'b0;
+      watching      = 1'b0;
+      watch_slot    = 0;
+      slots.delete();
+      writing.delete();
+      undecided.delete();
+      waiting.delete();
+      rewind        = null;
       parity_history      = '{0};
       parity_taken        = '{0};
       commits             = 0;
@@ -1119,9 +1173,10 @@ package jsn_tlm_pkg;
     bit           discarding;
     int           transfer_dest;
     tlm_packet    current;
-    tlm_packet    slot_owner[longint unsigned]                         [            $];
     tlm_packet    burst_packet[longint unsigned];
+    bit           burst_error[longint unsigned];
     tlm_packet    descriptor_burst[longint unsigned];
+    tlm_rewind    rewinds                            [$];
 
     // departures
     bit           departures;
@@ -1195,9 +1250,10 @@ package jsn_tlm_pkg;
       discarding    = 1'b0;
       transfer_dest = 0;
       current       = null;
-      slot_owner.delete();
       burst_packet.delete();
+      burst_error.delete();
       descriptor_burst.delete();
+      rewinds.delete();
       foreach (path_seq[p]) path_seq[p] = 0;
       slot_groups.delete();
       all_groups.delete();
@@ -1296,9 +1352,12 @@ package jsn_tlm_pkg;
     // Events
     // ----------------------------------------------------------------------
 
-    function void push_event(int kind, int stream, int unsigned number, int unsigned count = 1);
+    // A write error event takes its count from its rewind, whose later
+    // packets may still be decided after the event is queued
+    function void push_event(int kind, int stream, int unsigned number, int unsigned count = 1,
+                             int rewind = -1);
       event_t entry;
-      if (kind != EventUnrecoverable) stream_stats[stream][StreamStatDrops]++;
+      if (kind == EventDropOldest) stream_stats[stream][StreamStatDrops]++;
       if (events.size() >= EventDepth) begin
         counts[CountEventsLost]++;
         event_overflow = 1'b1;
@@ -1308,7 +1367,18 @@ package jsn_tlm_pkg;
       entry.stream = stream;
       entry.number = number;
       entry.count  = count;
+      entry.rewind = rewind;
       events.push_back(entry);
+    endfunction
+
+    function int unsigned event_count(event_t entry);
+      int unsigned count;
+      count = entry.rewind >= 0 ? rewinds[entry.rewind].count : entry.count;
+      return count > EventCountMax ? EventCountMax : count;
+    endfunction
+
+    function bit event_final(event_t entry);
+      return entry.rewind < 0 || !rewinds[entry.rewind].open;
     endfunction
 
     // ----------------------------------------------------------------------
@@ -1346,6 +1416,7 @@ package jsn_tlm_pkg;
         case (offset)
           StreamCtrl: begin
             st.enabled = data[0];
+            if (!data[0]) st.stopped = 1'b0;
             st.session = (data >> 8) & 32'hFF;
             if (data[1]) begin
               st.mode_active   = st.mode_shadow;
@@ -1492,7 +1563,7 @@ package jsn_tlm_pkg;
           StreamModeParity:   data = st.parity_shadow;
           StreamModeActive:   data = st.mode_active;
           StreamParityActive: data = st.parity_active;
-          StreamStatus:       data = 32'(st.enabled);
+          StreamStatus:       data = 32'(st.enabled) | (32'(st.stopped) << 1);
           StreamNextSeq:      data = st.next_seq;
           StreamSendSlot:     data = 32'(st.send);
           StreamTailSlot:     data = 32'(st.tail);
@@ -1562,7 +1633,7 @@ package jsn_tlm_pkg;
         RegEventLo: data = (events.size() != 0) ? events[0].number : 0;
         RegEventHi: begin
           if (events.size() != 0) begin
-            data = EventValidBit | ((events[0].count & 32'hFFF) << 19) | (32'(events[0].kind) << 16) |
+            data = EventValidBit | (event_count(events[0]) << 19) | (32'(events[0].kind) << 16) |
                    32'(events[0].stream);
           end
         end
@@ -1720,7 +1791,8 @@ package jsn_tlm_pkg;
         in_transfer   = 1'b1;
         transfer_dest = int'(beat.dest);
         discarding    = 1'b0;
-        if (transfer_dest >= num_streams || !streams[transfer_dest].enabled) begin
+        if (transfer_dest >= num_streams || !streams[transfer_dest].enabled ||
+            streams[transfer_dest].stopped) begin
           discarding = 1'b1;
           counts[CountIngestDisabled]++;
         end
@@ -1764,33 +1836,54 @@ package jsn_tlm_pkg;
     // Slot allocation and overflow policy
     // ----------------------------------------------------------------------
 
+    // The packet number is the stream's ingest count, taken when the packet
+    // gets a slot or starts to wait for one
     function void allocate(tlm_packet packet);
       tlm_stream st;
       st = streams[packet.stream];
       st.packets.push_back(packet);
 
-      // The model does not see when a grant happens, so under departures a
-      // full ring only records which packet lost its slot. Whether that was
-      // an early reclaim or a drop is decided once the frames are known.
-      if (departures) begin
-        if (st.head - st.tail >= st.slot_count()) begin
-          st.packets[st.tail].released = 1'b1;
-          st.released.push_back(st.packets[st.tail]);
-          st.tail++;
-          pass_dropped(st);
-        end
-        packet.number    = 32'(st.head);
-        packet.slot_addr = st.slot_address(st.head);
-        st.head++;
-        slot_owner[packet.slot_addr].push_back(packet);
+      if (!departures && st.blocked.size() != 0) begin
+        packet.blocked = 1'b1;
+        packet.number  = 32'(st.ingested) + st.blocked.size();
+        st.blocked.push_back(packet);
         return;
       end
 
-      if (st.blocked.size() != 0) begin
-        packet.blocked = 1'b1;
-        packet.number  = 32'(st.head) + st.blocked.size();
-        st.blocked.push_back(packet);
-        return;
+      packet.number = 32'(st.ingested);
+      if (!departures && st.waiting.size() != 0) begin
+        packet.waiting = 1'b1;
+        st.waiting.push_back(packet);
+      end else if (st.rewind != null) begin
+        packet.undecided = 1'b1;
+        st.undecided.push_back(packet);
+        st.writing.push_back(packet);
+      end else begin
+        case (place_new(st, packet))
+          0: return;
+          2: st.waiting.push_back(packet);
+          default: ;
+        endcase
+      end
+      st.ingested++;
+    endfunction
+
+    // Makes room in a full ring and gives the packet the slot at head.
+    // Returns 0 when backpressure blocks it, 2 when it must wait for the
+    // commit of the oldest unsent packet, else 1.
+    //
+    // The model does not see when a grant happens, so under departures a
+    // full ring only records which packet lost its slot. Whether that was
+    // an early reclaim or a drop is decided once the frames are known.
+    function int place_new(tlm_stream st, tlm_packet packet);
+      if (departures) begin
+        if (st.head - st.tail >= st.slot_count()) begin
+          st.slots[st.tail].released = 1'b1;
+          st.released.push_back(st.slots[st.tail]);
+          st.tail++;
+        end
+        place(st, packet);
+        return 1;
       end
 
       if (st.head - st.tail >= st.slot_count()) begin
@@ -1800,39 +1893,227 @@ package jsn_tlm_pkg;
           stream_stats[packet.stream][StreamStatReclaims]++;
         end else if (!st.backpressure()) begin
           tlm_packet victim;
-          victim         = st.packets[st.send];
-          victim.dropped = 1'b1;
-          foreach (st.sendable[i]) begin
-            if (st.sendable[i] == victim) begin
-              st.sendable.delete(i);
-              break;
-            end
+          victim = st.slots[st.send];
+          if (!victim.committed) begin
+            packet.waiting = 1'b1;
+            return 2;
           end
-          push_event(EventDropOldest, packet.stream, 32'(st.send));
+          victim.dropped = 1'b1;
+          remove_sendable(st, victim);
+          push_event(EventDropOldest, packet.stream, victim.number);
           counts[CountDropOldest]++;
           st.send++;
           st.tail++;
         end else begin
           packet.blocked = 1'b1;
-          packet.number  = 32'(st.head);
           st.blocked.push_back(packet);
-          return;
+          return 0;
         end
       end
+      place(st, packet);
+      return 1;
+    endfunction
 
-      packet.number    = 32'(st.head);
+    function void place(tlm_stream st, tlm_packet packet);
+      packet.slot      = st.head;
       packet.slot_addr = st.slot_address(st.head);
+      packet.placed    = 1'b1;
+      packet.undecided = 1'b0;
+      packet.waiting   = 1'b0;
+      st.slots[st.head] = packet;
       st.head++;
-      slot_owner[packet.slot_addr].push_back(packet);
+      if (packet.written) return;
+      foreach (st.writing[i]) if (st.writing[i] == packet) return;
+      st.writing.push_back(packet);
+    endfunction
+
+    // Packets that waited for the oldest unsent packet take their slots
+    // once it has committed or been dropped
+    function void release_waiting(tlm_stream st);
+      while (st.waiting.size() != 0) begin
+        int placed;
+        placed = place_new(st, st.waiting[0]);
+        if (placed == 2) return;
+        void'(st.waiting.pop_front());
+        if (placed == 0) begin
+          while (st.waiting.size() != 0) begin
+            st.waiting[0].waiting = 1'b0;
+            st.waiting[0].blocked = 1'b1;
+            st.blocked.push_back(st.waiting.pop_front());
+          end
+        end
+      end
+    endfunction
+
+    function void remove_sendable(tlm_stream st, tlm_packet packet);
+      foreach (st.sendable[i]) begin
+        if (st.sendable[i] == packet) begin
+          st.sendable.delete(i);
+          break;
+        end
+      end
+    endfunction
+
+    // ----------------------------------------------------------------------
+    // Write errors
+    // ----------------------------------------------------------------------
+
+    // One packet dropped by a write error, failed or discarded behind one
+    function void drop_written(tlm_stream st, tlm_packet packet, tlm_rewind rewind);
+      packet.write_error = 1'b1;
+      rewind.count++;
+      counts[CountWriteError]++;
+      stream_stats[packet.stream][StreamStatDrops]++;
+      remove_sendable(st, packet);
+    endfunction
+
+    // A later packet of the stream allocated before the head went back. It
+    // keeps the slot it was written to.
+    function void discard(tlm_stream st, tlm_packet packet, tlm_rewind rewind);
+      packet.discarded = 1'b1;
+      if (!packet.placed) begin
+        packet.placed    = 1'b1;
+        packet.undecided = 1'b0;
+        packet.slot      = rewind.next_slot;
+        packet.slot_addr = st.slot_address(rewind.next_slot);
+        st.slots[packet.slot] = packet;
+      end
+      rewind.next_slot = packet.slot + 1;
+      drop_written(st, packet, rewind);
+    endfunction
+
+    // A response other than OKAY at the block. Only a live packet sets the
+    // head back. Responses return in order, so it is at the commit point.
+    function void write_failed(tlm_packet packet, longint unsigned cycle);
+      tlm_stream st;
+      tlm_rewind rewind;
+      int        index;
+      int        last_written;
+      st = streams[packet.stream];
+      if (packet.write_error) begin
+        for (int i = rewinds.size() - 1; i >= 0; i--) begin
+          if (rewinds[i].stream == packet.stream && rewinds[i].next_slot > packet.slot &&
+              rewinds[i].slot < packet.slot) begin
+            rewinds[i].discarded_errors++;
+            rewinds[i].last_error_cycle = cycle;
+            break;
+          end
+        end
+        return;
+      end
+
+      close_rewind(st);
+      rewind           = new();
+      rewind.stream    = packet.stream;
+      rewind.number    = packet.number;
+      rewind.slot      = packet.slot;
+      rewind.next_slot = packet.slot + 1;
+      rewind.cycle     = cycle;
+      rewind.open      = 1'b1;
+      rewind.kind      = st.watching && st.watch_slot == packet.slot ? EventWriteStop : EventDropWrite;
+      packet.failed    = 1'b1;
+      drop_written(st, packet, rewind);
+      if (rewind.kind == EventWriteStop) st.stopped = 1'b1;
+      st.watching   = 1'b1;
+      st.watch_slot = packet.slot;
+      rewinds.push_back(rewind);
+      push_event(rewind.kind, packet.stream, packet.number, 1, rewinds.size() - 1);
+
+      // Later packets already written were allocated before the block saw
+      // the error. The others are placed by their first write. A packet
+      // waiting for a slot comes after them all and takes the failed slot.
+      index = -1;
+      foreach (st.packets[i]) if (st.packets[i] == packet) index = i;
+      last_written = index;
+      for (int i = index + 1; i < st.packets.size(); i++)
+        if (st.packets[i].placed && (st.packets[i].written || st.waiting.size() != 0))
+          last_written = i;
+      for (int i = index + 1; i < st.packets.size(); i++) begin
+        tlm_packet later;
+        later = st.packets[i];
+        if (!later.placed || later.write_error) continue;
+        if (i <= last_written) begin
+          discard(st, later, rewind);
+        end else begin
+          later.placed    = 1'b0;
+          later.undecided = 1'b1;
+          st.undecided.push_back(later);
+        end
+      end
+      st.head   = packet.slot;
+      st.rewind = rewind;
+      if (st.waiting.size() != 0) begin
+        rewind.took_waiting = 1'b1;
+        reuse(st, rewind);
+        release_waiting(st);
+      end
+    endfunction
+
+    // The failed slot is taken again, so the rewind is decided. Packets
+    // after the one that took it get slots in order.
+    function void reuse(tlm_stream st, tlm_rewind rewind);
+      tlm_packet later[$];
+      rewind.open   = 1'b0;
+      rewind.reused = 1'b1;
+      st.rewind     = null;
+      later         = st.undecided;
+      st.undecided.delete();
+      foreach (later[i]) begin
+        later[i].undecided = 1'b0;
+        case (place_new(st, later[i]))
+          2: st.waiting.push_back(later[i]);
+          default: ;
+        endcase
+      end
+    endfunction
+
+    // First write of a packet allocated while a rewind was open: the failed
+    // slot means it was allocated after the rewind, the next slot behind the
+    // discarded packets that it was allocated before. Where the two are one
+    // slot of a full ring, the allocation after the rewind is the one that
+    // fits.
+    function string decide(tlm_stream st, tlm_packet packet, longint unsigned slot_addr);
+      tlm_rewind rewind;
+      int        index;
+      rewind = st.rewind;
+      index  = -1;
+      foreach (st.undecided[i]) if (st.undecided[i] == packet) index = i;
+      if (rewind == null || index < 0) return "";
+      repeat (index) discard(st, st.undecided.pop_front(), rewind);
+      if (slot_addr == st.slot_address(rewind.slot)) begin
+        void'(st.undecided.pop_front());
+        packet.undecided = 1'b0;
+        st.head = rewind.slot;
+        place(st, packet);
+        reuse(st, rewind);
+        return "";
+      end
+      if (slot_addr == st.slot_address(rewind.next_slot)) begin
+        void'(st.undecided.pop_front());
+        discard(st, packet, rewind);
+        return "";
+      end
+      return $sformatf(
+          "packet %0d of stream %0d written to slot 0x%0h, expected the failed slot %0d or slot %0d behind the discarded packets",
+          packet.number, packet.stream, slot_addr, rewind.slot, rewind.next_slot);
+    endfunction
+
+    // Ends every open rewind once the writes are quiet. A packet still
+    // undecided was never written, so it was discarded.
+    function void close_rewind(tlm_stream st);
+      if (st.rewind == null) return;
+      while (st.undecided.size() != 0) discard(st, st.undecided.pop_front(), st.rewind);
+      st.rewind.open = 1'b0;
+      st.rewind      = null;
+    endfunction
+
+    function void close_rewinds();
+      foreach (streams[s]) close_rewind(streams[s]);
     endfunction
 
     // ----------------------------------------------------------------------
     // Departures
     // ----------------------------------------------------------------------
-
-    function void pass_dropped(tlm_stream st);
-      while (st.tail < st.send && st.packets[st.tail].write_error) st.tail++;
-    endfunction
 
     // Next packet granted on a stream, or null
     function tlm_packet grant(int stream);
@@ -1846,10 +2127,7 @@ package jsn_tlm_pkg;
       st.by_seq[packet.seq] = packet;
       st.next_seq++;
 
-      // Slots dropped by write errors are stepped over. They hold no packet,
-      // so the tail, the oldest retained packet, passes any at its place.
-      st.send = longint'(packet.number) + 1;
-      pass_dropped(st);
+      st.send = packet.slot + 1;
       counts[CountPacketsGranted]++;
       stream_stats[stream][StreamStatSent]++;
       return packet;
@@ -1897,15 +2175,10 @@ package jsn_tlm_pkg;
           stream_stats[stream][StreamStatReclaims]++;
         end else if (!st.backpressure() && !victim.write_error) begin
           victim.dropped = 1'b1;
-          foreach (st.sendable[i]) begin
-            if (st.sendable[i] == victim) begin
-              st.sendable.delete(i);
-              break;
-            end
-          end
+          remove_sendable(st, victim);
           push_event(EventDropOldest, stream, victim.number);
           counts[CountDropOldest]++;
-          if (st.send < longint'(victim.number) + 1) st.send = longint'(victim.number) + 1;
+          if (st.send < victim.slot + 1) st.send = victim.slot + 1;
         end else begin
           return $sformatf("packet %0d of stream %0d lost its slot without being sent",
                            victim.number, stream);
@@ -2238,6 +2511,61 @@ package jsn_tlm_pkg;
       return -1;
     endfunction
 
+    // Packet that a beat starting a burst belongs to: the oldest one still
+    // writing whose slot it is and whose bytes it carries, else the oldest
+    // whose slot it is, so that the checks below name the difference. A
+    // packet allocated while a rewind is open may be in the failed slot or
+    // behind the packets discarded before it.
+    function tlm_packet find_writer(tlm_stream st, longint unsigned slot_addr,
+                                    longint unsigned offset, axi_write_beat_t beat);
+      tlm_packet fallback;
+      int        undecided_index;
+      fallback        = null;
+      undecided_index = 0;
+      foreach (st.writing[i]) begin
+        tlm_packet candidate;
+        bit        here;
+        candidate = st.writing[i];
+        if (candidate.undecided) begin
+          here = st.rewind != null && (slot_addr == st.slot_address(st.rewind.slot) ||
+              slot_addr == st.slot_address(st.rewind.next_slot + 64'(undecided_index)));
+          undecided_index++;
+        end else begin
+          here = candidate.placed && candidate.slot_addr == slot_addr;
+        end
+        if (!here) continue;
+        if (fallback == null) fallback = candidate;
+        if (beat_matches(candidate, offset, beat)) return candidate;
+      end
+      return fallback;
+    endfunction
+
+    function bit beat_matches(tlm_packet packet, longint unsigned offset, axi_write_beat_t beat);
+      int unsigned index;
+      int unsigned first;
+      int unsigned valid;
+      if (offset == 0)
+        return packet.closed && beat.data[127:96] == packet.number &&
+            int'(beat.data[135:128]) == packet.stream;
+      index = int'(offset / 64'(IngestBytes)) - 1;
+      first = index * IngestBytes;
+      if (packet.beat_written.exists(index) || first >= packet.length()) return 1'b0;
+      valid = packet.length() - first;
+      if (valid > IngestBytes) valid = IngestBytes;
+      for (int i = 0; i < int'(valid); i++)
+        if (beat.data[8*i+:8] !== packet.payload[first+i]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // A packet's first write ends the writes of dropped packets of the
+    // same slot, whose data it follows
+    function void retire_writers(tlm_stream st, tlm_packet packet);
+      for (int i = st.writing.size() - 1; i >= 0; i--)
+        if (st.writing[i] != packet && st.writing[i].write_error && st.writing[i].placed &&
+            st.writing[i].slot_addr == packet.slot_addr && st.writing[i].slot < packet.slot)
+          st.writing.delete(i);
+    endfunction
+
     // Checks one written beat against the expected slot contents. Returns
     // an empty string when the beat is as predicted.
     function string check_write_beat(axi_write_beat_t beat);
@@ -2276,26 +2604,28 @@ package jsn_tlm_pkg;
       st        = streams[stream];
       offset    = (addr - st.ring_base()) % st.slot_bytes();
       slot_addr = addr - offset;
-      if (!slot_owner.exists(slot_addr) || slot_owner[slot_addr].size() == 0)
-        return $sformatf(
-            "write to 0x%0h (stream %0d) with no packet expected in the slot", addr, stream
-        );
-      packet = slot_owner[slot_addr][0];
-
-      if (beat.beat == 0) burst_packet[beat.burst] = packet;
-      else if (burst_packet.exists(beat.burst) && burst_packet[beat.burst] != packet)
-        return $sformatf("burst at 0x%0h spans two packets", beat.burst_addr);
-
-      if (beat.resp != RespOkay && !packet.write_error) begin
-        packet.write_error = 1'b1;
-        counts[CountWriteError]++;
-        push_event(EventDropWrite, stream, packet.number);
-        foreach (st.sendable[i]) begin
-          if (st.sendable[i] == packet) begin
-            st.sendable.delete(i);
-            break;
-          end
+      if (beat.beat != 0 && burst_packet.exists(beat.burst)) begin
+        packet = burst_packet[beat.burst];
+        if (packet.slot_addr != slot_addr)
+          return $sformatf("burst at 0x%0h spans two packets", beat.burst_addr);
+      end else begin
+        string error;
+        packet = find_writer(st, slot_addr, offset, beat);
+        if (packet == null)
+          return $sformatf(
+              "write to 0x%0h (stream %0d) with no packet expected in the slot", addr, stream
+          );
+        if (packet.undecided) begin
+          error = decide(st, packet, slot_addr);
+          if (error != "") return error;
         end
+        burst_packet[beat.burst] = packet;
+        if (beat.resp != RespOkay) burst_error[beat.burst] = 1'b1;
+      end
+      if (!packet.written) begin
+        packet.written     = 1'b1;
+        packet.write_cycle = beat.cycle;
+        retire_writers(st, packet);
       end
 
       if (offset == 0) begin
@@ -2331,7 +2661,12 @@ package jsn_tlm_pkg;
           );
         packet.descriptor_written = 1'b1;
         descriptor_burst[beat.burst] = packet;
-        void'(slot_owner[slot_addr].pop_front());
+        foreach (st.writing[i]) begin
+          if (st.writing[i] == packet) begin
+            st.writing.delete(i);
+            break;
+          end
+        end
       end else begin
         int unsigned beat_index;
         int unsigned first;
@@ -2387,15 +2722,28 @@ package jsn_tlm_pkg;
       return "";
     endfunction
 
-    // The response to a descriptor burst commits its packet
+    // Write responses in order. A failed one drops its packet, and the
+    // response to a descriptor burst commits a packet not dropped.
     function void write_response(longint unsigned burst, longint unsigned cycle);
       tlm_packet packet;
+      tlm_stream st;
+      if (burst_packet.exists(burst)) begin
+        packet = burst_packet[burst];
+        burst_packet.delete(burst);
+        if (burst_error.exists(burst)) begin
+          burst_error.delete(burst);
+          write_failed(packet, cycle);
+        end
+      end
       if (!descriptor_burst.exists(burst)) return;
       packet = descriptor_burst[burst];
       descriptor_burst.delete(burst);
       if (packet.write_error) return;
       packet.committed    = 1'b1;
       packet.commit_cycle = cycle;
+      st = streams[packet.stream];
+      if (st.watching && st.watch_slot == packet.slot) st.watching = 1'b0;
+      release_waiting(st);
     endfunction
 
     // Every allocated packet without a write error has all its bytes written
@@ -2404,9 +2752,11 @@ package jsn_tlm_pkg;
         foreach (streams[s].packets[i]) begin
           tlm_packet packet;
           packet = streams[s].packets[i];
-          if (packet.blocked || packet.write_error) continue;
+          if (packet.blocked || packet.write_error || packet.undecided) continue;
           if (!packet.closed)
             return $sformatf("packet %0d of stream %0d never ended", packet.number, s);
+          if (packet.waiting)
+            return $sformatf("packet %0d of stream %0d still waits for a slot", packet.number, s);
           if (!packet.payload_written())
             return $sformatf(
                 "payload of packet %0d (stream %0d) not fully written", packet.number, s
@@ -2446,7 +2796,7 @@ package jsn_tlm_pkg;
     endfunction
 
     function int unsigned allocated_packets(int stream);
-      return 32'(streams[stream].head);
+      return 32'(streams[stream].ingested);
     endfunction
   endclass
 

@@ -815,6 +815,7 @@ module tb_top;
     repeat (4) @(posedge clk);
     @(negedge clk);
     drain_monitors();
+    if (u_mem.pending_writes() == 0 && u_mem.w_queue.size() == 0) model.close_rewinds();
     error = model.check_all_written();
     if (error != "") tb_fail(error);
     if (u_mem.write_over_read != 0)
@@ -1026,8 +1027,10 @@ module tb_top;
       drain_monitors();
       error = model.check_all_written();
       if (error == "" && u_mem.pending_writes() == 0 && u_mem.w_queue.size() == 0 &&
-          cycle - u_mem.last_activity > 64'(quiet))
+          cycle - u_mem.last_activity > 64'(quiet)) begin
+        model.close_rewinds();
         return;
+      end
     end
     tb_fail($sformatf("writes not complete after %0d cycles: %s", limit, error));
   endtask
@@ -1036,23 +1039,26 @@ module tb_top;
   // DRAM image
   // ------------------------------------------------------------------------
 
-  // The last packet allocated to each slot must be in memory
+  // The packet last placed in each slot of a ring must be in memory, unless
+  // a write error dropped it
   task automatic check_dram_image();
     for (int s = 0; s < NumStreams; s++) begin
-      tlm_packet packets[$];
-      int        slots;
-      packets = model.streams[s].packets;
-      slots   = int'(model.streams[s].slot_count());
-      for (int i = 0; i < packets.size(); i++) begin
+      tlm_stream       st;
+      tlm_packet       latest[longint unsigned];
+      longint unsigned latest_slot[longint unsigned];
+      st = model.streams[s];
+      foreach (st.slots[n]) begin
+        longint unsigned index;
+        index = n % st.slot_count();
+        if (latest.exists(index) && latest_slot[index] > n) continue;
+        latest[index]      = st.slots[n];
+        latest_slot[index] = n;
+      end
+      foreach (latest[index]) begin
         tlm_packet    packet;
-        tlm_packet    successor;
         logic [511:0] beat;
-        packet = packets[i];
-        if (packet.blocked || packet.write_error) continue;
-        if (i + slots < packets.size()) begin
-          successor = packets[i+slots];
-          if (!successor.blocked) continue;
-        end
+        packet = latest[index];
+        if (packet.write_error) continue;
         beat = u_mem.peek_beat(packet.slot_addr);
         if (beat !== packet.descriptor())
           tb_fail($sformatf(
@@ -1732,6 +1738,7 @@ module tb_top;
     int          kind;
     int          stream;
     int unsigned number;
+    int unsigned count;
   } event_seen_t;
 
   tlm_receiver     receiver;
@@ -1890,7 +1897,7 @@ module tb_top;
         if (((high >> 16) & 7) == EventUnrecoverable) note_unrecoverable(int'(high & 32'h7F), number);
         else
           other_events.push_back('{kind: int'((high >> 16) & 7), stream: int'(high & 32'h7F),
-                                   number: number});
+                                   number: number, count: (high >> 19) & 32'hFFF});
       end
     end
   endtask
@@ -1983,7 +1990,7 @@ module tb_top;
       if (((high >> 16) & 7) == EventUnrecoverable) note_unrecoverable(int'(high & 32'h7F), number);
       else
         other_events.push_back('{kind: int'((high >> 16) & 7), stream: int'(high & 32'h7F),
-                                 number: number});
+                                 number: number, count: (high >> 19) & 32'hFFF});
       u_apb.read(RegEventStatus, level);
     end
     drain_monitors();

@@ -49,8 +49,8 @@ task automatic test_counters_errors();
   setup_departing_stream(0, 0, 0, 1'b0, 1'b0, 50, 64'h00_7000_0000, 16, 32'h0800_0000);
   setup_departing_stream(1, 3, 1, 1'b1, 1'b0, 51, 64'h00_7100_0000, 4, 32'h1000_0000, 2, 1'b1);
   first = model.streams[0];
-  u_mem.write_error_addr.push_back(first.slot_address(3) + 64 + 700);
-  u_mem.write_error_addr.push_back(first.slot_address(6));
+  u_mem.write_error_once.push_back(first.slot_address(3) + 64 + 700);
+  u_mem.write_error_packets[6] = 1'b1;
   u_mem.read_error_once.push_back(first.slot_address(9) + 128);
   start_checker();
 
@@ -96,7 +96,7 @@ task automatic test_counters_errors();
   if (aborted_frames.size() != 1 || aborted_frames[0].stream != 0)
     tb_fail($sformatf("aborted frames %p, expected one of stream 0", aborted_frames));
   model.counts[CountReadError] = aborted_frames.size();
-  if (model.counts[CountWriteError] != 2 || model.counts[CountEventsLost] != 7 ||
+  if (model.rewinds.size() != 2 || model.counts[CountEventsLost] != 7 ||
       model.stream_stats[1][StreamStatReclaims] != 17)
     tb_fail($sformatf(
             "stimulus: %0d write errors, %0d lost events, %0d reclaims on stream 1",

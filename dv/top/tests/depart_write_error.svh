@@ -24,11 +24,11 @@ task automatic test_depart_write_error();
   second = model.streams[5];
 
   // payload burst of packet 3 and descriptor of packet 6 on stream 0, first
-  // payload burst of packet 0 and descriptor of packet 4 on stream 5
-  u_mem.write_error_addr.push_back(first.slot_address(3) + 64 + 700);
-  u_mem.write_error_addr.push_back(first.slot_address(6));
-  u_mem.write_error_addr.push_back(second.slot_address(0) + 64);
-  u_mem.write_error_addr.push_back(second.slot_address(4));
+  // payload burst of packet 0 and descriptor of packet 5 on stream 5
+  u_mem.write_error_once.push_back(first.slot_address(3) + 64 + 700);
+  u_mem.write_error_packets[6] = 1'b1;
+  u_mem.write_error_once.push_back(second.slot_address(0) + 64);
+  u_mem.write_error_packets[(longint'(5) << 32) | 5] = 1'b1;
 
   for (int t = 0; t < 5; t++) begin
     send(0, 2000);
@@ -38,17 +38,21 @@ task automatic test_depart_write_error();
   wait_sent('{0, 5});
   repeat (400) @(posedge clk);
 
-  // The dropped packets never depart and the sequence numbers run on.
-  // Passing a dropped slot releases the packets retained below it.
+  // The dropped packets never depart and the sequence numbers run on
   check_new_frames(0);
   check_new_frames(1);
-  if (model.counts[CountWriteError] != 4) tb_fail("stimulus did not hit four packets");
+  if (model.rewinds.size() != 4)
+    tb_fail($sformatf("stimulus: %0d write errors of live packets, expected 4",
+                      model.rewinds.size()));
   if (aborted_frames.size() != 0) tb_fail($sformatf("%0d frames aborted", aborted_frames.size()));
-  if (stream_frames[0] != 8 || stream_frames[5] != 13)
+  if (stream_frames[0] != int'(model.expected_frames(0)) ||
+      stream_frames[5] != int'(model.expected_frames(5)))
     tb_fail($sformatf(
-            "streams 0 and 5 sent %0d and %0d frames, expected 8 and 13",
+            "streams 0 and 5 sent %0d and %0d frames, expected %0d and %0d",
             stream_frames[0],
-            stream_frames[5]
+            stream_frames[5],
+            model.expected_frames(0),
+            model.expected_frames(5)
             ));
   check_counters();
   check_stream_pointers(0);

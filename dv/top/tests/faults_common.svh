@@ -129,9 +129,22 @@
   // ------------------------------------------------------------------------
 
   // Software thread that compares every drop event with the model's queue
-  // as it reads it, so the model's queue level follows the block's
+  // as it reads it, so the model's queue level follows the block's. The
+  // count of a write error whose later packets the model has not yet
+  // placed is compared at the end.
+  typedef struct {
+    int          rewind;
+    int unsigned count;
+  } count_seen_t;
+
   int unsigned event_mismatches;
   string       event_first_mismatch;
+  count_seen_t counts_open[$];
+
+  function automatic void event_mismatch(input string text);
+    event_mismatches++;
+    if (event_first_mismatch == "") event_first_mismatch = text;
+  endfunction
 
   task automatic fault_event_reader();
     int unsigned level;
@@ -145,52 +158,136 @@
       if (level > event_batch) level = event_batch;
       for (int unsigned i = 0; i < level; i++) begin
         event_seen_t seen;
+        event_t      expected;
         u_apb.read(RegEventLo, number);
         u_apb.read(RegEventHi, high);
         if ((high & EventValidBit) == 0) tb_fail("EVENT_HI not valid below the queue level");
-        seen = '{kind: int'((high >> 16) & 7), stream: int'(high & 32'h7F), number: number};
+        seen = '{kind: int'((high >> 16) & 7), stream: int'(high & 32'h7F), number: number,
+                 count: (high >> 19) & 32'hFFF};
         if (seen.kind == EventUnrecoverable) begin
           note_unrecoverable(seen.stream, number);
           continue;
         end
         other_events.push_back(seen);
-        if (model.events.size() == 0 || model.events[0].kind != seen.kind ||
-            model.events[0].stream != seen.stream || model.events[0].number != seen.number) begin
-          event_mismatches++;
-          if (event_first_mismatch == "")
-            event_first_mismatch = $sformatf(
-                "event kind %0d stream %0d number %0d read, model expects %s", seen.kind,
-                seen.stream, seen.number, model.events.size() == 0 ? "none" : $sformatf(
-                "kind %0d stream %0d number %0d", model.events[0].kind, model.events[0].stream,
-                model.events[0].number));
+        if (model.events.size() == 0) begin
+          event_mismatch($sformatf("event kind %0d stream %0d number %0d count %0d read, model expects none",
+                                   seen.kind, seen.stream, seen.number, seen.count));
+          continue;
         end
-        if (model.events.size() != 0) void'(model.events.pop_front());
+        expected = model.events.pop_front();
+        if (expected.kind != seen.kind || expected.stream != seen.stream ||
+            expected.number != seen.number)
+          event_mismatch($sformatf(
+                         "event kind %0d stream %0d number %0d read, model expects kind %0d stream %0d number %0d",
+                         seen.kind, seen.stream, seen.number, expected.kind, expected.stream,
+                         expected.number));
+        else if (!model.event_final(expected))
+          counts_open.push_back('{rewind: expected.rewind, count: seen.count});
+        else if (model.event_count(expected) != seen.count)
+          event_mismatch($sformatf("stream %0d event of packet %0d with count %0d, model expects %0d",
+                                   seen.stream, seen.number, seen.count,
+                                   model.event_count(expected)));
       end
+      retention_scan();
     end
   endtask
 
-  // Drop events on write errors name exactly the packets that failed, once
-  // each, and no other drop event is read
+  // ------------------------------------------------------------------------
+  // Tail reads
+  // ------------------------------------------------------------------------
+
+  // The retention time is far beyond the test, so a retained packet may be
+  // released only once the ACK point has passed it, and the block's ACK
+  // point is never ahead of the receiver's. Each TAIL_SLOT read covers every
+  // release since the one before, through the newest released packet.
+  int          retention_streams[$];
+  int unsigned retention_checks;
+  int unsigned retention_violations;
+  string       retention_first;
+
+  function automatic void retention_violation(input string text);
+    retention_violations++;
+    if (retention_first == "") retention_first = text;
+  endfunction
+
+  task automatic retention_scan();
+    foreach (retention_streams[i]) begin
+      int              s;
+      int unsigned     tail;
+      longint unsigned slot;
+      tlm_stream       st;
+      tlm_packet       packet;
+      s  = retention_streams[i];
+      st = model.streams[s];
+      u_apb.read(stream_reg(s, StreamTailSlot), tail);
+      if (tail == 0) continue;
+      retention_checks++;
+      slot = longint'(tail) - 1;
+      if (!st.slots.exists(slot)) begin
+        retention_violation($sformatf("stream %0d TAIL_SLOT %0d beyond every placed packet", s,
+                                      tail));
+        continue;
+      end
+      packet = st.slots[slot];
+      if (!packet.granted)
+        retention_violation($sformatf("stream %0d TAIL_SLOT %0d passed packet %0d, never sent", s,
+                                      tail, packet.number));
+      else if (serial_diff(packet.seq, receiver.streams[s].ack) >= 0)
+        retention_violation($sformatf(
+                            "stream %0d TAIL_SLOT %0d at cycle %0d passed seq %0d, receiver ACK point %0d",
+                            s, tail, cycle, packet.seq, receiver.streams[s].ack));
+    end
+  endtask
+
+  // Write error drop events name exactly the failed packets, once each,
+  // with the kind and count of the model. Every dropped packet is counted
+  // in one of them, and no other drop event is read.
   task automatic check_write_drop_events();
     int unsigned expected[longint unsigned];
-    int unsigned failed;
-    failed = 0;
+    int unsigned dropped;
+    int unsigned counted;
+    int unsigned discarded_errors;
+    dropped          = 0;
+    counted          = 0;
+    discarded_errors = 0;
+    foreach (model.rewinds[i]) begin
+      tlm_rewind rewind;
+      rewind = model.rewinds[i];
+      expected[(longint'(rewind.stream) << 32) | longint'(rewind.number)] = i;
+      counted += rewind.count;
+      discarded_errors += rewind.discarded_errors;
+    end
     foreach (model.streams[s])
       foreach (model.streams[s].packets[i])
-        if (model.streams[s].packets[i].write_error) begin
-          expected[(longint'(s) << 32) | longint'(model.streams[s].packets[i].number)] = 1;
-          failed++;
-        end
+        if (model.streams[s].packets[i].write_error) dropped++;
+    if (counted != dropped)
+      tb_fail($sformatf("model: %0d packets dropped by write errors, %0d counted in its events",
+                        dropped, counted));
+    foreach (counts_open[i]) begin
+      event_t entry;
+      entry = '{kind: 0, stream: 0, number: 0, count: 0, rewind: counts_open[i].rewind};
+      if (model.event_count(entry) != counts_open[i].count)
+        event_mismatch($sformatf("stream %0d event of packet %0d with count %0d, model expects %0d",
+                                 model.rewinds[counts_open[i].rewind].stream,
+                                 model.rewinds[counts_open[i].rewind].number, counts_open[i].count,
+                                 model.event_count(entry)));
+    end
     foreach (other_events[i]) begin
       longint unsigned key;
+      tlm_rewind       rewind;
       key = (longint'(other_events[i].stream) << 32) | longint'(other_events[i].number);
-      if (other_events[i].kind != EventDropWrite)
+      if (other_events[i].kind != EventDropWrite && other_events[i].kind != EventWriteStop)
         tb_fail($sformatf("drop event of kind %0d for stream %0d packet %0d",
                           other_events[i].kind, other_events[i].stream, other_events[i].number));
       if (!expected.exists(key))
         tb_fail($sformatf("write drop event for stream %0d packet %0d, %s",
                           other_events[i].stream, other_events[i].number,
                           expected.num() == 0 ? "no packet failed" : "which did not fail or was reported twice"));
+      rewind = model.rewinds[expected[key]];
+      if (other_events[i].kind != rewind.kind)
+        tb_fail($sformatf("write drop event for stream %0d packet %0d of kind %0d, expected %0d",
+                          other_events[i].stream, other_events[i].number, other_events[i].kind,
+                          rewind.kind));
       expected.delete(key);
     end
     if (expected.num() != 0) begin
@@ -200,9 +297,10 @@
                         expected.num(), key >> 32, 32'(key)));
     end
     if (event_mismatches != 0)
-      tb_fail($sformatf("%0d drop events out of order, first: %s", event_mismatches,
+      tb_fail($sformatf("%0d drop events differ from the model, first: %s", event_mismatches,
                         event_first_mismatch));
-    $display("NOTE %s: %0d write errors, each with one drop event", current_test, failed);
+    $display("NOTE %s: %0d write errors of live packets, each with one drop event, %0d packets dropped, %0d errors of packets already discarded",
+             current_test, model.rewinds.size(), dropped, discarded_errors);
   endtask
 
   // ------------------------------------------------------------------------
@@ -303,6 +401,11 @@
     shadow_delay         = 0;
     event_mismatches     = 0;
     event_first_mismatch = "";
+    counts_open.delete();
+    retention_streams.delete();
+    retention_checks     = 0;
+    retention_violations = 0;
+    retention_first      = "";
     threads_running      = 1'b1;
     reg_write(RegProbeInterval, 16);
     foreach (last_release_retx[s]) last_release_retx[s] = model.streams[s].first_seq;

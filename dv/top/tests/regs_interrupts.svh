@@ -144,10 +144,10 @@ task automatic test_regs_interrupts();
 
   setup_stream(2, 2, 64'h00_2200_0000, 3, 3, 0, 'h32);
   slot = model.streams[2].slot_address(1);
-  u_mem.write_error_addr.push_back(slot);
+  u_mem.write_error_once.push_back(slot);
   for (int i = 0; i < 3; i++) send(2, 100);
   wait_written();
-  u_mem.write_error_addr.delete();
+  u_mem.write_error_once.delete();
   regs_int_expected |= RegsIntDramError | RegsIntLoss | RegsIntEventLevel;
   regs_check_int(RegsIntDramError, "after a DRAM write error");
   regs_write_int(RegsIntDramError | RegsIntLoss, RegsIntDramError | RegsIntLoss,

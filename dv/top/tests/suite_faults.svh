@@ -9,6 +9,7 @@
 `endif
 `ifndef JSN_TB_FULL
 `include "tests/retx_event_withdrawn.svh"
+`include "tests/write_error_rewind.svh"
 `include "tests/retx_path_change_offsets.svh"
 `endif
 
@@ -24,7 +25,8 @@
       tb_top.test_claimed = 1'b1;
 `else
       "write_error_bursts_1", "write_error_random", "retx_event_withdrawn",
-          "retx_path_change_offsets":
+          "retx_path_change_offsets", "write_error_consecutive_2", "write_error_consecutive_3",
+          "write_error_drop_oldest_wait", "write_error_event_counts", "write_error_stuck_slot":
       tb_top.test_claimed = 1'b1;
 `endif
       default: known = 1'b0;
@@ -39,6 +41,11 @@
       "write_error_random":       test_write_error_random();
       "retx_event_withdrawn":     test_retx_event_withdrawn();
       "retx_path_change_offsets": test_retx_path_change_offsets();
+      "write_error_consecutive_2": write_error_consecutive(2);
+      "write_error_consecutive_3": write_error_consecutive(3);
+      "write_error_drop_oldest_wait": test_write_error_drop_oldest_wait();
+      "write_error_event_counts": test_write_error_event_counts();
+      "write_error_stuck_slot": test_write_error_stuck_slot();
 `endif
       default: ;
     endcase

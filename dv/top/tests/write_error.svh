@@ -16,15 +16,17 @@ task automatic test_write_error();
   setup_stream(0, 16, 64'h00_0600_0200, 6, 17, 0, 'h55);
   st = model.streams[0];
 
-  // payload burst of packet 3 and descriptor burst of packet 6
-  u_mem.write_error_addr.push_back(st.slot_address(3) + 64 + 700);
-  u_mem.write_error_addr.push_back(st.slot_address(6));
+  // payload burst of packet 3 and descriptor burst of packet 6, once each
+  u_mem.write_error_once.push_back(st.slot_address(3) + 64 + 700);
+  u_mem.write_error_packets[6] = 1'b1;
 
   if (irq !== 1'b0) tb_fail("irq high before any error");
   for (int t = 0; t < 5; t++) send(0, 2000);
   wait_written();
 
-  if (model.counts[CountWriteError] != 2) tb_fail("stimulus did not hit two packets");
+  if (model.rewinds.size() != 2 || model.rewinds[0].number != 3 || model.rewinds[1].number != 6)
+    tb_fail($sformatf("stimulus: %0d write errors of live packets, expected packets 3 and 6",
+                      model.rewinds.size()));
   check_counters();
   check_stream_pointers(0);
 
