@@ -572,11 +572,10 @@ Test                     Seed Covers
                               drop-oldest stream gets 31 packets in a few hundred cycles, a
                               backpressured stream 20 packets while the source waits on it.
                               Drop events, DROP_OLDEST and EARLY_RECLAIM as decided in section 2.
-``depart_write_error``   16   SLVERR on payload and descriptor bursts of two streams with departures
-                              running. The dropped packets never depart, the sequence numbers stay
-                              consecutive, drop events and WRITE_ERROR. A dropped slot stays in
-                              the ring, so passing it releases nothing (EARLY_RECLAIM 0, TAIL_SLOT
-                              unchanged).
+``depart_write_error``   16   SLVERR once on payload and descriptor bursts of two streams with
+                              departures running. The dropped packets never depart, later packets
+                              take the failed slots, the sequence numbers stay consecutive, drop
+                              events with their counts, WRITE_ERROR, SEND_SLOT and TAIL_SLOT.
 ``depart_mode_commit``   17   IPv4 on one template changed to IPv6 with 802.1Q on another template
                               after about ten departures. Every frame is exact in one mode, the
                               mode changes once, no frame that started before the commit uses the
@@ -997,17 +996,30 @@ These tests inject DRAM write errors under traffic with the receiver model
 running, and race the retransmit scheduler against a full event queue and a
 mode commit. A write error is a SLVERR response that the memory model gives
 to the descriptor burst of a chosen packet (``write_error_packets``, by
-stream and packet number) or to 1 in 1,000 write bursts in an address range
+stream and packet number), to the first burst that covers a listed address
+(``write_error_once``), to every burst that covers one
+(``write_error_addr``), or to 1 in 1,000 write bursts in an address range
 (``write_error_per_mille``).
 
-The write error tests use 128-slot rings under the backpressure policy and a
-retention time far beyond the test, so no ring fills and a retained packet
-may be released only when the ACK point passes it. An unrecoverable event,
-which is a check answered as left the ring, or any ``EARLY_RECLAIM`` then
-shows a release before its time, and the test fails with the first such
-sequence number. A ring that fills in the model fails the test, because the
-rule cannot be checked. The drop events must name exactly the packets whose
-bursts failed, once each and in the order of the model.
+The model follows section 4.3 of the interface specification. A failed
+response of a live packet, taken in response order, drops the packet, sets
+the head back to its slot and queues one drop event. A later packet of the
+stream already written is discarded with it. A packet allocated while the
+rewind is open is placed by its first write, in the failed slot when the
+block allocated it after the rewind and behind the discarded packets when
+before, so the event's count is final once that write is seen or the writes
+are quiet. The drop events must name exactly the failed packets, once each,
+with the kind and count of the model and in its order.
+
+The write error tests with the receiver use 128-slot rings under the
+backpressure policy and a retention time far beyond the test, so no ring
+fills and a retained packet may be released only when the ACK point passes
+it. The event reader reads ``TAIL_SLOT`` of every stream after each batch
+of events, and the newest packet below the tail must have a sequence number
+below the receiver's ACK point. An unrecoverable event, which is a check
+answered as left the ring, or any ``EARLY_RECLAIM`` also shows a release
+before its time. A ring that fills in the model fails the test, because the
+rule cannot be checked.
 
 The commit wait of every stream without write errors is bounded from the
 pacing rule of section 6.6 of the interface specification. A frame starts
@@ -1022,35 +1034,54 @@ after the commit when the stream is not backlogged. A packet still waiting
 
 The tests are listed in the table below.
 
-============================ ==== =================================================================
-Test                         Seed Covers
-============================ ==== =================================================================
-``write_error_bursts_1``     68   Stream 0 of 8 loses the descriptor bursts of packets 6, 10, 14, 18
-                                  and 22, each passed by a departure before the next. Every stream
-                                  loses sequence number 2, which its reports, 6,200 cycles late, ask
-                                  for after those errors while every packet from it up is retained.
-                                  Then 16 packets back to back with errors on 42, 44, 46, 48 and 50,
-                                  five dropped runs unsent at once behind six waiting packets, while
-                                  streams 1 to 7 keep sending at their pace within the commit bound
-``write_error_bursts_8``,    72,  The same on 8 and 64 of 16 and 128 streams of the full-size build,
-``write_error_bursts_64``    73   at a frame every 224 and 1,792 cycles (``make test-write-errors``)
-``write_error_random``       71   20,000 packets of 256 bytes on 8 streams, 1% of the write bursts of
-                                  streams 0 to 3 failing at random, 2% random loss on both sinks and
-                                  reports 3,000 cycles late (``make test-write-errors``)
-``retx_event_withdrawn``     69   Event queue filled with 64 drop events and not read. A packet that
-                                  has left a four-slot ring is reported lost and waits for the queue.
-                                  A late copy reaches the receiver, whose report's ACK point passes
-                                  the packet. Software then drains the queue: no event for that
-                                  packet, one for a later lost packet, the 64 drops in order
-``retx_path_change_offsets`` 70   A lost packet reported on path 0 (port 0, share of half the rate)
-                                  and a mode commit moving the stream to path 1 (port 1,
-                                  ``RETX_FRACTION`` 0) written 0 to 56 cycles after the report's last
-                                  beat, one offset per round. The retransmission leaves on path 0 or
-                                  waits, and after a commit back to path 0 it is delivered. A replica
-                                  of each path's retransmit share, empty at reset and charged at each
-                                  retransmission's or probe's first beat, must hold the frame. Both
-                                  outcomes must occur over the sweep
-============================ ==== =================================================================
+================================ ==== =================================================================
+Test                             Seed Covers
+================================ ==== =================================================================
+``write_error_bursts_1``         68   Stream 0 of 8 loses the first descriptor writes of slots 6, 10, 14,
+                                      18 and 22 while paced, five rewinds. Every stream loses sequence
+                                      number 2, which its reports, 6,200 cycles late, ask for after those
+                                      errors while every packet from it up is retained. Then 16 packets
+                                      back to back with the first descriptor writes of slots 33 to 41
+                                      (odd) failing, while streams 1 to 7 keep sending at their pace
+                                      within the commit bound. At least six rewinds and no stop
+``write_error_bursts_8``,        72,  The same on 8 and 64 of 16 and 128 streams of the full-size build,
+``write_error_bursts_64``        73   at a frame every 224 and 1,792 cycles (``make test-write-errors``)
+``write_error_random``           71   20,000 packets of 256 bytes on 8 streams, 1% of the write bursts of
+                                      streams 0 to 3 failing at random, 2% random loss on both sinks and
+                                      reports 3,000 cycles late (``make test-write-errors``). A stream
+                                      draws no error while the model watches a failed slot of it, so no
+                                      stream stops. At least 40 rewinds
+``write_error_consecutive_2``    74   Packets 10 and 11 fail with a third behind them, responses 300
+                                      cycles late. One event (packet 10, count 3). The packets sent after
+                                      the first response take slots 10 and 11 before packet 11's error
+                                      returns, which must not set the head back again
+``write_error_consecutive_3``    75   The same with packets 10, 11 and 12 failing (count 4)
+``write_error_drop_oldest_wait`` 76   Drop-oldest rings of two and one slots without departures. Packet 0
+                                      of each fails while a new packet waits for it. The waiting packet
+                                      takes the failed slot, the packet behind packet 0 is dropped with it
+                                      (counts 2 and 1), and DROP_OLDEST stays 0. Then drop-oldest as usual
+``write_error_event_counts``     77   Four streams send bursts of four packets with responses 120 cycles
+                                      late and errors on single packets, neighbours and later packets.
+                                      Every event's number and count, every descriptor's packet number,
+                                      WRITE_ERROR and DROPS against the model
+``write_error_stuck_slot``       78   Every write to slot 2 of stream 0 fails. Packets 2 and 3 fail there,
+                                      the stream stops (one event of kind 4, STATUS bit 1, DRAM error
+                                      cause), 20 later transfers count as disabled, streams 1 to 3 keep
+                                      sending with their own write errors, and no event is lost
+``retx_event_withdrawn``         69   Event queue filled with 64 drop events and not read. A packet that
+                                      has left a four-slot ring is reported lost and waits for the queue.
+                                      A late copy reaches the receiver, whose report's ACK point passes
+                                      the packet. Software then drains the queue: no event for that
+                                      packet, one for a later lost packet, the 64 drops in order
+``retx_path_change_offsets``     70   A lost packet reported on path 0 (port 0, share of half the rate)
+                                      and a mode commit moving the stream to path 1 (port 1,
+                                      ``RETX_FRACTION`` 0) written 0 to 56 cycles after the report's last
+                                      beat, one offset per round. The retransmission leaves on path 0 or
+                                      waits, and after a commit back to path 0 it is delivered. A replica
+                                      of each path's retransmit share, empty at reset and charged at each
+                                      retransmission's or probe's first beat, must hold the frame. Both
+                                      outcomes must occur over the sweep
+================================ ==== =================================================================
 
 The share replica charges a retransmission when it leaves, after the block
 charged it at its grant, so it is lenient by the refill in between. With a
@@ -1072,7 +1103,13 @@ specification, not against the block.
 * Disabling and enabling a stream keeps its ring counters. Only a reset clears
   them.
 * A packet dropped by a write error keeps its packet number. Its descriptor
-  may or may not be written.
+  may or may not be written, and a packet discarded behind it may be written
+  in part or not at all.
+* A packet is allocated at its first beat. Writes of one stream's packets
+  follow their allocation, so a packet written into a failed slot follows
+  every write of the packet that failed there.
+* A stopped stream keeps ``STATUS`` bit 0 and ``CTRL`` bit 0 as written.
+  The watch on a failed slot lasts through the stop.
 * The COUNT registers end at index 25. Address 0x168 is unmapped.
 * A ``NEXT_SEQ`` write is refused while the stream is enabled or while any
   slot has been allocated since reset (head differs from tail).
@@ -1098,10 +1135,6 @@ specification, not against the block.
 * Without receiver reports the release point of every frame is the stream's
   initial sequence number.
 * The path sequence number counts aborted frames too.
-* A slot dropped by a write error is passed when the grant of a later packet
-  of the stream moves the send counter beyond it. The tail stays, and a new
-  packet of a full ring whose tail is a dropped slot reuses that slot without
-  a release or a count.
 * While ``por_n`` is low, ``pready`` is not checked, because section 2.2
   gives it both as a ready output held low and as high during an engine
   reset.
@@ -1171,9 +1204,10 @@ The following are not covered by the top-level tests.
 * The functional tests in the full-size configuration, which runs the
   measurements only.
 * Seeds other than those of the test list.
-* The release or hold caused by write errors is not predicted by the model.
-  The write error tests of section 4.10 check it through the retention rule
-  and the commit bound instead.
+* The moment at which the block sets the head back after a write error. A
+  transfer to a stream that stops, started within a few cycles of the
+  failed response, may be counted either way, so the stop test sends one
+  packet at a time to the failing stream.
 * The software queue's 128-frame limit apart from its byte limit, because a
   frame takes at least 32 bytes and 128 of them fill 4,096 bytes.
 * In an engine reset, ``bready`` and ``rready`` falling once everything owed

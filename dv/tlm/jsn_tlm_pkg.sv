@@ -2035,6 +2035,8 @@ package jsn_tlm_pkg;
         if (i <= last_written) begin
           discard(st, later, rewind);
         end else begin
+          if (st.slots.exists(later.slot) && st.slots[later.slot] == later)
+            st.slots.delete(later.slot);
           later.placed    = 1'b0;
           later.undecided = 1'b1;
           st.undecided.push_back(later);
