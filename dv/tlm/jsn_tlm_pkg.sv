@@ -1900,7 +1900,7 @@ package jsn_tlm_pkg;
           end
           victim.dropped = 1'b1;
           remove_sendable(st, victim);
-          push_event(EventDropOldest, packet.stream, victim.number);
+          push_event(EventDropOldest, packet.stream, 32'(victim.slot));
           counts[CountDropOldest]++;
           st.send++;
           st.tail++;
@@ -2178,7 +2178,7 @@ package jsn_tlm_pkg;
         end else if (!st.backpressure() && !victim.write_error) begin
           victim.dropped = 1'b1;
           remove_sendable(st, victim);
-          push_event(EventDropOldest, stream, victim.number);
+          push_event(EventDropOldest, stream, 32'(victim.slot));
           counts[CountDropOldest]++;
           if (st.send < victim.slot + 1) st.send = victim.slot + 1;
         end else begin
