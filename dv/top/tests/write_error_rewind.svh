@@ -251,7 +251,9 @@
       wait_settled_packet(0);
     end
     if (!st.stopped) tb_fail("stimulus: stream 0 did not stop");
-    stop       = model.rewinds[model.rewinds.size() - 1];
+    stop = null;
+    foreach (model.rewinds[i]) if (model.rewinds[i].kind == EventWriteStop) stop = model.rewinds[i];
+    if (stop == null) tb_fail("stimulus: no stop event in the model");
     stop_cycle = stop.cycle;
     repeat (50) @(posedge clk);
     reg_check(stream_reg(0, StreamStatus), "STATUS of the stopped stream");
