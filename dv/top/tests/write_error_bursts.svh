@@ -167,7 +167,10 @@ task automatic write_error_end(input int streams[$], input int limit);
   if (text != "") tb_fail(text);
   check_write_drop_events();
   check_retx_counters();
-  foreach (streams[i]) check_next_seq(streams[i]);
+  foreach (streams[i]) begin
+    check_next_seq(streams[i]);
+    reg_check(stream_stat_reg(streams[i], StreamStatDrops), "DROPS");
+  end
   check_pcap(0);
   check_pcap(1);
 endtask
