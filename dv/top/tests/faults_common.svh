@@ -239,6 +239,20 @@
     end
   endtask
 
+  // Reads DROPS of every stream before any mismatch fails the test
+  task automatic check_drops(input int streams[$], output string report);
+    report = "";
+    foreach (streams[i]) begin
+      int unsigned data;
+      int unsigned expected;
+      int unsigned mask;
+      void'(model.reg_read(stream_stat_reg(streams[i], StreamStatDrops), expected, mask));
+      reg_read(stream_stat_reg(streams[i], StreamStatDrops), data);
+      if (data != expected)
+        report = {report, $sformatf(" stream %0d DROPS %0d (expected %0d)", streams[i], data, expected)};
+    end
+  endtask
+
   // Write error drop events name exactly the failed packets, once each,
   // with the kind and count of the model. Every dropped packet is counted
   // in one of them, and no other drop event is read.

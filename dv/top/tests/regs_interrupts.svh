@@ -218,8 +218,10 @@ task automatic test_regs_interrupts();
   regs_expect_stat(regs_stream_stat(1, RegsStatDrops), 66, "DROPS of stream 1, lost event included");
   regs_expect_stat(regs_stream_stat(1, RegsStatIngested), 67, "PACKETS_INGESTED of stream 1");
   regs_expect_stat(regs_stream_stat(1, RegsStatBytes), 64'(ingested_bytes), "BYTES_INGESTED of stream 1");
-  regs_expect_stat(regs_stream_stat(2, RegsStatDrops), 1, "DROPS of stream 2");
-  regs_expect_stat(regs_stream_stat(2, RegsStatIngested), 2, "PACKETS_INGESTED of stream 2");
+  regs_expect_stat(regs_stream_stat(2, RegsStatDrops), model.stream_stat(2, StreamStatDrops),
+                   "DROPS of stream 2");
+  regs_expect_stat(regs_stream_stat(2, RegsStatIngested), model.stream_stat(2, StreamStatIngested),
+                   "PACKETS_INGESTED of stream 2");
   regs_expect_stat(regs_stream_stat(3, RegsStatSent), 3, "PACKETS_SENT of stream 3, abort included");
   regs_expect_stat(regs_stream_stat(4, RegsStatUnrecovered), 2, "UNRECOVERABLE of stream 4");
   regs_expect_stat(regs_stream_stat(4, RegsStatSent), 6, "PACKETS_SENT of stream 4");

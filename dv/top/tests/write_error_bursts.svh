@@ -20,6 +20,7 @@ task automatic write_error_bursts(input int failing);
   int          active;
   int          gap;
   int unsigned failed_slots[$] = '{6, 10, 14, 18, 22, 33, 35, 37, 39, 41};
+  string       drops;
 
   active = NumStreams == 8 ? 8 : 2 * failing;
   if (active > NumStreams) active = NumStreams;
@@ -65,7 +66,7 @@ task automatic write_error_bursts(input int failing);
   // bursts on the failing streams, then paced traffic that must commit
   for (int i = 0; i < 16; i++) foreach (fault_failing[j]) send(fault_failing[j], 256);
   send_sendable(fault_clean, 16, 256, 2);
-  write_error_end(streams, 400_000);
+  write_error_end(streams, 400_000, drops);
 
   // Every failing stream had its five paced errors and at least one in the
   // burst, and none stopped
@@ -83,6 +84,7 @@ task automatic write_error_bursts(input int failing);
       tb_fail($sformatf("stimulus: stream %0d had %0d write errors of live packets, expected at least 6",
                         fault_failing[i], live));
   end
+  if (drops != "") tb_fail({"statistics:", drops});
   pass_test();
 endtask
 
@@ -95,6 +97,7 @@ task automatic test_write_error_random();
   int    streams[$];
   int    total;
   int    gap;
+  string drops;
 
   start_test("write_error_random");
   if (!$value$plusargs("PACKETS=%d", total)) total = 20_000;
@@ -119,7 +122,7 @@ task automatic test_write_error_random();
   join_none
 
   send_sendable(streams, (total + 7) / 8, 256, 2);
-  write_error_end(streams, 400_000);
+  write_error_end(streams, 400_000, drops);
   foreach (model.rewinds[i])
     if (model.rewinds[i].kind != EventDropWrite)
       tb_fail($sformatf("stimulus: stream %0d stopped at packet %0d", model.rewinds[i].stream,
@@ -127,6 +130,7 @@ task automatic test_write_error_random();
   if (model.rewinds.size() < 40)
     tb_fail($sformatf("stimulus: %0d write errors of live packets, expected at least 40",
                       model.rewinds.size()));
+  if (drops != "") tb_fail({"statistics:", drops});
   pass_test();
 endtask
 
@@ -142,7 +146,7 @@ endtask
 
 // Common end: every sequence number delivered or reported once, then the
 // commit bound, the retention rule and the drop events
-task automatic write_error_end(input int streams[$], input int limit);
+task automatic write_error_end(input int streams[$], input int limit, output string drops);
   string problem;
   string text;
   wait_written();
@@ -167,10 +171,8 @@ task automatic write_error_end(input int streams[$], input int limit);
   if (text != "") tb_fail(text);
   check_write_drop_events();
   check_retx_counters();
-  foreach (streams[i]) begin
-    check_next_seq(streams[i]);
-    reg_check(stream_stat_reg(streams[i], StreamStatDrops), "DROPS");
-  end
+  check_drops(streams, drops);
+  foreach (streams[i]) check_next_seq(streams[i]);
   check_pcap(0);
   check_pcap(1);
 endtask

@@ -27,8 +27,9 @@
                       packet.number, stream, limit));
   endtask
 
-  // Every frame checked, then counters, pointers, events and the DRAM image
-  task automatic rewind_end(input int streams[$]);
+  // Every frame checked, then counters, pointers, events and the DRAM image.
+  // A DROPS mismatch is reported after the other checks.
+  task automatic rewind_end(input int streams[$], output string drops);
     wait_written();
     wait_sent(streams);
     repeat (400) @(posedge clk);
@@ -40,9 +41,9 @@
         tb_fail($sformatf("stream %0d sent %0d frames, expected %0d", streams[i],
                           stream_frames[streams[i]], model.expected_frames(streams[i])));
     check_counters();
+    check_drops(streams, drops);
     foreach (streams[i]) begin
       check_stream_pointers(streams[i]);
-      reg_check(stream_stat_reg(streams[i], StreamStatDrops), "DROPS");
       reg_check(stream_reg(streams[i], StreamStatus), "STATUS");
     end
     check_events();
@@ -64,6 +65,7 @@
     tlm_stream st;
     tlm_rewind rewind;
     tlm_packet reused;
+    string     drops;
 
     start_test($sformatf("write_error_consecutive_%0d", errors));
     u_mem.write_latency = 300;
@@ -82,7 +84,7 @@
     repeat (8) @(posedge clk);
     for (int i = 0; i <= errors; i++) send(0, 256);
     for (int i = 0; i < 6; i++) send(0, 256);
-    rewind_end('{0});
+    rewind_end('{0}, drops);
 
     // the case itself
     rewind = model.rewinds[0];
@@ -99,6 +101,7 @@
               reused.number, reused.write_cycle, 11 + errors, rewind.last_error_cycle));
     $display("NOTE %s: packet 10 failed, %0d discarded, packet %0d written into its slot at cycle %0d, last discarded error at cycle %0d",
              current_test, errors, reused.number, reused.write_cycle, rewind.last_error_cycle);
+    if (drops != "") tb_fail({"statistics:", drops});
     pass_test();
   endtask
 
@@ -113,6 +116,7 @@
   // nothing is dropped by the policy. Later packets then meet drop-oldest
   // as usual.
   task automatic test_write_error_drop_oldest_wait();
+    string drops;
     start_test("write_error_drop_oldest_wait");
     u_mem.write_latency = 200;
     setup_stream(0, 1, 64'h00_5400_0000, 1, 2, 0, 'h70);
@@ -144,10 +148,11 @@
     check_counters();
     check_stream_pointers(0);
     check_stream_pointers(1);
-    for (int s = 0; s < 2; s++) reg_check(stream_stat_reg(s, StreamStatDrops), "DROPS");
+    check_drops('{0, 1}, drops);
     check_events();
     check_dram_image();
     check_no_frames();
+    if (drops != "") tb_fail({"statistics:", drops});
     pass_test();
   endtask
 
@@ -166,6 +171,7 @@
     int unsigned single;
     int unsigned discarded_errors;
     int unsigned renumbered;
+    string       drops;
     int          streams[$] = '{0, 1, 2, 3};
 
     start_test("write_error_event_counts");
@@ -190,7 +196,7 @@
       for (int k = 0; k < 4; k++) foreach (streams[i]) send(streams[i], 200 + 8 * k);
       repeat (300) @(posedge clk);
     end
-    rewind_end(streams);
+    rewind_end(streams, drops);
 
     // the cases the test is for
     max_count        = 0;
@@ -213,6 +219,7 @@
     if (model.rewinds.size() < 8 || max_count < 3 || single == 0 || discarded_errors == 0 ||
         renumbered == 0)
       tb_fail("stimulus: the events do not cover counts of 1 and 3 or more, errors of discarded packets and renumbered slots");
+    if (drops != "") tb_fail({"statistics:", drops});
     pass_test();
   endtask
 
@@ -233,6 +240,7 @@
     int unsigned     status;
     int unsigned     stops;
     int unsigned     after;
+    string           drops;
     int              streams[$] = '{0, 1, 2, 3};
 
     start_test("write_error_stuck_slot");
@@ -263,7 +271,7 @@
       for (int s = 1; s < 4; s++) send(s, 256);
     end
     for (int t = 0; t < 10; t++) for (int s = 1; s < 4; s++) send(s, 256);
-    rewind_end(streams);
+    rewind_end(streams, drops);
 
     // the stop, its one event and the streams that kept running
     stops = 0;
@@ -291,5 +299,6 @@
     reg_check(stream_reg(0, StreamStatus), "STATUS after the enable was cleared");
     $display("NOTE %s: stream 0 stopped at cycle %0d, %0d frames of streams 1 to 3 after it",
              current_test, stop_cycle, after);
+    if (drops != "") tb_fail({"statistics:", drops});
     pass_test();
   endtask
