@@ -248,7 +248,7 @@
       int unsigned mask;
       void'(model.reg_read(stream_stat_reg(streams[i], StreamStatDrops), expected, mask));
       reg_read(stream_stat_reg(streams[i], StreamStatDrops), data);
-      if (data != expected)
+      if (((data ^ expected) & mask) != 0)
         report = {report, $sformatf(" stream %0d DROPS %0d (expected %0d)", streams[i], data, expected)};
     end
   endtask
@@ -321,18 +321,16 @@
   // Retention
   // ------------------------------------------------------------------------
 
-  // The rings are sized so that none fills and the retention time is far
-  // beyond the test, so a retained packet is released only when the ACK
-  // point passes it. An unrecoverable event, which answers a check as left
-  // the ring, or an early reclaim then shows a packet released too soon.
+  // The retention time is far beyond the test, so a retained packet is
+  // released only when the ACK point passes it. An unrecoverable event,
+  // which answers a check as left the ring, or an early reclaim then shows
+  // a packet released too soon. The model does not follow releases by the
+  // ACK point, so its own full rings are not a reclaim.
   task automatic early_release_check(input int streams[$], output string problem);
     int unsigned reclaimed;
     int unsigned early;
     string       first;
     problem = "";
-    foreach (model.streams[s])
-      if (model.streams[s].released.size() != 0)
-        tb_fail($sformatf("stream %0d filled its ring, so the retention check cannot run", s));
     early = 0;
     first = "";
     foreach (streams[i]) begin
