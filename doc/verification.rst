@@ -465,8 +465,8 @@ the full-size build, then the pcap check over their files in
 ``build/top/pcap_write_errors/``. Each run's verdict is printed with its run
 time, and any failure fails the target. These runs are not in the test list
 because the random run is long and the bursts need the full-size
-configuration. ``write_error_random`` was started once and had no verdict
-after 28 minutes on a loaded machine, so its length is not known.
+configuration. ``write_error_random`` took 1,377 seconds on the reduced
+build on a loaded machine (load average near 20).
 
 ``make measure-throughput-loss`` runs ``measure_throughput_loss`` on the
 full-size build with its own pcap folder (``build/top_full/pcap_loss/``) and
@@ -1011,15 +1011,15 @@ before, so the event's count is final once that write is seen or the writes
 are quiet. The drop events must name exactly the failed packets, once each,
 with the kind and count of the model and in its order.
 
-The write error tests with the receiver use 128-slot rings under the
-backpressure policy and a retention time far beyond the test, so no ring
-fills and a retained packet may be released only when the ACK point passes
-it. The event reader reads ``TAIL_SLOT`` of every stream after each batch
-of events, and the newest packet below the tail must have a sequence number
-below the receiver's ACK point. An unrecoverable event, which is a check
-answered as left the ring, or any ``EARLY_RECLAIM`` also shows a release
-before its time. A ring that fills in the model fails the test, because the
-rule cannot be checked.
+The write error tests with the receiver use rings of 128 or 256 slots under
+the backpressure policy and a retention time far beyond the test, so a
+retained packet may be released only when the ACK point passes it. The
+event reader reads ``TAIL_SLOT`` of every stream after each batch of events,
+and the newest packet below the tail must have a sequence number below the
+receiver's ACK point. An unrecoverable event, which is a check answered as
+left the ring, or any ``EARLY_RECLAIM`` also shows a release before its
+time. The model does not follow releases by the ACK point, so its own ring
+count is not used.
 
 The commit wait of every stream without write errors is bounded from the
 pacing rule of section 6.6 of the interface specification. A frame starts
