@@ -336,7 +336,9 @@ packet is retained, the stream's overflow policy decides.
 * Drop-oldest releases the oldest unsent packet, which never had a sequence
   number. The drop is counted (``DROP_OLDEST``) and reported as a drop event
   with the packet's slot number (section 9.1). If the oldest unsent packet is
-  still being written, the new packet waits for its commit.
+  still being written, the new packet waits for its commit. Slots are
+  allocated in ingest order, so while it waits the packets of every stream
+  behind it on the port wait too.
 * Backpressure holds the ingest port (``s_ingest_tready`` low) until a slot
   frees. This stalls every stream, because the port carries them all.
 
