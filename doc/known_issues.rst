@@ -54,20 +54,23 @@ Test                            Reason
                                 two bursts due at once, so the memory model returns none out
                                 of order and the test's precondition fails. Reordering is
                                 still exercised by ``retx_basic`` and the unit tests.
-``write_error_bursts_1``        A write error that needs a fifth run of dropped slots of one
-                                stream still releases retained packets early (stream 0
-                                sequence number 2 answered as left the ring,
-                                ``EARLY_RECLAIM`` 12) and holds the commits of the other
-                                streams (14 departures up to 1,168 cycles beyond the commit
-                                bound). The buffer manager keeps four runs per stream.
+``write_error_drop_oldest_wait`` The model lets a packet of another stream take its slot while a
+                                drop-oldest packet waits for the commit of the oldest unsent
+                                packet, so the model's third event differs from the block's.
+                                Slots are allocated in ingest order (interface section 5.3),
+                                and the model is not yet brought to it.
 ``dr_other_port_refill``        A retransmission leaves 102 cycles after its report while
                                 port 1 refills its buffer with 8 KB frames, beyond the bound
                                 of 64 cycles plus the 26-cycle read latency (90 cycles).
-``pacer_drift``                 At 90% load with mixed rates and frame sizes, 176 of 104,119
+``pacer_drift``                 At 90% load with mixed rates and frame sizes, 57 of 104,119
                                 departures start more than 260 cycles after their ideal slot
-                                (worst +353, ``make test-pacer``). Streams drift into clusters
-                                of three or four large frames that no order can serve in time,
-                                because a frame cannot be interrupted.
+                                (worst +330, ``make test-pacer``). ``make
+                                check-pacer-feasibility`` finds none of them in an interval
+                                whose frames need more port time than it has (the closest falls
+                                94 cycles short), so the misses come from the pacer. A port
+                                picks its next frame when the frame ahead starts and sees only
+                                the streams released by then, and a path's ready list keeps
+                                release order (``unit_pacer.rst``, known issue 1).
 =============================== =============================================================
 
 3 Missed or partly measured targets
@@ -134,30 +137,36 @@ fixed.
 * Unit floorplans other than those of ``jsn_template_ram`` and
   ``jsn_timebase`` are untried estimates, and the reduced-size path of
   ``make pnr`` (``VERILOG_TOP_PARAMS``) has not been run through the flow.
-* A write error that needs a fifth run of dropped slots of one stream
-  (write errors in five places of its ring separated by packets) while all
-  four runs are unsent holds the commit of every stream until departures or
-  drop-oldest of that stream pass the oldest run. A stream that is not sent
-  and whose ring does not fill holds them until it is sent again
-  (``make test-bufmgr``, ``random-7`` and ``random-8`` show the waits,
-  ``write_error_bursts_1``).
-* The same case with the oldest run already departed past releases the
-  retained packets below that run early. No fixed number of records per
-  stream removes either case, because placing any number of separate
-  dropped slots needs storage per ring slot (up to 2^16 per stream).
-* The operation stage of the buffer manager has not been timed since the
-  four dropped-slot runs lengthened its slot mapping, and the pointer table
-  grew from 21 to 25 macros.
-* ``write_error_random`` (20,000 packets, ``make test-write-errors``) had no
-  verdict after 28 minutes on a loaded machine. ``write_error_bursts_8`` and
-  ``write_error_bursts_64`` have not been run.
-* Retransmissions and probes are charged to their path when granted, not
-  when they depart, so the path bound of ``DEPTH`` plus the rate over a
-  window holds for data frames and is not measured with retransmissions on a
-  bucket-limited path.
-* The Rumur pipeline model follows the five-stage buffer manager without
-  write errors or void records, and allows one optional request at a time,
-  so a retransmit check meeting a reclaim of its slot is not covered.
+* A drop-oldest event carries the dropped packet's slot number (interface
+  section 9.1). Software maps it to a packet number with the stream's
+  write-error events, so a lost write-error event makes later numbers of the
+  stream ambiguous.
+* A packet accepted before its stream stops is still written into the failed
+  slot, and its failure sends another kind 4 event (up to 16).
+* The watch on a failed slot outlives a stop and a new ``RING_BASE``, so one
+  failure at the watched slot number stops the stream again.
+* The top-level model places a packet after a write error by where its
+  first write goes, so it does not check how soon the block sets the head
+  back.
+* ``write_error_random`` (20,000 packets, ``make test-write-errors``) took
+  1,377 s in a run whose model check was wrong. The corrected run,
+  ``write_error_bursts_8`` and ``write_error_bursts_64`` (full-size build)
+  have not finished or been run.
+* The buffer manager and the statistics unit have not been synthesized since
+  the write-error rewind and the merged event counts.
+* The event bank of ``jsn_stats`` keeps 8,608 flops of pending amounts at
+  full size (412 reduced), selected through 128-way multiplexers. Area and
+  timing are not synthesized. ``jsn_stats`` counts one protocol error per
+  pulse and ignores the amount, which ``jsn_ingest`` always sends as 1.
+* Retransmissions are charged their maximum frame to the path at departure,
+  so a path with many short retransmissions runs below its rate. The path
+  holds assume one retransmission or probe per port from check to departure
+  (``a_hold_single``, ``a_hold_departure``).
+* Parity frames sent at ``RATE`` 0 are not checked against an ideal time
+  (``make test-pacer``, ``zero_rate``).
+* The Rumur pipeline model of the buffer manager allows one optional request
+  at a time, so a retransmit check meeting a reclaim of its slot is not
+  covered. It takes 239 s of its 300 s limit on a loaded machine.
 * The message model reaches the rule that ignores loss bits at or beyond
   B + 1,024 but does not show it needed. It needs a directed test with a map
   based above the ACK point.
@@ -183,8 +192,6 @@ fixed.
   wheel at its unchanged ideal time, so it asks again and again until then
   and takes grant cycles from other streams. Only random unit traffic
   reaches this case (``make test-bufmgr``, ``parity-4``).
-* A stream with ``RATE`` 0 never sends the parity frames it owes, so its
-  context stays bound.
 * A parity frame is paced as the stream's maximum frame plus 16 bytes, and
   the difference to its true length is taken back from the stream's later
   frames at most 64 bytes short of their length each. A ``RATE`` write
@@ -301,12 +308,6 @@ fixed.
   of its time are not exercised by any test.
 * A path bucket at rate 0 stops holding the gate after one refresh. Its first
   operation at a new rate counts at most 2 x paths cycles of elapsed time.
-* The statistics unit assumes that drops, unrecoverable events, early
-  reclaims, protocol errors and rate decreases each come at most once in two
-  cycles and at most eight together in 16 cycles. Nothing at the sources
-  enforces it, and above it a source queue overflows (an assertion in
-  simulation). Its tests cannot tell its round robin from a fixed priority,
-  and the wrap of the port counters past 2^64 is not tested.
 * The statistics counter RAM takes 12 macros (about 1.37 mm^2 by the RAM
   wrapper's area table) and has not been synthesized.
 * A statistics read, like a status read and a mode commit, has no time-out.
