@@ -15,12 +15,23 @@ event queue takes its unrecoverable event, closed. A retransmission that a
 report of its own path shows present is closed as well, without an event.
 Probes are sent through the same check port.
 
-Packet states are kept in one single-port RAM behind ``jsn_ram_sp``. Every
-other per-stream value is held in flops, so that selection, probes and the
-ACK output can look at every stream in the same cycle. One window engine
-serializes every operation that reads or writes the window RAM: reports,
-check answers, event closes, selections and ``NEXT_SEQ`` writes. An operation
-on one stream therefore never meets another operation on the same stream.
+Every per-stream value is kept in RAM. The context of a stream (``A``, ``B``,
+word valid bits, hints, busy records and the index of a waiting packet) is a
+row of the context RAM, ``N`` is a row of its own RAM because data grants
+write it at any time, packet codes are in the window RAM, and departure
+records with their departed flags are in the record RAM. Copies of ``A`` and
+``B`` for the ACK output and the sequence number of a waiting packet are kept
+in two more small RAMs, so that neither output competes with the engine for
+the context RAM. Only the summary bits of each stream are flops: has a
+pending packet, has every record busy, waits for the event queue, has its
+event shown or passed, has an ACK update owed, is open (``A != N``), is due
+for a probe, and has a written context and ``N``.
+
+All operations on stream state run in one engine, as stages of one pipeline
+around a context register that holds the context of one stream (section 2).
+The register is the only place an operation reads or changes a context, so
+no value is ever read through a multiplexer over all streams and no two
+operations on one stream overlap.
 
 The unit is split into the modules in the table below. ``jsn_retx_window``
 instantiates the other window modules and keeps the step sequence of the
@@ -30,16 +41,97 @@ engine.
 Module                Content
 ===================== ============================================================
 ``jsn_retx``          Configuration snoop, probe scan, selection, checks in flight, charges, counters
-``jsn_retx_window``   Idle choices, step sequence and stream updates of the window engine
-``jsn_retx_stream``   Per-stream state in flops, stream flags, ACK and event outputs
-``jsn_retx_records``  Record RAM, allocation writes and departure stamps
+``jsn_retx_window``   Idle choices, context loads, step sequence and updates of the engine
+``jsn_retx_context``  Context register, context, ``N``, ACK and wait RAMs, summary flops
+``jsn_retx_outputs``  ACK output and event register
+``jsn_retx_records``  Record RAM, allocation writes, departure stamps and departed flags
 ``jsn_retx_step``     Report fields, base moves, zero writes, walk and map word choice
 ``jsn_retx_access``   Window RAM port, word read, selection and record allocation
 ``jsn_retx_word``     Map update, walk target and pending search of the word read
-``jsn_retx_pkg``      Window layout, state codes, engine steps, serial arithmetic
+``jsn_retx_pkg``      Window layout, context layout, state codes, engine steps, serial arithmetic
 ===================== ============================================================
 
-2 Ports
+2 Pipeline
+==========
+
+2.1 Stages
+----------
+
+An operation passes the stages in the table below. The engine holds one
+operation at a time from choice to its last execute cycle. A write-back
+overlaps the load of the next stream.
+
+===== ==================== ========================================================= ==========================================================
+Stage Name                 Reads                                                     Writes
+===== ==================== ========================================================= ==========================================================
+C     Choice               Queued requests, tag and valid flag of the register      Nothing. A hit goes to E in the same cycle, a miss to L1
+L1    Load read            Context RAM and ``N`` RAM at the new stream, the grant    Context RAM at the register's stream when the register
+                           register for a forward of ``N``                           was changed since its load (write-back)
+L2    Load                 RAM read data, or the reset context when the stream's     Context register and its tag. The engine returns to C
+                           written flag is clear, grants of this and the last cycle
+E     Execute              Context register, window RAM, record RAM                  Context register, summary flops of its stream, window
+                                                                                     RAM, record RAM, ACK RAM and wait RAM (one cycle later)
+===== ==================== ========================================================= ==========================================================
+
+The execute steps of each operation are given in section 5. An operation on
+the stream in the register costs no load. An operation on another stream
+costs the two load cycles, after which the choice is made again, so a
+request of higher priority that arrived meanwhile goes first.
+
+2.2 Context
+-----------
+
+The context RAM holds one row per stream, with the fields in the table
+below. It is a ``jsn_ram_1r1w`` of 128 rows at full size, so a write-back and
+a load read use different ports in one cycle.
+
+============= ===== ==============================================================
+Field         Bits  Content
+============= ===== ==============================================================
+``ack``       32    ACK point ``A``
+``base``      32    Window base ``B``
+``valid``     16    Window words that hold written codes
+``pend_hint`` 16    Words that may hold a pending packet
+``closed``    16    Words that may hold a closed packet
+``busy``      12    Departure records in use
+``wait``      10    Window index of the packet that waits for the event queue
+============= ===== ==============================================================
+
+The register also holds the stream tag, a valid flag, a changed flag and
+``N``. A stream whose written flag is clear reads as the reset context (every
+field zero) and ``N`` of zero, so the RAMs need no clearing after reset. The
+flag is set by the first write-back and by the first write of ``N``.
+
+``N`` is written by data grants, which can arrive in every cycle for any
+stream. A grant is registered and written to the ``N`` RAM one cycle later.
+The register follows grants of its own stream directly, so ``N`` in the
+register is always current. A load forwards ``N`` from the grant register
+when the grant register names the loaded stream, and skips the RAM read to
+avoid a collision. A grant of the loaded stream during L1 or L2 is taken
+into the register at L2.
+
+2.3 Summary flops
+-----------------
+
+The summary bits are written in the edge that changes the register, from the
+register's next value, at the register's stream. Selection, probes and the
+output registers read only these bits, never a context.
+
+============ ====================================================== ===========================================
+Flop         Set                                                    Cleared
+============ ====================================================== ===========================================
+``pending``  A set pending hint of a valid word in the register     No such word in the register
+``full``     Every record of the register busy                      A record freed
+``wait``     Applied left-ring answer                               Close, base passing the packet
+``shown``    Event loaded into the event register                   Close, base passing the packet
+``passed``   Base passing a packet whose event is shown             Close, new wait
+``dirty``    ACK RAM write                                          ACK output loads the stream
+``open``     Data grant                                             ACK point reaching ``N``
+``due``      Probe scan                                             Probe taken, ``NEXT_SEQ``, interval of 0
+``written``  Context write-back, ``N`` write                        Reset only
+============ ====================================================== ===========================================
+
+3 Ports
 =======
 
 The ports are listed in the table below. Types are those of ``jsn_pkg``, and
@@ -70,10 +162,10 @@ Port                      Dir Type                 Function
 
 Every ready and valid output is low while ``rst_n`` is low.
 
-3 Window
+4 Window
 ========
 
-3.1 Storage
+4.1 Storage
 -----------
 
 Each packet has a 4-bit code, coded as in the table below.
@@ -90,14 +182,15 @@ Code    State
 
 The window RAM holds 16 words of 64 codes (256 bits) per stream, 2,048 x
 256 bits at full size (512 Kbit). The code of sequence number ``s`` is slot
-``s[5:0]`` of word ``s[9:6]``. Every word has a valid bit in flops, and a word
+``s[5:0]`` of word ``s[9:6]``. Every word has a valid bit in the context, and a word
 whose valid bit is clear reads as all idle. Reset and ``NEXT_SEQ`` clear the
 valid bits, so the RAM needs no clearing pass.
 
-Each stream has 12 departure records. The busy and departed flags are flops.
-The departure time (32 bits), the window index of the packet (10 bits) and
-the path of the check (5 bits) are kept in a record RAM of 128 x 564 bits
-behind ``jsn_ram_1r1w``. A record is allocated with the index and the path
+Each stream has 12 departure records. The busy flags are in the context. The
+departure time (32 bits), the window index of the packet (10 bits), the path
+of the check (5 bits) and the departed flag are kept in a record RAM of 128 x
+576 bits behind ``jsn_ram_1r1w``. An allocation clears the departed flag and a
+stamp sets it. A record is allocated with the index and the path
 when a check is issued, stamped when its retransmission departs, and freed
 by a non-OK answer, a dropped answer, a re-arm, a close by a report or a
 base move past its packet.
@@ -106,7 +199,7 @@ Two 16-bit hint vectors per stream mark the words that may hold a pending
 or a closed packet. A clear hint is exact. A set hint is cleared by the next
 selection that reads the word and finds no pending packet.
 
-3.2 Base moves
+4.2 Base moves
 --------------
 
 The base only moves forward. Every sequence number it passes must read as
@@ -131,15 +224,20 @@ bounded by the 16 words of the window and costs at most four cycles per
 word. A walk that stops at once, because the packet at ``B`` is not closed,
 starts the first map read in the same cycle.
 
-4 Operations
+5 Operations
 ============
 
-4.1 Report
+The choice in stage C takes the first waiting request in the order
+``NEXT_SEQ`` write, close, check answer, report, then selection or probe. A
+``NEXT_SEQ`` write also waits for a cycle in which no grant is written to
+the ``N`` RAM. The cycle numbers below count from the choice with a hit.
+
+5.1 Report
 ----------
 
-A report is taken when the engine is idle, no answer, close or ``NEXT_SEQ``
-write waits, and no departure stamp waits for the record RAM. The steps are
-listed in the table below.
+A report is taken when the engine is idle with the report's stream in the
+register, no answer, close or ``NEXT_SEQ`` write waits, and no departure
+stamp waits for the record RAM. The steps are listed in the table below.
 
 ===== ====================================================================================
 Cycle Work
@@ -170,9 +268,11 @@ Any other      any      None                   Unchanged
 A close by a map sends no event and is not counted in ``UNRECOVERABLE``.
 
 A map from any base touches at most five words, so a report without a walk
-holds the engine for at most 15 cycles. ``N`` is the value before a data grant of the same cycle.
+holds the engine for at most 15 cycles after its handshake. ``N`` is the
+value in the register, which is the value before a data grant of the same
+cycle.
 
-4.2 Check answers
+5.2 Check answers
 -----------------
 
 An answer changes the packet only while the packet is still pending in the
@@ -196,12 +296,14 @@ The charge and the counter follow every ``GrantOk``, also for a packet the
 base has passed, because the buffer manager has registered the read and the
 frame will leave.
 
-4.3 Events and closes
+5.3 Events and closes
 ---------------------
 
 A stream holds at most one packet that waits for the event queue. While it
 waits, the stream is not selected. An event register takes waiting streams
-round robin. When the queue accepts the event the packet is closed, with one
+round robin and reads the sequence number of the packet from the wait RAM,
+where the answer wrote it. When the queue accepts the event the packet is
+closed, with one
 masked write, and ``B`` walks when the packet was at ``B``. A close waits in a
 one-entry register, and no new event is loaded until it has been applied.
 
@@ -212,7 +314,7 @@ offered, and ``unrec_valid_o`` depends on ``unrec_ready_i``. A report that
 moves ``B`` past the waiting packet empties the event register, so the
 packet returns to idle with no event and no count.
 
-4.4 Selection
+5.4 Selection
 -------------
 
 A stream asks for a check when it has a set pending hint, no waiting packet,
@@ -224,11 +326,13 @@ next cycle and again in every cycle the selection waits for the engine.
 When the engine takes the selection, path A, its port and the maximum frame
 are registered, and the check and its record use these values. A selection
 reads at most two words, finds the oldest pending packet from ``B``,
-allocates the lowest free record and writes the check request. A port holds
+allocates the lowest free record and writes the check request. A probe is
+taken by the engine in the same way, in one execute cycle, and carries ``N``
+of the register as its sequence number. A port holds
 one check or probe from its request until its departure, or until a non-OK
 answer.
 
-4.5 Probes
+5.5 Probes
 ----------
 
 A scan runs every ``PROBE_INTERVAL`` ticks. A stream that had no data grant
@@ -241,38 +345,67 @@ period with every stream closed can make it due early. A probe needs the same bu
 charged the header length and counts in ``PROBES``. An interval of 0 clears
 every due flag.
 
-4.6 ACK output
+5.6 ACK output
 --------------
 
-A stream whose ``A`` or ``B`` changed is marked, and the output register takes
-marked streams round robin with their values at load time. A stream is not
-loaded while an operation on it runs, so a base in the middle of a walk is
-never sent. Changes of one stream while its update waits are merged.
+Every change of ``A`` or ``B`` in the register is written to the ACK RAM one
+cycle later, which marks the stream. The output register takes marked
+streams round robin and reads the pair from the ACK RAM, so the pair is the
+one of the last write before the load. A stream is not loaded while an
+operation on it runs or while its ACK RAM write is in the same cycle, so a
+base in the middle of a walk is never sent and no read meets a write of its
+row. Changes of one stream while its update waits are merged.
 
-5 Requests that meet
+6 Requests that meet
 ====================
 
-The outcome wherever two requests meet is given in the table below.
+Two operations on one stream never run at once, because the engine holds one
+operation at a time and every operation reads and writes the context through
+the register. The pairs of a stream that can still meet, in the pipeline or
+at the other RAM ports, and their outcome are given in the table below.
 
 ====================================================== ============================================================
 Requests                                               Outcome
 ====================================================== ============================================================
-Report and check answer of one stream                  Applied in arrival order. In one cycle the report goes first.
-Report and a departure of a retransmission             A departure is seen by reports taken from the next cycle on.
+Two engine operations on one stream                    Serialized. The second finds the stream in the register and
+                                                       reads every value the first wrote, without a RAM read.
+Write-back of one stream and load of another           Same cycle, different rows of the context RAM.
+Load of a stream written back two cycles before        The RAM holds the write-back, which ended before the read.
+Data grant and an operation on the stream in register  The register takes the new ``N`` at the edge. The operation
+                                                       of that cycle uses ``N`` before the grant.
+Data grant and a load of the same stream               A grant written to the ``N`` RAM in L1 is forwarded and the
+                                                       read skipped. Grants in L1 and L2 are taken at L2.
 Report and a data grant in one cycle                   The report uses ``N`` before the grant.
+ACK point reaching ``N`` and a grant in one cycle      The stream stays open.
+Data grant and ``NEXT_SEQ`` write of one stream        Serialized by the buffer manager. The ``N`` RAM write of the
+                                                       ``NEXT_SEQ`` waits for a cycle with no grant write.
+Report and check answer of one stream                  Applied in arrival order. In one cycle the report goes first.
+Report and a departure of a retransmission             A report waits while a stamp waits, so it sees every
+                                                       departure of earlier cycles and none of its own cycle.
+Stamp and record allocation in one cycle               The allocation is written first, the stamp one cycle later.
+Stamp of a record freed in the same cycle              The stamp is dropped, the record stays not departed.
 Left-ring answer and a full event queue                The packet stays pending and its stream is not selected.
+Wait RAM write and event load                          A stream is loaded only after its wait flag is set, which
+                                                       happens in the edge of the write.
 Base passing a packet with a check in flight           The answer is dropped and the record freed. Charge and count stay.
 Report showing a retransmission present, older report  The packet is closed, and the older report's bit is ignored.
 Mode commit between a grant and a report of new path A Only reports of the granted path re-arm or close the packet.
 Base passing a waiting packet                          The wait and the held event are dropped, no event is sent.
 Event queue freeing while a report of the stream waits The event waits until the report has ended.
+Event accepted and close of the previous event         No event is loaded while a close waits.
+ACK RAM write and ACK output load of one stream        The load waits one cycle and reads the new pair.
+Engine operation and ACK output load of its stream     The load waits for the end of the operation.
 Mode commit during a selection                         The check keeps the path, port and length of the selection.
 Mode commit with a check in flight                     The check keeps the path and port of its request.
+Probe and a data grant of its stream in one cycle      The probe carries ``N`` before the grant.
+Probe owed and ``A`` reaching ``N`` before its take    The probe is dropped, because the take tests the open flag.
 ``NEXT_SEQ`` write during an operation on the stream   The write waits in a queue of four until the engine is idle.
-Reset in mid-operation                                 Every flop is cleared, checks in flight are forgotten.
+``NEXT_SEQ`` write and a check answer                  The answer finds its record free and is dropped.
+Reset in mid-operation                                 Every flop is cleared, written flags included, so RAM rows
+                                                       read as reset. Checks in flight are forgotten.
 ====================================================== ============================================================
 
-6 Verification
+7 Verification
 ==============
 
 The testbench ``dv/retx/tb_retx.sv`` runs the unit in the reduced
@@ -338,7 +471,7 @@ rounds from the third on find a closed packet in the base word and pay for
 one walk read, which gives the 16 cycles. The first two rounds take 13 and
 15 cycles.
 
-7 Assertions
+8 Assertions
 ============
 
 The unit checks the properties below in simulation.
@@ -360,20 +493,22 @@ Assertion                                Property
 ``a_report_bound``                       A report ends within 4 + 4 x 16 + 2 x 5 cycles
 ``a_seqset_room``, ``a_stamp_room``      No ``NEXT_SEQ`` write or departure stamp is lost
 ``a_active_inputs``                      ``active_o`` is high with every input the unit takes
-``a_active_rams``                        No window or record RAM enable while ``active_o`` is low
+``a_active_rams``                        No RAM enable while ``active_o`` is low
+``a_load_miss``                          A load is started only for a stream that is not in the register
+``a_op_hit``                             Every execute step works on the stream in the register
+``a_wait_read``                          The event register reads the wait RAM only for a waiting stream
+``a_no_collision``                       No RAM read meets a write of its row (``jsn_ram_1r1w``)
 ======================================== ===========================================================
 
-8 Synthesis
+9 Synthesis
 ===========
 
-The unit was synthesized on its own at full size (128 streams) by the
+The unit is synthesized on its own at full size (128 streams) by the
 synthesis step of the OpenROAD flow and timed by OpenSTA at the slow corner
 against ``syn/constraints.sdc``, as ``syn/synth.mk`` does for the whole
 design. No make target covers a single unit, so the commands are given
-below. They were run in a build folder with ``TMPDIR=/tmp``, and the copy of
-``syn/config.mk`` sets ``DESIGN_NAME = jsn_retx`` and reads only
-``rtl/common``, ``jsn_pkg`` and the files of ``rtl/core/retx.f``, with
-``jsn_pkg.sv`` and ``jsn_retx.sv`` of commit 37a253b.
+below. The copy of ``syn/config.mk`` sets ``DESIGN_NAME = jsn_retx`` and
+reads only ``rtl/common``, ``jsn_pkg`` and the files of ``rtl/core/retx.f``.
 
 .. code-block:: sh
 
@@ -383,52 +518,14 @@ below. They were run in a build folder with ``TMPDIR=/tmp``, and the copy of
 
 The script reads the slow Liberty files of the cells and macros,
 ``1_2_yosys.v`` and ``syn/constraints.sdc``, turns off recovery and removal
-checks and reports the worst slack. For the last row of the table, OpenROAD
-ran ``repair_design`` on the same netlist in an empty floorplan before the
-same report. Nothing was placed, so it used the wire load models of the
-Liberty files instead of parasitics. The results are given in the table
-below.
+checks and reports the worst slack. Nothing is placed, so the report uses
+the wire load models of the Liberty files.
 
-=============================================== ===========================================
-Figure                                          Value
-=============================================== ===========================================
-Cells, macros included                          291,740
-Cells in ``jsn_retx_stream``                    243,630
-Buffers (``sg13g2_buf_*``)                      145,163
-Flops                                           27,307
-Macros                                          4 x RM_IHPSG13_1P_2048x64, 18 x RM_IHPSG13_2P_256x32
-Area, macros included                           7.65 mm2 (macros 3.70 mm2)
-Yosys CPU time                                  933 s (ABC 765 s)
-Worst setup slack at 64 MHz                     -657.1 ns
-Worst setup slack after ``repair_design``       -25.2 ns
-=============================================== ===========================================
+The unit with the context RAM has not been synthesized yet. The flop design
+before it had 27,307 flops and missed 64 MHz by 25.2 ns after buffering.
 
-Every per-stream value is a flop, so each read of a stream value is a
-128-way multiplexer. The engine stream is read through one set of these
-multiplexers, and a report takes its ACK point, ``N`` and departed flags from
-them at its handshake, when the engine stream is the report's stream. The
-masks of the engine stream are updated once from that read and written back.
-Records are written with a one-hot mask, and the round-robin picks and the
-first-set searches isolate the lowest set bit instead of looping over every
-position. Before these changes the window engine was one module of about
-157,000 generic gates (Yosys ``synth -noabc``), and its ABC run in the same
-flow was stopped after 63 minutes of CPU time without ending.
-
-The first slack is set by nets that are not buffered, because ABC maps one
-module at a time and buffers no net that enters a module. The engine stream
-index drives 5,774 loads in ``jsn_retx_stream`` and the candidate register of
-``jsn_retx`` drives 1,026, with transitions of hundreds of nanoseconds. After
-``repair_design`` the worst path still starts at the candidate register,
-which was left with its 1,026 loads (21 ns). About 17 ns of logic follow,
-from the idle choice of the engine stream through the 128-way read, the walk
-target of the word module, the base move of ``jsn_retx_step`` and the logic
-of ``jsn_retx`` back into the departed flags of ``jsn_retx_stream``. That path
-joins the stream choice of a selection with the base move of a walk, which
-never fall in the same cycle, but the timing run counts it. The unit does not
-meet 64 MHz on this evidence.
-
-9 Clock gating
-==============
+10 Clock gating
+===============
 
 The unit runs on its own gated clock (gate 10), and ``active_o`` requests it.
 The output is high in every cycle in which a flop or a RAM of the unit can
@@ -444,7 +541,7 @@ Selection      A stream that wants a check or probe, a selection past its pick s
 Probe scan     A tick while the interval is above zero and some stream has ``A != N``, a due
                flag of a closed stream or of an interval of 0
 Window engine  Engine step other than idle, ``NEXT_SEQ`` or close waiting, departure stamp
-               waiting, answer queued
+               waiting, answer queued, grant or ACK RAM write registered
 Outputs        Check request or ACK update waiting for its handshake, a held event, a stream
                with a changed ``A`` or ``B``, a waiting packet whose event is not held, a registered
                charge, rate sample, counter or rejection pulse
@@ -454,14 +551,17 @@ Reset          The first cycle after reset, which makes the answer and ``NEXT_SE
 A stream that wants a check but lacks budget keeps the gate open, because
 the buckets are level inputs from the path rate unit and the selection
 compares them in every other cycle. An event held by a full event queue
-keeps it open in the same way. The window and record RAMs are enabled only
-by engine steps, a selection read, a record allocation, a stamp and a report
-handshake, so neither RAM is enabled while ``active_o`` is low. With no
+keeps it open in the same way. The window, record and context RAMs are
+enabled only by engine steps, a load, a selection read, a record allocation,
+a stamp and a report handshake. The ``N`` RAM is written only in the cycle
+after a grant, the ACK RAM only with a registered write or an output load,
+and the wait RAM only with an applied left-ring answer or an event load, so
+no RAM is enabled while ``active_o`` is low. With no
 report to handle, no check owed and every stream either closed or without a
 probe timer, ``active_o`` is low also at ticks.
 
-10 Open points
-==============
+11 Open points
+===============
 
 The points below are known and not resolved.
 
@@ -471,14 +571,12 @@ The points below are known and not resolved.
   word to the report that triggers it, so the report to check latency then
   exceeds 16 cycles. The ``latency`` run covers one walk read, not a walk that
   moves.
-* The unit misses 64 MHz before placement by 25.2 ns after buffering
-  (section 8). Paths that join steps of different states are not separated
-  by constraints, and the candidate register of ``jsn_retx`` drives 1,026
-  loads. The map write goes from the RAM output through the code update to
+* An operation on a stream that is not in the register waits two load
+  cycles. A report whose stream is not in the register therefore reaches its
+  check two cycles later than one whose stream is, and with many streams
+  active most operations pay the load.
+* The map write goes from the window RAM output through the code update to
   the RAM input in one cycle.
-* More than half of the cells of ``jsn_retx_stream`` (133,990) are
-  ``sg13g2_buf_1`` cells that the flow's ABC run adds, many of them in chains.
-  Their cause has not been found.
 * ``a_active_inputs`` and ``a_active_rams`` are sampled on the gated clock,
   so they only see cycles in which the gate is open. The checks that matter
   are those of the testbench on the free clock (section 6).
