@@ -132,11 +132,10 @@ module tb_retx;
       .active_o           (dut_active)
   );
 
-  // Window RAM and record RAM enables
+  // Enables of every RAM of the unit
   logic ram_enable;
 
-  assign ram_enable = dut.u_window.u_access.win_en || dut.u_window.u_records.wr_en ||
-      dut.u_window.report_take;
+  assign ram_enable = dut.u_window.ram_enable_o;
 
   // ========================================================================
   // Environment state

@@ -154,6 +154,7 @@ module jsn_retx
   arb_state_e arb_state_q;
   logic [StreamIndexW-1:0] arb_pointer_q;
   logic [StreamIndexW-1:0] candidate_q;
+  logic probe_q;
   logic [Streams-1:0] want_retx;
   logic [Streams-1:0] want_probe;
   logic [Streams-1:0] want;
@@ -186,6 +187,7 @@ module jsn_retx
   // Activity
   logic wake_q;
   logic window_busy;
+  logic window_ram_enable;
   logic depart_busy;
   logic request_busy;
   logic select_busy;
@@ -309,17 +311,19 @@ module jsn_retx
   assign candidate_budget = (path_tokens_i[candidate_path] >= candidate_frame) &&
       (retx_tokens_i[candidate_path] >= candidate_frame);
 
-  assign issue_probe = (arb_state_q == ArbCheck) && want[candidate_q] && candidate_budget &&
-      !want_retx[candidate_q];
-  // Budget is compared again while the selection waits for the window
-  assign select_valid = (arb_state_q == ArbSelect) && want[candidate_q] && candidate_budget;
+  // Budget is compared again while the selection waits for the window. A
+  // probe is taken by the window only while the stream is still open,
+  // because it carries N of the window's context register.
+  assign select_valid = (arb_state_q == ArbSelect) && want[candidate_q] && candidate_budget &&
+      (!probe_q || want_probe[candidate_q]);
+  assign issue_probe = select_valid && select_ready && probe_q;
   assign issue_retx = (arb_state_q != ArbPick) && select_done && select_found;
 
   // A retransmission keeps the path, port and frame length whose budget and
   // port were compared when the window took the selection. A mode commit
   // while the window reads its words must not move the check to a path and
   // port that were never compared.
-  assign select_take = select_valid && select_ready;
+  assign select_take = select_valid && select_ready && !probe_q;
 
   always_ff @(posedge clk) begin
     if (select_take) begin
@@ -338,6 +342,7 @@ module jsn_retx
       arb_state_q   <= ArbPick;
       arb_pointer_q <= '0;
       candidate_q   <= '0;
+      probe_q       <= 1'b0;
     end else begin
       unique case (arb_state_q)
         ArbPick: begin
@@ -348,7 +353,8 @@ module jsn_retx
         end
         ArbCheck: begin
           arb_pointer_q <= candidate_q + 1'b1;
-          if (want[candidate_q] && candidate_budget && want_retx[candidate_q]) begin
+          probe_q       <= !want_retx[candidate_q];
+          if (want[candidate_q] && candidate_budget) begin
             arb_state_q <= ArbSelect;
           end else begin
             arb_state_q <= ArbPick;
@@ -356,7 +362,7 @@ module jsn_retx
         end
         ArbSelect: begin
           if (!select_valid) arb_state_q <= ArbPick;
-          else if (select_ready) arb_state_q <= select_done ? ArbPick : ArbWait;
+          else if (select_ready) arb_state_q <= (probe_q || select_done) ? ArbPick : ArbWait;
         end
         ArbWait: begin
           if (select_done) arb_state_q <= ArbPick;
@@ -499,6 +505,7 @@ module jsn_retx
       .select_valid_i      (select_valid),
       .select_ready_o      (select_ready),
       .select_stream_i     (candidate_q),
+      .select_probe_i      (probe_q),
       .select_path_i       (select_path_q),
       .select_done_o       (select_done),
       .select_found_o      (select_found),
@@ -521,7 +528,6 @@ module jsn_retx
       .record_full_o       (record_full),
       .waiting_o           (waiting),
       .open_o              (open),
-      .probe_stream_i      (candidate_q),
       .probe_seq_o         (probe_seq),
       .ack_valid_o         (ack_valid_o),
       .ack_ready_i         (ack_ready_i),
@@ -530,6 +536,7 @@ module jsn_retx
       .unrec_ready_i       (unrec_ready_i),
       .unrec_o             (unrec_o),
       .ack_rejected_o      (ack_rejected),
+      .ram_enable_o        (window_ram_enable),
       .busy_o              (window_busy)
   );
 
@@ -615,8 +622,7 @@ module jsn_retx
 
   a_active_rams :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !active_o |-> !u_window.u_access.win_en && !u_window.u_records.wr_en &&
-                   !u_window.report_take)
+                   !active_o |-> !window_ram_enable)
   else $error("jsn_retx: RAM enabled while inactive");
 
   a_req_stable :

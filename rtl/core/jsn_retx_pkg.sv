@@ -21,7 +21,7 @@ package jsn_retx_pkg;
   localparam int unsigned MapWords = LossMapBits / WordPackets + 1;
   localparam int unsigned MaxRecords = 12;
   localparam int unsigned RecordTimeW = 32;
-  localparam int unsigned RecordBits = RecordTimeW + WindowW + PathW;
+  localparam int unsigned RecordBits = RecordTimeW + WindowW + PathW + 1;
   localparam int unsigned IntervalW = 24;
 
   // ------------------------------------------------------------------------
@@ -48,7 +48,8 @@ package jsn_retx_pkg;
     StNext,
     StWalk,
     StMap,
-    StSelect
+    StSelect,
+    StLoad
   } window_state_e;
 
   // ------------------------------------------------------------------------

@@ -32,7 +32,8 @@ module jsn_retx_records
     input  logic [StreamIndexW-1:0] read_stream_i,
     output logic [ RecordTimeW-1:0] record_time_o  [Records],
     output logic [     WindowW-1:0] record_index_o [Records],
-    output logic [       PathW-1:0] record_path_o  [Records]
+    output logic [       PathW-1:0] record_path_o  [Records],
+    output logic [     Records-1:0] record_departed_o
 );
 
   localparam int unsigned RecordRowW = Records * RecordBits;
@@ -41,6 +42,7 @@ module jsn_retx_records
   localparam int unsigned TimeLsb = 0;
   localparam int unsigned IndexLsb = RecordTimeW;
   localparam int unsigned PathLsb = RecordTimeW + WindowW;
+  localparam int unsigned DepartedLsb = RecordTimeW + WindowW + PathW;
 
   // ========================================================================
   // Declarations
@@ -100,14 +102,16 @@ module jsn_retx_records
     wr_data = '0;
     for (int record = 0; record < Records; record++) begin
       wr_data[record*RecordBits+TimeLsb+:RecordTimeW] = stamp_time;
+      wr_data[record*RecordBits+DepartedLsb] = !alloc_valid_i && (stamp_write != '0);
       if (alloc_valid_i) begin
         wr_data[record*RecordBits+IndexLsb+:WindowW] = alloc_index_i;
         wr_data[record*RecordBits+PathLsb+:PathW]    = alloc_path_i;
         if (alloc_record_i == RecordW'(record)) begin
-          wr_mask[record*RecordBits+IndexLsb+:WindowW+PathW] = '1;
+          wr_mask[record*RecordBits+IndexLsb+:WindowW+PathW+1] = '1;
         end
       end else if ((stamp_write != '0) && (stamp_record == RecordW'(record))) begin
         wr_mask[record*RecordBits+TimeLsb+:RecordTimeW] = '1;
+        wr_mask[record*RecordBits+DepartedLsb] = 1'b1;
       end
     end
   end
@@ -131,6 +135,7 @@ module jsn_retx_records
       record_time_o[record]  = rd_data[record*RecordBits+TimeLsb+:RecordTimeW];
       record_index_o[record] = rd_data[record*RecordBits+IndexLsb+:WindowW];
       record_path_o[record]  = rd_data[record*RecordBits+PathLsb+:PathW];
+      record_departed_o[record] = rd_data[record*RecordBits+DepartedLsb];
     end
   end
 

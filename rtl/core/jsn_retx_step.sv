@@ -35,13 +35,13 @@ module jsn_retx_step
     input  logic [       SeqW-1:0] report_ack_point_i,
     input  logic [       SeqW-1:0] report_ack_i,
     input  logic [       SeqW-1:0] report_next_i,
-    input  logic [    Records-1:0] report_departed_i,
     output logic [       SeqW-1:0] ack_new_o,
     output logic                   ack_rejected_o,
     // Records read at the handshake
     input  logic [RecordTimeW-1:0] record_time_i     [Records],
     input  logic [    WindowW-1:0] record_index_i    [Records],
     input  logic [      PathW-1:0] record_path_i     [Records],
+    input  logic [    Records-1:0] record_departed_i,
     // Walk target from the word read
     input  logic [       SeqW-1:0] walk_to_i,
     // Base move and its zero writes
@@ -77,7 +77,6 @@ module jsn_retx_step
   logic [PathW-1:0] path_q;
   logic [SeqW-1:0] ack_new_q;
   logic [SeqW-1:0] next_snap_q;
-  logic [Records-1:0] departed_snap_q;
   logic [Records-1:0] rearm_q;
   logic [MapWords-1:0] need_q;
   logic [WordIndexW-1:0] zero_word_q[2];
@@ -184,7 +183,7 @@ module jsn_retx_step
       record_passed_o[record] = op_busy_i[record] &&
           ({1'b0, record_index_i[record] - op_base_i[WindowW-1:0]} < move_distance);
       rearm[record] = op_busy_i[record] && !record_passed_o[record] &&
-          departed_snap_q[record] && (record_path_i[record] == path_q) &&
+          record_departed_i[record] && (record_path_i[record] == path_q) &&
           echo_later(echo_q, record_time_i[record]);
     end
     for (int word = 0; word < MapWords; word++) begin
@@ -255,7 +254,6 @@ module jsn_retx_step
       echo_q <= report_echo_i;
       path_q <= report_path_i;
       next_snap_q <= report_next_i;
-      departed_snap_q <= report_departed_i;
       ack_new_q <= (seq_before(
           report_ack_i, report_ack_point_i
       ) && !seq_before(

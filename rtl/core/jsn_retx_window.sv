@@ -35,6 +35,7 @@ module jsn_retx_window
     input  logic                             select_valid_i,
     output logic                             select_ready_o,
     input  logic          [StreamIndexW-1:0] select_stream_i,
+    input  logic                             select_probe_i,
     input  logic          [       PathW-1:0] select_path_i,
     output logic                             select_done_o,
     output logic                             select_found_o,
@@ -60,7 +61,6 @@ module jsn_retx_window
     output logic          [     Streams-1:0] record_full_o,
     output logic          [     Streams-1:0] waiting_o,
     output logic          [     Streams-1:0] open_o,
-    input  logic          [StreamIndexW-1:0] probe_stream_i,
     output logic          [        SeqW-1:0] probe_seq_o,
     // ACK point and window base, unrecoverable packets
     output logic                             ack_valid_o,
@@ -70,7 +70,8 @@ module jsn_retx_window
     input  logic                             unrec_ready_i,
     output event_t                           unrec_o,
     output logic                             ack_rejected_o,
-    // Engine, queue, stamp or output that moves at the next edge
+    // RAM enables, and engine, queue, stamp or output that moves at the next edge
+    output logic                             ram_enable_o,
     output logic                             busy_o
 );
 
@@ -110,7 +111,21 @@ module jsn_retx_window
   logic op_wait;
   logic op_passed;
   logic [WindowW-1:0] op_wait_index;
-  logic [Records-1:0] op_departed;
+
+  // Context register and loads
+  logic reg_valid;
+  logic [StreamIndexW-1:0] reg_stream;
+  logic choice_valid;
+  logic [StreamIndexW-1:0] choice_stream;
+  logic hit;
+  logic load;
+  logic pair_change;
+  logic [SeqW-1:0] pair_ack;
+  logic [SeqW-1:0] pair_base;
+  logic context_ram_enable;
+  logic outputs_ram_enable;
+  logic context_busy;
+  logic outputs_busy;
 
   // Idle choices
   logic seqset_pending;
@@ -133,6 +148,7 @@ module jsn_retx_window
   logic [RecordTimeW-1:0] record_time[Records];
   logic [WindowW-1:0] record_index[Records];
   logic [PathW-1:0] record_path[Records];
+  logic [Records-1:0] record_departed;
 
   // Steps
   logic [SeqW-1:0] ack_new;
@@ -182,8 +198,6 @@ module jsn_retx_window
   logic [Records-1:0] upd_busy_set;
   logic upd_wait_set;
 
-  // Activity
-  logic stream_busy;
 
   // ========================================================================
   // Idle choices
@@ -208,42 +222,50 @@ module jsn_retx_window
 
   assign report_stream = StreamIndexW'(report_i.stream);
 
-  // A report waits while a record write is queued, so that it reads every
-  // departure time stamped before it
-  assign seqset_take = (state_q == StIdle) && seqset_pending;
-  assign close_take = (state_q == StIdle) && !seqset_pending && close_pending_q;
-  assign answer_take = (state_q == StIdle) && !seqset_pending && !close_pending_q && answer_valid_i;
-  assign report_ready_o = rst_n && (state_q == StIdle) && !seqset_pending && !close_pending_q &&
-      !answer_valid_i && !stamp_waiting;
-  assign report_take = report_ready_o && report_valid_i;
-  assign select_ready_o = rst_n && (state_q == StIdle) && !seqset_pending && !close_pending_q &&
-      !answer_valid_i && !report_take;
-  assign select_take = select_ready_o && select_valid_i;
-  assign answer_ready_o = answer_take;
-
+  // The first waiting request is chosen. A request on a stream other than
+  // the one in the register starts a load, and the choice is made again
+  // once the register holds the stream.
   always_comb begin
-    op_stream = stream_q;
-    if (state_q == StIdle) begin
-      if (seqset_take) op_stream = seqset_head.stream;
-      else if (close_take) op_stream = close_stream_q;
-      else if (answer_take) op_stream = answer_stream_i;
-      else if (report_take) op_stream = report_stream;
-      else op_stream = select_stream_i;
-    end
+    choice_valid  = 1'b1;
+    choice_stream = select_stream_i;
+    if (seqset_pending) choice_stream = seqset_head.stream;
+    else if (close_pending_q) choice_stream = close_stream_q;
+    else if (answer_valid_i) choice_stream = answer_stream_i;
+    else if (report_valid_i && !stamp_waiting) choice_stream = report_stream;
+    else choice_valid = select_valid_i;
   end
+
+  assign hit = reg_valid && (reg_stream == choice_stream);
+  assign load = rst_n && (state_q == StIdle) && choice_valid && !hit;
+
+  assign seqset_take = (state_q == StIdle) && hit && seqset_pending;
+  assign close_take = (state_q == StIdle) && hit && !seqset_pending && close_pending_q;
+  assign answer_take = (state_q == StIdle) && hit && !seqset_pending && !close_pending_q &&
+      answer_valid_i;
+  assign report_ready_o = rst_n && (state_q == StIdle) && hit && !seqset_pending &&
+      !close_pending_q && !answer_valid_i && !stamp_waiting;
+  assign report_take = report_ready_o && report_valid_i;
+  assign select_ready_o = rst_n && (state_q == StIdle) && hit && !seqset_pending &&
+      !close_pending_q && !answer_valid_i && !report_take;
+  assign select_take = select_ready_o && select_valid_i && !select_probe_i;
+  assign answer_ready_o = answer_take;
+  assign op_stream = (state_q == StIdle) ? choice_stream : stream_q;
+  assign probe_seq_o = op_next;
 
   // ========================================================================
   // Per-stream state
   // ========================================================================
 
-  jsn_retx_stream #(
-      .Cfg    (Cfg),
-      .ack_t  (ack_t),
-      .event_t(event_t)
-  ) u_stream (
+  jsn_retx_context #(
+      .Cfg(Cfg)
+  ) u_context (
       .clk               (clk),
       .rst_n             (rst_n),
-      .op_stream_i       (op_stream),
+      .load_i            (load),
+      .load_stream_i     (choice_stream),
+      .load_step_i       (state_q == StLoad),
+      .reg_valid_o       (reg_valid),
+      .reg_stream_o      (reg_stream),
       .upd_reset_i       (seqset_take),
       .upd_reset_value_i (seqset_head.value),
       .upd_base_i        (move_valid),
@@ -259,10 +281,7 @@ module jsn_retx_window
       .upd_busy_clear_i  (upd_busy_clear),
       .upd_busy_set_i    (upd_busy_set),
       .upd_wait_set_i    (upd_wait_set),
-      .upd_wait_clear_i  (close_take),
-      .upd_wait_passed_i (move_wait_passed),
       .upd_wait_index_i  (answer_seq_i[WindowW-1:0]),
-      .upd_dirty_i       (upd_ack || move_valid),
       .op_ack_o          (op_ack),
       .op_base_o         (op_base),
       .op_next_o         (op_next),
@@ -270,35 +289,54 @@ module jsn_retx_window
       .op_pend_hint_o    (op_pend_hint),
       .op_closed_hint_o  (op_closed_hint),
       .op_busy_o         (op_busy),
-      .op_wait_o         (op_wait),
-      .op_passed_o       (op_passed),
       .op_wait_index_o   (op_wait_index),
-      .op_departed_o     (op_departed),
+      .pair_change_o     (pair_change),
+      .pair_ack_o        (pair_ack),
+      .pair_base_o       (pair_base),
       .grant_valid_i     (grant_valid_i),
       .grant_stream_i    (grant_stream_i),
       .grant_seq_i       (grant_seq_i),
-      .stamp_valid_i     (stamp_valid_i),
-      .stamp_stream_i    (stamp_stream_i),
-      .stamp_record_i    (stamp_record_i),
-      .engine_busy_i     (state_q != StIdle),
-      .engine_stream_i   (stream_q),
-      .report_valid_i    (report_valid_i),
-      .report_stream_i   (report_stream),
-      .close_pending_i   (close_pending_q),
       .pending_o         (pending_o),
       .record_full_o     (record_full_o),
-      .waiting_o         (waiting_o),
       .open_o            (open_o),
-      .probe_stream_i    (probe_stream_i),
-      .probe_seq_o       (probe_seq_o),
-      .ack_valid_o       (ack_valid_o),
-      .ack_ready_i       (ack_ready_i),
-      .ack_o             (ack_o),
-      .unrec_valid_o     (unrec_valid_o),
-      .unrec_ready_i     (unrec_ready_i),
-      .unrec_o           (unrec_o),
-      .unrec_stream_o    (unrec_stream),
-      .busy_o            (stream_busy)
+      .ram_enable_o      (context_ram_enable),
+      .busy_o            (context_busy)
+  );
+
+  jsn_retx_outputs #(
+      .Cfg    (Cfg),
+      .ack_t  (ack_t),
+      .event_t(event_t)
+  ) u_outputs (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .op_valid_i       (reg_valid && (state_q != StLoad)),
+      .op_stream_i      (reg_stream),
+      .pair_change_i    (pair_change),
+      .pair_ack_i       (pair_ack),
+      .pair_base_i      (pair_base),
+      .upd_reset_i      (seqset_take),
+      .upd_wait_set_i   (upd_wait_set),
+      .upd_wait_seq_i   (answer_seq_i),
+      .upd_wait_clear_i (close_take),
+      .upd_wait_passed_i(move_wait_passed),
+      .op_wait_o        (op_wait),
+      .op_passed_o      (op_passed),
+      .engine_busy_i    (state_q != StIdle),
+      .engine_stream_i  (stream_q),
+      .report_valid_i   (report_valid_i),
+      .report_stream_i  (report_stream),
+      .close_pending_i  (close_pending_q),
+      .waiting_o        (waiting_o),
+      .ack_valid_o      (ack_valid_o),
+      .ack_ready_i      (ack_ready_i),
+      .ack_o            (ack_o),
+      .unrec_valid_o    (unrec_valid_o),
+      .unrec_ready_i    (unrec_ready_i),
+      .unrec_o          (unrec_o),
+      .unrec_stream_o   (unrec_stream),
+      .ram_enable_o     (outputs_ram_enable),
+      .busy_o           (outputs_busy)
   );
 
   // ========================================================================
@@ -311,7 +349,7 @@ module jsn_retx_window
       .clk            (clk),
       .rst_n          (rst_n),
       .alloc_valid_i  (alloc_write),
-      .alloc_stream_i (op_stream),
+      .alloc_stream_i (reg_stream),
       .alloc_record_i (select_record_o),
       .alloc_index_i  (alloc_index),
       .alloc_path_i   (select_path_i),
@@ -324,7 +362,8 @@ module jsn_retx_window
       .read_stream_i  (report_stream),
       .record_time_o  (record_time),
       .record_index_o (record_index),
-      .record_path_o  (record_path)
+      .record_path_o  (record_path),
+      .record_departed_o(record_departed)
   );
 
   // ========================================================================
@@ -359,12 +398,12 @@ module jsn_retx_window
       .report_ack_point_i(report_i.ack_point),
       .report_ack_i      (op_ack),
       .report_next_i     (op_next),
-      .report_departed_i (op_departed),
       .ack_new_o         (ack_new),
       .ack_rejected_o    (ack_rejected_o),
       .record_time_i     (record_time),
       .record_index_i    (record_index),
       .record_path_i     (record_path),
+      .record_departed_i (record_departed),
       .walk_to_i         (walk_to),
       .move_valid_o      (move_valid),
       .move_to_o         (move_to),
@@ -412,7 +451,7 @@ module jsn_retx_window
       .clk            (clk),
       .rst_n          (rst_n),
       .state_i        (state_q),
-      .op_stream_i    (op_stream),
+      .op_stream_i    (reg_stream),
       .op_base_i      (op_base),
       .op_valid_i     (op_valid),
       .op_pend_hint_i (op_pend_hint),
@@ -471,7 +510,9 @@ module jsn_retx_window
       unique case (state_q)
         StIdle: begin
           stream_q <= op_stream;
-          if (close_take) begin
+          if (load) begin
+            state_q <= StLoad;
+          end else if (close_take) begin
             walk_q <= !op_passed && (close_seq == op_base);
             if (!op_passed && (close_seq == op_base)) state_q <= StNext;
           end else if (report_take) begin
@@ -515,6 +556,9 @@ module jsn_retx_window
         end
         StSelect: begin
           if (select_done_o) state_q <= StIdle;
+        end
+        StLoad: begin
+          state_q <= StIdle;
         end
         default: state_q <= StIdle;
       endcase
@@ -562,15 +606,18 @@ module jsn_retx_window
   end
 
   assign record_free_valid_o = (upd_busy_clear != '0) || seqset_take;
-  assign record_free_stream_o = op_stream;
+  assign record_free_stream_o = reg_stream;
   assign record_free_mask_o = seqset_take ? '1 : upd_busy_clear;
 
   // ========================================================================
   // Activity
   // ========================================================================
 
+  assign ram_enable_o = u_access.win_en || u_records.wr_en || report_take || context_ram_enable ||
+      outputs_ram_enable;
+
   assign busy_o = (state_q != StIdle) || seqset_pending || close_pending_q || stamp_waiting ||
-      ack_rejected_o || stream_busy;
+      ack_rejected_o || context_busy || outputs_busy;
 
   // ========================================================================
   // Assertions
