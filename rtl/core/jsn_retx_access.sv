@@ -54,7 +54,8 @@ module jsn_retx_access
     output logic          [ WordPackets-1:0] map_pending_o,
     output logic          [ WordPackets-1:0] map_closed_o,
     output logic          [ WordPackets-1:0] walk_open_o,
-    output logic          [        SeqW-1:0] walk_to_o
+    output logic          [        SeqW-1:0] walk_to_o,
+    output logic                             ram_enable_o
 );
 
   localparam int unsigned WindowDepth = Streams * Words;
@@ -77,6 +78,8 @@ module jsn_retx_access
   logic [WordBits-1:0] win_wmask;
   logic [WordBits-1:0] win_wdata;
   logic [WordBits-1:0] win_rdata;
+
+  assign ram_enable_o = win_en;
 
   // Word read
   logic [WordBits-1:0] word_data;

@@ -33,7 +33,8 @@ module jsn_retx_records
     output logic [ RecordTimeW-1:0] record_time_o  [Records],
     output logic [     WindowW-1:0] record_index_o [Records],
     output logic [       PathW-1:0] record_path_o  [Records],
-    output logic [     Records-1:0] record_departed_o
+    output logic [     Records-1:0] record_departed_o,
+    output logic                    ram_enable_o
 );
 
   localparam int unsigned RecordRowW = Records * RecordBits;
@@ -62,6 +63,8 @@ module jsn_retx_records
   logic [RecordRowW-1:0] wr_mask;
   logic [RecordRowW-1:0] wr_data;
   logic [RecordRowW-1:0] rd_data;
+
+  assign ram_enable_o = wr_en || read_valid_i;
 
   // ========================================================================
   // Write port

@@ -123,6 +123,8 @@ module jsn_retx_window
   logic [SeqW-1:0] pair_ack;
   logic [SeqW-1:0] pair_base;
   logic context_ram_enable;
+  logic access_ram_enable;
+  logic records_ram_enable;
   logic outputs_ram_enable;
   logic context_busy;
   logic outputs_busy;
@@ -363,7 +365,8 @@ module jsn_retx_window
       .record_time_o  (record_time),
       .record_index_o (record_index),
       .record_path_o  (record_path),
-      .record_departed_o(record_departed)
+      .record_departed_o(record_departed),
+      .ram_enable_o     (records_ram_enable)
   );
 
   // ========================================================================
@@ -484,7 +487,8 @@ module jsn_retx_window
       .map_pending_o  (map_pending),
       .map_closed_o   (map_closed),
       .walk_open_o    (walk_open),
-      .walk_to_o      (walk_to)
+      .walk_to_o      (walk_to),
+      .ram_enable_o   (access_ram_enable)
   );
 
   // ========================================================================
@@ -613,7 +617,7 @@ module jsn_retx_window
   // Activity
   // ========================================================================
 
-  assign ram_enable_o = u_access.win_en || u_records.wr_en || report_take || context_ram_enable ||
+  assign ram_enable_o = access_ram_enable || records_ram_enable || context_ram_enable ||
       outputs_ram_enable;
 
   assign busy_o = (state_q != StIdle) || seqset_pending || close_pending_q || stamp_waiting ||
