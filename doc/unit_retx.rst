@@ -70,7 +70,7 @@ L1    Load read            Context RAM and ``N`` RAM at the new stream, the gran
 L2    Load                 RAM read data, or the reset context when the stream's     Context register and its tag. The engine returns to C
                            written flag is clear, grants of this and the last cycle
 E     Execute              Context register, window RAM, record RAM                  Context register, summary flops of its stream, window
-                                                                                     RAM, record RAM, ACK RAM and wait RAM (one cycle later)
+                                                                                     RAM, record RAM, wait RAM, and the ACK RAM one cycle later
 ===== ==================== ========================================================= ==========================================================
 
 The execute steps of each operation are given in section 5. An operation on
@@ -98,9 +98,13 @@ Field         Bits  Content
 ============= ===== ==============================================================
 
 The register also holds the stream tag, a valid flag, a changed flag and
-``N``. A stream whose written flag is clear reads as the reset context (every
-field zero) and ``N`` of zero, so the RAMs need no clearing after reset. The
-flag is set by the first write-back and by the first write of ``N``.
+``N``. Each stream has two written flags, one for its context row and one for
+its ``N`` row. A stream whose context flag is clear reads as the reset
+context (every field zero), so the RAMs need no clearing after reset. A
+stream whose ``N`` flag is clear reads ``N`` as its ACK point, because ``A``
+equals ``N`` from a reset or a ``NEXT_SEQ`` write until the next data grant.
+The context flag is set by a write-back, the ``N`` flag by a grant write, and
+a ``NEXT_SEQ`` write clears the ``N`` flag instead of writing the ``N`` RAM.
 
 ``N`` is written by data grants, which can arrive in every cycle for any
 stream. A grant is registered and written to the ``N`` RAM one cycle later.
@@ -122,9 +126,10 @@ Flop         Set                                                    Cleared
 ============ ====================================================== ===========================================
 ``pending``  A set pending hint of a valid word in the register     No such word in the register
 ``full``     Every record of the register busy                      A record freed
-``wait``     Applied left-ring answer                               Close, base passing the packet
+``wait``     Applied left-ring answer, with the wait RAM write      Close, base passing the packet, ``NEXT_SEQ``
+                                                                    with no event loaded
 ``shown``    Event loaded into the event register                   Close, base passing the packet
-``passed``   Base passing a packet whose event is shown             Close, new wait
+``passed``   Base passing or ``NEXT_SEQ`` with the event loaded     Close, new wait
 ``dirty``    ACK RAM write                                          ACK output loads the stream
 ``open``     Data grant                                             ACK point reaching ``N``
 ``due``      Probe scan                                             Probe taken, ``NEXT_SEQ``, interval of 0
@@ -229,8 +234,10 @@ starts the first map read in the same cycle.
 
 The choice in stage C takes the first waiting request in the order
 ``NEXT_SEQ`` write, close, check answer, report, then selection or probe. A
-``NEXT_SEQ`` write also waits for a cycle in which no grant is written to
-the ``N`` RAM. The cycle numbers below count from the choice with a hit.
+check answer reaches the choice through its queue one cycle after it
+arrives, so a report at the input in the cycle of the answer's arrival is
+taken first when the engine is idle with its stream in the register. The
+cycle numbers below count from the choice with a hit.
 
 5.1 Report
 ----------
@@ -377,13 +384,17 @@ Data grant and a load of the same stream               A grant written to the ``
                                                        read skipped. Grants in L1 and L2 are taken at L2.
 Report and a data grant in one cycle                   The report uses ``N`` before the grant.
 ACK point reaching ``N`` and a grant in one cycle      The stream stays open.
-Data grant and ``NEXT_SEQ`` write of one stream        Serialized by the buffer manager. The ``N`` RAM write of the
-                                                       ``NEXT_SEQ`` waits for a cycle with no grant write.
+Data grant and ``NEXT_SEQ`` write of one stream        Serialized by the buffer manager. A grant write of the last
+                                                       cycle is overruled by the ``NEXT_SEQ``, whose clear of the
+                                                       ``N`` flag goes last in the edge.
 Report and check answer of one stream                  Applied in arrival order. In one cycle the report goes first.
 Report and a departure of a retransmission             A report waits while a stamp waits, so it sees every
                                                        departure of earlier cycles and none of its own cycle.
 Stamp and record allocation in one cycle               The allocation is written first, the stamp one cycle later.
 Stamp of a record freed in the same cycle              The stamp is dropped, the record stays not departed.
+Departure of a check whose record was freed earlier    The port's check was marked not live when the record was
+                                                       freed, so the departure stamps nothing, also when a later
+                                                       check of the stream holds the record again.
 Left-ring answer and a full event queue                The packet stays pending and its stream is not selected.
 Wait RAM write and event load                          A stream is loaded only after its wait flag is set, which
                                                        happens in the edge of the write.
@@ -401,6 +412,10 @@ Probe and a data grant of its stream in one cycle      The probe carries ``N`` b
 Probe owed and ``A`` reaching ``N`` before its take    The probe is dropped, because the take tests the open flag.
 ``NEXT_SEQ`` write during an operation on the stream   The write waits in a queue of four until the engine is idle.
 ``NEXT_SEQ`` write and a check answer                  The answer finds its record free and is dropped.
+``NEXT_SEQ`` write while a packet waits                An event not yet loaded is dropped and the wait cleared. A
+                                                       loaded event is delivered and counted, and its close writes
+                                                       nothing, as for a packet the base passed. The stream is not
+                                                       selected until then.
 Reset in mid-operation                                 Every flop is cleared, written flags included, so RAM rows
                                                        read as reset. Checks in flight are forgotten.
 ====================================================== ============================================================
@@ -462,11 +477,12 @@ The figures in the table below were measured by ``make test-retx``.
 Figure                              Target     Measured
 =================================== ========== ===========
 Report to check, idle unit          16 cycles  16 cycles (``latency``)
-Report rate, five-word maps         16 cycles  13.6 cycles per report (``rate``)
+Report rate, five-word maps         16 cycles  15.5 cycles per report (``rate``)
 =================================== ========== ===========
 
 The ``rate`` run stops issuing checks once every record is in use, so it
-measures reports with few answers between them. In the ``latency`` run the
+measures reports with few answers between them. Its reports rotate over the
+eight streams, so every report waits for a load of its stream. In the ``latency`` run the
 rounds from the third on find a closed packet in the base word and pay for
 one walk read, which gives the 16 cycles. The first two rounds take 13 and
 15 cycles.
@@ -572,14 +588,16 @@ The points below are known and not resolved.
   exceeds 16 cycles. The ``latency`` run covers one walk read, not a walk that
   moves.
 * An operation on a stream that is not in the register waits two load
-  cycles. A report whose stream is not in the register therefore reaches its
-  check two cycles later than one whose stream is, and with many streams
-  active most operations pay the load.
+  cycles and a second choice. A report whose stream is not in the register
+  therefore reaches its check two cycles later than one whose stream is.
+  Reports that alternate between streams leave 0.5 cycles of the 16-cycle
+  report rate (``rate``). A load of the stream at the report input during
+  the previous operation would remove both costs and is not built.
 * The map write goes from the window RAM output through the code update to
   the RAM input in one cycle.
 * ``a_active_inputs`` and ``a_active_rams`` are sampled on the gated clock,
   so they only see cycles in which the gate is open. The checks that matter
-  are those of the testbench on the free clock (section 6).
+  are those of the testbench on the free clock (section 7).
 * The testbench holds the gate open while ``rst_n`` is low. The simulator
   (Verilator 5.052) does not abort an assertion attempt when the
   ``disable iff`` condition rises and falls between two edges of the
