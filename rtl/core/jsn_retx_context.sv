@@ -19,6 +19,14 @@ module jsn_retx_context
     input  logic                    load_step_i,
     output logic                    reg_valid_o,
     output logic [StreamIndexW-1:0] reg_stream_o,
+    // Load of the next report's stream into the shadow register, and its swap
+    input  logic                    prefetch_i,
+    input  logic [StreamIndexW-1:0] prefetch_stream_i,
+    input  logic                    swap_i,
+    output logic                    shadow_valid_o,
+    output logic [StreamIndexW-1:0] shadow_stream_o,
+    output logic                    prefetch_busy_o,
+    output logic [StreamIndexW-1:0] prefetch_stream_o,
     // Update of the register
     input  logic                    upd_reset_i,
     input  logic [        SeqW-1:0] upd_reset_value_i,
@@ -93,7 +101,18 @@ module jsn_retx_context
   logic ctx_rd_en;
   context_t ctx_rd_data;
   logic [Streams-1:0] ctx_written_q;
-  logic [StreamIndexW-1:0] load_stream_q;
+  logic fetch;
+  logic [StreamIndexW-1:0] fetch_stream;
+  logic [StreamIndexW-1:0] fetch_stream_q;
+  logic prefetch_q;
+  context_t fill_context;
+
+  // Shadow register
+  logic shadow_valid_q;
+  logic [StreamIndexW-1:0] shadow_stream_q;
+  context_t shadow_q;
+  logic [SeqW-1:0] shadow_next_q;
+  logic shadow_grant;
 
   // Next sequence number RAM
   logic grant_q;
@@ -108,7 +127,7 @@ module jsn_retx_context
   logic [Streams-1:0] next_written_q;
   logic forward_q;
   logic [SeqW-1:0] forward_next_q;
-  logic [SeqW-1:0] load_next;
+  logic [SeqW-1:0] fill_next;
 
   // Summary flops
   logic [Streams-1:0] pending_q;
@@ -157,22 +176,36 @@ module jsn_retx_context
 
   assign reg_grant = grant_valid_i && reg_valid_q && (grant_stream_i == reg_stream_q);
 
+  assign shadow_grant = grant_valid_i && shadow_valid_q && (grant_stream_i == shadow_stream_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reg_valid_q   <= 1'b0;
-      reg_changed_q <= 1'b0;
-      reg_stream_q  <= '0;
-      load_stream_q <= '0;
+      reg_valid_q     <= 1'b0;
+      reg_changed_q   <= 1'b0;
+      reg_stream_q    <= '0;
+      fetch_stream_q  <= '0;
+      prefetch_q      <= 1'b0;
+      shadow_valid_q  <= 1'b0;
+      shadow_stream_q <= '0;
     end else begin
-      if (load_i) load_stream_q <= load_stream_i;
+      if (fetch) fetch_stream_q <= fetch_stream;
+      prefetch_q <= prefetch_i;
       if (load_step_i) begin
         reg_valid_q   <= 1'b1;
         reg_changed_q <= 1'b0;
-        reg_stream_q  <= load_stream_q;
+        reg_stream_q  <= fetch_stream_q;
+      end else if (swap_i) begin
+        reg_valid_q   <= 1'b1;
+        reg_changed_q <= 1'b0;
+        reg_stream_q  <= shadow_stream_q;
       end else if (reg_update) begin
         reg_changed_q <= 1'b1;
-      end else if (load_i) begin
-        reg_changed_q <= 1'b0;
+      end
+      if (prefetch_q) begin
+        shadow_valid_q  <= 1'b1;
+        shadow_stream_q <= fetch_stream_q;
+      end else if (swap_i) begin
+        shadow_valid_q <= 1'b0;
       end
     end
   end
@@ -181,32 +214,48 @@ module jsn_retx_context
   // grant since reset or NEXT_SEQ has N equal to its ACK point. Grants of
   // this and the last cycle are not yet in the RAM and are taken here.
   always_comb begin
-    load_next = next_written_q[load_stream_q] ? next_rd_data :
-        ctx_written_q[load_stream_q] ? ctx_rd_data.ack : '0;
-    if (forward_q) load_next = forward_next_q;
-    if (grant_q && (grant_stream_q == load_stream_q)) load_next = grant_next_q;
-    if (grant_valid_i && (grant_stream_i == load_stream_q)) load_next = grant_seq_i + 1'b1;
+    fill_context = ctx_written_q[fetch_stream_q] ? ctx_rd_data : '0;
+    fill_next = next_written_q[fetch_stream_q] ? next_rd_data : fill_context.ack;
+    if (forward_q) fill_next = forward_next_q;
+    if (grant_q && (grant_stream_q == fetch_stream_q)) fill_next = grant_next_q;
+    if (grant_valid_i && (grant_stream_i == fetch_stream_q)) fill_next = grant_seq_i + 1'b1;
   end
 
   always_ff @(posedge clk) begin
     if (load_step_i) begin
-      reg_q      <= ctx_written_q[load_stream_q] ? ctx_rd_data : '0;
-      reg_next_q <= load_next;
+      reg_q      <= fill_context;
+      reg_next_q <= fill_next;
+    end else if (swap_i) begin
+      reg_q      <= shadow_q;
+      reg_next_q <= shadow_grant ? grant_seq_i + 1'b1 : shadow_next_q;
     end else begin
       if (reg_update) reg_q <= reg_next;
       if (upd_reset_i && reg_valid_q) reg_next_q <= upd_reset_value_i;
       else if (reg_grant) reg_next_q <= grant_seq_i + 1'b1;
     end
+    if (prefetch_q) begin
+      shadow_q      <= fill_context;
+      shadow_next_q <= fill_next;
+    end else if (shadow_grant) begin
+      shadow_next_q <= grant_seq_i + 1'b1;
+    end
   end
+
+  assign shadow_valid_o    = shadow_valid_q;
+  assign shadow_stream_o   = shadow_stream_q;
+  assign prefetch_busy_o   = prefetch_q;
+  assign prefetch_stream_o = fetch_stream_q;
 
   // ========================================================================
   // Context RAM
   // ========================================================================
 
-  // The register is written back in L1 of the next load, into the row of
-  // its own stream, while the read port fetches the new one
-  assign ctx_wr_en = load_i && reg_valid_q && reg_changed_q;
-  assign ctx_rd_en = load_i;
+  // The register is written back in L1 of the next load or in a swap, into
+  // the row of its own stream, while the read port fetches the new one
+  assign fetch        = load_i || prefetch_i;
+  assign fetch_stream = load_i ? load_stream_i : prefetch_stream_i;
+  assign ctx_wr_en    = (load_i || swap_i) && reg_valid_q && reg_changed_q;
+  assign ctx_rd_en    = fetch;
 
   jsn_ram_1r1w #(
       .WIDTH(ContextW),
@@ -218,7 +267,7 @@ module jsn_retx_context
       .wr_mask('1),
       .wr_data(reg_q),
       .rd_en  (ctx_rd_en),
-      .rd_addr(load_stream_i),
+      .rd_addr(fetch_stream),
       .rd_data(ctx_rd_data)
   );
 
@@ -246,8 +295,8 @@ module jsn_retx_context
   assign next_wr_en = grant_q;
   assign next_wr_addr = grant_stream_q;
   assign next_wr_data = grant_next_q;
-  assign next_collide = grant_q && (grant_stream_q == load_stream_i);
-  assign next_rd_en = load_i && !next_collide;
+  assign next_collide = grant_q && (grant_stream_q == fetch_stream);
+  assign next_rd_en = fetch && !next_collide;
 
   jsn_ram_1r1w #(
       .WIDTH(SeqW),
@@ -259,12 +308,12 @@ module jsn_retx_context
       .wr_mask('1),
       .wr_data(next_wr_data),
       .rd_en  (next_rd_en),
-      .rd_addr(load_stream_i),
+      .rd_addr(fetch_stream),
       .rd_data(next_rd_data)
   );
 
   always_ff @(posedge clk) begin
-    if (load_i) begin
+    if (fetch) begin
       forward_q      <= next_collide;
       forward_next_q <= grant_next_q;
     end
@@ -303,7 +352,7 @@ module jsn_retx_context
   assign open_o        = open_q;
 
   assign ram_enable_o  = ctx_wr_en || ctx_rd_en || next_wr_en || next_rd_en;
-  assign busy_o        = grant_q || load_step_i;
+  assign busy_o        = grant_q || load_step_i || prefetch_q;
 
   // ========================================================================
   // Assertions
@@ -316,6 +365,22 @@ module jsn_retx_context
                    load_i |-> !(reg_valid_q && (reg_stream_q == load_stream_i)))
   else $error("jsn_retx_context: load of the stream in the register");
 
+  a_prefetch_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prefetch_i |-> !load_i && !(reg_valid_q && (reg_stream_q == prefetch_stream_i)) &&
+                   !(shadow_valid_q && (shadow_stream_q == prefetch_stream_i)) && !prefetch_q)
+  else $error("jsn_retx_context: prefetch of a stream already held");
+
+  a_shadow_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   shadow_valid_q && reg_valid_q |-> (shadow_stream_q != reg_stream_q))
+  else $error("jsn_retx_context: one stream in both registers");
+
+  a_swap_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   swap_i |-> shadow_valid_q && !load_i && !load_step_i && !prefetch_q)
+  else $error("jsn_retx_context: swap without a filled shadow register");
+
   a_load_step :
   assert property (@(posedge clk) disable iff (!rst_n) load_i |=> load_step_i)
   else $error("jsn_retx_context: load read without its register step");
@@ -324,7 +389,7 @@ module jsn_retx_context
   assert property (@(posedge clk) disable iff (!rst_n)
                    (upd_reset_i || upd_base_i || upd_ack_i || upd_wait_set_i ||
                     (upd_busy_set_i != '0) || (upd_valid_set_i != '0)) |->
-                   reg_valid_q && !load_step_i && !load_i)
+                   reg_valid_q && !load_step_i && !load_i && !swap_i)
   else $error("jsn_retx_context: update without a loaded context");
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -119,6 +119,12 @@ module jsn_retx_window
   logic [StreamIndexW-1:0] choice_stream;
   logic hit;
   logic load;
+  logic shadow_valid;
+  logic [StreamIndexW-1:0] shadow_stream;
+  logic prefetch_busy;
+  logic [StreamIndexW-1:0] prefetch_stream;
+  logic prefetch;
+  logic swap;
   logic pair_change;
   logic [SeqW-1:0] pair_ack;
   logic [SeqW-1:0] pair_base;
@@ -237,8 +243,18 @@ module jsn_retx_window
     else choice_valid = select_valid_i;
   end
 
+  // A stream in the shadow register is swapped in for one cycle instead of
+  // a load, and a stream whose prefetch is filling the shadow waits for it
   assign hit = reg_valid && (reg_stream == choice_stream);
-  assign load = rst_n && (state_q == StIdle) && choice_valid && !hit;
+  assign swap = rst_n && (state_q == StIdle) && choice_valid && !hit && shadow_valid &&
+      (shadow_stream == choice_stream);
+  assign load = rst_n && (state_q == StIdle) && choice_valid && !hit && !swap &&
+      !(prefetch_busy && (prefetch_stream == choice_stream));
+
+  // The stream of the report at the input is read into the shadow register
+  // while an operation runs, so that the report does not wait for a load
+  assign prefetch = rst_n && (state_q != StIdle) && (state_q != StLoad) && report_valid_i &&
+      !(reg_valid && (reg_stream == report_stream)) && !shadow_valid && !prefetch_busy;
 
   assign seqset_take = (state_q == StIdle) && hit && seqset_pending;
   assign close_take = (state_q == StIdle) && hit && !seqset_pending && close_pending_q;
@@ -268,6 +284,13 @@ module jsn_retx_window
       .load_step_i       (state_q == StLoad),
       .reg_valid_o       (reg_valid),
       .reg_stream_o      (reg_stream),
+      .prefetch_i        (prefetch),
+      .prefetch_stream_i (report_stream),
+      .swap_i            (swap),
+      .shadow_valid_o    (shadow_valid),
+      .shadow_stream_o   (shadow_stream),
+      .prefetch_busy_o   (prefetch_busy),
+      .prefetch_stream_o (prefetch_stream),
       .upd_reset_i       (seqset_take),
       .upd_reset_value_i (seqset_head.value),
       .upd_base_i        (move_valid),
