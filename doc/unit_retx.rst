@@ -78,6 +78,17 @@ the stream in the register costs no load. An operation on another stream
 costs the two load cycles, after which the choice is made again, so a
 request of higher priority that arrived meanwhile goes first.
 
+While an operation runs (any step other than idle and L2), the read port is
+free, and the stream of the report at the input is read into a shadow
+register (stage P, read in one cycle and filled in the next) when neither
+register holds it and the shadow register is empty. A choice of the stream
+in the shadow register swaps the two registers in one cycle (stage S)
+instead of a load. The swap writes the context register back to its row
+and takes the shadow context as it is, and the operation is chosen again in
+the next cycle. The shadow register follows data grants of its stream in
+the same way as the context register. A choice of a stream whose prefetch is
+filling the shadow register waits one cycle for the fill.
+
 2.2 Context
 -----------
 
@@ -98,7 +109,8 @@ Field         Bits  Content
 ============= ===== ==============================================================
 
 The register also holds the stream tag, a valid flag, a changed flag and
-``N``. Each stream has two written flags, one for its context row and one for
+``N``. The shadow register holds the same fields without the changed flag,
+because nothing changes a context in it. Each stream has two written flags, one for its context row and one for
 its ``N`` row. A stream whose context flag is clear reads as the reset
 context (every field zero), so the RAMs need no clearing after reset. A
 stream whose ``N`` flag is clear reads ``N`` as its ACK point, because ``A``
@@ -377,6 +389,13 @@ Requests                                               Outcome
 Two engine operations on one stream                    Serialized. The second finds the stream in the register and
                                                        reads every value the first wrote, without a RAM read.
 Write-back of one stream and load of another           Same cycle, different rows of the context RAM.
+Prefetch and the stream in the context register        No prefetch of that stream, so no row is held twice.
+Prefetch and a write-back                              Never in one cycle. Write-backs happen at a load or a swap,
+                                                       prefetches only while an operation runs.
+Shadow register and a later write of its row           None happens. Only the context register's stream is written
+                                                       back, and a stream in the shadow register is swapped in,
+                                                       never loaded.
+Choice of a stream whose prefetch is filling           The choice waits one cycle, then swaps.
 Load of a stream written back two cycles before        The RAM holds the write-back, which ended before the read.
 Data grant and an operation on the stream in register  The register takes the new ``N`` at the edge. The operation
                                                        of that cycle uses ``N`` before the grant.
@@ -477,12 +496,13 @@ The figures in the table below were measured by ``make test-retx``.
 Figure                              Target     Measured
 =================================== ========== ===========
 Report to check, idle unit          16 cycles  16 cycles (``latency``)
-Report rate, five-word maps         16 cycles  15.5 cycles per report (``rate``)
+Report rate, five-word maps         16 cycles  14.6 cycles per report (``rate``)
 =================================== ========== ===========
 
 The ``rate`` run stops issuing checks once every record is in use, so it
 measures reports with few answers between them. Its reports rotate over the
-eight streams, so every report waits for a load of its stream. In the ``latency`` run the
+eight streams, so every report finds its stream in the shadow register and
+pays the swap cycle. In the ``latency`` run the
 rounds from the third on find a closed packet in the base word and pay for
 one walk read, which gives the 16 cycles. The first two rounds take 13 and
 15 cycles.
@@ -587,12 +607,10 @@ The points below are known and not resolved.
   word to the report that triggers it, so the report to check latency then
   exceeds 16 cycles. The ``latency`` run covers one walk read, not a walk that
   moves.
-* An operation on a stream that is not in the register waits two load
-  cycles and a second choice. A report whose stream is not in the register
-  therefore reaches its check two cycles later than one whose stream is.
-  Reports that alternate between streams leave 0.5 cycles of the 16-cycle
-  report rate (``rate``). A load of the stream at the report input during
-  the previous operation would remove both costs and is not built.
+* An operation on a stream in neither register waits two load cycles, and
+  one in the shadow register waits the swap cycle. A report that finds the
+  engine idle with another stream in the register therefore reaches its
+  check two cycles later than one whose stream is in the register.
 * The map write goes from the window RAM output through the code update to
   the RAM input in one cycle.
 * ``a_active_inputs`` and ``a_active_rams`` are sampled on the gated clock,
