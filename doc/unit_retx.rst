@@ -42,8 +42,8 @@ Module                Content
 ===================== ============================================================
 ``jsn_retx``          Configuration snoop, probe scan, selection, checks in flight, charges, counters
 ``jsn_retx_window``   Idle choices, context loads, step sequence and updates of the engine
-``jsn_retx_context``  Context register, context, ``N``, ACK and wait RAMs, summary flops
-``jsn_retx_outputs``  ACK output and event register
+``jsn_retx_context``  Context and shadow registers, context and ``N`` RAMs, summary flops
+``jsn_retx_outputs``  ACK RAM and output, wait RAM, event register and wait flags
 ``jsn_retx_records``  Record RAM, allocation writes, departure stamps and departed flags
 ``jsn_retx_step``     Report fields, base moves, zero writes, walk and map word choice
 ``jsn_retx_access``   Window RAM port, word read, selection and record allocation
