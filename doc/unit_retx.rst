@@ -30,8 +30,10 @@ for a probe, and has a written context and ``N``.
 All operations on stream state run in one engine, as stages of one pipeline
 around a context register that holds the context of one stream (section 2).
 The register is the only place an operation reads or changes a context, so
-no value is ever read through a multiplexer over all streams and no two
-operations on one stream overlap.
+no context value is read through a multiplexer over all streams and no two
+operations on one stream overlap. The snooped configuration of each stream
+(path A, header layout and ``SEGMENT``, 15 bits) and the wait flags remain
+flops read by stream index.
 
 The unit is split into the modules in the table below. ``jsn_retx_window``
 instantiates the other window modules and keeps the step sequence of the
@@ -71,6 +73,10 @@ L2    Load                 RAM read data, or the reset context when the stream's
                            written flag is clear, grants of this and the last cycle
 E     Execute              Context register, window RAM, record RAM                  Context register, summary flops of its stream, window
                                                                                      RAM, record RAM, wait RAM, and the ACK RAM one cycle later
+P     Prefetch             Context RAM and ``N`` RAM at the stream of the report at  Shadow register and its tag in the next cycle
+                           the input, during E of another operation
+S     Swap                 Shadow register                                           Context RAM at the register's stream when changed, the
+                                                                                     context register from the shadow register. Back to C
 ===== ==================== ========================================================= ==========================================================
 
 The execute steps of each operation are given in section 5. An operation on
@@ -110,8 +116,8 @@ Field         Bits  Content
 
 The register also holds the stream tag, a valid flag, a changed flag and
 ``N``. The shadow register holds the same fields without the changed flag,
-because nothing changes a context in it. Each stream has two written flags, one for its context row and one for
-its ``N`` row. A stream whose context flag is clear reads as the reset
+because nothing changes a context in it. Each stream has two written flags,
+one for its context row and one for its ``N`` row. A stream whose context flag is clear reads as the reset
 context (every field zero), so the RAMs need no clearing after reset. A
 stream whose ``N`` flag is clear reads ``N`` as its ACK point, because ``A``
 equals ``N`` from a reset or a ``NEXT_SEQ`` write until the next data grant.
