@@ -145,9 +145,8 @@ Flop         Set                                                    Cleared
 ``pending``  A set pending hint of a valid word in the register     No such word in the register
 ``full``     Every record of the register busy                      A record freed
 ``wait``     Applied left-ring answer, with the wait RAM write      Close, base passing the packet, ``NEXT_SEQ``
-                                                                    with no event loaded
-``shown``    Event loaded into the event register                   Close, base passing the packet
-``passed``   Base passing or ``NEXT_SEQ`` with the event loaded     Close, new wait
+``shown``    Event loaded into the event register                   Close, base passing the packet, ``NEXT_SEQ``
+``passed``   Base passing a packet whose event is shown             Close, new wait, ``NEXT_SEQ``
 ``dirty``    ACK RAM write                                          ACK output loads the stream
 ``open``     Data grant                                             ACK point reaching ``N``
 ``due``      Probe scan                                             Probe taken, ``NEXT_SEQ``, interval of 0
@@ -250,8 +249,9 @@ starts the first map read in the same cycle.
 5 Operations
 ============
 
-The choice in stage C takes the first waiting request in the order
-``NEXT_SEQ`` write, close, check answer, report, then selection or probe. A
+The choice in stage C takes the first waiting request in the order close,
+``NEXT_SEQ`` write, check answer, report, then selection or probe. A close
+goes first because its packet was closed when the queue took the event. A
 check answer reaches the choice through its queue one cycle after it
 arrives, so a report at the input in the cycle of the answer's arrival is
 taken first when the engine is idle with its stream in the register. The
@@ -333,11 +333,14 @@ masked write, and ``B`` walks when the packet was at ``B``. A close waits in a
 one-entry register, and no new event is loaded until it has been applied.
 
 The held event is offered (``unrec_valid_o``) only in cycles in which
-``unrec_ready_i`` is high and no report of its stream is at the report input
-or in the window engine. It is therefore taken in every cycle in which it is
+``unrec_ready_i`` is high and no report or ``NEXT_SEQ`` write of its stream is
+at the input or in the window engine. It is therefore taken in every cycle in which it is
 offered, and ``unrec_valid_o`` depends on ``unrec_ready_i``. A report that
 moves ``B`` past the waiting packet empties the event register, so the
-packet returns to idle with no event and no count.
+packet returns to idle with no event and no count. A ``NEXT_SEQ`` write
+returns every packet of its stream to idle in the same way. It clears the
+stream's wait and empties the event register when the register holds the
+stream's event, and no event is loaded while a ``NEXT_SEQ`` write waits.
 
 5.4 Selection
 -------------
@@ -437,10 +440,10 @@ Probe and a data grant of its stream in one cycle      The probe carries ``N`` b
 Probe owed and ``A`` reaching ``N`` before its take    The probe is dropped, because the take tests the open flag.
 ``NEXT_SEQ`` write during an operation on the stream   The write waits in a queue of four until the engine is idle.
 ``NEXT_SEQ`` write and a check answer                  The answer finds its record free and is dropped.
-``NEXT_SEQ`` write while a packet waits                An event not yet loaded is dropped and the wait cleared. A
-                                                       loaded event is delivered and counted, and its close writes
-                                                       nothing, as for a packet the base passed. The stream is not
-                                                       selected until then.
+``NEXT_SEQ`` write while a packet waits                The wait is cleared and a held event of the stream is
+                                                       withdrawn, so no event is sent and the stream is selected
+                                                       again at once. An event taken before the write is closed
+                                                       first, because the close goes ahead in the choice.
 Reset in mid-operation                                 Every flop is cleared, written flags included, so RAM rows
                                                        read as reset. Checks in flight are forgotten.
 ====================================================== ============================================================
@@ -489,6 +492,7 @@ Run              Case
 ``lateanswer``   Report moving ``A`` past ``q`` while the left-ring answer of ``q`` is held
 ``pathcommit``   Mode commit between a grant and reports on the new and the granted path
 ``seqfirst``     ``NEXT_SEQ`` write as the first request after a reset, then a check
+``seqwait``      ``NEXT_SEQ`` write while a left-ring packet waits on a full event queue
 ``passedevent``  Event queue full, a left-ring packet passed by a report, queue freed at 14 offsets
 ``commitselect`` Mode commit to a path without budget at 48 offsets of two selections
 ``rate``         400 reports back to back, five words each, base moving
@@ -539,6 +543,9 @@ Assertion                                Property
 ``a_load_miss``                          A load is started only for a stream that is not in the register
 ``a_op_hit``                             Every execute step works on the stream in the register
 ``a_wait_read``                          The event register reads the wait RAM only for a waiting stream
+``a_seqset_hidden``                      A ``NEXT_SEQ`` write never meets an event of its stream that was taken
+``a_prefetch_distinct``                  A prefetch never reads a stream that a register holds
+``a_shadow_distinct``, ``a_swap_valid``  The two registers never hold one stream, a swap needs a filled shadow
 ``a_no_collision``                       No RAM read meets a write of its row (``jsn_ram_1r1w``)
 ======================================== ===========================================================
 

@@ -71,6 +71,7 @@ task automatic run_test(string name);
     "lateanswer":  test_late_answer();
     "pathcommit":  test_path_commit();
     "seqfirst":    test_seq_first();
+    "seqwait":     test_seq_wait();
     "passedevent": test_passed_event();
     "commitselect": test_commit_select();
     default:       fail($sformatf("unknown test %s", name));
@@ -528,6 +529,30 @@ task automatic test_seq_first();
   send_report(2, 32'h0000_1001, 32'h0000_1001, map_of('{1}), 2, tod_low());
   expect_check(2, 32'h0000_1002, 200, "check after a first NEXT_SEQ write");
   settle(40);
+endtask
+
+// A NEXT_SEQ write while a left-ring packet waits for a full event queue
+// returns the packet to idle. The stream is served again at once, and the
+// old packet's event is never sent.
+task automatic test_seq_wait();
+  longint events;
+  hold_tokens = 1;
+  setup_stream(4, 1, 0, 16);
+  grants(4, 40);
+  unrec_hold_value = 0;
+  bm_force[4][10] = GrantLeftRing;
+  events = dut_unrecoverable;
+  send_report(4, 0, 10, map_of('{0}), 1, tod_low());
+  wait_cycles(100);
+  expect_state(4, 10, PktPending, "waiting before the write");
+  if (request_count == 0) fail("NEXT_SEQ with a waiting packet: no check before the write");
+  cfg_write_now(stream_reg(StreamW'(4), StrNextSeq), 32'h0000_2000);
+  grants(4, 20);
+  send_report(4, 32'h0000_2000, 32'h0000_2004, map_of('{0}), 1, tod_low());
+  expect_check(4, 32'h0000_2004, 300, "check after NEXT_SEQ with a waiting packet");
+  unrec_hold_value = 1;
+  settle(100);
+  if (dut_unrecoverable != events) fail("NEXT_SEQ with a waiting packet: event sent");
 endtask
 
 // ==========================================================================

@@ -32,6 +32,8 @@ module jsn_retx_outputs
     input  logic [StreamIndexW-1:0] engine_stream_i,
     input  logic                    report_valid_i,
     input  logic [StreamIndexW-1:0] report_stream_i,
+    input  logic                    seqset_valid_i,
+    input  logic [StreamIndexW-1:0] seqset_stream_i,
     input  logic                    close_pending_i,
     output logic [     Streams-1:0] waiting_o,
     // ACK point and window base, unrecoverable packets
@@ -120,10 +122,7 @@ module jsn_retx_outputs
       passed_q <= '0;
     end else begin
       if (op_valid_i) begin
-        if (upd_reset_i) begin
-          wait_q[op_stream_i]   <= shown_q[op_stream_i];
-          passed_q[op_stream_i] <= shown_q[op_stream_i];
-        end else if (upd_wait_clear_i) begin
+        if (upd_reset_i || upd_wait_clear_i) begin
           wait_q[op_stream_i]   <= 1'b0;
           shown_q[op_stream_i]  <= 1'b0;
           passed_q[op_stream_i] <= 1'b0;
@@ -233,7 +232,7 @@ module jsn_retx_outputs
   assign unrec_ready_streams = wait_q & ~shown_q & ~passed_q;
   assign unrec_any           = (unrec_ready_streams != '0);
   assign unrec_pick          = pick_from(unrec_ready_streams, unrec_pointer_q);
-  assign unrec_load          = unrec_any && !unrec_held_q && !close_pending_i;
+  assign unrec_load          = unrec_any && !unrec_held_q && !close_pending_i && !seqset_valid_i;
   assign unrec_stream_o      = unrec_stream_q;
 
   // The held event is offered only while the queue has room and no report
@@ -241,10 +240,13 @@ module jsn_retx_outputs
   // cycle it is offered. A report whose base passes the packet therefore
   // always comes first, and the event is withdrawn before it was ever seen.
   assign unrec_hide = (report_valid_i && (report_stream_i == unrec_stream_q)) ||
+      (seqset_valid_i && (seqset_stream_i == unrec_stream_q)) ||
       (engine_busy_i && (engine_stream_i == unrec_stream_q));
   assign unrec_valid_o = unrec_held_q && unrec_ready_i && !unrec_hide;
-  assign unrec_withdraw = unrec_held_q && op_valid_i && upd_wait_passed_i && !upd_reset_i &&
-      !upd_wait_clear_i && !upd_wait_set_i && (op_stream_i == unrec_stream_q);
+  // A NEXT_SEQ write returns every packet of the stream to idle, so it
+  // withdraws the held event as a base passing the packet does
+  assign unrec_withdraw = unrec_held_q && op_valid_i && (op_stream_i == unrec_stream_q) &&
+      (upd_reset_i || (upd_wait_passed_i && !upd_wait_clear_i && !upd_wait_set_i));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -310,6 +312,12 @@ module jsn_retx_outputs
   a_wait_read :
   assert property (@(posedge clk) disable iff (!rst_n) unrec_load |-> wait_q[unrec_pick])
   else $error("jsn_retx_outputs: wait RAM read for a stream that does not wait");
+
+  a_seqset_hidden :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   op_valid_i && upd_reset_i && shown_q[op_stream_i] |->
+                   unrec_held_q && (unrec_stream_q == op_stream_i) && !unrec_valid_o)
+  else $error("jsn_retx_outputs: NEXT_SEQ write met an event that was taken");
 
   // A report passes a waiting packet only while its event is held back
   a_pass_hidden :

@@ -236,8 +236,8 @@ module jsn_retx_window
   always_comb begin
     choice_valid  = 1'b1;
     choice_stream = select_stream_i;
-    if (seqset_pending) choice_stream = seqset_head.stream;
-    else if (close_pending_q) choice_stream = close_stream_q;
+    if (close_pending_q) choice_stream = close_stream_q;
+    else if (seqset_pending) choice_stream = seqset_head.stream;
     else if (answer_valid_i) choice_stream = answer_stream_i;
     else if (report_valid_i && !stamp_waiting) choice_stream = report_stream;
     else choice_valid = select_valid_i;
@@ -256,8 +256,10 @@ module jsn_retx_window
   assign prefetch = rst_n && (state_q != StIdle) && (state_q != StLoad) && report_valid_i &&
       !(reg_valid && (reg_stream == report_stream)) && !shadow_valid && !prefetch_busy;
 
-  assign seqset_take = (state_q == StIdle) && hit && seqset_pending;
-  assign close_take = (state_q == StIdle) && hit && !seqset_pending && close_pending_q;
+  // A close goes before a NEXT_SEQ write, because its packet was closed
+  // when the queue took the event, before the write
+  assign close_take = (state_q == StIdle) && hit && close_pending_q;
+  assign seqset_take = (state_q == StIdle) && hit && !close_pending_q && seqset_pending;
   assign answer_take = (state_q == StIdle) && hit && !seqset_pending && !close_pending_q &&
       answer_valid_i;
   assign report_ready_o = rst_n && (state_q == StIdle) && hit && !seqset_pending &&
@@ -351,6 +353,8 @@ module jsn_retx_window
       .engine_stream_i  (stream_q),
       .report_valid_i   (report_valid_i),
       .report_stream_i  (report_stream),
+      .seqset_valid_i   (seqset_pending),
+      .seqset_stream_i  (seqset_head.stream),
       .close_pending_i  (close_pending_q),
       .waiting_o        (waiting_o),
       .ack_valid_o      (ack_valid_o),
