@@ -570,8 +570,28 @@ The script reads the slow Liberty files of the cells and macros,
 checks and reports the worst slack. Nothing is placed, so the report uses
 the wire load models of the Liberty files.
 
-The unit with the context RAM has not been synthesized yet. The flop design
-before it had 27,307 flops and missed 64 MHz by 25.2 ns after buffering.
+The figures in the table below are of commit accd127, which has the context
+RAM but neither the shadow register nor the ``NEXT_SEQ`` rule of section
+5.3. They were taken before any buffering, so the slack is set by nets that
+ABC leaves unbuffered and says little about the logic. The flop design
+before the context RAM measured 27,307 flops and -657.1 ns in the same way.
+
+=============================================== ===========================================
+Figure                                          Value
+=============================================== ===========================================
+Cells, macros included                          166,259
+Buffers (``sg13g2_buf_1``)                      91,429
+Flops                                           13,579
+Macros                                          4 x RM_IHPSG13_1P_2048x64, 25 x RM_IHPSG13_2P_256x32
+Worst setup slack at 64 MHz, no buffering       -65.6 ns
+=============================================== ===========================================
+
+The worst path starts at the candidate register of ``jsn_retx`` (579 loads,
+22 ns of transition) and ends at the read address of the context RAM
+through the choice of the engine stream, whose net has 1,033 loads. Most of
+those loads are the read multiplexer of the ``N`` RAM. The ``N`` and wait
+RAMs hold 4,096 bits each, which ``jsn_ram_1r1w`` builds from flops, so
+8,192 of the flops are these two arrays.
 
 10 Clock gating
 ===============
@@ -626,6 +646,10 @@ The points below are known and not resolved.
   check two cycles later than one whose stream is in the register.
 * The map write goes from the window RAM output through the code update to
   the RAM input in one cycle.
+* The ``N`` RAM and the wait RAM (32 x 128 bits each) are flop arrays,
+  because ``jsn_ram_1r1w`` uses macros only above 4,096 bits. Their read
+  multiplexers load the engine stream choice.
+* The timing of the unit after buffering has not been measured (section 9).
 * ``a_active_inputs`` and ``a_active_rams`` are sampled on the gated clock,
   so they only see cycles in which the gate is open. The checks that matter
   are those of the testbench on the free clock (section 7).
