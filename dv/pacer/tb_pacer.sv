@@ -108,8 +108,14 @@ module tb_pacer;
   path_debit_t                              refund;
   logic                                     retx_charge_valid;
   path_debit_t                              retx_charge;
+  logic                                     retx_claim_valid;
+  path_debit_t                              retx_claim;
   logic           [NumPaths-1:0][PortW-1:0] path_port;
   logic           [NumPaths-1:0][ LenW-1:0] path_tokens;
+  /* verilator lint_off UNUSEDSIGNAL */  // the stand-in retransmissions take no budget
+  logic           [NumPaths-1:0][ LenW-1:0] retx_path_tokens;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [NumPorts-1:0]            pathrate_depart_valid;
   logic           [NumPaths-1:0][ LenW-1:0] retx_tokens;
   logic           [NumPaths-1:0][RateW-1:0] path_rate;
   logic           [NumPaths-1:0][     31:0] path_srtt;
@@ -156,9 +162,17 @@ module tb_pacer;
       .path_port_i        (path_port),
       .path_tokens_i      (path_tokens),
       .path_rate_i        (path_rate),
+      .retx_path_tokens_o (retx_path_tokens),
       .count_o            (pacer_count),
       .active_o           (pacer_active)
   );
+
+  // The stand-in's retransmissions and probes have no grant charge, so the
+  // path rate unit sees the departures of data and parity frames only
+  for (genvar port = 0; port < NumPorts; port++) begin : g_pathrate_depart
+    assign pathrate_depart_valid[port] = depart_valid[port]
+        && (depart[port].kind == KindData || depart[port].kind == KindParity);
+  end
 
   jsn_pathrate #(
       .Cfg(Cfg)
@@ -174,6 +188,11 @@ module tb_pacer;
       .refund_i           (refund),
       .retx_charge_valid_i(retx_charge_valid),
       .retx_charge_i      (retx_charge),
+      .retx_claim_valid_i (retx_claim_valid),
+      .retx_claim_i       (retx_claim),
+      .retx_release_i     ('0),
+      .depart_valid_i     (pathrate_depart_valid),
+      .depart_i           (depart),
       .rate_sample_valid_i(rate_sample_valid),
       .rate_sample_i      (rate_sample),
       .path_port_o        (path_port),
@@ -235,6 +254,7 @@ module tb_pacer;
   bit          bm_vlan            [NumStreams];
   longint      mac_stall_pct = 12;
   int          trace_stream = -1;
+  int          departure_log = 0;
   int          lead_setting;
   int          depth_setting;
   longint      lead = LeadReset;
@@ -325,6 +345,7 @@ module tb_pacer;
   longint offset_max;
   longint errors;
   longint dep_count                  [NumStreams];
+  longint parity_dep_count           [NumStreams];
   longint seg_first                  [NumStreams];
   longint seg_n                      [NumStreams];
   real    seg_bytes                  [NumStreams];
@@ -405,6 +426,7 @@ module tb_pacer;
     end
     for (int s = 0; s < NumStreams; s++) begin
       dep_count[s]     = 0;
+      parity_dep_count[s] = 0;
       last_dep[s]      = 0;
       seg_n[s]         = 0;
       seg_bytes[s]     = 0.0;
@@ -824,7 +846,8 @@ module tb_pacer;
   // Departure checks
   // ========================================================================
 
-  task automatic on_departure(input int stream, input longint frame_bytes, input longint t);
+  task automatic on_departure(input int stream, input longint frame_bytes, input longint t,
+                              input int port);
     int              s;
     longint unsigned ideal;
     longint          offset;
@@ -838,6 +861,12 @@ module tb_pacer;
     end
     ideal  = ideal_q[s].pop_front();
     offset = t - ideal_cycles(ideal);
+
+    // Departure log for the offline feasibility check
+    if (departure_log != 0) begin
+      $fdisplay(departure_log, "%0d %0d %0d %0d %0d", port, s, ideal_cycles(ideal), t,
+                (frame_bytes + PortBytes - 1) / PortBytes);
+    end
     if (check_offsets[s]) begin
       if (offset < offset_min) offset_min = offset;
       if (offset > offset_max) offset_max = offset;
@@ -1040,7 +1069,7 @@ module tb_pacer;
     expect_slot[s]     = slot;
     release_time[s]    = t;
     release_commits[s] = mode_commits[s];
-    if (ref_rate_zero[s]) return;
+    if (ref_rate_zero[s] && !parity) return;
     if (u_pacer.release_parity != parity || u_pacer.release_slot != slot
         || u_pacer.release_hold != hold) begin
       error($sformatf(
@@ -1154,6 +1183,7 @@ module tb_pacer;
       desc_valid        <= 1'b0;
       depart_valid      <= '0;
       retx_charge_valid <= 1'b0;
+      retx_claim_valid  <= 1'b0;
       rate_sample_valid <= 1'b0;
       group_close_valid <= 1'b0;
       parity_done_valid <= '0;
@@ -1555,6 +1585,7 @@ module tb_pacer;
             if (frame.member) group[frame.stream][frame.slot].outstanding--;
             if (frame.parity) begin
               parity_departures++;
+              parity_dep_count[frame.stream]++;
               if (frame.group_last) begin
                 done_entry_t done;
                 done.due    = next + (bytes + PortBytes - 1) / PortBytes + 1;
@@ -1573,7 +1604,7 @@ module tb_pacer;
             end
             port_free[p] = next + (bytes + PortBytes - 1) / PortBytes;
             if (rnd_range(0, 99) < mac_stall_pct) port_free[p] += rnd_range(1, 4);
-            on_departure(frame.stream, bytes, next);
+            on_departure(frame.stream, bytes, next, p);
             on_path_depart(frame.path, bytes, next);
             dep_path_bytes[frame.path] += frame.parity ? 0 : bytes;
             if (!frame.parity) dep_slot_bytes[frame.stream][frame.slot] += bytes;
@@ -1690,7 +1721,10 @@ module tb_pacer;
       int s;
       s = int'(entry.addr[12:6]);
       if (entry.data == 0) begin
-        ref_rate_zero[s] = 1'b1;
+        ref_prev_valid[s] = 1'b1;
+        ref_recip_prev[s] = ref_recip[s];
+        ref_recip[s]      = 0;
+        ref_rate_zero[s]  = 1'b1;
       end else begin
         ref_prev_valid[s] = !ref_rate_zero[s];
         ref_recip_prev[s] = ref_recip[s];
@@ -1891,6 +1925,7 @@ module tb_pacer;
              100.0 * real'(active_cycles) / real'((clocked_cycles > 0) ? clocked_cycles : 1));
     $display("figure %s: %0d grant deadlines checked against the reference", test_name, deadlines);
     if (deadlines == 0) error("no grant deadline was checked");
+    if (departure_log != 0) $fclose(departure_log);
     if (errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %0d errors", test_name, errors);
     $finish;
@@ -2214,6 +2249,11 @@ module tb_pacer;
     retx_before = int'(retx_tokens[3]);
     main_before = int'(path_tokens[3]);
     @(posedge clk);
+    retx_claim_valid  <= 1'b1;
+    retx_claim.path   <= PathW'(3);
+    retx_claim.bytes  <= LenW'(5000);
+    @(posedge clk);
+    retx_claim_valid  <= 1'b0;
     retx_charge_valid <= 1'b1;
     retx_charge.path  <= PathW'(3);
     retx_charge.bytes <= LenW'(5000);
@@ -2432,6 +2472,70 @@ module tb_pacer;
     check_groups_done(streams);
   endtask
 
+  // RATE 0 on streams with parity groups, one of them on a path held by its
+  // bucket. Groups closed before the write and groups closed after it by
+  // the timeout still send their parity frames, no data frame leaves once
+  // the frames fetched ahead are out, every group finishes, and a new rate
+  // starts the streams again.
+  task automatic test_zero_rate();
+    int     streams     [$];
+    longint data_stopped[NumStreams];
+    longint parity_at   [NumStreams];
+    longint data_after;
+    streams = '{0, 2};
+    setup_path(0, 0, 32.0, 65536);
+    setup_path(1, 1, 3.0, 12000);
+    set_groups(0, 8, 2);
+    set_groups(2, 6, 4);
+    setup_stream(0, 0, 32, 1'b0, 1'b0);
+    setup_stream(2, 1, 16, 1'b1, 1'b0);
+    wait_config();
+    group_timeout = 50;
+    start_streams(streams, 4);
+    wait_cycles(64);
+    set_rate(0, 8.0);
+    set_rate(2, 2.5);
+    for (int round = 0; round < 3; round++) begin
+      run_until_departures(0, dep_count[0] + 200 + 37 * round, 4_000_000);
+      run_until_departures(2, dep_count[2] + 60 + 7 * round, 4_000_000);
+      foreach (streams[i]) begin
+        parity_at[streams[i]] = parity_dep_count[streams[i]];
+        check_offsets[streams[i]] = 1'b0;
+        set_rate(streams[i], 0.0);
+        wait_cycles(rnd_range(0, 300));
+      end
+
+      // Frames fetched ahead leave first, then only parity frames
+      wait_cycles(4000);
+      foreach (streams[i]) begin
+        data_stopped[streams[i]] = dep_count[streams[i]] - parity_dep_count[streams[i]];
+      end
+      wait_cycles(60_000);
+      foreach (streams[i]) begin
+        int st;
+        st = streams[i];
+        data_after = dep_count[st] - parity_dep_count[st] - data_stopped[st];
+        if (data_after != 0) error($sformatf("stream %0d sent %0d data frames at RATE 0", st, data_after));
+        $display("figure %s: round %0d stream %0d sent %0d parity frames at RATE 0", test_name,
+                 round, st, parity_dep_count[st] - parity_at[st]);
+      end
+      check_groups_done(streams);
+      if (parity_dep_count[0] == parity_at[0] && parity_dep_count[2] == parity_at[2]) begin
+        error("no parity frame left at RATE 0");
+      end
+
+      // A new rate starts the streams again
+      set_rate(0, 8.0);
+      set_rate(2, 2.5);
+    end
+    run_until_departures(0, dep_count[0] + 100, 4_000_000);
+    run_until_departures(2, dep_count[2] + 30, 4_000_000);
+    report_parity();
+    for (int p = 0; p < 2; p++) begin
+      if (pd_excess[p] > 0.0) error($sformatf("path %0d exceeded its bucket at its departures", p));
+    end
+  endtask
+
   // Groups of up to 32 close mostly by the timeout, at a random moment past
   // it, so some closes fall between a stream's pick and its grant and are
   // answered GrantWait. The sources stop with groups open, and the timeout
@@ -2541,6 +2645,7 @@ module tb_pacer;
     none        = '{default: '0};
     time_in     = '0;
     retx_charge = '0;
+    retx_claim  = '0;
     cfg_wr      = '0;
     sendable    = '0;
     mode_commit = '0;
@@ -2580,6 +2685,16 @@ module tb_pacer;
     end
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "one_stream";
     if (!$value$plusargs("TRACE=%d", trace_stream)) trace_stream = -1;
+    begin
+      string log_name;
+      if ($value$plusargs("DEPARTURE_LOG=%s", log_name)) begin
+        departure_log = $fopen(log_name, "w");
+        if (departure_log == 0) begin
+          $display("ERROR cannot open departure log %s", log_name);
+          $finish;
+        end
+      end
+    end
     if (!$value$plusargs("DEPTH=%d", depth_setting)) depth_setting = 0;
     clear_measurements();
     apply_reset(1'b0, none);
@@ -2610,6 +2725,7 @@ module tb_pacer;
       "bucket":         test_bucket();
       "parity_groups":  test_parity_groups();
       "parity_wait":    test_parity_wait();
+      "zero_rate":      test_zero_rate();
       "two_path":       test_two_path();
       "reset":          test_reset();
       default:          error($sformatf("unknown test %s", test_name));

@@ -110,6 +110,9 @@ module jsn_top
   logic           commit_valid;
   logic           commit_ready;
   commit_req_t    commit_req;
+  logic           commit_rsp_valid;
+  commit_rsp_t    commit_rsp;
+  logic [Cfg.num_streams-1:0] stream_stopped;
 
   logic           grant_req_valid;
   logic           grant_req_ready;
@@ -206,6 +209,9 @@ module jsn_top
   path_debit_t                       charge;
   logic                              retx_charge_valid;
   path_debit_t                       retx_charge;
+  logic                              retx_claim_valid;
+  path_debit_t                       retx_claim;
+  logic [Cfg.num_ports-1:0]          retx_release;
   logic [Cfg.num_paths-1:0][LenW-1:0]  retx_tokens;
   logic                              rate_sample_valid;
   rate_sample_t                      rate_sample;
@@ -234,6 +240,7 @@ module jsn_top
   path_debit_t                       refund;
   logic [Cfg.num_paths-1:0][PortW-1:0] path_port;
   logic [Cfg.num_paths-1:0][LenW-1:0]  path_tokens;
+  logic [Cfg.num_paths-1:0][LenW-1:0]  retx_path_tokens;
   logic [Cfg.num_paths-1:0][RateW-1:0] path_rate;
   logic [Cfg.num_paths-1:0][31:0]      path_srtt;
 
@@ -340,6 +347,7 @@ module jsn_top
     .status_rsp_i        (status_rsp),
     .event_valid_i       (event_valid),
     .event_i             (event_data),
+    .stream_stopped_i    (stream_stopped),
     .unrec_valid_i       (unrec_valid),
     .unrec_ready_o       (unrec_ready),
     .unrec_i             (unrec_event),
@@ -386,6 +394,9 @@ module jsn_top
     .commit_valid_o    (commit_valid),
     .commit_ready_i    (commit_ready),
     .commit_o          (commit_req),
+    .commit_rsp_valid_i (commit_rsp_valid),
+    .commit_rsp_i      (commit_rsp),
+    .stopped_o         (stream_stopped),
     .aw_valid_o        (aw_valid),
     .aw_ready_i        (aw_ready),
     .aw_o              (aw),
@@ -419,6 +430,8 @@ module jsn_top
     .commit_valid_i      (commit_valid),
     .commit_ready_o      (commit_ready),
     .commit_i            (commit_req),
+    .commit_rsp_valid_o  (commit_rsp_valid),
+    .commit_rsp_o        (commit_rsp),
     .grant_req_valid_i   (grant_req_valid),
     .grant_req_ready_o   (grant_req_ready),
     .grant_req_i         (grant_req),
@@ -534,6 +547,7 @@ module jsn_top
     .path_port_i         (path_port),
     .path_tokens_i       (path_tokens),
     .path_rate_i         (path_rate),
+    .retx_path_tokens_o  (retx_path_tokens),
     .group_close_valid_i (group_close_valid),
     .group_close_i       (group_close),
     .parity_done_valid_i (parity_done_valid),
@@ -556,6 +570,11 @@ module jsn_top
     .refund_i            (refund),
     .retx_charge_valid_i (retx_charge_valid),
     .retx_charge_i       (retx_charge),
+    .retx_claim_valid_i  (retx_claim_valid),
+    .retx_claim_i        (retx_claim),
+    .retx_release_i      (retx_release),
+    .depart_valid_i      (depart_valid),
+    .depart_i            (depart),
     .rate_sample_valid_i (rate_sample_valid),
     .rate_sample_i       (rate_sample),
     .path_port_o         (path_port),
@@ -708,10 +727,13 @@ module jsn_top
     .depart_valid_i      (depart_valid),
     .depart_i            (depart),
     .path_port_i         (path_port),
-    .path_tokens_i       (path_tokens),
+    .path_tokens_i       (retx_path_tokens),
     .retx_tokens_i       (retx_tokens),
     .retx_charge_valid_o (retx_charge_valid),
     .retx_charge_o       (retx_charge),
+    .retx_claim_valid_o  (retx_claim_valid),
+    .retx_claim_o        (retx_claim),
+    .retx_release_o      (retx_release),
     .rate_sample_valid_o (rate_sample_valid),
     .rate_sample_o       (rate_sample),
     .unrec_valid_o       (unrec_valid),
