@@ -590,6 +590,7 @@ Buffers (``sg13g2_buf_1``)                      91,429
 Flops                                           13,579
 Macros                                          4 x RM_IHPSG13_1P_2048x64, 25 x RM_IHPSG13_2P_256x32
 Worst setup slack at 64 MHz, no buffering       -65.6 ns
+Worst setup slack after ``repair_design``       -16.1 ns (``rst_n`` to ``report_ready_o``)
 =============================================== ===========================================
 
 The worst path starts at the candidate register of ``jsn_retx`` (579 loads,
@@ -598,6 +599,14 @@ through the choice of the engine stream, whose net has 1,033 loads. Most of
 those loads are the read multiplexer of the ``N`` RAM. The ``N`` and wait
 RAMs hold 4,096 bits each, which ``jsn_ram_1r1w`` builds from flops, so
 8,192 of the flops are these two arrays.
+
+For the last row, OpenROAD ran ``repair_design`` on the same netlist in an
+empty floorplan (2,600 um square) before the same report, with the wire load
+models of the Liberty files. The three worst paths it reported all start at
+the ``rst_n`` input, which it left unbuffered with 3,746 loads and 18.9 ns of
+delay. The whole-design timing of ``syn/synth.mk`` takes the reset as ideal,
+so this slack does not decide the unit. The worst path that does not start
+at ``rst_n`` was not reported.
 
 10 Clock gating
 ===============
@@ -655,7 +664,9 @@ The points below are known and not resolved.
 * The ``N`` RAM and the wait RAM (32 x 128 bits each) are flop arrays,
   because ``jsn_ram_1r1w`` uses macros only above 4,096 bits. Their read
   multiplexers load the engine stream choice.
-* The timing of the unit after buffering has not been measured (section 9).
+* The timing of the unit after buffering is known only up to the ``rst_n``
+  paths (section 9). The worst logic path and the figures of the final RTL
+  have not been measured.
 * ``a_active_inputs`` and ``a_active_rams`` are sampled on the gated clock,
   so they only see cycles in which the gate is open. The checks that matter
   are those of the testbench on the free clock (section 7).
