@@ -73,6 +73,9 @@ task automatic run_test(string name);
     "seqfirst":    test_seq_first();
     "passedevent": test_passed_event();
     "commitselect": test_commit_select();
+    "stampreuse":  test_stamp_reuse();
+    "waitread":    test_wait_read();
+    "seqwait":     test_seq_wait();
     default:       fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -608,4 +611,107 @@ task automatic test_rate();
   if ((last_report_take - first) > 16 * (taken - 1))
     fail($sformatf(
          "rate: %0.2f cycles per report", real'(last_report_take - first) / real'(taken - 1)));
+endtask
+
+// ==========================================================================
+// Record reuse, wait RAM and NEXT_SEQ
+// ==========================================================================
+
+// A base move frees the record of a retransmission that still waits at its
+// port. After a mode commit to a path on the other port the next check
+// takes that record, and the old retransmission then departs. A report of
+// the new path with an echo between the two departures must not re-arm
+// the packet whose retransmission has not left.
+task automatic test_stamp_reuse();
+  bit     [31:0] old_time;
+  longint        checked;
+  longint        passed;
+  setup_stream(1, 1, 0, 16);
+  grants(1, 20);
+  depart_delay = 10;
+
+  // check of 4 on path 1, port 1, held there
+  send_report(1, 0, 4, map_of('{0, 1}), 1, tod_low());
+  expect_check(1, 4, 200, "first check");
+  while (model.streams[1].state_of(4) != PktRetx) @(posedge clk);
+  while (departures[1].size() == 0) @(posedge clk);
+  departures[1][0].due = now + 400;
+
+  // path A to port 0, base past 4, check of 5 on the new path
+  set_mode(1, 2, 0, 0);
+  send_report(1, 5, 5, map_of('{0}), 1, tod_low());
+  passed = now;
+  expect_check(1, 5, 200, "check on the new path");
+  checked = now;
+  if (req.path != 5'd2) fail($sformatf("stamp reuse: check of 5 on path %0d", req.path));
+  while (model.streams[1].state_of(5) != PktRetx) @(posedge clk);
+  while (departures[0].size() == 0) @(posedge clk);
+  departures[0][0].due = now + 600;
+
+  // 4 departs, then a report of path 2 with a later echo marks 5
+  while (!(depart_valid[1] && (depart[1].kind == KindRetx) && (depart[1].seq == 4)))
+    @(posedge clk);
+  old_time = depart[1].time_low;
+  if (model.streams[1].base <= 4) fail("stamp reuse: base did not pass 4 before its departure");
+  if (model.streams[1].packets[5].departed) fail("stamp reuse: 5 departed before 4");
+  $display("INFO stampreuse: base passed 4 at %0d, check of 5 at %0d, 4 departed at %0d",
+           passed, checked, now);
+  wait_cycles(4);
+  send_report(1, 5, 5, map_of('{0}), 2, old_time + 32'd64);
+  expect_no_check(1, 5, 150, "report between the departures");
+  expect_state(1, 5, PktRetx, "report between the departures");
+  if (model.streams[1].packets[5].departed) fail("stamp reuse: 5 departed during the report");
+  depart_delay = 40;
+  settle(60);
+endtask
+
+// Left-ring answers of one stream in turn, with the event queue ready, so
+// that each event is loaded right after its answer. Every event must name
+// its own packet, never the one before.
+task automatic test_wait_read();
+  longint events;
+  setup_stream(3, 1, 0, 16);
+  setup_stream(5, 2, 0, 16);
+  grants(3, 100);
+  grants(5, 100);
+  for (int round = 0; round < 6; round++) begin
+    bit [31:0] seq;
+    seq = 10 + 8 * round;
+    bm_force[3][seq] = GrantLeftRing;
+    events = dut_unrecoverable;
+    send_report(3, model.streams[3].ack, seq, map_of('{0}), 1, tod_low());
+    // a report of another stream between the check and its answer
+    if (round % 2 == 1) send_report(5, 0, 0, '0, 2, tod_low());
+    settle(60);
+    if (dut_unrecoverable != events + 1)
+      fail($sformatf("wait read: round %0d, %0d events", round, dut_unrecoverable - events));
+    expect_state(3, seq, PktClosed, "wait read");
+    send_report(3, seq + 1, seq + 1, '0, 1, tod_low());
+    settle(20);
+  end
+endtask
+
+// A packet waits for a full event queue when NEXT_SEQ is written. Every
+// packet state returns to idle, so no event may follow for it, and the
+// stream must be served again while the queue stays full.
+task automatic test_seq_wait();
+  longint events;
+  setup_stream(4, 0, 0, 16);
+  grants(4, 40);
+  unrec_hold_value = 0;
+  bm_force[4][10] = GrantLeftRing;
+  events = dut_unrecoverable;
+  send_report(4, 0, 10, map_of('{0}), 0, tod_low());
+  while (!model.streams[4].waiting()) @(posedge clk);
+  wait_cycles(40);
+  cfg_write_now(stream_reg(StreamW'(4), StrNextSeq), 32'h0000_2000);
+  bm_force[4].delete();
+  grants(4, 20);
+  send_report(4, 32'h0000_2000, 32'h0000_2004, map_of('{0}), 0, tod_low());
+  expect_check(4, 32'h0000_2004, 300, "check after NEXT_SEQ with the queue full");
+  settle(60);
+  unrec_hold_value = 1;
+  wait_cycles(300);
+  if (dut_unrecoverable != events)
+    fail($sformatf("seq wait: %0d events after NEXT_SEQ", dut_unrecoverable - events));
 endtask

@@ -36,6 +36,9 @@ RETX_RUNS := \
   seqfirst:+TEST=seqfirst,+SEED=18 \
   passedevent:+TEST=passedevent,+SEED=19 \
   commitselect:+TEST=commitselect,+SEED=20 \
+  stampreuse:+TEST=stampreuse,+SEED=24 \
+  waitread:+TEST=waitread,+SEED=25 \
+  seqwait:+TEST=seqwait,+SEED=26 \
   reset:+TEST=reset,+SEED=13,+CYCLES=40000 \
   random-1:+TEST=random,+SEED=21,+CYCLES=60000 \
   random-2:+TEST=random,+SEED=22,+CYCLES=60000 \
