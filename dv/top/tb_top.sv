@@ -2470,6 +2470,7 @@ module tb_top;
   `include "tests/suite_counters.svh"
   `include "tests/suite_modes.svh"
   `include "tests/suite_faults.svh"
+  `include "tests/suite_retx.svh"
   `include "tests/measure_pacing.svh"
   `include "tests/measure_throughput.svh"
   `include "tests/measure_throughput_64.svh"
@@ -2566,12 +2567,13 @@ module tb_top;
   `JSN_TEST(measure_pacing)
   `JSN_TEST(measure_throughput)
   `JSN_TEST(measure_throughput_64)
-  localparam int NumSuites = 4;
+  localparam int NumSuites = 5;
 
   `JSN_SUITE(registers)
   `JSN_SUITE(counters)
   `JSN_SUITE(modes)
   `JSN_SUITE(faults)
+  `JSN_SUITE(retx)
 
   // ========================================================================
   // Test selection
