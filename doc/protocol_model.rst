@@ -5,15 +5,15 @@ Jacksnipe-CC protocol models
 1 Models
 ========
 
-Two Rumur models check the report, retransmit and ring protocol at the
+Three Rumur models check the report, retransmit and ring protocol at the
 smallest sizes at which requests collide. ``make model`` turns each model into
 a C verifier with ``rumur``, compiles it with ``cc -O2 -mcx16`` and runs it
 with two threads and a limit of 300 s. A run passes only if the verifier exits
 cleanly, reports no error and prints its completion line. Rumur also counts a
 ``cover`` property that is never reached as an error, so every case listed in
-section 7 is known to occur in the run.
+section 7 or 9.5 is known to occur in the run.
 
-The two models are listed in the table below.
+The three models are listed in the table below.
 
 .. list-table:: Models
    :header-rows: 1
@@ -39,6 +39,15 @@ The two models are listed in the table below.
      - No slot written while its read is in flight, counter order, retained
        slots carry consecutive sequence numbers, no operation lost, the
        pipeline can always drain.
+   * - ``model/jsn_retx_pipe.m``
+     - The retransmit scheduler's engine cycle by cycle: choice, the two
+       load stages and execute around the context register, the context,
+       ``N``, record and wait RAMs, the grant register, stamps, the event
+       and close registers and the ports that hold checks.
+     - Loads return the last write, ``N`` in the register is current, a
+       stamp marks only its own record, no re-arm before the departure, no
+       second read, every event names its waiting packet, the engine can
+       always drain.
 
 The message model follows sections 5, 6.3, 6.7, 7 and 9.1 of the
 specification as changed for the full release point, the per-packet
@@ -690,3 +699,237 @@ number of states in which each holds.
   departure time (section 2.4).
 * The pipeline model leaves out write errors and void records, and a
   retransmit check meeting a reclaim of its slot (section 3).
+
+9 Retransmit pipeline model
+===========================
+
+9.1 Contents
+------------
+
+The model follows the pipeline of ``doc/unit_retx.rst`` (sections 2, 4.1,
+5 and 6) without the prefetch into the shadow register, with the rules for
+stamps and the wait RAM as changed after the two counterexamples of
+section 9.4. Each clock step does the work of one cycle. The choice takes the first waiting
+request in the order close, check answer, report, selection. A hit executes
+in the same cycle, and a miss spends one cycle in each of the two load
+stages and then makes the choice again. The first load stage writes the
+register back when it changed and reads the context and ``N``, forwarding
+``N`` from the grant register when it names the loaded stream. The second
+takes the grants of both load cycles. A data grant is written to the ``N``
+RAM one cycle after it arrives, and the register follows grants of its own
+stream at once.
+
+A report executes in two cycles. The first is the handshake, the record RAM
+read and the new ACK point with ``N`` sampled. The second passes the base,
+walks when the base moved, frees the records of passed packets and applies
+the map with the re-arm test on the records read in the first cycle. A
+report waits while a stamp waits. An answer, a close and a selection each
+take one execute cycle. The selection asks only after the round-robin pick
+and the budget compare, one cycle each, registers path A when the choice
+first takes it, takes the oldest pending packet and the lowest free
+record, and holds the port of its path until the retransmission departs or
+a non-OK answer comes. A departure queues a stamp of the port's record
+unless the record was freed since the check, which marks the port's check
+not live. The stamp waits one cycle behind an allocation and is dropped
+when its record is freed in the same cycle. The answer writes the wait RAM
+in the edge that sets the wait flop, and the event register loads a waiting
+stream and reads the wait RAM. The event is offered while the queue is ready and no report of the
+stream is at the input or in the engine, and a taken event fills the close
+register.
+
+The main stream takes every operation. A second stream takes grants and
+reports without effect, which is all it needs to evict the main stream from
+the register and to use the grant register. The buffer manager answers
+``GrantOk`` or ``GrantLeftRing``. Departure times are kept in order only
+and renumbered after every step. A report's echo is the newest departure
+on its path or older than every departure.
+
+The sizes are listed in the table below.
+
+.. list-table:: Retransmit pipeline model sizes
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Item
+     - Model
+     - Full size
+   * - Streams
+     - 1 full, 1 with grants and reports only
+     - 128
+   * - Sequence numbers of the main stream
+     - 2, no wrap
+     - 32 bits, window 1,024
+   * - Departure records
+     - 1
+     - 12 per stream
+   * - Ports and paths
+     - 2, path ``p`` on port ``p``
+     - 2 ports, 32 paths
+   * - Reports of the main stream, of the second stream
+     - 2, 1
+     - no limit
+   * - Data grants of the main stream, of the second stream
+     - 2, 1
+     - no limit
+   * - Mode commits, data frames for echoes
+     - 1, 1
+     - no limit
+   * - Stamps waiting
+     - 1
+     - one per port
+
+One record is enough for every collision of a record, because the
+selection always takes the lowest free record. With two records, three
+reports of the main stream, two of the second stream and two data frames,
+the run had explored 5.6 million states when the limit of 300 s stopped
+it.
+
+9.2 Checks
+----------
+
+The checks are listed in the table below.
+
+.. list-table:: Retransmit pipeline model checks
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Check
+     - Where
+   * - A load returns the context of the stream's last write
+     - At the end of every load of the main stream
+   * - ``N`` in the register is the stream's ``N`` before the grants of the
+       cycle
+     - At every execute cycle
+   * - A stamp marks only the record of the packet that departed
+     - At every stamp write
+   * - No re-arm of a retransmission before its departure, and only with
+       an echo later than its own departure
+     - At every re-arm
+   * - No second read of a packet whose retransmission has not departed
+     - At every ``GrantOk``
+   * - Every event names the packet that waits, one event per packet
+     - At every event taken
+   * - One record per retransmitted packet, a retransmitted packet holds a
+       busy record, no check while the stream waits
+     - Invariants
+   * - The engine can drain (no request, answer, event, close, stamp or
+       check left)
+     - Liveness, from every state
+
+9.3 Left out
+------------
+
+The following are not in the model:
+
+* ``NEXT_SEQ`` writes, probes, the ACK RAM and the ACK output,
+* the prefetch into the shadow register and the swap,
+* the written flags of the context and ``N`` rows, because the model starts
+  from written rows,
+* budgets, charges, rate samples, counters and the hint vectors, so the
+  pending flop is exact,
+* maps over several words and the cost of a walk, which the model merges
+  into the second report cycle,
+* ``GrantBelowAck``, which the buffer manager gives only for a packet that
+  the base has already passed,
+* a second stream with losses, and two stamps waiting at once.
+
+9.4 Counterexamples
+-------------------
+
+The model of the section as first written (commit 3ba30bc of the
+retransmit branch) failed twice. ``make model`` runs it with both rules as
+changed since. Copies with one rule each as first written were run by hand
+with ``rumur`` and ``cc -O2 -mcx16``. These copies are the pipeline as first
+stated, not planted faults.
+
+**Wait RAM read in the cycle of its write.** A left-ring answer executes,
+the wait flop is set at the end of the cycle and the wait RAM row is
+written in the next. The event register loads the stream in that next
+cycle and reads the row before the write. Seen: read of an undefined wait
+RAM row (copy ``wait_ram_late``). Changed: the wait flop is set with the
+wait RAM write. Test: unit run ``waitread``.
+
+**Stamp of a record that holds another packet.** A report passes packet 0,
+whose retransmission waits at port 0, and frees record 0. Packet 1 is
+checked on the other port after a mode commit and takes record 0. The
+departure of 0 then stamps record 0, so packet 1 counts as departed with
+the time of 0, and a report of its path with a later echo re-arms it before
+its retransmission has left. Seen: stamp of a record that another packet
+holds (copy ``stamp_any``). With the pick and compare cycles left out, the
+model also found a case without a mode commit, in which the selection takes
+the freed port in the cycle after the departure and pushes the stamp behind
+its allocation. Changed: freeing a record marks the port's check that holds
+it not live, and a check that is not live stamps nothing at its departure.
+Dropping a stamp whose record's window index differs from the departing
+sequence number passes as well (copy ``index_compare``). Test: unit run
+``stampreuse``.
+
+9.5 Results
+-----------
+
+The results of ``make model-jsn_retx_pipe`` and of the copies are listed in
+the table below. The machine was shared with other jobs (load average 25 to
+35 on 8 cores), so the times vary with its load.
+
+.. list-table:: Retransmit pipeline model runs
+   :header-rows: 1
+   :widths: 30 20 14 36
+
+   * - Run
+     - States
+     - Time
+     - Result
+   * - ``jsn_retx_pipe``
+     - 1,382,266
+     - 108 s
+     - No error, liveness proved
+   * - Copy ``index_compare``
+     - 1,452,960
+     - 128 s
+     - No error
+   * - Copy ``stamp_any``
+     - 662,216
+     - 34 s
+     - Stamp of a record that another packet holds
+   * - Copy ``wait_ram_late``
+     - 81,061
+     - 4 s
+     - Read of an undefined wait RAM row
+
+The copies were run with one thread, the other runs with two. The cases
+reached in the run of ``jsn_retx_pipe`` are listed in the table below, with
+the number of times each was hit.
+
+.. list-table:: Retransmit pipeline cases reached
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Case
+     - Hits
+   * - Load forwards ``N`` from the grant register
+     - 18,388
+   * - Grant of the loaded stream during the load
+     - 15,728
+   * - Write-back of the main stream
+     - 21,594
+   * - Report and answer waiting together
+     - 62,976
+   * - Retransmission waits at its port with its record freed
+     - 5,142
+   * - Record of a waiting retransmission allocated again
+     - 396
+   * - Base passes a packet with its check in flight
+     - 2,610
+   * - Base passes a waiting packet with its event shown
+     - 5,358
+   * - Record allocated while the other port holds a check
+     - 396
+
+9.6 Open points
+---------------
+
+* The prefetch into the shadow register and the swap are not in the model,
+  and neither are ``NEXT_SEQ`` writes. A ``NEXT_SEQ`` write over a packet
+  whose event is loaded is covered by the unit run ``seqwait`` only.
+* One record and two sequence numbers are enough for the collisions of a
+  record, but two retransmissions awaiting outcome at once are not reached.
