@@ -5,10 +5,13 @@
 // Each round loses q and the closed run above it, q + 1 to q + run, which
 // spans several window words. The retransmissions of the run arrive and the
 // receiver's reports close them, while every retransmission of q is lost,
-// so the ACK point stays at q. Once q is delivered, a report with ACK point
-// q + 1 makes the base walk over the run, and a stale report that marks q
-// and the whole run follows it at a cycle offset. Every bit of the stale
-// report lies below the ACK point or the base, so nothing is sent again.
+// so the ACK point stays at q. Once q is delivered, a report of ACK point q
+// whose map starts at q + 1 closes every retransmission of the run, a
+// report with ACK point q + 1 makes the base walk over the run, and a stale
+// report that marks q and the whole run follows it at a cycle offset. The
+// stale report's echo is older than every retransmission of the run, and
+// each of its bits lies below the ACK point or the base, so nothing is sent
+// again.
 task automatic test_retx_report_during_walk();
   int              streams[$] = '{0};
   int              run;
@@ -32,6 +35,8 @@ task automatic test_retx_report_during_walk();
     report_t         reports[$];
     report_t         walk;
     report_t         stale;
+    report_t         closing;
+    int unsigned     old_echo;
     int unsigned     q;
     int unsigned     end_seq;
     int              index;
@@ -44,6 +49,7 @@ task automatic test_retx_report_during_walk();
     // q two slots below a word boundary
     q = model.streams[0].next_seq;
     q = q + ((62 - (q % 64)) + 64) % 64;
+    old_echo = receiver.paths[0].echo;
     end_seq = q + 32'(run) + 1;
     for (int unsigned s = q; s != end_seq; s++) g_sink[0].u_sink.drop_data_seqs.push_back(s);
     repeat (1000) g_sink[0].u_sink.drop_retx_seqs.push_back(q);
@@ -80,17 +86,25 @@ task automatic test_retx_report_during_walk();
     resent.delete();
     for (int unsigned s = q; s != end_seq; s++) resent.push_back(resent_count(0, s));
 
-    // ACK point q + 1, and the stale report offset cycles behind it
+    // every retransmission of the run closed, with the echo of q's last one
     reports.delete();
     receiver.now = cycle;
     receiver.make_reports(0, reports);
-    walk      = reports[0];
-    walk.ack  = q + 1;
-    walk.base = q + 1;
-    walk.map  = '0;
-    stale     = walk;
-    stale.ack = q;
+    closing      = reports[0];
+    closing.ack  = q;
+    closing.base = q + 1;
+    closing.map  = '0;
+    index = queue_report(0, closing, 0, cycle);
+    wait_report_end(index, ended);
+    repeat (100) @(posedge clk);
+
+    // ACK point q + 1, and the stale report offset cycles behind it
+    walk       = closing;
+    walk.ack   = q + 1;
+    walk.base  = q + 1;
+    stale      = closing;
     stale.base = q;
+    stale.echo = old_echo;
     for (int i = 0; i <= run; i++) stale.map[i] = 1'b1;
     shown = cycle;
     void'(queue_report(0, walk, 0, cycle));
