@@ -1057,6 +1057,43 @@ charged it at its grant, so it is lenient by the refill in between. With a
 ``RETX_FRACTION`` of 0 the share of path 1 never gains a byte, and any
 retransmission or probe on that path fails the test.
 
+4.11 Retransmit collisions
+--------------------------
+
+These tests make two requests meet at the ports of ``jsn_retx``. A monitor
+notes every handshake at those ports (report, check, answer, mode commit,
+ACK update, event) with its cycle, and each test fails unless its case was
+reached there. The expected outcomes come from the receiver model, the
+frame checker and the counters, as in the other retransmission tests. The
+tests are listed in the table below.
+
+============================ ==== =================================================================
+Test                         Seed Covers
+============================ ==== =================================================================
+``retx_report_meets_answer`` 74   Two packets of one word lost. The first report marks one, and a
+                                  second report marking both follows 0 to 40 cycles later on the
+                                  other port, around the check answer of the first. Each packet is
+                                  resent exactly once, and some offset puts the second report and
+                                  the answer at the scheduler in one cycle
+``retx_report_during_walk``  75   q and the 190 packets above it lost, every retransmission of q
+                                  lost too, so the run is closed while the ACK point stays at q. A
+                                  report with ACK point q + 1 makes the base walk over the run and
+                                  a stale report marking q and the run follows 0 to 7 cycles later,
+                                  with an echo older than the run's retransmissions. Nothing is sent
+                                  again, and in some round the stale report is at the scheduler's
+                                  input before the ACK update with the walked base
+``retx_commit_each_cycle``   76   As ``retx_path_change_offsets``, with the commit written 0 to 64
+                                  cycles after the report is queued. The distance from the report's
+                                  handshake to the commit's must cover every cycle up to the check,
+                                  and the outcome (left on path 0 or waited) changes once as the
+                                  commit moves later
+``retx_reset_mid_retx``      77   Five packets under a new session, the third lost, and an engine
+                                  reset 0 to 80 cycles after the report, so that it falls before the
+                                  check, with the check at the buffer manager, before the departure
+                                  and with the retransmission on the wire, each at least once. Then
+                                  200 packets with 3% loss must settle
+============================ ==== =================================================================
+
 5 Readings of the specification
 ===============================
 
