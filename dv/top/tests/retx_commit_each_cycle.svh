@@ -10,7 +10,9 @@
 // the selection starts leaves the packet waiting for path 0, and a commit
 // after it lets the check leave on path 0, so the outcome must change once
 // as the commit moves later. The commits must fall on every cycle from the
-// report to the check.
+// report to the check. The commit reaches the scheduler with a jitter of a
+// cycle or two, so a distance that the sweep missed is tried again from the
+// offsets next to it.
 task automatic test_retx_commit_each_cycle();
   int              streams[$] = '{0};
   int unsigned     mode_old;
@@ -18,6 +20,10 @@ task automatic test_retx_commit_each_cycle();
   int unsigned     session;
   int              last_offset;
   int              distance[$];
+  int              tried[$];
+  int              plan[$];
+  int              retries;
+  string           spread;
   bit              left[$];
   int              latency;
   int              lowest;
@@ -52,7 +58,10 @@ task automatic test_retx_commit_each_cycle();
 
   latency = -1;
   outcome = "";
-  for (int offset = 0; offset <= last_offset; offset++) begin
+  retries = 0;
+  for (int offset = 0; offset <= last_offset; offset++) plan.push_back(offset);
+  for (int round = 0; round < plan.size(); round++) begin
+    int              offset;
     report_t         reports[$];
     int unsigned     lost;
     int              index;
@@ -63,6 +72,7 @@ task automatic test_retx_commit_each_cycle();
     longint unsigned committed;
     longint unsigned checked;
     bit              early;
+    offset  = plan[round];
     offset_now = offset;
 
     // five packets, the third lost
@@ -98,6 +108,7 @@ task automatic test_retx_commit_each_cycle();
       tb_fail($sformatf("offset %0d: resent on path 0 with no check seen", offset));
     if (early && (latency < 0 || int'(checked - taken) < latency)) latency = int'(checked - taken);
     distance.push_back(int'(longint'(committed) - longint'(taken)));
+    tried.push_back(offset);
     left.push_back(early);
 
     // back to path 0, where the packet must leave
@@ -117,10 +128,34 @@ task automatic test_retx_commit_each_cycle();
     index = queue_report(0, reports[0], 0, cycle);
     wait_report_end(index, ended, 2000);
     repeat (100) @(posedge clk);
+
+    // distances up to the check that the sweep missed, tried again
+    if (round == plan.size() - 1 && latency >= 0 && retries < 4) begin
+      retries++;
+      for (int d = 0; d <= latency; d++) begin
+        bit hit;
+        int near;
+        hit  = 1'b0;
+        near = -1;
+        foreach (distance[i]) begin
+          if (distance[i] == d) hit = 1'b1;
+          if (distance[i] == d - 1 || distance[i] == d + 1) near = tried[i];
+        end
+        if (!hit && near >= 0) begin
+          plan.push_back(near);
+          if (near > 0) plan.push_back(near - 1);
+          plan.push_back(near + 1);
+        end
+      end
+    end
   end
 
   // one change of outcome as the commit moves later
-  $display("NOTE %s: offsets 0 to %0d: %s", current_test, last_offset, outcome);
+  $display("NOTE %s: offsets 0 to %0d and %0d retried: %s", current_test, last_offset,
+           plan.size() - last_offset - 1, outcome);
+  spread = "";
+  foreach (distance[i]) spread = {spread, $sformatf(" %0d:%0d", tried[i], distance[i])};
+  $display("NOTE %s: offset:distance%s", current_test, spread);
   foreach (distance[i])
     foreach (distance[j])
       if (distance[i] < distance[j] && left[i] && !left[j])
