@@ -5,15 +5,15 @@ Jacksnipe-CC protocol models
 1 Models
 ========
 
-Two Rumur models check the report, retransmit and ring protocol at the
+Three Rumur models check the report, retransmit and ring protocol at the
 smallest sizes at which requests collide. ``make model`` turns each model into
 a C verifier with ``rumur``, compiles it with ``cc -O2 -mcx16`` and runs it
 with two threads and a limit of 300 s. A run passes only if the verifier exits
 cleanly, reports no error and prints its completion line. Rumur also counts a
 ``cover`` property that is never reached as an error, so every case listed in
-section 7 is known to occur in the run.
+section 7 or 9.5 is known to occur in the run.
 
-The two models are listed in the table below.
+The three models are listed in the table below.
 
 .. list-table:: Models
    :header-rows: 1
@@ -41,6 +41,15 @@ The two models are listed in the table below.
        slots carry consecutive sequence numbers, a live commit names the
        commit point, every packet being written is live or to be discarded,
        no operation lost, the pipeline can always drain.
+   * - ``model/jsn_retx_pipe.m``
+     - The retransmit scheduler's engine cycle by cycle: choice, the two
+       load stages and execute around the context register, the context,
+       ``N``, record and wait RAMs, the grant register, stamps, the event
+       and close registers and the ports that hold checks.
+     - Loads return the last write, ``N`` in the register is current, a
+       stamp marks only its own record, no re-arm before the departure, no
+       second read, every event names its waiting packet, the engine can
+       always drain.
 
 The message model follows sections 5, 6.3, 6.7, 7 and 9.1 of the
 specification as changed for the full release point, the per-packet
@@ -733,3 +742,6 @@ number of states in which each holds.
   are checked by the unit testbench against its reference model.
 * The pipeline model took 219 s of its 300 s limit on a loaded machine
   (section 6), so a further source of requests will need a smaller model.
+
+9 Retransmit pipeline model
+====================
