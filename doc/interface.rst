@@ -891,7 +891,10 @@ Offset Name              Access Reset Function
 
 A write to ``NEXT_SEQ`` sets the stream's next sequence number, ACK point and
 window base to the value and returns every packet state of the stream to
-idle. It lets software choose the initial sequence number of a stream.
+idle. It lets software choose the initial sequence number of a stream. A
+packet that waits for room in the event queue returns to idle too, and its
+unrecoverable event is withdrawn and never sent, so the stream is served
+again at once while the queue stays full.
 
 A stream mode is written to ``MODE`` and ``MODE_PARITY`` and takes effect
 when 1 is written to the commit bit of ``CTRL``. The write completes once the

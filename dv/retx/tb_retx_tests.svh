@@ -71,7 +71,7 @@ task automatic run_test(string name);
     "lateanswer":  test_late_answer();
     "pathcommit":  test_path_commit();
     "seqfirst":    test_seq_first();
-    "seqwait":     test_seq_wait();
+    "seqwaitheld": test_seq_wait_tokens_held();
     "passedevent": test_passed_event();
     "commitselect": test_commit_select();
     "stampreuse":  test_stamp_reuse();
@@ -537,7 +537,7 @@ endtask
 // A NEXT_SEQ write while a left-ring packet waits for a full event queue
 // returns the packet to idle. The stream is served again at once, and the
 // old packet's event is never sent.
-task automatic test_seq_wait();
+task automatic test_seq_wait_tokens_held();
   longint events;
   hold_tokens = 1;
   setup_stream(4, 1, 0, 16);

@@ -34,7 +34,7 @@ RETX_RUNS := \
   lateanswer:+TEST=lateanswer,+SEED=16 \
   pathcommit:+TEST=pathcommit,+SEED=17 \
   seqfirst:+TEST=seqfirst,+SEED=18 \
-  seqwait:+TEST=seqwait,+SEED=24 \
+  seqwaitheld:+TEST=seqwaitheld,+SEED=24 \
   passedevent:+TEST=passedevent,+SEED=19 \
   commitselect:+TEST=commitselect,+SEED=20 \
   stampreuse:+TEST=stampreuse,+SEED=24 \
