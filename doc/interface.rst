@@ -1218,7 +1218,7 @@ event waits is not closed. Its event is dropped if it has not yet been offered
 to the queue and delivered otherwise. A packet closed because a report showed
 it present sends no event (section 7.6). Every sequence number reaches
 software at most once, and every one that is neither acknowledged nor shown
-present reaches it exactly once. A drop event that finds the
+present reaches it exactly once, unless software writes ``NEXT_SEQ`` while its event waits (section 8.3). A drop event that finds the
 queue full, or that meets an unrecoverable event in the same cycle with one
 entry free, is lost, counted (``EVENTS_LOST``) and sets the sticky overflow
 bit. Drop events never displace unrecoverable events.
