@@ -87,6 +87,28 @@ module jsn_top
 );
 
   // ------------------------------------------------------------------------
+  // Port beats
+  // ------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [IngestDataW-1:0] data;
+    logic [IngestKeepW-1:0] keep;
+    logic                   last;
+    logic [StreamW-1:0]     dest;
+  } ingest_beat_t;
+
+  typedef struct packed {
+    logic [EgressDataW-1:0] data;
+    logic [EgressKeepW-1:0] keep;
+    logic                   last;
+    logic                   user;
+  } stream_beat_t;
+
+  ingest_beat_t ingest_beat;
+  logic         [1:0] report_beat_valid;
+  stream_beat_t report_beat [2];
+
+  // ------------------------------------------------------------------------
   // Reset
   // ------------------------------------------------------------------------
 
@@ -191,6 +213,8 @@ module jsn_top
   logic         [1:0]                            engine_tuser;
   logic                                          engine_ingest_tvalid;
   logic                                          engine_ingest_tready;
+  logic                                          ingest_valid;
+  logic                                          ingest_ready;
   logic         [1:0]                            engine_report_tvalid;
   logic         [1:0]                            engine_report_tready;
   logic         [Cfg.num_ports-1:0] depart_valid;
@@ -372,12 +396,12 @@ module jsn_top
     .time_i            (time_now),
     .cfg_wr_valid_i    (cfg_wr_valid),
     .cfg_wr_i          (cfg_wr),
-    .s_tvalid_i        (engine_ingest_tvalid),
-    .s_tready_o        (engine_ingest_tready),
-    .s_tdata_i         (s_ingest_tdata),
-    .s_tkeep_i         (s_ingest_tkeep),
-    .s_tlast_i         (s_ingest_tlast),
-    .s_tdest_i         (s_ingest_tdest),
+    .s_tvalid_i        (ingest_valid),
+    .s_tready_o        (ingest_ready),
+    .s_tdata_i         (ingest_beat.data),
+    .s_tkeep_i         (ingest_beat.keep),
+    .s_tlast_i         (ingest_beat.last),
+    .s_tdest_i         (ingest_beat.dest),
     .alloc_req_valid_o (alloc_req_valid),
     .alloc_req_ready_i (alloc_req_ready),
     .alloc_req_o       (alloc_req),
@@ -644,12 +668,12 @@ module jsn_top
       .rst_n            (rst_sync_n),
       .cfg_wr_valid_i   (cfg_wr_valid),
       .cfg_wr_i         (cfg_wr),
-      .s_tvalid_i       (engine_report_tvalid[port]),
+      .s_tvalid_i       (report_beat_valid[port]),
       .s_tready_o       (engine_report_tready[port]),
-      .s_tdata_i        (s_report_tdata[port]),
-      .s_tkeep_i        (s_report_tkeep[port]),
-      .s_tlast_i        (s_report_tlast[port]),
-      .s_tuser_i        (s_report_tuser[port]),
+      .s_tdata_i        (report_beat[port].data),
+      .s_tkeep_i        (report_beat[port].keep),
+      .s_tlast_i        (report_beat[port].last),
+      .s_tuser_i        (report_beat[port].user),
       .report_valid_o   (report_valid[port]),
       .report_o         (report[port]),
       .swq_status_o     (swq_status[port]),
@@ -765,6 +789,26 @@ module jsn_top
   axi_addr_t  pin_ar;
   axi_rdata_t pin_r;
 
+  logic                   guard_aw_valid;
+  logic                   guard_aw_ready;
+  axi_addr_t              guard_aw;
+  logic                   guard_w_valid;
+  logic                   guard_w_ready;
+  axi_wdata_t             guard_w;
+  logic                   guard_b_valid;
+  axi_bresp_t             guard_b;
+  logic                   guard_ar_valid;
+  logic                   guard_ar_ready;
+  axi_addr_t              guard_ar;
+  logic                   guard_r_valid;
+  axi_rdata_t             guard_r;
+  logic [1:0]                  guard_tvalid;
+  logic [1:0]                  guard_tready;
+  logic [1:0][EgressDataW-1:0] guard_tdata;
+  logic [1:0][EgressKeepW-1:0] guard_tkeep;
+  logic [1:0]                  guard_tlast;
+  logic [1:0]                  guard_tuser;
+
   jsn_port_guard #(
     .Cfg (Cfg)
   ) u_port_guard (
@@ -775,45 +819,45 @@ module jsn_top
     .e_aw_valid_i      (aw_valid),
     .e_aw_ready_o      (aw_ready),
     .e_aw_i            (aw),
-    .m_aw_valid_o      (m_axi_awvalid),
-    .m_aw_ready_i      (m_axi_awready),
-    .m_aw_o            (pin_aw),
+    .m_aw_valid_o      (guard_aw_valid),
+    .m_aw_ready_i      (guard_aw_ready),
+    .m_aw_o            (guard_aw),
     .e_w_valid_i       (w_valid),
     .e_w_ready_o       (w_ready),
     .e_w_i             (w),
-    .m_w_valid_o       (m_axi_wvalid),
-    .m_w_ready_i       (m_axi_wready),
-    .m_w_o             (pin_w),
+    .m_w_valid_o       (guard_w_valid),
+    .m_w_ready_i       (guard_w_ready),
+    .m_w_o             (guard_w),
     .m_b_valid_i       (m_axi_bvalid),
     .m_b_ready_o       (m_axi_bready),
     .m_b_i             (pin_b),
-    .e_b_valid_o       (b_valid),
+    .e_b_valid_o       (guard_b_valid),
     .e_b_ready_i       (b_ready),
-    .e_b_o             (b),
+    .e_b_o             (guard_b),
     .e_ar_valid_i      (ar_valid),
     .e_ar_ready_o      (ar_ready),
     .e_ar_i            (ar),
-    .m_ar_valid_o      (m_axi_arvalid),
-    .m_ar_ready_i      (m_axi_arready),
-    .m_ar_o            (pin_ar),
+    .m_ar_valid_o      (guard_ar_valid),
+    .m_ar_ready_i      (guard_ar_ready),
+    .m_ar_o            (guard_ar),
     .m_r_valid_i       (m_axi_rvalid),
     .m_r_ready_o       (m_axi_rready),
     .m_r_i             (pin_r),
-    .e_r_valid_o       (r_valid),
+    .e_r_valid_o       (guard_r_valid),
     .e_r_ready_i       (r_ready),
-    .e_r_o             (r),
+    .e_r_o             (guard_r),
     .e_tvalid_i        (engine_tvalid),
     .e_tready_o        (engine_tready),
     .e_tdata_i         (engine_tdata),
     .e_tkeep_i         (engine_tkeep),
     .e_tlast_i         (engine_tlast),
     .e_tuser_i         (engine_tuser),
-    .m_tvalid_o        (m_egress_tvalid),
-    .m_tready_i        (m_egress_tready),
-    .m_tdata_o         (m_egress_tdata),
-    .m_tkeep_o         (m_egress_tkeep),
-    .m_tlast_o         (m_egress_tlast),
-    .m_tuser_o         (m_egress_tuser),
+    .m_tvalid_o        (guard_tvalid),
+    .m_tready_i        (guard_tready),
+    .m_tdata_o         (guard_tdata),
+    .m_tkeep_o         (guard_tkeep),
+    .m_tlast_o         (guard_tlast),
+    .m_tuser_o         (guard_tuser),
     .s_ingest_tvalid_i (s_ingest_tvalid),
     .s_ingest_tready_o (s_ingest_tready),
     .s_ingest_tlast_i  (s_ingest_tlast),
@@ -826,6 +870,134 @@ module jsn_top
     .e_report_tready_i (engine_report_tready),
     .count_o           (guard_count)
   );
+
+  // ------------------------------------------------------------------------
+  // Port registers
+  // ------------------------------------------------------------------------
+
+  // Output channels pass a fall-through skid buffer on the power-on reset,
+  // so AWREADY, WREADY, ARREADY and each egress TREADY load only its
+  // pointers and the guard sees a registered ready. The buffers keep what
+  // they hold across an engine reset, as the guard does.
+  logic port_rst_n;
+
+  jsn_reset_sync u_port_sync (
+    .clk       (clk),
+    .rst_n     (por_n),
+    .test_en_i (1'b0),
+    .rst_n_o   (port_rst_n)
+  );
+
+  jsn_skid #(
+    .T           (axi_addr_t),
+    .FallThrough (1'b1)
+  ) u_aw_skid (
+    .clk       (clk),
+    .rst_n     (port_rst_n),
+    .s_valid_i (guard_aw_valid),
+    .s_ready_o (guard_aw_ready),
+    .s_data_i  (guard_aw),
+    .m_valid_o (m_axi_awvalid),
+    .m_ready_i (m_axi_awready),
+    .m_data_o  (pin_aw)
+  );
+
+  jsn_skid #(
+    .T           (axi_wdata_t),
+    .FallThrough (1'b1)
+  ) u_w_skid (
+    .clk       (clk),
+    .rst_n     (port_rst_n),
+    .s_valid_i (guard_w_valid),
+    .s_ready_o (guard_w_ready),
+    .s_data_i  (guard_w),
+    .m_valid_o (m_axi_wvalid),
+    .m_ready_i (m_axi_wready),
+    .m_data_o  (pin_w)
+  );
+
+  jsn_skid #(
+    .T           (axi_addr_t),
+    .FallThrough (1'b1)
+  ) u_ar_skid (
+    .clk       (clk),
+    .rst_n     (port_rst_n),
+    .s_valid_i (guard_ar_valid),
+    .s_ready_o (guard_ar_ready),
+    .s_data_i  (guard_ar),
+    .m_valid_o (m_axi_arvalid),
+    .m_ready_i (m_axi_arready),
+    .m_data_o  (pin_ar)
+  );
+
+  for (genvar port = 0; port < 2; port++) begin : g_egress_skid
+    stream_beat_t guard_beat;
+    stream_beat_t pin_beat;
+
+    assign guard_beat = '{data: guard_tdata[port], keep: guard_tkeep[port],
+                          last: guard_tlast[port], user: guard_tuser[port]};
+
+    jsn_skid #(
+      .T           (stream_beat_t),
+      .FallThrough (1'b1)
+    ) u_skid (
+      .clk       (clk),
+      .rst_n     (port_rst_n),
+      .s_valid_i (guard_tvalid[port]),
+      .s_ready_o (guard_tready[port]),
+      .s_data_i  (guard_beat),
+      .m_valid_o (m_egress_tvalid[port]),
+      .m_ready_i (m_egress_tready[port]),
+      .m_data_o  (pin_beat)
+    );
+
+    assign m_egress_tdata[port] = pin_beat.data;
+    assign m_egress_tkeep[port] = pin_beat.keep;
+    assign m_egress_tlast[port] = pin_beat.last;
+    assign m_egress_tuser[port] = pin_beat.user;
+  end
+
+  // Input channels are registered behind the guard, on the engine reset, so
+  // a beat taken at the pins reaches the engine one cycle later. The ingest
+  // port has backpressure and passes a skid buffer. The engine is always
+  // ready for B, R and reports out of reset, so one register each is enough.
+  // Their data registers load in every cycle, to keep the valid inputs off
+  // the enables.
+  jsn_skid #(
+    .T        (ingest_beat_t),
+    .LoadIdle (1'b1)
+  ) u_ingest_skid (
+    .clk       (clk),
+    .rst_n     (rst_sync_n),
+    .s_valid_i (engine_ingest_tvalid),
+    .s_ready_o (engine_ingest_tready),
+    .s_data_i  ('{data: s_ingest_tdata, keep: s_ingest_tkeep, last: s_ingest_tlast,
+                  dest: s_ingest_tdest}),
+    .m_valid_o (ingest_valid),
+    .m_ready_i (ingest_ready),
+    .m_data_o  (ingest_beat)
+  );
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      b_valid           <= 1'b0;
+      r_valid           <= 1'b0;
+      report_beat_valid <= '0;
+    end else begin
+      b_valid           <= guard_b_valid && b_ready;
+      r_valid           <= guard_r_valid && r_ready;
+      report_beat_valid <= engine_report_tvalid & engine_report_tready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    b <= guard_b;
+    r <= guard_r;
+    for (int port = 0; port < 2; port++) begin
+      report_beat[port] <= '{data: s_report_tdata[port], keep: s_report_tkeep[port],
+                             last: s_report_tlast[port], user: s_report_tuser[port]};
+    end
+  end
 
   assign m_axi_awid    = pin_aw.id;
   assign m_axi_awaddr  = pin_aw.addr;
@@ -879,6 +1051,11 @@ module jsn_top
   assert property (@(posedge clk) !por_n |-> !s_ingest_tready && !m_axi_awvalid
       && !m_axi_arvalid && !m_axi_wvalid && (s_report_tready == '0) && (m_egress_tvalid == '0))
     else $error("jsn_top: a port is active in reset");
+
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      (b_valid -> b_ready) && (r_valid -> r_ready) &&
+      ((report_beat_valid & ~engine_report_tready) == '0))
+    else $error("jsn_top: registered B, R or report beat not taken");
 
   for (genvar port = 0; port < 2; port++) begin : g_egress_checks
     assert property (@(posedge clk) disable iff (!rst_sync_n)
