@@ -816,48 +816,48 @@ module jsn_top
     .por_n             (por_n),
     .rst_n             (rst_n),
     .engine_rst_n_o    (rst_sync_n),
-    .e_aw_valid_i      (aw_valid),
-    .e_aw_ready_o      (aw_ready),
-    .e_aw_i            (aw),
-    .m_aw_valid_o      (guard_aw_valid),
-    .m_aw_ready_i      (guard_aw_ready),
-    .m_aw_o            (guard_aw),
-    .e_w_valid_i       (w_valid),
-    .e_w_ready_o       (w_ready),
-    .e_w_i             (w),
-    .m_w_valid_o       (guard_w_valid),
-    .m_w_ready_i       (guard_w_ready),
-    .m_w_o             (guard_w),
+    .e_aw_valid_i      (guard_aw_valid),
+    .e_aw_ready_o      (guard_aw_ready),
+    .e_aw_i            (guard_aw),
+    .m_aw_valid_o      (m_axi_awvalid),
+    .m_aw_ready_i      (m_axi_awready),
+    .m_aw_o            (pin_aw),
+    .e_w_valid_i       (guard_w_valid),
+    .e_w_ready_o       (guard_w_ready),
+    .e_w_i             (guard_w),
+    .m_w_valid_o       (m_axi_wvalid),
+    .m_w_ready_i       (m_axi_wready),
+    .m_w_o             (pin_w),
     .m_b_valid_i       (m_axi_bvalid),
     .m_b_ready_o       (m_axi_bready),
     .m_b_i             (pin_b),
     .e_b_valid_o       (guard_b_valid),
     .e_b_ready_i       (b_ready),
     .e_b_o             (guard_b),
-    .e_ar_valid_i      (ar_valid),
-    .e_ar_ready_o      (ar_ready),
-    .e_ar_i            (ar),
-    .m_ar_valid_o      (guard_ar_valid),
-    .m_ar_ready_i      (guard_ar_ready),
-    .m_ar_o            (guard_ar),
+    .e_ar_valid_i      (guard_ar_valid),
+    .e_ar_ready_o      (guard_ar_ready),
+    .e_ar_i            (guard_ar),
+    .m_ar_valid_o      (m_axi_arvalid),
+    .m_ar_ready_i      (m_axi_arready),
+    .m_ar_o            (pin_ar),
     .m_r_valid_i       (m_axi_rvalid),
     .m_r_ready_o       (m_axi_rready),
     .m_r_i             (pin_r),
     .e_r_valid_o       (guard_r_valid),
     .e_r_ready_i       (r_ready),
     .e_r_o             (guard_r),
-    .e_tvalid_i        (engine_tvalid),
-    .e_tready_o        (engine_tready),
-    .e_tdata_i         (engine_tdata),
-    .e_tkeep_i         (engine_tkeep),
-    .e_tlast_i         (engine_tlast),
-    .e_tuser_i         (engine_tuser),
-    .m_tvalid_o        (guard_tvalid),
-    .m_tready_i        (guard_tready),
-    .m_tdata_o         (guard_tdata),
-    .m_tkeep_o         (guard_tkeep),
-    .m_tlast_o         (guard_tlast),
-    .m_tuser_o         (guard_tuser),
+    .e_tvalid_i        (guard_tvalid),
+    .e_tready_o        (guard_tready),
+    .e_tdata_i         (guard_tdata),
+    .e_tkeep_i         (guard_tkeep),
+    .e_tlast_i         (guard_tlast),
+    .e_tuser_i         (guard_tuser),
+    .m_tvalid_o        (m_egress_tvalid),
+    .m_tready_i        (m_egress_tready),
+    .m_tdata_o         (m_egress_tdata),
+    .m_tkeep_o         (m_egress_tkeep),
+    .m_tlast_o         (m_egress_tlast),
+    .m_tuser_o         (m_egress_tuser),
     .s_ingest_tvalid_i (s_ingest_tvalid),
     .s_ingest_tready_o (s_ingest_tready),
     .s_ingest_tlast_i  (s_ingest_tlast),
@@ -875,31 +875,24 @@ module jsn_top
   // Port registers
   // ------------------------------------------------------------------------
 
-  // Output channels pass a fall-through skid buffer on the power-on reset,
-  // so AWREADY, WREADY, ARREADY and each egress TREADY load only its
-  // pointers and the guard sees a registered ready. The buffers keep what
-  // they hold across an engine reset, as the guard does.
-  logic port_rst_n;
-
-  jsn_reset_sync u_port_sync (
-    .clk       (clk),
-    .rst_n     (por_n),
-    .test_en_i (1'b0),
-    .rst_n_o   (port_rst_n)
-  );
-
+  // Output channels pass a fall-through skid buffer between the engine and
+  // the guard, so the ready inputs load only its pointers and the guard's
+  // handshake state, and the engine sees a registered ready. An empty buffer
+  // adds no cycle. The buffers are on the engine reset. A beat of theirs
+  // that waits at the pins is copied by the guard, and the rest has never
+  // been presented, so the guard owes nothing for it.
   jsn_skid #(
     .T           (axi_addr_t),
     .FallThrough (1'b1)
   ) u_aw_skid (
     .clk       (clk),
-    .rst_n     (port_rst_n),
-    .s_valid_i (guard_aw_valid),
-    .s_ready_o (guard_aw_ready),
-    .s_data_i  (guard_aw),
-    .m_valid_o (m_axi_awvalid),
-    .m_ready_i (m_axi_awready),
-    .m_data_o  (pin_aw)
+    .rst_n     (rst_sync_n),
+    .s_valid_i (aw_valid),
+    .s_ready_o (aw_ready),
+    .s_data_i  (aw),
+    .m_valid_o (guard_aw_valid),
+    .m_ready_i (guard_aw_ready),
+    .m_data_o  (guard_aw)
   );
 
   jsn_skid #(
@@ -907,13 +900,13 @@ module jsn_top
     .FallThrough (1'b1)
   ) u_w_skid (
     .clk       (clk),
-    .rst_n     (port_rst_n),
-    .s_valid_i (guard_w_valid),
-    .s_ready_o (guard_w_ready),
-    .s_data_i  (guard_w),
-    .m_valid_o (m_axi_wvalid),
-    .m_ready_i (m_axi_wready),
-    .m_data_o  (pin_w)
+    .rst_n     (rst_sync_n),
+    .s_valid_i (w_valid),
+    .s_ready_o (w_ready),
+    .s_data_i  (w),
+    .m_valid_o (guard_w_valid),
+    .m_ready_i (guard_w_ready),
+    .m_data_o  (guard_w)
   );
 
   jsn_skid #(
@@ -921,40 +914,40 @@ module jsn_top
     .FallThrough (1'b1)
   ) u_ar_skid (
     .clk       (clk),
-    .rst_n     (port_rst_n),
-    .s_valid_i (guard_ar_valid),
-    .s_ready_o (guard_ar_ready),
-    .s_data_i  (guard_ar),
-    .m_valid_o (m_axi_arvalid),
-    .m_ready_i (m_axi_arready),
-    .m_data_o  (pin_ar)
+    .rst_n     (rst_sync_n),
+    .s_valid_i (ar_valid),
+    .s_ready_o (ar_ready),
+    .s_data_i  (ar),
+    .m_valid_o (guard_ar_valid),
+    .m_ready_i (guard_ar_ready),
+    .m_data_o  (guard_ar)
   );
 
   for (genvar port = 0; port < 2; port++) begin : g_egress_skid
+    stream_beat_t engine_beat;
     stream_beat_t guard_beat;
-    stream_beat_t pin_beat;
 
-    assign guard_beat = '{data: guard_tdata[port], keep: guard_tkeep[port],
-                          last: guard_tlast[port], user: guard_tuser[port]};
+    assign engine_beat = '{data: engine_tdata[port], keep: engine_tkeep[port],
+                           last: engine_tlast[port], user: engine_tuser[port]};
 
     jsn_skid #(
       .T           (stream_beat_t),
       .FallThrough (1'b1)
     ) u_skid (
       .clk       (clk),
-      .rst_n     (port_rst_n),
-      .s_valid_i (guard_tvalid[port]),
-      .s_ready_o (guard_tready[port]),
-      .s_data_i  (guard_beat),
-      .m_valid_o (m_egress_tvalid[port]),
-      .m_ready_i (m_egress_tready[port]),
-      .m_data_o  (pin_beat)
+      .rst_n     (rst_sync_n),
+      .s_valid_i (engine_tvalid[port]),
+      .s_ready_o (engine_tready[port]),
+      .s_data_i  (engine_beat),
+      .m_valid_o (guard_tvalid[port]),
+      .m_ready_i (guard_tready[port]),
+      .m_data_o  (guard_beat)
     );
 
-    assign m_egress_tdata[port] = pin_beat.data;
-    assign m_egress_tkeep[port] = pin_beat.keep;
-    assign m_egress_tlast[port] = pin_beat.last;
-    assign m_egress_tuser[port] = pin_beat.user;
+    assign guard_tdata[port] = guard_beat.data;
+    assign guard_tkeep[port] = guard_beat.keep;
+    assign guard_tlast[port] = guard_beat.last;
+    assign guard_tuser[port] = guard_beat.user;
   end
 
   // Input channels are registered behind the guard, on the engine reset, so
