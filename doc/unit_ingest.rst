@@ -23,7 +23,7 @@ acts on it.
 
 .. code-block:: text
 
-   s_t*  --> classify (0) --+--> staging buffer (jsn_ingest_stage) --> w_o
+   s_t*  --> classify (0) --+--> push register (1) --> staging buffer --> w_o
                             |                                ^
                             |                                | descriptor beat
                             +--> checksum tree (1, 2) --> accumulator
@@ -134,9 +134,14 @@ from the first beat. Protocol errors are not checked inside a discarded
 transfer, so a disabled transfer is counted once, as disabled only. A
 transfer with several errors is counted once.
 
-The classification is combinational from the ingest ports to the staging
-RAM write enable, the checksum input register and the record writes, so the
-input delay of the ingest port counts against this path.
+The classification is combinational from the ingest ports to the push
+register in front of the staging buffer, the checksum input register and the
+record writes. The ports come from the ingest skid buffer in ``jsn_top``
+(interface specification, section 2.3), so no port input delay counts
+against these paths. The push register holds the beat, the index of its
+last byte and the push flag for one cycle, which keeps the classification
+off the RAM's bit mask, address and enable. The data and the index load with
+every accepted beat, so only the flag waits on the checks.
 
 A beat that opens a packet takes the next free record, stores the stream and
 ``time_i.tod`` of that cycle as the sample time, and raises the allocation
@@ -198,8 +203,10 @@ A beat's ``tkeep`` is contiguous from byte 0 once it has passed the
 classification, so only the index of its last byte is kept (6 bits, in flops
 indexed by beat). ``wstrb`` is rebuilt from it.
 
-A written beat reaches the head queue three cycles after it is accepted when
-it is odd or flushed. The burst scheduler still loads an AW only when every
+A written beat is pushed into the staging buffer one cycle after it is
+accepted and reaches the head queue four cycles after it is accepted when it
+is odd or flushed. The staging buffer's fill level counts a beat from its
+accept cycle, so the push register needs no room of its own. The burst scheduler still loads an AW only when every
 beat of the burst is staged, and the W stage loads a payload beat only when
 it is at the head, so W can wait up to three cycles for the staging buffer
 but never for the source.
@@ -339,7 +346,7 @@ The results below were measured by ``make test-ingest`` with 32 staged beats
    * - 8,192-byte segments, no backpressure, 26-cycle responses, beats
        accepted in 10,000 cycles after 6,000 cycles
      - 128/129 - 0.002 (0.99025) beats per cycle
-     - 0.99230 beats per cycle (0.99840 with 128 staged beats, seed 4)
+     - 0.99840 beats per cycle (also with 128 staged beats, seed 4)
    * - 8,192-byte segments, source valid 61% of cycles (about 20 Gb/s),
        26-cycle responses
      - No cycle with ``s_tready_o`` low

@@ -15,10 +15,18 @@ pins, and while the engine is in reset it drives the pins itself until every
 owed transfer is complete. It then releases the engine reset.
 
 In normal operation every channel passes through combinational multiplexers,
-and the guard adds no cycle and no backpressure. The multiplexers switch to
-the guard when the engine reset is asserted. Only the valid and ready signals
-of the ingest and report ports pass the guard, and their data go straight to
-the engine.
+and the guard adds no cycle. Its only backpressure holds an engine W beat
+until the burst it belongs to is open (section 3). The multiplexers switch
+to the guard when the engine reset is asserted. Only the valid and ready
+signals of the ingest and report ports pass the guard, and their data go
+to the engine's port registers.
+
+The engine side of the guard is registered in ``jsn_top`` (interface
+specification, section 2.3). AW, W, AR and each egress port reach the guard
+through a fall-through skid buffer on the engine reset, so ``e_*_ready_o``
+loads only the buffer's pointers. The B, R, ingest and report channels
+leave the guard into registers on the engine reset. The guard itself stays
+on the pins, so every rule of sections 4 to 6 holds at the pins.
 
 2 Ports
 =======
@@ -73,16 +81,19 @@ Ingress open          1 bit per ingress port      Beat taken without TLAST
 
 A burst enters the open-burst FIFO in the first cycle its AW is valid, not
 at the AW handshake, because the engine may send W beats before AWREADY. The
-engine presents each AW no later than its first W beat (``a_aw_before_w``),
-and the guard checks that the engine's WLAST falls where the burst length
-puts it (``a_wlast_position``). The ingest unit has at most five bursts open
+skid buffer in front of AW can hold a request back while the W buffer
+passes the beats of that burst, so an engine W beat is neither presented nor
+taken while no burst is open. The guard checks that each W beat it presents
+has its burst open (``a_aw_before_w``) and that the engine's WLAST falls
+where the burst length puts it (``a_wlast_position``). The ingest unit has at most five bursts open
 and 160 write responses outstanding, so the FIFO depth of 8 and the 8-bit
 count leave margin.
 
-The AW, AR, W and egress capture registers load only in the first cycle that
-a request or beat waits for ready. The engine holds it stable from then on
-(``a_engine_*_stable``), so the register holds what the pins show without
-loading again. A beat that is taken without waiting is never copied.
+The AR, W and egress capture registers load in every cycle in which the
+engine presents a request or beat and none waits, and the AW register in the
+first cycle of each request. Once a request or beat waits, the engine holds
+it stable (``a_engine_*_stable``) and the register holds what the pins show
+without loading again. No ready input reaches a load enable.
 
 4 Engine reset
 ==============
@@ -200,7 +211,7 @@ the counters and counts nothing.
   so only the select is on that path. A pending AW, AR, W or egress beat has
   the same value on both sides, and the pins do not change in that cycle.
 * The guard relies on the engine to hold a pending AW, AR, W or egress beat
-  stable, on AW no later than its W beats and on at most 8 bursts open.
+  stable and on at most 8 bursts open.
   Assertions check each of these. A beat changed by the engine while it
   waits would leave the copy stale, and the pins would show the first value
   after a reset.
@@ -228,17 +239,15 @@ Engine reset flop                 1         Synchronized ``rst_n`` and ``por_n``
 Reset synchronizers               2 x 2     ``por_n``, and ``rst_n`` with ``por_n``
 ================================= ========= ===========================================
 
-The W and egress capture registers load only when a beat starts to wait,
-not in every cycle that the engine presents one. The engine's data then
-reach 1,157 flop inputs without toggling them while the neighbours are
-ready, so the registers cost clock and data power only under backpressure.
-The price is the load enable, which is a function of ``m_w_ready_i`` and
-``m_tready_i``. Each of these ready inputs fans out to the enables of 577
-or 290 flops, after its 4.0 ns input delay, which leaves about 11 ns for a
-buffer tree of a few stages. Loading in every valid cycle would take the
-ready inputs off the enables but would toggle the registers with every
-beat, at about 60% of cycles on W at full load. The registers have no
-reset, because the stall flags decide whether their contents are shown.
+The W and egress capture registers load with every beat that the engine
+presents while none waits. Their enables are functions of flops and of the
+engine's valid, so ``m_w_ready_i`` and ``m_tready_i`` reach only the stall
+flags, the burst and frame tracking and the counter enables, about 20 flops
+for W and 3 for each egress port. The price is power. The registers toggle
+with every beat, at about 60% of cycles on W at full load, where loading only
+under backpressure would have needed the ready input on the enables of 577
+or 290 flops. The registers have no reset, because the stall flags decide
+whether their contents are shown.
 
 The guard side of every multiplexer is driven from flops, so the path from
 ``rst_n`` to the pins passes only the reset synchronizer's asynchronous
@@ -263,7 +272,7 @@ while the guard is in power-on reset.
 ============================ =================================================================
 Assertion                    Checks
 ============================ =================================================================
-``a_aw_before_w``            An engine W beat has a burst open or presented in the same cycle
+``a_aw_before_w``            A W beat at the pins has a burst open or presented in the same cycle
 ``a_wlast_position``         The engine's WLAST ends the burst of its AW
 ``a_aw_len``                 Bursts of at most 16 beats
 ``a_engine_aw_stable``       The engine holds a pending AW stable

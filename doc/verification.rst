@@ -1397,10 +1397,10 @@ Proof            Module                      Property                           
                                              ``EVENT_HI`` read that its position gives,
                                              with its content. A drop event not
                                              queued adds one to ``EVENTS_LOST``
-``regs``         ``jsn_regs``                ``PREADY`` is low for at most 52 cycles in  abc bmc3  60 cycles
-                                             a row, and a ``CTRL`` write with the
-                                             commit bit holds it low for at most 20
-                                             cycles beyond the buffer manager's wait
+``regs``         ``jsn_regs``                An access has at most 53 wait states,       abc bmc3  60 cycles
+                                             and a ``CTRL`` write with the commit bit
+                                             has at most 21 beyond the buffer
+                                             manager's wait
 ``dram_rd``      ``jsn_dram_rd``             Payload word ``i`` of a frame is presented  smtbmc    Held out
                                              as beats ``2i`` and ``2i + 1`` of that                   (24 cycles
                                              frame, after it returned and with its                    set)
@@ -1478,6 +1478,10 @@ Task                                Result Time (s)
 ``formal_report_fifo_prove``        PASS   89
 ``formal_report_fifo_cover``        PASS   7
 =================================== ====== =================
+
+The two ``regs`` tasks were run again on their own after the APB request
+register was added, with the wait-state property of section 1400's table
+(``make formal FORMAL_PROOFS=regs``). Both pass, in 20 s and 7 s.
 
 The ``dram_rd`` proof is held out. At the formal size ``yosys-smtbmc`` with
 Boolector did not finish the first BMC step in 39 minutes. Its property
