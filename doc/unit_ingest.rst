@@ -143,6 +143,17 @@ last byte and the push flag for one cycle, which keeps the classification
 off the RAM's bit mask, address and enable. The data and the index load with
 every accepted beat, so only the flag waits on the checks.
 
+The unit was synthesized alone at full size with the flow's configuration
+(``syn/config.mk`` with ``JSN_UNIT=jsn_ingest``, stopped after synthesis)
+and its netlist timed with ``sta`` at the slow corner as ``syn/synth.mk``
+does, before placement and with the 4.0 ns port delays of
+``syn/constraints.sdc``. The worst path from ``s_tkeep_i`` ends at the close
+length register with 4.2 ns of slack. The worst path to the RAM's bit mask
+(-6.6 ns) starts at ``w_ready_i`` and ends on an unbuffered net of 513 loads,
+and the worst path of the unit (-15.3 ns) runs from the head queue pointer,
+an unbuffered net of 523 loads, to ``w_o``. Both nets are buffered only at
+placement, which was not run.
+
 A beat that opens a packet takes the next free record, stores the stream and
 ``time_i.tod`` of that cycle as the sample time, and raises the allocation
 request from the next cycle.
