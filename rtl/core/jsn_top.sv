@@ -95,6 +95,7 @@ module jsn_top
     logic [IngestKeepW-1:0] keep;
     logic                   last;
     logic [StreamW-1:0]     dest;
+    logic [TimeW-1:0]       tod;
   } ingest_beat_t;
 
   typedef struct packed {
@@ -105,6 +106,7 @@ module jsn_top
   } stream_beat_t;
 
   ingest_beat_t ingest_beat;
+  time_t        ingest_time;
   logic         [1:0] report_beat_valid;
   stream_beat_t report_beat [2];
 
@@ -393,7 +395,7 @@ module jsn_top
   ) u_ingest (
     .clk               (gate_clk[GateIngest]),
     .rst_n             (rst_sync_n),
-    .time_i            (time_now),
+    .time_i            (ingest_time),
     .cfg_wr_valid_i    (cfg_wr_valid),
     .cfg_wr_i          (cfg_wr),
     .s_tvalid_i        (ingest_valid),
@@ -965,11 +967,18 @@ module jsn_top
     .s_valid_i (engine_ingest_tvalid),
     .s_ready_o (engine_ingest_tready),
     .s_data_i  ('{data: s_ingest_tdata, keep: s_ingest_tkeep, last: s_ingest_tlast,
-                  dest: s_ingest_tdest}),
+                  dest: s_ingest_tdest, tod: time_now.tod}),
     .m_valid_o (ingest_valid),
     .m_ready_i (ingest_ready),
     .m_data_o  (ingest_beat)
   );
+
+  // A beat carries the time of day of its handshake at the port, so the
+  // sample time does not depend on how long the beat waits in the buffer
+  always_comb begin
+    ingest_time     = time_now;
+    ingest_time.tod = ingest_beat.tod;
+  end
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
