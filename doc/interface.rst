@@ -181,7 +181,9 @@ Egress ``tready``           Two-entry fall-through skid buffer     0
 =========================== ====================================== ============
 
 The engine is always ready for report, B and R beats, so their ready outputs
-are not delayed. The ingest buffer has room for two beats, and ``tready`` is
+are not delayed. Each ingest beat carries the time of day of its handshake
+at the port through the buffer, so the sample time of section 3.2 does not
+depend on how long a beat waits there. The ingest buffer has room for two beats, and ``tready`` is
 high while it has room. A fall-through buffer passes a request or beat to
 the pins in the cycle the engine presents it while the buffer is empty, and
 holds it for one cycle more while the pins have backpressure. Its contents

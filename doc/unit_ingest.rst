@@ -155,7 +155,8 @@ an unbuffered net of 523 loads, to ``w_o``. Both nets are buffered only at
 placement, which was not run.
 
 A beat that opens a packet takes the next free record, stores the stream and
-``time_i.tod`` of that cycle as the sample time, and raises the allocation
+``time_i.tod`` of that cycle as the sample time (in ``jsn_top`` the time of
+day of the beat's handshake at the port, carried by the ingest buffer), and raises the allocation
 request from the next cycle.
 
 4.2 Payload checksum
