@@ -366,12 +366,17 @@ Test                        Content
 
 The tests run in the order of the table, except that ``por_only`` runs last.
 All twelve tests pass for seeds 1, 2 and 3 (``make test-port_guard``, 38 PASS
-lines with the two lint lines). For seed 1 the run counted 258 engine resets,
-38 AW and 38 AR requests completed by the guard, 4,751 W beats sent with zero
-strobes, 307 abort beats, 537 discarded transfers (40 of them ending after
-the release), 90 held W beats (11 of them last in their burst) and 138 held
-egress beats (33 with TLAST, 6 with TUSER). The counters were compared in
-54,643 cycles. The ``cover`` lines of the log give these per seed.
+lines with the two lint lines) on the guard with the W hold for an open
+burst and the copy enables without the ready inputs. For seed 1 the run
+counted 258 engine resets, 38 AW and 53 AR requests completed by the guard,
+4,621 W beats sent with zero strobes, 318 abort beats, 527 discarded
+transfers (41 of them ending after the release), 89 held W beats (15 of them
+last in their burst) and 126 held egress beats (31 with TLAST, 8 with
+TUSER). The counters were compared in 53,566 cycles. The ``cover`` lines of
+the log give these per seed. The testbench's engine stand-in presents each
+AW in the cycle of its first W beat, so the W hold for an open burst is not
+exercised here. It is exercised at the top level, where the skid buffer in
+front of AW can hold a request back.
 
 The stalled-beat tests and the strict stability checks were first run
 against the guard that replaced a pending beat: 10 of the 11 tests of that
