@@ -375,8 +375,8 @@ last in their burst) and 126 held egress beats (31 with TLAST, 8 with
 TUSER). The counters were compared in 53,566 cycles. The ``cover`` lines of
 the log give these per seed. The testbench's engine stand-in presents each
 AW in the cycle of its first W beat, so the W hold for an open burst is not
-exercised here. It is exercised at the top level, where the skid buffer in
-front of AW can hold a request back.
+exercised here. At the top level the skid buffer in front of AW can hold a
+request back, but no test checks that this case occurs.
 
 The stalled-beat tests and the strict stability checks were first run
 against the guard that replaced a pending beat: 10 of the 11 tests of that
