@@ -242,8 +242,9 @@ Reset synchronizers               2 x 2     ``por_n``, and ``rst_n`` with ``por_
 The W and egress capture registers load with every beat that the engine
 presents while none waits. Their enables are functions of flops and of the
 engine's valid, so ``m_w_ready_i`` and ``m_tready_i`` reach only the stall
-flags, the burst and frame tracking and the counter enables, about 20 flops
-for W and 3 for each egress port. The price is power. The registers toggle
+flags, the burst and frame tracking and the guard counters. In the netlist of
+section 10 the ready inputs end at 76 flop inputs for W, 66 for each egress
+port, 41 for AW and 49 for AR, of which 64, 64, 32 and 32 are counter bits. The price is power. The registers toggle
 with every beat, at about 60% of cycles on W at full load, where loading only
 under backpressure would have needed the ready input on the enables of 577
 or 290 flops. The registers have no reset, because the stall flags decide
@@ -254,13 +255,14 @@ The guard side of every multiplexer is driven from flops, so the path from
 clear, the engine reset flop and the final select.
 
 The remaining logic is multiplexers, small comparisons and the counter
-incrementers. The longest paths are from the open-burst FIFO head through the
-WLAST comparison to ``m_w_o``, and from ``m_b_ready_i``, ``m_r_ready_i`` and
-the ready inputs through the counter enables, which are short for a 64 MHz
-cycle. A Yosys run by hand (``read_slang`` with ``SYNTHESIS`` defined,
-``proc``, ``check -assert``, generic ``synth``) reported no latch and no
-problem and 6,631 generic cells with 1,798 flops, of which 1,293 have no
-reset. No timing analysis in IHP SG13G2 has been run on the unit.
+incrementers. The unit was synthesized alone at full size with the flow's
+configuration (``syn/config.mk`` with ``JSN_UNIT=jsn_port_guard``, stopped
+after synthesis, 8,208 cells) and its netlist timed with ``sta`` at the slow
+corner as ``syn/synth.mk`` does, before placement and with the 4.0 ns port
+delays of ``syn/constraints.sdc``. Every path meets timing. The worst has
+6.66 ns of slack and runs from ``e_aw_i`` through the head burst length and
+the WLAST comparison to ``m_w_o``. The worst path from a ready input to a
+flop ends at a guard counter with 9.2 ns of slack.
 
 11 Assertions
 =============
