@@ -261,8 +261,8 @@ after synthesis, 8,208 cells) and its netlist timed with ``sta`` at the slow
 corner as ``syn/synth.mk`` does, before placement and with the 4.0 ns port
 delays of ``syn/constraints.sdc``. Every path meets timing. The worst has
 6.66 ns of slack and runs from ``e_aw_i`` through the head burst length and
-the WLAST comparison to ``m_w_o``. The worst path from a ready input to a
-flop ends at a guard counter with 9.2 ns of slack.
+the WLAST comparison to ``m_w_o``. The worst path to a flop ends at a guard
+counter with 9.2 ns of slack, and the worst from ``m_w_ready_i`` has 9.3 ns.
 
 11 Assertions
 =============
