@@ -877,8 +877,8 @@ module jsn_top
   // Port registers
   // ------------------------------------------------------------------------
 
-  // Output channels pass a fall-through skid buffer between the engine and
-  // the guard, so the ready inputs load only its pointers and the guard's
+  // AW, W and AR pass a fall-through skid buffer between the engine and the
+  // guard, so the ready inputs load only its pointers and the guard's
   // handshake state, and the engine sees a registered ready. An empty buffer
   // adds no cycle. The buffers are on the engine reset. A beat of theirs
   // that waits at the pins is copied by the guard, and the rest has never
@@ -925,32 +925,14 @@ module jsn_top
     .m_data_o  (guard_ar)
   );
 
-  for (genvar port = 0; port < 2; port++) begin : g_egress_skid
-    stream_beat_t engine_beat;
-    stream_beat_t guard_beat;
-
-    assign engine_beat = '{data: engine_tdata[port], keep: engine_tkeep[port],
-                           last: engine_tlast[port], user: engine_tuser[port]};
-
-    jsn_skid #(
-      .T           (stream_beat_t),
-      .FallThrough (1'b1)
-    ) u_skid (
-      .clk       (clk),
-      .rst_n     (rst_sync_n),
-      .s_valid_i (engine_tvalid[port]),
-      .s_ready_o (engine_tready[port]),
-      .s_data_i  (engine_beat),
-      .m_valid_o (guard_tvalid[port]),
-      .m_ready_i (guard_tready[port]),
-      .m_data_o  (guard_beat)
-    );
-
-    assign guard_tdata[port] = guard_beat.data;
-    assign guard_tkeep[port] = guard_beat.keep;
-    assign guard_tlast[port] = guard_beat.last;
-    assign guard_tuser[port] = guard_beat.user;
-  end
+  // Egress ports have no buffer. The departure time is that of the MAC's
+  // handshake of the first beat, which the framer must see.
+  assign guard_tvalid  = engine_tvalid;
+  assign engine_tready = guard_tready;
+  assign guard_tdata   = engine_tdata;
+  assign guard_tkeep   = engine_tkeep;
+  assign guard_tlast   = engine_tlast;
+  assign guard_tuser   = engine_tuser;
 
   // Input channels are registered behind the guard, on the engine reset, so
   // a beat taken at the pins reaches the engine one cycle later. The ingest
