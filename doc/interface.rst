@@ -177,7 +177,7 @@ APB request                 One register                           1 wait state
 ``tod_ns``                  One register in the time base          1
 ``awready``, ``wready``     Two-entry fall-through skid buffer     0
 ``arready``                 Two-entry fall-through skid buffer     0
-Egress ``tready``           Two-entry fall-through skid buffer     0
+Egress ``tready``           None                                   0
 =========================== ====================================== ============
 
 The engine is always ready for report, B and R beats, so their ready outputs
@@ -188,7 +188,9 @@ high while it has room. A fall-through buffer passes a request or beat to
 the pins in the cycle the engine presents it while the buffer is empty, and
 holds it for one cycle more while the pins have backpressure. Its contents
 are lost at an engine reset, except a beat that waits at the pins, which
-the port guard holds as in section 2.2.
+the port guard holds as in section 2.2. The egress ports have no buffer,
+because the departure time of section 6.4 is that of the MAC's handshake,
+which the framer must see in the cycle it happens.
 
 The ingest segmenter registers the result of its beat checks before the
 beat is written to its staging buffer, which adds one cycle from the

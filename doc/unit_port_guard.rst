@@ -22,9 +22,9 @@ signals of the ingest and report ports pass the guard, and their data go
 to the engine's port registers.
 
 The engine side of the guard is registered in ``jsn_top`` (interface
-specification, section 2.3). AW, W, AR and each egress port reach the guard
-through a fall-through skid buffer on the engine reset, so ``e_*_ready_o``
-loads only the buffer's pointers. The B, R, ingest and report channels
+specification, section 2.3). AW, W and AR reach the guard through a
+fall-through skid buffer on the engine reset, so ``e_*_ready_o`` loads only
+the buffer's pointers. The egress ports connect the framers directly. The B, R, ingest and report channels
 leave the guard into registers on the engine reset. The guard itself stays
 on the pins, so every rule of sections 4 to 6 holds at the pins.
 
