@@ -197,7 +197,7 @@ beat is written to its staging buffer, which adds one cycle from the
 ingest port to the first W beat of a packet. A report's last beat therefore
 reaches the retransmit scheduler one cycle later than without the port
 register, and a retransmission's read data reach the framer one cycle later.
-Both cycles count within the 64 cycles of section 7.7.
+Both cycles count against the 64 cycles of section 7.7.
 
 3 Ingest
 ========

@@ -741,8 +741,8 @@ Payload rate, port 0, 64 streams   10 Gb/s                10.0086 Gb/s         `
 Payload rate, port 1, 64 streams   10 Gb/s                10.0164 Gb/s         ``make measure-throughput-64``
 Departure offsets, 64 streams      within 260 cycles      81 of 640 beyond,    ``make measure-throughput-64``
                                                           worst 383.7 (missed)
-Retransmission latency, port free  89.6 cycles            86 cycles            ``make measure-retx-latency``
-Added retransmission wait, both    none                   13 cycles            ``make measure-retx-latency``
+Retransmission latency, port free  89.6 cycles            90 cycles (missed)   ``make measure-retx-latency``
+Added retransmission wait, both    none                   12 cycles            ``make measure-retx-latency``
 ports at 10 Gb/s
 ================================== ====================== ==================== ==============================
 
@@ -770,8 +770,9 @@ cycles), 89.6 cycles, and the memory model returns reads after 26 cycles.
 In its second part two 8 KB streams per port add 10 Gb/s of payload on each
 port, and the worst added wait over the first part is printed separately,
 without a target. The port-free figure is the worst of 20 retransmissions,
-and the added wait compares the worst of 18 under load (99 cycles, mean
-64.9) with it.
+and the added wait compares the worst of 18 under load (102 cycles, mean
+66.6) with it. With the report and R port registers the port-free figure
+rose from 86 to 90 cycles.
 
 The throughput tests measure new data only, without retransmissions, parity
 or 2% loss. Their streams are
