@@ -472,6 +472,7 @@ package jsn_bufmgr_ref_pkg;
           drop_event.kind   = EvDropOldest;
           drop_event.stream = StreamW'(s);
           drop_event.number = st.send;
+          drop_event.count  = EventCountW'(1);
           st.send++;
           st.move_tail(st.tail + 1);
           st.unsent_notes--;

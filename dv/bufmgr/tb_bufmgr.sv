@@ -604,7 +604,7 @@ module tb_bufmgr;
           if (note) expect_note.push_back('{stream: StreamW'(item.stream), dropped: 1'b0});
           if (drop_write)
             expect_event.push_back('{kind: EvDropWrite, stream: StreamW'(item.stream),
-                                   number: item.slot});
+                                   number: item.slot, count: EventCountW'(1)});
         end
       end
 
