@@ -135,6 +135,10 @@ module jsn_formal_events
   assert property (@(posedge clk) disable iff (!rst_n) leaves |-> head == event_q)
   else $error("jsn_formal_events: event read out of order or changed");
 
+  a_formal_head_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) inside_q |-> head_valid)
+  else $error("jsn_formal_events: queued event not valid at the head of the queue");
+
   a_formal_lost_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
                    start_drop && !drop_accept |=> lost_count == $past(lost_count) + 32'd1)
