@@ -16,13 +16,37 @@ NPROC       ?= $(shell nproc)
 
 # With COVERAGE=1 every testbench is built with line and user coverage and
 # every run writes its own data file, so the tests of make test also give
-# make coverage. Use a build folder of its own, because make does not track
-# the flags of an existing build.
+# make coverage.
 COVERAGE           ?= 0
 COVERAGE_DIR       := $(BUILD)/coverage/runs
 COVERAGE_OUT       := $(BUILD)/coverage
 VERILATOR_COVERAGE := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 coverage_file       = +verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat
+
+# A testbench is rebuilt when COVERAGE changes, because every binary depends
+# on this file, which is rewritten only then. make ci sets COVERAGE for its
+# targets and leaves the file alone.
+COVERAGE_STAMP     := $(BUILD)/coverage.flag
+ifneq ($(MAKECMDGOALS),ci)
+$(shell mkdir -p $(BUILD); [[ "$$(cat $(COVERAGE_STAMP) 2>/dev/null)" == "$(COVERAGE)" ]] || \
+  echo "$(COVERAGE)" > $(COVERAGE_STAMP))
+endif
+
+# --------------------------------------------------------------------------
+# Single cases
+# --------------------------------------------------------------------------
+
+# make test-<unit> CASE=<name> runs one case of the unit and builds only the
+# testbench it needs. Every unit.mk lists its cases in CASES_test-<unit>,
+# and make cases-test-<unit> prints them in the order the unit runs them.
+CASE ?=
+pick_cases  = $(if $(CASE),$(filter $(CASE),$(1)),$(1))
+pick_runs   = $(if $(CASE),$(filter $(CASE):%,$(1)),$(1))
+check_case  = $(if $(CASE),$(if $(filter $(CASE),$(CASES_$(1))),,\
+                @echo "ERROR $(1): no case $(CASE), the cases are $(CASES_$(1))"; exit 2))
+
+cases-%:
+	@echo $(CASES_$*)
 
 include $(sort $(wildcard dv/*/unit.mk))
 -include model/model.mk
@@ -36,8 +60,8 @@ all: lint test elab
 
 # The test command of the README, run by .ci/run. Every target runs even
 # after one has failed, and the wall time of each is printed at the end.
-# Coverage and formal stay outside it until both pass (doc/known_issues.rst).
-CI_TARGETS := lint test elab mutants
+# The tests are built with coverage, so make coverage reads their data files.
+CI_TARGETS := lint test elab mutants coverage formal
 
 ci:
 	@rm -f $(BUILD)/ci_times.txt; \
@@ -45,7 +69,7 @@ ci:
 	for target in $(CI_TARGETS); do \
 	  start=$$(date +%s); \
 	  echo "=== make $$target"; \
-	  $(MAKE) --no-print-directory $$target COVERAGE_REUSE=1 || failed="$$failed $$target"; \
+	  $(MAKE) --no-print-directory $$target COVERAGE=1 COVERAGE_REUSE=1 || failed="$$failed $$target"; \
 	  echo "$$target $$(( $$(date +%s) - start ))" >> $(BUILD)/ci_times.txt; \
 	done; \
 	echo "=== wall time per target on $(NPROC) cores"; \

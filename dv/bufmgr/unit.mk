@@ -45,35 +45,49 @@ BUFMGR_WIDE_RUNS := \
 # Build once, run every seed
 # --------------------------------------------------------------------------
 
-# A failed build leaves no binary of an earlier one to run
+BUFMGR_BIN      := $(BUFMGR_BUILD)/tb_bufmgr/Vtb_bufmgr
+BUFMGR_WIDE_BIN := $(BUFMGR_BUILD)/tb_bufmgr_wide/Vtb_bufmgr
+BUFMGR_OPS_BIN  := $(BUFMGR_BUILD)/tb_bufmgr_ops/Vtb_bufmgr_ops
+BUFMGR_DEPS     := $(COVERAGE_STAMP) dv/bufmgr/bufmgr.vlt rtl/common/common.f rtl/core/bufmgr.f \
+                   $(shell cat rtl/common/common.f rtl/core/bufmgr.f) rtl/core/jsn_pkg.sv \
+                   dv/formal/formal.vlt dv/formal/jsn_formal_inflight.sv dv/formal/jsn_formal_arb.sv \
+                   dv/formal/jsn_formal_bufmgr.sv
+
+comma := ,
+run_name = $(word 1,$(subst :, ,$(1)))
+
+CASES_test-bufmgr := $(foreach run,$(BUFMGR_RUNS) $(BUFMGR_WIDE_RUNS),$(call run_name,$(run))) ops
+
+BUFMGR_PICK      := $(call pick_runs,$(BUFMGR_RUNS))
+BUFMGR_WIDE_PICK := $(call pick_runs,$(BUFMGR_WIDE_RUNS))
+BUFMGR_OPS_PICK  := $(call pick_cases,ops)
+
+# $(1) folder, $(2) extra Verilator arguments and sources. A failed build
+# leaves no binary of an earlier one to run.
 define bufmgr_build
-  mkdir -p $(BUFMGR_BUILD)/$(1); \
-  rm -f $(BUFMGR_BUILD)/$(1)/V$(1); \
-  if ! $(BUFMGR_VERILATOR) -Mdir $(BUFMGR_BUILD)/$(1) --top-module $(1) $(BUFMGR_SOURCES) \
-      $(2) > $(BUFMGR_BUILD)/$(1)/build.log 2>&1; then \
-    echo "FAIL bufmgr-$(1): build error, see $(BUFMGR_BUILD)/$(1)/build.log"; failed=1; \
-  fi;
+	@mkdir -p $(BUFMGR_BUILD)/$(1)
+	@rm -f $@
+	@$(BUFMGR_VERILATOR) -Mdir $(BUFMGR_BUILD)/$(1) $(2) > $(BUFMGR_BUILD)/$(1)/build.log 2>&1 || \
+	  { echo "FAIL bufmgr-$(1): build error, see $(BUFMGR_BUILD)/$(1)/build.log"; exit 1; }
 endef
 
+$(BUFMGR_BIN): $(BUFMGR_DEPS) dv/bufmgr/jsn_bufmgr_ref_pkg.sv dv/bufmgr/tb_bufmgr.sv
+	$(call bufmgr_build,tb_bufmgr,--top-module tb_bufmgr $(BUFMGR_SOURCES) \
+	  dv/bufmgr/jsn_bufmgr_ref_pkg.sv dv/bufmgr/tb_bufmgr.sv)
+
 # The same testbench with 64 streams
-define bufmgr_build_wide
-  mkdir -p $(BUFMGR_BUILD)/tb_bufmgr_wide; \
-  rm -f $(BUFMGR_BUILD)/tb_bufmgr_wide/Vtb_bufmgr; \
-  if ! $(BUFMGR_VERILATOR) -Mdir $(BUFMGR_BUILD)/tb_bufmgr_wide --top-module tb_bufmgr \
-      -DTB_STREAMS=64 $(BUFMGR_SOURCES) dv/bufmgr/jsn_bufmgr_ref_pkg.sv dv/bufmgr/tb_bufmgr.sv \
-      > $(BUFMGR_BUILD)/tb_bufmgr_wide/build.log 2>&1; then \
-    echo "FAIL bufmgr-tb_bufmgr_wide: build error, see $(BUFMGR_BUILD)/tb_bufmgr_wide/build.log"; \
-    failed=1; \
-  fi;
-endef
+$(BUFMGR_WIDE_BIN): $(BUFMGR_DEPS) dv/bufmgr/jsn_bufmgr_ref_pkg.sv dv/bufmgr/tb_bufmgr.sv
+	$(call bufmgr_build,tb_bufmgr_wide,--top-module tb_bufmgr -DTB_STREAMS=64 $(BUFMGR_SOURCES) \
+	  dv/bufmgr/jsn_bufmgr_ref_pkg.sv dv/bufmgr/tb_bufmgr.sv)
+
+$(BUFMGR_OPS_BIN): $(BUFMGR_DEPS) dv/bufmgr/tb_bufmgr_ops.sv
+	$(call bufmgr_build,tb_bufmgr_ops,--top-module tb_bufmgr_ops $(BUFMGR_SOURCES) dv/bufmgr/tb_bufmgr_ops.sv)
 
 define bufmgr_run
   name=$(word 1,$(subst :, ,$(1))); \
   args="$(subst $(comma), ,$(word 2,$(subst :, ,$(1))))"; \
   log=$(BUFMGR_BUILD)/$(2)/$$name.log; \
-  if [[ ! -x $(BUFMGR_BUILD)/$(2)/Vtb_bufmgr ]]; then \
-    echo "FAIL bufmgr-$$name: not built"; failed=1; \
-  elif ! timeout 600 $(BUFMGR_BUILD)/$(2)/Vtb_bufmgr $$args \
+  if ! timeout 600 $(BUFMGR_BUILD)/$(2)/Vtb_bufmgr $$args \
       $(call coverage_file,bufmgr-$$name) > $$log 2>&1; then \
     echo "FAIL bufmgr-$$name: simulation error, see $$log"; failed=1; \
   elif ! grep -q "^PASS " $$log || grep -q "^FAIL \|%Error\|Assertion failed" $$log; then \
@@ -83,23 +97,21 @@ define bufmgr_run
   fi;
 endef
 
-comma := ,
-
-test-bufmgr:
+test-bufmgr: $(if $(BUFMGR_PICK),$(BUFMGR_BIN)) $(if $(BUFMGR_WIDE_PICK),$(BUFMGR_WIDE_BIN)) \
+             $(if $(BUFMGR_OPS_PICK),$(BUFMGR_OPS_BIN))
+	$(call check_case,test-bufmgr)
 	@failed=0; \
-	$(call bufmgr_build,tb_bufmgr,dv/bufmgr/jsn_bufmgr_ref_pkg.sv dv/bufmgr/tb_bufmgr.sv) \
-	$(foreach run,$(BUFMGR_RUNS),$(call bufmgr_run,$(run),tb_bufmgr)) \
-	$(call bufmgr_build_wide) \
-	$(foreach run,$(BUFMGR_WIDE_RUNS),$(call bufmgr_run,$(run),tb_bufmgr_wide)) \
-	$(call bufmgr_build,tb_bufmgr_ops,dv/bufmgr/tb_bufmgr_ops.sv) \
+	$(foreach run,$(BUFMGR_PICK),$(call bufmgr_run,$(run),tb_bufmgr)) \
+	$(foreach run,$(BUFMGR_WIDE_PICK),$(call bufmgr_run,$(run),tb_bufmgr_wide)) \
+	$(if $(BUFMGR_OPS_PICK),$(bufmgr_ops_run)) \
+	exit $$failed
+
+define bufmgr_ops_run
 	log=$(BUFMGR_BUILD)/tb_bufmgr_ops/run.log; \
-	if [[ ! -x $(BUFMGR_BUILD)/tb_bufmgr_ops/Vtb_bufmgr_ops ]]; then \
-	  echo "FAIL bufmgr-ops: not built"; failed=1; \
-	elif ! timeout 600 $(BUFMGR_BUILD)/tb_bufmgr_ops/Vtb_bufmgr_ops $(call coverage_file,bufmgr-ops) \
-	       > $$log 2>&1 || \
+	if ! timeout 600 $(BUFMGR_OPS_BIN) $(call coverage_file,bufmgr-ops) > $$log 2>&1 || \
 	     ! grep -q "^PASS " $$log || grep -q "^FAIL \|%Error" $$log; then \
 	  echo "FAIL bufmgr-ops: see $$log"; failed=1; \
 	else \
 	  echo "PASS bufmgr-ops"; \
-	fi; \
-	exit $$failed
+	fi;
+endef

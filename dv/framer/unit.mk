@@ -18,7 +18,7 @@ UNIT_TESTS += test-framer
 
 .PHONY: test-framer
 
-$(FRAMER_BIN): $(FRAMER_SRC) rtl/common/common.f rtl/core/framer.f
+$(FRAMER_BIN): $(COVERAGE_STAMP) $(FRAMER_SRC) rtl/common/common.f rtl/core/framer.f
 	@mkdir -p $(FRAMER_DIR)
 	verilator --binary --timing -Wall --assert -O2 -j 2 $(VERILATOR_COVERAGE) \
 	  --x-assign unique --x-initial unique \
@@ -31,9 +31,12 @@ $(FRAMER_BIN): $(FRAMER_SRC) rtl/common/common.f rtl/core/framer.f
 # ends with no FAIL line, no assertion message and the summary line with zero
 # failures. The scapy check reports NOTRUN when scapy is missing, and the
 # reedsolo check fails when reedsolo is missing.
+CASES_test-framer := $(addprefix seed,$(FRAMER_SEEDS))
+
 test-framer: $(FRAMER_BIN)
+	$(call check_case,test-framer)
 	@status=0; \
-	for seed in $(FRAMER_SEEDS); do \
+	for seed in $(patsubst seed%,%,$(call pick_cases,$(CASES_test-framer))); do \
 	  dir=$(FRAMER_DIR)/seed$$seed; mkdir -p $$dir; log=$$dir/sim.log; \
 	  $(FRAMER_BIN) +seed=$$seed +PCAP_DIR=$$dir +verilator+rand+reset+2 +verilator+seed+$$seed \
 	    $(call coverage_file,framer-seed$$seed) \

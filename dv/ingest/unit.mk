@@ -30,17 +30,22 @@ define ingest_build
 	  { tail -n 30 $(INGEST_DIR)/build$(2).log; echo "FAIL tb_ingest$(2): build error"; exit 1; }
 endef
 
-$(INGEST_BIN): $(INGEST_SRC) rtl/common/common.f rtl/core/ingest.f
+$(INGEST_BIN): $(COVERAGE_STAMP) $(INGEST_SRC) rtl/common/common.f rtl/core/ingest.f
 	$(call ingest_build,$(INGEST_DIR)/obj,,)
 
-$(INGEST_DEEP_BIN): $(INGEST_SRC) rtl/common/common.f rtl/core/ingest.f
+$(INGEST_DEEP_BIN): $(COVERAGE_STAMP) $(INGEST_SRC) rtl/common/common.f rtl/core/ingest.f
 	$(call ingest_build,$(INGEST_DIR)/obj_stage128,_stage128,+define+TB_STAGE_BEATS=128)
 
 # Each seed passes only with its PASS line and no assertion or error message
-test-ingest: $(INGEST_BIN) $(INGEST_DEEP_BIN)
+CASES_test-ingest := $(addprefix seed,$(INGEST_SEEDS)) $(addprefix stage128-seed,$(INGEST_DEEP_SEEDS))
+INGEST_PICK       := $(patsubst seed%,%,$(call pick_cases,$(addprefix seed,$(INGEST_SEEDS))))
+INGEST_DEEP_PICK  := $(patsubst stage128-seed%,%,$(call pick_cases,$(addprefix stage128-seed,$(INGEST_DEEP_SEEDS))))
+
+test-ingest: $(if $(INGEST_PICK),$(INGEST_BIN)) $(if $(INGEST_DEEP_PICK),$(INGEST_DEEP_BIN))
+	$(call check_case,test-ingest)
 	@status=0; \
-	for run in $(foreach seed,$(INGEST_SEEDS),obj:$(seed)) \
-	           $(foreach seed,$(INGEST_DEEP_SEEDS),obj_stage128:$(seed)); do \
+	for run in $(foreach seed,$(INGEST_PICK),obj:$(seed)) \
+	           $(foreach seed,$(INGEST_DEEP_PICK),obj_stage128:$(seed)); do \
 	  build=$${run%%:*}; seed=$${run##*:}; \
 	  log=$(INGEST_DIR)/$$build.seed$$seed.log; \
 	  $(INGEST_DIR)/$$build/Vtb_ingest +SEED=$$seed $(call coverage_file,ingest-$$build-seed$$seed) \

@@ -22,13 +22,13 @@ PACER_VFLAGS      := --binary --timing -Wall --assert -j 2 $(VERILATOR_COVERAGE)
 PACER_FILES       := dv/pacer/pacer.vlt rtl/core/jsn_pkg.sv -f rtl/common/common.f \
                      -f rtl/core/pacer.f dv/pacer/tb_pacer.sv
 
-$(PACER_SMALL_BIN): $(PACER_SRC) rtl/common/common.f rtl/core/pacer.f
+$(PACER_SMALL_BIN): $(COVERAGE_STAMP) $(PACER_SRC) rtl/common/common.f rtl/core/pacer.f
 	@mkdir -p $(PACER_DIR)/small
 	$(VERILATOR) $(PACER_VFLAGS) -Mdir $(PACER_DIR)/small $(PACER_FILES) \
 	  > $(PACER_DIR)/small/build.log 2>&1 || \
 	  { tail -n 30 $(PACER_DIR)/small/build.log; echo "FAIL pacer_build: build error"; exit 1; }
 
-$(PACER_FULL_BIN): $(PACER_SRC) rtl/common/common.f rtl/core/pacer.f
+$(PACER_FULL_BIN): $(COVERAGE_STAMP) $(PACER_SRC) rtl/common/common.f rtl/core/pacer.f
 	@mkdir -p $(PACER_DIR)/full
 	$(VERILATOR) $(PACER_VFLAGS) -GFULL=1 -Mdir $(PACER_DIR)/full $(PACER_FILES) \
 	  > $(PACER_DIR)/full/build.log 2>&1 || \
@@ -54,9 +54,14 @@ define pacer_run
 	exit $$fail
 endef
 
-test-pacer: $(PACER_SMALL_BIN) $(PACER_FULL_BIN)
-	$(call pacer_run,$(addprefix $(PACER_SMALL_BIN):,$(PACER_SMALL_TESTS)) \
-	  $(addprefix $(PACER_FULL_BIN):,$(PACER_FULL_TESTS)))
+CASES_test-pacer  := $(PACER_SMALL_TESTS) $(PACER_FULL_TESTS)
+PACER_SMALL_PICK  := $(call pick_cases,$(PACER_SMALL_TESTS))
+PACER_FULL_PICK   := $(call pick_cases,$(PACER_FULL_TESTS))
+
+test-pacer: $(if $(PACER_SMALL_PICK),$(PACER_SMALL_BIN)) $(if $(PACER_FULL_PICK),$(PACER_FULL_BIN))
+	$(call check_case,test-pacer)
+	$(call pacer_run,$(addprefix $(PACER_SMALL_BIN):,$(PACER_SMALL_PICK)) \
+	  $(addprefix $(PACER_FULL_BIN):,$(PACER_FULL_PICK)))
 
 # 64 streams over the full 10,000 packets, several minutes, outside CI
 test-pacer-long: $(PACER_FULL_BIN)

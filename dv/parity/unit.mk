@@ -22,7 +22,7 @@ UNIT_TESTS += test-parity
 
 .PHONY: test-parity lint-parity gates-gf-mul
 
-$(GF_MUL_BIN): rtl/core/jsn_gf_mul.sv dv/parity/tb_gf_mul.sv
+$(GF_MUL_BIN): $(COVERAGE_STAMP) rtl/core/jsn_gf_mul.sv dv/parity/tb_gf_mul.sv
 	@mkdir -p $(PARITY_DIR)
 	@$(PARITY_VERILATOR) --top-module tb_gf_mul -Mdir $(PARITY_DIR)/gf_mul \
 	  rtl/core/jsn_gf_mul.sv dv/parity/tb_gf_mul.sv > $(PARITY_DIR)/gf_mul_build.log 2>&1 || \
@@ -38,11 +38,11 @@ define parity_build
 	  { tail -n 30 $(PARITY_DIR)/build$(2).log; echo "FAIL tb_parity$(2): build error"; exit 1; }
 endef
 
-$(PARITY_BIN): $(PARITY_RTL) rtl/common/common.f rtl/core/parity.f dv/parity/tb_parity.sv
+$(PARITY_BIN): $(COVERAGE_STAMP) $(PARITY_RTL) rtl/common/common.f rtl/core/parity.f dv/parity/tb_parity.sv
 	$(call parity_build,$(PARITY_DIR)/obj,,)
 
 # Reduced size, four contexts
-$(PARITY_SMALL_BIN): $(PARITY_RTL) rtl/common/common.f rtl/core/parity.f dv/parity/tb_parity.sv
+$(PARITY_SMALL_BIN): $(COVERAGE_STAMP) $(PARITY_RTL) rtl/common/common.f rtl/core/parity.f dv/parity/tb_parity.sv
 	$(call parity_build,$(PARITY_DIR)/obj_small,_small,-DTB_SMALL)
 
 # Verilator -Wall and slang on the unit at full size, and through the
@@ -67,17 +67,32 @@ lint-parity:
 # Products and table checked by galois, the table's definition by reedsolo,
 # then one tb_parity run per seed with its dump checked by reedsolo. A seed
 # passes with the testbench PASS line and no assertion or error message.
-test-parity: $(GF_MUL_BIN) $(PARITY_BIN) $(PARITY_SMALL_BIN)
-	@status=0; \
-	$(MAKE) --no-print-directory BUILD=$(BUILD) lint-parity || status=1; \
+define parity_gf_mul
 	if $(GF_MUL_BIN) +DUMP=$(PARITY_DIR)/gf_mul.txt $(call coverage_file,parity-gf_mul) \
 	    > $(PARITY_DIR)/gf_mul.log 2>&1; then \
 	  $(PARITY_PY) dv/parity/check_gf_mul.py $(PARITY_DIR)/gf_mul.txt || status=1; \
-	else echo "FAIL gf-mul-galois: tb_gf_mul stopped, see $(PARITY_DIR)/gf_mul.log"; status=1; fi; \
+	else echo "FAIL gf-mul-galois: tb_gf_mul stopped, see $(PARITY_DIR)/gf_mul.log"; status=1; fi;
+endef
+
+define parity_coeff
 	$(PARITY_PY) dv/parity/gen_coeff.py --check || status=1; \
-	$(PARITY_PY) dv/parity/check_coeff.py || status=1; \
-	for run in $(foreach seed,$(PARITY_SEEDS),obj:$(seed)) \
-	           $(foreach seed,$(PARITY_SMALL_SEEDS),obj_small:$(seed)); do \
+	$(PARITY_PY) dv/parity/check_coeff.py || status=1;
+endef
+
+CASES_test-parity := lint gf_mul coeff $(addprefix seed,$(PARITY_SEEDS)) \
+                     $(addprefix small-seed,$(PARITY_SMALL_SEEDS))
+PARITY_PICK       := $(patsubst seed%,%,$(call pick_cases,$(addprefix seed,$(PARITY_SEEDS))))
+PARITY_SMALL_PICK := $(patsubst small-seed%,%,$(call pick_cases,$(addprefix small-seed,$(PARITY_SMALL_SEEDS))))
+
+test-parity: $(if $(call pick_cases,gf_mul),$(GF_MUL_BIN)) $(if $(PARITY_PICK),$(PARITY_BIN)) \
+             $(if $(PARITY_SMALL_PICK),$(PARITY_SMALL_BIN))
+	$(call check_case,test-parity)
+	@status=0; \
+	$(if $(call pick_cases,lint),$(MAKE) --no-print-directory BUILD=$(BUILD) lint-parity || status=1;) \
+	$(if $(call pick_cases,gf_mul),$(parity_gf_mul)) \
+	$(if $(call pick_cases,coeff),$(parity_coeff)) \
+	for run in $(foreach seed,$(PARITY_PICK),obj:$(seed)) \
+	           $(foreach seed,$(PARITY_SMALL_PICK),obj_small:$(seed)); do \
 	  build=$${run%%:*}; seed=$${run##*:}; name="$$build seed $$seed"; \
 	  log=$(PARITY_DIR)/$$build.seed$$seed.log; dump=$(PARITY_DIR)/$$build.seed$$seed.txt; \
 	  $(PARITY_DIR)/$$build/Vtb_parity +SEED=$$seed +DUMP=$$dump +verilator+seed+$$seed \

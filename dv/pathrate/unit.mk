@@ -42,9 +42,7 @@ define pathrate_run
   args="$(subst $(comma), ,$(word 3,$(subst :, ,$(1)))) +verilator+rand+reset+2"; \
   args="$$args $(call coverage_file,pathrate-$$name)"; \
   log=$(PATHRATE_BUILD)/$$name.log; \
-  if [[ ! -x $(PATHRATE_BUILD)/$$build/Vtb_pathrate ]]; then \
-    echo "FAIL pathrate-$$name: not built"; failed=1; \
-  elif ! timeout 600 $(PATHRATE_BUILD)/$$build/Vtb_pathrate $$args > $$log 2>&1; then \
+  if ! timeout 600 $(PATHRATE_BUILD)/$$build/Vtb_pathrate $$args > $$log 2>&1; then \
     echo "FAIL pathrate-$$name: simulation error, see $$log"; failed=1; \
   elif ! grep -q "^PASS " $$log || grep -q "^FAIL \|%Error\|Assertion failed" $$log; then \
     echo "FAIL pathrate-$$name: $$(grep -m1 '^FAIL \|%Error' $$log)"; failed=1; \
@@ -55,16 +53,31 @@ endef
 
 comma := ,
 
-test-pathrate:
+PATHRATE_DEPS := $(COVERAGE_STAMP) dv/pathrate/pathrate.vlt rtl/common/common.f rtl/core/pathrate.f \
+               $(shell cat rtl/common/common.f rtl/core/pathrate.f) rtl/core/jsn_pkg.sv dv/tlm/jsn_tlm_rate_pkg.sv dv/pathrate/tb_pathrate.sv
+
+CASES_test-pathrate := $(foreach run,$(PATHRATE_RUNS),$(word 2,$(subst :, ,$(run))))
+
+PATHRATE_PICK   := $(foreach run,$(PATHRATE_RUNS),$(if $(call pick_cases,$(word 2,$(subst :, ,$(run)))),$(run)))
+PATHRATE_BUILDS := $(sort $(foreach run,$(PATHRATE_PICK),$(word 1,$(subst :, ,$(run)))))
+
+# $(1) build, $(2) extra Verilator arguments. A failed build leaves no
+# binary of an earlier one to run.
+define pathrate_build
+	@mkdir -p $(PATHRATE_BUILD)
+	@rm -f $@
+	@$(PATHRATE_VERILATOR) $(2) -Mdir $(PATHRATE_BUILD)/$(1) $(PATHRATE_SOURCES) > $(PATHRATE_BUILD)/$(1).build.log 2>&1 || \
+	  { echo "FAIL pathrate: $(1) build error, see $(PATHRATE_BUILD)/$(1).build.log"; exit 1; }
+endef
+
+$(PATHRATE_BUILD)/full/Vtb_pathrate: $(PATHRATE_DEPS)
+	$(call pathrate_build,full,)
+
+$(PATHRATE_BUILD)/small/Vtb_pathrate: $(PATHRATE_DEPS)
+	$(call pathrate_build,small,+define+TB_CFG_SMALL)
+
+test-pathrate: $(foreach build,$(PATHRATE_BUILDS),$(PATHRATE_BUILD)/$(build)/Vtb_pathrate)
+	$(call check_case,test-pathrate)
 	@failed=0; \
-	mkdir -p $(PATHRATE_BUILD); \
-	if ! $(PATHRATE_VERILATOR) -Mdir $(PATHRATE_BUILD)/full $(PATHRATE_SOURCES) \
-	    > $(PATHRATE_BUILD)/full.build.log 2>&1; then \
-	  echo "FAIL pathrate: build error, see $(PATHRATE_BUILD)/full.build.log"; failed=1; \
-	fi; \
-	if ! $(PATHRATE_VERILATOR) +define+TB_CFG_SMALL -Mdir $(PATHRATE_BUILD)/small \
-	    $(PATHRATE_SOURCES) > $(PATHRATE_BUILD)/small.build.log 2>&1; then \
-	  echo "FAIL pathrate: small build error, see $(PATHRATE_BUILD)/small.build.log"; failed=1; \
-	fi; \
-	$(foreach run,$(PATHRATE_RUNS),$(call pathrate_run,$(run))) \
+	$(foreach run,$(PATHRATE_PICK),$(call pathrate_run,$(run))) \
 	exit $$failed

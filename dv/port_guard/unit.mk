@@ -14,7 +14,7 @@ PORT_GUARD_SRC   := rtl/lint.vlt dv/port_guard/port_guard.vlt rtl/core/jsn_pkg.s
                     $(shell cat rtl/core/port_guard.f) \
                     dv/port_guard/tb_port_guard.sv
 
-$(PORT_GUARD_BIN): $(PORT_GUARD_SRC) rtl/common/common.f rtl/core/port_guard.f
+$(PORT_GUARD_BIN): $(COVERAGE_STAMP) $(PORT_GUARD_SRC) rtl/common/common.f rtl/core/port_guard.f
 	@mkdir -p $(PORT_GUARD_DIR)
 	@$(VERILATOR) --binary --timing -Wall --assert -j 2 --timescale 1ns/1ps $(VERILATOR_COVERAGE) \
 	  --top-module tb_port_guard -Mdir $(PORT_GUARD_DIR)/obj \
@@ -43,9 +43,12 @@ lint-port_guard:
 
 # A seed passes with its summary line, zero failures and no assertion
 # message. The test lines carry the seed.
+CASES_test-port_guard := $(addprefix seed,$(PORT_GUARD_SEEDS))
+
 test-port_guard: lint-port_guard $(PORT_GUARD_BIN)
+	$(call check_case,test-port_guard)
 	@status=0; \
-	for seed in $(PORT_GUARD_SEEDS); do \
+	for seed in $(patsubst seed%,%,$(call pick_cases,$(CASES_test-port_guard))); do \
 	  log=$(PORT_GUARD_DIR)/seed$$seed.log; \
 	  $(PORT_GUARD_BIN) +seed=$$seed $(call coverage_file,port_guard-seed$$seed) > $$log 2>&1; code=$$?; \
 	  grep -E '^(PASS|FAIL) ' $$log | sed "s/$$/ (seed $$seed)/"; \

@@ -16,7 +16,7 @@ REPORT_RX_SRC   := dv/report_rx/report_rx.vlt \
                    dv/report_rx/tb_report_rx.sv \
                    dv/formal/formal.vlt dv/formal/jsn_formal_report_fifo.sv
 
-$(REPORT_RX_BIN): $(REPORT_RX_SRC) rtl/common/common.f rtl/core/report_rx.f
+$(REPORT_RX_BIN): $(COVERAGE_STAMP) $(REPORT_RX_SRC) rtl/common/common.f rtl/core/report_rx.f
 	@mkdir -p $(REPORT_RX_DIR)
 	@echo "verilator tb_report_rx, log in $(REPORT_RX_DIR)/build.log"
 	@$(VERILATOR) --binary --timing -Wall --assert -j 2 $(VERILATOR_COVERAGE) --top-module tb_report_rx \
@@ -29,9 +29,12 @@ $(REPORT_RX_BIN): $(REPORT_RX_SRC) rtl/common/common.f rtl/core/report_rx.f
 # Every test prints its own verdict, tagged here with the seed. A seed that
 # stops early, prints an assertion or error message or misses its summary
 # line fails as a whole.
+CASES_test-report_rx := $(addprefix seed,$(REPORT_RX_SEEDS))
+
 test-report_rx: $(REPORT_RX_BIN)
+	$(call check_case,test-report_rx)
 	@status=0; \
-	for seed in $(REPORT_RX_SEEDS); do \
+	for seed in $(patsubst seed%,%,$(call pick_cases,$(CASES_test-report_rx))); do \
 	  log=$(REPORT_RX_DIR)/seed$$seed.log; \
 	  $(REPORT_RX_BIN) +SEED=$$seed $(call coverage_file,report_rx-seed$$seed) > $$log 2>&1; code=$$?; \
 	  grep -E '^(PASS|FAIL) ' $$log | sed "s/\$$/ (seed $$seed)/"; \

@@ -46,9 +46,7 @@ define retx_run
   args="$(subst $(comma), ,$(word 2,$(subst :, ,$(1)))) +verilator+rand+reset+2"; \
   args="$$args $(call coverage_file,retx-$$name)"; \
   log=$(RETX_BUILD)/$$name.log; \
-  if [[ ! -x $(RETX_BUILD)/Vtb_retx ]]; then \
-    echo "FAIL retx-$$name: not built"; failed=1; \
-  elif ! timeout 900 $(RETX_BUILD)/Vtb_retx $$args > $$log 2>&1; then \
+  if ! timeout 900 $(RETX_BUILD)/Vtb_retx $$args > $$log 2>&1; then \
     echo "FAIL retx-$$name: simulation error, see $$log"; failed=1; \
   elif ! grep -q "^PASS " $$log || grep -q "^FAIL \|%Error\|Assertion failed" $$log; then \
     echo "FAIL retx-$$name: $$(grep -m1 '^FAIL \|%Error' $$log)"; failed=1; \
@@ -59,13 +57,23 @@ endef
 
 comma := ,
 
-test-retx:
+RETX_BIN  := $(RETX_BUILD)/Vtb_retx
+RETX_DEPS := $(COVERAGE_STAMP) dv/retx/retx.vlt rtl/common/common.f rtl/core/retx.f \
+             $(shell cat rtl/common/common.f rtl/core/retx.f) rtl/core/jsn_pkg.sv \
+             dv/retx/jsn_retx_ref_pkg.sv dv/retx/tb_retx.sv dv/retx/tb_retx_tests.svh
+
+CASES_test-retx := $(foreach run,$(RETX_RUNS),$(word 1,$(subst :, ,$(run))))
+
+# A failed build leaves no binary of an earlier one to run
+$(RETX_BIN): $(RETX_DEPS)
+	@mkdir -p $(RETX_BUILD)
+	@rm -f $@
+	@$(RETX_VERILATOR) -Mdir $(RETX_BUILD) --top-module tb_retx $(RETX_SOURCES) \
+	  > $(RETX_BUILD)/build.log 2>&1 || \
+	  { echo "FAIL retx: build error, see $(RETX_BUILD)/build.log"; exit 1; }
+
+test-retx: $(RETX_BIN)
+	$(call check_case,test-retx)
 	@failed=0; \
-	mkdir -p $(RETX_BUILD); \
-	rm -f $(RETX_BUILD)/Vtb_retx; \
-	if ! $(RETX_VERILATOR) -Mdir $(RETX_BUILD) --top-module tb_retx $(RETX_SOURCES) \
-	    > $(RETX_BUILD)/build.log 2>&1; then \
-	  echo "FAIL retx: build error, see $(RETX_BUILD)/build.log"; failed=1; \
-	fi; \
-	$(foreach run,$(RETX_RUNS),$(call retx_run,$(run))) \
+	$(foreach run,$(call pick_runs,$(RETX_RUNS)),$(call retx_run,$(run))) \
 	exit $$failed

@@ -37,9 +37,7 @@ define stats_run
   args="$(subst $(comma), ,$(word 3,$(subst :, ,$(1)))) +verilator+rand+reset+2"; \
   args="$$args $(call coverage_file,stats-$$name)"; \
   log=$(STATS_BUILD)/$$name.log; \
-  if [[ ! -x $(STATS_BUILD)/$$build/Vtb_stats ]]; then \
-    echo "FAIL stats-$$name: not built"; failed=1; \
-  elif ! timeout 600 $(STATS_BUILD)/$$build/Vtb_stats $$args > $$log 2>&1; then \
+  if ! timeout 600 $(STATS_BUILD)/$$build/Vtb_stats $$args > $$log 2>&1; then \
     echo "FAIL stats-$$name: simulation error, see $$log"; failed=1; \
   elif ! grep -q "^PASS " $$log || grep -q "^FAIL \|%Error\|Assertion failed" $$log; then \
     echo "FAIL stats-$$name: $$(grep -m1 '^FAIL \|%Error' $$log)"; failed=1; \
@@ -50,16 +48,31 @@ endef
 
 comma := ,
 
-test-stats:
+STATS_DEPS := $(COVERAGE_STAMP) dv/stats/stats.vlt rtl/common/common.f rtl/core/stats.f \
+               $(shell cat rtl/common/common.f rtl/core/stats.f) rtl/core/jsn_pkg.sv dv/stats/tb_stats.sv
+
+CASES_test-stats := $(foreach run,$(STATS_RUNS),$(word 2,$(subst :, ,$(run))))
+
+STATS_PICK   := $(foreach run,$(STATS_RUNS),$(if $(call pick_cases,$(word 2,$(subst :, ,$(run)))),$(run)))
+STATS_BUILDS := $(sort $(foreach run,$(STATS_PICK),$(word 1,$(subst :, ,$(run)))))
+
+# $(1) build, $(2) extra Verilator arguments. A failed build leaves no
+# binary of an earlier one to run.
+define stats_build
+	@mkdir -p $(STATS_BUILD)
+	@rm -f $@
+	@$(STATS_VERILATOR) $(2) -Mdir $(STATS_BUILD)/$(1) $(STATS_SOURCES) > $(STATS_BUILD)/$(1).build.log 2>&1 || \
+	  { echo "FAIL stats: $(1) build error, see $(STATS_BUILD)/$(1).build.log"; exit 1; }
+endef
+
+$(STATS_BUILD)/full/Vtb_stats: $(STATS_DEPS)
+	$(call stats_build,full,)
+
+$(STATS_BUILD)/small/Vtb_stats: $(STATS_DEPS)
+	$(call stats_build,small,+define+TB_CFG_SMALL)
+
+test-stats: $(foreach build,$(STATS_BUILDS),$(STATS_BUILD)/$(build)/Vtb_stats)
+	$(call check_case,test-stats)
 	@failed=0; \
-	mkdir -p $(STATS_BUILD); \
-	if ! $(STATS_VERILATOR) -Mdir $(STATS_BUILD)/full $(STATS_SOURCES) \
-	    > $(STATS_BUILD)/full.build.log 2>&1; then \
-	  echo "FAIL stats: build error, see $(STATS_BUILD)/full.build.log"; failed=1; \
-	fi; \
-	if ! $(STATS_VERILATOR) +define+TB_CFG_SMALL -Mdir $(STATS_BUILD)/small \
-	    $(STATS_SOURCES) > $(STATS_BUILD)/small.build.log 2>&1; then \
-	  echo "FAIL stats: small build error, see $(STATS_BUILD)/small.build.log"; failed=1; \
-	fi; \
-	$(foreach run,$(STATS_RUNS),$(call stats_run,$(run))) \
+	$(foreach run,$(STATS_PICK),$(call stats_run,$(run))) \
 	exit $$failed

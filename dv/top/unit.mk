@@ -64,17 +64,23 @@ test-tb: $(BFM_SIM)
 	echo "$$verdict"; \
 	case "$$verdict" in PASS*) ;; *) exit 1;; esac
 
-$(TOP_SIM): $(TOP_FILELIST) $(TOP_RTL) $(TOP_DV_FILES) $(wildcard dv/top/tests/*.svh)
+$(TOP_SIM): $(COVERAGE_STAMP) $(TOP_FILELIST) $(TOP_RTL) $(TOP_DV_FILES) $(wildcard dv/top/tests/*.svh)
 	@mkdir -p $(TOP_BUILD)/obj
 	verilator --binary --timing -Wall --assert -j $(NPROC) --top-module tb_top $(TOP_OPT) $(TOP_VFLAGS) \
 	  $(VERILATOR_COVERAGE) --timescale 1ns/1ps -Mdir $(TOP_BUILD)/obj $(TOP_WAIVERS) -f $(TOP_FILELIST) +incdir+dv/top $(TOP_DV_FILES)
 
 # A test without a verdict line (crash, assertion stop, time-out) counts
 # as failed. The pcap check runs last, over the files of this run only.
+# With CASE the list is cut to that test's line
+CASES_test-top := $(shell sed 's/\#.*//' $(TOP_LIST) | awk 'NF >= 2 {print $$1}')
+
 test-top: $(TOP_SIM)
+	$(call check_case,test-top)
 	@mkdir -p $(TOP_BUILD)/logs $(TOP_BUILD)/pcap
 	@rm -f $(TOP_BUILD)/pcap/*.pcap $(TOP_BUILD)/pcap/*.expect
-	@dv/top/run_list.sh $(TOP_SIM) $(TOP_LIST) $(TOP_BUILD)/logs $(TOP_BUILD)/pcap $(TOP_TIMEOUT) $(TOP_JOBS) \
+	@sed 's/#.*//' $(TOP_LIST) | awk -v name="$(CASE)" 'NF >= 2 && (name == "" || $$1 == name)' \
+	  > $(TOP_BUILD)/logs/case_list.txt
+	@dv/top/run_list.sh $(TOP_SIM) $(TOP_BUILD)/logs/case_list.txt $(TOP_BUILD)/logs $(TOP_BUILD)/pcap $(TOP_TIMEOUT) $(TOP_JOBS) \
 	  $(COVERAGE_DIR); \
 	read -r passed failed notrun < $(TOP_BUILD)/logs/run_list.count; \
 	log=$(TOP_BUILD)/logs/pcap_check.log; \
