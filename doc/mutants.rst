@@ -6,9 +6,10 @@ Jacksnipe-CC mutants
 ========
 
 The mutants are deliberate test bugs. Each is a one-line fault in the RTL,
-applied to a copy of the tree and never to the product, and run against the
-test of its unit. The table ``dv/mutants/mutants.tsv`` holds every row as
-file, line, old text, new text and the make target that must catch it.
+applied to a copy of the tree and never to the product, and run against one
+case of its unit's tests. The table ``dv/mutants/mutants.tsv`` holds every
+row as file, line, old text, new text, the make target of its unit and the
+case of that target that must catch it.
 
 The 30 mutants are shared between the units in proportion to their size. A
 unit's rows are drawn once by ``dv/mutants/draw.py``, when the unit's own
@@ -39,13 +40,27 @@ keeps M21 on the report FIFO's held-valid line. Row M23 followed its line into
 port guard has no share of the 30, and its own deliberate test bugs
 (``make mutants-port_guard``) run outside CI.
 
-``make mutants`` runs ``dv/mutants/run.sh``. Each copy of the tree shares the
-checkers' Python packages of ``build/venv``, so a missing package is never
-taken for a kill. A mutant is killed when its test
-prints a FAIL line (a check, an assertion or the testbench's cycle watchdog)
-for a test that is not on the known-failure list. A build error or the
+``make mutants`` runs ``dv/mutants/run.sh``, which runs every row as ``make
+<test> CASE=<case>`` on its own copy of the tree. A case is one run of a
+unit target: one named test with its fixed seed and plusargs, or one seed
+where the testbench runs all its tests in one simulation, and only the
+testbench that the case needs is built. ``make cases-<test>`` lists the
+cases of a target in the order the whole target runs them. Each copy of the
+tree shares the checkers' Python packages of ``build/venv``, so a missing
+package is never taken for a kill. A mutant is killed when its case prints a
+FAIL line (a check, an assertion or the testbench's cycle watchdog) for a
+test that is not on the known-failure list. A build error or the
 wall-clock limit is no kill. Rows marked equivalent or waived in the table
 are not run, and any other row that is not killed fails the target.
+
+The case of a row is chosen outside CI by ``dv/mutants/run.sh --pick ID
+...``, which runs the row against the cases of its whole unit target in
+order and prints the first case that kills it. A row whose case no longer
+kills it, for example after its line moved or its test changed, is a
+survivor of ``make mutants``. It is picked again, and if no case of the
+whole target kills it, it is handled as a survivor below: by a new test, a
+proof of equivalence with ``dv/mutants/prove.sh`` (Yosys, ``eqy`` or
+``mcy``), or a waiver, of which the table holds at most two.
 
 2 Survivors
 ===========

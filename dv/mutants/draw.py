@@ -135,7 +135,7 @@ def shuf(items, seed):
 def main():
     unit = sys.argv[1]
     rows = TABLE.read_text().splitlines() if TABLE.exists() else []
-    header = "id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\tresult"
+    header = "id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest\tcase\tresult"
     if not rows:
         rows = [header]
     drawn = [r.split("\t") for r in rows[1:] if r.split("\t")[1] == unit]
@@ -171,7 +171,7 @@ def main():
                 new = text.replace(code, mutate(name, pattern, replacement, code))
                 break
         rows.append("\t".join([f"M{next_id:02d}", unit, path, str(number), kind,
-                               name, text.strip(), new.strip(), UNITS[unit][1], "not run"]))
+                               name, text.strip(), new.strip(), UNITS[unit][1], "-", "not run"]))
         next_id += 1
     TABLE.write_text("\n".join(rows) + "\n")
 
