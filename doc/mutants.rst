@@ -53,14 +53,15 @@ test that is not on the known-failure list. A build error or the
 wall-clock limit is no kill. Rows marked equivalent or waived in the table
 are not run, and any other row that is not killed fails the target.
 
-The case of a row is chosen outside CI by ``dv/mutants/run.sh --pick ID
-...``, which runs the row against the cases of its whole unit target in
-order and prints the first case that kills it. A row whose case no longer
-kills it, for example after its line moved or its test changed, is a
-survivor of ``make mutants``. It is picked again, and if no case of the
-whole target kills it, it is handled as a survivor below: by a new test, a
-proof of equivalence with ``dv/mutants/prove.sh`` (Yosys, ``eqy`` or
-``mcy``), or a waiver, of which the table holds at most two.
+The case of a row is chosen outside CI by ``dv/mutants/run.sh --pick ID ...``,
+which runs the row against the cases of its whole unit target in order and
+prints the first case that kills it. Until a row has been picked its case
+column holds ``-`` and it runs the whole target. A row whose case no longer
+kills it, for example after its line moved or its test changed, is a survivor
+of ``make mutants``. It is picked again, and if no case of the whole target
+kills it, it is handled as a survivor below: by a new test, a proof of
+equivalence with ``dv/mutants/prove.sh`` (Yosys, ``eqy`` or ``mcy``), or a
+waiver, of which the table holds at most two.
 
 2 Survivors
 ===========

@@ -4,7 +4,7 @@
 # ==========================================================================
 # Usage: run.sh [--pick] [ID ...]   (all rows of mutants.tsv when no ID)
 # Each row runs only the case named in its case column (make TEST
-# CASE=NAME). With --pick a row runs the cases of its unit one after the
+# CASE=NAME), or the whole target while that column holds "-". With --pick a row runs the cases of its unit one after the
 # other, in the order of the whole suite, up to the first that kills it, and
 # that case is printed for the table. A mutant is killed when its test
 # prints a FAIL line from a check, an assertion or the testbench's cycle
@@ -64,7 +64,10 @@ apply_mutant() {
 run_case() {
   local dir=$1 test=$2 case=$3
   local log="$dir/run-$case.log"
-  (cd "$dir" && timeout "$limit" make --no-print-directory "$test" CASE="$case" BUILD="$dir/build" COVERAGE=0) \
+  # A row with no case yet ("-") runs the whole target
+  local pick_case=$case
+  [[ $case == - ]] && pick_case=
+  (cd "$dir" && timeout "$limit" make --no-print-directory "$test" CASE="$pick_case" BUILD="$dir/build" COVERAGE=0) \
     > "$log" 2>&1
   local rc=$?
   # A FAIL of a test on the known-failure list is no kill
