@@ -1196,9 +1196,10 @@ The following are not covered by the top-level tests.
 With ``COVERAGE=1`` every testbench of ``make test`` is built with
 Verilator's line and user coverage (``--coverage-line --coverage-user``), and
 every run writes its own data file to ``build/coverage/runs/``. The tests
-then run once for both targets. The target is run as ``make coverage
-COVERAGE=1 BUILD=build_cov``, in a build folder of its own, because make does
-not track the flags of an existing build. The default is ``COVERAGE=0``. ``make coverage`` merges the files with ``verilator_coverage``,
+then run once for both targets. Every testbench binary depends on
+``build/coverage.flag``, which holds the last value of ``COVERAGE``, so a
+change of the flag rebuilds the testbenches. The default is ``COVERAGE=0``,
+and ``make ci`` runs its targets with ``COVERAGE=1``. ``make coverage`` merges the files with ``verilator_coverage``,
 writes the annotated sources to ``build/coverage/annotated/`` and an info
 file to ``build/coverage/coverage.info``, and reads the merged file with
 ``dv/coverage.py``, which prints a table per unit, the hits of every cover
@@ -1296,19 +1297,20 @@ here. No range is excluded.
 7.4 Run time of make ci
 -----------------------
 
-``make ci`` runs ``lint``, ``test``, ``elab`` and ``mutants`` in that order.
-``coverage`` and ``formal`` stay outside it until both pass, because the
-coverage build of the top-level testbench has not been run to completion
-and ``make formal`` holds out the read engine proof (known issues). Each
-target runs even after an earlier one failed, the
-run fails if any failed, and the wall time of every target is printed at
-the end. The parallelism follows ``nproc``: ``TEST_JOBS`` unit targets run
-side by side, the top-level test list runs ``TOP_JOBS`` tests at once, the
-top-level testbench is compiled with ``-j`` ``NPROC`` and ``MUTANT_JOBS``
-mutant rows run side by side, each on its own copy of the tree and built
-without coverage. Every testbench is built once per configuration and runs
-all its seeds and tests from that build. The top-level test list is started
-first, because its build and run take longest.
+``make ci`` runs ``lint``, ``test``, ``elab``, ``mutants``, ``coverage`` and
+``formal`` in that order, all with ``COVERAGE=1``, so ``coverage`` merges the
+data files of the test runs before it and builds nothing. Each target runs
+even after an earlier one failed, the run fails if any failed, and the wall
+time of every target is printed at the end. The parallelism follows
+``nproc``: ``TEST_JOBS`` unit targets run side by side, the top-level test
+list runs ``TOP_JOBS`` tests at once, the top-level testbench is compiled
+with ``-j`` ``NPROC``, ``MUTANT_JOBS`` mutant rows run side by side, each on
+its own copy of the tree and built without coverage, and ``FORMAL_JOBS``
+proof tasks run at once. Every testbench is a file target of make, built
+once per configuration, and runs all its seeds and tests from that build.
+The top-level test list is started first, because its build and run take
+longest. Each mutant row builds only the testbench of its own case
+(``doc/mutants.rst``).
 
 8 Formal proofs
 ===============
@@ -1340,32 +1342,43 @@ properties are written as concurrent assertions with implications. Whenever
 no item is followed, the next one is picked by a local LFSR (the read
 table takes the next tag handed out), so the testbenches' own random
 sequences are unchanged. They are compiled into ``make test-report_rx``,
-``make test-regs`` and ``make test-bufmgr``.
+``make test-regs``, ``make test-bufmgr`` and ``make test-dram_rd``. Every
+immediate assertion of a proof has a concurrent assertion of the same
+property beside it. In ``make test-dram_rd`` a failure of the ordering
+property prints a ``FAIL formal_dram_rd_order`` line and the run goes on,
+and the unit target judges that line by the known-failure list.
 
 8.1 Formal configuration
 ------------------------
 
-The proofs use ``JsnCfgFormal`` of ``jsn_formal_env.sv``. Its fields that
-differ from ``JsnCfgSmall`` are listed in the table below. The product's
+The proofs use ``JsnCfgFormal`` of ``jsn_formal_env.sv``, and the
+``dram_rd`` proof uses ``JsnCfgFormalRead``, which differs from it in
+three fields. The fields that differ from ``JsnCfgSmall`` are listed in the
+table below. The product's
 configurations are not changed, and the RAM wrappers use their flop model,
 because ``JSN_SRAM_MACROS`` is not defined.
 
-===================== ======= ===================
-Field                 Formal  ``JsnCfgSmall``
-===================== ======= ===================
-``num_streams``       4       8
-``num_read_ids``      4       16
-``egress_buf_beats``  16      128
-``retx_area_beats``   16      64
-``num_reads_tracked`` 4       8
-``event_depth``       4       64
-``report_fifo_depth`` 4       16
-===================== ======= ===================
+===================== ======= =========== ===================
+Field                 Formal  Formal read ``JsnCfgSmall``
+===================== ======= =========== ===================
+``num_streams``       4       4           8
+``num_read_ids``      4       2           16
+``egress_buf_beats``  16      8           128
+``retx_area_beats``   16      8           64
+``num_reads_tracked`` 4       4           8
+``event_depth``       4       4           64
+``report_fifo_depth`` 4       4           16
+===================== ======= =========== ===================
 
 The report FIFO proof also gives ``jsn_report_fifo`` a 4-bit report type in
 place of ``report_t``. The FIFO passes reports through without reading them,
 so the width does not change its control. The read table proof uses the
-product's eight entries.
+product's eight entries. In the ``dram_rd`` proof the payload RAM is
+``jsn_formal_ram_1r1w`` in place of ``jsn_ram_1r1w``. It has the read timing
+of the flop model and stores only bits 33:0 of each half of a beat, which
+carry the word address in the proof's memory model and are the only bits
+the property compares. The RAM's read data reaches nothing but the data of
+the output beats, so the other bits do not change the engine's control.
 
 8.2 Proofs
 ----------
@@ -1401,9 +1414,9 @@ Proof            Module                      Property                           
                                              a row, and a ``CTRL`` write with the
                                              commit bit holds it low for at most 20
                                              cycles beyond the buffer manager's wait
-``dram_rd``      ``jsn_dram_rd``             Payload word ``i`` of a frame is presented  smtbmc    Held out
-                                             as beats ``2i`` and ``2i + 1`` of that                   (24 cycles
-                                             frame, after it returned and with its                    set)
+``dram_rd``      ``jsn_dram_rd``             Payload word ``i`` of a frame is presented  abc bmc3  12 cycles
+                                             as beats ``2i`` and ``2i + 1`` of that
+                                             frame, after it returned and with its
                                              data, whatever order the bursts returned
                                              in
 ================ =========================== ========================================== ========= ============
@@ -1413,6 +1426,17 @@ Its depth covers every access that starts within the first eight cycles
 after reset with the longest wait of the buffer manager (52 cycles), and the
 longest access, the commit of a first write to a stream, can start there
 because every stream is unwritten after reset.
+
+The ``dram_rd`` proof is bounded because the solver time grows about
+threefold to fivefold with every cycle beyond ten. At the formal read size
+``abc bmc3`` needed 29 s of solver time for 11 cycles, 140 s for 12 and
+432 s for 13, and ``smtbmc`` with Boolector took over four minutes for its
+eighth step. The
+first payload word can reach an output beat at cycle 10, and the cover task
+reaches every cover statement within 12 cycles, so the bound checks the
+first words of the first frames only. Later frames, reordering across
+several frames and the 1 KB page splits are checked in simulation by the
+same property in ``make test-dram_rd``.
 
 The exclusive ownership of a ring slot is proved on the buffer manager's
 side only, by ``inflight``, together with the RTL assertion
@@ -1460,15 +1484,22 @@ bound ``jsn_formal_bufmgr`` only.
 The results of ``make formal`` (``FORMAL_JOBS=2``) are listed in the table
 below. The run took 6 minutes. The machine was shared with other jobs and
 loaded far beyond its eight cores, so the times are an upper bound of what
-two free cores need. The target fails on the held-out ``dram_rd`` tasks.
+two free cores need. The ``dram_rd`` rows are from ``make formal
+FORMAL_PROOFS=dram_rd FORMAL_JOBS=2 FORMAL_LIMIT=3000``, run on its own on
+the same machine at a load of about 50, after the proof was given its
+reduced size and RAM. Its bounded task used 140 s of solver time. In
+simulation the same property fails in all three seeds of ``make
+test-dram_rd`` (tests ``segments_1k_boundaries`` and ``lengths``), which
+configure segment sizes, a case the proof's environment excludes. The cause
+is not yet known (known issues).
 
 =================================== ====== =================
 Task                                Result Time (s)
 =================================== ====== =================
 ``formal_arb_prove``                PASS   73
 ``formal_arb_cover``                PASS   20
-``formal_dram_rd_bmc``              FAIL   Not run, held out
-``formal_dram_rd_cover``            FAIL   Not run, held out
+``formal_dram_rd_bmc``              PASS   1291
+``formal_dram_rd_cover``            PASS   1536
 ``formal_events_prove``             PASS   238
 ``formal_events_cover``             PASS   7
 ``formal_inflight_prove``           PASS   88
@@ -1478,11 +1509,6 @@ Task                                Result Time (s)
 ``formal_report_fifo_prove``        PASS   89
 ``formal_report_fifo_cover``        PASS   7
 =================================== ====== =================
-
-The ``dram_rd`` proof is held out. At the formal size ``yosys-smtbmc`` with
-Boolector did not finish the first BMC step in 39 minutes. Its property
-module is not yet bound into ``make test-dram_rd`` either, so the ordering
-property runs nowhere.
 
 The properties of the whole buffer manager (``jsn_formal_bufmgr``) are not
 proved. Its Yosys preparation at the formal size took over 3 minutes and its

@@ -2,7 +2,9 @@
 # dram_rd.sby : read data order in the read engine
 # ==========================================================================
 
-# held out: did not finish its first BMC step in 39 minutes at the formal size
+# The payload RAM is replaced by jsn_formal_ram_1r1w, which stores only the
+# address tags that the property compares. The depth is bounded by the
+# solver time, which grows threefold to fivefold per cycle beyond ten.
 
 [tasks]
 bmc
@@ -10,21 +12,25 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 12
 cover: mode cover
-cover: depth 24
+cover: depth 12
 
 [engines]
-bmc: smtbmc boolector
+bmc: abc bmc3
 cover: smtbmc boolector
 
 [script]
-read_slang -D FORMAL --top jsn_formal_dram_rd_top jsn_pkg.sv jsn_ram_1r1w.sv jsn_dram_rd_buffer.sv jsn_dram_rd.sv jsn_formal_env.sv jsn_formal_dram_rd_top.sv jsn_formal_dram_rd.sv
+read_slang -D FORMAL --top jsn_formal_dram_rd_top jsn_pkg.sv jsn_formal_ram_1r1w.sv jsn_dram_rd_buffer.sv jsn_dram_rd.sv jsn_formal_env.sv jsn_formal_dram_rd_top.sv jsn_formal_dram_rd.sv
 prep -top jsn_formal_dram_rd_top
+flatten
+opt -full
+opt_mem
+opt_clean -purge
 
 [files]
 ../../rtl/core/jsn_pkg.sv
-../../rtl/common/jsn_ram_1r1w.sv
+jsn_formal_ram_1r1w.sv
 ../../rtl/core/jsn_dram_rd_buffer.sv
 ../../rtl/core/jsn_dram_rd.sv
 jsn_formal_env.sv

@@ -244,17 +244,20 @@ module jsn_formal_dram_rd
     end
   end
 `else
+  // A failure prints a FAIL line of its own test name and the run goes on,
+  // so that the unit target can judge it by the known-failure list
   /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
   a_formal_word_landed :
   assert property (@(posedge clk) disable iff (!rst_n) word_beat |-> captured_q)
-  else $error("jsn_formal_dram_rd: word %0d presented before it returned", word_q);
+  else $display("FAIL formal_dram_rd_order: word %0d presented before it returned (%0t)", word_q,
+                $time);
 
   a_formal_word_data :
   assert property (@(posedge clk) disable iff (!rst_n)
                    word_beat && captured_q |->
                    ((own_beat.data ^ expected_half) & CompareMask) == '0)
-  else $error("jsn_formal_dram_rd: word %0d of the frame at %h carries other data",
-              word_q, word_addr_q);
+  else $display("FAIL formal_dram_rd_order: word %0d of the frame at %h carries other data (%0t)",
+                word_q, word_addr_q, $time);
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

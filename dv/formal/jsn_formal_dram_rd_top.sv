@@ -19,7 +19,7 @@ module jsn_formal_dram_rd_top
     input logic [15:0]         free_seq,
     input logic [31:0]         free_const
 );
-  localparam jsn_cfg_t Cfg = JsnCfgFormal;
+  localparam jsn_cfg_t Cfg = JsnCfgFormalRead;
   localparam int unsigned Ids = Cfg.num_read_ids;
 
   logic                rst_n;

@@ -25,6 +25,27 @@ package jsn_formal_pkg;
     swq_bytes:         4096,
     retx_slots:        12
   };
+
+  // Read engine proof: two read IDs and eight-beat buffers
+  localparam jsn_cfg_t JsnCfgFormalRead = '{
+    num_streams:       4,
+    num_paths:         4,
+    num_ports:         2,
+    num_read_ids:      2,
+    num_parity_ctx:    4,
+    window_packets:    1024,
+    egress_buf_beats:  8,
+    retx_area_beats:   8,
+    num_checkpoints:   5,
+    num_reads_tracked: 4,
+    wheel_slots:       256,
+    num_templates:     256,
+    stage_beats:       128,
+    event_depth:       4,
+    report_fifo_depth: 4,
+    swq_bytes:         4096,
+    retx_slots:        12
+  };
 endpackage
 
 // ==========================================================================
