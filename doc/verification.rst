@@ -1489,9 +1489,11 @@ FORMAL_PROOFS=dram_rd FORMAL_JOBS=2 FORMAL_LIMIT=3000``, run on its own on
 the same machine at a load of about 50, after the proof was given its
 reduced size and RAM. Its bounded task used 140 s of solver time. In
 simulation the same property fails in all three seeds of ``make
-test-dram_rd`` (tests ``segments_1k_boundaries`` and ``lengths``), which
-configure segment sizes, a case the proof's environment excludes. The cause
-is not yet known (known issues).
+test-dram_rd`` (tests ``segments_1k_boundaries`` and ``lengths``). The
+cause is not yet known (known issues). Either the engine presents a word
+early or with other data, or the property's model of a frame (payload word
+``i`` at the descriptor address plus 64 (i + 1)) does not hold for every
+frame of the testbench.
 
 =================================== ====== =================
 Task                                Result Time (s)
