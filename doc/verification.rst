@@ -1481,36 +1481,32 @@ bound ``jsn_formal_bufmgr`` only.
 8.4 Results
 -----------
 
-The results of ``make formal`` (``FORMAL_JOBS=2``) are listed in the table
-below. The run took 6 minutes. The machine was shared with other jobs and
-loaded far beyond its eight cores, so the times are an upper bound of what
-two free cores need. The ``dram_rd`` rows are from ``make formal
-FORMAL_PROOFS=dram_rd FORMAL_JOBS=2 FORMAL_LIMIT=3000``, run on its own on
-the same machine at a load of about 50, after the proof was given its
-reduced size and RAM. Its bounded task used 140 s of solver time. In
-simulation the same property fails in all three seeds of ``make
-test-dram_rd`` (tests ``segments_1k_boundaries`` and ``lengths``). The
-cause is not yet known (known issues). Either the engine presents a word
-early or with other data, or the property's model of a frame (payload word
-``i`` at the descriptor address plus 64 (i + 1)) does not hold for every
-frame of the testbench.
+The results of ``make formal`` (``FORMAL_JOBS=3``) are listed in the table
+below. The run took 482 s. The machine was shared with other jobs at a load
+of about 20 on its eight cores, so the times are an upper bound of what three
+free cores need. In simulation the ``dram_rd`` property fails in all three
+seeds of ``make test-dram_rd`` (tests ``segments_1k_boundaries`` and
+``lengths``). The cause is not yet known (known issues). Either the engine
+presents a word early or with other data, or the property's model of a frame
+(payload word ``i`` at the descriptor address plus 64 (i + 1)) does not hold
+for every frame of the testbench.
 
-=================================== ====== =================
-Task                                Result Time (s)
-=================================== ====== =================
-``formal_arb_prove``                PASS   73
-``formal_arb_cover``                PASS   20
-``formal_dram_rd_bmc``              PASS   1291
-``formal_dram_rd_cover``            PASS   1536
-``formal_events_prove``             PASS   238
-``formal_events_cover``             PASS   7
-``formal_inflight_prove``           PASS   88
-``formal_inflight_cover``           PASS   9
-``formal_regs_bmc``                 PASS   99
-``formal_regs_cover``               PASS   39
-``formal_report_fifo_prove``        PASS   89
-``formal_report_fifo_cover``        PASS   7
-=================================== ====== =================
+=================================== ====== ========= ========
+Task                                Result Depth     Time (s)
+=================================== ====== ========= ========
+``formal_arb_prove``                PASS   Unbounded 23
+``formal_arb_cover``                PASS   24        5
+``formal_dram_rd_bmc``              PASS   12        193
+``formal_dram_rd_cover``            PASS   12        477
+``formal_events_prove``             PASS   Unbounded 159
+``formal_events_cover``             PASS   16        3
+``formal_inflight_prove``           PASS   Unbounded 31
+``formal_inflight_cover``           PASS   12        2
+``formal_regs_bmc``                 PASS   60        53
+``formal_regs_cover``               PASS   40        21
+``formal_report_fifo_prove``        PASS   Unbounded 46
+``formal_report_fifo_cover``        PASS   16        3
+=================================== ====== ========= ========
 
 The properties of the whole buffer manager (``jsn_formal_bufmgr``) are not
 proved. Its Yosys preparation at the formal size took over 3 minutes and its
