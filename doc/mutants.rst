@@ -97,6 +97,8 @@ M25  The free-record search of the retransmit  Waived. The search then never tak
                                                 number stored with its packet, so no port shows
                                                 which free record was taken. The registers
                                                 differ, so the Yosys proof does not apply.
+                                                It survived every case of ``make test-retx``
+                                                in ``run.sh --pick M25``.
 M33  ``<`` becomes ``<=`` in the lower clamp of  Equivalent. A value equal to the floor returns
      the rate law.                              the floor by either branch. Proved by
                                                 ``dv/mutants/prove.sh M33 jsn_pathrate_law
