@@ -88,6 +88,10 @@ M08  ``<`` becomes ``<=`` in the first-burst    Equivalent. When the two values 
 M10  The reset value of the read engine's       Waived. ``out_aborted_q`` is read only while
      output abort flag becomes 1.               ``out_valid_q`` is set, and every load that sets
                                                 ``out_valid_q`` also loads ``out_aborted_q``.
+                                                ``run.sh --pick M10`` reported a kill at
+                                                ``seed1`` by ``formal_dram_rd_order`` lines
+                                                only, the same lines that the tree without
+                                                the mutant prints, so it is no kill.
 M17  ``<`` becomes ``<=`` in the path rate's    Equivalent. A level of zero gives zero bytes by
      whole-byte clamp.                          either branch. Proved by ``dv/mutants/prove.sh``.
 M25  The free-record search of the retransmit  Waived. The search then never takes record 0
