@@ -60,8 +60,11 @@ all: lint test elab
 
 # The test command of the README, run by .ci/run. Every target runs even
 # after one has failed, and the wall time of each is printed at the end.
-# The tests are built with coverage, so make coverage reads their data files.
-CI_TARGETS := lint test elab mutants coverage formal
+# Coverage stays outside it until its top-level build finishes within the
+# CI limit (doc/known_issues.rst). CI_COVERAGE=1 adds it, with every
+# testbench built with coverage.
+CI_COVERAGE ?= 0
+CI_TARGETS  := lint test elab mutants formal $(if $(filter 1,$(CI_COVERAGE)),coverage)
 
 ci:
 	@rm -f $(BUILD)/ci_times.txt; \
@@ -69,7 +72,7 @@ ci:
 	for target in $(CI_TARGETS); do \
 	  start=$$(date +%s); \
 	  echo "=== make $$target"; \
-	  $(MAKE) --no-print-directory $$target COVERAGE=1 COVERAGE_REUSE=1 || failed="$$failed $$target"; \
+	  $(MAKE) --no-print-directory $$target COVERAGE=$(CI_COVERAGE) COVERAGE_REUSE=1 || failed="$$failed $$target"; \
 	  echo "$$target $$(( $$(date +%s) - start ))" >> $(BUILD)/ci_times.txt; \
 	done; \
 	echo "=== wall time per target on $(NPROC) cores"; \
