@@ -14,16 +14,14 @@ Feature                                         State
 ``make coverage`` in CI                         The target, its reader (``dv/coverage.py``)
                                                 and 30 cover points of the test plan
                                                 (``dv/top/jsn_tb_cover.sv``) are in, but the
-                                                top-level testbench has not been built with
-                                                coverage, so no total figure exists and no
-                                                cover point is confirmed hit. The target is
-                                                not in ``make ci``.
-``make formal`` in CI                           Five of six proofs pass. The read engine's
-                                                ordering proof (``dram_rd``) did not finish
-                                                its first BMC step in 39 minutes at the formal
-                                                size and is held out, so the target fails and
-                                                is not in ``make ci``. Its property is not
-                                                bound into ``make test-dram_rd`` either.
+                                                top-level coverage build did not finish in
+                                                77 minutes on a loaded machine, so no total
+                                                figure exists and no cover point is
+                                                confirmed hit. The unit data that existed
+                                                merged to 91.0 % of lines and 90.3 % of
+                                                branches over six units only. The target is
+                                                not in ``make ci`` (``CI_COVERAGE=1`` adds
+                                                it).
 ``make pnr``                                    Only ``jsn_timebase`` is routed, and it
                                                 passes (``doc/layout.rst``).
                                                 ``jsn_template_ram`` overflowed in global
@@ -32,12 +30,16 @@ Feature                                         State
 Gate-level simulation                           ``make gls-reset`` has been run only on
                                                 stand-in netlists. No top-level test has run
                                                 on the netlist.
-Registered inputs                               The ingest, report, AXI R and B and APB
-                                                inputs reach unit logic without a register
-                                                (``tod_ns`` is registered in the time base).
-                                                ``jsn_skid`` is built and unit-tested but not
-                                                instantiated. Registering APB needs
-                                                ``pready`` to rest low.
+Registered egress ready                         Each egress ``tready`` reaches the framers
+                                                without a register, because the departure
+                                                time is that of the MAC's handshake
+                                                (interface section 6.4). A skid buffer there
+                                                failed five top-level tests on the UDP
+                                                checksum. The AW, W and AR ready inputs pass
+                                                a skid buffer to the engine but still load
+                                                the port guard's trackers and counters (41
+                                                to 76 flop inputs). Every other input is
+                                                registered (interface section 2.3).
 =============================================== ===========================================
 
 2 Failing tests
@@ -100,28 +102,32 @@ Pacing within 260 cycles          Missed in ``pacer_drift`` (section 2), and in 
 Idle power under 10% of full load Not measured (one unit routed, no gate-level activity). The idle
                                   state that the target rests on (every clock gate closed, no
                                   RAM enabled) is checked by ``idle_gates`` (``make test``).
-Timing at 64 MHz                  Missed before placement in the reduced configuration
-                                  (``make synth-small``): the ingest port's ``tkeep`` to the
-                                  staging RAM's bit mask -73.7 ns, an unbuffered input of
-                                  several hundred loads, and the retransmit scheduler from
-                                  the report FIFO into its window -7.9 ns. Every other unit
-                                  meets 64 MHz, the buffer manager by 0.016 ns. The full-size
-                                  design was not synthesized on this release, and the
-                                  retransmit scheduler alone at full size (flow synthesis
-                                  with the project SDC, slow corner, not a make target) had
-                                  -25.2 ns after ``repair_design`` (``unit_retx.rst``
-                                  section 8). 26,850 endpoints reached by the engine reset
-                                  through logic are not timed before placement.
-Retransmit latency under load     ``dr_other_port_refill`` misses by 12 cycles (section 2). Met
-                                  with the port free (worst 86 cycles against 89.6,
-                                  ``make measure-retx-latency``). With data at 10 Gb/s on both
-                                  ports the worst was 99 cycles, because a frame on the wire
-                                  cannot be interrupted (added wait up to 13 cycles).
-CI time of half an hour           One ``.ci/run`` on this 8-core machine took 37 s of lint,
-                                  1,128 s of tests, 178 s of elaboration and 2,162 s of
-                                  mutants (rows side by side, each running its unit's whole
-                                  test), 3,505 s in all without coverage and formal. The
-                                  mutant rows do not stop at their first kill.
+Timing at 64 MHz                  Missed before placement. Units synthesized alone at full size
+                                  by the flow with the project SDC (slow corner, not a make
+                                  target): the retransmit scheduler with its context in RAM
+                                  -16.1 ns after ``repair_design`` on an earlier commit of this
+                                  release, from the unbuffered ``rst_n`` (-65.6 ns before
+                                  buffering, from the candidate register through the engine's
+                                  stream choice to the context RAM address, ``unit_retx.rst``
+                                  section 9); the ingest segmenter -15.27 ns from its
+                                  head-queue pointer to ``w_o`` and -6.55 ns from ``w_ready_i``
+                                  to the staging RAM's bit mask (``unit_ingest.rst``); the port
+                                  guard +6.66 ns. ``make synth`` (full size) was stopped twice
+                                  by the machine's memory limit while other builds ran, and
+                                  ``make synth-small`` was not run on this release, so the
+                                  other units are not timed on this release.
+Retransmit latency                ``make measure-retx-latency`` with the port free: worst 90
+                                  cycles against 89.6 (missed) after the report and R inputs
+                                  were registered, one cycle each (86 before). The rest of the
+                                  rise has not been analysed, and the run was made before the
+                                  retransmit scheduler's context moved to RAM. Under load
+                                  ``dr_other_port_refill`` misses by 12 cycles (section 2), and
+                                  with data at 10 Gb/s on both ports the worst was 99 cycles,
+                                  because a frame on the wire cannot be interrupted.
+CI time of half an hour           Each mutant row now runs against the one case that catches it
+                                  (``dv/mutants/mutants.tsv``), and every testbench is built
+                                  once. The time of a clean ``.ci/run`` with formal is given in
+                                  the README. Coverage is not in it.
 ================================= ===============================================================
 
 4 Weaknesses
@@ -164,6 +170,30 @@ fixed.
   (``a_hold_single``, ``a_hold_departure``).
 * Parity frames sent at ``RATE`` 0 are not checked against an ideal time
   (``make test-pacer``, ``zero_rate``).
+* The ``N`` and wait RAMs of ``jsn_retx`` (4,096 bits each) sit at the RAM
+  wrapper's macro threshold and are built from 8,192 flops. The window map
+  write goes from the window RAM's output through the code update to its
+  input in one cycle.
+* The retransmit pipeline model (``make model``, ``jsn_retx_pipe``) leaves out
+  the read-ahead into the shadow register, ``NEXT_SEQ``, probes and the ACK
+  output, and uses one record and two sequence numbers
+  (``protocol_model.rst`` section 9).
+* The port guard's hold of an engine W beat until its burst is open is not
+  exercised by ``make test-port_guard``, and no top-level test checks that
+  it occurs.
+* The ingest skid buffer and the report and R input registers load every
+  cycle on the free clock, so their data flops follow the pin buses when
+  idle. The buffers and registers add about 1,900 flops.
+* ``formal_dram_rd_order``, the read engine's ordering property bound into
+  ``make test-dram_rd``, fails in seeds 1 to 3 (tests
+  ``segments_1k_boundaries`` and ``lengths``). Whether the engine or the
+  property's model of a frame is wrong is not known. Its proof in ``make
+  formal`` is bounded to 12 cycles with 2 read IDs and 8-beat buffers, so it
+  covers only the first words of the first frames.
+* Mutant rows M21 and M22 time out in ``make mutants`` on a loaded machine,
+  because the 900 s limit includes their build. The rows on files changed in
+  this release (M01 to M07, M14 to M17, M23 to M25, M33, M34, M36 to M38) were
+  picked before the changes were merged and have not been picked again.
 * The Rumur pipeline model of the buffer manager allows one optional request
   at a time, so a retransmit check meeting a reclaim of its slot is not
   covered. It takes 239 s of its 300 s limit on a loaded machine.
@@ -175,9 +205,6 @@ fixed.
   or running, so ``unrec_valid`` depends combinationally on ``unrec_ready``.
   While the event is held back, a drop event can take the last free queue
   entry. The unrecoverable event waits and is not lost.
-* A ``NEXT_SEQ`` write to a stream whose unrecoverable event the retransmit
-  scheduler already holds still delivers that event after the write. No test
-  writes ``NEXT_SEQ`` while an event is held.
 * A stream with a packet waiting for the event queue is passed over as a
   whole, so its other pending packets wait too.
 * The report-to-check latency of the retransmit scheduler exceeds 16 cycles
@@ -263,9 +290,6 @@ fixed.
   runs only the 64-stream measurement.
 * A restarted schedule may start anywhere from the commit to one gap later,
   and the testbench accepts any such start.
-* The checksum adder tree of the ingest segmenter and the beat checks on the
-  ingest port are combinational from the port, so the port's input delay
-  counts against that path.
 * The buffer manager handles one operation of a stream every four cycles. The
   ingest rate limit for segments under 512 bytes follows from it.
 * Age release meets the 1.25 R bound only when the scan reaches every stream
