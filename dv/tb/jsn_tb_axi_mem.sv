@@ -54,6 +54,8 @@ module jsn_tb_axi_mem
   int unsigned     read_latency = 2;
   // Above read_latency, each burst's latency is drawn up to this value
   int unsigned     read_latency_max = 0;
+  // Extra read latency of each ARID, so later bursts on a faster ID overtake
+  int unsigned     read_latency_id          [16];
   bit              reorder = 1'b0;
   int unsigned     aw_ready_percent = 100;
   int unsigned     w_ready_percent = 100;
@@ -576,7 +578,7 @@ module jsn_tb_axi_mem
           request.addr = araddr;
           request.beats = int'(arlen) + 1;
           request.sent = 0;
-          request.due = cycle + 64'(read_latency);
+          request.due = cycle + 64'(read_latency) + 64'(read_latency_id[arid]);
           if (read_latency_max > read_latency) begin
             int unsigned extra;
             extra = $urandom % (read_latency_max - read_latency + 1);

@@ -1905,7 +1905,8 @@ module tb_top;
   endtask
 
   // Sets up the receiver and starts the checker, report and event threads
-  task automatic start_retx(input int unsigned probe_ticks = 16);
+  task automatic start_retx(input int unsigned probe_ticks = 16,
+                            input int unsigned first_event_gap = 200);
     model.release_loose = 1'b1;
     receiver            = new(NumStreams, NumPaths);
     reports_automatic   = 1'b1;
@@ -1913,7 +1914,7 @@ module tb_top;
     report_spacing      = 16;
     report_layout       = -1;
     report_port         = -1;
-    event_gap           = 200;
+    event_gap           = first_event_gap;
     event_batch         = 64;
     last_report_sent    = 0;
     reports_built       = 0;
@@ -2404,6 +2405,50 @@ module tb_top;
     return 1'b0;
   endfunction
 
+  // Reports of a stream that left with the loss bit of seq set, by the end
+  // cycle of their last beat. A path of -1 takes every path.
+  function automatic void marking_reports(input int stream, input int unsigned seq, input int path,
+                                          output longint unsigned ends[$], output int index[$]);
+    ends.delete();
+    index.delete();
+    foreach (report_log[r]) begin
+      int              offset;
+      longint unsigned ended;
+      if (!report_log[r].sent || report_log[r].report.stream != stream) continue;
+      if (path >= 0 && report_log[r].report.path != path) continue;
+      offset = serial_diff(seq, report_log[r].report.base);
+      if (offset < 0 || offset >= LossMapBits || !report_log[r].report.map[offset]) continue;
+      ended = report_end(r);
+      if (ended == 0) continue;
+      ends.push_back(ended);
+      index.push_back(r);
+    end
+  endfunction
+
+  // First and last beat and departure time of the first retransmission of
+  // seq, all 0 if none
+  function automatic void first_retx(input int stream, input int port, input int unsigned seq,
+                                     output longint unsigned first, output longint unsigned last,
+                                     output int unsigned departure);
+    egress_frame frames[$];
+    first     = 0;
+    last      = 0;
+    departure = 0;
+    if (stream < 0 || stream >= NumStreams) return;
+    foreach (retx_frames[stream][i])
+      if (retx_frames[stream][i].seq == seq) begin
+        first = retx_frames[stream][i].first_cycle;
+        break;
+      end
+    if (first == 0) return;
+    frames = port == 0 ? g_sink[0].u_sink.frames : g_sink[1].u_sink.frames;
+    foreach (frames[f])
+      if (frames[f].first_cycle == first) begin
+        last      = frames[f].last_cycle;
+        departure = 32'(frames[f].departure_tod);
+      end
+  endfunction
+
   // ========================================================================
   // Test cases
   // ========================================================================
@@ -2470,6 +2515,7 @@ module tb_top;
   `include "tests/suite_counters.svh"
   `include "tests/suite_modes.svh"
   `include "tests/suite_faults.svh"
+  `include "tests/suite_limits.svh"
   `include "tests/measure_pacing.svh"
   `include "tests/measure_throughput.svh"
   `include "tests/measure_throughput_64.svh"
@@ -2566,12 +2612,13 @@ module tb_top;
   `JSN_TEST(measure_pacing)
   `JSN_TEST(measure_throughput)
   `JSN_TEST(measure_throughput_64)
-  localparam int NumSuites = 4;
+  localparam int NumSuites = 5;
 
   `JSN_SUITE(registers)
   `JSN_SUITE(counters)
   `JSN_SUITE(modes)
   `JSN_SUITE(faults)
+  `JSN_SUITE(limits)
 
   // ========================================================================
   // Test selection

@@ -5,9 +5,11 @@
 task automatic test_depart_reorder();
   start_test("depart_reorder");
 
-  // 400 ns is 25.6 cycles at 64 MHz
+  // 400 ns is 25.6 cycles at 64 MHz. Even IDs answer 24 cycles later, so
+  // a burst on an odd ID overtakes one issued just before it.
   u_mem.read_latency             = 26;
   u_mem.reorder                  = 1'b1;
+  for (int id = 0; id < 16; id += 2) u_mem.read_latency_id[id] = 24;
   u_mem.ar_ready_percent         = 70;
   u_mem.r_valid_percent          = 90;
   u_mem.aw_ready_percent         = 80;
@@ -34,6 +36,8 @@ task automatic test_depart_reorder();
   check_new_frames(0);
   check_new_frames(1);
   if (aborted_frames.size() != 0) tb_fail("aborted frame");
+  $display("NOTE %s: %0d read bursts, %0d returned ahead of an older one", current_test,
+           u_mem.read_bursts, u_mem.reordered);
   if (u_mem.reordered == 0) tb_fail("the memory model returned no read out of order");
   check_counters();
   check_stream_pointers(0);

@@ -4,6 +4,7 @@
 
 task automatic test_retx_inflight_two_paths();
   int streams[$] = '{1, 6};
+  int crossing;
 
   start_test("retx_inflight_two_paths");
   u_mem.read_latency = 26;
@@ -24,5 +25,48 @@ task automatic test_retx_inflight_two_paths();
   shadow_delay          = 3000;
 
   send_packets(streams, 240, 512);
-  end_retx_test(streams);
+  wait_written();
+  wait_settled(streams);
+  finish_retx(streams);
+
+  // A copy on path 2 must mark a packet whose retransmission departed
+  // before the copy arrived, with an echo later than that departure, while
+  // no report of path 0 came in between
+  crossing = 0;
+  foreach (g_sink[0].u_sink.drop_data_seqs[i]) begin
+    int unsigned     seq;
+    longint unsigned ends[$];
+    int              index[$];
+    longint unsigned departed;
+    longint unsigned arrived;
+    int unsigned     departure;
+    seq = g_sink[0].u_sink.drop_data_seqs[i];
+    marking_reports(1, seq, 2, ends, index);
+    first_retx(1, 0, seq, departed, arrived, departure);
+    if (departed == 0 || arrived == 0) continue;
+    foreach (ends[r]) begin
+      int unsigned echo;
+      bit          between;
+      echo = report_log[index[r]].report.echo;
+      if (ends[r] <= departed || echo - departure == 0 || echo - departure >= 32'h8000_0000)
+        continue;
+      between = 1'b0;
+      foreach (report_log[q]) begin
+        longint unsigned ended;
+        if (report_log[q].report.stream != 1 || report_log[q].report.path != 0) continue;
+        ended = report_end(q);
+        if (ended > departed && ended < ends[r]) between = 1'b1;
+      end
+      if (!between) crossing++;
+    end
+  end
+  $display("NOTE %s: %0d loss bits on path 2 for a departed retransmission with a later echo",
+           current_test, crossing);
+  if (crossing == 0)
+    tb_fail("no copy on path 2 marked a departed retransmission with a later echo before path 0 reported");
+  check_retx_counters();
+  foreach (streams[i]) check_next_seq(streams[i]);
+  check_pcap(0);
+  check_pcap(1);
+  pass_test();
 endtask

@@ -29,6 +29,7 @@ task automatic test_retx_overwritten();
   foreach (receiver.streams[3].released_seq[i])
     if (receiver.streams[3].released_seq[i] == lost) passed = 1'b1;
   if (!passed) tb_fail($sformatf("no release point passed seq %0d", lost));
+  if (was_resent(3, lost)) tb_fail($sformatf("seq %0d was resent after its slot was reused", lost));
   check_retx_counters();
   check_next_seq(3);
   check_pcap(0);

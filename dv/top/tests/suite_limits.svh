@@ -1,0 +1,37 @@
+// ==========================================================================
+// suite_limits.svh : counter bursts, window ends, time wraps, event meets
+// ==========================================================================
+
+// The tests size their stimulus for the reduced configuration
+`ifndef JSN_TB_FULL
+`include "tests/stats_bursts.svh"
+`include "tests/retx_map_beyond_window.svh"
+`include "tests/event_meet_drop.svh"
+`include "tests/pacer_time_wake.svh"
+`endif
+
+  // Runs the named test of this suite, known is 0 for a name it does not
+  // have. The test is claimed before it starts, because the dispatcher
+  // looks for a claim 1 ns after it starts the suites and a test ends the
+  // simulation without returning.
+  task automatic run_suite_limits(input string name, output bit known);
+    known = 1'b1;
+    case (name)
+`ifndef JSN_TB_FULL
+      "stats_bursts", "retx_map_beyond_window", "event_meet_drop", "pacer_wake_bit31",
+          "pacer_wake_wrap40":
+      tb_top.test_claimed = 1'b1;
+`endif
+      default: known = 1'b0;
+    endcase
+    case (name)
+`ifndef JSN_TB_FULL
+      "stats_bursts":           test_stats_bursts();
+      "retx_map_beyond_window": test_retx_map_beyond_window();
+      "event_meet_drop":        test_event_meet_drop();
+      "pacer_wake_bit31":       test_pacer_wake_bit31();
+      "pacer_wake_wrap40":      test_pacer_wake_wrap40();
+`endif
+      default: ;
+    endcase
+  endtask
