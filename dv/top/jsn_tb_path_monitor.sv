@@ -49,6 +49,8 @@ module jsn_tb_path_monitor
   longint unsigned charged    [int];
   int unsigned     frames     [int];
   int unsigned     violations;
+  // Set by a test whose bound covers retransmissions and probes too
+  bit              count_all = 1'b0;
   path_departure_t departures [$];
 
   bit              in_frame   [2];
@@ -218,7 +220,8 @@ module jsn_tb_path_monitor
     end
 
     // retransmissions and probes are charged at their grant, outside the bound
-    if (entry.frame_type == TypeData && (entry.flags & (FlagRetx | FlagProbe)) != 0) return;
+    if (!count_all && entry.frame_type == TypeData && (entry.flags & (FlagRetx | FlagProbe)) != 0)
+      return;
     if (entry.frame_type != TypeData && entry.frame_type != 2) return;
     advance(entry.path, start[port]);
     level[entry.path] -= longint'(length) * Unit;
@@ -264,8 +267,9 @@ module jsn_tb_path_monitor
   function automatic void print_summary();
     for (int p = 0; p < NumPaths; p++) begin
       if (frames[p] == 0) continue;
-      $display("NOTE %s: path monitor: path %0d, %0d data and parity frames, %0d bytes, lowest level %.1f bytes, DEPTH %0d, rate law %s",
-               current_test, p, frames[p], charged[p], real'(lowest[p]) / real'(Unit), depth[p],
+      $display("NOTE %s: path monitor: path %0d, %0d %s frames, %0d bytes, lowest level %.1f bytes, DEPTH %0d, rate law %s",
+               current_test, p, frames[p], count_all ? "departed" : "data and parity", charged[p],
+               real'(lowest[p]) / real'(Unit), depth[p],
                law_used[p] ? "used" : "not used");
     end
   endfunction

@@ -8,6 +8,8 @@
 `include "tests/retx_map_beyond_window.svh"
 `include "tests/event_meet_drop.svh"
 `include "tests/pacer_time_wake.svh"
+`include "tests/parity_rate_zero.svh"
+`include "tests/path_bound_low_rate.svh"
 `endif
 
   // Runs the named test of this suite, known is 0 for a name it does not
@@ -19,7 +21,7 @@
     case (name)
 `ifndef JSN_TB_FULL
       "stats_bursts", "retx_map_beyond_window", "event_meet_drop", "pacer_wake_bit31",
-          "pacer_wake_wrap40":
+          "pacer_wake_wrap40", "parity_rate_zero", "path_bound_low_rate":
       tb_top.test_claimed = 1'b1;
 `endif
       default: known = 1'b0;
@@ -31,6 +33,8 @@
       "event_meet_drop":        test_event_meet_drop();
       "pacer_wake_bit31":       test_pacer_wake_bit31();
       "pacer_wake_wrap40":      test_pacer_wake_wrap40();
+      "parity_rate_zero":       test_parity_rate_zero();
+      "path_bound_low_rate":    test_path_bound_low_rate();
 `endif
       default: ;
     endcase
