@@ -29,7 +29,8 @@ Ingest source           ``dv/tb/jsn_tb_axis_src.sv``        Sends transfers with
                                                             sample time
 DRAM model              ``dv/tb/jsn_tb_axi_mem.sv``         Sparse 512-bit AXI4 slave: write and read latency in
                                                             cycles (the read latency fixed or drawn per burst
-                                                            from a range), random AWREADY, WREADY, ARREADY and RVALID,
+                                                            from a range, plus an extra latency per ARID),
+                                                            random AWREADY, WREADY, ARREADY and RVALID,
                                                             read reordering between IDs, SLVERR on chosen bursts,
                                                             stray responses on request, what the port guard owes
                                                             in an engine reset, logs of written beats,
@@ -559,9 +560,10 @@ Test                     Seed Covers
                               another (IPv4 with 802.1Q on port 0), and on a middle payload read of
                               an IPv6 frame on port 1. The three frames end with TUSER and every
                               other frame is exact. READ_ERROR counts 3.
-``depart_reorder``       12   400 ns read latency (26 cycles) with reordering between IDs. An IPv4
-                              stream on port 0 and an IPv6 stream with 802.1Q on port 1, random and
-                              periodic TREADY.
+``depart_reorder``       12   400 ns read latency (26 cycles), 24 cycles more on even ARIDs, so a
+                              burst on an odd ID overtakes an older one. An IPv4 stream on port 0
+                              and an IPv6 stream with 802.1Q on port 1, random and periodic TREADY.
+                              Fails unless a burst returns ahead of an older one.
 ``depart_modes``         13   Five streams in the four modes on four paths, two streams sharing a
                               path. Segments of 64 to 8,192 bytes and transfers of 1 to 8,193 bytes,
                               so transfers end in short packets of odd and even lengths.
@@ -664,6 +666,18 @@ Test                             Seed Covers
                                       port free leaves within 90 cycles of its report.
 ``dr_other_port_refill``         35   Finding 8: the same while port 1 refills its buffer with 8 KB frames.
 ================================ ==== ====================================================================
+
+Each test named for a case also fails unless the case happened.
+``retx_loss_map_wrap`` needs a sent map with loss bits on both sides of the
+wrap and retransmissions of 0xFFFFFFFF and 0. ``retx_inflight_one_path``
+needs a loss bit that arrives more than 16 cycles after the first report
+marking its packet and before the retransmission's first beat, and a report
+built before a retransmission's last beat that arrives after its first.
+``retx_inflight_two_paths`` needs a copy on path 2 that marks a packet after
+its retransmission left, with an echo later than that departure and no
+report of path 0 in between. ``retx_overwritten`` needs the lost packet never
+to be resent. The grant of a retransmission is not seen at the pins, so the
+first of these checks bounds it by the report and the departure only.
 
 ``release_point_outage`` (seed 36) runs with ``make test-outage`` only
 (section 3). It sends 64-byte packets and loses every frame of the stream
@@ -865,7 +879,9 @@ checks the bound of section 8.4, ``DEPTH`` plus ``RATE`` x W over every
 window W, at once. With the rate law on, the rate in force is the model's
 prediction for each report, and the higher of the old and new rate is kept
 until the report must have been taken. Retransmissions and probes are
-charged at grant and are left out, as the specification states.
+charged at grant and are left out, as the specification states, except in a
+test that sets the monitor to charge every frame at its first beat
+(``path_bound_low_rate``).
 
 Two-path streams are checked through the accumulator rule of section 6.6.
 Data frames are taken in sequence order. From the mode commit, an
@@ -1056,6 +1072,58 @@ The share replica charges a retransmission when it leaves, after the block
 charged it at its grant, so it is lenient by the refill in between. With a
 ``RETX_FRACTION`` of 0 the share of path 1 never gains a byte, and any
 retransmission or probe on that path fails the test.
+
+4.11 Bursts, window ends and meeting events
+-------------------------------------------
+
+These tests drive the block at limits that no traffic test reaches. The
+statistics test checks every global and statistics counter against the
+model after each burst. The tests are listed in the table below.
+
+========================== ==== ===================================================================
+Test                       Seed Covers
+========================== ==== ===================================================================
+``stats_bursts``           74   Protocol errors back to back (one-beat transfers with a TKEEP hole
+                                and three-beat transfers that keep a packet) on every stream but
+                                stream 0, then 64-byte packets over the same streams with four-slot
+                                drop-oldest rings at rate 0, so every stream drops at once. Then
+                                one report marks 256 packets of stream 0 that have left its ring
+                                (256 unrecoverable events), and reports with loss above
+                                ``LOSS_LIMIT`` on every path, up to 16 back to back, in four rounds
+``retx_map_beyond_window`` 75   1,200 packets retained with the window base at 0. A map based at
+                                1,000 marks two packets inside the window and four at and beyond
+                                its end, and a map based at 1,024 marks 256. Only the two inside
+                                are resent
+``event_meet_drop``        76   Event queue full of drop events and a flood of drops, one every two
+                                cycles or so, while eight unrecoverable events wait in turn. Each of
+                                eight reads frees one entry, which the waiting unrecoverable event
+                                must take, the drops being lost. Queue contents, overflow bit,
+                                ``EVENTS_LOST`` and ``DROPS``
+``pacer_wake_bit31``       77   The cycle counter started 2,048 cycles below bit 31, a stream idling
+                                between frames 3,000 cycles apart across it, every frame within 260
+                                cycles of its ideal time
+``pacer_wake_wrap40``      78   The same below the wrap of the pacer's 40-bit time
+``parity_rate_zero``       79   Parity frames owed at ``RATE`` 0 (section 6.6 of the interface
+                                specification): a group closed at k just before the write, a group
+                                closed by the timeout after it, and with the timeout off a group that
+                                stays open until a mode commit. No data frame at rate 0, and data
+                                again after a non-zero rate
+``path_bound_low_rate``    80   Path at half a byte per cycle with a ``DEPTH`` of 1,024 bytes, 5%
+                                loss, a report after every four frames and k = 4, r = 1. Data,
+                                parity, retransmission and probe frames all charged at their first
+                                beat against ``DEPTH`` + ``RATE`` x W
+========================== ==== ===================================================================
+
+``make test-stats-64`` runs the same test as ``stats_bursts_64`` on the
+full-size build (seed 81), where 64 streams drop at once and the rate
+reports cover all 32 paths, then the pcap check over its files in
+``build/top_full/pcap_stats/``. Either failing fails the target.
+
+The cycle counter is 0 in reset and the pacer's wrap count with it, and
+neither can be reached from the pins in a simulation. The two pacer tests
+therefore need the time base and the pacer to take a start value after
+reset, which they do not have yet, and both fail until they do
+(``JSN_TB_TIME_HOOK``).
 
 5 Readings of the specification
 ===============================

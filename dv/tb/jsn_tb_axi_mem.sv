@@ -55,7 +55,7 @@ module jsn_tb_axi_mem
   // Above read_latency, each burst's latency is drawn up to this value
   int unsigned     read_latency_max = 0;
   // Extra read latency of each ARID, so later bursts on a faster ID overtake
-  int unsigned     read_latency_id          [16];
+  int unsigned     read_latency_id          [16] = '{default: 0};
   bit              reorder = 1'b0;
   int unsigned     aw_ready_percent = 100;
   int unsigned     w_ready_percent = 100;

@@ -164,6 +164,27 @@ measure-throughput-64: $(FULL_SIM)
 	case "$$verdict" in PASS*) ;; *) exit 1;; esac; \
 	case "$$pcap" in PASS*) ;; *) exit 1;; esac
 
+# Statistics bursts with 64 streams dropping at once need the full-size
+# configuration. The test and the pcap check over its files must pass.
+.PHONY: test-stats-64
+test-stats-64: $(FULL_SIM)
+	@mkdir -p $(FULL_BUILD)/logs $(FULL_BUILD)/pcap_stats
+	@rm -f $(FULL_BUILD)/pcap_stats/*.pcap $(FULL_BUILD)/pcap_stats/*.expect
+	@name=stats_bursts_64; log=$(FULL_BUILD)/logs/$$name.log; start=$$(date +%s); \
+	timeout $(TOP_TIMEOUT) $(FULL_SIM) +TEST=$$name +SEED=81 +PCAP_DIR=$(FULL_BUILD)/pcap_stats \
+	  +WATCHDOG=1000000 > $$log 2>&1 < /dev/null; \
+	verdict=$$(grep -E "^(PASS|FAIL) $$name" $$log | head -n 1); \
+	[ -n "$$verdict" ] || verdict="FAIL $$name: no verdict, see $$log"; \
+	echo "$$verdict ($$(( $$(date +%s) - start )) s)"; \
+	log=$(FULL_BUILD)/logs/pcap_check_stats.log; \
+	timeout $(TOP_TIMEOUT) $(PCAP_PYTHON) dv/top/check_pcap.py $(FULL_BUILD)/pcap_stats > $$log 2>&1 < /dev/null; \
+	pcap=$$(grep -E "^(PASS|FAIL) pcap_check" $$log | head -n 1); \
+	[ -n "$$pcap" ] || pcap="FAIL pcap_check: no verdict, see $$log"; \
+	grep "^NOTE" $$log; \
+	echo "$$pcap"; \
+	case "$$verdict" in PASS*) ;; *) exit 1;; esac; \
+	case "$$pcap" in PASS*) ;; *) exit 1;; esac
+
 # --------------------------------------------------------------------------
 # Long write error runs and throughput with loss, outside the test list
 # --------------------------------------------------------------------------

@@ -2,8 +2,19 @@
 // stats_bursts.svh : statistics counters under their densest bursts
 // ==========================================================================
 
+jsn_tlm_rate_pkg::rate_path_t stat_rates[int];
+
+// Rate law registers go to the bus directly, because the model package
+// does not map path offsets from 0x10
+task automatic stat_rate_write(ref jsn_tlm_rate_pkg::rate_path_t entry, input int path,
+                               input int unsigned offset, input int unsigned data);
+  u_apb.write(path_reg(path, offset), data);
+  jsn_tlm_rate_pkg::rate_write(entry, offset, data);
+endtask
+
 // Protocol errors and drops go to every stream but stream 0, which carries
-// the retransmissions. Up to 64 streams take part.
+// the retransmissions, up to stream 64. The full-size build runs the test
+// as stats_bursts_64.
 task automatic test_stats_bursts();
   int              retx[$] = '{0};
   int              others[$];
@@ -15,8 +26,9 @@ task automatic test_stats_bursts();
   longint unsigned first;
   longint unsigned last;
   int unsigned     data;
+  int unsigned     decreases;
 
-  start_test("stats_bursts");
+  start_test(NumStreams > 8 ? "stats_bursts_64" : "stats_bursts");
   counters_checked       = NumCounters;
   u_mem.write_latency    = 16;
   u_mem.read_latency     = 26;
@@ -133,9 +145,17 @@ task automatic test_stats_bursts();
   // 1/16 whatever its take time. Rounds are 4,000 cycles apart, far beyond
   // any hold-off, and up to 16 reports leave back to back on both ports.
   for (int p = 1; p < NumPaths; p++) setup_path(p, p % 2, 32'h2000_0000, 32'd65536);
-  rate_sync_paths();
-  for (int p = 0; p < NumPaths; p++) rate_law(p, 32'h0100_0000, 32'hFFFF_FFFF, 0, 0, 0, 4);
+  for (int p = 0; p < NumPaths; p++) begin
+    jsn_tlm_rate_pkg::rate_path_t entry;
+    jsn_tlm_rate_pkg::rate_reset(entry);
+    entry.rate_now = model.path_regs[p][1];
+    stat_rate_write(entry, p, jsn_tlm_rate_pkg::RatePathFloor, 32'h0100_0000);
+    stat_rate_write(entry, p, jsn_tlm_rate_pkg::RatePathCeiling, 32'hFFFF_FFFF);
+    stat_rate_write(entry, p, jsn_tlm_rate_pkg::RatePathShift, 4);
+    stat_rates[p] = entry;
+  end
   report_spacing = 0;
+  decreases      = 0;
   for (int r = 0; r < 4; r++) begin
     int burst[$];
     for (int p = 0; p < NumPaths; p++) begin
@@ -147,7 +167,7 @@ task automatic test_stats_bursts();
       report.ack           = receiver.streams[0].ack;
       report.base          = report.ack;
       report.loss_fraction = 32'hFFFF;
-      report.echo          = tod_low() - 1000;
+      report.echo          = tod_ns[31:0] - 1000;
       index                = queue_report(p % 2, report, p % 4, cycle + 64'(p / 16) * 400);
       burst.push_back(index);
     end
@@ -159,25 +179,28 @@ task automatic test_stats_bursts();
     for (int p = 0; p < NumPaths; p++) begin
       jsn_tlm_rate_pkg::rate_path_t entry;
       bit decreased;
-      entry = rate_paths[p];
+      entry = stat_rates[p];
       void'(jsn_tlm_rate_pkg::rate_report(entry, 32'hFFFF, report_log[burst[p]].report.echo,
-                                          tod_low(), decreased));
-      rate_paths[p] = entry;
+                                          tod_ns[31:0], decreased));
+      stat_rates[p] = entry;
       if (decreased) begin
-        rate_decreases++;
+        decreases++;
         model.path_stats[p][PathStatDecreases]++;
       end
       u_path_mon.expect_rate(p, cycle, cycle, entry.rate_now);
-      rate_check_now(p, $sformatf("round %0d", r));
+      u_apb.read(path_reg(p, jsn_tlm_rate_pkg::RatePathRateNow), data);
+      if (data != entry.rate_now)
+        tb_fail($sformatf("round %0d: path %0d RATE_NOW 0x%08h, expected 0x%08h", r, p, data,
+                          entry.rate_now));
     end
     repeat (3600) @(posedge clk);
   end
-  model.counts[CountRateDecrease] = rate_decreases;
-  $display("NOTE %s: %0d rate decreases over %0d paths", current_test, rate_decreases, NumPaths);
-  if (rate_decreases != 32'(4 * NumPaths))
-    tb_fail($sformatf("stimulus: %0d rate decreases in the model, expected %0d", rate_decreases,
+  model.counts[CountRateDecrease] += decreases;
+  $display("NOTE %s: %0d rate decreases over %0d paths", current_test, decreases, NumPaths);
+  if (decreases != 32'(4 * NumPaths))
+    tb_fail($sformatf("stimulus: %0d rate decreases in the model, expected %0d", decreases,
                       4 * NumPaths));
-  for (int p = 0; p < NumPaths; p++) rate_path_write(p, jsn_tlm_rate_pkg::RatePathShift, 0);
+  for (int p = 0; p < NumPaths; p++) u_apb.write(path_reg(p, jsn_tlm_rate_pkg::RatePathShift), 0);
 
   threads_running = 1'b0;
   repeat (event_gap + 100) @(posedge clk);

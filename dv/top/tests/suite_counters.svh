@@ -2,9 +2,10 @@
 // suite_counters.svh : statistics counter, idle and reset tests
 // ==========================================================================
 
+`include "tests/counters_common.svh"
+
 // The tests size their stimulus for the reduced configuration
 `ifndef JSN_TB_FULL
-`include "tests/counters_common.svh"
 `include "tests/counters_traffic.svh"
 `include "tests/counters_errors.svh"
 `include "tests/counters_reset.svh"

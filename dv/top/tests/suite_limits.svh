@@ -2,9 +2,10 @@
 // suite_limits.svh : counter bursts, window ends, time wraps, event meets
 // ==========================================================================
 
+`include "tests/stats_bursts.svh"
+
 // The tests size their stimulus for the reduced configuration
 `ifndef JSN_TB_FULL
-`include "tests/stats_bursts.svh"
 `include "tests/retx_map_beyond_window.svh"
 `include "tests/event_meet_drop.svh"
 `include "tests/pacer_time_wake.svh"
@@ -19,7 +20,9 @@
   task automatic run_suite_limits(input string name, output bit known);
     known = 1'b1;
     case (name)
-`ifndef JSN_TB_FULL
+`ifdef JSN_TB_FULL
+      "stats_bursts_64": tb_top.test_claimed = 1'b1;
+`else
       "stats_bursts", "retx_map_beyond_window", "event_meet_drop", "pacer_wake_bit31",
           "pacer_wake_wrap40", "parity_rate_zero", "path_bound_low_rate":
       tb_top.test_claimed = 1'b1;
@@ -27,7 +30,9 @@
       default: known = 1'b0;
     endcase
     case (name)
-`ifndef JSN_TB_FULL
+`ifdef JSN_TB_FULL
+      "stats_bursts_64":        test_stats_bursts();
+`else
       "stats_bursts":           test_stats_bursts();
       "retx_map_beyond_window": test_retx_map_beyond_window();
       "event_meet_drop":        test_event_meet_drop();
