@@ -4,7 +4,8 @@
 
 // Path 0 gets half a byte per cycle and a DEPTH of 1,024 bytes, three
 // maximum frames, and its stream nearly all of it. The sink loses 5% of the
-// frames and the receiver reports after every four, so retransmissions,
+// frames and the receiver reports after every four without waiting for
+// parity to rebuild them, so retransmissions,
 // probes and the parity frames of k = 4, r = 1 share the bucket with the
 // data. The path monitor charges every frame at its first beat and fails
 // any window whose bytes exceed DEPTH + RATE x W.
@@ -26,7 +27,7 @@ task automatic test_path_bound_low_rate();
   reg_write(path_reg(0, PathDepth), 1024);
   start_retx(16);
   receiver.report_every = 4;
-  receiver.parity_hold  = 4000;
+  receiver.parity_hold  = 0;
 
   send_random(0, 150, 64, 256);
   end_parity_retx(streams, 600_000);

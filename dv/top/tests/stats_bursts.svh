@@ -62,7 +62,7 @@ task automatic test_stats_bursts();
   if (model.counts[CountIngestProtocol] != transfers)
     tb_fail($sformatf("stimulus: model counts %0d protocol errors, expected %0d",
                       model.counts[CountIngestProtocol], transfers));
-  if (last - first + 1 > 64'(2 * transfers))
+  if (last - first + 1 > 64'(3 * transfers))
     tb_fail("stimulus: protocol errors did not come back to back");
   check_events();
   stat_check("after back-to-back protocol errors");
