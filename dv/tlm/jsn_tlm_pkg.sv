@@ -1298,7 +1298,7 @@ package jsn_tlm_pkg;
 
     function void push_event(int kind, int stream, int unsigned number, int unsigned count = 1);
       event_t entry;
-      if (kind != EventUnrecoverable) stream_stats[stream][StreamStatDrops]++;
+      if (kind != EventUnrecoverable) stream_stats[stream][StreamStatDrops] += 64'(count);
       if (events.size() >= EventDepth) begin
         counts[CountEventsLost]++;
         event_overflow = 1'b1;
