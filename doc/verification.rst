@@ -878,10 +878,10 @@ force and charged with each data or parity frame at its first beat, and so
 checks the bound of section 8.4, ``DEPTH`` plus ``RATE`` x W over every
 window W, at once. With the rate law on, the rate in force is the model's
 prediction for each report, and the higher of the old and new rate is kept
-until the report must have been taken. Retransmissions and probes are
-charged at grant and are left out, as the specification states, except in a
-test that sets the monitor to charge every frame at its first beat
-(``path_bound_low_rate``).
+until the report must have been taken. The bound covers every kind of frame
+(section 8.4 of the interface specification), but the monitor charges
+retransmissions and probes only in a test that sets it to
+(``path_bound_low_rate``), and leaves them out elsewhere.
 
 Two-path streams are checked through the accumulator rule of section 6.6.
 Data frames are taken in sequence order. From the mode commit, an
