@@ -1726,6 +1726,7 @@ module tb_top;
     longint unsigned queued;
     bit              sent;
     int              source_index;
+    bit              shadow;
   } report_entry_t;
 
   typedef struct {
@@ -1785,6 +1786,7 @@ module tb_top;
     entry.queued       = 0;
     entry.sent         = 1'b0;
     entry.source_index = -1;
+    entry.shadow       = 1'b0;
     report_log.push_back(entry);
     begin
       int position;
@@ -1804,6 +1806,10 @@ module tb_top;
     bit          taken;
     layout = report_log[index].layout;
     port   = report_log[index].port;
+
+    // a copy on a second path carries that path's echo when it leaves
+    if (report_log[index].shadow)
+      report_log[index].report.echo = receiver.paths[report_log[index].report.path].echo;
     report_frame((layout & 2) != 0, (layout & 1) != 0, model.report_port, report_log[index].report,
                  bytes);
     taken = port == 0 ? g_report[0].u_report.queue_frame(bytes, 1'b0, 1'b1, index) :
@@ -1855,7 +1861,7 @@ module tb_top;
               copy      = reports[i];
               copy.path = shadow_path;
               copy.echo = receiver.paths[shadow_path].echo;
-              void'(queue_report(1 - port, copy, layout, cycle + 64'(shadow_delay)));
+              report_log[queue_report(1 - port, copy, layout, cycle + 64'(shadow_delay))].shadow = 1'b1;
             end
           end
         end

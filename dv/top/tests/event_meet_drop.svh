@@ -99,6 +99,14 @@ task automatic test_event_meet_drop();
   wait_written();
   meet_watch = 1'b0;
 
+  // The model resolves the drops while its queue is still full, as the
+  // block's was
+  begin
+    string error;
+    error = model.resolve_releases(1);
+    if (error != "") tb_fail(error);
+  end
+
   // Every read met a flood beat within two cycles
   near = 0;
   foreach (pops[k]) begin

@@ -13,13 +13,16 @@ task automatic test_retx_inflight_two_paths();
   // the echo of path 2 is always later than any retransmission of stream 1.
   // Every report of stream 1 is copied 3,000 cycles later onto path 2,
   // carrying a stale ACK point and stale loss bits for packets already
-  // recovered. Only path 0 may re-arm them.
+  // recovered, and path 2's echo when it leaves. Path 0 reports at most
+  // every 6,000 cycles, so a copy can find a retransmission departed and
+  // not yet closed. Only path 0 may re-arm it.
   setup_retx_stream(1, 0, 0, 1'b0, 1'b0, 14, 64'h00_2400_0000, 8, 32'h0800_0000);
   setup_retx_stream(6, 2, 1, 1'b0, 1'b0, 15, 64'h00_2500_0000, 8, 32'h0800_0000);
   g_sink[0].u_sink.drop_stream    = 1;
   g_sink[0].u_sink.drop_data_seqs = '{5, 6, 30, 31, 32, 90, 140, 141, 200};
   start_retx();
   receiver.report_every = 8;
+  receiver.report_timer = 6000;
   report_delay          = 100;
   shadow_path           = 2;
   shadow_delay          = 3000;

@@ -86,7 +86,9 @@ task automatic test_stats_bursts();
            model.counts[CountEventsLost]);
   if (model.counts[CountDropOldest] < 32'(packets - 4 * others.size()))
     tb_fail($sformatf("stimulus: %0d drops in the model", model.counts[CountDropOldest]));
-  if (last - first > 64'(4 * packets)) tb_fail("stimulus: drops did not come back to back");
+  // The source offers every packet back to back. Below 512-byte segments
+  // the block gives no sustained ingest rate, so the bound is loose.
+  if (last - first > 64'(8 * packets)) tb_fail("stimulus: drops did not come back to back");
   check_events();
   stat_check("after every stream dropped at once");
 
