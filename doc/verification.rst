@@ -1121,9 +1121,10 @@ reports cover all 32 paths, then the pcap check over its files in
 
 The cycle counter is 0 in reset and the pacer's wrap count with it, and
 neither can be reached from the pins in a simulation. The two pacer tests
-therefore need the time base and the pacer to take a start value after
-reset, which they do not have yet, and both fail until they do
-(``JSN_TB_TIME_HOOK``).
+therefore call ``preset_cycle`` of the time base and ``preset_wraps`` of the
+pacer right after reset, which a build with the macro ``JSN_TB_TIME_HOOK``
+adds. The test list build does not define the macro, because the presets do
+not yet pass ``-Wall``, so both tests fail there with that reason.
 
 5 Readings of the specification
 ===============================

@@ -33,8 +33,8 @@ task automatic pacer_time_wake(input string name, input int unsigned cycle_start
   check_new_frames(0);
   check_new_frames(1);
   pacing_figures(0, 32'h001C_0000, mean_rate, earliest, latest, outside, phase);
-  $display("NOTE %s: cycle counter from 0x%08h, wraps 0x%02h, offsets %.0f to %.0f cycles",
-           current_test, cycle_start, wraps, earliest, latest);
+  $display("NOTE %s: cycle counter from 0x%08h, wraps 0x%02h, offsets %.0f to %.0f cycles after a phase of %.0f, %.4f bytes per cycle",
+           current_test, cycle_start, wraps, earliest, latest, phase, mean_rate);
   if (outside != 0) tb_fail($sformatf("%0d frames more than 260 cycles from their ideal times",
                                       outside));
   check_counters();
