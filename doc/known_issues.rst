@@ -51,11 +51,18 @@ Every test in the table below fails and stays in the suite. The file
 =============================== =============================================================
 Test                            Reason
 =============================== =============================================================
-``depart_reorder``              With 26-cycle reads the read engine, which now asks for new
-                                data no faster than the read channel returns it, never has
-                                two bursts due at once, so the memory model returns none out
-                                of order and the test's precondition fails. Reordering is
-                                still exercised by ``retx_basic`` and the unit tests.
+``retx_inflight_two_paths``     The test now checks that its case happened and fails that check:
+                                no report copy on path 2 reaches a retransmission that has
+                                departed and is not yet closed with an echo later than its
+                                departure, so path 2 is never shown to be ignored for a
+                                retransmitted packet. The stimulus does not reach the case.
+``pacer_wake_bit31``,           The cycle counter starts at 0 in reset, so the tests need the
+``pacer_wake_wrap40``           time presets of ``jsn_timebase`` and ``jsn_pacer``, which exist
+                                only under ``JSN_TB_TIME_HOOK``. That build fails Verilator's
+                                ``-Wall`` on MULTIDRIVEN (``cycle_q``, ``epoch``,
+                                ``cycle_high``), so both tests fail in the test list.
+``formal_dram_rd_order``        The read engine's ordering property, bound into ``make
+                                test-dram_rd``, fails in seeds 1 to 3 (section 4).
 ``write_error_drop_oldest_wait`` The model lets a packet of another stream take its slot while a
                                 drop-oldest packet waits for the commit of the oldest unsent
                                 packet, so the model's third event differs from the block's.
@@ -168,6 +175,10 @@ fixed.
   so a path with many short retransmissions runs below its rate. The path
   holds assume one retransmission or probe per port from check to departure
   (``a_hold_single``, ``a_hold_departure``).
+* ``stats_bursts_64`` (``make test-stats-64``, 64 streams dropping at once
+  on the full-size build) has not been run. ``stats_bursts`` passes on the
+  reduced build with 8 streams. The path monitor charges retransmissions and
+  probes only in tests that set ``count_all`` (``path_bound_low_rate``).
 * Parity frames sent at ``RATE`` 0 are not checked against an ideal time
   (``make test-pacer``, ``zero_rate``).
 * The ``N`` and wait RAMs of ``jsn_retx`` (4,096 bits each) sit at the RAM
@@ -328,8 +339,6 @@ fixed.
 * The pacer's deadline adder, late check and wheel due compare, and the
   framer's deadline compare while both frames are presented, take
   ``time_i.cycle`` directly and switch every cycle whatever the gate.
-* The pacer's wake-ups at bit 31 of the cycle counter and at the 40-bit wrap
-  of its time are not exercised by any test.
 * A path bucket at rate 0 stops holding the gate after one refresh. Its first
   operation at a new rate counts at most 2 x paths cycles of elapsed time.
 * The statistics counter RAM takes 12 macros (about 1.37 mm^2 by the RAM
