@@ -350,3 +350,187 @@ has a test that failed on the design as it stood.
      - ``make test-port_guard`` (``reset_w_stalled``,
        ``reset_egress_stalled``), ``reset_mid_traffic``,
        ``reset_engine_alone``.
+
+4 Review of the write-error change
+==================================
+
+The write-error rule was changed from a table of dropped slots per stream
+to a rewind of the stream's head (interface section 4.3), and the change was
+reviewed by working cases through it. The rows keep the numbers that the
+architecture plan's review of the change gives them.
+
+.. list-table:: Write-error review
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 13
+     - With four runs of dropped slots per stream, a fifth separate write
+       error of one stream holds every stream's commits, or releases
+       retained packets early when the oldest run has already departed.
+     - Correctness
+     - No table. The head rewinds to the failed slot, the stream's later
+       packets still being written are discarded at their commits, and the
+       next packet reuses the slot.
+     - ``write_error_bursts_1``. ``make test-write-errors``
+       (``write_error_random``, ``write_error_bursts_8``,
+       ``write_error_bursts_64``, not yet finished). ``make test-bufmgr``
+       (``write-burst-1``, ``-8``, ``-64``, ``write-random``, with the
+       commit bound of 64 cycles checked in every run).
+   * - 14
+     - Packets a@10, b@11, c@12 in flight. a fails and the head rewinds to
+       10, then b also fails. A second rewind to 11 lets c commit slot 10,
+       which still holds a's failed data.
+     - Correctness
+     - Only an error on a live packet rewinds. An error on a packet being
+       discarded only drops it.
+     - ``write_error_consecutive_2``, ``write_error_consecutive_3``.
+       ``make test-bufmgr`` (``rewind-consecutive``). ``make model``
+       (``jsn_bufmgr_pipe``; a copy that rewinds twice fails in 4,640
+       states).
+   * - 15
+     - After a rewind the next packet takes the failed slot's number, and
+       the packets discarded behind the error send no event.
+     - Requirement
+     - Packet numbers come from an ingest count that never rewinds. One
+       drop event per error carries the first lost number and the count.
+     - ``write_error_event_counts``, and every write-error test checks each
+       event's number and count against the model. ``make test-bufmgr``,
+       ``make test-ingest`` (descriptor number).
+   * - 16
+     - A slot whose writes always fail makes its stream rewind for ever and
+       fills the event queue, so other streams lose events.
+     - Progress
+     - A second failure of the rewound slot stops the stream, with one
+       kind 4 event and ``STATUS`` bit 1.
+     - ``write_error_stuck_slot``. ``make test-bufmgr``
+       (``slot-always-fails``).
+
+5 Review of the retransmit pipeline
+===================================
+
+The retransmit scheduler was redesigned with its per-stream context in RAM
+behind one pipeline (``unit_retx.rst`` section 2). The pipeline section was
+reviewed by working colliding cases through it with only the specification
+and that section, and a Rumur model of the pipeline was run against it.
+The findings are listed in the table below. A report during a base walk, a
+mode commit during a selection, a departure and a report in one cycle, an
+event waiting while the base passes its packet, and reset showed no fault.
+
+.. list-table:: Retransmit pipeline review
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 32
+     - A report frees the record of a retransmission that still waits at its
+       port, and the next check takes that record. The old departure then
+       stamps it, and a later report re-arms the new packet before it has
+       left.
+     - Correctness
+     - A port's check is marked not live when its record is freed, so its
+       departure stamps nothing.
+     - ``make model`` (``jsn_retx_pipe``; a copy with the first rule fails in
+       662,216 states). ``make test-retx`` (``stampreuse``).
+   * - 33
+     - The event register reads the wait RAM in the cycle in which the
+       left-ring answer writes it, and sends a stale sequence number.
+     - Correctness
+     - The wait flag is set with the wait RAM write.
+     - ``make model`` (a copy with the late write fails in 81,061 states).
+       ``make test-retx`` (``waitread``).
+   * - 34
+     - ``NEXT_SEQ`` is written while a packet waits for a full event queue.
+       The stream stays blocked and the old packet's event is delivered
+       after the write.
+     - Correctness
+     - ``NEXT_SEQ`` returns the waiting packet to idle and withdraws its
+       event (interface section 8.3).
+     - ``make test-retx`` (``seqwait``, ``seqwaitheld``).
+   * - 35
+     - Reports of two streams that alternate each pay the context load, 19
+       cycles per report against one report every 16.
+     - Target
+     - The context of the next report's stream is read into a shadow
+       register while the current operation runs.
+     - ``make test-retx`` (``rate``, 14.6 cycles per report).
+   * - 36
+     - The section's choice order contradicted its order of a report and a
+       check answer of one stream.
+     - Documentation
+     - The section states the order that the choice gives. No outcome
+       differs.
+     - None needed.
+
+6 Review of the release blockers
+================================
+
+A code review of the landed design found the faults below. Each has a test
+that fails on the design as it stood.
+
+.. list-table:: Release-blocker review
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 37
+     - Drops, unrecoverable events, early reclaims, protocol errors or rate
+       decreases arrive faster than one in two cycles, and a source queue
+       of the statistics unit overflows, so a count is lost.
+     - Correctness
+     - Counts are merged per stream and path into pending amounts ahead of
+       the counter RAM, and a read adds the pending amount. No source waits.
+     - ``stats_bursts``. ``make test-stats`` (``burst``, ``burst-small``).
+       ``stats_bursts_64`` (``make test-stats-64``) is not yet run.
+   * - 38
+     - Retransmissions and probes were charged to their path at grant, so
+       the path rule was not held at the egress with retransmissions on a
+       path limited by its bucket.
+     - Correctness
+     - The retransmit budget is claimed at the check and held out of the
+       path's tokens until the departure charges it.
+     - ``path_bound_low_rate``. ``make test-pathrate`` (``charge``,
+       ``charge_late``).
+   * - 39
+     - A stream with ``RATE`` 0 never sends the parity frames it owes, so
+       its context stays bound.
+     - Correctness
+     - Owed parity frames leave at the pace of the path bucket.
+     - ``parity_rate_zero``. ``make test-pacer`` (``zero_rate``).
+   * - 40
+     - The ingest port's ``tkeep`` reaches the staging RAM's bit mask
+       through the beat checks, and the report, AXI R and B and APB inputs
+       reach unit logic directly.
+     - Timing
+     - Every input except the egress ``tready`` is registered or passes a
+       skid buffer (interface section 2.3), with a push register in the
+       ingest segmenter.
+     - The ingest, reset, register and report tests. Unit synthesis of
+       ``jsn_ingest`` and ``jsn_port_guard`` (``unit_ingest.rst``,
+       ``unit_port_guard.rst``).
+   * - 41
+     - A drop event and an unrecoverable event meet with one event-queue
+       entry free.
+     - Correctness
+     - None needed. The unrecoverable event takes the entry and the drop is
+       lost and counted.
+     - ``event_meet_drop``.
+   * - 42
+     - ``depart_reorder`` never saw reads return out of order, so it did not
+       check what it names.
+     - Test
+     - The memory model adds latency per ID in that test, and the test
+       checks that bursts returned out of order.
+     - ``depart_reorder``.
