@@ -51,6 +51,16 @@ Every test in the table below fails and stays in the suite. The file
 =============================== =============================================================
 Test                            Reason
 =============================== =============================================================
+``dr_fetched_ahead_waiting``    A retransmission leaves 91 cycles after its report against the
+                                bound of 90 (64 cycles plus the 26-cycle read latency). It
+                                passed at 86 before the report and R inputs were registered,
+                                one cycle each, and the retransmit scheduler's context moved
+                                to RAM. The cycles have not yet been won back elsewhere in
+                                the retransmit path.
+``retx_commit_each_cycle``      The test's own check that a mode commit reached the retransmit
+                                scheduler at every cycle offset of a selection fails: no commit
+                                landed 8 cycles after the report, because commits reach the
+                                scheduler with a jitter that the test does not control.
 ``retx_inflight_two_paths``     The test now checks that its case happened and fails that check:
                                 no report copy on path 2 reaches a retransmission that has
                                 departed and is not yet closed with an echo later than its
@@ -68,7 +78,7 @@ Test                            Reason
                                 packet, so the model's third event differs from the block's.
                                 Slots are allocated in ingest order (interface section 5.3),
                                 and the model is not yet brought to it.
-``dr_other_port_refill``        A retransmission leaves 102 cycles after its report while
+``dr_other_port_refill``        A retransmission leaves 104 cycles after its report while
                                 port 1 refills its buffer with 8 KB frames, beyond the bound
                                 of 64 cycles plus the 26-cycle read latency (90 cycles).
 ``pacer_drift``                 At 90% load with mixed rates and frame sizes, 57 of 104,119
@@ -128,7 +138,7 @@ Retransmit latency                ``make measure-retx-latency`` with the port fr
                                   were registered, one cycle each (86 before). The rest of the
                                   rise has not been analysed, and the run was made before the
                                   retransmit scheduler's context moved to RAM. Under load
-                                  ``dr_other_port_refill`` misses by 12 cycles (section 2), and
+                                  ``dr_other_port_refill`` misses by 14 cycles (section 2), and
                                   with data at 10 Gb/s on both ports the worst was 99 cycles,
                                   because a frame on the wire cannot be interrupted.
 CI time of half an hour           Each mutant row now runs against the one case that catches it
