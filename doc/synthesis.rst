@@ -74,6 +74,57 @@ count is printed (section 3).
 3 Results per unit
 ==================
 
+3.1 Full size on this release
+-----------------------------
+
+``make synth`` was run on the RTL of commit ef19dea, which is this release
+before the write-error rewind, the retransmit scheduler's context in RAM,
+the merged statistics counts and the registered port inputs were merged. The
+figures are therefore those of the earlier buffer manager, retransmit
+scheduler, statistics unit and ingest segmenter. The netlist is not buffered
+before placement, so a net of high fanout gives a slack far below what a
+placed design shows (86,788 pins exceed the Liberty slew limit), and 57,059
+endpoints reached from the reset synchronizer through logic are not timed.
+The figures are listed in the table below, with the setup slack at the slow
+corner and 64 MHz.
+
+======================= ========= ============ ======== ======== ========== ===========
+Unit                    Cells     Area (um2)   Flops    Macros   WNS (ns)   Failing
+======================= ========= ============ ======== ======== ========== ===========
+(top) and 13 gates      182       2,502        0        0        7.167      0
+g_port[0].u_framer      122,857   33,794,861   13,428   72       4.506      0
+g_port[1].u_framer      123,372   33,793,705   13,428   72       4.383      0
+g_report[0].u_report_rx 21,224    1,248,052    4,976    8        4.236      0
+g_report[1].u_report_rx 21,516    1,248,681    4,976    8        4.676      0
+u_bufmgr                100,669   4,962,840    8,549    37       -13.555    855
+u_count_merge           140       2,693        28       0        14.864     0
+u_dram_rd               62,096    7,462,637    13,508   64       3.498      0
+u_ingest                39,712    1,627,567    8,477    16       -73.709    1,156
+u_pacer                 246,407   4,623,133    21,102   17       -27.922    5,594
+u_pathrate              125,335   2,111,942    17,719   0        5.236      0
+u_port_guard            8,225     157,820      1,798    0        9.091      0
+u_regs                  59,550    1,544,057    12,490   2        7.394      0
+u_report_fifo           8,748     1,339,539    1,948    12       9.843      0
+u_retx                  299,066   7,684,221    27,380   22       -632.505   26,296
+u_stats                 36,680    2,157,426    7,889    12       -4.695     384
+u_template_ram          828       846,231      12       9        4.089      0
+u_timebase              474       11,295       161      0        10.917     0
+Total                   1,277,081 104,619,198  157,869  351      -632.505   34,285
+======================= ========= ============ ======== ======== ========== ===========
+
+The worst paths start at the retransmit scheduler's candidate register and
+fan out through 128-way selections of per-stream flops, which the context
+RAM design replaces (``unit_retx.rst``). The ingest segmenter's worst path
+is the unregistered ``tkeep`` input, now behind a skid buffer and a push
+register. The pacer and the buffer manager miss by 27.9 ns and 13.6 ns
+before buffering, and the statistics unit by 4.7 ns. Eight units exceed
+50,000 cells. Their cells have not yet been broken down by kind, and the
+per-stream and per-path arrays that map to flops above 4,096 bits have not
+yet been listed unit by unit (known issues).
+
+3.2 Earlier releases
+--------------------
+
 The figures below were measured by ``make synth`` on the RTL of commit
 7ca691b. A unit is the first instance level under ``jsn_top``. The area
 contains the macros. Slack is the worst setup slack of the endpoints inside
