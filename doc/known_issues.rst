@@ -129,10 +129,13 @@ Timing at 64 MHz                  Missed before placement. Units synthesized alo
                                   section 9); the ingest segmenter -15.27 ns from its
                                   head-queue pointer to ``w_o`` and -6.55 ns from ``w_ready_i``
                                   to the staging RAM's bit mask (``unit_ingest.rst``); the port
-                                  guard +6.66 ns. ``make synth`` (full size) was stopped twice
-                                  by the machine's memory limit while other builds ran, and
-                                  ``make synth-small`` was not run on this release, so the
-                                  other units are not timed on this release.
+                                  guard +6.66 ns. ``make synth`` at full size on commit ef19dea,
+                                  before those changes were merged, gave 1,277,081 cells and
+                                  misses before buffering in the retransmit scheduler, the
+                                  ingest segmenter, the pacer (-27.9 ns), the buffer manager
+                                  (-13.6 ns) and the statistics unit (-4.7 ns)
+                                  (``synthesis.rst`` section 3.1). ``make synth-small`` was not
+                                  run on this release.
 Retransmit latency                ``make measure-retx-latency`` with the port free: worst 90
                                   cycles against 89.6 (missed) after the report and R inputs
                                   were registered, one cycle each (86 before). The rest of the
@@ -175,6 +178,10 @@ fixed.
   1,377 s in a run whose model check was wrong. The corrected run,
   ``write_error_bursts_8`` and ``write_error_bursts_64`` (full-size build)
   have not finished or been run.
+* Eight units exceed 50,000 cells at full size (``synthesis.rst`` section
+  3.1). Their cells are not yet broken down by kind, and the per-stream and
+  per-path arrays held in flops above 4,096 bits are not yet listed unit by
+  unit or moved behind the RAM wrapper.
 * The buffer manager and the statistics unit have not been synthesized since
   the write-error rewind and the merged event counts.
 * The event bank of ``jsn_stats`` keeps 8,608 flops of pending amounts at

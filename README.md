@@ -57,17 +57,17 @@ target and feature not yet checked.
 | Feature | Unit |
 |---|---|
 | Segmentation at a per-stream segment size, checksum partial, sample time, bursts that never cross 1 KB, descriptor written last, commit after every write response, 8 KB single-port staging buffer | `jsn_ingest` |
-| Per-stream ring counters, sequence numbers at the departure grant, initial sequence number, release by ACK point and by age, drop-oldest and backpressure overflow policies, four runs of slots dropped by write errors per stream, retransmit checks and probes, stale grants after a path change, no slot overwritten while its read is in flight | `jsn_bufmgr` |
+| Per-stream ring counters, sequence numbers at the departure grant, initial sequence number, release by ACK point and by age, drop-oldest and backpressure overflow policies, write errors by a rewind of the stream's head with one counted drop event per error and a stop after a repeated failure of one slot, retransmit checks and probes, stale grants after a path change, no slot overwritten while its read is in flight | `jsn_bufmgr` |
 | 16 read bursts outstanding on separate IDs, reorder by ID in 8 KB egress buffers, 4 KB retransmit areas ahead of new data, earliest deadline first, a frame starts only when it can finish without a gap, read errors as frame aborts | `jsn_dram_rd` |
 | Reciprocal rate unit, ideal times from the previous ideal time, timing wheel, per-path ready lists, up to 8 KB fetched ahead per port, a deadline with every data frame, parity frames in the stream's next slots, two-path split by a signed accumulator of length times the other path's rate | `jsn_pacer` |
-| Per-path token buckets charged at departure, with a retransmit sub-bucket; rate law from the loss fraction and the smoothed RTT of each report, multiplicative decrease, additive increase, hold-off, floor and ceiling | `jsn_pathrate` |
+| Per-path token buckets charged at departure, with a retransmit sub-bucket and the retransmit budget claimed at the check until its departure; rate law from the loss fraction and the smoothed RTT of each report, multiplicative decrease, additive increase, hold-off, floor and ceiling | `jsn_pathrate` |
 | Ethernet, optional 802.1Q, IPv4 or IPv6 and UDP headers from templates, IPv4 and UDP checksums, 32-byte application header with the 32-bit release point, probes, retransmission ahead of a fetched data frame unless it would miss its deadline, abort | `jsn_framer` |
 | Report validation in four header layouts, software receive queues of 4 KB read through APB, one report FIFO for both ports | `jsn_report_rx`, `jsn_report_fifo` |
-| ACK point and window base, packet states over a 1,024-packet window, per-packet departure records, loss-map merge over any base and sequence wrap, round-robin selection within budget, probes, one unrecoverable event per closed packet | `jsn_retx` |
+| Per-stream context in RAM behind one pipeline with a read-ahead shadow register and summary flops for the round robin; ACK point and window base, packet states over a 1,024-packet window, per-packet departure records, loss-map merge over any base and sequence wrap, round-robin selection within budget, probes, one unrecoverable event per closed packet | `jsn_retx` |
 | A W or egress beat pending at an engine reset held unchanged until taken, completion of write bursts, draining of responses, end of open egress frames and discarding of cut ingress transfers across an engine reset, 14 counters of what it held, completed and discarded (`GUARD_COUNT`) | `jsn_port_guard` |
 | APB4 registers with PSLVERR and a 52-cycle PREADY bound, shadowed stream modes with a commit handshake and refused commits, per-path rate-law registers, event queue in which unrecoverable events wait for space with a sticky overflow flag and a lost-event count, 28 global counters, 14 port guard counters, nine interrupt causes with mask and write-one-to-clear, consistent 64-bit statistics reads, clock-enable override | `jsn_regs` |
-| Statistics counter RAM: per-stream packets and bytes ingested, packets sent, retransmissions, parity frames, probes, drops, unrecoverable packets, early reclaims and protocol errors; per-path frames, bytes and rate decreases; per-port frames, bytes and aborts; read-modify-write at one update per cycle per bank from per-source queues | `jsn_stats` |
-| One clock gate per unit, open only while the unit has work or `CLOCK_ENABLE` holds it; RAMs enabled only on access; multiplier and checksum-tree inputs held when idle | every unit, `jsn_top` |
+| Statistics counter RAM: per-stream packets and bytes ingested, packets sent, retransmissions, parity frames, probes, drops, unrecoverable packets, early reclaims and protocol errors; per-path frames, bytes and rate decreases; per-port frames, bytes and aborts; read-modify-write at one update per cycle per bank, with event counts merged per stream and path so that no count is lost | `jsn_stats` |
+| Every input port except the egress `tready` registered or behind a skid buffer; one clock gate per unit, open only while the unit has work or `CLOCK_ENABLE` holds it; RAMs enabled only on access; multiplier and checksum-tree inputs held when idle | every unit, `jsn_top` |
 | Parity groups formed at the grant per stream and path, closed at k, at a mode commit or by the group timeout; parity contexts bound per port with refused commits; poisoned groups after a read error | `jsn_bufmgr` |
 | GF(2^8) Karatsuba multiplier (48 AND, 55 XOR before reduction), generated coefficient table, 128 multipliers and 32 contexts of 4 x 8 KB per port in single-port macros, running row checksums, parity frames from each framer | `jsn_gf_mul`, `jsn_parity`, `jsn_framer` |
 
@@ -78,10 +78,12 @@ target and feature not yet checked.
 | `make lint` | Verilator `-Wall` and slang on the full-size and reduced configurations |
 | `make test` | Every unit and top-level test, with the known-failure list |
 | `make elab` | Yosys elaboration of the full-size design: no unintended latch, loop, undriven or multiply driven net |
-| `make mutants` | The mutant table's deliberate test bugs, each run against its unit's test |
+| `make mutants` | The mutant table's deliberate test bugs, each run against the one test case that catches it (`dv/mutants/run.sh --pick` chooses it, outside CI) |
 | `make model` | The Rumur protocol models (outside CI, needs the Debian package `rumur`) |
-| `make formal` | SymbiYosys proofs at the formal size (outside CI, fails while the read engine proof is held out) |
-| `make coverage COVERAGE=1 BUILD=build_cov` | Line and branch coverage of the RTL and the test plan's cover points from the tests (outside CI, not yet run to completion) |
+| `make formal` | SymbiYosys proofs at the formal size, in CI |
+| `make coverage COVERAGE=1` | Line and branch coverage of the RTL and the test plan's cover points from the tests (outside CI, not yet run to completion) |
+| `make test-<unit> CASE=<case>` | One case of a unit or top-level test; `make cases-test-<unit>` lists them |
+| `make check-pacer-feasibility` | The pacer's drift run with an offline check of whether each late departure lies in a cluster that no order can serve (outside CI) |
 | `make pnr`, `make pnr UNITS="..."` | Layout unit by unit with the OpenROAD flow (outside CI, `doc/layout.rst`) |
 | `make gls-reset` | The synthesized netlist in Icarus from X, checking every control output after reset (outside CI) |
 | `make test-write-errors`, `make measure-throughput-loss` | Long write-error runs and the throughput run with 2% loss (outside CI, not yet run to completion) |
@@ -96,56 +98,67 @@ The test command, run by `.ci/run`, is:
 make setup && make ci
 ```
 
-`make ci` runs `lint test elab mutants` and prints the wall time of each target at the end. The tools are those of the rtl-flow
+`make ci` runs `lint test elab mutants formal` and prints the wall time of each target at the end. `CI_COVERAGE=1` adds `coverage`. The tools are those of the rtl-flow
 machine (Verilator 5.052, slang, Yosys with read_slang). `make setup` puts
 scapy, reedsolo and galois from PyPI into a virtual environment in `build/`.
 
 ## Measured results
 
-Each figure below was measured by the make target in its row on the RTL of
-this release. Figures in clock cycles come from simulation at 64 MHz.
+Each figure below was measured by the make target in its row. Figures in
+clock cycles come from simulation at 64 MHz. The last column says on which
+RTL the figure was taken, because several units changed in this release and
+not every measurement was repeated on the merged design.
 
-| Figure | Target | Measured | Make target |
-|---|---|---|---|
-| Report end to the retransmission's first beat, port free, 400 ns reads | 64 cycles plus the DRAM latency (89.6 cycles) | worst 86 cycles over 20 retransmissions | `make measure-retx-latency` |
-| The same with data at 10 Gb/s on both ports | reported separately | worst 99, mean 64.9 cycles over 18 retransmissions, added wait up to 13 cycles | `make measure-retx-latency` |
-| Departure offset, 64 streams at 10 Gb/s per port, read channel valid on 90% of cycles, 26 to 52-cycle reads out of order (96,005 departures, unit testbench) | within 260 cycles | -184 to +125 cycles | `make test-pacer` (`many_reads`) |
-| Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 176 of 104,119, worst +353 | `make test-pacer` (`pacer_drift`) |
-| 8 KB retransmission, both ports busy, read channel valid on 90% of cycles | no gap inside a frame | no gap at the top level or in the unit test with reordered reads (seeds 1 to 3) | `make test` (`retx_8k_read90`), `make test-dram_rd` |
-| Stream mean rate over 10,000 packets, one stream | within 0.01% | +0.00003%, offsets 24.2 to 50.0 cycles | `make measure-pacing` |
-| New-data payload rate, 64 streams, full-size configuration, 400 to 656 ns reads with reordering | 10 Gb/s per port | 10.0086 and 10.0164 Gb/s with 10.0000 offered | `make measure-throughput-64` |
-| Departures of the same run beyond 260 cycles of their ideal time | none | 81 of 640, worst 383.7 cycles (missed) | `make measure-throughput-64` |
-| The same run with parity k = 32, r = 4 on every stream | 10 Gb/s per port, every departure within 260 cycles | 10.0038 and 9.9993 Gb/s; 33 of 640 beyond 260 cycles, worst 328.3 (missed); all 64 groups match reedsolo | `make measure-throughput-64 MEASURE64_ARGS=+PARITY` |
+| Figure | Target | Measured | Make target | RTL |
+|---|---|---|---|---|
+| Report end to the retransmission's first beat, port free, 400 ns reads | 64 cycles plus the DRAM latency (89.6 cycles) | worst 90 cycles (missed) | `make measure-retx-latency` | registered inputs on the earlier retransmit scheduler; 86 cycles on the new scheduler without them |
+| The same with data at 10 Gb/s on both ports | reported separately | worst 99 cycles | `make measure-retx-latency` | new retransmit scheduler without the registered inputs |
+| Report rate of the retransmit scheduler, reports of streams in turn | one report every 16 cycles | 14.6 cycles per report | `make test-retx` (`rate`) | this release |
+| Departure offset, 64 streams at 10 Gb/s per port, read channel valid on 90% of cycles, 26 to 52-cycle reads out of order (96,005 departures, unit testbench) | within 260 cycles | -184 to +125 cycles | `make test-pacer` (`many_reads`) | this release |
+| Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 57 of 104,119, worst +330 (missed); none lies in a cluster that no order could serve | `make test-pacer` (`pacer_drift`), `make check-pacer-feasibility` | this release |
+| Path rule with retransmissions and probes on a bucket-limited path | DEPTH + RATE x W never exceeded | never exceeded, closest 90 bytes below | `make test-pathrate` (`charge`, `charge_late`), `path_bound_low_rate` | this release |
+| 8 KB retransmission, both ports busy, read channel valid on 90% of cycles | no gap inside a frame | no gap | `make test` (`retx_8k_read90`), `make test-dram_rd` | earlier release |
+| Stream mean rate over 10,000 packets, one stream | within 0.01% | +0.00003%, offsets 24.2 to 50.0 cycles | `make measure-pacing` | earlier release |
+| New-data payload rate, 64 streams, full-size configuration, 400 to 656 ns reads with reordering | 10 Gb/s per port | 10.0086 and 10.0164 Gb/s with 10.0000 offered | `make measure-throughput-64` | earlier release |
+| Departures of the same run beyond 260 cycles of their ideal time | none | 81 of 640, worst 383.7 cycles (missed) | `make measure-throughput-64` | earlier release |
+| The same run with parity k = 32, r = 4 on every stream | 10 Gb/s per port, every departure within 260 cycles | 10.0038 and 9.9993 Gb/s; 33 of 640 beyond 260 cycles, worst 328.3 (missed); all 64 groups match reedsolo | `make measure-throughput-64 MEASURE64_ARGS=+PARITY` | earlier release |
+
+The throughput target's 5% retransmission under 2% loss is tested for
+correctness (`retx_basic`), and `make measure-throughput-loss` is written
+but has not been run, so the combined rate is not measured.
 
 The idle state is checked by the top-level test `idle_gates` (`make test`):
 with streams enabled and no traffic, no clock gate passes an edge and no RAM
 is enabled over 20,000 cycles. Idle and full-load power have not been
-measured, because only one unit is routed and no gate-level activity has
-been recorded.
+measured, because no gate-level activity has been recorded.
 
-The timing figure in the table below was measured on the RTL of commit
-943df12. The buffer manager, retransmit scheduler, port guard and register
-unit have changed since, and neither synthesis target was run on this
+Timing at 64 MHz is not met. Units synthesized alone at full size by the
+flow with the project SDC, outside any make target, gave the worst setup
+slack before placement in the table below.
+
+| Unit | Cells | Worst setup slack | RTL |
+|---|---|---|---|
+| `jsn_retx` | 166,259 and 29 macros | -16.1 ns after `repair_design`, -65.6 ns before | context in RAM, before the read-ahead |
+| `jsn_ingest` | 77,870 | -15.27 ns | this release |
+| `jsn_port_guard` | 8,208 | +6.66 ns | this release |
+
+`make synth` at full size ran on commit ef19dea, this release before the
+retransmit context, the write-error rewind, the merged statistics counts and
+the registered inputs were merged: 1,277,081 cells, 157,869 flops and 351
+macros, with the retransmit scheduler, ingest segmenter, pacer, buffer
+manager and statistics unit short of 64 MHz before buffering
+(`doc/synthesis.rst` section 3.1). `make synth-small` was not run on this
 release.
 
-| Figure | Target | Measured | Make target |
-|---|---|---|---|
-| Worst setup slack before placement, slow corner, 64 MHz, reduced configuration (633,983 cells, 224 macros) | 0 or more | -73.7 ns from the ingest port's `tkeep` (unbuffered input), -7.9 ns in the retransmit scheduler, every other unit met (missed) | `make synth-small` |
-
-`make synth` (full size) has not been run on this release's RTL. Its last
-figure, on an earlier release, was 0.029 ns of slack in the buffer manager.
-The retransmit scheduler alone at full size, synthesized with the flow and
-the project SDC outside any make target, misses 64 MHz by 25.2 ns after
-buffering (known issues). The
-throughput target's 5% retransmission under 2% loss is tested for
-correctness (`retx_basic`) but its combined rate is not measured.
-
 `make pnr` lays the design out unit by unit (`doc/layout.rst`). Of its 15
-units only `jsn_timebase` has been routed: every net routed, no DRC
-violation, worst setup slack 7.170 ns and hold slack 0.193 ns over the slow
-and fast corners at 64 MHz. `jsn_template_ram` overflowed in global routing
-in both floorplans tried, and the other units are not laid out, so `make
-pnr` has not passed.
+units `jsn_timebase` is routed and passes (setup slack 7.170 ns, hold slack
+0.193 ns over the slow and fast corners, no DRC violation).
+`jsn_template_ram` overflowed in global routing in both floorplans tried,
+and most other units are not laid out, so `make pnr` has not passed.
+
+| CI target | Wall time |
+|---|---|
+CI_TIMES_PLACEHOLDER
 
 ## Documents
 
