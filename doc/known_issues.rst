@@ -138,9 +138,10 @@ Timing at 64 MHz                  Missed before placement. Units synthesized alo
                                   run on this release.
 Retransmit latency                ``make measure-retx-latency`` with the port free: worst 90
                                   cycles against 89.6 (missed) after the report and R inputs
-                                  were registered, one cycle each (86 before). The rest of the
-                                  rise has not been analysed, and the run was made before the
-                                  retransmit scheduler's context moved to RAM. Under load
+                                  were registered, one cycle each (86 before). With data at
+                                  10 Gb/s on both ports the worst rose from 99 to 898 cycles
+                                  (mean 148.2, added wait up to 808) on this release, and the
+                                  cause has not been analysed. Under load
                                   ``dr_other_port_refill`` misses by 14 cycles (section 2), and
                                   with data at 10 Gb/s on both ports the worst was 99 cycles,
                                   because a frame on the wire cannot be interrupted.

@@ -111,14 +111,14 @@ not every measurement was repeated on the merged design.
 
 | Figure | Target | Measured | Make target | RTL |
 |---|---|---|---|---|
-| Report end to the retransmission's first beat, port free, 400 ns reads | 64 cycles plus the DRAM latency (89.6 cycles) | worst 90 cycles (missed) | `make measure-retx-latency` | registered inputs on the earlier retransmit scheduler; 86 cycles on the new scheduler without them |
-| The same with data at 10 Gb/s on both ports | reported separately | worst 99 cycles | `make measure-retx-latency` | new retransmit scheduler without the registered inputs |
+| Report end to the retransmission's first beat, port free, 400 ns reads | 64 cycles plus the DRAM latency (89.6 cycles) | worst 90 cycles over 20 retransmissions (missed) | `make measure-retx-latency` | this release |
+| The same with data at 10 Gb/s on both ports | reported separately | worst 898, mean 148.2 cycles over 18 retransmissions, added wait up to 808 cycles (99 on the earlier release) | `make measure-retx-latency` | this release |
 | Report rate of the retransmit scheduler, reports of streams in turn | one report every 16 cycles | 14.6 cycles per report | `make test-retx` (`rate`) | this release |
 | Departure offset, 64 streams at 10 Gb/s per port, read channel valid on 90% of cycles, 26 to 52-cycle reads out of order (96,005 departures, unit testbench) | within 260 cycles | -184 to +125 cycles | `make test-pacer` (`many_reads`) | this release |
 | Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 57 of 104,119, worst +330 (missed); none lies in a cluster that no order could serve | `make test-pacer` (`pacer_drift`), `make check-pacer-feasibility` | this release |
 | Path rule with retransmissions and probes on a bucket-limited path | DEPTH + RATE x W never exceeded | never exceeded, closest 90 bytes below | `make test-pathrate` (`charge`, `charge_late`), `path_bound_low_rate` | this release |
 | 8 KB retransmission, both ports busy, read channel valid on 90% of cycles | no gap inside a frame | no gap | `make test` (`retx_8k_read90`), `make test-dram_rd` | earlier release |
-| Stream mean rate over 10,000 packets, one stream | within 0.01% | +0.00003%, offsets 24.2 to 50.0 cycles | `make measure-pacing` | earlier release |
+| Stream mean rate over 10,000 packets, one stream | within 0.01% | +0.00005%, offsets 10.2 to 42.8 cycles | `make measure-pacing` | this release |
 | New-data payload rate, 64 streams, full-size configuration, 400 to 656 ns reads with reordering | 10 Gb/s per port | 10.0086 and 10.0164 Gb/s with 10.0000 offered | `make measure-throughput-64` | earlier release |
 | Departures of the same run beyond 260 cycles of their ideal time | none | 81 of 640, worst 383.7 cycles (missed) | `make measure-throughput-64` | earlier release |
 | The same run with parity k = 32, r = 4 on every stream | 10 Gb/s per port, every departure within 260 cycles | 10.0038 and 9.9993 Gb/s; 33 of 640 beyond 260 cycles, worst 328.3 (missed); all 64 groups match reedsolo | `make measure-throughput-64 MEASURE64_ARGS=+PARITY` | earlier release |
