@@ -219,6 +219,10 @@ fixed.
   property's model of a frame is wrong is not known. Its proof in ``make
   formal`` is bounded to 12 cycles with 2 read IDs and 8-beat buffers, so it
   covers only the first words of the first frames.
+* Mutant row M38 (the round robin of the statistics banks) survives every
+  case of ``make test-stats`` since the event counts are merged ahead of the
+  banks. It is marked a known survivor and skipped by ``make mutants`` until
+  a test of the drain order or a proof handles it (``doc/mutants.rst``).
 * Mutant rows M21 and M22 time out in ``make mutants`` on a loaded machine,
   because the 900 s limit includes their build. The rows on files changed in
   this release (M01 to M07, M14 to M17, M23 to M25, M33, M34, M36 to M38) were

@@ -66,7 +66,7 @@ waiver, of which the table holds at most two.
 2 Survivors
 ===========
 
-Six mutants survived their unit tests. Each is shown in the table below
+Seven mutants survived their unit tests. Each is shown in the table below
 with its outcome. Every other row was killed by its unit test
 (``make mutants``).
 
@@ -107,4 +107,12 @@ M33  ``<`` becomes ``<=`` in the lower clamp of  Equivalent. A value equal to th
      the rate law.                              the floor by either branch. Proved by
                                                 ``dv/mutants/prove.sh M33 jsn_pathrate_law
                                                 rtl/core/pathrate.f``.
+M38  ``+`` becomes ``-`` in the round robin of  Known survivor, not yet handled. Since the
+     the statistics banks' event sources.       event counts are merged per stream and path
+                                                ahead of the banks, the drain order is not
+                                                seen at the unit's ports and a read adds the
+                                                pending amount. It survived every case of
+                                                ``make test-stats`` in ``run.sh --pick M38``.
+                                                It needs a test of the drain order or a proof,
+                                                and is not run by ``make mutants`` until then.
 ==== ========================================== =================================================
