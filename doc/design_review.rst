@@ -514,12 +514,10 @@ that fails on the design as it stood.
        through the beat checks, and the report, AXI R and B and APB inputs
        reach unit logic directly.
      - Timing
-     - Every input except the egress ``tready`` is registered or passes a
-       skid buffer (interface section 2.3), with a push register in the
-       ingest segmenter.
-     - The ingest, reset, register and report tests. Unit synthesis of
-       ``jsn_ingest`` and ``jsn_port_guard`` (``unit_ingest.rst``,
-       ``unit_port_guard.rst``).
+     - Open. Registers and skid buffers on every input but the egress
+       ``tready`` were built, and with them an 8 KB retransmission underran
+       at the egress, so they were taken out (known issues).
+     - ``retx_8k_read90`` failed with them.
    * - 41
      - A drop event and an unrecoverable event meet with one event-queue
        entry free.

@@ -30,16 +30,16 @@ Feature                                         State
 Gate-level simulation                           ``make gls-reset`` has been run only on
                                                 stand-in netlists. No top-level test has run
                                                 on the netlist.
-Registered egress ready                         Each egress ``tready`` reaches the framers
-                                                without a register, because the departure
-                                                time is that of the MAC's handshake
-                                                (interface section 6.4). A skid buffer there
-                                                failed five top-level tests on the UDP
-                                                checksum. The AW, W and AR ready inputs pass
-                                                a skid buffer to the engine but still load
-                                                the port guard's trackers and counters (41
-                                                to 76 flop inputs). Every other input is
-                                                registered (interface section 2.3).
+Registered inputs                               The ingest, report, AXI R and B and APB
+                                                inputs reach unit logic without a register
+                                                (``tod_ns`` is registered in the time base).
+                                                A version with skid buffers and registers on
+                                                every input but the egress ``tready`` was
+                                                built, and with it ``retx_8k_read90`` failed:
+                                                an 8 KB retransmission underran inside its
+                                                frame at the egress. It was taken out until
+                                                the read engine's start rule allows for the
+                                                registered R channel.
 =============================================== ===========================================
 
 2 Failing tests
@@ -119,21 +119,19 @@ Pacing within 260 cycles          Missed in ``pacer_drift`` (section 2), and in 
 Idle power under 10% of full load Not measured (one unit routed, no gate-level activity). The idle
                                   state that the target rests on (every clock gate closed, no
                                   RAM enabled) is checked by ``idle_gates`` (``make test``).
-Timing at 64 MHz                  Missed before placement. Units synthesized alone at full size
-                                  by the flow with the project SDC (slow corner, not a make
-                                  target): the retransmit scheduler with its context in RAM
-                                  -16.1 ns after ``repair_design`` on an earlier commit of this
-                                  release, from the unbuffered ``rst_n`` (-65.6 ns before
-                                  buffering, from the candidate register through the engine's
-                                  stream choice to the context RAM address, ``unit_retx.rst``
-                                  section 9); the ingest segmenter -15.27 ns from its
-                                  head-queue pointer to ``w_o`` and -6.55 ns from ``w_ready_i``
-                                  to the staging RAM's bit mask (``unit_ingest.rst``); the port
-                                  guard +6.66 ns. ``make synth`` at full size on commit ef19dea,
-                                  before those changes were merged, gave 1,277,081 cells and
-                                  misses before buffering in the retransmit scheduler, the
-                                  ingest segmenter, the pacer (-27.9 ns), the buffer manager
-                                  (-13.6 ns) and the statistics unit (-4.7 ns)
+Timing at 64 MHz                  Missed before placement. The retransmit scheduler with its
+                                  context in RAM, synthesized alone at full size by the flow with
+                                  the project SDC (slow corner, not a make target) on an earlier
+                                  commit of this release, had -16.1 ns after ``repair_design``
+                                  from the unbuffered ``rst_n`` and -65.6 ns before buffering,
+                                  from the candidate register through the engine's stream choice
+                                  to the context RAM address (``unit_retx.rst`` section 9).
+                                  ``make synth`` at full size on commit ef19dea, before the
+                                  retransmit context, the rewind and the merged statistics
+                                  counts, gave 1,277,081 cells and misses before buffering in the
+                                  retransmit scheduler, the ingest segmenter (-73.7 ns from the
+                                  unregistered ``tkeep``), the pacer (-27.9 ns), the buffer
+                                  manager (-13.6 ns) and the statistics unit (-4.7 ns)
                                   (``synthesis.rst`` section 3.1). ``make synth-small`` was not
                                   run on this release.
 Retransmit latency                ``make measure-retx-latency`` with the port free: worst 90
@@ -207,12 +205,6 @@ fixed.
   the read-ahead into the shadow register, ``NEXT_SEQ``, probes and the ACK
   output, and uses one record and two sequence numbers
   (``protocol_model.rst`` section 9).
-* The port guard's hold of an engine W beat until its burst is open is not
-  exercised by ``make test-port_guard``, and no top-level test checks that
-  it occurs.
-* The ingest skid buffer and the report and R input registers load every
-  cycle on the free clock, so their data flops follow the pin buses when
-  idle. The buffers and registers add about 1,900 flops.
 * ``formal_dram_rd_order``, the read engine's ordering property bound into
   ``make test-dram_rd``, fails in seeds 1 to 3 (tests
   ``segments_1k_boundaries`` and ``lengths``). Whether the engine or the

@@ -67,7 +67,7 @@ target and feature not yet checked.
 | A W or egress beat pending at an engine reset held unchanged until taken, completion of write bursts, draining of responses, end of open egress frames and discarding of cut ingress transfers across an engine reset, 14 counters of what it held, completed and discarded (`GUARD_COUNT`) | `jsn_port_guard` |
 | APB4 registers with PSLVERR and a 52-cycle PREADY bound, shadowed stream modes with a commit handshake and refused commits, per-path rate-law registers, event queue in which unrecoverable events wait for space with a sticky overflow flag and a lost-event count, 28 global counters, 14 port guard counters, nine interrupt causes with mask and write-one-to-clear, consistent 64-bit statistics reads, clock-enable override | `jsn_regs` |
 | Statistics counter RAM: per-stream packets and bytes ingested, packets sent, retransmissions, parity frames, probes, drops, unrecoverable packets, early reclaims and protocol errors; per-path frames, bytes and rate decreases; per-port frames, bytes and aborts; read-modify-write at one update per cycle per bank, with event counts merged per stream and path so that no count is lost | `jsn_stats` |
-| Every input port except the egress `tready` registered or behind a skid buffer; one clock gate per unit, open only while the unit has work or `CLOCK_ENABLE` holds it; RAMs enabled only on access; multiplier and checksum-tree inputs held when idle | every unit, `jsn_top` |
+| One clock gate per unit, open only while the unit has work or `CLOCK_ENABLE` holds it; RAMs enabled only on access; multiplier and checksum-tree inputs held when idle | every unit, `jsn_top` |
 | Parity groups formed at the grant per stream and path, closed at k, at a mode commit or by the group timeout; parity contexts bound per port with refused commits; poisoned groups after a read error | `jsn_bufmgr` |
 | GF(2^8) Karatsuba multiplier (48 AND, 55 XOR before reduction), generated coefficient table, 128 multipliers and 32 contexts of 4 x 8 KB per port in single-port macros, running row checksums, parity frames from each framer | `jsn_gf_mul`, `jsn_parity`, `jsn_framer` |
 
@@ -132,15 +132,11 @@ with streams enabled and no traffic, no clock gate passes an edge and no RAM
 is enabled over 20,000 cycles. Idle and full-load power have not been
 measured, because no gate-level activity has been recorded.
 
-Timing at 64 MHz is not met. Units synthesized alone at full size by the
-flow with the project SDC, outside any make target, gave the worst setup
-slack before placement in the table below.
-
-| Unit | Cells | Worst setup slack | RTL |
-|---|---|---|---|
-| `jsn_retx` | 166,259 and 29 macros | -16.1 ns after `repair_design`, -65.6 ns before | context in RAM, before the read-ahead |
-| `jsn_ingest` | 77,870 | -15.27 ns | this release |
-| `jsn_port_guard` | 8,208 | +6.66 ns | this release |
+Timing at 64 MHz is not met. The retransmit scheduler with its context in
+RAM, synthesized alone at full size by the flow with the project SDC outside
+any make target on an earlier commit of this release, had 166,259 cells, 29
+macros and a worst setup slack of -16.1 ns after `repair_design` (-65.6 ns
+before buffering).
 
 `make synth` at full size ran on commit ef19dea, this release before the
 retransmit context, the write-error rewind, the merged statistics counts and
