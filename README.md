@@ -152,9 +152,22 @@ units `jsn_timebase` is routed and passes (setup slack 7.170 ns, hold slack
 `jsn_template_ram` overflowed in global routing in both floorplans tried,
 and most other units are not laid out, so `make pnr` has not passed.
 
+One `.ci/run` from a clean clone with an empty HOME, limited to 6 of the
+machine's 8 cores while a layout and a synthesis ran beside it, took the
+times in the table below on commit ea32062, which still had the registered
+inputs. Its test target failed on `retx_8k_read90` (the underrun that took
+the registered inputs out again) and on three tests listed since
+(`dr_fetched_ahead_waiting`, `retx_commit_each_cycle`), and its mutant
+target on M38, marked a known survivor since.
+
 | CI target | Wall time |
 |---|---|
-CI_TIMES_PLACEHOLDER
+| `make lint` | 30 s |
+| `make test` | 1,303 s |
+| `make elab` | 83 s |
+| `make mutants` | 840 s |
+| `make formal` | 97 s |
+| Total | 2,353 s |
 
 ## Documents
 
