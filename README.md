@@ -156,7 +156,7 @@ One `.ci/run` from a clean clone with an empty HOME, limited to 6 of the
 machine's 8 cores while a layout and a synthesis ran beside it, took the
 times in the table below on commit ea32062, which still had the registered
 inputs. Its test target failed on `retx_8k_read90` (the underrun that took
-the registered inputs out again) and on three tests listed since
+the registered inputs out again) and on two tests listed since
 (`dr_fetched_ahead_waiting`, `retx_commit_each_cycle`), and its mutant
 target on M38, marked a known survivor since.
 
