@@ -111,8 +111,8 @@ not every measurement was repeated on the merged design.
 
 | Figure | Target | Measured | Make target | RTL |
 |---|---|---|---|---|
-| Report end to the retransmission's first beat, port free, 400 ns reads | 64 cycles plus the DRAM latency (89.6 cycles) | worst 90 cycles over 20 retransmissions (missed) | `make measure-retx-latency` | this release |
-| The same with data at 10 Gb/s on both ports | reported separately | worst 898, mean 148.2 cycles over 18 retransmissions, added wait up to 808 cycles (99 on the earlier release) | `make measure-retx-latency` | this release |
+| Report end to the retransmission's first beat, port free, 400 ns reads | 64 cycles plus the DRAM latency (89.6 cycles) | worst 86 cycles over 20 retransmissions | `make measure-retx-latency` | this release |
+| The same with data at 10 Gb/s on both ports | reported separately | worst 885, mean 145.3 cycles over 18 retransmissions, added wait up to 799 cycles (99 on the earlier release, cause not analysed) | `make measure-retx-latency` | this release |
 | Report rate of the retransmit scheduler, reports of streams in turn | one report every 16 cycles | 14.6 cycles per report | `make test-retx` (`rate`) | this release |
 | Departure offset, 64 streams at 10 Gb/s per port, read channel valid on 90% of cycles, 26 to 52-cycle reads out of order (96,005 departures, unit testbench) | within 260 cycles | -184 to +125 cycles | `make test-pacer` (`many_reads`) | this release |
 | Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 57 of 104,119, worst +330 (missed); none lies in a cluster that no order could serve | `make test-pacer` (`pacer_drift`), `make check-pacer-feasibility` | this release |
