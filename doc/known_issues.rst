@@ -51,12 +51,6 @@ Every test in the table below fails and stays in the suite. The file
 =============================== =============================================================
 Test                            Reason
 =============================== =============================================================
-``dr_fetched_ahead_waiting``    A retransmission leaves 91 cycles after its report against the
-                                bound of 90 (64 cycles plus the 26-cycle read latency). It
-                                passed at 86 before the report and R inputs were registered,
-                                one cycle each, and the retransmit scheduler's context moved
-                                to RAM. The cycles have not yet been won back elsewhere in
-                                the retransmit path.
 ``retx_commit_each_cycle``      The test's own check that a mode commit reached the retransmit
                                 scheduler at every cycle offset of a selection fails: no commit
                                 landed 8 cycles after the report, because commits reach the
