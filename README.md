@@ -117,7 +117,7 @@ not every measurement was repeated on the merged design.
 | Departure offset, 64 streams at 10 Gb/s per port, read channel valid on 90% of cycles, 26 to 52-cycle reads out of order (96,005 departures, unit testbench) | within 260 cycles | -184 to +125 cycles | `make test-pacer` (`many_reads`) | this release |
 | Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 57 of 104,119, worst +330 (missed); none lies in a cluster that no order could serve | `make test-pacer` (`pacer_drift`), `make check-pacer-feasibility` | this release |
 | Path rule with retransmissions and probes on a bucket-limited path | DEPTH + RATE x W never exceeded | never exceeded, closest 90 bytes below | `make test-pathrate` (`charge`, `charge_late`), `path_bound_low_rate` | this release |
-| 8 KB retransmission, both ports busy, read channel valid on 90% of cycles | no gap inside a frame | no gap | `make test` (`retx_8k_read90`), `make test-dram_rd` | earlier release |
+| 8 KB retransmission, both ports busy, read channel valid on 90% of cycles | no gap inside a frame | no gap | `make test` (`retx_8k_read90`), `make test-dram_rd` | this release |
 | Stream mean rate over 10,000 packets, one stream | within 0.01% | +0.00005%, offsets 10.2 to 42.8 cycles | `make measure-pacing` | this release |
 | New-data payload rate, 64 streams, full-size configuration, 400 to 656 ns reads with reordering | 10 Gb/s per port | 10.0086 and 10.0164 Gb/s with 10.0000 offered | `make measure-throughput-64` | earlier release |
 | Departures of the same run beyond 260 cycles of their ideal time | none | 81 of 640, worst 383.7 cycles (missed) | `make measure-throughput-64` | earlier release |
