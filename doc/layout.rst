@@ -146,21 +146,26 @@ slack and the total negative slack, from the extracted parasitics of the
 routed unit. Cells exclude fill, tap and decap cells, and the utilization is
 the cell and macro area over the core area.
 
-========================= ================
-Figure                    jsn_timebase
-========================= ================
-Size                      Full
-Cells                     911
-Macros                    0
-Area (um2)                17,128
-Utilization               69 %
-Slow setup WNS / TNS      7.170 / 0.000
-Slow hold WNS / TNS       0.399 / 0.000
-Fast setup WNS / TNS      9.835 / 0.000
-Fast hold WNS / TNS       0.193 / 0.000
-Router DRC violations     0
-Every net routed          Yes (1,013 nets)
-========================= ================
+========================= ================ ================
+Figure                    jsn_timebase     jsn_count_merge
+========================= ================ ================
+Size                      Full             Full
+Cells                     911              346
+Macros                    0                0
+Area (um2)                17,128           5,249
+Utilization               69 %             37 %
+Slow setup WNS / TNS      7.170 / 0.000    6.461 / 0.000
+Slow hold WNS / TNS       0.399 / 0.000    0.768 / 0.000
+Fast setup WNS / TNS      9.835 / 0.000    7.152 / 0.000
+Fast hold WNS / TNS       0.193 / 0.000    0.257 / 0.000
+Router DRC violations     0                0
+Every net routed          Yes (1,013 nets) Yes (404 nets)
+========================= ================ ================
+
+``jsn_count_merge`` was laid out by ``make pnr UNITS="jsn_count_merge
+jsn_report_fifo" PNR_CORES=3`` on a copy of commit 4bd4a7c, and its figures
+were read by ``syn/report.py --pnr``. It passes, with its worst setup path
+from the port ``port1_i`` to ``merged_o``.
 
 ``jsn_timebase`` passes. Its worst setup path runs from the port
 ``cfg_wr_i`` to the tick divider's count (``remaining_q``), and
@@ -175,7 +180,7 @@ worst over both corners, and are not results.
 Unit                 State
 ==================== ============================================================
 jsn_template_ram     In global routing, at the ninth of 30 extra iterations to remove overflow. After the clock tree, setup slack 2.317 ns and hold slack 0.203 ns with 4,427 instances.
-jsn_report_fifo      Started after ``jsn_timebase`` finished, in synthesis.
+jsn_report_fifo      In detailed routing on a copy of commit 4bd4a7c, with 3 violations left in an iteration, after more than two hours on 3 cores beside other builds.
 ==================== ============================================================
 
 ``make pnr`` over the whole table has not been run, so the release does not
