@@ -22,8 +22,9 @@ Feature                                         State
                                                 branches over six units only. The target is
                                                 not in ``make ci`` (``CI_COVERAGE=1`` adds
                                                 it).
-``make pnr``                                    Only ``jsn_timebase`` is routed, and it
-                                                passes (``doc/layout.rst``).
+``make pnr``                                    Only ``jsn_timebase`` and ``jsn_count_merge``
+                                                are routed, and both pass
+                                                (``doc/layout.rst``).
                                                 ``jsn_template_ram`` overflowed in global
                                                 routing in both floorplans tried. The other
                                                 units are not laid out.

@@ -147,8 +147,9 @@ manager and statistics unit short of 64 MHz before buffering
 release.
 
 `make pnr` lays the design out unit by unit (`doc/layout.rst`). Of its 15
-units `jsn_timebase` is routed and passes (setup slack 7.170 ns, hold slack
-0.193 ns over the slow and fast corners, no DRC violation).
+units `jsn_timebase` (setup slack 7.170 ns, hold slack 0.193 ns over the
+slow and fast corners) and `jsn_count_merge` (6.461 ns and 0.257 ns) are
+routed and pass with no DRC violation.
 `jsn_template_ram` overflowed in global routing in both floorplans tried,
 and most other units are not laid out, so `make pnr` has not passed.
 
