@@ -239,6 +239,55 @@ sta::redirect_file_end
 endef
 
 # --------------------------------------------------------------------------
+# One unit on its own
+# --------------------------------------------------------------------------
+
+# make synth-unit UNIT=jsn_retx [UNIT_SIZE=small] synthesizes one unit under
+# jsn_top on its own, buffers it in its layout floorplan and times it at the
+# slow corner, with the reset out of setup timing. It prints the cells by
+# kind and the slack before and after buffering, and fails when a report or
+# a line of it is missing.
+UNIT       ?=
+UNIT_SIZE  ?= full
+UNIT_WORK   = $(abspath $(BUILD)/synth_unit/$(UNIT)_$(UNIT_SIZE))
+UNIT_FLOW   = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(UNIT_WORK) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(SYNTH_CONFIG) WORK_HOME=$(UNIT_WORK) JSN_UNIT=$(UNIT) JSN_SIZE=$(UNIT_SIZE) \
+  NUM_CORES=$(SYNTH_CORES)
+.PHONY: synth-unit
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "FAIL synth-unit: UNIT is not set"; exit 1; }
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "FAIL synth-unit: FLOW_HOME does not point to OpenROAD-flow-scripts"; exit 1; }
+	@command -v openroad >/dev/null || { echo "FAIL synth-unit: openroad not on PATH"; exit 1; }
+	@mkdir -p $(UNIT_WORK)
+	$(UNIT_FLOW) synth
+	@rm -f $(UNIT_WORK)/unit.rpt $(UNIT_WORK)/paths.rpt
+	@set -o pipefail; \
+	variables=$$($(UNIT_FLOW) print-SLOW_LIB_FILES print-RESULTS_DIR print-SDC_FILE \
+	  print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS print-DIE_AREA print-CORE_AREA \
+	  print-PLACE_SITE) || exit 1; \
+	field() { echo "$$variables" | sed -n "s/^$$1: //p"; }; \
+	JSN_STA_LIBS="$$(field SLOW_LIB_FILES)" \
+	JSN_STA_NETLIST="$$(field RESULTS_DIR)/1_2_yosys.v" \
+	JSN_STA_TOP="$(UNIT)" JSN_STA_SIZE="$(UNIT_SIZE)" \
+	JSN_STA_SDC="$$(field SDC_FILE)" \
+	JSN_STA_DIR="$(UNIT_WORK)" \
+	JSN_TECH_LEF="$$(field TECH_LEF)" JSN_SC_LEF="$$(field SC_LEF)" \
+	JSN_MACRO_LEFS="$$(field ADDITIONAL_LEFS)" \
+	JSN_DIE_AREA="$$(field DIE_AREA)" JSN_CORE_AREA="$$(field CORE_AREA)" \
+	JSN_SITE="$$(field PLACE_SITE)" \
+	openroad -no_init -no_splash -exit syn/unit_timing.tcl 2>&1 | tee $(UNIT_WORK)/timing.log
+	@test -f $(UNIT_WORK)/unit.rpt || { echo "FAIL synth-unit: no $(UNIT_WORK)/unit.rpt"; exit 1; }
+	@for field in unit size cells flops macros area '[kinds]' wns_unbuffered wns_buffered \
+	    tns_buffered failing_endpoints '[end]'; do \
+	  grep -q -F -- "$$field" $(UNIT_WORK)/unit.rpt || \
+	    { echo "FAIL synth-unit: no $$field in $(UNIT_WORK)/unit.rpt"; exit 1; }; \
+	done
+	@cat $(UNIT_WORK)/unit.rpt
+	@echo "synth-unit: paths in $(UNIT_WORK)/paths.rpt"
+
+# --------------------------------------------------------------------------
 # Gate-level reset check
 # --------------------------------------------------------------------------
 
