@@ -131,7 +131,8 @@ export PLACE_DENSITY = 0.60
 # only pass beside the macros, so the die of jsn_report_fifo and jsn_stats
 # leaves a band of about 600 um next to two columns of macros. The units
 # from jsn_regs down are sized from their synthesis area and have not been
-# laid out yet.
+# laid out yet. The port guard's die is set by its 4,067 pins, which need
+# a perimeter of about 3,900 um.
 #                          width height halo_x halo_y
 jsn_floorplan.jsn_template_ram  = 1900   1500     20     60
 jsn_floorplan.jsn_timebase      =  200    200     20     20
@@ -142,7 +143,7 @@ jsn_floorplan.jsn_regs          = 1300   1300     20     60
 jsn_floorplan.jsn_pathrate      =  840    840     20     20
 jsn_floorplan.jsn_report_rx     = 1800   1800     20     60
 jsn_floorplan.jsn_framer        = 3400   3400     20     60
-jsn_floorplan.jsn_port_guard    =  620    620     20     20
+jsn_floorplan.jsn_port_guard    = 1000   1000     20     20
 jsn_floorplan.jsn_ingest        = 2000   2200     20     60
 jsn_floorplan.jsn_bufmgr        = 2600   2600     20     60
 jsn_floorplan.jsn_dram_rd       = 4000   4000     20     60
