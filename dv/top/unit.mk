@@ -17,8 +17,11 @@ PCAP_PYTHON  := $(if $(wildcard $(BUILD)/venv/bin/python),$(BUILD)/venv/bin/pyth
 
 # The generated C++ is built without optimization, split into small files
 # and compiled on every core. The tests are short enough to run slower.
+# Verilator joins the files into one group per build job unless told
+# otherwise, which on two cores gives two units of about 40 MB of C++ and
+# 4 GB of compiler memory each, so the group count is fixed.
 TOP_OPT      := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
-                --output-split 20000 --output-split-cfuncs 2000
+                --output-split 20000 --output-split-cfuncs 2000 --output-groups 64
 NPROC        ?= $(shell nproc)
 TOP_JOBS     ?= $(NPROC)
 
