@@ -159,6 +159,46 @@ The AXI master accepts, discards and counts any response with no outstanding
 request (``STRAY_WRITE_RESP`` and ``STRAY_READ_RESP``). Such a response can
 only come from a faulty memory controller.
 
+2.3 Port registers
+------------------
+
+Every input is registered at the port, or passes a skid buffer, before it
+reaches the logic of a unit. The added cycles are listed in the table below
+and are included in every latency figure of this specification.
+
+=========================== ====================================== ============
+Input                       Register                               Added cycles
+=========================== ====================================== ============
+Ingest stream               Two-entry skid buffer                  1
+Report streams              One register per port                  1
+AXI B                       One register                           1
+AXI R                       One register                           1
+APB request                 One register                           1 wait state
+``tod_ns``                  One register in the time base          1
+``awready``, ``wready``     Two-entry fall-through skid buffer     0
+``arready``                 Two-entry fall-through skid buffer     0
+Egress ``tready``           None                                   0
+=========================== ====================================== ============
+
+The engine is always ready for report, B and R beats, so their ready outputs
+are not delayed. Each ingest beat carries the time of day of its handshake
+at the port through the buffer, so the sample time of section 3.2 does not
+depend on how long a beat waits there. The ingest buffer has room for two beats, and ``tready`` is
+high while it has room. A fall-through buffer passes a request or beat to
+the pins in the cycle the engine presents it while the buffer is empty, and
+holds it for one cycle more while the pins have backpressure. Its contents
+are lost at an engine reset, except a beat that waits at the pins, which
+the port guard holds as in section 2.2. The egress ports have no buffer,
+because the departure time of section 6.4 is that of the MAC's handshake,
+which the framer must see in the cycle it happens.
+
+The ingest segmenter registers the result of its beat checks before the
+beat is written to its staging buffer, which adds one cycle from the
+ingest port to the first W beat of a packet. A report's last beat therefore
+reaches the retransmit scheduler one cycle later than without the port
+register, and a retransmission's read data reach the framer one cycle later.
+Both cycles count against the 64 cycles of section 7.7.
+
 3 Ingest
 ========
 
@@ -778,8 +818,9 @@ are not checked by the block.
 Registers are 32 bits wide at word addresses. Reserved bits read as zero. An
 access whose effect passes through another unit (stream mode commit, stream
 status read, ``NEXT_SEQ`` write, software queue window read) holds ``pready``
-low until it has taken effect, which takes at most 52 cycles under any
-traffic. An access
+low until it has taken effect. The request is registered (section 2.3), so
+``pready`` rests low and every access has at least two wait states and at
+most 53 under any traffic. An access
 completes with ``pslverr`` and has no effect in the cases of the table below.
 Range checks compare the whole 32-bit write data.
 

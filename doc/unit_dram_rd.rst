@@ -69,6 +69,11 @@ Port                  Dir   Type              Function
 ``active_o``          out   logic             Activity, enable of the unit's clock gate
 ===================== ===== ================= =====================================================
 
+In ``jsn_top`` the AR channel leaves through a fall-through skid buffer and
+the R channel arrives through a register (interface specification, section
+2.3). The register adds one cycle from the R pins to ``r_valid_i``, which
+every read latency of this unit seen from the pins includes.
+
 3 Requests and frame entries
 ============================
 

@@ -23,7 +23,7 @@ acts on it.
 
 .. code-block:: text
 
-   s_t*  --> classify (0) --+--> staging buffer (jsn_ingest_stage) --> w_o
+   s_t*  --> classify (0) --+--> push register (1) --> staging buffer --> w_o
                             |                                ^
                             |                                | descriptor beat
                             +--> checksum tree (1, 2) --> accumulator
@@ -144,12 +144,29 @@ from the first beat. Protocol errors are not checked inside a discarded
 transfer, so a disabled transfer is counted once, as disabled only. A
 transfer with several errors is counted once.
 
-The classification is combinational from the ingest ports to the staging
-RAM write enable, the checksum input register and the record writes, so the
-input delay of the ingest port counts against this path.
+The classification is combinational from the ingest ports to the push
+register in front of the staging buffer, the checksum input register and the
+record writes. The ports come from the ingest skid buffer in ``jsn_top``
+(interface specification, section 2.3), so no port input delay counts
+against these paths. The push register holds the beat, the index of its
+last byte and the push flag for one cycle, which keeps the classification
+off the RAM's bit mask, address and enable. The data and the index load with
+every accepted beat, so only the flag waits on the checks.
+
+The unit was synthesized alone at full size with the flow's configuration
+(``syn/config.mk`` with ``JSN_UNIT=jsn_ingest``, stopped after synthesis)
+and its netlist timed with ``sta`` at the slow corner as ``syn/synth.mk``
+does, before placement and with the 4.0 ns port delays of
+``syn/constraints.sdc``. The worst path from ``s_tkeep_i`` ends at the close
+length register with 4.2 ns of slack. The worst path to the RAM's bit mask
+(-6.6 ns) starts at ``w_ready_i`` and ends on an unbuffered net of 513 loads,
+and the worst path of the unit (-15.3 ns) runs from the head queue pointer,
+an unbuffered net of 523 loads, to ``w_o``. Both nets are buffered only at
+placement, which was not run.
 
 A beat that opens a packet takes the next free record, stores the stream and
-``time_i.tod`` of that cycle as the sample time, and raises the allocation
+``time_i.tod`` of that cycle as the sample time (in ``jsn_top`` the time of
+day of the beat's handshake at the port, carried by the ingest buffer), and raises the allocation
 request from the next cycle.
 
 4.2 Payload checksum
@@ -208,8 +225,10 @@ A beat's ``tkeep`` is contiguous from byte 0 once it has passed the
 classification, so only the index of its last byte is kept (6 bits, in flops
 indexed by beat). ``wstrb`` is rebuilt from it.
 
-A written beat reaches the head queue three cycles after it is accepted when
-it is odd or flushed. The burst scheduler still loads an AW only when every
+A written beat is pushed into the staging buffer one cycle after it is
+accepted and reaches the head queue four cycles after it is accepted when it
+is odd or flushed. The staging buffer's fill level counts a beat from its
+accept cycle, so the push register needs no room of its own. The burst scheduler still loads an AW only when every
 beat of the burst is staged, and the W stage loads a payload beat only when
 it is at the head, so W can wait up to three cycles for the staging buffer
 but never for the source.
@@ -353,7 +372,7 @@ The results below were measured by ``make test-ingest`` (seeds 1 to 3 with
    * - 8,192-byte segments, no backpressure, 26-cycle responses, beats
        accepted in 10,000 cycles after 6,000 cycles
      - 128/129 - 0.002 (0.99025) beats per cycle
-     - 0.99840 beats per cycle
+     - 0.99840 beats per cycle (also with 128 staged beats, seed 4)
    * - 8,192-byte segments, source valid 61% of cycles (about 20 Gb/s),
        26-cycle responses
      - No cycle with ``s_tready_o`` low

@@ -15,10 +15,18 @@ pins, and while the engine is in reset it drives the pins itself until every
 owed transfer is complete. It then releases the engine reset.
 
 In normal operation every channel passes through combinational multiplexers,
-and the guard adds no cycle and no backpressure. The multiplexers switch to
-the guard when the engine reset is asserted. Only the valid and ready signals
-of the ingest and report ports pass the guard, and their data go straight to
-the engine.
+and the guard adds no cycle. Its only backpressure holds an engine W beat
+until the burst it belongs to is open (section 3). The multiplexers switch
+to the guard when the engine reset is asserted. Only the valid and ready
+signals of the ingest and report ports pass the guard, and their data go
+to the engine's port registers.
+
+The engine side of the guard is registered in ``jsn_top`` (interface
+specification, section 2.3). AW, W and AR reach the guard through a
+fall-through skid buffer on the engine reset, so ``e_*_ready_o`` loads only
+the buffer's pointers. The egress ports connect the framers directly. The B, R, ingest and report channels
+leave the guard into registers on the engine reset. The guard itself stays
+on the pins, so every rule of sections 4 to 6 holds at the pins.
 
 2 Ports
 =======
@@ -73,16 +81,19 @@ Ingress open          1 bit per ingress port      Beat taken without TLAST
 
 A burst enters the open-burst FIFO in the first cycle its AW is valid, not
 at the AW handshake, because the engine may send W beats before AWREADY. The
-engine presents each AW no later than its first W beat (``a_aw_before_w``),
-and the guard checks that the engine's WLAST falls where the burst length
-puts it (``a_wlast_position``). The ingest unit has at most five bursts open
+skid buffer in front of AW can hold a request back while the W buffer
+passes the beats of that burst, so an engine W beat is neither presented nor
+taken while no burst is open. The guard checks that each W beat it presents
+has its burst open (``a_aw_before_w``) and that the engine's WLAST falls
+where the burst length puts it (``a_wlast_position``). The ingest unit has at most five bursts open
 and 160 write responses outstanding, so the FIFO depth of 8 and the 8-bit
 count leave margin.
 
-The AW, AR, W and egress capture registers load only in the first cycle that
-a request or beat waits for ready. The engine holds it stable from then on
-(``a_engine_*_stable``), so the register holds what the pins show without
-loading again. A beat that is taken without waiting is never copied.
+The AR, W and egress capture registers load in every cycle in which the
+engine presents a request or beat and none waits, and the AW register in the
+first cycle of each request. Once a request or beat waits, the engine holds
+it stable (``a_engine_*_stable``) and the register holds what the pins show
+without loading again. No ready input reaches a load enable.
 
 4 Engine reset
 ==============
@@ -200,7 +211,7 @@ the counters and counts nothing.
   so only the select is on that path. A pending AW, AR, W or egress beat has
   the same value on both sides, and the pins do not change in that cycle.
 * The guard relies on the engine to hold a pending AW, AR, W or egress beat
-  stable, on AW no later than its W beats and on at most 8 bursts open.
+  stable and on at most 8 bursts open.
   Assertions check each of these. A beat changed by the engine while it
   waits would leave the copy stale, and the pins would show the first value
   after a reset.
@@ -228,30 +239,30 @@ Engine reset flop                 1         Synchronized ``rst_n`` and ``por_n``
 Reset synchronizers               2 x 2     ``por_n``, and ``rst_n`` with ``por_n``
 ================================= ========= ===========================================
 
-The W and egress capture registers load only when a beat starts to wait,
-not in every cycle that the engine presents one. The engine's data then
-reach 1,157 flop inputs without toggling them while the neighbours are
-ready, so the registers cost clock and data power only under backpressure.
-The price is the load enable, which is a function of ``m_w_ready_i`` and
-``m_tready_i``. Each of these ready inputs fans out to the enables of 577
-or 290 flops, after its 4.0 ns input delay, which leaves about 11 ns for a
-buffer tree of a few stages. Loading in every valid cycle would take the
-ready inputs off the enables but would toggle the registers with every
-beat, at about 60% of cycles on W at full load. The registers have no
-reset, because the stall flags decide whether their contents are shown.
+The W and egress capture registers load with every beat that the engine
+presents while none waits. Their enables are functions of flops and of the
+engine's valid, so ``m_w_ready_i`` and ``m_tready_i`` reach only the stall
+flags, the burst and frame tracking and the guard counters. In the netlist of
+section 10 the ready inputs end at 76 flop inputs for W, 66 for each egress
+port, 41 for AW and 49 for AR, of which 64, 64, 32 and 32 are counter bits. The price is power. The registers toggle
+with every beat, at about 60% of cycles on W at full load, where loading only
+under backpressure would have needed the ready input on the enables of 577
+or 290 flops. The registers have no reset, because the stall flags decide
+whether their contents are shown.
 
 The guard side of every multiplexer is driven from flops, so the path from
 ``rst_n`` to the pins passes only the reset synchronizer's asynchronous
 clear, the engine reset flop and the final select.
 
 The remaining logic is multiplexers, small comparisons and the counter
-incrementers. The longest paths are from the open-burst FIFO head through the
-WLAST comparison to ``m_w_o``, and from ``m_b_ready_i``, ``m_r_ready_i`` and
-the ready inputs through the counter enables, which are short for a 64 MHz
-cycle. A Yosys run by hand (``read_slang`` with ``SYNTHESIS`` defined,
-``proc``, ``check -assert``, generic ``synth``) reported no latch and no
-problem and 6,631 generic cells with 1,798 flops, of which 1,293 have no
-reset. No timing analysis in IHP SG13G2 has been run on the unit.
+incrementers. The unit was synthesized alone at full size with the flow's
+configuration (``syn/config.mk`` with ``JSN_UNIT=jsn_port_guard``, stopped
+after synthesis, 8,208 cells) and its netlist timed with ``sta`` at the slow
+corner as ``syn/synth.mk`` does, before placement and with the 4.0 ns port
+delays of ``syn/constraints.sdc``. Every path meets timing. The worst has
+6.66 ns of slack and runs from ``e_aw_i`` through the head burst length and
+the WLAST comparison to ``m_w_o``. The worst path to a flop ends at a guard
+counter with 9.2 ns of slack, and the worst from ``m_w_ready_i`` has 9.3 ns.
 
 11 Assertions
 =============
@@ -263,7 +274,7 @@ while the guard is in power-on reset.
 ============================ =================================================================
 Assertion                    Checks
 ============================ =================================================================
-``a_aw_before_w``            An engine W beat has a burst open or presented in the same cycle
+``a_aw_before_w``            A W beat at the pins has a burst open or presented in the same cycle
 ``a_wlast_position``         The engine's WLAST ends the burst of its AW
 ``a_aw_len``                 Bursts of at most 16 beats
 ``a_engine_aw_stable``       The engine holds a pending AW stable
@@ -357,12 +368,17 @@ Test                        Content
 
 The tests run in the order of the table, except that ``por_only`` runs last.
 All twelve tests pass for seeds 1, 2 and 3 (``make test-port_guard``, 38 PASS
-lines with the two lint lines). For seed 1 the run counted 258 engine resets,
-38 AW and 38 AR requests completed by the guard, 4,751 W beats sent with zero
-strobes, 307 abort beats, 537 discarded transfers (40 of them ending after
-the release), 90 held W beats (11 of them last in their burst) and 138 held
-egress beats (33 with TLAST, 6 with TUSER). The counters were compared in
-54,643 cycles. The ``cover`` lines of the log give these per seed.
+lines with the two lint lines) on the guard with the W hold for an open
+burst and the copy enables without the ready inputs. For seed 1 the run
+counted 258 engine resets, 38 AW and 53 AR requests completed by the guard,
+4,621 W beats sent with zero strobes, 318 abort beats, 527 discarded
+transfers (41 of them ending after the release), 89 held W beats (15 of them
+last in their burst) and 126 held egress beats (31 with TLAST, 8 with
+TUSER). The counters were compared in 53,566 cycles. The ``cover`` lines of
+the log give these per seed. The testbench's engine stand-in presents each
+AW in the cycle of its first W beat, so the W hold for an open burst is not
+exercised here. At the top level the skid buffer in front of AW can hold a
+request back, but no test checks that this case occurs.
 
 The stalled-beat tests and the strict stability checks were first run
 against the guard that replaced a pending beat: 10 of the 11 tests of that

@@ -55,7 +55,7 @@ Port                      Dir   Type                 Function
 ``pwdata_i``              in    32 bits
 ``pstrb_i``               in    4 bits               Must be 4'b1111 on writes
 ``pprot_i``               in    3 bits               Ignored
-``pready_o``              out   logic                Registered, high at rest and in reset
+``pready_o``              out   logic                Registered, low at rest, high in reset
 ``prdata_o``              out   32 bits              Registered
 ``pslverr_o``             out   logic                Registered
 ``irq_o``                 out   logic                Interrupt, registered, level
@@ -127,28 +127,32 @@ The parameters are ``Cfg`` (not used for sizing) and the type parameters
 3.1 Timing
 ----------
 
-``pready_o`` is high at rest and while ``rst_n`` is low. A setup phase seen
-at rest drops it for the following cycle, so every access has at least one
-wait state, and it rises again for one cycle when the access completes. The
-number of wait states of each kind of access is given in the table below.
+The APB request is registered before any decode, so the unit sees each
+phase one cycle after the bus (``psel_i``, ``penable_i``, ``pwrite_i``,
+``paddr_i``, ``pwdata_i`` and ``pstrb_i``). The address and data registers
+load in every cycle and have no reset. ``pready_o`` therefore rests low and
+rises for exactly the one cycle in which an access completes. A setup phase
+seen through the register starts the access, so every access has at least
+two wait states. The number of wait states of each kind of access is given
+in the table below.
 
 ================================================== ===============================
 Access                                             Wait states
 ================================================== ===============================
-Global, path, counter, event and TOD registers     1
-Any access that completes with ``pslverr``         1
-Stream register, stream not written since reset    1 (read)
-Stream register read from the stream copy RAM      2
-``STATUS`` read                                    1
-Stream register write                              1
-First write to a stream since reset                14 (13 more for the fill)
-``CTRL`` write with the commit bit                 7 + n, 13 more on a first write
-``CTRL`` write with the commit bit, refused        4 + n, 13 more on a first write
-``NEXT_SEQ``, ``SEND_SLOT``, ``TAIL_SLOT`` read    2 + r + d
-``NEXT_SEQ`` write to a disabled stream            2 + r + d
-Software queue window read                         3
-Statistics low word                                4
-Statistics high word                               1
+Global, path, counter, event and TOD registers     2
+Any access that completes with ``pslverr``         2
+Stream register, stream not written since reset    2 (read)
+Stream register read from the stream copy RAM      3
+``STATUS`` read                                    2
+Stream register write                              2
+First write to a stream since reset                15 (13 more for the fill)
+``CTRL`` write with the commit bit                 8 + n, 13 more on a first write
+``CTRL`` write with the commit bit, refused        5 + n, 13 more on a first write
+``NEXT_SEQ``, ``SEND_SLOT``, ``TAIL_SLOT`` read    3 + r + d
+``NEXT_SEQ`` write to a disabled stream            3 + r + d
+Software queue window read                         4
+Statistics low word                                5
+Statistics high word                               2
 ================================================== ===============================
 
 Here ``n`` is the number of cycles that ``mode_commit_valid_o`` waits for
@@ -165,11 +169,11 @@ at most 32 cycles after the request appears (``n`` and ``r`` at most 32)
 under any traffic, and answers a status read four cycles after its handshake
 (``d`` of 4). The software queues answer a window read exactly two cycles
 after ``swq_read_o``, and the statistics unit answers a low-word read
-exactly three cycles after ``stat_read_valid_o``. With these latencies
-``pready_o`` is low for at most 52 consecutive cycles, the case of a commit
-on the first write to a stream (20 + 32). A status read or ``NEXT_SEQ``
-write takes at most 38, a statistics low word 4 and every other access at
-most 14. The assertion ``a_pready_bound`` checks the 52 cycles,
+exactly three cycles after ``stat_read_valid_o``. With these latencies an
+access has at most 53 wait states, the case of a commit on the first write
+to a stream (21 + 32). A status read or ``NEXT_SEQ`` write takes at most 39,
+a statistics low word 5 and every other access at most 15. The assertion
+``a_pready_bound`` checks the 53 wait states,
 ``a_swq_answer`` the answer of the software queues and ``a_stat_answer``
 that of the statistics unit. The latencies
 of the buffer manager are not checked in this unit, so a late answer shows
@@ -183,8 +187,10 @@ While ``rst_n`` is low, ``pready_o`` is high and ``pslverr_o``, ``irq_o``,
 ``unrec_ready_o``, ``swq_read_o``, ``swq_pop_o``, ``stat_read_valid_o`` and
 ``clock_enable_o`` are low. An access in progress when the reset arrives is dropped with no further
 effect. The unit starts on a setup phase, so an access that began during the
-reset completes with ``pready_o`` high and has no effect. An access whose
-setup phase is in the first cycle after the reset is served normally.
+reset completes with ``pready_o`` high and has no effect. ``pready_o`` is
+still high in the first cycle after the reset, so an access phase in that
+cycle also completes with no effect. An access whose setup phase is in the
+first cycle after the reset is served normally.
 
 4 Decode and errors
 ===================
@@ -607,7 +613,7 @@ Assertion                           Checks
 ``a_refused_commit_error``          A refused commit completes with ``pslverr`` and no bus write
 ``a_read_only_refused``             No write of ``RATE_NOW`` or ``SRTT`` reaches the path registers
 ``a_gain_in_range``                 No ``SHIFT`` write with g above 8 reaches the path registers
-``a_pready_bound``                  ``pready`` low for at most 52 consecutive cycles
+``a_pready_bound``                  At most 53 wait states in an access
 ``a_swq_answer``                    A window read is answered exactly 2 cycles later
 ``a_swq_expected``                  A window answer comes only while one is awaited
 ``a_stat_answer``                   A statistics read is answered exactly 3 cycles later
@@ -706,7 +712,7 @@ Test                   Covers
                        from a drop event, an unrecoverable event and a lost drop event,
                        not from counter pulses, random traffic with every mask
 ``statistics``         Every counter of the first and last block of each region and some
-                       between, request fields, 4 and 1 wait states, high word of another
+                       between, request fields, 5 and 2 wait states, high word of another
                        counter, high word zero after reset, random mix with other
                        traffic
 ``guard_counters``     Every ``GUARD_COUNT[n]`` with random input values, values changed

@@ -106,6 +106,10 @@ Port            Dir   Type                         Function
 ``active_o``    out   logic                        Clock gate enable (section 9), combinational
 =============== ===== ============================ ==============================================
 
+In ``jsn_top`` each report port reaches ``s_t*`` of ``jsn_report_rx`` through a register
+(interface specification, section 2.3), which adds one cycle from the pins
+to every figure of this unit counted from a beat's handshake.
+
 3 Parsing pipeline
 ==================
 

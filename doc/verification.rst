@@ -754,8 +754,8 @@ Payload rate, port 0, 64 streams   10 Gb/s                10.0086 Gb/s         `
 Payload rate, port 1, 64 streams   10 Gb/s                10.0164 Gb/s         ``make measure-throughput-64``
 Departure offsets, 64 streams      within 260 cycles      81 of 640 beyond,    ``make measure-throughput-64``
                                                           worst 383.7 (missed)
-Retransmission latency, port free  89.6 cycles            86 cycles            ``make measure-retx-latency``
-Added retransmission wait, both    none                   13 cycles            ``make measure-retx-latency``
+Retransmission latency, port free  89.6 cycles            90 cycles (missed)   ``make measure-retx-latency``
+Added retransmission wait, both    none                   12 cycles            ``make measure-retx-latency``
 ports at 10 Gb/s
 ================================== ====================== ==================== ==============================
 
@@ -783,8 +783,9 @@ cycles), 89.6 cycles, and the memory model returns reads after 26 cycles.
 In its second part two 8 KB streams per port add 10 Gb/s of payload on each
 port, and the worst added wait over the first part is printed separately,
 without a target. The port-free figure is the worst of 20 retransmissions,
-and the added wait compares the worst of 18 under load (99 cycles, mean
-64.9) with it.
+and the added wait compares the worst of 18 under load (102 cycles, mean
+66.6) with it. With the report and R port registers the port-free figure
+rose from 86 to 90 cycles.
 
 The throughput tests measure new data only, without retransmissions, parity
 or 2% loss. Their streams are
@@ -1550,10 +1551,10 @@ Proof            Module                      Property                           
                                              ``EVENT_HI`` read that its position gives,
                                              with its content. A drop event not
                                              queued adds one to ``EVENTS_LOST``
-``regs``         ``jsn_regs``                ``PREADY`` is low for at most 52 cycles in  abc bmc3  60 cycles
-                                             a row, and a ``CTRL`` write with the
-                                             commit bit holds it low for at most 20
-                                             cycles beyond the buffer manager's wait
+``regs``         ``jsn_regs``                An access has at most 53 wait states,       abc bmc3  60 cycles
+                                             and a ``CTRL`` write with the commit bit
+                                             has at most 21 beyond the buffer
+                                             manager's wait
 ``dram_rd``      ``jsn_dram_rd``             Payload word ``i`` of a frame is presented  abc bmc3  12 cycles
                                              as beats ``2i`` and ``2i + 1`` of that
                                              frame, after it returned and with its
@@ -1648,6 +1649,8 @@ Task                                Result Depth     Time (s)
 ``formal_report_fifo_cover``        PASS   16        3
 =================================== ====== ========= ========
 
+The two ``regs`` tasks were run again on their own after the APB request
+register was added (``make formal FORMAL_PROOFS=regs``). Both pass.
 
 The properties of the whole buffer manager (``jsn_formal_bufmgr``) are not
 proved. Its Yosys preparation at the formal size took over 3 minutes and its

@@ -2,7 +2,10 @@
 // tb_skid.sv : skid buffer against a queue model
 // ==========================================================================
 
-module tb_skid;
+module tb_skid #(
+    parameter bit FallThrough = 1'b0,
+    parameter bit LoadIdle    = 1'b0
+);
 
   localparam int Seed = 5;
   localparam int Beats = 20000;
@@ -41,7 +44,9 @@ module tb_skid;
   end
 
   jsn_skid #(
-      .T(item_t)
+      .T          (item_t),
+      .FallThrough(FallThrough),
+      .LoadIdle   (LoadIdle)
   ) u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -76,6 +81,12 @@ module tb_skid;
       held      = out_valid && !out_ready;
       held_data = out_data;
 
+      // A beat taken now may leave in the same cycle when falling through
+      if (in_valid && in_ready) begin
+        expected.push_back(in_data);
+        sent++;
+      end
+
       // Output side: order and full throughput
       if (out_valid && out_ready) begin
         if (expected.size() == 0) begin
@@ -94,13 +105,9 @@ module tb_skid;
       end else begin
         streak = 0;
       end
-      if (u_dut.spare_valid_q) spare_used++;
+      if (u_dut.full_q) spare_used++;
 
       // Input side: a beat stays until it is taken
-      if (in_valid && in_ready) begin
-        expected.push_back(in_data);
-        sent++;
-      end
       if (!(in_valid && !in_ready)) begin
         if (sent < Beats && ($urandom % 100) < in_percent) begin
           in_valid <= 1'b1;
@@ -155,10 +162,10 @@ module tb_skid;
     end
     if (spare_used == 0) begin
       errors++;
-      $display("ERROR spare register never used");
+      $display("ERROR buffer never full");
     end
-    $display("tb_skid: %0d beats, longest run %0d, spare used in %0d cycles", received,
-             longest_streak, spare_used);
+    $display("tb_skid: fall-through %0d, load idle %0d, %0d beats, longest run %0d, full in %0d cycles",
+             FallThrough, LoadIdle, received, longest_streak, spare_used);
     if (errors != 0) $fatal(1, "TEST FAILED tb_skid: %0d errors", errors);
     $display("TEST PASSED tb_skid");
     $finish;

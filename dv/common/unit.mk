@@ -70,6 +70,8 @@ endef
 test-common:
 	@failed=0; \
 	$(foreach test,$(COMMON_TESTS),$(call common_test,$(test),$(test),)) \
+	$(call common_test,tb_skid_through,tb_skid,-GFallThrough=1) \
+	$(call common_test,tb_skid_idle,tb_skid,-GLoadIdle=1) \
 	if [ -z "$(PDK_ROOT)" ] || [ ! -d "$(COMMON_SRAM_DIR)" ]; then \
 	  for test in $(addsuffix _macro,$(COMMON_MACRO_TESTS)) elab-common; do \
 	    echo "FAIL $$test: IHP SG13G2 SRAM models not found under PDK_ROOT"; \

@@ -17,11 +17,12 @@ module jsn_formal_regs
     input logic                mode_commit_ready_i
 );
 
-  // Commit on a first write to a stream: 1 + 12 fill cycles + 7, plus the
-  // buffer manager's wait of at most 32 cycles
-  localparam int unsigned CommitLow = 20;
+  // Commit on a first write to a stream: 1 for the APB input register,
+  // 1 + 12 fill cycles + 7, plus the buffer manager's wait of at most 32
+  // cycles
+  localparam int unsigned CommitLow = 21;
   localparam int unsigned HandshakeWait = 32;
-  localparam int unsigned PreadyLowMax = CommitLow + HandshakeWait;
+  localparam int unsigned WaitStatesMax = CommitLow + HandshakeWait;
   localparam int unsigned CountW = 7;
 
   logic [CountW-1:0] low_q;
@@ -37,7 +38,8 @@ module jsn_formal_regs
       commit_wait_q   <= '0;
       commit_access_q <= 1'b0;
     end else begin
-      if (pready_o) begin
+      // PREADY rests low, so only cycles of an access phase count
+      if (pready_o || !(psel_i && penable_i)) begin
         low_q         <= '0;
         commit_wait_q <= '0;
       end else begin
@@ -57,9 +59,8 @@ module jsn_formal_regs
   // Properties
   // ========================================================================
 
-  // PREADY is low for at most 52 cycles in a row, and a CTRL write with the
-  // commit bit keeps it low for at most 20 cycles beyond the buffer
-  // manager's wait for the commit.
+  // An access has at most 53 wait states, and a CTRL write with the commit
+  // bit at most 21 beyond the buffer manager's wait for the commit.
 
 `ifdef FORMAL
   logic init = 1'b1;
@@ -67,7 +68,7 @@ module jsn_formal_regs
 
   always_comb begin
     if (rst_n && !init) begin
-      p_pready_bound : assert (low_q <= CountW'(PreadyLowMax));
+      p_pready_bound : assert (low_q <= CountW'(WaitStatesMax));
       p_commit_bound : assert (!(commit_access_q && (low_q > commit_wait_q + CountW'(CommitLow))));
     end
   end
@@ -82,9 +83,8 @@ module jsn_formal_regs
 `else
   /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
   a_formal_pready_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !pready_o |-> ##[0:PreadyLowMax] pready_o)
-  else $error("jsn_formal_regs: PREADY low for more than %0d cycles", PreadyLowMax);
+  assert property (@(posedge clk) disable iff (!rst_n) low_q <= CountW'(WaitStatesMax))
+  else $error("jsn_formal_regs: access with more than %0d wait states", WaitStatesMax);
 
   a_formal_commit_bound :
   assert property (@(posedge clk) disable iff (!rst_n)

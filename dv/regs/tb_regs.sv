@@ -24,7 +24,9 @@ module tb_regs;
   localparam int NumPorts = Cfg.num_ports;
   localparam int SwqDelay = 2;
   localparam int StatDelay = 3;
-  localparam int PreadyLowMax = 52;
+  // The APB input register adds one wait state to every access
+  localparam int InputWait = 1;
+  localparam int PreadyLowMax = 52 + InputWait;
   localparam int StoredWords = 12;
   localparam int PathWords = 10;
   localparam int GlobalCounts = 28;
@@ -394,6 +396,7 @@ module tb_regs;
   bit m_unrec_taken;
 
   bit m_prev_setup;
+  bit m_prev_first;
   bit m_exec_error;
   logic [31:0] m_exec_rdata;
   longint m_exec_cycle;
@@ -605,6 +608,7 @@ module tb_regs;
       @(posedge clk or negedge rst_n);
       if (!rst_n) begin
         m_prev_setup = 1'b0;
+        m_prev_first = 1'b0;
         model_reset();
       end else begin
         bit          exec;
@@ -614,7 +618,9 @@ module tb_regs;
         logic [IntCauses-1:0] status_before;
         int          free;
 
-        exec          = psel && penable && m_prev_setup;
+        // The unit sees the bus through a register and executes at the end
+        // of the second access cycle
+        exec          = psel && penable && m_prev_first;
         addr          = {paddr[19:2], 2'b00};
         status_before = model_int_status();
         pop           = 1'b0;
@@ -681,6 +687,7 @@ module tb_regs;
 
         if (exec && !m_exec_error && pwrite) model_write(paddr, pwdata);
 
+        m_prev_first = psel && penable && m_prev_setup;
         m_prev_setup = psel && !penable;
       end
     end
@@ -986,9 +993,10 @@ module tb_regs;
       end
     end
 
-  // Pulses for the access cycle of a transfer started at this negedge
+  // Pulses for the executing cycle of a transfer started at this negedge,
+  // the second cycle of its access phase
   task automatic inject_event_in_access(input event_t data);
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     force_event      = 1'b1;
     force_event_data = data;
     @(posedge clk);
@@ -996,7 +1004,7 @@ module tb_regs;
   endtask
 
   task automatic inject_count_in_access(input int index);
-    @(posedge clk);
+    repeat (2) @(posedge clk);
     force_count       = 1'b1;
     force_count_index = index;
     @(posedge clk);
@@ -1041,7 +1049,7 @@ module tb_regs;
       psel    = 1'b0;
       penable = 1'b0;
     end else begin
-      check(waits >= 1, $sformatf("access to %05h without a wait state", addr));
+      check(waits >= 2, $sformatf("access to %05h with %0d wait states", addr, waits));
       check(
           error == m_exec_error, $sformatf(
           "%s %05h: pslverr %0b, expected %0b", write ? "write" : "read", addr, error, m_exec_error
@@ -1493,7 +1501,7 @@ module tb_regs;
     check(commit_log.size() == commits + 1, "commit write without one mode commit");
     if (commit_log.size() == commits + 1) begin
       // The access is held exactly as long as the handshake waits
-      waits = (commit_refuse ? 4 : 7) + commit_delay_log[commits] + (written ? 0 : 13);
+      waits = InputWait + (commit_refuse ? 4 : 7) + commit_delay_log[commits] + (written ? 0 : 13);
       check(last_wait_states == waits, $sformatf(
             "commit with a wait of %0d took %0d wait states, expected %0d",
             commit_delay_log[commits],
@@ -1991,9 +1999,10 @@ module tb_regs;
     finish_test("reset_mid_access");
   endtask
 
+  // Figures of the unit without its input register, which adds InputWait
   task automatic expect_waits(input int expected, input string what);
-    check(last_wait_states == expected, $sformatf(
-          "%s: %0d wait states, expected %0d", what, last_wait_states, expected));
+    check(last_wait_states == expected + InputWait, $sformatf(
+          "%s: %0d wait states, expected %0d", what, last_wait_states, expected + InputWait));
   endtask
 
   task automatic test_wait_states();
@@ -2278,7 +2287,7 @@ module tb_regs;
     m_status_table[3]    = '0;
 
     apb_write(stream_addr(3, 0), 32'h0000_0002);
-    expect_waits(PreadyLowMax, "commit on the first write at the longest handshake");
+    expect_waits(PreadyLowMax - InputWait, "commit on the first write at the longest handshake");
     worst = last_wait_states;
     commit_and_check(3, 32'h0000_0001, 32);
     apb_check(stream_addr(3, 14));

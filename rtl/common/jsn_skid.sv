@@ -3,7 +3,11 @@
 // ==========================================================================
 
 module jsn_skid #(
-    parameter type T = logic
+    parameter type T           = logic,
+    // Empty buffer passes the input beat to the output in the same cycle
+    parameter bit  FallThrough = 1'b0,
+    // Free entry loads in every cycle, beat or not
+    parameter bit  LoadIdle    = 1'b0
 ) (
     input  logic  clk,
     input  logic  rst_n,
@@ -15,41 +19,64 @@ module jsn_skid #(
     output T      m_data_o
 );
 
-  logic  out_valid_q;
-  T      out_data_q;
-  logic  spare_valid_q;
-  T      spare_data_q;
-  logic  s_take;
-  logic  m_take;
-  logic  out_load;
+  // Two entries in a ring. s_ready_o comes from a flop, and m_ready_i reaches
+  // only the pointers and the level. With LoadIdle set, so does s_valid_i.
+  logic [1:0] level_q;
+  logic       full_q;
+  logic       empty_q;
+  logic       write_q;
+  logic       read_q;
+  T           entry_q [2];
 
-  // Ready comes from a flop, so the input side sees no logic of the output
-  // side. A beat that arrives while the output waits goes to the spare.
-  assign s_ready_o = !spare_valid_q;
-  assign s_take    = s_valid_i && s_ready_o;
-  assign m_take    = out_valid_q && m_ready_i;
-  assign out_load  = !out_valid_q || m_ready_i;
+  logic       s_take;
+  logic       pass;
+  logic       store;
+  logic       drain;
+  logic [1:0] level_next;
+
+  assign s_ready_o = !full_q;
+  assign s_take    = s_valid_i && !full_q;
+
+  // A beat passes straight through only into an empty buffer that is read
+  assign pass  = FallThrough && empty_q && m_ready_i;
+  assign store = s_take && !pass;
+  assign drain = !empty_q && m_ready_i;
+
+  assign level_next = level_q + 2'(store) - 2'(drain);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q   <= 1'b0;
-      spare_valid_q <= 1'b0;
+      level_q <= '0;
+      full_q  <= 1'b0;
+      empty_q <= 1'b1;
+      write_q <= 1'b0;
+      read_q  <= 1'b0;
     end else begin
-      if (out_load) out_valid_q <= spare_valid_q || s_take;
-      if (out_load) spare_valid_q <= 1'b0;
-      else if (s_take) spare_valid_q <= 1'b1;
+      level_q <= level_next;
+      full_q  <= level_next == 2'd2;
+      empty_q <= level_next == 2'd0;
+      write_q <= write_q ^ store;
+      read_q  <= read_q ^ drain;
     end
   end
 
-  // Data registers load only with a beat, to keep them still when idle
+  // Entry at the write pointer is free whenever the buffer is not full
   always_ff @(posedge clk) begin
-    if (out_load && spare_valid_q) out_data_q <= spare_data_q;
-    else if (out_load && s_take) out_data_q <= s_data_i;
-    if (!out_load && s_take) spare_data_q <= s_data_i;
+    for (int index = 0; index < 2; index++) begin
+      if (!full_q && (write_q == 1'(index)) && (LoadIdle || s_valid_i)) begin
+        entry_q[index] <= s_data_i;
+      end
+    end
   end
 
-  assign m_valid_o = out_valid_q;
-  assign m_data_o  = out_data_q;
+  // Output
+  if (FallThrough) begin : g_through
+    assign m_valid_o = !empty_q || s_valid_i;
+    assign m_data_o  = empty_q ? s_data_i : entry_q[read_q];
+  end else begin : g_registered
+    assign m_valid_o = !empty_q;
+    assign m_data_o  = entry_q[read_q];
+  end
 
   // ========================================================================
   // Assertions
@@ -63,21 +90,15 @@ module jsn_skid #(
                    m_valid_o && !m_ready_i |=> m_valid_o && $stable(m_data_o))
   else $error("jsn_skid: output beat changed before ready");
 
-  a_no_overflow :
+  a_level :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   spare_valid_q |-> out_valid_q)
-  else $error("jsn_skid: spare holds a beat with the output empty");
+                   level_q <= 2'd2 && full_q == (level_q == 2'd2) && empty_q == (level_q == 2'd0))
+  else $error("jsn_skid: level %0d and flags disagree", level_q);
 
-  a_spare_order :
+  a_pointers :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   spare_valid_q && m_ready_i |=> m_valid_o && m_data_o == $past(spare_data_q))
-  else $error("jsn_skid: spare beat not sent next");
-
-  a_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   1'b1 |=> 2'(out_valid_q) + 2'(spare_valid_q) ==
-                   $past(2'(out_valid_q) + 2'(spare_valid_q) + 2'(s_take) - 2'(m_take)))
-  else $error("jsn_skid: beat lost or made up");
+                   level_q[0] == (write_q ^ read_q))
+  else $error("jsn_skid: pointers do not match the level");
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -455,6 +455,28 @@ module jsn_ingest
   // A written beat's tkeep is contiguous, so its last byte index is kept
   assign keep_last_byte = KeepIndexW'(keep_bytes - 1'b1);
 
+  // The beat checks decide the push a cycle ahead of the RAM write, to keep
+  // them off the RAM mask. The data load with every accepted beat, so only
+  // the push flag waits on the checks. The buffer's count includes this beat.
+  logic                   push_q;
+  logic [IngestDataW-1:0] push_data_q;
+  logic [ KeepIndexW-1:0] push_side_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_q <= 1'b0;
+    end else begin
+      push_q <= write_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      push_data_q <= s_tdata_i;
+      push_side_q <= keep_last_byte;
+    end
+  end
+
   jsn_ingest_stage #(
       .DataW(IngestDataW),
       .SideW(KeepIndexW),
@@ -462,9 +484,9 @@ module jsn_ingest
   ) u_stage (
       .clk        (clk),
       .rst_n      (rst_n),
-      .push_i     (write_beat),
-      .push_data_i(s_tdata_i),
-      .push_side_i(keep_last_byte),
+      .push_i     (push_q),
+      .push_data_i(push_data_q),
+      .push_side_i(push_side_q),
       .pop_i      (stage_pop),
       .out_count_o(stage_count),
       .out_data_o (stage_data),

@@ -153,7 +153,7 @@ module jsn_port_guard
   end
 
   always_ff @(posedge clk) begin
-    if (aw_commit && !m_aw_ready_i) aw_q <= e_aw_i;
+    if (aw_commit) aw_q <= e_aw_i;
   end
 
   // ========================================================================
@@ -167,6 +167,7 @@ module jsn_port_guard
   logic [     BeatW-1:0] w_beat_q;
   logic [     BeatW-1:0] head_len;
   logic                  w_last;
+  logic                  w_open;
   logic                  w_take;
   logic                  w_done;
   logic                  w_stall_q;
@@ -176,8 +177,12 @@ module jsn_port_guard
   assign head_len = (open_count_q == '0) ? BeatW'(e_aw_i.len) : burst_len_q[burst_head_q];
   assign w_last = w_beat_q == head_len;
 
-  assign m_w_valid_o = in_reset ? (open_count_q != '0) : e_w_valid_i;
-  assign e_w_ready_o = !in_reset && m_w_ready_i;
+  // An engine beat waits until its burst is open, because the skid buffer
+  // in front of AW can hold the request back behind earlier ones
+  assign w_open = (open_count_q != '0) || aw_commit;
+
+  assign m_w_valid_o = in_reset ? (open_count_q != '0) : (e_w_valid_i && w_open);
+  assign e_w_ready_o = !in_reset && m_w_ready_i && w_open;
   assign w_take = m_w_valid_o && m_w_ready_i;
   assign w_done = w_take && w_last;
 
@@ -194,11 +199,10 @@ module jsn_port_guard
   end
 
   // An engine beat that waits at an edge must appear unchanged in the next
-  // cycle, also when the engine reset falls in between. The copy loads only
-  // in the first cycle that a beat waits, because the engine holds it from
-  // then on.
+  // cycle, also when the engine reset falls in between. The copy loads with
+  // every beat presented while none waits, so WREADY stays off its enable.
   always_ff @(posedge clk) begin
-    if (!in_reset && e_w_valid_i && !m_w_ready_i && !w_stall_q) w_hold_q <= e_w_i;
+    if (!in_reset && m_w_valid_o && !w_stall_q) w_hold_q <= e_w_i;
   end
 
   always_ff @(posedge clk or negedge guard_rst_n) begin
@@ -209,7 +213,7 @@ module jsn_port_guard
       w_beat_q     <= '0;
       w_stall_q    <= 1'b0;
     end else begin
-      w_stall_q    <= (in_reset ? w_stall_q : e_w_valid_i) && !m_w_ready_i;
+      w_stall_q    <= (in_reset ? w_stall_q : m_w_valid_o) && !m_w_ready_i;
       if (aw_commit) burst_tail_q <= burst_tail_q + 1'b1;
       if (w_done) burst_head_q <= burst_head_q + 1'b1;
       open_count_q <= open_count_q + OpenCountW'(aw_commit) - OpenCountW'(w_done);
@@ -273,7 +277,7 @@ module jsn_port_guard
   end
 
   always_ff @(posedge clk) begin
-    if (!in_reset && e_ar_valid_i && !m_ar_ready_i && !ar_pending_q) ar_q <= e_ar_i;
+    if (!in_reset && e_ar_valid_i && !ar_pending_q) ar_q <= e_ar_i;
   end
 
   // ========================================================================
@@ -333,7 +337,7 @@ module jsn_port_guard
   // Loaded as the W copy is
   always_ff @(posedge clk) begin
     for (int port = 0; port < NumPorts; port++) begin
-      if (!in_reset && e_tvalid_i[port] && !m_tready_i[port] && !egress_stall_q[port]) begin
+      if (!in_reset && e_tvalid_i[port] && !egress_stall_q[port]) begin
         hold_tdata_q[port] <= e_tdata_i[port];
         hold_tkeep_q[port] <= e_tkeep_i[port];
         hold_tlast_q[port] <= e_tlast_i[port];
@@ -447,12 +451,12 @@ module jsn_port_guard
   // Engine side
   a_aw_before_w :
   assert property (@(posedge clk) disable iff (!guard_rst_n)
-                   !in_reset && e_w_valid_i |-> (open_count_q != '0) || aw_commit)
+                   !in_reset && m_w_valid_o |-> (open_count_q != '0) || aw_commit)
   else $error("jsn_port_guard: W beat before its AW");
 
   a_wlast_position :
   assert property (@(posedge clk) disable iff (!guard_rst_n)
-                   !in_reset && e_w_valid_i |-> e_w_i.last == w_last)
+                   !in_reset && m_w_valid_o |-> e_w_i.last == w_last)
   else $error("jsn_port_guard: WLAST does not end the burst of the AW");
 
   a_aw_len :

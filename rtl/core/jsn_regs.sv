@@ -134,6 +134,9 @@ module jsn_regs
       ((CommitLow > AnswerLow) ? CommitLow : AnswerLow) :
       ((StatusLow > AnswerLow) ? StatusLow : AnswerLow);
 
+  // The input register adds one wait state to every access
+  localparam int unsigned WaitStatesMax = PreadyLowMax + 1;
+
   // ========================================================================
   // Stream register words
   // ========================================================================
@@ -277,11 +280,42 @@ module jsn_regs
   logic [ApbDataW-1:0] ram_rdata;
 
   // ========================================================================
+  // APB input register
+  // ========================================================================
+
+  // The unit sees the bus one cycle late, so PREADY rests low and every
+  // access has at least two wait states. The address and data registers
+  // load in every cycle, to keep psel_i off their enables.
+  logic                apb_sel_q;
+  logic                apb_enable_q;
+  logic                apb_write_q;
+  logic [ApbAddrW-1:2] apb_addr_q;
+  logic [ApbDataW-1:0] apb_wdata_q;
+  logic [         3:0] apb_strb_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_sel_q    <= 1'b0;
+      apb_enable_q <= 1'b0;
+    end else begin
+      apb_sel_q    <= psel_i;
+      apb_enable_q <= penable_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    apb_write_q <= pwrite_i;
+    apb_addr_q  <= paddr_i[ApbAddrW-1:2];
+    apb_wdata_q <= pwdata_i;
+    apb_strb_q  <= pstrb_i;
+  end
+
+  // ========================================================================
   // Decode in the setup phase
   // ========================================================================
 
-  assign setup     = psel_i && !penable_i;
-  assign word_addr = {paddr_i[ApbAddrW-1:2], 2'b00};
+  assign setup     = apb_sel_q && !apb_enable_q;
+  assign word_addr = {apb_addr_q, 2'b00};
 
   always_comb begin
     logic [      ApbAddrW-1:0] stream_offset;
@@ -368,25 +402,25 @@ module jsn_regs
     // Range checks compare the whole word, so bits above a field count
     range_error = 1'b0;
     if (word_addr == RegTickDiv) begin
-      range_error = (pwdata_i == '0) || (pwdata_i > MaxTickDiv);
+      range_error = (apb_wdata_q == '0) || (apb_wdata_q > MaxTickDiv);
     end else if (word_addr == RegEventThreshold) begin
-      range_error = (pwdata_i == '0) || (pwdata_i > MaxEventThreshold);
+      range_error = (apb_wdata_q == '0) || (apb_wdata_q > MaxEventThreshold);
     end else if (path_space && path_register == PathLawShift) begin
-      range_error = (int'(pwdata_i[RttGainLsb+:RttGainW]) > MaxRttGain);
+      range_error = (int'(apb_wdata_q[RttGainLsb+:RttGainW]) > MaxRttGain);
     end else if (decode_kind == KindStream) begin
       unique case (decode_word)
-        WordSegment:    range_error = (pwdata_i == '0) || (pwdata_i > MaxSegmentUnits);
-        WordRingSlots:  range_error = (pwdata_i > MaxSlotsLog2);
-        WordRingStride: range_error = (pwdata_i == '0) || (pwdata_i > MaxStride);
+        WordSegment:    range_error = (apb_wdata_q == '0) || (apb_wdata_q > MaxSegmentUnits);
+        WordRingSlots:  range_error = (apb_wdata_q > MaxSlotsLog2);
+        WordRingStride: range_error = (apb_wdata_q == '0) || (apb_wdata_q > MaxStride);
         WordMode: begin
-          range_error = (int'(pwdata_i[20:16]) >= NumPaths) ||
-                        (int'(pwdata_i[28:24]) >= NumPaths) ||
-                        (int'(pwdata_i[15:8]) >= NumTemplates);
+          range_error = (int'(apb_wdata_q[20:16]) >= NumPaths) ||
+                        (int'(apb_wdata_q[28:24]) >= NumPaths) ||
+                        (int'(apb_wdata_q[15:8]) >= NumTemplates);
         end
         WordModeParity: begin
-          range_error = (int'(pwdata_i[5:0]) > MaxK) || (int'(pwdata_i[10:8]) > MaxR) ||
-                        (int'(pwdata_i[20:16]) >= NumContexts) ||
-                        (int'(pwdata_i[28:24]) >= NumContexts);
+          range_error = (int'(apb_wdata_q[5:0]) > MaxK) || (int'(apb_wdata_q[10:8]) > MaxR) ||
+                        (int'(apb_wdata_q[20:16]) >= NumContexts) ||
+                        (int'(apb_wdata_q[28:24]) >= NumContexts);
         end
         default:        range_error = 1'b0;
       endcase
@@ -398,8 +432,8 @@ module jsn_regs
               (decode_word == WordNextSeq));
 
     decode_error = (decode_kind == KindUnmapped) ||
-                   (pwrite_i && ((pstrb_i != 4'b1111) || read_only || range_error || locked)) ||
-                   (!pwrite_i && (decode_kind == KindTemplate));
+                   (apb_write_q && ((apb_strb_q != 4'b1111) || read_only || range_error || locked)) ||
+                   (!apb_write_q && (decode_kind == KindTemplate));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -410,7 +444,7 @@ module jsn_regs
       req_addr_q  <= '0;
       stat_read_q <= '0;
     end else if (state_q == StIdle && setup) begin
-      req_write_q <= pwrite_i;
+      req_write_q <= apb_write_q;
       req_error_q <= decode_error;
       req_kind_q  <= decode_kind;
       req_addr_q  <= word_addr;
@@ -451,7 +485,7 @@ module jsn_regs
     ram_en        = 1'b0;
     ram_we        = 1'b0;
     ram_word      = req_word;
-    ram_wdata     = pwdata_i & stream_field_mask(req_word);
+    ram_wdata     = apb_wdata_q & stream_field_mask(req_word);
 
     unique case (state_q)
       StIdle: begin
@@ -485,7 +519,7 @@ module jsn_regs
             state_d = StStatusReq;
           end else if (!stream_written_q[req_stream_index]) begin
             state_d = StFill;
-          end else if (req_word == WordCtrl && pwdata_i[CtrlCommitBit]) begin
+          end else if (req_word == WordCtrl && apb_wdata_q[CtrlCommitBit]) begin
             ram_en   = 1'b1;
             ram_word = WordMode;
             state_d  = StCommitMode;
@@ -636,18 +670,16 @@ module jsn_regs
   // APB response
   // ========================================================================
 
-  // PREADY rests high, as it is in reset, and drops from the setup phase
-  // until the response, so every access has at least one wait state.
+  // PREADY is high for the one cycle of the response. It is high in reset,
+  // so an access during the engine reset, or one whose access phase is the
+  // first cycle after it, completes at once with no effect.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pready_q  <= 1'b1;
       pslverr_q <= 1'b0;
-    end else if (state_q == StIdle && setup) begin
-      pready_q  <= 1'b0;
-      pslverr_q <= 1'b0;
-    end else if (respond) begin
-      pready_q  <= 1'b1;
-      pslverr_q <= respond_error;
+    end else begin
+      pready_q  <= respond;
+      pslverr_q <= respond && respond_error;
     end
   end
 
@@ -675,7 +707,7 @@ module jsn_regs
       cfg_wr_valid_q <= cfg_emit;
       if (cfg_emit) begin
         cfg_wr_q.addr <= req_addr_q;
-        cfg_wr_q.data <= pwdata_i;
+        cfg_wr_q.data <= apb_wdata_q;
       end
     end
   end
@@ -697,7 +729,7 @@ module jsn_regs
       .access_i      (global_access),
       .write_i       (req_write_q),
       .addr_i        (req_addr_q),
-      .wdata_i       (pwdata_i),
+      .wdata_i       (apb_wdata_q),
       .rdata_o       (global_rdata),
       .clock_enable_o(clock_enable_o)
   );
@@ -710,7 +742,7 @@ module jsn_regs
       .access_i   (global_access),
       .write_i    (req_write_q),
       .addr_i     (req_addr_q),
-      .wdata_i    (pwdata_i),
+      .wdata_i    (apb_wdata_q),
       .path_rate_i(path_rate_i),
       .path_srtt_i(path_srtt_i),
       .rdata_o    (path_rdata)
@@ -735,7 +767,7 @@ module jsn_regs
       .access_i     (global_access),
       .write_i      (req_write_q),
       .addr_i       (req_addr_q),
-      .wdata_i      (pwdata_i),
+      .wdata_i      (apb_wdata_q),
       .rdata_o      (events_rdata),
       .irq_o        (irq_o)
   );
@@ -767,7 +799,7 @@ module jsn_regs
         stream_written_q[req_stream_index] <= 1'b1;
       end
       if (apply_write && req_word == WordCtrl) begin
-        stream_enabled_q[req_stream_index] <= pwdata_i[CtrlEnableBit];
+        stream_enabled_q[req_stream_index] <= apb_wdata_q[CtrlEnableBit];
       end
     end
   end
@@ -908,18 +940,18 @@ module jsn_regs
   assert property (@(posedge clk) disable iff (!rst_n) cfg_wr_valid_o |-> pready_o && !pslverr_o)
   else $error("jsn_regs: configuration write without a successful response");
 
-  // PREADY bound, with the other units answering within their latencies
-  int unsigned pready_low_cycles;
+  // Wait-state bound, with the other units answering within their latencies
+  int unsigned wait_states;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pready_low_cycles <= 0;
-    else if (pready_o) pready_low_cycles <= 0;
-    else pready_low_cycles <= pready_low_cycles + 1;
+    if (!rst_n) wait_states <= 0;
+    else if (!(psel_i && penable_i) || pready_o) wait_states <= 0;
+    else wait_states <= wait_states + 1;
   end
 
   a_pready_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) pready_low_cycles <= PreadyLowMax)
-  else $error("jsn_regs: PREADY low for more than %0d cycles", PreadyLowMax);
+  assert property (@(posedge clk) disable iff (!rst_n) wait_states <= WaitStatesMax)
+  else $error("jsn_regs: access with more than %0d wait states", WaitStatesMax);
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_swq_assertions
     a_swq_answer :

@@ -87,6 +87,30 @@ module jsn_top
 );
 
   // ------------------------------------------------------------------------
+  // Port beats
+  // ------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [IngestDataW-1:0] data;
+    logic [IngestKeepW-1:0] keep;
+    logic                   last;
+    logic [StreamW-1:0]     dest;
+    logic [TimeW-1:0]       tod;
+  } ingest_beat_t;
+
+  typedef struct packed {
+    logic [EgressDataW-1:0] data;
+    logic [EgressKeepW-1:0] keep;
+    logic                   last;
+    logic                   user;
+  } stream_beat_t;
+
+  ingest_beat_t ingest_beat;
+  time_t        ingest_time;
+  logic         [1:0] report_beat_valid;
+  stream_beat_t report_beat [2];
+
+  // ------------------------------------------------------------------------
   // Reset
   // ------------------------------------------------------------------------
 
@@ -194,6 +218,8 @@ module jsn_top
   logic         [1:0]                            engine_tuser;
   logic                                          engine_ingest_tvalid;
   logic                                          engine_ingest_tready;
+  logic                                          ingest_valid;
+  logic                                          ingest_ready;
   logic         [1:0]                            engine_report_tvalid;
   logic         [1:0]                            engine_report_tready;
   logic         [Cfg.num_ports-1:0] depart_valid;
@@ -377,15 +403,15 @@ module jsn_top
   ) u_ingest (
     .clk               (gate_clk[GateIngest]),
     .rst_n             (rst_sync_n),
-    .time_i            (time_now),
+    .time_i            (ingest_time),
     .cfg_wr_valid_i    (cfg_wr_valid),
     .cfg_wr_i          (cfg_wr),
-    .s_tvalid_i        (engine_ingest_tvalid),
-    .s_tready_o        (engine_ingest_tready),
-    .s_tdata_i         (s_ingest_tdata),
-    .s_tkeep_i         (s_ingest_tkeep),
-    .s_tlast_i         (s_ingest_tlast),
-    .s_tdest_i         (s_ingest_tdest),
+    .s_tvalid_i        (ingest_valid),
+    .s_tready_o        (ingest_ready),
+    .s_tdata_i         (ingest_beat.data),
+    .s_tkeep_i         (ingest_beat.keep),
+    .s_tlast_i         (ingest_beat.last),
+    .s_tdest_i         (ingest_beat.dest),
     .alloc_req_valid_o (alloc_req_valid),
     .alloc_req_ready_i (alloc_req_ready),
     .alloc_req_o       (alloc_req),
@@ -663,12 +689,12 @@ module jsn_top
       .rst_n            (rst_sync_n),
       .cfg_wr_valid_i   (cfg_wr_valid),
       .cfg_wr_i         (cfg_wr),
-      .s_tvalid_i       (engine_report_tvalid[port]),
+      .s_tvalid_i       (report_beat_valid[port]),
       .s_tready_o       (engine_report_tready[port]),
-      .s_tdata_i        (s_report_tdata[port]),
-      .s_tkeep_i        (s_report_tkeep[port]),
-      .s_tlast_i        (s_report_tlast[port]),
-      .s_tuser_i        (s_report_tuser[port]),
+      .s_tdata_i        (report_beat[port].data),
+      .s_tkeep_i        (report_beat[port].keep),
+      .s_tlast_i        (report_beat[port].last),
+      .s_tuser_i        (report_beat[port].user),
       .report_valid_o   (report_valid[port]),
       .report_o         (report[port]),
       .swq_status_o     (swq_status[port]),
@@ -787,6 +813,26 @@ module jsn_top
   axi_addr_t  pin_ar;
   axi_rdata_t pin_r;
 
+  logic                   guard_aw_valid;
+  logic                   guard_aw_ready;
+  axi_addr_t              guard_aw;
+  logic                   guard_w_valid;
+  logic                   guard_w_ready;
+  axi_wdata_t             guard_w;
+  logic                   guard_b_valid;
+  axi_bresp_t             guard_b;
+  logic                   guard_ar_valid;
+  logic                   guard_ar_ready;
+  axi_addr_t              guard_ar;
+  logic                   guard_r_valid;
+  axi_rdata_t             guard_r;
+  logic [1:0]                  guard_tvalid;
+  logic [1:0]                  guard_tready;
+  logic [1:0][EgressDataW-1:0] guard_tdata;
+  logic [1:0][EgressKeepW-1:0] guard_tkeep;
+  logic [1:0]                  guard_tlast;
+  logic [1:0]                  guard_tuser;
+
   jsn_port_guard #(
     .Cfg (Cfg)
   ) u_port_guard (
@@ -794,42 +840,42 @@ module jsn_top
     .por_n             (por_n),
     .rst_n             (rst_n),
     .engine_rst_n_o    (rst_sync_n),
-    .e_aw_valid_i      (aw_valid),
-    .e_aw_ready_o      (aw_ready),
-    .e_aw_i            (aw),
+    .e_aw_valid_i      (guard_aw_valid),
+    .e_aw_ready_o      (guard_aw_ready),
+    .e_aw_i            (guard_aw),
     .m_aw_valid_o      (m_axi_awvalid),
     .m_aw_ready_i      (m_axi_awready),
     .m_aw_o            (pin_aw),
-    .e_w_valid_i       (w_valid),
-    .e_w_ready_o       (w_ready),
-    .e_w_i             (w),
+    .e_w_valid_i       (guard_w_valid),
+    .e_w_ready_o       (guard_w_ready),
+    .e_w_i             (guard_w),
     .m_w_valid_o       (m_axi_wvalid),
     .m_w_ready_i       (m_axi_wready),
     .m_w_o             (pin_w),
     .m_b_valid_i       (m_axi_bvalid),
     .m_b_ready_o       (m_axi_bready),
     .m_b_i             (pin_b),
-    .e_b_valid_o       (b_valid),
+    .e_b_valid_o       (guard_b_valid),
     .e_b_ready_i       (b_ready),
-    .e_b_o             (b),
-    .e_ar_valid_i      (ar_valid),
-    .e_ar_ready_o      (ar_ready),
-    .e_ar_i            (ar),
+    .e_b_o             (guard_b),
+    .e_ar_valid_i      (guard_ar_valid),
+    .e_ar_ready_o      (guard_ar_ready),
+    .e_ar_i            (guard_ar),
     .m_ar_valid_o      (m_axi_arvalid),
     .m_ar_ready_i      (m_axi_arready),
     .m_ar_o            (pin_ar),
     .m_r_valid_i       (m_axi_rvalid),
     .m_r_ready_o       (m_axi_rready),
     .m_r_i             (pin_r),
-    .e_r_valid_o       (r_valid),
+    .e_r_valid_o       (guard_r_valid),
     .e_r_ready_i       (r_ready),
-    .e_r_o             (r),
-    .e_tvalid_i        (engine_tvalid),
-    .e_tready_o        (engine_tready),
-    .e_tdata_i         (engine_tdata),
-    .e_tkeep_i         (engine_tkeep),
-    .e_tlast_i         (engine_tlast),
-    .e_tuser_i         (engine_tuser),
+    .e_r_o             (guard_r),
+    .e_tvalid_i        (guard_tvalid),
+    .e_tready_o        (guard_tready),
+    .e_tdata_i         (guard_tdata),
+    .e_tkeep_i         (guard_tkeep),
+    .e_tlast_i         (guard_tlast),
+    .e_tuser_i         (guard_tuser),
     .m_tvalid_o        (m_egress_tvalid),
     .m_tready_i        (m_egress_tready),
     .m_tdata_o         (m_egress_tdata),
@@ -848,6 +894,116 @@ module jsn_top
     .e_report_tready_i (engine_report_tready),
     .count_o           (guard_count)
   );
+
+  // ------------------------------------------------------------------------
+  // Port registers
+  // ------------------------------------------------------------------------
+
+  // AW, W and AR pass a fall-through skid buffer between the engine and the
+  // guard, so the ready inputs load only its pointers and the guard's
+  // handshake state, and the engine sees a registered ready. An empty buffer
+  // adds no cycle. The buffers are on the engine reset. A beat of theirs
+  // that waits at the pins is copied by the guard, and the rest has never
+  // been presented, so the guard owes nothing for it.
+  jsn_skid #(
+    .T           (axi_addr_t),
+    .FallThrough (1'b1)
+  ) u_aw_skid (
+    .clk       (clk),
+    .rst_n     (rst_sync_n),
+    .s_valid_i (aw_valid),
+    .s_ready_o (aw_ready),
+    .s_data_i  (aw),
+    .m_valid_o (guard_aw_valid),
+    .m_ready_i (guard_aw_ready),
+    .m_data_o  (guard_aw)
+  );
+
+  jsn_skid #(
+    .T           (axi_wdata_t),
+    .FallThrough (1'b1)
+  ) u_w_skid (
+    .clk       (clk),
+    .rst_n     (rst_sync_n),
+    .s_valid_i (w_valid),
+    .s_ready_o (w_ready),
+    .s_data_i  (w),
+    .m_valid_o (guard_w_valid),
+    .m_ready_i (guard_w_ready),
+    .m_data_o  (guard_w)
+  );
+
+  jsn_skid #(
+    .T           (axi_addr_t),
+    .FallThrough (1'b1)
+  ) u_ar_skid (
+    .clk       (clk),
+    .rst_n     (rst_sync_n),
+    .s_valid_i (ar_valid),
+    .s_ready_o (ar_ready),
+    .s_data_i  (ar),
+    .m_valid_o (guard_ar_valid),
+    .m_ready_i (guard_ar_ready),
+    .m_data_o  (guard_ar)
+  );
+
+  // Egress ports have no buffer. The departure time is that of the MAC's
+  // handshake of the first beat, which the framer must see.
+  assign guard_tvalid  = engine_tvalid;
+  assign engine_tready = guard_tready;
+  assign guard_tdata   = engine_tdata;
+  assign guard_tkeep   = engine_tkeep;
+  assign guard_tlast   = engine_tlast;
+  assign guard_tuser   = engine_tuser;
+
+  // Input channels are registered behind the guard, on the engine reset, so
+  // a beat taken at the pins reaches the engine one cycle later. The ingest
+  // port has backpressure and passes a skid buffer. The engine is always
+  // ready for B, R and reports out of reset, so one register each is enough.
+  // Their data registers load in every cycle, to keep the valid inputs off
+  // the enables.
+  jsn_skid #(
+    .T        (ingest_beat_t),
+    .LoadIdle (1'b1)
+  ) u_ingest_skid (
+    .clk       (clk),
+    .rst_n     (rst_sync_n),
+    .s_valid_i (engine_ingest_tvalid),
+    .s_ready_o (engine_ingest_tready),
+    .s_data_i  ('{data: s_ingest_tdata, keep: s_ingest_tkeep, last: s_ingest_tlast,
+                  dest: s_ingest_tdest, tod: time_now.tod}),
+    .m_valid_o (ingest_valid),
+    .m_ready_i (ingest_ready),
+    .m_data_o  (ingest_beat)
+  );
+
+  // A beat carries the time of day of its handshake at the port, so the
+  // sample time does not depend on how long the beat waits in the buffer
+  always_comb begin
+    ingest_time     = time_now;
+    ingest_time.tod = ingest_beat.tod;
+  end
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      b_valid           <= 1'b0;
+      r_valid           <= 1'b0;
+      report_beat_valid <= '0;
+    end else begin
+      b_valid           <= guard_b_valid && b_ready;
+      r_valid           <= guard_r_valid && r_ready;
+      report_beat_valid <= engine_report_tvalid & engine_report_tready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    b <= guard_b;
+    r <= guard_r;
+    for (int port = 0; port < 2; port++) begin
+      report_beat[port] <= '{data: s_report_tdata[port], keep: s_report_tkeep[port],
+                             last: s_report_tlast[port], user: s_report_tuser[port]};
+    end
+  end
 
   assign m_axi_awid    = pin_aw.id;
   assign m_axi_awaddr  = pin_aw.addr;
@@ -901,6 +1057,11 @@ module jsn_top
   assert property (@(posedge clk) !por_n |-> !s_ingest_tready && !m_axi_awvalid
       && !m_axi_arvalid && !m_axi_wvalid && (s_report_tready == '0) && (m_egress_tvalid == '0))
     else $error("jsn_top: a port is active in reset");
+
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      (b_valid -> b_ready) && (r_valid -> r_ready) &&
+      ((report_beat_valid & ~engine_report_tready) == '0))
+    else $error("jsn_top: registered B, R or report beat not taken");
 
   for (genvar port = 0; port < 2; port++) begin : g_egress_checks
     assert property (@(posedge clk) disable iff (!rst_sync_n)
