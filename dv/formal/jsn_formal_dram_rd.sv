@@ -190,7 +190,7 @@ module jsn_formal_dram_rd
         tracking_q   <= 1'b1;
         captured_q   <= 1'b0;
         beat_index_q <= '0;
-        ahead_q      <= open_q[request_buffer];
+        ahead_q      <= open_q[request_buffer] - CountW'(beat_last[request_buffer]);
       end
       if (tracking_q && (ahead_q != '0) && beat_last[buffer_q]) ahead_q <= ahead_q - 1'b1;
       if (tracking_q && r_take && (r_addr == word_addr_q) && (r_i.resp == 2'b00)) begin
