@@ -16,8 +16,11 @@ packet is committed to the buffer manager once the write response of its
 descriptor has returned, which with a single AXI ID means that every burst of
 the packet has its response.
 
-The unit is ``jsn_ingest`` with the staging buffer ``jsn_ingest_stage``
-below it, and has the datapath below. The numbers in brackets are
+The unit is ``jsn_ingest`` with the staging buffer ``jsn_ingest_stage`` and
+the AXI write master ``jsn_ingest_write`` below it. The write master holds
+the burst scheduler, the burst queue, the W register and the response
+tracker, and reads the packet records by index. The unit has the datapath
+below. The numbers in brackets are
 the cycles, counted from the cycle a beat is accepted, in which each step
 acts on it.
 
@@ -458,29 +461,30 @@ the cycle of a first beat, so no flop copies a free-running input.
 14 Assertions
 =============
 
-The concurrent assertions at the end of the module are listed in the table
+The concurrent assertions at the end of each module are listed in the table
 below. They are compiled out under ``SYNTHESIS``.
 
 ========================== ==================================================================
 Assertion                  Check
 ========================== ==================================================================
-``a_aw_stable``            AW valid and payload held until taken
-``a_w_stable``             W valid and payload held until taken
+``a_aw_stable``            Write master: AW valid and payload held until taken
+``a_w_stable``             Write master: W valid and payload held until taken
 ``a_alloc_stable``         Allocation request held until taken
 ``a_commit_stable``        Commit request held until taken
 ``a_stage_overflow``       No beat written into a full staging buffer
 ``a_stage_underflow``      No staging read while it is empty
 ``a_record_overflow``      No packet opened while all records are in use
-``a_burst_queue_overflow`` No burst loaded while the burst queue is full
+``a_burst_queue_overflow`` Write master: no burst loaded while the burst queue is full
 ``a_response_expected``    No allocation response without a request outstanding
 ``a_response_stream``      Allocation response is for the stream of the record it fills
 ``a_answer_expected``      Commit answer only with a commit outstanding, for its stream
 ``a_response_aligned``     Slot address is 64-byte aligned
-``a_outstanding_bound``    Outstanding bursts within 16 packets of at most 10 bursts
-``a_aw_len``               AWLEN at most 15
-``a_aw_boundary``          No burst crosses a 1 KB boundary
-``a_aw_id``                AWID is 0
-``a_bursts_per_packet``    Burst count of a packet does not wrap
+``a_outstanding_bound``    Write master: outstanding bursts within 16 packets of at most 10
+                           bursts
+``a_aw_len``               Write master: AWLEN at most 15
+``a_aw_boundary``          Write master: no burst crosses a 1 KB boundary
+``a_aw_id``                Write master: AWID is 0
+``a_bursts_per_packet``    Write master: burst count of a packet does not wrap
 ``a_segment_range``        SEGMENT writes are between 1 and 128
 ``a_active_inputs``        ``active_o`` is high with any input valid
 ``a_active_stage``         ``active_o`` is high while the staging buffer has work

@@ -1,2 +1,3 @@
 rtl/core/jsn_ingest_stage.sv
+rtl/core/jsn_ingest_write.sv
 rtl/core/jsn_ingest.sv

@@ -64,28 +64,16 @@ module jsn_ingest
   localparam int unsigned RecIdxW = $clog2(NumRecords);
   localparam int unsigned MaxBeats = MaxPayload / BeatBytes;
   localparam int unsigned BeatCountW = $clog2(MaxBeats + 1);
-  localparam int unsigned BurstCountW = 4;
-  localparam int unsigned MaxBursts = NumRecords * (MaxPayload / BurstBoundary + 2);
-  localparam int unsigned OutstandingW = $clog2(MaxBursts + 1);
-  localparam int unsigned BurstLenW = $clog2(MaxBurstBeats + 1);
-  localparam int unsigned BoundaryBits = $clog2(BurstBoundary);
   localparam int unsigned BeatBits = $clog2(BeatBytes);
   localparam int unsigned ByteCountW = $clog2(BeatBytes + 1);
   localparam int unsigned CsumWords = IngestDataW / 16;
   localparam int unsigned CsumPipeline = 1;
   localparam int unsigned CsumLatency = CsumPipeline + 1;
   localparam int unsigned CloseDelay = CsumLatency + 1;
-  localparam int unsigned BurstQueue = 4;
   localparam int unsigned SegmentReset = 128;
 
   typedef logic [RecIdxW:0] rec_ptr_t;
   typedef logic [StageIdxW:0] stage_ptr_t;
-
-  typedef struct packed {
-    logic               descriptor;
-    logic [AxiLenW-1:0] len;
-    logic [RecIdxW-1:0] index;
-  } burst_t;
 
   // ========================================================================
   // Record pointers
@@ -98,11 +86,9 @@ module jsn_ingest
   rec_ptr_t                   open_ptr;
   rec_ptr_t                   request_ptr;
   rec_ptr_t                   response_ptr;
-  rec_ptr_t                   schedule_ptr;
   rec_ptr_t                   bresp_ptr;
   rec_ptr_t                   commit_ptr;
   rec_ptr_t                   counted_ptr;
-  logic     [BurstCountW-1:0] schedule_bursts;
 
   // ========================================================================
   // Stream configuration copy
@@ -253,7 +239,6 @@ module jsn_ingest
   logic [ BeatCountW-1:0] rec_beats           [NumRecords];
   logic [       LenW-1:0] rec_length          [NumRecords];
   logic [      CsumW-1:0] rec_csum            [NumRecords];
-  logic [BurstCountW-1:0] rec_bursts          [NumRecords];
   logic                   rec_closed          [NumRecords];
   logic                   rec_error           [NumRecords];
 
@@ -264,10 +249,6 @@ module jsn_ingest
   logic [    RecIdxW-1:0] finalize_index;
   logic [       LenW-1:0] finalize_length;
   logic [      CsumW-1:0] csum_total;
-  logic                   schedule_descriptor;
-  logic                   bresp_last;
-  logic                   bresp_take;
-  logic                   bresp_failed;
   logic                   commit_take;
   logic [    RecIdxW-1:0] response_index;
   logic [    RecIdxW-1:0] counted_index;
@@ -299,13 +280,11 @@ module jsn_ingest
       for (int r = 0; r < NumRecords; r++) begin
         rec_closed[r] <= 1'b0;
         rec_error[r]  <= 1'b0;
-        rec_bursts[r] <= '0;
       end
     end else begin
       if (open_packet) rec_closed[open_ptr[RecIdxW-1:0]] <= 1'b0;
       if (finalize) rec_closed[finalize_index] <= 1'b1;
-      if (schedule_descriptor) rec_bursts[schedule_ptr[RecIdxW-1:0]] <= schedule_bursts + 1'b1;
-      if (bresp_take && bresp_last) rec_error[bresp_ptr[RecIdxW-1:0]] <= bresp_failed;
+      if (bresp_done) rec_error[bresp_ptr[RecIdxW-1:0]] <= bresp_failed;
     end
   end
 
@@ -315,16 +294,12 @@ module jsn_ingest
       open_ptr     <= '0;
       request_ptr  <= '0;
       response_ptr <= '0;
-      schedule_ptr <= '0;
-      bresp_ptr    <= '0;
       commit_ptr   <= '0;
       counted_ptr  <= '0;
     end else begin
       if (open_packet) open_ptr <= open_ptr + 1'b1;
       if (request_take) request_ptr <= request_ptr + 1'b1;
       if (alloc_rsp_valid_i) response_ptr <= response_ptr + 1'b1;
-      if (schedule_descriptor) schedule_ptr <= schedule_ptr + 1'b1;
-      if (bresp_take && bresp_last) bresp_ptr <= bresp_ptr + 1'b1;
       if (commit_take) commit_ptr <= commit_ptr + 1'b1;
       if (commit_rsp_valid_i) counted_ptr <= counted_ptr + 1'b1;
     end
@@ -499,179 +474,57 @@ module jsn_ingest
   assign s_tready_o = rst_n && !stage_full && !(records_full && need_record);
 
   // ========================================================================
-  // Write burst scheduler
+  // Write master
   // ========================================================================
 
-  logic [BeatCountW-1:0] schedule_issued;
   logic [   RecIdxW-1:0] schedule_index;
-  logic                  schedule_live;
-  logic [BeatCountW-1:0] schedule_pending;
-  logic [  AxiAddrW-1:0] payload_addr;
-  logic [ BurstLenW-1:0] boundary_room;
-  logic                  full_burst;
-  logic                  schedule_ready;
-  logic                  aw_free;
-  logic                  aw_load;
-  logic [ BurstLenW-1:0] burst_beats;
-  logic                  burst_queue_ready;
-  logic                  aw_take;
-
-  assign schedule_index = schedule_ptr[RecIdxW-1:0];
-  assign schedule_live = schedule_ptr != response_ptr;
-  assign schedule_pending = rec_beats[schedule_index] - schedule_issued;
-  assign payload_addr = rec_addr[schedule_index] + (AxiAddrW'(schedule_issued + 1'b1) << BeatBits);
-  assign boundary_room =
-      BurstLenW'(MaxBurstBeats) - BurstLenW'(payload_addr[BoundaryBits-1:BeatBits]);
-
-  // Full bursts go out as soon as their beats are staged, the last one at close
-  assign full_burst = schedule_pending >= BeatCountW'(boundary_room);
-  assign burst_beats = full_burst ? boundary_room : BurstLenW'(schedule_pending);
-  assign aw_free = !aw_valid_o || aw_ready_i;
-  assign schedule_ready = schedule_live && (full_burst || rec_closed[schedule_index]);
-  assign aw_load = aw_free && burst_queue_ready && schedule_ready;
-  assign schedule_descriptor = aw_load && !full_burst && (schedule_pending == '0);
-  assign aw_take = aw_valid_o && aw_ready_i;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      schedule_issued <= '0;
-      schedule_bursts <= '0;
-      aw_valid_o      <= 1'b0;
-    end else begin
-      if (schedule_descriptor) begin
-        schedule_issued <= '0;
-        schedule_bursts <= '0;
-      end else if (aw_load) begin
-        schedule_issued <= schedule_issued + BeatCountW'(burst_beats);
-        schedule_bursts <= schedule_bursts + 1'b1;
-      end
-      if (aw_load) aw_valid_o <= 1'b1;
-      else if (aw_ready_i) aw_valid_o <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (aw_load) begin
-      aw_o.id   <= '0;
-      aw_o.addr <= schedule_descriptor ? rec_addr[schedule_index] : payload_addr;
-      aw_o.len  <= schedule_descriptor ? '0 : AxiLenW'(burst_beats - 1'b1);
-    end
-  end
-
-  // ========================================================================
-  // Write data
-  // ========================================================================
-
-  burst_t                                 burst_in;
-  burst_t                                 burst_head;
-  logic                                   burst_valid;
-  logic                                   burst_pop;
-  logic        [$clog2(BurstQueue+1)-1:0] burst_queue_level;
-  logic        [             AxiLenW-1:0] burst_beat;
-  logic                                   w_advance;
-  logic                                   stage_next;
-  logic                                   beat_ready;
-  logic                                   w_descriptor_q;
-  logic                                   w_last_q;
-  logic        [             RecIdxW-1:0] w_index_q;
-  descriptor_t                            descriptor;
-
-  assign burst_in.descriptor = schedule_descriptor;
-  assign burst_in.len        = schedule_descriptor ? '0 : AxiLenW'(burst_beats - 1'b1);
-  assign burst_in.index      = schedule_index;
-
-  // Queued when the AW is loaded, not when it is taken, because a master
-  // must not hold W back waiting for AWREADY
-  jsn_fifo #(
-      .T           (burst_t),
-      .DEPTH       (BurstQueue),
-      .FALL_THROUGH(1'b1)
-  ) u_burst_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (aw_load),
-      .in_ready (burst_queue_ready),
-      .in_data  (burst_in),
-      .out_valid(burst_valid),
-      .out_ready(burst_pop),
-      .out_data (burst_head),
-      .level    (burst_queue_level)
-  );
-
-  // The head of the staging buffer is the W payload data and is popped when
-  // the bus takes it, so a payload slot is loaded only when the beat behind
-  // the one leaving is already at the head.
-  assign w_advance = !w_valid_o || w_ready_i;
-  assign stage_pop = w_valid_o && w_ready_i && !w_descriptor_q;
-  assign stage_next = stage_count > 3'(stage_pop);
-  assign beat_ready = burst_valid && (burst_head.descriptor || stage_next);
-  assign burst_pop = w_advance && beat_ready &&
-      (burst_head.descriptor || (burst_beat == burst_head.len));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w_valid_o      <= 1'b0;
-      w_descriptor_q <= 1'b0;
-      w_index_q      <= '0;
-      burst_beat     <= '0;
-      w_last_q       <= 1'b0;
-    end else if (w_advance) begin
-      w_valid_o <= beat_ready;
-      if (beat_ready) begin
-        w_descriptor_q <= burst_head.descriptor;
-        w_index_q      <= burst_head.index;
-        w_last_q       <= burst_pop;
-        burst_beat     <= burst_pop ? '0 : burst_beat + 1'b1;
-      end
-    end
-  end
+  logic [   RecIdxW-1:0] w_index;
+  descriptor_t           descriptor;
+  logic                  bresp_done;
+  logic                  bresp_failed;
+  logic                  bresp_stray;
+  logic                  write_busy;
 
   always_comb begin
     descriptor               = '0;
-    descriptor.sample_time   = rec_time[w_index_q];
-    descriptor.length        = 16'(rec_length[w_index_q]);
-    descriptor.csum          = rec_csum[w_index_q];
-    descriptor.packet_number = rec_number[w_index_q];
-    descriptor.stream        = 8'(rec_stream[w_index_q]);
+    descriptor.sample_time   = rec_time[w_index];
+    descriptor.length        = 16'(rec_length[w_index]);
+    descriptor.csum          = rec_csum[w_index];
+    descriptor.packet_number = rec_number[w_index];
+    descriptor.stream        = 8'(rec_stream[w_index]);
   end
 
-  assign w_o.data = w_descriptor_q ? AxiDataW'(descriptor) : stage_data;
-  assign w_o.strb = w_descriptor_q ? '1 : {IngestKeepW{1'b1}} >> ~stage_last_byte;
-  assign w_o.last = w_last_q;
-
-  // ========================================================================
-  // Write responses
-  // ========================================================================
-
-  logic [OutstandingW-1:0] outstanding;
-  logic [ BurstCountW-1:0] bresp_count;
-  logic                    bresp_error;
-  logic                    bresp_stray;
-  logic                    bresp_bad;
-
-  assign b_ready_o = rst_n;
-  assign bresp_stray = b_valid_i && b_ready_o && (outstanding == '0);
-  assign bresp_take = b_valid_i && b_ready_o && !bresp_stray;
-  assign bresp_bad = b_i.resp != AxiRespOkay;
-  assign bresp_failed = bresp_error || bresp_bad;
-
-  // The descriptor's response is the packet's last, because the ID is shared
-  assign bresp_last = (bresp_ptr != schedule_ptr) &&
-                      (bresp_count + 1'b1 == rec_bursts[bresp_ptr[RecIdxW-1:0]]);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outstanding <= '0;
-      bresp_count <= '0;
-      bresp_error <= 1'b0;
-    end else begin
-      outstanding <= outstanding + OutstandingW'(aw_take) - OutstandingW'(bresp_take);
-      if (bresp_take) begin
-        bresp_count <= bresp_last ? '0 : bresp_count + 1'b1;
-        bresp_error <= !bresp_last && bresp_failed;
-      end
-    end
-  end
+  jsn_ingest_write #(
+      .NumRecords(NumRecords)
+  ) u_write (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .response_ptr_i   (response_ptr),
+      .schedule_index_o (schedule_index),
+      .schedule_beats_i (rec_beats[schedule_index]),
+      .schedule_addr_i  (rec_addr[schedule_index]),
+      .schedule_closed_i(rec_closed[schedule_index]),
+      .stage_count_i    (stage_count),
+      .stage_data_i     (stage_data),
+      .stage_last_byte_i(stage_last_byte),
+      .stage_pop_o      (stage_pop),
+      .w_index_o        (w_index),
+      .descriptor_i     (descriptor),
+      .bresp_done_o     (bresp_done),
+      .bresp_error_o    (bresp_failed),
+      .bresp_ptr_o      (bresp_ptr),
+      .bresp_stray_o    (bresp_stray),
+      .aw_valid_o       (aw_valid_o),
+      .aw_ready_i       (aw_ready_i),
+      .aw_o             (aw_o),
+      .w_valid_o        (w_valid_o),
+      .w_ready_i        (w_ready_i),
+      .w_o              (w_o),
+      .b_valid_i        (b_valid_i),
+      .b_ready_o        (b_ready_o),
+      .b_i              (b_i),
+      .busy_o           (write_busy)
+  );
 
   // ========================================================================
   // Commit
@@ -759,13 +612,13 @@ module jsn_ingest
   assign pulses_pending = (count_o != '0) || stat_commit_valid_o || stat_protocol_valid_o;
 
   assign active_o = !rst_n || !settled_q || cfg_wr_valid_i || s_tvalid_i || alloc_rsp_valid_i ||
-      commit_rsp_valid_i || b_valid_i || alloc_req_valid_o || commit_valid_o || schedule_ready || aw_valid_o ||
-      burst_valid || w_valid_o || (outstanding != '0) || stage_busy || close_pending ||
+      commit_rsp_valid_i || b_valid_i || alloc_req_valid_o || commit_valid_o || write_busy ||
+      stage_busy || close_pending ||
       (sum_tag != '0) || (first_tag != '0) || pulses_pending;
 
   logic unused_inputs;
-  assign unused_inputs = ^{time_i.cycle, time_i.tick, time_i.ticks, cfg_wr_i.data, b_i.id,
-                           alloc_rsp_i.stream, burst_queue_level, commit_rsp_i.stream};
+  assign unused_inputs = ^{time_i.cycle, time_i.tick, time_i.ticks, cfg_wr_i.data,
+                           alloc_rsp_i.stream, commit_rsp_i.stream};
 
   // ========================================================================
   // Assertions
@@ -781,20 +634,6 @@ module jsn_ingest
   /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
 
   // Handshakes
-  a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
-      aw_o
-  ))
-  else $error("jsn_ingest: AW changed before it was taken");
-
-  a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   w_valid_o && !w_ready_i |=> w_valid_o && $stable(
-      w_o
-  ))
-  else $error("jsn_ingest: W changed before it was taken");
-
   a_alloc_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    alloc_req_valid_o && !alloc_req_ready_i |=>
@@ -823,10 +662,6 @@ module jsn_ingest
   assert property (@(posedge clk) disable iff (!rst_n) open_packet |-> !records_full)
   else $error("jsn_ingest: packet opened with every record in use");
 
-  a_burst_queue_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_load |-> burst_queue_ready)
-  else $error("jsn_ingest: burst queued into a full queue");
-
   a_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
                    alloc_rsp_valid_i |-> response_ptr != request_ptr)
@@ -847,31 +682,6 @@ module jsn_ingest
   assert property (@(posedge clk) disable iff (!rst_n)
                    alloc_rsp_valid_i |-> alloc_rsp_i.addr[BeatBits-1:0] == '0)
   else $error("jsn_ingest: slot address not 64-byte aligned");
-
-  a_outstanding_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(outstanding) <= MaxBursts)
-  else $error("jsn_ingest: more write bursts outstanding than records allow");
-
-  // Bursts
-  a_aw_len :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   aw_valid_o |-> aw_o.len < AxiLenW'(MaxBurstBeats))
-  else $error("jsn_ingest: burst of more than %0d beats", MaxBurstBeats);
-
-  a_aw_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   aw_valid_o |-> (32'(aw_o.addr[BoundaryBits-1:0]) +
-                                   ((32'(aw_o.len) + 1) << BeatBits)) <= BurstBoundary)
-  else $error("jsn_ingest: burst at %h crosses a 1 KB boundary", aw_o.addr);
-
-  a_aw_id :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_valid_o |-> aw_o.id == '0)
-  else $error("jsn_ingest: write ID other than 0");
-
-  a_bursts_per_packet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   aw_load |-> schedule_bursts < BurstCountW'((1 << BurstCountW) - 1))
-  else $error("jsn_ingest: burst count of a packet overflowed");
 
   // Activity, checked whenever the gate is open
   a_active_inputs :
