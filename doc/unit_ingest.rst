@@ -156,16 +156,25 @@ last byte and the push flag for one cycle, which keeps the classification
 off the RAM's bit mask, address and enable. The data and the index load with
 every accepted beat, so only the flag waits on the checks.
 
-The unit was synthesized alone at full size with the flow's configuration
-(``syn/config.mk`` with ``JSN_UNIT=jsn_ingest``, stopped after synthesis)
-and its netlist timed with ``sta`` at the slow corner as ``syn/synth.mk``
-does, before placement and with the 4.0 ns port delays of
-``syn/constraints.sdc``. The worst path from ``s_tkeep_i`` ends at the close
-length register with 4.2 ns of slack. The worst path to the RAM's bit mask
-(-6.6 ns) starts at ``w_ready_i`` and ends on an unbuffered net of 513 loads,
-and the worst path of the unit (-15.3 ns) runs from the head queue pointer,
-an unbuffered net of 523 loads, to ``w_o``. Both nets are buffered only at
-placement, which was not run.
+``make synth-unit UNIT=jsn_ingest`` synthesizes the unit alone at full size,
+buffers it with ``repair_design`` in its floorplan and times it at the slow
+corner with the 4.0 ns port delays of ``syn/constraints.sdc``. The results
+are in the table below.
+
+================================ =========================================
+Item                             ``make synth-unit UNIT=jsn_ingest``
+================================ =========================================
+Cells                            82,120, of which 9,631 flops and 16 macros
+Area                             2,011,098 um2
+Worst setup slack, unbuffered    -6.67 ns
+Worst setup slack, buffered      +2.04 ns, no failing endpoint
+================================ =========================================
+
+The worst buffered path runs from the write master's schedule pointer
+through the record multiplexers and the burst scheduler's ready term to
+``active_o``, and the next ones end at the AW register. No path from
+``s_tkeep_i`` or ``w_ready_i`` is among the ten worst endpoints that the
+target lists.
 
 A beat that opens a packet takes the next free record, stores the stream and
 ``time_i.tod`` of that cycle as the sample time (in ``jsn_top`` the time of
