@@ -194,10 +194,12 @@ which the framer must see in the cycle it happens.
 
 The ingest segmenter registers the result of its beat checks before the
 beat is written to its staging buffer, which adds one cycle from the
-ingest port to the first W beat of a packet. A report's last beat therefore
-reaches the retransmit scheduler one cycle later than without the port
-register, and a retransmission's read data reach the framer one cycle later.
-Both cycles count against the 64 cycles of section 7.7.
+ingest port to the first W beat of a packet. A report's last beat reaches
+the retransmit scheduler one cycle later than without the port register,
+and this cycle counts against the 64 cycles of section 7.7. The read
+engine takes R beats straight from the port register and has no register
+of its own, so read data reach the framer in the same cycle as before the
+port register was added.
 
 3 Ingest
 ========

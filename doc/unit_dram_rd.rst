@@ -15,15 +15,17 @@ in request order as frame descriptors and 256-bit payload beats. Because the
 landing place of a beat is fixed at issue, the buffer is also the reorder
 buffer, and read data may return in any order between IDs.
 
-The unit is built from two modules, listed in the table below.
+The unit is built from the three modules listed in the table below.
 
 ========================= ============================================================
 Module                    Contents
 ========================= ============================================================
 ``jsn_dram_rd``           SEGMENT copy, request routing, burst selection, AR register,
-                          rate counter, ID table, R input register, event merge
+                          rate counter, ID table, event merge
 ``jsn_dram_rd_buffer``    Frame table, burst planning, space reservation, landed
-                          bitmap, payload RAM, beat reader, frame descriptor output
+                          bitmap, payload RAM, frame descriptor output
+``jsn_dram_rd_reader``    Beat reader of one buffer: read pointer, egress beat
+                          register, release of the head frame's space
 ========================= ============================================================
 
 ``jsn_dram_rd_buffer`` is instantiated twice per port. The data buffer has
@@ -72,7 +74,9 @@ Port                  Dir   Type              Function
 In ``jsn_top`` the AR channel leaves through a fall-through skid buffer and
 the R channel arrives through a register (interface specification, section
 2.3). The register adds one cycle from the R pins to ``r_valid_i``, which
-every read latency of this unit seen from the pins includes.
+every read latency of this unit seen from the pins includes. The unit has no
+R register of its own and processes each beat in the cycle it arrives from
+the port register.
 
 3 Requests and frame entries
 ============================
@@ -157,6 +161,13 @@ a 1.5 KB frame waits for its own descriptor before its second burst.
 The retransmit area is 64 beats, so it keeps up to four 16-beat bursts in
 flight. A fetched-ahead data frame never holds the retransmit area.
 
+A request to a retransmit area whose earlier frames have issued all their
+bursts offers its first burst in the cycle it arrives, straight from the
+request, and the entry is written as issued. The AR register can then load
+it in that cycle, one cycle earlier than a burst from a written entry. The
+reservation check compares at the width of the burst length, so a burst
+longer than a small buffer never fits.
+
 4.3 Selection and rate rule
 ---------------------------
 
@@ -180,8 +191,11 @@ saturates. Each AR handshake adds 10 per beat of the burst, each cycle
 takes 9 off, and a new-data burst is loaded into the AR register only while
 the backlog is at most 18 (``a_rate_rule``). An 8 KB data frame of 16-beat
 bursts is then read at 16 beats in 18 cycles at most. A burst already in the
-AR register is not withdrawn, so one new-data burst can still go ahead of a
-retransmission that arrives while ARREADY is low.
+AR register is not withdrawn. Because the backlog is at most 18 when a
+new-data burst is loaded, the bursts before it have returned, less than two
+beats, on a channel of 9 beats in 10 cycles. At most one 16-beat new-data
+burst therefore stands ahead of a retransmit burst on the read channel, also
+when it waits in the AR register while ARREADY is low.
 
 5 Read IDs
 ==========
@@ -205,11 +219,10 @@ descriptor      1         The next beat is the descriptor
 beats left      5         For the RLAST check (``a_rlast_count``)
 =============== ========= ==========================================================
 
-A beat is processed in the cycle after it arrives, from the R input
-register. It belongs to a burst only if its ID had completed an AR handshake
-before the beat arrived. The issued flag is sampled on arrival for that
-reason, so a stray beat that meets a newly loaded ID in the same cycle is
-still taken as stray.
+A beat is processed in the cycle it arrives from the port register in
+``jsn_top``. It belongs to a burst only if its ID had completed an AR
+handshake in an earlier cycle, so a stray beat that meets a newly loaded
+ID in the same cycle is still taken as stray.
 
 6 Landing and reorder
 =====================
@@ -275,6 +288,12 @@ Neither bound is enforced by the engine. Both assume that bursts return in
 issue order, and retransmit bursts of the other port do not wait for the
 rate rule (section 14).
 
+The read engine takes R beats from the port register of ``jsn_top`` in the
+cycle they arrive, so a word lands as early from the pins as it did before
+the port registers were added, and the lead keeps the margins above. With
+a register of the unit's own behind the port register, ``retx_8k_read90``
+underran at the egress.
+
 7.2 Payload beats
 -----------------
 
@@ -333,9 +352,9 @@ of the interface specification. It is counted as ``READ_ERROR`` because the
 frame is lost in the same way.
 
 A beat whose ID has no burst that completed its AR handshake is accepted,
-discarded and counted, one ``CntStrayReadResp`` pulse per beat, two cycles
-after the beat. A stray beat in the last two cycles before a reset is
-therefore not counted. ``r_ready_o``
+discarded and counted, one ``CntStrayReadResp`` pulse per beat, one cycle
+after the beat. A stray beat in the last cycle before a reset is therefore
+not counted. ``r_ready_o``
 follows the internal reset, so it is high from the first cycle after reset
 and stray beats after reset are taken. Read data of a burst issued before
 a reset that arrives after the ID has been reused for a new burst cannot be
@@ -361,7 +380,6 @@ Item                          Size                   Implementation
 Data buffers                  2 x 128 x 512 bits     ``jsn_ram_1r1w``
 Retransmit areas              2 x 64 x 512 bits      ``jsn_ram_1r1w``
 Frame entries                 24 x about 400 bits    Flops, loaded on events only
-R input register              519 bits               Flops, loaded on each beat
 SEGMENT copy                  128 x 8 bits           Flops
 ID table                      16 x 21 bits           Flops
 Landed bits                   2 x (128 + 64)         Flops
@@ -377,8 +395,8 @@ shared read port between the two beat readers and is not built (section 14).
 
 The longest paths are the burst candidate of each buffer through the
 selection into the AR register, the ID table and the buffer's issue state,
-and the R input register through the ID table into the RAM write port and the
-frame entries. A framer's ``beat_ready_i`` reaches the RAM read enable of
+and the R port register in ``jsn_top`` through the ID table into the RAM write
+port and the frame entries. A framer's ``beat_ready_i`` reaches the RAM read enable of
 its buffer combinationally. Adders are at most 40 bits (the issue address).
 The release of an aborted frame's space compares each buffer word with the
 unread range in one cycle (128 7-bit comparisons per data buffer). No path
@@ -395,8 +413,7 @@ from the unit's flops and inputs. It is the OR of the terms below.
 * Reset. A reset held from power-up has no falling edge, so it is applied by
   the clock.
 * A configuration write, a read request and an R beat, stray beats included.
-* The R input register holding a beat, a stray count pulse that must fall,
-  and AR valid.
+* A stray count pulse that must fall, and AR valid.
 * A read backlog above zero, because the rate counter must count down.
 * An outstanding ID. Its beats would open the gate by themselves, so this
   term only keeps the gate open through the read latency.
@@ -406,9 +423,8 @@ from the unit's flops and inputs. It is the OR of the terms below.
   while a descriptor information, read done or read error pulse must fall.
 
 The payload RAMs are enabled only for a landing beat or a beat read, and
-both need a busy buffer. The R input register is loaded only with a beat,
-and the flag of an issued ID sampled beside it is used only with that beat,
-so no stale copy of an input is read after a closed period.
+both need a busy buffer. The unit keeps no copy of an R beat, so no stale
+copy of an input is read after a closed period.
 
 12 Assertions
 =============
@@ -434,7 +450,7 @@ Assertion                    Module                  Checks
 ``a_quiet_no_burst``         buffer                  No burst is offered for a probe or parity frame
 ``a_quiet_no_done``          buffer                  No read done for a probe or parity frame
 ``a_fd_stable``              buffer                  Frame descriptor held until taken
-``a_beat_stable``            buffer                  Egress beat held until taken
+``a_beat_stable``            reader                  Egress beat held until taken
 ``a_single_done``            buffer                  At most one frame completes per cycle
 ``a_ram_busy``               buffer                  The payload RAM is enabled only while busy
 ``a_ar_stable``              top                     AR held until accepted

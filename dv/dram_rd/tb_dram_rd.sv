@@ -2087,9 +2087,17 @@ module tb_dram_rd;
   // Sequence
   // ========================================================================
 
+  // +only=NAME runs one test, for debugging. The unit target runs them all.
+  string only_test;
+
+  function automatic bit selected(string name);
+    return (only_test == "") || (only_test == name);
+  endfunction
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("only=%s", only_test)) only_test = "";
     void'($urandom(seed));
     set_defaults();
     cycle              = 0;
@@ -2126,24 +2134,24 @@ module tb_dram_rd;
     while (reset_cycles > 0) @(posedge clk);
     wait_cycles(2);
 
-    test_lengths();
-    test_segments();
-    test_fetch_ahead();
-    test_retx_overtake();
-    test_reorder("reorder_backpressure", 220, 1'b0, 1'b0);
-    test_reorder("read_errors", 160, 1'b1, 1'b0);
-    test_reorder("stray_during_traffic", 80, 1'b0, 1'b1);
-    test_reset();
-    test_stray_after_reset();
-    test_throughput();
-    test_retx_latency();
-    test_probes();
-    test_gap_free();
-    test_gap_free_reorder();
-    test_port_order();
-    test_short_fetch_ahead();
-    test_parity_mixed();
-    test_parity_wire();
+    if (selected("lengths")) test_lengths();
+    if (selected("segments_1k_boundaries")) test_segments();
+    if (selected("fetch_ahead_both_ports")) test_fetch_ahead();
+    if (selected("retx_overtakes_fetched_data")) test_retx_overtake();
+    if (selected("reorder_backpressure")) test_reorder("reorder_backpressure", 220, 1'b0, 1'b0);
+    if (selected("read_errors")) test_reorder("read_errors", 160, 1'b1, 1'b0);
+    if (selected("stray_during_traffic")) test_reorder("stray_during_traffic", 80, 1'b0, 1'b1);
+    if (selected("reset_mid_traffic")) test_reset();
+    if (selected("stray_after_reset")) test_stray_after_reset();
+    if (selected("throughput")) test_throughput();
+    if (selected("retx_latency")) test_retx_latency();
+    if (selected("probes")) test_probes();
+    if (selected("gap_free_90")) test_gap_free();
+    if (selected("gap_free_90_reorder")) test_gap_free_reorder();
+    if (selected("port_order")) test_port_order();
+    if (selected("short_fetch_ahead")) test_short_fetch_ahead();
+    if (selected("parity_mixed")) test_parity_mixed();
+    if (selected("parity_wire")) test_parity_wire();
 
     $display("tb_dram_rd: %0d passed, %0d failed, seed %0d", tests_passed, tests_failed, seed);
     $finish;

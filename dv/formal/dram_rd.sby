@@ -21,7 +21,7 @@ bmc: abc bmc3
 cover: smtbmc boolector
 
 [script]
-read_slang -D FORMAL --top jsn_formal_dram_rd_top jsn_pkg.sv jsn_formal_ram_1r1w.sv jsn_dram_rd_buffer.sv jsn_dram_rd.sv jsn_formal_env.sv jsn_formal_dram_rd_top.sv jsn_formal_dram_rd.sv
+read_slang -D FORMAL --top jsn_formal_dram_rd_top jsn_pkg.sv jsn_formal_ram_1r1w.sv jsn_dram_rd_reader.sv jsn_dram_rd_buffer.sv jsn_dram_rd.sv jsn_formal_env.sv jsn_formal_dram_rd_top.sv jsn_formal_dram_rd.sv
 prep -top jsn_formal_dram_rd_top
 flatten
 opt -full
@@ -31,6 +31,7 @@ opt_clean -purge
 [files]
 ../../rtl/core/jsn_pkg.sv
 jsn_formal_ram_1r1w.sv
+../../rtl/core/jsn_dram_rd_reader.sv
 ../../rtl/core/jsn_dram_rd_buffer.sv
 ../../rtl/core/jsn_dram_rd.sv
 jsn_formal_env.sv

@@ -158,9 +158,6 @@ module jsn_dram_rd
 
   logic       [  Buffers-1:0] buffer_busy;
 
-  axi_rdata_t                 r_q;
-  logic                       r_valid_q;
-
   for (genvar port = 0; port < Cfg.num_ports; port++) begin : g_port
 
     jsn_dram_rd_buffer #(
@@ -194,9 +191,9 @@ module jsn_dram_rd
         .beat_frame_i     (beat_frame),
         .beat_desc_i      (beat_desc),
         .beat_index_i     (beat_index),
-        .beat_data_i      (r_q.data),
+        .beat_data_i      (r_i.data),
         .beat_error_i     (beat_error),
-        .beat_last_i      (r_q.last),
+        .beat_last_i      (r_i.last),
         .desc_valid_o     (buffer_desc_valid[2*port]),
         .desc_o           (buffer_desc[2*port]),
         .read_done_valid_o(buffer_done_valid[2*port]),
@@ -217,6 +214,7 @@ module jsn_dram_rd
         .Frames       (RetxFrames),
         .FrameW       (FrameW),
         .Lead         (RetxLead),
+        .Bypass       (1'b1),
         .Port         (PortW'(port)),
         .frame_req_t  (frame_req_t),
         .frame_desc_t (frame_desc_t),
@@ -242,9 +240,9 @@ module jsn_dram_rd
         .beat_frame_i     (beat_frame),
         .beat_desc_i      (beat_desc),
         .beat_index_i     (beat_index),
-        .beat_data_i      (r_q.data),
+        .beat_data_i      (r_i.data),
         .beat_error_i     (beat_error),
-        .beat_last_i      (r_q.last),
+        .beat_last_i      (r_i.last),
         .desc_valid_o     (buffer_desc_valid[2*port+1]),
         .desc_o           (buffer_desc[2*port+1]),
         .read_done_valid_o(buffer_done_valid[2*port+1]),
@@ -424,21 +422,21 @@ module jsn_dram_rd
   // is high from the first cycle after reset.
   assign r_ready_o  = rst_n;
 
-  // A beat belongs to a burst only if it arrives after the burst's AR
-  // handshake. The flag is sampled on arrival, so a stray beat that meets a
-  // newly loaded ID in the same cycle is still counted as stray.
+  // Beats are taken straight from the port register in jsn_top. A beat
+  // belongs to a burst only if it arrives after the burst's AR handshake, so
+  // a stray beat that meets a newly loaded ID in the same cycle is counted
+  // as stray.
   logic [IdSlots-1:0] id_issued_q;
-  logic               r_issued_q;
   logic               r_id_busy;
   logic [BufferW-1:0] r_buffer;
   logic               stray_q;
 
-  assign r_id_busy  = r_valid_q && r_issued_q;
-  assign r_buffer   = id_buffer_q[r_q.id];
-  assign beat_frame = id_frame_q[r_q.id];
-  assign beat_desc  = id_desc_q[r_q.id];
-  assign beat_index = id_index_q[r_q.id];
-  assign beat_error = (r_q.resp != AxiRespOkay);
+  assign r_id_busy  = r_valid_i && id_issued_q[r_i.id];
+  assign r_buffer   = id_buffer_q[r_i.id];
+  assign beat_frame = id_frame_q[r_i.id];
+  assign beat_desc  = id_desc_q[r_i.id];
+  assign beat_index = id_index_q[r_i.id];
+  assign beat_error = (r_i.resp != AxiRespOkay);
 
   always_comb begin
     for (int buffer = 0; buffer < Buffers; buffer++) begin
@@ -448,21 +446,13 @@ module jsn_dram_rd
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r_valid_q   <= 1'b0;
-      r_issued_q  <= 1'b0;
       stray_q     <= 1'b0;
       id_issued_q <= '0;
     end else begin
-      r_valid_q  <= r_valid_i;
-      r_issued_q <= id_issued_q[r_i.id];
-      stray_q    <= r_valid_q && !r_issued_q;
+      stray_q <= r_valid_i && !id_issued_q[r_i.id];
       if (r_valid_i && r_i.last) id_issued_q[r_i.id] <= 1'b0;
       if (ar_fire) id_issued_q[ar_q.id] <= 1'b1;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (r_valid_i) r_q <= r_i;
   end
 
   // ID table
@@ -472,8 +462,8 @@ module jsn_dram_rd
       id_desc_q <= '0;
     end else begin
       if (r_id_busy) begin
-        id_desc_q[r_q.id] <= 1'b0;
-        if (r_q.last) id_busy_q[r_q.id] <= 1'b0;
+        id_desc_q[r_i.id] <= 1'b0;
+        if (r_i.last) id_busy_q[r_i.id] <= 1'b0;
       end
       if (ar_load) begin
         id_busy_q[id_free] <= 1'b1;
@@ -484,8 +474,8 @@ module jsn_dram_rd
 
   always_ff @(posedge clk) begin
     if (r_id_busy) begin
-      if (!id_desc_q[r_q.id]) id_index_q[r_q.id] <= id_index_q[r_q.id] + 1'b1;
-      id_left_q[r_q.id] <= id_left_q[r_q.id] - 1'b1;
+      if (!id_desc_q[r_i.id]) id_index_q[r_i.id] <= id_index_q[r_i.id] + 1'b1;
+      id_left_q[r_i.id] <= id_left_q[r_i.id] - 1'b1;
     end
     if (ar_load) begin
       id_buffer_q[id_free] <= pick;
@@ -522,8 +512,8 @@ module jsn_dram_rd
   // falling edge and is then applied by the clock alone. An outstanding ID
   // keeps the gate open for the whole read, although its beats would open
   // it on their own.
-  assign active_o = !rst_n || cfg_wr_valid_i || read_req_valid_i || r_valid_i || r_valid_q
-      || stray_q || ar_valid_q || (backlog_q != '0) || (id_busy_q != '0) || (buffer_busy != '0);
+  assign active_o = !rst_n || cfg_wr_valid_i || read_req_valid_i || r_valid_i || stray_q
+      || ar_valid_q || (backlog_q != '0) || (id_busy_q != '0) || (buffer_busy != '0);
 
   // ========================================================================
   // Assertions
@@ -563,8 +553,8 @@ module jsn_dram_rd
   else $error("jsn_dram_rd: ID %0d reused while a burst is outstanding", id_free);
 
   a_issued_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) r_id_busy |-> id_busy_q[r_q.id])
-  else $error("jsn_dram_rd: beat on ID %0d after its table entry was freed", r_q.id);
+  assert property (@(posedge clk) disable iff (!rst_n) r_id_busy |-> id_busy_q[r_i.id])
+  else $error("jsn_dram_rd: beat on ID %0d after its table entry was freed", r_i.id);
 
   a_id_busy_on_ar :
   assert property (@(posedge clk) disable iff (!rst_n) ar_valid_o |-> id_busy_q[ar_o.id])
@@ -572,8 +562,8 @@ module jsn_dram_rd
 
   a_rlast_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_id_busy |-> r_q.last == (id_left_q[r_q.id] == BurstW'(1)))
-  else $error("jsn_dram_rd: RLAST on ID %0d does not match the burst length", r_q.id);
+      r_id_busy |-> r_i.last == (id_left_q[r_i.id] == BurstW'(1)))
+  else $error("jsn_dram_rd: RLAST on ID %0d does not match the burst length", r_i.id);
 
   a_rate_rule :
   assert property (@(posedge clk) disable iff (!rst_n)

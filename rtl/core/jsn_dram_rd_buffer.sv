@@ -10,6 +10,8 @@ module jsn_dram_rd_buffer
     parameter int unsigned             Frames        = 3,
     parameter int unsigned             FrameW        = 3,
     parameter int unsigned             Lead          = 0,
+    // First burst of a request to an idle buffer offered in its own cycle
+    parameter bit                      Bypass        = 1'b0,
     parameter logic        [PortW-1:0] Port          = '0,
     parameter type                     frame_req_t   = jsn_pkg::frame_req_t,
     parameter type                     frame_desc_t  = jsn_pkg::frame_desc_t,
@@ -70,25 +72,12 @@ module jsn_dram_rd_buffer
   localparam int unsigned BoundaryBeats = BurstBoundary / BeatBytes;
   localparam int unsigned PageLsb = $clog2(BeatBytes);
   localparam int unsigned PageMsb = $clog2(BurstBoundary) - 1;
-  localparam int unsigned EgressBytes = EgressDataW / 8;
-  localparam int unsigned EgressLsb = $clog2(EgressBytes);
-  localparam int unsigned EgressIndexW = $clog2(MaxPayload / EgressBytes + 1);
-  localparam int unsigned HalfW = EgressDataW;
 
   localparam int unsigned PtrW = (Frames > 1) ? $clog2(Frames) : 1;
   localparam logic [PtrW-1:0] LastFrame = PtrW'(Frames - 1);
 
   function automatic logic [PtrW-1:0] next_frame(input logic [PtrW-1:0] frame);
     return (frame == LastFrame) ? '0 : frame + 1'b1;
-  endfunction
-
-  // Byte enables of an egress beat holding the given number of bytes
-  function automatic logic [EgressKeepW-1:0] keep_for(input logic [EgressIndexW+5:0] bytes);
-    logic [EgressKeepW-1:0] keep;
-    for (int lane = 0; lane < EgressKeepW; lane++) begin
-      keep[lane] = (bytes > (EgressIndexW + 6)'(lane));
-    end
-    return keep;
   endfunction
 
   // ========================================================================
@@ -140,7 +129,17 @@ module jsn_dram_rd_buffer
   logic       [      BurstW-1:0] issue_reserve;
   logic       [      CountW-1:0] free_beats;
 
+  // Probes and parity frames read nothing from DRAM
+  logic                          req_quiet;
+  logic                          bypass;
+
+  assign req_quiet = (req_i.kind == KindProbe) || (req_i.kind == KindParity);
   assign free_beats = CountW'(Depth) - reserved_q;
+
+  // With every earlier frame issued, the issue pointer is at the free entry
+  // that the request takes
+  assign bypass = Bypass && req_valid_i && !req_quiet && (issue_ptr_q == tail_q)
+      && !frame_valid_q[tail_q];
 
   always_comb begin
     issue_open = frame_valid_q[issue_ptr_q] && !issue_done_q[issue_ptr_q]
@@ -170,7 +169,20 @@ module jsn_dram_rd_buffer
 
     burst_frame_o    = FrameW'(issue_ptr_q);
     burst_deadline_o = frame_req_q[issue_ptr_q].deadline;
-    burst_valid_o = issue_open && issue_ready && (CountW'(issue_reserve) <= free_beats);
+
+    if (bypass) begin
+      burst_addr_o     = req_i.addr;
+      burst_beats_o    = req_first_beats_i;
+      issue_reserve    = req_first_beats_i - 1'b1;
+      burst_index_o    = '0;
+      burst_first_o    = 1'b1;
+      burst_deadline_o = req_i.deadline;
+      issue_open       = 1'b1;
+      issue_ready      = 1'b1;
+    end
+    // Compared at the wider width, so a burst longer than a small buffer never fits
+    burst_valid_o = issue_open && issue_ready
+        && ((BurstW + CountW)'(issue_reserve) <= (BurstW + CountW)'(free_beats));
   end
 
   // ========================================================================
@@ -220,163 +232,45 @@ module jsn_dram_rd_buffer
   // Beat reader
   // ========================================================================
 
-  logic [       AddrW-1:0] read_ptr_q;
-  logic [      IndexW-1:0] read_words_q;
-  logic                    half_pending_q;
-  logic                    terminator_sent_q;
-  logic                    skipping_q;
-  logic                    finished_q;
+  logic                read_word;
+  logic [   AddrW-1:0] read_ptr;
+  // Read only by the early start of the retransmit area
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  IndexW-1:0] read_words;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [AxiDataW-1:0] ram_rd_data;
+  logic [   Depth-1:0] skip_mask;
+  logic [  CountW-1:0] free_count;
+  logic                release_head;
 
-  logic                    out_valid_q;
-  logic                    out_half_q;
-  logic                    out_last_q;
-  logic                    out_aborted_q;
-  logic [ EgressKeepW-1:0] out_keep_q;
-
-  logic [    AxiDataW-1:0] ram_rd_data;
-
-  logic                    head_valid;
-  logic                    head_complete;
-  logic [EgressIndexW-1:0] head_last_beat;
-  logic                    out_advance;
-  logic                    out_last_fire;
-
-  logic                    read_word;
-  logic                    present_second;
-  logic                    present_terminator;
-  logic                    skip_rest;
-  logic [      CountW-1:0] skip_count;
-  logic [       Depth-1:0] skip_mask;
-  logic                    next_last;
-  logic [EgressIndexW-1:0] next_index;
-  logic [ EgressKeepW-1:0] next_keep;
-  logic [      CountW-1:0] free_count;
-  logic                    release_head;
-  logic                    tail_free;
-
-  logic [EgressIndexW+5:0] next_bytes;
-
-  assign head_valid = frame_valid_q[head_q];
-  assign head_complete = issue_done_q[head_q] && (outstanding_q[head_q] == '0);
-  assign out_advance = !out_valid_q || beat_ready_i;
-  assign out_last_fire = out_valid_q && beat_ready_i && out_last_q;
-  assign tail_free = out_last_fire && !out_aborted_q;
-
-  // Index of the final egress beat, from the payload length
-  assign head_last_beat = EgressIndexW'(((32'(length_q[head_q]) + EgressBytes - 1) >> EgressLsb)
-      - 1);
-
-  always_comb begin
-    read_word          = 1'b0;
-    present_second     = 1'b0;
-    present_terminator = 1'b0;
-    skip_rest          = 1'b0;
-
-    // Egress beat index of the next half
-    if (half_pending_q) next_index = EgressIndexW'({read_words_q, 1'b0} - 1'b1);
-    else next_index = EgressIndexW'({read_words_q, 1'b0});
-    next_last  = (next_index == head_last_beat);
-    next_bytes = (EgressIndexW + 6)'(length_q[head_q]) - (EgressIndexW + 6)'({next_index, 5'd0});
-    next_keep  = next_last ? keep_for(next_bytes) : '1;
-
-    if (head_valid && !finished_q && !out_last_fire) begin
-      if (skipping_q) begin
-        skip_rest = head_complete;
-      end else if (aborted_q[head_q]) begin
-        present_terminator = out_advance && !terminator_sent_q;
-      end else if (desc_landed_q[head_q] && out_advance && (!next_last || head_complete)) begin
-        // The final beat waits for every burst of the frame, so a late error can still abort it
-        if (half_pending_q) begin
-          present_second = 1'b1;
-        end else begin
-          read_word = (read_words_q < payload_beats_q[head_q]) && landed_q[read_ptr_q];
-        end
-      end
-    end
-
-    // An aborted frame gives back its unread space in one step once no
-    // burst of it is outstanding, and clears what had landed there
-    skip_count = CountW'(extent_q[head_q] - read_words_q);
-    for (int location = 0; location < Depth; location++) begin
-      skip_mask[location] = skip_rest
-          && ({1'b0, AddrW'(AddrW'(location) - read_ptr_q)} < skip_count);
-    end
-    // A frame whose first burst covered its whole segment gives back the
-    // unused part of that reservation after its last beat
-    free_count = '0;
-    if (read_word) free_count = CountW'(1);
-    else if (skip_rest || tail_free) free_count = skip_count;
-    // A frame with no payload leaves as soon as its descriptor is taken, so a
-    // run of parity frames frees one entry per cycle
-    release_head = head_valid && (finished_q || quiet_q[head_q]) && fd_taken_q[head_q]
-        && done_sent_q[head_q];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_ptr_q        <= '0;
-      read_words_q      <= '0;
-      half_pending_q    <= 1'b0;
-      terminator_sent_q <= 1'b0;
-      skipping_q        <= 1'b0;
-      finished_q        <= 1'b0;
-      out_valid_q       <= 1'b0;
-      out_half_q        <= 1'b0;
-      out_last_q        <= 1'b0;
-      out_aborted_q     <= 1'b0;
-      out_keep_q        <= '0;
-    end else begin
-      if (out_advance) out_valid_q <= 1'b0;
-
-      if (read_word || present_second) begin
-        out_valid_q    <= 1'b1;
-        out_half_q     <= present_second;
-        out_last_q     <= next_last;
-        out_aborted_q  <= 1'b0;
-        out_keep_q     <= next_keep;
-        half_pending_q <= read_word && !next_last;
-      end
-
-      if (present_terminator) begin
-        out_valid_q       <= 1'b1;
-        out_last_q        <= 1'b1;
-        out_aborted_q     <= 1'b1;
-        out_keep_q        <= '0;
-        half_pending_q    <= 1'b0;
-        terminator_sent_q <= 1'b1;
-      end
-
-      if (read_word) begin
-        read_ptr_q   <= read_ptr_q + 1'b1;
-        read_words_q <= read_words_q + 1'b1;
-      end
-      if (skip_rest) begin
-        read_ptr_q <= read_ptr_q + AddrW'(skip_count);
-        skipping_q <= 1'b0;
-        finished_q <= 1'b1;
-      end
-
-      if (out_last_fire) begin
-        if (out_aborted_q) skipping_q <= 1'b1;
-        else finished_q <= 1'b1;
-      end
-      if (tail_free) read_ptr_q <= read_ptr_q + AddrW'(skip_count);
-
-      if (release_head) begin
-        read_words_q      <= '0;
-        half_pending_q    <= 1'b0;
-        terminator_sent_q <= 1'b0;
-        skipping_q        <= 1'b0;
-        finished_q        <= 1'b0;
-      end
-    end
-  end
-
-  assign beat_valid_o   = out_valid_q;
-  assign beat_o.data    = out_half_q ? ram_rd_data[2*HalfW-1:HalfW] : ram_rd_data[HalfW-1:0];
-  assign beat_o.keep    = out_keep_q;
-  assign beat_o.last    = out_last_q;
-  assign beat_o.aborted = out_aborted_q;
+  jsn_dram_rd_reader #(
+      .Depth        (Depth),
+      .egress_beat_t(egress_beat_t)
+  ) u_reader (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .head_valid_i      (frame_valid_q[head_q]),
+      .head_complete_i   (issue_done_q[head_q] && (outstanding_q[head_q] == '0)),
+      .head_desc_landed_i(desc_landed_q[head_q]),
+      .head_aborted_i    (aborted_q[head_q]),
+      .head_quiet_i      (quiet_q[head_q]),
+      .head_fd_taken_i   (fd_taken_q[head_q]),
+      .head_done_sent_i  (done_sent_q[head_q]),
+      .head_length_i     (length_q[head_q]),
+      .head_words_i      (payload_beats_q[head_q]),
+      .head_extent_i     (extent_q[head_q]),
+      .landed_i          (landed_q),
+      .read_word_o       (read_word),
+      .read_ptr_o        (read_ptr),
+      .read_words_o      (read_words),
+      .ram_rd_data_i     (ram_rd_data),
+      .skip_mask_o       (skip_mask),
+      .free_count_o      (free_count),
+      .release_head_o    (release_head),
+      .beat_valid_o      (beat_valid_o),
+      .beat_ready_i      (beat_ready_i),
+      .beat_o            (beat_o)
+  );
 
   // ========================================================================
   // Payload RAM
@@ -392,7 +286,7 @@ module jsn_dram_rd_buffer
       .wr_mask('1),
       .wr_data(beat_data_i),
       .rd_en  (read_word),
-      .rd_addr(read_ptr_q),
+      .rd_addr(read_ptr),
       .rd_data(ram_rd_data)
   );
 
@@ -416,7 +310,7 @@ module jsn_dram_rd_buffer
     always_comb begin
       for (int word = 0; word < Lead; word++) begin
         window[word] = landed_q[AddrW'(base_q[fd_ptr_q] + AddrW'(word))]
-            || (fd_is_head && (IndexW'(word) < read_words_q));
+            || (fd_is_head && (IndexW'(word) < read_words));
       end
     end
     assign fd_prefix = (payload_beats_q[fd_ptr_q] > IndexW'(Lead)) && (&window);
@@ -467,13 +361,12 @@ module jsn_dram_rd_buffer
   always_comb begin
     landed_next = landed_q & ~skip_mask;
     if (payload_write) landed_next[write_addr] = 1'b1;
-    if (read_word) landed_next[read_ptr_q] = 1'b0;
+    if (read_word) landed_next[read_ptr] = 1'b0;
   end
 
-  // Probes and parity frames read nothing from DRAM
-  logic req_quiet;
   logic issue_advance;
-  assign req_quiet = (req_i.kind == KindProbe) || (req_i.kind == KindParity);
+  logic issue_single;
+  assign issue_single  = bypass ? req_single_i : single_q[issue_ptr_q];
   assign issue_advance = frame_valid_q[issue_ptr_q] && issue_done_q[issue_ptr_q];
 
   // Control flags and counts
@@ -530,8 +423,7 @@ module jsn_dram_rd_buffer
       // Issue
       if (burst_take_i) begin
         first_issued_q[issue_ptr_q] <= 1'b1;
-        if (burst_first_o ? single_q[issue_ptr_q] :
-            (IndexW'(burst_beats_o) == issue_remaining)) begin
+        if (burst_first_o ? issue_single : (IndexW'(burst_beats_o) == issue_remaining)) begin
           issue_done_q[issue_ptr_q] <= 1'b1;
         end
       end
@@ -589,7 +481,7 @@ module jsn_dram_rd_buffer
 
     if (burst_take_i) begin
       issue_addr_q          <= burst_addr_o + (AxiAddrW'(burst_beats_o) << PageLsb);
-      extent_q[issue_ptr_q] <= extent_q[issue_ptr_q] + IndexW'(issue_reserve);
+      extent_q[issue_ptr_q] <= (bypass ? '0 : extent_q[issue_ptr_q]) + IndexW'(issue_reserve);
       if (burst_first_o) base_q[issue_ptr_q] <= reserve_ptr_q;
     end
 
@@ -643,7 +535,7 @@ module jsn_dram_rd_buffer
 
   // Every frame entry has work left until it is released: bursts to issue,
   // beats to land, or a descriptor and beats the framer has not taken
-  assign busy_o = (frame_count_q != '0) || req_valid_i || beat_valid_i || out_valid_q
+  assign busy_o = (frame_count_q != '0) || req_valid_i || beat_valid_i || beat_valid_o
       || desc_valid_o || read_done_valid_o || read_error_o;
 
   // ========================================================================
@@ -700,7 +592,7 @@ module jsn_dram_rd_buffer
 
   a_no_same_address :
   assert property (@(posedge clk) disable iff (!rst_n)
-      payload_write && read_word |-> write_addr != read_ptr_q)
+      payload_write && read_word |-> write_addr != read_ptr)
   else $error("jsn_dram_rd_buffer: read and write of word %0d in one cycle", write_addr);
 
   a_quiet_no_beat :
@@ -708,7 +600,8 @@ module jsn_dram_rd_buffer
   else $error("jsn_dram_rd_buffer: read beat for a probe or parity frame");
 
   a_quiet_no_burst :
-  assert property (@(posedge clk) disable iff (!rst_n) burst_valid_o |-> !quiet_q[issue_ptr_q])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_valid_o && !bypass |-> !quiet_q[issue_ptr_q])
   else $error("jsn_dram_rd_buffer: burst offered for a probe or parity frame");
 
   a_quiet_no_done :
@@ -716,7 +609,7 @@ module jsn_dram_rd_buffer
   else $error("jsn_dram_rd_buffer: read done for a probe or parity frame");
 
   a_read_landed :
-  assert property (@(posedge clk) disable iff (!rst_n) read_word |-> landed_q[read_ptr_q])
+  assert property (@(posedge clk) disable iff (!rst_n) read_word |-> landed_q[read_ptr])
   else $error("jsn_dram_rd_buffer: read of a location not landed");
 
   a_fd_stable :
@@ -725,13 +618,6 @@ module jsn_dram_rd_buffer
       fd_o
   ))
   else $error("jsn_dram_rd_buffer: frame descriptor changed before it was taken");
-
-  a_beat_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(
-      beat_o
-  ))
-  else $error("jsn_dram_rd_buffer: egress beat changed before it was taken");
 
   a_ram_busy :
   assert property (@(posedge clk) disable iff (!rst_n) payload_write || read_word |-> busy_o)

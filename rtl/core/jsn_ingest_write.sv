@@ -14,24 +14,24 @@ module jsn_ingest_write
     input logic clk,
     input logic rst_n,
 
-    input  logic [   RecIdxW:0] response_ptr_i,
-    output logic [ RecIdxW-1:0] schedule_index_o,
+    input  logic [     RecIdxW:0] response_ptr_i,
+    output logic [   RecIdxW-1:0] schedule_index_o,
     input  logic [BeatCountW-1:0] schedule_beats_i,
     input  logic [  AxiAddrW-1:0] schedule_addr_i,
     input  logic                  schedule_closed_i,
 
-    input  logic [           2:0] stage_count_i,
+    input  logic [            2:0] stage_count_i,
     input  logic [IngestDataW-1:0] stage_data_i,
     input  logic [ KeepIndexW-1:0] stage_last_byte_i,
-    output logic                  stage_pop_o,
+    output logic                   stage_pop_o,
 
-    output logic [ RecIdxW-1:0] w_index_o,
-    input  descriptor_t         descriptor_i,
+    output logic        [RecIdxW-1:0] w_index_o,
+    input  descriptor_t               descriptor_i,
 
-    output logic           bresp_done_o,
-    output logic           bresp_error_o,
+    output logic             bresp_done_o,
+    output logic             bresp_error_o,
     output logic [RecIdxW:0] bresp_ptr_o,
-    output logic           bresp_stray_o,
+    output logic             bresp_stray_o,
 
     output logic       aw_valid_o,
     input  logic       aw_ready_i,
@@ -71,7 +71,7 @@ module jsn_ingest_write
   rec_ptr_t                   schedule_ptr;
   rec_ptr_t                   bresp_ptr;
   logic     [BurstCountW-1:0] schedule_bursts;
-  logic     [BurstCountW-1:0] rec_bursts      [NumRecords];
+  logic     [BurstCountW-1:0] rec_bursts          [NumRecords];
   logic                       schedule_descriptor;
   logic                       bresp_last;
   logic                       bresp_take;
@@ -84,7 +84,7 @@ module jsn_ingest_write
       for (int r = 0; r < NumRecords; r++) rec_bursts[r] <= '0;
     end else begin
       if (schedule_descriptor) begin
-        schedule_ptr                           <= schedule_ptr + 1'b1;
+        schedule_ptr                          <= schedule_ptr + 1'b1;
         rec_bursts[schedule_ptr[RecIdxW-1:0]] <= schedule_bursts + 1'b1;
       end
       if (bresp_take && bresp_last) bresp_ptr <= bresp_ptr + 1'b1;
@@ -160,18 +160,18 @@ module jsn_ingest_write
   // Write data
   // ========================================================================
 
-  burst_t                                 burst_in;
-  burst_t                                 burst_head;
-  logic                                   burst_valid;
-  logic                                   burst_pop;
-  logic        [$clog2(BurstQueue+1)-1:0] burst_queue_level;
-  logic        [             AxiLenW-1:0] burst_beat;
-  logic                                   w_advance;
-  logic                                   stage_next;
-  logic                                   beat_ready;
-  logic                                   w_descriptor_q;
-  logic                                   w_last_q;
-  logic        [             RecIdxW-1:0] w_index_q;
+  burst_t                            burst_in;
+  burst_t                            burst_head;
+  logic                              burst_valid;
+  logic                              burst_pop;
+  logic   [$clog2(BurstQueue+1)-1:0] burst_queue_level;
+  logic   [             AxiLenW-1:0] burst_beat;
+  logic                              w_advance;
+  logic                              stage_next;
+  logic                              beat_ready;
+  logic                              w_descriptor_q;
+  logic                              w_last_q;
+  logic   [             RecIdxW-1:0] w_index_q;
 
   assign burst_in.descriptor = schedule_descriptor;
   assign burst_in.len        = schedule_descriptor ? '0 : AxiLenW'(burst_beats - 1'b1);
@@ -226,7 +226,7 @@ module jsn_ingest_write
   assign w_index_o = w_index_q;
   assign w_o.data  = w_descriptor_q ? AxiDataW'(descriptor_i) : stage_data_i;
   assign w_o.strb  = w_descriptor_q ? '1 : {IngestKeepW{1'b1}} >> ~stage_last_byte_i;
-  assign w_o.last = w_last_q;
+  assign w_o.last  = w_last_q;
 
   // ========================================================================
   // Write responses
