@@ -561,7 +561,8 @@ Test                            Content
 =============================== ===============================================================
 
 All 18 tests pass for seeds 1, 2 and 3. ``gap_free_90_reorder`` counts
-its gaps as a known issue (section 14) and reported none for seeds 1 to 3.
+its gaps as a known issue (section 14) and reported 4, 17 and 10 missing
+beats for seeds 1 to 3, where the previous release reported none.
 
 Before this release the refill of ``gap_free_90`` and ``gap_free_90_reorder``
 was triggered only with the sequential framer model, so those two tests
@@ -577,25 +578,25 @@ need of 2 x 10 Gb/s of payload, which is 39 bytes per cycle at 64 MHz.
 ======================================================== ===================== ===========
 Figure                                                   Measured              Need
 ======================================================== ===================== ===========
-Payload throughput, both ports, 8,192-byte payloads      50.5 to 51.4 B/cycle  39 B/cycle
-Retransmit latency, port idle, slot at a page start      32 cycles
-Retransmit latency, port idle, slot at a page end        60 cycles
-Retransmit start, port idle, 8,192 bytes, any slot       90 cycles worst
-Retransmit latency, other port refilling, page start     43 to 46 cycles,
-                                                         mean 34.9 to 37.1
-Retransmit latency, other port refilling, any slot       71 to 75 cycles
-Retransmit latency, behind a fetched 8 KB data frame     32 cycles
+Payload throughput, both ports, 8,192-byte payloads      50.9 to 51.4 B/cycle  39 B/cycle
+Retransmit latency, port idle, slot at a page start      30 cycles
+Retransmit latency, port idle, slot at a page end        57 cycles
+Retransmit start, port idle, 8,192 bytes, any slot       87 cycles worst
+Retransmit latency, other port refilling, page start     31 to 44 cycles,
+                                                         mean 30.1 to 33.2
+Retransmit latency, other port refilling, any slot       74 to 75 cycles
+Retransmit latency, behind a fetched 8 KB data frame     30 cycles
 Retransmission through the retransmit area, 8,192 bytes  32.0 B/cycle          32 B/cycle
-8,192-byte retransmission, port idle, request to last    333 cycles
+8,192-byte retransmission, port idle, request to last    330 cycles
 beat
-8,192-byte retransmission, both ports busy, channel      start 105 to 109
+8,192-byte retransmission, both ports busy, channel      start 102 to 111
 valid 90%, worst                                         cycles, last beat
-                                                         577 to 593
+                                                         573 to 587
 Payload beats missing inside a frame, ``gap_free_90``    0                     0
-Payload beats missing inside a frame,                    0                     0
+Payload beats missing inside a frame,                    4, 17 and 10          0
 ``gap_free_90_reorder``
 Payload beats missing inside a frame, ``parity_wire``    0                     0
-Payload beats on the cycles of port 0, 256-byte frames   0.65 to 0.72
+Payload beats on the cycles of port 0, 256-byte frames   0.64 to 0.72
 fetched ahead
 Payload beats on the cycles of port 0, 1,500-byte        0.958
 frames fetched ahead
@@ -628,8 +629,11 @@ payload beat.
 * The retransmit area has its own 16 macros per port. Placing it in the
   unused half of the data buffer's macros (section 10) is not built.
 * A retransmission longer than 32 words starts only when its first 32
-  words have landed, at worst 90 cycles after the request with the port
-  idle and 109 cycles in ``gap_free_90``. The interface
+  words have landed, at worst 87 cycles after the request with the port
+  idle and 111 cycles in ``gap_free_90``. A start rule that follows the
+  rate at which the frame's words land was tried and left gaps in
+  ``gap_free_90`` at every stall allowance tried (32 to 64 cycles), so it
+  is not built. The interface
   specification (section 7.7) asks for the first beat within 64 cycles plus
   the read latency of the report, which the start rule can exceed.
 * The start rule of the retransmit area rests on the rates of section 7.1

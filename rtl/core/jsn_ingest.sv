@@ -250,6 +250,8 @@ module jsn_ingest
   logic [       LenW-1:0] finalize_length;
   logic [      CsumW-1:0] csum_total;
   logic                   commit_take;
+  logic                   bresp_done;
+  logic                   bresp_failed;
   logic [    RecIdxW-1:0] response_index;
   logic [    RecIdxW-1:0] counted_index;
 
@@ -480,8 +482,6 @@ module jsn_ingest
   logic [   RecIdxW-1:0] schedule_index;
   logic [   RecIdxW-1:0] w_index;
   descriptor_t           descriptor;
-  logic                  bresp_done;
-  logic                  bresp_failed;
   logic                  bresp_stray;
   logic                  write_busy;
 
