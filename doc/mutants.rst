@@ -36,7 +36,10 @@ its place was taken by M39, the next datapath line of the register unit's
 draw (``draw.py regs --replace data``). Where a row's text now appears more
 than once, the runner takes the place nearest to the row's line number, which
 keeps M21 on the report FIFO's held-valid line. Row M23 followed its line into
-``jsn_retx_access.sv`` when the window module was split. The
+``jsn_retx_access.sv`` when the window module was split, row M01 into
+``jsn_ingest_write.sv`` and row M10 into ``jsn_dram_rd_reader.sv``. Row M09
+follows its line through the rename of the read engine's R beat from
+``r_q`` to ``r_i``. The
 port guard has no share of the 30, and its own deliberate test bugs
 (``make mutants-port_guard``) run outside CI.
 
@@ -89,9 +92,11 @@ M10  The reset value of the read engine's       Waived. ``out_aborted_q`` is rea
      output abort flag becomes 1.               ``out_valid_q`` is set, and every load that sets
                                                 ``out_valid_q`` also loads ``out_aborted_q``.
                                                 ``run.sh --pick M10`` reported a kill at
-                                                ``seed1`` by ``formal_dram_rd_order`` lines
-                                                only, the same lines that the tree without
-                                                the mutant prints, so it is no kill.
+                                                ``seed1`` by the
+                                                ``dram_rd_gap_free_90_reorder`` line only,
+                                                the same line (4 missing beats) that the
+                                                tree without the mutant prints, so it is no
+                                                kill.
 M17  ``<`` becomes ``<=`` in the path rate's    Equivalent. A level of zero gives zero bytes by
      whole-byte clamp.                          either branch. Proved by ``dv/mutants/prove.sh``.
 M25  The free-record search of the retransmit  Waived. The search then never takes record 0
