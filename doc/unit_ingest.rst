@@ -16,14 +16,17 @@ packet is committed to the buffer manager once the write response of its
 descriptor has returned, which with a single AXI ID means that every burst of
 the packet has its response.
 
-The unit is ``jsn_ingest`` with the staging buffer ``jsn_ingest_stage``
-below it, and has the datapath below. The numbers in brackets are
+The unit is ``jsn_ingest`` with the staging buffer ``jsn_ingest_stage`` and
+the AXI write master ``jsn_ingest_write`` below it. The write master holds
+the burst scheduler, the burst queue, the W register and the response
+tracker, and reads the packet records by index. The unit has the datapath
+below. The numbers in brackets are
 the cycles, counted from the cycle a beat is accepted, in which each step
 acts on it.
 
 .. code-block:: text
 
-   s_t*  --> classify (0) --+--> staging buffer (jsn_ingest_stage) --> w_o
+   s_t*  --> classify (0) --+--> push register (1) --> staging buffer --> w_o
                             |                                ^
                             |                                | descriptor beat
                             +--> checksum tree (1, 2) --> accumulator
@@ -144,12 +147,38 @@ from the first beat. Protocol errors are not checked inside a discarded
 transfer, so a disabled transfer is counted once, as disabled only. A
 transfer with several errors is counted once.
 
-The classification is combinational from the ingest ports to the staging
-RAM write enable, the checksum input register and the record writes, so the
-input delay of the ingest port counts against this path.
+The classification is combinational from the ingest ports to the push
+register in front of the staging buffer, the checksum input register and the
+record writes. The ports come from the ingest skid buffer in ``jsn_top``
+(interface specification, section 2.3), so no port input delay counts
+against these paths. The push register holds the beat, the index of its
+last byte and the push flag for one cycle, which keeps the classification
+off the RAM's bit mask, address and enable. The data and the index load with
+every accepted beat, so only the flag waits on the checks.
+
+``make synth-unit UNIT=jsn_ingest`` synthesizes the unit alone at full size,
+buffers it with ``repair_design`` in its floorplan and times it at the slow
+corner with the 4.0 ns port delays of ``syn/constraints.sdc``. The results
+are in the table below.
+
+================================ =========================================
+Item                             ``make synth-unit UNIT=jsn_ingest``
+================================ =========================================
+Cells                            82,120, of which 9,631 flops and 16 macros
+Area                             2,011,098 um2
+Worst setup slack, unbuffered    -6.67 ns
+Worst setup slack, buffered      +2.04 ns, no failing endpoint
+================================ =========================================
+
+The worst buffered path runs from the write master's schedule pointer
+through the record multiplexers and the burst scheduler's ready term to
+``active_o``, and the next ones end at the AW register. No path from
+``s_tkeep_i`` or ``w_ready_i`` is among the ten worst endpoints that the
+target lists.
 
 A beat that opens a packet takes the next free record, stores the stream and
-``time_i.tod`` of that cycle as the sample time, and raises the allocation
+``time_i.tod`` of that cycle as the sample time (in ``jsn_top`` the time of
+day of the beat's handshake at the port, carried by the ingest buffer), and raises the allocation
 request from the next cycle.
 
 4.2 Payload checksum
@@ -208,8 +237,10 @@ A beat's ``tkeep`` is contiguous from byte 0 once it has passed the
 classification, so only the index of its last byte is kept (6 bits, in flops
 indexed by beat). ``wstrb`` is rebuilt from it.
 
-A written beat reaches the head queue three cycles after it is accepted when
-it is odd or flushed. The burst scheduler still loads an AW only when every
+A written beat is pushed into the staging buffer one cycle after it is
+accepted and reaches the head queue four cycles after it is accepted when it
+is odd or flushed. The staging buffer's fill level counts a beat from its
+accept cycle, so the push register needs no room of its own. The burst scheduler still loads an AW only when every
 beat of the burst is staged, and the W stage loads a payload beat only when
 it is at the head, so W can wait up to three cycles for the staging buffer
 but never for the source.
@@ -353,7 +384,7 @@ The results below were measured by ``make test-ingest`` (seeds 1 to 3 with
    * - 8,192-byte segments, no backpressure, 26-cycle responses, beats
        accepted in 10,000 cycles after 6,000 cycles
      - 128/129 - 0.002 (0.99025) beats per cycle
-     - 0.99840 beats per cycle
+     - 0.99840 beats per cycle (also with 128 staged beats, seed 4)
    * - 8,192-byte segments, source valid 61% of cycles (about 20 Gb/s),
        26-cycle responses
      - No cycle with ``s_tready_o`` low
@@ -439,29 +470,30 @@ the cycle of a first beat, so no flop copies a free-running input.
 14 Assertions
 =============
 
-The concurrent assertions at the end of the module are listed in the table
+The concurrent assertions at the end of each module are listed in the table
 below. They are compiled out under ``SYNTHESIS``.
 
 ========================== ==================================================================
 Assertion                  Check
 ========================== ==================================================================
-``a_aw_stable``            AW valid and payload held until taken
-``a_w_stable``             W valid and payload held until taken
+``a_aw_stable``            Write master: AW valid and payload held until taken
+``a_w_stable``             Write master: W valid and payload held until taken
 ``a_alloc_stable``         Allocation request held until taken
 ``a_commit_stable``        Commit request held until taken
 ``a_stage_overflow``       No beat written into a full staging buffer
 ``a_stage_underflow``      No staging read while it is empty
 ``a_record_overflow``      No packet opened while all records are in use
-``a_burst_queue_overflow`` No burst loaded while the burst queue is full
+``a_burst_queue_overflow`` Write master: no burst loaded while the burst queue is full
 ``a_response_expected``    No allocation response without a request outstanding
 ``a_response_stream``      Allocation response is for the stream of the record it fills
 ``a_answer_expected``      Commit answer only with a commit outstanding, for its stream
 ``a_response_aligned``     Slot address is 64-byte aligned
-``a_outstanding_bound``    Outstanding bursts within 16 packets of at most 10 bursts
-``a_aw_len``               AWLEN at most 15
-``a_aw_boundary``          No burst crosses a 1 KB boundary
-``a_aw_id``                AWID is 0
-``a_bursts_per_packet``    Burst count of a packet does not wrap
+``a_outstanding_bound``    Write master: outstanding bursts within 16 packets of at most 10
+                           bursts
+``a_aw_len``               Write master: AWLEN at most 15
+``a_aw_boundary``          Write master: no burst crosses a 1 KB boundary
+``a_aw_id``                Write master: AWID is 0
+``a_bursts_per_packet``    Write master: burst count of a packet does not wrap
 ``a_segment_range``        SEGMENT writes are between 1 and 128
 ``a_active_inputs``        ``active_o`` is high with any input valid
 ``a_active_stage``         ``active_o`` is high while the staging buffer has work
