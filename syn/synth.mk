@@ -1,5 +1,5 @@
 # ==========================================================================
-# synth.mk : synthesis, slow-corner timing and netlist reset check
+# synth.mk : synthesis, slow-corner timing and gate-level simulation
 # ==========================================================================
 
 BUILD        ?= build
@@ -288,41 +288,203 @@ synth-unit:
 	@echo "synth-unit: paths in $(UNIT_WORK)/paths.rpt"
 
 # --------------------------------------------------------------------------
-# Gate-level reset check
+# Gate-level simulation
 # --------------------------------------------------------------------------
 
-GLS_WORK    := $(abspath $(BUILD)/gls)
-GLS_NETLIST ?= $(SYNTH_WORK)/results/ihp-sg13g2/jsn_top/base/1_2_yosys.v
+# GLS_SIZE=small (default) takes the netlist of make synth-small, whose top
+# is the wrapper jsn_synth_small, and GLS_SIZE=full that of make synth.
+GLS_SIZE    ?= small
+GLS_WORK     = $(abspath $(BUILD)/gls/$(GLS_SIZE))
+GLS_TOP      = $(if $(filter small,$(GLS_SIZE)),jsn_synth_small,jsn_top)
+GLS_NETLIST ?= $(SYNTH_WORK)/results/ihp-sg13g2/$(GLS_TOP)/base/1_2_yosys.v
 GLS_TIMEOUT ?= 7200
 CELL_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 SRAM_MODELS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+GLS_SRAM    := dv/gls/jsn_gls_sram.sv
+GLS_MEASURE := /usr/bin/time -f "%e %M"
 
-.PHONY: gls-reset
+.PHONY: gls-sram gls-reset gls-test
 
-# The netlist of make synth runs in Icarus from unknown values, with the
-# PDK's own cell and SRAM models read where they lie. Only the models of the
-# macros that the netlist instantiates are compiled.
-gls-reset:
-	@test -f "$(GLS_NETLIST)" || \
-	  { echo "FAIL gls_reset: no netlist $(GLS_NETLIST), run make synth first"; exit 1; }
-	@command -v iverilog >/dev/null || { echo "FAIL gls_reset: iverilog not on PATH"; exit 1; }
-	@mkdir -p $(GLS_WORK)
-	@set -o pipefail; \
-	macros=$$(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' $(GLS_NETLIST) | sort -u); \
-	models=""; \
-	for macro in $$macros; do \
-	  test -f $(SRAM_MODELS)/$$macro.v || { echo "FAIL gls_reset: no model for $$macro"; exit 1; }; \
-	  models="$$models $(SRAM_MODELS)/$$macro.v"; \
+# Fails unless the netlist exists and every macro in it has a model
+define GLS_NETLIST_CHECK
+@test -f "$(GLS_NETLIST)" || \
+  { echo "FAIL $(1): no netlist $(GLS_NETLIST), run make synth$(if $(filter small,$(GLS_SIZE)),-small)"; exit 1; }
+@for macro in $$(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' $(GLS_NETLIST) | sort -u); do \
+  grep -q "JSN_GLS_SRAM_[12]P($$macro," $(GLS_SRAM) || \
+    { echo "FAIL $(1): no model for $$macro in $(GLS_SRAM)"; exit 1; }; \
+done
+@mkdir -p $(GLS_WORK)
+endef
+
+# Prints the wall time and peak memory that GLS_MEASURE wrote to a file
+gls_usage = read -r seconds kilobytes < $(1); \
+  echo "$(2): $$seconds s, peak $$(( kilobytes / 1024 )) MB"
+
+# --------------------------------------------------------------------------
+# SRAM models against the PDK's behavioural cores, in Icarus and Verilator
+# --------------------------------------------------------------------------
+
+GLS_SRAM_FILES = $(GLS_SRAM) dv/gls/jsn_gls_sram_tb.sv \
+  $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
+  $(SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v
+
+gls-sram:
+	@mkdir -p $(BUILD)/gls/sram
+	@iverilog -g2012 -o $(BUILD)/gls/sram/sram.vvp -s jsn_gls_sram_tb $(GLS_SRAM_FILES) || \
+	  { echo "FAIL gls_sram: Icarus compile"; exit 1; }
+	@verilator --binary --timing -Wall --top-module jsn_gls_sram_tb -Mdir $(BUILD)/gls/sram/obj \
+	  $(GLS_SRAM_FILES) -Wno-fatal > $(BUILD)/gls/sram/verilator.log 2>&1 || \
+	  { echo "FAIL gls_sram: Verilator build, see $(BUILD)/gls/sram/verilator.log"; exit 1; }
+	@failed=0; \
+	for simulator in icarus verilator; do \
+	  case $$simulator in \
+	    icarus)    command="vvp -n $(BUILD)/gls/sram/sram.vvp";; \
+	    verilator) command="$(BUILD)/gls/sram/obj/Vjsn_gls_sram_tb";; \
+	  esac; \
+	  verdict=$$(timeout 600 $$command < /dev/null 2>&1 | grep -E "^(PASS|FAIL) gls_sram" | head -n 1); \
+	  [ -n "$$verdict" ] || verdict="FAIL gls_sram: no verdict"; \
+	  echo "$$verdict ($$simulator)"; \
+	  case "$$verdict" in PASS*) ;; *) failed=1;; esac; \
 	done; \
-	iverilog -g2012 -gno-specify -o $(GLS_WORK)/gls_reset.vvp -s gls_reset_tb \
-	  $(GLS_NETLIST) $(CELL_MODELS)/sg13g2_stdcell.v $(CELL_MODELS)/sg13g2_udp.v $$models \
-	  $(SRAM_MODELS)/RM_IHPSG13_1P_core_behavioral_bm_bist.v \
-	  $(SRAM_MODELS)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v \
-	  syn/gls_reset_tb.sv > $(GLS_WORK)/compile.log 2>&1 || \
-	  { echo "FAIL gls_reset: compile, see $(GLS_WORK)/compile.log"; exit 1; }; \
-	timeout $(GLS_TIMEOUT) vvp -n $(GLS_WORK)/gls_reset.vvp > $(GLS_WORK)/gls_reset.log 2>&1 < /dev/null; \
+	[ $$failed -eq 0 ]
+
+# --------------------------------------------------------------------------
+# Reset from unknown state, in Icarus
+# --------------------------------------------------------------------------
+
+# The netlist runs from unknown values with the PDK's cell models, read
+# where they lie, and the project's SRAM models.
+gls-reset:
+	$(call GLS_NETLIST_CHECK,gls_reset)
+	@command -v iverilog >/dev/null || { echo "FAIL gls_reset: iverilog not on PATH"; exit 1; }
+	@$(GLS_MEASURE) -o $(GLS_WORK)/reset_compile.usage \
+	  iverilog -g2012 -gno-specify -o $(GLS_WORK)/gls_reset.vvp -s gls_reset_tb \
+	  -DJSN_GLS_TOP=$(GLS_TOP) \
+	  $(GLS_NETLIST) $(CELL_MODELS)/sg13g2_stdcell.v $(CELL_MODELS)/sg13g2_udp.v $(GLS_SRAM) \
+	  syn/gls_reset_tb.sv > $(GLS_WORK)/reset_compile.log 2>&1 || \
+	  { echo "FAIL gls_reset: compile, see $(GLS_WORK)/reset_compile.log"; exit 1; }
+	@$(call gls_usage,$(GLS_WORK)/reset_compile.usage,gls-reset compile)
+	@$(GLS_MEASURE) -o $(GLS_WORK)/reset_run.usage timeout $(GLS_TIMEOUT) \
+	  vvp -n $(GLS_WORK)/gls_reset.vvp > $(GLS_WORK)/gls_reset.log 2>&1 < /dev/null; \
+	$(call gls_usage,$(GLS_WORK)/reset_run.usage,gls-reset run); \
 	grep "^FIRST" $(GLS_WORK)/gls_reset.log; \
 	verdict=$$(grep -E "^(PASS|FAIL) gls_reset" $(GLS_WORK)/gls_reset.log | head -n 1); \
 	[ -n "$$verdict" ] || verdict="FAIL gls_reset: no verdict, see $(GLS_WORK)/gls_reset.log"; \
 	echo "$$verdict"; \
 	case "$$verdict" in PASS*) ;; *) exit 1;; esac
+
+# --------------------------------------------------------------------------
+# One top-level test on the netlist, in Verilator
+# --------------------------------------------------------------------------
+
+# dv/top/tb_top.sv is built with JSN_GLS, which puts the netlist behind
+# dv/gls/jsn_gls_top.sv in place of jsn_top. The coverage binds reach
+# inside jsn_top and are left out. GLS_CASE names the test, with its seed
+# from the test list, and the pcap check reads its frames.
+GLS_CASE     ?= depart_basic
+GLS_ARGS     ?=
+GLS_CPP_OPT  ?= -O1
+GLS_SIM       = $(GLS_WORK)/obj/Vtb_top
+GLS_CELLS     = $(GLS_WORK)/sg13g2_stdcell_verilator.v
+GLS_DV_FILES := $(filter-out dv/top/jsn_tb_cover.sv,$(TOP_DV_FILES))
+
+$(GLS_CELLS): dv/gls/verilator_cells.py
+	@mkdir -p $(dir $@)
+	$(PYTHON) dv/gls/verilator_cells.py $(CELL_MODELS)/sg13g2_stdcell.v $@
+
+$(GLS_SIM): $(wildcard $(GLS_NETLIST)) $(GLS_CELLS) $(GLS_SRAM) dv/gls/jsn_gls_top.sv $(GLS_DV_FILES) \
+    $(wildcard dv/top/tests/*.svh)
+	$(call GLS_NETLIST_CHECK,gls_test)
+	@echo "gls-test: Verilator build of $(GLS_NETLIST), log in $(GLS_WORK)/build.log"
+	@$(GLS_MEASURE) -o $(GLS_WORK)/build.usage \
+	  verilator --binary --timing --assert -j $(NPROC) --top-module tb_top \
+	  -MAKEFLAGS OPT_FAST=$(GLS_CPP_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
+	  --output-split 20000 --output-split-cfuncs 2000 \
+	  -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+	  +define+JSN_GLS +define+JSN_GLS_NETLIST=$(GLS_TOP) --timescale 1ns/1ps -Mdir $(GLS_WORK)/obj \
+	  rtl/core/jsn_pkg.sv $(GLS_CELLS) $(CELL_MODELS)/sg13g2_udp.v $(GLS_SRAM) $(GLS_NETLIST) \
+	  dv/gls/jsn_gls_top.sv +incdir+dv/top $(GLS_DV_FILES) > $(GLS_WORK)/build.log 2>&1 || \
+	  { echo "FAIL gls_test: Verilator build, see $(GLS_WORK)/build.log"; exit 1; }
+	@$(call gls_usage,$(GLS_WORK)/build.usage,gls-test build)
+
+gls-test: $(GLS_SIM)
+	@mkdir -p $(GLS_WORK)/logs $(GLS_WORK)/pcap
+	@rm -f $(GLS_WORK)/pcap/*.pcap $(GLS_WORK)/pcap/*.expect
+	@name=$(GLS_CASE); log=$(GLS_WORK)/logs/$$name.log; \
+	seed=$$(sed 's/#.*//' $(TOP_LIST) | awk -v name=$$name '$$1 == name {print $$2}'); \
+	[ -n "$$seed" ] || { echo "FAIL gls_test: $$name is not in $(TOP_LIST)"; exit 1; }; \
+	args=$$(sed 's/#.*//' $(TOP_LIST) | awk -v name=$$name '$$1 == name {$$1 = ""; $$2 = ""; print}'); \
+	$(GLS_MEASURE) -o $(GLS_WORK)/logs/$$name.usage timeout $(GLS_TIMEOUT) $(GLS_SIM) \
+	  +TEST=$$name +SEED=$$seed +PCAP_DIR=$(GLS_WORK)/pcap $$args $(GLS_ARGS) > $$log 2>&1 < /dev/null; \
+	$(call gls_usage,$(GLS_WORK)/logs/$$name.usage,gls-test run of $$name); \
+	verdict=$$(grep -E "^(PASS|FAIL) $$name" $$log | head -n 1); \
+	[ -n "$$verdict" ] || verdict="FAIL $$name: no verdict, see $$log"; \
+	echo "$$verdict (gate level)"; \
+	log=$(GLS_WORK)/logs/pcap_check.log; \
+	timeout $(TOP_TIMEOUT) $(PCAP_PYTHON) dv/top/check_pcap.py $(GLS_WORK)/pcap > $$log 2>&1 < /dev/null; \
+	pcap=$$(grep -E "^(PASS|FAIL) pcap_check" $$log | head -n 1); \
+	[ -n "$$pcap" ] || pcap="FAIL pcap_check: no verdict, see $$log"; \
+	grep "^NOTE" $$log; \
+	echo "$$pcap (gate level)"; \
+	case "$$verdict" in PASS*) ;; *) exit 1;; esac; \
+	case "$$pcap" in PASS*) ;; *) exit 1;; esac
+
+# --------------------------------------------------------------------------
+# Power of the routed units from replayed activity
+# --------------------------------------------------------------------------
+
+# The RTL testbench is built once more with dv/gls/jsn_power_trace.sv,
+# which records the inputs of jsn_top and of the routed units at every
+# clock edge. make power-trace runs the throughput test (full load) and
+# idle_gates, whose idle window has the streams enabled without traffic or
+# reports. Each unit's routed netlist then replays its trace in Icarus,
+# dumps a VCD over a window of each run, and OpenSTA reports its power from
+# the VCD and the routed parasitics.
+POWER_WORK    = $(abspath $(BUILD)/power)
+POWER_SIM     = $(POWER_WORK)/obj/Vtb_top
+POWER_RUNS   := full:measure_throughput:20 idle:idle_gates:0
+PNR_RESULTS  ?= /work/pnr_build/pnr
+POWER_UNITS  ?= jsn_count_merge jsn_timebase
+POWER_WINDOW ?= 4096
+
+.PHONY: power-trace power
+
+$(POWER_SIM): $(TOP_FILELIST) $(TOP_RTL) $(TOP_DV_FILES) dv/gls/jsn_power_trace.sv \
+    $(wildcard dv/top/tests/*.svh)
+	@mkdir -p $(POWER_WORK)/obj
+	@$(GLS_MEASURE) -o $(POWER_WORK)/build.usage \
+	  verilator --binary --timing -Wall --assert -j $(NPROC) --top-module tb_top $(TOP_OPT) \
+	  --timescale 1ns/1ps -Mdir $(POWER_WORK)/obj $(TOP_WAIVERS) -f $(TOP_FILELIST) +incdir+dv/top \
+	  $(TOP_DV_FILES) dv/gls/jsn_power_trace.sv > $(POWER_WORK)/build.log 2>&1 || \
+	  { echo "FAIL power_trace: Verilator build, see $(POWER_WORK)/build.log"; exit 1; }
+	@$(call gls_usage,$(POWER_WORK)/build.usage,power-trace build)
+
+# A run that fails leaves no trace to replay, so it fails the target.
+power-trace: $(POWER_SIM)
+	@failed=0; \
+	for run in $(POWER_RUNS); do \
+	  load=$${run%%:*}; rest=$${run#*:}; name=$${rest%%:*}; seed=$${rest#*:}; \
+	  [ "$$seed" != 0 ] || seed=$$(sed 's/#.*//' $(TOP_LIST) | awk -v name=$$name '$$1 == name {print $$2}'); \
+	  folder=$(POWER_WORK)/$$load; rm -rf $$folder; mkdir -p $$folder/pcap; \
+	  timeout $(TOP_TIMEOUT) $(POWER_SIM) +TEST=$$name +SEED=$${seed:-1} +PCAP_DIR=$$folder/pcap \
+	    +POWER_TRACE=$$folder +WATCHDOG=4000000 > $$folder/$$name.log 2>&1 < /dev/null; \
+	  verdict=$$(grep -E "^(PASS|FAIL) $$name" $$folder/$$name.log | head -n 1); \
+	  [ -n "$$verdict" ] || verdict="FAIL $$name: no verdict, see $$folder/$$name.log"; \
+	  echo "$$verdict ($$load load trace)"; \
+	  case "$$verdict" in PASS*) ;; *) failed=1;; esac; \
+	done; \
+	[ $$failed -eq 0 ]
+
+# Power at the typical corner (1.20 V, 25 C). A unit without a routed
+# layout under PNR_RESULTS is printed as not measured and fails the target.
+POWER_LIBERTY = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib \
+  $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_bm_bist_typ_1p20V_25C.lib)
+
+power:
+	@command -v sta >/dev/null || { echo "FAIL power: sta (OpenSTA) not on PATH"; exit 1; }
+	@test -d $(POWER_WORK)/full && test -d $(POWER_WORK)/idle || \
+	  { echo "FAIL power: no traces in $(POWER_WORK), run make power-trace"; exit 1; }
+	@set -o pipefail; $(PYTHON) dv/gls/power_replay.py --traces $(POWER_WORK) --pnr $(PNR_RESULTS) \
+	  --work $(POWER_WORK)/units --window $(POWER_WINDOW) --liberty $(POWER_LIBERTY) \
+	  --models $(CELL_MODELS)/sg13g2_stdcell.v $(CELL_MODELS)/sg13g2_udp.v $(abspath $(GLS_SRAM)) \
+	  --units $(POWER_UNITS) | tee $(POWER_WORK)/units.txt

@@ -146,6 +146,11 @@ module tb_top;
   logic                pslverr;
   logic                irq;
 
+  // make gls-test builds the synthesized netlist behind a wrapper with the
+  // same ports
+`ifdef JSN_GLS
+  jsn_gls_top u_dut (
+`else
   jsn_top #(
 `ifdef JSN_TB_FULL
       .Cfg(jsn_pkg::JsnCfgFull)
@@ -153,6 +158,7 @@ module tb_top;
       .Cfg(jsn_pkg::JsnCfgSmall)
 `endif
   ) u_dut (
+`endif
       .clk            (clk),
       .por_n          (por_n),
       .rst_n          (rst_n),

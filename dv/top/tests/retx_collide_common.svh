@@ -25,6 +25,9 @@ retx_port_event_t port_acks      [$];
 retx_port_event_t port_events    [$];
 bit               port_check_shown;
 
+// The netlist has no struct ports inside, so the gate-level build leaves
+// the monitor out and the collision tests do not run there.
+`ifndef JSN_GLS
 initial begin
   retx_port_event_t entry;
   port_check_shown = 1'b0;
@@ -99,6 +102,7 @@ initial begin
     end
   end
 end
+`endif
 
 function automatic void clear_port_events();
   port_reports.delete();
