@@ -208,34 +208,47 @@ jsn_dram_rd          Not reached, floorplan not tried
 jsn_pacer            Not reached, floorplan not tried
 ==================== ===============================================================
 
-7 Netlist reset check
-=====================
+7 Gate-level simulation
+=======================
 
-``make gls-reset`` compiles the netlist of ``make synth`` in Icarus with the
-PDK's cell models and the PDK's models of the SRAM macros that the netlist
-instantiates, all read from the PDK where they lie, and runs
-``syn/gls_reset_tb.sv``. The testbench starts every register at an unknown
-value, holds ``por_n`` and ``rst_n`` low for 32 cycles each with every input
-idle, and then checks for 200 cycles that every control output is known
-(``s_ingest_tready``, every AXI VALID and READY, both egress VALIDs, both
-report READYs, ``pready``, ``pslverr`` and ``irq``). It prints
-``PASS gls_reset`` or ``FAIL gls_reset``, and a missing netlist, a compile
-error or a run without a verdict fails the target.
-
-The target has been run only on two hand-written stand-ins for the netlist,
-each with one library register and one SRAM macro model. The stand-in whose
-outputs come from the reset register passed, and the stand-in that drives
-``irq`` from the macro's unread output failed, as it should. It has not been
-run on a netlist of ``make synth``, and the top-level test on the netlist has
-not been written.
+The gate-level targets run on the netlists of synthesis and are described
+in ``doc/synthesis.rst``, section 9.
 
 8 Power
 =======
 
-Idle and full-load power have not been measured. ``jsn_timebase`` is routed,
-but no gate-level activity has been recorded, and OpenSTA's
-``report_power`` has not been run with activity on any unit. Every unit
-counts as not measured.
+Power is measured unit by unit on the routed layouts, because the design
+is laid out unit by unit and each routed unit is flattened. The activity of
+a unit comes from the top-level testbench. ``make power-trace`` builds the
+RTL testbench once more with ``dv/gls/jsn_power_trace.sv``, which is bound
+into ``jsn_top`` and into each routed unit and writes the values at its
+inputs at every clock edge. It runs ``measure_throughput`` for full load and
+``idle_gates`` for idle, whose idle window has the streams enabled without
+traffic, reports or APB accesses.
+
+``make power`` (``dv/gls/power_replay.py``) then replays each unit's trace
+into its routed netlist (``6_final.v``) in Icarus from the first cycle, so
+that the reset is replayed too, and dumps a VCD of the netlist over a window
+of 4,096 cycles (``POWER_WINDOW``). The windows are chosen from the trace of
+``jsn_top``, as listed in the table below.
+
+======== ====================== ===================================================
+Load     Test                   Window
+======== ====================== ===================================================
+Full     ``measure_throughput`` Centred in the span in which either egress port sends
+Idle     ``idle_gates``         Ends 1,000 cycles before the end of the longest run
+                                without APB access, ingest, report, egress or AXI
+                                request
+======== ====================== ===================================================
+
+OpenSTA reads the unit's netlist, SDC and SPEF of the routed layout, the
+typical-corner Liberty files (1.20 V, 25 C) of the cells and macros, and
+the VCD (``read_vcd``), and ``report_power`` gives the total of each unit
+and load. The routed layouts are read from ``PNR_RESULTS``. A unit without a
+routed layout, a trace or a power report is printed as not measured and
+fails the target, and it never counts as zero. The traces are taken from the
+RTL, so the replay sees the same inputs as the netlist would at every clock
+edge but not the glitches of the logic that drives them.
 
 9 Known issues
 ==============

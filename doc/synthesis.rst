@@ -322,3 +322,63 @@ Standard cells           444,665 um2                     691,536 um2
 Unit total               2,177,464 um2                   1,499,362 um2
 Buffer depth             32 beats (2 KB)                 128 beats (8 KB)
 ======================== =============================== ==============================
+
+9 Gate-level simulation
+=======================
+
+The netlist of ``make synth-small`` (``JsnCfgSmall`` under
+``jsn_synth_small``) is simulated with the PDK's standard cell models and
+the project's models of the SRAM macros. ``GLS_SIZE=full`` takes the netlist
+of ``make synth`` instead. The targets are listed in the table below. Each
+prints the wall time and the peak memory of its build and run.
+
+============== ============== ==========================================================
+Target         Simulator      Content
+============== ============== ==========================================================
+``gls-sram``   Icarus and     SRAM models against the PDK's behavioural cores
+               Verilator
+``gls-reset``  Icarus         Reset from unknown state (``syn/gls_reset_tb.sv``)
+``gls-test``   Verilator      One top-level test on the netlist (``GLS_CASE``), with
+                              its pcap check
+============== ============== ==========================================================
+
+9.1 SRAM models
+---------------
+
+``dv/gls/jsn_gls_sram.sv`` holds one module for each macro shape with a bit
+mask, under the macro's library name and with its ports, on two port models
+(``jsn_gls_sram_1p`` and ``jsn_gls_sram_2p``). The behaviour is listed in
+the table below. The models run in Icarus and Verilator.
+
+========================== ==================================================
+Case                       Behaviour
+========================== ==================================================
+Read (``MEN``, ``REN``)    ``DOUT`` gives the word at the rising edge, one cycle after the address, and holds until the next read
+Write (``MEN``, ``WEN``)   Bits with ``BM`` set take ``DIN``. With ``REN`` also high, ``DOUT`` gives the written word.
+Unwritten word             Unknown in Icarus
+Unknown enable or address  In Icarus, ``DOUT`` becomes unknown, and so does the word written (every word when the address is unknown)
+``BIST_EN`` not low        Treated as an unknown enable, because BIST mode is not modelled
+Read and write of one word Old data on the read port. The macro leaves it undefined, and ``jsn_ram_1r1w`` asserts that it never occurs.
+========================== ==================================================
+
+``make gls-sram`` drives a 256 x 64 single-port model and a 256 x 32
+two-port model, written on port A and read on port B as ``jsn_ram_1r1w``
+does, with 20,000 cycles of random accesses on 24 words, and compares their
+outputs with the PDK's behavioural cores cycle by cycle. Both simulators
+pass, and Icarus read unknown data from unwritten words 115 times, as the
+cores did.
+
+9.2 Reset from unknown state
+----------------------------
+
+``make gls-reset`` compiles the netlist in Icarus (``-gno-specify``) with
+the PDK's cell models, read where they lie, and ``dv/gls/jsn_gls_sram.sv``,
+and runs ``syn/gls_reset_tb.sv``. Every register starts unknown. ``por_n``
+and then ``rst_n`` are held low for 32 cycles each with every input idle.
+While the engine is still in reset, ``pready`` must be high and ``pslverr``
+and ``irq`` low. The first cycle after the engine leaves reset starts an APB
+read of ``ID``, which must return ``0x4A530100`` without an error. From the
+release of ``rst_n`` the testbench checks for 200 cycles that every control
+output is known: ``s_ingest_tready``, every AXI VALID and READY, both egress
+VALIDs, both report READYs, ``pready``, ``pslverr`` and ``irq``. An unknown
+output is printed by name with the first cycle at which it was unknown.

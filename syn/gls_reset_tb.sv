@@ -16,6 +16,9 @@ module gls_reset_tb;
   localparam int  RunCycles   = 200;
   localparam int  ApbTimeout  = 64;
 
+  // The engine leaves reset on the third edge after rst_n rises
+  localparam int  EngineReleaseEdges = 3;
+
   // ID register, from the register map
   localparam logic [31:0] IdValue = 32'h4A53_0100;
 
@@ -172,7 +175,7 @@ module gls_reset_tb;
   endtask
 
   // ========================================================================
-  // Reset from unknown state, then an ID read in the first cycle after it
+  // Reset from unknown state, then an ID read as the engine leaves reset
   // ========================================================================
 
   initial begin
@@ -186,14 +189,26 @@ module gls_reset_tb;
     repeat (ResetCycles) @(posedge clk);
     #1 rst_n = 1'b1;
 
+    // The engine is still in reset up to the third edge, with pready high
+    for (cycle = 0; cycle < EngineReleaseEdges; cycle = cycle + 1) begin
+      @(posedge clk);
+      #1;
+      sample(cycle);
+      if (cycle < EngineReleaseEdges - 1 && (pready !== 1'b1 || pslverr !== 1'b0 || irq !== 1'b0)) begin
+        $display("FIRST engine reset: pready %b pslverr %b irq %b, expected 1, 0 and 0", pready,
+                 pslverr, irq);
+        failures = failures + 1;
+      end
+    end
+
     psel = 1'b1;
     paddr = {Wide{1'b0}};
     @(posedge clk);
     #1;
-    sample(0);
+    sample(cycle);
+    cycle = cycle + 1;
     penable = 1'b1;
     #1;
-    cycle = 1;
     while (pready !== 1'b1 && cycle < ApbTimeout) begin
       @(posedge clk);
       #1;

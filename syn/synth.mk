@@ -383,7 +383,7 @@ gls-reset:
 # from the test list, and the pcap check reads its frames.
 GLS_CASE     ?= depart_basic
 GLS_ARGS     ?=
-GLS_CPP_OPT  ?= -O1
+GLS_CPP_OPT  ?= -O0
 GLS_SIM       = $(GLS_WORK)/obj/Vtb_top
 GLS_CELLS     = $(GLS_WORK)/sg13g2_stdcell_verilator.v
 GLS_DV_FILES := $(filter-out dv/top/jsn_tb_cover.sv,$(TOP_DV_FILES))
