@@ -382,3 +382,19 @@ release of ``rst_n`` the testbench checks for 200 cycles that every control
 output is known: ``s_ingest_tready``, every AXI VALID and READY, both egress
 VALIDs, both report READYs, ``pready``, ``pslverr`` and ``irq``. An unknown
 output is printed by name with the first cycle at which it was unknown.
+
+``make gls-reset`` passes on the netlist of ``make synth-small`` of commit
+19e4599 (647,177 cells, 223 macros). Every control output was known in each
+of the 200 cycles, and ``ID`` read back ``0x4A530100``. The figures of the
+run are listed in the table below.
+
+=========================== ============= =============
+Step                        Wall time     Peak memory
+=========================== ============= =============
+Icarus compile              62 s          6.5 GB
+Run (264 cycles)            56 s          2.3 GB
+=========================== ============= =============
+
+The check reads the control outputs at the pins only. A register that stays
+unknown behind an output which a known signal masks is not reported, and
+the data outputs are not checked.
