@@ -250,6 +250,14 @@ fails the target, and it never counts as zero. The traces are taken from the
 RTL, so the replay sees the same inputs as the netlist would at every clock
 edge but not the glitches of the logic that drives them.
 
+The trace is sampled on the unit's own clock. This is exact for the units
+on the free-running clock (``jsn_timebase``, ``jsn_count_merge``,
+``jsn_regs`` and ``jsn_port_guard``), and only ``jsn_timebase`` and
+``jsn_count_merge`` have a bind so far. A unit behind a clock gate needs
+the edges that its gate passes recorded on the free-running clock and
+replayed on a gated clock, which has not been written, because the idle
+power of such a unit is mostly that of its gated clock.
+
 9 Known issues
 ==============
 
