@@ -398,3 +398,31 @@ Run (264 cycles)            56 s          2.3 GB
 The check reads the control outputs at the pins only. A register that stays
 unknown behind an output which a known signal masks is not reported, and
 the data outputs are not checked.
+
+9.3 Top-level test on the netlist
+---------------------------------
+
+``make gls-test`` builds ``dv/top/tb_top.sv`` with Verilator and the define
+``JSN_GLS``, under which the testbench instantiates
+``dv/gls/jsn_gls_top.sv`` in place of ``jsn_top``. The wrapper has the ports
+of ``jsn_top`` and holds the netlist's top module (``jsn_synth_small``, or
+``jsn_top`` for ``GLS_SIZE=full``). The RTL build does not read the define
+and is unchanged. The gate-level build leaves out the coverage binds of
+``dv/top/jsn_tb_cover.sv``, which reach inside ``jsn_top``, and the port
+monitor of the retransmit collision tests, which reads the struct ports of
+``jsn_retx``, so those tests do not run on the netlist. The power probes
+find no RAM wrapper or clock gate by name in the netlist and stay unbound,
+so ``idle_gates`` does not run there either.
+
+Verilator ignores specify blocks, which leaves the delayed pins of the PDK's
+register models undriven. ``dv/gls/verilator_cells.py`` therefore writes a
+copy of the cell models into the build folder with the specify blocks
+removed and each delayed pin tied to its pin, as Icarus does with
+``-gno-specify``. The primitives of ``sg13g2_udp.v`` are read unchanged.
+Verilator simulates two states, so the gate-level test checks function and
+not reset from unknown values, which ``make gls-reset`` covers.
+
+``GLS_CASE`` names the test (``depart_basic`` by default), which runs with
+its seed from ``dv/tests/cases/top_tests.txt`` and is followed by the pcap
+check over its frames. The C++ is compiled with ``-O0`` (``GLS_CPP_OPT``)
+to bound the compile time.
