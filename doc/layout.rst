@@ -258,6 +258,25 @@ the edges that its gate passes recorded on the free-running clock and
 replayed on a gated clock, which has not been written, because the idle
 power of such a unit is mostly that of its gated clock.
 
+Idle and full-load power have not been measured in this release. ``make
+power-trace`` was not run, because the machine's build slots were taken,
+so no unit has traces. The replay and the OpenSTA step of ``make power``
+were run on hand-made random traces of ``jsn_count_merge`` only, to check
+the flow (974 pins annotated from the VCD), and those figures are not
+results. Every unit is therefore not measured, as listed in the table
+below.
+
+==================== ====================================================
+Unit                 State
+==================== ====================================================
+jsn_count_merge      Routed, bind written, no trace recorded
+jsn_timebase         Bind written, no routed layout under ``PNR_RESULTS`` when this was written
+jsn_report_fifo      Being laid out, behind a clock gate (see above)
+jsn_report_rx        Being laid out, behind a clock gate
+jsn_port_guard       Being laid out, no bind yet
+Every other unit     Not laid out (section 6)
+==================== ====================================================
+
 9 Known issues
 ==============
 
