@@ -426,3 +426,14 @@ not reset from unknown values, which ``make gls-reset`` covers.
 its seed from ``dv/tests/cases/top_tests.txt`` and is followed by the pcap
 check over its frames. The C++ is compiled with ``-O0`` (``GLS_CPP_OPT``)
 to bound the compile time.
+
+The converted cell models were checked by hand on the routed netlist of
+``jsn_count_merge``. 3,000 cycles of random inputs gave the same outputs in
+Verilator with the converted models and in Icarus with the PDK's models,
+and both matched a model of the unit's merge rule written for the check.
+
+``make gls-test`` has not completed on the reduced netlist. Its Verilator
+build started late in the session because the build slots were taken, and
+after 20 minutes Verilator was still converting the netlist (6.6 GB peak,
+no C++ written yet). No run time of ``depart_basic`` on the netlist is
+therefore known.
