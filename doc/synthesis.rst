@@ -433,7 +433,8 @@ Verilator with the converted models and in Icarus with the PDK's models,
 and both matched a model of the unit's merge rule written for the check.
 
 ``make gls-test`` has not completed on the reduced netlist. Its Verilator
-build started late in the session because the build slots were taken, and
-after 20 minutes Verilator was still converting the netlist (6.6 GB peak,
-no C++ written yet). No run time of ``depart_basic`` on the netlist is
-therefore known.
+build waited for a build slot and was then stopped after 39 minutes of
+Verilator time, still converting the netlist before any C++ was written,
+with a peak of 6.6 GB. The C++ compile and the run would not have ended in
+the time left, so no run time of ``depart_basic`` on the netlist is known.
+A build of this size needs a machine slot for several hours.
