@@ -437,4 +437,4 @@ build waited for a build slot and was then stopped after 39 minutes of
 Verilator time, still converting the netlist before any C++ was written,
 with a peak of 6.6 GB. The C++ compile and the run would not have ended in
 the time left, so no run time of ``depart_basic`` on the netlist is known.
-A build of this size needs a machine slot for several hours.
+How long the whole build takes is not known.
