@@ -322,3 +322,119 @@ Standard cells           444,665 um2                     691,536 um2
 Unit total               2,177,464 um2                   1,499,362 um2
 Buffer depth             32 beats (2 KB)                 128 beats (8 KB)
 ======================== =============================== ==============================
+
+9 Gate-level simulation
+=======================
+
+The netlist of ``make synth-small`` (``JsnCfgSmall`` under
+``jsn_synth_small``) is simulated with the PDK's standard cell models and
+the project's models of the SRAM macros. ``GLS_SIZE=full`` takes the netlist
+of ``make synth`` instead. The targets are listed in the table below. Each
+prints the wall time and the peak memory of its build and run.
+
+============== ============== ==========================================================
+Target         Simulator      Content
+============== ============== ==========================================================
+``gls-sram``   Icarus and     SRAM models against the PDK's behavioural cores
+               Verilator
+``gls-reset``  Icarus         Reset from unknown state (``syn/gls_reset_tb.sv``)
+``gls-test``   Verilator      One top-level test on the netlist (``GLS_CASE``), with
+                              its pcap check
+============== ============== ==========================================================
+
+9.1 SRAM models
+---------------
+
+``dv/gls/jsn_gls_sram.sv`` holds one module for each macro shape with a bit
+mask, under the macro's library name and with its ports, on two port models
+(``jsn_gls_sram_1p`` and ``jsn_gls_sram_2p``). The behaviour is listed in
+the table below. The models run in Icarus and Verilator.
+
+========================== ==================================================
+Case                       Behaviour
+========================== ==================================================
+Read (``MEN``, ``REN``)    ``DOUT`` gives the word at the rising edge, one cycle after the address, and holds until the next read
+Write (``MEN``, ``WEN``)   Bits with ``BM`` set take ``DIN``. With ``REN`` also high, ``DOUT`` gives the written word.
+Unwritten word             Unknown in Icarus
+Unknown enable or address  In Icarus, ``DOUT`` becomes unknown, and so does the word written (every word when the address is unknown)
+``BIST_EN`` not low        Treated as an unknown enable, because BIST mode is not modelled
+Read and write of one word Old data on the read port. The macro leaves it undefined, and ``jsn_ram_1r1w`` asserts that it never occurs.
+========================== ==================================================
+
+``make gls-sram`` drives a 256 x 64 single-port model and a 256 x 32
+two-port model, written on port A and read on port B as ``jsn_ram_1r1w``
+does, with 20,000 cycles of random accesses on 24 words, and compares their
+outputs with the PDK's behavioural cores cycle by cycle. Both simulators
+pass, and Icarus read unknown data from unwritten words 115 times, as the
+cores did.
+
+9.2 Reset from unknown state
+----------------------------
+
+``make gls-reset`` compiles the netlist in Icarus (``-gno-specify``) with
+the PDK's cell models, read where they lie, and ``dv/gls/jsn_gls_sram.sv``,
+and runs ``syn/gls_reset_tb.sv``. Every register starts unknown. ``por_n``
+and then ``rst_n`` are held low for 32 cycles each with every input idle.
+While the engine is still in reset, ``pready`` must be high and ``pslverr``
+and ``irq`` low. The first cycle after the engine leaves reset starts an APB
+read of ``ID``, which must return ``0x4A530100`` without an error. From the
+release of ``rst_n`` the testbench checks for 200 cycles that every control
+output is known: ``s_ingest_tready``, every AXI VALID and READY, both egress
+VALIDs, both report READYs, ``pready``, ``pslverr`` and ``irq``. An unknown
+output is printed by name with the first cycle at which it was unknown.
+
+``make gls-reset`` passes on the netlist of ``make synth-small`` of commit
+19e4599 (647,177 cells, 223 macros). Every control output was known in each
+of the 200 cycles, and ``ID`` read back ``0x4A530100``. The figures of the
+run are listed in the table below.
+
+=========================== ============= =============
+Step                        Wall time     Peak memory
+=========================== ============= =============
+Icarus compile              62 s          6.5 GB
+Run (264 cycles)            56 s          2.3 GB
+=========================== ============= =============
+
+The check reads the control outputs at the pins only. A register that stays
+unknown behind an output which a known signal masks is not reported, and
+the data outputs are not checked.
+
+9.3 Top-level test on the netlist
+---------------------------------
+
+``make gls-test`` builds ``dv/top/tb_top.sv`` with Verilator and the define
+``JSN_GLS``, under which the testbench instantiates
+``dv/gls/jsn_gls_top.sv`` in place of ``jsn_top``. The wrapper has the ports
+of ``jsn_top`` and holds the netlist's top module (``jsn_synth_small``, or
+``jsn_top`` for ``GLS_SIZE=full``). The RTL build does not read the define
+and is unchanged. The gate-level build leaves out the coverage binds of
+``dv/top/jsn_tb_cover.sv``, which reach inside ``jsn_top``, and the port
+monitor of the retransmit collision tests, which reads the struct ports of
+``jsn_retx``, so those tests do not run on the netlist. The power probes
+find no RAM wrapper or clock gate by name in the netlist and stay unbound,
+so ``idle_gates`` does not run there either.
+
+Verilator ignores specify blocks, which leaves the delayed pins of the PDK's
+register models undriven. ``dv/gls/verilator_cells.py`` therefore writes a
+copy of the cell models into the build folder with the specify blocks
+removed and each delayed pin tied to its pin, as Icarus does with
+``-gno-specify``. The primitives of ``sg13g2_udp.v`` are read unchanged.
+Verilator simulates two states, so the gate-level test checks function and
+not reset from unknown values, which ``make gls-reset`` covers.
+
+``GLS_CASE`` names the test (``depart_basic`` by default), which runs with
+its seed from ``dv/tests/cases/top_tests.txt`` and is followed by the pcap
+check over its frames. The C++ is compiled with ``-O0`` (``GLS_CPP_OPT``)
+to bound the compile time.
+
+The converted cell models were checked by hand on the routed netlist of
+``jsn_count_merge``. 3,000 cycles of random inputs gave the same outputs in
+Verilator with the converted models and in Icarus with the PDK's models,
+and both matched a model of the unit's merge rule written for the check.
+
+``make gls-test`` has not completed on the reduced netlist. Its Verilator
+build waited for a build slot and was then stopped after 39 minutes of
+Verilator time, still converting the netlist before any C++ was written,
+with a peak of 6.6 GB. The C++ compile and the run would not have ended in
+the time left, so no run time of ``depart_basic`` on the netlist is known.
+How long the whole build takes is not known.
