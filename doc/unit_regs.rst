@@ -20,7 +20,7 @@ The register unit is split into four modules, as shown below.
 .. code-block:: text
 
    APB --> setup decode --> access sequencer --+--> jsn_regs_global (global registers)
-                                               +--> jsn_regs_path (path registers, RATE_NOW, SRTT)
+                                               +--> jsn_regs_path (path copy RAM, RATE_NOW, SRTT)
                                                +--> jsn_regs_events (events, counters, interrupt)
                                                +--> stream copy RAM (jsn_ram_sp)
                                                +--> mode commit and status handshakes
@@ -307,11 +307,33 @@ clock gate in the order of ``clock_gate_e``. ``EVENT_THRESHOLD`` is kept in
 ``jsn_regs_events``. ``STATUS`` bit 0 reads ``CTRL`` bit 0 of the stream and
 bit 1 its bit of ``stream_stopped_i``.
 
-The path registers are kept in ``jsn_regs_path`` as flops, 233 bits per path
-(7,456 for 32 paths), each loaded only by a write to it. ``RATE`` reads back
-the value written, although the write also sets ``RATE_NOW`` in the path
-rate unit. ``RATE_NOW`` and ``SRTT`` return ``path_rate_i`` and
-``path_srtt_i`` of the path in the execute cycle.
+The path registers are kept in ``jsn_regs_path`` in a path copy RAM
+(``jsn_ram_sp``) of 8 words of 32 bits per path, listed in the table below.
+A write sets only the bits of its register through the write mask. The
+full-size RAM (256 x 32) maps to one SRAM macro in the wrapper, and the
+reduced one (32 x 32) stays in flops. A read looks the word up in the setup
+phase, so its data is ready in the execute cycle and the access keeps its
+single wait state. Writes take the execute cycle, so a lookup and a write
+never meet. The RAM has no reset, so a written flag per register and path
+(320 flops at full size) is cleared by reset, and a register whose flag is
+clear reads zero.
+
+==== ====================================================================
+Word Content
+==== ====================================================================
+0    ``RATE``
+1    ``DEPTH``
+2    ``FLOOR``
+3    ``CEILING``
+4    ``RTT_LIMIT``
+5    ``STEP``
+6    ``RETX_FRACTION`` in bits 15:0, ``LOSS_LIMIT`` in bits 31:16
+7    ``SHIFT`` in bits 11:8 and 3:0, ``PORT`` in bit 16
+==== ====================================================================
+
+``RATE`` reads back the value written, although the write also sets
+``RATE_NOW`` in the path rate unit. ``RATE_NOW`` and ``SRTT`` return
+``path_rate_i`` and ``path_srtt_i`` of the path in the execute cycle.
 
 5 Configuration bus
 ===================
@@ -585,8 +607,8 @@ write of 0 is ignored, and the register unit never sends one. With
 Only ``tod`` and the cycle and tick down counters change every cycle. The
 other registers load only when their data changes: the configuration copies
 on a write, the response registers on a read, the counters on a pulse and
-the tick counter on a tick. The stream copy RAM is enabled only for an
-access. The software queue read and pop strobes are single cycles, and
+the tick counter on a tick. The stream and path copy RAMs are enabled only
+for an access. The software queue read and pop strobes are single cycles, and
 ``swq_word_o`` changes only with a new access.
 
 18 Assertions
@@ -607,6 +629,8 @@ Assertion                           Checks
 ``a_refused_commit_error``          A refused commit completes with ``pslverr`` and no bus write
 ``a_read_only_refused``             No write of ``RATE_NOW`` or ``SRTT`` reaches the path registers
 ``a_gain_in_range``                 No ``SHIFT`` write with g above 8 reaches the path registers
+``a_lookup_not_write``              No path lookup in the cycle of an access
+``a_read_looked_up``                A path register read follows its lookup of the same address
 ``a_pready_bound``                  ``pready`` low for at most 52 consecutive cycles
 ``a_swq_answer``                    A window read is answered exactly 2 cycles later
 ``a_swq_expected``                  A window answer comes only while one is awaited

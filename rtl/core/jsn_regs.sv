@@ -702,18 +702,25 @@ module jsn_regs
       .clock_enable_o(clock_enable_o)
   );
 
+  // Path registers are read from their copy RAM in the setup phase
+  logic path_lookup;
+
+  assign path_lookup = (state_q == StIdle) && setup && !pwrite_i;
+
   jsn_regs_path #(
       .Cfg(Cfg)
   ) u_path (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .access_i   (global_access),
-      .write_i    (req_write_q),
-      .addr_i     (req_addr_q),
-      .wdata_i    (pwdata_i),
-      .path_rate_i(path_rate_i),
-      .path_srtt_i(path_srtt_i),
-      .rdata_o    (path_rdata)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lookup_i     (path_lookup),
+      .lookup_addr_i(word_addr),
+      .access_i     (global_access),
+      .write_i      (req_write_q),
+      .addr_i       (req_addr_q),
+      .wdata_i      (pwdata_i),
+      .path_rate_i  (path_rate_i),
+      .path_srtt_i  (path_srtt_i),
+      .rdata_o      (path_rdata)
   );
 
   jsn_regs_events #(
