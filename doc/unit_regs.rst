@@ -15,22 +15,24 @@ holds the event queue, the global counters, the interrupt and the clock gate
 enables. ``jsn_timebase`` registers the time of day and
 supplies the cycle counter and the timer tick to every unit.
 
-The register unit is split into four modules, as shown below.
+The register unit is split into five modules, as shown below. The access
+kinds and the stream word layout shared by the decode and the sequencer are
+kept in the package ``jsn_regs_pkg``.
 
 .. code-block:: text
 
-   APB --> setup decode --> access sequencer --+--> jsn_regs_global (global registers)
-                                               +--> jsn_regs_path (path copy RAM, RATE_NOW, SRTT)
-                                               +--> jsn_regs_events (events, counters, interrupt)
-                                               +--> stream copy RAM (jsn_ram_sp)
-                                               +--> mode commit and status handshakes
-                                               +--> software queue window reads
-                                               +--> statistics counter reads
-                                               +--> configuration bus register
+   APB --> jsn_regs_decode --> access sequencer --+--> jsn_regs_global (global registers)
+                                                  +--> jsn_regs_path (path copy RAM, RATE_NOW, SRTT)
+                                                  +--> jsn_regs_events (events, counters, interrupt)
+                                                  +--> stream copy RAM (jsn_ram_sp)
+                                                  +--> mode commit and status handshakes
+                                                  +--> software queue window reads
+                                                  +--> statistics counter reads
+                                                  +--> configuration bus register
 
-The address is decoded, and the access checked, in the setup phase, and the
-result is registered. The first cycle of the access phase is the execute
-cycle. Every side effect of an access (a register write, the pop of an event,
+The address is decoded, and the access checked, in the setup phase by
+``jsn_regs_decode``, and the result is registered there. The first cycle of
+the access phase is the execute cycle. Every side effect of an access (a register write, the pop of an event,
 the TOD latch, the start of a handshake) happens in the execute cycle or
 later, and every read returns the state before the execute cycle.
 
@@ -631,6 +633,8 @@ Assertion                           Checks
 ``a_gain_in_range``                 No ``SHIFT`` write with g above 8 reaches the path registers
 ``a_lookup_not_write``              No path lookup in the cycle of an access
 ``a_read_looked_up``                A path register read follows its lookup of the same address
+``a_partial_write_refused``         A write with a partial strobe completes with an error
+``a_template_read_refused``         A template read completes with an error
 ``a_pready_bound``                  ``pready`` low for at most 52 consecutive cycles
 ``a_swq_answer``                    A window read is answered exactly 2 cycles later
 ``a_swq_expected``                  A window answer comes only while one is awaited

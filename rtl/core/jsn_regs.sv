@@ -4,6 +4,7 @@
 
 module jsn_regs
   import jsn_pkg::*;
+  import jsn_regs_pkg::*;
 #(
     parameter  jsn_cfg_t    Cfg            = JsnCfgDefault,
     parameter  type         cfg_write_t    = jsn_pkg::cfg_write_t,
@@ -16,56 +17,56 @@ module jsn_regs
     parameter  type         stat_read_t    = jsn_pkg::stat_read_t,
     localparam int unsigned SwqWordW       = $clog2(SwqWindowBytes / 4)
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         psel_i,
-    input  logic                                         penable_i,
-    input  logic                                         pwrite_i,
-    input  logic          [     ApbAddrW-1:0]            paddr_i,
-    input  logic          [     ApbDataW-1:0]            pwdata_i,
-    input  logic          [              3:0]            pstrb_i,
+    input logic clk,
+    input logic rst_n,
+    input logic psel_i,
+    input logic penable_i,
+    input logic pwrite_i,
+    input logic [ApbAddrW-1:0] paddr_i,
+    input logic [ApbDataW-1:0] pwdata_i,
+    input logic [3:0] pstrb_i,
     /* verilator lint_off UNUSEDSIGNAL */  // PPROT is ignored by the block
-    input  logic          [              2:0]            pprot_i,
+    input logic [2:0] pprot_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                         pready_o,
-    output logic          [     ApbDataW-1:0]            prdata_o,
-    output logic                                         pslverr_o,
-    output logic                                         irq_o,
-    input  time_t                                        time_i,
-    output logic                                         cfg_wr_valid_o,
-    output cfg_write_t                                   cfg_wr_o,
-    output logic                                         mode_commit_valid_o,
-    input  logic                                         mode_commit_ready_i,
-    input  logic                                         mode_commit_refused_i,
-    output mode_commit_t                                 mode_commit_o,
-    output logic                                         status_req_valid_o,
-    input  logic                                         status_req_ready_i,
-    output logic          [      StreamW-1:0]            status_req_stream_o,
-    input  logic                                         status_rsp_valid_i,
+    output logic pready_o,
+    output logic [ApbDataW-1:0] prdata_o,
+    output logic pslverr_o,
+    output logic irq_o,
+    input time_t time_i,
+    output logic cfg_wr_valid_o,
+    output cfg_write_t cfg_wr_o,
+    output logic mode_commit_valid_o,
+    input logic mode_commit_ready_i,
+    input logic mode_commit_refused_i,
+    output mode_commit_t mode_commit_o,
+    output logic status_req_valid_o,
+    input logic status_req_ready_i,
+    output logic [StreamW-1:0] status_req_stream_o,
+    input logic status_rsp_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // commit has no register
-    input  stream_state_t                                status_rsp_i,
+    input stream_state_t status_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                         event_valid_i,
-    input  event_t                                       event_i,
-    input  logic          [Cfg.num_streams-1:0]          stream_stopped_i,
-    input  logic                                         unrec_valid_i,
-    output logic                                         unrec_ready_o,
-    input  event_t                                       unrec_i,
-    input  swq_status_t                                  swq_status_i         [Cfg.num_ports],
-    output logic          [Cfg.num_ports-1:0]            swq_read_o,
-    output logic          [     SwqWordW-1:0]            swq_word_o           [Cfg.num_ports],
-    input  logic          [Cfg.num_ports-1:0]            swq_data_valid_i,
-    input  logic          [     ApbDataW-1:0]            swq_data_i           [Cfg.num_ports],
-    output logic          [Cfg.num_ports-1:0]            swq_pop_o,
-    input  count_pulse_t                                 count_i,
-    input  logic          [Cfg.num_paths-1:0][RateW-1:0] path_rate_i,
-    input  logic          [Cfg.num_paths-1:0][     31:0] path_srtt_i,
-    output logic          [NumClockGates-1:0]            clock_enable_o,
-    output logic                                         stat_read_valid_o,
-    output stat_read_t                                   stat_read_o,
-    input  logic                                         stat_read_rsp_valid_i,
-    input  logic          [        StatW-1:0]            stat_read_data_i,
-    input  logic          [NumGuardCounts-1:0][GuardCountW-1:0] guard_count_i
+    input logic event_valid_i,
+    input event_t event_i,
+    input logic [Cfg.num_streams-1:0] stream_stopped_i,
+    input logic unrec_valid_i,
+    output logic unrec_ready_o,
+    input event_t unrec_i,
+    input swq_status_t swq_status_i[Cfg.num_ports],
+    output logic [Cfg.num_ports-1:0] swq_read_o,
+    output logic [SwqWordW-1:0] swq_word_o[Cfg.num_ports],
+    input logic [Cfg.num_ports-1:0] swq_data_valid_i,
+    input logic [ApbDataW-1:0] swq_data_i[Cfg.num_ports],
+    output logic [Cfg.num_ports-1:0] swq_pop_o,
+    input count_pulse_t count_i,
+    input logic [Cfg.num_paths-1:0][RateW-1:0] path_rate_i,
+    input logic [Cfg.num_paths-1:0][31:0] path_srtt_i,
+    output logic [NumClockGates-1:0] clock_enable_o,
+    output logic stat_read_valid_o,
+    output stat_read_t stat_read_o,
+    input logic stat_read_rsp_valid_i,
+    input logic [StatW-1:0] stat_read_data_i,
+    input logic [NumGuardCounts-1:0][GuardCountW-1:0] guard_count_i
 );
 
   // ========================================================================
@@ -73,41 +74,16 @@ module jsn_regs
   // ========================================================================
 
   localparam int unsigned NumStreams = Cfg.num_streams;
-  localparam int unsigned NumPaths = Cfg.num_paths;
-  localparam int unsigned NumContexts = Cfg.num_parity_ctx;
-  localparam int unsigned NumTemplates = Cfg.num_templates;
   localparam int unsigned NumPorts = Cfg.num_ports;
 
-  localparam int unsigned CountEnd = int'(RegCountBase) + 4 * NumGlobalCounts;
   localparam int unsigned GuardCountEnd = int'(RegGuardCountBase) + 4 * NumGuardCounts;
-  localparam int unsigned PathEnd = int'(RegPathBase) + NumPaths * PathBlockBytes;
-  localparam int unsigned StreamEnd = int'(RegStreamBase) + NumStreams * StreamBlockBytes;
-  localparam int unsigned TemplateEnd = int'(RegTemplateBase) + NumTemplates * TemplateBytes;
-  localparam int unsigned SwqEnd = int'(RegSwqBase) + NumPorts * SwqWindowBytes;
-  localparam int unsigned StatStreamEnd = int'(RegStatStreamBase) +
-      NumStreams * StatStreamBlockBytes;
-  localparam int unsigned StatPathEnd = int'(RegStatPathBase) + NumPaths * StatPathBlockBytes;
-  localparam int unsigned StatPortEnd = int'(RegStatPortBase) + NumPorts * StatPortBlockBytes;
 
-  localparam int unsigned PathBlockShift = $clog2(PathBlockBytes);
   localparam int unsigned StreamShift = $clog2(StreamBlockBytes);
   localparam int unsigned StreamIndexW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
   localparam int unsigned SwqShift = $clog2(SwqWindowBytes);
   localparam int unsigned PortIndexW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
-  localparam int unsigned StatStreamShift = $clog2(StatStreamBlockBytes);
-  localparam int unsigned StatPathShift = $clog2(StatPathBlockBytes);
-  localparam int unsigned StatCounterW = $bits(stat_read_o.counter);
-  localparam int unsigned StatIndexW = $bits(stat_read_o.index);
   localparam int unsigned StatHighBit = 2;
 
-  typedef enum logic [2:0] {
-    KindUnmapped,
-    KindGlobal,
-    KindStream,
-    KindTemplate,
-    KindSwq,
-    KindStat
-  } kind_e;
 
   // ========================================================================
   // Answer latencies and the PREADY bound
@@ -135,68 +111,6 @@ module jsn_regs
       ((StatusLow > AnswerLow) ? StatusLow : AnswerLow);
 
   // ========================================================================
-  // Stream register words
-  // ========================================================================
-
-  localparam int unsigned WordW = 4;
-
-  localparam logic [WordW-1:0] WordCtrl = StrCtrl[5:2];
-  localparam logic [WordW-1:0] WordSegment = StrSegment[5:2];
-  localparam logic [WordW-1:0] WordRingBaseLo = StrRingBaseLo[5:2];
-  localparam logic [WordW-1:0] WordRingBaseHi = StrRingBaseHi[5:2];
-  localparam logic [WordW-1:0] WordRingSlots = StrRingSlots[5:2];
-  localparam logic [WordW-1:0] WordRingStride = StrRingStride[5:2];
-  localparam logic [WordW-1:0] WordRate = StrRate[5:2];
-  localparam logic [WordW-1:0] WordRetention = StrRetention[5:2];
-  localparam logic [WordW-1:0] WordMode = StrMode[5:2];
-  localparam logic [WordW-1:0] WordModeParity = StrModeParity[5:2];
-  localparam logic [WordW-1:0] WordModeActive = StrModeActive[5:2];
-  localparam logic [WordW-1:0] WordParityActive = StrParityActive[5:2];
-  localparam logic [WordW-1:0] WordStatus = StrStatus[5:2];
-  localparam logic [WordW-1:0] WordNextSeq = StrNextSeq[5:2];
-  localparam logic [WordW-1:0] WordSendSlot = StrSendSlot[5:2];
-
-  localparam int unsigned CtrlEnableBit = 0;
-  localparam int unsigned CtrlCommitBit = 1;
-
-  // Writable fields of each stored word, so reserved bits read as zero
-  function automatic logic [ApbDataW-1:0] stream_field_mask(input logic [WordW-1:0] word);
-    unique case (word)
-      WordCtrl:                         return 32'h0000_FF01;
-      WordSegment:                      return 32'h0000_00FF;
-      WordRingBaseLo:                   return 32'hFFFF_FFC0;
-      WordRingBaseHi:                   return 32'h0000_00FF;
-      WordRingSlots:                    return 32'h0000_001F;
-      WordRingStride:                   return 32'h0000_0FFF;
-      WordRate:                         return 32'hFFFF_FFFF;
-      WordRetention:                    return 32'h00FF_FFFF;
-      WordMode, WordModeActive:         return 32'h1F1F_FF0F;
-      WordModeParity, WordParityActive: return 32'h1F1F_073F;
-      default:                          return 32'h0000_0000;
-    endcase
-  endfunction
-
-  function automatic logic [ApbDataW-1:0] stream_reset_value(input logic [WordW-1:0] word);
-    unique case (word)
-      WordSegment:    return 32'd128;
-      WordRingStride: return 32'd129;
-      default:        return 32'd0;
-    endcase
-  endfunction
-
-  // Value limits
-  localparam int unsigned MaxSegmentUnits = 128;
-  localparam int unsigned MaxSlotsLog2 = 16;
-  localparam int unsigned MaxStride = 4095;
-  localparam int unsigned MaxTickDiv = 65535;
-  localparam int unsigned MaxEventThreshold = 64;
-  localparam int unsigned MaxK = 32;
-  localparam int unsigned MaxR = 4;
-  localparam int unsigned MaxRttGain = 8;
-  localparam int unsigned RttGainLsb = 8;
-  localparam int unsigned RttGainW = 4;
-
-  // ========================================================================
   // Declarations
   // ========================================================================
 
@@ -221,11 +135,8 @@ module jsn_regs
   state_e                        state_d;
 
   logic                          setup;
+  logic                          take_request;
   logic       [    ApbAddrW-1:0] word_addr;
-  kind_e                         decode_kind;
-  logic                          decode_error;
-  logic       [       WordW-1:0] decode_word;
-  logic       [StreamIndexW-1:0] decode_stream;
 
   logic                          req_write_q;
   logic                          req_error_q;
@@ -239,7 +150,6 @@ module jsn_regs
   logic                          req_stat_high;
   logic       [    ApbDataW-1:0] stat_high_q;
   stat_read_t                    stat_read_q;
-  stat_read_t                    decode_stat;
 
   logic       [  NumStreams-1:0] stream_enabled_q;
   logic       [  NumStreams-1:0] stream_written_q;
@@ -280,143 +190,28 @@ module jsn_regs
   // Decode in the setup phase
   // ========================================================================
 
-  assign setup     = psel_i && !penable_i;
-  assign word_addr = {paddr_i[ApbAddrW-1:2], 2'b00};
+  assign setup        = psel_i && !penable_i;
+  assign take_request = (state_q == StIdle) && setup;
+  assign word_addr    = {paddr_i[ApbAddrW-1:2], 2'b00};
 
-  always_comb begin
-    logic [      ApbAddrW-1:0] stream_offset;
-    logic [PathBlockShift-1:0] path_register;
-    logic                      path_space;
-    logic                      read_only;
-    logic                      range_error;
-    logic                      locked;
-    logic [      ApbAddrW-1:0] stat_offset;
-
-    stream_offset      = word_addr - RegStreamBase;
-    path_register      = PathBlockShift'(word_addr - RegPathBase);
-    path_space         = 1'b0;
-    decode_word        = stream_offset[StreamShift-1:2];
-    decode_stream      = StreamIndexW'(stream_offset >> StreamShift);
-
-    // Statistics counter, block index and counter from the address
-    decode_stat        = '0;
-    decode_stat.region = StatRegionStream;
-    if (int'(word_addr) < int'(RegStatPathBase)) begin
-      stat_offset         = word_addr - RegStatStreamBase;
-      decode_stat.index   = StatIndexW'(stat_offset >> StatStreamShift);
-      decode_stat.counter = StatCounterW'(stat_offset[StatStreamShift-1:3]);
-    end else begin
-      stat_offset         = word_addr - ((int'(word_addr) < int'(RegStatPortBase)) ?
-          RegStatPathBase : RegStatPortBase);
-      decode_stat.index = StatIndexW'(stat_offset >> StatPathShift);
-      decode_stat.counter = StatCounterW'(stat_offset[StatPathShift-1:3]);
-    end
-
-    decode_kind = KindUnmapped;
-    read_only   = 1'b0;
-    unique case (word_addr)
-      RegClockEnable, RegIntStatus, RegIntMask, RegTickDiv, RegPacerLead, RegEventStatus,
-      RegEventThreshold, RegReportPort, RegGroupTimeout, RegProbeInterval, RegSwqPop0,
-      RegSwqPop1: begin
-        decode_kind = KindGlobal;
-      end
-      RegId, RegConfig, RegTodLo, RegTodHi, RegEventLo, RegEventHi, RegSwqStatus0,
-      RegSwqStatus1: begin
-        decode_kind = KindGlobal;
-        read_only   = 1'b1;
-      end
-      default: begin
-        if (int'(word_addr) >= int'(RegCountBase) && int'(word_addr) < CountEnd) begin
-          decode_kind = KindGlobal;
-          read_only   = 1'b1;
-        end else if (int'(word_addr) >= int'(RegGuardCountBase) &&
-                     int'(word_addr) < GuardCountEnd) begin
-          decode_kind = KindGlobal;
-          read_only   = 1'b1;
-        end else if (int'(word_addr) >= int'(RegPathBase) && int'(word_addr) < PathEnd) begin
-          path_space = 1'b1;
-          if (path_register <= PathSrtt) begin
-            decode_kind = KindGlobal;
-            read_only   = (path_register >= PathRateNow);
-          end
-        end else if (int'(word_addr) >= int'(RegStreamBase) && int'(word_addr) < StreamEnd) begin
-          decode_kind = KindStream;
-          read_only   = (decode_word >= WordModeActive) && (decode_word != WordNextSeq);
-        end else if (int'(word_addr) >= int'(RegTemplateBase) && int'(word_addr) < TemplateEnd)
-        begin
-          decode_kind = KindTemplate;
-        end else if (int'(word_addr) >= int'(RegSwqBase) && int'(word_addr) < SwqEnd) begin
-          decode_kind = KindSwq;
-          read_only   = 1'b1;
-        end else if (int'(word_addr) >= int'(RegStatStreamBase) &&
-                     int'(word_addr) < StatStreamEnd) begin
-          decode_stat.region = StatRegionStream;
-          if (int'(decode_stat.counter) < NumStreamStats) decode_kind = KindStat;
-        end else if (int'(word_addr) >= int'(RegStatPathBase) && int'(word_addr) < StatPathEnd)
-        begin
-          decode_stat.region = StatRegionPath;
-          if (int'(decode_stat.counter) < NumPathStats) decode_kind = KindStat;
-        end else if (int'(word_addr) >= int'(RegStatPortBase) && int'(word_addr) < StatPortEnd)
-        begin
-          decode_stat.region = StatRegionPort;
-          if (int'(decode_stat.counter) < NumPortStats) decode_kind = KindStat;
-        end
-        if (decode_kind == KindStat) read_only = 1'b1;
-      end
-    endcase
-
-    // Range checks compare the whole word, so bits above a field count
-    range_error = 1'b0;
-    if (word_addr == RegTickDiv) begin
-      range_error = (pwdata_i == '0) || (pwdata_i > MaxTickDiv);
-    end else if (word_addr == RegEventThreshold) begin
-      range_error = (pwdata_i == '0) || (pwdata_i > MaxEventThreshold);
-    end else if (path_space && path_register == PathLawShift) begin
-      range_error = (int'(pwdata_i[RttGainLsb+:RttGainW]) > MaxRttGain);
-    end else if (decode_kind == KindStream) begin
-      unique case (decode_word)
-        WordSegment:    range_error = (pwdata_i == '0) || (pwdata_i > MaxSegmentUnits);
-        WordRingSlots:  range_error = (pwdata_i > MaxSlotsLog2);
-        WordRingStride: range_error = (pwdata_i == '0) || (pwdata_i > MaxStride);
-        WordMode: begin
-          range_error = (int'(pwdata_i[20:16]) >= NumPaths) ||
-                        (int'(pwdata_i[28:24]) >= NumPaths) ||
-                        (int'(pwdata_i[15:8]) >= NumTemplates);
-        end
-        WordModeParity: begin
-          range_error = (int'(pwdata_i[5:0]) > MaxK) || (int'(pwdata_i[10:8]) > MaxR) ||
-                        (int'(pwdata_i[20:16]) >= NumContexts) ||
-                        (int'(pwdata_i[28:24]) >= NumContexts);
-        end
-        default:        range_error = 1'b0;
-      endcase
-    end
-
-    // Ring geometry and the sequence number are fixed while enabled
-    locked = (decode_kind == KindStream) && stream_enabled_q[decode_stream] &&
-             (((decode_word >= WordSegment) && (decode_word <= WordRingStride)) ||
-              (decode_word == WordNextSeq));
-
-    decode_error = (decode_kind == KindUnmapped) ||
-                   (pwrite_i && ((pstrb_i != 4'b1111) || read_only || range_error || locked)) ||
-                   (!pwrite_i && (decode_kind == KindTemplate));
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_write_q <= 1'b0;
-      req_error_q <= 1'b0;
-      req_kind_q  <= KindUnmapped;
-      req_addr_q  <= '0;
-      stat_read_q <= '0;
-    end else if (state_q == StIdle && setup) begin
-      req_write_q <= pwrite_i;
-      req_error_q <= decode_error;
-      req_kind_q  <= decode_kind;
-      req_addr_q  <= word_addr;
-      if (decode_kind == KindStat) stat_read_q <= decode_stat;
-    end
-  end
+  jsn_regs_decode #(
+      .Cfg        (Cfg),
+      .stat_read_t(stat_read_t)
+  ) u_decode (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .take_i          (take_request),
+      .addr_i          (word_addr),
+      .pwrite_i        (pwrite_i),
+      .pwdata_i        (pwdata_i),
+      .pstrb_i         (pstrb_i),
+      .stream_enabled_i(stream_enabled_q),
+      .req_write_o     (req_write_q),
+      .req_error_o     (req_error_q),
+      .req_kind_o      (req_kind_q),
+      .req_addr_o      (req_addr_q),
+      .stat_read_o     (stat_read_q)
+  );
 
   always_comb begin
     logic [ApbAddrW-1:0] stream_offset;
@@ -705,7 +500,7 @@ module jsn_regs
   // Path registers are read from their copy RAM in the setup phase
   logic path_lookup;
 
-  assign path_lookup = (state_q == StIdle) && setup && !pwrite_i;
+  assign path_lookup = take_request && !pwrite_i;
 
   jsn_regs_path #(
       .Cfg(Cfg)
