@@ -22,7 +22,8 @@ File                         Content
 ============================ ===================================================
 ``syn/config.mk``            Flow configuration, shared with ``make pnr``
 ``syn/constraints.sdc``      Clock and port delays
-``syn/synth.mk``             Targets ``synth`` and ``synth-small``, OpenSTA script
+``syn/synth.mk``             Targets ``synth``, ``synth-small`` and ``synth-unit``, OpenSTA script
+``syn/unit_timing.tcl``      Buffering and timing of one unit for ``synth-unit``
 ``syn/report.py``            Reader of the OpenSTA summary
 ``syn/jsn_synth_small.sv``   Wrapper that selects ``JsnCfgSmall``
 ``syn/pnr.mk`` and others    Layout unit by unit (``doc/layout.rst``)
@@ -45,6 +46,33 @@ Build folder             ``build/synth/`` (reports in ``build/synth/sta_full/``)
 
 Synthesis of the full size takes about 27 minutes and 1.3 GB in Yosys, and
 the timing run about 2 minutes.
+
+``make synth-unit UNIT=<module>`` synthesizes one unit under ``jsn_top`` on
+its own, at full size or with ``UNIT_SIZE=small`` in the reduced
+configuration, with the flow settings above. OpenROAD then reads the netlist
+in the unit's floorplan from ``syn/config.mk``, buffers it with
+``repair_design`` and times it at the slow corner (``syn/unit_timing.tcl``).
+The unit's ports carry the delays of section 2, and the reset is taken out
+of setup timing. Buffering places no cell, so wire delay is still left out.
+The target prints the report ``build/synth_unit/<unit>_<size>/unit.rpt``,
+whose lines are listed in the table below, and writes the ten worst paths
+after buffering to ``paths.rpt`` beside it. It fails when the flow or
+OpenROAD fails or when a line of the report is missing.
+
+======================= ===================================================
+Line                    Content
+======================= ===================================================
+``cells``               Standard cells and macros of the unit
+``flops``               Edge-triggered registers
+``macros``              SRAM macros
+``area``                Cell and macro area in um2
+``[kinds]``             Count and area of each library cell, drive strength
+                        dropped (``dfrbp``, ``mux2``, ``xor2``, ``a21oi``)
+``wns_unbuffered``      Worst setup slack of the netlist as synthesized
+``wns_buffered``        Worst setup slack after ``repair_design``
+``tns_buffered``        Total negative slack after ``repair_design``
+``failing_endpoints``   Endpoints with negative slack after ``repair_design``
+======================= ===================================================
 
 2 Constraints
 =============
