@@ -150,7 +150,57 @@ before buffering, and the statistics unit by 4.7 ns. Eight units exceed
 per-stream and per-path arrays that map to flops above 4,096 bits have not
 yet been listed unit by unit (known issues).
 
-3.2 Earlier releases
+3.2 Per-stream and per-path arrays
+----------------------------------
+
+The per-stream and per-path arrays were counted from the full-size RTL of
+commit e3702b7, elaborated by Yosys with the slang front end up to ``proc``,
+with every flop counted under the variable that it holds. No single
+per-stream or per-path array kept in flops exceeds 4,096 bits. Every RAM
+wrapper above 4,096 bits maps to macros, and the four wrappers of exactly
+4,096 bits (the rate RAM of ``u_pacer/u_recip``, the ``N`` and wait RAMs of
+``u_retx`` and the path bank of ``u_stats``) are built from flops inside the
+wrapper. The modules whose per-stream and per-path arrays add up to more
+than 4,096 bits of flops are listed in the table below.
+
+=========================== ====== =================================================== =========================
+Module                      Bits   Arrays, entries x bits                              Outcome
+=========================== ====== =================================================== =========================
+``jsn_stats_merge``         8,608  ``reclaim_q`` 128 x 26, ``drop_q`` 128 x 21,        Unchanged, other owner
+                                   ``unrec_q`` and ``protocol_q`` 128 x 9,
+                                   ``decrease_q`` 32 x 9
+``jsn_pathrate``            8,512  ``level`` 64 x 58, ``last`` 64 x 32, ``depth``      Kept in flops
+                                   and ``retx_rate`` 32 x 32, ``fraction`` 32 x 16,    (``unit_pathrate.rst``)
+                                   six flags 32 x 1
+``jsn_pathrate_law``        8,000  ``FLOOR``, ``CEILING``, ``RTT_LIMIT``, ``STEP``,    Kept in flops
+                                   ``RATE_NOW``, ``SRTT``, last change 32 x 32,        (``unit_pathrate.rst``)
+                                   ``LOSS_LIMIT`` 32 x 16, n and g 32 x 4, two
+                                   flags 32 x 1
+``jsn_regs_path``           7,456  ``RATE``, ``DEPTH``, ``FLOOR``, ``CEILING``,        Moved to a 256 x 32
+                                   ``RTT_LIMIT``, ``STEP`` 32 x 32,                    ``jsn_ram_sp``
+                                   ``RETX_FRACTION``, ``LOSS_LIMIT`` 32 x 16, n and    (``unit_regs.rst``)
+                                   g 32 x 4, ``PORT`` 32 x 1
+``jsn_pacer``               6,272  ``count`` 128 x 17, ``segment`` 128 x 8,            Unchanged, other owner
+                                   ``path`` and ``path_b`` 128 x 5, ``state``
+                                   128 x 3, ``age`` 128 x 2, nine flags 128 x 1
+=========================== ====== =================================================== =========================
+
+The per-stream arrays of every other module stay below 4,096 bits together,
+the largest being ``jsn_bufmgr_group`` (``outstanding_q`` 128 x 2 x 6 and two
+128 x 2 flags, 2,048 bits), ``jsn_retx`` (``segment_q``, ``path_a_q`` and
+``layout_q``, 1,920 bits), each framer (``session_q`` 128 x 8 and
+``path_seq_q`` 32 x 16, 1,536 bits), each parity encoder (``csum_q``
+32 x 4 x 16 and the row metadata, 2,624 bits), each report parser
+(``stream_session_q`` and ``stream_enable_q``, 1,152 bits), ``jsn_ingest``
+(1,152 bits) and ``jsn_dram_rd`` (``segment_q``, 1,024 bits).
+
+A 32-entry table fills an eighth of the shallowest two-port macro, so a
+per-path table moved behind ``jsn_ram_1r1w`` takes more area than its flops
+unless many fields share one row. The path copy of the register unit is read
+and written only by APB accesses, so one single-port macro of 256 x 32 holds
+it.
+
+3.3 Earlier releases
 --------------------
 
 The figures below were measured by ``make synth`` on the RTL of commit
@@ -300,11 +350,13 @@ on the RAM output, or a multiplier split over two cycles, would give it room.
 5.3 Path bucket update
 ----------------------
 
-The token bucket update in ``jsn_pathrate`` selects the level of one of the
-64 buckets, adds the refill product, compares the sum with the ceiling,
-subtracts the charge and writes the result back, all in stage 3. The path has
-79 cells and 4.0 ns of slack. Reading the selected level into a register in
-stage 2 would remove the 64-way select from the path.
+On commit 7ca691b the token bucket update in ``jsn_pathrate`` selected the
+level of one of the 64 buckets, added the refill product, compared the sum
+with the ceiling, subtracted the charge and wrote the result back in one
+stage, with 79 cells and 4.0 ns of slack. The selected level now has its own
+register after the 64-way select, with the update of the same bucket in the
+last stage forwarded into it, so the select and the adders sit in different
+cycles (``unit_pathrate.rst`` section 10).
 
 6 Not run
 =========

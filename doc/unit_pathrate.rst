@@ -346,14 +346,40 @@ Assertion                      Property
 The assertions are clocked by the gated clock, so they sample only cycles in
 which the gate is open.
 
-10 Open points
+10 Storage
+==========
+
+The per-path state is kept in flops, 8,512 bits in ``jsn_pathrate`` and
+8,000 in the law at full size. No single array exceeds 4,096 bits, and none
+is moved behind a RAM wrapper, for the reasons in the table below.
+
+=============================== ====== ==============================================================
+State                           Bits   Reason to stay in flops
+=============================== ====== ==============================================================
+Bucket levels (``level``)       3,712  Every level is read in every cycle for ``path_tokens_o`` and
+                                       ``retx_tokens_o``
+``RATE_NOW``                    1,024  Read for every path in every cycle by the activity term and
+                                       by the pacer through ``path_rate_o``
+``SRTT``                        1,024  Shown for every path on ``path_srtt_o``
+Time stamps (``last``)          2,048  Read and written for the same bucket in stage 1 of one
+                                       operation
+``DEPTH``                       1,024  Read in stage 2 and by the full flag of stage 4 in one cycle
+Law registers, ``retx_rate``,   7,424  Read once per sample or operation, but 32 entries fill an
+``RETX_FRACTION``, last change         eighth of the shallowest two-port macro, so the fields would
+                                       take five or more 256 x 32 macros (481,335 um2) against about
+                                       70 um2 per flop with its load enable. A write can also meet a
+                                       sample read of the same path in one cycle, which a two-port
+                                       macro leaves undefined.
+=============================== ====== ==============================================================
+
+The level of the selected bucket is registered after its 64-way select in
+stage 3, and an update of the same bucket in stage 4 is forwarded into that
+register, so the select and the refill adder sit in different cycles.
+
+11 Open points
 ==============
 
 The points below are known and not resolved.
 
-* Timing and area of the law have not been run in synthesis or layout. By
-  inspection the longest path is in stage 1, a 32-way select of
-  ``RATE_NOW`` followed by a barrel shift and a 32-bit subtraction.
-* Counted from the RTL, the law holds 218 flops per path (6,976 at full
-  size) and about 500 in its pipeline. The per-path values stay in flops
-  because ``path_rate_o`` and ``path_srtt_o`` show every path at once.
+* By inspection the longest path of the law is in stage 1, a 32-way select
+  of ``RATE_NOW`` followed by a barrel shift and a 32-bit subtraction.
