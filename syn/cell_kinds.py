@@ -4,12 +4,12 @@
 # ==========================================================================
 """Counts the library cells of a hierarchical Yosys netlist.
 
-Usage: cell_kinds.py NETLIST [--min-cells N] [--depth 1|2]
+Usage: cell_kinds.py NETLIST [--min-cells N] [--depth 1|2|3]
 
 Every module of the netlist is named after its instance path
 (``\\jsn_pacer$jsn_top.u_pacer``), so each cell is counted under the first
-level of that path below the top, and with --depth 2 under the second
-level as well. Kinds drop the drive strength (``sg13g2_dfrbp_1`` is
+level of that path below the top, or under the first two or three levels
+with --depth. Kinds drop the drive strength (``sg13g2_dfrbp_1`` is
 ``dfrbp``) and macros count as ``macro``. A line of the netlist that starts
 a cell but cannot be read fails the run.
 """
@@ -64,7 +64,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("netlist")
     parser.add_argument("--min-cells", type=int, default=0)
-    parser.add_argument("--depth", type=int, default=1, choices=(1, 2))
+    parser.add_argument("--depth", type=int, default=1, choices=(1, 2, 3))
     args = parser.parse_args()
 
     counts = collections.defaultdict(collections.Counter)
