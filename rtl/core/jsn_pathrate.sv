@@ -62,6 +62,8 @@ module jsn_pathrate
   localparam int unsigned ElapsedW = 16;
   localparam int unsigned ProductW = RateW + ElapsedW;
   localparam int unsigned LevelW = DepthW + FracW + 2;
+  localparam int unsigned WholeW = LevelW - FracW;
+  localparam int unsigned HeldW = LenW + 1 + $clog2(2 * NumPorts + 1);
   localparam int unsigned RefreshW = PathIdxW + 1;
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned RefreshRound = 2 * NumPaths;
@@ -608,32 +610,38 @@ module jsn_pathrate
   // Outputs
   // ========================================================================
 
-  function automatic logic [LenW-1:0] whole_bytes(input logic signed [LevelW-1:0] value);
+  // Tokens are whole bytes, so the outputs work on the integer part of the
+  // levels. The holds carry no fraction, which keeps the result exact.
+  function automatic logic [LenW-1:0] whole_bytes(input logic signed [WholeW-1:0] value);
     if (value < 0) return '0;
-    if ((value >>> FracW) > LevelW'({LenW{1'b1}})) return '1;
-    return value[FracW+:LenW];
+    if (value > WholeW'({LenW{1'b1}})) return '1;
+    return value[LenW-1:0];
   endfunction
 
   // Held bytes, a claim of this cycle and debits not yet written leave the
   // tokens of their path
   always_comb begin
-    logic signed [LevelW-1:0] held;
+    logic        [ HeldW-1:0] held;
+    logic signed [WholeW-1:0] path_whole;
+    logic signed [WholeW-1:0] retx_whole;
     for (int unsigned path = 0; path < NumPaths; path++) begin
       held = '0;
       if (retx_claim_valid_i && claim_path == PathIdxW'(path)) begin
-        held = held + LevelW'({retx_claim_i.bytes, {FracW{1'b0}}});
+        held = held + HeldW'(retx_claim_i.bytes);
       end
       for (int unsigned port_index = 0; port_index < NumPorts; port_index++) begin
         if (hold_valid[port_index] && (hold_path[port_index] == PathIdxW'(path))) begin
-          held = held + LevelW'({hold_bytes[port_index], {FracW{1'b0}}});
+          held = held + HeldW'(hold_bytes[port_index]);
         end
         if (debit_valid[port_index] && (debit_path[port_index] == PathIdxW'(path))) begin
-          held = held + LevelW'({debit_bytes[port_index], {FracW{1'b0}}});
+          held = held + HeldW'(debit_bytes[port_index]);
         end
       end
+      path_whole          = WholeW'(level[0][path] >>> FracW) - WholeW'(held);
+      retx_whole          = WholeW'(level[1][path] >>> FracW);
       path_port_o[path]   = port[path];
-      path_tokens_o[path] = whole_bytes(level[0][path] - held);
-      retx_tokens_o[path] = whole_bytes(level[1][path]);
+      path_tokens_o[path] = whole_bytes(path_whole);
+      retx_tokens_o[path] = whole_bytes(retx_whole);
     end
   end
 
