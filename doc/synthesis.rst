@@ -146,9 +146,8 @@ RAM design replaces (``unit_retx.rst``). The ingest segmenter's worst path
 is the unregistered ``tkeep`` input, now behind a skid buffer and a push
 register. The pacer and the buffer manager miss by 27.9 ns and 13.6 ns
 before buffering, and the statistics unit by 4.7 ns. Eight units exceed
-50,000 cells. Their cells have not yet been broken down by kind, and the
-per-stream and per-path arrays that map to flops above 4,096 bits have not
-yet been listed unit by unit (known issues).
+50,000 cells. Their cells have not yet been broken down by kind (known
+issues). The per-stream and per-path arrays are listed in section 3.2.
 
 3.2 Per-stream and per-path arrays
 ----------------------------------
@@ -382,6 +381,14 @@ The items below were not run by ``make synth``.
   which warns that its hierarchical mode is still in development (ORD-0011).
 * The buffer manager's read address has 0.029 ns of setup slack before
   placement (section 5.1).
+* The figures of section 3.1 are those of commit ef19dea. A ``make synth``
+  of commit e3702b7 had not finished when this release was committed, so
+  the cells of the eight units above 50,000 cells are not yet broken down
+  by kind (``syn/cell_kinds.py`` does this from the netlist), and no unit
+  of this release has full-size figures.
+* ``make synth-unit`` has not been run on ``jsn_pathrate``, ``jsn_framer``,
+  ``jsn_regs`` or ``jsn_report_rx`` of this release, so their slack after
+  buffering is not known.
 
 8 Macro count of the ingest staging buffer
 ==========================================
