@@ -25,6 +25,7 @@ File                         Content
 ``syn/synth.mk``             Targets ``synth``, ``synth-small`` and ``synth-unit``, OpenSTA script
 ``syn/unit_timing.tcl``      Buffering and timing of one unit for ``synth-unit``
 ``syn/report.py``            Reader of the OpenSTA summary
+``syn/cell_kinds.py``        Cells of a netlist by unit and by kind
 ``syn/jsn_synth_small.sv``   Wrapper that selects ``JsnCfgSmall``
 ``syn/pnr.mk`` and others    Layout unit by unit (``doc/layout.rst``)
 ============================ ===================================================
@@ -73,6 +74,14 @@ Line                    Content
 ``tns_buffered``        Total negative slack after ``repair_design``
 ``failing_endpoints``   Endpoints with negative slack after ``repair_design``
 ======================= ===================================================
+
+``syn/cell_kinds.py <netlist>`` counts the library cells of the netlist of
+``make synth`` (``build/synth/results/ihp-sg13g2/jsn_top/base/1_2_yosys.v``)
+by unit and by kind, in the groups flops, latches, multiplexers, XOR and
+XNOR gates, AND-OR gates, simple gates, inverters and buffers, and macros.
+``--depth 2`` or ``--depth 3`` counts the modules inside each unit. Adders,
+comparators and XOR trees all map to XOR, XNOR and AND-OR gates, so the
+module that holds them tells them apart.
 
 2 Constraints
 =============
