@@ -208,7 +208,38 @@ unless many fields share one row. The path copy of the register unit is read
 and written only by APB accesses, so one single-port macro of 256 x 32 holds
 it.
 
-3.3 Earlier releases
+3.3 Units on their own
+----------------------
+
+``make synth-unit`` was run at full size on the units in the table below.
+The path rate controller was run on commit 4b6be02, before its law moved
+the rate and SRTT arithmetic from stage 1 to stage 2, and the report parser
+on the same commit. Cells and flops are those of the netlist before
+buffering, and the slack is the worst setup slack at the slow corner.
+
+================= ======== ========== ====== ======= ============ ========== ========
+Unit              Cells    Area (um2) Flops  Macros  WNS unbuf.   WNS buf.   Failing
+================= ======== ========== ====== ======= ============ ========== ========
+``jsn_pathrate``  198,076  2,615,670  17,806 0       -25.252      -23.364    778
+``jsn_report_rx`` 29,248   1,318,365  4,973  8       3.832        3.832      0
+================= ======== ========== ====== ======= ============ ========== ========
+
+The ten worst paths of ``jsn_pathrate`` start at the path bits of
+``rate_sample_i``, which drive 2,002 loads (18.7 pF) straight from the port
+because ``repair_design`` leaves input ports unbuffered. The port alone takes
+20.3 ns with a transition of 29 ns, and the 32-way select of the law's path
+registers and the rate arithmetic behind it take 10.3 ns more, into the law's
+stage-1 register (``entry``). The arithmetic was then moved to stage 2, which
+starts at a register, so stage 1 holds only the selects, the hold-off
+subtraction and the loss compare. This was not measured again. Of the
+198,076 cells, 108,531 are ``buf`` cells of the synthesized netlist, 17,806
+flops (``dfrbpq``), 12,856 ``mux2`` and 5,953 ``mux4`` (the 32-way and
+64-way selects and the load enables), 4,281 ``xor2`` and ``xnor2`` (adders
+and comparators) and the rest NAND, NOR and AND-OR gates. The report parser
+meets timing with 3.8 ns to spare, from its UDP checksum tree to the length
+FIFO of the software queue.
+
+3.4 Earlier releases
 --------------------
 
 The figures below were measured by ``make synth`` on the RTL of commit
@@ -395,9 +426,11 @@ The items below were not run by ``make synth``.
   the cells of the eight units above 50,000 cells are not yet broken down
   by kind (``syn/cell_kinds.py`` does this from the netlist), and no unit
   of this release has full-size figures.
-* ``make synth-unit`` has not been run on ``jsn_pathrate``, ``jsn_framer``,
-  ``jsn_regs`` or ``jsn_report_rx`` of this release, so their slack after
-  buffering is not known.
+* ``make synth-unit`` has not been run on ``jsn_framer`` or ``jsn_regs`` of
+  this release, so their slack after buffering is not known.
+* ``jsn_pathrate`` misses timing by 23.4 ns after buffering (section 3.3),
+  on paths from the unbuffered ``rate_sample_i`` port. Its law's stage 1 was
+  shortened afterwards and not measured again.
 
 8 Macro count of the ingest staging buffer
 ==========================================

@@ -123,12 +123,12 @@ waiting.
 ====== ====================================================================================
 Stage  Work
 ====== ====================================================================================
-1      Path select of every register and state bit (registered into ``entry``), signed
-       33-bit difference ``sample - SRTT``, time since the last change, both candidate
-       rates ``RATE_NOW - (RATE_NOW >> n)`` and ``RATE_NOW + STEP`` (saturated at
-       2^32 - 1), loss compare
-2      ``SRTT + (difference >>> g)``, both candidates clamped to ``FLOOR`` and ``CEILING``
-       (registered into ``result``)
+1      Path select of every register and state bit (registered into ``entry``), time since
+       the last change, loss compare
+2      Signed 33-bit difference ``sample - SRTT``, ``SRTT + (difference >>> g)``, both
+       candidate rates ``RATE_NOW - (RATE_NOW >> n)`` and ``RATE_NOW + STEP`` (saturated at
+       2^32 - 1), both candidates clamped to ``FLOOR`` and ``CEILING`` (registered into
+       ``result``)
 3      Hold-off compare, RTT compare, choice of the candidate, write-back and count pulse
 ====== ====================================================================================
 
@@ -381,5 +381,7 @@ register, so the select and the refill adder sit in different cycles.
 
 The points below are known and not resolved.
 
-* By inspection the longest path of the law is in stage 1, a 32-way select
-  of ``RATE_NOW`` followed by a barrel shift and a 32-bit subtraction.
+* The sample arrives from the retransmit scheduler late in its cycle, so
+  stage 1 of the law holds only the 32-way selects, the hold-off subtraction
+  and the loss compare, and the arithmetic is done in stage 2. Timing after
+  this change has not been measured (``synthesis.rst`` section 3.3).

@@ -40,21 +40,22 @@ module jsn_pathrate_law
 
   // Sample with the path state it read, one cycle after the report
   typedef struct packed {
-    logic [PathIdxW-1:0]     path;
-    logic signed [DiffW-1:0] difference;
-    logic [ShiftW-1:0]       gain;
-    time_low_t               srtt_base;
-    time_low_t               since;
-    rate_t                   rate_down;
-    rate_t                   rate_up;
-    logic                    loss_high;
-    time_low_t               rtt_limit;
-    rate_t                   floor_rate;
-    rate_t                   ceiling;
-    logic                    law_on;
-    logic                    changed;
-    time_low_t               take_time;
-    logic                    rate_written;
+    logic [PathIdxW-1:0] path;
+    time_low_t           rtt;
+    logic [ShiftW-1:0]   gain;
+    time_low_t           srtt_base;
+    time_low_t           since;
+    rate_t               rate;
+    rate_t               step;
+    logic [ShiftW-1:0]   shift;
+    logic                loss_high;
+    time_low_t           rtt_limit;
+    rate_t               floor_rate;
+    rate_t               ceiling;
+    logic                law_on;
+    logic                changed;
+    time_low_t           take_time;
+    logic                rate_written;
   } entry_t;
 
   // New SRTT and both clamped rates, written back in the next cycle
@@ -143,35 +144,31 @@ module jsn_pathrate_law
   end
 
   // ========================================================================
-  // Stage 1: read the path, difference, hold-off time, both rates
+  // Stage 1: read the path, hold-off time, loss compare
   // ========================================================================
 
   // Every register of the path is read in the cycle the sample arrives, so a
   // write in that cycle or later is ordered after the sample. A first sample
   // runs the average from zero with g of 0, which gives the sample itself.
-  logic                       sample_take;
-  logic        [PathIdxW-1:0] sample_path;
-  rate_t                      path_rate;
-  logic        [     RateW:0] raised;
-  time_low_t                  srtt_base;
-  logic signed [   DiffW-1:0] difference;
+  logic                sample_take;
+  logic [PathIdxW-1:0] sample_path;
 
   assign sample_take = rate_sample_valid_i && (int'(rate_sample_i.path) < int'(NumPaths));
   assign sample_path = PathIdxW'(rate_sample_i.path);
-  assign path_rate   = rate_now[sample_path];
-  assign raised      = {1'b0, path_rate} + {1'b0, step[sample_path]};
-  assign srtt_base   = have_srtt[sample_path] ? srtt[sample_path] : '0;
-  assign difference  = $signed({1'b0, rate_sample_i.rtt}) - $signed({1'b0, srtt_base});
 
+  // Only the path selects, the hold-off time and the loss compare are done
+  // here. The sample arrives late in the cycle from the retransmit
+  // scheduler, so the rate and SRTT arithmetic waits for stage 2.
   always_comb begin
     entry_next              = '0;
     entry_next.path         = sample_path;
+    entry_next.rtt          = rate_sample_i.rtt;
     entry_next.gain         = have_srtt[sample_path] ? gain_g[sample_path] : '0;
-    entry_next.srtt_base    = srtt_base;
-    entry_next.difference   = difference;
+    entry_next.srtt_base    = have_srtt[sample_path] ? srtt[sample_path] : '0;
     entry_next.since        = rate_sample_i.take_time - last_change[sample_path];
-    entry_next.rate_down    = path_rate - (path_rate >> shift_n[sample_path]);
-    entry_next.rate_up      = raised[RateW] ? '1 : raised[RateW-1:0];
+    entry_next.rate         = rate_now[sample_path];
+    entry_next.step         = step[sample_path];
+    entry_next.shift        = shift_n[sample_path];
     entry_next.loss_high    = rate_sample_i.loss_fraction > loss_limit[sample_path];
     entry_next.rtt_limit    = rtt_limit[sample_path];
     entry_next.floor_rate   = floor_rate[sample_path];
@@ -193,7 +190,7 @@ module jsn_pathrate_law
   end
 
   // ========================================================================
-  // Stage 2: SRTT and clamp
+  // Stage 2: difference, SRTT, both rates and clamp
   // ========================================================================
 
   // The ceiling wins over a floor above it.
@@ -203,18 +200,26 @@ module jsn_pathrate_law
     return value;
   endfunction
 
+  logic signed [DiffW-1:0] difference;
   logic signed [DiffW-1:0] srtt_step;
   logic        [DiffW-1:0] srtt_sum;
+  rate_t                   rate_down;
+  logic        [  RateW:0] raised;
+  rate_t                   rate_up;
 
-  assign srtt_step = entry.difference >>> entry.gain;
-  assign srtt_sum  = {1'b0, entry.srtt_base} + srtt_step;
+  assign difference = $signed({1'b0, entry.rtt}) - $signed({1'b0, entry.srtt_base});
+  assign srtt_step  = difference >>> entry.gain;
+  assign srtt_sum   = {1'b0, entry.srtt_base} + srtt_step;
+  assign rate_down  = entry.rate - (entry.rate >> entry.shift);
+  assign raised     = {1'b0, entry.rate} + {1'b0, entry.step};
+  assign rate_up    = raised[RateW] ? '1 : raised[RateW-1:0];
 
   always_comb begin
     result_next              = '0;
     result_next.path         = entry.path;
     result_next.srtt         = srtt_sum[TimeLowW-1:0];
-    result_next.rate_down    = clamp(entry.rate_down, entry.floor_rate, entry.ceiling);
-    result_next.rate_up      = clamp(entry.rate_up, entry.floor_rate, entry.ceiling);
+    result_next.rate_down    = clamp(rate_down, entry.floor_rate, entry.ceiling);
+    result_next.rate_up      = clamp(rate_up, entry.floor_rate, entry.ceiling);
     result_next.since        = entry.since;
     result_next.loss_high    = entry.loss_high;
     result_next.rtt_limit    = entry.rtt_limit;
@@ -325,10 +330,10 @@ module jsn_pathrate_law
 
   a_srtt_between :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   entry_valid |-> !entry.difference[DiffW-1]
-                                   ? (srtt_sum <= {1'b0, entry.srtt_base} + entry.difference
+                   entry_valid |-> !difference[DiffW-1]
+                                   ? (srtt_sum <= {1'b0, entry.srtt_base} + difference
                                       && srtt_sum >= {1'b0, entry.srtt_base})
-                                   : (srtt_sum >= {1'b0, entry.srtt_base} + entry.difference
+                                   : (srtt_sum >= {1'b0, entry.srtt_base} + difference
                                       && srtt_sum <= {1'b0, entry.srtt_base}))
   else $error("jsn_pathrate_law: path %0d SRTT outside the sample and the old value", entry.path);
 
