@@ -211,10 +211,11 @@ it.
 3.3 Units on their own
 ----------------------
 
-``make synth-unit`` was run at full size on the units in the table below.
+``make synth-unit`` was run on the units in the table below, the framer in
+the reduced configuration (``UNIT_SIZE=small``) and the others at full size.
 The path rate controller was run on commit 4b6be02, before its law moved
 the rate and SRTT arithmetic from stage 1 to stage 2, and the report parser
-on the same commit. Cells and flops are those of the netlist before
+and the framer on the same RTL. Cells and flops are those of the netlist before
 buffering, and the slack is the worst setup slack at the slow corner.
 
 ================= ======== ========== ====== ======= ============ ========== ========
@@ -222,6 +223,7 @@ Unit              Cells    Area (um2) Flops  Macros  WNS unbuf.   WNS buf.   Fai
 ================= ======== ========== ====== ======= ============ ========== ========
 ``jsn_pathrate``  198,076  2,615,670  17,806 0       -25.252      -23.364    778
 ``jsn_report_rx`` 29,248   1,318,365  4,973  8       3.832        3.832      0
+``jsn_framer``    196,116  7,022,318  12,163 32      -75.238      -31.066    9,660
 ================= ======== ========== ====== ======= ============ ========== ========
 
 The ten worst paths of ``jsn_pathrate`` start at the path bits of
@@ -238,6 +240,19 @@ flops (``dfrbpq``), 12,856 ``mux2`` and 5,953 ``mux4`` (the 32-way and
 and comparators) and the rest NAND, NOR and AND-OR gates. The report parser
 meets timing with 3.8 ns to spare, from its UDP checksum tree to the length
 FIFO of the software queue.
+
+The ten worst paths of the reduced framer start at the parity encoder's
+write target register (``u_parity/u_parity/s2_target``), which drives 1,541
+loads, and end in the context metadata RAM (``u_meta``), which the reduced
+configuration (4 contexts, 2,048 bits) builds from flops. A gate behind the
+register drives the 514 write enables of that RAM. ``repair_design`` left
+both nets unbuffered, with transitions of 21 ns and 30 ns. At full size the
+metadata RAM (32 x 512) is a macro, so these paths do not exist there. Of
+the 196,116 cells, 106,297 are ``buf`` cells of the synthesized netlist,
+12,131 flops, 14,609 ``xor2`` and ``xnor2`` (the Galois-field multipliers
+of the parity encoder and the checksum trees), 6,487 ``mux2`` and ``mux4``
+(payload realignment and header assembly) and the rest NAND, NOR and AND-OR
+gates.
 
 3.4 Earlier releases
 --------------------
@@ -426,8 +441,11 @@ The items below were not run by ``make synth``.
   the cells of the eight units above 50,000 cells are not yet broken down
   by kind (``syn/cell_kinds.py`` does this from the netlist), and no unit
   of this release has full-size figures.
-* ``make synth-unit`` has not been run on ``jsn_framer`` or ``jsn_regs`` of
-  this release, so their slack after buffering is not known.
+* ``make synth-unit`` has not been run on ``jsn_regs`` of this release or on
+  the full-size ``jsn_framer``, so their slack after buffering is not known.
+* The reduced ``jsn_framer`` misses timing by 31.1 ns after buffering
+  (section 3.3), on nets of 514 and 1,541 loads that ``repair_design``
+  left unbuffered.
 * ``jsn_pathrate`` misses timing by 23.4 ns after buffering (section 3.3),
   on paths from the unbuffered ``rate_sample_i`` port. Its law's stage 1 was
   shortened afterwards and not measured again.
