@@ -249,7 +249,8 @@ register drives the 514 write enables of that RAM. ``repair_design`` left
 both nets unbuffered, with transitions of 21 ns and 30 ns. At full size the
 metadata RAM (32 x 512) is a macro, so these paths do not exist there. Of
 the 196,116 cells, 106,297 are ``buf`` cells of the synthesized netlist,
-12,131 flops, 14,609 ``xor2`` and ``xnor2`` (the Galois-field multipliers
+12,131 flops (the report's 12,163 counts the 32 macros as registers),
+14,609 ``xor2`` and ``xnor2`` (the Galois-field multipliers
 of the parity encoder and the checksum trees), 6,487 ``mux2`` and ``mux4``
 (payload realignment and header assembly) and the rest NAND, NOR and AND-OR
 gates.
