@@ -22,8 +22,10 @@ File                         Content
 ============================ ===================================================
 ``syn/config.mk``            Flow configuration, shared with ``make pnr``
 ``syn/constraints.sdc``      Clock and port delays
-``syn/synth.mk``             Targets ``synth`` and ``synth-small``, OpenSTA script
+``syn/synth.mk``             Targets ``synth``, ``synth-small`` and ``synth-unit``, OpenSTA script
+``syn/unit_timing.tcl``      Buffering and timing of one unit for ``synth-unit``
 ``syn/report.py``            Reader of the OpenSTA summary
+``syn/cell_kinds.py``        Cells of a netlist by unit and by kind
 ``syn/jsn_synth_small.sv``   Wrapper that selects ``JsnCfgSmall``
 ``syn/pnr.mk`` and others    Layout unit by unit (``doc/layout.rst``)
 ============================ ===================================================
@@ -45,6 +47,41 @@ Build folder             ``build/synth/`` (reports in ``build/synth/sta_full/``)
 
 Synthesis of the full size takes about 27 minutes and 1.3 GB in Yosys, and
 the timing run about 2 minutes.
+
+``make synth-unit UNIT=<module>`` synthesizes one unit under ``jsn_top`` on
+its own, at full size or with ``UNIT_SIZE=small`` in the reduced
+configuration, with the flow settings above. OpenROAD then reads the netlist
+in the unit's floorplan from ``syn/config.mk``, buffers it with
+``repair_design`` and times it at the slow corner (``syn/unit_timing.tcl``).
+The unit's ports carry the delays of section 2, and the reset is taken out
+of setup timing. Buffering places no cell, so wire delay is still left out.
+The target prints the report ``build/synth_unit/<unit>_<size>/unit.rpt``,
+whose lines are listed in the table below, and writes the ten worst paths
+after buffering to ``paths.rpt`` beside it. It fails when the flow or
+OpenROAD fails or when a line of the report is missing.
+
+======================= ===================================================
+Line                    Content
+======================= ===================================================
+``cells``               Standard cells and macros of the unit
+``flops``               Edge-triggered registers
+``macros``              SRAM macros
+``area``                Cell and macro area in um2
+``[kinds]``             Count and area of each library cell, drive strength
+                        dropped (``dfrbp``, ``mux2``, ``xor2``, ``a21oi``)
+``wns_unbuffered``      Worst setup slack of the netlist as synthesized
+``wns_buffered``        Worst setup slack after ``repair_design``
+``tns_buffered``        Total negative slack after ``repair_design``
+``failing_endpoints``   Endpoints with negative slack after ``repair_design``
+======================= ===================================================
+
+``syn/cell_kinds.py <netlist>`` counts the library cells of the netlist of
+``make synth`` (``build/synth/results/ihp-sg13g2/jsn_top/base/1_2_yosys.v``)
+by unit and by kind, in the groups flops, latches, multiplexers, XOR and
+XNOR gates, AND-OR gates, simple gates, inverters and buffers, and macros.
+``--depth 2`` or ``--depth 3`` counts the modules inside each unit. Adders,
+comparators and XOR trees all map to XOR, XNOR and AND-OR gates, so the
+module that holds them tells them apart.
 
 2 Constraints
 =============
@@ -118,11 +155,109 @@ RAM design replaces (``unit_retx.rst``). The ingest segmenter's worst path
 is the unregistered ``tkeep`` input, now behind a skid buffer and a push
 register. The pacer and the buffer manager miss by 27.9 ns and 13.6 ns
 before buffering, and the statistics unit by 4.7 ns. Eight units exceed
-50,000 cells. Their cells have not yet been broken down by kind, and the
-per-stream and per-path arrays that map to flops above 4,096 bits have not
-yet been listed unit by unit (known issues).
+50,000 cells. Their cells have not yet been broken down by kind (known
+issues). The per-stream and per-path arrays are listed in section 3.2.
 
-3.2 Earlier releases
+3.2 Per-stream and per-path arrays
+----------------------------------
+
+The per-stream and per-path arrays were counted from the full-size RTL of
+commit e3702b7, elaborated by Yosys with the slang front end up to ``proc``,
+with every flop counted under the variable that it holds. No single
+per-stream or per-path array kept in flops exceeds 4,096 bits. Every RAM
+wrapper above 4,096 bits maps to macros, and the four wrappers of exactly
+4,096 bits (the rate RAM of ``u_pacer/u_recip``, the ``N`` and wait RAMs of
+``u_retx`` and the path bank of ``u_stats``) are built from flops inside the
+wrapper. The modules whose per-stream and per-path arrays add up to more
+than 4,096 bits of flops are listed in the table below.
+
+=========================== ====== =================================================== =========================
+Module                      Bits   Arrays, entries x bits                              Outcome
+=========================== ====== =================================================== =========================
+``jsn_stats_merge``         8,608  ``reclaim_q`` 128 x 26, ``drop_q`` 128 x 21,        Unchanged, other owner
+                                   ``unrec_q`` and ``protocol_q`` 128 x 9,
+                                   ``decrease_q`` 32 x 9
+``jsn_pathrate``            8,512  ``level`` 64 x 58, ``last`` 64 x 32, ``depth``      Kept in flops
+                                   and ``retx_rate`` 32 x 32, ``fraction`` 32 x 16,    (``unit_pathrate.rst``)
+                                   six flags 32 x 1
+``jsn_pathrate_law``        8,000  ``FLOOR``, ``CEILING``, ``RTT_LIMIT``, ``STEP``,    Kept in flops
+                                   ``RATE_NOW``, ``SRTT``, last change 32 x 32,        (``unit_pathrate.rst``)
+                                   ``LOSS_LIMIT`` 32 x 16, n and g 32 x 4, two
+                                   flags 32 x 1
+``jsn_regs_path``           7,456  ``RATE``, ``DEPTH``, ``FLOOR``, ``CEILING``,        Kept in flops in this
+                                   ``RTT_LIMIT``, ``STEP`` 32 x 32,                    release (known issues)
+                                   ``RETX_FRACTION``, ``LOSS_LIMIT`` 32 x 16, n and
+                                   g 32 x 4, ``PORT`` 32 x 1
+``jsn_pacer``               6,272  ``count`` 128 x 17, ``segment`` 128 x 8,            Unchanged, other owner
+                                   ``path`` and ``path_b`` 128 x 5, ``state``
+                                   128 x 3, ``age`` 128 x 2, nine flags 128 x 1
+=========================== ====== =================================================== =========================
+
+The per-stream arrays of every other module stay below 4,096 bits together,
+the largest being ``jsn_bufmgr_group`` (``outstanding_q`` 128 x 2 x 6 and two
+128 x 2 flags, 2,048 bits), ``jsn_retx`` (``segment_q``, ``path_a_q`` and
+``layout_q``, 1,920 bits), each framer (``session_q`` 128 x 8 and
+``path_seq_q`` 32 x 16, 1,536 bits), each parity encoder (``csum_q``
+32 x 4 x 16 and the row metadata, 2,624 bits), each report parser
+(``stream_session_q`` and ``stream_enable_q``, 1,152 bits), ``jsn_ingest``
+(1,152 bits) and ``jsn_dram_rd`` (``segment_q``, 1,024 bits).
+
+A 32-entry table fills an eighth of the shallowest two-port macro, so a
+per-path table moved behind ``jsn_ram_1r1w`` takes more area than its flops
+unless many fields share one row. The path copy of the register unit is read
+and written only by APB accesses, so one single-port macro of 256 x 32 could
+hold it. A version with that macro was built, but it looked the register up
+in the APB setup phase, which the registered APB inputs of this release no
+longer allow, so it is not in this release.
+
+3.3 Units on their own
+----------------------
+
+``make synth-unit`` was run on the units in the table below, the framer in
+the reduced configuration (``UNIT_SIZE=small``) and the others at full size.
+The path rate controller was run on commit 4b6be02, before its law moved
+the rate and SRTT arithmetic from stage 1 to stage 2, and the report parser
+and the framer on the same RTL. Cells and flops are those of the netlist before
+buffering, and the slack is the worst setup slack at the slow corner.
+
+================= ======== ========== ====== ======= ============ ========== ========
+Unit              Cells    Area (um2) Flops  Macros  WNS unbuf.   WNS buf.   Failing
+================= ======== ========== ====== ======= ============ ========== ========
+``jsn_pathrate``  198,076  2,615,670  17,806 0       -25.252      -23.364    778
+``jsn_report_rx`` 29,248   1,318,365  4,973  8       3.832        3.832      0
+``jsn_framer``    196,116  7,022,318  12,163 32      -75.238      -31.066    9,660
+================= ======== ========== ====== ======= ============ ========== ========
+
+The ten worst paths of ``jsn_pathrate`` start at the path bits of
+``rate_sample_i``, which drive 2,002 loads (18.7 pF) straight from the port
+because ``repair_design`` leaves input ports unbuffered. The port alone takes
+20.3 ns with a transition of 29 ns, and the 32-way select of the law's path
+registers and the rate arithmetic behind it take 10.3 ns more, into the law's
+stage-1 register (``entry``). The arithmetic was then moved to stage 2, which
+starts at a register, so stage 1 holds only the selects, the hold-off
+subtraction and the loss compare. This was not measured again. Of the
+198,076 cells, 108,531 are ``buf`` cells of the synthesized netlist, 17,806
+flops (``dfrbpq``), 12,856 ``mux2`` and 5,953 ``mux4`` (the 32-way and
+64-way selects and the load enables), 4,281 ``xor2`` and ``xnor2`` (adders
+and comparators) and the rest NAND, NOR and AND-OR gates. The report parser
+meets timing with 3.8 ns to spare, from its UDP checksum tree to the length
+FIFO of the software queue.
+
+The ten worst paths of the reduced framer start at the parity encoder's
+write target register (``u_parity/u_parity/s2_target``), which drives 1,541
+loads, and end in the context metadata RAM (``u_meta``), which the reduced
+configuration (4 contexts, 2,048 bits) builds from flops. A gate behind the
+register drives the 514 write enables of that RAM. ``repair_design`` left
+both nets unbuffered, with transitions of 21 ns and 30 ns. At full size the
+metadata RAM (32 x 512) is a macro, so these paths do not exist there. Of
+the 196,116 cells, 106,297 are ``buf`` cells of the synthesized netlist,
+12,131 flops (the report's 12,163 counts the 32 macros as registers),
+14,609 ``xor2`` and ``xnor2`` (the Galois-field multipliers
+of the parity encoder and the checksum trees), 6,487 ``mux2`` and ``mux4``
+(payload realignment and header assembly) and the rest NAND, NOR and AND-OR
+gates.
+
+3.4 Earlier releases
 --------------------
 
 The figures below were measured by ``make synth`` on the RTL of commit
@@ -272,11 +407,13 @@ on the RAM output, or a multiplier split over two cycles, would give it room.
 5.3 Path bucket update
 ----------------------
 
-The token bucket update in ``jsn_pathrate`` selects the level of one of the
-64 buckets, adds the refill product, compares the sum with the ceiling,
-subtracts the charge and writes the result back, all in stage 3. The path has
-79 cells and 4.0 ns of slack. Reading the selected level into a register in
-stage 2 would remove the 64-way select from the path.
+On commit 7ca691b the token bucket update in ``jsn_pathrate`` selected the
+level of one of the 64 buckets, added the refill product, compared the sum
+with the ceiling, subtracted the charge and wrote the result back in one
+stage, with 79 cells and 4.0 ns of slack. The selected level now has its own
+register after the 64-way select, with the update of the same bucket in the
+last stage forwarded into it, so the select and the adders sit in different
+cycles (``unit_pathrate.rst`` section 10).
 
 6 Not run
 =========
@@ -302,6 +439,19 @@ The items below were not run by ``make synth``.
   which warns that its hierarchical mode is still in development (ORD-0011).
 * The buffer manager's read address has 0.029 ns of setup slack before
   placement (section 5.1).
+* The figures of section 3.1 are those of commit ef19dea. A ``make synth``
+  of commit e3702b7 had not finished when this release was committed, so
+  the cells of the eight units above 50,000 cells are not yet broken down
+  by kind (``syn/cell_kinds.py`` does this from the netlist), and no unit
+  of this release has full-size figures.
+* ``make synth-unit`` has not been run on ``jsn_regs`` of this release or on
+  the full-size ``jsn_framer``, so their slack after buffering is not known.
+* The reduced ``jsn_framer`` misses timing by 31.1 ns after buffering
+  (section 3.3), on nets of 514 and 1,541 loads that ``repair_design``
+  left unbuffered.
+* ``jsn_pathrate`` misses timing by 23.4 ns after buffering (section 3.3),
+  on paths from the unbuffered ``rate_sample_i`` port. Its law's stage 1 was
+  shortened afterwards and not measured again.
 
 8 Macro count of the ingest staging buffer
 ==========================================
