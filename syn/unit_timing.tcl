@@ -74,8 +74,13 @@ if {[llength $reset_ports] > 0} {
 
 puts $report [format "wns_unbuffered\t%.3f" [sta::time_sta_ui [sta::worst_slack_cmd max]]]
 
+# Ports are buffered and fanout is capped, because repair_design leaves a
+# net driven by a port alone and sizes by slew, which an unplaced net of
+# a thousand loads can meet through one strong driver.
 initialize_floorplan -die_area $::env(JSN_DIE_AREA) -core_area $::env(JSN_CORE_AREA) \
   -site $::env(JSN_SITE)
+set_max_fanout 24 [current_design]
+buffer_ports -inputs -outputs
 repair_design
 
 puts $report [format "wns_buffered\t%.3f" [sta::time_sta_ui [sta::worst_slack_cmd max]]]
