@@ -54,6 +54,7 @@ module jsn_retx_access
     output logic          [ WordPackets-1:0] map_pending_o,
     output logic          [ WordPackets-1:0] map_closed_o,
     output logic          [ WordPackets-1:0] walk_open_o,
+    output logic          [ WordPackets-1:0] walk_passed_o,
     output logic          [        SeqW-1:0] walk_to_o,
     output logic                             ram_enable_o
 );
@@ -67,6 +68,7 @@ module jsn_retx_access
 
   logic [WordIndexW-1:0] op_base_word;
   logic [WordIndexW-1:0] word_q;
+  logic word_valid_q;
   logic select_second_q;
   logic low_found_q;
   logic [OffsetW-1:0] low_slot_q;
@@ -100,7 +102,9 @@ module jsn_retx_access
   // Map update and selection in the word read
   // ========================================================================
 
-  assign word_data = op_valid_i[word_q] ? win_rdata : '0;
+  // The valid bit of a word is taken with its read, and no step changes it
+  // before the data is used, so the 256-bit select starts at a flop
+  assign word_data = word_valid_q ? win_rdata : '0;
   assign select_hint = op_pend_hint_i & op_valid_i;
 
   jsn_retx_word #(
@@ -124,6 +128,7 @@ module jsn_retx_access
       .map_reserved_o     (map_reserved),
       .word_pending_o     (word_pending_o),
       .walk_open_o        (walk_open_o),
+      .walk_passed_o      (walk_passed_o),
       .walk_to_o          (walk_to_o),
       .select_base_first_o(select_base_first),
       .select_rest_o      (select_rest),
@@ -163,12 +168,22 @@ module jsn_retx_access
   end
 
   always_ff @(posedge clk) begin
-    if (select_take_i) word_q <= select_word;
-    if (walk_start_i) word_q <= op_base_word;
-    if (map_start_i) word_q <= map_word_i;
+    if (select_take_i) begin
+      word_q       <= select_word;
+      word_valid_q <= op_valid_i[select_word];
+    end
+    if (walk_start_i) begin
+      word_q       <= op_base_word;
+      word_valid_q <= op_valid_i[op_base_word];
+    end
+    if (map_start_i) begin
+      word_q       <= map_word_i;
+      word_valid_q <= op_valid_i[map_word_i];
+    end
     if ((state_i == StSelect) && !select_done_o) begin
-      word_q     <= select_rest_word;
-      low_slot_q <= first_set(select_low);
+      word_q       <= select_rest_word;
+      word_valid_q <= op_valid_i[select_rest_word];
+      low_slot_q   <= first_set(select_low);
     end
   end
 

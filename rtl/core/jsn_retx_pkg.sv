@@ -41,7 +41,7 @@ package jsn_retx_pkg;
   // Window engine steps
   // ------------------------------------------------------------------------
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     StIdle,
     StReport,
     StZero,
@@ -49,6 +49,7 @@ package jsn_retx_pkg;
     StWalk,
     StMap,
     StSelect,
+    StFetch,
     StLoad
   } window_state_e;
 

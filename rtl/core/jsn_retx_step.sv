@@ -42,8 +42,10 @@ module jsn_retx_step
     input  logic [    WindowW-1:0] record_index_i    [Records],
     input  logic [      PathW-1:0] record_path_i     [Records],
     input  logic [    Records-1:0] record_departed_i,
-    // Walk target from the word read
+    // Walk target and passed slots from the word read
     input  logic [       SeqW-1:0] walk_to_i,
+    input  logic [WordPackets-1:0] walk_open_i,
+    input  logic [WordPackets-1:0] walk_passed_i,
     // Base move and its zero writes
     output logic                   move_valid_o,
     output logic [       SeqW-1:0] move_to_o,
@@ -87,8 +89,16 @@ module jsn_retx_step
   // Base move
   logic [WordIndexW-1:0] op_base_word;
   logic [SeqW-1:0] report_base;
-  logic [SeqW-1:0] move_from;
+  logic report_move;
   logic [WindowW:0] move_distance;
+  logic [Words-1:0] report_full;
+  logic [WordPackets-1:0] report_old_slots;
+  logic [WordPackets-1:0] report_new_slots;
+  logic report_old_zero;
+  logic report_new_zero;
+  logic report_wait_passed;
+  logic walk_move;
+  logic walk_whole;
   logic [WordPackets-1:0] move_old_slots;
   logic [WordPackets-1:0] move_new_slots;
 
@@ -130,19 +140,7 @@ module jsn_retx_step
   // ========================================================================
 
   assign report_base = seq_before(op_base_i, ack_new_q) ? ack_new_q : op_base_i;
-
-  always_comb begin
-    move_valid_o = 1'b0;
-    move_from    = op_base_i;
-    move_to_o    = op_base_i;
-    if (report_step_i) begin
-      move_valid_o = (report_base != op_base_i);
-      move_to_o    = report_base;
-    end else if (walk_step_i) begin
-      move_valid_o = (walk_to_i != op_base_i);
-      move_to_o    = walk_to_i;
-    end
-  end
+  assign report_move = (report_base != op_base_i);
 
   // A move clears every word the base passed whole and queues zero writes
   // for the passed slots of the words it starts and ends in. Passed slots
@@ -150,27 +148,61 @@ module jsn_retx_step
   always_comb begin
     logic [SeqW-1:0] difference;
     logic [WindowW-1:0] last_offset;
-    difference = move_to_o - move_from;
+    difference = report_base - op_base_i;
     move_distance = (difference >= SeqW'(WindowPackets)) ? (WindowW + 1)'(WindowPackets) :
         difference[WindowW:0];
     for (int word = 0; word < Words; word++) begin
-      last_offset = {WordIndexW'(word), {OffsetW{1'b1}}} - move_from[WindowW-1:0];
-      move_full_o[word] = (move_distance == (WindowW + 1)'(WindowPackets)) ||
-          (((WordIndexW'(word) != move_from[WindowW-1:OffsetW]) ||
-            (move_from[OffsetW-1:0] == '0)) && ({1'b0, last_offset} < move_distance));
+      last_offset = {WordIndexW'(word), {OffsetW{1'b1}}} - op_base_i[WindowW-1:0];
+      report_full[word] = (move_distance == (WindowW + 1)'(WindowPackets)) ||
+          (((WordIndexW'(word) != op_base_word) || (op_base_i[OffsetW-1:0] == '0)) &&
+           ({1'b0, last_offset} < move_distance));
     end
-    move_old_slots =
-        passed_slots(move_from[WindowW-1:OffsetW], move_from[WindowW-1:0], move_distance);
-    move_new_slots =
-        passed_slots(move_to_o[WindowW-1:OffsetW], move_from[WindowW-1:0], move_distance);
-    move_old_zero_o = move_valid_o && !move_full_o[move_from[WindowW-1:OffsetW]] &&
-        op_valid_i[move_from[WindowW-1:OffsetW]] && (move_old_slots != '0);
-    move_new_zero_o = move_valid_o &&
-        (move_to_o[WindowW-1:OffsetW] != move_from[WindowW-1:OffsetW]) &&
-        !move_full_o[move_to_o[WindowW-1:OffsetW]] && op_valid_i[move_to_o[WindowW-1:OffsetW]] &&
-        (move_new_slots != '0);
-    move_wait_passed_o = move_valid_o && op_wait_i &&
-        ({1'b0, op_wait_index_i - move_from[WindowW-1:0]} < move_distance);
+    report_old_slots = passed_slots(op_base_word, op_base_i[WindowW-1:0], move_distance);
+    report_new_slots =
+        passed_slots(report_base[WindowW-1:OffsetW], op_base_i[WindowW-1:0], move_distance);
+    report_old_zero = report_move && !report_full[op_base_word] && op_valid_i[op_base_word] &&
+        (report_old_slots != '0);
+    report_new_zero = report_move && (report_base[WindowW-1:OffsetW] != op_base_word) &&
+        !report_full[report_base[WindowW-1:OffsetW]] &&
+        op_valid_i[report_base[WindowW-1:OffsetW]] && (report_new_slots != '0);
+    report_wait_passed = report_move && op_wait_i &&
+        ({1'b0, op_wait_index_i - op_base_i[WindowW-1:0]} < move_distance);
+  end
+
+  // A walk stays inside the base word and ends at its first open slot or
+  // at the start of the next word. Its passed slots come from the word read
+  // directly rather than from the distance, to keep the serial arithmetic
+  // off the path from the window RAM.
+  assign walk_move  = (walk_passed_i != '0);
+  assign walk_whole = (walk_open_i == '0) && (op_base_i[OffsetW-1:0] == '0);
+
+  always_comb begin
+    move_valid_o       = 1'b0;
+    move_to_o          = op_base_i;
+    move_full_o        = '0;
+    move_old_zero_o    = 1'b0;
+    move_new_zero_o    = 1'b0;
+    move_wait_passed_o = 1'b0;
+    move_old_slots     = report_old_slots;
+    move_new_slots     = report_new_slots;
+    if (report_step_i) begin
+      move_valid_o       = report_move;
+      move_to_o          = report_base;
+      move_full_o        = report_full;
+      move_old_zero_o    = report_old_zero;
+      move_new_zero_o    = report_new_zero;
+      move_wait_passed_o = report_wait_passed;
+    end else if (walk_step_i) begin
+      move_valid_o       = walk_move;
+      move_to_o          = walk_to_i;
+      move_full_o        = walk_whole ? (Words'(1) << op_base_word) : '0;
+      move_old_zero_o    = walk_move && !walk_whole && op_valid_i[op_base_word];
+      move_wait_passed_o = walk_move && op_wait_i &&
+          (op_wait_index_i[WindowW-1:OffsetW] == op_base_word) &&
+          walk_passed_i[op_wait_index_i[OffsetW-1:0]];
+      move_old_slots     = walk_passed_i;
+      move_new_slots     = '0;
+    end
   end
 
   // ========================================================================

@@ -119,6 +119,7 @@ module jsn_retx_window
   logic [StreamIndexW-1:0] choice_stream;
   logic hit;
   logic load;
+  logic load_read;
   logic shadow_valid;
   logic [StreamIndexW-1:0] shadow_stream;
   logic prefetch_busy;
@@ -185,6 +186,7 @@ module jsn_retx_window
   logic [WordPackets-1:0] map_pending;
   logic [WordPackets-1:0] map_closed;
   logic [WordPackets-1:0] walk_open;
+  logic [WordPackets-1:0] walk_passed;
   logic [SeqW-1:0] walk_to;
 
   // Answers and closes
@@ -244,17 +246,22 @@ module jsn_retx_window
   end
 
   // A stream in the shadow register is swapped in for one cycle instead of
-  // a load, and a stream whose prefetch is filling the shadow waits for it
+  // a load, and a stream whose prefetch is filling the shadow waits for it.
+  // A load reads the RAMs one cycle after the choice, from the registered
+  // stream, to keep the choice off the RAM address and the N read
+  // multiplexer.
   assign hit = reg_valid && (reg_stream == choice_stream);
   assign swap = rst_n && (state_q == StIdle) && choice_valid && !hit && shadow_valid &&
       (shadow_stream == choice_stream);
   assign load = rst_n && (state_q == StIdle) && choice_valid && !hit && !swap &&
       !(prefetch_busy && (prefetch_stream == choice_stream));
+  assign load_read = (state_q == StFetch);
 
   // The stream of the report at the input is read into the shadow register
   // while an operation runs, so that the report does not wait for a load
-  assign prefetch = rst_n && (state_q != StIdle) && (state_q != StLoad) && report_valid_i &&
-      !(reg_valid && (reg_stream == report_stream)) && !shadow_valid && !prefetch_busy;
+  assign prefetch = rst_n && (state_q != StIdle) && (state_q != StFetch) && (state_q != StLoad) &&
+      report_valid_i && !(reg_valid && (reg_stream == report_stream)) && !shadow_valid &&
+      !prefetch_busy;
 
   // A close goes before a NEXT_SEQ write, because its packet was closed
   // when the queue took the event, before the write
@@ -281,8 +288,8 @@ module jsn_retx_window
   ) u_context (
       .clk               (clk),
       .rst_n             (rst_n),
-      .load_i            (load),
-      .load_stream_i     (choice_stream),
+      .load_i            (load_read),
+      .load_stream_i     (stream_q),
       .load_step_i       (state_q == StLoad),
       .reg_valid_o       (reg_valid),
       .reg_stream_o      (reg_stream),
@@ -435,6 +442,8 @@ module jsn_retx_window
       .record_path_i     (record_path),
       .record_departed_i (record_departed),
       .walk_to_i         (walk_to),
+      .walk_open_i       (walk_open),
+      .walk_passed_i     (walk_passed),
       .move_valid_o      (move_valid),
       .move_to_o         (move_to),
       .move_full_o       (move_full),
@@ -514,6 +523,7 @@ module jsn_retx_window
       .map_pending_o  (map_pending),
       .map_closed_o   (map_closed),
       .walk_open_o    (walk_open),
+      .walk_passed_o  (walk_passed),
       .walk_to_o      (walk_to),
       .ram_enable_o   (access_ram_enable)
   );
@@ -542,7 +552,7 @@ module jsn_retx_window
         StIdle: begin
           stream_q <= op_stream;
           if (load) begin
-            state_q <= StLoad;
+            state_q <= StFetch;
           end else if (close_take) begin
             walk_q <= !op_passed && (close_seq == op_base);
             if (!op_passed && (close_seq == op_base)) state_q <= StNext;
@@ -587,6 +597,9 @@ module jsn_retx_window
         end
         StSelect: begin
           if (select_done_o) state_q <= StIdle;
+        end
+        StFetch: begin
+          state_q <= StLoad;
         end
         StLoad: begin
           state_q <= StIdle;

@@ -24,6 +24,7 @@ module jsn_retx_word
     output logic [WordPackets-1:0] word_pending_o,
     // Walk step
     output logic [WordPackets-1:0] walk_open_o,
+    output logic [WordPackets-1:0] walk_passed_o,
     output logic [       SeqW-1:0] walk_to_o,
     // Selection step
     input  logic [ WordIndexW-1:0] word_i,
@@ -97,6 +98,7 @@ module jsn_retx_word
       if (map_data_o[slot*CodeW+:CodeW] == CodeReserved) map_reserved_o = 1'b1;
     end
     walk_open_o = ~word_closed & ~low_mask({1'b0, base_offset});
+    walk_passed_o = ~walk_open_o & (walk_open_o - 1'b1) & ~low_mask({1'b0, base_offset});
     walk_to_o = (walk_open_o != '0) ? {base_i[SeqW-1:OffsetW], first_set(walk_open_o)} :
         {base_i[SeqW-1:OffsetW] + 1'b1, {OffsetW{1'b0}}};
   end
