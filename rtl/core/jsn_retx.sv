@@ -119,6 +119,10 @@ module jsn_retx
   logic cfg_stream_hit;
   logic [StreamIndexW-1:0] cfg_stream;
   logic seqset_valid;
+  logic segment_write;
+  logic commit_hit;
+  logic [StreamIndexW-1:0] commit_stream;
+  header_layout_e commit_layout;
 
   // Probes
   logic [IntervalW-1:0] tick_count_q;
@@ -165,10 +169,18 @@ module jsn_retx
   logic [Ports-1:0] port_busy;
   logic [StreamIndexW-1:0] pick;
   logic [PathW-1:0] candidate_path;
-  logic [PortW-1:0] candidate_port;
   logic [LenW-1:0] candidate_header;
   logic [LenW-1:0] candidate_frame;
   logic candidate_budget;
+  logic [PathW-1:0] candidate_path_next;
+  logic [LenW-1:0] candidate_header_next;
+  logic [LenW-1:0] candidate_frame_next;
+  logic [PathW-1:0] candidate_path_q;
+  logic [LenW-1:0] candidate_header_q;
+  logic [LenW-1:0] candidate_frame_q;
+  logic [PortW-1:0] select_port;
+  logic select_want;
+  logic select_budget;
   logic select_take;
   logic [PathW-1:0] select_path_q;
   logic [PortW-1:0] select_port_q;
@@ -205,6 +217,11 @@ module jsn_retx
       (cfg_wr_i.addr[ApbAddrW-1:6+StreamW] == RegStreamBase[ApbAddrW-1:6+StreamW]) &&
       (int'(cfg_wr_i.addr[6+:StreamW]) < Streams);
   assign seqset_valid = cfg_stream_hit && (cfg_wr_i.addr[5:0] == StrNextSeq);
+  assign segment_write = cfg_stream_hit && (cfg_wr_i.addr[5:0] == StrSegment);
+  assign commit_hit = mode_commit_valid_i && mode_commit_ready_i &&
+      (int'(mode_commit_i.stream) < Streams);
+  assign commit_stream = StreamIndexW'(mode_commit_i.stream);
+  assign commit_layout = header_layout_e'({mode_commit_i.mode.ip_version, mode_commit_i.mode.vlan});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,15 +235,10 @@ module jsn_retx
       if (cfg_wr_valid_i && (cfg_wr_i.addr == RegProbeInterval)) begin
         interval_q <= cfg_wr_i.data[IntervalW-1:0];
       end
-      if (cfg_stream_hit && (cfg_wr_i.addr[5:0] == StrSegment)) begin
-        segment_q[cfg_stream] <= cfg_wr_i.data[SegUnitsW-1:0];
-      end
-      if (mode_commit_valid_i && mode_commit_ready_i &&
-          (int'(mode_commit_i.stream) < Streams)) begin
-        path_a_q[StreamIndexW'(mode_commit_i.stream)] <= mode_commit_i.mode.path_a;
-        layout_q[StreamIndexW'(mode_commit_i.stream)] <= header_layout_e'({
-          mode_commit_i.mode.ip_version, mode_commit_i.mode.vlan
-        });
+      if (segment_write) segment_q[cfg_stream] <= cfg_wr_i.data[SegUnitsW-1:0];
+      if (commit_hit) begin
+        path_a_q[commit_stream] <= mode_commit_i.mode.path_a;
+        layout_q[commit_stream] <= commit_layout;
       end
     end
   end
@@ -306,7 +318,6 @@ module jsn_retx
 
   // Budget is compared for the candidate only, one cycle after the pick
   assign candidate_path = path_a_q[candidate_q];
-  assign candidate_port = path_port_i[candidate_path];
   assign candidate_header = header_bytes(
       ip_version_e'(layout_q[candidate_q][1]), layout_q[candidate_q][0]
   );
@@ -314,10 +325,47 @@ module jsn_retx
   assign candidate_budget = (path_tokens_i[candidate_path] >= candidate_frame) &&
       (retx_tokens_i[candidate_path] >= candidate_frame);
 
+  // The candidate's path and lengths are registered during the check and
+  // follow commits and SEGMENT writes of the stream, so that the selection
+  // offered to the window starts from flops rather than from 128-way
+  // multiplexers behind the candidate register.
+  always_comb begin
+    header_layout_e layout;
+    logic [SegUnitsW-1:0] segment;
+    candidate_path_next = path_a_q[candidate_q];
+    layout = layout_q[candidate_q];
+    segment = segment_q[candidate_q];
+    if (commit_hit && (commit_stream == candidate_q)) begin
+      candidate_path_next = mode_commit_i.mode.path_a;
+      layout = commit_layout;
+    end
+    if (segment_write && (cfg_stream == candidate_q)) segment = cfg_wr_i.data[SegUnitsW-1:0];
+    candidate_header_next = header_bytes(ip_version_e'(layout[1]), layout[0]);
+    candidate_frame_next = LenW'({segment, 6'b0}) + candidate_header_next;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      candidate_path_q   <= '0;
+      candidate_header_q <= header_bytes(IpV4, 1'b0);
+      candidate_frame_q  <= LenW'({SegmentReset, 6'b0}) + header_bytes(IpV4, 1'b0);
+    end else begin
+      candidate_path_q   <= candidate_path_next;
+      candidate_header_q <= candidate_header_next;
+      candidate_frame_q  <= candidate_frame_next;
+    end
+  end
+
+  assign select_port = path_port_i[candidate_path_q];
+  assign select_want = !port_busy[PortIndexW'(select_port)] && !stream_busy_q[candidate_q] &&
+      (want_retx[candidate_q] || want_probe[candidate_q]);
+  assign select_budget = (path_tokens_i[candidate_path_q] >= candidate_frame_q) &&
+      (retx_tokens_i[candidate_path_q] >= candidate_frame_q);
+
   // Budget is compared again while the selection waits for the window. A
   // probe is taken by the window only while the stream is still open,
   // because it carries N of the window's context register.
-  assign select_valid = (arb_state_q == ArbSelect) && want[candidate_q] && candidate_budget &&
+  assign select_valid = (arb_state_q == ArbSelect) && select_want && select_budget &&
       (!probe_q || want_probe[candidate_q]);
   assign issue_probe = select_valid && select_ready && probe_q;
   assign issue_retx = (arb_state_q != ArbPick) && select_done && select_found;
@@ -330,15 +378,15 @@ module jsn_retx
 
   always_ff @(posedge clk) begin
     if (select_take) begin
-      select_path_q  <= candidate_path;
-      select_port_q  <= candidate_port;
-      select_frame_q <= candidate_frame;
+      select_path_q  <= candidate_path_q;
+      select_port_q  <= select_port;
+      select_frame_q <= candidate_frame_q;
     end
   end
 
-  assign issue_path  = issue_probe ? candidate_path : select_path_q;
-  assign issue_port  = issue_probe ? candidate_port : select_port_q;
-  assign issue_bytes = issue_probe ? candidate_header : select_frame_q;
+  assign issue_path  = issue_probe ? candidate_path_q : select_path_q;
+  assign issue_port  = issue_probe ? select_port : select_port_q;
+  assign issue_bytes = issue_probe ? candidate_header_q : select_frame_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -419,8 +467,8 @@ module jsn_retx
 
   always_ff @(posedge clk) begin
     if (select_take || issue_probe) begin
-      retx_claim_o.path  <= candidate_path;
-      retx_claim_o.bytes <= issue_probe ? candidate_header : candidate_frame;
+      retx_claim_o.path  <= candidate_path_q;
+      retx_claim_o.bytes <= issue_probe ? candidate_header_q : candidate_frame_q;
     end
   end
 
@@ -671,6 +719,13 @@ module jsn_retx
   a_answer_expected :
   assert property (@(posedge clk) disable iff (!rst_n) retx_rsp_valid_i |-> answer_arrive)
   else $error("jsn_retx: check answer on a port with nothing in flight");
+
+  a_candidate_config :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (arb_state_q inside {ArbSelect, ArbWait}) |->
+                   (candidate_path_q == candidate_path) && (candidate_header_q == candidate_header) &&
+                   (candidate_frame_q == candidate_frame))
+  else $error("jsn_retx: registered configuration differs from the candidate's");
 
   a_issue_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -173,7 +173,7 @@ module jsn_retx_step
   // at the start of the next word. Its passed slots come from the word read
   // directly rather than from the distance, to keep the serial arithmetic
   // off the path from the window RAM.
-  assign walk_move  = (walk_passed_i != '0);
+  assign walk_move  = !walk_open_i[op_base_i[OffsetW-1:0]];
   assign walk_whole = (walk_open_i == '0) && (op_base_i[OffsetW-1:0] == '0);
 
   always_comb begin
