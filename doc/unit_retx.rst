@@ -61,14 +61,18 @@ Module                Content
 
 An operation passes the stages in the table below. The engine holds one
 operation at a time from choice to its last execute cycle. A write-back
-overlaps the load of the next stream.
+overlaps the load of the next stream. A load reads the RAMs in the cycle
+after the choice, from the registered stream, so the choice and the
+selection logic behind it never drive a RAM address or the read
+multiplexer of the ``N`` RAM.
 
 ===== ==================== ========================================================= ==========================================================
 Stage Name                 Reads                                                     Writes
 ===== ==================== ========================================================= ==========================================================
-C     Choice               Queued requests, tag and valid flag of the register      Nothing. A hit goes to E in the same cycle, a miss to L1
-L1    Load read            Context RAM and ``N`` RAM at the new stream, the grant    Context RAM at the register's stream when the register
-                           register for a forward of ``N``                           was changed since its load (write-back)
+C     Choice               Queued requests, tag and valid flag of the register       The engine stream. A hit goes to E in the same cycle, a
+                                                                                     miss to L1 in the next cycle
+L1    Load read            Context RAM and ``N`` RAM at the engine stream, the       Context RAM at the register's stream when the register
+                           grant register for a forward of ``N``                     was changed since its load (write-back)
 L2    Load                 RAM read data, or the reset context when the stream's     Context register and its tag. The engine returns to C
                            written flag is clear, grants of this and the last cycle
 E     Execute              Context register, window RAM, record RAM                  Context register, summary flops of its stream, window
@@ -81,10 +85,11 @@ S     Swap                 Shadow register                                      
 
 The execute steps of each operation are given in section 5. An operation on
 the stream in the register costs no load. An operation on another stream
-costs the two load cycles, after which the choice is made again, so a
-request of higher priority that arrived meanwhile goes first.
+costs the choice cycle and the two load cycles, after which the choice is
+made again, so a request of higher priority that arrived meanwhile goes
+first.
 
-While an operation runs (any step other than idle and L2), the read port is
+While an operation runs (any step other than idle, L1 and L2), the read port is
 free, and the stream of the report at the input is read into a shadow
 register (stage P, read in one cycle and filled in the next) when neither
 register holds it and the shadow register is empty. A choice of the stream
@@ -152,6 +157,39 @@ Flop         Set                                                    Cleared
 ``due``      Probe scan                                             Probe taken, ``NEXT_SEQ``, interval of 0
 ``written``  Context write-back, ``N`` write                        Reset only
 ============ ====================================================== ===========================================
+
+2.4 Same-stream hazards
+-----------------------
+
+The load stage separates the choice of a stream from the read of its row,
+so a stream can be written while its load is under way. Every case in
+which two accesses to one stream overlap in the pipeline is listed in the
+table below with its handling. Cases between different operations that
+cannot overlap, because the engine holds one operation at a time, are in
+section 6.
+
+================================================ ==================================================================
+Hazard                                           Handling
+================================================ ==================================================================
+Data grant of the loaded stream in C             Written to the ``N`` RAM in L1, the cycle of the read. The read is
+                                                 skipped and ``N`` forwarded from the grant register.
+Data grant of the loaded stream in L1            Held in the grant register at L2 and forwarded into the register.
+Data grant of the loaded stream in L2            Taken from the input into the register at L2.
+Data grant of the stream in either register      Taken into that register at the edge. Its ``N`` RAM write one
+                                                 cycle later is never read before the register is written back.
+Write-back in L1 or S and a load of that stream  The stream is chosen again at the earliest in the C after L2, or
+                                                 in the C after S, so its read follows the write by two cycles.
+Context of the loaded stream during L1 and L2    Unchanged. Only the context register is written back, and it holds
+                                                 another stream. No operation runs during L1 and L2.
+Prefetch of the stream being loaded              None. No prefetch starts in C, L1 or L2, and a load waits for a
+                                                 prefetch of its stream that is filling the shadow register.
+Report or answer of the loaded stream            Waits at its input or queue until the choice after L2 hits.
+Valid bit of a window word and its read data     Registered with the read. No step changes the valid bit of a word
+                                                 between its read and the use of the data, because a walk that
+                                                 clears the bit of the base word starts no map read in that cycle.
+Mode commit or ``SEGMENT`` write of the          The registered path, header and frame lengths of the candidate
+candidate during a selection                     follow the write in the same edge (``a_candidate_config``).
+================================================ ==================================================================
 
 3 Ports
 =======

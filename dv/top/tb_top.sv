@@ -2636,6 +2636,73 @@ module tb_top;
   `JSN_SUITE(limits)
 
   // ========================================================================
+  // Retransmission trace
+  // ========================================================================
+
+  // +RETX_TRACE prints the steps of every retransmission and probe at the
+  // retransmit scheduler's ports, and why a stream with a pending packet
+  // waits for its check.
+  bit    retx_trace;
+  string retx_wait_reason[int];
+
+  initial retx_trace = $test$plusargs("RETX_TRACE");
+
+  always @(posedge clk) begin
+    if (retx_trace && rst_n) begin
+      if (u_dut.u_retx.report_valid_i && u_dut.u_retx.report_ready_o)
+        $display("TRACE retx %0d report stream %0d base %0d ack %0d", cycle,
+                 u_dut.u_retx.report_i.stream, u_dut.u_retx.report_i.base,
+                 u_dut.u_retx.report_i.ack_point);
+      if (u_dut.u_retx.retx_req_valid_o && u_dut.u_retx.retx_req_ready_i)
+        $display("TRACE retx %0d check stream %0d seq %0d kind %0d port %0d", cycle,
+                 u_dut.u_retx.retx_req_o.stream, u_dut.u_retx.retx_req_o.seq,
+                 u_dut.u_retx.retx_req_o.kind, u_dut.u_retx.retx_req_o.port);
+      if (u_dut.u_retx.retx_rsp_valid_i)
+        $display("TRACE retx %0d answer stream %0d seq %0d status %0d", cycle,
+                 u_dut.u_retx.retx_rsp_i.frame.stream, u_dut.u_retx.retx_rsp_i.frame.seq,
+                 u_dut.u_retx.retx_rsp_i.status);
+      for (int port = 0; port < 2; port++) begin
+        if (u_dut.u_retx.depart_valid_i[port])
+          $display("TRACE retx %0d depart port %0d stream %0d seq %0d kind %0d", cycle, port,
+                   u_dut.u_retx.depart_i[port].stream, u_dut.u_retx.depart_i[port].seq,
+                   u_dut.u_retx.depart_i[port].kind);
+      end
+      for (int stream = 0; stream < 8; stream++) begin
+        string reason;
+        int    path;
+        int    port;
+        path = int'(u_dut.u_retx.path_a_q[stream]);
+        port = int'(u_dut.u_retx.path_port_i[path]);
+        reason = "";
+        if (u_dut.u_retx.pending[stream] && !u_dut.u_retx.stream_busy_q[stream]) begin
+          if (u_dut.u_retx.waiting[stream]) reason = "event";
+          else if (u_dut.u_retx.record_full[stream]) reason = "records";
+          else if (u_dut.u_retx.flight_q[port].busy)
+            reason = $sformatf("port %0d holds stream %0d seq %0d", port,
+                               u_dut.u_retx.flight_q[port].stream,
+                               u_dut.u_retx.flight_q[port].seq);
+          else if (u_dut.u_retx.path_tokens_i[path] < u_dut.u_retx.candidate_frame_q ||
+                   u_dut.u_retx.retx_tokens_i[path] < u_dut.u_retx.candidate_frame_q)
+            reason = $sformatf("budget path %0d tokens %0d share %0d", path,
+                               u_dut.u_retx.path_tokens_i[path],
+                               u_dut.u_retx.retx_tokens_i[path]);
+          else reason = "selection";
+        end
+        if (!retx_wait_reason.exists(stream)) retx_wait_reason[stream] = "";
+        if (reason != retx_wait_reason[stream]) begin
+          if (reason.len() > 0 && reason.substr(0, 5) == "budget" &&
+              retx_wait_reason[stream].len() > 0 && retx_wait_reason[stream].substr(0, 5) == "budget")
+            ;
+          else
+            $display("TRACE retx %0d wait stream %0d: %s", cycle, stream,
+                     reason.len() > 0 ? reason : "none");
+          retx_wait_reason[stream] = reason;
+        end
+      end
+    end
+  end
+
+  // ========================================================================
   // Test selection
   // ========================================================================
 
