@@ -575,6 +575,14 @@ message model took 118 s and 101 s in the two runs of ``make model``.
      - 4,634,683
      - 101 s
      - No error
+   * - ``jsn_retx_pipe``
+     - 1,382,266
+     - 4,285,682
+     - 115 s
+     - No error
+
+The ``jsn_retx_pipe`` row was measured by ``make model-jsn_retx_pipe`` alone,
+with a load average of about 33 on 8 cores.
 
 7 Cases reached
 ===============
@@ -744,4 +752,104 @@ number of states in which each holds.
   (section 6), so a further source of requests will need a smaller model.
 
 9 Retransmit pipeline model
-====================
+===========================
+
+9.1 Contents
+------------
+
+The retransmit pipeline model follows the window engine of
+``doc/unit_retx.rst`` (section 2) cycle by cycle. An operation is chosen in
+stage C in the fixed order close, check answer, report, selection. A choice
+of the stream in the context register goes on to execute in the same
+cycle. A choice of another stream reads the context and ``N`` RAMs in L1,
+in the cycle after the choice, together with the write-back of the register
+when it was changed, and fills the register in L2. These are the stages of
+the RTL, which registers the chosen stream before the RAM read. A report
+executes in two cycles (handshake with the record read, then the base move
+and the map), the other operations in one.
+
+Data grants of either stream arrive in any cycle, enter the grant register
+and reach the ``N`` RAM one cycle later. A load forwards ``N`` from the grant
+register when it names the loaded stream and takes the grants of L1 and L2
+at L2, as the RTL does. Departures of retransmissions are stamped through a
+one-entry register behind allocations, the event register loads from the
+wait RAM and is offered only while no report of its stream waits or runs,
+and a taken event is closed through the close register.
+
+The main stream takes every operation. The other stream takes grants and
+one report, which is enough to move the register away from the main stream
+and force loads and write-backs. The sizes are listed in the table below.
+
+.. list-table:: Retransmit pipeline model sizes
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Item
+     - Model
+     - Full size
+   * - Sequence numbers in the window
+     - 2
+     - 1,024
+   * - Departure records per stream
+     - 1
+     - 12
+   * - Ports holding a check
+     - 2
+     - 2
+   * - Streams
+     - 1 full, 1 with grants and a report
+     - 128
+   * - Reports of the main stream
+     - 2
+     - any
+   * - Departure times
+     - 12, renumbered after every step
+     - 2^32
+
+9.2 Checks
+----------
+
+The checks are listed in the table below.
+
+.. list-table:: Retransmit pipeline model checks
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Check
+     - Where
+   * - A load returns the stream's last written context
+     - At L2
+   * - ``N`` in the register is the stream's ``N`` before the grant of the
+       cycle
+     - At every execute step
+   * - A stamp marks only the record of its own packet
+     - At every stamp
+   * - No re-arm before the retransmission departed and the echo is later
+     - At every re-arm
+   * - No second read of a packet whose retransmission has not departed
+     - At every retained answer
+   * - Every event names the waiting packet, one event per packet
+     - At every event taken
+   * - One record per retransmitted packet, its record busy, no check for a
+       waiting stream
+     - Invariants
+   * - The engine can drain
+     - Liveness (a state with no request, answer, event or check reachable)
+
+9.3 Left out
+------------
+
+The following are not in the retransmit pipeline model:
+
+* the shadow register, its prefetch and the swap,
+* ``NEXT_SEQ`` writes, probes, the probe scan and the ACK output,
+* the window words, their valid bits and hints, the walk and map word steps
+  and the zero writes. Codes are kept per sequence number and a report's
+  base move and map take one step,
+* the round robin over streams, the budget and the registered path and
+  lengths of the candidate. A selection is wanted two cycles after the main
+  stream asks for one, for the pick and the budget compare, and a mode
+  commit changes the path of the next selection only,
+* charges, claims, counters and rejected ACK points,
+* more than one record and two sequence numbers, so the record limit is
+  never reached.
