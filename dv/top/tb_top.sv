@@ -2642,13 +2642,19 @@ module tb_top;
   // +RETX_TRACE prints the steps of every retransmission and probe at the
   // retransmit scheduler's ports, and why a stream with a pending packet
   // waits for its check.
-  bit    retx_trace;
   string retx_wait_reason[int];
 
-  initial retx_trace = $test$plusargs("RETX_TRACE");
+  initial begin
+    if ($test$plusargs("RETX_TRACE")) begin
+      forever begin
+        @(posedge clk);
+        if (rst_n) retx_trace_step();
+      end
+    end
+  end
 
-  always @(posedge clk) begin
-    if (retx_trace && rst_n) begin
+  task automatic retx_trace_step();
+    begin
       if (u_dut.u_retx.report_valid_i && u_dut.u_retx.report_ready_o)
         $display("TRACE retx %0d report stream %0d base %0d ack %0d", cycle,
                  u_dut.u_retx.report_i.stream, u_dut.u_retx.report_i.base,
@@ -2690,17 +2696,16 @@ module tb_top;
         end
         if (!retx_wait_reason.exists(stream)) retx_wait_reason[stream] = "";
         if (reason != retx_wait_reason[stream]) begin
-          if (reason.len() > 0 && reason.substr(0, 5) == "budget" &&
-              retx_wait_reason[stream].len() > 0 && retx_wait_reason[stream].substr(0, 5) == "budget")
-            ;
-          else
+          if (!(reason.len() > 0 && reason.substr(0, 5) == "budget" &&
+                retx_wait_reason[stream].len() > 0 &&
+                retx_wait_reason[stream].substr(0, 5) == "budget"))
             $display("TRACE retx %0d wait stream %0d: %s", cycle, stream,
                      reason.len() > 0 ? reason : "none");
           retx_wait_reason[stream] = reason;
         end
       end
     end
-  end
+  endtask
 
   // ========================================================================
   // Test selection
