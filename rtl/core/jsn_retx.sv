@@ -341,7 +341,7 @@ module jsn_retx
     end
     if (segment_write && (cfg_stream == candidate_q)) segment = cfg_wr_i.data[SegUnitsW-1:0];
     candidate_header_next = header_bytes(ip_version_e'(layout[1]), layout[0]);
-    candidate_frame_next = LenW'({segment, 6'b0}) + candidate_header_next;
+    candidate_frame_next  = LenW'({segment, 6'b0}) + candidate_header_next;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

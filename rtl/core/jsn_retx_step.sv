@@ -193,15 +193,15 @@ module jsn_retx_step
       move_new_zero_o    = report_new_zero;
       move_wait_passed_o = report_wait_passed;
     end else if (walk_step_i) begin
-      move_valid_o       = walk_move;
-      move_to_o          = walk_to_i;
-      move_full_o        = walk_whole ? (Words'(1) << op_base_word) : '0;
-      move_old_zero_o    = walk_move && !walk_whole && op_valid_i[op_base_word];
+      move_valid_o = walk_move;
+      move_to_o = walk_to_i;
+      move_full_o = walk_whole ? (Words'(1) << op_base_word) : '0;
+      move_old_zero_o = walk_move && !walk_whole && op_valid_i[op_base_word];
       move_wait_passed_o = walk_move && op_wait_i &&
           (op_wait_index_i[WindowW-1:OffsetW] == op_base_word) &&
           walk_passed_i[op_wait_index_i[OffsetW-1:0]];
-      move_old_slots     = walk_passed_i;
-      move_new_slots     = '0;
+      move_old_slots = walk_passed_i;
+      move_new_slots = '0;
     end
   end
 
