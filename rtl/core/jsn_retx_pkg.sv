@@ -64,12 +64,16 @@ package jsn_retx_pkg;
     return difference[SeqW-1];
   endfunction
 
-  // In-window sequence number of a window index
+  // In-window sequence number of a window index. The index is the low part
+  // of the number, and the high part is the base's, one more when the index
+  // lies below the base's own index. This keeps an adder off the path from
+  // the window RAM to the check request.
   function automatic logic [SeqW-1:0] window_seq(input logic [SeqW-1:0] base,
                                                  input logic [WindowW-1:0] index);
-    logic [WindowW-1:0] offset;
-    offset = index - base[WindowW-1:0];
-    return base + SeqW'(offset);
+    logic [SeqW-WindowW-1:0] high;
+    high = base[SeqW-1:WindowW];
+    if (index < base[WindowW-1:0]) high = high + 1'b1;
+    return {high, index};
   endfunction
 
   // Echo later than a departure time: 0 < echo - departure < 2^31
