@@ -243,10 +243,15 @@ Code    State
 ======= ===============================================================
 
 The window RAM holds 16 words of 64 codes (256 bits) per stream, 2,048 x
-256 bits at full size (512 Kbit). The code of sequence number ``s`` is slot
-``s[5:0]`` of word ``s[9:6]``. Every word has a valid bit in the context, and a word
-whose valid bit is clear reads as all idle. Reset and ``NEXT_SEQ`` clear the
-valid bits, so the RAM needs no clearing pass.
+256 bits at full size (512 Kbit). It is split by the top bit of the stream
+into two banks of 1,024 words behind ``jsn_ram_sp``, because a 1,024-row
+macro (``RM_IHPSG13_1P_1024x64``) answers in 7.3 ns at the slow corner
+against 9.0 ns for 2,048 rows, and every word read starts an engine path.
+The code of sequence number ``s`` is slot ``s[5:0]`` of word ``s[9:6]``. Every
+word has a valid bit in the context, and a word whose valid bit is clear
+reads as all idle. The valid bit is registered with the read of its word.
+Reset and ``NEXT_SEQ`` clear the valid bits, so the RAM needs no clearing
+pass.
 
 Each stream has 12 departure records. The busy flags are in the context. The
 departure time (32 bits), the window index of the packet (10 bits), the path
