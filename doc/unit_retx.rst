@@ -288,7 +288,9 @@ these walks. The engine reads the word at ``B`` when its closed hint is set,
 moves ``B`` to the first packet that is not closed, and continues with the
 next word only when the whole rest of the word was closed. The walk is
 bounded by the 16 words of the window and costs at most four cycles per
-word. A walk that stops at once, because the packet at ``B`` is not closed,
+word. A walk never leaves the word it reads, so its passed slots are the
+closed run from ``B[5:0]`` in that word and are taken from the word read
+directly. A walk that stops at once, because the packet at ``B`` is not closed,
 starts the first map read in the same cycle.
 
 5 Operations
@@ -555,7 +557,7 @@ The figures in the table below were measured by ``make test-retx``.
 Figure                              Target     Measured
 =================================== ========== ===========
 Report to check, idle unit          16 cycles  16 cycles (``latency``)
-Report rate, five-word maps         16 cycles  14.6 cycles per report (``rate``)
+Report rate, five-word maps         16 cycles  14.5 cycles per report (``rate``)
 =================================== ========== ===========
 
 The ``rate`` run stops issuing checks once every record is in use, so it
@@ -580,6 +582,7 @@ Assertion                                Property
 ``a_unrec_taken``                        An event is offered only while the queue has room
 ``a_pass_hidden``                        A passed packet's event is held back, never taken
 ``a_issue_eligible``                     No check for a waiting or busy stream
+``a_candidate_config``                   The registered path and lengths are the candidate's own
 ``a_ack_stable``, ``a_unrec_stable``     ACK update and held event stable until taken or dropped
 ``a_alloc_free``                         A record is never allocated twice
 ``a_event_waits``                        An event is shown only for a waiting packet
@@ -601,55 +604,61 @@ Assertion                                Property
 9 Synthesis
 ===========
 
-The unit is synthesized on its own at full size (128 streams) by the
-synthesis step of the OpenROAD flow and timed by OpenSTA at the slow corner
-against ``syn/constraints.sdc``, as ``syn/synth.mk`` does for the whole
-design. No make target covers a single unit, so the commands are given
-below. The copy of ``syn/config.mk`` sets ``DESIGN_NAME = jsn_retx`` and
-reads only ``rtl/common``, ``jsn_pkg`` and the files of ``rtl/core/retx.f``.
+The unit is synthesized on its own at full size (128 streams) by ``make
+synth-unit UNIT=jsn_retx``, which runs the synthesis step of the OpenROAD
+flow, buffers the netlist with ``repair_design`` in the unit's floorplan and
+times it at the slow corner against ``syn/constraints.sdc``, with the reset
+out of setup timing and 4.0 ns of delay on every input and output. The
+figures of three commits are given in the table below. The first is the
+design before the load stage. The second adds the load stage, the walk's
+passed slots taken from the word read, the registered valid bit of the word
+read and the registered path and lengths of the candidate. The third adds
+the sequence number without an adder and the two window banks.
 
-.. code-block:: sh
+=================================== ============= ============= =============
+Figure                              19e4599       3800629       46277e7
+=================================== ============= ============= =============
+Cells, macros included              168,718       169,925       173,688
+Flops                               13,774        13,793        13,798
+Buffers (``buf``)                   92,793        93,404        95,424
+Multiplexers (``mux2``, ``mux4``)   16,375        15,088        15,550
+Macros                              29            29            33
+Area (um2)                          6,520,906     6,539,238     6,718,819
+Worst slack before buffering        -38.2 ns      -11.5 ns      -102.6 ns
+Worst slack after buffering         -11.2 ns      -1.6 ns       -96.4 ns
+Total negative slack, buffered      -18,177 ns    -598 ns       -10,518 ns
+Failing endpoints, buffered         3,063         780           995
+=================================== ============= ============= =============
 
-   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=<copy of syn/config.mk> \
-        WORK_HOME=<build folder> NUM_CORES=4 synth
-   sta -no_init -exit <script>
+The worst paths after buffering are listed in the table below.
 
-The script reads the slow Liberty files of the cells and macros,
-``1_2_yosys.v`` and ``syn/constraints.sdc``, turns off recovery and removal
-checks and reports the worst slack. Nothing is placed, so the report uses
-the wire load models of the Liberty files.
+======== ==========================================================================================
+Commit   Worst path after buffering
+======== ==========================================================================================
+19e4599  Word register through the valid bit of the word read (an unbuffered net of 284 loads), the
+         walk target, the move distance and the passed slots to the zero-write register
+3800629  Window RAM (9.1 ns to its output) through the pending search, the found slot and the
+         sequence number adder to ``flight_q`` and ``retx_req_o``
+46277e7  Event pointer through the round-robin pick to the read multiplexer of the wait RAM, whose
+         select net of 1,096 loads was left unbuffered (50 ns)
+======== ==========================================================================================
 
-The figures in the table below are of commit accd127, which has the context
-RAM but neither the shadow register nor the ``NEXT_SEQ`` rule of section
-5.3. They were taken before any buffering, so the slack is set by nets that
-ABC leaves unbuffered and says little about the logic. The flop design
-before the context RAM measured 27,307 flops and -657.1 ns in the same way.
+The best figure is that of commit 3800629, 1.6 ns short of meeting 64 MHz
+and 3.6 ns short of the aim of 2 ns of slack. The logic of the event pointer
+and the wait RAM is the same in all three commits. Whether a high-fanout net
+is buffered depends on the netlist that ABC produces, and ``repair_design``
+left several such nets unrepaired in every run.
 
-=============================================== ===========================================
-Figure                                          Value
-=============================================== ===========================================
-Cells, macros included                          166,259
-Buffers (``sg13g2_buf_1``)                      91,429
-Flops                                           13,579
-Macros                                          4 x RM_IHPSG13_1P_2048x64, 25 x RM_IHPSG13_2P_256x32
-Worst setup slack at 64 MHz, no buffering       -65.6 ns
-Worst setup slack after ``repair_design``       -16.1 ns (``rst_n`` to ``report_ready_o``)
-=============================================== ===========================================
-
-The worst path starts at the candidate register of ``jsn_retx`` (579 loads,
-22 ns of transition) and ends at the read address of the context RAM
-through the choice of the engine stream, whose net has 1,033 loads. Most of
-those loads are the read multiplexer of the ``N`` RAM. The ``N`` and wait
-RAMs hold 4,096 bits each, which ``jsn_ram_1r1w`` builds from flops, so
-8,192 of the flops are these two arrays.
-
-For the last row, OpenROAD ran ``repair_design`` on the same netlist in an
-empty floorplan (2,600 um square) before the same report, with the wire load
-models of the Liberty files. The three worst paths it reported all start at
-the ``rst_n`` input, which it left unbuffered with 3,746 loads and 18.9 ns of
-delay. The whole-design timing of ``syn/synth.mk`` takes the reset as ideal,
-so this slack does not decide the unit. The worst path that does not start
-at ``rst_n`` was not reported.
+The ``N`` and wait RAMs hold 4,096 bits each and stay flop arrays inside
+``jsn_ram_1r1w``, which maps only arrays above 4,096 bits to macros. Their
+reads meet no choice of the engine any more. The ``N`` RAM is read from the
+registered engine stream or, for a prefetch, from the stream of the report
+at the input, and the wait RAM from the round-robin pick of the event
+register. Their 128-way read multiplexers are still the widest select nets
+of the unit, and commit 46277e7 shows that the flow does not always buffer
+them. A 256 x 32 two-port macro, the smallest shape that holds 128 rows,
+takes 96,267 um2, about half the area of the 4,096 flops (49.0 um2 each)
+that each array uses, and carries no clock load while idle.
 
 10 Clock gating
 ===============
@@ -698,18 +707,23 @@ The points below are known and not resolved.
   word to the report that triggers it, so the report to check latency then
   exceeds 16 cycles. The ``latency`` run covers one walk read, not a walk that
   moves.
-* An operation on a stream in neither register waits two load cycles, and
-  one in the shadow register waits the swap cycle. A report that finds the
-  engine idle with another stream in the register therefore reaches its
-  check two cycles later than one whose stream is in the register.
+* An operation on a stream in neither register waits the choice cycle and
+  two load cycles, and one in the shadow register waits the swap cycle. A
+  report that finds the engine idle with another stream in the register
+  therefore reaches its check three cycles later than one whose stream is in
+  the register.
 * The map write goes from the window RAM output through the code update to
   the RAM input in one cycle.
 * The ``N`` RAM and the wait RAM (32 x 128 bits each) are flop arrays,
-  because ``jsn_ram_1r1w`` uses macros only above 4,096 bits. Their read
-  multiplexers load the engine stream choice.
-* The timing of the unit after buffering is known only up to the ``rst_n``
-  paths (section 9). The worst logic path and the figures of the final RTL
-  have not been measured.
+  because ``jsn_ram_1r1w`` uses macros only above 4,096 bits. Their 128-way
+  read multiplexers have the widest select nets of the unit, and one of them
+  was left unbuffered in the last synthesis (section 9).
+* The unit misses 64 MHz after buffering, by 1.6 ns at best (section 9). The
+  worst path of that run goes from the window RAM through the selection to
+  the sequence number of the check, which the last commit builds without an
+  adder. The last run was decided by an unbuffered net, so the effect of its
+  changes on the selection path is known only from the slack of that path
+  in the same run.
 * ``a_active_inputs`` and ``a_active_rams`` are sampled on the gated clock,
   so they only see cycles in which the gate is open. The checks that matter
   are those of the testbench on the free clock (section 7).
