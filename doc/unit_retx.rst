@@ -61,14 +61,18 @@ Module                Content
 
 An operation passes the stages in the table below. The engine holds one
 operation at a time from choice to its last execute cycle. A write-back
-overlaps the load of the next stream.
+overlaps the load of the next stream. A load reads the RAMs in the cycle
+after the choice, from the registered stream, so the choice and the
+selection logic behind it never drive a RAM address or the read
+multiplexer of the ``N`` RAM.
 
 ===== ==================== ========================================================= ==========================================================
 Stage Name                 Reads                                                     Writes
 ===== ==================== ========================================================= ==========================================================
-C     Choice               Queued requests, tag and valid flag of the register      Nothing. A hit goes to E in the same cycle, a miss to L1
-L1    Load read            Context RAM and ``N`` RAM at the new stream, the grant    Context RAM at the register's stream when the register
-                           register for a forward of ``N``                           was changed since its load (write-back)
+C     Choice               Queued requests, tag and valid flag of the register       The engine stream. A hit goes to E in the same cycle, a
+                                                                                     miss to L1 in the next cycle
+L1    Load read            Context RAM and ``N`` RAM at the engine stream, the       Context RAM at the register's stream when the register
+                           grant register for a forward of ``N``                     was changed since its load (write-back)
 L2    Load                 RAM read data, or the reset context when the stream's     Context register and its tag. The engine returns to C
                            written flag is clear, grants of this and the last cycle
 E     Execute              Context register, window RAM, record RAM                  Context register, summary flops of its stream, window
@@ -81,10 +85,11 @@ S     Swap                 Shadow register                                      
 
 The execute steps of each operation are given in section 5. An operation on
 the stream in the register costs no load. An operation on another stream
-costs the two load cycles, after which the choice is made again, so a
-request of higher priority that arrived meanwhile goes first.
+costs the choice cycle and the two load cycles, after which the choice is
+made again, so a request of higher priority that arrived meanwhile goes
+first.
 
-While an operation runs (any step other than idle and L2), the read port is
+While an operation runs (any step other than idle, L1 and L2), the read port is
 free, and the stream of the report at the input is read into a shadow
 register (stage P, read in one cycle and filled in the next) when neither
 register holds it and the shadow register is empty. A choice of the stream
@@ -153,6 +158,39 @@ Flop         Set                                                    Cleared
 ``written``  Context write-back, ``N`` write                        Reset only
 ============ ====================================================== ===========================================
 
+2.4 Same-stream hazards
+-----------------------
+
+The load stage separates the choice of a stream from the read of its row,
+so a stream can be written while its load is under way. Every case in
+which two accesses to one stream overlap in the pipeline is listed in the
+table below with its handling. Cases between different operations that
+cannot overlap, because the engine holds one operation at a time, are in
+section 6.
+
+================================================ ==================================================================
+Hazard                                           Handling
+================================================ ==================================================================
+Data grant of the loaded stream in C             Written to the ``N`` RAM in L1, the cycle of the read. The read is
+                                                 skipped and ``N`` forwarded from the grant register.
+Data grant of the loaded stream in L1            Held in the grant register at L2 and forwarded into the register.
+Data grant of the loaded stream in L2            Taken from the input into the register at L2.
+Data grant of the stream in either register      Taken into that register at the edge. Its ``N`` RAM write one
+                                                 cycle later is never read before the register is written back.
+Write-back in L1 or S and a load of that stream  The stream is chosen again at the earliest in the C after L2, or
+                                                 in the C after S, so its read follows the write by two cycles.
+Context of the loaded stream during L1 and L2    Unchanged. Only the context register is written back, and it holds
+                                                 another stream. No operation runs during L1 and L2.
+Prefetch of the stream being loaded              None. No prefetch starts in C, L1 or L2, and a load waits for a
+                                                 prefetch of its stream that is filling the shadow register.
+Report or answer of the loaded stream            Waits at its input or queue until the choice after L2 hits.
+Valid bit of a window word and its read data     Registered with the read. No step changes the valid bit of a word
+                                                 between its read and the use of the data, because a walk that
+                                                 clears the bit of the base word starts no map read in that cycle.
+Mode commit or ``SEGMENT`` write of the          The registered path, header and frame lengths of the candidate
+candidate during a selection                     follow the write in the same edge (``a_candidate_config``).
+================================================ ==================================================================
+
 3 Ports
 =======
 
@@ -205,10 +243,15 @@ Code    State
 ======= ===============================================================
 
 The window RAM holds 16 words of 64 codes (256 bits) per stream, 2,048 x
-256 bits at full size (512 Kbit). The code of sequence number ``s`` is slot
-``s[5:0]`` of word ``s[9:6]``. Every word has a valid bit in the context, and a word
-whose valid bit is clear reads as all idle. Reset and ``NEXT_SEQ`` clear the
-valid bits, so the RAM needs no clearing pass.
+256 bits at full size (512 Kbit). It is split by the top bit of the stream
+into two banks of 1,024 words behind ``jsn_ram_sp``, because a 1,024-row
+macro (``RM_IHPSG13_1P_1024x64``) answers in 7.3 ns at the slow corner
+against 9.0 ns for 2,048 rows, and every word read starts an engine path.
+The code of sequence number ``s`` is slot ``s[5:0]`` of word ``s[9:6]``. Every
+word has a valid bit in the context, and a word whose valid bit is clear
+reads as all idle. The valid bit is registered with the read of its word.
+Reset and ``NEXT_SEQ`` clear the valid bits, so the RAM needs no clearing
+pass.
 
 Each stream has 12 departure records. The busy flags are in the context. The
 departure time (32 bits), the window index of the packet (10 bits), the path
@@ -245,7 +288,9 @@ these walks. The engine reads the word at ``B`` when its closed hint is set,
 moves ``B`` to the first packet that is not closed, and continues with the
 next word only when the whole rest of the word was closed. The walk is
 bounded by the 16 words of the window and costs at most four cycles per
-word. A walk that stops at once, because the packet at ``B`` is not closed,
+word. A walk never leaves the word it reads, so its passed slots are the
+closed run from ``B[5:0]`` in that word and are taken from the word read
+directly. A walk that stops at once, because the packet at ``B`` is not closed,
 starts the first map read in the same cycle.
 
 5 Operations
@@ -512,7 +557,7 @@ The figures in the table below were measured by ``make test-retx``.
 Figure                              Target     Measured
 =================================== ========== ===========
 Report to check, idle unit          16 cycles  16 cycles (``latency``)
-Report rate, five-word maps         16 cycles  14.6 cycles per report (``rate``)
+Report rate, five-word maps         16 cycles  14.5 cycles per report (``rate``)
 =================================== ========== ===========
 
 The ``rate`` run stops issuing checks once every record is in use, so it
@@ -537,6 +582,7 @@ Assertion                                Property
 ``a_unrec_taken``                        An event is offered only while the queue has room
 ``a_pass_hidden``                        A passed packet's event is held back, never taken
 ``a_issue_eligible``                     No check for a waiting or busy stream
+``a_candidate_config``                   The registered path and lengths are the candidate's own
 ``a_ack_stable``, ``a_unrec_stable``     ACK update and held event stable until taken or dropped
 ``a_alloc_free``                         A record is never allocated twice
 ``a_event_waits``                        An event is shown only for a waiting packet
@@ -558,55 +604,61 @@ Assertion                                Property
 9 Synthesis
 ===========
 
-The unit is synthesized on its own at full size (128 streams) by the
-synthesis step of the OpenROAD flow and timed by OpenSTA at the slow corner
-against ``syn/constraints.sdc``, as ``syn/synth.mk`` does for the whole
-design. No make target covers a single unit, so the commands are given
-below. The copy of ``syn/config.mk`` sets ``DESIGN_NAME = jsn_retx`` and
-reads only ``rtl/common``, ``jsn_pkg`` and the files of ``rtl/core/retx.f``.
+The unit is synthesized on its own at full size (128 streams) by ``make
+synth-unit UNIT=jsn_retx``, which runs the synthesis step of the OpenROAD
+flow, buffers the netlist with ``repair_design`` in the unit's floorplan and
+times it at the slow corner against ``syn/constraints.sdc``, with the reset
+out of setup timing and 4.0 ns of delay on every input and output. The
+figures of three commits are given in the table below. The first is the
+design before the load stage. The second adds the load stage, the walk's
+passed slots taken from the word read, the registered valid bit of the word
+read and the registered path and lengths of the candidate. The third adds
+the sequence number without an adder and the two window banks.
 
-.. code-block:: sh
+=================================== ============= ============= =============
+Figure                              19e4599       3800629       46277e7
+=================================== ============= ============= =============
+Cells, macros included              168,718       169,925       173,688
+Flops                               13,774        13,793        13,798
+Buffers (``buf``)                   92,793        93,404        95,424
+Multiplexers (``mux2``, ``mux4``)   16,375        15,088        15,550
+Macros                              29            29            33
+Area (um2)                          6,520,906     6,539,238     6,718,819
+Worst slack before buffering        -38.2 ns      -11.5 ns      -102.6 ns
+Worst slack after buffering         -11.2 ns      -1.6 ns       -96.4 ns
+Total negative slack, buffered      -18,177 ns    -598 ns       -10,518 ns
+Failing endpoints, buffered         3,063         780           995
+=================================== ============= ============= =============
 
-   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=<copy of syn/config.mk> \
-        WORK_HOME=<build folder> NUM_CORES=4 synth
-   sta -no_init -exit <script>
+The worst paths after buffering are listed in the table below.
 
-The script reads the slow Liberty files of the cells and macros,
-``1_2_yosys.v`` and ``syn/constraints.sdc``, turns off recovery and removal
-checks and reports the worst slack. Nothing is placed, so the report uses
-the wire load models of the Liberty files.
+======== ==========================================================================================
+Commit   Worst path after buffering
+======== ==========================================================================================
+19e4599  Word register through the valid bit of the word read (an unbuffered net of 284 loads), the
+         walk target, the move distance and the passed slots to the zero-write register
+3800629  Window RAM (9.1 ns to its output) through the pending search, the found slot and the
+         sequence number adder to ``flight_q`` and ``retx_req_o``
+46277e7  Event pointer through the round-robin pick to the read multiplexer of the wait RAM, whose
+         select net of 1,096 loads was left unbuffered (50 ns)
+======== ==========================================================================================
 
-The figures in the table below are of commit accd127, which has the context
-RAM but neither the shadow register nor the ``NEXT_SEQ`` rule of section
-5.3. They were taken before any buffering, so the slack is set by nets that
-ABC leaves unbuffered and says little about the logic. The flop design
-before the context RAM measured 27,307 flops and -657.1 ns in the same way.
+The best figure is that of commit 3800629, 1.6 ns short of meeting 64 MHz
+and 3.6 ns short of the aim of 2 ns of slack. The logic of the event pointer
+and the wait RAM is the same in all three commits. Whether a high-fanout net
+is buffered depends on the netlist that ABC produces, and ``repair_design``
+left several such nets unrepaired in every run.
 
-=============================================== ===========================================
-Figure                                          Value
-=============================================== ===========================================
-Cells, macros included                          166,259
-Buffers (``sg13g2_buf_1``)                      91,429
-Flops                                           13,579
-Macros                                          4 x RM_IHPSG13_1P_2048x64, 25 x RM_IHPSG13_2P_256x32
-Worst setup slack at 64 MHz, no buffering       -65.6 ns
-Worst setup slack after ``repair_design``       -16.1 ns (``rst_n`` to ``report_ready_o``)
-=============================================== ===========================================
-
-The worst path starts at the candidate register of ``jsn_retx`` (579 loads,
-22 ns of transition) and ends at the read address of the context RAM
-through the choice of the engine stream, whose net has 1,033 loads. Most of
-those loads are the read multiplexer of the ``N`` RAM. The ``N`` and wait
-RAMs hold 4,096 bits each, which ``jsn_ram_1r1w`` builds from flops, so
-8,192 of the flops are these two arrays.
-
-For the last row, OpenROAD ran ``repair_design`` on the same netlist in an
-empty floorplan (2,600 um square) before the same report, with the wire load
-models of the Liberty files. The three worst paths it reported all start at
-the ``rst_n`` input, which it left unbuffered with 3,746 loads and 18.9 ns of
-delay. The whole-design timing of ``syn/synth.mk`` takes the reset as ideal,
-so this slack does not decide the unit. The worst path that does not start
-at ``rst_n`` was not reported.
+The ``N`` and wait RAMs hold 4,096 bits each and stay flop arrays inside
+``jsn_ram_1r1w``, which maps only arrays above 4,096 bits to macros. Their
+reads meet no choice of the engine any more. The ``N`` RAM is read from the
+registered engine stream or, for a prefetch, from the stream of the report
+at the input, and the wait RAM from the round-robin pick of the event
+register. Their 128-way read multiplexers are still the widest select nets
+of the unit, and commit 46277e7 shows that the flow does not always buffer
+them. A 256 x 32 two-port macro, the smallest shape that holds 128 rows,
+takes 96,267 um2, about half the area of the 4,096 flops (49.0 um2 each)
+that each array uses, and carries no clock load while idle.
 
 10 Clock gating
 ===============
@@ -655,18 +707,23 @@ The points below are known and not resolved.
   word to the report that triggers it, so the report to check latency then
   exceeds 16 cycles. The ``latency`` run covers one walk read, not a walk that
   moves.
-* An operation on a stream in neither register waits two load cycles, and
-  one in the shadow register waits the swap cycle. A report that finds the
-  engine idle with another stream in the register therefore reaches its
-  check two cycles later than one whose stream is in the register.
+* An operation on a stream in neither register waits the choice cycle and
+  two load cycles, and one in the shadow register waits the swap cycle. A
+  report that finds the engine idle with another stream in the register
+  therefore reaches its check three cycles later than one whose stream is in
+  the register.
 * The map write goes from the window RAM output through the code update to
   the RAM input in one cycle.
 * The ``N`` RAM and the wait RAM (32 x 128 bits each) are flop arrays,
-  because ``jsn_ram_1r1w`` uses macros only above 4,096 bits. Their read
-  multiplexers load the engine stream choice.
-* The timing of the unit after buffering is known only up to the ``rst_n``
-  paths (section 9). The worst logic path and the figures of the final RTL
-  have not been measured.
+  because ``jsn_ram_1r1w`` uses macros only above 4,096 bits. Their 128-way
+  read multiplexers have the widest select nets of the unit, and one of them
+  was left unbuffered in the last synthesis (section 9).
+* The unit misses 64 MHz after buffering, by 1.6 ns at best (section 9). The
+  worst path of that run goes from the window RAM through the selection to
+  the sequence number of the check, which the last commit builds without an
+  adder. The last run was decided by an unbuffered net, so the effect of its
+  changes on the selection path is known only from the slack of that path
+  in the same run.
 * ``a_active_inputs`` and ``a_active_rams`` are sampled on the gated clock,
   so they only see cycles in which the gate is open. The checks that matter
   are those of the testbench on the free clock (section 7).
