@@ -2,10 +2,79 @@
 // measure_throughput_loss.svh : 64 streams of 8 KB payloads with 2% loss
 // ==========================================================================
 
-// As measure_throughput_64, with both sinks losing 2% of frames at random,
-// the receiver model reporting and the retransmissions within their share.
-// Every stream sends 64 frames, so each port carries 2,048 data frames.
-bit loss_source_done;
+// As measure_throughput_64, with both sinks losing 2% of frames at random
+// and the receiver model reporting. Each path's rate is the new data of its
+// four streams plus 5%, and its retransmit share is that 5%. Every stream
+// sends 64 frames, so each port carries 2,048 data frames.
+
+// Bytes of every frame started on a path in any window ending at one of its
+// departures, against DEPTH + RATE x W with one maximum frame of slack for
+// the charge at grant, and a replica of the retransmit share that must hold
+// each retransmission (maximum frame) and probe (its length) as it leaves.
+task automatic loss_budget_check(input int path, input int unsigned frame_max,
+                                 output int unsigned data_bytes, output int unsigned retx_bytes,
+                                 output int unsigned probe_bytes);
+  egress_frame     frames [$];
+  longint unsigned starts [$];
+  int unsigned     lengths[$];
+  real             rate;
+  real             depth;
+  real             share;
+  real             level;
+  longint unsigned level_cycle;
+  int              port;
+  port        = int'(model.path_regs[path][PathPort / 4] & 1);
+  frames      = port == 0 ? g_sink[0].u_sink.frames : g_sink[1].u_sink.frames;
+  rate        = real'(model.path_regs[path][PathRate / 4]) / 16777216.0;
+  depth       = real'(model.path_regs[path][PathDepth / 4]);
+  share       = rate * real'(model.path_regs[path][PathRetxFraction / 4]) / 65536.0;
+  level       = 0.0;
+  level_cycle = 0;
+  data_bytes  = 0;
+  retx_bytes  = 0;
+  probe_bytes = 0;
+  foreach (frames[f]) begin
+    int          app;
+    app_header_t header;
+    frame_kind_e kind;
+    real         charge;
+    if (frames[f].reset_abort || frames[f].aborted) continue;
+    app    = app_offset(frames[f].bytes);
+    header = parse_app_header(frames[f].bytes, app);
+    if (int'(header.path) != path) continue;
+    kind = header_kind(header);
+    starts.push_back(frames[f].first_cycle);
+    lengths.push_back(frames[f].bytes.size());
+    if (kind != FrameRetx && kind != FrameProbe) begin
+      data_bytes += frames[f].bytes.size();
+      continue;
+    end
+    if (kind == FrameRetx) retx_bytes += frames[f].bytes.size();
+    else probe_bytes += frames[f].bytes.size();
+    level += share * real'(frames[f].first_cycle - level_cycle);
+    if (level > depth) level = depth;
+    level_cycle = frames[f].first_cycle;
+    charge      = kind == FrameProbe ? real'(frames[f].bytes.size()) : real'(frame_max);
+    if (level < charge)
+      tb_fail($sformatf(
+              "%s of stream %0d seq %0d left on path %0d at cycle %0d with %0.0f bytes in the retransmit share, below the %0.0f it needs",
+              kind == FrameProbe ? "probe" : "retransmission", header.stream, header.seq, path,
+              frames[f].first_cycle, level, charge));
+    level -= charge;
+  end
+  for (int k = 0; k < starts.size(); k++) begin
+    real bytes;
+    bytes = 0.0;
+    for (int j = k; j >= 0; j--) begin
+      real allowed;
+      bytes += real'(lengths[j]);
+      allowed = depth + real'(frame_max) + rate * real'(starts[k] - starts[j]);
+      if (bytes > allowed)
+        tb_fail($sformatf("path %0d sent %0.0f bytes from cycle %0d to %0d, above %0.0f", path,
+                          bytes, starts[j], starts[k], allowed));
+    end
+  end
+endtask
 
 task automatic test_measure_throughput_loss();
   localparam int Streams      = 64;
@@ -31,6 +100,15 @@ task automatic test_measure_throughput_loss();
   bit          missed;
   int unsigned drops;
   int unsigned reclaims;
+  int unsigned path_rate;
+  int unsigned fraction;
+  int unsigned frame_max;
+  int unsigned free_worst;
+  int unsigned exact;
+  int unsigned lost;
+  real         port_data  [NumPorts];
+  real         port_retx  [NumPorts];
+  real         port_probe [NumPorts];
 
   start_test("measure_throughput_loss");
   if (NumStreams < 128) tb_fail("needs the full configuration (+define+JSN_TB_FULL)");
@@ -51,24 +129,30 @@ task automatic test_measure_throughput_loss();
   offered_gbps = 32.0 * real'(rate) / 16777216.0 * 8192.0 / 8266.0 * 8.0 * 64.0e6 / 1.0e9;
   gap          = 8266.0 * 16777216.0 / real'(rate);
 
-  // four streams on each of 16 paths, 16-slot rings under backpressure
+  // Each path carries the frames of its four streams plus 5% for
+  // retransmissions and probes, and its share is that 5% (0.05 / 1.05 of
+  // the path rate), both rounded up.
+  frame_max = 8192 + header_bytes(1'b0, 1'b0) + AppHeaderBytes;
+  path_rate = int'($ceil(4.0 * real'(rate) * 1.05));
+  fraction  = int'($ceil(0.05 / 1.05 * 65536.0));
+
+  // four streams on each of 16 paths, 16-slot drop-oldest rings, so that a
+  // ring overflow shows as a drop
   for (int i = 0; i < Streams; i++) begin
     streams_used.push_back(wide_stream(i));
     setup_retx_stream(wide_stream(i), i % (NumPorts * PathsPerPort), i % 2, 1'b0, 1'b0,
                       wide_stream(i), 64'h02_0000_0000 + 64'h0010_0000 * wide_stream(i), 128,
-                      rate, 4, 1'b1);
+                      rate, 4, 1'b0);
+  end
+  for (int p = 0; p < NumPorts * PathsPerPort; p++) begin
+    reg_write(path_reg(p, PathRate), path_rate);
+    reg_write(path_reg(p, PathRetxFraction), fraction);
   end
   start_retx();
 
-  loss_source_done = 1'b0;
-  fork
-    begin
-      for (int t = 0; t < int'(frames); t++)
-      for (int i = 0; i < Streams; i++) send(wide_stream(i), 8192);
-      loss_source_done = 1'b1;
-    end
-  join_none
-  wait (loss_source_done);
+  // The source keeps each stream at most eight packets ahead of its
+  // departures, so half of each ring is left for retained packets.
+  send_packets(streams_used, int'(frames), 8192, 8);
   wait_written(64, 2_000_000);
   wait_settled(streams_used, 1_000_000);
   finish_retx(streams_used);
@@ -152,6 +236,24 @@ task automatic test_measure_throughput_loss();
     end
     slope_bound = spread / squares / gap;
   end
+  // frame bytes of each kind per port, every path within its budget
+  for (int p = 0; p < NumPorts; p++) begin
+    port_data[p]  = 0.0;
+    port_retx[p]  = 0.0;
+    port_probe[p] = 0.0;
+  end
+  for (int path = 0; path < NumPorts * PathsPerPort; path++) begin
+    int unsigned data_bytes;
+    int unsigned retx_bytes;
+    int unsigned probe_bytes;
+    int          port;
+    port = int'(model.path_regs[path][PathPort / 4] & 1);
+    loss_budget_check(path, frame_max, data_bytes, retx_bytes, probe_bytes);
+    port_data[port] += real'(data_bytes);
+    port_retx[port] += real'(retx_bytes);
+    port_probe[port] += real'(probe_bytes);
+  end
+
   for (int p = 0; p < NumPorts; p++) begin
     real         rate_sum;
     real         carried_gbps;
@@ -213,6 +315,8 @@ task automatic test_measure_throughput_loss();
              p, carried_gbps, offered_gbps, bound_gbps, port_jitter, target_text(port_missed));
     $display("MEASURE throughput_loss: port %0d retransmits %.4f Gb/s of payload (%.2f%% of new data) in %0d frames, %0d probes",
              p, retx_gbps, 100.0 * retx_gbps / carried_gbps, retx_count, probe_count);
+    $display("MEASURE throughput_loss: port %0d retransmission and probe bytes %.2f%% of data frame bytes over the run (share 5%%, every departure within its path's share and bucket)",
+             p, 100.0 * (port_retx[p] + port_probe[p]) / port_data[p]);
     if (port_missed) missed = 1'b1;
   end
 
@@ -223,6 +327,7 @@ task automatic test_measure_throughput_loss();
   latency_sum   = 0.0;
   latency_worst = 0;
   latency_count = 0;
+  free_worst    = 0;
   foreach (streams_used[i]) begin
     int latency[$];
     bit free[$];
@@ -231,15 +336,33 @@ task automatic test_measure_throughput_loss();
       latency_sum += real'(latency[k]);
       latency_count++;
       if (latency[k] > latency_worst) latency_worst = latency[k];
+      if (free[k] && latency[k] > int'(free_worst)) free_worst = latency[k];
     end
   end
-  $display("MEASURE throughput_loss: retransmission latency from the report's end, mean %.1f cycles, worst %0d cycles, over %0d first retransmissions",
+  $display("MEASURE throughput_loss: retransmission latency from the report's end, mean %.1f cycles, worst %0d cycles, over %0d first retransmissions (worst with the port free %0d cycles)",
            latency_count == 0 ? 0.0 : latency_sum / real'(latency_count), latency_worst,
-           latency_count);
+           latency_count, free_worst);
+
+  // every sequence number delivered or reported unrecoverable, the
+  // exactly-once rule having been checked by finish_retx
+  exact = 0;
+  lost  = 0;
+  foreach (streams_used[i]) begin
+    int s;
+    s = streams_used[i];
+    for (int unsigned n = 0; n < model.streams[s].next_seq - model.streams[s].first_seq; n++) begin
+      int unsigned seq;
+      seq = model.streams[s].first_seq + n;
+      if (delivered[s].exists(seq) != unrecoverable[s].exists(seq)) exact++;
+      if (unrecoverable[s].exists(seq)) lost++;
+    end
+  end
   reg_read(count_reg(CountDropOldest), drops);
   reg_read(count_reg(CountEarlyReclaim), reclaims);
-  $display("MEASURE throughput_loss: DROP_OLDEST %0d, EARLY_RECLAIM %0d, %0d unrecoverable, %0d sequence numbers delivered or reported exactly once",
-           drops, reclaims, model.counts[CountUnrecoverable], Streams * frames);
+  $display("MEASURE throughput_loss: DROP_OLDEST %0d, EARLY_RECLAIM %0d, %0d unrecoverable, %0d of %0d sequence numbers delivered or reported exactly once",
+           drops, reclaims, lost, exact, Streams * frames);
+  if (exact != Streams * frames)
+    tb_fail($sformatf("%0d of %0d sequence numbers accounted for", exact, Streams * frames));
   if (drops != 0) tb_fail($sformatf("%0d packets dropped at a full ring", drops));
   check_retx_counters();
   foreach (streams_used[i]) check_next_seq(streams_used[i]);
