@@ -719,6 +719,7 @@ package jsn_tlm_pkg;
     bit              placed;
     bit              undecided;
     bit              waiting;
+    longint unsigned order;
     bit              written;
     longint unsigned write_cycle;
     longint unsigned slot;
@@ -1177,6 +1178,8 @@ package jsn_tlm_pkg;
     bit           burst_error[longint unsigned];
     tlm_packet    descriptor_burst[longint unsigned];
     tlm_rewind    rewinds                            [$];
+    tlm_packet    slot_queue                         [$];
+    longint unsigned allocations;
 
     // departures
     bit           departures;
@@ -1254,6 +1257,8 @@ package jsn_tlm_pkg;
       burst_error.delete();
       descriptor_burst.delete();
       rewinds.delete();
+      slot_queue.delete();
+      allocations = 0;
       foreach (path_seq[p]) path_seq[p] = 0;
       slot_groups.delete();
       all_groups.delete();
@@ -1837,11 +1842,14 @@ package jsn_tlm_pkg;
     // ----------------------------------------------------------------------
 
     // The packet number is the stream's ingest count, taken when the packet
-    // gets a slot or starts to wait for one
+    // gets a slot or starts to wait for one. Slots go out in ingest order
+    // over all streams, so while one packet waits for a commit, every later
+    // packet waits behind it whatever its stream.
     function void allocate(tlm_packet packet);
       tlm_stream st;
       st = streams[packet.stream];
       st.packets.push_back(packet);
+      packet.order = allocations++;
 
       if (!departures && st.blocked.size() != 0) begin
         packet.blocked = 1'b1;
@@ -1851,21 +1859,52 @@ package jsn_tlm_pkg;
       end
 
       packet.number = 32'(st.ingested);
-      if (!departures && st.waiting.size() != 0) begin
-        packet.waiting = 1'b1;
-        st.waiting.push_back(packet);
+      if (!departures && slot_queue.size() != 0) begin
+        enqueue_waiting(st, packet);
       end else if (st.rewind != null) begin
-        packet.undecided = 1'b1;
-        st.undecided.push_back(packet);
-        st.writing.push_back(packet);
+        make_undecided(st, packet);
       end else begin
         case (place_new(st, packet))
           0: return;
-          2: st.waiting.push_back(packet);
+          2: enqueue_waiting(st, packet);
           default: ;
         endcase
       end
       st.ingested++;
+    endfunction
+
+    // Queues a packet for a slot in allocation order over every stream
+    function void enqueue_waiting(tlm_stream st, tlm_packet packet);
+      int at;
+      packet.waiting = 1'b1;
+      st.waiting.push_back(packet);
+      at = slot_queue.size();
+      while (at > 0 && slot_queue[at-1].order > packet.order) at--;
+      slot_queue.insert(at, packet);
+    endfunction
+
+    function void make_undecided(tlm_stream st, tlm_packet packet);
+      packet.waiting   = 1'b0;
+      packet.undecided = 1'b1;
+      st.undecided.push_back(packet);
+      st.writing.push_back(packet);
+    endfunction
+
+    function void dequeue_waiting(tlm_packet packet);
+      tlm_stream st;
+      st = streams[packet.stream];
+      foreach (slot_queue[i]) begin
+        if (slot_queue[i] == packet) begin
+          slot_queue.delete(i);
+          break;
+        end
+      end
+      foreach (st.waiting[i]) begin
+        if (st.waiting[i] == packet) begin
+          st.waiting.delete(i);
+          break;
+        end
+      end
     endfunction
 
     // Makes room in a full ring and gives the packet the slot at head.
@@ -1927,19 +1966,32 @@ package jsn_tlm_pkg;
       st.writing.push_back(packet);
     endfunction
 
-    // Packets that waited for the oldest unsent packet take their slots
-    // once it has committed or been dropped
-    function void release_waiting(tlm_stream st);
-      while (st.waiting.size() != 0) begin
-        int placed;
-        placed = place_new(st, st.waiting[0]);
+    // Packets queued for slots take them in allocation order once the one
+    // at the front no longer waits. A packet of a stream with an open
+    // rewind is placed by its first write, as at allocation.
+    function void release_waiting();
+      while (slot_queue.size() != 0) begin
+        tlm_packet packet;
+        tlm_stream st;
+        int        placed;
+        packet = slot_queue[0];
+        st     = streams[packet.stream];
+        if (st.rewind != null) begin
+          dequeue_waiting(packet);
+          make_undecided(st, packet);
+          continue;
+        end
+        placed = place_new(st, packet);
         if (placed == 2) return;
-        void'(st.waiting.pop_front());
+        dequeue_waiting(packet);
         if (placed == 0) begin
           while (st.waiting.size() != 0) begin
-            st.waiting[0].waiting = 1'b0;
-            st.waiting[0].blocked = 1'b1;
-            st.blocked.push_back(st.waiting.pop_front());
+            tlm_packet behind;
+            behind         = st.waiting[0];
+            dequeue_waiting(behind);
+            behind.waiting = 1'b0;
+            behind.blocked = 1'b1;
+            st.blocked.push_back(behind);
           end
         end
       end
@@ -2020,13 +2072,16 @@ package jsn_tlm_pkg;
       push_event(rewind.kind, packet.stream, packet.number, 1, rewinds.size() - 1);
 
       // Later packets already written were allocated before the block saw
-      // the error. The others are placed by their first write. A packet
-      // waiting for a slot comes after them all and takes the failed slot.
+      // the error, and so was every placed one while an allocation waits.
+      // The others are placed by their first write. A packet of the stream
+      // that waits at the front of the slot queue comes after them all and
+      // takes the failed slot.
       index = -1;
       foreach (st.packets[i]) if (st.packets[i] == packet) index = i;
       last_written = index;
       for (int i = index + 1; i < st.packets.size(); i++)
-        if (st.packets[i].placed && (st.packets[i].written || st.waiting.size() != 0))
+        if (st.packets[i].placed && !st.packets[i].waiting &&
+            (st.packets[i].written || slot_queue.size() != 0))
           last_written = i;
       for (int i = index + 1; i < st.packets.size(); i++) begin
         tlm_packet later;
@@ -2044,10 +2099,10 @@ package jsn_tlm_pkg;
       end
       st.head   = packet.slot;
       st.rewind = rewind;
-      if (st.waiting.size() != 0) begin
+      if (slot_queue.size() != 0 && slot_queue[0].stream == packet.stream) begin
         rewind.took_waiting = 1'b1;
         reuse(st, rewind);
-        release_waiting(st);
+        release_waiting();
       end
     endfunction
 
@@ -2063,7 +2118,7 @@ package jsn_tlm_pkg;
       foreach (later[i]) begin
         later[i].undecided = 1'b0;
         case (place_new(st, later[i]))
-          2: st.waiting.push_back(later[i]);
+          2: enqueue_waiting(st, later[i]);
           default: ;
         endcase
       end
@@ -2745,7 +2800,7 @@ package jsn_tlm_pkg;
       packet.commit_cycle = cycle;
       st = streams[packet.stream];
       if (st.watching && st.watch_slot == packet.slot) st.watching = 1'b0;
-      release_waiting(st);
+      release_waiting();
     endfunction
 
     // Every allocated packet without a write error has all its bytes written

@@ -1760,6 +1760,7 @@ module tb_top;
   int unsigned     reports_built;
   int              shadow_path;
   int unsigned     shadow_delay;
+  int unsigned     shadow_extra [$];
 
   function automatic void note_delivery(input int stream, input int unsigned seq,
                                         input string where);
@@ -1862,13 +1863,19 @@ module tb_top;
             void'(queue_report(port, reports[i], layout, cycle + 64'(report_delay)));
             reports_built++;
 
-            // late copy naming another path, as a second path would carry it
+            // late copies naming another path, as a second path would carry
+            // them, one for each delay
             if (shadow_path >= 0) begin
-              report_t copy;
-              copy      = reports[i];
-              copy.path = shadow_path;
-              copy.echo = receiver.paths[shadow_path].echo;
-              report_log[queue_report(1 - port, copy, layout, cycle + 64'(shadow_delay))].shadow = 1'b1;
+              int unsigned delays[$];
+              delays = shadow_extra;
+              delays.push_front(shadow_delay);
+              foreach (delays[d]) begin
+                report_t copy;
+                copy      = reports[i];
+                copy.path = shadow_path;
+                copy.echo = receiver.paths[shadow_path].echo;
+                report_log[queue_report(1 - port, copy, layout, cycle + 64'(delays[d]))].shadow = 1'b1;
+              end
             end
           end
         end
@@ -1933,6 +1940,7 @@ module tb_top;
     reports_built       = 0;
     shadow_path         = -1;
     shadow_delay        = 0;
+    shadow_extra.delete();
     threads_running     = 1'b1;
     reg_write(RegProbeInterval, probe_ticks);
     foreach (last_release_retx[s]) last_release_retx[s] = model.streams[s].first_seq;

@@ -10,9 +10,10 @@
 // the selection starts leaves the packet waiting for path 0, and a commit
 // after it lets the check leave on path 0, so the outcome must change once
 // as the commit moves later. The commits must fall on every cycle from the
-// report to the check. The commit reaches the scheduler with a jitter of a
-// cycle or two, so a distance that the sweep missed is tried again from the
-// offsets next to it.
+// report to the check. The commit reaches the scheduler with a jitter that
+// the write alone does not set, so after the first sweep each distance
+// still missing is aimed at again from the offset that came nearest, with
+// the report queued at a random phase of up to 15 cycles.
 task automatic test_retx_commit_each_cycle();
   int              streams[$] = '{0};
   int unsigned     mode_old;
@@ -22,7 +23,8 @@ task automatic test_retx_commit_each_cycle();
   int              distance[$];
   int              tried[$];
   int              plan[$];
-  int              retries;
+  int              phase[$];
+  int              aimed;
   string           spread;
   bit              left[$];
   int              latency;
@@ -58,8 +60,11 @@ task automatic test_retx_commit_each_cycle();
 
   latency = -1;
   outcome = "";
-  retries = 0;
-  for (int offset = 0; offset <= last_offset; offset++) plan.push_back(offset);
+  aimed   = 0;
+  for (int offset = 0; offset <= last_offset; offset++) begin
+    plan.push_back(offset);
+    phase.push_back(0);
+  end
   for (int round = 0; round < plan.size(); round++) begin
     int              offset;
     report_t         reports[$];
@@ -83,7 +88,7 @@ task automatic test_retx_commit_each_cycle();
     for (int c = 0; c < 20_000 && stream_frames[0] < sent + 5; c++) @(negedge clk);
     if (stream_frames[0] < sent + 5) tb_fail($sformatf("offset %0d: packets not sent", offset));
     reg_write(stream_reg(0, StreamMode), mode_new);
-    repeat (40) @(posedge clk);
+    repeat (40 + phase[round]) @(posedge clk);
 
     // report due in 16 cycles, the commit offset cycles after the queueing
     start = cycle;
@@ -129,30 +134,36 @@ task automatic test_retx_commit_each_cycle();
     wait_report_end(index, ended, 2000);
     repeat (100) @(posedge clk);
 
-    // distances up to the check that the sweep missed, tried again
-    if (round == plan.size() - 1 && latency >= 0 && retries < 4) begin
-      retries++;
+    // a distance up to the check that the sweep missed, aimed at from the
+    // nearest one reached, for at most four tries per distance
+    if (round == plan.size() - 1 && latency >= 0 && aimed < 4 * (latency + 1)) begin
       for (int d = 0; d <= latency; d++) begin
         bit hit;
-        int near;
-        hit  = 1'b0;
-        near = -1;
+        int nearest;
+        hit     = 1'b0;
+        nearest = -1;
         foreach (distance[i]) begin
           if (distance[i] == d) hit = 1'b1;
-          if (distance[i] == d - 1 || distance[i] == d + 1) near = tried[i];
+          if (nearest < 0 || (distance[i] - d) * (distance[i] - d) <
+              (distance[nearest] - d) * (distance[nearest] - d))
+            nearest = i;
         end
-        if (!hit && near >= 0) begin
-          plan.push_back(near);
-          if (near > 0) plan.push_back(near - 1);
-          plan.push_back(near + 1);
+        if (!hit && nearest >= 0) begin
+          int next;
+          next = tried[nearest] + d - distance[nearest];
+          if (next < 0) next = 0;
+          plan.push_back(next);
+          phase.push_back(int'($urandom_range(0, 15)));
+          aimed++;
+          break;
         end
       end
     end
   end
 
   // one change of outcome as the commit moves later
-  $display("NOTE %s: offsets 0 to %0d and %0d retried: %s", current_test, last_offset,
-           plan.size() - last_offset - 1, outcome);
+  $display("NOTE %s: offsets 0 to %0d and %0d aimed at missed distances: %s", current_test,
+           last_offset, aimed, outcome);
   spread = "";
   foreach (distance[i]) spread = {spread, $sformatf(" %0d:%0d", tried[i], distance[i])};
   $display("NOTE %s: offset:distance%s", current_test, spread);

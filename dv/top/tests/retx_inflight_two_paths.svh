@@ -11,11 +11,13 @@ task automatic test_retx_inflight_two_paths();
 
   // Stream 1 on path 0. Stream 6 keeps path 2 busy on the other port, so
   // the echo of path 2 is always later than any retransmission of stream 1.
-  // Every report of stream 1 is copied 3,000 cycles later onto path 2,
-  // carrying a stale ACK point and stale loss bits for packets already
-  // recovered, and path 2's echo when it leaves. Path 0 reports at most
-  // every 6,000 cycles, so a copy can find a retransmission departed and
-  // not yet closed. Only path 0 may re-arm it.
+  // Every report of stream 1 is copied onto path 2 twice, with path 2's
+  // echo when it leaves. The copy 3,000 cycles later carries a stale ACK
+  // point and stale loss bits for packets already recovered. The copy 400
+  // cycles later arrives after the retransmission that the report asked
+  // for has left (report delay 100, latency about 90 cycles) and before
+  // the next report of path 0, which stream 1's eight frames take about
+  // 590 cycles to prompt. Only path 0 may re-arm the retransmission.
   setup_retx_stream(1, 0, 0, 1'b0, 1'b0, 14, 64'h00_2400_0000, 8, 32'h0800_0000);
   setup_retx_stream(6, 2, 1, 1'b0, 1'b0, 15, 64'h00_2500_0000, 8, 32'h0800_0000);
   g_sink[0].u_sink.drop_stream    = 1;
@@ -25,7 +27,8 @@ task automatic test_retx_inflight_two_paths();
   receiver.report_timer = 6000;
   report_delay          = 100;
   shadow_path           = 2;
-  shadow_delay          = 3000;
+  shadow_delay          = 400;
+  shadow_extra          = '{3000};
 
   send_packets(streams, 240, 512);
   wait_written();
