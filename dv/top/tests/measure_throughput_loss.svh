@@ -150,9 +150,11 @@ task automatic test_measure_throughput_loss();
   end
   start_retx();
 
-  // The source keeps each stream at most eight packets ahead of its
-  // departures, so half of each ring is left for retained packets.
-  send_packets(streams_used, int'(frames), 8192, 8);
+  // The source keeps each stream at most four packets ahead of its
+  // departures, so 12 slots of each ring are left for retained packets.
+  // A loss can wait about 67,000 cycles for a share that is empty (8,266
+  // bytes at 0.12 bytes per cycle), which is five frame gaps.
+  send_packets(streams_used, int'(frames), 8192, 4);
   wait_written(64, 2_000_000);
   wait_settled(streams_used, 1_000_000);
   finish_retx(streams_used);
