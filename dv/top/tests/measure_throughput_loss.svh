@@ -11,7 +11,10 @@
 // departures, against DEPTH + RATE x W with one maximum frame of slack for
 // the charge at grant, and a replica of the retransmit share that must hold
 // each retransmission (maximum frame) and probe (its length) as it leaves.
+// The share filled at half the path rate during the setup, so the replica
+// starts full (at DEPTH) when the 5% share is written.
 task automatic loss_budget_check(input int path, input int unsigned frame_max,
+                                 input longint unsigned share_start,
                                  output int unsigned data_bytes, output int unsigned retx_bytes,
                                  output int unsigned probe_bytes);
   egress_frame     frames [$];
@@ -28,8 +31,8 @@ task automatic loss_budget_check(input int path, input int unsigned frame_max,
   rate        = real'(model.path_regs[path][PathRate / 4]) / 16777216.0;
   depth       = real'(model.path_regs[path][PathDepth / 4]);
   share       = rate * real'(model.path_regs[path][PathRetxFraction / 4]) / 65536.0;
-  level       = 0.0;
-  level_cycle = 0;
+  level       = depth;
+  level_cycle = share_start;
   data_bytes  = 0;
   retx_bytes  = 0;
   probe_bytes = 0;
@@ -105,6 +108,7 @@ task automatic test_measure_throughput_loss();
   int unsigned frame_max;
   int unsigned free_worst;
   int unsigned exact;
+  longint unsigned share_start;
   int unsigned lost;
   real         port_data  [NumPorts];
   real         port_retx  [NumPorts];
@@ -148,6 +152,7 @@ task automatic test_measure_throughput_loss();
     reg_write(path_reg(p, PathRate), path_rate);
     reg_write(path_reg(p, PathRetxFraction), fraction);
   end
+  share_start = cycle;
   start_retx();
 
   // The source keeps each stream at most four packets ahead of its
@@ -250,7 +255,7 @@ task automatic test_measure_throughput_loss();
     int unsigned probe_bytes;
     bit          port;
     port = model.path_regs[path][PathPort / 4][0];
-    loss_budget_check(path, frame_max, data_bytes, retx_bytes, probe_bytes);
+    loss_budget_check(path, frame_max, share_start, data_bytes, retx_bytes, probe_bytes);
     port_data[port] += real'(data_bytes);
     port_retx[port] += real'(retx_bytes);
     port_probe[port] += real'(probe_bytes);
