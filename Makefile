@@ -16,11 +16,11 @@ NPROC       ?= $(shell nproc)
 
 # With COVERAGE=1 every testbench is built with line and user coverage and
 # every run writes its own data file, so the tests of make test also give
-# make coverage.
+# make coverage. Line points are placed in the RTL only (dv/coverage.vlt).
 COVERAGE           ?= 0
 COVERAGE_DIR       := $(BUILD)/coverage/runs
 COVERAGE_OUT       := $(BUILD)/coverage
-VERILATOR_COVERAGE := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+VERILATOR_COVERAGE := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user $(CURDIR)/dv/coverage.vlt)
 coverage_file       = +verilator+coverage+file+$(COVERAGE_DIR)/$(1).dat
 
 # A testbench is rebuilt when COVERAGE changes, because every binary depends
@@ -58,27 +58,41 @@ include dv/formal/formal.mk
 
 all: lint test elab
 
-# The test command of the README, run by .ci/run. Every target runs even
-# after one has failed, and the wall time of each is printed at the end.
-# Coverage stays outside it until its top-level build finishes within the
-# CI limit (doc/known_issues.rst). CI_COVERAGE=1 adds it, with every
-# testbench built with coverage.
-CI_COVERAGE ?= 0
-CI_TARGETS  := lint test elab mutants formal $(if $(filter 1,$(CI_COVERAGE)),coverage)
+# The test command of the README, run by .ci/run. The tests and coverage
+# run in one lane, and lint, elab, formal and mutants in a second lane
+# beside it on a share of the cores (CI_SIDE_JOBS), because the top-level
+# build and test list take longest. Every target runs even after one has
+# failed, into its own log, and the logs and the wall time of each target
+# are printed once both lanes have ended. CI_COVERAGE=1 adds coverage and
+# builds every testbench with it.
+CI_COVERAGE  ?= 0
+CI_SIDE_JOBS ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
+CI_LANE_TEST := test $(if $(filter 1,$(CI_COVERAGE)),coverage)
+CI_LANE_SIDE := lint elab formal mutants
+CI_TARGETS   := $(CI_LANE_TEST) $(CI_LANE_SIDE)
+
+define ci_lane
+  for target in $(1); do \
+    start=$$(date +%s); \
+    $(MAKE) --no-print-directory $$target COVERAGE=$(CI_COVERAGE) COVERAGE_REUSE=1 $(2) \
+      > $(BUILD)/ci/$$target.log 2>&1 < /dev/null || echo $$target >> $(BUILD)/ci_failed.txt; \
+    echo "$$target $$(( $$(date +%s) - start ))" >> $(BUILD)/ci_times.txt; \
+    echo "=== make $$target ended after $$(( $$(date +%s) - start )) s"; \
+  done
+endef
 
 ci:
-	@rm -f $(BUILD)/ci_times.txt; \
-	failed=""; \
-	for target in $(CI_TARGETS); do \
-	  start=$$(date +%s); \
-	  echo "=== make $$target"; \
-	  $(MAKE) --no-print-directory $$target COVERAGE=$(CI_COVERAGE) COVERAGE_REUSE=1 || failed="$$failed $$target"; \
-	  echo "$$target $$(( $$(date +%s) - start ))" >> $(BUILD)/ci_times.txt; \
-	done; \
-	echo "=== wall time per target on $(NPROC) cores"; \
-	awk '{ printf "%-10s %6d s\n", $$1, $$2; total += $$2 } \
-	  END { printf "%-10s %6d s\n", "total", total }' $(BUILD)/ci_times.txt; \
-	if [[ -n "$$failed" ]]; then echo "FAIL ci:$$failed"; exit 1; fi; \
+	@mkdir -p $(BUILD)/ci; rm -f $(BUILD)/ci_times.txt $(BUILD)/ci_failed.txt; \
+	start=$$(date +%s); \
+	( $(call ci_lane,$(CI_LANE_TEST),) ) & \
+	( $(call ci_lane,$(CI_LANE_SIDE),MUTANT_JOBS=$(CI_SIDE_JOBS) FORMAL_JOBS=$(CI_SIDE_JOBS)) ) & \
+	wait; \
+	for target in $(CI_TARGETS); do echo "=== make $$target"; cat $(BUILD)/ci/$$target.log; done; \
+	echo "=== wall time per target on $(NPROC) cores, two lanes side by side"; \
+	for target in $(CI_TARGETS); do grep "^$$target " $(BUILD)/ci_times.txt; done | \
+	  awk '{ printf "%-10s %6d s\n", $$1, $$2 }'; \
+	printf "%-10s %6d s\n" total $$(( $$(date +%s) - start )); \
+	if [[ -s $(BUILD)/ci_failed.txt ]]; then echo "FAIL ci: $$(sort $(BUILD)/ci_failed.txt | xargs)"; exit 1; fi; \
 	echo "PASS ci"
 
 # --------------------------------------------------------------------------

@@ -50,7 +50,13 @@ tree shares the checkers' Python packages of ``build/venv``, so a missing
 package is never taken for a kill. A mutant is killed when its case prints a
 FAIL line (a check, an assertion or the testbench's cycle watchdog) for a
 test that is not on the known-failure list. A build error or the
-wall-clock limit is no kill. Rows marked equivalent or waived in the table
+wall-clock limit is no kill. The testbenches that the case needs are built
+first, under a limit of their own (``MUTANT_BUILD_TIMEOUT``, 3,600 s), and
+the limit of the run (``MUTANT_TIMEOUT``, 900 s) holds the simulation
+alone, so a slow build on a loaded machine is reported as a build time-out
+and never as a run that ran out of time. A run stopped by the wall-clock
+limit is no kill, and a stop by the testbench's own cycle watchdog, which
+prints a FAIL line, is one. Rows marked equivalent or waived in the table
 are not run, and any other row that is not killed fails the target.
 
 The case of a row is chosen outside CI by ``dv/mutants/run.sh --pick ID ...``,

@@ -9,8 +9,10 @@
 # that case is printed for the table. A mutant is killed when its test
 # prints a FAIL line from a check, an assertion or the testbench's cycle
 # watchdog, for a test that is not on the known-failure list. A build error
-# or the wall-clock limit is not a kill. Results go to results.tsv (picks.tsv
-# with --pick) in MUTANT_WORK (build/mutants by default).
+# or the wall-clock limit is not a kill. The testbenches of the case are
+# built first under MUTANT_BUILD_TIMEOUT (3,600 s), and MUTANT_TIMEOUT
+# (900 s) holds the run alone. Results go to results.tsv (picks.tsv with
+# --pick) in MUTANT_WORK (build/mutants by default).
 
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -18,6 +20,7 @@ table="$root/dv/mutants/mutants.tsv"
 work=${MUTANT_WORK:-$root/build/mutants}
 venv=${MUTANT_VENV:-$root/build/venv}
 limit=${MUTANT_TIMEOUT:-900}
+build_limit=${MUTANT_BUILD_TIMEOUT:-3600}
 pick=0
 if [[ ${1:-} == --pick ]]; then
   pick=1
@@ -67,6 +70,26 @@ run_case() {
   # A row with no case yet ("-") runs the whole target
   local pick_case=$case
   [[ $case == - ]] && pick_case=
+
+  # Testbenches first, under their own limit, so that the run limit holds
+  # the simulation alone. A build that fails or runs out of time is no kill.
+  local binaries
+  binaries=$(cd "$dir" && make -pq --no-print-directory "$test" CASE="$pick_case" BUILD="$dir/build" \
+    COVERAGE=0 2>/dev/null | awk -v target="$test:" '
+      $1 == ".PHONY:" { for (i = 2; i <= NF; i++) phony[$i] = 1 }
+      $1 == target    { for (i = 2; i <= NF && $i != "|"; i++) wanted[$i] = 1 }
+      END             { for (name in wanted) if (!(name in phony)) print name }')
+  if [[ -n $binaries ]]; then
+    # shellcheck disable=SC2086
+    (cd "$dir" && timeout "$build_limit" make --no-print-directory $binaries BUILD="$dir/build" COVERAGE=0) \
+      > "$dir/build-$case.log" 2>&1
+    case $? in
+      0)   ;;
+      124) echo "build time-out"; return ;;
+      *)   echo "build error"; return ;;
+    esac
+  fi
+
   (cd "$dir" && timeout "$limit" make --no-print-directory "$test" CASE="$pick_case" BUILD="$dir/build" COVERAGE=0) \
     > "$log" 2>&1
   local rc=$?
@@ -111,7 +134,7 @@ run_one() {
 }
 
 export -f apply_mutant run_case run_one
-export root work venv limit pick
+export root work venv limit build_limit pick
 
 # --------------------------------------------------------------------------
 # Rows side by side

@@ -9,7 +9,8 @@ UNIT_TESTS += test-retx
 RETX_BUILD := $(BUILD)/retx
 
 RETX_SOURCES = dv/retx/retx.vlt -f rtl/common/common.f rtl/core/jsn_pkg.sv -f rtl/core/retx.f \
-               dv/retx/jsn_retx_ref_pkg.sv dv/retx/tb_retx.sv
+               dv/retx/jsn_retx_ref_pkg.sv dv/retx/tb_retx.sv dv/formal/formal.vlt \
+               dv/formal/jsn_formal_retx_close.sv
 
 RETX_VERILATOR = $(VERILATOR) --binary --timing -Wall --assert -j 2 --timescale 1ns/1ps $(VERILATOR_COVERAGE) \
                  -Idv/retx -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
@@ -64,7 +65,8 @@ comma := ,
 RETX_BIN  := $(RETX_BUILD)/Vtb_retx
 RETX_DEPS := $(COVERAGE_STAMP) dv/retx/retx.vlt rtl/common/common.f rtl/core/retx.f \
              $(shell cat rtl/common/common.f rtl/core/retx.f) rtl/core/jsn_pkg.sv \
-             dv/retx/jsn_retx_ref_pkg.sv dv/retx/tb_retx.sv dv/retx/tb_retx_tests.svh
+             dv/retx/jsn_retx_ref_pkg.sv dv/retx/tb_retx.sv dv/retx/tb_retx_tests.svh \
+             dv/formal/jsn_formal_retx_close.sv
 
 CASES_test-retx := $(foreach run,$(RETX_RUNS),$(word 1,$(subst :, ,$(run))))
 
