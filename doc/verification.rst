@@ -1336,18 +1336,22 @@ The following are not covered by the top-level tests.
 With ``COVERAGE=1`` every testbench of ``make test`` is built with
 Verilator's line and user coverage (``--coverage-line --coverage-user``), and
 every run writes its own data file to ``build/coverage/runs/``. The tests
-then run once for both targets. Every testbench binary depends on
+then run once for both targets. Line points are placed in the RTL only. The
+control file ``dv/coverage.vlt`` turns line coverage off in every file under
+``dv/``, so the testbenches, the transaction-level model and the property
+modules carry none, while the cover properties of section 7.2, which are
+user coverage, stay. Every testbench binary depends on
 ``build/coverage.flag``, which holds the last value of ``COVERAGE``, so a
-change of the flag rebuilds the testbenches. The default is ``COVERAGE=0``,
-and ``make ci`` runs its targets with ``COVERAGE=1``. ``make coverage`` merges the files with ``verilator_coverage``,
-writes the annotated sources to ``build/coverage/annotated/`` and an info
-file to ``build/coverage/coverage.info``, and reads the merged file with
+change of the flag rebuilds the testbenches. ``make coverage`` merges the
+files with ``verilator_coverage``, writes the annotated sources to
+``build/coverage/annotated/`` and an info file to
+``build/coverage/coverage.info``, and reads the merged file with
 ``dv/coverage.py``, which prints a table per unit, the hits of every cover
 point and the verdicts. It lists every line and arm that no test reached in
 ``build/coverage/unhit.txt``. Run alone, ``make coverage`` runs ``make
 test`` first, and within ``make ci`` it reads the files of the test run
-before it. The mutant runs build without coverage.
-Toggle coverage is not collected.
+before it. The mutant runs build without coverage. Toggle coverage is not
+collected.
 
 7.1 Line and branch figures
 ---------------------------
@@ -1482,7 +1486,8 @@ properties are written as concurrent assertions with implications. Whenever
 no item is followed, the next one is picked by a local LFSR (the read
 table takes the next tag handed out), so the testbenches' own random
 sequences are unchanged. They are compiled into ``make test-report_rx``,
-``make test-regs``, ``make test-bufmgr`` and ``make test-dram_rd``. Every
+``make test-regs``, ``make test-bufmgr``, ``make test-dram_rd`` and ``make
+test-retx``. Every
 immediate assertion of a proof has a concurrent assertion of the same
 property beside it. In ``make test-dram_rd`` a failure of the ordering
 property prints a ``FAIL formal_dram_rd_order`` line and the run goes on,
@@ -1618,7 +1623,55 @@ The buffer manager's readies within 32 cycles, assumed by ``regs``, are what
 ``arb`` proves. The five-cycle status answer is checked in simulation by the
 bound ``jsn_formal_bufmgr`` only.
 
-8.4 Results
+8.4 Properties without a proof
+------------------------------
+
+Two property modules run in simulation only. ``jsn_formal_bufmgr`` is
+described above. ``jsn_formal_retx_close`` is bound into
+``jsn_retx_window`` in ``make test-retx`` and checks that a packet is
+written closed only after the event queue accepted an unrecoverable event,
+that the close goes to the stream and sequence number of that event, and
+that a second event is accepted only after the first has closed its packet.
+A close whose packet the window base has already passed writes nothing.
+Every accepted event is followed, because at most one waits for its close.
+No proof of it exists, because at the formal size the window alone holds
+16 Kbit of flops (four streams of 1,024 packets at 4 bits).
+
+The properties that the requirements name are mapped to the checks in the
+table below.
+
+======================= ======================== =========================================
+Property                Proof (depth)            Simulation
+======================= ======================== =========================================
+Read ordering           ``dram_rd`` (12 cycles)  ``formal_dram_rd_order`` in ``make
+                                                 test-dram_rd``, failing (section 8.5)
+Exclusive ownership     ``inflight`` (unbounded) ``a_formal_alloc_owned`` in ``make
+                        on the buffer manager    test-bufmgr``, and each DRAM write against
+                        side only                the reads in flight in ``jsn_tb_axi_mem``
+Reports exactly once    ``report_fifo``          ``make test-report_rx``
+                        (unbounded)
+Events exactly once     ``events`` (unbounded)   ``make test-regs``
+Event per closed packet None                     ``jsn_formal_retx_close`` in ``make
+                                                 test-retx``
+Register request wait   ``arb`` (unbounded)      ``a_formal_mode_wait`` and
+                                                 ``a_formal_status_wait`` in ``make
+                                                 test-bufmgr``
+Operation answer        None                     ``a_formal_grant_delay``,
+                                                 ``a_formal_retx_delay`` and
+                                                 ``a_formal_status_delay`` in ``make
+                                                 test-bufmgr``
+APB wait                ``regs`` (60 cycles)     ``make test-regs``
+======================= ======================== =========================================
+
+The read ordering property is the return of every burst's data to its own
+frame in order, whatever the ID reordering. Exclusive ownership means that
+no ring slot is written while a read of it is in flight. The register
+request wait is the issue of a mode commit, status read or ``NEXT_SEQ``
+write within 32 cycles, the operation answer is the grant, retransmit and
+status response five cycles after its handshake, and the APB wait is the
+bound on ``PREADY`` given in section 8.2.
+
+8.5 Results
 -----------
 
 The results of ``make formal`` (``FORMAL_JOBS=3``) are listed in the table
