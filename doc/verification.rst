@@ -1441,20 +1441,26 @@ here. No range is excluded.
 7.4 Run time of make ci
 -----------------------
 
-``make ci`` runs ``lint``, ``test``, ``elab``, ``mutants``, ``coverage`` and
-``formal`` in that order, all with ``COVERAGE=1``, so ``coverage`` merges the
-data files of the test runs before it and builds nothing. Each target runs
-even after an earlier one failed, the run fails if any failed, and the wall
-time of every target is printed at the end. The parallelism follows
-``nproc``: ``TEST_JOBS`` unit targets run side by side, the top-level test
-list runs ``TOP_JOBS`` tests at once, the top-level testbench is compiled
-with ``-j`` ``NPROC``, ``MUTANT_JOBS`` mutant rows run side by side, each on
-its own copy of the tree and built without coverage, and ``FORMAL_JOBS``
-proof tasks run at once. Every testbench is a file target of make, built
-once per configuration, and runs all its seeds and tests from that build.
-The top-level test list is started first, because its build and run take
-longest. Each mutant row builds only the testbench of its own case
-(``doc/mutants.rst``).
+``make ci`` runs its targets in two lanes side by side. The first runs
+``test`` and, with ``CI_COVERAGE=1``, ``coverage``, and the second runs
+``lint``, ``elab``, ``formal`` and ``mutants`` on ``CI_SIDE_JOBS`` parallel
+jobs (half the cores, rounded up). The top-level build and test list take
+longest, so the other targets fit beside them. Every target writes its own
+log to ``build/ci/``, runs even after an earlier one failed, and the run
+fails if any failed. Once both lanes have ended, the logs are printed in
+target order, followed by the wall time of every target and of the whole
+run.
+
+The parallelism follows ``nproc``: ``TEST_JOBS`` unit targets run side by
+side, the top-level test list runs ``TOP_JOBS`` tests at once, the
+top-level testbench is compiled with ``-j`` ``NPROC``, ``MUTANT_JOBS``
+mutant rows run side by side, each on its own copy of the tree and built
+without coverage, and ``FORMAL_JOBS`` proof tasks run at once. Every
+testbench is a file target of make, built once per configuration, and runs
+all its seeds and tests from that build. With ``CI_COVERAGE=1`` every
+testbench is built with coverage and ``coverage`` merges the data files of
+the test run before it, so it builds and runs nothing. Each mutant row
+builds only the testbench of its own case (``doc/mutants.rst``).
 
 8 Formal proofs
 ===============
