@@ -16,10 +16,14 @@ REPORT_RX_SRC   := dv/report_rx/report_rx.vlt \
                    dv/report_rx/tb_report_rx.sv \
                    dv/formal/formal.vlt dv/formal/jsn_formal_report_fifo.sv
 
+# The testbench's C++ is some 29 MB, and its build at Verilator's default
+# -Os did not finish within an hour on a loaded machine, so it is built at
+# -O1 and -O0.
 $(REPORT_RX_BIN): $(COVERAGE_STAMP) $(REPORT_RX_SRC) rtl/common/common.f rtl/core/report_rx.f
 	@mkdir -p $(REPORT_RX_DIR)
 	@echo "verilator tb_report_rx, log in $(REPORT_RX_DIR)/build.log"
 	@$(VERILATOR) --binary --timing -Wall --assert -j 2 $(VERILATOR_COVERAGE) --top-module tb_report_rx \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  -Mdir $(REPORT_RX_DIR)/obj dv/report_rx/report_rx.vlt \
 	  -f rtl/common/common.f rtl/core/jsn_pkg.sv -f rtl/core/report_rx.f \
 	  dv/report_rx/tb_report_rx.sv dv/formal/formal.vlt dv/formal/jsn_formal_report_fifo.sv \
