@@ -1393,6 +1393,34 @@ stats        ``jsn_stats*``
 top          ``jsn_top``, ``jsn_count_merge``, ``jsn_pkg``
 ============ ==================================================================
 
+The unit targets alone, each run as ``make test-<unit> COVERAGE=1
+BUILD=build_cov`` and merged and read by ``dv/coverage.py`` with the
+exclusions of section 7.3, give the figures in the table below. The
+top-level test list had not run with coverage when they were taken, so
+``jsn_top`` and ``jsn_count_merge`` have no points in them, no cover point
+of section 7.2 is counted, and they are not a result of ``make coverage``.
+The Python checks of the parity and framer targets could not import their
+packages in that build folder, which changes no simulation.
+
+============ =============== ======= =============== =======
+Unit         Lines           %       Branches        %
+============ =============== ======= =============== =======
+bufmgr       909 / 910       99.9    391 / 397       98.5
+common       110 / 110       100.0   101 / 101       100.0
+dram_rd      382 / 382       100.0   161 / 162       99.4
+framer       550 / 559       98.4    260 / 271       95.9
+ingest       264 / 264       100.0   169 / 169       100.0
+pacer        797 / 805       99.0    334 / 355       94.1
+parity       162 / 162       100.0   80 / 81         98.8
+pathrate     353 / 353       100.0   137 / 141       97.2
+port_guard   124 / 124       100.0   65 / 65         100.0
+regs         543 / 559       97.1    229 / 245       93.5
+report_rx    269 / 269       100.0   135 / 141       95.7
+retx         730 / 735       99.3    381 / 386       98.7
+stats        234 / 234       100.0   139 / 141       98.6
+total        5427 / 5466     99.3    2582 / 2655     97.3
+============ =============== ======= =============== =======
+
 7.2 Cover points
 ----------------
 
@@ -1436,7 +1464,46 @@ Cover point                                Case
 
 ``dv/coverage.py`` drops the points whose line lies in a range of
 ``dv/coverage_exclusions.tsv``, and fails if a range is not also listed
-here. No range is excluded.
+here. The ranges are listed in the table below. Each is a constant function
+that is called only in a parameter or generate condition, so it is
+evaluated at elaboration and no simulation can reach it. Verilator still
+places line points in it.
+
+=============================== ======= ===============================================
+File                            Lines   Function
+=============================== ======= ===============================================
+``rtl/common/jsn_ram_sp.sv``    38-80   ``shape``, ``tiled_area`` and ``best_shape``,
+                                        the choice of macro
+``rtl/common/jsn_ram_1r1w.sv``  42-75   ``shape``, ``tiled_area`` and ``best_shape``,
+                                        the choice of macro
+``rtl/common/jsn_csum_tree.sv`` 27-41   ``level_count``, ``level_stage`` and
+                                        ``register_after``
+``rtl/core/jsn_pacer_rr.sv``    22-30   ``position_masks``
+``rtl/core/jsn_report_rx.sv``   138-142 ``slot_byte``
+=============================== ======= ===============================================
+
+The lines and arms that the tests do not reach are listed in
+``build/coverage/unhit.txt``. The unit data of section 7.1 leaves the
+following, none of which is excluded:
+
+* The arms of functions that are called at run time and read zero in every
+  instance, although the tests take them: ``header_bytes`` in
+  ``jsn_framer_hdr.sv`` and ``headers_length`` in ``jsn_framer_parity.sv``
+  (every framer test sends IPv4 frames), and ``stream_field_mask`` and
+  ``stream_reset_value`` in ``jsn_regs.sv``. Verilator does not count the
+  line points inside these function bodies.
+* Default arms of case statements that list every value of their state
+  type (``jsn_framer_hdr``, ``jsn_regs``, ``jsn_regs_path``,
+  ``jsn_retx``, ``jsn_retx_window``, ``jsn_pacer_place``,
+  ``jsn_pacer_recip``).
+* The negative and overflow clamps of ``whole_bytes`` in ``jsn_pathrate``
+  and of the rate law in ``jsn_pathrate_law``, which no level reaches (the
+  lines of the equivalent mutants M17 and M33).
+* A write of ``PACER_LEAD`` in the pacer unit test, the wrap of the parity
+  group number from 65,535 (section 6), and single arms in the buffer
+  manager's queue, commit and age logic, the statistics merge, the parity
+  pacing and the report parser.
+
 
 7.4 Run time of make ci
 -----------------------
