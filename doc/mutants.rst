@@ -132,8 +132,8 @@ The rows on files that changed in the last release were picked again with
 rows move with the split: M01, M02, M03, M05, M15 and M34. The outcomes are
 listed in the table below. The first runs used the runner before the build
 and the run were timed apart, and on a machine at a load of 20 to 40 its
-900 s limit stopped the builds of five rows. Those rows were picked again
-with the present runner, where noted.
+900 s limit stopped the builds of five rows (M17, M33, M36, M37 and M38).
+Those rows were picked again with the present runner.
 
 ==== ================= ============================================================
 Row  Case              Outcome
@@ -144,20 +144,18 @@ M06  ``directed``      Killed
 M07  ``random-1``      Killed. ``directed`` does not kill it
 M14  ``one_stream``    Killed
 M16  ``one_stream``    Killed
-M17  None              Its line moved to 612. No case up to ``many_streams`` killed
-                       it, where the build of the full-size testbench ran out of
-                       the old limit. Equivalent, and the proof was not run again
+M17  None              Its line moved to 612. Survived every case of ``make
+                       test-pacer`` (present runner), as equivalent. The proof was
+                       not run again
 M23  ``wrap``          Killed, line moved to 232
 M24  ``wrap``          Killed, line moved to 387
 M25  None              Survived every case of ``make test-retx``, as waived
-M33  None              No case up to ``random-small`` killed it, where the old
-                       limit stopped the build of the small testbench.
-                       Equivalent, and the proof was not run again
+M33  None              Survived every case of ``make test-pathrate`` (present
+                       runner), as equivalent. The proof was not run again
 M36  ``parity_groups`` Killed (present runner). The old runner's limit stopped the
                        build of ``one_stream``
 M37  ``random-1``      Killed (present runner). The old runner stopped in the
                        build of ``random-1``
-M38  None              No case up to ``random-small`` killed it, where the old
-                       limit stopped the build of the small testbench. Known
-                       survivor
+M38  None              Survived every case of ``make test-stats`` (present
+                       runner), as a known survivor
 ==== ================= ============================================================
