@@ -1707,6 +1707,9 @@ that the close goes to the stream and sequence number of that event, and
 that a second event is accepted only after the first has closed its packet.
 A close whose packet the window base has already passed writes nothing.
 Every accepted event is followed, because at most one waits for its close.
+Its cover property of a close that writes was hit once in ``leftring`` and
+16 times in ``passedevent`` (``make test-retx CASE=<case> COVERAGE=1``),
+and that of a close whose packet was passed was hit in neither.
 No proof of it exists, because at the formal size the window alone holds
 16 Kbit of flops (four streams of 1,024 packets at 4 bits).
 
