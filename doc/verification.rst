@@ -1356,16 +1356,17 @@ collected.
 The top-level coverage build is dominated by the C++ compile. Its
 Verilator front end took 213 s of one core and 1.6 GB with line points in
 the testbench as well, and the generated C++ is listed in the table below
-(``--output-split 20000``). The compile at ``-O0`` on two jobs had not
+(``--output-split 20000``, inserts counted as the lines of the C++ that
+name ``__vlCoverInsert``). The compile at ``-O0`` on two jobs had not
 finished within an hour on a machine at a load of 10 to 30, and a full
 build with RTL points only has not been timed yet.
 
-============================ ========= ========== ============= ============
-Top-level build              C++ files C++ lines  C++ size (MB) Line points
-============================ ========= ========== ============= ============
+============================ ========= ========== ============= ================
+Top-level build              C++ files C++ lines  C++ size (MB) Coverage inserts
+============================ ========= ========== ============= ================
 Testbench and RTL points     193       2,966,428  200           21,613
-RTL points only              242       2,384,547  171           11,214
-============================ ========= ========== ============= ============
+RTL points only              197       2,384,547  171           11,214
+============================ ========= ========== ============= ================
 
 7.1 Line and branch figures
 ---------------------------
