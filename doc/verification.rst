@@ -1357,9 +1357,14 @@ The top-level coverage build is dominated by the C++ compile. Its
 Verilator front end took 213 s of one core and 1.6 GB with line points in
 the testbench as well, and the generated C++ is listed in the table below
 (``--output-split 20000``, inserts counted as the lines of the C++ that
-name ``__vlCoverInsert``). The compile at ``-O0`` on two jobs had not
-finished within an hour on a machine at a load of 10 to 30, and a full
-build with RTL points only has not been timed yet.
+name ``__vlCoverInsert``). An earlier build with both had not finished
+in 77 minutes on a loaded machine. The cause is the grouping of the split
+files: Verilator 5.052 joins them into as many files as it has build jobs
+unless ``--output-groups`` is given, so with ``NPROC=2`` the whole model was
+compiled as two fast and two slow files of some 40 MB each. After 7 minutes
+of compiling, 10 of 197 objects were built, and the build was stopped. The
+top-level builds now pass ``--output-groups 0``, which compiles every split
+file on its own. No full top-level build with it has been timed yet.
 
 ============================ ========= ========== ============= ================
 Top-level build              C++ files C++ lines  C++ size (MB) Coverage inserts

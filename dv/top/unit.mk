@@ -17,8 +17,11 @@ PCAP_PYTHON  := $(if $(wildcard $(BUILD)/venv/bin/python),$(BUILD)/venv/bin/pyth
 
 # The generated C++ is built without optimization, split into small files
 # and compiled on every core. The tests are short enough to run slower.
+# Verilator joins the split files into as many groups as it has build jobs
+# unless told otherwise, so with -j 2 the whole model (171 MB with
+# coverage) was compiled as four files, and grouping is turned off.
 TOP_OPT      := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
-                --output-split 20000 --output-split-cfuncs 2000
+                --output-split 20000 --output-split-cfuncs 2000 --output-groups 0
 NPROC        ?= $(shell nproc)
 TOP_JOBS     ?= $(NPROC)
 
