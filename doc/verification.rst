@@ -1362,7 +1362,8 @@ in 77 minutes on a loaded machine. The cause is the grouping of the split
 files: Verilator 5.052 joins them into as many files as it has build jobs
 unless ``--output-groups`` is given, so with ``NPROC=2`` the whole model was
 compiled as two fast and two slow files of some 40 MB each. After 7 minutes
-of compiling, 10 of 197 objects were built, and the build was stopped. The
+of compiling, the two slow files were built and the two fast ones were
+still compiling when the build was stopped. The
 top-level builds now pass ``--output-groups 0``, which compiles every split
 file on its own. No full top-level build with it has been timed yet.
 
