@@ -53,7 +53,13 @@ tree shares the checkers' Python packages of ``build/venv``, so a missing
 package is never taken for a kill. A mutant is killed when its case prints a
 FAIL line (a check, an assertion or the testbench's cycle watchdog) for a
 test that is not on the known-failure list. A build error or the
-wall-clock limit is no kill. Rows marked equivalent or waived in the table
+wall-clock limit is no kill. The testbenches that the case needs are built
+first, under a limit of their own (``MUTANT_BUILD_TIMEOUT``, 3,600 s), and
+the limit of the run (``MUTANT_TIMEOUT``, 900 s) holds the simulation
+alone, so a slow build on a loaded machine is reported as a build time-out
+and never as a run that ran out of time. A run stopped by the wall-clock
+limit is no kill, and a stop by the testbench's own cycle watchdog, which
+prints a FAIL line, is one. Rows marked equivalent or waived in the table
 are not run, and any other row that is not killed fails the target.
 
 The case of a row is chosen outside CI by ``dv/mutants/run.sh --pick ID ...``,
@@ -121,3 +127,40 @@ M38  ``+`` becomes ``-`` in the round robin of  Known survivor, not yet handled.
                                                 It needs a test of the drain order or a proof,
                                                 and is not run by ``make mutants`` until then.
 ==== ========================================== =================================================
+
+3 Picks after the last release
+==============================
+
+The rows on files that changed in the last release were picked again with
+``dv/mutants/run.sh --pick``, except those on files that are being split
+(``jsn_ingest``, ``jsn_bufmgr``, ``jsn_bufmgr_group``, ``jsn_pacer``), whose
+rows move with the split: M01, M02, M03, M05, M15 and M34. The outcomes are
+listed in the table below. The first runs used the runner before the build
+and the run were timed apart, and on a machine at a load of 20 to 40 its
+900 s limit stopped the builds of five rows (M17, M33, M36, M37 and M38).
+Those rows were picked again with the present runner.
+
+==== ================= ============================================================
+Row  Case              Outcome
+==== ================= ============================================================
+M04  ``directed``      Killed. The case column moves from ``random-1`` to
+                       ``directed``, the first case of the target that kills it.
+M06  ``directed``      Killed
+M07  ``random-1``      Killed. ``directed`` does not kill it
+M14  ``one_stream``    Killed
+M16  ``one_stream``    Killed
+M17  None              Its line moved to 612. Survived every case of ``make
+                       test-pacer`` (present runner), as equivalent. The proof was
+                       not run again
+M23  ``wrap``          Killed, line moved to 232
+M24  ``wrap``          Killed, line moved to 387
+M25  None              Survived every case of ``make test-retx``, as waived
+M33  None              Survived every case of ``make test-pathrate`` (present
+                       runner), as equivalent. The proof was not run again
+M36  ``parity_groups`` Killed (present runner). The old runner's limit stopped the
+                       build of ``one_stream``
+M37  ``random-1``      Killed (present runner). The old runner stopped in the
+                       build of ``random-1``
+M38  None              Survived every case of ``make test-stats`` (present
+                       runner), as a known survivor
+==== ================= ============================================================

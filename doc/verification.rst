@@ -1337,18 +1337,43 @@ The following are not covered by the top-level tests.
 With ``COVERAGE=1`` every testbench of ``make test`` is built with
 Verilator's line and user coverage (``--coverage-line --coverage-user``), and
 every run writes its own data file to ``build/coverage/runs/``. The tests
-then run once for both targets. Every testbench binary depends on
+then run once for both targets. Line points are placed in the RTL only. The
+control file ``dv/coverage.vlt`` turns line coverage off in every file under
+``dv/``, so the testbenches, the transaction-level model and the property
+modules carry none, while the cover properties of section 7.2, which are
+user coverage, stay. Every testbench binary depends on
 ``build/coverage.flag``, which holds the last value of ``COVERAGE``, so a
-change of the flag rebuilds the testbenches. The default is ``COVERAGE=0``,
-and ``make ci`` runs its targets with ``COVERAGE=1``. ``make coverage`` merges the files with ``verilator_coverage``,
-writes the annotated sources to ``build/coverage/annotated/`` and an info
-file to ``build/coverage/coverage.info``, and reads the merged file with
+change of the flag rebuilds the testbenches. ``make coverage`` merges the
+files with ``verilator_coverage``, writes the annotated sources to
+``build/coverage/annotated/`` and an info file to
+``build/coverage/coverage.info``, and reads the merged file with
 ``dv/coverage.py``, which prints a table per unit, the hits of every cover
 point and the verdicts. It lists every line and arm that no test reached in
 ``build/coverage/unhit.txt``. Run alone, ``make coverage`` runs ``make
 test`` first, and within ``make ci`` it reads the files of the test run
-before it. The mutant runs build without coverage.
-Toggle coverage is not collected.
+before it. The mutant runs build without coverage. Toggle coverage is not
+collected.
+
+The top-level coverage build is dominated by the C++ compile. Its
+Verilator front end took 213 s of one core and 1.6 GB with line points in
+the testbench as well, and the generated C++ is listed in the table below
+(``--output-split 20000``, inserts counted as the lines of the C++ that
+name ``__vlCoverInsert``). An earlier build with both had not finished
+in 77 minutes on a loaded machine. The cause is the grouping of the split
+files: Verilator 5.052 joins them into as many files as it has build jobs
+unless ``--output-groups`` is given, so with ``NPROC=2`` the whole model was
+compiled as two fast and two slow files of some 40 MB each. After 7 minutes
+of compiling, the two slow files were built and the two fast ones were
+still compiling when the build was stopped. The
+top-level builds now pass ``--output-groups 0``, which compiles every split
+file on its own. No full top-level build with it has been timed yet.
+
+============================ ========= ========== ============= ================
+Top-level build              C++ files C++ lines  C++ size (MB) Coverage inserts
+============================ ========= ========== ============= ================
+Testbench and RTL points     193       2,966,428  200           21,613
+RTL points only              197       2,384,547  171           11,214
+============================ ========= ========== ============= ================
 
 7.1 Line and branch figures
 ---------------------------
@@ -1389,6 +1414,34 @@ retx         ``jsn_retx*``
 stats        ``jsn_stats*``
 top          ``jsn_top``, ``jsn_count_merge``, ``jsn_pkg``
 ============ ==================================================================
+
+The unit targets alone, each run as ``make test-<unit> COVERAGE=1
+BUILD=build_cov`` and merged and read by ``dv/coverage.py`` with the
+exclusions of section 7.3, give the figures in the table below. The
+top-level test list had not run with coverage when they were taken, so
+``jsn_top`` and ``jsn_count_merge`` have no points in them, no cover point
+of section 7.2 is counted, and they are not a result of ``make coverage``.
+The Python checks of the parity and framer targets could not import their
+packages in that build folder, which changes no simulation.
+
+============ =============== ======= =============== =======
+Unit         Lines           %       Branches        %
+============ =============== ======= =============== =======
+bufmgr       909 / 910       99.9    391 / 397       98.5
+common       110 / 110       100.0   101 / 101       100.0
+dram_rd      382 / 382       100.0   161 / 162       99.4
+framer       550 / 559       98.4    260 / 271       95.9
+ingest       264 / 264       100.0   169 / 169       100.0
+pacer        797 / 805       99.0    334 / 355       94.1
+parity       162 / 162       100.0   80 / 81         98.8
+pathrate     353 / 353       100.0   137 / 141       97.2
+port_guard   124 / 124       100.0   65 / 65         100.0
+regs         543 / 559       97.1    229 / 245       93.5
+report_rx    269 / 269       100.0   135 / 141       95.7
+retx         730 / 735       99.3    381 / 386       98.7
+stats        234 / 234       100.0   139 / 141       98.6
+total        5427 / 5466     99.3    2582 / 2655     97.3
+============ =============== ======= =============== =======
 
 7.2 Cover points
 ----------------
@@ -1433,25 +1486,70 @@ Cover point                                Case
 
 ``dv/coverage.py`` drops the points whose line lies in a range of
 ``dv/coverage_exclusions.tsv``, and fails if a range is not also listed
-here. No range is excluded.
+here. The ranges are listed in the table below. Each is a constant function
+that is called only in a parameter or generate condition, so it is
+evaluated at elaboration and no simulation can reach it. Verilator still
+places line points in it.
+
+=============================== ======= ===============================================
+File                            Lines   Function
+=============================== ======= ===============================================
+``rtl/common/jsn_ram_sp.sv``    38-80   ``shape``, ``tiled_area`` and ``best_shape``,
+                                        the choice of macro
+``rtl/common/jsn_ram_1r1w.sv``  42-75   ``shape``, ``tiled_area`` and ``best_shape``,
+                                        the choice of macro
+``rtl/common/jsn_csum_tree.sv`` 27-41   ``level_count``, ``level_stage`` and
+                                        ``register_after``
+``rtl/core/jsn_pacer_rr.sv``    22-30   ``position_masks``
+``rtl/core/jsn_report_rx.sv``   138-142 ``slot_byte``
+=============================== ======= ===============================================
+
+The lines and arms that the tests do not reach are listed in
+``build/coverage/unhit.txt``. The unit data of section 7.1 leaves the
+following, none of which is excluded:
+
+* The arms of functions that are called at run time and read zero in every
+  instance, although the tests take them: ``header_bytes`` in
+  ``jsn_framer_hdr.sv`` and ``headers_length`` in ``jsn_framer_parity.sv``
+  (every framer test sends IPv4 frames), and ``stream_field_mask`` and
+  ``stream_reset_value`` in ``jsn_regs.sv``. Verilator does not count the
+  line points inside these function bodies.
+* Default arms of case statements that list every value of their state
+  type (``jsn_framer_hdr``, ``jsn_regs``, ``jsn_regs_path``,
+  ``jsn_retx``, ``jsn_retx_window``, ``jsn_pacer_place``,
+  ``jsn_pacer_recip``).
+* The negative and overflow clamps of ``whole_bytes`` in ``jsn_pathrate``
+  and of the rate law in ``jsn_pathrate_law``, which no level reaches (the
+  lines of the equivalent mutants M17 and M33).
+* A write of ``PACER_LEAD`` in the pacer unit test, the wrap of the parity
+  group number from 65,535 (section 6), and single arms in the buffer
+  manager's queue, commit and age logic, the statistics merge, the parity
+  pacing and the report parser.
+
 
 7.4 Run time of make ci
 -----------------------
 
-``make ci`` runs ``lint``, ``test``, ``elab``, ``mutants``, ``coverage`` and
-``formal`` in that order, all with ``COVERAGE=1``, so ``coverage`` merges the
-data files of the test runs before it and builds nothing. Each target runs
-even after an earlier one failed, the run fails if any failed, and the wall
-time of every target is printed at the end. The parallelism follows
-``nproc``: ``TEST_JOBS`` unit targets run side by side, the top-level test
-list runs ``TOP_JOBS`` tests at once, the top-level testbench is compiled
-with ``-j`` ``NPROC``, ``MUTANT_JOBS`` mutant rows run side by side, each on
-its own copy of the tree and built without coverage, and ``FORMAL_JOBS``
-proof tasks run at once. Every testbench is a file target of make, built
-once per configuration, and runs all its seeds and tests from that build.
-The top-level test list is started first, because its build and run take
-longest. Each mutant row builds only the testbench of its own case
-(``doc/mutants.rst``).
+``make ci`` runs its targets in two lanes side by side. The first runs
+``test`` and, with ``CI_COVERAGE=1``, ``coverage``, and the second runs
+``lint``, ``elab``, ``formal`` and ``mutants`` on ``CI_SIDE_JOBS`` parallel
+jobs (half the cores, rounded up). The top-level build and test list take
+longest, so the other targets fit beside them. Every target writes its own
+log to ``build/ci/``, runs even after an earlier one failed, and the run
+fails if any failed. Once both lanes have ended, the logs are printed in
+target order, followed by the wall time of every target and of the whole
+run.
+
+The parallelism follows ``nproc``: ``TEST_JOBS`` unit targets run side by
+side, the top-level test list runs ``TOP_JOBS`` tests at once, the
+top-level testbench is compiled with ``-j`` ``NPROC``, ``MUTANT_JOBS``
+mutant rows run side by side, each on its own copy of the tree and built
+without coverage, and ``FORMAL_JOBS`` proof tasks run at once. Every
+testbench is a file target of make, built once per configuration, and runs
+all its seeds and tests from that build. With ``CI_COVERAGE=1`` every
+testbench is built with coverage and ``coverage`` merges the data files of
+the test run before it, so it builds and runs nothing. Each mutant row
+builds only the testbench of its own case (``doc/mutants.rst``).
 
 8 Formal proofs
 ===============
@@ -1483,7 +1581,8 @@ properties are written as concurrent assertions with implications. Whenever
 no item is followed, the next one is picked by a local LFSR (the read
 table takes the next tag handed out), so the testbenches' own random
 sequences are unchanged. They are compiled into ``make test-report_rx``,
-``make test-regs``, ``make test-bufmgr`` and ``make test-dram_rd``. Every
+``make test-regs``, ``make test-bufmgr``, ``make test-dram_rd`` and ``make
+test-retx``. Every
 immediate assertion of a proof has a concurrent assertion of the same
 property beside it. In ``make test-dram_rd`` a failure of the ordering
 property prints a ``FAIL formal_dram_rd_order`` line and the run goes on,
@@ -1619,7 +1718,58 @@ The buffer manager's readies within 32 cycles, assumed by ``regs``, are what
 ``arb`` proves. The five-cycle status answer is checked in simulation by the
 bound ``jsn_formal_bufmgr`` only.
 
-8.4 Results
+8.4 Properties without a proof
+------------------------------
+
+Two property modules run in simulation only. ``jsn_formal_bufmgr`` is
+described above. ``jsn_formal_retx_close`` is bound into
+``jsn_retx_window`` in ``make test-retx`` and checks that a packet is
+written closed only after the event queue accepted an unrecoverable event,
+that the close goes to the stream and sequence number of that event, and
+that a second event is accepted only after the first has closed its packet.
+A close whose packet the window base has already passed writes nothing.
+Every accepted event is followed, because at most one waits for its close.
+Its cover property of a close that writes was hit once in ``leftring`` and
+16 times in ``passedevent`` (``make test-retx CASE=<case> COVERAGE=1``),
+and that of a close whose packet was passed was hit in neither.
+No proof of it exists, because at the formal size the window alone holds
+16 Kbit of flops (four streams of 1,024 packets at 4 bits).
+
+The properties that the requirements name are mapped to the checks in the
+table below.
+
+======================= ======================== =========================================
+Property                Proof (depth)            Simulation
+======================= ======================== =========================================
+Read ordering           ``dram_rd`` (12 cycles)  ``formal_dram_rd_order`` in ``make
+                                                 test-dram_rd``, failing (section 8.5)
+Exclusive ownership     ``inflight`` (unbounded) ``a_formal_alloc_owned`` in ``make
+                        on the buffer manager    test-bufmgr``, and each DRAM write against
+                        side only                the reads in flight in ``jsn_tb_axi_mem``
+Reports exactly once    ``report_fifo``          ``make test-report_rx``
+                        (unbounded)
+Events exactly once     ``events`` (unbounded)   ``make test-regs``
+Event per closed packet None                     ``jsn_formal_retx_close`` in ``make
+                                                 test-retx``
+Register request wait   ``arb`` (unbounded)      ``a_formal_mode_wait`` and
+                                                 ``a_formal_status_wait`` in ``make
+                                                 test-bufmgr``
+Operation answer        None                     ``a_formal_grant_delay``,
+                                                 ``a_formal_retx_delay`` and
+                                                 ``a_formal_status_delay`` in ``make
+                                                 test-bufmgr``
+APB wait                ``regs`` (60 cycles)     ``make test-regs``
+======================= ======================== =========================================
+
+The read ordering property is the return of every burst's data to its own
+frame in order, whatever the ID reordering. Exclusive ownership means that
+no ring slot is written while a read of it is in flight. The register
+request wait is the issue of a mode commit, status read or ``NEXT_SEQ``
+write within 32 cycles, the operation answer is the grant, retransmit and
+status response five cycles after its handshake, and the APB wait is the
+bound on ``PREADY`` given in section 8.2.
+
+8.5 Results
 -----------
 
 The results of ``make formal`` (``FORMAL_JOBS=3``) are listed in the table
