@@ -21,3 +21,4 @@ lint_off -rule MULTIDRIVEN -file "*dv/stats/tb_stats.sv"
 
 // Plain int arguments of which the drivers use the low bits
 lint_off -rule UNUSEDSIGNAL -file "*dv/stats/tb_stats.sv"
+lint_off -rule MULTIDRIVEN -file "*rtl/core/jsn_stats_count.sv"

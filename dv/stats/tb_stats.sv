@@ -55,7 +55,7 @@ module tb_stats;
   int unsigned hit_drop_count;
   int unsigned hit_burst;
   longint      wait_max;
-  longint      merge_wait_max;
+  int unsigned hit_spill;
 
   function automatic void fail(string reason);
     errors++;
@@ -413,12 +413,14 @@ module tb_stats;
     count(stream_id(stream, StatBytesIngested), longint'(amount));
   endfunction
 
-  // One transfer per pulse, as the ingest sends it
+  // The ingest sends 1, and the counter adds whatever amount it is given
   function automatic void drive_protocol(int stream);
+    int amount;
+    amount          = chance(80) ? 1 : pick_amount();
     protocol_valid  = 1'b1;
     protocol.stream = StreamW'(stream);
-    protocol.amount = StatAmountW'(1);
-    count(stream_id(stream, StatProtocolErrors), 1);
+    protocol.amount = StatAmountW'(amount);
+    count(stream_id(stream, StatProtocolErrors), longint'(amount));
   endfunction
 
   function automatic void drive_reclaim(int stream, int amount);
@@ -622,7 +624,7 @@ module tb_stats;
     traffic_on = 1'b0;
     while (frame_open[0] || frame_open[Ports-1]) step_random();
     repeat (SpecLag) step_random();
-    drain_merge();
+    settle();
     check_idle();
     if (sweep_all) begin
       for (int id = 0; id < Counters; id++) begin
@@ -641,11 +643,10 @@ module tb_stats;
     check_idle();
   endtask
 
-  // Merged counts reach the RAM within the merge's wait bound, one word a
-  // cycle when nothing else happens
-  task automatic drain_merge();
+  // Registered counts and spills reach their RAMs within a few cycles
+  task automatic settle();
     int left;
-    left = u_dut.u_event_merge.MaxCounts;
+    left = 8;
     while (active && left > 0) begin
       step_random();
       left--;
@@ -666,7 +667,12 @@ module tb_stats;
   assign ram_enable = u_dut.u_ingest_bank.ram_rd_en || u_dut.u_ingest_bank.ram_wr_en ||
       u_dut.u_depart_bank.ram_rd_en || u_dut.u_depart_bank.ram_wr_en ||
       u_dut.u_path_bank.ram_rd_en || u_dut.u_path_bank.ram_wr_en ||
-      u_dut.u_event_bank.ram_rd_en || u_dut.u_event_bank.ram_wr_en;
+      u_dut.u_spill_bank.ram_rd_en || u_dut.u_spill_bank.ram_wr_en ||
+      u_dut.u_drop_count.ram_rd_en || u_dut.u_drop_count.ram_wr_en ||
+      u_dut.u_unrec_count.ram_rd_en || u_dut.u_unrec_count.ram_wr_en ||
+      u_dut.u_reclaim_count.ram_rd_en || u_dut.u_reclaim_count.ram_wr_en ||
+      u_dut.u_protocol_count.ram_rd_en || u_dut.u_protocol_count.ram_wr_en ||
+      u_dut.u_decrease_count.ram_rd_en || u_dut.u_decrease_count.ram_wr_en;
 
   always @(posedge clk) begin
     if (rst_n && !active && ram_enable) fail("RAM enabled while active_o is low");
@@ -681,8 +687,7 @@ module tb_stats;
       if (longint'(u_dut.u_path_bank.wait_seen[source]) > wait_max)
         wait_max = u_dut.u_path_bank.wait_seen[source];
     end
-    if (longint'(u_dut.u_event_merge.wait_seen) > merge_wait_max)
-      merge_wait_max = u_dut.u_event_merge.wait_seen;
+    if (rst_n && u_dut.spill_valid) hit_spill++;
   end
 
   initial begin
@@ -837,7 +842,7 @@ module tb_stats;
     event_kind_e kind;
     set_stress_knobs();
     traffic_on   = 1'b0;
-    burst_cycles = 2 * u_dut.u_event_merge.MaxCounts + 400;
+    burst_cycles = 1200;
     for (int round = 0; round < 4; round++) begin
       loss_stream     = urand(0, Streams - 1);
       protocol_stream = urand(0, Streams - 1);
@@ -864,7 +869,7 @@ module tb_stats;
           else issue_read(path_id(urand(0, Paths - 1), StatPathRateDecreases));
         end
         hit_event_meet++;
-        if (u_dut.u_event_merge.busy_o) hit_burst++;
+        if (u_dut.event_busy) hit_burst++;
       end
       quiet_and_sweep(round == 3);
     end
@@ -899,8 +904,6 @@ module tb_stats;
       for (int row = 0; row < 2; row++) begin
         u_dut.u_depart_bank.u_ram.g_flop.memory[2*stream+row] = {start, start};
         u_dut.u_depart_bank.word_valid_q[2*stream+row] = 1'b1;
-        u_dut.u_event_bank.u_ram.g_flop.memory[2*stream+row] = {start, start};
-        u_dut.u_event_bank.word_valid_q[2*stream+row] = 1'b1;
         for (int counter = 2 + 2 * row; counter < 4 + 2 * row; counter++) begin
           model_now[stream_id(stream, counter)]   = start;
           model_spec[stream_id(stream, counter)]  = start;
@@ -914,6 +917,14 @@ module tb_stats;
       end
       u_dut.u_ingest_bank.u_ram.g_flop.memory[stream] = {start, start};
       u_dut.u_ingest_bank.word_valid_q[stream] = 1'b1;
+      u_dut.u_drop_count.u_ram.g_flop.memory[stream] = start;
+      u_dut.u_drop_count.word_valid_q[stream] = 1'b1;
+      u_dut.u_unrec_count.u_ram.g_flop.memory[stream] = start;
+      u_dut.u_unrec_count.word_valid_q[stream] = 1'b1;
+      u_dut.u_reclaim_count.u_ram.g_flop.memory[stream] = start;
+      u_dut.u_reclaim_count.word_valid_q[stream] = 1'b1;
+      u_dut.u_protocol_count.u_ram.g_flop.memory[stream] = start;
+      u_dut.u_protocol_count.word_valid_q[stream] = 1'b1;
       for (int counter = 0; counter < 2; counter++) begin
         model_now[stream_id(stream, counter)]   = start;
         model_spec[stream_id(stream, counter)]  = start;
@@ -962,7 +973,7 @@ module tb_stats;
     exact_checks         = 0;
     window_reads         = 0;
     wait_max             = 0;
-    merge_wait_max       = 0;
+    hit_spill            = 0;
     hit_drop_count       = 0;
     hit_burst            = 0;
     hit_port_meet        = 0;
@@ -1002,8 +1013,8 @@ module tb_stats;
 
     $display("%s: %0d checks, %0d exact reads, %0d reads within the window, longest queue wait %0d",
              test_name, checks, exact_checks, window_reads, wait_max);
-    $display("%s: longest merged word wait %0d of %0d, drops of several packets %0d, burst cycles %0d",
-             test_name, merge_wait_max, u_dut.u_event_merge.MaxCounts, hit_drop_count, hit_burst);
+    $display("%s: counts spilled by a read %0d, drops of several packets %0d, burst cycles %0d",
+             test_name, hit_spill, hit_drop_count, hit_burst);
     $display("%s: meets %0d (path %0d, stream row %0d), event meets %0d, back-to-back %0d",
              test_name, hit_port_meet, hit_same_path_meet, hit_same_stream_meet, hit_event_meet,
              hit_back_to_back);
@@ -1026,6 +1037,7 @@ module tb_stats;
     if (test_name.substr(0, 3) == "meet" && hit_back_to_back == 0) fail("no back-to-back update");
     if (hit_drop_count == 0) fail("no drop of several packets");
     if (test_name.substr(0, 4) == "burst" && hit_burst == 0) fail("no burst");
+    if (test_name.substr(0, 4) == "burst" && hit_spill == 0) fail("no count met a read of its RAM");
     if (errors == 0 && checks == 0) fail("nothing checked");
     if (errors == 0) $display("PASS %s", test_name);
     $finish;

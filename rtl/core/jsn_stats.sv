@@ -65,6 +65,16 @@ module jsn_stats
     BankPort
   } bank_e;
 
+  typedef enum logic [2:0] {
+    SourceDrop,
+    SourceUnrec,
+    SourceReclaim,
+    SourceProtocol,
+    SourceDecrease
+  } event_source_e;
+
+  localparam int EventSources = 5;
+
   typedef logic [1:0][StatAmountW-1:0] amount_pair_t;
 
   localparam logic [StatAmountW-1:0] One = StatAmountW'(1);
@@ -115,6 +125,7 @@ module jsn_stats
   // ========================================================================
 
   bank_e                         read_bank;
+  event_source_e                 read_source;
   logic                          read_half;
   logic       [StreamIndexW-1:0] read_stream;
   logic       [  PathIndexW-1:0] read_path;
@@ -131,6 +142,7 @@ module jsn_stats
   // Counters of one word differ in bit 0 of their index
   always_comb begin
     read_bank       = BankPort;
+    read_source     = SourceDrop;
     read_half       = read_i.counter[0];
     read_row        = 1'b0;
     read_event_addr = '0;
@@ -143,10 +155,20 @@ module jsn_stats
             read_bank = BankDepart;
             read_row  = 1'b1;
           end
-          StatDrops, StatUnrecoverable: read_bank = BankEvent;
+          StatDrops: read_bank = BankEvent;
+          StatUnrecoverable: begin
+            read_bank   = BankEvent;
+            read_source = SourceUnrec;
+          end
+          StatEarlyReclaims: begin
+            read_bank   = BankEvent;
+            read_source = SourceReclaim;
+            read_row    = 1'b1;
+          end
           default: begin
-            read_bank = BankEvent;
-            read_row  = 1'b1;
+            read_bank   = BankEvent;
+            read_source = SourceProtocol;
+            read_row    = 1'b1;
           end
         endcase
         read_event_addr = EventAddrW'({read_stream, read_row});
@@ -154,6 +176,7 @@ module jsn_stats
       StatRegionPath: begin
         if (read_i.counter[1:0] == StatPathRateDecreases) begin
           read_bank       = BankEvent;
+          read_source     = SourceDecrease;
           read_half       = read_path[0];
           read_event_addr = EventAddrW'(2 * Streams) + EventAddrW'(read_path >> 1);
         end else begin
@@ -256,83 +279,262 @@ module jsn_stats
   );
 
   // ========================================================================
-  // Event bank: DROPS, UNRECOVERABLE, EARLY_RECLAIMS, PROTOCOL_ERRORS and
-  // the paths' RATE_DECREASES
+  // Event counters: DROPS, UNRECOVERABLE, EARLY_RECLAIMS, PROTOCOL_ERRORS
+  // and the paths' RATE_DECREASES
   // ========================================================================
 
-  // Widest pending count of the merge, an amount times the counts a word
-  // can take while it waits
-  localparam int EventAmountW = StatAmountW + $clog2(EventWords + EventWords / 2 + 5);
-
-  logic                                           drain_valid;
-  logic                                           drain_ready;
-  logic                        [EventAddrW-1:0]   drain_addr;
-  logic [1:0][EventAmountW-1:0]                   drain_amount;
-  logic [1:0][EventAmountW-1:0]                   read_pending;
-  logic [1:0][       StatW-1:0]                   event_ram_word;
-  logic [1:0][       StatW-1:0]                   event_word;
-  logic                                           merge_busy;
-  logic                                           event_bank_busy;
-  logic                                           event_busy;
-  logic                                           drop_counted;
+  logic                         drop_counted;
+  logic                         ev_drop_q;
+  logic                         ev_unrec_q;
+  logic                         ev_reclaim_q;
+  logic                         ev_protocol_q;
+  logic                         ev_decrease_q;
+  logic [   StreamIndexW-1:0]   ev_drop_stream_q;
+  logic [   StreamIndexW-1:0]   ev_unrec_stream_q;
+  logic [   StreamIndexW-1:0]   ev_reclaim_stream_q;
+  logic [   StreamIndexW-1:0]   ev_protocol_stream_q;
+  logic [     PathIndexW-1:0]   ev_decrease_path_q;
+  logic [    EventCountW-1:0]   ev_drop_count_q;
+  logic [    StatAmountW-1:0]   ev_reclaim_amount_q;
+  logic [    StatAmountW-1:0]   ev_protocol_amount_q;
 
   // Every drop kind counts the packets of its event
-  assign drop_counted = drop_valid_i && ((drop_i.kind == EvDropOldest) ||
+  assign drop_counted = drop_valid_i && (drop_i.count != '0) && ((drop_i.kind == EvDropOldest) ||
       (drop_i.kind == EvDropWrite) || (drop_i.kind == EvDropWriteStop));
 
-  // Counts merge per stream and path ahead of the RAM, so no source waits
-  // and none can outrun the bank
-  jsn_stats_merge #(
-      .Streams(Streams),
-      .Paths  (Paths),
-      .AmountW(EventAmountW)
-  ) u_event_merge (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .drop_valid_i     (drop_counted && (drop_i.count != '0)),
-      .drop_stream_i    (drop_i.stream),
-      .drop_count_i     (drop_i.count),
-      .unrec_valid_i    (unrec_valid_i),
-      .unrec_stream_i   (unrec_i.stream),
-      .reclaim_valid_i  (reclaim_valid_i && (reclaim_i.amount != '0)),
-      .reclaim_stream_i (reclaim_i.stream),
-      .reclaim_amount_i (reclaim_i.amount),
-      .protocol_valid_i (protocol_valid_i),
-      .protocol_stream_i(protocol_i.stream),
-      .decrease_valid_i (decrease_valid_i),
-      .decrease_path_i  (decrease_path_i),
-      .read_valid_i     (read_valid_i && (read_bank == BankEvent)),
-      .read_addr_i      (read_event_addr),
-      .read_pending_o   (read_pending),
-      .drain_valid_o    (drain_valid),
-      .drain_ready_i    (drain_ready),
-      .drain_addr_o     (drain_addr),
-      .drain_amount_o   (drain_amount),
-      .busy_o           (merge_busy)
+  // Event inputs registered
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_drop_q     <= 1'b0;
+      ev_unrec_q    <= 1'b0;
+      ev_reclaim_q  <= 1'b0;
+      ev_protocol_q <= 1'b0;
+      ev_decrease_q <= 1'b0;
+    end else begin
+      ev_drop_q     <= drop_counted;
+      ev_unrec_q    <= unrec_valid_i;
+      ev_reclaim_q  <= reclaim_valid_i && (reclaim_i.amount != '0);
+      ev_protocol_q <= protocol_valid_i && (protocol_i.amount != '0);
+      ev_decrease_q <= decrease_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drop_counted) begin
+      ev_drop_stream_q <= drop_i.stream[StreamIndexW-1:0];
+      ev_drop_count_q  <= drop_i.count;
+    end
+    if (unrec_valid_i) ev_unrec_stream_q <= unrec_i.stream[StreamIndexW-1:0];
+    if (reclaim_valid_i) begin
+      ev_reclaim_stream_q <= reclaim_i.stream[StreamIndexW-1:0];
+      ev_reclaim_amount_q <= reclaim_i.amount;
+    end
+    if (protocol_valid_i) begin
+      ev_protocol_stream_q <= protocol_i.stream[StreamIndexW-1:0];
+      ev_protocol_amount_q <= protocol_i.amount;
+    end
+    if (decrease_valid_i) ev_decrease_path_q <= decrease_path_i[PathIndexW-1:0];
+  end
+
+  // One counter RAM per source, so every source adds in every cycle
+  logic [EventSources-1:0]                       source_read;
+  logic [EventSources-1:0][           StatW-1:0] source_count;
+  logic [EventSources-1:0]                       source_spill;
+  logic [EventSources-1:0][     StatAmountW-1:0] source_spill_amount;
+  logic [EventSources-1:0]                       source_busy;
+  logic [ StreamIndexW-1:0]                      spill_drop_stream;
+  logic [ StreamIndexW-1:0]                      spill_unrec_stream;
+  logic [ StreamIndexW-1:0]                      spill_reclaim_stream;
+  logic [ StreamIndexW-1:0]                      spill_protocol_stream;
+  logic [   PathIndexW-1:0]                      spill_decrease_path;
+  logic [  EventCountW-1:0]                      spill_drop_count;
+  logic                                          spill_unrec_amount;
+  logic                                          spill_decrease_amount;
+
+  for (genvar source = 0; source < EventSources; source++) begin : g_source_read
+    assign source_read[source] = read_valid_i && (read_bank == BankEvent) &&
+                                 (read_source == event_source_e'(source));
+  end
+
+  jsn_stats_count #(
+      .Words  (Streams),
+      .AmountW(EventCountW)
+  ) u_drop_count (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .add_valid_i   (ev_drop_q),
+      .add_addr_i    (ev_drop_stream_q),
+      .add_amount_i  (ev_drop_count_q),
+      .read_valid_i  (source_read[SourceDrop]),
+      .read_addr_i   (read_stream),
+      .read_count_o  (source_count[SourceDrop]),
+      .spill_valid_o (source_spill[SourceDrop]),
+      .spill_addr_o  (spill_drop_stream),
+      .spill_amount_o(spill_drop_count),
+      .busy_o        (source_busy[SourceDrop])
   );
+
+  assign source_spill_amount[SourceDrop] = StatAmountW'(spill_drop_count);
+
+  jsn_stats_count #(
+      .Words  (Streams),
+      .AmountW(1)
+  ) u_unrec_count (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .add_valid_i   (ev_unrec_q),
+      .add_addr_i    (ev_unrec_stream_q),
+      .add_amount_i  (1'b1),
+      .read_valid_i  (source_read[SourceUnrec]),
+      .read_addr_i   (read_stream),
+      .read_count_o  (source_count[SourceUnrec]),
+      .spill_valid_o (source_spill[SourceUnrec]),
+      .spill_addr_o  (spill_unrec_stream),
+      .spill_amount_o(spill_unrec_amount),
+      .busy_o        (source_busy[SourceUnrec])
+  );
+
+  assign source_spill_amount[SourceUnrec] = StatAmountW'(spill_unrec_amount);
+
+  jsn_stats_count #(
+      .Words  (Streams),
+      .AmountW(StatAmountW)
+  ) u_reclaim_count (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .add_valid_i   (ev_reclaim_q),
+      .add_addr_i    (ev_reclaim_stream_q),
+      .add_amount_i  (ev_reclaim_amount_q),
+      .read_valid_i  (source_read[SourceReclaim]),
+      .read_addr_i   (read_stream),
+      .read_count_o  (source_count[SourceReclaim]),
+      .spill_valid_o (source_spill[SourceReclaim]),
+      .spill_addr_o  (spill_reclaim_stream),
+      .spill_amount_o(source_spill_amount[SourceReclaim]),
+      .busy_o        (source_busy[SourceReclaim])
+  );
+
+  jsn_stats_count #(
+      .Words  (Streams),
+      .AmountW(StatAmountW)
+  ) u_protocol_count (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .add_valid_i   (ev_protocol_q),
+      .add_addr_i    (ev_protocol_stream_q),
+      .add_amount_i  (ev_protocol_amount_q),
+      .read_valid_i  (source_read[SourceProtocol]),
+      .read_addr_i   (read_stream),
+      .read_count_o  (source_count[SourceProtocol]),
+      .spill_valid_o (source_spill[SourceProtocol]),
+      .spill_addr_o  (spill_protocol_stream),
+      .spill_amount_o(source_spill_amount[SourceProtocol]),
+      .busy_o        (source_busy[SourceProtocol])
+  );
+
+  jsn_stats_count #(
+      .Words  (Paths),
+      .AmountW(1)
+  ) u_decrease_count (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .add_valid_i   (ev_decrease_q),
+      .add_addr_i    (ev_decrease_path_q),
+      .add_amount_i  (1'b1),
+      .read_valid_i  (source_read[SourceDecrease]),
+      .read_addr_i   (read_path),
+      .read_count_o  (source_count[SourceDecrease]),
+      .spill_valid_o (source_spill[SourceDecrease]),
+      .spill_addr_o  (spill_decrease_path),
+      .spill_amount_o(spill_decrease_amount),
+      .busy_o        (source_busy[SourceDecrease])
+  );
+
+  assign source_spill_amount[SourceDecrease] = StatAmountW'(spill_decrease_amount);
+
+  // ========================================================================
+  // Spill bank: counts that met a read of their source's RAM
+  // ========================================================================
+
+  // A count that meets a read of its own counter RAM is added to a second
+  // bank in the next cycle. An event counter is the sum of the two banks.
+  // Reads are three cycles apart, so the spill bank is never read and
+  // written for a spill in one cycle and never holds a spill back.
+  logic                                 spill_valid;
+  logic              [  EventAddrW-1:0] spill_addr;
+  amount_pair_t                         spill_amount;
+  logic                                 spill_valid_q;
+  logic              [  EventAddrW-1:0] spill_addr_q;
+  amount_pair_t                         spill_amount_q;
+  logic                                 spill_ready;
+  logic              [       1:0][StatW-1:0] spill_word;
+  logic                                 spill_busy;
+  logic                                 event_busy;
+
+  always_comb begin
+    spill_valid  = |source_spill;
+    spill_addr   = '0;
+    spill_amount = '0;
+    unique case (1'b1)
+      source_spill[SourceDrop]: begin
+        spill_addr = EventAddrW'({spill_drop_stream, 1'b0});
+        spill_amount[0] = source_spill_amount[SourceDrop];
+      end
+      source_spill[SourceUnrec]: begin
+        spill_addr = EventAddrW'({spill_unrec_stream, 1'b0});
+        spill_amount[1] = source_spill_amount[SourceUnrec];
+      end
+      source_spill[SourceReclaim]: begin
+        spill_addr = EventAddrW'({spill_reclaim_stream, 1'b1});
+        spill_amount[0] = source_spill_amount[SourceReclaim];
+      end
+      source_spill[SourceProtocol]: begin
+        spill_addr = EventAddrW'({spill_protocol_stream, 1'b1});
+        spill_amount[1] = source_spill_amount[SourceProtocol];
+      end
+      source_spill[SourceDecrease]: begin
+        spill_addr = EventAddrW'(2 * Streams) + EventAddrW'(spill_decrease_path >> 1);
+        spill_amount[spill_decrease_path[0]] = source_spill_amount[SourceDecrease];
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_valid_q <= 1'b0;
+    end else begin
+      spill_valid_q <= spill_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (spill_valid) begin
+      spill_addr_q   <= spill_addr;
+      spill_amount_q <= spill_amount;
+    end
+  end
 
   jsn_stats_bank #(
       .Sources   (1),
       .Words     (EventWords),
       .QueueDepth(0),
-      .MaxWait   (MaxWait),
-      .AmountW   (EventAmountW)
-  ) u_event_bank (
+      .MaxWait   (MaxWait)
+  ) u_spill_bank (
       .clk          (clk),
       .rst_n        (rst_n),
-      .push_valid_i (drain_valid),
-      .push_ready_o (drain_ready),
-      .push_addr_i  (drain_addr),
-      .push_amount_i(drain_amount),
+      .push_valid_i (spill_valid_q),
+      .push_ready_o (spill_ready),
+      .push_addr_i  (spill_addr_q),
+      .push_amount_i(spill_amount_q),
       .read_valid_i (read_valid_i && (read_bank == BankEvent)),
       .read_addr_i  (read_event_addr),
-      .read_word_o  (event_ram_word),
-      .busy_o       (event_bank_busy)
+      .read_word_o  (spill_word),
+      .busy_o       (spill_busy)
   );
 
-  assign event_word[0] = event_ram_word[0] + StatW'(read_pending[0]);
-  assign event_word[1] = event_ram_word[1] + StatW'(read_pending[1]);
-  assign event_busy    = merge_busy || event_bank_busy;
+  assign event_busy  = ev_drop_q || ev_unrec_q || ev_reclaim_q || ev_protocol_q ||
+                       ev_decrease_q || (|source_busy) || spill_valid_q || spill_busy;
 
   // ========================================================================
   // Read response
@@ -341,6 +543,8 @@ module jsn_stats
   logic                   read_s1_q;
   bank_e                  read_bank_q;
   logic                   read_half_q;
+  event_source_e          read_source_q;
+  logic       [StatW-1:0] event_count;
   logic       [PortW-1:0] read_port_q;
   stat_port_e             read_port_counter_q;
   logic                   read_s2_q;
@@ -364,17 +568,20 @@ module jsn_stats
     if (read_valid_i) begin
       read_bank_q         <= read_bank;
       read_half_q         <= read_half;
+      read_source_q       <= read_source;
       read_port_q         <= read_port;
       read_port_counter_q <= read_port_counter;
     end
   end
+
+  assign event_count = source_count[read_source_q] + spill_word[read_half_q];
 
   always_comb begin
     unique case (read_bank_q)
       BankIngest: read_value = ingest_word[read_half_q];
       BankDepart: read_value = depart_word[read_half_q];
       BankPath:   read_value = path_word[read_half_q];
-      BankEvent:  read_value = event_word[read_half_q];
+      BankEvent:  read_value = event_count;
       default: begin
         unique case (read_port_counter_q)
           StatPortFrames: read_value = port_frames[read_port_q];
@@ -408,8 +615,8 @@ module jsn_stats
   // Fields the counters do not use
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{drop_i.number, unrec_i.kind, unrec_i.number, unrec_i.count, protocol_i.amount,
-                    read_i.index, ingest_ready, depart_ready, path_ready};
+  assign unused = ^{drop_i.number, unrec_i.kind, unrec_i.number, unrec_i.count, read_i.index,
+                    ingest_ready, depart_ready, path_ready, spill_ready};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ========================================================================
@@ -460,6 +667,14 @@ module jsn_stats
   assert property (@(posedge clk) disable iff (!rst_n)
                    decrease_valid_i |-> int'(decrease_path_i) < Paths)
   else $error("jsn_stats: decrease path %0d out of range", decrease_path_i);
+
+  a_one_spill :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(source_spill))
+  else $error("jsn_stats: two counts spilled in one cycle");
+
+  a_spill_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) spill_valid_q |-> spill_ready)
+  else $error("jsn_stats: spilled count held back by a read");
 
   for (genvar port = 0; port < Ports; port++) begin : g_end_checks
     a_end_range :
