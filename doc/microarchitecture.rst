@@ -186,9 +186,10 @@ bank is updated by read-modify-write at one operation per cycle. One queue
 for all units would need several entries per cycle when two frames end
 together with a commit and a drop. The drops, unrecoverable events, early
 reclaims, protocol errors and rate decreases have no bound on their rate, so
-they are added into pending amounts per stream and path, which the event
-bank drains one word per cycle and a read adds in. No unit is ever held by
-a count, and no count can be lost.
+each of them has a counter RAM of its own and updates it in every cycle it
+needs to. A count that meets a register read of its RAM is added to a spill
+bank instead, and a read adds the two. No unit is ever held by a count, and
+no count can be lost.
 
 The per-port counts of reports accepted and rejected, software frames and
 software queue drops stay 32-bit global counters (``REPORTS_ACCEPTED_n``,

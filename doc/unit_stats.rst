@@ -7,23 +7,24 @@ Statistics counter RAM (``jsn_stats``)
 
 The statistics unit keeps the 64-bit counters of section 8.6 of the
 interface specification for every stream, path and egress port. The stream
-and path counters are held in four counter RAMs (banks) and updated by
-read-modify-write, one operation per bank and cycle. Each RAM word holds a
-pair of counters, low half and high half, chosen so that one event changes
-one word of a bank at most. The six port counters are flops.
+and path counters are held in counter RAMs and updated by
+read-modify-write, one operation per RAM and cycle. The six port counters
+are flops.
 
-The sources of the ingest, departure and path banks write into small
-queues in front of their bank, and each bank takes one queue head per cycle
-in round-robin order. The five sources of the event bank (drops,
+The ingest, departure and path counters are kept in three banks whose RAM
+words each hold a pair of counters, low half and high half, chosen so that
+one event changes one word of a bank at most. Their sources write into
+small queues in front of the bank, and each bank takes one queue head per
+cycle in round-robin order. Each of the five event sources (drops,
 unrecoverable events, early reclaims, protocol errors and rate decreases)
-instead add their counts into a table of pending amounts with one entry per
-counter (section 5.2), which a drain empties into the RAM one word per
-cycle. A table entry merges any number of counts, so no event source is
-limited in rate and none waits. A register read is an operation of the
-bank pipeline with priority over the queues and the drain, so it sees every
-update issued before it, including one still on its way into the RAM. A
-read of an event counter also adds the counter's pending amount. No input
-has a ready, and no count is lost.
+has a counter RAM of its own instead, so every source can add a count in
+every cycle without a queue (section 5.2). A register read is an operation
+of the RAM pipeline with priority over the queues and the event sources, so
+it sees every update issued before it, including one still on its way into
+the RAM. A count that meets a read of its own event RAM is added to a
+fourth bank, the spill bank, and an event counter reads as the sum of its
+event RAM and its spill bank half. No input has a ready, and no count is
+lost.
 
 The unit is split into the modules in the table below.
 
@@ -33,8 +34,8 @@ Module                 Content
 ``jsn_stats``          Source mapping, read decode and response, activity
 ``jsn_stats_bank``     Source queues, round robin, read-modify-write pipeline, word
                        valid flags and the ``jsn_ram_1r1w`` of one bank
-``jsn_stats_merge``    Pending amounts of the event bank, drain and read of a
-                       pending amount
+``jsn_stats_count``    Read-modify-write pipeline, word valid flags and the
+                       ``jsn_ram_1r1w`` of one event source, spill output
 ``jsn_stats_egress``   Frame tracking, byte sum and the three counters of one port
 ====================== ===============================================================
 
@@ -52,7 +53,7 @@ Port                    Dir Type                      Function
 ``commit_valid_i``      in  logic                     Packet committed
 ``commit_i``            in  ``stat_stream_t``         Stream and payload bytes
 ``protocol_valid_i``    in  logic                     Ingest protocol errors
-``protocol_i``          in  ``stat_stream_t``         Stream. Each pulse counts one transfer, the amount is not used
+``protocol_i``          in  ``stat_stream_t``         Stream and number of transfers, up to 2^17 - 1
 ``reclaim_valid_i``     in  logic                     Early reclaims
 ``reclaim_i``           in  ``stat_stream_t``         Stream and number of packets, up to 2^17 - 1
 ``drop_valid_i``        in  logic                     Event from the buffer manager
@@ -88,8 +89,10 @@ stage of the next read.
 The banks and their words are listed in the table below, for ``S`` streams
 and ``P`` paths. The low half of a word is bits 63:0. Stream ``s`` uses
 word ``s`` of the ingest bank and words ``2s`` and ``2s + 1`` of the
-departure and event banks. The rate decreases of paths ``2q`` and ``2q + 1``
-share event word ``2S + q``.
+departure and spill banks. The rate decreases of paths ``2q`` and ``2q + 1``
+share spill word ``2S + q``. Each event RAM holds one 64-bit counter per
+stream (per path for ``RATE_DECREASES``), and the spill bank holds the
+counts of the same counters that met a read (section 5.2).
 
 ============= ================ ===================== ===================== ===================================
 Bank          Words            Low half              High half             Updated by
@@ -98,41 +101,46 @@ Ingest        ``s``            ``PACKETS_INGESTED``  ``BYTES_INGESTED``    Commi
 Departure     ``2s``           ``PACKETS_SENT``      ``RETRANSMITTED``     Frame end of kind data or retransmit
 Departure     ``2s + 1``       ``PARITY_FRAMES``     ``PROBES``            Frame end of kind parity or probe
 Path          ``p``            Path ``FRAMES``       Path ``BYTES``        Frame end
-Event         ``2s``           ``DROPS``             ``UNRECOVERABLE``     Drop, unrecoverable
-Event         ``2s + 1``       ``EARLY_RECLAIMS``    ``PROTOCOL_ERRORS``   Reclaim, protocol error
-Event         ``2S + p / 2``   ``RATE_DECREASES``    ``RATE_DECREASES``    Decrease of an even or an odd path
-              (p even, odd)
+Spill         ``2s``           ``DROPS``             ``UNRECOVERABLE``     Drop, unrecoverable, on a read
+Spill         ``2s + 1``       ``EARLY_RECLAIMS``    ``PROTOCOL_ERRORS``   Reclaim, protocol error, on a read
+Spill         ``2S + p / 2``   ``RATE_DECREASES``    ``RATE_DECREASES``    Decrease of an even or an odd path,
+              (p even, odd)                                                on a read
 ============= ================ ===================== ===================== ===================================
 
 A frame end updates one word in each of the departure and path banks and
 the counters of its port. A frame that began with no departure, which is the
 abort beat that each port sends after an engine reset, updates the counters
-of its port only. Every other event updates one word of one bank.
+of its port only. Every other event updates one word of one bank or one
+event RAM.
 The counters of one word differ in bit 0 of their index ``c``, which selects
 the half on a read.
 
 3.2 Size
 --------
 
-Every bank is a ``jsn_ram_1r1w`` of 128-bit words. The sizes of the full
-configuration (128 streams, 32 paths) are given in the table below, with the
-macro tiling that the wrapper chooses for ``JSN_SRAM_MACROS`` builds. The
-path bank is at the 4,096-bit threshold and stays a flop array. In the
-reduced configuration (8 streams, 4 paths) every bank is a flop array.
+Every bank is a ``jsn_ram_1r1w`` of 128-bit words, and every event RAM a
+``jsn_ram_1r1w`` of 64-bit words. The sizes of the full configuration (128
+streams, 32 paths) are given in the table below, with the macro tiling that
+the wrapper chooses for ``JSN_SRAM_MACROS`` builds. The path bank is at the
+4,096-bit threshold and stays a flop array, and so does the
+``RATE_DECREASES`` RAM. In the reduced configuration (8 streams, 4 paths)
+every RAM is a flop array.
 
-========== ====== ======== ========================================= =============
-Bank       Words  Bits     Implementation                            Valid flags
-========== ====== ======== ========================================= =============
-Ingest     128    16,384   4 macros 256x32, half of each in use      128
-Departure  256    32,768   4 macros 256x32                           256
-Path       32     4,096    Flop array                                32
-Event      272    34,816   4 macros 512x32                           272
-========== ====== ======== ========================================= =============
+=============== ====== ======== ========================================= =============
+RAM             Words  Bits     Implementation                            Valid flags
+=============== ====== ======== ========================================= =============
+Ingest          128    16,384   4 macros 256x32, half of each in use      128
+Departure       256    32,768   4 macros 256x32                           256
+Path            32     4,096    Flop array                                32
+Spill           272    34,816   4 macros 512x32                           272
+Stream event    128    8,192    2 macros 256x32 each, half in use, x4     128 each
+Rate decreases  32     2,048    Flop array                                32
+=============== ====== ======== ========================================= =============
 
-The 12 macros take 1.37 mm2 by the areas in the wrapper's table. A write
-enables only the macro columns of the halves it changes. The pending amounts
-of the event bank (section 5.2) are 8,608 flops in the full configuration
-and 412 in the reduced one.
+The 20 macros take 2.14 mm2 by the areas in the wrapper's table. A write
+enables only the macro columns of the halves it changes. No per-stream or
+per-path array of the unit is held in flops above 4,096 bits. The largest
+flop arrays are the path bank and the valid flags.
 
 4 Pipeline
 ==========
@@ -140,7 +148,8 @@ and 412 in the reduced one.
 4.1 Read-modify-write
 ---------------------
 
-A bank operation takes the two stages in the table below.
+A bank or event RAM operation takes the two stages in the table below. An
+event RAM word holds one counter, so it has no halves and no mask.
 
 ====== ============================================================================
 Stage  Work
@@ -208,42 +217,62 @@ count of a commit or frame end that reached the inputs 13 or more cycles
 before ``read_valid_i``, within the 32 cycles of the specification. The
 testbench checks every read against both bounds.
 
-5.2 Event bank
---------------
+5.2 Event counters
+------------------
 
-Each event source adds its amount in the cycle after its valid to a pending
-amount of its stream or path, given in the table below. The sources never
-wait, and any number of them may name one stream in one cycle.
+Each event source registers its stream or path and amount in the cycle of
+its valid, and issues a read-modify-write of its own event RAM in the next
+cycle. An amount of zero is not issued. The amounts are given in the table
+below. Every source can add in every cycle, and any number of sources may
+name one stream in one cycle, because no two of them share a RAM.
 
-=================== ================ ========================= ============================
-Source              Pending amount   Width, full (reduced)     Added per event
-=================== ================ ========================= ============================
-Drop                Per stream       21 (17) bits              ``count``, up to 4,095
-Unrecoverable       Per stream       9 (5) bits                1
-Early reclaim       Per stream       26 (22) bits              ``amount``, up to 2^17 - 1
-Protocol error      Per stream       9 (5) bits                1
-Rate decrease       Per path         9 (5) bits                1
-=================== ================ ========================= ============================
+=================== ========================= =============================
+Source              Event RAM words           Added per event
+=================== ========================= =============================
+Drop                Per stream                ``count``, up to 4,095
+Unrecoverable       Per stream                1
+Early reclaim       Per stream                ``amount``, up to 2^17 - 1
+Protocol error      Per stream                ``amount``, up to 2^17 - 1
+Rate decrease       Per path                  1
+=================== ========================= =============================
 
-A word of the event bank is busy while either of its pending amounts is not
-zero. In every cycle without a read, the drain takes the first busy word at
-or after the word following the last one it took, issues it as a
-read-modify-write that adds both pending amounts, and clears them. A count
-that arrives in that cycle starts the word again. Between two takes of a
-word, every other word is taken at most once, and reads take at most one
-cycle in 3, so a word waits at most ``E + E / 2 + 4`` cycles (436 for the
-272 words of the full configuration, 31 for the 18 of the reduced one). A
-word takes at most one count of each source per cycle while it waits, and
-the widths of the table hold that many counts of the largest amount. No
-pending amount can therefore overflow, whatever the inputs do.
-``a_word_wait`` checks the wait and ``a_drop_range``, ``a_reclaim_range``
-and ``a_count_range`` the widths.
+The hazards of an event RAM are resolved as in the table below, so no count
+is lost or counted twice.
 
-A read of an event counter is issued like any other read and registers the
-pending amount of its word in the issue cycle. The update stage adds it to
-the RAM value. The drain never takes a word in a read cycle, so every count
-is either in the RAM, or forwarded, or pending, and never in two of them. A
-read includes every count that reached the inputs before the read's cycle.
+=============================================== ==============================================
+Hazard                                          Resolution
+=============================================== ==============================================
+Update of the word written in the previous      The update stage takes the written value from
+cycle                                           a 64-bit register instead of the RAM (4.1)
+Read of the word written in the same cycle      The same forwarding, so the read includes the
+                                                update in flight
+Register read of the RAM while its source       The read takes the RAM. The count leaves on
+issues a count                                  the spill port and is registered, and the
+                                                spill bank adds it in the next cycle.
+Register read of an event counter               The event RAM word and the spill bank half are
+                                                read in the same cycle and added in the
+                                                update stage
+=============================================== ==============================================
+
+A read addresses one event RAM, so at most one count spills per cycle
+(``a_one_spill``). Reads are at least three cycles apart, so the spill bank
+issues a spilled count in the cycle after the read, never meets a second
+read while it holds one and never holds it back (``a_spill_taken``). The
+spill bank uses the same forwarding as every bank. Each count is therefore
+in exactly one place: its event RAM, the spill bank, or the event register
+or spill register on its way to one of them. Both are 64-bit sums, so the
+counter wraps through 2^64 as one value.
+
+A read presented in cycle t includes every event count presented in cycle
+t - 2 or before. A count presented in t - 1 is issued in t and is included
+in a later read.
+
+The spill bank doubles the counter storage of the event sources (34,816
+bits, 4 macros). The alternative, a per-stream table of amounts waiting
+for one shared event bank, needs five updates and two reads per cycle and
+so can only be held in flops (8,608 at full size, with 128-way read
+multiplexers). Per-source RAMs without the spill bank would need a second
+read port, because a source can issue a count in every cycle.
 
 6 Requests that meet
 ====================
@@ -255,15 +284,13 @@ Requests                                         Outcome
 ================================================ ===================================================
 Two ports end frames of one path in one cycle    Two path operations, queued per port, both counted
 Two ports end frames of one stream row           Two departure operations, both counted
-Drop and unrecoverable of one stream             Both added to the word's pending amounts
-Reclaim and protocol error of one stream         Both added to the word's pending amounts
-Decreases of paths 2q and 2q + 1                 Both added to the word's pending amounts
-An event count and the drain of its word         The drain takes the old amount, the count
-                                                 starts the word again
+Every event source on one stream in one cycle    Each adds to its own event RAM
+A read of an event RAM and a count of its        The count goes to the spill bank in the next
+source in one cycle                              cycle (section 5.2)
 Operations on one word in consecutive cycles     The later one takes the forwarded word
 Read and a count of the same counter             The read returns the value before or after the
                                                  count. A commit or frame end 13 cycles old, and
-                                                 an event count one cycle old, is included.
+                                                 an event count two cycles old, is included.
 Read in the first cycle after reset              Returns zero
 Reset with operations queued or pending          Those counts are lost with every counter
 ================================================ ===================================================
@@ -273,8 +300,8 @@ Reset with operations queued or pending          Those counts are lost with ever
 
 The unit runs on the gated clock of gate bit 12. ``active_o`` is high in a
 cycle in which any input valid, departure or beat is high, a read is
-presented, any source queue holds an entry, a pending amount is not zero,
-an update stage is valid, or a read is in its second or third cycle,
+presented, any source queue holds an entry, an event or spill register is
+valid, an update stage is valid, or a read is in its second or third cycle,
 including the cycle of the response so that the pulse falls. It is combinational from these inputs and flops.
 
 No flop samples a level input of another unit. The stage flops that load in
@@ -286,8 +313,8 @@ by an issued operation and written only by its update stage.
 8 Reset
 =======
 
-Reset clears the valid flags, the queue pointers, the pending amounts, the
-update stages, the read response, the open-frame state and the port
+Reset clears the valid flags, the queue pointers, the event and spill
+registers, the update stages, the read response, the open-frame state and the port
 counters. Every counter reads as zero from the first cycle after reset.
 
 9 Verification
@@ -300,9 +327,12 @@ with two delayed copies that hold the counts 32 cycles and 13 cycles old.
 Every read is checked 3 cycles after it is presented. Its value must lie
 between each delayed copy and the current count (modulo 2^64), and a read
 after at least 32 quiet cycles must match exactly. Drops of
-kinds 2 and 4 carry counts from 1 to 4,095, and the model adds the count.
-Before its idle check the testbench waits at most the drain bound of section
-5.2 for the pending amounts to reach the RAM. The testbench also fails
+kinds 2 and 4 carry counts from 1 to 4,095, and protocol errors carry an
+amount of 1 in 80 % of the pulses and a random amount otherwise, and the
+model adds the amount. Before its idle check the testbench waits at most 8
+cycles for the registered counts to reach their RAMs. Each run prints the
+number of counts that met a read of their event RAM, and ``burst`` fails
+when there is none. The testbench also fails
 a run when a RAM enable is high while ``active_o`` is low, when
 ``active_o`` is high after a quiet period, or on any assertion.
 
@@ -333,7 +363,7 @@ Run           Case
               consecutive cycles, a protocol error and an early reclaim in every
               cycle on changing streams, decreases of every path in consecutive
               cycles, frames on both ports and a read of an event counter every 3
-              cycles
+              cycles, so that counts meet reads of their event RAM
 ============= =========================================================================
 
 With ``+define+TB_UNGATED`` the testbench drives ``clk`` directly. The
@@ -350,12 +380,9 @@ Assertion                  Property
 ========================== ==================================================================
 ``a_queue_overflow``       No push into a full source queue unless its head leaves
 ``a_queue_wait``           No operation waits more than 12 cycles in its queue
-``a_word_wait``            No event word stays busy beyond the bound of section 5.2
-``a_drop_range``,          No pending amount of the event bank beyond its width
-``a_reclaim_range``,
-``a_count_range``
-``a_drain_read``           No drain in a read cycle
-``a_ram_enable_cause``     A RAM enable only with a read or a busy bank
+``a_one_spill``            At most one count spills per cycle
+``a_spill_taken``          A spilled count is issued in the cycle after its read
+``a_ram_enable_cause``     A RAM enable only with a read or a busy bank or event RAM
 ``a_active_inputs``        ``active_o`` high with any input valid, departure, beat or read
 ``a_active_ram``           ``active_o`` high while any bank is busy
 ``a_read_spacing``         No read in the two cycles after a read
@@ -373,16 +400,9 @@ Assertion                  Property
 
 The points below are known and not resolved.
 
-* Timing and area have not been run in synthesis. The longest path is
-  expected in the update stage, a 128-bit select of forwarded or RAM data
-  followed by two 64-bit additions and the write data of the RAM.
-* The pending amounts of the event bank are 8,608 flops at full size, and
-  the drain and the read select them through 128-way multiplexers. Their
-  area and timing have not been run in synthesis.
-* The protocol error input counts one transfer per pulse, as the ingest
-  sends it. An amount above 1 on ``protocol_i`` would be counted as 1.
 * The source queues store the full amount fields even for sources whose
   amounts are constant. Whether synthesis removes those flops has not been
   checked.
-* The tests do not tell the round robin from a fixed priority, because both
-  keep every wait within the bound at the rates of section 5.
+* The departure and path banks have two sources, for which the round robin
+  and a fixed alternation are the same, so the tests cannot tell a change of
+  its order (mutant M38, proved equivalent).
