@@ -127,33 +127,25 @@ module jsn_bufmgr
   // ========================================================================
 
   // Holding registers
-  logic                              alloc_hold_q;
-  logic                              alloc_blocked_q;
-  logic                              alloc_issued_q;
-  logic                              alloc_read_wait_q;
-  logic            [   ReadTagW-1:0] alloc_read_tag_q;
-  logic            [    StreamW-1:0] alloc_stream_q;
-  logic                              commit_hold_q;
-  logic                              commit_issued_q;
+  logic                              alloc_valid;
+  logic            [    StreamW-1:0] alloc_stream;
+  logic                              commit_valid;
   commit_req_t                       commit_q;
-  logic                              alloc_wake;
-  logic                              seq_hold_q;
-  logic            [    StreamW-1:0] seq_stream_q;
-  logic            [       SeqW-1:0] seq_value_q;
+  logic                              seq_valid;
+  logic            [    StreamW-1:0] seq_stream;
+  logic            [       SeqW-1:0] seq_value;
   logic                              seq_write;
   logic            [    StreamW-1:0] seq_write_stream;
   logic            [       SeqW-1:0] seq_write_value;
+  logic                              hold_accept;
 
   // Issue
-  logic                              alloc_accept;
-  logic                              commit_accept;
   logic                              issue_valid;
   logic                              ack_take;
   logic                              grant_take;
   logic                              retx_take;
   logic                              mode_take;
   logic                              status_take;
-  logic                              seq_take;
   op_e                               issue_op;
   logic            [    StreamW-1:0] issue_stream;
   op_t                               issue;
@@ -184,7 +176,6 @@ module jsn_bufmgr
   logic                              s2_written_q;
   logic                              victim_in_flight;
   logic            [   ReadTagW-1:0] victim_tag;
-  logic                              victim_read_done;
   pointers_t                         pointers_next;
   checkpoint_t     [Checkpoints-1:0] checkpoint_next;
   op_result_t                        result;
@@ -213,15 +204,6 @@ module jsn_bufmgr
   logic                              table_write;
   table_word_t                       table_mask;
   logic            [    Streams-1:0] table_written_q;
-  logic            [ SlotIndexW-1:0] slot_index;
-  logic            [   AxiAddrW-1:0] slot_address;
-  frame_req_t                        frame;
-
-  // Outputs
-  logic                              count_early_q;
-  logic                              count_granted_q;
-  logic                              count_drop_q;
-  logic                              count_refused_q;
 
   // Activity
   logic                              arb_busy;
@@ -243,84 +225,46 @@ module jsn_bufmgr
   logic                              close_take;
 
   // ========================================================================
-  // Holding registers for alloc and commit
+  // Holding registers
   // ========================================================================
 
-  // An alloc that cannot complete stays here and is issued again only
-  // after another operation on its stream or after the read it waits for
-  // has returned. A waiting alloc therefore never takes pipeline slots from
-  // the operations that free the ring. A commit always completes.
-  assign victim_read_done = read_done_valid_i && (read_done_i.read_tag == victim_tag);
-  // A commit can set head back, which changes the victim slot, so it also
-  // wakes an alloc that waits for a read.
-  assign alloc_wake  = alloc_read_wait_q ?
-      ((read_done_valid_i && (read_done_i.read_tag == alloc_read_tag_q)) ||
-       (s3_valid_q && (s3_op_q == OpCommit) && (s3_stream_q == alloc_stream_q))) :
-      (cfg_write || (s3_valid_q && (s3_op_q != OpAlloc) && (s3_stream_q == alloc_stream_q)));
-
-  // Readies are forced low in reset, when the holding registers are empty
-  assign alloc_accept = alloc_req_valid_i && !alloc_hold_q;
-  assign commit_accept = commit_valid_i && !commit_hold_q;
-  assign alloc_req_ready_o = rst_n && !alloc_hold_q;
-  assign commit_ready_o = rst_n && !commit_hold_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_hold_q      <= 1'b0;
-      alloc_blocked_q   <= 1'b0;
-      alloc_issued_q    <= 1'b0;
-      alloc_read_wait_q <= 1'b0;
-      commit_hold_q     <= 1'b0;
-      commit_issued_q   <= 1'b0;
-    end else begin
-      if (alloc_accept) begin
-        alloc_hold_q    <= 1'b1;
-        alloc_blocked_q <= 1'b0;
-      end else if (s2_valid_q && (s2_q.op == OpAlloc)) begin
-        alloc_hold_q      <= !result.alloc_done;
-        alloc_read_wait_q <= victim_in_flight;
-        alloc_blocked_q   <= !result.alloc_done && !(victim_in_flight && victim_read_done);
-      end else if (alloc_wake) begin
-        alloc_blocked_q <= 1'b0;
-      end
-      if (issue_valid && (issue_op == OpAlloc)) alloc_issued_q <= 1'b1;
-      else if (s2_valid_q && (s2_q.op == OpAlloc)) alloc_issued_q <= 1'b0;
-
-      if (commit_accept) begin
-        commit_hold_q <= 1'b1;
-      end else if (s2_valid_q && (s2_q.op == OpCommit)) begin
-        commit_hold_q <= 1'b0;
-      end
-      if (issue_valid && (issue_op == OpCommit)) commit_issued_q <= 1'b1;
-      else if (s2_valid_q && (s2_q.op == OpCommit)) commit_issued_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (alloc_accept) alloc_stream_q <= alloc_req_i.stream;
-    if (commit_accept) commit_q <= commit_i;
-    if (s2_valid_q && (s2_q.op == OpAlloc)) alloc_read_tag_q <= victim_tag;
-  end
-
-  // A NEXT_SEQ write waits here for its turn in the pipeline. It goes ahead
-  // of every request but a due scan, so it leaves long before the register
-  // unit can forward the next one after its status read.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_hold_q <= 1'b0;
-    end else if (seq_write) begin
-      seq_hold_q <= 1'b1;
-    end else if (seq_take) begin
-      seq_hold_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (seq_write) begin
-      seq_stream_q <= seq_write_stream;
-      seq_value_q  <= seq_write_value;
-    end
-  end
+  jsn_bufmgr_hold #(
+      .alloc_req_t (alloc_req_t),
+      .commit_req_t(commit_req_t)
+  ) u_hold (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .alloc_req_valid_i (alloc_req_valid_i),
+      .alloc_req_ready_o (alloc_req_ready_o),
+      .alloc_req_i       (alloc_req_i),
+      .commit_valid_i    (commit_valid_i),
+      .commit_ready_o    (commit_ready_o),
+      .commit_i          (commit_i),
+      .seq_write_i       (seq_write),
+      .seq_write_stream_i(seq_write_stream),
+      .seq_write_value_i (seq_write_value),
+      .cfg_write_i       (cfg_write),
+      .issue_valid_i     (issue_valid),
+      .issue_op_i        (issue_op),
+      .s2_alloc_i        (s2_valid_q && (s2_q.op == OpAlloc)),
+      .s2_commit_i       (s2_valid_q && (s2_q.op == OpCommit)),
+      .alloc_done_i      (result.alloc_done),
+      .victim_in_flight_i(victim_in_flight),
+      .victim_tag_i      (victim_tag),
+      .s3_valid_i        (s3_valid_q),
+      .s3_op_i           (s3_op_q),
+      .s3_stream_i       (s3_stream_q),
+      .read_done_valid_i (read_done_valid_i),
+      .read_done_tag_i   (read_done_i.read_tag),
+      .alloc_valid_o     (alloc_valid),
+      .alloc_stream_o    (alloc_stream),
+      .commit_valid_o    (commit_valid),
+      .commit_o          (commit_q),
+      .seq_valid_o       (seq_valid),
+      .seq_stream_o      (seq_stream),
+      .seq_value_o       (seq_value),
+      .accept_o          (hold_accept)
+  );
 
   // ========================================================================
   // Stage 0: arbitration and table read
@@ -332,7 +276,7 @@ module jsn_bufmgr
       .clk            (clk),
       .rst_n          (rst_n),
       .tick_i         (time_i.tick),
-      .commit_valid_i (commit_hold_q && !commit_issued_q),
+      .commit_valid_i (commit_valid),
       .commit_stream_i(commit_q.stream),
       .ack_valid_i    (ack_valid_i),
       .ack_stream_i   (ack_i.stream),
@@ -340,14 +284,14 @@ module jsn_bufmgr
       .grant_stream_i (grant_req_i.stream),
       .retx_valid_i   (retx_req_valid_i),
       .retx_stream_i  (retx_req_i.stream),
-      .alloc_valid_i  (alloc_hold_q && !alloc_blocked_q && !alloc_issued_q),
-      .alloc_stream_i (alloc_stream_q),
+      .alloc_valid_i  (alloc_valid),
+      .alloc_stream_i (alloc_stream),
       .mode_valid_i   (mode_commit_valid_i),
       .mode_stream_i  (mode_commit_i.stream),
       .status_valid_i (status_req_valid_i),
       .status_stream_i(status_req_stream_i),
-      .seq_valid_i    (seq_hold_q),
-      .seq_stream_i   (seq_stream_q),
+      .seq_valid_i    (seq_valid),
+      .seq_stream_i   (seq_stream),
       .close_valid_i  (close_valid),
       .close_stream_i (close_stream),
       .read_free_i    (read_free),
@@ -371,7 +315,6 @@ module jsn_bufmgr
   assign retx_take           = issue_valid && (issue_op == OpRetx);
   assign mode_take           = issue_valid && (issue_op == OpMode);
   assign status_take         = issue_valid && (issue_op == OpStatus);
-  assign seq_take            = issue_valid && (issue_op == OpSeq);
   assign close_take          = issue_valid && (issue_op == OpClose);
 
   assign ack_ready_o         = rst_n && ack_take;
@@ -414,7 +357,7 @@ module jsn_bufmgr
         issue.op   = mode_refused ? OpNone : OpMode;
         issue.mode = mode_commit_i.mode;
       end
-      OpSeq:   issue.value = seq_value_q;
+      OpSeq:   issue.value = seq_value;
       OpClose: issue.close_mask = close_mask;
       default: begin
       end
@@ -696,136 +639,57 @@ module jsn_bufmgr
     end
   end
 
-  // Slot address, RING_BASE + (slot mod slots) * RING_STRIDE * 64
-  assign slot_index = s3_result_q.slot[SlotIndexW-1:0] & SlotIndexW'(ring_slots(
-      s3_slots_log2_q
-  ) - 1'b1);
-  assign slot_address = {s3_base_q + BaseW'(slot_index * s3_stride_q), 6'b0};
-
-  always_comb begin
-    frame        = '0;
-    frame.port   = s3_port_q;
-    frame.stream = s3_stream_q;
-    frame.seq    = s3_result_q.seq;
-    unique case (s3_op_q)
-      OpRetx:   frame.kind = KindRetx;
-      OpProbe:  frame.kind = KindProbe;
-      OpParity: frame.kind = KindParity;
-      default:  frame.kind = KindData;
-    endcase
-    if (s3_result_q.status == GrantOk) begin
-      // A retransmission or probe names the path whose budget it was
-      // selected with, which a mode commit since then may have changed
-      frame.path          = s3_path_q;
-      frame.release_point = s3_word_q.pointers.window_base;
-      frame.mode          = s3_word_q.pointers.mode;
-      if ((s3_op_q != OpProbe) && (s3_op_q != OpParity)) begin
-        frame.slot     = s3_result_q.slot;
-        frame.addr     = slot_address;
-        frame.read_tag = s3_tag_q;
-      end
-      if ((s3_op_q == OpGrant) || (s3_op_q == OpParity)) begin
-        frame.deadline    = s3_deadline_q;
-        frame.path        = s3_member.path;
-        frame.group       = s3_member.number;
-        frame.group_index = s3_member.index;
-        frame.group_last  = s3_member.last;
-        frame.group_slot  = s3_member.slot;
-        frame.group_k     = s3_member.k;
-        frame.group_r     = s3_member.r;
-        frame.group_ctx   = s3_member.ctx;
-        frame.group_sent  = s3_member.sent;
-      end
-    end
-  end
-
   // ========================================================================
-  // Outputs
+  // Responses
   // ========================================================================
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_rsp_valid_o    <= 1'b0;
-      commit_rsp_valid_o   <= 1'b0;
-      grant_rsp_valid_o    <= 1'b0;
-      retx_rsp_valid_o     <= 1'b0;
-      read_req_valid_o     <= 1'b0;
-      status_rsp_valid_o   <= 1'b0;
-      sendable_valid_o     <= 1'b0;
-      event_valid_o        <= 1'b0;
-      count_granted_q      <= 1'b0;
-      count_drop_q         <= 1'b0;
-      count_refused_q      <= 1'b0;
-      count_early_q        <= 1'b0;
-      stat_reclaim_valid_o <= 1'b0;
-    end else begin
-      alloc_rsp_valid_o <= s3_valid_q && (s3_op_q == OpAlloc) && s3_result_q.alloc_done;
-      commit_rsp_valid_o <= s3_valid_q && (s3_op_q == OpCommit);
-      grant_rsp_valid_o <= s3_valid_q && ((s3_op_q == OpGrant) || (s3_op_q == OpParity));
-      retx_rsp_valid_o <= s3_valid_q && ((s3_op_q == OpRetx) || (s3_op_q == OpProbe));
-      read_req_valid_o <= s3_valid_q && s3_result_q.read_valid;
-      status_rsp_valid_o <= s3_valid_q && (s3_op_q == OpStatus);
-      sendable_valid_o <= s3_valid_q && s3_result_q.note_valid;
-      event_valid_o <= s3_valid_q && s3_result_q.event_valid;
-      count_granted_q <= s3_valid_q && s3_result_q.count_granted;
-      count_drop_q <= s3_valid_q && s3_result_q.count_drop;
-      count_refused_q <= mode_take && mode_refused;
-      count_early_q <= s3_valid_q && s3_result_q.early;
-      stat_reclaim_valid_o <= s3_valid_q && s3_result_q.early;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s3_valid_q && (s3_op_q == OpAlloc)) begin
-      alloc_rsp_o.stream <= s3_stream_q;
-      alloc_rsp_o.slot   <= s3_result_q.slot;
-      alloc_rsp_o.addr   <= slot_address;
-      alloc_rsp_o.number <= s3_word_q.pointers.number - 1'b1;
-    end
-    if (s3_valid_q && (s3_op_q == OpCommit)) begin
-      commit_rsp_o.stream  <= s3_stream_q;
-      commit_rsp_o.dropped <= s3_result_q.commit_dropped;
-      commit_rsp_o.stopped <= s3_result_q.commit_stop;
-    end
-    if (s3_valid_q && ((s3_op_q == OpGrant) || (s3_op_q == OpParity))) begin
-      grant_rsp_o.status <= s3_result_q.status;
-      grant_rsp_o.frame  <= frame;
-    end
-    if (s3_valid_q && ((s3_op_q == OpRetx) || (s3_op_q == OpProbe))) begin
-      retx_rsp_o.status <= s3_result_q.status;
-      retx_rsp_o.frame  <= frame;
-    end
-    if (s3_valid_q && s3_result_q.read_valid) read_req_o <= frame;
-    if (s3_valid_q && (s3_op_q == OpStatus)) begin
-      status_rsp_o.head     <= s3_word_q.pointers.head;
-      status_rsp_o.commit   <= s3_word_q.pointers.commit;
-      status_rsp_o.send     <= s3_word_q.pointers.send;
-      status_rsp_o.tail     <= s3_word_q.pointers.tail;
-      status_rsp_o.next_seq <= s3_word_q.pointers.next_seq;
-    end
-    if (s3_valid_q && s3_result_q.note_valid) begin
-      sendable_o.stream  <= s3_stream_q;
-      sendable_o.dropped <= s3_result_q.note_dropped;
-    end
-    if (s3_valid_q && s3_result_q.event_valid) begin
-      event_o.kind   <= s3_result_q.event_kind;
-      event_o.stream <= s3_stream_q;
-      event_o.number <= s3_result_q.event_number;
-      event_o.count  <= s3_result_q.event_count;
-    end
-    if (s3_valid_q && s3_result_q.early) begin
-      stat_reclaim_o.stream <= s3_stream_q;
-      stat_reclaim_o.amount <= StatAmountW'(1);
-    end
-  end
-
-  always_comb begin
-    count_o                    = '0;
-    count_o[CntPacketsGranted] = count_granted_q;
-    count_o[CntDropOldest]     = count_drop_q;
-    count_o[CntEarlyReclaim]   = count_early_q;
-    count_o[CntCommitRefused]  = count_refused_q;
-  end
+  jsn_bufmgr_out #(
+      .alloc_rsp_t    (alloc_rsp_t),
+      .commit_rsp_t   (commit_rsp_t),
+      .grant_rsp_t    (grant_rsp_t),
+      .frame_req_t    (frame_req_t),
+      .stream_state_t (stream_state_t),
+      .event_t        (event_t),
+      .sendable_note_t(sendable_note_t),
+      .stat_stream_t  (stat_stream_t)
+  ) u_out (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s3_valid_i          (s3_valid_q),
+      .s3_op_i             (s3_op_q),
+      .s3_stream_i         (s3_stream_q),
+      .s3_port_i           (s3_port_q),
+      .s3_path_i           (s3_path_q),
+      .s3_tag_i            (s3_tag_q),
+      .s3_deadline_i       (s3_deadline_q),
+      .s3_result_i         (s3_result_q),
+      .s3_pointers_i       (s3_word_q.pointers),
+      .s3_base_i           (s3_base_q),
+      .s3_slots_log2_i     (s3_slots_log2_q),
+      .s3_stride_i         (s3_stride_q),
+      .s3_member_i         (s3_member),
+      .refused_i           (mode_take && mode_refused),
+      .alloc_rsp_valid_o   (alloc_rsp_valid_o),
+      .alloc_rsp_o         (alloc_rsp_o),
+      .commit_rsp_valid_o  (commit_rsp_valid_o),
+      .commit_rsp_o        (commit_rsp_o),
+      .grant_rsp_valid_o   (grant_rsp_valid_o),
+      .grant_rsp_o         (grant_rsp_o),
+      .retx_rsp_valid_o    (retx_rsp_valid_o),
+      .retx_rsp_o          (retx_rsp_o),
+      .read_req_valid_o    (read_req_valid_o),
+      .read_req_o          (read_req_o),
+      .status_rsp_valid_o  (status_rsp_valid_o),
+      .status_rsp_o        (status_rsp_o),
+      .sendable_valid_o    (sendable_valid_o),
+      .sendable_o          (sendable_o),
+      .event_valid_o       (event_valid_o),
+      .event_o             (event_o),
+      .count_o             (count_o),
+      .stat_reclaim_valid_o(stat_reclaim_valid_o),
+      .stat_reclaim_o      (stat_reclaim_o),
+      .busy_o              (output_busy)
+  );
 
   // ========================================================================
   // Activity
@@ -834,18 +698,12 @@ module jsn_bufmgr
   // Requests held by another unit keep the gate open until they are
   // issued. A held alloc that waits for an operation on its stream or for
   // a read done needs no edge until then.
-  assign request_busy = cfg_wr_valid_i || alloc_accept || commit_accept || grant_req_valid_i ||
-      retx_req_valid_i || ack_valid_i || mode_commit_valid_i || status_req_valid_i ||
-      read_done_valid_i || (parity_done_valid_i != '0) || (depart_valid_i != '0) ||
-      (alloc_hold_q && !alloc_blocked_q && !alloc_issued_q) ||
-      (commit_hold_q && !commit_issued_q) || seq_hold_q;
+  assign request_busy = cfg_wr_valid_i || hold_accept || grant_req_valid_i || retx_req_valid_i ||
+      ack_valid_i || mode_commit_valid_i || status_req_valid_i || read_done_valid_i ||
+      (parity_done_valid_i != '0) || (depart_valid_i != '0) || alloc_valid || commit_valid ||
+      seq_valid;
 
   assign pipeline_busy = s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q;
-
-  // Registered pulses and the early reclaim count fall at the next edge
-  assign output_busy = alloc_rsp_valid_o || commit_rsp_valid_o || grant_rsp_valid_o || retx_rsp_valid_o ||
-      read_req_valid_o || status_rsp_valid_o || sendable_valid_o || event_valid_o ||
-      count_granted_q || count_drop_q || count_refused_q || count_early_q || stat_reclaim_valid_o;
 
   assign active_o = request_busy || pipeline_busy || output_busy || arb_busy || group_busy ||
       cfg_busy;
@@ -859,7 +717,7 @@ module jsn_bufmgr
   // Activity, seen only while the gate is open unless CLOCK_ENABLE holds it
   a_active_inputs :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   cfg_wr_valid_i || alloc_accept || commit_accept || grant_req_valid_i ||
+                   cfg_wr_valid_i || hold_accept || grant_req_valid_i ||
                    retx_req_valid_i || ack_valid_i || mode_commit_valid_i || status_req_valid_i ||
                    read_done_valid_i || (parity_done_valid_i != '0) || (depart_valid_i != '0) |->
                    active_o)
@@ -871,21 +729,6 @@ module jsn_bufmgr
   else $error("jsn_bufmgr: RAM enabled while inactive");
 
   // Handshakes
-  a_alloc_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   alloc_req_valid_i && alloc_hold_q |=>
-                   alloc_req_valid_i && $stable(
-      alloc_req_i
-  ))
-  else $error("jsn_bufmgr: alloc request changed before it was taken");
-
-  a_commit_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   commit_valid_i && commit_hold_q |=> commit_valid_i && $stable(
-      commit_i
-  ))
-  else $error("jsn_bufmgr: commit request changed before it was taken");
-
   a_grant_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    grant_req_valid_i && !grant_take |=>
@@ -1008,17 +851,6 @@ module jsn_bufmgr
                    (s2_word_q.pointers.discard == '0))
   else $error("jsn_bufmgr: stream %0d stopped without a watched slot", s2_q.stream);
 
-  // A NEXT_SEQ write is taken before the next one arrives
-  a_seq_no_overwrite :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_write |-> !seq_hold_q || seq_take)
-  else $error("jsn_bufmgr: NEXT_SEQ write of stream %0d lost", seq_write_stream);
-
-  a_probe_no_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   read_req_valid_o && (read_req_o.kind == KindProbe) |->
-                   (read_req_o.slot == '0) && (read_req_o.addr == '0))
-  else $error("jsn_bufmgr: probe read request with a slot");
-
   a_checkpoint_count :
   assert property (@(posedge clk) disable iff (!rst_n)
                    s3_valid_q |-> (32'(s3_word_q.pointers.checkpoint_count) <= Checkpoints) &&
@@ -1029,10 +861,6 @@ module jsn_bufmgr
   assert property (@(posedge clk) disable iff (!rst_n)
                    s2_valid_q && (s2_q.op == OpAlloc) && result.alloc_done |-> !victim_in_flight)
   else $error("jsn_bufmgr: slot reused while a read of it is in flight");
-
-  a_one_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_issued_q |-> alloc_hold_q)
-  else $error("jsn_bufmgr: alloc in the pipeline without a holding register");
 
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |->

@@ -71,7 +71,6 @@ module jsn_bufmgr_group
   localparam int unsigned Contexts = NUM_CONTEXTS;
   localparam int unsigned GroupWordW = $bits(group_word_t);
   localparam int unsigned TimeoutW = 24;
-  localparam int unsigned CtxIndexW = (Contexts > 1) ? $clog2(Contexts) : 1;
   localparam int unsigned PathIndexW = (NUM_PATHS > 1) ? $clog2(NUM_PATHS) : 1;
 
   if (Contexts > (1 << CtxW)) begin : g_contexts_range
@@ -89,15 +88,9 @@ module jsn_bufmgr_group
   logic         [    Streams-1:0]                written_q;
   logic         [ TimeoutW-1:0]                  timeout_q;
 
-  // Context binding, per port and context
-  logic         [      Ports-1:0][ Contexts-1:0] bound_q;
-  logic         [      Ports-1:0][ Contexts-1:0] named_q;
-  logic         [      Ports-1:0][ Contexts-1:0] busy_q;
-  logic         [    StreamW-1:0]                owner_q             [Ports][Contexts];
-  logic         [      PortW-1:0]                commit_port         [PathSlots];
-  logic         [       CtxW-1:0]                commit_ctx          [PathSlots];
-  logic         [  PathSlots-1:0]                commit_names;
-  logic         [  PathSlots-1:0]                commit_foreign;
+  // Context binding
+  logic         [  PathSlots-1:0][    PortW-1:0] commit_port;
+  logic                                          mode_ctx_owned;
 
   // Stage 1 and 2
   logic                                          group_read_en;
@@ -143,29 +136,13 @@ module jsn_bufmgr_group
   group_close_t                                  spill_q;
 
   // Timeout walk
-  logic         [     IndexW-1:0]                walk_q;
-  logic                                          walk_wanted;
-  logic                                          walk_collide;
-  logic                                          walk_read;
-  logic                                          eval_valid_q;
-  logic         [     IndexW-1:0]                eval_stream_q;
-  logic         [PathSlots*TickW-1:0]            tick_read;
-  logic         [PathSlots*TickW-1:0]            tick_write_mask;
-  logic                                          tick_write;
-  logic         [  PathSlots-1:0]                eval_due;
-  logic                                          candidate;
-  logic                                          hold_free;
-  logic                                          rewind;
-  logic                                          hold_q;
-  logic         [     IndexW-1:0]                hold_stream_q;
-  logic         [  PathSlots-1:0]                hold_mask_q;
-  logic         [  PathSlots-1:0]                hold_live;
-  logic         [     IndexW:0]                  sweep_q;
-  logic                                          sweep_start;
-  logic                                          sweeping;
-  logic                                          walk_step;
+  logic         [    Streams-1:0][PathSlots-1:0] quiet;
   logic                                          group_open;
   logic                                          member_departed;
+  logic                                          tick_write;
+  logic         [  PathSlots-1:0]                touch_slots;
+  logic                                          walk_read;
+  logic                                          walk_busy;
   logic                                          binding_ending;
 
   function automatic logic group_op(input op_e op);
@@ -176,32 +153,6 @@ module jsn_bufmgr_group
   // register unit, so they map to port 0 and to no binding here
   function automatic logic [PortW-1:0] port_of(input logic [PathW-1:0] path);
     return (32'(path) < NUM_PATHS) ? path_port_i[PathIndexW'(path)] : '0;
-  endfunction
-
-  function automatic logic ctx_busy(input logic [PortW-1:0] port, input logic [CtxW-1:0] ctx);
-    return (32'(port) < Ports) && (32'(ctx) < Contexts) && busy_q[port][CtxIndexW'(ctx)];
-  endfunction
-
-  function automatic logic ctx_foreign(input logic [PortW-1:0] port, input logic [CtxW-1:0] ctx,
-                                       input logic [StreamW-1:0] stream);
-    return (32'(port) < Ports) && (32'(ctx) < Contexts) && bound_q[port][CtxIndexW'(ctx)] &&
-        (owner_q[port][CtxIndexW'(ctx)] != stream);
-  endfunction
-
-  function automatic logic ctx_owned(input logic [PortW-1:0] port, input logic [CtxW-1:0] ctx,
-                                     input logic [StreamW-1:0] stream);
-    return (32'(port) < Ports) && (32'(ctx) < Contexts) && bound_q[port][CtxIndexW'(ctx)] &&
-        named_q[port][CtxIndexW'(ctx)] && (owner_q[port][CtxIndexW'(ctx)] == stream);
-  endfunction
-
-  // Slot touched by stage 3 on a stream, a member grant or a close
-  function automatic logic [PathSlots-1:0] touched(input logic [IndexW-1:0] stream);
-    logic [PathSlots-1:0] slots;
-    for (int slot = 0; slot < PathSlots; slot++) begin
-      slots[slot] = s3_valid_q && (s3_stream_q == stream) &&
-          ((s3_member_q && (32'(s3_member_slot_q) == slot)) || s3_close_q[slot]);
-    end
-    return slots;
   endfunction
 
   // ========================================================================
@@ -222,74 +173,30 @@ module jsn_bufmgr_group
 
   assign commit_port[0] = port_of(mode_commit_i.mode.path_a);
   assign commit_port[1] = port_of(mode_commit_i.mode.path_b);
-  assign commit_ctx[0] = mode_commit_i.mode.ctx_a;
-  assign commit_ctx[1] = mode_commit_i.mode.ctx_b;
-  assign commit_names[0] = mode_commit_i.mode.r != '0;
-  assign commit_names[1] = (mode_commit_i.mode.r != '0) && mode_commit_i.mode.two_path;
 
-  always_comb begin
-    for (int slot = 0; slot < PathSlots; slot++) begin
-      commit_foreign[slot] = commit_names[slot] &&
-          ctx_foreign(commit_port[slot], commit_ctx[slot], mode_commit_i.stream);
-    end
-    mode_refused_o = (commit_foreign != '0) ||
-        (mode_commit_i.mode.two_path && (mode_commit_i.mode.path_a == mode_commit_i.mode.path_b)) ||
-        ((commit_names == '1) && (commit_port[0] == commit_port[1]) &&
-         (commit_ctx[0] == commit_ctx[1]));
-  end
-
-  // A binding ends once the owner's mode no longer names it and no group
-  // of the context is open or waiting for its parity frames
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bound_q <= '0;
-      named_q <= '0;
-      busy_q  <= '0;
-    end else begin
-      for (int port = 0; port < Ports; port++) begin
-        for (int ctx = 0; ctx < Contexts; ctx++) begin
-          logic name;
-          logic owned;
-          name = 1'b0;
-          for (int slot = 0; slot < PathSlots; slot++) begin
-            if (commit_names[slot] && (32'(commit_port[slot]) == port) &&
-                (32'(commit_ctx[slot]) == ctx)) begin
-              name = 1'b1;
-            end
-          end
-          owned = bound_q[port][ctx] && (owner_q[port][ctx] == mode_commit_i.stream);
-          if (mode_take_i && !mode_refused_o && name) begin
-            bound_q[port][ctx] <= 1'b1;
-            named_q[port][ctx] <= 1'b1;
-          end else if (mode_take_i && !mode_refused_o && owned) begin
-            named_q[port][ctx] <= 1'b0;
-          end else if (bound_q[port][ctx] && !named_q[port][ctx] && !busy_q[port][ctx]) begin
-            bound_q[port][ctx] <= 1'b0;
-          end
-
-          if (s3_valid_q && s3_busy_set_q && (32'(s3_busy_port_q) == port) &&
-              (32'(s3_busy_ctx_q) == ctx)) begin
-            busy_q[port][ctx] <= 1'b1;
-          end else if (parity_done_valid_i[port] && (32'(parity_done_i[port].ctx) == ctx)) begin
-            busy_q[port][ctx] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int port = 0; port < Ports; port++) begin
-      for (int ctx = 0; ctx < Contexts; ctx++) begin
-        for (int slot = 0; slot < PathSlots; slot++) begin
-          if (mode_take_i && !mode_refused_o && commit_names[slot] &&
-              (32'(commit_port[slot]) == port) && (32'(commit_ctx[slot]) == ctx)) begin
-            owner_q[port][ctx] <= mode_commit_i.stream;
-          end
-        end
-      end
-    end
-  end
+  jsn_bufmgr_bind #(
+      .NUM_PORTS    (Ports),
+      .NUM_CONTEXTS (Contexts),
+      .parity_done_t(parity_done_t)
+  ) u_bind (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .mode_take_i        (mode_take_i),
+      .mode_commit_i      (mode_commit_i),
+      .commit_port_i      (commit_port),
+      .mode_refused_o     (mode_refused_o),
+      .open_i             (s3_valid_q && s3_busy_set_q),
+      .open_port_i        (s3_busy_port_q),
+      .open_ctx_i         (s3_busy_ctx_q),
+      .parity_done_valid_i(parity_done_valid_i),
+      .parity_done_i      (parity_done_i),
+      .query_port_i       (mode_port),
+      .query_ctx_i        (mode_ctx),
+      .query_stream_i     (s2_op_i.stream),
+      .query_busy_o       (mode_ctx_busy),
+      .query_owned_o      (mode_ctx_owned),
+      .ending_o           (binding_ending)
+  );
 
   // ========================================================================
   // Group RAM
@@ -340,7 +247,6 @@ module jsn_bufmgr_group
   assign mode_ctx = s2_slot ? s2_mode_i.ctx_b : s2_mode_i.ctx_a;
   assign mode_path = s2_slot ? s2_mode_i.path_b : s2_mode_i.path_a;
   assign mode_port = port_of(mode_path);
-  assign mode_ctx_busy = ctx_busy(mode_port, mode_ctx);
 
   // A slot with no open group also waits while the other slot's closed
   // group still holds the context, which a commit can hand from one slot
@@ -559,18 +465,13 @@ module jsn_bufmgr_group
   // Timeout walk
   // ========================================================================
 
-  // The walk visits one stream per cycle. Only a stream with an open group
-  // whose members have all departed reads its grant ticks. A candidate
-  // found while the close request is still held sends the walk back to it.
-  //
-  // A group can only become due at a tick, at the departure of a member or
-  // at a GROUP_TIMEOUT write, so each of these starts one sweep over every
-  // stream and the walk rests in between. A tick starts a sweep only while
-  // a group is open, so an idle block leaves the walk and its RAM alone.
   always_comb begin
     group_open = 1'b0;
     for (int stream = 0; stream < Streams; stream++) begin
       if (open_q[stream] != '0) group_open = 1'b1;
+      for (int slot = 0; slot < PathSlots; slot++) begin
+        quiet[stream][slot] = open_q[stream][slot] && (outstanding_q[stream][slot] == '0);
+      end
     end
     member_departed = 1'b0;
     for (int port = 0; port < Ports; port++) begin
@@ -578,117 +479,43 @@ module jsn_bufmgr_group
     end
   end
 
-  assign sweep_start = ((timeout_q != '0) && ((tick_i && group_open) || member_departed)) ||
-      (cfg_wr_valid_i && (cfg_wr_i.addr == RegGroupTimeout));
-  assign sweeping = (sweep_q != '0) && (timeout_q != '0);
+  assign tick_write  = s3_valid_q && s3_member_q;
+  assign touch_slots = s3_close_q | (s3_member_q ? (PathSlots'(1) << s3_member_slot_q) : '0);
 
-  assign tick_write = s3_valid_q && s3_member_q;
-  assign tick_write_mask = s3_member_slot_q ? {{TickW{1'b1}}, {TickW{1'b0}}} :
-                                              {{TickW{1'b0}}, {TickW{1'b1}}};
-
-  jsn_ram_1r1w #(
-      .WIDTH(PathSlots * TickW),
-      .DEPTH(Streams)
-  ) u_tick_ram (
-      .clk    (clk),
-      .wr_en  (tick_write),
-      .wr_addr(s3_stream_q),
-      .wr_mask(tick_write_mask),
-      .wr_data({s3_tick_q, s3_tick_q}),
-      .rd_en  (walk_read),
-      .rd_addr(walk_q),
-      .rd_data(tick_read)
+  jsn_bufmgr_walk #(
+      .NUM_STREAMS(Streams),
+      .TimeoutW   (TimeoutW)
+  ) u_walk (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tick_i           (tick_i),
+      .ticks_i          (ticks_i),
+      .timeout_i        (timeout_q),
+      .timeout_write_i  (cfg_wr_valid_i && (cfg_wr_i.addr == RegGroupTimeout)),
+      .quiet_i          (quiet),
+      .group_open_i     (group_open),
+      .member_departed_i(member_departed),
+      .member_i         (tick_write),
+      .member_stream_i  (s3_stream_q),
+      .member_slot_i    (s3_member_slot_q),
+      .member_tick_i    (s3_tick_q),
+      .touch_valid_i    (s3_valid_q),
+      .touch_stream_i   (s3_stream_q),
+      .touch_slots_i    (touch_slots),
+      .close_valid_o    (close_valid_o),
+      .close_stream_o   (close_stream_o),
+      .close_mask_o     (close_mask_o),
+      .close_take_i     (close_take_i),
+      .read_o           (walk_read),
+      .busy_o           (walk_busy)
   );
-
-  always_comb begin
-    walk_wanted = 1'b0;
-    for (int slot = 0; slot < PathSlots; slot++) begin
-      if (open_q[walk_q][slot] && (outstanding_q[walk_q][slot] == '0)) walk_wanted = 1'b1;
-    end
-    walk_wanted = walk_wanted && (timeout_q != '0);
-  end
-
-  assign walk_collide = tick_write && (s3_stream_q == walk_q);
-  assign walk_read = sweeping && walk_wanted && !walk_collide && !rewind;
-
-  always_comb begin
-    logic [PathSlots-1:0] busy_slots;
-    busy_slots = touched(eval_stream_q);
-    for (int slot = 0; slot < PathSlots; slot++) begin
-      eval_due[slot] = open_q[eval_stream_q][slot] &&
-          (outstanding_q[eval_stream_q][slot] == '0) && !busy_slots[slot] &&
-          ((ticks_i - tick_read[slot*TickW+:TickW]) >= TickW'(timeout_q));
-    end
-  end
-
-  assign candidate = eval_valid_q && (eval_due != '0) && (timeout_q != '0);
-  assign hold_free = !hold_q || close_take_i;
-  assign rewind = candidate && !hold_free;
-
-  assign walk_step = !rewind && !walk_collide && sweeping;
-
-  // A rewind gives the sweep one more visit, which covers the stream it
-  // goes back to
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_q        <= '0;
-      eval_valid_q  <= 1'b0;
-      eval_stream_q <= '0;
-      sweep_q       <= '0;
-    end else begin
-      eval_valid_q <= walk_read;
-      if (walk_read) eval_stream_q <= walk_q;
-      if (rewind) begin
-        walk_q <= eval_stream_q;
-      end else if (walk_step) begin
-        walk_q <= (32'(walk_q) == Streams - 1) ? '0 : walk_q + 1'b1;
-      end
-
-      if (sweep_start) begin
-        sweep_q <= (IndexW + 1)'(Streams);
-      end else if (timeout_q == '0) begin
-        sweep_q <= '0;
-      end else if (rewind) begin
-        if (32'(sweep_q) < Streams) sweep_q <= sweep_q + 1'b1;
-      end else if (walk_step) begin
-        sweep_q <= sweep_q - 1'b1;
-      end
-    end
-  end
-
-  // The held request loses every slot that a later grant or close touches
-  assign hold_live = hold_mask_q & ~touched(hold_stream_q);
-  assign close_valid_o = hold_q && (hold_live != '0);
-  assign close_stream_o = StreamW'(hold_stream_q);
-  assign close_mask_o = hold_live;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_q        <= 1'b0;
-      hold_stream_q <= '0;
-      hold_mask_q   <= '0;
-    end else if (candidate && hold_free) begin
-      hold_q        <= 1'b1;
-      hold_stream_q <= eval_stream_q;
-      hold_mask_q   <= eval_due;
-    end else if (close_take_i || (hold_live == '0)) begin
-      hold_q      <= 1'b0;
-      hold_mask_q <= '0;
-    end else begin
-      hold_mask_q <= hold_live;
-    end
-  end
 
   // ========================================================================
   // Activity
   // ========================================================================
 
-  // A binding whose owner no longer names it and whose context is free ends
-  // at the next edge without any request
-  assign binding_ending = ((bound_q & ~named_q & ~busy_q) != '0);
-
-  assign busy_o = sweep_start || sweeping || eval_valid_q || hold_q || binding_ending ||
-      s3_valid_q || group_close_valid_o || spill_valid_q;
+  assign busy_o = walk_busy || binding_ending || s3_valid_q || group_close_valid_o ||
+      spill_valid_q;
 
   // ========================================================================
   // Assertions
@@ -718,21 +545,15 @@ module jsn_bufmgr_group
 
   a_member_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   opening |-> ctx_owned(mode_port, mode_ctx, s2_op_i.stream) && !mode_ctx_busy)
+                   opening |-> mode_ctx_owned && !mode_ctx_busy)
   else $error("jsn_bufmgr_group: stream %0d opened a group on a context it does not own",
               s2_stream);
-
-  a_binding_consistent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   ((named_q & ~bound_q) == '0) && ((busy_q & ~bound_q) == '0))
-  else $error("jsn_bufmgr_group: context named or busy without a binding");
 
   for (genvar port = 0; port < Ports; port++) begin : g_done_check
     a_parity_done_waiting :
     assert property (@(posedge clk) disable iff (!rst_n)
                      parity_done_valid_i[port] |->
-                     wait_q[parity_done_i[port].stream[IndexW-1:0]][parity_done_i[port].slot] &&
-                     ctx_busy(PortW'(port), parity_done_i[port].ctx))
+                     wait_q[parity_done_i[port].stream[IndexW-1:0]][parity_done_i[port].slot])
     else $error("jsn_bufmgr_group: parity done on port %0d for a slot that does not wait", port);
   end
 
@@ -757,7 +578,7 @@ module jsn_bufmgr_group
 
   a_close_request_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   close_valid_o |-> (close_mask_o & ~open_q[hold_stream_q]) == '0)
+                   close_valid_o |-> (close_mask_o & ~open_q[close_stream_o[IndexW-1:0]]) == '0)
   else $error("jsn_bufmgr_group: timeout close request for a slot without an open group");
   /* verilator lint_on SYNCASYNCNET */
 `endif
