@@ -36,8 +36,10 @@ its place was taken by M39, the next datapath line of the register unit's
 draw (``draw.py regs --replace data``). Where a row's text now appears more
 than once, the runner takes the place nearest to the row's line number, which
 keeps M21 on the report FIFO's held-valid line. Row M23 followed its line into
-``jsn_retx_access.sv`` when the window module was split. The
-port guard has no share of the 30, and its own deliberate test bugs
+``jsn_retx_access.sv`` when the window module was split. When the buffer
+manager was split, row M05 followed its line into ``jsn_bufmgr_hold.sv``,
+where the issue signals are ports and carry the suffix ``_i``, and row M34
+followed its line into ``jsn_bufmgr_bind.sv``. The port guard has no share of the 30, and its own deliberate test bugs
 (``make mutants-port_guard``) run outside CI.
 
 ``make mutants`` runs ``dv/mutants/run.sh``, which runs every row as ``make
@@ -94,8 +96,8 @@ M10  The reset value of the read engine's       Waived. ``out_aborted_q`` is rea
                                                 the mutant prints, so it is no kill.
 M17  ``<`` becomes ``<=`` in the path rate's    Equivalent. A level of zero gives zero bytes by
      whole-byte clamp.                          either branch. Proved by ``dv/mutants/prove.sh``.
-M25  The free-record search of the retransmit  Waived. The search then never takes record 0
-     scheduler skips record 0.                  while another record is free, and takes it by
+M25  The free-record search of the              Waived. The search then never takes record 0
+     retransmit scheduler skips record 0.       while another record is free, and takes it by
                                                 the default when it is the only free one. Every
                                                 record holds the same fields and is found by the
                                                 number stored with its packet, so no port shows
@@ -103,16 +105,15 @@ M25  The free-record search of the retransmit  Waived. The search then never tak
                                                 differ, so the Yosys proof does not apply.
                                                 It survived every case of ``make test-retx``
                                                 in ``run.sh --pick M25``.
-M33  ``<`` becomes ``<=`` in the lower clamp of  Equivalent. A value equal to the floor returns
-     the rate law.                              the floor by either branch. Proved by
+M33  ``<`` becomes ``<=`` in the lower clamp    Equivalent. A value equal to the floor returns
+     of the rate law.                           the floor by either branch. Proved by
                                                 ``dv/mutants/prove.sh M33 jsn_pathrate_law
                                                 rtl/core/pathrate.f``.
-M38  ``+`` becomes ``-`` in the round robin of  Known survivor, not yet handled. Since the
-     the statistics banks' event sources.       event counts are merged per stream and path
-                                                ahead of the banks, the drain order is not
-                                                seen at the unit's ports and a read adds the
-                                                pending amount. It survived every case of
+M38  ``+`` becomes ``-`` in the round robin of  Equivalent. Every bank has one source or two
+     the statistics banks' sources.             (the two egress ports), and with two sources
+                                                the next candidate is the other source either
+                                                way. Proved on the full configuration by
+                                                ``dv/mutants/prove.sh M38 jsn_stats
+                                                rtl/core/stats.f``. It survived every case of
                                                 ``make test-stats`` in ``run.sh --pick M38``.
-                                                It needs a test of the drain order or a proof,
-                                                and is not run by ``make mutants`` until then.
 ==== ========================================== =================================================
