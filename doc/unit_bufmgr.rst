@@ -36,13 +36,17 @@ The unit is split into the modules in the table below.
 ======================= ===========================================================
 Module                  Content
 ======================= ===========================================================
-``jsn_bufmgr``          Holding registers, pipeline registers, table RAM, outputs
+``jsn_bufmgr``          Issue request, pipeline registers, table RAM, write mask
+``jsn_bufmgr_hold``     Holding registers of alloc, commit and ``NEXT_SEQ``
 ``jsn_bufmgr_arb``      Issue priority, per-stream stall, age scan schedule
-``jsn_bufmgr_ops``      Operation logic of stage 2
+``jsn_bufmgr_ops``      Operation logic of the operation stage
 ``jsn_bufmgr_age``      Checkpoint queue step of a grant or a scan
 ``jsn_bufmgr_inflight`` Table of reads in flight
 ``jsn_bufmgr_cfg``      Decode of the configuration bus and the configuration RAM
-``jsn_bufmgr_group``    Group RAM, slot flops, context binding, timeout walk
+``jsn_bufmgr_out``      Slot address, frame and registered outputs of the write stage
+``jsn_bufmgr_group``    Group RAM, slot flops, close pulses
+``jsn_bufmgr_bind``     Parity context binding and commit refusal
+``jsn_bufmgr_walk``     Group timeout walk, tick RAM and close request
 ``jsn_bufmgr_pkg``      Table layout, operation and result types, serial arithmetic
 ======================= ===========================================================
 
@@ -405,6 +409,11 @@ for the 888 bits of the earlier word), and every flop is clocked. The RAMs
 are enabled only in the cycles of
 a read or a write, and a write enables only the columns of changed fields. One operation per cycle needs one read
 and one write port, which the two-port macro gives without arbitration.
+
+No per-stream or per-path array of the unit is held in flops above 4,096
+bits at full size. The largest are the counts of members not departed
+(1,536 bits), the binding table (640 bits) and the open and wait bits of the
+group slots (512 bits), which stay in flops for the reasons of section 7.5.
 
 5.4 Reads in flight
 -------------------
