@@ -400,6 +400,11 @@ Assertion                  Property
 
 The points below are known and not resolved.
 
+* Timing and area of the unit have not been run in synthesis since the
+  event counters moved to per-source RAMs. The longest path is expected in
+  the update stage, a select of forwarded or RAM data followed by a 64-bit
+  addition into the RAM write data, or into the read value with the spill
+  bank half.
 * The source queues store the full amount fields even for sources whose
   amounts are constant. Whether synthesis removes those flops has not been
   checked.
