@@ -740,8 +740,12 @@ neither on the slot mapping.
 of slack before placement) from the arbiter's busy check and pick to the
 address pins of the table macros. The issue register of stage 0 now ends
 that path, and the address of the 24 macros of the pointer table (20) and
-the configuration RAM (4) is driven by a register. The unit has not been
-synthesized or timed alone since, so no figure is given for it.
+the configuration RAM (4) is driven by a register. ``make synth-unit
+UNIT=jsn_bufmgr`` of the split unit gives -2.629 ns of worst slack before
+buffering and 0.602 ns after it, with no failing endpoint (8,093 flops, 32
+macros). The worst path runs from the tick RAM of the timeout walk through
+the due comparison to the walk's stream registers, and the issue register
+is not on it. It is below the 2 ns aimed at and has not been changed.
 
 11 Verification
 ===============
