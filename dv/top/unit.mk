@@ -13,6 +13,9 @@ TOP_WAIVERS  := $(wildcard rtl/lint.vlt)
 TOP_TIMEOUT  ?= 1800
 OUTAGE_TIMEOUT ?= 10800
 TOP_VFLAGS   ?=
+# The time presets of the time base and the pacer (pacer_wake_bit31 and
+# pacer_wake_wrap40) are built into the testbench only.
+TOP_DEFINES  := +define+JSN_TB_TIME_HOOK
 PCAP_PYTHON  := $(if $(wildcard $(BUILD)/venv/bin/python),$(BUILD)/venv/bin/python,$(or $(PYTHON),python3))
 
 # The generated C++ is built without optimization, split into small files
@@ -67,7 +70,7 @@ test-tb: $(BFM_SIM)
 $(TOP_SIM): $(COVERAGE_STAMP) $(TOP_FILELIST) $(TOP_RTL) $(TOP_DV_FILES) $(wildcard dv/top/tests/*.svh)
 	@mkdir -p $(TOP_BUILD)/obj
 	verilator --binary --timing -Wall --assert -j $(NPROC) --top-module tb_top $(TOP_OPT) $(TOP_VFLAGS) \
-	  $(VERILATOR_COVERAGE) --timescale 1ns/1ps -Mdir $(TOP_BUILD)/obj $(TOP_WAIVERS) -f $(TOP_FILELIST) +incdir+dv/top $(TOP_DV_FILES)
+	  $(TOP_DEFINES) $(VERILATOR_COVERAGE) --timescale 1ns/1ps -Mdir $(TOP_BUILD)/obj $(TOP_WAIVERS) -f $(TOP_FILELIST) +incdir+dv/top $(TOP_DV_FILES)
 
 # A test without a verdict line (crash, assertion stop, time-out) counts
 # as failed. The pcap check runs last, over the files of this run only.

@@ -116,17 +116,19 @@ module jsn_pacer
   end
 
 `ifdef JSN_TB_TIME_HOOK
-  // Testbench hook, called after reset with the cycle counter preset: the
-  // extended time starts from a given count of 32-bit wraps
-  /* verilator lint_off MULTIDRIVEN */
+  // Testbench preset of the wrap count, added after the register so that
+  // the epoch keeps its one driver
+  logic [EpochW-1:0] hook_wraps = '0;
+
   task automatic preset_wraps(input logic [EpochW-1:0] wraps);
-    epoch      = wraps;
-    cycle_high = time_i.cycle[31];
+    hook_wraps = wraps - epoch;
   endtask
-  /* verilator lint_on MULTIDRIVEN */
+
+  assign now = {epoch + hook_wraps, time_i.cycle};
+`else
+  assign now = {epoch, time_i.cycle};
 `endif
 
-  assign now        = {epoch, time_i.cycle};
   assign age_tick   = (now[AgeSpanW-1:0] == '0);
   assign cycle_turn = (cycle_high != time_i.cycle[31]);
 

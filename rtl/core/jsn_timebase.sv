@@ -25,6 +25,7 @@ module jsn_timebase
 
   logic [   TimeW-1:0] tod_q;
   logic [        31:0] cycle_q;
+  logic [        31:0] cycle_out;
   logic [TickDivW-1:0] tick_div_q;
   logic [TickDivW-1:0] tick_div_next;
   logic [TickDivW-1:0] remaining_q;
@@ -47,13 +48,19 @@ module jsn_timebase
   end
 
 `ifdef JSN_TB_TIME_HOOK
-  // Testbench hook, called after reset: the cycle counter jumps to a value
-  // that simulation cannot reach by counting
-  /* verilator lint_off MULTIDRIVEN */
+  // Testbench time preset
+  // The testbench moves the counter to a value that simulation cannot reach
+  // by counting. The preset is an offset added after the register, so the
+  // counter keeps its one driver.
+  logic [31:0] hook_shift = '0;
+
   task automatic preset_cycle(input logic [31:0] value);
-    cycle_q = value;
+    hook_shift = value - cycle_q;
   endtask
-  /* verilator lint_on MULTIDRIVEN */
+
+  assign cycle_out = cycle_q + hook_shift;
+`else
+  assign cycle_out = cycle_q;
 `endif
 
   // ========================================================================
@@ -98,7 +105,7 @@ module jsn_timebase
   always_comb begin
     time_o       = '0;
     time_o.tod   = tod_q;
-    time_o.cycle = cycle_q;
+    time_o.cycle = cycle_out;
     time_o.tick  = tick_q;
     time_o.ticks = ticks_q;
   end
