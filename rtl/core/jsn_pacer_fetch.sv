@@ -11,8 +11,9 @@ module jsn_pacer_fetch
     parameter type      depart_t     = jsn_pkg::depart_t,
     parameter type      path_debit_t = jsn_pkg::path_debit_t
 ) (
-    input logic clk,
-    input logic rst_n,
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [DeadlineW-1:0] now_i,
 
     // Picks
     input logic              pick_valid_i,
@@ -51,6 +52,7 @@ module jsn_pacer_fetch
     // Budgets
     output logic [Cfg.num_ports-1:0][FetchBytesW-1:0] fetch_bytes_o,
     output logic [Cfg.num_ports-1:0]                  fetch_full_o,
+    output logic [Cfg.num_ports-1:0]                  fetch_due_o,
     output logic [Cfg.num_paths-1:0][   ReserveW-1:0] reserved_o,
 
     output logic busy_o
@@ -61,6 +63,8 @@ module jsn_pacer_fetch
   localparam int unsigned DeltaW = FetchBytesW + 2;
   localparam int unsigned ReserveDeltaW = ReserveW + 2;
   localparam int unsigned PortIdxW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
+  localparam int unsigned AheadW = FetchBytesW - 5 + 2;
+  localparam int unsigned WireShift = 5;  // 32 bytes per cycle on the port
 
   typedef struct packed {
     logic               described;
@@ -90,6 +94,8 @@ module jsn_pacer_fetch
   logic   [   ReserveW-1:0]                  reserved          [   NumPaths];
   debit_t                                    pending           [   NumPorts];
   debit_t                                    release_line      [ChargeDelay];
+  logic   [   NumPorts-1:0]                  wire_busy;
+  logic   [  DeadlineW-1:0]                  wire_end          [   NumPorts];
 
   logic                                      desc_frame;
   logic   [      PortW-1:0]                  desc_port;
@@ -231,6 +237,53 @@ module jsn_pacer_fetch
     for (int unsigned port = 0; port < NumPorts; port++) begin
       fetch_bytes_o[port] = bytes[port];
       fetch_full_o[port]  = (frames[port] >= FetchCountW'(FetchLimit));
+    end
+  end
+
+  // ========================================================================
+  // Pick timing
+  // ========================================================================
+
+  // The end of the frame on the wire is kept as a cycle count and compared
+  // with the counter, so no clock is needed while a frame leaves. Every
+  // clocked cycle clears an end that has passed, and a change of counter
+  // bit 31 clocks the unit, so the signed difference never wraps.
+  logic signed [DeadlineW-1:0] wire_left[NumPorts];
+
+  function automatic logic [FrameW-1:0] wire_cycles(input logic [FrameW-1:0] length);
+    return (length + FrameW'(31)) >> WireShift;
+  endfunction
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      wire_left[port] = wire_end[port] - now_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wire_busy <= '0;
+      for (int unsigned port = 0; port < NumPorts; port++) wire_end[port] <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        if (pop[port]) begin
+          wire_busy[port] <= 1'b1;
+          wire_end[port]  <= now_i + DeadlineW'(wire_cycles(pop_length[port]));
+        end else if (wire_busy[port] && wire_left[port] <= 0) begin
+          wire_busy[port] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      logic [AheadW-1:0] ahead;
+      ahead = AheadW'(bytes[port] >> WireShift);
+      if (wire_busy[port] && wire_left[port] > 0) begin
+        ahead = ahead + AheadW'(wire_left[port][FrameW-WireShift:0]);
+      end
+      fetch_due_o[port] = (ahead <= AheadW'(PickAhead));
     end
   end
 

@@ -53,6 +53,12 @@ package jsn_pacer_pkg;
   localparam int unsigned FetchBytesW = 16;
   localparam int unsigned ReserveW = LenW + 2;
 
+  // A port picks its next frame only once the rest of the frame on its wire
+  // and the frames it has fetched ahead last at most PickAhead cycles, so
+  // that the pick sees the streams released in the meantime. The read
+  // engine needs about 120 cycles from a pick to the start of an 8 KB frame.
+  localparam int unsigned PickAhead = 128;
+
   // Cycles from a departure charge until it shows in the path tokens. The
   // path rate unit takes five, and the rest is margin.
   localparam int unsigned ChargeDelay = 8;

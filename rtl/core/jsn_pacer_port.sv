@@ -26,6 +26,7 @@ module jsn_pacer_port
     // Fetch-ahead budget
     input logic [Cfg.num_ports-1:0][FetchBytesW-1:0] fetch_bytes_i,
     input logic [Cfg.num_ports-1:0]                  fetch_full_i,
+    input logic [Cfg.num_ports-1:0]                  fetch_due_i,
     input logic                                      grant_space_i,
 
     // Pick
@@ -113,11 +114,11 @@ module jsn_pacer_port
       for (int unsigned leaf = 0; leaf < GroupPow; leaf++) begin
         level[leaf] = '0;
         if (leaf < GroupSize && group * GroupSize + leaf < NumPaths) begin
-          level[leaf].valid  = eligible[group*GroupSize+leaf];
-          level[leaf].path   = PathIdxW'(group * GroupSize + leaf);
-          level[leaf].finish = head_key_i[group*GroupSize+leaf]
-                             + wire_cycles(head_frame_i[group*GroupSize+leaf]);
-          level[leaf].frame  = head_frame_i[group*GroupSize+leaf];
+          level[leaf].valid = eligible[group*GroupSize+leaf];
+          level[leaf].path = PathIdxW'(group * GroupSize + leaf);
+          level[leaf].finish = head_key_i[group*GroupSize+leaf] +
+              wire_cycles(head_frame_i[group*GroupSize+leaf]);
+          level[leaf].frame = head_frame_i[group*GroupSize+leaf];
         end
       end
       for (int unsigned width = GroupPow; width > 1; width = width / 2) begin
@@ -175,7 +176,8 @@ module jsn_pacer_port
   // 8 KB of payload and its headers is longer than the buffer.
   assign winner_fits = (fetch_bytes_i[stage1_port] == '0)
                     || (32'(fetch_bytes_i[stage1_port]) + 32'(winner.frame) <= 32'(BufBytes));
-  assign take = stage1_valid && winner_ok && winner_fits && grant_space_i;
+  assign take = stage1_valid && winner_ok && winner_fits && fetch_due_i[stage1_port]
+             && grant_space_i;
 
   // The ideal time lies within 2^23 cycles of now, so its low 32 bits
   // follow from the finish key, the frame cycles and the cycle counter.
