@@ -40,12 +40,12 @@ module jsn_pacer
     input  group_close_t   group_close_i,
 
     // Read engine and framers
-    input logic                           desc_valid_i,
-    input desc_info_t                     desc_i,
-    input logic       [Cfg.num_ports-1:0] depart_valid_i,
-    input depart_t                        depart_i      [Cfg.num_ports],
-    input logic       [Cfg.num_ports-1:0] parity_done_valid_i,
-    input parity_done_t                   parity_done_i [Cfg.num_ports],
+    input logic                             desc_valid_i,
+    input desc_info_t                       desc_i,
+    input logic         [Cfg.num_ports-1:0] depart_valid_i,
+    input depart_t                          depart_i           [Cfg.num_ports],
+    input logic         [Cfg.num_ports-1:0] parity_done_valid_i,
+    input parity_done_t                     parity_done_i      [Cfg.num_ports],
 
     // Path rate
     output logic                                       charge_valid_o,
@@ -161,29 +161,28 @@ module jsn_pacer
   // Per-stream state
   // ========================================================================
 
-  stream_state_e                  state         [NumStreams];
-  logic          [    CountW-1:0] count         [NumStreams];
-  logic          [     PathW-1:0] path          [NumStreams];
-  logic          [     PathW-1:0] path_b        [NumStreams];
-  logic          [NumStreams-1:0] two_path;
-  logic                           ipv6          [NumStreams];
-  logic                           vlan          [NumStreams];
-  logic          [ SegUnitsW-1:0] segment       [NumStreams];
-  logic          [NumStreams-1:0] rate_zero;
-  logic          [NumStreams-1:0] idle;
-  logic          [NumStreams-1:0] has_packets;
-  logic          [           1:0] age           [NumStreams];
-  logic          [NumStreams-1:0] start_request;
-  logic          [NumStreams-1:0] next_parity;
-  logic          [NumStreams-1:0] next_slot;
-  logic          [NumStreams-1:0] hold_slot;
-  logic          [NumStreams-1:0] owed_any;
-  logic          [NumStreams-1:0] split_positive;
-  logic          [NumStreams-1:0] split_busy;
-  logic          [NumStreams-1:0][1:0] owed;
-  logic          [NumStreams-1:0][1:0] slot_wait;
+  stream_state_e                                  state          [NumStreams];
+  logic          [     PathW-1:0]                 path           [NumStreams];
+  logic          [     PathW-1:0]                 path_b         [NumStreams];
+  logic          [NumStreams-1:0]                 two_path;
+  logic                                           ipv6           [NumStreams];
+  logic                                           vlan           [NumStreams];
+  logic          [ SegUnitsW-1:0]                 segment        [NumStreams];
+  logic          [NumStreams-1:0]                 rate_zero;
+  logic          [NumStreams-1:0]                 idle;
+  logic          [NumStreams-1:0]                 fresh;
+  logic          [NumStreams-1:0]                 has_packets;
+  logic          [NumStreams-1:0]                 start_request;
+  logic          [NumStreams-1:0]                 next_parity;
+  logic          [NumStreams-1:0]                 next_slot;
+  logic          [NumStreams-1:0]                 hold_slot;
+  logic          [NumStreams-1:0]                 owed_any;
+  logic          [NumStreams-1:0]                 split_positive;
+  logic          [NumStreams-1:0]                 split_busy;
+  logic          [NumStreams-1:0][1:0]            owed;
+  logic          [NumStreams-1:0][1:0]            slot_wait;
   logic          [NumStreams-1:0][1:0][PathW-1:0] group_path;
-  logic                           commit_taken;
+  logic                                           commit_taken;
 
   assign commit_taken = mode_commit_valid_i && mode_commit_ready_i;
 
@@ -195,30 +194,24 @@ module jsn_pacer
     return path_port_i[PathIdxW'(path[stream])];
   endfunction
 
-  // Mode commits as the buffer manager takes them
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-        path[stream]    <= '0;
-        path_b[stream]  <= '0;
-        ipv6[stream]    <= 1'b0;
-        vlan[stream]    <= 1'b0;
-        segment[stream] <= SegUnitsW'(128);
-      end
-      two_path <= '0;
-    end else begin
-      if (commit_taken) begin
-        path[IndexW'(mode_commit_i.stream)]     <= mode_commit_i.mode.path_a;
-        path_b[IndexW'(mode_commit_i.stream)]   <= mode_commit_i.mode.path_b;
-        two_path[IndexW'(mode_commit_i.stream)] <= mode_commit_i.mode.two_path;
-        ipv6[IndexW'(mode_commit_i.stream)]     <= (mode_commit_i.mode.ip_version == IpV6);
-        vlan[IndexW'(mode_commit_i.stream)]     <= mode_commit_i.mode.vlan;
-      end
-      if (stream_hit && cfg_offset == StrSegment) begin
-        segment[cfg_stream] <= cfg_wr_i.data[SegUnitsW-1:0];
-      end
-    end
-  end
+  jsn_pacer_mode #(
+      .Cfg          (Cfg),
+      .mode_commit_t(mode_commit_t)
+  ) u_mode (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .commit_valid_i  (commit_taken),
+      .commit_i        (mode_commit_i),
+      .segment_valid_i (stream_hit && cfg_offset == StrSegment),
+      .segment_stream_i(cfg_stream),
+      .segment_i       (cfg_wr_i.data[SegUnitsW-1:0]),
+      .path_o          (path),
+      .path_b_o        (path_b),
+      .two_path_o      (two_path),
+      .ipv6_o          (ipv6),
+      .vlan_o          (vlan),
+      .segment_o       (segment)
+  );
 
   // ========================================================================
   // Sendable counts
@@ -226,73 +219,41 @@ module jsn_pacer
 
   outstanding_t              outstanding;
   logic                      outstanding_valid;
-  logic                      note_valid;
-  logic         [IndexW-1:0] note_stream;
   logic                      rsp_valid;
   logic                      rsp_ok;
   logic                      rsp_stale;
   logic                      rsp_wait;
   logic                      rsp_empty;
   logic                      rsp_parity;
-  logic                      rsp_data_ok;
-  logic                      rsp_data_empty;
   logic         [IndexW-1:0] rsp_stream;
-  logic                      rsp_same;
-  logic         [CountW-1:0] note_count;
-  logic         [CountW-1:0] rsp_count;
+  logic         [IndexW-1:0] sched_index;
+  logic                      sched_packets;
 
-  assign note_valid  = sendable_valid_i;
-  assign note_stream = IndexW'(sendable_i.stream);
-  assign rsp_valid   = grant_rsp_valid_i;
-  assign rsp_ok         = (grant_rsp_i.status == GrantOk);
-  assign rsp_stale      = (grant_rsp_i.status == GrantStale);
-  assign rsp_wait       = (grant_rsp_i.status == GrantWait);
-  assign rsp_empty      = !rsp_ok && !rsp_stale && !rsp_wait;
-  assign rsp_parity     = outstanding.parity;
-  assign rsp_data_ok    = rsp_ok && !rsp_parity;
-  assign rsp_data_empty = rsp_empty && !rsp_parity;
-  assign rsp_stream     = IndexW'(outstanding.stream);
-  assign rsp_same       = note_valid && rsp_valid && (note_stream == rsp_stream);
+  assign rsp_valid  = grant_rsp_valid_i;
+  assign rsp_ok     = (grant_rsp_i.status == GrantOk);
+  assign rsp_stale  = (grant_rsp_i.status == GrantStale);
+  assign rsp_wait   = (grant_rsp_i.status == GrantWait);
+  assign rsp_empty  = !rsp_ok && !rsp_stale && !rsp_wait;
+  assign rsp_parity = outstanding.parity;
+  assign rsp_stream = IndexW'(outstanding.stream);
 
-  // An empty grant means nothing was committed when the buffer manager
-  // looked, so the count restarts from any note in the same cycle. Stale,
-  // wait and parity answers leave the count as it is.
-  always_comb begin
-    int signed value;
-    value = 0;
-    if (rsp_same && rsp_data_empty) begin
-      note_count = sendable_i.dropped ? '0 : CountW'(1);
-    end else begin
-      value = int'(count[note_stream]) + (sendable_i.dropped ? -1 : 1)
-            - ((rsp_same && rsp_data_ok) ? 1 : 0);
-      note_count = (value < 0) ? '0 : CountW'(value);
-    end
-    if (rsp_parity || rsp_stale || rsp_wait) rsp_count = count[rsp_stream];
-    else if (rsp_empty || count[rsp_stream] == '0) rsp_count = '0;
-    else rsp_count = count[rsp_stream] - 1'b1;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned stream = 0; stream < NumStreams; stream++) count[stream] <= '0;
-      has_packets <= '0;
-    end else begin
-      if (note_valid) begin
-        count[note_stream]       <= note_count;
-        has_packets[note_stream] <= (note_count != '0);
-      end
-      if (rsp_valid && !rsp_same) begin
-        count[rsp_stream]       <= rsp_count;
-        has_packets[rsp_stream] <= (rsp_count != '0);
-      end
-    end
-  end
-
-  function automatic logic packets_after(input logic [IndexW-1:0] stream);
-    if (note_valid && stream == note_stream) return note_count != '0;
-    if (rsp_valid && stream == rsp_stream) return rsp_count != '0;
-    return has_packets[stream];
-  endfunction
+  jsn_pacer_count #(
+      .Cfg(Cfg)
+  ) u_count (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .note_valid_i  (sendable_valid_i),
+      .note_stream_i (IndexW'(sendable_i.stream)),
+      .note_dropped_i(sendable_i.dropped),
+      .rsp_valid_i   (rsp_valid),
+      .rsp_stream_i  (rsp_stream),
+      .rsp_ok_i      (rsp_ok),
+      .rsp_empty_i   (rsp_empty),
+      .rsp_parity_i  (rsp_parity),
+      .query_stream_i(sched_index),
+      .query_more_o  (sched_packets),
+      .has_packets_o (has_packets)
+  );
 
   // ========================================================================
   // Reciprocal unit
@@ -355,7 +316,7 @@ module jsn_pacer
   assign start_req.stream    = StreamW'(start_index);
   assign start_req.max_frame = stream_max_frame(start_index);
   assign start_req.port      = stream_port(start_index);
-  assign start_req.fresh     = (age[start_index] < 2'd2);
+  assign start_req.fresh     = fresh[start_index];
 
   // ========================================================================
   // Departure updates
@@ -415,13 +376,13 @@ module jsn_pacer
   // Parity groups
   // ========================================================================
 
-  logic                  credit_valid;
-  logic                  credit_ready;
-  logic [ StreamW-1:0]   credit_stream;
-  logic                  credit_slot;
-  logic [CorrectW-1:0]   credit_bytes;
-  logic [  FrameW-1:0]   rsp_charge;
-  logic                  parity_busy;
+  logic                credit_valid;
+  logic                credit_ready;
+  logic [ StreamW-1:0] credit_stream;
+  logic                credit_slot;
+  logic [CorrectW-1:0] credit_bytes;
+  logic [  FrameW-1:0] rsp_charge;
+  logic                parity_busy;
 
   jsn_pacer_parity #(
       .Cfg          (Cfg),
@@ -580,20 +541,18 @@ module jsn_pacer
   // Wheel insert
   // ========================================================================
 
-  logic          [ IndexW-1:0] sched_index;
   logic                        sched_go;
   logic          [BucketW-1:0] release_tag;
   logic                        insert_valid;
   wheel_insert_t               insert;
 
-  logic sched_more;
-  logic sched_unhold;
+  logic                        sched_more;
+  logic                        sched_unhold;
 
   // An update with nothing left to send parks the stream instead. A
   // correction sends on only the stream it releases from its hold.
   assign sched_index  = IndexW'(sched_stream);
-  assign sched_more   = (packets_after(sched_index) && !rate_zero[sched_index])
-                     || owed_any[sched_index];
+  assign sched_more   = (sched_packets && !rate_zero[sched_index]) || owed_any[sched_index];
   assign sched_unhold = (state[sched_index] == StHold) && (hold_slot[sched_index] == sched_slot);
 
   always_comb begin
@@ -665,17 +624,17 @@ module jsn_pacer
   // Owed parity goes first, slot A before slot B. A data frame takes path B
   // of a two-path stream while the accumulator is positive, and waits on a
   // slot whose last group has not had its parity done.
-  assign release_index  = IndexW'(release_stream);
+  assign release_index = IndexW'(release_stream);
   assign release_parity = owed_any[release_index];
   assign release_slot   = release_parity ? !owed[release_index][0]
                         : (two_path[release_index] && split_positive[release_index]);
-  assign release_hold   = !release_parity && slot_wait[release_index][release_slot];
+  assign release_hold = !release_parity && slot_wait[release_index][release_slot];
 
   always_comb begin
     if (release_parity) begin
-      release_path  = group_path[release_index][release_slot];
-      release_frame = parity_frame_bytes(segment[release_index], ipv6[release_index],
-                                         vlan[release_index]);
+      release_path = group_path[release_index][release_slot];
+      release_frame =
+          parity_frame_bytes(segment[release_index], ipv6[release_index], vlan[release_index]);
     end else begin
       release_path  = release_slot ? path_b[release_index] : path[release_index];
       release_frame = stream_max_frame(release_index);
@@ -718,6 +677,7 @@ module jsn_pacer
   logic                                          grant_space;
   logic         [ NumPorts-1:0][FetchBytesW-1:0] fetch_bytes;
   logic         [ NumPorts-1:0]                  fetch_full;
+  logic         [ NumPorts-1:0]                  fetch_due;
   logic         [ NumPaths-1:0][   ReserveW-1:0] reserved;
   logic         [   FrameW-1:0]                  pick_frame;
   logic         [DeadlineW-1:0]                  pick_deadline;
@@ -731,7 +691,7 @@ module jsn_pacer
   // covered. A pick of this cycle and every head that this cycle's turn may
   // pick in the next one count as picked, so a check never takes bytes that
   // a pick decided in the same cycle counts on.
-  logic [NumPaths-1:0] port_eligible;
+  logic         [ NumPaths-1:0]                  port_eligible;
 
   always_comb begin
     for (int unsigned path_index = 0; path_index < NumPaths; path_index++) begin
@@ -761,6 +721,7 @@ module jsn_pacer
       .reserved_i     (reserved),
       .fetch_bytes_i  (fetch_bytes),
       .fetch_full_i   (fetch_full),
+      .fetch_due_i    (fetch_due),
       .grant_space_i  (grant_space),
       .pick_valid_o   (pick_valid),
       .pick_port_o    (pick_port),
@@ -839,16 +800,18 @@ module jsn_pacer
   logic rsp_ipv6;
 
   assign rsp_ipv6 = (grant_rsp_i.frame.mode.ip_version == IpV6);
-  assign rsp_charge = rsp_parity ?
-      parity_frame_bytes(segment[rsp_stream], rsp_ipv6, grant_rsp_i.frame.mode.vlan) :
-      max_frame_bytes(segment[rsp_stream], rsp_ipv6, grant_rsp_i.frame.mode.vlan);
+  assign rsp_charge = rsp_parity ? parity_frame_bytes(
+      segment[rsp_stream], rsp_ipv6, grant_rsp_i.frame.mode.vlan
+  ) : max_frame_bytes(
+      segment[rsp_stream], rsp_ipv6, grant_rsp_i.frame.mode.vlan
+  );
 
   // A wait sends the frame round again, behind the parity frames that the
   // close has since made owed, and it holds at its release until the
   // group's parity done
   assign event_push = rsp_valid && ((rsp_parity && rsp_ok) || rsp_wait);
-  assign event_in.stream  = outstanding.stream;
-  assign event_in.frame   = rsp_charge;
+  assign event_in.stream = outstanding.stream;
+  assign event_in.frame = rsp_charge;
   assign event_in.requeue = rsp_wait;
 
   // ========================================================================
@@ -865,6 +828,7 @@ module jsn_pacer
   ) u_fetch (
       .clk            (clk),
       .rst_n          (rst_n),
+      .now_i          (time_i.cycle),
       .pick_valid_i   (pick_valid),
       .pick_port_i    (pick_port),
       .pick_path_i    (pick_path),
@@ -891,6 +855,7 @@ module jsn_pacer
       .charge_o       (charge_o),
       .fetch_bytes_o  (fetch_bytes),
       .fetch_full_o   (fetch_full),
+      .fetch_due_o    (fetch_due),
       .reserved_o     (reserved),
       .busy_o         (fetch_busy)
   );
@@ -899,68 +864,39 @@ module jsn_pacer
   // Stream state
   // ========================================================================
 
-  // Every event below moves a stream out of one state only, and no stream
-  // is in two states, so the events of one cycle never meet on a stream.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-        state[stream] <= StIdle;
-        age[stream]   <= 2'd2;
-      end
-      idle        <= '1;
-      next_parity <= '0;
-      next_slot   <= '0;
-      hold_slot   <= '0;
-    end else begin
-      if (age_tick) begin
-        for (int unsigned stream = 0; stream < NumStreams; stream++) begin
-          if (age[stream] != 2'd2) age[stream] <= age[stream] + 1'b1;
-        end
-      end
-
-      if (start_valid && start_ready) begin
-        state[start_index] <= StStart;
-        idle[start_index]  <= 1'b0;
-      end
-
-      // A correction for a stream that is not held on its slot leaves the
-      // stream where it is
-      if (sched_valid && (sched_kind != SchedCredit || sched_unhold)) begin
-        state[sched_index] <= sched_go ? StWheel : StIdle;
-        idle[sched_index]  <= !sched_go;
-        if (sched_kind == SchedDesc || sched_kind == SchedPlace) age[sched_index] <= '0;
-      end
-
-      if (release_valid) begin
-        next_parity[release_index] <= release_parity;
-        next_slot[release_index]   <= release_slot;
-        if (rate_zero[release_index] && !release_parity) begin
-          state[release_index] <= StIdle;
-          idle[release_index]  <= 1'b1;
-        end else if (release_hold) begin
-          state[release_index]     <= StHold;
-          hold_slot[release_index] <= release_slot;
-        end else begin
-          state[release_index] <= StReady;
-        end
-      end
-
-      if (pick_valid) state[pick_index] <= StFlight;
-
-      // A stale stream keeps its count, so it starts again from idle and
-      // is released onto the ready list of its new path
-      if (rsp_valid) begin
-        if (rsp_wait || (rsp_ok && rsp_parity)) begin
-          state[rsp_stream] <= StSched;
-        end else if (!rsp_ok) begin
-          state[rsp_stream] <= StIdle;
-          idle[rsp_stream]  <= 1'b1;
-        end
-      end
-
-      if (desc_data) state[IndexW'(desc_in.stream)] <= StSched;
-    end
-  end
+  jsn_pacer_state #(
+      .Cfg(Cfg)
+  ) u_state (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .age_tick_i      (age_tick),
+      .start_valid_i   (start_valid && start_ready),
+      .start_stream_i  (start_index),
+      .sched_valid_i   (sched_valid && (sched_kind != SchedCredit || sched_unhold)),
+      .sched_stream_i  (sched_index),
+      .sched_go_i      (sched_go),
+      .sched_renew_i   (sched_kind == SchedDesc || sched_kind == SchedPlace),
+      .release_valid_i (release_valid),
+      .release_stream_i(release_index),
+      .release_parity_i(release_parity),
+      .release_slot_i  (release_slot),
+      .release_park_i  (rate_zero[release_index] && !release_parity),
+      .release_hold_i  (release_hold),
+      .pick_valid_i    (pick_valid),
+      .pick_stream_i   (pick_index),
+      .rsp_valid_i     (rsp_valid),
+      .rsp_stream_i    (rsp_stream),
+      .rsp_resched_i   (rsp_wait || (rsp_ok && rsp_parity)),
+      .rsp_fail_i      (!rsp_ok),
+      .desc_valid_i    (desc_data),
+      .desc_stream_i   (IndexW'(desc_in.stream)),
+      .state_o         (state),
+      .idle_o          (idle),
+      .fresh_o         (fresh),
+      .next_parity_o   (next_parity),
+      .next_slot_o     (next_slot),
+      .hold_slot_o     (hold_slot)
+  );
 
   assign count_o = '0;
 
@@ -1045,8 +981,7 @@ module jsn_pacer
   else $error("jsn_pacer: event queue overflow");
 
   a_release_settled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   release_valid |-> !split_busy[release_index])
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> !split_busy[release_index])
   else $error("jsn_pacer: stream %0d released with its split update in flight", release_index);
 
   a_update_from_sched :
@@ -1068,22 +1003,6 @@ module jsn_pacer
   assert property (@(posedge clk) disable iff (!rst_n)
                    desc_data |-> state[IndexW'(desc_in.stream)] == StFlight)
   else $error("jsn_pacer: descriptor for stream %0d with no frame in flight", desc_in.stream);
-
-  a_note_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   note_valid && sendable_i.dropped && !(rsp_same && rsp_empty)
-                   |-> count[note_stream] != '0)
-  else $error("jsn_pacer: drop note for stream %0d with no sendable packet", note_stream);
-
-  a_grant_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   rsp_valid && rsp_data_ok |-> count[rsp_stream] != '0 || rsp_same)
-  else $error("jsn_pacer: granted stream %0d had no sendable packet", rsp_stream);
-
-  a_count_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   note_valid && !sendable_i.dropped |-> count[note_stream] != '1)
-  else $error("jsn_pacer: sendable count of stream %0d overflows", note_stream);
 
   a_start_from_idle :
   assert property (@(posedge clk) disable iff (!rst_n)

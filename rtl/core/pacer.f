@@ -1,5 +1,8 @@
 rtl/core/jsn_pacer_pkg.sv
 rtl/core/jsn_pacer_rr.sv
+rtl/core/jsn_pacer_mode.sv
+rtl/core/jsn_pacer_count.sv
+rtl/core/jsn_pacer_state.sv
 rtl/core/jsn_pacer_recip.sv
 rtl/core/jsn_pacer_sched.sv
 rtl/core/jsn_pacer_place.sv
