@@ -33,7 +33,10 @@ The blocks of the scheduler are listed in the table below.
 ================== ==================== ==============================================
 Block              Module               Function
 ================== ==================== ==============================================
-Stream control     ``jsn_pacer``        Configuration, sendable counts, stream states, grants
+Stream control     ``jsn_pacer``        Configuration, releases, grants
+Mode table         ``jsn_pacer_mode``   Committed mode and ``SEGMENT`` per stream
+Sendable counts    ``jsn_pacer_count``  Sendable packets per stream
+Stream states      ``jsn_pacer_state``  Scheduling state, age and next frame per stream
 Reciprocal unit    ``jsn_pacer_recip``  Cycles per byte from ``RATE``, one stream at a time
 Ideal-time update  ``jsn_pacer_sched``  Pacing table, departure updates, start decisions
 Phase search       ``jsn_pacer_place``  Free place on the wheel for a restarting stream
@@ -360,6 +363,19 @@ departures of kind ``KindRetx`` or ``KindProbe`` are ignored, because a
 retransmission or a probe starts without a pick and uses the port's
 retransmit area. The order between a retransmission and the next data frame
 is decided in the framer from the data frame's deadline.
+
+A port also waits with its next pick until the frames counted and the rest
+of the frame on its wire hold it for at most ``PickAhead`` cycles (128, in
+``jsn_pacer_pkg``). Each frame counts its bytes divided by 32, and the frame
+on the wire counts from its departure to its end, taken as its length
+divided by 32 rounded up. The end is kept as a cycle count and compared with
+``time_i.cycle``, so no clock edge is needed while the frame leaves. A later
+pick sees the streams released in the meantime. A port that picked its
+next frame when the frame ahead started saw only the streams released by
+then, and a shorter frame due a few cycles after a long one waited behind
+it. The 128 cycles cover the time from a pick to the first beat of an 8 KB
+frame in the read engine, which starts a frame on its first 32 words
+(``unit_dram_rd.rst`` section 7.1).
 
 4.5 Parity frames
 -----------------
@@ -952,7 +968,11 @@ A build with the macro ``JSN_TB_TIME_HOOK`` adds the task
 ``preset_wraps`` to ``jsn_pacer`` and the task ``preset_cycle`` to
 ``jsn_timebase``. A top-level test calls them right after reset to start the
 time just before bit 31 of the cycle counter or the 40-bit time wraps, which
-simulation cannot reach by counting. No other build contains them.
+simulation cannot reach by counting. Each task sets an offset that is added
+to the register's output (the cycle counter, the wrap count), so every
+register keeps its one driver. The top-level testbench builds of ``make
+test-top`` define the macro, and the product build, lint, elaboration and
+synthesis do not.
 
 12.2 Tests and results
 ----------------------

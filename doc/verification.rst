@@ -1191,8 +1191,8 @@ The cycle counter is 0 in reset and the pacer's wrap count with it, and
 neither can be reached from the pins in a simulation. The two pacer tests
 therefore call ``preset_cycle`` of the time base and ``preset_wraps`` of the
 pacer right after reset, which a build with the macro ``JSN_TB_TIME_HOOK``
-adds. The test list build does not define the macro, because the presets do
-not yet pass ``-Wall``, so both tests fail there with that reason.
+adds. The top-level test build defines the macro (``TOP_DEFINES`` in
+``dv/top/unit.mk``), and the full-size build and the product build do not.
 
 5 Readings of the specification
 ===============================
