@@ -56,6 +56,7 @@ module jsn_pacer_port
   typedef struct packed {
     logic                valid;
     logic [PathIdxW-1:0] path;
+    logic [StreamW-1:0]  stream;
     logic [KeyW-1:0]     finish;
     logic [FrameW-1:0]   frame;
   } candidate_t;
@@ -116,6 +117,7 @@ module jsn_pacer_port
         if (leaf < GroupSize && group * GroupSize + leaf < NumPaths) begin
           level[leaf].valid = eligible[group*GroupSize+leaf];
           level[leaf].path = PathIdxW'(group * GroupSize + leaf);
+          level[leaf].stream = head_stream_i[group*GroupSize+leaf];
           level[leaf].finish = head_key_i[group*GroupSize+leaf] +
               wire_cycles(head_frame_i[group*GroupSize+leaf]);
           level[leaf].frame = head_frame_i[group*GroupSize+leaf];
@@ -166,9 +168,11 @@ module jsn_pacer_port
     winner = level[0];
   end
 
-  // The list head cannot change under a winner, because only this port pops
-  // the paths bound to it. The check covers a PORT write in between.
+  // Only this port pops the paths bound to it, but a stream pushed in front
+  // of the head replaces it, and the winner then waits for the next turn.
+  // The port check covers a PORT write in between.
   assign winner_ok = winner.valid && head_valid_i[winner.path]
+                  && (head_stream_i[winner.path] == winner.stream)
                   && (path_port_i[winner.path] == stage1_port);
 
   // The earliest frame waits for room rather than let a smaller one pass. A
@@ -188,7 +192,7 @@ module jsn_pacer_port
   assign pick_valid_o = take;
   assign pick_port_o = stage1_port;
   assign pick_path_o = PathW'(winner.path);
-  assign pick_stream_o = head_stream_i[winner.path];
+  assign pick_stream_o = winner.stream;
   assign pick_frame_o = winner.frame;
   assign pick_deadline_o = now_i + DeadlineW'(slack) + DeadlineW'(SlotTolerance);
 

@@ -11,7 +11,7 @@ module jsn_pacer_ready
     input logic clk,
     input logic rst_n,
 
-    // Append, always taken
+    // Push, always taken
     input logic               push_valid_i,
     input logic [StreamW-1:0] push_stream_i,
     input logic [  PathW-1:0] push_path_i,
@@ -37,6 +37,7 @@ module jsn_pacer_ready
   localparam int unsigned NumPaths = Cfg.num_paths;
   localparam int unsigned IndexW = (NumStreams > 1) ? $clog2(NumStreams) : 1;
   localparam int unsigned PathIdxW = (NumPaths > 1) ? $clog2(NumPaths) : 1;
+  localparam int unsigned WireShift = 5;  // 32 bytes per cycle on the port
 
   typedef struct packed {
     logic [StreamW-1:0] next;
@@ -46,23 +47,25 @@ module jsn_pacer_ready
 
   localparam int unsigned NodeW = $bits(node_t);
 
-  logic  [NumPaths-1:0] valid;
-  logic  [NumPaths-1:0] loading;
-  logic  [ StreamW-1:0] head         [NumPaths];
-  logic  [ StreamW-1:0] tail         [NumPaths];
-  logic  [    KeyW-1:0] head_key     [NumPaths];
-  logic  [  FrameW-1:0] head_frame   [NumPaths];
+  logic        [NumPaths-1:0] valid;
+  logic        [NumPaths-1:0] loading;
+  logic        [ StreamW-1:0] head           [NumPaths];
+  logic        [ StreamW-1:0] tail           [NumPaths];
+  logic        [    KeyW-1:0] head_key       [NumPaths];
+  logic        [  FrameW-1:0] head_frame     [NumPaths];
 
-  logic                 pop_single;
-  logic                 pop_read;
-  logic                 push_link;
-  logic                 push_first;
-  logic                 load_valid;
-  logic  [PathIdxW-1:0] load_path;
-  logic  [PathIdxW-1:0] push_path;
-  logic  [PathIdxW-1:0] pop_path;
-  node_t                node_rd_data;
-  node_t                node_wr_data;
+  logic                       pop_single;
+  logic                       pop_read;
+  logic                       push_link;
+  logic                       push_first;
+  logic                       push_front;
+  logic signed [    KeyW-1:0] front_distance;
+  logic                       load_valid;
+  logic        [PathIdxW-1:0] load_path;
+  logic        [PathIdxW-1:0] push_path;
+  logic        [PathIdxW-1:0] pop_path;
+  node_t                      node_rd_data;
+  node_t                      node_wr_data;
 
   // ========================================================================
   // Pop and push decisions
@@ -76,11 +79,28 @@ module jsn_pacer_ready
 
   // A push onto a list emptied by the pop in the same cycle starts it again
   assign push_first = push_valid_i && (!valid[push_path] || (pop_single && pop_path == push_path));
-  assign push_link = push_valid_i && !push_first;
 
-  assign node_wr_data.next = push_stream_i;
-  assign node_wr_data.key = push_key_i;
-  assign node_wr_data.frame = push_frame_i;
+  // A stream whose frame must finish before the head's goes in front of
+  // it, in the port's order of release key plus wire cycles. Lists keep
+  // release order behind the head, because a search of the links is not
+  // possible in one cycle. A head that is loading or popped is left alone.
+  assign front_distance = (push_key_i + KeyW'(push_frame_i >> WireShift))
+                        - (head_key[push_path] + KeyW'(head_frame[push_path] >> WireShift));
+  assign push_front = push_valid_i && !push_first && !loading[push_path]
+                   && !(pop_valid_i && pop_path == push_path) && (front_distance < 0);
+  assign push_link = push_valid_i && !push_first && !push_front;
+
+  always_comb begin
+    if (push_front) begin
+      node_wr_data.next  = head[push_path];
+      node_wr_data.key   = head_key[push_path];
+      node_wr_data.frame = head_frame[push_path];
+    end else begin
+      node_wr_data.next  = push_stream_i;
+      node_wr_data.key   = push_key_i;
+      node_wr_data.frame = push_frame_i;
+    end
+  end
 
   // ========================================================================
   // Successor links
@@ -93,8 +113,8 @@ module jsn_pacer_ready
       .DEPTH(NumStreams)
   ) u_node (
       .clk    (clk),
-      .wr_en  (push_link),
-      .wr_addr(IndexW'(tail[push_path])),
+      .wr_en  (push_link || push_front),
+      .wr_addr(push_front ? IndexW'(push_stream_i) : IndexW'(tail[push_path])),
       .wr_mask({NodeW{1'b1}}),
       .wr_data(node_wr_data),
       .rd_en  (pop_read),
@@ -132,13 +152,13 @@ module jsn_pacer_ready
       if (pop_single) valid[pop_path] <= 1'b0;
       if (pop_read) loading[pop_path] <= 1'b1;
 
-      if (push_first) begin
+      if (push_first || push_front) begin
         valid[push_path]      <= 1'b1;
         head[push_path]       <= push_stream_i;
         head_key[push_path]   <= push_key_i;
         head_frame[push_path] <= push_frame_i;
       end
-      if (push_valid_i) tail[push_path] <= push_stream_i;
+      if (push_first || push_link) tail[push_path] <= push_stream_i;
     end
   end
 
