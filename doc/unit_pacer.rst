@@ -216,8 +216,13 @@ wheel shows no other stream of the same port within one frame time, if such
 a place exists within one gap of the stream.
 
 The search works in buckets. The frame time f is the stream's maximum frame
-divided by 512 bytes (16 cycles at 32 bytes per cycle), rounded to the
-nearest bucket and at least 1. A bucket x fits when buckets x - f + 1 to
+plus one eighth of it, divided by 512 bytes (16 cycles at 32 bytes per
+cycle), plus one bucket, rounded to the nearest bucket. The eighth covers the
+read engine's rate rule, which lets two busy ports read only 0.9 words per
+cycle together, and the bucket covers the turn between two frames on a port.
+An 8,266-byte frame has f = 19 buckets (304 cycles). Two ports that send
+such frames back to back read 0.45 words per cycle each, about 290 cycles
+per frame with the turn. A bucket x fits when buckets x - f + 1 to
 x + f - 1 hold no stream of the port. Candidates start at the current bucket
 plus f, so every stream that could lie within a frame time of a candidate is
 still on the wheel, and end at one gap (maximum frame times reciprocal) or at
@@ -737,6 +742,28 @@ Ready keys and deadlines                   Correct while all heads of a port lie
                                            2^23 cycles of each other and of the pick
 Path number of a stream                    Below ``Cfg.num_paths``; higher bits are ignored
 ========================================== =============================================
+
+The per-stream state kept in flops is listed in the table below for the
+full-size configuration (128 streams). No array exceeds 4,096 bits, the size
+above which a RAM maps to SRAM macros, so each stays in flops. Most of them
+are also read for two or more streams in one cycle (the count for a note and
+a response, the state for a release, a pick and a response), which a
+one-read RAM could not serve. The pacing table, the wheel's heads and
+entries, the ready-list links, the rates and the split accumulators are in
+``jsn_ram_1r1w``.
+
+=============================== ==================== ===========
+Array                           Module               Bits
+=============================== ==================== ===========
+Sendable counts                 ``jsn_pacer_count``  2,176
+Group paths (two slots)         ``jsn_pacer_parity`` 1,280
+``SEGMENT``                     ``jsn_pacer_mode``   1,024
+Owed parity counts (two slots)  ``jsn_pacer_parity`` 768
+Path A and path B               ``jsn_pacer_mode``   640 each
+States                          ``jsn_pacer_state``  384
+Ages                            ``jsn_pacer_state``  256
+One-bit flags (14 vectors)      Several              128 each
+=============================== ==================== ===========
 
 10 Assertions
 =============

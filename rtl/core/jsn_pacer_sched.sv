@@ -26,11 +26,11 @@ module jsn_pacer_sched
     input  logic               event_requeue_i,
 
     // Parity length corrections
-    input  logic                      credit_valid_i,
-    output logic                      credit_ready_o,
-    input  logic [       StreamW-1:0] credit_stream_i,
-    input  logic                      credit_slot_i,
-    input  logic [      CorrectW-1:0] credit_bytes_i,
+    input  logic                credit_valid_i,
+    output logic                credit_ready_o,
+    input  logic [ StreamW-1:0] credit_stream_i,
+    input  logic                credit_slot_i,
+    input  logic [CorrectW-1:0] credit_bytes_i,
 
     // Schedule starts
     input  logic       start_valid_i,
@@ -231,7 +231,7 @@ module jsn_pacer_sched
   // that follow because every frame is longer than MinAdvance.
   always_comb begin
     logic [CorrectW:0] sum;
-    logic [  FrameW-1:0] room;
+    logic [FrameW-1:0] room;
     room = (stage1.frame > FrameW'(MinAdvance)) ? stage1.frame - FrameW'(MinAdvance) : '0;
     consume = (table_correct < CorrectW'(room)) ? table_correct : CorrectW'(room);
     sum = {1'b0, table_correct} + {1'b0, stage1.value[CorrectW-1:0]};
@@ -244,7 +244,7 @@ module jsn_pacer_sched
         stage1_correct = table_correct - consume;
       end
       OpCredit: stage1_correct = sum[CorrectW] ? '1 : sum[CorrectW-1:0];
-      default: ;
+      default:  ;
     endcase
   end
 
@@ -365,8 +365,10 @@ module jsn_pacer_sched
   // Placement request for a late start
   // ========================================================================
 
-  // Frame time in buckets, rounded to nearest: 32 bytes per cycle and 16
-  // cycles per bucket
+  // Frame time in buckets of 16 cycles, rounded to nearest. A port sends 32
+  // bytes per cycle, but the read engine's rate rule lets two busy ports
+  // read only 0.9 words per cycle together, so a frame is counted at 9/8 of
+  // its wire time plus one bucket for the turn between frames.
   assign place_req_valid_o = stage3.valid && (stage3.op == OpStart) && !keep;
 
   always_comb begin
@@ -374,8 +376,8 @@ module jsn_pacer_sched
     gap_buckets = stage3_product >> (FracW + BucketShift);
     place_req_o.stream = stage3.stream;
     place_req_o.port = stage3.port;
-    place_req_o.frame_buckets   = (stage3.frame < FrameW'(768)) ? FrameBucketW'(1)
-                                : FrameBucketW'((stage3.frame + FrameW'(256)) >> 9);
+    place_req_o.frame_buckets   = FrameBucketW'(((FrameW + 1)'(stage3.frame)
+                                  + (FrameW + 1)'(stage3.frame >> 3) + (FrameW + 1)'(768)) >> 9);
     place_req_o.gap_buckets     = (gap_buckets > ProductW'({SpanW{1'b1}})) ? {SpanW{1'b1}}
                                 : SpanW'(gap_buckets);
   end
