@@ -241,20 +241,15 @@ The rule is in the table below, where ``P`` is the payload in 64-byte words.
 ================== =====================================================================
 Buffer             Descriptor presented when
 ================== =====================================================================
-Data buffer        Every burst has returned, or ``P`` exceeds 32 and words 0 to 31 of
+Data buffer        Every burst of the frame has returned, or the frame is aborted
+Retransmit area    Every burst has returned, or ``P`` exceeds 32 and words 0 to 31 of
                    the payload have landed (or been read), or the frame is aborted
-Retransmit area    Same rule as the data buffer
 ================== =====================================================================
 
-Both buffers start a frame on a lead of 32 words (2 KB). An 8 KB payload
-fills the data buffer, so a data frame that waited for its whole payload
-would complete only after the frame ahead had left the buffer and its own
-last bursts had come back. The port would then idle for about 80 cycles
-between two 8 KB frames, and 32 streams of 8 KB frames at 10 Gb/s per port
-would miss the 260-cycle pacing bound. A data frame at the head of the buffer has room
-for every later burst, which is issued at the pace of the rate rule, so the
-bounds below hold for it as for a retransmission. A retransmission can be
-longer than the 4 KB area. The framer takes the descriptor in the cycle
+A data frame of up to 8 KB fits the data buffer whole, so it never waits
+for DRAM once started, whatever retransmissions take from the read
+channel. A retransmission can be longer than the 4 KB area, and starts on
+a lead of 32 words (2 KB). The framer takes the descriptor in the cycle
 after the start and a 64-byte word every two cycles from the cycle after
 that, so word ``i`` is needed ``2i + 1`` cycles after the descriptor
 (``t0``). The arithmetic below assumes the conditions of the specification
@@ -616,11 +611,7 @@ payload beat.
   idle and 109 cycles in ``gap_free_90``. The interface
   specification (section 7.7) asks for the first beat within 64 cycles plus
   the read latency of the report, which the start rule can exceed.
-* A data frame that has started can wait for DRAM when the read channel
-  gives it less than the rates of section 7.1, for example when retransmit
-  bursts of the other port, which do not wait for the rate rule, fill the
-  channel.
-* The start rule of both buffers rests on the rates of section 7.1
+* The start rule of the retransmit area rests on the rates of section 7.1
   and on bursts returning in issue order. Read data may return in any
   order between IDs, and retransmit bursts of the other port do not wait
   for the rate rule. When both ports start an 8 KB retransmission together

@@ -56,11 +56,7 @@ module jsn_dram_rd
   localparam int unsigned DataFrames = 8;
   localparam int unsigned RetxFrames = 4;
   localparam int unsigned FrameW = 3;
-  // A frame longer than the lead starts once its first StartLead words have
-  // landed. A data frame that waited for its whole payload would start only
-  // after the frame ahead had left the buffer and its own last bursts had
-  // returned, which idles the port about 80 cycles between 8 KB frames.
-  localparam int unsigned StartLead = 32;
+  localparam int unsigned RetxLead = 32;
   localparam int unsigned Ids = Cfg.num_read_ids;
   localparam int unsigned IdSlots = 1 << AxiIdW;
   localparam int unsigned IndexW = $clog2(MaxPayload / BeatBytes + 1);
@@ -172,7 +168,7 @@ module jsn_dram_rd
         .Depth        (Cfg.egress_buf_beats),
         .Frames       (DataFrames),
         .FrameW       (FrameW),
-        .Lead         (StartLead),
+        .Lead         (0),
         .Port         (PortW'(port)),
         .frame_req_t  (frame_req_t),
         .frame_desc_t (frame_desc_t),
@@ -220,7 +216,7 @@ module jsn_dram_rd
         .Depth        (Cfg.retx_area_beats),
         .Frames       (RetxFrames),
         .FrameW       (FrameW),
-        .Lead         (StartLead),
+        .Lead         (RetxLead),
         .Port         (PortW'(port)),
         .frame_req_t  (frame_req_t),
         .frame_desc_t (frame_desc_t),
