@@ -216,13 +216,13 @@ wheel shows no other stream of the same port within one frame time, if such
 a place exists within one gap of the stream.
 
 The search works in buckets. The frame time f is the stream's maximum frame
-plus one eighth of it, divided by 512 bytes (16 cycles at 32 bytes per
-cycle), plus one bucket, rounded to the nearest bucket. The eighth covers the
-read engine's rate rule, which lets two busy ports read only 0.9 words per
-cycle together, and the bucket covers the turn between two frames on a port.
-An 8,266-byte frame has f = 19 buckets (304 cycles). Two ports that send
-such frames back to back read 0.45 words per cycle each, about 290 cycles
-per frame with the turn. A bucket x fits when buckets x - f + 1 to
+plus one quarter of it and 1,536 bytes, divided by 512 bytes (16 cycles at
+32 bytes per cycle) and rounded down, so f = 23 buckets (368 cycles) for an
+8,266-byte frame. It covers the time a port spends per frame when frames
+follow back to back, and not only the wire time. The read engine presents a
+data frame only once its whole payload has returned, and the next 8 KB
+payload fits the data buffer only as the frame ahead leaves it, so two 8 KB
+frames start about 340 cycles apart. A bucket x fits when buckets x - f + 1 to
 x + f - 1 hold no stream of the port. Candidates start at the current bucket
 plus f, so every stream that could lie within a frame time of a candidate is
 still on the wheel, and end at one gap (maximum frame times reciprocal) or at
@@ -246,6 +246,14 @@ its head, its tail, and the head's release key and maximum frame in flops.
 The links are in a node RAM of one entry per stream that holds the next
 stream and that stream's key and maximum frame, so taking the head loads the
 new head with one read. The head is not offered in the cycle of that read.
+
+A released stream whose finish key (section 4.2) is earlier than the head's
+is pushed in front of the head instead, and its node takes the old head's
+stream, key and maximum frame. This is not done while the head is loading or
+is taken in the same cycle. Behind the head the list keeps release order,
+because finding a place further down would need a walk of the links. A port
+whose pick pipeline holds the old head sees the new head in its second stage
+and picks nothing in that turn.
 
 The kind, slot and path of a released stream's next frame are decided at its
 release (sections 4.5 and 4.6), and the stream joins the ready list of that
@@ -274,9 +282,9 @@ pipeline stages:
 The finish key is the latest end of the frame that the 260-cycle bound
 allows, less 260. Frames are never interrupted, and an order on the ideal
 time alone lets a long frame go ahead of shorter frames due a few cycles
-later, which can then start beyond the bound. The order applies only to the
-heads of the ready lists, because each list keeps release order (section
-4.1).
+later, which can then start beyond the bound. The order applies to the
+heads of the ready lists, and within a list only between a new stream and
+the head (section 4.1).
 
 Keys compare as signed differences modulo 2^24, and ties go to the lower
 path number. An earliest frame that does not fit waits, and no smaller frame
@@ -370,7 +378,7 @@ retransmit area. The order between a retransmission and the next data frame
 is decided in the framer from the data frame's deadline.
 
 A port also waits with its next pick until the frames counted and the rest
-of the frame on its wire hold it for at most ``PickAhead`` cycles (128, in
+of the frame on its wire hold it for at most ``PickAhead`` cycles (192, in
 ``jsn_pacer_pkg``). Each frame counts its bytes divided by 32, and the frame
 on the wire counts from its departure to its end, taken as its length
 divided by 32 rounded up. The end is kept as a cycle count and compared with
@@ -378,9 +386,10 @@ divided by 32 rounded up. The end is kept as a cycle count and compared with
 pick sees the streams released in the meantime. A port that picked its
 next frame when the frame ahead started saw only the streams released by
 then, and a shorter frame due a few cycles after a long one waited behind
-it. The 128 cycles cover the time from a pick to the first beat of an 8 KB
-frame in the read engine, which starts a frame on its first 32 words
-(``unit_dram_rd.rst`` section 7.1).
+it. The 192 cycles cover the time from a pick to a 2 KB frame ready to
+start in the read engine, which presents a data frame once its whole
+payload has returned (``unit_dram_rd.rst`` section 7.1). A longer frame
+waits for buffer space as the frame ahead leaves in any case.
 
 4.5 Parity frames
 -----------------
@@ -736,8 +745,10 @@ Frames between pick and descriptor         One per stream, so one frame per stre
                                            pick-to-descriptor latency (about 45 cycles)
 Data frames fetched ahead                  8,192 bytes and 7 frames per port, or one
                                            frame of any size
-Ready order within a path                  Release order. A stream released late joins
-                                           the end of its path's list.
+Ready order within a path                  Release order behind the head. A stream
+                                           released late goes in front of the head
+                                           when its finish key is earlier, and
+                                           otherwise joins the end of the list.
 Ready keys and deadlines                   Correct while all heads of a port lie within
                                            2^23 cycles of each other and of the pick
 Path number of a stream                    Below ``Cfg.num_paths``; higher bits are ignored

@@ -55,9 +55,9 @@ package jsn_pacer_pkg;
 
   // A port picks its next frame only once the rest of the frame on its wire
   // and the frames it has fetched ahead last at most PickAhead cycles, so
-  // that the pick sees the streams released in the meantime. The read
-  // engine needs about 120 cycles from a pick to the start of an 8 KB frame.
-  localparam int unsigned PickAhead = 128;
+  // that the pick sees the streams released in the meantime. It covers the
+  // read engine's time from a pick to a 2 KB frame ready to start.
+  localparam int unsigned PickAhead = 192;
 
   // Cycles from a departure charge until it shows in the path tokens. The
   // path rate unit takes five, and the rest is margin.

@@ -366,9 +366,11 @@ module jsn_pacer_sched
   // ========================================================================
 
   // Frame time in buckets of 16 cycles, rounded to nearest. A port sends 32
-  // bytes per cycle, but the read engine's rate rule lets two busy ports
-  // read only 0.9 words per cycle together, so a frame is counted at 9/8 of
-  // its wire time plus one bucket for the turn between frames.
+  // bytes per cycle, but the read engine presents a data frame only once its
+  // whole payload has returned, and the next 8 KB payload fits the buffer
+  // only as the frame ahead leaves. Back to back, 8 KB frames then start
+  // about 340 cycles apart, so a frame is counted at 5/4 of its wire time
+  // plus 2.5 buckets.
   assign place_req_valid_o = stage3.valid && (stage3.op == OpStart) && !keep;
 
   always_comb begin
@@ -377,7 +379,7 @@ module jsn_pacer_sched
     place_req_o.stream = stage3.stream;
     place_req_o.port = stage3.port;
     place_req_o.frame_buckets   = FrameBucketW'(((FrameW + 1)'(stage3.frame)
-                                  + (FrameW + 1)'(stage3.frame >> 3) + (FrameW + 1)'(768)) >> 9);
+                                  + (FrameW + 1)'(stage3.frame >> 2) + (FrameW + 1)'(1536)) >> 9);
     place_req_o.gap_buckets     = (gap_buckets > ProductW'({SpanW{1'b1}})) ? {SpanW{1'b1}}
                                 : SpanW'(gap_buckets);
   end
