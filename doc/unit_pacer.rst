@@ -216,13 +216,13 @@ wheel shows no other stream of the same port within one frame time, if such
 a place exists within one gap of the stream.
 
 The search works in buckets. The frame time f is the stream's maximum frame
-plus one quarter of it and 1,536 bytes, divided by 512 bytes (16 cycles at
-32 bytes per cycle) and rounded down, so f = 23 buckets (368 cycles) for an
-8,266-byte frame. It covers the time a port spends per frame when frames
-follow back to back, and not only the wire time. The read engine presents a
-data frame only once its whole payload has returned, and the next 8 KB
-payload fits the data buffer only as the frame ahead leaves it, so two 8 KB
-frames start about 340 cycles apart. A bucket x fits when buckets x - f + 1 to
+divided by 512 bytes (16 cycles at 32 bytes per cycle), rounded to the
+nearest bucket and at least 1, plus 7 buckets when the maximum frame exceeds
+4,194 bytes (half the data buffer plus the largest headers). The read engine
+presents a data frame only once its whole payload has returned, and such a
+payload can be read in full only as the frame ahead leaves the buffer, so
+two such frames start about 340 cycles apart on a port instead of 259. An
+8,266-byte frame has f = 23 buckets (368 cycles). A bucket x fits when buckets x - f + 1 to
 x + f - 1 hold no stream of the port. Candidates start at the current bucket
 plus f, so every stream that could lie within a frame time of a candidate is
 still on the wheel, and end at one gap (maximum frame times reciprocal) or at
@@ -1148,8 +1148,9 @@ No. Issue
     unit. The top-level measurement is owned by the top-level tests.
 3   A stream has one frame between pick and descriptor, which limits one stream to one frame
     per pick-to-descriptor latency.
-4   Ready lists keep release order. A stream released late, for example right after a
-    descriptor, can wait behind streams of its path with later ideal times.
+4   Ready lists keep release order behind their head. A stream released late, for example
+    right after a descriptor, goes in front of the head when its finish key is earlier, but
+    otherwise waits behind every stream of its path released before it.
 5   Up to 7 data frames are fetched ahead per port, one fewer than the read engine holds. Frames
     below 1,024 bytes are limited by this count rather than by bytes.
 6   The count of a frame at its pick uses the maximum frame of the ready list. A mode commit
@@ -1168,8 +1169,9 @@ No. Issue
     RAM with only the token counts in flops would be smaller. The parity state adds about
     2,600 flops at full size (owed counts, waits and group paths per stream and slot) and
     the modes about 800 (path B and the two-path bit).
-12  ``jsn_pacer.sv`` has about 1,090 lines, past the split guideline of about 600 lines of
-    logic. The sendable counts and the stream states are the candidates for a submodule.
+12  ``jsn_pacer.sv`` has 1,043 lines after the mode table, the sendable counts and the
+    stream states moved to their own modules. Most of the rest are the port lists of its
+    submodules. The grant FIFOs and the release decisions could move out as well.
 13  The saturation of the split accumulator is never reached in operation (section 4.6) and
     no test forces it. It is covered only by the range assertion.
 14  A parity ``GrantEmpty``, a parity frame longer than P and a ``RATE`` write between a

@@ -798,7 +798,8 @@ module tb_pacer;
         t0 = ideal_cycles(sched_ideal);
         frame_cycles = (max_frame(s) + PortBytes - 1) / PortBytes;
         gap = longint'((longint'(max_frame(s)) * ref_recip[s]) >> 24);
-        buckets = (max_frame(s) + max_frame(s) / 4 + 1536) / 512;
+        buckets = (max_frame(s) < 768) ? 1 : (max_frame(s) + 256) / 512;
+        if (max_frame(s) > BufBytes / 2 + 98) buckets += 7;
         if (ref_ideal_valid[s] && ideal_cycles(ref_ideal[s]) > t + 8) begin
           error($sformatf(
                 "stream %0d restarted %0d cycles before its ideal time",

@@ -68,6 +68,8 @@ module jsn_pacer_sched
   localparam int unsigned TableW = IdealW + RecipW + CorrectW;
   localparam int unsigned RecipLsb = CorrectW;
   localparam int unsigned IdealLsb = RecipW + CorrectW;
+  localparam int unsigned RefillFrame = Cfg.egress_buf_beats * BeatBytes / 2 + 98;
+  localparam int unsigned RefillBuckets = 7;
 
   localparam logic [TableW-1:0] MaskIdeal = {{IdealW{1'b1}}, {RecipW{1'b0}}, {CorrectW{1'b0}}};
   localparam logic [TableW-1:0] MaskRecip = {{IdealW{1'b0}}, {RecipW{1'b1}}, {CorrectW{1'b0}}};
@@ -365,21 +367,22 @@ module jsn_pacer_sched
   // Placement request for a late start
   // ========================================================================
 
-  // Frame time in buckets of 16 cycles, rounded to nearest. A port sends 32
-  // bytes per cycle, but the read engine presents a data frame only once its
-  // whole payload has returned, and the next 8 KB payload fits the buffer
-  // only as the frame ahead leaves. Back to back, 8 KB frames then start
-  // about 340 cycles apart, so a frame is counted at 5/4 of its wire time
-  // plus 2.5 buckets.
+  // Frame time in buckets of 16 cycles, rounded to nearest at 32 bytes per
+  // cycle. The read engine presents a data frame only once its whole payload
+  // has returned, and a payload above half the data buffer can be read in
+  // full only as the frame ahead leaves. Back to back, such frames start
+  // about 80 cycles after the frame ahead ends, and RefillBuckets covers it.
   assign place_req_valid_o = stage3.valid && (stage3.op == OpStart) && !keep;
 
   always_comb begin
-    logic [ProductW-1:0] gap_buckets;
+    logic [    ProductW-1:0] gap_buckets;
+    logic [FrameBucketW-1:0] refill;
     gap_buckets = stage3_product >> (FracW + BucketShift);
     place_req_o.stream = stage3.stream;
     place_req_o.port = stage3.port;
-    place_req_o.frame_buckets   = FrameBucketW'(((FrameW + 1)'(stage3.frame)
-                                  + (FrameW + 1)'(stage3.frame >> 2) + (FrameW + 1)'(1536)) >> 9);
+    refill = (stage3.frame > FrameW'(RefillFrame)) ? FrameBucketW'(RefillBuckets) : '0;
+    place_req_o.frame_buckets   = (stage3.frame < FrameW'(768)) ? FrameBucketW'(1)
+                                : FrameBucketW'((stage3.frame + FrameW'(256)) >> 9) + refill;
     place_req_o.gap_buckets     = (gap_buckets > ProductW'({SpanW{1'b1}})) ? {SpanW{1'b1}}
                                 : SpanW'(gap_buckets);
   end
