@@ -276,14 +276,20 @@ module jsn_pacer_fetch
     end
   end
 
-  always_comb begin
-    for (int unsigned port = 0; port < NumPorts; port++) begin
-      logic [AheadW-1:0] ahead;
-      ahead = AheadW'(bytes[port] >> WireShift);
-      if (wire_busy[port] && wire_left[port] > 0) begin
-        ahead = ahead + AheadW'(wire_left[port][FrameW-WireShift:0]);
+  // The pick checks the value of the previous cycle, which keeps the cycle
+  // counter off the pick path. A stale value moves a pick by one cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_due_o <= '1;
+    end else begin
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        logic [AheadW-1:0] ahead;
+        ahead = AheadW'(bytes[port] >> WireShift);
+        if (wire_busy[port] && wire_left[port] > 0) begin
+          ahead = ahead + AheadW'(wire_left[port][FrameW-WireShift:0]);
+        end
+        fetch_due_o[port] <= (ahead <= AheadW'(PickAhead));
       end
-      fetch_due_o[port] = (ahead <= AheadW'(PickAhead));
     end
   end
 
