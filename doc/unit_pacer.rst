@@ -1027,14 +1027,14 @@ Test               Config  Stimulus                                         Resu
                                                                             rate error below 0.000001 %
 ``eight_streams``  Small   Four streams per port at equal rates, 4 KB,      Offsets -219 to 0, none beyond 260,
                            IPv6 with 802.1Q on port 0, IPv4 on port 1       worst rate error 0.00032 %
-``drift``          Small   Four streams per port at 0.31 to 0.19 of the     57 of 104,119 departures beyond 260 (up to
-                           port, payloads of 8 KB down to 3 KB              330), worst rate error 0.0032 %. Known issue.
+``drift``          Small   Four streams per port at 0.31 to 0.19 of the     28 of 104,120 departures beyond 260 (up to
+                           port, payloads of 8 KB down to 3 KB              304), worst rate error 0.0037 %. Known issue.
 ``many_streams``   Full    64 streams, 32 per port on 8 paths, 2 KB,        Offsets -219 to 0, none beyond 260 over
                            equal rates, 1,500 packets per stream            96,040 departures, rate error 0.00064 %
                                                                             (not judged), 3 frames fetched ahead at most
-``many_mixed``     Full    As ``many_streams`` at 73 % load, rates          Offsets -219 to 44, none beyond 260,
+``many_mixed``     Full    As ``many_streams`` at 73 % load, rates          Offsets -219 to 48, none beyond 260,
                            spread by up to a fifth                          rate error 0.0039 % (not judged)
-``many_reads``     Full    As ``many_streams`` at 61 % load (10 Gb/s per    Offsets -184 to 125, none beyond 260 over
+``many_reads``     Full    As ``many_streams`` at 61 % load (10 Gb/s per    Offsets -183 to 122, none beyond 260 over
                            port) with the shared read channel               96,005 departures
 ``rate_change``    Small   ``RATE`` 4 to 9 written 100 cycles into a        New rate from the next departure, 9.0075
                            frame on the wire, a change inside the           bytes per cycle over the next 1,200. ``RATE``
@@ -1043,7 +1043,7 @@ Test               Config  Stimulus                                         Resu
 ``restart``        Small   Idle longer than a gap, idle shorter than a      7 placements, 2 kept schedules, 1 empty
                            gap, the only packet dropped while its grant     grant, 0 close placements. The stream with
                            is in flight, a stream with a gap of four        a gap of 16,572 cycles made 32 departures.
-                           wheel turns                                      Offsets -218 to 124, none beyond 260.
+                           wheel turns                                      Offsets -219 to 124, none beyond 260.
 ``idle_wake``      Small   One stream at 8 bytes per cycle, stopped three   Gate closed in every cycle of the three idle
                            times and idle for 100,000, 107,919 and          periods. 4 placed starts, offsets -217 to 0,
                            115,838 cycles, then restarted                   none beyond 260 over 400 departures.
@@ -1055,20 +1055,20 @@ Test               Config  Stimulus                                         Resu
 ``reset``          Small   Reset in traffic with grants and descriptors     11.512 bytes per cycle after reset for a
                            in flight, ``RATE`` written in the first         write of 11.5 in the first cycle. None
                            cycle after reset                                beyond 260.
-``short_frames``   Small   Four streams per port, payloads of 1,408 bytes   Offsets -218 to 0, none beyond 260 over
+``short_frames``   Small   Four streams per port, payloads of 1,408 bytes   Offsets -219 to 0, none beyond 260 over
                            on port 0 and 256 bytes on port 1, 3,000         62,229 departures. Port 1 held up to 7 frames
                            packets per stream                               (2,310 bytes), port 0 up to 2 (2,964 bytes).
 ``retx_departure`` Small   Four streams per port at 70 % load, 2 KB, with   3,233 retransmissions and probes, offsets
                            retransmissions and probes between data frames   -219 to 0, budget equal to the model in
                                                                             every cycle and empty after draining
-``mode_race``      Small   Two paths of 10 bytes per cycle and depth        264 requests answered ``GrantStale``, none
+``mode_race``      Small   Two paths of 10 bytes per cycle and depth        270 requests answered ``GrantStale``, none
                            20,000 on port 0, four streams asking 6 each,    granted off its picked path. Path 0 stayed
-                           two of them moved between the paths at a         670 bytes under the bound at grants and 432
-                           quarter of their grant requests                  at departures, path 1 11,838 and 11,776.
-``parity_groups``  Small   Four streams, k and r of 4 and 2, 8 and 1, 3     4,132 parity frames in 2,624 groups, 325 data
-                           and 4, 1 and 1, payloads of 64 bytes to the      frames held for a parity done, 2,624
-                           2 KB segment, 35 % of a port each                corrections of 2,566,787 bytes in all. Offsets
-                                                                            -245 to 89, none beyond 260 over 11,032
+                           two of them moved between the paths at a         450 bytes under the bound at grants and 380
+                           quarter of their grant requests                  at departures, path 1 380 and 382.
+``parity_groups``  Small   Four streams, k and r of 4 and 2, 8 and 1, 3     4,099 parity frames in 2,595 groups, 310 data
+                           and 4, 1 and 1, payloads of 64 bytes to the      frames held for a parity done, 2,593
+                           2 KB segment, 35 % of a port each                corrections of 2,593,510 bytes in all. Offsets
+                                                                            -245 to 91, none beyond 260 over 10,911
                                                                             departures, no bucket exceeded, budget,
                                                                             reservations and groups empty after draining
 ``zero_rate``      Small   Streams 0 (k 8, r 2, 8 bytes per cycle) and 2    In each of three rounds every group finished
@@ -1098,20 +1098,20 @@ Test               Gate open
 ================== ==========
 ``one_stream``     12.9 %
 ``eight_streams``  36.7 %
-``drift``          45.3 %
+``drift``          50.8 %
 ``many_streams``   56.1 %
-``many_mixed``     48.8 %
-``many_reads``     66.9 %
+``many_mixed``     49.0 %
+``many_reads``     71.3 %
 ``rate_change``    13.4 %
-``restart``        29.4 %
+``restart``        29.3 %
 ``idle_wake``      4.5 %
-``bucket``         11.6 %
-``reset``          15.0 %
+``bucket``         13.2 %
+``reset``          15.6 %
 ``short_frames``   85.9 %
 ``retx_departure`` 44.5 %
-``mode_race``      19.0 %
-``parity_groups``  52.8 %
-``parity_wait``    38.6 %
+``mode_race``      21.8 %
+``parity_groups``  52.9 %
+``parity_wait``    38.8 %
 ``two_path``       21.1 %
 ================== ==========
 
@@ -1119,11 +1119,7 @@ Test               Gate open
 stream to keep the test within a minute, and ``short_frames`` 3,000. Their
 mean rates are printed but not judged, because the target is defined over
 10,000 packets. ``many_long`` (``make test-pacer-long``) runs the 10,000
-packets outside CI and was not run in this revision. With ``+LEAD=275``
-``drift`` has 15 departures beyond 260 (up to 295) and an earliest offset of
--254, which shows the cost of the reset lead of 240. Ordered on the ideal
-time alone (section 4.2), ``drift`` had 176 departures beyond 260 (up to
-353), and 58 with ``+LEAD=275``.
+packets outside CI and was not run in this revision.
 
 13 Known issues
 ===============
@@ -1133,16 +1129,18 @@ The known issues of the unit are listed in the table below.
 === ========================================================================================
 No. Issue
 === ========================================================================================
-1   ``pacer_drift`` fails the 260-cycle bound on 57 of 104,119 departures (up to 330). At
+1   ``pacer_drift`` fails the 260-cycle bound on 28 of 104,120 departures (up to 304). At
     90 % load, streams of different rates drift into clusters of four frames of 3 KB to 8 KB
-    within a frame time. A port picks its next frame when the frame ahead of it starts, up
-    to one frame time before the picked frame starts, and sees only the streams released by
-    then, at their ideal time less the lead. A shorter frame due a few cycles after a long
-    one is often released after the long one was picked and waits behind it. Two streams of
-    one path also keep release order in their ready list (issue 4). Each of the 28 such
-    departures on port 0 follows one of the two. ``make check-pacer-feasibility`` finds none
-    of the 57 in a cluster that no order could serve, so the misses come from the pick and
-    not from the load. The test stays in the suite as a known failure.
+    within a frame time. In the misses examined, the frame with the earliest ideal time is
+    the longest of its cluster and the only one released when its port falls idle. It starts
+    at once, and the shorter frames released after it start behind it. Only an order that
+    holds the long frame back (so a port waits with a frame released) or a lead that lets it
+    start closer to 260 cycles early would serve them, and the pick sees only the streams
+    released a lead before their ideal time. The later pick (section 4.4) and the push in
+    front of a head (section 4.1) took the count down from 57 (up to 330). ``make
+    check-pacer-feasibility`` finds none of the 28 in an interval whose frames need more
+    port time than it has (the closest falls 94 cycles short), so the misses come from the
+    pick and not from the load. The test stays in the suite as a known failure.
 2   The bucket bound with retransmissions on a path limited by its bucket is measured in
     ``make test-pathrate`` against a stand-in pacer and retransmit scheduler, not with this
     unit. The top-level measurement is owned by the top-level tests.
