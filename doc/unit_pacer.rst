@@ -1160,12 +1160,13 @@ No. Issue
 8   The ageing of ideal times over 2^38-cycle boundaries is not tested, because a test would
     need hours of simulated time.
 9   The 64-stream case over 10,000 packets runs only in ``make test-pacer-long``.
-10  ``make synth-unit UNIT=jsn_pacer UNIT_SIZE=small``, run before the pick timing check
-    was registered, gave 115,540 cells, 9,396 flops, no macros and a worst slack of -5.28
-    ns before and -5.31 ns after buffering (800 failing endpoints). Its worst paths run from
-    ``time_i`` through that check and the pick to ``retx_path_tokens_o``, which also depends
-    combinationally on ``path_tokens_i``, so the port delays of 4.0 ns each leave 7.6 ns for
-    an input-to-output path. The unit has not been synthesized since, and not at full size.
+10  ``make synth-unit UNIT=jsn_pacer UNIT_SIZE=small`` gives 113,889 cells, 9,398 flops, no
+    macros and a worst slack of -4.18 ns before and after buffering, with 1,104 failing
+    endpoints. The worst paths run from ``path_tokens_i`` through the bucket cover of the
+    heads to ``retx_path_tokens_o``, an input-to-output path that the port delays of 4.0 ns
+    each leave 7.6 ns for. The other failing endpoints are not broken down in the report.
+    Before the pick timing check was registered, the worst path ran from ``time_i`` through
+    that check to the same output (-5.31 ns). The full size was not synthesized.
 11  The path state (levels, update times, rates and depths of 64 buckets at full size) and
     the per-stream counts are in flops, several thousand flip-flops in all. A path table in
     RAM with only the token counts in flops would be smaller. The parity state adds about
