@@ -33,7 +33,10 @@ The blocks of the scheduler are listed in the table below.
 ================== ==================== ==============================================
 Block              Module               Function
 ================== ==================== ==============================================
-Stream control     ``jsn_pacer``        Configuration, sendable counts, stream states, grants
+Stream control     ``jsn_pacer``        Configuration, releases, grants
+Mode table         ``jsn_pacer_mode``   Committed mode and ``SEGMENT`` per stream
+Sendable counts    ``jsn_pacer_count``  Sendable packets per stream
+Stream states      ``jsn_pacer_state``  Scheduling state, age and next frame per stream
 Reciprocal unit    ``jsn_pacer_recip``  Cycles per byte from ``RATE``, one stream at a time
 Ideal-time update  ``jsn_pacer_sched``  Pacing table, departure updates, start decisions
 Phase search       ``jsn_pacer_place``  Free place on the wheel for a restarting stream
@@ -214,7 +217,12 @@ a place exists within one gap of the stream.
 
 The search works in buckets. The frame time f is the stream's maximum frame
 divided by 512 bytes (16 cycles at 32 bytes per cycle), rounded to the
-nearest bucket and at least 1. A bucket x fits when buckets x - f + 1 to
+nearest bucket and at least 1, plus 7 buckets when the maximum frame exceeds
+4,194 bytes (half the data buffer plus the largest headers). The read engine
+presents a data frame only once its whole payload has returned, and such a
+payload can be read in full only as the frame ahead leaves the buffer, so
+two such frames start about 340 cycles apart on a port instead of 259. An
+8,266-byte frame has f = 23 buckets (368 cycles). A bucket x fits when buckets x - f + 1 to
 x + f - 1 hold no stream of the port. Candidates start at the current bucket
 plus f, so every stream that could lie within a frame time of a candidate is
 still on the wheel, and end at one gap (maximum frame times reciprocal) or at
@@ -238,6 +246,14 @@ its head, its tail, and the head's release key and maximum frame in flops.
 The links are in a node RAM of one entry per stream that holds the next
 stream and that stream's key and maximum frame, so taking the head loads the
 new head with one read. The head is not offered in the cycle of that read.
+
+A released stream whose finish key (section 4.2) is earlier than the head's
+is pushed in front of the head instead, and its node takes the old head's
+stream, key and maximum frame. This is not done while the head is loading or
+is taken in the same cycle. Behind the head the list keeps release order,
+because finding a place further down would need a walk of the links. A port
+whose pick pipeline holds the old head sees the new head in its second stage
+and picks nothing in that turn.
 
 The kind, slot and path of a released stream's next frame are decided at its
 release (sections 4.5 and 4.6), and the stream joins the ready list of that
@@ -266,9 +282,9 @@ pipeline stages:
 The finish key is the latest end of the frame that the 260-cycle bound
 allows, less 260. Frames are never interrupted, and an order on the ideal
 time alone lets a long frame go ahead of shorter frames due a few cycles
-later, which can then start beyond the bound. The order applies only to the
-heads of the ready lists, because each list keeps release order (section
-4.1).
+later, which can then start beyond the bound. The order applies to the
+heads of the ready lists, and within a list only between a new stream and
+the head (section 4.1).
 
 Keys compare as signed differences modulo 2^24, and ties go to the lower
 path number. An earliest frame that does not fit waits, and no smaller frame
@@ -360,6 +376,20 @@ departures of kind ``KindRetx`` or ``KindProbe`` are ignored, because a
 retransmission or a probe starts without a pick and uses the port's
 retransmit area. The order between a retransmission and the next data frame
 is decided in the framer from the data frame's deadline.
+
+A port also waits with its next pick until the frames counted and the rest
+of the frame on its wire hold it for at most ``PickAhead`` cycles (192, in
+``jsn_pacer_pkg``). Each frame counts its bytes divided by 32, and the frame
+on the wire counts from its departure to its end, taken as its length
+divided by 32 rounded up. The end is kept as a cycle count and compared with
+``time_i.cycle``, so no clock edge is needed while the frame leaves. A later
+pick sees the streams released in the meantime. A port that picked its
+next frame when the frame ahead started saw only the streams released by
+then, and a shorter frame due a few cycles after a long one waited behind
+it. The 192 cycles cover the time from a pick to a 2 KB frame ready to
+start in the read engine, which presents a data frame once its whole
+payload has returned (``unit_dram_rd.rst`` section 7.1). A longer frame
+waits for buffer space as the frame ahead leaves in any case.
 
 4.5 Parity frames
 -----------------
@@ -715,12 +745,36 @@ Frames between pick and descriptor         One per stream, so one frame per stre
                                            pick-to-descriptor latency (about 45 cycles)
 Data frames fetched ahead                  8,192 bytes and 7 frames per port, or one
                                            frame of any size
-Ready order within a path                  Release order. A stream released late joins
-                                           the end of its path's list.
+Ready order within a path                  Release order behind the head. A stream
+                                           released late goes in front of the head
+                                           when its finish key is earlier, and
+                                           otherwise joins the end of the list.
 Ready keys and deadlines                   Correct while all heads of a port lie within
                                            2^23 cycles of each other and of the pick
 Path number of a stream                    Below ``Cfg.num_paths``; higher bits are ignored
 ========================================== =============================================
+
+The per-stream state kept in flops is listed in the table below for the
+full-size configuration (128 streams). No array exceeds 4,096 bits, the size
+above which a RAM maps to SRAM macros, so each stays in flops. Most of them
+are also read for two or more streams in one cycle (the count for a note and
+a response, the state for a release, a pick and a response), which a
+one-read RAM could not serve. The pacing table, the wheel's heads and
+entries, the ready-list links, the rates and the split accumulators are in
+``jsn_ram_1r1w``.
+
+=============================== ==================== ===========
+Array                           Module               Bits
+=============================== ==================== ===========
+Sendable counts                 ``jsn_pacer_count``  2,176
+Group paths (two slots)         ``jsn_pacer_parity`` 1,280
+``SEGMENT``                     ``jsn_pacer_mode``   1,024
+Owed parity counts (two slots)  ``jsn_pacer_parity`` 768
+Path A and path B               ``jsn_pacer_mode``   640 each
+States                          ``jsn_pacer_state``  384
+Ages                            ``jsn_pacer_state``  256
+One-bit flags (14 vectors)      Several              128 each
+=============================== ==================== ===========
 
 10 Assertions
 =============
@@ -952,7 +1006,11 @@ A build with the macro ``JSN_TB_TIME_HOOK`` adds the task
 ``preset_wraps`` to ``jsn_pacer`` and the task ``preset_cycle`` to
 ``jsn_timebase``. A top-level test calls them right after reset to start the
 time just before bit 31 of the cycle counter or the 40-bit time wraps, which
-simulation cannot reach by counting. No other build contains them.
+simulation cannot reach by counting. Each task sets an offset that is added
+to the register's output (the cycle counter, the wrap count), so every
+register keeps its one driver. The top-level testbench builds of ``make
+test-top`` define the macro, and the product build, lint, elaboration and
+synthesis do not.
 
 12.2 Tests and results
 ----------------------
@@ -969,14 +1027,14 @@ Test               Config  Stimulus                                         Resu
                                                                             rate error below 0.000001 %
 ``eight_streams``  Small   Four streams per port at equal rates, 4 KB,      Offsets -219 to 0, none beyond 260,
                            IPv6 with 802.1Q on port 0, IPv4 on port 1       worst rate error 0.00032 %
-``drift``          Small   Four streams per port at 0.31 to 0.19 of the     57 of 104,119 departures beyond 260 (up to
-                           port, payloads of 8 KB down to 3 KB              330), worst rate error 0.0032 %. Known issue.
+``drift``          Small   Four streams per port at 0.31 to 0.19 of the     28 of 104,120 departures beyond 260 (up to
+                           port, payloads of 8 KB down to 3 KB              304), worst rate error 0.0037 %. Known issue.
 ``many_streams``   Full    64 streams, 32 per port on 8 paths, 2 KB,        Offsets -219 to 0, none beyond 260 over
                            equal rates, 1,500 packets per stream            96,040 departures, rate error 0.00064 %
                                                                             (not judged), 3 frames fetched ahead at most
-``many_mixed``     Full    As ``many_streams`` at 73 % load, rates          Offsets -219 to 44, none beyond 260,
+``many_mixed``     Full    As ``many_streams`` at 73 % load, rates          Offsets -219 to 48, none beyond 260,
                            spread by up to a fifth                          rate error 0.0039 % (not judged)
-``many_reads``     Full    As ``many_streams`` at 61 % load (10 Gb/s per    Offsets -184 to 125, none beyond 260 over
+``many_reads``     Full    As ``many_streams`` at 61 % load (10 Gb/s per    Offsets -183 to 122, none beyond 260 over
                            port) with the shared read channel               96,005 departures
 ``rate_change``    Small   ``RATE`` 4 to 9 written 100 cycles into a        New rate from the next departure, 9.0075
                            frame on the wire, a change inside the           bytes per cycle over the next 1,200. ``RATE``
@@ -985,7 +1043,7 @@ Test               Config  Stimulus                                         Resu
 ``restart``        Small   Idle longer than a gap, idle shorter than a      7 placements, 2 kept schedules, 1 empty
                            gap, the only packet dropped while its grant     grant, 0 close placements. The stream with
                            is in flight, a stream with a gap of four        a gap of 16,572 cycles made 32 departures.
-                           wheel turns                                      Offsets -218 to 124, none beyond 260.
+                           wheel turns                                      Offsets -219 to 124, none beyond 260.
 ``idle_wake``      Small   One stream at 8 bytes per cycle, stopped three   Gate closed in every cycle of the three idle
                            times and idle for 100,000, 107,919 and          periods. 4 placed starts, offsets -217 to 0,
                            115,838 cycles, then restarted                   none beyond 260 over 400 departures.
@@ -997,20 +1055,20 @@ Test               Config  Stimulus                                         Resu
 ``reset``          Small   Reset in traffic with grants and descriptors     11.512 bytes per cycle after reset for a
                            in flight, ``RATE`` written in the first         write of 11.5 in the first cycle. None
                            cycle after reset                                beyond 260.
-``short_frames``   Small   Four streams per port, payloads of 1,408 bytes   Offsets -218 to 0, none beyond 260 over
+``short_frames``   Small   Four streams per port, payloads of 1,408 bytes   Offsets -219 to 0, none beyond 260 over
                            on port 0 and 256 bytes on port 1, 3,000         62,229 departures. Port 1 held up to 7 frames
                            packets per stream                               (2,310 bytes), port 0 up to 2 (2,964 bytes).
 ``retx_departure`` Small   Four streams per port at 70 % load, 2 KB, with   3,233 retransmissions and probes, offsets
                            retransmissions and probes between data frames   -219 to 0, budget equal to the model in
                                                                             every cycle and empty after draining
-``mode_race``      Small   Two paths of 10 bytes per cycle and depth        264 requests answered ``GrantStale``, none
+``mode_race``      Small   Two paths of 10 bytes per cycle and depth        270 requests answered ``GrantStale``, none
                            20,000 on port 0, four streams asking 6 each,    granted off its picked path. Path 0 stayed
-                           two of them moved between the paths at a         670 bytes under the bound at grants and 432
-                           quarter of their grant requests                  at departures, path 1 11,838 and 11,776.
-``parity_groups``  Small   Four streams, k and r of 4 and 2, 8 and 1, 3     4,132 parity frames in 2,624 groups, 325 data
-                           and 4, 1 and 1, payloads of 64 bytes to the      frames held for a parity done, 2,624
-                           2 KB segment, 35 % of a port each                corrections of 2,566,787 bytes in all. Offsets
-                                                                            -245 to 89, none beyond 260 over 11,032
+                           two of them moved between the paths at a         450 bytes under the bound at grants and 380
+                           quarter of their grant requests                  at departures, path 1 380 and 382.
+``parity_groups``  Small   Four streams, k and r of 4 and 2, 8 and 1, 3     4,099 parity frames in 2,595 groups, 310 data
+                           and 4, 1 and 1, payloads of 64 bytes to the      frames held for a parity done, 2,593
+                           2 KB segment, 35 % of a port each                corrections of 2,593,510 bytes in all. Offsets
+                                                                            -245 to 91, none beyond 260 over 10,911
                                                                             departures, no bucket exceeded, budget,
                                                                             reservations and groups empty after draining
 ``zero_rate``      Small   Streams 0 (k 8, r 2, 8 bytes per cycle) and 2    In each of three rounds every group finished
@@ -1040,20 +1098,20 @@ Test               Gate open
 ================== ==========
 ``one_stream``     12.9 %
 ``eight_streams``  36.7 %
-``drift``          45.3 %
+``drift``          50.8 %
 ``many_streams``   56.1 %
-``many_mixed``     48.8 %
-``many_reads``     66.9 %
+``many_mixed``     49.0 %
+``many_reads``     71.3 %
 ``rate_change``    13.4 %
-``restart``        29.4 %
+``restart``        29.3 %
 ``idle_wake``      4.5 %
-``bucket``         11.6 %
-``reset``          15.0 %
+``bucket``         13.2 %
+``reset``          15.6 %
 ``short_frames``   85.9 %
 ``retx_departure`` 44.5 %
-``mode_race``      19.0 %
-``parity_groups``  52.8 %
-``parity_wait``    38.6 %
+``mode_race``      21.8 %
+``parity_groups``  52.9 %
+``parity_wait``    38.8 %
 ``two_path``       21.1 %
 ================== ==========
 
@@ -1061,11 +1119,7 @@ Test               Gate open
 stream to keep the test within a minute, and ``short_frames`` 3,000. Their
 mean rates are printed but not judged, because the target is defined over
 10,000 packets. ``many_long`` (``make test-pacer-long``) runs the 10,000
-packets outside CI and was not run in this revision. With ``+LEAD=275``
-``drift`` has 15 departures beyond 260 (up to 295) and an earliest offset of
--254, which shows the cost of the reset lead of 240. Ordered on the ideal
-time alone (section 4.2), ``drift`` had 176 departures beyond 260 (up to
-353), and 58 with ``+LEAD=275``.
+packets outside CI and was not run in this revision.
 
 13 Known issues
 ===============
@@ -1075,23 +1129,26 @@ The known issues of the unit are listed in the table below.
 === ========================================================================================
 No. Issue
 === ========================================================================================
-1   ``pacer_drift`` fails the 260-cycle bound on 57 of 104,119 departures (up to 330). At
+1   ``pacer_drift`` fails the 260-cycle bound on 28 of 104,120 departures (up to 304). At
     90 % load, streams of different rates drift into clusters of four frames of 3 KB to 8 KB
-    within a frame time. A port picks its next frame when the frame ahead of it starts, up
-    to one frame time before the picked frame starts, and sees only the streams released by
-    then, at their ideal time less the lead. A shorter frame due a few cycles after a long
-    one is often released after the long one was picked and waits behind it. Two streams of
-    one path also keep release order in their ready list (issue 4). Each of the 28 such
-    departures on port 0 follows one of the two. ``make check-pacer-feasibility`` finds none
-    of the 57 in a cluster that no order could serve, so the misses come from the pick and
-    not from the load. The test stays in the suite as a known failure.
+    within a frame time. In the misses examined, the frame with the earliest ideal time is
+    the longest of its cluster and the only one released when its port falls idle. It starts
+    at once, and the shorter frames released after it start behind it. Only an order that
+    holds the long frame back (so a port waits with a frame released) or a lead that lets it
+    start closer to 260 cycles early would serve them, and the pick sees only the streams
+    released a lead before their ideal time. The later pick (section 4.4) and the push in
+    front of a head (section 4.1) took the count down from 57 (up to 330). ``make
+    check-pacer-feasibility`` finds none of the 28 in an interval whose frames need more
+    port time than it has (the closest falls 94 cycles short), so the misses come from the
+    pick and not from the load. The test stays in the suite as a known failure.
 2   The bucket bound with retransmissions on a path limited by its bucket is measured in
     ``make test-pathrate`` against a stand-in pacer and retransmit scheduler, not with this
     unit. The top-level measurement is owned by the top-level tests.
 3   A stream has one frame between pick and descriptor, which limits one stream to one frame
     per pick-to-descriptor latency.
-4   Ready lists keep release order. A stream released late, for example right after a
-    descriptor, can wait behind streams of its path with later ideal times.
+4   Ready lists keep release order behind their head. A stream released late, for example
+    right after a descriptor, goes in front of the head when its finish key is earlier, but
+    otherwise waits behind every stream of its path released before it.
 5   Up to 7 data frames are fetched ahead per port, one fewer than the read engine holds. Frames
     below 1,024 bytes are limited by this count rather than by bytes.
 6   The count of a frame at its pick uses the maximum frame of the ready list. A mode commit
@@ -1103,15 +1160,21 @@ No. Issue
 8   The ageing of ideal times over 2^38-cycle boundaries is not tested, because a test would
     need hours of simulated time.
 9   The 64-stream case over 10,000 packets runs only in ``make test-pacer-long``.
-10  The unit with its added pipeline registers, the parity unit and the split accumulator
-    has not been through ``make synth``.
+10  ``make synth-unit UNIT=jsn_pacer UNIT_SIZE=small`` gives 113,889 cells, 9,398 flops, no
+    macros and a worst slack of -4.18 ns before and after buffering, with 1,104 failing
+    endpoints. The worst paths run from ``path_tokens_i`` through the bucket cover of the
+    heads to ``retx_path_tokens_o``, an input-to-output path that the port delays of 4.0 ns
+    each leave 7.6 ns for. The other failing endpoints are not broken down in the report.
+    Before the pick timing check was registered, the worst path ran from ``time_i`` through
+    that check to the same output (-5.31 ns). The full size was not synthesized.
 11  The path state (levels, update times, rates and depths of 64 buckets at full size) and
     the per-stream counts are in flops, several thousand flip-flops in all. A path table in
     RAM with only the token counts in flops would be smaller. The parity state adds about
     2,600 flops at full size (owed counts, waits and group paths per stream and slot) and
     the modes about 800 (path B and the two-path bit).
-12  ``jsn_pacer.sv`` has about 1,090 lines, past the split guideline of about 600 lines of
-    logic. The sendable counts and the stream states are the candidates for a submodule.
+12  ``jsn_pacer.sv`` has 1,043 lines after the mode table, the sendable counts and the
+    stream states moved to their own modules. Most of the rest are the port lists of its
+    submodules. The grant FIFOs and the release decisions could move out as well.
 13  The saturation of the split accumulator is never reached in operation (section 4.6) and
     no test forces it. It is covered only by the range assertion.
 14  A parity ``GrantEmpty``, a parity frame longer than P and a ``RATE`` write between a

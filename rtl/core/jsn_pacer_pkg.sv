@@ -53,6 +53,12 @@ package jsn_pacer_pkg;
   localparam int unsigned FetchBytesW = 16;
   localparam int unsigned ReserveW = LenW + 2;
 
+  // A port picks its next frame only once the rest of the frame on its wire
+  // and the frames it has fetched ahead last at most PickAhead cycles, so
+  // that the pick sees the streams released in the meantime. It covers the
+  // read engine's time from a pick to a 2 KB frame ready to start.
+  localparam int unsigned PickAhead = 192;
+
   // Cycles from a departure charge until it shows in the path tokens. The
   // path rate unit takes five, and the rest is margin.
   localparam int unsigned ChargeDelay = 8;

@@ -26,6 +26,7 @@ module jsn_pacer_port
     // Fetch-ahead budget
     input logic [Cfg.num_ports-1:0][FetchBytesW-1:0] fetch_bytes_i,
     input logic [Cfg.num_ports-1:0]                  fetch_full_i,
+    input logic [Cfg.num_ports-1:0]                  fetch_due_i,
     input logic                                      grant_space_i,
 
     // Pick
@@ -55,6 +56,7 @@ module jsn_pacer_port
   typedef struct packed {
     logic                valid;
     logic [PathIdxW-1:0] path;
+    logic [StreamW-1:0]  stream;
     logic [KeyW-1:0]     finish;
     logic [FrameW-1:0]   frame;
   } candidate_t;
@@ -113,11 +115,12 @@ module jsn_pacer_port
       for (int unsigned leaf = 0; leaf < GroupPow; leaf++) begin
         level[leaf] = '0;
         if (leaf < GroupSize && group * GroupSize + leaf < NumPaths) begin
-          level[leaf].valid  = eligible[group*GroupSize+leaf];
-          level[leaf].path   = PathIdxW'(group * GroupSize + leaf);
-          level[leaf].finish = head_key_i[group*GroupSize+leaf]
-                             + wire_cycles(head_frame_i[group*GroupSize+leaf]);
-          level[leaf].frame  = head_frame_i[group*GroupSize+leaf];
+          level[leaf].valid = eligible[group*GroupSize+leaf];
+          level[leaf].path = PathIdxW'(group * GroupSize + leaf);
+          level[leaf].stream = head_stream_i[group*GroupSize+leaf];
+          level[leaf].finish = head_key_i[group*GroupSize+leaf] +
+              wire_cycles(head_frame_i[group*GroupSize+leaf]);
+          level[leaf].frame = head_frame_i[group*GroupSize+leaf];
         end
       end
       for (int unsigned width = GroupPow; width > 1; width = width / 2) begin
@@ -165,9 +168,11 @@ module jsn_pacer_port
     winner = level[0];
   end
 
-  // The list head cannot change under a winner, because only this port pops
-  // the paths bound to it. The check covers a PORT write in between.
+  // Only this port pops the paths bound to it, but a stream pushed in front
+  // of the head replaces it, and the winner then waits for the next turn.
+  // The port check covers a PORT write in between.
   assign winner_ok = winner.valid && head_valid_i[winner.path]
+                  && (head_stream_i[winner.path] == winner.stream)
                   && (path_port_i[winner.path] == stage1_port);
 
   // The earliest frame waits for room rather than let a smaller one pass. A
@@ -175,7 +180,8 @@ module jsn_pacer_port
   // 8 KB of payload and its headers is longer than the buffer.
   assign winner_fits = (fetch_bytes_i[stage1_port] == '0)
                     || (32'(fetch_bytes_i[stage1_port]) + 32'(winner.frame) <= 32'(BufBytes));
-  assign take = stage1_valid && winner_ok && winner_fits && grant_space_i;
+  assign take = stage1_valid && winner_ok && winner_fits && fetch_due_i[stage1_port]
+             && grant_space_i;
 
   // The ideal time lies within 2^23 cycles of now, so its low 32 bits
   // follow from the finish key, the frame cycles and the cycle counter.
@@ -186,7 +192,7 @@ module jsn_pacer_port
   assign pick_valid_o = take;
   assign pick_port_o = stage1_port;
   assign pick_path_o = PathW'(winner.path);
-  assign pick_stream_o = head_stream_i[winner.path];
+  assign pick_stream_o = winner.stream;
   assign pick_frame_o = winner.frame;
   assign pick_deadline_o = now_i + DeadlineW'(slack) + DeadlineW'(SlotTolerance);
 

@@ -26,11 +26,11 @@ module jsn_pacer_sched
     input  logic               event_requeue_i,
 
     // Parity length corrections
-    input  logic                      credit_valid_i,
-    output logic                      credit_ready_o,
-    input  logic [       StreamW-1:0] credit_stream_i,
-    input  logic                      credit_slot_i,
-    input  logic [      CorrectW-1:0] credit_bytes_i,
+    input  logic                credit_valid_i,
+    output logic                credit_ready_o,
+    input  logic [ StreamW-1:0] credit_stream_i,
+    input  logic                credit_slot_i,
+    input  logic [CorrectW-1:0] credit_bytes_i,
 
     // Schedule starts
     input  logic       start_valid_i,
@@ -68,6 +68,8 @@ module jsn_pacer_sched
   localparam int unsigned TableW = IdealW + RecipW + CorrectW;
   localparam int unsigned RecipLsb = CorrectW;
   localparam int unsigned IdealLsb = RecipW + CorrectW;
+  localparam int unsigned RefillFrame = Cfg.egress_buf_beats * BeatBytes / 2 + 98;
+  localparam int unsigned RefillBuckets = 7;
 
   localparam logic [TableW-1:0] MaskIdeal = {{IdealW{1'b1}}, {RecipW{1'b0}}, {CorrectW{1'b0}}};
   localparam logic [TableW-1:0] MaskRecip = {{IdealW{1'b0}}, {RecipW{1'b1}}, {CorrectW{1'b0}}};
@@ -231,7 +233,7 @@ module jsn_pacer_sched
   // that follow because every frame is longer than MinAdvance.
   always_comb begin
     logic [CorrectW:0] sum;
-    logic [  FrameW-1:0] room;
+    logic [FrameW-1:0] room;
     room = (stage1.frame > FrameW'(MinAdvance)) ? stage1.frame - FrameW'(MinAdvance) : '0;
     consume = (table_correct < CorrectW'(room)) ? table_correct : CorrectW'(room);
     sum = {1'b0, table_correct} + {1'b0, stage1.value[CorrectW-1:0]};
@@ -244,7 +246,7 @@ module jsn_pacer_sched
         stage1_correct = table_correct - consume;
       end
       OpCredit: stage1_correct = sum[CorrectW] ? '1 : sum[CorrectW-1:0];
-      default: ;
+      default:  ;
     endcase
   end
 
@@ -365,17 +367,22 @@ module jsn_pacer_sched
   // Placement request for a late start
   // ========================================================================
 
-  // Frame time in buckets, rounded to nearest: 32 bytes per cycle and 16
-  // cycles per bucket
+  // Frame time in buckets of 16 cycles, rounded to nearest at 32 bytes per
+  // cycle. The read engine presents a data frame only once its whole payload
+  // has returned, and a payload above half the data buffer can be read in
+  // full only as the frame ahead leaves. Back to back, such frames start
+  // about 80 cycles after the frame ahead ends, and RefillBuckets covers it.
   assign place_req_valid_o = stage3.valid && (stage3.op == OpStart) && !keep;
 
   always_comb begin
-    logic [ProductW-1:0] gap_buckets;
+    logic [    ProductW-1:0] gap_buckets;
+    logic [FrameBucketW-1:0] refill;
     gap_buckets = stage3_product >> (FracW + BucketShift);
     place_req_o.stream = stage3.stream;
     place_req_o.port = stage3.port;
+    refill = (stage3.frame > FrameW'(RefillFrame)) ? FrameBucketW'(RefillBuckets) : '0;
     place_req_o.frame_buckets   = (stage3.frame < FrameW'(768)) ? FrameBucketW'(1)
-                                : FrameBucketW'((stage3.frame + FrameW'(256)) >> 9);
+                                : FrameBucketW'((stage3.frame + FrameW'(256)) >> 9) + refill;
     place_req_o.gap_buckets     = (gap_buckets > ProductW'({SpanW{1'b1}})) ? {SpanW{1'b1}}
                                 : SpanW'(gap_buckets);
   end
