@@ -139,7 +139,9 @@ rows move with the split: M01, M02, M03, M05, M15 and M34. The outcomes are
 listed in the table below. The first runs used the runner before the build
 and the run were timed apart, and on a machine at a load of 20 to 40 its
 900 s limit stopped the builds of five rows (M17, M33, M36, M37 and M38).
-Those rows were picked again with the present runner.
+Those rows were picked again with the present runner. The picks ran on the
+RTL before the other changes of this release were merged, and the line
+numbers below are those of the merged RTL.
 
 ==== ================= ============================================================
 Row  Case              Outcome
@@ -150,11 +152,11 @@ M06  ``directed``      Killed
 M07  ``random-1``      Killed. ``directed`` does not kill it
 M14  ``one_stream``    Killed
 M16  ``one_stream``    Killed
-M17  None              Its line moved to 612. Survived every case of ``make
+M17  None              Its line moved to 616. Survived every case of ``make
                        test-pacer`` (present runner), as equivalent. The proof was
                        not run again
-M23  ``wrap``          Killed, line moved to 232
-M24  ``wrap``          Killed, line moved to 387
+M23  ``wrap``          Killed, line moved to 258
+M24  ``wrap``          Killed, line moved to 435
 M25  None              Survived every case of ``make test-retx``, as waived
 M33  None              Survived every case of ``make test-pathrate`` (present
                        runner), as equivalent. The proof was not run again
@@ -163,5 +165,6 @@ M36  ``parity_groups`` Killed (present runner). The old runner's limit stopped t
 M37  ``random-1``      Killed (present runner). The old runner stopped in the
                        build of ``random-1``
 M38  None              Survived every case of ``make test-stats`` (present
-                       runner), as a known survivor
+                       runner). Proved equivalent by ``dv/mutants/prove.sh M38``
+                       on the RTL with the per-source counter RAMs
 ==== ================= ============================================================
