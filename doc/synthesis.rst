@@ -114,13 +114,13 @@ count is printed (section 3).
 3.1 Full size on this release
 -----------------------------
 
-``make synth`` was run on the RTL of commit ef19dea, which is this release
-before the write-error rewind, the retransmit scheduler's context in RAM,
-the merged statistics counts and the registered port inputs were merged. The
-figures are therefore those of the earlier buffer manager, retransmit
-scheduler, statistics unit and ingest segmenter. The netlist is not buffered
-before placement, so a net of high fanout gives a slack far below what a
-placed design shows (86,788 pins exceed the Liberty slew limit), and 57,059
+``make synth`` was run on the RTL of commit e3702b7, the start of this
+release. The registered port inputs, the retransmit scheduler's load stage,
+the statistics counter RAMs, the buffer manager split and the pacer changes
+came later and are not in these figures (section 3.3 gives the units
+synthesized alone after them). The netlist is not buffered before
+placement, so a net of high fanout gives a slack far below what a placed
+design shows (46,336 pins exceed the Liberty slew limit), and 33,144
 endpoints reached from the reset synchronizer through logic are not timed.
 The figures are listed in the table below, with the setup slack at the slow
 corner and 64 MHz.
@@ -128,35 +128,67 @@ corner and 64 MHz.
 ======================= ========= ============ ======== ======== ========== ===========
 Unit                    Cells     Area (um2)   Flops    Macros   WNS (ns)   Failing
 ======================= ========= ============ ======== ======== ========== ===========
-(top) and 13 gates      182       2,502        0        0        7.167      0
-g_port[0].u_framer      122,857   33,794,861   13,428   72       4.506      0
-g_port[1].u_framer      123,372   33,793,705   13,428   72       4.383      0
-g_report[0].u_report_rx 21,224    1,248,052    4,976    8        4.236      0
-g_report[1].u_report_rx 21,516    1,248,681    4,976    8        4.676      0
-u_bufmgr                100,669   4,962,840    8,549    37       -13.555    855
+(top)                   169       2,099        0        0        8.692      0
+13 clock gates          13        403          0        0        -5.133     1
+g_port[0].u_framer      125,701   33,810,185   13,431   72       4.850      0
+g_port[1].u_framer      125,588   33,811,945   13,431   72       4.469      0
+g_report[0].u_report_rx 21,388    1,245,838    4,976    8        4.321      0
+g_report[1].u_report_rx 21,151    1,244,647    4,976    8        4.028      0
+u_bufmgr                68,942    4,128,704    8,230    32       2.799      0
 u_count_merge           140       2,693        28       0        14.864     0
-u_dram_rd               62,096    7,462,637    13,508   64       3.498      0
-u_ingest                39,712    1,627,567    8,477    16       -73.709    1,156
-u_pacer                 246,407   4,623,133    21,102   17       -27.922    5,594
-u_pathrate              125,335   2,111,942    17,719   0        5.236      0
-u_port_guard            8,225     157,820      1,798    0        9.091      0
-u_regs                  59,550    1,544,057    12,490   2        7.394      0
-u_report_fifo           8,748     1,339,539    1,948    12       9.843      0
-u_retx                  299,066   7,684,221    27,380   22       -632.505   26,296
-u_stats                 36,680    2,157,426    7,889    12       -4.695     384
-u_template_ram          828       846,231      12       9        4.089      0
-u_timebase              474       11,295       161      0        10.917     0
-Total                   1,277,081 104,619,198  157,869  351      -632.505   34,285
+u_dram_rd               60,600    7,464,927    13,508   64       4.711      0
+u_ingest                49,201    1,733,640    9,123    16       -73.811    1,157
+u_pacer                 264,428   4,922,814    21,102   17       -27.543    5,361
+u_pathrate              200,495   2,667,759    17,806   0        -38.168    1,477
+u_port_guard            8,226     157,790      1,798    0        9.187      0
+u_regs                  59,255    1,570,345    12,490   2        7.262      0
+u_report_fifo           8,748     1,339,539    1,948    12       8.048      0
+u_retx                  101,960   6,180,217    13,779   29       -31.586    2,179
+u_stats                 150,040   3,525,015    15,661   12       -92.107    441
+u_template_ram          828       846,231      12       9        4.076      0
+u_timebase              474       11,295       161      0        10.052     0
+Total                   1,267,347 104,666,082  152,460  353      -92.107    10,616
 ======================= ========= ============ ======== ======== ========== ===========
 
-The worst paths start at the retransmit scheduler's candidate register and
-fan out through 128-way selections of per-stream flops, which the context
-RAM design replaces (``unit_retx.rst``). The ingest segmenter's worst path
-is the unregistered ``tkeep`` input, now behind a skid buffer and a push
-register. The pacer and the buffer manager miss by 27.9 ns and 13.6 ns
-before buffering, and the statistics unit by 4.7 ns. Eight units exceed
-50,000 cells. Their cells have not yet been broken down by kind (known
-issues). The per-stream and per-path arrays are listed in section 3.2.
+The failing clock gate is that of one unit (``g_gate[3]``), whose enable
+arrives 5.1 ns late before buffering. The ingest segmenter's worst path is
+the unregistered ``tkeep`` input, which the registered inputs remove
+(``make synth-unit UNIT=jsn_ingest`` gives +2.04 ns after buffering). The
+statistics unit's worst paths run through the 128-way selections of its
+merged event counts, which the counter RAMs replace (section 3.3).
+
+The units above 50,000 cells are broken down by library cell kind in the
+table below, counted by ``syn/cell_kinds.py`` from the same netlist. Buffers
+are those that Yosys and ABC place on nets of high fanout and between the
+bits of wide assignments. Multiplexers are ``mux2`` and ``mux4`` cells. The
+last column names the RTL structures that hold most of the flops and
+multiplexers, read from the RTL and the array list of section 3.2. The
+netlist was not traced cell by cell.
+
+============= ========= ======== ======== ======== ======== =========================================
+Unit          Cells     Buffers  Flops    Muxes    XOR      Largest structures
+============= ========= ======== ======== ======== ======== =========================================
+u_pacer       264,428   92,411   21,085   24,250   11,154   Per-stream tables of the wheel, ready lists
+                                                            and counts with 128-way reads, deadline
+                                                            and key comparators
+u_pathrate    200,495   110,297  17,806   21,146   4,140    32 path buckets and rate laws in flops,
+                                                            64-way bucket select, multipliers of the
+                                                            rate law
+u_stats       150,040   66,015   15,649   12,787   1,384    Merged event counts of 128 streams and 32
+                                                            paths in flops (replaced by counter RAMs)
+each framer   125,701   19,143   13,359   16,310   15,500   Header and checksum adder trees, payload
+                                                            realignment shifter, 128 GF(2^8)
+                                                            multipliers of the parity encoder
+u_retx        101,960   18,219   13,750   20,403   1,341    N and wait arrays (4,096 bits each) and
+                                                            the per-stream summary flops with their
+                                                            selections
+u_bufmgr      68,942    13,543   8,198    6,371    5,603    Holding registers, group table, address
+                                                            arithmetic
+u_dram_rd     60,600    8,362    13,444   15,076   1,237    Per-ID request state and beat routing
+                                                            of 16 outstanding reads
+u_regs        59,255    15,098   12,488   12,797   953      Shadow copies of the stream modes and the
+                                                            path register copy with their read mux
+============= ========= ======== ======== ======== ======== =========================================
 
 3.2 Per-stream and per-path arrays
 ----------------------------------
@@ -226,7 +258,32 @@ Unit              Cells    Area (um2) Flops  Macros  WNS unbuf.   WNS buf.   Fai
 ``jsn_pathrate``  198,076  2,615,670  17,806 0       -25.252      -23.364    778
 ``jsn_report_rx`` 29,248   1,318,365  4,973  8       3.832        3.832      0
 ``jsn_framer``    196,116  7,022,318  12,163 32      -75.238      -31.066    9,660
+``jsn_ingest``    82,120   2,011,098  n/a    16      -6.670       2.040      0
+``jsn_bufmgr``    n/a      4,470,077  8,093  32      -2.629       0.602      0
+``jsn_retx`` (1)  169,925  n/a        13,793 29      -11.5        -1.6       780
+``jsn_retx`` (2)  173,688  n/a        13,798 33      -102.581     -96.395    995
+``jsn_pacer``     113,889  n/a        9,398  0       -4.18        -4.18      1,104
 ================= ======== ========== ====== ======= ============ ========== ========
+
+The later rows were run on the registered inputs (ingest), the split buffer
+manager, the pacer in the reduced configuration after its changes of this
+release, and two versions of the retransmit scheduler: (1) with the load
+stage and the registered selection inputs (commit 3800629) and (2) with the
+window RAM in two banks and the sequence number built without an adder
+(merged RTL, ports buffered and fanout capped at 24). Figures marked n/a
+were not recorded. The worst path of (2) is a 1,096-load select net of the
+wait array's read multiplexer, which ``repair_design`` left unbuffered, so
+the best figure of the scheduler is that of (1), from the window RAM
+through the pending search to the check's sequence number. The buffer
+manager's worst path runs from the timeout walk's tick RAM through the due
+comparison to the walk's stream registers. The pacer's worst path is
+combinational from ``path_tokens_i`` to ``retx_path_tokens_o``.
+
+Without placement every cell sits at one point, so ``repair_design`` builds
+buffer chains instead of trees and leaves some nets of high fanout alone.
+The buffered figures are therefore a rough guide. The runs of the path rate
+controller, the report parser and the framer were made before
+``syn/unit_timing.tcl`` buffered the ports and capped the fanout.
 
 The ten worst paths of ``jsn_pathrate`` start at the path bits of
 ``rate_sample_i``, which drive 2,002 loads (18.7 pF) straight from the port
