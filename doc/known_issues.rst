@@ -11,36 +11,37 @@ this release.
 =============================================== ===========================================
 Feature                                         State
 =============================================== ===========================================
-``make coverage`` in CI                         The target, its reader (``dv/coverage.py``)
-                                                and 30 cover points of the test plan
-                                                (``dv/top/jsn_tb_cover.sv``) are in, but the
-                                                top-level coverage build did not finish in
-                                                77 minutes on a loaded machine, so no total
-                                                figure exists and no cover point is
-                                                confirmed hit. The unit data that existed
-                                                merged to 91.0 % of lines and 90.3 % of
-                                                branches over six units only. The target is
-                                                not in ``make ci`` (``CI_COVERAGE=1`` adds
-                                                it).
+``make coverage`` in CI                         Line points are placed in the RTL only
+                                                (``dv/coverage.vlt``). The unit targets give
+                                                99.3 % of lines and 97.3 % of branches
+                                                (``make test-<unit> COVERAGE=1``,
+                                                ``verification.rst`` section 7.1). No
+                                                top-level coverage build has finished, so
+                                                ``jsn_top`` has no figure and no cover point
+                                                of the test plan is confirmed hit. The target
+                                                is not in ``make ci`` by default
+                                                (``CI_COVERAGE=1`` adds it).
 ``make pnr``                                    Only ``jsn_timebase`` and ``jsn_count_merge``
                                                 are routed, and both pass
-                                                (``doc/layout.rst``).
-                                                ``jsn_template_ram`` overflowed in global
-                                                routing in both floorplans tried. The other
-                                                units are not laid out.
-Gate-level simulation                           ``make gls-reset`` has been run only on
-                                                stand-in netlists. No top-level test has run
-                                                on the netlist.
-Registered inputs                               The ingest, report, AXI R and B and APB
-                                                inputs reach unit logic without a register
-                                                (``tod_ns`` is registered in the time base).
-                                                A version with skid buffers and registers on
-                                                every input but the egress ``tready`` was
-                                                built, and with it ``retx_8k_read90`` failed:
-                                                an 8 KB retransmission underran inside its
-                                                frame at the egress. It was taken out until
-                                                the read engine's start rule allows for the
-                                                registered R channel.
+                                                (``doc/layout.rst``). ``jsn_template_ram``
+                                                overflowed in global routing in both
+                                                floorplans tried. ``jsn_report_fifo`` failed
+                                                detailed routing twice: the second attempt
+                                                left about 20,000 violations after its first
+                                                iteration (mostly Metal2 shorts and spacing,
+                                                with no global routing overflow) and was
+                                                stopped. The other units are not laid out.
+Gate-level simulation                           ``make gls-reset`` passes on the netlist of
+                                                ``make synth-small`` (every control output
+                                                known for 200 cycles after reset, ``ID``
+                                                read). ``make gls-test`` (``depart_basic``
+                                                on the netlist) has not finished a build: the
+                                                Verilator build was stopped after 39 minutes
+                                                at 6.6 GB before it wrote any C++.
+Power                                           Idle and full-load power are not measured for
+                                                any unit (``make power-trace`` and ``make
+                                                power`` have not been run on a recorded
+                                                trace).
 =============================================== ===========================================
 
 2 Failing tests
@@ -53,38 +54,34 @@ Every test in the table below fails and stays in the suite. The file
 Test                            Reason
 =============================== =============================================================
 ``retx_commit_each_cycle``      The test's own check that a mode commit reached the retransmit
-                                scheduler at every cycle offset of a selection fails: no commit
-                                landed 8 cycles after the report, because commits reach the
-                                scheduler with a jitter that the test does not control.
-``retx_inflight_two_paths``     The test now checks that its case happened and fails that check:
-                                no report copy on path 2 reaches a retransmission that has
-                                departed and is not yet closed with an echo later than its
-                                departure, so path 2 is never shown to be ignored for a
-                                retransmitted packet. The stimulus does not reach the case.
-``pacer_wake_bit31``,           The cycle counter starts at 0 in reset, so the tests need the
-``pacer_wake_wrap40``           time presets of ``jsn_timebase`` and ``jsn_pacer``, which exist
-                                only under ``JSN_TB_TIME_HOOK``. That build fails Verilator's
-                                ``-Wall`` on MULTIDRIVEN (``cycle_q``, ``epoch``,
-                                ``cycle_high``), so both tests fail in the test list.
-``formal_dram_rd_order``        The read engine's ordering property, bound into ``make
-                                test-dram_rd``, fails in seeds 1 to 3 (section 4).
-``write_error_drop_oldest_wait`` The model lets a packet of another stream take its slot while a
-                                drop-oldest packet waits for the commit of the oldest unsent
-                                packet, so the model's third event differs from the block's.
-                                Slots are allocated in ingest order (interface section 5.3),
-                                and the model is not yet brought to it.
-``dr_other_port_refill``        A retransmission leaves 102 cycles after its report while
-                                port 1 refills its buffer with 8 KB frames, beyond the bound
-                                of 64 cycles plus the 26-cycle read latency (90 cycles).
-``pacer_drift``                 At 90% load with mixed rates and frame sizes, 57 of 104,119
+                                scheduler at every cycle offset of a selection. Commits reach
+                                the scheduler with a jitter that the test does not control.
+                                The test now sweeps the offset and then aims at each missed
+                                distance with a random report phase. CI_RESULT_COMMIT
+``retx_inflight_two_paths``     The test checks that its case happened: a report copy on path
+                                2 reaching a retransmission that has departed and is not yet
+                                closed, with an echo later than its departure. Each path-2
+                                copy is now sent 400 and 3,000 cycles after the original,
+                                because path 0's next report closed the retransmission before
+                                the 3,000-cycle copy arrived. CI_RESULT_INFLIGHT
+``write_error_drop_oldest_wait`` The model now allocates slots in ingest order over all streams
+                                (interface section 5.3). CI_RESULT_DROP
+``dr_other_port_refill``        A retransmission leaves 102 cycles after its report while port
+                                1 refills its buffer with 8 KB frames, beyond the bound of 64
+                                cycles plus the 26-cycle read latency (90 cycles). One 16-beat
+                                new-data burst may stand ahead of a retransmit read (the rate
+                                rule bounds it to one), and the port-free path alone takes
+                                about 88 cycles.
+``pacer_drift``                 At 90% load with mixed rates and frame sizes, 28 of 104,120
                                 departures start more than 260 cycles after their ideal slot
-                                (worst +330, ``make test-pacer``). ``make
+                                (worst +304, ``make test-pacer``). ``make
                                 check-pacer-feasibility`` finds none of them in an interval
-                                whose frames need more port time than it has (the closest falls
-                                94 cycles short), so the misses come from the pacer. A port
-                                picks its next frame when the frame ahead starts and sees only
-                                the streams released by then, and a path's ready list keeps
-                                release order (``unit_pacer.rst``, known issue 1).
+                                whose frames need more port time than it has (the closest
+                                falls 94 cycles short), so the misses come from the pacer. In
+                                the misses examined, the longest frame of a cluster is the
+                                only one released when its port falls idle, and the shorter
+                                frames released after it wait (``unit_pacer.rst``, known
+                                issue 1).
 =============================== =============================================================
 
 3 Missed or partly measured targets
@@ -95,52 +92,56 @@ The targets in the table below are not met, or are measured only in part.
 ================================= ===============================================================
 Target                            State
 ================================= ===============================================================
-Throughput 2 x 10 Gb/s of new     New data met (10.0086 and 10.0164 Gb/s with 10.0000
-data plus 5% retransmission with  offered, ``make measure-throughput-64``). Retransmissions
-2% loss                           under 2% loss are tested for correctness (``retx_basic``)
-                                  but the combined throughput is not measured.
-                                  ``make measure-throughput-loss`` (64 streams,
-                                  2% loss, 2,048 data frames per port) is written
-                                  and has not been run.
-Pacing within 260 cycles          Missed in ``pacer_drift`` (section 2), and in the 64-stream
-                                  run of ``make measure-throughput-64``: 81 of 640 departures
-                                  beyond 260 cycles, worst 383.7, both early and late (33,
-                                  worst 328.3, with parity on every stream,
-                                  ``MEASURE64_ARGS=+PARITY``). An earlier release measured
-                                  every departure of that run within 81 cycles. The miss was
-                                  first seen after the pacer's fetch-ahead and deadlines and
-                                  the read engine's rate rule changed, and its cause has not
-                                  been found.
-Idle power under 10% of full load Not measured (one unit routed, no gate-level activity). The idle
-                                  state that the target rests on (every clock gate closed, no
-                                  RAM enabled) is checked by ``idle_gates`` (``make test``).
-Timing at 64 MHz                  Missed before placement. The retransmit scheduler with its
-                                  context in RAM, synthesized alone at full size by the flow with
-                                  the project SDC (slow corner, not a make target) on an earlier
-                                  commit of this release, had -16.1 ns after ``repair_design``
-                                  from the unbuffered ``rst_n`` and -65.6 ns before buffering,
-                                  from the candidate register through the engine's stream choice
-                                  to the context RAM address (``unit_retx.rst`` section 9).
-                                  ``make synth`` at full size on commit ef19dea, before the
-                                  retransmit context, the rewind and the merged statistics
-                                  counts, gave 1,277,081 cells and misses before buffering in the
-                                  retransmit scheduler, the ingest segmenter (-73.7 ns from the
-                                  unregistered ``tkeep``), the pacer (-27.9 ns), the buffer
-                                  manager (-13.6 ns) and the statistics unit (-4.7 ns)
-                                  (``synthesis.rst`` section 3.1). ``make synth-small`` was not
-                                  run on this release.
-Retransmit latency                Met with the port free (worst 86 cycles against 89.6, ``make
-                                  measure-retx-latency``). With data at 10 Gb/s on both ports
-                                  the worst rose from 99 cycles on the earlier release to 885
-                                  (mean 145.3, added wait up to 799) on this release, and the
-                                  cause has not been analysed (the claim of the retransmit
-                                  budget on the path, the retransmit context in RAM and the pick
-                                  order all changed). Under load ``dr_other_port_refill``
-                                  misses by 12 cycles (section 2).
-CI time of half an hour           Each mutant row now runs against the one case that catches it
-                                  (``dv/mutants/mutants.tsv``), and every testbench is built
-                                  once. The time of a clean ``.ci/run`` with formal is given in
-                                  the README. Coverage is not in it.
+Throughput 2 x 10 Gb/s of new     ``make measure-throughput-loss`` (64 streams, 8,192-byte
+data plus 5% retransmission with  payloads, 26-cycle reads, 2% loss on both ports, 2,048 data
+2% loss                           frames per port) ran once, on the RTL before the pacer's
+                                  phase search of this release: 9.9986 and 9.9985 Gb/s of new
+                                  data, retransmissions of 2.22% and 2.02% of new data within a
+                                  5% share, every sequence number delivered exactly once. The
+                                  run failed on its own replica of the retransmit share, which
+                                  started empty where the block's starts full. The replica is
+                                  fixed and the run was not repeated, so the drop, counter and
+                                  content checks after it did not run. 864 of 4,096 data
+                                  departures of that run were beyond 260 cycles (worst 702.8,
+                                  growing with a stream's place on its port). Retransmit
+                                  latency in that run: mean 557.9, worst 2,582 cycles.
+Pacing within 260 cycles          Missed in ``pacer_drift`` (section 2) and in the loss run
+                                  above. Every departure of ``make measure-throughput-64`` is
+                                  within 25.3 cycles of its ideal time, with and without
+                                  ``MEASURE64_ARGS=+PARITY`` (run on the pacer's changes
+                                  before the last two commits, which move a pick by at most
+                                  one cycle and do not change the frame time of 8 KB frames).
+Idle power under 10% of full load Not measured (section 1). The idle state that the target rests
+                                  on (every clock gate closed, no RAM enabled) is checked by
+                                  ``idle_gates`` (``make test``).
+Timing at 64 MHz                  Missed. ``make synth`` at full size on commit e3702b7, the
+                                  start of this release: 1,267,347 cells, 152,460 flops, 353
+                                  macros, with the ingest segmenter (-73.8 ns), pacer (-27.5
+                                  ns), path rate controller (-38.2 ns), retransmit scheduler
+                                  (-31.6 ns), statistics unit (-92.1 ns) and one clock gate
+                                  (-5.1 ns) failing before buffering (``synthesis.rst``
+                                  section 3.1). Units alone after this release's changes
+                                  (``make synth-unit``, section 3.3): ingest +2.04 ns and
+                                  buffer manager +0.60 ns after buffering; the retransmit
+                                  scheduler misses after two attempts, best -1.6 ns after
+                                  buffering from the window RAM through the pending search to
+                                  the check's sequence number; the path rate controller -23.4
+                                  ns and the reduced framer -31.1 ns on unbuffered nets of
+                                  high fanout; the reduced pacer -4.18 ns on a combinational
+                                  path from ``path_tokens_i`` to ``retx_path_tokens_o``. The
+                                  statistics unit with its counter RAMs, the register unit
+                                  and the full-size framer were not synthesized alone. ``make
+                                  synth-small`` on commit 19e4599: 647,177 cells, worst -73.4
+                                  ns in the ingest segmenter before the registered inputs.
+Retransmit latency                Missed with the port free: worst 92 cycles against 89.6
+                                  (``make measure-retx-latency``, RTL with the registered
+                                  inputs, before the retransmit scheduler's load stage, which
+                                  adds a cycle where a report's stream is in neither register).
+                                  Where the cycles beyond the earlier 86 come from was not
+                                  found. With data at 10 Gb/s on both ports on the same RTL:
+                                  worst 547, mean 109.8 cycles over 18 retransmissions.
+                                  ``dr_other_port_refill`` misses by 12 cycles (section 2).
+CI time of half an hour           CI_TIME_ROW
 ================================= ===============================================================
 
 4 Weaknesses
@@ -149,6 +150,73 @@ CI time of half an hour           Each mutant row now runs against the one case 
 The weaknesses below were found by tests, probes or reasoning and are not
 fixed.
 
+* A probe can leave ahead of a data frame of its stream that was granted
+  before it. A report built between the two then marks the data frame's
+  sequence number missing, and when it arrives late it re-arms a packet that
+  the receiver already has, which is sent again: ``write_error_bursts_64``
+  (``make test-write-errors``, full-size build) saw stream 42's sequence
+  number 17 delivered twice. Whether the specification must forbid a probe
+  while a granted data frame has not left is not decided. This is a known
+  duplicate delivery, so the release cannot be tagged with it.
+* ``gap_free_90_reorder`` (``make test-dram_rd``) reports 4, 17 and 10
+  payload beats missing inside frames for seeds 1 to 3 since the read engine
+  takes R beats straight from the port register. The test reports its gaps
+  as a known issue and does not fail. A frame with a gap is aborted by the
+  MAC, so this is a protocol violation under reordered reads when both ports
+  start an 8 KB retransmission together.
+* A retransmission longer than 2 KB still starts only after a fixed lead.
+  A start rule that follows the arrival rate actually seen left gaps in
+  ``gap_free_90`` and is not built.
+* The event counters of ``jsn_stats`` are one RAM per source plus a spill
+  bank of 34,816 bits (8 more macros) for counts that meet a register read,
+  which is about as large as the flops and multiplexers it replaces. The unit
+  has not been synthesized since.
+* The ``N`` and wait arrays of ``jsn_retx`` (4,096 bits each, at the RAM
+  wrapper's macro threshold) are flops with 128-way read selects. Their
+  select nets reach 1,096 loads, and macros would take about half their
+  area. Whether the window map write, from the window RAM's output through
+  the code update to its input, is on a failing path has not been checked.
+* The retransmit scheduler's load stage (``unit_retx.rst`` section 2.4) was
+  reviewed by its designer only, and the top-level retransmission cases and
+  ``make measure-retx-latency`` were run on it only in ``make ci``.
+* The path register copy of ``jsn_regs`` (7,456 bits with the other path
+  registers) stays in flops. A version with a single-port macro read the
+  register in the APB setup phase, which the registered APB inputs no longer
+  allow, and was not merged.
+* ``make synth-unit`` buffers an unplaced netlist, so ``repair_design``
+  builds buffer chains and can leave nets of high fanout alone. Its buffered
+  slack is a rough guide only.
+* ``jsn_pacer`` (1,043 lines), ``jsn_bufmgr`` (874), ``jsn_regs`` (985),
+  ``jsn_ingest`` (707) and ``jsn_stats`` (695) are past the split limit of
+  about 600 lines of logic. ``jsn_bufmgr_group`` and ``jsn_dram_rd_buffer``
+  were split.
+* In the pacer, ``retx_path_tokens_o`` is combinational from
+  ``path_tokens_i``. The phase search adds 7 buckets to the frame time of a
+  payload above half the data buffer, which copies the read engine's
+  whole-payload start rule and must follow it if that rule changes. The
+  192-cycle limit on a port's next pick is checked at the top level only
+  with 8 KB frames, and a push in front of a path's head costs the port its
+  turn.
+* The top-level testbench builds the RTL with ``JSN_TB_TIME_HOOK``, which
+  adds preset offsets after the cycle counters of ``jsn_timebase`` and
+  ``jsn_pacer``. Lint, elaboration, synthesis and the full-size testbench
+  build without it.
+* Mutant rows M17 and M33 are on lines of the path rate controller that
+  moved in this release, and their equivalence proofs were not run again.
+  Mutant row M38 is proved equivalent on the RTL with the per-source counter
+  RAMs. The mutant runner times the build (3,600 s) apart from the run
+  (900 s), and the rows on files that changed were picked again on the RTL
+  before this release's other changes were merged (``doc/mutants.rst``
+  section 3).
+* One event per closed packet, and the buffer manager's answers five cycles
+  after the handshake, are checked in simulation only
+  (``verification.rst`` section 8.4).
+* ``make gls-reset`` checks control outputs at the pins only. The SRAM
+  models return old data when one word is read and written in the same
+  cycle, which the macro leaves undefined, and only ``jsn_ram_1r1w``'s
+  assertion guards it. The power replay samples a unit on its own clock,
+  and units behind a clock gate need the gate's edges recorded, which is
+  not written.
 * The design is far above 40,000 cells at full size, so ``make pnr`` goes
   unit by unit. The macro power grid (``syn/pdn.tcl``) was checked to join
   the supply pins of the template RAM's macros after the grid step, and no
@@ -167,52 +235,26 @@ fixed.
 * The top-level model places a packet after a write error by where its
   first write goes, so it does not check how soon the block sets the head
   back.
-* ``write_error_random`` (20,000 packets, ``make test-write-errors``) took
-  1,377 s in a run whose model check was wrong. The corrected run,
-  ``write_error_bursts_8`` and ``write_error_bursts_64`` (full-size build)
-  have not finished or been run.
-* Eight units exceed 50,000 cells at full size (``synthesis.rst`` section
-  3.1). Their cells are not yet broken down by kind, and the per-stream and
-  per-path arrays held in flops above 4,096 bits are not yet listed unit by
-  unit or moved behind the RAM wrapper.
-* The buffer manager and the statistics unit have not been synthesized since
-  the write-error rewind and the merged event counts.
-* The event bank of ``jsn_stats`` keeps 8,608 flops of pending amounts at
-  full size (412 reduced), selected through 128-way multiplexers. Area and
-  timing are not synthesized. ``jsn_stats`` counts one protocol error per
-  pulse and ignores the amount, which ``jsn_ingest`` always sends as 1.
+* Of ``make test-write-errors``, ``write_error_bursts_8`` passes (35 s)
+  and ``write_error_bursts_64`` fails on the duplicate delivery above (both
+  run alone on the full-size build of the RTL before this release's RTL
+  changes). ``write_error_random`` (20,000 packets) has not finished a run
+  with a correct model check.
 * Retransmissions are charged their maximum frame to the path at departure,
   so a path with many short retransmissions runs below its rate. The path
   holds assume one retransmission or probe per port from check to departure
   (``a_hold_single``, ``a_hold_departure``).
 * ``stats_bursts_64`` (``make test-stats-64``, 64 streams dropping at once
-  on the full-size build) has not been run. ``stats_bursts`` passes on the
-  reduced build with 8 streams. The path monitor charges retransmissions and
-  probes only in tests that set ``count_all`` (``path_bound_low_rate``).
+  on the full-size build) passed once, with its pcap check, on the RTL before
+  the statistics counter RAMs, and has not been run on them. The path
+  monitor charges retransmissions and probes only in tests that set
+  ``count_all`` (``path_bound_low_rate``).
 * Parity frames sent at ``RATE`` 0 are not checked against an ideal time
   (``make test-pacer``, ``zero_rate``).
-* The ``N`` and wait RAMs of ``jsn_retx`` (4,096 bits each) sit at the RAM
-  wrapper's macro threshold and are built from 8,192 flops. The window map
-  write goes from the window RAM's output through the code update to its
-  input in one cycle.
 * The retransmit pipeline model (``make model``, ``jsn_retx_pipe``) leaves out
   the read-ahead into the shadow register, ``NEXT_SEQ``, probes and the ACK
   output, and uses one record and two sequence numbers
   (``protocol_model.rst`` section 9).
-* ``formal_dram_rd_order``, the read engine's ordering property bound into
-  ``make test-dram_rd``, fails in seeds 1 to 3 (tests
-  ``segments_1k_boundaries`` and ``lengths``). Whether the engine or the
-  property's model of a frame is wrong is not known. Its proof in ``make
-  formal`` is bounded to 12 cycles with 2 read IDs and 8-beat buffers, so it
-  covers only the first words of the first frames.
-* Mutant row M38 (the round robin of the statistics banks) survives every
-  case of ``make test-stats`` since the event counts are merged ahead of the
-  banks. It is marked a known survivor and skipped by ``make mutants`` until
-  a test of the drain order or a proof handles it (``doc/mutants.rst``).
-* Mutant rows M21 and M22 time out in ``make mutants`` on a loaded machine,
-  because the 900 s limit includes their build. The rows on files changed in
-  this release (M01 to M07, M14 to M17, M23 to M25, M33, M34, M36 to M38) were
-  picked before the changes were merged and have not been picked again.
 * The Rumur pipeline model of the buffer manager allows one optional request
   at a time, so a retransmit check meeting a reclaim of its slot is not
   covered. It takes 239 s of its 300 s limit on a loaded machine.
@@ -228,10 +270,6 @@ fixed.
   whole, so its other pending packets wait too.
 * The report-to-check latency of the retransmit scheduler exceeds 16 cycles
   while other reports occupy it, or when the base walks over closed packets.
-* ``jsn_pacer`` (about 1,090 lines), ``jsn_bufmgr`` (about 1,070 lines),
-  ``jsn_regs`` (about 930 lines), ``jsn_ingest`` (about 830 lines),
-  ``jsn_bufmgr_group`` (about 770 lines) and ``jsn_dram_rd_buffer`` (about
-  750 lines) are past the split limit of about 600 lines of logic.
 * After a commit moves a parity context from one path slot of a stream to
   the other, a data grant on the new slot answers ``GrantWait`` until the
   other slot's parity frames have left. The pacer puts the frame back on the
