@@ -164,9 +164,6 @@ fixed.
   as a known issue and does not fail. A frame with a gap is aborted by the
   MAC, so this is a protocol violation under reordered reads when both ports
   start an 8 KB retransmission together.
-* A retransmission longer than 2 KB still starts only after a fixed lead.
-  A start rule that follows the arrival rate actually seen left gaps in
-  ``gap_free_90`` and is not built.
 * The event counters of ``jsn_stats`` are one RAM per source plus a spill
   bank of 34,816 bits (8 more macros) for counts that meet a register read,
   which is about as large as the flops and multiplexers it replaces. The unit
@@ -337,6 +334,8 @@ fixed.
 * A retransmission longer than 2 KB starts only when its first 2 KB have
   landed, which can push its first beat past 64 cycles plus the read latency
   after the report.
+  A start rule that follows the arrival rate actually seen left gaps in
+  ``gap_free_90`` (``make test-dram_rd``) and is not built.
 * ``make test-outage`` (``release_point_outage``, an outage of more than
   65,536 packets) needs about three hours in the unoptimized simulation and
   has not finished a run. It had sent 17,963 of the 66,100 frames it needs
