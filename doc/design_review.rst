@@ -514,10 +514,12 @@ that fails on the design as it stood.
        through the beat checks, and the report, AXI R and B and APB inputs
        reach unit logic directly.
      - Timing
-     - Open. Registers and skid buffers on every input but the egress
-       ``tready`` were built, and with them an 8 KB retransmission underran
-       at the egress, so they were taken out (known issues).
-     - ``retx_8k_read90`` failed with them.
+     - Every input but the egress ``tready`` is registered or passes a
+       skid buffer (interface section 2.3). The read engine takes R beats
+       straight from the port register, so the R path has no extra cycle.
+     - ``retx_8k_read90`` passes. ``make synth-unit UNIT=jsn_ingest``
+       (+2.04 ns after buffering). ``gap_free_90_reorder`` still shows gaps
+       (known issues).
    * - 41
      - A drop event and an unrecoverable event meet with one event-queue
        entry free.
@@ -532,3 +534,70 @@ that fails on the design as it stood.
      - The memory model adds latency per ID in that test, and the test
        checks that bursts returned out of order.
      - ``depart_reorder``.
+
+7 Findings of this release's timing and target work
+====================================================
+
+The faults below were found while closing timing and the targets. Each has
+the test or run that shows it.
+
+.. list-table:: Timing and target findings
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 43
+     - The read engine starts a data frame only when its whole payload is in
+       the buffer, so back-to-back 8 KB frames start about 340 cycles apart,
+       while the pacer's phase search spaced the 32 streams of a port one
+       wire time (256 cycles) apart. Lateness piled up across each cluster
+       (81 of 640 departures beyond 260 cycles at 64 streams).
+     - Target (pacing)
+     - The phase search adds 7 buckets to the frame time of a payload above
+       half the data buffer (``jsn_pacer_sched``).
+     - ``make measure-throughput-64`` with and without ``+PARITY``: 0 of
+       640 beyond 260 cycles.
+   * - 44
+     - The retransmit scheduler chose a stream and addressed its context RAM
+       in one cycle through 128-way selections (-38.2 ns before buffering at
+       full size).
+     - Timing
+     - The RAMs are read one cycle after the choice from a registered
+       stream, and the new stage's same-stream hazards are forwarded
+       (``unit_retx.rst`` section 2.4). Reviewed by its designer only.
+     - ``make test-retx`` (27 runs), ``make model`` (``jsn_retx_pipe``),
+       ``make synth-unit UNIT=jsn_retx``. Still misses (known issues).
+   * - 45
+     - A register read of a statistics source's counter RAM in the cycle
+       that the source counts would hold the count back or lose it.
+     - Correctness
+     - The count goes to a spill bank in the next cycle, and a counter reads
+       as its RAM plus its spill-bank half. Reads are at least 3 cycles
+       apart, so at most one count spills per cycle.
+     - ``make test-stats`` (``burst-small`` fails with the spill path cut
+       off on a copy of the RTL).
+   * - 46
+     - The read engine's ordering property counted a frame whose last beat
+       falls in the request's cycle as still ahead, so it failed on a
+       correct engine.
+     - Test
+     - The property counts that frame as gone.
+     - ``make test-dram_rd`` seeds 1 to 3, ``make formal``
+       (``dram_rd``).
+   * - 47
+     - A probe leaves ahead of a data frame of its stream granted before
+       it, and a late report then re-arms a packet that the receiver has.
+     - Correctness
+     - Open (known issues).
+     - ``write_error_bursts_64`` (``make test-write-errors``).
+   * - 48
+     - The netlist started from unknown values must leave reset with every
+       control output known.
+     - Sign-off
+     - None needed on the reduced netlist.
+     - ``make gls-reset`` on the netlist of ``make synth-small``.
+
