@@ -66,8 +66,9 @@ target and feature not yet checked.
 | Per-stream context in RAM behind one pipeline with a read-ahead shadow register and summary flops for the round robin; ACK point and window base, packet states over a 1,024-packet window, per-packet departure records, loss-map merge over any base and sequence wrap, round-robin selection within budget, probes, one unrecoverable event per closed packet | `jsn_retx` |
 | A W or egress beat pending at an engine reset held unchanged until taken, completion of write bursts, draining of responses, end of open egress frames and discarding of cut ingress transfers across an engine reset, 14 counters of what it held, completed and discarded (`GUARD_COUNT`) | `jsn_port_guard` |
 | APB4 registers with PSLVERR and a 52-cycle PREADY bound, shadowed stream modes with a commit handshake and refused commits, per-path rate-law registers, event queue in which unrecoverable events wait for space with a sticky overflow flag and a lost-event count, 28 global counters, 14 port guard counters, nine interrupt causes with mask and write-one-to-clear, consistent 64-bit statistics reads, clock-enable override | `jsn_regs` |
-| Statistics counter RAM: per-stream packets and bytes ingested, packets sent, retransmissions, parity frames, probes, drops, unrecoverable packets, early reclaims and protocol errors; per-path frames, bytes and rate decreases; per-port frames, bytes and aborts; read-modify-write at one update per cycle per bank, with event counts merged per stream and path so that no count is lost | `jsn_stats` |
+| Statistics counter RAM: per-stream packets and bytes ingested, packets sent, retransmissions, parity frames, probes, drops, unrecoverable packets, early reclaims and protocol errors; per-path frames, bytes and rate decreases; per-port frames, bytes and aborts; read-modify-write at one update per cycle per bank, with one counter RAM per event source and a spill bank for counts that meet a register read, so that no count is lost | `jsn_stats` |
 | One clock gate per unit, open only while the unit has work or `CLOCK_ENABLE` holds it; RAMs enabled only on access; multiplier and checksum-tree inputs held when idle | every unit, `jsn_top` |
+| Every input port but the egress `tready` registered or behind a skid buffer before it fans out | `jsn_top`, `jsn_skid` |
 | Parity groups formed at the grant per stream and path, closed at k, at a mode commit or by the group timeout; parity contexts bound per port with refused commits; poisoned groups after a read error | `jsn_bufmgr` |
 | GF(2^8) Karatsuba multiplier (48 AND, 55 XOR before reduction), generated coefficient table, 128 multipliers and 32 contexts of 4 x 8 KB per port in single-port macros, running row checksums, parity frames from each framer | `jsn_gf_mul`, `jsn_parity`, `jsn_framer` |
 
@@ -81,13 +82,16 @@ target and feature not yet checked.
 | `make mutants` | The mutant table's deliberate test bugs, each run against the one test case that catches it (`dv/mutants/run.sh --pick` chooses it, outside CI) |
 | `make model` | The Rumur protocol models (outside CI, needs the Debian package `rumur`) |
 | `make formal` | SymbiYosys proofs at the formal size, in CI |
-| `make coverage COVERAGE=1` | Line and branch coverage of the RTL and the test plan's cover points from the tests (outside CI, not yet run to completion) |
+| `make coverage COVERAGE=1` | Line and branch coverage of the RTL and the test plan's cover points from the tests (outside CI; the top-level coverage build has not finished) |
 | `make test-<unit> CASE=<case>` | One case of a unit or top-level test; `make cases-test-<unit>` lists them |
 | `make check-pacer-feasibility` | The pacer's drift run with an offline check of whether each late departure lies in a cluster that no order can serve (outside CI) |
 | `make pnr`, `make pnr UNITS="..."` | Layout unit by unit with the OpenROAD flow (outside CI, `doc/layout.rst`) |
-| `make gls-reset` | The synthesized netlist in Icarus from X, checking every control output after reset (outside CI) |
-| `make test-write-errors`, `make measure-throughput-loss` | Long write-error runs and the throughput run with 2% loss (outside CI, not yet run to completion) |
+| `make gls-reset` | The netlist of `make synth-small` in Icarus from X, checking every control output after reset (outside CI) |
+| `make gls-sram`, `make gls-test` | The SRAM macro models against the PDK's, and `depart_basic` on the netlist (outside CI; `gls-test` has not finished a build) |
+| `make power-trace`, `make power` | Port traces of a unit from a top-level run, replayed into its routed netlist for OpenSTA `report_power` (outside CI, not yet run on a recorded trace) |
+| `make test-write-errors`, `make measure-throughput-loss` | Long write-error runs and the throughput run with 2% loss (outside CI, results in `doc/known_issues.rst`) |
 | `make synth`, `make synth-small` | Synthesis and slow-corner timing of the full-size or reduced design (outside CI) |
+| `make synth-unit UNIT=<module>` | One unit synthesized alone, buffered and timed, with its cells by kind (outside CI) |
 | `make measure-pacing`, `make measure-throughput`, `make measure-throughput-64` | Pacing and throughput figures (outside CI) |
 | `make measure-retx-latency` | Retransmit latency from the end of a report to the first beat (outside CI) |
 | `make test-outage` | The release point after an outage of more than 65,536 packets (outside CI, long) |
@@ -111,64 +115,44 @@ not every measurement was repeated on the merged design.
 
 | Figure | Target | Measured | Make target | RTL |
 |---|---|---|---|---|
-| Report end to the retransmission's first beat, port free, 400 ns reads | 64 cycles plus the DRAM latency (89.6 cycles) | worst 86 cycles over 20 retransmissions | `make measure-retx-latency` | this release |
-| The same with data at 10 Gb/s on both ports | reported separately | worst 885, mean 145.3 cycles over 18 retransmissions, added wait up to 799 cycles (99 on the earlier release, cause not analysed) | `make measure-retx-latency` | this release |
-| Report rate of the retransmit scheduler, reports of streams in turn | one report every 16 cycles | 14.6 cycles per report | `make test-retx` (`rate`) | this release |
-| Departure offset, 64 streams at 10 Gb/s per port, read channel valid on 90% of cycles, 26 to 52-cycle reads out of order (96,005 departures, unit testbench) | within 260 cycles | -184 to +125 cycles | `make test-pacer` (`many_reads`) | this release |
-| Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 57 of 104,119, worst +330 (missed); none lies in a cluster that no order could serve | `make test-pacer` (`pacer_drift`), `make check-pacer-feasibility` | this release |
-| Path rule with retransmissions and probes on a bucket-limited path | DEPTH + RATE x W never exceeded | never exceeded, closest 90 bytes below | `make test-pathrate` (`charge`, `charge_late`), `path_bound_low_rate` | this release |
-| 8 KB retransmission, both ports busy, read channel valid on 90% of cycles | no gap inside a frame | no gap | `make test` (`retx_8k_read90`), `make test-dram_rd` | this release |
-| Stream mean rate over 10,000 packets, one stream | within 0.01% | +0.00005%, offsets 10.2 to 42.8 cycles | `make measure-pacing` | this release |
-| New-data payload rate, 64 streams, full-size configuration, 400 to 656 ns reads with reordering | 10 Gb/s per port | 10.0086 and 10.0164 Gb/s with 10.0000 offered | `make measure-throughput-64` | earlier release |
-| Departures of the same run beyond 260 cycles of their ideal time | none | 81 of 640, worst 383.7 cycles (missed) | `make measure-throughput-64` | earlier release |
-| The same run with parity k = 32, r = 4 on every stream | 10 Gb/s per port, every departure within 260 cycles | 10.0038 and 9.9993 Gb/s; 33 of 640 beyond 260 cycles, worst 328.3 (missed); all 64 groups match reedsolo | `make measure-throughput-64 MEASURE64_ARGS=+PARITY` | earlier release |
-
-The throughput target's 5% retransmission under 2% loss is tested for
-correctness (`retx_basic`), and `make measure-throughput-loss` is written
-but has not been run, so the combined rate is not measured.
+| Report end to the retransmission's first beat, port free, 400 ns reads | 64 cycles plus the DRAM latency (89.6 cycles) | worst 92 cycles over 20 retransmissions (missed) | `make measure-retx-latency` | registered inputs, before the retransmit load stage |
+| The same with data at 10 Gb/s on both ports | reported separately | worst 547, mean 109.8 cycles over 18 retransmissions | `make measure-retx-latency` | as above |
+| Report rate of the retransmit scheduler, reports of streams in turn | one report every 16 cycles | 14.5 cycles per report | `make test-retx` (`rate`) | this release |
+| Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 28 of 104,120, worst +304 (missed); none lies in a cluster that no order could serve | `make test-pacer` (`pacer_drift`), `make check-pacer-feasibility` | this release |
+| Stream mean rate over 10,000 packets, one stream | within 0.01% | +0.00005%, offsets 10.2 to 42.8 cycles | `make measure-pacing` | earlier release |
+| New-data payload rate, 64 streams, full-size configuration, 400 to 656 ns reads with reordering | 10 Gb/s per port | 10.0001 and 10.0003 Gb/s with 10.0000 offered | `make measure-throughput-64` | pacer changes of this release |
+| Departures of the same run beyond 260 cycles of their ideal time | none | 0 of 640, worst 25.3 cycles | `make measure-throughput-64` | as above |
+| The same run with parity k = 32, r = 4 on every stream | 10 Gb/s per port, every departure within 260 cycles | 9.9998 and 10.0004 Gb/s; 0 of 640 beyond 260 cycles, worst 25.3; all 64 groups match reedsolo | `make measure-throughput-64 MEASURE64_ARGS=+PARITY` | as above |
+| New data with 2% loss on both ports, 64 streams, 8,192-byte payloads, 400 ns reads, 2,048 data frames per port | 10 Gb/s per port plus 5% retransmission | 9.9986 and 9.9985 Gb/s, retransmissions 2.22% and 2.02% of new data, every sequence number delivered once; 864 of 4,096 departures beyond 260 cycles, worst 702.8 (missed); the run's verdict failed on its own replica of the retransmit share (known issues) | `make measure-throughput-loss` | before the pacer changes of this release |
+| Path rule with retransmissions and probes on a bucket-limited path | DEPTH + RATE x W never exceeded | never exceeded, closest 90 bytes below | `make test-pathrate` (`charge`, `charge_late`), `path_bound_low_rate` | earlier release |
+| 8 KB retransmission, both ports busy, read channel valid on 90% of cycles | no gap inside a frame | no gap | `make test` (`retx_8k_read90`) | registered inputs |
+| Line and branch coverage, unit targets only | 90% | 99.3% of lines, 97.3% of branches | `make test-<unit> COVERAGE=1` merged by `dv/coverage.py` | this release |
+| Netlist from unknown values, reduced configuration | every control output known after reset | passes (compile 62 s at 6.5 GB, run 56 s) | `make gls-reset` | commit 19e4599 |
 
 The idle state is checked by the top-level test `idle_gates` (`make test`):
 with streams enabled and no traffic, no clock gate passes an edge and no RAM
 is enabled over 20,000 cycles. Idle and full-load power have not been
-measured, because no gate-level activity has been recorded.
+measured.
 
-Timing at 64 MHz is not met. The retransmit scheduler with its context in
-RAM, synthesized alone at full size by the flow with the project SDC outside
-any make target on an earlier commit of this release, had 166,259 cells, 29
-macros and a worst setup slack of -16.1 ns after `repair_design` (-65.6 ns
-before buffering).
-
-`make synth` at full size ran on commit ef19dea, this release before the
-retransmit context, the write-error rewind, the merged statistics counts and
-the registered inputs were merged: 1,277,081 cells, 157,869 flops and 351
-macros, with the retransmit scheduler, ingest segmenter, pacer, buffer
-manager and statistics unit short of 64 MHz before buffering
-(`doc/synthesis.rst` section 3.1). `make synth-small` was not run on this
-release.
+Timing at 64 MHz is not met. `make synth` at full size on commit e3702b7,
+the start of this release, gave 1,267,347 cells, 152,460 flops and 353
+macros, with the ingest segmenter, pacer, path rate controller, retransmit
+scheduler and statistics unit short of 64 MHz before buffering
+(`doc/synthesis.rst` section 3.1, with each large unit's cells by kind).
+Units synthesized alone after this release's changes (`make synth-unit`,
+section 3.3): the ingest segmenter meets timing with 2.04 ns after
+buffering and the buffer manager with 0.60 ns, and the retransmit
+scheduler's best figure after two attempts is -1.6 ns.
 
 `make pnr` lays the design out unit by unit (`doc/layout.rst`). Of its 15
 units `jsn_timebase` (setup slack 7.170 ns, hold slack 0.193 ns over the
 slow and fast corners) and `jsn_count_merge` (6.461 ns and 0.257 ns) are
-routed and pass with no DRC violation.
-`jsn_template_ram` overflowed in global routing in both floorplans tried,
-and most other units are not laid out, so `make pnr` has not passed.
+routed and pass with no DRC violation. `jsn_template_ram` overflowed in
+global routing in both floorplans tried, `jsn_report_fifo` failed detailed
+routing twice, and most other units are not laid out, so `make pnr` has not
+passed.
 
-One `.ci/run` from a clean clone with an empty HOME, limited to 6 of the
-machine's 8 cores while a layout and a synthesis ran beside it, took the
-times in the table below on commit ea32062, which still had the registered
-inputs. Its test target failed on `retx_8k_read90` (the underrun that took
-the registered inputs out again) and on two tests listed since
-(`dr_fetched_ahead_waiting`, `retx_commit_each_cycle`), and its mutant
-target on M38, marked a known survivor since.
-
-| CI target | Wall time |
-|---|---|
-| `make lint` | 30 s |
-| `make test` | 1,303 s |
-| `make elab` | 83 s |
-| `make mutants` | 840 s |
-| `make formal` | 97 s |
-| Total | 2,353 s |
+CI_TIME_PARAGRAPH
 
 ## Documents
 
