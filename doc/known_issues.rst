@@ -25,12 +25,17 @@ Feature                                         State
                                                 are routed, and both pass
                                                 (``doc/layout.rst``). ``jsn_template_ram``
                                                 overflowed in global routing in both
-                                                floorplans tried. ``jsn_report_fifo`` failed
-                                                detailed routing twice: the second attempt
-                                                left about 20,000 violations after its first
-                                                iteration (mostly Metal2 shorts and spacing,
-                                                with no global routing overflow) and was
-                                                stopped. The other units are not laid out.
+                                                floorplans tried. ``jsn_report_fifo`` has not
+                                                finished detailed routing in two attempts: the
+                                                first was at 3 violations in an iteration after
+                                                more than two hours, the second was stopped
+                                                after its first iteration (about 20,000
+                                                violations, mostly Metal2 shorts and spacing,
+                                                with no global routing overflow).
+                                                ``jsn_port_guard`` was in detailed routing at
+                                                the landing (10,489 violations after the
+                                                third iteration). The other units are not laid
+                                                out.
 Gate-level simulation                           ``make gls-reset`` passes on the netlist of
                                                 ``make synth-small`` (every control output
                                                 known for 200 cycles after reset, ``ID``

@@ -180,7 +180,8 @@ worst over both corners, and are not results.
 Unit                 State
 ==================== ============================================================
 jsn_template_ram     In global routing, at the ninth of 30 extra iterations to remove overflow. After the clock tree, setup slack 2.317 ns and hold slack 0.203 ns with 4,427 instances.
-jsn_report_fifo      In detailed routing on a copy of commit 4bd4a7c, with 3 violations left in an iteration, after more than two hours on 3 cores beside other builds.
+jsn_report_fifo      First attempt: in detailed routing on a copy of commit 4bd4a7c, with 3 violations left in an iteration, after more than two hours on 3 cores beside other builds. Second attempt, on a copy of commit e3702b7: stopped after the first detailed routing iteration with about 20,000 violations (Metal2 shorts and spacing), while global routing had no overflow.
+jsn_port_guard       On a copy of commit fa4d438, in detailed routing with 10,489 violations after the third iteration (Metal2 shorts and spacing), global routing without overflow. The die is 1,000 um square because the unit's 4,067 pins need a perimeter of about 3,900 um, and a first floorplan of 620 um stopped at pin placement.
 ==================== ============================================================
 
 ``make pnr`` over the whole table has not been run, so the release does not
@@ -196,7 +197,6 @@ Unit                 Reason
 ==================== ===============================================================
 jsn_retx             Being redesigned for timing and retransmission
 jsn_bufmgr           Being changed
-jsn_port_guard       Being changed
 jsn_ingest           Being changed
 jsn_stats            Not reached, floorplan not tried
 jsn_regs             Not reached, floorplan not tried

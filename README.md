@@ -148,8 +148,8 @@ scheduler's best figure after two attempts is -1.6 ns.
 units `jsn_timebase` (setup slack 7.170 ns, hold slack 0.193 ns over the
 slow and fast corners) and `jsn_count_merge` (6.461 ns and 0.257 ns) are
 routed and pass with no DRC violation. `jsn_template_ram` overflowed in
-global routing in both floorplans tried, `jsn_report_fifo` failed detailed
-routing twice, and most other units are not laid out, so `make pnr` has not
+global routing in both floorplans tried, `jsn_report_fifo` has not finished
+detailed routing in two attempts, and most other units are not laid out, so `make pnr` has not
 passed.
 
 CI_TIME_PARAGRAPH
