@@ -71,6 +71,12 @@ Test                            Reason
                                 the 3,000-cycle copy arrived. CI_RESULT_INFLIGHT
 ``write_error_drop_oldest_wait`` The model now allocates slots in ingest order over all streams
                                 (interface section 5.3). CI_RESULT_DROP
+``dram_rd_gap_free_90_reorder`` Both ports start an 8 KB retransmission together while the
+                                memory returns bursts out of order, and 4, 17 and 10 payload
+                                beats are missing inside frames for seeds 1 to 3 (``make
+                                test-dram_rd``). The test passed before the read engine took
+                                R beats straight from the port register. A frame with a gap is
+                                aborted by the MAC, so this is a protocol violation.
 ``dr_other_port_refill``        A retransmission leaves 102 cycles after its report while port
                                 1 refills its buffer with 8 KB frames, beyond the bound of 64
                                 cycles plus the 26-cycle read latency (90 cycles). One 16-beat
@@ -163,12 +169,6 @@ fixed.
   number 17 delivered twice. Whether the specification must forbid a probe
   while a granted data frame has not left is not decided. This is a known
   duplicate delivery, so the release cannot be tagged with it.
-* ``gap_free_90_reorder`` (``make test-dram_rd``) reports 4, 17 and 10
-  payload beats missing inside frames for seeds 1 to 3 since the read engine
-  takes R beats straight from the port register. The test reports its gaps
-  as a known issue and does not fail. A frame with a gap is aborted by the
-  MAC, so this is a protocol violation under reordered reads when both ports
-  start an 8 KB retransmission together.
 * The event counters of ``jsn_stats`` are one RAM per source plus a spill
   bank of 34,816 bits (8 more macros) for counts that meet a register read,
   which is about as large as the flops and multiplexers it replaces. The unit
