@@ -55,45 +55,45 @@ Power                                           Idle and full-load power are not
 Every test in the table below fails and stays in the suite. The file
 ``dv/tests/cases/known_failures.txt`` names them so they do not fail CI.
 
-=============================== =============================================================
-Test                            Reason
-=============================== =============================================================
-``retx_commit_each_cycle``      The test's own check that a mode commit reached the retransmit
-                                scheduler at every cycle offset of a selection. Commits reach
-                                the scheduler with a jitter that the test does not control.
-                                The test now sweeps the offset and then aims at each missed
-                                distance with a random report phase. CI_RESULT_COMMIT
-``retx_inflight_two_paths``     The test checks that its case happened: a report copy on path
-                                2 reaching a retransmission that has departed and is not yet
-                                closed, with an echo later than its departure. Each path-2
-                                copy is now sent 400 and 3,000 cycles after the original,
-                                because path 0's next report closed the retransmission before
-                                the 3,000-cycle copy arrived. CI_RESULT_INFLIGHT
+================================ =============================================================
+Test                             Reason
+================================ =============================================================
+``retx_commit_each_cycle``       The test's own check that a mode commit reached the retransmit
+                                 scheduler at every cycle offset of a selection. Commits reach
+                                 the scheduler with a jitter that the test does not control.
+                                 The test now sweeps the offset and then aims at each missed
+                                 distance with a random report phase. CI_RESULT_COMMIT
+``retx_inflight_two_paths``      The test checks that its case happened: a report copy on path
+                                 2 reaching a retransmission that has departed and is not yet
+                                 closed, with an echo later than its departure. Each path-2
+                                 copy is now sent 400 and 3,000 cycles after the original,
+                                 because path 0's next report closed the retransmission before
+                                 the 3,000-cycle copy arrived. CI_RESULT_INFLIGHT
 ``write_error_drop_oldest_wait`` The model now allocates slots in ingest order over all streams
-                                (interface section 5.3). CI_RESULT_DROP
-``dram_rd_gap_free_90_reorder`` Both ports start an 8 KB retransmission together while the
-                                memory returns bursts out of order, and 4, 17 and 10 payload
-                                beats are missing inside frames for seeds 1 to 3 (``make
-                                test-dram_rd``). The test passed before the read engine took
-                                R beats straight from the port register. A frame with a gap is
-                                aborted by the MAC, so this is a protocol violation.
-``dr_other_port_refill``        A retransmission leaves 102 cycles after its report while port
-                                1 refills its buffer with 8 KB frames, beyond the bound of 64
-                                cycles plus the 26-cycle read latency (90 cycles). One 16-beat
-                                new-data burst may stand ahead of a retransmit read (the rate
-                                rule bounds it to one), and the port-free path alone takes
-                                about 88 cycles.
-``pacer_drift``                 At 90% load with mixed rates and frame sizes, 28 of 104,120
-                                departures start more than 260 cycles after their ideal slot
-                                (worst +304, ``make test-pacer``). ``make
-                                check-pacer-feasibility`` finds none of them in an interval
-                                whose frames need more port time than it has (the closest
-                                falls 94 cycles short), so the misses come from the pacer. In
-                                the misses examined, the longest frame of a cluster is the
-                                only one released when its port falls idle, and the shorter
-                                frames released after it wait (``unit_pacer.rst``, known
-                                issue 1).
-=============================== =============================================================
+                                 (interface section 5.3). CI_RESULT_DROP
+``dram_rd_gap_free_90_reorder``  Both ports start an 8 KB retransmission together while the
+                                 memory returns bursts out of order, and 4, 17 and 10 payload
+                                 beats are missing inside frames for seeds 1 to 3 (``make
+                                 test-dram_rd``). The test passed before the read engine took
+                                 R beats straight from the port register. A frame with a gap is
+                                 aborted by the MAC, so this is a protocol violation.
+``dr_other_port_refill``         A retransmission leaves 102 cycles after its report while port
+                                 1 refills its buffer with 8 KB frames, beyond the bound of 64
+                                 cycles plus the 26-cycle read latency (90 cycles). One 16-beat
+                                 new-data burst may stand ahead of a retransmit read (the rate
+                                 rule bounds it to one), and the port-free path alone takes
+                                 about 88 cycles.
+``pacer_drift``                  At 90% load with mixed rates and frame sizes, 28 of 104,120
+                                 departures start more than 260 cycles after their ideal slot
+                                 (worst +304, ``make test-pacer``). ``make
+                                 check-pacer-feasibility`` finds none of them in an interval
+                                 whose frames need more port time than it has (the closest
+                                 falls 94 cycles short), so the misses come from the pacer. In
+                                 the misses examined, the longest frame of a cluster is the
+                                 only one released when its port falls idle, and the shorter
+                                 frames released after it wait (``unit_pacer.rst``, known
+                                 issue 1).
+================================ =============================================================
 
 3 Missed or partly measured targets
 ===================================

@@ -47,47 +47,47 @@ the records are also the commit queue.
 
 The ports are listed in the table below. Types are those of ``jsn_pkg``.
 
-===================== ===== ================= =============================================
-Port                  Dir   Type              Function
-===================== ===== ================= =============================================
-``clk``               in    logic             Clock
-``rst_n``             in    logic             Asynchronous reset, active low
-``time_i``            in    ``time_t``        Time base, only ``tod`` is used
-``cfg_wr_valid_i``    in    logic             Configuration write strobe
-``cfg_wr_i``          in    ``cfg_write_t``   Configuration write address and data
-``s_tvalid_i``        in    logic             Ingest AXI4-Stream
-``s_tready_o``        out   logic
-``s_tdata_i``         in    512 bits
-``s_tkeep_i``         in    64 bits
-``s_tlast_i``         in    logic
-``s_tdest_i``         in    7 bits            Stream
-``alloc_req_valid_o`` out   logic             Slot allocation request, one per packet
-``alloc_req_ready_i`` in    logic
-``alloc_req_o``       out   ``alloc_req_t``
-``alloc_rsp_valid_i`` in    logic             Allocation response, in request order
-``alloc_rsp_i``       in    ``alloc_rsp_t``   Stream, absolute slot, slot address and packet number
-``commit_valid_o``    out   logic             Commit request, in packet order
-``commit_ready_i``    in    logic
-``commit_o``          out   ``commit_req_t``  Stream, slot and write error
-``commit_rsp_valid_i``   in logic             Commit answer, one per commit, in commit order
-``commit_rsp_i``      in    ``commit_rsp_t``  Stream, packet dropped, stream stopped
-``stopped_o``         out   streams x 1 bit   Streams stopped by a repeated write error, for ``STATUS`` bit 1
-``aw_valid_o``        out   logic             AXI write address
-``aw_ready_i``        in    logic
-``aw_o``              out   ``axi_addr_t``    ID always 0, length at most 15
-``w_valid_o``         out   logic             AXI write data
-``w_ready_i``         in    logic
-``w_o``               out   ``axi_wdata_t``
-``b_valid_i``         in    logic             AXI write response
-``b_ready_o``         out   logic             High except in reset
-``b_i``               in    ``axi_bresp_t``   ID ignored
-``count_o``           out   ``count_pulse_t`` Counter increments, one cycle after the event
-``active_o``          out   logic             Activity, enable of the unit's clock gate
-``stat_commit_valid_o``   out logic           Statistics pulse of a packet kept by the buffer manager
-``stat_commit_o``     out   ``stat_stream_t`` Stream and payload bytes of that packet
-``stat_protocol_valid_o`` out logic           Statistics pulse of a protocol error
-``stat_protocol_o``   out   ``stat_stream_t`` Stream of the transfer, amount 1
-===================== ===== ================= =============================================
+========================= ===== ================= =============================================
+Port                      Dir   Type              Function
+========================= ===== ================= =============================================
+``clk``                   in    logic             Clock
+``rst_n``                 in    logic             Asynchronous reset, active low
+``time_i``                in    ``time_t``        Time base, only ``tod`` is used
+``cfg_wr_valid_i``        in    logic             Configuration write strobe
+``cfg_wr_i``              in    ``cfg_write_t``   Configuration write address and data
+``s_tvalid_i``            in    logic             Ingest AXI4-Stream
+``s_tready_o``            out   logic
+``s_tdata_i``             in    512 bits
+``s_tkeep_i``             in    64 bits
+``s_tlast_i``             in    logic
+``s_tdest_i``             in    7 bits            Stream
+``alloc_req_valid_o``     out   logic             Slot allocation request, one per packet
+``alloc_req_ready_i``     in    logic
+``alloc_req_o``           out   ``alloc_req_t``
+``alloc_rsp_valid_i``     in    logic             Allocation response, in request order
+``alloc_rsp_i``           in    ``alloc_rsp_t``   Stream, absolute slot, slot address and packet number
+``commit_valid_o``        out   logic             Commit request, in packet order
+``commit_ready_i``        in    logic
+``commit_o``              out   ``commit_req_t``  Stream, slot and write error
+``commit_rsp_valid_i``    in    logic             Commit answer, one per commit, in commit order
+``commit_rsp_i``          in    ``commit_rsp_t``  Stream, packet dropped, stream stopped
+``stopped_o``             out   streams x 1 bit   Streams stopped by a repeated write error, for ``STATUS`` bit 1
+``aw_valid_o``            out   logic             AXI write address
+``aw_ready_i``            in    logic
+``aw_o``                  out   ``axi_addr_t``    ID always 0, length at most 15
+``w_valid_o``             out   logic             AXI write data
+``w_ready_i``             in    logic
+``w_o``                   out   ``axi_wdata_t``
+``b_valid_i``             in    logic             AXI write response
+``b_ready_o``             out   logic             High except in reset
+``b_i``                   in    ``axi_bresp_t``   ID ignored
+``count_o``               out   ``count_pulse_t`` Counter increments, one cycle after the event
+``active_o``              out   logic             Activity, enable of the unit's clock gate
+``stat_commit_valid_o``   out   logic             Statistics pulse of a packet kept by the buffer manager
+``stat_commit_o``         out   ``stat_stream_t`` Stream and payload bytes of that packet
+``stat_protocol_valid_o`` out   logic             Statistics pulse of a protocol error
+``stat_protocol_o``       out   ``stat_stream_t`` Stream of the transfer, amount 1
+========================= ===== ================= =============================================
 
 The parameters are ``Cfg`` (``jsn_cfg_t``, sizes from ``num_streams`` and
 ``stage_beats``) and the type parameters ``alloc_req_t``, ``alloc_rsp_t``,

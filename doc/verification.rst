@@ -21,49 +21,49 @@ by a test (the register test moves it to a carry into the high word).
 
 The components are listed in the table below.
 
-======================= =================================== ===========================================================
-Component               File                                Function
-======================= =================================== ===========================================================
-Ingest source           ``dv/tb/jsn_tb_axis_src.sv``        Sends transfers with random TVALID gaps and optional
-                                                            protocol faults, records every accepted beat with its
-                                                            sample time
-DRAM model              ``dv/tb/jsn_tb_axi_mem.sv``         Sparse 512-bit AXI4 slave: write and read latency in
-                                                            cycles (the read latency fixed or drawn per burst
-                                                            from a range, plus an extra latency per ARID),
-                                                            random AWREADY, WREADY, ARREADY and RVALID,
-                                                            read reordering between IDs, SLVERR on chosen bursts,
-                                                            stray responses on request, what the port guard owes
-                                                            in an engine reset, logs of written beats,
-                                                            write responses and read addresses
-APB master              ``dv/tb/jsn_tb_apb_master.sv``      Read, write and expected-error accesses with a PREADY
-                                                            watchdog
-MAC sink (one per port) ``dv/tb/jsn_tb_mac_sink.sv``        TREADY patterns (random, periodic, random long stalls),
-                                                            frame capture with TUSER aborts, the guard's end beat
-                                                            and the reset abort beat, underrun check, drop patterns (random, bursts,
-                                                            chosen sequence numbers, chosen retransmissions, a
-                                                            stream outage), pcap writer
-Report source (per port) ``dv/tb/jsn_tb_report_src.sv``     256-bit AXI4-Stream master for report ingress: report
-                                                            frames and other frames with optional TUSER, random
-                                                            TVALID gaps, reports lost at a set rate, log of the
-                                                            last beat of every frame
-AXI4 checker            ``dv/tb/jsn_tb_axi_checker.sv``     Handshake rules of the DRAM port, W beats per burst,
-                                                            responses and read beats against outstanding IDs
-AXI4-Stream checker     ``dv/tb/jsn_tb_axis_checker.sv``    Handshake rules of one stream port, TKEEP rules on
-(per port)                                                  egress, TREADY in reset on ingest and report ports
-Model                   ``dv/tlm/jsn_tlm_pkg.sv``           Register file, segmentation, ring and overflow policy,
-                                                            counters, events, expected DRAM slots, frame builder,
-                                                            pacing ideal times, report builder in the four header
-                                                            layouts, software receive queues, receiver model
-Testbench top           ``dv/top/tb_top.sv``                Clock, reset, time of day, watchdog, scoreboard, frame
-                                                            checker, report scheduler, event reader, helpers and
-                                                            test selection
-Test cases              ``dv/top/tests/*.svh``              One task per test
-Test list               ``dv/tests/cases/top_tests.txt``    Name, seed and plusargs of every test that
-                                                            ``make test-top`` runs
-pcap checker            ``dv/top/check_pcap.py``            scapy check of every frame of every pcap file
-BFM self-test           ``dv/tb/jsn_tb_selftest.sv``        Memory model, MAC sink, receiver model and report
-                                                            builder against known data
-======================= =================================== ===========================================================
+======================== =================================== ===========================================================
+Component                File                                Function
+======================== =================================== ===========================================================
+Ingest source            ``dv/tb/jsn_tb_axis_src.sv``        Sends transfers with random TVALID gaps and optional
+                                                             protocol faults, records every accepted beat with its
+                                                             sample time
+DRAM model               ``dv/tb/jsn_tb_axi_mem.sv``         Sparse 512-bit AXI4 slave: write and read latency in
+                                                             cycles (the read latency fixed or drawn per burst
+                                                             from a range, plus an extra latency per ARID),
+                                                             random AWREADY, WREADY, ARREADY and RVALID,
+                                                             read reordering between IDs, SLVERR on chosen bursts,
+                                                             stray responses on request, what the port guard owes
+                                                             in an engine reset, logs of written beats,
+                                                             write responses and read addresses
+APB master               ``dv/tb/jsn_tb_apb_master.sv``      Read, write and expected-error accesses with a PREADY
+                                                             watchdog
+MAC sink (one per port)  ``dv/tb/jsn_tb_mac_sink.sv``        TREADY patterns (random, periodic, random long stalls),
+                                                             frame capture with TUSER aborts, the guard's end beat
+                                                             and the reset abort beat, underrun check, drop patterns (random, bursts,
+                                                             chosen sequence numbers, chosen retransmissions, a
+                                                             stream outage), pcap writer
+Report source (per port) ``dv/tb/jsn_tb_report_src.sv``      256-bit AXI4-Stream master for report ingress: report
+                                                             frames and other frames with optional TUSER, random
+                                                             TVALID gaps, reports lost at a set rate, log of the
+                                                             last beat of every frame
+AXI4 checker             ``dv/tb/jsn_tb_axi_checker.sv``     Handshake rules of the DRAM port, W beats per burst,
+                                                             responses and read beats against outstanding IDs
+AXI4-Stream checker      ``dv/tb/jsn_tb_axis_checker.sv``    Handshake rules of one stream port, TKEEP rules on
+(per port)                                                   egress, TREADY in reset on ingest and report ports
+Model                    ``dv/tlm/jsn_tlm_pkg.sv``           Register file, segmentation, ring and overflow policy,
+                                                             counters, events, expected DRAM slots, frame builder,
+                                                             pacing ideal times, report builder in the four header
+                                                             layouts, software receive queues, receiver model
+Testbench top            ``dv/top/tb_top.sv``                Clock, reset, time of day, watchdog, scoreboard, frame
+                                                             checker, report scheduler, event reader, helpers and
+                                                             test selection
+Test cases               ``dv/top/tests/*.svh``              One task per test
+Test list                ``dv/tests/cases/top_tests.txt``    Name, seed and plusargs of every test that
+                                                             ``make test-top`` runs
+pcap checker             ``dv/top/check_pcap.py``            scapy check of every frame of every pcap file
+BFM self-test            ``dv/tb/jsn_tb_selftest.sv``        Memory model, MAC sink, receiver model and report
+                                                             builder against known data
+======================== =================================== ===========================================================
 
 Protocol checkers sit on every AXI4 and AXI4-Stream port of the block: the
 DRAM port, both egress ports, both report ports and the ingest port. They
