@@ -58,26 +58,20 @@ Every test in the table below fails and stays in the suite. The file
 ================================ =============================================================
 Test                             Reason
 ================================ =============================================================
-``retx_commit_each_cycle``       The test's own check that a mode commit reached the retransmit
-                                 scheduler at every cycle offset of a selection. Commits reach
-                                 the scheduler with a jitter that the test does not control.
-                                 The test now sweeps the offset and then aims at each missed
-                                 distance with a random report phase. CI_RESULT_COMMIT
-``retx_inflight_two_paths``      The test checks that its case happened: a report copy on path
-                                 2 reaching a retransmission that has departed and is not yet
-                                 closed, with an echo later than its departure. Each path-2
-                                 copy is now sent 400 and 3,000 cycles after the original,
-                                 because path 0's next report closed the retransmission before
-                                 the 3,000-cycle copy arrived. CI_RESULT_INFLIGHT
-``write_error_drop_oldest_wait`` The model now allocates slots in ingest order over all streams
-                                 (interface section 5.3). CI_RESULT_DROP
 ``dram_rd_gap_free_90_reorder``  Both ports start an 8 KB retransmission together while the
                                  memory returns bursts out of order, and 4, 17 and 10 payload
                                  beats are missing inside frames for seeds 1 to 3 (``make
                                  test-dram_rd``). The test passed before the read engine took
                                  R beats straight from the port register. A frame with a gap is
                                  aborted by the MAC, so this is a protocol violation.
-``dr_other_port_refill``         A retransmission leaves 102 cycles after its report while port
+``retx_report_during_walk``      The test's own check that a stale report reaches the
+                                 retransmit scheduler while the base walks over a closed run
+                                 fails. The walk now takes its passed slots from the word
+                                 read, so over the run of 190 closed packets its result leaves
+                                 15 cycles after the walk report, and the stale report arrives
+                                 after 16 in every round. A run of 400 did not find the walk's
+                                 result, so the test needs a new stimulus.
+``dr_other_port_refill``         A retransmission leaves 103 cycles after its report while port
                                  1 refills its buffer with 8 KB frames, beyond the bound of 64
                                  cycles plus the 26-cycle read latency (90 cycles). One 16-beat
                                  new-data burst may stand ahead of a retransmit read (the rate
@@ -151,7 +145,7 @@ Retransmit latency                Missed with the port free: worst 92 cycles aga
                                   Where the cycles beyond the earlier 86 come from was not
                                   found. With data at 10 Gb/s on both ports on the same RTL:
                                   worst 547, mean 109.8 cycles over 18 retransmissions.
-                                  ``dr_other_port_refill`` misses by 12 cycles (section 2).
+                                  ``dr_other_port_refill`` misses by 13 cycles (section 2).
 CI time of half an hour           CI_TIME_ROW
 ================================= ===============================================================
 
@@ -179,8 +173,8 @@ fixed.
   area. Whether the window map write, from the window RAM's output through
   the code update to its input, is on a failing path has not been checked.
 * The retransmit scheduler's load stage (``unit_retx.rst`` section 2.4) was
-  reviewed by its designer only, and the top-level retransmission cases and
-  ``make measure-retx-latency`` were run on it only in ``make ci``.
+  reviewed by its designer only. The top-level cases ran on it in one
+  ``.ci/run``, and ``make measure-retx-latency`` has not been run on it.
 * The path register copy of ``jsn_regs`` (7,456 bits with the other path
   registers) stays in flops. A version with a single-port macro read the
   register in the APB setup phase, which the registered APB inputs no longer
