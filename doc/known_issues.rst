@@ -146,7 +146,9 @@ Retransmit latency                Missed with the port free: worst 92 cycles aga
                                   found. With data at 10 Gb/s on both ports on the same RTL:
                                   worst 547, mean 109.8 cycles over 18 retransmissions.
                                   ``dr_other_port_refill`` misses by 13 cycles (section 2).
-CI time of half an hour           CI_TIME_ROW
+CI time of half an hour           Missed: one ``.ci/run`` from a clean clone on 8 cores took
+                                  2,249 s (37.5 min) with two lanes side by side, without
+                                  coverage (README). The test lane alone took 1,532 s.
 ================================= ===============================================================
 
 4 Weaknesses

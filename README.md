@@ -152,7 +152,23 @@ global routing in both floorplans tried, `jsn_report_fifo` has not finished
 detailed routing in two attempts, and most other units are not laid out, so `make pnr` has not
 passed.
 
-CI_TIME_PARAGRAPH
+One `.ci/run` from a clean clone with an empty HOME on the machine's 8
+cores, with a layout on 3 cores beside it, took the times in the table below
+on commit 7f26502. `make ci` runs two lanes side by side (test, and lint,
+elab, formal and mutants), so the total is the wall time of the whole run.
+Its test target failed on `dram_rd_gap_free_90_reorder` and
+`retx_report_during_walk`, which are listed as known failures since. Every
+other test passed, the 29 mutant rows that run were all killed, and the 12
+formal tasks passed.
+
+| CI target | Wall time |
+|---|---|
+| `make lint` | 72 s |
+| `make elab` | 169 s |
+| `make formal` | 797 s |
+| `make mutants` | 1,191 s |
+| `make test` | 1,532 s |
+| Whole run | 2,249 s (37.5 min) |
 
 ## Documents
 
