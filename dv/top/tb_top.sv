@@ -2544,6 +2544,9 @@ module tb_top;
   `include "tests/suite_faults.svh"
   `include "tests/suite_retx.svh"
   `include "tests/suite_limits.svh"
+  `include "tests/suite_order.svh"
+  `include "tests/suite_gaps.svh"
+  `include "tests/suite_sampling.svh"
   `include "tests/measure_pacing.svh"
   `include "tests/measure_throughput.svh"
   `include "tests/measure_throughput_64.svh"
@@ -2640,7 +2643,7 @@ module tb_top;
   `JSN_TEST(measure_pacing)
   `JSN_TEST(measure_throughput)
   `JSN_TEST(measure_throughput_64)
-  localparam int NumSuites = 5;
+  localparam int NumSuites = 9;
 
   `JSN_SUITE(registers)
   `JSN_SUITE(counters)
@@ -2648,6 +2651,9 @@ module tb_top;
   `JSN_SUITE(faults)
   `JSN_SUITE(retx)
   `JSN_SUITE(limits)
+  `JSN_SUITE(order)
+  `JSN_SUITE(gaps)
+  `JSN_SUITE(sampling)
 
   // ========================================================================
   // Retransmission trace
