@@ -363,10 +363,14 @@ retained sequence number is found by subtraction from send.
 
 A retained packet is released when the stream's ACK point passes it, or by
 age when it has been retained for the stream's retention time ``R``
-(``RETENTION``, in timer ticks of ``TICK_DIV`` cycles). Release by age
-happens no earlier than ``R`` ticks and no later than ``1.25 R`` ticks after
-the packet's first departure, for ``R`` of 16 ticks or more. A released
-packet can no longer be sent again.
+(``RETENTION``, in timer ticks of ``TICK_DIV`` cycles). A packet is
+released by age once the tick count has advanced by at least ``R`` and at
+most ``1.25 R`` since its departure grant, for ``R`` of 16 ticks or more. The
+grant comes up to ``PACER_LEAD`` cycles plus any wait for the port before the
+departure. The upper bound holds while the age scan reaches every stream
+within ``floor(R/64) + 1`` ticks, which is the case for ``R`` of at least
+``64 floor((7 n + 1) / TICK_DIV)`` ticks, with ``n`` the number of streams
+that hold retained packets. A released packet can no longer be sent again.
 
 5.3 Full ring
 -------------
@@ -456,8 +460,8 @@ Offset Bits    Field
 
 The release point is the stream's window base (section 7.5) when the frame
 was granted, as a full sequence number. The path sequence number counts the
-frames of each path, data, retransmissions and probes alike, starting at 0
-after reset. Retransmitted frames have flag bit 0 set and zero group fields.
+frames of each path in the order in which they leave: data, parity,
+retransmissions and probes alike, starting at 0 after reset. Retransmitted frames have flag bit 0 set and zero group fields.
 
 6.4 Departure time
 ------------------
@@ -477,9 +481,11 @@ packet as lost.
 6.6 Pacing
 ----------
 
-Each stream's rate (``RATE``) counts every byte of its frames on the egress
-port, from the Ethernet destination address to the end of the payload,
-without preamble, FCS or gap. A stream's frames are due at ideal times that
+Each stream's rate (``RATE``) counts every byte of its data and parity
+frames on the egress port, from the Ethernet destination address to the end
+of the payload, without preamble, FCS or gap. Data and parity frames follow
+the schedule. Retransmissions and probes do not, and their bytes do not count
+against the stream's rate. A stream's frames are due at ideal times that
 advance from the previous ideal time by the frame length divided by the
 rate, so lateness does not accumulate. A stream takes the path A of its mode
 and that path's port. A frame may start up to 260 cycles before or after its
@@ -607,7 +613,8 @@ long as the group's longest payload, so its payload length field is 16 plus
 that length. Its application header fields are set as follows:
 
 * Sequence number: the sequence number of the group's first member.
-* Release point and path sequence number: as for a data frame at its grant.
+* Release point: as for a data frame at its grant. Path sequence number: as
+  for every frame (section 6.3).
 * Group, k and r: those of the group. Index: ``k`` to ``k + r - 1``. Bits
   19:14 of the word at offset 14: the number of members sent.
 * Flags: bit 1 on the last parity frame (index ``k + r - 1``).
@@ -661,18 +668,24 @@ to the software receive queue of its port (section 7.4).
 * The type byte is 0x30, the stream is below the configured number of
   streams and enabled, and the session number is the stream's.
 
-Both ports accept one beat per cycle. ``s_report_tready`` is high except in
-reset.
+On the report ports ``tkeep`` is all ones on every beat but the last and
+contiguous from byte 0 on the last, as on the ingest port. Other ``tkeep`` is
+not allowed. Both ports accept one beat per cycle. ``s_report_tready`` is high
+except in reset.
 
 7.3 Report FIFO
 ---------------
 
 Accepted reports of both ports enter one report FIFO of 16 entries. In a
 cycle where both ports finish a report, port 0 enters first. A report that
-finds the FIFO full is dropped and counted (``REPORT_FIFO_DROPS``). The
-retransmit scheduler takes one report at most every 16 cycles, which is the
-report rate the block sustains (4 million reports per second at 64 MHz).
-A burst of up to 16 reports beyond that rate is held in the FIFO.
+finds the FIFO full is dropped and counted (``REPORT_FIFO_DROPS``). While
+reports wait, the retransmit scheduler takes at least one every 16 cycles
+(4 million reports per second at 64 MHz), and it can take them faster, but
+never two less than 3 cycles apart. It is slower when a report's window base
+walks over closed packets, which adds up to four cycles per window word
+passed, and when check answers, closes of unrecoverable packets and
+``NEXT_SEQ`` writes take its cycles, because they go first. A burst of up to
+16 reports beyond its rate is held in the FIFO.
 
 7.4 Software receive queue
 --------------------------
@@ -962,6 +975,11 @@ when:
 A path's ``PORT`` must not be written while a stream whose mode names the
 path is enabled.
 
+A stream disabled through ``CTRL`` keeps sending and retaining the packets
+already committed to its ring, and they are retransmitted and released as
+before. ``RING_*`` must not be written while the stream's ring holds
+packets, because they would be read at the new geometry.
+
 8.4 Path registers and templates
 --------------------------------
 
@@ -1129,8 +1147,8 @@ A frame is counted when its last beat is accepted by the MAC. Its bytes are
 the bytes of its beats whose ``tkeep`` bits are set, headers included. A
 frame counts on the path in its application header and on the port that sent
 it, aborted frames included. The aborting beat that each egress port sends
-after an engine reset (section 2.2) counts as a frame and an abort of the
-port, and on no path or stream. A drop event of any kind (1, 2 or 4, section
+after every engine reset and every power-on reset (section 2.2) counts as a
+frame and an abort of the port, and on no path or stream. A drop event of any kind (1, 2 or 4, section
 9.1) adds its count to ``DROPS``, so ``DROPS`` equals the packets dropped.
 A drop is counted whether or not its event finds room in the event queue, so
 ``DROPS`` and ``UNRECOVERABLE`` of each stream are exact, and together with
@@ -1151,8 +1169,9 @@ smoothed RTT.
 Every unit runs on its own gated clock. A gate opens in every cycle in which
 its unit has work: a request or beat at its inputs, a configuration write, a
 timer it must count, or anything in flight. ``CLOCK_ENABLE`` keeps a gate
-open whatever the unit's activity. Gating is not seen at the ports or in any
-register, except in power. The register unit, the time base and the port
+open whatever the unit's activity. Gating is not seen in any register. At
+the ports it can change only the order in which the pacer offers the two
+ports' frames, within the pacing rules. The register unit, the time base and the port
 guard are not gated. The gates are listed in the table below.
 
 === ====================== ===================================================
@@ -1320,7 +1339,7 @@ Slots per ring                      1 to 65,536 (power of two)
 Reads outstanding                   16 bursts
 Retransmit window                   1,024 packets per stream
 Retransmissions awaiting outcome    12 per stream
-Report rate                         One report every 16 cycles, bursts of 16
+Report rate                         At least one report every 16 cycles (section 7.3), bursts of 16
 Software receive queue              4,096 bytes in 32-byte units and 128 frames per port
 Parity                              k up to 32, r up to 4, 32 contexts per port, so at most 64 groups open at once
 Ingest rate                         One beat per cycle until the 8 KB staging buffer fills. Sustained, ``S / (S + 64)`` beats per cycle for segment size ``S``, because each packet adds its descriptor beat to the write channel. Segments of 512 bytes or more

@@ -160,8 +160,8 @@ case. The ceiling therefore wins whenever the two limits cross.
 
 Stages 1 and 2 hold one sample each, and two samples of one path must not
 overlap, so samples must be at least 3 cycles apart (``a_sample_spacing``).
-The retransmit scheduler sends at most one every 16 cycles. No sample is
-stalled or dropped.
+The retransmit scheduler sends one sample per report it takes, and never
+two less than 3 cycles apart. No sample is stalled or dropped.
 
 5 Requests that meet
 ====================

@@ -275,6 +275,9 @@ A length FIFO (``jsn_fifo``, 128 entries) holds for each queued frame its
 length in bytes, its ``tuser`` flag and a flag for a last beat with no kept
 byte, which still occupies a beat. The frame length is 32 bytes for every
 beat before the last plus the number of ``tkeep`` bits of the last beat.
+Other ``tkeep`` is not allowed at the port (interface section 7.2). A partial
+beat before ``tlast`` would be stored and counted as 32 bytes, and a sparse
+last beat would keep its bytes at their lanes.
 
 5.2 Writing and rollback
 ------------------------
@@ -562,9 +565,6 @@ Software queue space                            Counted in 32-byte beats (sectio
                                                 bytes can be dropped, and at most 128 frames are queued
                                                 where the specification allows 255. The transaction model
                                                 in ``dv/tlm`` counts bytes and 255 frames
-Partial beats before ``tlast``                  Stored as 32 bytes each and counted so in the length
-Sparse ``tkeep`` on the last beat               The length is the number of kept bytes, and the bytes stay
-                                                at their lanes
 Path byte                                       Low five bits passed to ``report_o.path`` without a range check
 Full-size configuration                         Linted and elaborated only, not simulated
 Synthesis and timing                            Not run for these modules. The decision cycle holds the
