@@ -372,6 +372,14 @@ within ``floor(R/64) + 1`` ticks, which is the case for ``R`` of at least
 ``64 floor((7 n + 1) / TICK_DIV)`` ticks, with ``n`` the number of streams
 that hold retained packets. A released packet can no longer be sent again.
 
+The slots that a report's ACK point passes were released 8 to 18 cycles
+after the report's last beat in the top-level tests ``retx_basic`` and
+``dr_ack_reorder_two_paths`` (run with ``+ACK_TRACE``), with no other report
+waiting. Each report ahead of it in the report FIFO (section 7.3) and a walk
+of the window base over closed packets add to this time, and no hard bound
+is given. A packet that a new packet reclaims before then counts in
+``EARLY_RECLAIM``.
+
 5.3 Full ring
 -------------
 
@@ -489,7 +497,7 @@ against the stream's rate. A stream's frames are due at ideal times that
 advance from the previous ideal time by the frame length divided by the
 rate, so lateness does not accumulate. A stream takes the path A of its mode
 and that path's port. A frame may start up to 260 cycles before or after its
-ideal time. A new rate applies from the stream's next departure. A stream
+ideal time, for rates within the limit of section 11. A new rate applies from the stream's next departure. A stream
 whose next ideal time has passed when its next packet commits restarts its
 schedule.
 
@@ -1340,6 +1348,7 @@ Reads outstanding                   16 bursts
 Retransmit window                   1,024 packets per stream
 Retransmissions awaiting outcome    12 per stream
 Report rate                         At least one report every 16 cycles (section 7.3), bursts of 16
+Frame rate of one stream            One frame per pick-to-descriptor time of the pacer, which is 44 cycles with reads that answer 26 cycles after their request (``make measure-pacing MEASURE_ARGS="+RATE=20000000 +PACKETS=300 +GAPS"``)
 Software receive queue              4,096 bytes in 32-byte units and 128 frames per port
 Parity                              k up to 32, r up to 4, 32 contexts per port, so at most 64 groups open at once
 Ingest rate                         One beat per cycle until the 8 KB staging buffer fills. Sustained, ``S / (S + 64)`` beats per cycle for segment size ``S``, because each packet adds its descriptor beat to the write channel. Segments of 512 bytes or more

@@ -742,7 +742,8 @@ The limits of the unit are listed in the table below.
 Item                                       Limit
 ========================================== =============================================
 Frames between pick and descriptor         One per stream, so one frame per stream per
-                                           pick-to-descriptor latency (about 45 cycles)
+                                           pick-to-descriptor latency (44 cycles with
+                                           26-cycle reads, interface section 11)
 Data frames fetched ahead                  8,192 bytes and 7 frames per port, or one
                                            frame of any size
 Ready order within a path                  Release order behind the head. A stream

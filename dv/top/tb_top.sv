@@ -2659,6 +2659,22 @@ module tb_top;
   // Retransmission trace
   // ========================================================================
 
+  // +ACK_TRACE prints the last beat of every report at the pins and every
+  // ACK point taken by the buffer manager, which releases its slots
+  initial begin
+    if ($test$plusargs("ACK_TRACE")) begin
+      forever begin
+        @(posedge clk);
+        for (int port = 0; port < 2; port++)
+          if (s_report_tvalid[port] && s_report_tready[port] && s_report_tlast[port])
+            $display("TRACE ack %0d report end port %0d", cycle, port);
+        if (u_dut.ack_valid && u_dut.ack_ready)
+          $display("TRACE ack %0d taken stream %0d point %0d", cycle, u_dut.ack.stream,
+                   u_dut.ack.ack_point);
+      end
+    end
+  end
+
   // +RETX_TRACE prints the steps of every retransmission and probe at the
   // retransmit scheduler's ports, and why a stream with a pending packet
   // waits for its check.

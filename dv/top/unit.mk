@@ -134,10 +134,11 @@ test-outage: $(TOP_SIM)
 
 # Each prints its MEASURE lines and a verdict. A missed target fails the
 # target and is printed as missed.
+MEASURE_ARGS ?=
 measure-pacing measure-throughput measure-retx-latency: measure-%: $(TOP_SIM)
 	@mkdir -p $(TOP_BUILD)/logs $(TOP_BUILD)/pcap
 	@name=measure_$(subst -,_,$*); log=$(TOP_BUILD)/logs/$$name.log; \
-	timeout 1800 $(TOP_SIM) +TEST=$$name +SEED=20 +PCAP_DIR=$(TOP_BUILD)/pcap +WATCHDOG=4000000 \
+	timeout 1800 $(TOP_SIM) +TEST=$$name +SEED=20 +PCAP_DIR=$(TOP_BUILD)/pcap +WATCHDOG=4000000 $(MEASURE_ARGS) \
 	  +verilator+coverage+file+$(TOP_BUILD)/logs/$$name.dat \
 	  > $$log 2>&1 < /dev/null; \
 	grep -E "^MEASURE" $$log; \

@@ -24,6 +24,7 @@ task automatic test_measure_pacing();
   // packets make 138-byte frames, one every 50.8 cycles. The ring is kept
   // full under backpressure, so the stream never runs dry.
   rate                = 32'h02B7_E151;
+  void'($value$plusargs("RATE=%h", rate));
   setting             = real'(rate) / 16777216.0;
   setup_departing_stream(0, 0, 0, 1'b0, 1'b0, 5, 64'h00_8100_0000, 1, rate, 6, 1'b1);
 
@@ -35,6 +36,16 @@ task automatic test_measure_pacing();
   wait fork;
   wait_sent('{0});
   check_new_frames(0);
+
+  // +GAPS prints the shortest start-to-start gap, which at a rate above the
+  // limit of one frame per stream per pick-to-descriptor time is that limit
+  if ($test$plusargs("GAPS")) begin
+    longint unsigned shortest = '1;
+    for (int i = 1; i < departures[0].size(); i++)
+      if (departures[0][i].start - departures[0][i-1].start < shortest)
+        shortest = departures[0][i].start - departures[0][i-1].start;
+    $display("MEASURE pacing: shortest gap between two departures %0d cycles", shortest);
+  end
 
   // Mean rate over the first 10,000 departures
   while (departures[0].size() > packets) void'(departures[0].pop_back());
