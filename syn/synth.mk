@@ -453,7 +453,7 @@ $(POWER_SIM): $(TOP_FILELIST) $(TOP_RTL) $(TOP_DV_FILES) dv/gls/jsn_power_trace.
     $(wildcard dv/top/tests/*.svh)
 	@mkdir -p $(POWER_WORK)/obj
 	@$(GLS_MEASURE) -o $(POWER_WORK)/build.usage \
-	  verilator --binary --timing -Wall --assert -j $(NPROC) --top-module tb_top $(TOP_OPT) \
+	  verilator --binary --timing -Wall --assert -j $(NPROC) --top-module tb_top $(TOP_OPT) $(TOP_XFLAGS) \
 	  --timescale 1ns/1ps -Mdir $(POWER_WORK)/obj $(TOP_WAIVERS) -f $(TOP_FILELIST) +incdir+dv/top \
 	  $(TOP_DV_FILES) dv/gls/jsn_power_trace.sv > $(POWER_WORK)/build.log 2>&1 || \
 	  { echo "FAIL power_trace: Verilator build, see $(POWER_WORK)/build.log"; exit 1; }
@@ -466,8 +466,11 @@ power-trace: $(POWER_SIM)
 	  load=$${run%%:*}; rest=$${run#*:}; name=$${rest%%:*}; seed=$${rest#*:}; \
 	  [ "$$seed" != 0 ] || seed=$$(sed 's/#.*//' $(TOP_LIST) | awk -v name=$$name '$$1 == name {print $$2}'); \
 	  folder=$(POWER_WORK)/$$load; rm -rf $$folder; mkdir -p $$folder/pcap; \
-	  timeout $(TOP_TIMEOUT) $(POWER_SIM) +TEST=$$name +SEED=$${seed:-1} +PCAP_DIR=$$folder/pcap \
-	    +POWER_TRACE=$$folder +WATCHDOG=4000000 > $$folder/$$name.log 2>&1 < /dev/null; \
+	  seed=$${seed:-1}; \
+	  args="+TEST=$$name +SEED=$$seed +PCAP_DIR=$$folder/pcap +POWER_TRACE=$$folder +WATCHDOG=4000000"; \
+	  args="$$args $(call top_rand,$$seed)"; \
+	  echo "RUN $$args" > $$folder/$$name.log; \
+	  timeout $(TOP_TIMEOUT) $(POWER_SIM) $$args >> $$folder/$$name.log 2>&1 < /dev/null; \
 	  verdict=$$(grep -E "^(PASS|FAIL) $$name" $$folder/$$name.log | head -n 1); \
 	  [ -n "$$verdict" ] || verdict="FAIL $$name: no verdict, see $$folder/$$name.log"; \
 	  echo "$$verdict ($$load load trace)"; \

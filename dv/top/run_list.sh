@@ -8,12 +8,17 @@
 set -u
 sim=$1 list=$2 logs=$3 pcap=$4 limit=$5 jobs=$6 coverage=${7:-$3}
 
+# Flops and memories start from random values drawn from the test's seed.
+# The first line of each log gives the arguments of its run.
 run_one() {
   local name=$1 seed=$2
   shift 2
-  timeout "$limit" "$sim" +TEST="$name" +SEED="$seed" +PCAP_DIR="$pcap" "$@" \
+  local args=(+TEST="$name" +SEED="$seed" +PCAP_DIR="$pcap" "$@"
+              +verilator+rand+reset+2 +verilator+seed+"$seed")
+  echo "RUN ${args[*]}" > "$logs/$name.log"
+  timeout "$limit" "$sim" "${args[@]}" \
     +verilator+coverage+file+"$coverage/top-$name.dat" \
-    > "$logs/$name.log" 2>&1 < /dev/null
+    >> "$logs/$name.log" 2>&1 < /dev/null
 }
 export -f run_one
 export sim logs pcap limit coverage

@@ -16,6 +16,11 @@ TOP_VFLAGS   ?=
 # The time presets of the time base and the pacer (pacer_wake_bit31 and
 # pacer_wake_wrap40) are built into the testbench only.
 TOP_DEFINES  := +define+JSN_TB_TIME_HOOK
+# Every flop and memory starts from a random value, so that nothing passes
+# on a zero start. Each run draws them from a seed of its own (the test's
+# seed), which its log names on its first line.
+TOP_XFLAGS   := --x-assign unique --x-initial unique
+top_rand      = +verilator+rand+reset+2 +verilator+seed+$(1)
 PCAP_PYTHON  := $(if $(wildcard $(BUILD)/venv/bin/python),$(BUILD)/venv/bin/python,$(or $(PYTHON),python3))
 
 # The generated C++ is built without optimization, split into small files
@@ -72,7 +77,7 @@ test-tb: $(BFM_SIM)
 
 $(TOP_SIM): $(COVERAGE_STAMP) $(TOP_FILELIST) $(TOP_RTL) $(TOP_DV_FILES) $(wildcard dv/top/tests/*.svh)
 	@mkdir -p $(TOP_BUILD)/obj
-	verilator --binary --timing -Wall --assert -j $(NPROC) --top-module tb_top $(TOP_OPT) $(TOP_VFLAGS) \
+	verilator --binary --timing -Wall --assert -j $(NPROC) --top-module tb_top $(TOP_OPT) $(TOP_XFLAGS) $(TOP_VFLAGS) \
 	  $(TOP_DEFINES) $(VERILATOR_COVERAGE) --timescale 1ns/1ps -Mdir $(TOP_BUILD)/obj $(TOP_WAIVERS) -f $(TOP_FILELIST) +incdir+dv/top $(TOP_DV_FILES)
 
 # A test without a verdict line (crash, assertion stop, time-out) counts
@@ -113,9 +118,10 @@ test-outage: $(TOP_SIM)
 	@mkdir -p $(TOP_BUILD)/logs $(TOP_BUILD)/pcap_outage
 	@rm -f $(TOP_BUILD)/pcap_outage/*.pcap $(TOP_BUILD)/pcap_outage/*.expect
 	@name=release_point_outage; log=$(TOP_BUILD)/logs/$$name.log; start=$$(date +%s); \
-	timeout $(OUTAGE_TIMEOUT) $(TOP_SIM) +TEST=$$name +SEED=36 +PCAP_DIR=$(TOP_BUILD)/pcap_outage \
-	  +verilator+coverage+file+$(TOP_BUILD)/logs/$$name.dat \
-	  +WATCHDOG=3000000 > $$log 2>&1 < /dev/null; \
+	args="+TEST=$$name +SEED=36 +PCAP_DIR=$(TOP_BUILD)/pcap_outage +WATCHDOG=3000000 $(call top_rand,36)"; \
+	echo "RUN $$args" > $$log; \
+	timeout $(OUTAGE_TIMEOUT) $(TOP_SIM) $$args \
+	  +verilator+coverage+file+$(TOP_BUILD)/logs/$$name.dat >> $$log 2>&1 < /dev/null; \
 	verdict=$$(grep -E "^(PASS|FAIL) $$name" $$log | head -n 1); \
 	[ -n "$$verdict" ] || verdict="FAIL $$name: no verdict, see $$log"; \
 	echo "$$verdict ($$(( $$(date +%s) - start )) s)"; \
@@ -137,9 +143,10 @@ test-outage: $(TOP_SIM)
 measure-pacing measure-throughput measure-retx-latency: measure-%: $(TOP_SIM)
 	@mkdir -p $(TOP_BUILD)/logs $(TOP_BUILD)/pcap
 	@name=measure_$(subst -,_,$*); log=$(TOP_BUILD)/logs/$$name.log; \
-	timeout 1800 $(TOP_SIM) +TEST=$$name +SEED=20 +PCAP_DIR=$(TOP_BUILD)/pcap +WATCHDOG=4000000 \
-	  +verilator+coverage+file+$(TOP_BUILD)/logs/$$name.dat \
-	  > $$log 2>&1 < /dev/null; \
+	args="+TEST=$$name +SEED=20 +PCAP_DIR=$(TOP_BUILD)/pcap +WATCHDOG=4000000 $(call top_rand,20)"; \
+	echo "RUN $$args" > $$log; \
+	timeout 1800 $(TOP_SIM) $$args \
+	  +verilator+coverage+file+$(TOP_BUILD)/logs/$$name.dat >> $$log 2>&1 < /dev/null; \
 	grep -E "^MEASURE" $$log; \
 	verdict=$$(grep -E "^(PASS|FAIL) $$name" $$log | head -n 1); \
 	[ -n "$$verdict" ] || verdict="FAIL $$name: no verdict, see $$log"; \
@@ -150,7 +157,7 @@ measure-pacing measure-throughput measure-retx-latency: measure-%: $(TOP_SIM)
 # 64-stream measurement.
 $(FULL_SIM): $(TOP_FILELIST) $(TOP_RTL) $(TOP_DV_FILES) $(wildcard dv/top/tests/*.svh)
 	@mkdir -p $(FULL_BUILD)/obj
-	verilator --binary --timing -Wall --assert -j $(NPROC) --top-module tb_top $(TOP_OPT) $(TOP_VFLAGS) \
+	verilator --binary --timing -Wall --assert -j $(NPROC) --top-module tb_top $(TOP_OPT) $(TOP_XFLAGS) $(TOP_VFLAGS) \
 	  +define+JSN_TB_FULL --timescale 1ns/1ps -Mdir $(FULL_BUILD)/obj $(TOP_WAIVERS) \
 	  -f $(TOP_FILELIST) +incdir+dv/top $(TOP_DV_FILES)
 
@@ -161,8 +168,9 @@ measure-throughput-64: $(FULL_SIM)
 	@mkdir -p $(FULL_BUILD)/logs $(FULL_BUILD)/pcap
 	@rm -f $(FULL_BUILD)/pcap/*.pcap $(FULL_BUILD)/pcap/*.expect
 	@name=measure_throughput_64; log=$(FULL_BUILD)/logs/$$name.log; \
-	timeout 1800 $(FULL_SIM) +TEST=$$name +SEED=21 +PCAP_DIR=$(FULL_BUILD)/pcap +WATCHDOG=1000000 $(MEASURE64_ARGS) \
-	  > $$log 2>&1 < /dev/null; \
+	args="+TEST=$$name +SEED=21 +PCAP_DIR=$(FULL_BUILD)/pcap +WATCHDOG=1000000 $(MEASURE64_ARGS) $(call top_rand,21)"; \
+	echo "RUN $$args" > $$log; \
+	timeout 1800 $(FULL_SIM) $$args >> $$log 2>&1 < /dev/null; \
 	grep -E "^MEASURE" $$log; \
 	verdict=$$(grep -E "^(PASS|FAIL) $$name" $$log | head -n 1); \
 	[ -n "$$verdict" ] || verdict="FAIL $$name: no verdict, see $$log"; \
@@ -183,8 +191,9 @@ test-stats-64: $(FULL_SIM)
 	@mkdir -p $(FULL_BUILD)/logs $(FULL_BUILD)/pcap_stats
 	@rm -f $(FULL_BUILD)/pcap_stats/*.pcap $(FULL_BUILD)/pcap_stats/*.expect
 	@name=stats_bursts_64; log=$(FULL_BUILD)/logs/$$name.log; start=$$(date +%s); \
-	timeout $(TOP_TIMEOUT) $(FULL_SIM) +TEST=$$name +SEED=81 +PCAP_DIR=$(FULL_BUILD)/pcap_stats \
-	  +WATCHDOG=1000000 > $$log 2>&1 < /dev/null; \
+	args="+TEST=$$name +SEED=81 +PCAP_DIR=$(FULL_BUILD)/pcap_stats +WATCHDOG=1000000 $(call top_rand,81)"; \
+	echo "RUN $$args" > $$log; \
+	timeout $(TOP_TIMEOUT) $(FULL_SIM) $$args >> $$log 2>&1 < /dev/null; \
 	verdict=$$(grep -E "^(PASS|FAIL) $$name" $$log | head -n 1); \
 	[ -n "$$verdict" ] || verdict="FAIL $$name: no verdict, see $$log"; \
 	echo "$$verdict ($$(( $$(date +%s) - start )) s)"; \
@@ -219,8 +228,10 @@ test-write-errors: $(TOP_SIM) $(FULL_SIM)
 	for run in $(WRITE_ERROR_RUNS); do \
 	  set -- $$run; sim=$$1; name=$$2; seed=$$3; shift 3; \
 	  log=$(TOP_BUILD)/logs/$$name.log; start=$$(date +%s); \
-	  timeout $(WRITE_ERROR_TIMEOUT) $$sim +TEST=$$name +SEED=$$seed +PCAP_DIR=$(WRITE_ERROR_PCAP) \
-	    "$$@" +verilator+coverage+file+$(TOP_BUILD)/logs/$$name.dat > $$log 2>&1 < /dev/null; \
+	  args="+TEST=$$name +SEED=$$seed +PCAP_DIR=$(WRITE_ERROR_PCAP) $$* $(call top_rand,$$seed)"; \
+	  echo "RUN $$args" > $$log; \
+	  timeout $(WRITE_ERROR_TIMEOUT) $$sim $$args \
+	    +verilator+coverage+file+$(TOP_BUILD)/logs/$$name.dat >> $$log 2>&1 < /dev/null; \
 	  verdict=$$(grep -E "^(PASS|FAIL) $$name" $$log | head -n 1); \
 	  [ -n "$$verdict" ] || verdict="FAIL $$name: no verdict, see $$log"; \
 	  echo "$$verdict ($$(( $$(date +%s) - start )) s)"; \
@@ -242,8 +253,9 @@ measure-throughput-loss: $(FULL_SIM)
 	@mkdir -p $(FULL_BUILD)/logs $(FULL_BUILD)/pcap_loss
 	@rm -f $(FULL_BUILD)/pcap_loss/*.pcap $(FULL_BUILD)/pcap_loss/*.expect
 	@name=measure_throughput_loss; log=$(FULL_BUILD)/logs/$$name.log; start=$$(date +%s); \
-	timeout $(LOSS_TIMEOUT) $(FULL_SIM) +TEST=$$name +SEED=22 +PCAP_DIR=$(FULL_BUILD)/pcap_loss \
-	  +WATCHDOG=4000000 > $$log 2>&1 < /dev/null; \
+	args="+TEST=$$name +SEED=22 +PCAP_DIR=$(FULL_BUILD)/pcap_loss +WATCHDOG=4000000 $(call top_rand,22)"; \
+	echo "RUN $$args" > $$log; \
+	timeout $(LOSS_TIMEOUT) $(FULL_SIM) $$args >> $$log 2>&1 < /dev/null; \
 	grep -E "^MEASURE" $$log | grep -v " MISS "; \
 	echo "$$(grep -c " MISS " $$log) departures printed as misses in $$log"; \
 	verdict=$$(grep -E "^(PASS|FAIL) $$name" $$log | head -n 1); \
