@@ -543,8 +543,8 @@ module tb_top;
   //
   // An asynchronous reset is modelled by its edge in Verilator, so a flop
   // whose reset net starts low from a random initial state is cleared only
-  // at the first clock edge. pready, pslverr and irq are therefore not checked at
-  // that one edge, where a chip's level-sensitive reset already holds them.
+  // at the first clock edge. The outputs are therefore not checked at that
+  // one edge, where a chip's level-sensitive reset already holds them.
   function automatic bit guard_busy();
     return !u_mem.guard_done() || g_sink[0].u_sink.guard_owed || g_sink[1].u_sink.guard_owed;
   endfunction
@@ -575,8 +575,8 @@ module tb_top;
       held  = engine_held;
       entry = por_n && !rst_n && edges_since_rise != 0;
       if (!por_n) begin
-        if (s_ingest_tready || m_axi_bready || m_axi_rready || s_report_tready != 0 ||
-            m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_egress_tvalid != 0)
+        if (!first_edge && (s_ingest_tready || m_axi_bready || m_axi_rready || s_report_tready != 0 ||
+            m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_egress_tvalid != 0))
           tb_defer("ready or valid output high while por_n is low");
       end else if (held) begin
         if (!first_edge && (irq !== 1'b0 || pready !== 1'b1 || pslverr !== 1'b0))
@@ -639,6 +639,17 @@ module tb_top;
       guard_idle = !guard_busy();
       first_edge = 1'b0;
     end
+  end
+
+  // The concurrent assertions of the block are off at the first edge for the
+  // same reason. They are turned off after time 0, so the parameter checks
+  // of the initial blocks still run.
+  initial begin
+    #1;
+    $assertoff;
+    @(posedge clk);
+    #1;
+    $asserton;
   end
 
   initial begin
