@@ -158,12 +158,23 @@ Egress                    A beat valid at the first edge in reset is taken uncha
 The beats of an ingest transfer cut by an engine reset never reach the
 model. A frame open at an engine reset is neither compared with the model nor
 written to the pcap file, even when a beat taken unchanged in the reset
-completes it without ``tuser``. The ``irq``, ``pready`` and ``pslverr`` levels are not checked at the
-very first clock edge of the simulation. Verilator models an asynchronous reset by its
-edge, so a flop whose reset net starts low from a random initial state is
-cleared only by that first clock edge, where a chip's level-sensitive reset
-clears it at once. They are checked at every later edge and around every
-later reset.
+completes it without ``tuser``.
+
+Every run starts from a random state. The testbench is built with
+``--x-assign unique --x-initial unique`` and run with
+``+verilator+rand+reset+2``, so every flop, memory and variable without an
+initializer holds a random value at time 0, drawn from
+``+verilator+seed+<n>`` (section 3). The block must reach a known state by
+its resets alone, and no data that its valid does not qualify may reach a pin
+or a decision.
+
+Verilator models an asynchronous reset by its edge, so a flop whose reset
+net starts low from a random initial state is cleared only by the first
+clock edge, where a chip's level-sensitive reset clears it at once. The
+output levels and the block's concurrent assertions are therefore not
+checked at that one edge (the testbench calls ``$assertoff`` after time 0
+and ``$asserton`` after the edge). They are checked at every later edge and
+around every later reset.
 
 A second build, made with the define ``JSN_TB_FULL``, instantiates the
 full-size configuration (``JsnCfgFull``: 128 streams, 32 paths, 32 parity
@@ -381,7 +392,8 @@ the model's reset at each engine reset.
 =========
 
 ``make test-top`` builds the testbench once with Verilator (``-Wall
---assert``) from ``rtl/core/jsn_top.f`` and the files above, runs every line
+--assert --x-assign unique --x-initial unique``) from
+``rtl/core/jsn_top.f`` and the files above, runs every line
 of ``dv/tests/cases/top_tests.txt``, runs the pcap check as the test
 ``pcap_check`` and prints one verdict line per test and a final count. A test
 that ends without a verdict (assertion stop, crash, time-out) is counted as
@@ -431,22 +443,31 @@ and length. A group with a member or parity frame missing from the file (an
 aborted frame, or a test that stopped first) is printed as skipped with the
 reason and counted. If reedsolo cannot be imported the check fails.
 
+Every run of the top-level testbench, in the test list and in the make
+targets below, is given ``+verilator+rand+reset+2`` and
+``+verilator+seed+<n>``, where n is the seed of its ``+SEED``. The first line
+of each log starts with ``RUN`` and gives the plusargs of the run, which
+repeat it exactly.
+
 The plusargs are listed in the table below.
 
-==================== ================================================================
-Plusarg              Effect
-==================== ================================================================
-``+TEST=<name>``     Test to run
-``+SEED=<n>``        Seed of ``$urandom`` (default 1)
-``+PCAP_DIR=<dir>``  Folder of the pcap and expected-content files
-                     (``<test>_port<p>.pcap``, ``<test>_port<p>.expect``)
-``+WATCHDOG=<n>``    Cycle limit of the watchdog (default 400,000)
-``+PACKETS=<n>``     Departures measured by ``measure_pacing`` (default 10,000)
-``+FRAMES=<n>``      Frames per stream sent by ``measure_throughput`` (default 30) and by
-                     ``measure_throughput_64`` (default and least 10)
-``+PARITY``          Parity (k = 32, r = 4) on every stream of ``measure_throughput_64``
-``+APB_TRACE``       Print every APB access
-==================== ================================================================
+============================ ====================================================================
+Plusarg                      Effect
+============================ ====================================================================
+``+TEST=<name>``             Test to run
+``+SEED=<n>``                Seed of ``$urandom`` (default 1)
+``+verilator+rand+reset+2``  Random value at time 0 in every flop, memory and variable
+                             without an initializer
+``+verilator+seed+<n>``      Seed of the random initial state (the test's seed)
+``+PCAP_DIR=<dir>``          Folder of the pcap and expected-content files
+                             (``<test>_port<p>.pcap``, ``<test>_port<p>.expect``)
+``+WATCHDOG=<n>``            Cycle limit of the watchdog (default 400,000)
+``+PACKETS=<n>``             Departures measured by ``measure_pacing`` (default 10,000)
+``+FRAMES=<n>``              Frames per stream sent by ``measure_throughput`` (default 30) and by
+                             ``measure_throughput_64`` (default and least 10)
+``+PARITY``                  Parity (k = 32, r = 4) on every stream of ``measure_throughput_64``
+``+APB_TRACE``               Print every APB access
+============================ ====================================================================
 
 ``make measure-retx-latency`` runs ``measure_retx_latency`` on the reduced
 build and prints its figures and verdict like the other measurements.
