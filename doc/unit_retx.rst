@@ -154,7 +154,7 @@ Flop         Set                                                    Cleared
 ``passed``   Base passing a packet whose event is shown             Close, new wait, ``NEXT_SEQ``
 ``dirty``    ACK RAM write                                          ACK output loads the stream
 ``open``     Data grant                                             ACK point reaching ``N``
-``due``      Probe scan                                             Probe taken, ``NEXT_SEQ``, interval of 0
+``due``      Probe scan                                             Probe taken, data grant, ``NEXT_SEQ``, interval of 0
 ``written``  Context write-back, ``N`` write                        Reset only
 ============ ====================================================== ===========================================
 
@@ -420,9 +420,21 @@ and no granted probe since the previous scan, and whose ``A`` differs from
 last activity. The tick counter of the scan counts only while some stream
 has ``A`` different from ``N``. A stream opens only with a data grant, which
 also marks it active, so neither the counter nor the marks left from a
-period with every stream closed can make it due early. A probe needs the same budget as a retransmission, is
-charged the header length and counts in ``PROBES``. An interval of 0 clears
-every due flag.
+period with every stream closed can make it due early. A data grant clears
+the stream's due flag, so no probe follows a data grant within one interval.
+
+A 5-bit count per stream holds its data frames granted and not departed. It
+rises with every data grant and falls with every data departure on either
+port, at most 16 because each port holds at most eight fetched-ahead frames.
+A due stream asks for a probe only while its count is zero, so a probe
+that fell due while a data frame of its stream waits at a busy port follows
+that frame, and never leaves ahead of a data frame of its stream granted
+before it. A grant that reaches the buffer manager after the scheduler took
+``N`` and before the probe's check makes the buffer manager refuse the
+probe, because ``N`` then differs from its ``next_seq``. The refusal releases
+the claim like a non-OK check answer, and the grant clears the due flag. A
+probe needs the same budget as a retransmission, is charged the header
+length and counts in ``PROBES``. An interval of 0 clears every due flag.
 
 5.6 ACK output
 --------------
@@ -506,8 +518,12 @@ The testbench ``dv/retx/tb_retx.sv`` runs the unit in the reduced
 configuration against the reference model ``jsn_retx_ref_pkg``, which follows
 section 7 of the interface specification. The testbench models the buffer
 manager's answers from a retained window ``[tail, N)`` whose tail follows the
-ring size and the base, the framers' departures with random delays, a report
-source, random budgets and an event queue that stalls for long stretches.
+ring size and the base, and refuses a probe whose ``N`` is stale. It departs
+every check and every granted data frame after a random delay, with at most
+eight data frames of a stream in flight, and has a report source, random
+budgets and an event queue that stalls for long stretches. A probe must not
+appear while a data frame of its stream granted three or more cycles before
+is in flight.
 Every check is compared with the model's oldest pending packet when it
 appears and must use path A or, within eight cycles of a mode commit, the
 path A before it, with budget on that path. Every ACK update must be a pair
@@ -537,6 +553,8 @@ Run              Case
 ``ackorder``     ACK points out of order
 ``ackbeyond``    ACK point beyond ``N`` rejected, ACK point equal to ``N`` taken
 ``probes``       Probes after the interval, stop at ``A = N`` and at an interval of 0
+``probeorder``   No probe while a data frame of the stream is in flight, and none within one
+                 interval of a data grant that follows a probe due behind a held retransmission
 ``latency``      Report to check, map over five words and a base move
 ``edge``         Last entry of the window, in the low slots of the base word
 ``present``      Packet shown present, then an older report marking it, base walk past it
@@ -672,7 +690,7 @@ It is the OR of the terms in the table below.
 Group          Terms
 ============== ================================================================================
 Inputs         Configuration write, report valid, data grant (``GrantOk`` and ``KindData``),
-               check answer, departure on a port with a check in flight, mode commit handshake
+               check answer, departure on either port, mode commit handshake
 Selection      A stream that wants a check or probe, a selection past its pick step
 Probe scan     A tick while the interval is above zero and some stream has ``A != N``, a due
                flag of a closed stream or of an interval of 0

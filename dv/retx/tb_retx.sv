@@ -15,6 +15,9 @@ module tb_retx;
   localparam int BudgetSlack = 6;
   localparam int LatencyLimit = 16;
   localparam int PathSlack = 8;
+  // Data frames of a stream granted and not departed, as the pacer's
+  // fetch-ahead limit of one port allows
+  localparam int unsigned FetchFrames = 8;
 
   // ========================================================================
   // Settings
@@ -196,6 +199,10 @@ module tb_retx;
   bit                   unrec_hold_value;
   int unsigned          grant_queue       [      $];
   int                   depart_delay;
+  int                   data_delay;
+  int                   depart_fixed;
+  int unsigned          data_flight       [Streams];
+  longint               last_grant        [Streams];
   int                   answer_delay;
   longint               gate_cycles;
   longint               gate_open_cycles;
@@ -239,6 +246,8 @@ module tb_retx;
       bm_force[stream].delete();
       last_activity[stream] = now;
       last_open[stream] = -1000000;
+      data_flight[stream] = 0;
+      last_grant[stream] = -1000000;
       ack_seen[stream] = 0;
     end
     request_seen = 0;
@@ -307,14 +316,25 @@ module tb_retx;
       if (depart_valid[port]) begin
         if (depart[port].kind == KindRetx)
           model.depart(depart[port].stream, depart[port].seq, depart[port].time_low);
+        // A departure held over a reset finds its count cleared
+        if ((depart[port].kind == KindData) && (data_flight[depart[port].stream] != 0))
+          data_flight[depart[port].stream]--;
         if (depart[port].kind != KindData) port_busy[port] = 0;
       end
     end
 
     // Data grant
     if (grant_valid) begin
+      timed_depart_t entry;
       model.grant(grant.frame.stream, grant.frame.seq);
       last_activity[grant.frame.stream] = now;
+      entry.due = now + ((data_delay != 0) ? data_delay : urand(6, 40));
+      entry.value = '0;
+      entry.value.port = path_port[model.streams[grant.frame.stream].path_a];
+      entry.value.kind = KindData;
+      entry.value.stream = grant.frame.stream;
+      entry.value.seq = grant.frame.seq;
+      departures[entry.value.port].push_back(entry);
     end
 
     // Event
@@ -404,7 +424,7 @@ module tb_retx;
     answer.frame.seq = value.seq;
     next = model.streams[value.stream].next;
     if (value.kind == KindProbe) begin
-      answer.status = GrantOk;
+      answer.status = (value.seq == next) ? GrantOk : GrantEmpty;
       answer.frame.seq = next;
     end else if (bm_force[value.stream].exists(value.seq)) begin
       answer.status = bm_force[value.stream][value.seq];
@@ -420,7 +440,8 @@ module tb_retx;
 
   function automatic void schedule_departure(grant_rsp_t value);
     timed_depart_t entry;
-    entry.due = now + urand(6, depart_delay);
+    entry.due = now + (((depart_fixed != 0) && (value.frame.kind == KindRetx)) ? depart_fixed :
+                       urand(6, depart_delay));
     entry.value.port = value.frame.port;
     entry.value.kind = value.frame.kind;
     entry.value.stream = value.frame.stream;
@@ -463,6 +484,12 @@ module tb_retx;
     end else if (req.kind == KindProbe) begin
       probe_requests[req.stream]++;
       if ((now - last_open[req.stream]) > 4) fail("probe while the ACK point equals next");
+      if ((data_flight[req.stream] != 0) && ((now - last_grant[req.stream]) > 3))
+        fail($sformatf(
+             "probe of stream %0d with %0d data frames in flight",
+             req.stream,
+             data_flight[req.stream]
+             ));
       if ((now - last_activity[req.stream]) < longint'((interval_ticks - 1) * TickDiv))
         fail($sformatf(
              "probe of stream %0d %0d cycles after its last activity",
@@ -526,26 +553,19 @@ module tb_retx;
         value.time_low = time_now.tod[31:0] + 32'd16;
         depart_valid[port] <= 1'b1;
         depart[port] <= value;
-      end else if (traffic && ($urandom % 100 < 3)) begin
-        depart_t value;
-        value = '0;
-        value.port = PortW'(port);
-        value.kind = KindData;
-        value.stream = StreamW'($urandom % Streams);
-        value.time_low = time_now.tod[31:0] + 32'd16;
-        depart_valid[port] <= 1'b1;
-        depart[port] <= value;
       end
     end
 
     // Data grants and ring
     grant_valid <= 1'b0;
     if (grant_queue.size() != 0) begin
-      issue_grant(grant_queue.pop_front());
+      if (data_flight[grant_queue[0]] < FetchFrames) issue_grant(grant_queue.pop_front());
     end else if (traffic && (($urandom % 100) < grant_percent)) begin
       int unsigned stream;
       stream = $urandom % Streams;
-      if ((model.streams[stream].next - model.streams[stream].base) < 1500) issue_grant(stream);
+      if (((model.streams[stream].next - model.streams[stream].base) < 1500) &&
+          (data_flight[stream] < FetchFrames))
+        issue_grant(stream);
     end
     for (int stream = 0; stream < Streams; stream++) begin
       bit [31:0] next;
@@ -591,6 +611,8 @@ module tb_retx;
     value.frame.seq = model.streams[stream].next;
     grant_valid <= 1'b1;
     grant <= value;
+    data_flight[stream]++;
+    last_grant[stream] = now;
   endtask
 
   // A receiver that lost some packets, with occasional stale, early and
@@ -770,6 +792,8 @@ module tb_retx;
     token_low_percent = 0;
     ring_size = 4096;
     depart_delay = 40;
+    data_delay = 0;
+    depart_fixed = 0;
     answer_delay = 0;
     interval_ticks = 1024;
     hold_unrec = 1;

@@ -64,6 +64,7 @@ task automatic run_test(string name);
     "ackorder":    test_ack_order();
     "ackbeyond":   test_ack_beyond();
     "probes":      test_probes();
+    "probeorder":  test_probe_order();
     "latency":     test_latency();
     "edge":        test_edge();
     "rate":        test_rate();
@@ -518,6 +519,52 @@ task automatic test_probes();
   probes = probe_requests[1];
   wait_cycles(4 * 8 * TickDiv);
   if (probe_requests[1] != probes) fail("probes with an interval of 0");
+endtask
+
+// A probe waits for the data frames of its stream in flight, and a data
+// grant withdraws a probe that became due while a retransmission held the
+// port. Streams 1 and 3 share port 1.
+task automatic test_probe_order();
+  longint probes;
+  longint held;
+  cfg_write_now(RegProbeInterval, 8);
+  setup_stream(1, 1, 0, 16);
+  setup_stream(3, 3, 0, 16);
+
+  // Data frame in flight for three intervals
+  data_delay = 3 * 8 * TickDiv;
+  grants(1, 1);
+  data_delay = 0;
+  probes = probe_requests[1];
+  wait_cycles(3 * 8 * TickDiv - 4);
+  if (probe_requests[1] != probes) fail("probe order: probe with a data frame in flight");
+  wait_cycles(8 * TickDiv);
+  if (probe_requests[1] == probes) fail("probe order: no probe after the data frame departed");
+
+  // Retransmission of stream 3 held on port 1 for 300 cycles
+  grants(3, 4);
+  wait_cycles(2 * 8 * TickDiv);
+  depart_fixed = 300;
+  send_report(3, 0, 0, map_of('{1}), 3, tod_low());
+  held = now;
+  while (model.streams[3].retransmitted() == 0 && now - held < 200) @(posedge clk);
+  depart_fixed = 0;
+  if (model.streams[3].retransmitted() != 1) fail("probe order: no retransmission of stream 3");
+  $display("INFO probe order: retransmission %0d cycles after the report", now - held);
+  held = now;
+
+
+  // Stream 1 is due by now. Its data grant shortly before the port frees
+  // must withdraw the probe.
+  wait_cycles(230);
+  grants(1, 1);
+  probes = probe_requests[1];
+  wait_cycles(7 * TickDiv);
+  if (probe_requests[1] != probes)
+    fail($sformatf("probe order: probe within one interval of a data grant, port freed after %0d",
+                   now - held));
+  wait_cycles(3 * 8 * TickDiv);
+  if (probe_requests[1] == probes) fail("probe order: no probe after the data grant");
 endtask
 
 // A NEXT_SEQ write is the first request after a reset, which the unit has

@@ -28,6 +28,7 @@ RETX_RUNS := \
   ackorder:+TEST=ackorder,+SEED=8 \
   ackbeyond:+TEST=ackbeyond,+SEED=9 \
   probes:+TEST=probes,+SEED=10 \
+  probeorder:+TEST=probeorder,+SEED=27 \
   latency:+TEST=latency,+SEED=11 \
   edge:+TEST=edge,+SEED=12 \
   rate:+TEST=rate,+SEED=14 \

@@ -80,6 +80,9 @@ module jsn_retx
   localparam int unsigned RecordW = (Records > 1) ? $clog2(Records) : 1;
   localparam logic [SegUnitsW-1:0] SegmentReset = SegUnitsW'(128);
   localparam logic [IntervalW-1:0] IntervalReset = IntervalW'(1024);
+  // Data frames of one stream granted and not departed, at most eight per
+  // port (the pacer's fetch-ahead frames)
+  localparam int unsigned FlightW = 5;
 
   typedef enum logic [1:0] {
     ArbPick,
@@ -132,6 +135,10 @@ module jsn_retx
   logic epoch;
   logic data_grant;
   logic due_stale;
+  logic [FlightW-1:0] data_flight_q[Streams];
+  logic [FlightW-1:0] data_flight_next[Streams];
+  logic [Streams-1:0] data_flight_range;
+  logic [Streams-1:0] data_out;
 
   // Window engine
   logic select_valid;
@@ -203,7 +210,6 @@ module jsn_retx
   logic wake_q;
   logic window_busy;
   logic window_ram_enable;
-  logic depart_busy;
   logic request_busy;
   logic select_busy;
   logic output_busy;
@@ -252,7 +258,7 @@ module jsn_retx
   // The timer counts only while a stream has sequence numbers that are not
   // acknowledged. A stream opens only with a data grant, which marks it
   // active, so the marks and the timer phase left from a closed period
-  // cannot make it due early.
+  // cannot make it due early. A data grant also withdraws a due probe.
   assign probe_tick = time_i.tick && (interval_q != '0) && (open != '0);
   assign epoch = probe_tick && (tick_count_q + 1'b1 >= interval_q);
   assign data_grant = grant_rsp_valid_i && (grant_rsp_i.status == GrantOk) &&
@@ -273,7 +279,10 @@ module jsn_retx
         due    = due | (~active & open);
         active = '0;
       end
-      if (data_grant) active[StreamIndexW'(grant_rsp_i.frame.stream)] = 1'b1;
+      if (data_grant) begin
+        active[StreamIndexW'(grant_rsp_i.frame.stream)] = 1'b1;
+        due[StreamIndexW'(grant_rsp_i.frame.stream)]    = 1'b0;
+      end
       if (answer_arrive && answer_ok && flight_q[answer_port].probe) begin
         active[StreamIndexW'(flight_q[answer_port].stream)] = 1'b1;
       end
@@ -288,6 +297,42 @@ module jsn_retx
     end
   end
 
+  // Data frames in flight
+  //
+  // A probe is not selected while a data frame of its stream is granted
+  // and has not departed, because the receiver would report that frame
+  // missing while it is still on its way. A grant that the scheduler has
+  // not seen yet when it takes a probe changes N, and the buffer manager
+  // refuses a probe whose N is not its own.
+  always_comb begin
+    for (int stream = 0; stream < Streams; stream++) begin
+      logic [FlightW:0] count;
+      count = {1'b0, data_flight_q[stream]};
+      if (data_grant && (StreamIndexW'(grant_rsp_i.frame.stream) == StreamIndexW'(stream))) begin
+        count = count + 1'b1;
+      end
+      for (int port = 0; port < Ports; port++) begin
+        if (depart_valid_i[port] && (depart_i[port].kind == KindData) &&
+            (StreamIndexW'(depart_i[port].stream) == StreamIndexW'(stream))) begin
+          count = count - 1'b1;
+        end
+      end
+      data_flight_next[stream]  = count[FlightW-1:0];
+      data_flight_range[stream] = !count[FlightW];
+      data_out[stream]          = data_flight_q[stream] != '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stream = 0; stream < Streams; stream++) data_flight_q[stream] <= '0;
+    end else begin
+      for (int stream = 0; stream < Streams; stream++) begin
+        data_flight_q[stream] <= data_flight_next[stream];
+      end
+    end
+  end
+
   // ========================================================================
   // Selection
   // ========================================================================
@@ -298,7 +343,7 @@ module jsn_retx
       logic port_free;
       port_free = !port_busy[PortIndexW'(path_port_i[path_a_q[stream]])];
       want_retx[stream] = pending[stream] && !waiting[stream] && !record_full[stream];
-      want_probe[stream] = due_q[stream] && open[stream];
+      want_probe[stream] = due_q[stream] && open[stream] && !data_out[stream];
       want[stream] = port_free && !stream_busy_q[stream] && (want_retx[stream] || want_probe[stream]);
     end
   end
@@ -662,15 +707,8 @@ module jsn_retx
   // cleared at the next edge
   assign due_stale = ((due_q & ~open) != '0) || ((interval_q == '0) && (due_q != '0));
 
-  always_comb begin
-    depart_busy = 1'b0;
-    for (int port = 0; port < Ports; port++) begin
-      if (depart_valid_i[port] && flight_q[port].busy) depart_busy = 1'b1;
-    end
-  end
-
   assign request_busy = cfg_wr_valid_i || report_valid_i || data_grant || retx_rsp_valid_i ||
-      depart_busy || (mode_commit_valid_i && mode_commit_ready_i);
+      (depart_valid_i != '0) || (mode_commit_valid_i && mode_commit_ready_i);
 
   // A stream that wants a check or probe keeps the selection polling the
   // budget, which other units change while the gate is closed
@@ -691,7 +729,7 @@ module jsn_retx
   a_active_inputs :
   assert property (@(posedge clk) disable iff (!rst_n)
                    cfg_wr_valid_i || report_valid_i || data_grant || retx_rsp_valid_i ||
-                   (stamp_valid != '0) || (mode_commit_valid_i && mode_commit_ready_i) |->
+                   (depart_valid_i != '0) || (mode_commit_valid_i && mode_commit_ready_i) |->
                    active_o)
   else $error("jsn_retx: input valid while inactive");
 
@@ -726,6 +764,14 @@ module jsn_retx
                    (candidate_path_q == candidate_path) && (candidate_header_q == candidate_header) &&
                    (candidate_frame_q == candidate_frame))
   else $error("jsn_retx: registered configuration differs from the candidate's");
+
+  a_data_flight_range :
+  assert property (@(posedge clk) disable iff (!rst_n) data_flight_range == '1)
+  else $error("jsn_retx: data departure with no data frame in flight");
+
+  a_probe_after_data :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_probe |-> !data_out[candidate_q])
+  else $error("jsn_retx: probe of stream %0d with a data frame in flight", candidate_q);
 
   a_issue_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
