@@ -204,12 +204,19 @@ the next header to be ready at its end, and the port idles between frames
 The retransmit input carries retransmissions and probes. The framer
 chooses the retransmit input when it presents a descriptor, unless a data
 descriptor is also presented and is urgent. A data frame is urgent when
-its deadline comes before the end of the retransmission, as in the rule
-below, with 32-bit arithmetic.
+its deadline has not passed and comes before the end of the retransmission,
+as in the rule below, with 32-bit arithmetic.
 
-  ``urgent = (deadline - (time_i.cycle + B))[31]``, where ``B`` is the
-  retransmission's length in beats, ``ceil((header bytes + L) / 32)``, with
-  ``L`` taken as 0 for a probe.
+  ``urgent = !(deadline - time_i.cycle)[31] && (deadline - (time_i.cycle + B))[31]``,
+  where ``B`` is the retransmission's length in beats,
+  ``ceil((header bytes + L) / 32)``, with ``L`` taken as 0 for a probe.
+
+A data frame whose deadline has passed is late whichever frame goes first,
+so it never holds a retransmission or probe back, also on a port that runs
+behind its streams' rates. A probe is chosen ahead of a data frame of its
+own stream even when that frame is urgent. Such a frame was granted after
+the probe's check (interface section 7.8) and carries the probe's sequence
+number, which must not be sent before the probe.
 
 The choice is evaluated in every cycle in which both inputs present a
 descriptor. In any other cycle ``time_i.cycle`` is replaced by zero at the
@@ -219,9 +226,11 @@ framer registers a mismatch. The start is held off while the mismatch is
 set, and a held header is dropped and rebuilt from the other input. A
 retransmission presented up to the cycle before a data frame starts
 therefore goes first, and a data frame that becomes urgent behind a held
-retransmission header goes first. Once data is urgent it stays urgent, so
-a frame's header is rebuilt at most twice. A dropped header costs one more
-template read and about six idle cycles on the port.
+retransmission header goes first. A data frame is urgent only in the last
+``B`` cycles before its deadline, so while a header waits the choice changes
+at most twice: to the data frame when it becomes urgent, and back when its
+deadline passes. A dropped header costs one more template read and about
+six idle cycles on the port.
 
 4.3 Numbers from the stream and path
 ------------------------------------
@@ -779,6 +788,9 @@ Test                        Content
                             probes, retransmissions and data mixed, MAC ready 75%
 ``order_deadline``          Data and a retransmission or probe presented together, eight
                             rounds, the data deadline inside the retransmission (data first)
+``order_late``              Data and a retransmission or probe presented together, eight
+                            rounds: data past its deadline (retransmission or probe first),
+                            and an urgent data frame of the probe's own stream (probe first)
                             or 400 cycles away (retransmission first)
 ``late_retx``               A retransmission or probe presented two to four beats before the
                             end of a 1,000-byte frame while the next data header is being

@@ -1099,9 +1099,11 @@ module tb_framer;
   endfunction
 
   // Order rule of the port: the retransmission or probe goes first unless the
-  // data frame's deadline passes before it would end
+  // data frame's deadline is still ahead and passes before it would end. A
+  // probe goes ahead of a data frame of its own stream in any case.
   function automatic bit retx_wins(int port);
     int unsigned beats;
+    bit [31:0] left;
     bit [31:0] margin;
     int unsigned layout;
     if (!retx_fd_valid[port]) return 1'b0;
@@ -1109,8 +1111,12 @@ module tb_framer;
     layout = 32'({retx_fd[port].frame.mode.ip_version, retx_fd[port].frame.mode.vlan});
     beats = (header_bytes(layout) +
              ((retx_fd[port].frame.kind == KindProbe) ? 0 : int'(retx_fd[port].length)) + 31) / 32;
+    left = data_fd[port].frame.deadline - time_now.cycle;
     margin = data_fd[port].frame.deadline - (time_now.cycle + 32'(beats));
-    return !margin[31];
+    if ((retx_fd[port].frame.kind == KindProbe) &&
+        (retx_fd[port].frame.stream == data_fd[port].frame.stream))
+      return 1'b1;
+    return left[31] || !margin[31];
   endfunction
 
   function automatic void egress_beat(int port);
@@ -1901,15 +1907,19 @@ module tb_framer;
     frame_c retx_frame[Ports];
     begin_test("order_deadline");
     setup_sessions(0, Streams);
+    ready_rate = 100;
+    fd_rate    = 100;
     for (int round = 0; round < 8; round++) begin
       bit urgent;
       urgent = round[0];
       for (int port = 0; port < Ports; port++) begin
         int unsigned retx_span;  // half the retransmission, in beats
         data_frame[port] = make_frame(port, 1'b0, template_of(round % 4, 0), 400);
-        retx_frame[port] = (round >= 4) ? make_probe(port, template_of(3 - round % 4, 0)) :
+        retx_frame[port] = (round >= 4 && !urgent) ?
+            make_probe(port, template_of(3 - round % 4, 0)) :
             make_frame(port, 1'b1, template_of(3 - round % 4, 0), 2000);
         retx_span = (header_bytes(retx_frame[port].layout) + retx_frame[port].length + 31) / 64;
+        retx_frame[port].fd.frame.stream = data_frame[port].fd.frame.stream + 1'b1;
         // Urgent: the deadline falls inside the retransmission. Otherwise it
         // lies well beyond the end of both frames.
         data_frame[port].fd.frame.deadline = 32'(cycle + (urgent ? longint'(retx_span) : 64'd400));
@@ -1935,6 +1945,52 @@ module tb_framer;
   endtask
 
   // ------------------------------------------------------------------------
+  // A data frame past its deadline does not go first, and a probe goes
+  // ahead of an urgent data frame of its own stream
+  // ------------------------------------------------------------------------
+
+  task automatic test_order_late();
+    frame_c data_frame[Ports];
+    frame_c retx_frame[Ports];
+    begin_test("order_late");
+    setup_sessions(0, Streams);
+    ready_rate = 100;
+    fd_rate    = 100;
+    for (int round = 0; round < 8; round++) begin
+      bit own;
+      own = round[0];
+      for (int port = 0; port < Ports; port++) begin
+        data_frame[port] = make_frame(port, 1'b0, template_of(round % 4, 0), 400);
+        retx_frame[port] = (own || round >= 4) ? make_probe(port, template_of(3 - round % 4, 0)) :
+            make_frame(port, 1'b1, template_of(3 - round % 4, 0), 2000);
+        if (own) begin
+          retx_frame[port].fd.frame.stream = data_frame[port].fd.frame.stream;
+          data_frame[port].fd.frame.deadline = 32'(cycle + 3);
+        end else begin
+          retx_frame[port].fd.frame.stream = data_frame[port].fd.frame.stream + 1'b1;
+          data_frame[port].fd.frame.deadline = 32'(cycle - 64'd1 - 64'd1000 * round);
+        end
+        queue_frame(data_frame[port]);
+        queue_frame(retx_frame[port]);
+      end
+      wait_drained("order_late");
+      for (int port = 0; port < Ports; port++) begin
+        if (rx_order[port].size() != 2 || rx_order[port][0] != retx_frame[port].id) begin
+          fail($sformatf(
+               "port %0d round %0d: %s not sent first",
+               port,
+               round,
+               own ? "probe ahead of its own stream's urgent data" :
+                     "retransmission ahead of late data"
+               ));
+        end
+        rx_order[port] = {};
+      end
+    end
+    end_test("order_late");
+  endtask
+
+  // ------------------------------------------------------------------------
   // Retransmission presented two to four beats before the end of a frame,
   // after the next data header has been built
   // ------------------------------------------------------------------------
@@ -1944,6 +2000,8 @@ module tb_framer;
     int unsigned built;
     begin_test("late_retx");
     setup_sessions(0, Streams);
+    ready_rate = 100;
+    fd_rate    = 100;
     held  = 0;
     built = 0;
     for (int round = 0; round < 12; round++) begin
@@ -1956,10 +2014,19 @@ module tb_framer;
       left = 2 + round % 3;
       current = make_frame(0, 1'b0, template_of(round % 4, 0), 1000);
       next = make_frame(0, 1'b0, template_of((round + 1) % 4, 0), 300);
-      retx = (round % 2 == 0) ? make_frame(0, 1'b1, template_of((round + 2) % 4, 0), 500) :
+      retx = (round % 2 == 0 || urgent) ?
+          make_frame(0, 1'b1, template_of((round + 2) % 4, 0), 500) :
           make_probe(0, template_of((round + 2) % 4, 0));
-      if (urgent) next.fd.frame.deadline = 32'(cycle + 20);
+      retx.fd.frame.stream = next.fd.frame.stream + 1'b1;
       queue_frame(current);
+
+      // The next data frame arrives 12 beats before the end, and an urgent
+      // one is due a few cycles after the retransmission arrives
+      while (!(rx_in_frame[0] && rx_bytes[0].size() + Bytes * (left + 12) >= header_bytes(
+          current.layout
+      ) + 1000))
+      @(negedge clk);
+      if (urgent) next.fd.frame.deadline = 32'(cycle + 16);
       queue_frame(next);
 
       // Wait for the last beats of the current frame
@@ -2232,6 +2299,7 @@ module tb_framer;
     test_short_frames();
     test_probes();
     test_order_deadline();
+    test_order_late();
     test_late_retx();
     test_parity_full();
     test_parity_short();

@@ -134,10 +134,15 @@ module jsn_framer
 
   // The waiting retransmission or probe goes first unless the fetched data
   // frame would miss its deadline behind it (serial compare on the cycle
-  // counter)
+  // counter). A frame whose deadline has passed is late either way, so it
+  // never holds the retransmit area back. A probe goes ahead of a data
+  // frame of its own stream in any case, because that frame was granted
+  // after the probe's check and carries the probe's sequence number.
   logic [DeadlineW-1:0] compare_cycle;
   logic [DeadlineW-1:0] retx_end;
+  logic [DeadlineW-1:0] deadline_left;
   logic [DeadlineW-1:0] deadline_margin;
+  logic                 probe_own;
   logic                 data_urgent;
   logic                 choose_retx;
 
@@ -150,8 +155,12 @@ module jsn_framer
       header_layout_e'({retx_fd_i.frame.mode.ip_version, retx_fd_i.frame.mode.vlan}),
       retx_fd_i.length
   ));
+  assign deadline_left = data_fd_i.frame.deadline - compare_cycle;
   assign deadline_margin = data_fd_i.frame.deadline - retx_end;
-  assign data_urgent = data_fd_valid_i && deadline_margin[DeadlineW-1];
+  assign probe_own = (retx_fd_i.frame.kind == KindProbe) &&
+      (retx_fd_i.frame.stream == data_fd_i.frame.stream);
+  assign data_urgent = data_fd_valid_i && !deadline_left[DeadlineW-1] &&
+      deadline_margin[DeadlineW-1] && !probe_own;
   assign choose_retx = retx_fd_valid_i && !data_urgent;
 
   // The next header is built late, when the current frame is a few beats
