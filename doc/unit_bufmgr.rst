@@ -199,7 +199,9 @@ grant whose path differs from the path of its slot in the active mode, or
 that names slot 1 of a mode without two paths, was picked before a mode
 commit that moved the stream. It answers ``GrantStale`` and has no other
 effect: no pointer, checkpoint or read entry changes, and nothing is
-counted. A grant that is not stale and whose slot
+counted. A grant for a port other than that of the stream's probe in flight
+(section 3.5) answers ``GrantStale`` in the same way, and the pacer restarts
+the stream as after a mode commit. A grant that is not stale and whose slot
 waits for parity frames (section 7.2) answers ``GrantWait`` with the same
 lack of effect. The path field of retransmit checks and probes is ignored.
 
@@ -221,13 +223,23 @@ because retained packets carry consecutive sequence numbers. A ``GrantOk``
 check answers with ``KindRetx``, the requested ``seq`` and the same fields as
 a grant with a deadline of zero, and issues the read request.
 
-A request of kind ``KindProbe`` on the same port is a probe. It answers
-``GrantOk`` with ``KindProbe``, ``seq = next_seq``, ``path_a``, the release point
-``B`` and the active mode, and zero slot, address, read tag and deadline. It
-issues the read request, which the read engine passes to the port's
-retransmit area without a DRAM read. A probe registers no read, moves no
+A request of kind ``KindProbe`` on the same port is a probe. Its ``seq`` is
+the retransmit scheduler's ``N``. When it equals ``next_seq`` the probe
+answers ``GrantOk`` with ``KindProbe``, ``seq = next_seq``, ``path_a``, the
+release point ``B`` and the active mode, and zero slot, address, read tag and
+deadline. It issues the read request, which the read engine passes to the
+port's retransmit area without a DRAM read. Otherwise a data grant came
+between the scheduler's ``N`` and the probe, and the probe answers
+``GrantEmpty`` with no read request. A probe registers no read, moves no
 pointer and is not counted. It takes a read table entry at issue like a check
 and frees it in the write stage.
+
+A granted probe is held in a register of its port, with its stream, until a
+departure of kind ``KindProbe`` of that stream on the port. Meanwhile data
+grants of the stream for any other port answer ``GrantStale`` (section 3.4),
+so no data frame carries the probe's sequence number on another port before
+the probe leaves. Data grants for the probe's own port are granted, and the
+framer sends the probe ahead of them.
 
 3.6 ACK point, window base, mode commit and status
 --------------------------------------------------

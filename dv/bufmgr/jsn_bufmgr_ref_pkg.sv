@@ -513,18 +513,24 @@ package jsn_bufmgr_ref_pkg;
       return rsp;
     endfunction
 
-    // A probe reads nothing and moves no pointer
-    function grant_rsp_t probe(int unsigned s, bit [PortW-1:0] port, bit [PathW-1:0] path);
+    // A probe reads nothing and moves no pointer. It is refused when a data
+    // grant has moved next_seq past the number it asks for.
+    function grant_rsp_t probe(int unsigned s, bit [PortW-1:0] port, bit [PathW-1:0] path,
+                               bit [SeqW-1:0] seq);
       stream_model st;
       grant_rsp_t  rsp;
       st                      = streams[s];
       rsp                     = '0;
-      rsp.status              = GrantOk;
       rsp.frame.port          = port;
       rsp.frame.kind          = KindProbe;
       rsp.frame.stream        = StreamW'(s);
-      rsp.frame.path          = path;
       rsp.frame.seq           = st.next_seq;
+      if (seq != st.next_seq) begin
+        rsp.status = GrantEmpty;
+        return rsp;
+      end
+      rsp.status              = GrantOk;
+      rsp.frame.path          = path;
       rsp.frame.release_point = st.window_base;
       rsp.frame.mode          = st.mode;
       seen_probe++;

@@ -635,7 +635,8 @@ module tb_bufmgr;
         grant_rsp_t rsp;
         if (model.reads_count() >= Reads) fail("retransmit check accepted with every tag in use");
         if (last.retx_req.kind == KindProbe)
-          rsp = model.probe(int'(last.retx_req.stream), last.retx_req.port, last.retx_req.path);
+          rsp = model.probe(int'(last.retx_req.stream), last.retx_req.port, last.retx_req.path,
+                            last.retx_req.seq);
         else
           rsp = model.retx(int'(last.retx_req.stream), last.retx_req.port, last.retx_req.seq,
                            last.retx_req.path);
@@ -1089,7 +1090,8 @@ module tb_bufmgr;
 
   task automatic probe(int unsigned stream);
     retx_queue.push_back('{stream: StreamW'(stream), port: PortW'(stream % 2), kind: KindProbe,
-                         path: PathW'(model.streams[stream].mode.path_a), slot: 1'b0, seq: '0, deadline: '0});
+                         path: PathW'(model.streams[stream].mode.path_a), slot: 1'b0,
+                         seq: model.streams[stream].next_seq, deadline: '0});
   endtask
 
   // Window base of a report, usually at or above the ACK point, sometimes

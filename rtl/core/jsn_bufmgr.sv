@@ -102,6 +102,7 @@ module jsn_bufmgr
   localparam int unsigned IndexW = (Streams > 1) ? $clog2(Streams) : 1;
   localparam int unsigned Checkpoints = Cfg.num_checkpoints;
   localparam int unsigned Reads = Cfg.num_reads_tracked;
+  localparam int unsigned NumPorts = Cfg.num_ports;
 
   typedef struct packed {
     checkpoint_t [Checkpoints-1:0] checkpoint;
@@ -223,6 +224,11 @@ module jsn_bufmgr
   logic            [    StreamW-1:0] close_stream;
   logic            [  PathSlots-1:0] close_mask;
   logic                              close_take;
+
+  // Probes in flight
+  logic            [  NumPorts-1:0]  probe_busy_q;
+  logic            [   StreamW-1:0]  probe_stream_q [NumPorts];
+  logic                              probe_hold;
 
   // ========================================================================
   // Holding registers
@@ -498,6 +504,7 @@ module jsn_bufmgr
       .ring_i            (s2_ring_q),
       .victim_in_flight_i(victim_in_flight),
       .grant_wait_i      (grant_wait),
+      .probe_hold_i      (probe_hold),
       .parity_ok_i       (parity_ok),
       .parity_seq_i      (parity_seq),
       .pointers_o        (pointers_next),
@@ -551,6 +558,47 @@ module jsn_bufmgr
       .depart_i           (depart_i),
       .busy_o             (group_busy)
   );
+
+  // Probes in flight
+  //
+  // A granted probe is held per port until it departs. Data grants of its
+  // stream for the other port answer GrantStale meanwhile, so the probe's
+  // sequence number cannot leave there first.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_busy_q <= '0;
+    end else begin
+      for (int port = 0; port < NumPorts; port++) begin
+        if (depart_valid_i[port] && (depart_i[port].kind == KindProbe) &&
+            (depart_i[port].stream == probe_stream_q[port])) begin
+          probe_busy_q[port] <= 1'b0;
+        end
+        if (s2_valid_q && (s2_q.op == OpProbe) && (result.status == GrantOk) &&
+            (s2_q.port == PortW'(port))) begin
+          probe_busy_q[port] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < NumPorts; port++) begin
+      if (s2_valid_q && (s2_q.op == OpProbe) && (result.status == GrantOk) &&
+          (s2_q.port == PortW'(port))) begin
+        probe_stream_q[port] <= s2_q.stream;
+      end
+    end
+  end
+
+  always_comb begin
+    probe_hold = 1'b0;
+    for (int port = 0; port < NumPorts; port++) begin
+      if (probe_busy_q[port] && (probe_stream_q[port] == s2_q.stream) &&
+          (s2_q.port != PortW'(port))) begin
+        probe_hold = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     groups.head = pointers_next.head != s2_word_q.pointers.head;

@@ -21,6 +21,8 @@ module jsn_bufmgr_ops
     input  logic                              victim_in_flight_i,
     // Parity group answers of stage 2
     input  logic                              grant_wait_i,
+    // Probe of the stream waiting on another port
+    input  logic                              probe_hold_i,
     input  logic                              parity_ok_i,
     input  logic        [           SeqW-1:0] parity_seq_i,
     output pointers_t                         pointers_o,
@@ -89,11 +91,13 @@ module jsn_bufmgr_ops
 
   // A data grant picked for a path other than that of its slot answers
   // GrantStale and leaves the stream as it was. Slot B exists only in a
-  // two-path mode.
+  // two-path mode. So does a grant for a port other than that of the
+  // stream's probe in flight, which would send the probe's sequence number
+  // before the probe.
   assign slot_path_ok = op_i.path_slot ?
       (current.mode.two_path && (op_i.path == current.mode.path_b)) :
       (op_i.path == current.mode.path_a);
-  assign grant_stale = (op_i.op == OpGrant) && !slot_path_ok;
+  assign grant_stale = (op_i.op == OpGrant) && (!slot_path_ok || probe_hold_i);
   assign grant_wait = (op_i.op == OpGrant) && !grant_stale && grant_wait_i;
 
   // Retained packets hold consecutive sequence numbers below send
@@ -257,11 +261,14 @@ module jsn_bufmgr_ops
         end
       end
 
-      // Probe, answered with the next sequence number and no slot
+      // Probe, answered with the next sequence number and no slot. A data
+      // grant since the scheduler took N refuses it.
       OpProbe: begin
-        result.status     = GrantOk;
-        result.read_valid = 1'b1;
-        result.seq        = current.next_seq;
+        result.seq = current.next_seq;
+        if (op_i.value == current.next_seq) begin
+          result.status     = GrantOk;
+          result.read_valid = 1'b1;
+        end
       end
 
       // Parity frame of a closed group, no slot and no read
