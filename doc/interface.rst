@@ -516,8 +516,8 @@ Parity groups are kept per path (section 6.9).
 
 A probe is a header-only frame of type 1 with flag bit 2 set, payload length
 0, zero group fields and zero sample time. Its sequence number is the
-stream's next sequence number, which has not been sent, and its release
-point is the window base. It tells the receiver which sequence numbers exist
+stream's next sequence number at its check, which has not been sent when the
+probe leaves (section 7.8), and its release point is the window base. It tells the receiver which sequence numbers exist
 when a stream stops sending, so that a packet lost at the end of a stream,
 or a retransmission lost as the last frame of its path, is still reported.
 Probes follow the rules of section 7.8.
@@ -528,11 +528,13 @@ Probes follow the rules of section 7.8.
 Retransmissions and probes wait in the port's retransmit area and data
 frames in its data buffer. When a frame ends, or when the port is idle, the
 next frame is the waiting retransmission or probe, unless a data frame is
-fetched and ready whose deadline (ideal time plus 260 cycles) would pass
-before the retransmission ends. The retransmission's duration is its frame
-length in beats of 32 bytes. The data frame then goes first. A
-retransmission that becomes ready after the next data frame was fetched
-still goes first if that frame has not started.
+fetched and ready whose deadline (ideal time plus 260 cycles) has not passed
+and would pass before the retransmission ends. The retransmission's duration
+is its frame length in beats of 32 bytes. The data frame then goes first. A
+data frame whose deadline has passed never goes ahead of a waiting
+retransmission or probe, and a probe always goes ahead of a data frame of
+its own stream. A retransmission that becomes ready after the next data
+frame was fetched still goes first if that frame has not started.
 
 A frame never has a gap. Once its first beat is valid, ``tvalid`` stays high
 until ``tlast``. A frame starts only when the data to finish it will arrive
@@ -789,10 +791,20 @@ within 64 cycles plus the DRAM read latency.
 
 While ``A`` differs from ``N``, a stream that has had no data grant and no
 probe for ``PROBE_INTERVAL`` ticks sends a probe (section 6.7) on path A.
-The probe is sent between one and two intervals after the last data grant or
-probe. It needs the same budget as a retransmission, holds and is charged
-the probe length in the same way, and counts in ``PROBES``. A
-``PROBE_INTERVAL`` of 0 turns probes off.
+The probe is checked only when every data frame granted to the stream has
+departed. It is sent between one and two intervals after the last data grant
+or probe, or, when a data frame of the stream has not departed by then, as
+soon as the last one has. A probe therefore never leaves ahead of a data
+frame of its stream granted before it. It needs the same budget as a
+retransmission, holds and is charged the probe length in the same way, and
+counts in ``PROBES``. A ``PROBE_INTERVAL`` of 0 turns probes off.
+
+Data frames of the stream granted after the probe's check never leave before
+it. On the probe's port the probe goes ahead of them (section 6.8). A data
+frame of the stream for another port is granted only after the probe has
+departed, and the stream may restart its pacing schedule then (section
+6.6). The probe's sequence number is therefore unsent when it leaves on
+either port.
 
 7.9 Receiver rules
 ------------------
