@@ -30,6 +30,7 @@ module tb_bufmgr_ops;
       .ring_i            (ring),
       .victim_in_flight_i(victim_in_flight),
       .grant_wait_i      (1'b0),
+      .probe_hold_i      (1'b0),
       .parity_ok_i       (1'b0),
       .parity_seq_i      ('0),
       .pointers_o        (pointers_next),
