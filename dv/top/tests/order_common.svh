@@ -122,8 +122,8 @@ function automatic void order_take(input int port, input egress_frame frame);
   end
 
   order_probe_count++;
-  foreach (order_data[stream][i]) order_pair(entry, order_data[stream][i]);
   if (order_wait_check) order_wait(entry);
+  foreach (order_data[stream][i]) order_pair(entry, order_data[stream][i]);
   order_probes[stream].push_back(entry);
 endfunction
 
@@ -149,11 +149,14 @@ endfunction
 // unless a fetched data frame would still meet its deadline, so only data
 // frames that start no later than their deadline may go ahead of it. Up to
 // order_wait_late_allowed late frames are let through for the frame whose
-// start was decided as the probe became ready.
+// start was decided as the probe became ready, and one more for each probe
+// of another stream that left the port in the meantime, because that probe
+// may have held the port's retransmit area and kept this one from its check.
 function automatic void order_wait(input order_frame_t probe);
   longint unsigned last;
   longint unsigned ready;
   int unsigned     late;
+  int unsigned     others;
   order_frame_t    first_late;
   last = 0;
   foreach (order_data[probe.stream][i])
@@ -169,6 +172,12 @@ function automatic void order_wait(input order_frame_t probe);
 
   order_wait_probes++;
   if (probe.first_cycle - ready > order_wait_worst) order_wait_worst = probe.first_cycle - ready;
+  others = 0;
+  foreach (order_probes[s])
+    foreach (order_probes[s][i])
+      if (order_probes[s][i].port == probe.port && order_probes[s][i].first_cycle > last &&
+          s != probe.stream)
+        others++;
   late = 0;
   foreach (order_port_data[probe.port][i]) begin
     order_frame_t data;
@@ -178,12 +187,12 @@ function automatic void order_wait(input order_frame_t probe);
     if (late == 0) first_late = data;
     late++;
   end
-  if (late > order_wait_late_allowed)
+  if (late > order_wait_late_allowed + others)
     tb_fail($sformatf(
-            "probe of stream %0d seq %0d left on port %0d at cycle %0d, %0d cycles after it was due to be ready at cycle %0d (last frame of its stream at cycle %0d), behind %0d data frames already past their deadline, the first stream %0d seq %0d at cycle %0d, %0.0f cycles late",
+            "probe of stream %0d seq %0d left on port %0d at cycle %0d, %0d cycles after it was due to be ready at cycle %0d (last frame of its stream at cycle %0d), behind %0d data frames already past their deadline (%0d allowed), the first stream %0d seq %0d at cycle %0d, %0.0f cycles late",
             probe.stream, probe.seq, probe.port, probe.first_cycle, probe.first_cycle - ready,
-            ready, last, late, first_late.stream, first_late.seq, first_late.first_cycle,
-            real'(first_late.first_cycle) - first_late.deadline));
+            ready, last, late, order_wait_late_allowed + others, first_late.stream, first_late.seq,
+            first_late.first_cycle, real'(first_late.first_cycle) - first_late.deadline));
 endfunction
 
 task automatic order_stop();
