@@ -20,7 +20,6 @@ int unsigned     order_rate      [NumStreams];
 bit              order_running;
 int unsigned     order_probe_count;
 
-// Wait bound, set by a test that checks it
 bit              order_wait_check;
 int unsigned     order_wait_late_allowed;
 longint unsigned order_wait_slack;
@@ -54,7 +53,12 @@ function automatic real order_deadline(input int stream, input int unsigned seq,
   return ideal + order_gap[stream] + 260.0;
 endfunction
 
-task automatic order_start();
+// The wait bound is checked only where wait_check is set
+task automatic order_start(input bit wait_check = 1'b0, input longint unsigned wait_slack = 0,
+                           input int unsigned late_allowed = 0);
+  order_wait_check        = wait_check;
+  order_wait_slack        = wait_slack;
+  order_wait_late_allowed = late_allowed;
   foreach (order_data[s]) begin
     order_data[s].delete();
     order_probes[s].delete();

@@ -35,10 +35,7 @@ task automatic test_probe_wait_late_data();
   // The probe is ready within 64 cycles plus the read latency of its
   // issue, as a retransmission is from its report. One late frame may go
   // ahead of it, the one whose start was decided as it became ready.
-  order_wait_check        = 1'b1;
-  order_wait_slack        = 64 + 26;
-  order_wait_late_allowed = 1;
-  order_start();
+  order_start(1'b1, 64 + 26, 1);
 
   for (int round = 0; round < 160; round++) begin
     foreach (busy[j]) begin
