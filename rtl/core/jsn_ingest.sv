@@ -23,6 +23,12 @@ module jsn_ingest
     input  logic         [IngestKeepW-1:0] s_tkeep_i,
     input  logic                           s_tlast_i,
     input  logic         [    StreamW-1:0] s_tdest_i,
+    input  logic                           s_sample_valid_i,
+    input  logic                           s_sample_enabled_i,
+    input  logic         [  SegUnitsW-1:0] s_sample_segment_i,
+    input  logic         [    StreamW-1:0] lookup_stream_i,
+    output logic                           lookup_enabled_o,
+    output logic         [  SegUnitsW-1:0] lookup_segment_o,
     output logic                           alloc_req_valid_o,
     input  logic                           alloc_req_ready_i,
     output alloc_req_t                     alloc_req_o,
@@ -136,6 +142,12 @@ module jsn_ingest
 
   assign stopped_o = stream_stopped;
 
+  // Lookup for the port buffer, which samples a beat's stream one cycle
+  // after its handshake at the port
+  assign lookup_enabled_o = stream_enable[StreamIdxW'(lookup_stream_i)] &&
+      !stream_stopped[StreamIdxW'(lookup_stream_i)];
+  assign lookup_segment_o = stream_segment[StreamIdxW'(lookup_stream_i)];
+
   // ========================================================================
   // Beat classification
   // ========================================================================
@@ -152,6 +164,8 @@ module jsn_ingest
   logic                  first_beat;
   logic                  dest_in_range;
   logic                  dest_enabled;
+  logic                  live_enabled;
+  logic [ SegUnitsW-1:0] live_segment;
   logic [   StreamW-1:0] beat_stream;
   logic                  keep_full;
   logic                  keep_contiguous;
@@ -170,8 +184,11 @@ module jsn_ingest
   assign accept = s_tvalid_i && s_tready_o;
   assign first_beat = !in_transfer_q;
   assign dest_in_range = 32'(s_tdest_i) < NumStreams;
-  assign dest_enabled = dest_in_range && stream_enable[StreamIdxW'(s_tdest_i)] &&
+  // A beat that waited in the port buffer brings the values of its
+  // handshake there, and any other beat reads the table
+  assign live_enabled = stream_enable[StreamIdxW'(s_tdest_i)] &&
       !stream_stopped[StreamIdxW'(s_tdest_i)];
+  assign dest_enabled = dest_in_range && (s_sample_valid_i ? s_sample_enabled_i : live_enabled);
   assign beat_stream = first_beat ? s_tdest_i : transfer_stream_q;
 
   // Contiguous from byte 0: no kept byte above a dropped one
@@ -185,7 +202,9 @@ module jsn_ingest
   assign write_beat = accept && !discard_beat && !protocol_error;
   assign open_packet = write_beat && !packet_open_q;
   assign beats_next = packet_open_q ? packet_beats_q + 1'b1 : BeatCountW'(1);
-  assign segment_now = packet_open_q ? packet_segment_q : stream_segment[StreamIdxW'(beat_stream)];
+  assign live_segment = stream_segment[StreamIdxW'(beat_stream)];
+  assign segment_now = packet_open_q ? packet_segment_q :
+      s_sample_valid_i ? s_sample_segment_i : live_segment;
   assign close_with_beat = write_beat && (s_tlast_i || (BeatCountW'(segment_now) == beats_next));
   assign close_on_error = accept && protocol_error && packet_open_q;
 
@@ -618,7 +637,7 @@ module jsn_ingest
 
   logic unused_inputs;
   assign unused_inputs = ^{time_i.cycle, time_i.tick, time_i.ticks, cfg_wr_i.data,
-                           alloc_rsp_i.stream, commit_rsp_i.stream};
+                           alloc_rsp_i.stream, commit_rsp_i.stream, lookup_stream_i};
 
   // ========================================================================
   // Assertions

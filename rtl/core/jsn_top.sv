@@ -107,6 +107,12 @@ module jsn_top
 
   ingest_beat_t ingest_beat;
   time_t        ingest_time;
+  logic                 ingest_sample_valid;
+  logic                 ingest_sample_enabled;
+  logic [SegUnitsW-1:0] ingest_sample_segment;
+  logic [StreamW-1:0]   ingest_lookup_stream;
+  logic                 ingest_lookup_enabled;
+  logic [SegUnitsW-1:0] ingest_lookup_segment;
   logic         [1:0] report_beat_valid;
   stream_beat_t report_beat [2];
 
@@ -412,6 +418,12 @@ module jsn_top
     .s_tkeep_i         (ingest_beat.keep),
     .s_tlast_i         (ingest_beat.last),
     .s_tdest_i         (ingest_beat.dest),
+    .s_sample_valid_i  (ingest_sample_valid),
+    .s_sample_enabled_i (ingest_sample_enabled),
+    .s_sample_segment_i (ingest_sample_segment),
+    .lookup_stream_i   (ingest_lookup_stream),
+    .lookup_enabled_o  (ingest_lookup_enabled),
+    .lookup_segment_o  (ingest_lookup_segment),
     .alloc_req_valid_o (alloc_req_valid),
     .alloc_req_ready_i (alloc_req_ready),
     .alloc_req_o       (alloc_req),
@@ -962,19 +974,31 @@ module jsn_top
   // ready for B, R and reports out of reset, so one register each is enough.
   // Their data registers load in every cycle, to keep the valid inputs off
   // the enables.
-  jsn_skid #(
-    .T        (ingest_beat_t),
-    .LoadIdle (1'b1)
-  ) u_ingest_skid (
-    .clk       (clk),
-    .rst_n     (rst_sync_n),
-    .s_valid_i (engine_ingest_tvalid),
-    .s_ready_o (engine_ingest_tready),
-    .s_data_i  ('{data: s_ingest_tdata, keep: s_ingest_tkeep, last: s_ingest_tlast,
-                  dest: s_ingest_tdest, tod: time_now.tod}),
-    .m_valid_o (ingest_valid),
-    .m_ready_i (ingest_ready),
-    .m_data_o  (ingest_beat)
+  // Each ingest beat also takes the enable and segment size of its stream
+  // as they were at its handshake at the port.
+  jsn_ingest_skid u_ingest_skid (
+    .clk                (clk),
+    .rst_n              (rst_sync_n),
+    .s_tvalid_i         (engine_ingest_tvalid),
+    .s_tready_o         (engine_ingest_tready),
+    .s_tdata_i          (s_ingest_tdata),
+    .s_tkeep_i          (s_ingest_tkeep),
+    .s_tlast_i          (s_ingest_tlast),
+    .s_tdest_i          (s_ingest_tdest),
+    .s_tod_i            (time_now.tod),
+    .m_tvalid_o         (ingest_valid),
+    .m_tready_i         (ingest_ready),
+    .m_tdata_o          (ingest_beat.data),
+    .m_tkeep_o          (ingest_beat.keep),
+    .m_tlast_o          (ingest_beat.last),
+    .m_tdest_o          (ingest_beat.dest),
+    .m_tod_o            (ingest_beat.tod),
+    .m_sample_valid_o   (ingest_sample_valid),
+    .m_sample_enabled_o (ingest_sample_enabled),
+    .m_sample_segment_o (ingest_sample_segment),
+    .lookup_stream_o    (ingest_lookup_stream),
+    .lookup_enabled_i   (ingest_lookup_enabled),
+    .lookup_segment_i   (ingest_lookup_segment)
   );
 
   // A beat carries the time of day of its handshake at the port, so the
