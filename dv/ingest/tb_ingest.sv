@@ -89,6 +89,70 @@ module tb_ingest;
   stat_stream_t                   stat_protocol;
   logic                           dut_clk;
 
+  // Port mode puts the port's skid buffer in front of the unit, as in
+  // jsn_top, and the source then drives the buffer
+  bit                             port_mode;
+  logic                           src_ready;
+  logic                           skid_tready;
+  logic                           in_tvalid;
+  logic         [IngestDataW-1:0] in_tdata;
+  logic         [IngestKeepW-1:0] in_tkeep;
+  logic                           in_tlast;
+  logic         [    StreamW-1:0] in_tdest;
+  time_t                          in_time;
+  logic                           skid_tvalid;
+  logic         [IngestDataW-1:0] skid_tdata;
+  logic         [IngestKeepW-1:0] skid_tkeep;
+  logic                           skid_tlast;
+  logic         [    StreamW-1:0] skid_tdest;
+  logic         [      TimeW-1:0] skid_tod;
+  logic                           skid_sample_valid;
+  logic                           sample_valid;
+  logic                           sample_enabled;
+  logic         [  SegUnitsW-1:0] sample_segment;
+  logic         [    StreamW-1:0] lookup_stream;
+  logic                           lookup_enabled;
+  logic         [  SegUnitsW-1:0] lookup_segment;
+
+  jsn_ingest_skid u_skid (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_tvalid_i        (port_mode && s_tvalid),
+      .s_tready_o        (skid_tready),
+      .s_tdata_i         (s_tdata),
+      .s_tkeep_i         (s_tkeep),
+      .s_tlast_i         (s_tlast),
+      .s_tdest_i         (s_tdest),
+      .s_tod_i           (time_i.tod),
+      .m_tvalid_o        (skid_tvalid),
+      .m_tready_i        (s_tready),
+      .m_tdata_o         (skid_tdata),
+      .m_tkeep_o         (skid_tkeep),
+      .m_tlast_o         (skid_tlast),
+      .m_tdest_o         (skid_tdest),
+      .m_tod_o           (skid_tod),
+      .m_sample_valid_o  (skid_sample_valid),
+      .m_sample_enabled_o(sample_enabled),
+      .m_sample_segment_o(sample_segment),
+      .lookup_stream_o   (lookup_stream),
+      .lookup_enabled_i  (lookup_enabled),
+      .lookup_segment_i  (lookup_segment)
+  );
+
+  // The port is held in reset, as the port guard does
+  assign src_ready    = port_mode ? skid_tready && rst_n : s_tready;
+  assign in_tvalid    = port_mode ? skid_tvalid : s_tvalid;
+  assign in_tdata     = port_mode ? skid_tdata : s_tdata;
+  assign in_tkeep     = port_mode ? skid_tkeep : s_tkeep;
+  assign in_tlast     = port_mode ? skid_tlast : s_tlast;
+  assign in_tdest     = port_mode ? skid_tdest : s_tdest;
+  assign sample_valid = port_mode && skid_sample_valid;
+
+  always_comb begin
+    in_time = time_i;
+    if (port_mode) in_time.tod = skid_tod;
+  end
+
   // The unit runs on a clock gated by its own activity. TB_UNGATED gives
   // it the free clock.
 `ifdef TB_UNGATED
@@ -107,15 +171,21 @@ module tb_ingest;
   ) u_dut (
       .clk                  (dut_clk),
       .rst_n                (rst_n),
-      .time_i               (time_i),
+      .time_i               (in_time),
       .cfg_wr_valid_i   (cfg_wr_valid),
       .cfg_wr_i         (cfg_wr),
-      .s_tvalid_i       (s_tvalid),
+      .s_tvalid_i       (in_tvalid),
       .s_tready_o       (s_tready),
-      .s_tdata_i        (s_tdata),
-      .s_tkeep_i        (s_tkeep),
-      .s_tlast_i        (s_tlast),
-      .s_tdest_i        (s_tdest),
+      .s_tdata_i        (in_tdata),
+      .s_tkeep_i        (in_tkeep),
+      .s_tlast_i        (in_tlast),
+      .s_tdest_i        (in_tdest),
+      .s_sample_valid_i (sample_valid),
+      .s_sample_enabled_i(sample_enabled),
+      .s_sample_segment_i(sample_segment),
+      .lookup_stream_i  (lookup_stream),
+      .lookup_enabled_o (lookup_enabled),
+      .lookup_segment_o (lookup_segment),
       .alloc_req_valid_o(alloc_req_valid),
       .alloc_req_ready_i(alloc_req_ready),
       .alloc_req_o      (alloc_req),
@@ -163,21 +233,29 @@ module tb_ingest;
   stat_stream_t         twin_stat_commit;
   logic                 twin_stat_protocol_valid;
   stat_stream_t         twin_stat_protocol;
+  logic                 twin_lookup_enabled;
+  logic [SegUnitsW-1:0] twin_lookup_segment;
 
   jsn_ingest #(
       .Cfg(Cfg)
   ) u_twin (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .time_i               (time_i),
+      .time_i               (in_time),
       .cfg_wr_valid_i       (cfg_wr_valid),
       .cfg_wr_i             (cfg_wr),
-      .s_tvalid_i           (s_tvalid),
+      .s_tvalid_i           (in_tvalid),
       .s_tready_o           (twin_s_tready),
-      .s_tdata_i            (s_tdata),
-      .s_tkeep_i            (s_tkeep),
-      .s_tlast_i            (s_tlast),
-      .s_tdest_i            (s_tdest),
+      .s_tdata_i            (in_tdata),
+      .s_tkeep_i            (in_tkeep),
+      .s_tlast_i            (in_tlast),
+      .s_tdest_i            (in_tdest),
+      .s_sample_valid_i     (sample_valid),
+      .s_sample_enabled_i   (sample_enabled),
+      .s_sample_segment_i   (sample_segment),
+      .lookup_stream_i      (lookup_stream),
+      .lookup_enabled_o     (twin_lookup_enabled),
+      .lookup_segment_o     (twin_lookup_segment),
       .alloc_req_valid_o    (twin_alloc_req_valid),
       .alloc_req_ready_i    (alloc_req_ready),
       .alloc_req_o          (twin_alloc_req),
@@ -235,9 +313,17 @@ module tb_ingest;
   int                  ring_log2            [NumStreams];
   int                  ring_stride          [NumStreams];
 
+  // Configuration write driven beside a chosen beat of the next transfer
+  typedef struct {
+    int          beat;
+    logic [5:0]  offset;
+    logic [31:0] data;
+  } beat_cfg_t;
+
   source_beat_t        source_queue         [         $];
   cfg_write_t          cfg_queue            [         $];
   fault_t              pending_faults       [         $];
+  beat_cfg_t           pending_cfgs         [         $];
 
   // ========================================================================
   // Testbench state, owned by the clocked process
@@ -342,6 +428,9 @@ module tb_ingest;
   int                  cover_payload_error;
   int                  cover_desc_error;
   int                  cover_error_close;
+  int                  cover_port_enable;
+  int                  cover_port_segment;
+  int                  cover_port_sampled;
 
   // Gate activity
   longint              gate_cycles;
@@ -823,7 +912,7 @@ module tb_ingest;
   function automatic void check_activity();
     gate_cycles++;
     if (active) gate_open_cycles++;
-    if ((s_tvalid || cfg_wr_valid || alloc_rsp_valid || commit_rsp_valid || b_valid) && !active) begin
+    if ((in_tvalid || cfg_wr_valid || alloc_rsp_valid || commit_rsp_valid || b_valid) && !active) begin
       tb_error("input valid while the unit is inactive");
     end
     if (u_dut.u_stage.ram_enable && !active) tb_error("staging RAM enabled while inactive");
@@ -837,7 +926,8 @@ module tb_ingest;
         (w_valid === twin_w_valid) && (b_ready === twin_b_ready) && (count === twin_count) &&
         (active === twin_active) && (stopped === twin_stopped) &&
         (stat_commit_valid === twin_stat_commit_valid) &&
-        (stat_protocol_valid === twin_stat_protocol_valid);
+        (stat_protocol_valid === twin_stat_protocol_valid) &&
+        (lookup_enabled === twin_lookup_enabled) && (lookup_segment === twin_lookup_segment);
     if (same && alloc_req_valid) same = alloc_req === twin_alloc_req;
     if (same && commit_valid) same = commit === twin_commit;
     if (same && aw_valid) same = aw === twin_aw;
@@ -859,6 +949,7 @@ module tb_ingest;
     error_code           = 0;
     accepted_beats       = 0;
     first_cycle          = 0;
+    port_mode            = 0;
     s_tvalid             = 1'b0;
     s_tdata              = '0;
     s_tkeep              = '0;
@@ -890,6 +981,9 @@ module tb_ingest;
     cover_payload_error  = 0;
     cover_desc_error     = 0;
     cover_error_close    = 0;
+    cover_port_enable    = 0;
+    cover_port_segment   = 0;
+    cover_port_sampled   = 0;
     gate_cycles          = 0;
     gate_open_cycles     = 0;
     reset_models();
@@ -904,7 +998,7 @@ module tb_ingest;
 
       @(posedge clk);
       cycle++;
-      beat_taken = s_tvalid && s_tready;
+      beat_taken = s_tvalid && src_ready;
       b_taken    = b_valid && b_ready;
 
       if (!rst_n) begin
@@ -929,17 +1023,30 @@ module tb_ingest;
 
         // Ingest
         if (first_cycle && s_tvalid) begin
-          if (s_tready) first_cycle_beats++;
+          if (src_ready) first_cycle_beats++;
           else tb_error("beat refused in the first cycle after reset");
+        end
+
+        // At the port a beat takes the values after a write or a stop of
+        // the same cycle. At the unit's own port it takes those before.
+        if (port_mode) begin
+          if (cfg_wr_valid) ref_cfg(cfg_wr);
+          if (commit_rsp_valid && commit_rsp.stopped) ref_stopped[commit_rsp.stream] = 1;
         end
         if (beat_taken) begin
           accepted_beats++;
           if (!ref_in_transfer && cfg_wr_valid && cfg_wr.addr == stream_reg(s_tdest, StrCtrl)) begin
-            cfg_coincident++;
+            if (port_mode) cover_port_enable++;
+            else cfg_coincident++;
+          end
+          if (port_mode && cfg_wr_valid && cfg_wr.addr == stream_reg(s_tdest, StrSegment) &&
+              ref_in_transfer && !ref_discard && ref_open < 0) begin
+            cover_port_segment++;
           end
           ref_beat(s_tdata, s_tkeep, s_tlast, s_tdest, time_i.tod);
         end
-        if (cfg_wr_valid) ref_cfg(cfg_wr);
+        if (!port_mode && cfg_wr_valid) ref_cfg(cfg_wr);
+        if (in_tvalid && s_tready && sample_valid) cover_port_sampled++;
 
         // Staging and record occupancy are the only reasons for TREADY low
         if (!s_tready) begin
@@ -1133,9 +1240,16 @@ module tb_ingest;
           default:          beat.dest = 7'((stream + pick(1, 127)) % 128);
         endcase
       end
+      foreach (pending_cfgs[c]) begin
+        if (pending_cfgs[c].beat != i) continue;
+        beat.cfg_valid = 1;
+        beat.cfg_addr  = stream_reg(StreamW'(stream), pending_cfgs[c].offset);
+        beat.cfg_data  = pending_cfgs[c].data;
+      end
       source_queue.push_back(beat);
     end
     pending_faults.delete();
+    pending_cfgs.delete();
   endtask
 
   task automatic send_fault(int stream, int bytes, int beat, fault_e kind);
@@ -1144,7 +1258,8 @@ module tb_ingest;
   endtask
 
   function automatic bit idle();
-    return source_queue.size() == 0 && cfg_queue.size() == 0 && !s_tvalid && committed == opened &&
+    return source_queue.size() == 0 && cfg_queue.size() == 0 && !s_tvalid && !in_tvalid &&
+        committed == opened &&
         counted == committed && !commit_rsp_valid &&
         burst_queue.size() == 0 && bresp_queue.size() == 0 && w_pending.size() == 0 &&
         alloc_queue.size() == 0 && !b_valid;
@@ -1547,6 +1662,94 @@ module tb_ingest;
     check_counts("throughput");
   endtask
 
+  // Holds the memory until the port buffer is full behind a full record table
+  task automatic fill_port(string phase);
+    int waited = 0;
+    p_awready = 0;
+    p_wready  = 0;
+    while (!(u_dut.records_full && !skid_tready)) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 2000) begin
+        tb_error($sformatf("%s: port buffer never filled", phase));
+        break;
+      end
+    end
+    wait_cycles(8);
+  endtask
+
+  task automatic phase_port();
+    int segment_limit[6] = '{1, 9, 128, 2, 15, 15};
+    start_phase(0);
+    streams_standard();
+    set_stream(4, 1, 1, 40'h04_0000_0000, 6, 16);
+    set_stream(5, 1, 1, 40'h05_0000_0000, 6, 16);
+    wait_cycles(20);
+    port_mode = 1;
+
+    // A SEGMENT write while beats of the stream wait in the port buffer
+    send(4, 40 * 64);
+    fill_port("port");
+    write_cfg(4, StrCtrl, 32'h0);
+    write_cfg(4, StrSegment, 32'h3);
+    wait_cycles(20);
+    knobs_calm();
+    drain("port");
+
+    // A disabling write while a first beat waits in the port buffer
+    send(5, 17 * 64);
+    send(5, 5 * 64);
+    fill_port("port");
+    write_cfg(5, StrCtrl, 32'h0);
+    wait_cycles(20);
+    knobs_calm();
+    drain("port");
+    write_cfg(4, StrCtrl, 32'h1);
+    write_cfg(5, StrCtrl, 32'h1);
+
+    // Enable written in the cycle of a first beat applies to that transfer
+    send(1, 200, 1, StrCtrl, 32'h0);
+    drain("port");
+    send(1, 200);
+    send(4, 250, 1, StrCtrl, 32'h0);
+    drain("port");
+    write_cfg(1, StrCtrl, 32'h1);
+    send(4, 250, 1, StrCtrl, 32'h1);
+    drain("port");
+
+    // Disable and a new segment size, each met by a beat of the transfer
+    pending_cfgs.push_back('{beat: 4, offset: StrCtrl, data: 32'h0});
+    pending_cfgs.push_back('{beat: 9, offset: StrSegment, data: 32'h1});
+    send(4, 30 * 64);
+    drain("port");
+    write_cfg(4, StrCtrl, 32'h1);
+
+    // Writes and stops at random points under backpressure
+    knobs_busy();
+    p_discard_permille = 100;
+    p_stop_permille    = 300;
+    for (int i = 0; i < 300; i++) begin
+      int stream = pick(0, 5);
+      send(stream, pick(1, 1500));
+      if (pick(0, 99) < 25) begin
+        stream = pick(0, 5);
+        write_cfg(stream, StrCtrl, 32'h0);
+        write_cfg(stream, StrSegment, 32'(pick(1, segment_limit[stream])));
+        if (pick(0, 99) < 50) wait_cycles(pick(0, 6));
+        write_cfg(stream, StrCtrl, 32'h1);
+      end
+      if (i % 40 == 0) wait_cycles(pick(0, 300));
+    end
+    drain("port");
+    port_mode = 0;
+    p_discard_permille = 0;
+    p_stop_permille    = 0;
+    check_counts("port");
+    if (cover_port_sampled == 0 || cover_port_enable == 0 || cover_port_segment == 0) begin
+      tb_error("a port cover count was never reached");
+    end
+  endtask
+
   // ========================================================================
   // Test sequence
   // ========================================================================
@@ -1572,6 +1775,7 @@ module tb_ingest;
     phase_segments(0);
     phase_segments(1);
     phase_disabled();
+    phase_port();
     phase_protocol();
     phase_write_error();
     phase_alloc_hold();
@@ -1591,6 +1795,8 @@ module tb_ingest;
 
     $display("cover: commits answered as dropped %0d, streams stopped %0d", cover_dropped_answers,
              cover_stops);
+    $display("cover: port beats taken with a sample %0d, enable writes %0d, segment writes %0d",
+             cover_port_sampled, cover_port_enable, cover_port_segment);
     $display("gate: open in %0d of %0d cycles", gate_open_cycles, gate_cycles);
 
     if (errors == 0) $display("PASS tb_ingest");
