@@ -222,6 +222,19 @@ a multiple of 64 bytes, at most 8,192 bytes), starting at its first byte. The
 last packet ends at ``tlast`` and can be shorter. Packets therefore start on a
 beat. The segment size is sampled at the first beat of each packet.
 
+A beat is sampled at its handshake at the port, also when it then waits in
+the ingest buffer of section 2.3. A first beat taken at the port before the
+cycle in which ``pready`` completes a ``CTRL`` write takes the old enable,
+and one taken in that cycle or later takes the new value. A ``SEGMENT``
+write and the first beat of a packet follow the same rule.
+
+A stream stopped after a repeated write error (section 4.3) is treated as
+disabled for every transfer whose first beat is taken at the port in the
+cycle in which the stop takes effect or later. A ``STATUS`` read of the
+stream returns bit 1 set when its ``pready`` is at least two cycles after
+that cycle, and clear when it is earlier. A ``CTRL`` write with bit 0 clear
+ends the stop with the timing of the enable.
+
 3.2 Packet fields
 -----------------
 
@@ -1278,8 +1291,9 @@ Requests                                             Outcome
 Departure grant and slot allocation on one stream    The buffer manager serializes them. Either order is possible. A grant never returns a slot being reclaimed.
 Allocation and a read of the slot it would overwrite The allocation waits until the read's last beat returns.
 Age release and a registered read of the slot         The slot is released but not reused until the read ends.
-Enable write and the first beat of a transfer        The enable value before the write applies to that transfer.
+Enable write and the first beat of a transfer        A first beat taken at the port before the cycle in which ``pready`` completes the ``CTRL`` write takes the old value, and one taken in that cycle or later takes the new value (section 3.1).
 SEGMENT write while the stream is enabled            Refused with ``pslverr``.
+SEGMENT write and the first beat of a packet         A first beat taken at the port before the cycle in which ``pready`` completes the write takes the old size, and one taken in that cycle or later takes the new size. The stream is disabled, so the packet belongs to a transfer that began before the disabling write.
 Mode commit and a departure grant                    Serialized. The grant uses either the old or the new mode, never a mix. A data grant requested for a path other than path A of the mode it meets answers ``GrantStale``, grants nothing, and the frame is paced again on the new path.
 RATE write and a frame of the stream on the wire     The new rate applies from the stream's next departure.
 EVENT_HI read and a new event in the same cycle      The read pops the oldest event. The new event is queued behind it.

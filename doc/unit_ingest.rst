@@ -61,6 +61,12 @@ Port                      Dir   Type              Function
 ``s_tkeep_i``             in    64 bits
 ``s_tlast_i``             in    logic
 ``s_tdest_i``             in    7 bits            Stream
+``s_sample_valid_i``      in    logic             The beat brings the values of its stream at the port
+``s_sample_enabled_i``    in    logic             Enabled and not stopped, at the port
+``s_sample_segment_i``    in    8 bits            Segment size in beats, at the port
+``lookup_stream_i``       in    7 bits            Stream looked up for the port buffer
+``lookup_enabled_o``      out   logic             Enabled and not stopped, from the flops
+``lookup_segment_o``      out   8 bits            Segment size in beats, from the flops
 ``alloc_req_valid_o``     out   logic             Slot allocation request, one per packet
 ``alloc_req_ready_i``     in    logic
 ``alloc_req_o``           out   ``alloc_req_t``
@@ -108,7 +114,9 @@ SEGMENT    bits 7:0 128     Segment size in beats, looked up at a packet's first
 ========== ======== ======= ================================================
 
 Both lookups read the flops before the write of the same cycle, so a write
-that meets a first beat applies from the next transfer or packet.
+that meets a first beat at the unit's own port applies from the next
+transfer or packet. A beat that brings a sample (``s_sample_valid_i``) is
+classified with the sampled enable and segment size instead.
 
 A commit answer with ``stopped`` set stops its stream, and a CTRL write with
 bit 0 clear ends the stop. A stream that is stopped is treated as disabled
@@ -117,6 +125,29 @@ enable, and a stop and a CTRL write of the same cycle leave the stream
 stopped. The register
 unit refuses SEGMENT values outside 1 to 128, and an assertion checks that
 none arrives.
+
+3.1 Port buffer
+---------------
+
+``jsn_ingest_skid`` is the two-entry skid buffer of the ingest port, placed
+in ``jsn_top`` on the free clock between the port guard and the unit. It
+holds the beat and the time of day of its handshake, as ``jsn_skid`` with
+``LoadIdle`` does, and a sample of the beat's stream beside it. In the cycle
+after a beat is stored, the buffer drives its ``tdest`` on
+``lookup_stream_i`` and stores the answer with a valid bit. The flops then
+hold every configuration write up to the cycle of the handshake, which is the
+``pready`` cycle of the write at the APB port, and every stop whose commit
+answer arrived up to that cycle, and nothing later. A beat that the unit
+takes in that same cycle has no sample yet, and the unit reads its flops,
+which hold the same values. The rules at the port are therefore those of
+section 3.1 of the interface specification.
+
+The buffer looks up every beat, not only first beats, because only the unit
+knows which beat opens a packet. The sample costs 2 x 10 flops and one
+128-way lookup of 9 bits from a registered stream number. Its assertions
+check that a sample never lands on the entry being loaded, that a waiting
+beat has a sample from its second cycle at the output, and that the sample
+holds until the beat leaves.
 
 4 Accept stage
 ==============
@@ -534,6 +565,12 @@ also checks that ``s_tready_o`` is low only with ``stage_beats`` beats staged
 or 16 packets open, and that every burst's beats had been accepted before its
 AW.
 
+In port mode the source drives a ``jsn_ingest_skid`` in front of the unit
+and its twin, as in ``jsn_top``, and the reference model takes each beat at
+its handshake there, after the configuration write and the stop of the same
+cycle. Otherwise the source drives the unit's own port and the model takes
+each beat before them.
+
 The unit is clocked through a ``jsn_clock_gate`` enabled by its own
 ``active_o``, as at the top level (``TB_UNGATED`` connects the free clock
 instead, and is not part of the test target). On every cycle of the free
@@ -567,6 +604,11 @@ segments       Segments of 64, 576 and 8,192 bytes on rings whose bursts split a
 segments_bp    The same with backpressure on every channel and random latencies
 disabled       Disabled and out-of-range streams, errors inside a disabled transfer, enable
                written in the cycle of a first beat, disable and a new segment size in mid-transfer
+port           In port mode: a disable and a SEGMENT write while two beats of a 64-byte-segment
+               stream wait behind 16 open packets, a disable while the first beat of a second
+               transfer waits there, enable and SEGMENT writes in the cycle of a first beat, then
+               300 transfers with disable, SEGMENT and enable writes, drops and stops at random
+               points under backpressure
 protocol       Every protocol error kind on first beats, middle beats, last beats and the first
                beat after a segment boundary, several errors in one transfer
 write_error    Error responses on a payload burst, on a descriptor, on both and on two bursts of
@@ -585,23 +627,26 @@ throughput     8,192-byte segments with no backpressure, measured over 10,000 cy
 15.3 Results
 ------------
 
-All four runs pass with the gated clock. The gate is open in more than 99%
+All four runs pass with the gated clock. The gate is open in more than 98%
 of the cycles of each run, because every phase keeps the unit busy. The
 cover counts of seed 1 are in the table below.
 
 ================================================ ===========
 Cover count                                      Seed 1
 ================================================ ===========
-Cycles with 16 packets open                      10,718
-W beats taken before their AW                    422
-Payload bursts cut short at a 1 KB boundary      534
-Payload bursts with an error response            71
-Descriptor bursts with an error response         49
-Packets closed by a protocol error               20
+Cycles with 16 packets open                      11,812
+W beats taken before their AW                    508
+Payload bursts cut short at a 1 KB boundary      685
+Payload bursts with an error response            76
+Descriptor bursts with an error response         69
+Packets closed by a protocol error               14
 Beats accepted in the first cycle after reset    2
 Enable writes in the cycle of a first beat       2
-Commits answered as dropped                      138
-Streams stopped by a commit answer               5
+Commits answered as dropped                      185
+Streams stopped by a commit answer               14
+Port, beats the unit took with a sample          141
+Port, enable writes with a first beat            4
+Port, SEGMENT writes with a packet's first beat  1
 ================================================ ===========
 
 The testbench does not run the full-size configuration, which is only linted,
