@@ -811,6 +811,12 @@ package jsn_tlm_pkg;
     int unsigned     mode_active;
     int unsigned     parity_active;
 
+    // Enable and segment size as the ingest port samples them. A write
+    // reaches the port in the cycle whose pready completes it, so these
+    // follow the registers at reg_write_done.
+    bit              port_enabled;
+    int unsigned     port_segment_units;
+
     // ring
     longint unsigned head;
     longint unsigned send;
@@ -850,6 +856,8 @@ package jsn_tlm_pkg;
       enabled       = 1'b0;
       session       = 0;
       segment_units = SegmentReset;
+      port_enabled       = 1'b0;
+      port_segment_units = SegmentReset;
       ring_base_lo  = 0;
       ring_base_hi  = 0;
       ring_slots    = 0;
@@ -1494,6 +1502,18 @@ package jsn_tlm_pkg;
       return 1'b0;
     endfunction
 
+    // Called in the cycle after the edge at which pready completed a write
+    // to addr, before the ingest beats of that edge reach the model
+    function void reg_write_done(int unsigned addr);
+      int unsigned word;
+      tlm_stream   st;
+      word = addr & 32'hF_FFFC;
+      if (word < StreamBase || word >= StreamBase + StreamSpacing * num_streams) return;
+      st                    = streams[(word-StreamBase)/StreamSpacing];
+      st.port_enabled       = st.enabled;
+      st.port_segment_units = st.segment_units;
+    endfunction
+
     // Path fields of MODE and every field of MODE_PARITY are checked,
     // whether or not the mode uses them
     function bit mode_in_range(int unsigned data);
@@ -1796,7 +1816,7 @@ package jsn_tlm_pkg;
         in_transfer   = 1'b1;
         transfer_dest = int'(beat.dest);
         discarding    = 1'b0;
-        if (transfer_dest >= num_streams || !streams[transfer_dest].enabled ||
+        if (transfer_dest >= num_streams || !streams[transfer_dest].port_enabled ||
             streams[transfer_dest].stopped) begin
           discarding = 1'b1;
           counts[CountIngestDisabled]++;
@@ -1821,7 +1841,7 @@ package jsn_tlm_pkg;
 
       st = streams[transfer_dest];
       if (current == null) begin
-        current = new(transfer_dest, beat.sample_time, st.segment_units * IngestBytes);
+        current = new(transfer_dest, beat.sample_time, st.port_segment_units * IngestBytes);
         allocate(current);
       end
       count = keep_count(beat.keep);

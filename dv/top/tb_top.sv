@@ -879,6 +879,7 @@ module tb_top;
     if (model.reg_write(addr, data, 4'hF))
       tb_fail($sformatf("test writes 0x%05h, which should fail", addr));
     u_apb.write(addr, data);
+    model.reg_write_done(addr);
     if (addr >= StreamBase && addr < StreamBase + StreamSpacing * NumStreams &&
         (addr - StreamBase) % StreamSpacing == StreamCtrl && (data & CtrlCommit) != 0)
       model.commit_complete(int'((addr - StreamBase) / StreamSpacing), cycle);

@@ -141,6 +141,7 @@ task automatic regs_put(input int unsigned addr, input int unsigned data, input 
     tb_fail($sformatf("test expects %s at 0x%05h, the model does not",
                       refused ? "an error" : "no error", addr));
   u_apb.access(1'b1, addr, data, strb, unused, error);
+  model.reg_write_done(addr);
   if (error != refused)
     regs_mismatch($sformatf("write of 0x%08h to 0x%05h (strobes %b) %s", data, addr, strb,
                             error ? "got PSLVERR" : "completed without PSLVERR"));
