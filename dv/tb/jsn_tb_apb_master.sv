@@ -150,9 +150,13 @@ module jsn_tb_apb_master
   end
 
 `ifndef SYNTHESIS
-  idle_in_reset :
-  assert property (@(posedge clk) !rst_n && past_first_edge |-> pready && !pslverr)
-  else tb_defer("PREADY low or PSLVERR high in reset");
+  ready_in_reset :
+  assert property (@(posedge clk) !rst_n && past_first_edge |-> pready)
+  else tb_defer("PREADY low in reset");
+
+  refused_in_reset :
+  assert property (@(posedge clk) !rst_n && past_first_edge && psel && penable |-> pslverr)
+  else tb_defer("access phase in reset completed without PSLVERR");
 `endif
 
 endmodule

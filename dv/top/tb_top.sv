@@ -579,10 +579,12 @@ module tb_top;
             m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_egress_tvalid != 0)
           tb_defer("ready or valid output high while por_n is low");
       end else if (held) begin
-        if (!first_edge && (irq !== 1'b0 || pready !== 1'b1 || pslverr !== 1'b0))
+        // An access phase in reset is refused with no wait state
+        if (!first_edge && (irq !== 1'b0 || pready !== 1'b1 ||
+                            (psel && penable && pslverr !== 1'b1)))
           tb_defer($sformatf(
-                   "in engine reset irq %b, pready %b, pslverr %b (expected 0, 1, 0)", irq, pready,
-                   pslverr));
+                   "in engine reset irq %b, pready %b, pslverr %b in an access phase %b (expected 0, 1, 1)",
+                   irq, pready, pslverr, psel && penable));
         if (!entry && m_axi_bvalid && !m_axi_bready)
           tb_defer("write response stalled in engine reset");
         if (!entry && m_axi_rvalid && !m_axi_rready)

@@ -144,10 +144,12 @@ task automatic regs_reset_round(input int round, input bit power_on);
   else rst_n = 1'b0;
   repeat (8) @(posedge clk);
 
-  // An access while the engine is in reset completes at once and changes nothing
+  // An access while the engine is in reset is refused at once and changes nothing
   if (!power_on) begin
     u_apb.access(1'b1, RegPacerLead, 32'd99, 4'hF, unused, error);
-    if (error) regs_mismatch("write in engine reset completed with PSLVERR");
+    if (!error || u_apb.last_wait_cycles != 0)
+      regs_mismatch($sformatf("write in engine reset completed with PSLVERR %0b after %0d wait states",
+                              error, u_apb.last_wait_cycles));
   end
 
   // the guard ends the cut ingest and report transfers
