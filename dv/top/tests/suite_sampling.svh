@@ -5,6 +5,7 @@
 `include "tests/sampling_common.svh"
 `include "tests/ingest_segment_skid.svh"
 `include "tests/ingest_enable_skid.svh"
+`include "tests/ingest_enable_boundary.svh"
 `include "tests/apb_reset_refused.svh"
 `include "tests/apb_reset_exit_cycle.svh"
 
@@ -15,11 +16,12 @@
     known = 1'b1;
     case (name)
 `ifdef JSN_TB_FULL
-      "ingest_segment_skid_full", "ingest_enable_skid_full", "apb_reset_refused_full",
-          "apb_reset_exit_cycle_full":
+      "ingest_segment_skid_full", "ingest_enable_skid_full", "ingest_enable_boundary_full",
+          "apb_reset_refused_full", "apb_reset_exit_cycle_full":
       tb_top.test_claimed = 1'b1;
 `else
-      "ingest_segment_skid", "ingest_enable_skid", "apb_reset_refused", "apb_reset_exit_cycle":
+      "ingest_segment_skid", "ingest_enable_skid", "ingest_enable_boundary", "apb_reset_refused",
+          "apb_reset_exit_cycle":
       tb_top.test_claimed = 1'b1;
 `endif
       default: known = 1'b0;
@@ -28,11 +30,13 @@
 `ifdef JSN_TB_FULL
       "ingest_segment_skid_full":    test_ingest_segment_skid();
       "ingest_enable_skid_full":     test_ingest_enable_skid();
+      "ingest_enable_boundary_full": test_ingest_enable_boundary();
       "apb_reset_refused_full":      test_apb_reset_refused();
       "apb_reset_exit_cycle_full":   test_apb_reset_exit_cycle();
 `else
       "ingest_segment_skid":         test_ingest_segment_skid();
       "ingest_enable_skid":          test_ingest_enable_skid();
+      "ingest_enable_boundary":      test_ingest_enable_boundary();
       "apb_reset_refused":           test_apb_reset_refused();
       "apb_reset_exit_cycle":        test_apb_reset_exit_cycle();
 `endif
