@@ -1902,19 +1902,31 @@ module tb_top;
 
   // Software reads the event queue every event_gap cycles, at most
   // event_batch events at a time
+  // A read refused in the engine reset ends the batch, and any other
+  // pslverr fails the test. The queue is empty after the reset.
+  task automatic event_read(input int unsigned addr, output int unsigned data, output bit done);
+    bit error;
+    u_apb.access(1'b0, addr, 0, 4'h0, data, error);
+    done = !error;
+    if (error && !engine_held && rst_n)
+      tb_fail($sformatf("APB read of 0x%05h got PSLVERR", addr));
+  endtask
+
   task automatic event_reader();
     int unsigned level;
     int unsigned number;
     int unsigned high;
+    bit          done;
     while (threads_running) begin
       repeat (event_gap) @(posedge clk);
       if (!threads_running) break;
-      u_apb.read(RegEventStatus, level);
-      level = level & 32'hFFFF;
+      event_read(RegEventStatus, level, done);
+      level = done ? level & 32'hFFFF : 0;
       if (level > event_batch) level = event_batch;
       for (int unsigned i = 0; i < level; i++) begin
-        u_apb.read(RegEventLo, number);
-        u_apb.read(RegEventHi, high);
+        event_read(RegEventLo, number, done);
+        if (done) event_read(RegEventHi, high, done);
+        if (!done) break;
         if ((high & EventValidBit) == 0) tb_fail("EVENT_HI not valid below the queue level");
         if (((high >> 16) & 7) == EventUnrecoverable) note_unrecoverable(int'(high & 32'h7F), number);
         else
