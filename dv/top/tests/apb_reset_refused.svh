@@ -5,6 +5,8 @@
 // A TICK_DIV write, a TOD_LO read and an EVENT_HI read with both phases in
 // the engine reset are refused and leave nothing behind. A TOD_LO read
 // carried out would latch TOD_HI, which must still read 0 after the reset.
+// The first setup phase follows the third edge after rst_n falls, so that
+// it is in the reset also where the engine enters reset on that edge.
 task automatic test_apb_reset_refused();
   string       report;
   string       item;
@@ -16,7 +18,7 @@ task automatic test_apb_reset_refused();
   @(posedge clk);
   #3;
   rst_n = 1'b0;
-  @(posedge clk);
+  repeat (3) @(posedge clk);
   sampling_refused(1'b1, RegTickDiv, 32'd102, "TICK_DIV write", item);
   report = item;
   sampling_refused(1'b0, RegTodLo, 0, "TOD_LO read", item);
