@@ -42,6 +42,9 @@ Port                    Dir   Type                    Function
 ``por_n``               in    logic                   Power-on reset, asynchronous, active low
 ``rst_n``               in    logic                   Engine reset request, asynchronous, active low
 ``engine_rst_n_o``      out   logic                   Engine reset (section 5)
+``engine_run_o``        out   logic                   Engine out of reset, a copy of the engine reset
+                                                      flop for the APB response (section 5)
+``por_sync_n_o``        out   logic                   Synchronized ``por_n`` for the APB input register
 ``e_aw_*``, ``m_aw_*``  both  ``axi_addr_t``          AXI write address, engine and pin side
 ``e_w_*``, ``m_w_*``    both  ``axi_wdata_t``         AXI write data
 ``m_b_*``, ``e_b_*``    both  ``axi_bresp_t``         AXI write response
@@ -98,8 +101,9 @@ without loading again. No ready input reaches a load enable.
 4 Engine reset
 ==============
 
-When the engine reset is asserted, the guard takes the pins in the same
-instant and completes each owed transfer as in the table below. The engine
+The engine reset is asserted on the third ``clk`` edge after ``rst_n`` falls
+(section 5). The guard takes the pins at that edge and completes each owed
+transfer as in the table below. The engine
 sees no valid and no ready while it is in reset.
 
 =================== ==================================================================
@@ -120,13 +124,12 @@ Ingest, report      A port with a transfer in progress has TREADY high, and its 
                     are discarded up to TLAST (section 6).
 =================== ==================================================================
 
-A beat is pending at the reset when VALID was high and READY low at the last
-clock edge before ``rst_n`` fell. The engine must present that beat again in
-the next cycle, but its outputs are reset with it, so the guard shows its
-copy instead. A held W beat is counted as one beat of its burst. A held
-egress beat with TLAST completes its frame, and the frame is neither aborted
-nor counted as an abort. A beat that the engine presents in the cycle in
-which ``rst_n`` falls, and that no edge has seen, is not held.
+A beat is pending at the reset when VALID is high and READY low at the edge
+at which the engine reset is asserted. The engine must present that beat
+again in the next cycle, but its outputs are reset with it, so the guard
+shows its copy instead. A held W beat is counted as one beat of its burst. A
+held egress beat with TLAST completes its frame, and the frame is neither
+aborted nor counted as an abort.
 
 Every other valid and ready output to the pins is low while the engine is in
 reset. A burst whose AW was accepted before the reset therefore receives
@@ -136,18 +139,23 @@ response from before the reset reaches the engine afterwards.
 5 Release
 =========
 
-``rst_n`` and ``por_n`` are combined and pass through ``jsn_reset_sync``. Its
-output resets the engine reset flop asynchronously, so ``engine_rst_n_o``
-falls with either input without a clock. The flop sets on the first edge at
-which the synchronizer has released and nothing is owed on the AXI channels
-and the egress ports. With nothing owed, ``engine_rst_n_o`` rises on the
-third ``clk`` edge after ``rst_n`` rises. Otherwise it rises on the edge after
-the last owed handshake, which depends on the neighbours' ready and response
-latency.
+``rst_n`` is sampled by ``jsn_reset_sync`` with ``SyncAssert`` set, a
+two-stage synchronizer for both edges whose stages are cleared by ``por_n``.
+Its output is the D input of the engine reset flop, which is reset by the
+guard's synchronized ``por_n`` only. The flop clears on the third ``clk``
+edge after ``rst_n`` falls. It sets on the first edge at which the
+synchronizer is high and nothing is owed on the AXI channels and the egress
+ports. With nothing owed, ``engine_rst_n_o`` rises on the third ``clk`` edge
+after ``rst_n`` rises. Otherwise it rises on the edge after the last owed
+handshake, which depends on the neighbours' ready and response latency.
 
-The multiplexers are selected by ``engine_rst_n_o`` itself, so every AXI and
-egress channel passes the engine's signals from the first cycle after the
-release. The engine can have a transfer accepted in that cycle.
+The multiplexers are selected by a second flop with the same inputs
+(``select_q``), which also drives ``engine_run_o``. The engine reset net is
+taken out of timing in ``make synth``, and the copy keeps the select paths
+timed. Both flops change only at ``clk`` edges, so the pins, the guard's
+bookkeeping and the engine reset switch at one edge. Every AXI and egress
+channel passes the engine's signals from the first cycle after the release,
+and the engine can have a transfer accepted in that cycle.
 
 6 Ingest and report ports
 =========================
@@ -166,7 +174,7 @@ progress has TREADY low while the engine is in reset.
 ================
 
 ``por_n`` low resets the guard, through its own ``jsn_reset_sync``, and the
-engine. Every valid and ready output to the pins is then low. Nothing is
+engine. The synchronized reset also leaves on ``por_sync_n_o``. Every valid and ready output to the pins is then low. Nothing is
 completed, because the memory controller and the MACs are expected to be in
 reset at the same time.
 
@@ -195,21 +203,17 @@ n      Counter                  Counts
 12, 13 ``GuardReportDrop0/1``   Report beats taken and discarded, also after the release
 ====== ======================== ====================================================
 
-The engine reset flop is low for at least two edges after any fall of
-``rst_n``, so a pulse shorter than a cycle counts once. A second pulse while
+A pulse of ``rst_n`` that stays low across at least two rising edges resets
+the engine and counts once. A shorter pulse can be missed by the
+synchronizer. A second pulse while
 the engine is still held counts no second reset. A power-on reset clears
 the counters and counts nothing.
 
 9 Limitations
 =============
 
-* When ``rst_n`` falls, the pins switch from the engine to the guard
-  asynchronously, through the reset synchronizer and the engine reset flop.
-  The multiplexer select has a fanout of about 1,400 and must settle before
-  the next edge, so the path from ``rst_n`` to the pin outputs needs a
-  maximum-delay constraint. Every value on the guard side comes from a flop,
-  so only the select is on that path. A pending AW, AR, W or egress beat has
-  the same value on both sides, and the pins do not change in that cycle.
+* The engine keeps running for two cycles after ``rst_n`` falls, until the
+  synchronized request reaches the engine reset flop.
 * The guard relies on the engine to hold a pending AW, AR, W or egress beat
   stable and on at most 8 bursts open.
   Assertions check each of these. A beat changed by the engine while it
@@ -235,8 +239,8 @@ Egress capture registers          2 x 290   None, loaded on the first waiting cy
 Open-burst lengths                8 x 4     None, loaded when a burst is presented
 Counters                          14 x 32   ``por_n`` through ``jsn_reset_sync``
 Pointers, counts and flags        52        ``por_n`` through ``jsn_reset_sync``
-Engine reset flop                 1         Synchronized ``rst_n`` and ``por_n``
-Reset synchronizers               2 x 2     ``por_n``, and ``rst_n`` with ``por_n``
+Engine reset and select flops     2         ``por_n`` through ``jsn_reset_sync``
+Reset synchronizers               2 x 2     ``por_n``, and ``rst_n`` sampled with ``por_n`` clear
 ================================= ========= ===========================================
 
 The W and egress capture registers load with every beat that the engine
@@ -250,9 +254,10 @@ under backpressure would have needed the ready input on the enables of 577
 or 290 flops. The registers have no reset, because the stall flags decide
 whether their contents are shown.
 
-The guard side of every multiplexer is driven from flops, so the path from
-``rst_n`` to the pins passes only the reset synchronizer's asynchronous
-clear, the engine reset flop and the final select.
+The guard side of every multiplexer and the select are driven from flops, so
+no path from ``rst_n`` reaches the pins or the guard's flops. ``rst_n`` ends
+at the first synchronizer stage, and ``syn/constraints.sdc`` takes that
+input out of timing.
 
 The remaining logic is multiplexers, small comparisons and the counter
 incrementers. The unit was synthesized alone at full size with the flow's
@@ -263,6 +268,12 @@ delays of ``syn/constraints.sdc``. Every path meets timing. The worst has
 6.66 ns of slack and runs from ``e_aw_i`` through the head burst length and
 the WLAST comparison to ``m_w_o``. The worst path to a flop ends at a guard
 counter with 9.2 ns of slack, and the worst from ``m_w_ready_i`` has 9.3 ns.
+
+``make synth-unit UNIT=jsn_port_guard`` times the select with no exception on
+its paths, because ``rst_n`` ends at the first synchronizer stage. On its
+buffered netlist the worst path from the select flop to a pin (``m_ar_o``)
+has 9.56 ns of slack and the worst to a guard flop (a counter) 12.84 ns, by
+``report_checks -from`` the select flop at the slow corner.
 
 11 Assertions
 =============
@@ -296,6 +307,9 @@ Assertion                    Checks
 ``a_release_drained``        The engine is released only with nothing owed and ``rst_n``
                              synchronized high
 ``a_drained_on_release``     Nothing is owed in the first cycle after the release
+``a_select_is_reset``        The select flop equals the engine reset flop
+``a_reset_at_edge``          The engine reset and the select keep, until just before each edge,
+                             the value taken at the edge before
 ============================ =================================================================
 
 12 Verification

@@ -55,14 +55,14 @@ set_output_delay -max 4.0 -clock clk $data_outputs
 set_output_delay -min -0.1 -clock clk $data_outputs
 
 # --------------------------------------------------------------------------
-# Port guard
+# Engine reset
 # --------------------------------------------------------------------------
 
-# An engine reset hands the pins to the port guard without a clock edge, so
-# the path from rst_n through the guard's select to the outputs is bounded
-# on its own. One period keeps the switch-over inside the cycle in which the
-# reset is asserted.
+# rst_n is asynchronous to clk and reaches only the first stage of the port
+# guard's two-stage synchronizer, so its input delay has no meaning and the
+# path is not timed. The engine reset, the guard's select and the pins start
+# at registers behind the synchronizer and are timed as data paths.
 set engine_reset [get_ports -quiet rst_n]
 if {[llength $engine_reset] > 0} {
-  set_max_delay $clk_period -from $engine_reset -to [all_outputs]
+  set_false_path -from $engine_reset
 }

@@ -54,6 +54,8 @@ module tb_port_guard;
   logic                                         por_n;
   logic                                         rst_n;
   logic                                         engine_rst_n;
+  logic                                         engine_run;
+  logic                                         por_sync_n;
   logic                                         e_aw_valid;
   logic                                         e_aw_ready;
   axi_addr_t                                    e_aw;
@@ -113,6 +115,8 @@ module tb_port_guard;
       .por_n            (por_n),
       .rst_n            (rst_n),
       .engine_rst_n_o   (engine_rst_n),
+      .engine_run_o     (engine_run),
+      .por_sync_n_o     (por_sync_n),
       .e_aw_valid_i     (e_aw_valid),
       .e_aw_ready_o     (e_aw_ready),
       .e_aw_i           (e_aw),
@@ -193,6 +197,7 @@ module tb_port_guard;
   int          frame_pct;
   int          read_latency_max;
   bit          hold_aw_ready;
+  bit          freeze;
   bit          hold_ar_ready;
   bit          sources_stop;
   bit          eager;
@@ -219,6 +224,7 @@ module tb_port_guard;
   int          guard_r_taken;
   int          abort_beats;
   int          frames_ended;
+  int          frames_owed;
   int          drops_done;
   int          drops_after_release;
   int          whole_transfers;
@@ -613,10 +619,15 @@ module tb_port_guard;
     end
   end
 
+  // The engine enters reset on the third edge after rst_n falls. The
+  // handshakes are stalled from the request up to that edge, so the state
+  // that a test resets on is still there when the pins switch.
   always @(negedge engine_rst_n) begin : reset_marks
+    freeze = 1'b0;
     epoch++;
     resets++;
     egress_owed = mac_open;
+    frames_owed += $countones(mac_open);
     egress_held_owed = prev_t_pend;
     w_held_owed = prev_w_pend;
     aw_owed = prev_aw_pend;
@@ -957,13 +968,15 @@ module tb_port_guard;
       prev_tuser   = m_tuser;
 
       // Ready and valid choices for the next cycle
-      m_aw_ready  <= !hold_aw_ready && chance(aw_ready_pct);
-      m_w_ready   <= chance(w_ready_pct);
-      m_ar_ready  <= !hold_ar_ready && chance(ar_ready_pct);
-      e_r_ready_q <= chance(engine_ready_pct);
-      for (int port = 0; port < NumPorts; port++) m_tready[port] <= chance(mac_ready_pct);
+      m_aw_ready  <= !freeze && !hold_aw_ready && chance(aw_ready_pct);
+      m_w_ready   <= !freeze && chance(w_ready_pct);
+      m_ar_ready  <= !freeze && !hold_ar_ready && chance(ar_ready_pct);
+      e_r_ready_q <= !freeze && chance(engine_ready_pct);
+      for (int port = 0; port < NumPorts; port++) begin
+        m_tready[port] <= !freeze && chance(mac_ready_pct);
+      end
       for (int index = 0; index < NumIngress; index++) begin
-        e_in_ready_q[index] <= chance(engine_ready_pct);
+        e_in_ready_q[index] <= !freeze && chance(engine_ready_pct);
       end
     end
   end
@@ -1021,6 +1034,7 @@ module tb_port_guard;
     frame_pct        = 30;
     read_latency_max = 40;
     hold_aw_ready    = 1'b0;
+    freeze           = 1'b0;
     hold_ar_ready    = 1'b0;
     sources_stop     = 1'b0;
     eager            = 1'b0;
@@ -1055,19 +1069,21 @@ module tb_port_guard;
     fail("engine not released");
   endtask
 
-  // Falls between edges. Zero cycles gives a pulse shorter than a cycle.
-  // Delays are never zero, because after a zero delay Verilator 5.052 can
-  // miss the change of rst_n in the continuous assignments of the DUT.
+  // Falls between edges and stays low across at least two edges, the
+  // shortest reset that the guard's synchronizer is sure to see. Delays are
+  // never zero, because after a zero delay Verilator 5.052 can miss the
+  // change of rst_n in the continuous assignments of the DUT.
   task automatic pulse_reset(int low_cycles);
+    freeze = engine_rst_n;
     #(random_range(1, 5));
     rst_n = 1'b0;
-    if (low_cycles == 0) begin
-      #2;
-    end else begin
-      repeat (low_cycles) @(posedge clk);
-      #(random_range(1, 8));
-    end
+    repeat ((low_cycles < 2) ? 2 : low_cycles) @(posedge clk);
+    #(random_range(1, 8));
     rst_n = 1'b1;
+    while (engine_rst_n) begin
+      @(posedge clk);
+      #1;
+    end
   endtask
 
   task automatic reset_on(condition_e condition, int rounds, int max_low);
@@ -1143,12 +1159,14 @@ module tb_port_guard;
 
   task automatic test_egress();
     int count_start;
+    int owed_start;
     begin_test("reset_mid_egress");
     count_start   = frames_ended;
+    owed_start    = frames_owed;
     mac_ready_pct = 50;
     reset_on(CondEgress, Rounds, 4);
-    end_test("reset_mid_egress", frames_ended - count_start >= 2 * Rounds,
-             "frames open on both ports ended in reset");
+    end_test("reset_mid_egress", frames_ended - count_start >= frames_owed - owed_start &&
+             frames_owed - owed_start >= Rounds, "frames open at the reset edge ended in reset");
   endtask
 
   task automatic test_ingress();
@@ -1314,6 +1332,46 @@ module tb_port_guard;
     end_test("first_cycle_access", first_cycle_hits - count_start == 8, "eight releases");
   endtask
 
+  // rst_n falls anywhere in a cycle, also one nanosecond before an edge,
+  // with traffic running. The engine reset and the select switch on the
+  // third edge after the fall and after the rise, and not before.
+  task automatic test_reset_edge();
+    int late;
+    begin_test("reset_edge");
+    late = 0;
+    for (int round = 0; round < Rounds; round++) begin
+      run_cycles(random_range(10, 100));
+      if (round % 4 == 0) begin
+        #8;
+        late++;
+      end else begin
+        #(random_range(1, 8));
+      end
+      rst_n = 1'b0;
+      for (int edge_index = 1; edge_index <= 3; edge_index++) begin
+        @(posedge clk);
+        #1;
+        if (engine_run != engine_rst_n) fail("select and engine reset differ");
+        if (edge_index < 3 && !engine_rst_n) begin
+          fail($sformatf("engine in reset on edge %0d after rst_n falls", edge_index));
+        end else if (edge_index == 3 && engine_rst_n) begin
+          fail("engine not in reset on the third edge after rst_n falls");
+        end
+      end
+      run_cycles(random_range(1, 3));
+      #(random_range(1, 8));
+      rst_n = 1'b1;
+      for (int edge_index = 1; edge_index < 3; edge_index++) begin
+        @(posedge clk);
+        #1;
+        if (engine_rst_n) fail($sformatf("engine released on edge %0d after rst_n rises",
+                                         edge_index));
+      end
+      wait_release();
+    end
+    end_test("reset_edge", late == Rounds / 4, "rst_n falling one nanosecond before an edge");
+  endtask
+
   // The counters are compared with the model in every cycle. This test
   // requires that every counter has counted since the power-on reset.
   task automatic test_counters();
@@ -1385,6 +1443,7 @@ module tb_port_guard;
     test_egress_stalled();
     test_random();
     test_first_cycle();
+    test_reset_edge();
     test_counters();
     test_por();
 

@@ -11,6 +11,8 @@ module jsn_port_guard
     input  logic                              por_n,
     input  logic                              rst_n,
     output logic                              engine_rst_n_o,
+    output logic                              engine_run_o,
+    output logic                              por_sync_n_o,
     input  logic                              e_aw_valid_i,
     output logic                              e_aw_ready_o,
     input  axi_addr_t                         e_aw_i,
@@ -89,42 +91,61 @@ module jsn_port_guard
   // ========================================================================
 
   logic guard_rst_n;
-  logic request_n;
   logic release_n;
+  logic engine_d;
   logic engine_q;
+  logic select_q;
   logic in_reset;
   logic drained;
 
   jsn_reset_sync u_guard_sync (
       .clk      (clk),
+      .init_n   (1'b1),
       .rst_n    (por_n),
       .test_en_i(1'b0),
       .rst_n_o  (guard_rst_n)
   );
 
-  assign request_n = rst_n && por_n;
-
-  jsn_reset_sync u_engine_sync (
+  // rst_n is sampled for both edges, so the engine reset and the pins
+  // switch at a clock edge
+  jsn_reset_sync #(
+      .SyncAssert(1'b1)
+  ) u_engine_sync (
       .clk      (clk),
-      .rst_n    (request_n),
+      .init_n   (por_n),
+      .rst_n    (rst_n),
       .test_en_i(1'b0),
       .rst_n_o  (release_n)
   );
 
-  // Asserted with the request, released one edge after the synchronizer
+  // Asserted one edge after the synchronizer, released one edge after it
   // once nothing is owed at the pins
-  always_ff @(posedge clk or negedge release_n) begin
-    if (!release_n) begin
+  assign engine_d = release_n && (engine_q || drained);
+
+  always_ff @(posedge clk or negedge guard_rst_n) begin
+    if (!guard_rst_n) begin
       engine_q <= 1'b0;
-    end else if (drained) begin
-      engine_q <= 1'b1;
+    end else begin
+      engine_q <= engine_d;
     end
   end
 
-  // The pins switch to the guard without a clock when the reset falls, so
-  // the path from rst_n to the pin outputs needs a maximum-delay constraint
+  // The select and the APB refusal take a copy of engine_q. The engine
+  // reset net is taken out of timing in make synth, and the copy keeps
+  // these data paths timed. Its own output closes the loop, so synthesis
+  // does not merge the two flops.
+  always_ff @(posedge clk or negedge guard_rst_n) begin
+    if (!guard_rst_n) begin
+      select_q <= 1'b0;
+    end else begin
+      select_q <= release_n && (select_q || drained);
+    end
+  end
+
   assign engine_rst_n_o = engine_q;
-  assign in_reset       = !engine_q;
+  assign engine_run_o   = select_q;
+  assign por_sync_n_o   = guard_rst_n;
+  assign in_reset       = !select_q;
 
   // ========================================================================
   // Write address
@@ -420,7 +441,7 @@ module jsn_port_guard
       engine_seen_q <= 1'b0;
       count_q       <= '0;
     end else begin
-      engine_seen_q <= engine_q;
+      engine_seen_q <= select_q;
       for (int index = 0; index < NumGuardCounts; index++) begin
         if (count_event[index]) count_q[index] <= count_q[index] + 1'b1;
       end
@@ -604,6 +625,18 @@ module jsn_port_guard
   a_drained_on_release :
   assert property (@(posedge clk) disable iff (!guard_rst_n) !engine_q ##1 engine_q |-> drained)
   else $error("jsn_port_guard: transfer owed in the first cycle out of reset");
+
+  // Select and engine reset change at clock edges only. The value that the
+  // flops take at each edge must hold until just before the next edge, so
+  // a change through an asynchronous path fails here.
+  a_select_is_reset :
+  assert property (@(posedge clk) disable iff (!guard_rst_n) select_q == engine_q)
+  else $error("jsn_port_guard: select and engine reset differ");
+
+  a_reset_at_edge :
+  assert property (@(posedge clk) disable iff (!guard_rst_n)
+                   engine_rst_n_o == $past(engine_d) && in_reset == !$past(engine_d))
+  else $error("jsn_port_guard: select or engine reset changed between clock edges");
 
   /* verilator lint_on SYNCASYNCNET */
 `endif
