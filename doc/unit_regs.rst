@@ -47,7 +47,11 @@ The ports of ``jsn_regs`` are listed in the table below. Types are those of
 Port                      Dir   Type                 Function
 ========================= ===== ==================== ==========================================
 ``clk``                   in    logic                Clock
+``por_n``                 in    logic                Synchronized power-on reset, for the PSEL and
+                                                     PENABLE registers
 ``rst_n``                 in    logic                Asynchronous reset, active low
+``engine_run_i``          in    logic                High while the engine is out of reset, from a
+                                                     flop in ``jsn_port_guard``
 ``psel_i``                in    logic                APB4 slave
 ``penable_i``             in    logic
 ``pwrite_i``              in    logic
@@ -55,9 +59,9 @@ Port                      Dir   Type                 Function
 ``pwdata_i``              in    32 bits
 ``pstrb_i``               in    4 bits               Must be 4'b1111 on writes
 ``pprot_i``               in    3 bits               Ignored
-``pready_o``              out   logic                Registered, low at rest, high in reset
+``pready_o``              out   logic                From flops, low at rest, high in reset
 ``prdata_o``              out   32 bits              Registered
-``pslverr_o``             out   logic                Registered
+``pslverr_o``             out   logic                From flops, high in reset
 ``irq_o``                 out   logic                Interrupt, registered, level
 ``time_i``                in    ``time_t``           Time base, only ``tod`` is used
 ``cfg_wr_valid_o``        out   logic                Configuration write strobe
@@ -182,15 +186,23 @@ as a failure of ``a_pready_bound``.
 3.3 Reset
 ---------
 
-While ``rst_n`` is low, ``pready_o`` is high and ``pslverr_o``, ``irq_o``,
-``cfg_wr_valid_o``, ``mode_commit_valid_o``, ``status_req_valid_o``,
-``unrec_ready_o``, ``swq_read_o``, ``swq_pop_o``, ``stat_read_valid_o`` and
-``clock_enable_o`` are low. An access in progress when the reset arrives is dropped with no further
-effect. The unit starts on a setup phase, so an access that began during the
-reset completes with ``pready_o`` high and has no effect. ``pready_o`` is
-still high in the first cycle after the reset, so an access phase in that
-cycle also completes with no effect. An access whose setup phase is in the
-first cycle after the reset is served normally.
+In the top level ``rst_n`` and ``engine_run_i`` come from two flops of the
+port guard with the same inputs, so both change at one ``clk`` edge. While
+``engine_run_i`` is low, ``pready_o`` and ``pslverr_o`` are high and
+``prdata_o`` is zero, so every access phase is refused without wait states
+and has no effect. While ``rst_n`` is low, ``irq_o``, ``cfg_wr_valid_o``,
+``mode_commit_valid_o``, ``status_req_valid_o``, ``unrec_ready_o``,
+``swq_read_o``, ``swq_pop_o``, ``stat_read_valid_o`` and ``clock_enable_o``
+are low. An access in progress when the reset arrives completes with
+``pslverr`` in the first cycle of the reset, and the reset clears whatever it
+had written.
+
+The PSEL and PENABLE registers are reset by ``por_n`` only and keep sampling
+the bus through the engine reset. A setup phase in the last cycle of the
+reset is therefore seen in the first cycle after it, and the access whose
+access phase is that first cycle is carried out with the wait states of
+section 3.1. ``pready_o`` is low in that cycle, because its register is
+cleared by the reset.
 
 4 Decode and errors
 ===================
@@ -501,9 +513,9 @@ The 14 port guard counters (``NumGuardCounts``) are kept in
 ``jsn_port_guard`` on the power-on reset and reach this unit on
 ``guard_count_i``. A read of ``GUARD_COUNT[n]`` returns ``guard_count_i[n]``
 as it is in the cycle after the setup phase, through the same read path as
-the global counters. While this unit is in reset it answers every access at
-once with ``prdata`` zero, so the guard counters are read after the engine
-has left reset.
+the global counters. While the engine is in reset a read of a guard counter
+is refused with ``pslverr`` like every other access (section 3.3), so the
+guard counters are read after the engine has left reset.
 
 14 Interrupt
 ============
@@ -614,6 +626,7 @@ Assertion                           Checks
 ``a_read_only_refused``             No write of ``RATE_NOW`` or ``SRTT`` reaches the path registers
 ``a_gain_in_range``                 No ``SHIFT`` write with g above 8 reaches the path registers
 ``a_pready_bound``                  At most 53 wait states in an access
+``a_okay_out_of_reset``             An access completes without ``pslverr`` only out of reset
 ``a_swq_answer``                    A window read is answered exactly 2 cycles later
 ``a_swq_expected``                  A window answer comes only while one is awaited
 ``a_stat_answer``                   A statistics read is answered exactly 3 cycles later
@@ -717,6 +730,13 @@ Test                   Covers
                        traffic
 ``guard_counters``     Every ``GUARD_COUNT[n]`` with random input values, values changed
                        between reads, refused writes, ``GUARD_COUNT[14]`` unmapped
+``access_in_reset``    Reads and writes of ``TICK_DIV``, ``ID``, ``GUARD_COUNT[0]`` and
+                       ``CLOCK_ENABLE`` in an engine reset that starts at a clock edge:
+                       no wait state, ``pslverr``, ``prdata`` zero, no bus write, reset
+                       values read after it
+``first_cycle_access`` Setup phase in the last cycle of the engine reset and access
+                       phase in the first cycle after it: at least two wait states, no
+                       ``pslverr``, a write of ``TICK_DIV`` taken, a read returning 64
 ``reset_and_count``    Time base reset values, default period
 ``period_change``      Writes before, on and after a tick, periods 1 and 65,535, zero and
                        other addresses ignored, random periods

@@ -155,7 +155,9 @@ module jsn_formal_regs_top
       .Cfg(Cfg)
   ) u_dut (
       .clk                  (clk),
+      .por_n                (rst_n),
       .rst_n                (rst_n),
+      .engine_run_i         (rst_n),
       .psel_i               (psel),
       .penable_i            (penable),
       .pwrite_i             (pwrite),

@@ -41,6 +41,7 @@ module tb_regs;
   // ========================================================================
 
   logic                               clk;
+  logic                               por_n;
   logic                               rst_n;
   logic                               psel;
   logic                               penable;
@@ -95,7 +96,9 @@ module tb_regs;
       .Cfg(Cfg)
   ) u_dut (
       .clk                  (clk),
+      .por_n                (por_n),
       .rst_n                (rst_n),
+      .engine_run_i         (rst_n),
       .psel_i               (psel),
       .penable_i            (penable),
       .pwrite_i             (pwrite),
@@ -607,7 +610,7 @@ module tb_regs;
     forever begin
       @(posedge clk or negedge rst_n);
       if (!rst_n) begin
-        m_prev_setup = 1'b0;
+        m_prev_setup = por_n && psel && !penable;
         m_prev_first = 1'b0;
         model_reset();
       end else begin
@@ -1888,7 +1891,7 @@ module tb_regs;
   endtask
 
   task automatic check_reset_outputs(input string where);
-    check(pready == 1'b1 && pslverr == 1'b0, $sformatf("%s: APB outputs in reset", where));
+    check(pready == 1'b1 && pslverr == 1'b1, $sformatf("%s: APB outputs in reset", where));
     check(irq == 1'b0, $sformatf("%s: irq in reset", where));
     check(!mode_commit_valid && !status_req_valid && !cfg_wr_valid, $sformatf(
           "%s: valid outputs in reset", where));
@@ -2776,6 +2779,99 @@ module tb_regs;
     finish_test("guard_counters");
   endtask
 
+  // An access phase in the engine reset completes with no wait state and
+  // PSLVERR, and has no effect. The engine reset starts at a clock edge.
+  task automatic test_access_in_reset();
+    logic [19:0] addrs[4];
+    int          waits;
+    addrs = '{20'h00018, 20'h00000, 20'h00200, 20'h0000C};
+    do_reset();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    monitor_enable = 1'b0;
+    foreach (addrs[index]) begin
+      for (int write = 0; write < 2; write++) begin
+        @(negedge clk);
+        psel    = 1'b1;
+        penable = 1'b0;
+        pwrite  = 1'(write);
+        paddr   = addrs[index];
+        pwdata  = 32'd102;
+        pstrb   = 4'hF;
+        @(negedge clk);
+        penable = 1'b1;
+        waits   = 0;
+        while (!pready) begin
+          @(negedge clk);
+          waits++;
+        end
+        check(waits == 0, $sformatf("access to %05h in reset with %0d wait states",
+                                    addrs[index], waits));
+        check(pslverr, $sformatf("%s %05h in reset without pslverr", (write != 0) ? "write" : "read",
+                                 addrs[index]));
+        check(prdata == '0, $sformatf("read %05h in reset returned %08h", addrs[index],
+                                      prdata));
+        @(negedge clk);
+        psel    = 1'b0;
+        penable = 1'b0;
+      end
+    end
+    check(!cfg_wr_valid, "configuration write from an access in reset");
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(negedge clk);
+    monitor_enable = 1'b1;
+    apb_check(20'h00018);
+    apb_check(20'h0000C);
+    drain_cfg_check();
+    finish_test("access_in_reset");
+  endtask
+
+  // Setup phase in the last cycle of the engine reset, access phase in the
+  // first cycle after it. The access is carried out with its wait states.
+  task automatic test_first_cycle_access();
+    int waits;
+    for (int round = 0; round < 4; round++) begin
+      do_reset();
+      @(posedge clk);
+      rst_n <= 1'b0;
+      monitor_enable = 1'b0;
+      wait_cycles(2 + round);
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = (round % 2) == 0;
+      paddr   = 20'h00018;
+      pwdata  = 32'(101 + round);
+      pstrb   = 4'hF;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      @(negedge clk);
+      monitor_enable = 1'b1;
+      penable        = 1'b1;
+      waits          = 0;
+      while (!pready) begin
+        @(negedge clk);
+        waits++;
+        if (waits > AccessLimit) break;
+      end
+      check(waits >= 2, $sformatf("first-cycle access with %0d wait states", waits));
+      check(!pslverr, "first-cycle access refused");
+      if (!pwrite) begin
+        check(prdata == 32'd64, $sformatf("first-cycle read of TICK_DIV %0d, expected 64",
+                                         prdata));
+      end
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      apb_check(20'h00018);
+      if (pwrite) begin
+        check(m_global[20'h00018] == 32'(101 + round), "first-cycle write not in the model");
+      end
+    end
+    drain_cfg_check();
+    finish_test("first_cycle_access");
+  endtask
+
   task automatic test_clock_enable();
     do_reset();
     check(clock_enable == '0, "clock_enable_o after reset");
@@ -3129,6 +3225,10 @@ module tb_regs;
     pprot   = '0;
     guard_count = '0;
     for (int stream = 0; stream < NumStreams; stream++) m_status_table[stream] = '0;
+    por_n = 1'b0;
+    rst_n = 1'b0;
+    wait_cycles(2);
+    por_n = 1'b1;
 
     test_reset_values();
     test_access_types();
@@ -3159,6 +3259,8 @@ module tb_regs;
     test_interrupt_causes();
     test_statistics();
     test_guard_counters();
+    test_access_in_reset();
+    test_first_cycle_access();
 
     $display("%s: %0d tests failed, %0d cycles", Prefix, tests_failed, cycle);
     $finish;

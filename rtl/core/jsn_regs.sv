@@ -17,7 +17,9 @@ module jsn_regs
     localparam int unsigned SwqWordW       = $clog2(SwqWindowBytes / 4)
 ) (
     input  logic                                         clk,
+    input  logic                                         por_n,
     input  logic                                         rst_n,
+    input  logic                                         engine_run_i,
     input  logic                                         psel_i,
     input  logic                                         penable_i,
     input  logic                                         pwrite_i,
@@ -285,7 +287,9 @@ module jsn_regs
 
   // The unit sees the bus one cycle late, so PREADY rests low and every
   // access has at least two wait states. The address and data registers
-  // load in every cycle, to keep psel_i off their enables.
+  // load in every cycle, to keep psel_i off their enables. PSEL and PENABLE
+  // are registered through the engine reset too, so a setup phase in the
+  // last cycle of the reset is seen in the first cycle after it.
   logic                apb_sel_q;
   logic                apb_enable_q;
   logic                apb_write_q;
@@ -293,8 +297,8 @@ module jsn_regs
   logic [ApbDataW-1:0] apb_wdata_q;
   logic [         3:0] apb_strb_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
       apb_sel_q    <= 1'b0;
       apb_enable_q <= 1'b0;
     end else begin
@@ -670,12 +674,13 @@ module jsn_regs
   // APB response
   // ========================================================================
 
-  // PREADY is high for the one cycle of the response. It is high in reset,
-  // so an access during the engine reset, or one whose access phase is the
-  // first cycle after it, completes at once with no effect.
+  // PREADY is high for the one cycle of the response. While the engine is
+  // in reset, every access phase is refused at once with PSLVERR, so a reset
+  // that does not end cannot hang the master. engine_run_i is a register in
+  // the port guard that changes with the engine reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pready_q  <= 1'b1;
+      pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
     end else begin
       pready_q  <= respond;
@@ -691,8 +696,8 @@ module jsn_regs
     end
   end
 
-  assign pready_o  = pready_q;
-  assign pslverr_o = pslverr_q;
+  assign pready_o  = pready_q || !engine_run_i;
+  assign pslverr_o = pslverr_q || !engine_run_i;
   assign prdata_o  = prdata_q;
 
   // ========================================================================
@@ -974,6 +979,11 @@ module jsn_regs
   assert property (@(posedge clk) disable iff (!rst_n)
                    stat_read_rsp_valid_i |-> state_q == StStatWait)
   else $error("jsn_regs: statistics answer without a read");
+
+  a_okay_out_of_reset :
+  assert property (@(posedge clk) disable iff (!por_n)
+                   pready_o && !pslverr_o |-> engine_run_i && rst_n)
+  else $error("jsn_regs: access completed with OKAY while the engine is in reset");
 
   a_stat_read_only :
   assert property (@(posedge clk) disable iff (!rst_n)

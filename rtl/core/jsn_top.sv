@@ -117,6 +117,8 @@ module jsn_top
   // The port guard holds the engine in reset until what the ports owe from
   // before an engine reset has been completed or drained.
   logic rst_sync_n;
+  logic por_sync_n;
+  logic engine_run;
 
   // ------------------------------------------------------------------------
   // Interconnect
@@ -347,7 +349,9 @@ module jsn_top
     .Cfg (Cfg)
   ) u_regs (
     .clk                 (clk),
+    .por_n               (por_sync_n),
     .rst_n               (rst_sync_n),
+    .engine_run_i        (engine_run),
     .psel_i              (psel),
     .penable_i           (penable),
     .pwrite_i            (pwrite),
@@ -840,6 +844,8 @@ module jsn_top
     .por_n             (por_n),
     .rst_n             (rst_n),
     .engine_rst_n_o    (rst_sync_n),
+    .engine_run_o      (engine_run),
+    .por_sync_n_o      (por_sync_n),
     .e_aw_valid_i      (guard_aw_valid),
     .e_aw_ready_o      (guard_aw_ready),
     .e_aw_i            (guard_aw),
