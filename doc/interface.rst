@@ -107,15 +107,29 @@ Port                       Dir   Width   Function
 2.2 Reset
 ---------
 
-The block has two asynchronous, active-low resets. ``por_n`` resets the whole
-block and is meant for power-on, when the memory controller and the MACs are
-in reset too. While it is low every ready and valid output is low. ``rst_n``
-resets the engine alone while the neighbours keep running. Both are asserted
-asynchronously and released synchronously inside the block.
+The block has two active-low resets. ``por_n`` resets the whole block and is
+meant for power-on, when the memory controller and the MACs are in reset too.
+It is asserted asynchronously and released synchronously inside the block.
+While it is low every ready and valid output other than ``pready`` is low,
+and ``pready`` and ``pslverr`` are as during an engine reset.
 
-While the engine is in reset, ``irq`` is low and ``pready`` is high with
-``pslverr`` low. The port guard then finishes what the ports owe from before
-the reset, as in the table below. Every other ready and valid output is low.
+``rst_n`` resets the engine alone while the neighbours keep running. It is
+asynchronous to ``clk`` and is sampled at ``clk`` edges by a two-stage
+synchronizer for both edges. The engine enters reset on the third ``clk``
+edge after ``rst_n`` falls, and every output that the reset changes changes
+at that edge. Before it the engine runs, and the pins, ``pready`` and
+``pslverr`` behave as if ``rst_n`` were high. ``rst_n`` must stay low across
+at least two rising edges of ``clk``, because a shorter pulse can be missed.
+
+While the engine is in reset, ``irq`` is low and ``pready`` and ``pslverr``
+are high, so every APB access phase completes without wait states, with
+``pslverr`` and ``prdata`` zero, and has no effect. This includes reads of
+the port guard counters (section 8.8). A reset that does not end therefore
+cannot hang the APB master. An access whose access phase has started before
+the reset completes in the first cycle of the reset in the same way, and its
+write, if any, is undone by the reset. The port guard finishes what the ports
+owe from before the reset, as in the table below. Every other ready and valid
+output is low.
 
 ============== ===========================================================
 Port           Action while the engine is in reset
@@ -138,12 +152,15 @@ Ingest, report A transfer in progress is taken and discarded up to ``tlast``
 The engine leaves reset on the third ``clk`` edge after ``rst_n`` rises, or
 later, on the first edge at which nothing is owed on the AXI and egress
 ports. Every AXI and egress port accepts a transfer from the first cycle
-after that. An ingest or report port whose transfer was cut by the reset goes
+after that. The APB port carries out an access whose access phase is that
+first cycle, with the wait states of section 8.1, also when its setup phase
+was the last cycle of the reset. An ingest or report port whose transfer was
+cut by the reset goes
 to the engine after that transfer's ``tlast``, so the engine sees whole
 transfers only. No response from before the reset reaches the engine.
 
-A request or beat is pending at the reset when its valid was high and its
-ready low at the last ``clk`` edge before ``rst_n`` fell. Its payload and
+A request or beat is pending at the reset when its valid is high and its
+ready low at the ``clk`` edge at which the engine enters reset. Its payload and
 valid do not change at the pins across the reset, as AXI4 and AXI4-Stream
 require. A transfer is in progress at an ingest or report port from the
 handshake of its first beat to that of its ``tlast`` beat. A first beat that
@@ -821,8 +838,8 @@ Registers are 32 bits wide at word addresses. Reserved bits read as zero. An
 access whose effect passes through another unit (stream mode commit, stream
 status read, ``NEXT_SEQ`` write, software queue window read) holds ``pready``
 low until it has taken effect. The request is registered (section 2.3), so
-``pready`` rests low and every access has at least two wait states and at
-most 53 under any traffic. An access
+``pready`` rests low and every access out of reset has at least two wait
+states and at most 53 under any traffic. An access
 completes with ``pslverr`` and has no effect in the cases of the table below.
 Range checks compare the whole 32-bit write data.
 
@@ -845,6 +862,8 @@ Path ``SHIFT`` with g over 8                     Write
 ``NEXT_SEQ`` when enabled or ring not empty      Write
 ``EVENT_THRESHOLD`` of 0 or over 64              Write
 Statistics counter (section 8.6)                 Write
+Access phase while the engine is in reset        Read and write, without wait states
+(section 2.2)
 ================================================ ========================================
 
 A path, stream or template beyond the configured number is unmapped. The rule
@@ -1190,9 +1209,10 @@ counted in the cycle after its handshake at the pins, so a read returns every
 count of a handshake that happened before the read's setup phase.
 
 While the engine is in reset the register unit is in reset too, and a read of
-a guard counter completes at once with ``prdata`` zero and ``pslverr`` low, as
-every access does then (section 2.2). The counters go on counting, and a read
-after the release returns the counts of the reset. The counters of register
+a guard counter is refused like every other access (section 2.2). It
+completes without wait states, with ``pslverr`` and ``prdata`` zero. The
+counters go on counting, and a read after the release returns the counts of
+the reset. The counters of register
 ``GUARD_COUNT[n]`` at ``0x00200 + 4 * n`` are listed in the table below.
 
 ===== ===================== ==================================================================
