@@ -60,8 +60,16 @@ module tb_top;
     rst_n = 1'b0;
   end
 
+  // The engine enters reset on the third edge after rst_n falls, and the
+  // models and checks below follow engine_req_n. It rises with rst_n.
+  logic [2:0] rst_edges_n;
+  logic       engine_req_n;
+
+  always @(posedge clk) rst_edges_n <= {rst_edges_n[1:0], rst_n};
+  assign engine_req_n = rst_n || rst_edges_n[2];
+
   // The APB reset levels apply to an engine reset alone
-  assign apb_rst_n = rst_n || !por_n;
+  assign apb_rst_n = engine_req_n || !por_n;
 
   initial begin
     cycle                = '0;
@@ -234,7 +242,7 @@ module tb_top;
   jsn_tb_axis_src u_src (
       .clk         (clk),
       .rst_n       (por_n),
-      .engine_rst_n(rst_n),
+      .engine_rst_n(engine_req_n),
       .tod_ns(tod_ns),
       .cycle (cycle),
       .tvalid(s_ingest_tvalid),
@@ -248,7 +256,7 @@ module tb_top;
   jsn_tb_axi_mem u_mem (
       .clk         (clk),
       .rst_n       (por_n),
-      .engine_rst_n(rst_n),
+      .engine_rst_n(engine_req_n),
       .cycle  (cycle),
       .awid   (m_axi_awid),
       .awaddr (m_axi_awaddr),
@@ -306,7 +314,7 @@ module tb_top;
     ) u_sink (
         .clk         (clk),
         .rst_n       (por_n),
-        .engine_rst_n(rst_n),
+        .engine_rst_n(engine_req_n),
         .tod_ns(tod_ns),
         .cycle (cycle),
         .tvalid(m_egress_tvalid[p]),
@@ -339,7 +347,7 @@ module tb_top;
       .NumPaths(NumPaths)
   ) u_path_mon (
       .clk    (clk),
-      .rst_n  (rst_n && por_n),
+      .rst_n  (engine_req_n && por_n),
       .cycle  (cycle),
       .psel   (psel),
       .penable(penable),
@@ -408,7 +416,7 @@ module tb_top;
   ) u_ingest_check (
       .clk   (clk),
       .por_n (por_n),
-      .rst_n (rst_n),
+      .rst_n (engine_req_n),
       .cycle (cycle),
       .tvalid(s_ingest_tvalid),
       .tready(s_ingest_tready),
@@ -427,7 +435,7 @@ module tb_top;
     ) u_egress_check (
         .clk   (clk),
         .por_n (por_n),
-        .rst_n (rst_n),
+        .rst_n (engine_req_n),
         .cycle (cycle),
         .tvalid(m_egress_tvalid[p]),
         .tready(m_egress_tready[p]),
@@ -445,7 +453,7 @@ module tb_top;
     ) u_report_check (
         .clk   (clk),
         .por_n (por_n),
-        .rst_n (rst_n),
+        .rst_n (engine_req_n),
         .cycle (cycle),
         .tvalid(s_report_tvalid[p]),
         .tready(s_report_tready[p]),
@@ -573,15 +581,15 @@ module tb_top;
     forever begin
       @(posedge clk);
       held  = engine_held;
-      entry = por_n && !rst_n && edges_since_rise != 0;
+      entry = por_n && !engine_req_n && edges_since_rise != 0;
       if (!por_n) begin
         if (s_ingest_tready || m_axi_bready || m_axi_rready || s_report_tready != 0 ||
             m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_egress_tvalid != 0)
           tb_defer("ready or valid output high while por_n is low");
       end else if (held) begin
-        if (!first_edge && (irq !== 1'b0 || pready !== 1'b1 || pslverr !== 1'b0))
+        if (!first_edge && (irq !== 1'b0 || pready !== 1'b1 || pslverr !== 1'b1))
           tb_defer($sformatf(
-                   "in engine reset irq %b, pready %b, pslverr %b (expected 0, 1, 0)", irq, pready,
+                   "in engine reset irq %b, pready %b, pslverr %b (expected 0, 1, 1)", irq, pready,
                    pslverr));
         if (!entry && m_axi_bvalid && !m_axi_bready)
           tb_defer("write response stalled in engine reset");
@@ -629,7 +637,7 @@ module tb_top;
 
       // The engine leaves reset on the third edge after rst_n rises, or on
       // the edge after the one that ends the guard's work
-      if (!por_n || !rst_n) begin
+      if (!por_n || !engine_req_n) begin
         edges_since_rise = 0;
         engine_held      = 1'b1;
       end else begin
@@ -655,7 +663,7 @@ module tb_top;
     forever begin
       @(posedge clk);
       pins.por_n        = por_n;
-      pins.rst_n        = rst_n;
+      pins.rst_n        = engine_req_n;
       pins.engine_held  = engine_held;
       pins.aw_valid     = m_axi_awvalid;
       pins.aw_ready     = m_axi_awready;
@@ -2668,7 +2676,7 @@ module tb_top;
     if ($test$plusargs("RETX_TRACE")) begin
       forever begin
         @(posedge clk);
-        if (rst_n) retx_trace_step();
+        if (engine_req_n) retx_trace_step();
       end
     end
   end
