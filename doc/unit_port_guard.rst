@@ -327,7 +327,9 @@ controller model, the MAC sinks and the ingress sources are reset by
 AWREADY, WREADY and ARREADY, write response latency of 1 to 20 cycles, read
 latency of 3 cycles up to a test bound, and returns read beats in random
 order and interleaved between IDs. ``rst_n`` falls between clock edges and
-is held low for a fraction of a cycle up to eight cycles.
+is held low across two to eight edges. From the fall to the edge at which
+the engine enters reset the neighbours' ready outputs are held low, so the
+state that a test resets on is still there at that edge.
 
 The checks come from the models' own records of what was issued, not from
 the guard. The controller matches every W beat to its burst in AW order and
@@ -359,7 +361,8 @@ Test                        Content
                             beats due
 ``reset_reads_outstanding`` 24 resets with six or more read bursts outstanding, read latency
                             up to 90 cycles, and reuse of their IDs after the release
-``reset_mid_egress``        24 resets with a frame open on both egress ports
+``reset_mid_egress``        24 resets with a frame open on both egress ports, every frame open
+                            at the reset edge ended in reset and at least 24 of them
 ``reset_mid_ingress``       24 resets with a transfer in progress on the ingest port and a
                             report port, including drops that end after the release
 ``reset_aw_ar_pending``     24 resets with AW and AR held pending by the controller and W
@@ -368,6 +371,10 @@ Test                        Content
 ``first_cycle_access``      8 releases with ready inputs high: an ingress beat is taken by the
                             engine in its first cycle, and AW, W, AR and egress beats issued
                             in the engine's first active cycle are accepted at once
+``reset_edge``              24 resets in traffic with ``rst_n`` falling anywhere in a cycle,
+                            one in four 1 ns before an edge: the engine reset and the select
+                            fall on the third edge after the fall, and the engine is not
+                            released before the third edge after the rise
 ``por_only``                8 power-on resets in traffic, half of them during a drain, with
                             the pins checked idle, then traffic and one engine reset
 ``reset_w_stalled``         24 resets in the cycle after an edge at which a W beat waited,
@@ -380,15 +387,17 @@ Test                        Content
                             power-on reset, with the cycle-by-cycle comparison of all tests
 =========================== ==================================================================
 
-The tests run in the order of the table, except that ``por_only`` runs last.
-All twelve tests pass for seeds 1, 2 and 3 (``make test-port_guard``, 38 PASS
-lines with the two lint lines) on the guard with the W hold for an open
-burst and the copy enables without the ready inputs. For seed 1 the run
-counted 258 engine resets, 38 AW and 53 AR requests completed by the guard,
-4,621 W beats sent with zero strobes, 318 abort beats, 527 discarded
-transfers (41 of them ending after the release), 89 held W beats (15 of them
-last in their burst) and 126 held egress beats (31 with TLAST, 8 with
-TUSER). The counters were compared in 53,566 cycles. The ``cover`` lines of
+The tests run in the order of the table, except that ``reset_edge`` runs
+after ``first_cycle_access`` and ``por_only`` runs last. All thirteen tests
+pass for seeds 1, 2 and 3 (``make test-port_guard``, 41 PASS lines with the
+two lint lines) on the guard with the engine-reset request synchronized for
+both edges. For seed 1 the run counted 282 engine resets, 65 AW and 97 AR
+requests completed by the guard, 5,572 W beats sent with zero strobes, 366
+abort beats, 570 discarded transfers (41 of them ending after the release),
+212 held W beats (28 of them last in their burst) and 431 held egress beats
+(87 with TLAST, 10 with TUSER). The counters were compared in 63,244 cycles.
+``a_reset_at_edge``, added to a copy of the previous guard whose select
+fell with ``rst_n``, fails at the first engine reset of seed 1. The ``cover`` lines of
 the log give these per seed. The testbench's engine stand-in presents each
 AW in the cycle of its first W beat, so the W hold for an open burst is not
 exercised here. At the top level the skid buffer in front of AW can hold a
@@ -407,7 +416,8 @@ run whole. Every row marked killed ran on this revision, some of them with
 the testbench before its last change, which added the quiet AXI channels and
 the TREADY hold to ``reset_egress_stalled``. ``no_pending_egress`` lived
 before that change and was killed after it. The rows marked not run were
-killed on the previous revision of the guard only.
+killed on the previous revision of the guard only. The script was not run
+on the revision that synchronizes the engine-reset request.
 
 ======================= ===================================================== =======
 Mutant                  Change                                                Result
