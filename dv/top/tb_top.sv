@@ -61,12 +61,17 @@ module tb_top;
   end
 
   // The engine enters reset on the third edge after rst_n falls, and the
-  // models and checks below follow engine_req_n. It rises with rst_n.
+  // models and checks below follow engine_req_n. It falls at the next
+  // falling edge, so processes that sample at a rising edge and those that
+  // sample 1 ns after it see it at the same edge, as they saw rst_n. It
+  // rises with rst_n.
   logic [2:0] rst_edges_n;
+  logic       engine_req_q;
   logic       engine_req_n;
 
   always @(posedge clk) rst_edges_n <= {rst_edges_n[1:0], rst_n};
-  assign engine_req_n = rst_n || rst_edges_n[2];
+  always @(negedge clk) engine_req_q <= rst_edges_n[2];
+  assign engine_req_n = rst_n || engine_req_q;
 
   // The APB reset levels apply to an engine reset alone
   assign apb_rst_n = engine_req_n || !por_n;
