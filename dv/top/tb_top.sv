@@ -60,8 +60,21 @@ module tb_top;
     rst_n = 1'b0;
   end
 
+  // The engine enters reset on the third edge after rst_n falls, and the
+  // models and checks below follow engine_req_n. It falls at the next
+  // falling edge, so processes that sample at a rising edge and those that
+  // sample 1 ns after it see it at the same edge, as they saw rst_n. It
+  // rises with rst_n.
+  logic [2:0] rst_edges_n;
+  logic       engine_req_q;
+  logic       engine_req_n;
+
+  always @(posedge clk) rst_edges_n <= {rst_edges_n[1:0], rst_n};
+  always @(negedge clk) engine_req_q <= rst_edges_n[2];
+  assign engine_req_n = rst_n || engine_req_q;
+
   // The APB reset levels apply to an engine reset alone
-  assign apb_rst_n = rst_n || !por_n;
+  assign apb_rst_n = engine_req_n || !por_n;
 
   initial begin
     cycle                = '0;
@@ -234,7 +247,7 @@ module tb_top;
   jsn_tb_axis_src u_src (
       .clk         (clk),
       .rst_n       (por_n),
-      .engine_rst_n(rst_n),
+      .engine_rst_n(engine_req_n),
       .tod_ns(tod_ns),
       .cycle (cycle),
       .tvalid(s_ingest_tvalid),
@@ -248,7 +261,7 @@ module tb_top;
   jsn_tb_axi_mem u_mem (
       .clk         (clk),
       .rst_n       (por_n),
-      .engine_rst_n(rst_n),
+      .engine_rst_n(engine_req_n),
       .cycle  (cycle),
       .awid   (m_axi_awid),
       .awaddr (m_axi_awaddr),
@@ -306,7 +319,7 @@ module tb_top;
     ) u_sink (
         .clk         (clk),
         .rst_n       (por_n),
-        .engine_rst_n(rst_n),
+        .engine_rst_n(engine_req_n),
         .tod_ns(tod_ns),
         .cycle (cycle),
         .tvalid(m_egress_tvalid[p]),
@@ -339,7 +352,7 @@ module tb_top;
       .NumPaths(NumPaths)
   ) u_path_mon (
       .clk    (clk),
-      .rst_n  (rst_n && por_n),
+      .rst_n  (engine_req_n && por_n),
       .cycle  (cycle),
       .psel   (psel),
       .penable(penable),
@@ -408,7 +421,7 @@ module tb_top;
   ) u_ingest_check (
       .clk   (clk),
       .por_n (por_n),
-      .rst_n (rst_n),
+      .rst_n (engine_req_n),
       .cycle (cycle),
       .tvalid(s_ingest_tvalid),
       .tready(s_ingest_tready),
@@ -427,7 +440,7 @@ module tb_top;
     ) u_egress_check (
         .clk   (clk),
         .por_n (por_n),
-        .rst_n (rst_n),
+        .rst_n (engine_req_n),
         .cycle (cycle),
         .tvalid(m_egress_tvalid[p]),
         .tready(m_egress_tready[p]),
@@ -445,7 +458,7 @@ module tb_top;
     ) u_report_check (
         .clk   (clk),
         .por_n (por_n),
-        .rst_n (rst_n),
+        .rst_n (engine_req_n),
         .cycle (cycle),
         .tvalid(s_report_tvalid[p]),
         .tready(s_report_tready[p]),
@@ -573,7 +586,7 @@ module tb_top;
     forever begin
       @(posedge clk);
       held  = engine_held;
-      entry = por_n && !rst_n && edges_since_rise != 0;
+      entry = por_n && !engine_req_n && edges_since_rise != 0;
       if (!por_n) begin
         if (!first_edge && (s_ingest_tready || m_axi_bready || m_axi_rready || s_report_tready != 0 ||
             m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_egress_tvalid != 0))
@@ -631,7 +644,7 @@ module tb_top;
 
       // The engine leaves reset on the third edge after rst_n rises, or on
       // the edge after the one that ends the guard's work
-      if (!por_n || !rst_n) begin
+      if (!por_n || !engine_req_n) begin
         edges_since_rise = 0;
         engine_held      = 1'b1;
       end else begin
@@ -668,7 +681,7 @@ module tb_top;
     forever begin
       @(posedge clk);
       pins.por_n        = por_n;
-      pins.rst_n        = rst_n;
+      pins.rst_n        = engine_req_n;
       pins.engine_held  = engine_held;
       pins.aw_valid     = m_axi_awvalid;
       pins.aw_ready     = m_axi_awready;
@@ -2710,7 +2723,7 @@ module tb_top;
     if ($test$plusargs("RETX_TRACE")) begin
       forever begin
         @(posedge clk);
-        if (rst_n) retx_trace_step();
+        if (engine_req_n) retx_trace_step();
       end
     end
   end
