@@ -582,7 +582,7 @@ cores did.
 the PDK's cell models, read where they lie, and ``dv/gls/jsn_gls_sram.sv``,
 and runs ``syn/gls_reset_tb.sv``. Every register starts unknown. ``por_n``
 and then ``rst_n`` are held low for 32 cycles each with every input idle.
-While the engine is still in reset, ``pready`` must be high and ``pslverr``
+While the engine is still in reset, ``pready`` and ``pslverr`` must be high
 and ``irq`` low. The first cycle after the engine leaves reset starts an APB
 read of ``ID``, which must return ``0x4A530100`` without an error. From the
 release of ``rst_n`` the testbench checks for 200 cycles that every control

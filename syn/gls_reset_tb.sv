@@ -189,13 +189,14 @@ module gls_reset_tb;
     repeat (ResetCycles) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    // The engine is still in reset up to the third edge, with pready high
+    // The engine is still in reset up to the third edge, with pready and
+    // pslverr high
     for (cycle = 0; cycle < EngineReleaseEdges; cycle = cycle + 1) begin
       @(posedge clk);
       #1;
       sample(cycle);
-      if (cycle < EngineReleaseEdges - 1 && (pready !== 1'b1 || pslverr !== 1'b0 || irq !== 1'b0)) begin
-        $display("FIRST engine reset: pready %b pslverr %b irq %b, expected 1, 0 and 0", pready,
+      if (cycle < EngineReleaseEdges - 1 && (pready !== 1'b1 || pslverr !== 1'b1 || irq !== 1'b0)) begin
+        $display("FIRST engine reset: pready %b pslverr %b irq %b, expected 1, 1 and 0", pready,
                  pslverr, irq);
         failures = failures + 1;
       end

@@ -116,13 +116,12 @@ proc logic_levels {path_end} {
 # through logic have been counted. Recovery and removal are checked on the
 # placed design only.
 sta::set_recovery_removal_checks_enabled 0
-# The engine reset is the port guard's release register behind its two
-# synchronizers.
+# The engine reset is the port guard's release register. Its synchronizer
+# drives only that register and the guard's select copy, so it stays timed.
 set reset_registers {}
 foreach cell [all_registers -cells -edge_triggered] {
   set name [get_full_name $cell]
   if {[string first ${root}u_port_guard/u_guard_sync/ $name] == 0 ||
-      [string first ${root}u_port_guard/u_engine_sync/ $name] == 0 ||
       [string first ${root}u_port_guard/engine_q $name] == 0 ||
       [string first ${root}u_port_guard/engine_rst_n_o $name] == 0} {
     lappend reset_registers $cell
