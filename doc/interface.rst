@@ -123,7 +123,7 @@ at least two rising edges of ``clk``, because a shorter pulse can be missed.
 
 While the engine is in reset, ``irq`` is low and ``pready`` and ``pslverr``
 are high, so every APB access phase completes without wait states, with
-``pslverr`` and ``prdata`` zero, and has no effect. This includes reads of
+``pslverr`` set and ``prdata`` zero, and has no effect. This includes reads of
 the port guard counters (section 8.8). A reset that does not end therefore
 cannot hang the APB master. An access whose access phase has started before
 the reset completes in the first cycle of the reset in the same way, and its
@@ -155,9 +155,8 @@ ports. Every AXI and egress port accepts a transfer from the first cycle
 after that. The APB port carries out an access whose access phase is that
 first cycle, with the wait states of section 8.1, also when its setup phase
 was the last cycle of the reset. An ingest or report port whose transfer was
-cut by the reset goes
-to the engine after that transfer's ``tlast``, so the engine sees whole
-transfers only. No response from before the reset reaches the engine.
+cut by the reset goes to the engine after that transfer's ``tlast``, so the
+engine sees whole transfers only. No response from before the reset reaches the engine.
 
 A request or beat is pending at the reset when its valid is high and its
 ready low at the ``clk`` edge at which the engine enters reset. Its payload and
@@ -166,7 +165,7 @@ require. A transfer is in progress at an ingest or report port from the
 handshake of its first beat to that of its ``tlast`` beat. A first beat that
 is offered but not taken at the reset waits with ``tready`` low. Each egress
 port also sends one beat with ``tlast`` and ``tuser`` set as its first beat
-after every engine reset, which the MAC discards.
+after every engine reset and every power-on reset, which the MAC discards.
 
 A reset clears every ring pointer, so retained packets are lost, and the
 sequence numbers of every stream restart at zero. Software must give each
@@ -232,7 +231,9 @@ cycle when it is not backpressured.
 
 Whether a stream is enabled is sampled at the first beat of a transfer. A
 transfer to a disabled stream is accepted and discarded whole and counted
-once (``INGEST_DISABLED``).
+once (``INGEST_DISABLED``). A transfer whose ``tdest`` is not below the
+configured number of streams is discarded and counted as for a disabled
+stream.
 
 A transfer is cut into packets of the stream's segment size (``SEGMENT``,
 a multiple of 64 bytes, at most 8,192 bytes), starting at its first byte. The
@@ -1362,7 +1363,7 @@ Report and a retransmit check of one packet          Serialized per stream in th
 ACK point and a retransmission of a packet below it  The check answers before the ACK point, and the packet returns to idle.
 Left-ring answer and a full event queue              The packet stays pending until the queue accepts its event.
 Unrecoverable and drop event in one cycle            The unrecoverable event is queued first.
-SWQ_POP write and a frame arriving                   The pop removes the oldest frame. The new frame is queued behind it.
+SWQ_POP write and a frame arriving                   The pop removes the oldest frame. A beat of the arriving frame is written only while the frame so far fits in the free space, so a frame that missed one beat stays dropped even when the pop frees space later. A frame that fits is queued behind the others.
 NEXT_SEQ write and another operation of the stream   Serialized in the buffer manager. The write is accepted only with the ring empty.
 Retransmission departure and a report in one cycle   The report does not see the departure, so it cannot re-arm that retransmission.
 Report and a data grant in one cycle                 The report is checked against the next sequence number before the grant.
