@@ -1216,6 +1216,91 @@ pacer right after reset, which a build with the macro ``JSN_TB_TIME_HOOK``
 adds. The top-level test build defines the macro (``TOP_DEFINES`` in
 ``dv/top/unit.mk``), and the full-size build and the product build do not.
 
+4.13 Port order and retransmit latency
+--------------------------------------
+
+These tests check the order of probes, retransmissions and data frames at
+the egress ports, and the retransmit latency with the port free. A checker
+reads the frames of both ports. For every probe, every data frame of its
+stream that left before it has a lower sequence number and every data frame
+that leaves after it has the same number or a higher one, on either port. A
+probe leaves at most one late data frame after its ready point, plus one for
+each probe of another stream on its port, where its ready point is two
+intervals and a tick after the last frame of its stream, plus 90 cycles.
+The tests are listed in the table below.
+
+========================== ==== ===================================================================
+Test                       Seed Covers
+========================== ==== ===================================================================
+``probe_data_order``       92   A stream of 256-byte packets at random gaps and a stream of 8 KB
+                                packets on port 0, MAC ready on 70% of cycles, 4% loss with
+                                reports, ``PROBE_INTERVAL`` 4. Probe order, delivery exactly once,
+                                counters
+``probe_wait_late_data``   91   Seven streams of 1 KB packets, port 1 ready on 40% of cycles so it
+                                runs late, no reports, ``PROBE_INTERVAL`` 6. Probe order and wait
+``retx_latency_stride17``  90   1 KB payloads in slots of 17 beats, 50 single reports with the port
+                                free, reads answered 26 cycles after their request. Every
+                                retransmission within 64 + 26 cycles of its report
+``retx_latency_sizes``     93   The same for ``SEGMENT`` 1, 2, 16, 17, 32, 33 and 128, 16 reports
+                                each, ring bases 64 bytes into a KB
+========================== ==== ===================================================================
+
+4.14 Gaps inside egress frames
+------------------------------
+
+These tests check on both egress ports in every cycle that ``tvalid`` stays
+high from the first beat of a frame to its ``tlast``, and fail with the
+cycle and the frame. The memory model can hold ``rvalid`` low on exactly one
+cycle in ten, so the read channel never falls below 90% over a frame, and
+answer SLVERR on one random beat of a share of the bursts. Exactly the frames
+with a failed read of their slot must be aborted. The tests are listed in the
+table below.
+
+=============================== ==== ==============================================================
+Test                            Seed Covers
+=============================== ==== ==============================================================
+``gap_after_abort_1``           41   Four streams, parity on two, no reports, SLVERR on one beat of
+                                     15 to 30% of bursts, reads answered after 1 or 26 cycles out
+                                     of order, ``rvalid`` low one cycle in ten
+``gap_after_abort_2``           43   As above with latencies of 1 to 26 cycles and ``rvalid`` high on
+                                     90% of cycles drawn at random
+``gap_retx_both_same_1``        2    One 8 KB stream per port, a loss on each port reported in the
+                                     same cycle, reads out of order after 26 cycles
+``gap_retx_both_same_2``        3    As above after 24 cycles
+``gap_retx_both_port0_first``   2    The two reports 1 to 6 cycles apart, port 0 first
+``gap_retx_both_port1_first``   3    The two reports 1 to 6 cycles apart, port 1 first
+``gap_retx_both_in_order``      1    As ``gap_retx_both_same_1`` with reads returned in order
+=============================== ==== ==============================================================
+
+4.15 Sampling at the ingest port and APB around an engine reset
+---------------------------------------------------------------
+
+The model samples a stream's enable and segment size at the handshake of a
+beat at the ingest port. A register write takes effect in the model in the
+cycle in which ``pready`` completes it (section 3.1 of the interface
+specification). The reset checks of ``tb_top`` require ``pready`` high in
+every cycle of an engine reset and ``pslverr`` high in every access phase
+there. The tests are listed in the table below. Each also runs on the
+full-size build under its name with ``_full``.
+
+========================== ==== ===================================================================
+Test                       Seed Covers
+========================== ==== ===================================================================
+``ingest_segment_skid``    311  ``SEGMENT`` 1 changed to 3 while beats wait in the ingest buffer
+                                with the memory stalled. Packet sizes by the handshake of their
+                                first beat, the ring contents and the frames
+``ingest_enable_skid``     312  A disabling ``CTRL`` write while the first beat of a transfer waits
+                                in the ingest buffer. The transfer is kept whole and
+                                ``INGEST_DISABLED`` does not count it
+``ingest_enable_boundary`` 313  First beats taken in the cycle before and in the ``pready`` cycle
+                                of a disabling ``CTRL`` write, each waiting in the ingest buffer
+``apb_reset_refused``      314  A write and reads with both phases in an engine reset. ``pslverr``,
+                                no wait state, and ``TICK_DIV`` at its reset value after the reset
+``apb_reset_exit_cycle``   315  Ports idle, the engine leaving reset on the third edge, an access
+                                phase in that first cycle carried out with the wait states of
+                                section 8.1
+========================== ==== ===================================================================
+
 5 Readings of the specification
 ===============================
 
