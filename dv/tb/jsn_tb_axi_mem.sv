@@ -61,6 +61,10 @@ module jsn_tb_axi_mem
   int unsigned     w_ready_percent = 100;
   int unsigned     ar_ready_percent = 100;
   int unsigned     r_valid_percent = 100;
+  // When set, read data is held back on exactly one cycle in each period,
+  // at the given phase, in place of the random RVALID above
+  int unsigned     r_gap_period = 0;
+  int unsigned     r_gap_phase = 0;
   longint unsigned write_error_addr         [$];
   longint unsigned write_error_burst        [$];
   // An address here fails the first write burst that covers it only
@@ -69,6 +73,8 @@ module jsn_tb_axi_mem
   longint unsigned read_error_burst         [$];
   // An address here fails the first read burst that covers it only
   longint unsigned read_error_once          [$];
+  // Random SLVERR on one beat of this share of the read bursts
+  int unsigned     read_error_beat_per_mille = 0;
   // Descriptor bursts that fail, keyed by stream x 2^32 + packet number
   bit              write_error_packets      [longint unsigned];
   // Random SLVERR on write bursts that start in [low, high)
@@ -119,6 +125,7 @@ module jsn_tb_axi_mem
     longint unsigned due;
     longint unsigned ordinal;
     bit              error;
+    int              error_beat;
     bit              stray;
     bit              guard;
   } read_t;
@@ -127,6 +134,7 @@ module jsn_tb_axi_mem
   axi_write_beat_t         write_log            [ $];
   handshake_t              response_log         [ $];
   read_log_t               read_log             [ $];
+  read_log_t               read_error_log       [ $];
   address_t                aw_queue             [ $];
   wbeat_t                  w_queue              [ $];
   response_t               b_queue              [ $];
@@ -328,6 +336,11 @@ module jsn_tb_axi_mem
     return percent >= 100 || ($urandom % 100) < percent;
   endfunction
 
+  function automatic bit read_beat_allowed();
+    if (r_gap_period != 0) return cycle % 64'(r_gap_period) != 64'(r_gap_phase);
+    return chance(r_valid_percent);
+  endfunction
+
   // ========================================================================
   // Reset
   // ========================================================================
@@ -400,8 +413,9 @@ module jsn_tb_axi_mem
     end
     if (read_beats != 0) begin
       read_t extra;
-      extra       = '{default: 0};
-      extra.id    = 4'(5);
+      extra            = '{default: 0};
+      extra.error_beat = -1;
+      extra.id         = 4'(5);
       extra.beats = read_beats;
       extra.stray = 1'b1;
       r_queue.push_front(extra);
@@ -489,7 +503,8 @@ module jsn_tb_axi_mem
     rvalid <= 1'b1;
     rid    <= request.id;
     rdata  <= request.stray ? '0 : peek_beat(longint'(request.addr) + 64 * request.sent);
-    rresp  <= request.error ? RespSlvErr : RespOkay;
+    rresp  <= request.error && (request.error_beat < 0 || request.error_beat == int'(request.sent)) ?
+        RespSlvErr : RespOkay;
     rlast  <= (request.sent + 1 == request.beats);
     r_injected <= request.stray;
   endtask
@@ -616,12 +631,21 @@ module jsn_tb_axi_mem
               break;
             end
           end
+          request.error_beat = -1;
+          if (!request.error && !guard_ar_pending && read_error_beat_per_mille != 0 &&
+              $urandom % 1000 < read_error_beat_per_mille) begin
+            request.error      = 1'b1;
+            request.error_beat = int'($urandom % request.beats);
+          end
           request.stray = 1'b0;
           request.guard = guard_ar_pending;
           if (!engine_rst_n && !guard_ar_pending)
             guard_error($sformatf("new AR at 0x%0h in reset", araddr));
           guard_ar_pending = 1'b0;
-          if (request.error) read_errors++;
+          if (request.error) begin
+            read_errors++;
+            read_error_log.push_back('{addr: araddr, len: arlen, cycle: cycle});
+          end
           read_bursts++;
           r_queue.push_back(request);
           read_log.push_back('{addr: araddr, len: arlen, cycle: cycle});
@@ -645,7 +669,7 @@ module jsn_tb_axi_mem
           r_current = pick_read();
           if (r_current > 0) reordered++;
         end
-        if (r_current >= 0 && chance(r_valid_percent)) drive_read_beat();
+        if (r_current >= 0 && read_beat_allowed()) drive_read_beat();
         else if (!(rvalid && !rready)) rvalid <= 1'b0;
 
         // ready pattern
