@@ -50,6 +50,10 @@ module tb_dram_rd;
     int unsigned            bursts_issued;
     int unsigned            bursts_outstanding;
     bit                     desc_returned;
+    longint                 desc_cycle;
+    int unsigned            segment_beats;
+    int unsigned            payload_beats;
+    int unsigned            next_beat;
     bit                     desc_failed;
     bit                     error_returned;
     longint                 error_cycle;
@@ -399,8 +403,19 @@ module tb_dram_rd;
     return frame_req_t'(bits);
   endfunction
 
+  // Beats of a burst from slot beat start towards end, cut at 16 and at 1 KB
+  function automatic int unsigned burst_span(longint unsigned slot, int unsigned start,
+                                             int unsigned stop);
+    int unsigned span;
+    if (start >= stop) return 0;
+    span = min2(MaxBurstBeats, stop - start);
+    return min2(span, PageBeats - int'((slot / BeatBytesLong + longint'(start)) % PageBeatsLong));
+  endfunction
+
   // First burst: the descriptor and up to one segment, cut at 1 KB. The
   // rest of the payload follows in bursts of up to 16 beats cut at 1 KB.
+  // A retransmission reads up to one segment before its descriptor returns,
+  // so its later bursts are checked as they come (check_retx_burst).
   function automatic frame_c make_frame(int unsigned port, bit retx, int unsigned stream,
                                         int unsigned length, int offset_beats,
                                         int unsigned error_beats[$]);
@@ -446,6 +461,8 @@ module tb_dram_rd;
     first         = min2(first, PageBeats - int'(slot_beat % PageBeatsLong));
     f.burst_addr.push_back(f.slot);
     f.burst_beats.push_back(first);
+    f.segment_beats = min2(segment_units[stream], MaxPayload / BeatBytes);
+    f.payload_beats = payload_beats;
     beat = first;
     while (beat <= payload_beats) begin
       span = min2(MaxBurstBeats, payload_beats - beat + 1);
@@ -467,6 +484,7 @@ module tb_dram_rd;
     memory[slot_beat]        = AxiDataW'(descriptor);
     owner[slot_beat]         = f;
     span                     = MaxBurstBeats + payload_beats;
+    if (span < f.segment_beats + 2) span = f.segment_beats + 2;
     for (longint unsigned index = 1; index < longint'(span); index++) begin
       for (int lane = 0; lane < BeatBytes; lane++) begin
         int unsigned position;
@@ -474,7 +492,9 @@ module tb_dram_rd;
         word[8*lane+:8] = (position < length) ? f.payload[position] : 8'($urandom);
       end
       memory[slot_beat+index] = word;
-      if (index <= longint'(payload_beats) || index < longint'(first)) owner[slot_beat+index] = f;
+      if (index <= longint'(payload_beats) || index < longint'(first)
+          || (retx && index <= longint'(f.segment_beats)))
+        owner[slot_beat+index] = f;
     end
 
     foreach (error_beats[index]) begin
@@ -714,7 +734,11 @@ module tb_dram_rd;
            "frame %0d: read done with %0d bursts outstanding", f.serial, f.bursts_outstanding));
     if (done.error != f.error_returned)
       fail($sformatf("frame %0d: read done error %0d", f.serial, done.error));
-    if (!f.error_returned && f.bursts_issued != f.burst_addr.size()) begin
+    if (f.retx && !f.error_returned && f.next_beat < f.payload_beats + 1) begin
+      fail($sformatf(
+           "frame %0d: read done after %0d of %0d beats", f.serial, f.next_beat, f.payload_beats + 1));
+    end
+    if (!f.retx && !f.error_returned && f.bursts_issued != f.burst_addr.size()) begin
       fail($sformatf(
            "frame %0d: read done after %0d of %0d bursts",
            f.serial,
@@ -727,6 +751,34 @@ module tb_dram_rd;
   // ========================================================================
   // Slave
   // ========================================================================
+
+  // A later burst of a retransmission continues from the last one. Up to one
+  // segment can be asked for before the descriptor has reached the engine,
+  // and only the payload after that.
+  function automatic void check_retx_burst(frame_c f, axi_addr_t request);
+    int unsigned beats;
+    int unsigned planned;
+    int unsigned needed;
+    bit          plan_open;
+    beats     = int'(request.len) + 1;
+    planned   = burst_span(f.slot, f.next_beat, f.segment_beats + 1);
+    needed    = burst_span(f.slot, f.next_beat, f.payload_beats + 1);
+    plan_open = !f.desc_returned || ar_valid_since <= f.desc_cycle + 3;
+    if (longint'(request.addr) != longint'(f.slot) + longint'(f.next_beat) * BeatBytes) begin
+      fail($sformatf(
+           "frame %0d: burst at %h, expected beat %0d of its slot", f.serial, request.addr, f.next_beat));
+    end else if (!((plan_open && beats == planned) || (f.desc_returned && beats == needed))) begin
+      fail($sformatf(
+           "frame %0d: burst of %0d beats at beat %0d, planned %0d, payload %0d, descriptor %s",
+           f.serial,
+           beats,
+           f.next_beat,
+           planned,
+           needed,
+           f.desc_returned ? "returned" : "outstanding"
+           ));
+    end
+  endfunction
 
   function automatic void accept_ar(axi_addr_t request);
     longint unsigned beat;
@@ -759,7 +811,9 @@ module tb_dram_rd;
     end
     f     = owner[beat];
     index = f.bursts_issued;
-    if (index >= f.burst_addr.size()) begin
+    if (f.retx && index > 0) begin
+      check_retx_burst(f, request);
+    end else if (index >= f.burst_addr.size()) begin
       fail($sformatf("frame %0d: burst %0d beyond the reference", f.serial, index));
     end else if (f.burst_addr[index] != longint'(request.addr) || f.burst_beats[index] != int'(request.len) + 1) begin
       fail($sformatf(
@@ -772,8 +826,9 @@ module tb_dram_rd;
            f.burst_beats[index]
            ));
     end
-    if (index > 0 && !f.desc_returned)
+    if (!f.retx && index > 0 && !f.desc_returned)
       fail($sformatf("frame %0d: burst before its descriptor returned", f.serial));
+    f.next_beat += int'(request.len) + 1;
     if (index == 0 && f.burst_beats[0] < 3) short_first_bursts++;
     if (f.error_returned && ar_valid_since > f.error_cycle + 2) begin
       fail($sformatf("frame %0d: burst issued after its read error", f.serial));
@@ -847,6 +902,7 @@ module tb_dram_rd;
       end
       if (b.sent == 0 && b.addr == f.slot) begin
         f.desc_returned = 1'b1;
+        f.desc_cycle    = cycle;
         if (beat.resp != AxiRespOkay) begin
           f.desc_failed = 1'b1;
           desc_failures++;
@@ -2051,6 +2107,31 @@ module tb_dram_rd;
   endtask
 
   // ------------------------------------------------------------------------
+  // The frame after an aborted data frame leaves without a gap
+  // ------------------------------------------------------------------------
+
+  // The aborted frame fails in its first bursts while later ones are still
+  // in the memory, and the short frame behind it can return first.
+  task automatic test_abort_wire();
+    begin_test("abort_wire");
+    wire_framer  = 1'b1;
+    reorder      = 1'b1;
+    latency_min  = 1;
+    latency_max  = 60;
+    r_gap_period = 10;
+    r_gap_phase  = int'(random_range(0, 9));
+    data_cap     = 4;
+    for (int round = 0; round < 40; round++) begin
+      int unsigned port;
+      port = round % Ports;
+      void'(request_with_errors(port, 1'b0, 0, 5056, -1, '{random_range(1, 30)}));
+      void'(request(port, 1'b0, 0, random_range(64, 1500)));
+      wait_request_space();
+    end
+    end_test("abort_wire", 200000);
+  endtask
+
+  // ------------------------------------------------------------------------
   // Groups of data frames and their parity frames leave without a gap
   // ------------------------------------------------------------------------
 
@@ -2152,6 +2233,7 @@ module tb_dram_rd;
     if (selected("short_fetch_ahead")) test_short_fetch_ahead();
     if (selected("parity_mixed")) test_parity_mixed();
     if (selected("parity_wire")) test_parity_wire();
+    if (selected("abort_wire")) test_abort_wire();
 
     $display("tb_dram_rd: %0d passed, %0d failed, seed %0d", tests_passed, tests_failed, seed);
     $finish;

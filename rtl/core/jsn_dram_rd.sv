@@ -57,6 +57,7 @@ module jsn_dram_rd
   localparam int unsigned RetxFrames = 4;
   localparam int unsigned FrameW = 3;
   localparam int unsigned RetxLead = 32;
+  localparam int unsigned RetxQueue = 40;
   localparam int unsigned Ids = Cfg.num_read_ids;
   localparam int unsigned IdSlots = 1 << AxiIdW;
   localparam int unsigned IndexW = $clog2(MaxPayload / BeatBytes + 1);
@@ -106,6 +107,7 @@ module jsn_dram_rd
   logic [SegUnitsW:0] first_segment_beats;
   logic [ BurstW-1:0] first_to_boundary;
   logic               first_single;
+  logic [ IndexW-1:0] segment_beats;
 
   always_comb begin
     first_segment_beats = {1'b0, segment_q[request_stream]} + 1'b1;
@@ -114,7 +116,11 @@ module jsn_dram_rd
     if (first_segment_beats < (SegUnitsW + 1)'(first_beats))
       first_beats = BurstW'(first_segment_beats);
     if (first_to_boundary < first_beats) first_beats = first_to_boundary;
-    first_single = ((SegUnitsW + 1)'(first_beats) == first_segment_beats);
+    first_single  = ((SegUnitsW + 1)'(first_beats) == first_segment_beats);
+
+    segment_beats = IndexW'(MaxPayload / BeatBytes);
+    if ((SegUnitsW + 1)'(segment_q[request_stream]) < (SegUnitsW + 1)'(segment_beats))
+      segment_beats = IndexW'(segment_q[request_stream]);
   end
 
   // Parity frames keep their place among the data frames of their port
@@ -158,6 +164,27 @@ module jsn_dram_rd
 
   logic       [  Buffers-1:0] buffer_busy;
 
+  // Read beats asked for and not yet returned, over every ID
+  localparam int unsigned QueueW = $clog2(Ids * MaxBurstBeats + 1);
+  logic [       QueueW-1:0] queue_q;
+  logic                     queue_short;
+
+  // One port at a time starts a retransmission on its lead, and the next
+  // waits until the first has issued its last burst
+  logic [Cfg.num_ports-1:0] lead_allowed;
+  logic [Cfg.num_ports-1:0] lead_present;
+  logic [Cfg.num_ports-1:0] lead_stream;
+
+  always_comb begin
+    for (int port = 0; port < Cfg.num_ports; port++) begin
+      lead_allowed[port] = queue_short;
+      for (int other = 0; other < Cfg.num_ports; other++) begin
+        if (other < port && (lead_present[other] || lead_stream[other])) lead_allowed[port] = 1'b0;
+        if (other > port && lead_stream[other]) lead_allowed[port] = 1'b0;
+      end
+    end
+  end
+
   for (genvar port = 0; port < Cfg.num_ports; port++) begin : g_port
 
     jsn_dram_rd_buffer #(
@@ -179,6 +206,7 @@ module jsn_dram_rd
         .req_i            (read_req_i),
         .req_first_beats_i(first_beats),
         .req_single_i     (first_single),
+        .req_segment_i    (segment_beats),
         .burst_valid_o    (burst_valid[2*port]),
         .burst_addr_o     (burst_addr[2*port]),
         .burst_beats_o    (burst_beats[2*port]),
@@ -199,6 +227,12 @@ module jsn_dram_rd
         .read_done_valid_o(buffer_done_valid[2*port]),
         .read_done_o      (buffer_done[2*port]),
         .read_error_o     (buffer_read_error[2*port]),
+        .lead_allowed_i   (1'b0),
+        // The data buffer has no lead
+        /* verilator lint_off PINCONNECTEMPTY */
+        .lead_present_o   (),
+        .lead_stream_o    (),
+        /* verilator lint_on PINCONNECTEMPTY */
         .fd_valid_o       (data_fd_valid_o[port]),
         .fd_ready_i       (data_fd_ready_i[port]),
         .fd_o             (data_fd_o[port]),
@@ -215,6 +249,7 @@ module jsn_dram_rd
         .FrameW       (FrameW),
         .Lead         (RetxLead),
         .Bypass       (1'b1),
+        .ReadAhead    (1'b1),
         .Port         (PortW'(port)),
         .frame_req_t  (frame_req_t),
         .frame_desc_t (frame_desc_t),
@@ -228,6 +263,7 @@ module jsn_dram_rd
         .req_i            (read_req_i),
         .req_first_beats_i(first_beats),
         .req_single_i     (first_single),
+        .req_segment_i    (segment_beats),
         .burst_valid_o    (burst_valid[2*port+1]),
         .burst_addr_o     (burst_addr[2*port+1]),
         .burst_beats_o    (burst_beats[2*port+1]),
@@ -248,6 +284,9 @@ module jsn_dram_rd
         .read_done_valid_o(buffer_done_valid[2*port+1]),
         .read_done_o      (buffer_done[2*port+1]),
         .read_error_o     (buffer_read_error[2*port+1]),
+        .lead_allowed_i   (lead_allowed[port]),
+        .lead_present_o   (lead_present[port]),
+        .lead_stream_o    (lead_stream[port]),
         .fd_valid_o       (retx_fd_valid_o[port]),
         .fd_ready_i       (retx_fd_ready_i[port]),
         .fd_o             (retx_fd_o[port]),
@@ -454,6 +493,16 @@ module jsn_dram_rd
       if (ar_fire) id_issued_q[ar_q.id] <= 1'b1;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_q <= '0;
+    end else begin
+      queue_q <= queue_q + (ar_load ? QueueW'(burst_beats[pick]) : '0) - QueueW'(r_id_busy);
+    end
+  end
+
+  assign queue_short = (queue_q <= QueueW'(RetxQueue));
 
   // ID table
   always_ff @(posedge clk or negedge rst_n) begin

@@ -12,6 +12,8 @@ module jsn_dram_rd_buffer
     parameter int unsigned             Lead          = 0,
     // First burst of a request to an idle buffer offered in its own cycle
     parameter bit                      Bypass        = 1'b0,
+    // Bursts up to one segment issued before the descriptor returns
+    parameter bit                      ReadAhead     = 1'b0,
     parameter logic        [PortW-1:0] Port          = '0,
     parameter type                     frame_req_t   = jsn_pkg::frame_req_t,
     parameter type                     frame_desc_t  = jsn_pkg::frame_desc_t,
@@ -32,6 +34,7 @@ module jsn_dram_rd_buffer
     input frame_req_t              req_i,
     input logic       [BurstW-1:0] req_first_beats_i,
     input logic                    req_single_i,
+    input logic       [IndexW-1:0] req_segment_i,
 
     output logic                 burst_valid_o,
     output logic [ AxiAddrW-1:0] burst_addr_o,
@@ -59,6 +62,12 @@ module jsn_dram_rd_buffer
     output read_done_t read_done_o,
     output logic       read_error_o,
 
+    // Read only by the start rule with a lead
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         lead_allowed_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         lead_present_o,
+    output logic         lead_stream_o,
     output logic         fd_valid_o,
     input  logic         fd_ready_i,
     output frame_desc_t  fd_o,
@@ -92,20 +101,24 @@ module jsn_dram_rd_buffer
   logic       [       SlotW-1:0] packet_number_q   [Frames];
   logic       [      IndexW-1:0] payload_beats_q   [Frames];
   logic       [      IndexW-1:0] extent_q          [Frames];
+  logic       [      IndexW-1:0] segment_q         [Frames];
   logic       [       AddrW-1:0] base_q            [Frames];
   logic       [OutstandingW-1:0] outstanding_q     [Frames];
 
   logic       [      Frames-1:0] frame_valid_q;
   logic       [      Frames-1:0] first_issued_q;
   logic       [      Frames-1:0] desc_landed_q;
+  logic       [      Frames-1:0] desc_back_q;
   logic       [      Frames-1:0] aborted_q;
   logic       [      Frames-1:0] issue_done_q;
   logic       [      Frames-1:0] done_sent_q;
   logic       [      Frames-1:0] fd_taken_q;
   logic       [      Frames-1:0] single_q;
   logic       [      Frames-1:0] quiet_q;
+  logic       [      Frames-1:0] passed_q;
 
   logic       [        PtrW-1:0] head_q;
+  logic       [        PtrW-1:0] read_head_q;
   logic       [        PtrW-1:0] tail_q;
   logic       [        PtrW-1:0] issue_ptr_q;
   logic       [        PtrW-1:0] fd_ptr_q;
@@ -123,6 +136,7 @@ module jsn_dram_rd_buffer
 
   logic                          issue_open;
   logic                          issue_ready;
+  logic       [      IndexW-1:0] issue_limit;
   logic       [      IndexW-1:0] issue_remaining;
   logic       [      BurstW-1:0] issue_to_boundary;
   logic       [      BurstW-1:0] issue_next_beats;
@@ -145,9 +159,12 @@ module jsn_dram_rd_buffer
     issue_open = frame_valid_q[issue_ptr_q] && !issue_done_q[issue_ptr_q]
         && !aborted_q[issue_ptr_q];
 
-    issue_remaining = payload_beats_q[issue_ptr_q] - extent_q[issue_ptr_q];
+    // Before the descriptor returns, a read-ahead frame reads up to one segment
+    issue_limit = payload_beats_q[issue_ptr_q];
+    if (ReadAhead && !desc_landed_q[issue_ptr_q]) issue_limit = segment_q[issue_ptr_q];
+    issue_remaining   = issue_limit - extent_q[issue_ptr_q];
     issue_to_boundary = BurstW'(BoundaryBeats) - BurstW'(issue_addr_q[PageMsb:PageLsb]);
-    issue_next_beats = BurstW'(MaxBurstBeats);
+    issue_next_beats  = BurstW'(MaxBurstBeats);
     if (issue_remaining < IndexW'(issue_next_beats)) issue_next_beats = BurstW'(issue_remaining);
     if (issue_to_boundary < issue_next_beats) issue_next_beats = issue_to_boundary;
 
@@ -159,12 +176,13 @@ module jsn_dram_rd_buffer
       burst_first_o = 1'b1;
       issue_ready   = 1'b1;
     end else begin
-      burst_addr_o  = issue_addr_q;
+      burst_addr_o = issue_addr_q;
       burst_beats_o = issue_next_beats;
       issue_reserve = issue_next_beats;
       burst_index_o = extent_q[issue_ptr_q];
       burst_first_o = 1'b0;
-      issue_ready   = desc_landed_q[issue_ptr_q];
+      issue_ready   = desc_landed_q[issue_ptr_q]
+          || (ReadAhead && (extent_q[issue_ptr_q] < issue_limit));
     end
 
     burst_frame_o    = FrameW'(issue_ptr_q);
@@ -199,6 +217,8 @@ module jsn_dram_rd_buffer
   logic                     desc_fail;
   logic        [IndexW-1:0] desc_beats;
   logic        [IndexW-1:0] shrink;
+  logic        [IndexW-1:0] extent_now;
+  logic                     keep_whole;
   logic                     payload_write;
   logic                     payload_fail;
   logic                     abort_now;
@@ -213,18 +233,32 @@ module jsn_dram_rd_buffer
   assign desc_beats = IndexW'((32'(descriptor.length) + BeatBytes - 1) >> PageLsb);
 
   always_comb begin
-    desc_ok = beat_valid_i && beat_desc_i && !aborted_q[beat_frame] && !beat_error_i && !desc_bad;
-    desc_fail = beat_valid_i && beat_desc_i && !aborted_q[beat_frame] && (beat_error_i || desc_bad);
+    // A read-ahead frame can be aborted before its descriptor returns. The
+    // descriptor is still taken, so the frame descriptor and the descriptor
+    // information carry its fields.
+    desc_ok = beat_valid_i && beat_desc_i && !beat_error_i && !desc_bad;
+    desc_fail = beat_valid_i && beat_desc_i && (beat_error_i || desc_bad);
 
+    // A read-ahead frame keeps its reservation whole like a single-burst
+    // frame, because its later bursts may already be in flight
+    keep_whole = single_q[beat_frame] || ReadAhead;
     shrink = '0;
-    if (desc_ok && !single_q[beat_frame] && (desc_beats < extent_q[beat_frame])) begin
+    if (desc_ok && !keep_whole && (desc_beats < extent_q[beat_frame])) begin
       shrink = extent_q[beat_frame] - desc_beats;
     end
 
+    // Includes a burst of the frame taken in this cycle
+    extent_now = extent_q[beat_frame];
+    if (burst_take_i && (beat_frame == issue_ptr_q))
+      extent_now = extent_now + IndexW'(issue_reserve);
+
+    // Payload beats that return before the descriptor land anywhere in the
+    // reservation, and are cleared after the last beat if beyond the payload
     payload_write = beat_valid_i && !beat_desc_i && !beat_error_i && !aborted_q[beat_frame]
-        && (beat_index_i < payload_beats_q[beat_frame]);
+        && (beat_index_i < (desc_landed_q[beat_frame] ? payload_beats_q[beat_frame]
+                                                      : extent_q[beat_frame]));
     payload_fail = beat_valid_i && !beat_desc_i && beat_error_i && !aborted_q[beat_frame];
-    abort_now = desc_fail || payload_fail;
+    abort_now = (desc_fail && !aborted_q[beat_frame]) || payload_fail;
     write_addr = base_q[beat_frame] + AddrW'(beat_index_i);
   end
 
@@ -241,7 +275,15 @@ module jsn_dram_rd_buffer
   logic [AxiDataW-1:0] ram_rd_data;
   logic [   Depth-1:0] skip_mask;
   logic [  CountW-1:0] free_count;
+  logic                read_valid;
+  logic                read_advance;
   logic                release_head;
+
+  // The reader runs ahead of the entry release, because an aborted frame
+  // keeps its entry until its last burst has returned
+  assign read_valid = frame_valid_q[read_head_q];
+  assign release_head = frame_valid_q[head_q] && done_sent_q[head_q]
+      && (passed_q[head_q] || (read_advance && (read_head_q == head_q)));
 
   jsn_dram_rd_reader #(
       .Depth        (Depth),
@@ -249,16 +291,15 @@ module jsn_dram_rd_buffer
   ) u_reader (
       .clk               (clk),
       .rst_n             (rst_n),
-      .head_valid_i      (frame_valid_q[head_q]),
-      .head_complete_i   (issue_done_q[head_q] && (outstanding_q[head_q] == '0)),
-      .head_desc_landed_i(desc_landed_q[head_q]),
-      .head_aborted_i    (aborted_q[head_q]),
-      .head_quiet_i      (quiet_q[head_q]),
-      .head_fd_taken_i   (fd_taken_q[head_q]),
-      .head_done_sent_i  (done_sent_q[head_q]),
-      .head_length_i     (length_q[head_q]),
-      .head_words_i      (payload_beats_q[head_q]),
-      .head_extent_i     (extent_q[head_q]),
+      .head_valid_i      (read_valid),
+      .head_complete_i   (issue_done_q[read_head_q] && (outstanding_q[read_head_q] == '0)),
+      .head_desc_landed_i(desc_landed_q[read_head_q]),
+      .head_aborted_i    (aborted_q[read_head_q]),
+      .head_quiet_i      (quiet_q[read_head_q]),
+      .head_fd_taken_i   (fd_taken_q[read_head_q]),
+      .head_length_i     (length_q[read_head_q]),
+      .head_words_i      (payload_beats_q[read_head_q]),
+      .head_extent_i     (extent_q[read_head_q]),
       .landed_i          (landed_q),
       .read_word_o       (read_word),
       .read_ptr_o        (read_ptr),
@@ -266,7 +307,7 @@ module jsn_dram_rd_buffer
       .ram_rd_data_i     (ram_rd_data),
       .skip_mask_o       (skip_mask),
       .free_count_o      (free_count),
-      .release_head_o    (release_head),
+      .advance_o         (read_advance),
       .beat_valid_o      (beat_valid_o),
       .beat_ready_i      (beat_ready_i),
       .beat_o            (beat_o)
@@ -306,21 +347,45 @@ module jsn_dram_rd_buffer
   if (Lead > 0) begin : g_lead
     logic [Lead-1:0] window;
     logic            fd_is_head;
-    assign fd_is_head = (fd_ptr_q == head_q);
+    assign fd_is_head = (fd_ptr_q == read_head_q);
     always_comb begin
       for (int word = 0; word < Lead; word++) begin
         window[word] = landed_q[AddrW'(base_q[fd_ptr_q] + AddrW'(word))]
             || (fd_is_head && (IndexW'(word) < read_words));
       end
     end
-    assign fd_prefix = (payload_beats_q[fd_ptr_q] > IndexW'(Lead)) && (&window);
+    assign fd_prefix = (payload_beats_q[fd_ptr_q] > IndexW'(Lead)) && (&window) && lead_allowed_i;
   end else begin : g_no_lead
     assign fd_prefix = 1'b0;
   end
 
-  assign fd_valid_o = frame_valid_q[fd_ptr_q] && !fd_taken_q[fd_ptr_q] && (aborted_q[fd_ptr_q]
-      || (desc_landed_q[fd_ptr_q] && (fd_complete || fd_prefix)));
+  // An aborted frame is presented once its descriptor beat is back. The
+  // read queue can grow again after a start, so a presented frame is held.
+  logic fd_hold_q;
+
+  assign fd_valid_o = fd_hold_q || (frame_valid_q[fd_ptr_q] && !fd_taken_q[fd_ptr_q]
+      && desc_back_q[fd_ptr_q]
+      && (aborted_q[fd_ptr_q] || (desc_landed_q[fd_ptr_q] && (fd_complete || fd_prefix))));
   assign fd_fire = fd_valid_o && fd_ready_i;
+
+  // A frame started on its lead streams until its last burst is issued
+  logic            stream_q;
+  logic [PtrW-1:0] stream_frame_q;
+
+  assign lead_present_o = fd_valid_o && !fd_complete && !aborted_q[fd_ptr_q];
+  assign lead_stream_o  = stream_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_q       <= 1'b0;
+      stream_frame_q <= '0;
+    end else if (fd_fire && lead_present_o) begin
+      stream_q       <= 1'b1;
+      stream_frame_q <= fd_ptr_q;
+    end else if (issue_done_q[stream_frame_q]) begin
+      stream_q <= 1'b0;
+    end
+  end
 
   always_comb begin
     fd_o               = '0;
@@ -366,7 +431,7 @@ module jsn_dram_rd_buffer
 
   logic issue_advance;
   logic issue_single;
-  assign issue_single  = bypass ? req_single_i : single_q[issue_ptr_q];
+  assign issue_single  = bypass ? (req_single_i && !ReadAhead) : single_q[issue_ptr_q];
   assign issue_advance = frame_valid_q[issue_ptr_q] && issue_done_q[issue_ptr_q];
 
   // Control flags and counts
@@ -375,13 +440,17 @@ module jsn_dram_rd_buffer
       frame_valid_q  <= '0;
       first_issued_q <= '0;
       desc_landed_q  <= '0;
+      desc_back_q    <= '0;
       aborted_q      <= '0;
       issue_done_q   <= '0;
       done_sent_q    <= '0;
       fd_taken_q     <= '0;
+      fd_hold_q      <= 1'b0;
       single_q       <= '0;
       quiet_q        <= '0;
+      passed_q       <= '0;
       head_q         <= '0;
+      read_head_q    <= '0;
       tail_q         <= '0;
       issue_ptr_q    <= '0;
       fd_ptr_q       <= '0;
@@ -394,6 +463,10 @@ module jsn_dram_rd_buffer
       end
     end else begin
       // Release and allocation
+      if (read_advance) begin
+        passed_q[read_head_q] <= 1'b1;
+        read_head_q           <= next_frame(read_head_q);
+      end
       if (release_head) begin
         frame_valid_q[head_q] <= 1'b0;
         head_q                <= next_frame(head_q);
@@ -404,12 +477,14 @@ module jsn_dram_rd_buffer
         frame_valid_q[tail_q]  <= 1'b1;
         first_issued_q[tail_q] <= req_quiet;
         desc_landed_q[tail_q]  <= req_quiet;
+        desc_back_q[tail_q]    <= req_quiet;
         aborted_q[tail_q]      <= 1'b0;
         issue_done_q[tail_q]   <= req_quiet;
         done_sent_q[tail_q]    <= req_quiet;
         fd_taken_q[tail_q]     <= 1'b0;
-        single_q[tail_q]       <= req_single_i;
+        single_q[tail_q]       <= req_single_i && !ReadAhead;
         quiet_q[tail_q]        <= req_quiet;
+        passed_q[tail_q]       <= 1'b0;
         tail_q                 <= next_frame(tail_q);
       end
       case ({
@@ -423,16 +498,18 @@ module jsn_dram_rd_buffer
       // Issue
       if (burst_take_i) begin
         first_issued_q[issue_ptr_q] <= 1'b1;
-        if (burst_first_o ? issue_single : (IndexW'(burst_beats_o) == issue_remaining)) begin
+        if (burst_first_o ? issue_single
+            : (desc_landed_q[issue_ptr_q] && (IndexW'(burst_beats_o) == issue_remaining))) begin
           issue_done_q[issue_ptr_q] <= 1'b1;
         end
       end
       if (issue_advance) issue_ptr_q <= next_frame(issue_ptr_q);
 
       // Returned beats
+      if (desc_ok || desc_fail) desc_back_q[beat_frame] <= 1'b1;
       if (desc_ok) begin
         desc_landed_q[beat_frame] <= 1'b1;
-        if (desc_beats <= extent_q[beat_frame]) issue_done_q[beat_frame] <= 1'b1;
+        if (desc_beats <= extent_now) issue_done_q[beat_frame] <= 1'b1;
       end
       if (abort_now) begin
         aborted_q[beat_frame]    <= 1'b1;
@@ -451,6 +528,7 @@ module jsn_dram_rd_buffer
       end
 
       // Descriptor output and read done
+      fd_hold_q <= fd_valid_o && !fd_ready_i;
       if (fd_fire) begin
         fd_taken_q[fd_ptr_q] <= 1'b1;
         fd_ptr_q             <= next_frame(fd_ptr_q);
@@ -477,6 +555,7 @@ module jsn_dram_rd_buffer
       packet_number_q[tail_q] <= '0;
       payload_beats_q[tail_q] <= '0;
       extent_q[tail_q]        <= '0;
+      segment_q[tail_q]       <= req_segment_i;
     end
 
     if (burst_take_i) begin
@@ -491,7 +570,7 @@ module jsn_dram_rd_buffer
       csum_q[beat_frame]          <= descriptor.csum;
       packet_number_q[beat_frame] <= descriptor.packet_number;
       payload_beats_q[beat_frame] <= desc_beats;
-      if (!single_q[beat_frame] && (desc_beats < extent_q[beat_frame])) begin
+      if (!keep_whole && (desc_beats < extent_q[beat_frame])) begin
         extent_q[beat_frame] <= desc_beats;
       end
     end

@@ -21,7 +21,6 @@ module jsn_dram_rd_reader
     input logic              head_aborted_i,
     input logic              head_quiet_i,
     input logic              head_fd_taken_i,
-    input logic              head_done_sent_i,
     input logic [  LenW-1:0] head_length_i,
     input logic [IndexW-1:0] head_words_i,
     input logic [IndexW-1:0] head_extent_i,
@@ -34,7 +33,7 @@ module jsn_dram_rd_reader
 
     output logic [ Depth-1:0] skip_mask_o,
     output logic [CountW-1:0] free_count_o,
-    output logic              release_head_o,
+    output logic              advance_o,
 
     output logic         beat_valid_o,
     input  logic         beat_ready_i,
@@ -60,7 +59,6 @@ module jsn_dram_rd_reader
 
   logic                    half_pending_q;
   logic                    terminator_sent_q;
-  logic                    skipping_q;
   logic                    finished_q;
 
   logic                    out_valid_q;
@@ -75,18 +73,15 @@ module jsn_dram_rd_reader
 
   logic                    present_second;
   logic                    present_terminator;
-  logic                    skip_rest;
   logic [      CountW-1:0] skip_count;
   logic                    next_last;
   logic [EgressIndexW-1:0] next_index;
   logic [ EgressKeepW-1:0] next_keep;
-  logic                    tail_free;
 
   logic [EgressIndexW+5:0] next_bytes;
 
   assign out_advance = !out_valid_q || beat_ready_i;
   assign out_last_fire = out_valid_q && beat_ready_i && out_last_q;
-  assign tail_free = out_last_fire && !out_aborted_q;
 
   // Index of the final egress beat, from the payload length
   assign head_last_beat = EgressIndexW'(((32'(head_length_i) + EgressBytes - 1) >> EgressLsb) - 1);
@@ -95,7 +90,6 @@ module jsn_dram_rd_reader
     read_word_o        = 1'b0;
     present_second     = 1'b0;
     present_terminator = 1'b0;
-    skip_rest          = 1'b0;
 
     // Egress beat index of the next half
     if (half_pending_q) next_index = EgressIndexW'({read_words_q, 1'b0} - 1'b1);
@@ -105,9 +99,7 @@ module jsn_dram_rd_reader
     next_keep  = next_last ? keep_for(next_bytes) : '1;
 
     if (head_valid_i && !finished_q && !out_last_fire) begin
-      if (skipping_q) begin
-        skip_rest = head_complete_i;
-      end else if (head_aborted_i) begin
+      if (head_aborted_i) begin
         present_terminator = out_advance && !terminator_sent_q;
       end else if (head_desc_landed_i && out_advance && (!next_last || head_complete_i)) begin
         // The final beat waits for every burst of the frame, so a late error can still abort it
@@ -119,22 +111,22 @@ module jsn_dram_rd_reader
       end
     end
 
-    // An aborted frame gives back its unread space in one step once no
-    // burst of it is outstanding, and clears what had landed there
+    // The unread rest of the reservation is given back when the last beat
+    // or the terminator is taken, and words landed there are cleared. Beats
+    // of an aborted frame still outstanding are discarded as they return, so
+    // the next frame is reached at once.
     skip_count = CountW'(head_extent_i - read_words_q);
     for (int location = 0; location < Depth; location++) begin
-      skip_mask_o[location] = skip_rest
+      skip_mask_o[location] = out_last_fire
           && ({1'b0, AddrW'(AddrW'(location) - read_ptr_q)} < skip_count);
     end
-    // A frame whose first burst covered its whole segment gives back the
-    // unused part of that reservation after its last beat
     free_count_o = '0;
     if (read_word_o) free_count_o = CountW'(1);
-    else if (skip_rest || tail_free) free_count_o = skip_count;
-    // A frame with no payload leaves as soon as its descriptor is taken, so a
-    // run of parity frames frees one entry per cycle
-    release_head_o = head_valid_i && (finished_q || head_quiet_i) && head_fd_taken_i
-        && head_done_sent_i;
+    else if (out_last_fire) free_count_o = skip_count;
+
+    // A frame with no payload is passed as soon as its descriptor is taken,
+    // so a run of parity frames moves one entry per cycle
+    advance_o = head_valid_i && (finished_q || head_quiet_i) && head_fd_taken_i;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -143,7 +135,6 @@ module jsn_dram_rd_reader
       read_words_q      <= '0;
       half_pending_q    <= 1'b0;
       terminator_sent_q <= 1'b0;
-      skipping_q        <= 1'b0;
       finished_q        <= 1'b0;
       out_valid_q       <= 1'b0;
       out_half_q        <= 1'b0;
@@ -175,23 +166,15 @@ module jsn_dram_rd_reader
         read_ptr_q   <= read_ptr_q + 1'b1;
         read_words_q <= read_words_q + 1'b1;
       end
-      if (skip_rest) begin
+      if (out_last_fire) begin
         read_ptr_q <= read_ptr_q + AddrW'(skip_count);
-        skipping_q <= 1'b0;
         finished_q <= 1'b1;
       end
 
-      if (out_last_fire) begin
-        if (out_aborted_q) skipping_q <= 1'b1;
-        else finished_q <= 1'b1;
-      end
-      if (tail_free) read_ptr_q <= read_ptr_q + AddrW'(skip_count);
-
-      if (release_head_o) begin
+      if (advance_o) begin
         read_words_q      <= '0;
         half_pending_q    <= 1'b0;
         terminator_sent_q <= 1'b0;
-        skipping_q        <= 1'b0;
         finished_q        <= 1'b0;
       end
     end
