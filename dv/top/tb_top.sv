@@ -2519,6 +2519,7 @@ module tb_top;
   `include "tests/dr_reset_receiver_not_reset.svh"
   `include "tests/dr_fetched_ahead_waiting.svh"
   `include "tests/dr_other_port_refill.svh"
+  `include "tests/dr_page_end_latency.svh"
   `include "tests/release_point_outage.svh"
   `include "tests/measure_retx_latency.svh"
   `include "tests/rate_common.svh"
@@ -2622,6 +2623,7 @@ module tb_top;
   `JSN_TEST(dr_reset_receiver_not_reset)
   `JSN_TEST(dr_fetched_ahead_waiting)
   `JSN_TEST(dr_other_port_refill)
+  `JSN_TEST(dr_page_end_latency)
   `JSN_TEST(release_point_outage)
   `JSN_TEST(measure_retx_latency)
   `JSN_TEST(rate_decrease_loss)
