@@ -330,11 +330,21 @@ failure of the same slot stops the stream.
 ---------
 
 A departure reads the slot in INCR bursts of up to 16 beats that never cross
-a 1 KB boundary. The first burst starts at the descriptor and covers at most
-``1 + SEGMENT / 64`` beats. The rest of the payload is read once the
-descriptor gives the length. Each burst uses an ID with no burst outstanding.
-Up to 16 bursts are outstanding. Read data may return in any order between
-IDs.
+a 1 KB boundary. Each burst uses an ID with no burst outstanding. Up to 16
+bursts are outstanding. Read data may return in any order between IDs.
+
+For a data frame, the first burst starts at the descriptor and covers at
+most ``1 + SEGMENT / 64`` beats. The rest of the payload is read once the
+descriptor gives the length.
+
+A retransmission reads the descriptor and one segment of payload at once,
+the ``1 + SEGMENT / 64`` beats from the descriptor, without waiting for the
+descriptor. These beats are cut into bursts at 1 KB boundaries and at 16
+beats, and each burst is issued as soon as the port's 4 KB retransmit area
+has room for it. Once the descriptor has returned, the bursts not yet issued
+are cut to its length. A payload longer than the segment (``SEGMENT``
+lowered while the packet was retained) is read to its end after the
+descriptor has returned. Beats read beyond the payload are discarded.
 
 A read response other than OKAY aborts the frame that the burst belongs to
 (section 6.5), and ``READ_ERROR`` counts it once per frame.
@@ -535,9 +545,14 @@ retransmission that becomes ready after the next data frame was fetched
 still goes first if that frame has not started.
 
 A frame never has a gap. Once its first beat is valid, ``tvalid`` stays high
-until ``tlast``. A frame starts only when the data to finish it will arrive
-in time, with the read channel valid on as few as 90% of cycles and a read
-latency of 400 ns.
+until ``tlast``. A data frame starts only when all of its data has arrived,
+so it never has a gap. A retransmission of up to 2 KB starts in the same
+way. A retransmission longer than 2 KB starts once its first 2 KB have
+arrived, at most 40 beats of read data are outstanding on the read channel
+and no such retransmission of the other port is still issuing reads. It has
+no gap while reads return within 400 ns and in the order they were issued,
+and the read channel is valid on at least 90% of cycles. With read data
+returned out of order between IDs it can still have a gap.
 
 6.9 Parity groups
 -----------------

@@ -129,11 +129,19 @@ First              Slot address (descriptor beat)       ``min(16, 1 + SEGMENT/64
 Each later burst   Slot address + 64 x (beats so far)   ``min(16, P - payload beats so far, 16 - n)``
 ================== ==================================== ==================================
 
-``P`` is the payload length of the descriptor in beats, rounded up. Later
-bursts are issued only after the descriptor beat has returned. When the first
-burst already covers the payload (``P`` at most the first burst length less
-one), no later burst is issued. Beats of the first burst beyond the payload
-are read, checked for errors and discarded.
+``P`` is the payload length of the descriptor in beats, rounded up. In the
+data buffer, later bursts are issued only after the descriptor beat has
+returned. When the first burst already covers the payload (``P`` at most the
+first burst length less one), no later burst is issued. Beats of the first
+burst beyond the payload are read, checked for errors and discarded.
+
+The retransmit area reads ahead. Until the descriptor has returned, ``P`` is
+taken as ``SEGMENT/64``, so the descriptor and one segment of payload are
+read at once in as many bursts as the table gives. Once the descriptor has
+returned, later bursts are cut to its length. A payload longer than the
+segment (a packet written before ``SEGMENT`` was lowered) is read to its end
+after the descriptor has returned. Beats read beyond the payload are
+checked for errors and discarded.
 
 4.2 Space reservation
 ---------------------
@@ -148,13 +156,18 @@ region. Space is freed one beat at a time as the beat reader takes words, or
 in one step for the unread rest of an aborted frame. The reserved count never
 exceeds the buffer size (``a_reserved_bound``).
 
-When the first burst of a frame covers its whole segment (its length is
-``1 + SEGMENT/64``, not cut by the 1 KB boundary), the frame has no later
+When the first burst of a data frame covers its whole segment (its length
+is ``1 + SEGMENT/64``, not cut by the 1 KB boundary), the frame has no later
 burst. Its issue ends with that burst and its reservation is kept whole
 until its last beat has been taken, when the unused part is returned. A
 descriptor length beyond that reservation fails the frame like a length
 of 0. Otherwise the frame issues its later bursts once its descriptor has
 landed, and the next frame of the buffer waits until they are issued.
+
+A retransmission keeps the reservation of all its bursts whole in the same
+way, because bursts beyond its payload can be in flight when the descriptor
+returns. The next frame of the area waits until the descriptor has returned
+and every burst the length needs has been issued.
 Short frames fetched ahead therefore issue their bursts back to back, and
 a 1.5 KB frame waits for its own descriptor before its second burst.
 
@@ -236,12 +249,19 @@ so beats are presented only once landed, in frame order, whatever order the
 bursts returned in. A write to a word whose landed bit is still set is an
 error (``a_write_free_location``).
 
+A payload beat of a retransmission can return before its descriptor. It
+lands if it falls inside the frame's reservation. Once the descriptor has
+returned, only beats inside the payload land. Words landed beyond the
+payload are cleared when the frame's last beat is taken, together with
+the return of the unused reservation.
+
 The descriptor beat is not written to the RAM. Its sample time, length,
 checksum partial and packet number (``descriptor_t``, length in bytes 8 to 9)
 go into the frame entry, and ``desc_info_t`` (port, kind, stream, path,
 length) is sent on ``desc_valid_o`` in the next cycle. A frame that reads
 from DRAM produces one ``desc_valid_o`` whatever happens to it, with length 0
-when its descriptor failed. Frames fetched ahead have their first bursts outstanding together,
+when its descriptor failed. A retransmission aborted by a payload beat
+before its descriptor returned still takes the descriptor's fields. Frames fetched ahead have their first bursts outstanding together,
 so the information of one port can arrive out of request order when read
 data returns out of order.
 
@@ -255,44 +275,69 @@ A buffer presents the frame descriptors of its frames in request order. The
 framer starts a frame only from a presented descriptor, so the descriptor
 is held back until the payload of the frame will reach the framer in time.
 The rule is in the table below, where ``P`` is the payload in 64-byte words.
+In every case the descriptor beat must have returned, and a presented
+descriptor stays presented until it is taken.
 
 ================== =====================================================================
 Buffer             Descriptor presented when
 ================== =====================================================================
 Data buffer        Every burst of the frame has returned, or the frame is aborted
-Retransmit area    Every burst has returned, or ``P`` exceeds 32 and words 0 to 31 of
-                   the payload have landed (or been read), or the frame is aborted
+Retransmit area    Every burst has returned, or the frame is aborted, or the lead rule
+                   below holds
 ================== =====================================================================
 
 A data frame of up to 8 KB fits the data buffer whole, so it never waits
 for DRAM once started, whatever retransmissions take from the read
-channel. A retransmission can be longer than the 4 KB area, and starts on
-a lead of 32 words (2 KB). The framer takes the descriptor in the cycle
-after the start and a 64-byte word every two cycles from the cycle after
-that, so word ``i`` is needed ``2i + 1`` cycles after the descriptor
-(``t0``). The arithmetic below assumes the conditions of the specification
-(read channel valid on at least 9 cycles in 10, read latency 26 cycles at
-64 MHz) and the other port drawing at most one word every two cycles, which
-leaves this frame at least 0.4 words per cycle.
+channel. The beat reader reaches the next frame two cycles after the last
+beat of the one before, also when that frame was aborted with bursts still
+outstanding, so the first word of a complete frame is ready when the framer
+asks for it. A retransmission of up to 2 KB fits the retransmit area whole
+and starts in the same way.
 
-* Words 32 to 63 are in the area or in flight at ``t0``. Word ``32 + j``
-  arrives by ``t0 + 2.5 (j + 1)`` and is needed at ``t0 + 65 + 2j``, which
-  holds for ``j`` up to 125, so for any frame of 128 words.
+A longer retransmission starts on a lead. Its descriptor is presented when
+all of the conditions below hold.
+
+* ``P`` exceeds 32 and words 0 to 31 of the payload have landed (or been
+  read).
+* At most 40 beats of read data are outstanding on the read channel, over
+  every ID. The count rises by a burst's length when it is loaded into the
+  AR register and falls with each beat returned.
+* No retransmission of the other port has started on its lead and still has
+  bursts to issue. Of two ports that meet the rule in the same cycle, the
+  lower-numbered port goes first.
+
+The framer takes the descriptor in the cycle after the start and a 64-byte
+word every two cycles from the cycle after that, so word ``i`` is needed
+``2i + 1`` cycles after the descriptor (``t0``). The arithmetic below
+assumes the conditions of the specification (read channel valid on at least
+9 cycles in 10, read latency 26 cycles at 64 MHz).
+
+* Budget. Two ports drain 64 bytes per cycle together (one word per cycle)
+  and a read channel valid on 90% of cycles returns 57.6 bytes per cycle
+  (0.9 words). Two 8 KB retransmissions that read at the same time would
+  fall behind by up to 25.6 words over the 256 cycles of a frame, with a
+  share that the order of return decides. The third condition therefore
+  lets only one retransmission at a time read past its lead. The one that
+  waits has at most 64 words in its area, all reserved before the other
+  started, and reads the rest of its frame only once that frame has issued
+  its last burst.
+* Words 32 to 63 are in the area or in flight at ``t0``. At most 40 beats
+  are outstanding then, so in issue order all of them have returned by
+  ``t0 + 26 + 40 / 0.9 = t0 + 71``, and the burst that holds word 32,
+  issued right after the one that holds word 31, returns within
+  ``16 / 0.9 = 18`` cycles of it. Word 32 is needed at ``t0 + 65`` and word
+  63 at ``t0 + 127``.
 * Word ``64 + k`` is issued when the burst before it frees, by
-  ``t0 + 2 (k + 16) + 1``, and is needed at ``t0 + 2 (64 + k) + 1``. Its
-  burst must complete within 96 cycles, which holds while at most 63 words
-  wait in the memory ahead of it (``(96 - 26) x 0.9``). The rate rule
-  keeps new data from adding to that wait (section 4.3).
+  ``t0 + 2 (k + 16) + 1``, and is needed at ``t0 + 2 (64 + k) + 1``, 96
+  cycles later. While the frame streams, its own bursts and new data share
+  the channel. The frame issues 0.5 words per cycle and the rate rule
+  (section 4.3) admits new data up to the 0.9 words the channel returns, so
+  at most 0.4 words per cycle of new data compete with it.
 
-Neither bound is enforced by the engine. Both assume that bursts return in
-issue order, and retransmit bursts of the other port do not wait for the
-rate rule (section 14).
-
-The read engine takes R beats from the port register of ``jsn_top`` in the
-cycle they arrive, so a word lands as early from the pins as it did before
-the port registers were added, and the lead keeps the margins above. With
-a register of the unit's own behind the port register, ``retx_8k_read90``
-underran at the egress.
+The second and third bullets hold with bursts returning in issue order. A
+memory that returns bursts of other IDs first can still hold a burst of the
+frame behind later new-data bursts, and the engine cannot bound that delay
+(section 14).
 
 7.2 Payload beats
 -----------------
@@ -313,7 +358,10 @@ an access.
 The final beat of a frame is presented only when all bursts of the frame
 have returned. A read error on a beat that follows the payload in the first
 burst can still abort the frame this way. Between two frames of one buffer
-the beat output idles for two cycles while the frame entry is released.
+the beat output idles for two cycles while the beat reader moves to the
+next frame entry, also after the last beat of an aborted frame. The beat
+reader does not wait for the release of an entry, which for an aborted
+frame comes only once its outstanding bursts have returned.
 
 A parity frame between two data frames adds one cycle to this, because its
 entry is freed only after its descriptor has been taken. The framer sends
@@ -335,7 +383,8 @@ Item                     Effect of the abort
 ======================== ===================================================================
 Bursts                   No further burst is issued. Beats of bursts already issued are
                          discarded as they return, and the error beat is never written.
-Frame descriptor         Presented as usual, with length 0 if the descriptor failed
+Frame descriptor         Presented once the descriptor beat has returned, with length 0
+                         if the descriptor failed
 Payload beats            Beats already presented stand. After the beat that is presented
                          when the abort takes effect, one beat with ``keep`` 0, ``last`` 1
                          and ``aborted`` 1 ends the frame. If nothing was presented, that
@@ -344,7 +393,10 @@ Read done                Sent with ``error`` 1 once all issued bursts of the fra
                          returned
 ``CntReadError``         One pulse per aborted frame
 Buffer space             Returned in one step, with the landed bits of the unread words
-                         cleared, once all issued bursts have returned
+                         cleared, when the last beat is taken. The beat reader then
+                         moves to the next frame.
+Frame entry              Held until all issued bursts have returned and the read done
+                         has been sent
 ======================== ===================================================================
 
 A descriptor length of 0 or over 8,192 is not a DRAM read error in the sense
@@ -491,9 +543,11 @@ interleaving between IDs, random ARREADY, error injection on chosen beats
 and stray beat injection. Its reference, written from the interface
 specification and the rules of this document, predicts each frame's bursts,
 frame descriptor, payload beats, descriptor information and read done, and
-the two counters. It checks the rate rule on each new-data burst against
-its own backlog model, and that no new-data burst is chosen once a
-retransmission is ready. Descriptor
+the two counters. A later burst of a retransmission is checked as it comes,
+against the one-segment plan while the descriptor has not reached the
+engine and against the payload after that. It checks the rate rule on each
+new-data burst against its own backlog model, and that no new-data burst is
+chosen once a retransmission is ready. Descriptor
 information is matched to the oldest frame of its stream whose descriptor
 has returned. Frame entries are modelled as freed in request order, at most
 one per cycle and four cycles after the frame completes, and at the end of
@@ -558,18 +612,16 @@ Test                            Content
 ``parity_wire``                 Wire framer. Groups of four data frames and two parity frames,
                                 1,500 bytes on port 0 and 8,192 bytes on port 1, 160 requests,
                                 read channel valid on 9 cycles in 10
+``abort_wire``                  Wire framer. 40 pairs on alternate ports of a 5,056-byte data
+                                frame with a read error in its first 30 beats and a data frame
+                                of 64 to 1,500 bytes behind it, latency 1 to 60 cycles, random
+                                order between bursts, read channel valid on 9 cycles in 10
 =============================== ===============================================================
 
-All 18 tests pass for seeds 1, 2 and 3. ``gap_free_90_reorder`` counts
-its gaps as a known issue (section 14) and reported 4, 17 and 10 missing
-beats for seeds 1 to 3, where the previous release reported none.
-
-Before this release the refill of ``gap_free_90`` and ``gap_free_90_reorder``
-was triggered only with the sequential framer model, so those two tests
-read their first data frames and then retransmissions only. They now refill
-as described, which raised the worst 8 KB retransmission figures below and
-changed the traffic that gave the gaps reported earlier for
-``gap_free_90_reorder`` (5 for seed 2).
+All 19 tests pass for seeds 1, 2 and 3. ``gap_free_90_reorder`` counts
+its gaps as a known issue (section 14) and reported 16, 0 and 0 missing
+beats for seeds 1 to 3. ``abort_wire`` fails on the beat reader that held an
+aborted frame until all its bursts had returned.
 
 The figures measured by ``make test-dram_rd`` (seeds 1 to 3, 26-cycle read
 latency) are listed in the table below. The first figure is set against the
@@ -578,22 +630,22 @@ need of 2 x 10 Gb/s of payload, which is 39 bytes per cycle at 64 MHz.
 ======================================================== ===================== ===========
 Figure                                                   Measured              Need
 ======================================================== ===================== ===========
-Payload throughput, both ports, 8,192-byte payloads      50.9 to 51.4 B/cycle  39 B/cycle
+Payload throughput, both ports, 8,192-byte payloads      51.0 to 51.3 B/cycle  39 B/cycle
 Retransmit latency, port idle, slot at a page start      30 cycles
-Retransmit latency, port idle, slot at a page end        57 cycles
-Retransmit start, port idle, 8,192 bytes, any slot       87 cycles worst
-Retransmit latency, other port refilling, page start     31 to 44 cycles,
-                                                         mean 30.1 to 33.2
-Retransmit latency, other port refilling, any slot       74 to 75 cycles
+Retransmit latency, port idle, slot at a page end        31 cycles
+Retransmit start, port idle, 8,192 bytes, any slot       67 cycles worst
+Retransmit latency, other port refilling, page start     41 to 42 cycles,
+                                                         mean 32.5 to 35.0
+Retransmit latency, other port refilling, any slot       41 to 43 cycles
 Retransmit latency, behind a fetched 8 KB data frame     30 cycles
 Retransmission through the retransmit area, 8,192 bytes  32.0 B/cycle          32 B/cycle
-8,192-byte retransmission, port idle, request to last    330 cycles
+8,192-byte retransmission, port idle, request to last    318 cycles
 beat
-8,192-byte retransmission, both ports busy, channel      start 102 to 111
+8,192-byte retransmission, both ports busy, channel      start 78 to 81
 valid 90%, worst                                         cycles, last beat
-                                                         573 to 587
+                                                         339 to 549
 Payload beats missing inside a frame, ``gap_free_90``    0                     0
-Payload beats missing inside a frame,                    4, 17 and 10          0
+Payload beats missing inside a frame,                    16, 0 and 0           0
 ``gap_free_90_reorder``
 Payload beats missing inside a frame, ``parity_wire``    0                     0
 Payload beats on the cycles of port 0, 256-byte frames   0.64 to 0.72
@@ -628,23 +680,22 @@ payload beat.
 
 * The retransmit area has its own 16 macros per port. Placing it in the
   unused half of the data buffer's macros (section 10) is not built.
-* A retransmission longer than 32 words starts only when its first 32
-  words have landed, at worst 87 cycles after the request with the port
-  idle and 111 cycles in ``gap_free_90``. A start rule that follows the
-  rate at which the frame's words land was tried and left gaps in
-  ``gap_free_90`` at every stall allowance tried (32 to 64 cycles), so it
-  is not built. The interface
-  specification (section 7.7) asks for the first beat within 64 cycles plus
-  the read latency of the report, which the start rule can exceed.
-* The start rule of the retransmit area rests on the rates of section 7.1
-  and on bursts returning in issue order. Read data may return in any
-  order between IDs, and retransmit bursts of the other port do not wait
-  for the rate rule. When both ports start an 8 KB retransmission together
-  and the memory returns bursts out of order, the other port's bursts can
-  return ahead of words this frame needs, and the frame has gaps.
-  ``gap_free_90_reorder`` showed this for seed 2 before its refill was
-  made to work and shows no gap for seeds 1 to 3 now. It reports gaps as a
-  known issue and does not fail.
+* A retransmission longer than 32 words starts only on its lead (section
+  7.1). With the port idle and 26-cycle reads its descriptor is presented
+  up to 61 cycles after the request, which with the report path of the
+  block exceeds the latency target of the interface specification (section
+  7.7) for 8 KB retransmissions. A start rule that follows the rate at which
+  the frame's words land was tried and left gaps in ``gap_free_90``, so it
+  is not built.
+* The start rule of the retransmit area is shown gap-free for bursts that
+  return in issue order. Read data may return in any order between IDs, and
+  a memory that keeps returning later bursts of other IDs can hold a burst
+  of a streaming retransmission past its need. ``gap_free_90_reorder``
+  (random order among ready bursts) still reports 16 missing beats for
+  seed 1 of ``make test-dram_rd``.
+* While one port streams a retransmission on its lead, a long
+  retransmission of the other port waits until the first has issued its
+  last burst, up to about 130 cycles for an 8 KB frame.
 * The data buffer frees the entry of a parity frame one cycle after its
   descriptor is taken. The framer must spend at least two cycles on a
   parity frame before it takes the next data frame's descriptor, or that
@@ -659,9 +710,10 @@ payload beat.
   at ``t0``.
 * Only the data buffer orders ports by deadline. Retransmit bursts of the
   two ports go round robin.
-* When the first burst of a slot starts in the last beat of a 1 KB page,
-  it holds the descriptor only and the payload waits for a second round
-  trip. This adds one read latency to the first beat of the frame.
+* When the first burst of a data frame's slot starts in the last beat of
+  a 1 KB page, it holds the descriptor only and the payload waits for a
+  second round trip. Data frames are fetched ahead, so this costs no
+  latency at the port. Retransmissions read ahead (section 4.1).
 * A frame that needs a later burst holds back the first bursts of the frames
   behind it in its buffer until its descriptor has returned.
 * Read data of a pre-reset burst that arrives after its ID has been reused
