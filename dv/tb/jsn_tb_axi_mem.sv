@@ -52,8 +52,10 @@ module jsn_tb_axi_mem
 
   int unsigned     write_latency = 2;
   int unsigned     read_latency = 2;
-  // Above read_latency, each burst's latency is drawn up to this value
+  // Above read_latency, each burst's latency is drawn up to this value,
+  // or with read_latency_ends set is one of the two bounds
   int unsigned     read_latency_max = 0;
+  bit              read_latency_ends = 1'b0;
   // Extra read latency of each ARID, so later bursts on a faster ID overtake
   int unsigned     read_latency_id          [16] = '{default: 0};
   bit              reorder = 1'b0;
@@ -123,6 +125,7 @@ module jsn_tb_axi_mem
     int unsigned     beats;
     int unsigned     sent;
     longint unsigned due;
+    longint unsigned issued;
     longint unsigned ordinal;
     bit              error;
     int              error_beat;
@@ -135,6 +138,14 @@ module jsn_tb_axi_mem
   handshake_t              response_log         [ $];
   read_log_t               read_log             [ $];
   read_log_t               read_error_log       [ $];
+
+  // AR handshake and last beat of every read burst
+  typedef struct {
+    logic [39:0]     addr;
+    longint unsigned issued;
+    longint unsigned done;
+  } read_span_t;
+  read_span_t              read_spans           [ $];
   address_t                aw_queue             [ $];
   wbeat_t                  w_queue              [ $];
   response_t               b_queue              [ $];
@@ -615,9 +626,11 @@ module jsn_tb_axi_mem
           request.beats = int'(arlen) + 1;
           request.sent = 0;
           request.due = cycle + 64'(read_latency) + 64'(read_latency_id[arid]);
+          request.issued = cycle;
           if (read_latency_max > read_latency) begin
             int unsigned extra;
-            extra = $urandom % (read_latency_max - read_latency + 1);
+            if (read_latency_ends) extra = $urandom % 2 == 0 ? 0 : read_latency_max - read_latency;
+            else extra = $urandom % (read_latency_max - read_latency + 1);
             request.due += 64'(extra);
           end
           request.ordinal = read_bursts;
@@ -659,7 +672,11 @@ module jsn_tb_axi_mem
           else if (r_queue[r_current].guard) guard_r_drained++;
           r_queue[r_current].sent++;
           if (r_queue[r_current].sent == r_queue[r_current].beats) begin
-            if (!r_queue[r_current].stray) outstanding_id[r_queue[r_current].id] = 1'b0;
+            if (!r_queue[r_current].stray) begin
+              outstanding_id[r_queue[r_current].id] = 1'b0;
+              read_spans.push_back('{addr: r_queue[r_current].addr,
+                                     issued: r_queue[r_current].issued, done: cycle});
+            end
             r_queue.delete(r_current);
             r_current = -1;
           end

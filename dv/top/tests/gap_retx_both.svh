@@ -13,7 +13,8 @@ endtask
 // Each round loses one first departure on each port and reports both
 // losses by hand. The report of port 1 leaves skew cycles after that of
 // port 0 (before it when negative), with a new magnitude drawn up to
-// max_skew in each round. +GAP_RATE sets the stream rate.
+// max_skew in each round. +GAP_RATE sets the stream rate and
+// +GAP_LATENCY the read latency in cycles.
 task automatic test_gap_retx_both(input string name, input int skew_sign, input int max_skew,
                                   input bit reorder, input int latency);
   int              streams[$] = '{0, 1};
@@ -32,6 +33,7 @@ task automatic test_gap_retx_both(input string name, input int skew_sign, input 
   start_test(name);
   gap_watch          = 1'b1;
   u_mem.read_latency = latency;
+  if ($value$plusargs("GAP_LATENCY=%d", latency)) u_mem.read_latency = latency;
   u_mem.reorder      = reorder;
   gap_read_valid();
   if (!$value$plusargs("GAP_RATE=%h", rate)) rate = 32'h1400_0000;
