@@ -597,9 +597,8 @@ so it never has a gap. A retransmission of up to 2 KB starts in the same
 way. A retransmission longer than 2 KB starts once its first 2 KB have
 arrived, at most 40 beats of read data are outstanding on the read channel
 and no such retransmission of the other port is still issuing reads. It has
-no gap while reads return within 400 ns and in the order they were issued,
-and the read channel is valid on at least 90% of cycles. With read data
-returned out of order between IDs it can still have a gap.
+no gap while reads return within 400 ns and the read channel is valid on at
+least 90% of cycles.
 
 6.9 Parity groups
 -----------------
