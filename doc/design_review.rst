@@ -592,8 +592,13 @@ the test or run that shows it.
      - A probe leaves ahead of a data frame of its stream granted before
        it, and a late report then re-arms a packet that the receiver has.
      - Correctness
-     - Open (known issues).
-     - ``write_error_bursts_64`` (``make test-write-errors``).
+     - A probe is checked only while no data frame of its stream is in
+       flight, and a data grant clears a due probe. The buffer manager
+       refuses a probe whose number is no longer the next one, and holds a
+       data grant of the stream for the other port until the probe leaves.
+       The framer sends a probe ahead of data of its own stream.
+     - ``make test-retx`` (``probeorder``), ``probe_data_order``.
+       ``write_error_bursts_64`` has not been run again.
    * - 48
      - The netlist started from unknown values must leave reset with every
        control output known.
@@ -601,3 +606,87 @@ the test or run that shows it.
      - None needed on the reduced netlist.
      - ``make gls-reset`` on the netlist of ``make synth-small``.
 
+8 Findings of the release blockers
+==================================
+
+The faults below were found at the ports by top-level runs and by reading
+the reset and sampling paths. Each row names the test that failed before
+the fix.
+
+.. list-table:: Release blocker findings
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 49
+     - A port that runs late sends every fetched data frame ahead of a
+       waiting probe, because a deadline already passed counted as urgent.
+       The probe waited 16,000 cycles and left with a number already sent.
+     - Correctness
+     - A data frame is urgent only while its deadline is still ahead.
+     - ``make test-framer`` (``order_late``), ``probe_wait_late_data``.
+   * - 50
+     - The frame after an aborted data frame starts while the reader still
+       waits for the aborted frame's late bursts, and runs out of data.
+     - Protocol (gap)
+     - The reader passes an aborted frame at its terminator, gives back its
+       unread space and clears its landed words.
+     - ``make test-dram_rd`` (``abort_wire``), ``gap_after_abort_2``.
+   * - 51
+     - Both ports start an 8 KB retransmission and the memory returns the
+       other port's bursts first. The started frame runs out of data.
+     - Protocol (gap)
+     - Partly fixed: a long retransmission starts with at most 40 beats
+       outstanding and only while the other port has none issuing reads.
+       It still fails with read data returned out of order (known issues).
+     - ``gap_retx_both_*``, ``make test-dram_rd``
+       (``gap_free_90_reorder``).
+   * - 52
+     - A retransmission whose payload is not covered by its first burst
+       waits for two read latencies in series, up to 103 cycles from the
+       report against 90.
+     - Target (retransmit latency)
+     - A retransmission reads its descriptor and one segment of payload at
+       once, and the rest only for a payload longer than the segment.
+     - ``retx_latency_stride17``, ``retx_latency_sizes``,
+       ``dr_page_end_latency``, ``make measure-retx-latency``.
+   * - 53
+     - A ``SEGMENT`` or disabling ``CTRL`` write while beats wait in the
+       ingest skid buffer applies to them, so a packet that began before
+       the write is cut to the new size, or a transfer is discarded.
+     - Correctness
+     - The ingest buffer samples each beat's enable, stop and segment size
+       from the ingest table in the cycle after its handshake at the port,
+       which holds every write completed up to the handshake.
+     - ``ingest_segment_skid``, ``ingest_enable_skid``,
+       ``ingest_enable_boundary``, ``make test-ingest`` (``port``).
+   * - 54
+     - ``rst_n`` falls shortly before an edge, and the port guard's flops
+       and the memory controller or MAC take different views of one AR, AW
+       or ``tready`` handshake (stray read data, W beats paired with the
+       wrong address, an engine held in reset until ``por_n``).
+     - Correctness
+     - ``rst_n`` is synchronized for both edges, and the engine reset and
+       the guard's select come from flops at one ``clk`` edge. The select
+       path is timed with no exception.
+     - ``make test-port_guard`` (``reset_edge``, ``a_reset_at_edge``),
+       ``make synth-unit UNIT=jsn_port_guard``.
+   * - 55
+     - An APB access during an engine reset, or one whose access phase is
+       the first cycle after it, completes with OKAY and no effect.
+     - Correctness
+     - ``pready`` and ``pslverr`` are high while the engine is in reset, and
+       the APB request registers are reset by ``por_n`` only.
+     - ``apb_reset_refused``, ``apb_reset_exit_cycle``, ``make test-regs``
+       (``access_in_reset``, ``first_cycle_access``).
+   * - 56
+     - The top-level tests started every flop and memory at zero.
+     - Test
+     - The top-level build and every run start from a random state with a
+       seed of their own. Assertions are off for the first clock edge,
+       where Verilator clears a flop whose reset net starts low.
+     - ``make test`` (every top-level test).
