@@ -59,11 +59,32 @@ Every test in the table below fails and stays in the suite. The file
 Test                             Reason
 ================================ =============================================================
 ``dram_rd_gap_free_90_reorder``  Both ports start an 8 KB retransmission together while the
-                                 memory returns bursts out of order, and 4, 17 and 10 payload
-                                 beats are missing inside frames for seeds 1 to 3 (``make
-                                 test-dram_rd``). The test passed before the read engine took
-                                 R beats straight from the port register. A frame with a gap is
-                                 aborted by the MAC, so this is a protocol violation.
+                                 memory returns bursts out of order, and 16 payload beats are
+                                 missing inside a frame for seed 1 (``make test-dram_rd``,
+                                 seeds 2 and 3 have none). The start rule of a long
+                                 retransmission (at most 40 beats outstanding, one port at a
+                                 time) is argued for reads returned in issue order only. A
+                                 frame with a gap is aborted by the MAC, so this is a protocol
+                                 violation and blocks the release.
+``gap_retx_both_same_1``,        The same fault at the top level: one 8 KB stream per port, a
+``gap_retx_both_same_2``,        loss on each port reported in the same cycle or 1 to 6 cycles
+``gap_retx_both_port0_first``,   apart, reads returned out of order. ``tvalid`` falls 104 to
+``gap_retx_both_port1_first``    118 beats into port 0's retransmission (for example cycle 4860
+                                 of ``gap_retx_both_same_1``). ``gap_retx_both_in_order``, with
+                                 reads in order, passes.
+``counters_reset``               Fails from the random start states 62 and 7 and passes from
+                                 1062 and from a zero start. A frame of stream 1 on port 1 that
+                                 the engine reset cuts (it is not in the pcap) is checked after
+                                 the reset against the model's cleared stream mode and reads as
+                                 sent on the wrong port. Whether the frame started in the two
+                                 cycles between the fall of ``rst_n`` and the engine reset was
+                                 not analysed, so an RTL fault is not ruled out.
+``retx_commit_each_cycle``       The test's own check that a mode commit lands at every cycle
+                                 distance from 0 to 8 from a report fails: since retransmissions
+                                 read their first segment ahead, its offsets map to distances
+                                 7 and then 10, so 8 and 9 are never tried. The order check
+                                 passes for every distance reached. The stimulus needs a finer
+                                 step.
 ``retx_report_during_walk``      The test's own check that a stale report reaches the
                                  retransmit scheduler while the base walks over a closed run
                                  fails. The walk now takes its passed slots from the word
@@ -71,12 +92,6 @@ Test                             Reason
                                  15 cycles after the walk report, and the stale report arrives
                                  after 16 in every round. A run of 400 did not find the walk's
                                  result, so the test needs a new stimulus.
-``dr_other_port_refill``         A retransmission leaves 103 cycles after its report while port
-                                 1 refills its buffer with 8 KB frames, beyond the bound of 64
-                                 cycles plus the 26-cycle read latency (90 cycles). One 16-beat
-                                 new-data burst may stand ahead of a retransmit read (the rate
-                                 rule bounds it to one), and the port-free path alone takes
-                                 about 88 cycles.
 ``pacer_drift``                  At 90% load with mixed rates and frame sizes, 28 of 104,120
                                  departures start more than 260 cycles after their ideal slot
                                  (worst +304, ``make test-pacer``). ``make
@@ -138,14 +153,15 @@ Timing at 64 MHz                  Missed. ``make synth`` at full size on commit 
                                   and the full-size framer were not synthesized alone. ``make
                                   synth-small`` on commit 19e4599: 647,177 cells, worst -73.4
                                   ns in the ingest segmenter before the registered inputs.
-Retransmit latency                Missed with the port free: worst 92 cycles against 89.6
-                                  (``make measure-retx-latency``, RTL with the registered
-                                  inputs, before the retransmit scheduler's load stage, which
-                                  adds a cycle where a report's stream is in neither register).
-                                  Where the cycles beyond the earlier 86 come from was not
-                                  found. With data at 10 Gb/s on both ports on the same RTL:
-                                  worst 547, mean 109.8 cycles over 18 retransmissions.
-                                  ``dr_other_port_refill`` misses by 13 cycles (section 2).
+Retransmit latency                Met in every case measured with the port free: worst 64
+                                  cycles against 89.6 (``make measure-retx-latency``), 89
+                                  cycles over payloads of 64 bytes to 8 KB
+                                  (``retx_latency_sizes``), 76 with 1 KB payloads across the
+                                  1 KB boundaries (``retx_latency_stride17``), 63 while the
+                                  other port refills (``dr_other_port_refill``). With data at
+                                  10 Gb/s on both ports: worst 75, mean 62.8 cycles over 18
+                                  retransmissions. An 8 KB retransmission that waits for the
+                                  other port's long retransmission is not measured (section 4).
 CI time of half an hour           Missed: one ``.ci/run`` from a clean clone on 8 cores took
                                   2,249 s (37.5 min) with two lanes side by side, without
                                   coverage (README). The test lane alone took 1,532 s.
@@ -157,14 +173,39 @@ CI time of half an hour           Missed: one ``.ci/run`` from a clean clone on 
 The weaknesses below were found by tests, probes or reasoning and are not
 fixed.
 
-* A probe can leave ahead of a data frame of its stream that was granted
-  before it. A report built between the two then marks the data frame's
-  sequence number missing, and when it arrives late it re-arms a packet that
-  the receiver already has, which is sent again: ``write_error_bursts_64``
-  (``make test-write-errors``, full-size build) saw stream 42's sequence
-  number 17 delivered twice. Whether the specification must forbid a probe
-  while a granted data frame has not left is not decided. This is a known
-  duplicate delivery, so the release cannot be tagged with it.
+* ``write_error_bursts_64`` (``make test-write-errors``), which found the
+  duplicate delivery after a probe that overtook a data frame, has not been
+  run on the mended RTL. The mend is covered by ``probe_data_order`` in both
+  builds and by ``make test-retx`` (``probeorder``).
+* A data grant of a two-path stream for the port other than that of its
+  probe in flight answers ``GrantStale`` until the probe departs, and the
+  pacer restarts the stream's schedule, possibly several times while the
+  probe waits. No top-level test measures the effect on pacing.
+* The framer sends a probe ahead of a data frame of its own stream because
+  the probe's descriptor, which needs no read, reaches it before that of
+  any data frame granted after it. No assertion checks this. The count of
+  data frames in flight per stream adds 640 flops at full size and has not
+  been synthesized.
+* The reset-edge checks (``a_reset_at_edge``) sample at rising edges only,
+  so a glitch of ``rst_n`` that reverts before the next edge is not seen in
+  simulation. A pulse of ``rst_n`` shorter than two rising edges can be
+  missed by the block, as interface section 2.2 states.
+* The top-level runs turn every assertion off for the first clock edge,
+  where Verilator clears a flop whose asynchronous reset net starts low
+  from a random value only at that edge. A fault at that edge is not seen.
+* An 8 KB retransmission that waits for the other port's long
+  retransmission to finish issuing reads can start about 130 cycles later
+  than one that does not. This case and a retransmission whose payload is
+  longer than its stream's current segment are not tested at the top level.
+  The combinational path between the two ports' start rules and the count
+  of outstanding read beats have not been timed.
+* A ``RING_*`` write after a disabling ``CTRL`` write, while a transfer that
+  began before it still arrives, places that transfer's later packets in the
+  new ring, because ring settings are read at slot allocation. No test makes
+  this case.
+* No hard bound is given from a report to the release of the slots that its
+  ACK point passes (interface section 5.2). The figure of 8 to 18 cycles is
+  from two top-level tests with no other report waiting.
 * The event counters of ``jsn_stats`` are one RAM per source plus a spill
   bank of 34,816 bits (8 more macros) for counts that meet a register read,
   which is about as large as the flops and multiplexers it replaces. The unit
@@ -333,10 +374,9 @@ fixed.
 * The retransmit area has its own 16 macros per port instead of sharing the
   data buffer's.
 * A retransmission longer than 2 KB starts only when its first 2 KB have
-  landed, which can push its first beat past 64 cycles plus the read latency
-  after the report.
-  A start rule that follows the arrival rate actually seen left gaps in
-  ``gap_free_90`` (``make test-dram_rd``) and is not built.
+  landed. With the port free its first beat left 88 to 89 cycles after the
+  report (``retx_latency_sizes``), one cycle inside the bound of 64 cycles
+  plus the read latency.
 * ``make test-outage`` (``release_point_outage``, an outage of more than
   65,536 packets) needs about three hours in the unoptimized simulation and
   has not finished a run. It had sent 17,963 of the 66,100 frames it needs

@@ -56,16 +56,16 @@ target and feature not yet checked.
 
 | Feature | Unit |
 |---|---|
-| Segmentation at a per-stream segment size, checksum partial, sample time, bursts that never cross 1 KB, descriptor written last, commit after every write response, 8 KB single-port staging buffer | `jsn_ingest` |
+| Segmentation at a per-stream segment size sampled with the stream's enable at each beat's handshake at the port, checksum partial, sample time, bursts that never cross 1 KB, descriptor written last, commit after every write response, 8 KB single-port staging buffer | `jsn_ingest` |
 | Per-stream ring counters, sequence numbers at the departure grant, initial sequence number, release by ACK point and by age, drop-oldest and backpressure overflow policies, write errors by a rewind of the stream's head with one counted drop event per error and a stop after a repeated failure of one slot, retransmit checks and probes, stale grants after a path change, no slot overwritten while its read is in flight | `jsn_bufmgr` |
-| 16 read bursts outstanding on separate IDs, reorder by ID in 8 KB egress buffers, 4 KB retransmit areas ahead of new data, earliest deadline first, a frame starts only when it can finish without a gap, read errors as frame aborts | `jsn_dram_rd` |
+| 16 read bursts outstanding on separate IDs, reorder by ID in 8 KB egress buffers, 4 KB retransmit areas ahead of new data, retransmissions read with one segment of payload before the descriptor returns, aborted frames passed at once, earliest deadline first, a frame starts only when it can finish without a gap, read errors as frame aborts | `jsn_dram_rd` |
 | Reciprocal rate unit, ideal times from the previous ideal time, timing wheel, per-path ready lists, up to 8 KB fetched ahead per port, a deadline with every data frame, parity frames in the stream's next slots, two-path split by a signed accumulator of length times the other path's rate | `jsn_pacer` |
 | Per-path token buckets charged at departure, with a retransmit sub-bucket and the retransmit budget claimed at the check until its departure; rate law from the loss fraction and the smoothed RTT of each report, multiplicative decrease, additive increase, hold-off, floor and ceiling | `jsn_pathrate` |
-| Ethernet, optional 802.1Q, IPv4 or IPv6 and UDP headers from templates, IPv4 and UDP checksums, 32-byte application header with the 32-bit release point, probes, retransmission ahead of a fetched data frame unless it would miss its deadline, abort | `jsn_framer` |
+| Ethernet, optional 802.1Q, IPv4 or IPv6 and UDP headers from templates, IPv4 and UDP checksums, 32-byte application header with the 32-bit release point, probes ahead of data of their own stream, retransmission ahead of a fetched data frame unless that frame would miss a deadline still ahead, abort | `jsn_framer` |
 | Report validation in four header layouts, software receive queues of 4 KB read through APB, one report FIFO for both ports | `jsn_report_rx`, `jsn_report_fifo` |
-| Per-stream context in RAM behind one pipeline with a read-ahead shadow register and summary flops for the round robin; ACK point and window base, packet states over a 1,024-packet window, per-packet departure records, loss-map merge over any base and sequence wrap, round-robin selection within budget, probes, one unrecoverable event per closed packet | `jsn_retx` |
-| A W or egress beat pending at an engine reset held unchanged until taken, completion of write bursts, draining of responses, end of open egress frames and discarding of cut ingress transfers across an engine reset, 14 counters of what it held, completed and discarded (`GUARD_COUNT`) | `jsn_port_guard` |
-| APB4 registers with PSLVERR and a 52-cycle PREADY bound, shadowed stream modes with a commit handshake and refused commits, per-path rate-law registers, event queue in which unrecoverable events wait for space with a sticky overflow flag and a lost-event count, 28 global counters, 14 port guard counters, nine interrupt causes with mask and write-one-to-clear, consistent 64-bit statistics reads, clock-enable override | `jsn_regs` |
+| Per-stream context in RAM behind one pipeline with a read-ahead shadow register and summary flops for the round robin; ACK point and window base, packet states over a 1,024-packet window, per-packet departure records, loss-map merge over any base and sequence wrap, round-robin selection within budget, probes only while no data frame of the stream is in flight, one unrecoverable event per closed packet | `jsn_retx` |
+| An engine reset taken at one clock edge from `rst_n` synchronized for both edges, a W or egress beat pending at an engine reset held unchanged until taken, completion of write bursts, draining of responses, end of open egress frames and discarding of cut ingress transfers across an engine reset, 14 counters of what it held, completed and discarded (`GUARD_COUNT`) | `jsn_port_guard` |
+| APB4 registers with PSLVERR and a 52-cycle PREADY bound, every access refused with PSLVERR during an engine reset, shadowed stream modes with a commit handshake and refused commits, per-path rate-law registers, event queue in which unrecoverable events wait for space with a sticky overflow flag and a lost-event count, 28 global counters, 14 port guard counters, nine interrupt causes with mask and write-one-to-clear, consistent 64-bit statistics reads, clock-enable override | `jsn_regs` |
 | Statistics counter RAM: per-stream packets and bytes ingested, packets sent, retransmissions, parity frames, probes, drops, unrecoverable packets, early reclaims and protocol errors; per-path frames, bytes and rate decreases; per-port frames, bytes and aborts; read-modify-write at one update per cycle per bank, with one counter RAM per event source and a spill bank for counts that meet a register read, so that no count is lost | `jsn_stats` |
 | One clock gate per unit, open only while the unit has work or `CLOCK_ENABLE` holds it; RAMs enabled only on access; multiplier and checksum-tree inputs held when idle | every unit, `jsn_top` |
 | Every input port but the egress `tready` registered or behind a skid buffer before it fans out | `jsn_top`, `jsn_skid` |
@@ -77,7 +77,7 @@ target and feature not yet checked.
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and reduced configurations |
-| `make test` | Every unit and top-level test, with the known-failure list |
+| `make test` | Every unit and top-level test, each started from a random state with a seed of its own, with the known-failure list |
 | `make elab` | Yosys elaboration of the full-size design: no unintended latch, loop, undriven or multiply driven net |
 | `make mutants` | The mutant table's deliberate test bugs, each run against the one test case that catches it (`dv/mutants/run.sh --pick` chooses it, outside CI) |
 | `make model` | The Rumur protocol models (outside CI, needs the Debian package `rumur`) |
@@ -92,7 +92,7 @@ target and feature not yet checked.
 | `make test-write-errors`, `make measure-throughput-loss` | Long write-error runs and the throughput run with 2% loss (outside CI, results in `doc/known_issues.rst`) |
 | `make synth`, `make synth-small` | Synthesis and slow-corner timing of the full-size or reduced design (outside CI) |
 | `make synth-unit UNIT=<module>` | One unit synthesized alone, buffered and timed, with its cells by kind (outside CI) |
-| `make measure-pacing`, `make measure-throughput`, `make measure-throughput-64` | Pacing and throughput figures (outside CI) |
+| `make measure-pacing`, `make measure-throughput`, `make measure-throughput-64` | Pacing and throughput figures (outside CI, `MEASURE_ARGS` adds plusargs to the first two) |
 | `make measure-retx-latency` | Retransmit latency from the end of a report to the first beat (outside CI) |
 | `make test-outage` | The release point after an outage of more than 65,536 packets (outside CI, long) |
 
@@ -115,8 +115,9 @@ not every measurement was repeated on the merged design.
 
 | Figure | Target | Measured | Make target | RTL |
 |---|---|---|---|---|
-| Report end to the retransmission's first beat, port free, 400 ns reads | 64 cycles plus the DRAM latency (89.6 cycles) | worst 92 cycles over 20 retransmissions (missed) | `make measure-retx-latency` | registered inputs, before the retransmit load stage |
-| The same with data at 10 Gb/s on both ports | reported separately | worst 547, mean 109.8 cycles over 18 retransmissions | `make measure-retx-latency` | as above |
+| Report end to the retransmission's first beat, port free, 400 ns reads | 64 cycles plus the DRAM latency (89.6 cycles) | worst 64 cycles over 20 retransmissions | `make measure-retx-latency` | this release |
+| The same over payloads of 64 bytes to 8 KB and slots across 1 KB boundaries | 90 cycles with 26-cycle reads | worst 89 cycles over 112 retransmissions, 76 over 50 with 1 KB payloads in 17-beat slots, in both builds within 1 cycle | `make test` (`retx_latency_sizes`, `retx_latency_stride17`), full-size build by hand | this release |
+| The same with data at 10 Gb/s on both ports | reported separately | worst 75, mean 62.8 cycles over 18 retransmissions | `make measure-retx-latency` | this release |
 | Report rate of the retransmit scheduler, reports of streams in turn | one report every 16 cycles | 14.5 cycles per report | `make test-retx` (`rate`) | this release |
 | Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 28 of 104,120, worst +304 (missed); none lies in a cluster that no order could serve | `make test-pacer` (`pacer_drift`), `make check-pacer-feasibility` | this release |
 | Stream mean rate over 10,000 packets, one stream | within 0.01% | +0.00005%, offsets 10.2 to 42.8 cycles | `make measure-pacing` | earlier release |
@@ -125,7 +126,9 @@ not every measurement was repeated on the merged design.
 | The same run with parity k = 32, r = 4 on every stream | 10 Gb/s per port, every departure within 260 cycles | 9.9998 and 10.0004 Gb/s; 0 of 640 beyond 260 cycles, worst 25.3; all 64 groups match reedsolo | `make measure-throughput-64 MEASURE64_ARGS=+PARITY` | as above |
 | New data with 2% loss on both ports, 64 streams, 8,192-byte payloads, 400 ns reads, 2,048 data frames per port | 10 Gb/s per port plus 5% retransmission | 9.9986 and 9.9985 Gb/s, retransmissions 2.22% and 2.02% of new data, every sequence number delivered once; 864 of 4,096 departures beyond 260 cycles, worst 702.8 (missed); the run's verdict failed on its own replica of the retransmit share (known issues) | `make measure-throughput-loss` | before the pacer changes of this release |
 | Path rule with retransmissions and probes on a bucket-limited path | DEPTH + RATE x W never exceeded | never exceeded, closest 90 bytes below | `make test-pathrate` (`charge`, `charge_late`), `path_bound_low_rate` | earlier release |
-| 8 KB retransmission, both ports busy, read channel valid on 90% of cycles | no gap inside a frame | no gap | `make test` (`retx_8k_read90`) | registered inputs |
+| 8 KB retransmission, both ports busy, read channel valid on 90% of cycles | no gap inside a frame | no gap | `make test` (`retx_8k_read90`) | this release |
+| 8 KB retransmissions started on both ports together, reads returned out of order | no gap inside a frame | gaps of 16 beats and more (missed, a release blocker) | `make test` (`gap_retx_both_*`, `dram_rd_gap_free_90_reorder`) | this release |
+| Frame rate of one stream above its limit, 64-byte payloads, 26-cycle reads | one frame per pick-to-descriptor time | 44 cycles between departures | `make measure-pacing MEASURE_ARGS="+RATE=20000000 +PACKETS=300 +GAPS"` | this release |
 | Line and branch coverage, unit targets only | 90% | 99.3% of lines, 97.3% of branches | `make test-<unit> COVERAGE=1` merged by `dv/coverage.py` | this release |
 | Netlist from unknown values, reduced configuration | every control output known after reset | passes (compile 62 s at 6.5 GB, run 56 s) | `make gls-reset` | commit 19e4599 |
 
