@@ -263,6 +263,7 @@ Unit              Cells    Area (um2) Flops  Macros  WNS unbuf.   WNS buf.   Fai
 ``jsn_retx`` (1)  169,925  n/a        13,793 29      -11.5        -1.6       780
 ``jsn_retx`` (2)  173,688  n/a        13,798 33      -102.581     -96.395    995
 ``jsn_pacer``     113,889  n/a        9,398  0       -4.18        -4.18      1,104
+``jsn_port_guard`` 8,529   n/a        n/a    0       n/a          5.384      0
 ================= ======== ========== ====== ======= ============ ========== ========
 
 The later rows were run on the registered inputs (ingest), the split buffer
@@ -278,6 +279,14 @@ through the pending search to the check's sequence number. The buffer
 manager's worst path runs from the timeout walk's tick RAM through the due
 comparison to the walk's stream registers. The pacer's worst path is
 combinational from ``path_tokens_i`` to ``retx_path_tokens_o``.
+
+The port guard was run with the engine reset synchronized for both edges.
+No timing exception applies to the path from its select register
+(``select_q``) through the select to the output pins and to the guard's
+own registers; only ``rst_n`` itself is a false path, because it reaches the
+first synchronizer stage alone. ``report_checks`` from ``select_q`` on the
+buffered netlist gave a worst slack of 9.555 ns to the pins and 12.836 ns to
+the guard's registers, with a hold slack of 0.345 ns.
 
 Without placement every cell sits at one point, so ``repair_design`` builds
 buffer chains instead of trees and leaves some nets of high fanout alone.
