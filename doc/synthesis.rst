@@ -252,19 +252,19 @@ the rate and SRTT arithmetic from stage 1 to stage 2, and the report parser
 and the framer on the same RTL. Cells and flops are those of the netlist before
 buffering, and the slack is the worst setup slack at the slow corner.
 
-================= ======== ========== ====== ======= ============ ========== ========
-Unit              Cells    Area (um2) Flops  Macros  WNS unbuf.   WNS buf.   Failing
-================= ======== ========== ====== ======= ============ ========== ========
-``jsn_pathrate``  198,076  2,615,670  17,806 0       -25.252      -23.364    778
-``jsn_report_rx`` 29,248   1,318,365  4,973  8       3.832        3.832      0
-``jsn_framer``    196,116  7,022,318  12,163 32      -75.238      -31.066    9,660
-``jsn_ingest``    82,120   2,011,098  n/a    16      -6.670       2.040      0
-``jsn_bufmgr``    n/a      4,470,077  8,093  32      -2.629       0.602      0
-``jsn_retx`` (1)  169,925  n/a        13,793 29      -11.5        -1.6       780
-``jsn_retx`` (2)  173,688  n/a        13,798 33      -102.581     -96.395    995
-``jsn_pacer``     113,889  n/a        9,398  0       -4.18        -4.18      1,104
-``jsn_port_guard`` 8,529   n/a        n/a    0       n/a          5.384      0
-================= ======== ========== ====== ======= ============ ========== ========
+================== ======== ========== ====== ======= ============ ========== ========
+Unit               Cells    Area (um2) Flops  Macros  WNS unbuf.   WNS buf.   Failing
+================== ======== ========== ====== ======= ============ ========== ========
+``jsn_pathrate``   198,076  2,615,670  17,806 0       -25.252      -23.364    778
+``jsn_report_rx``  29,248   1,318,365  4,973  8       3.832        3.832      0
+``jsn_framer``     196,116  7,022,318  12,163 32      -75.238      -31.066    9,660
+``jsn_ingest``     82,120   2,011,098  n/a    16      -6.670       2.040      0
+``jsn_bufmgr``     n/a      4,470,077  8,093  32      -2.629       0.602      0
+``jsn_retx`` (1)   169,925  n/a        13,793 29      -11.5        -1.6       780
+``jsn_retx`` (2)   173,688  n/a        13,798 33      -102.581     -96.395    995
+``jsn_pacer``      113,889  n/a        9,398  0       -4.18        -4.18      1,104
+``jsn_port_guard`` 8,529    n/a        n/a    0       n/a          5.384      0
+================== ======== ========== ====== ======= ============ ========== ========
 
 The later rows were run on the registered inputs (ingest), the split buffer
 manager, the pacer in the reduced configuration after its changes of this
