@@ -1243,6 +1243,8 @@ Test                       Seed Covers
                                 retransmission within 64 + 26 cycles of its report
 ``retx_latency_sizes``     93   The same for ``SEGMENT`` 1, 2, 16, 17, 32, 33 and 128, 16 reports
                                 each, ring bases 64 bytes into a KB
+``dr_page_end_latency``    36   ``SEGMENT`` 16 in 17-beat slots, 20 losses over all 16 positions of
+                                a slot in its KB, each within 90 cycles of its report
 ========================== ==== ===================================================================
 
 4.14 Gaps inside egress frames

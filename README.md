@@ -132,6 +132,13 @@ not every measurement was repeated on the merged design.
 | Line and branch coverage, unit targets only | 90% | 99.3% of lines, 97.3% of branches | `make test-<unit> COVERAGE=1` merged by `dv/coverage.py` | this release |
 | Netlist from unknown values, reduced configuration | every control output known after reset | passes (compile 62 s at 6.5 GB, run 56 s) | `make gls-reset` | commit 19e4599 |
 
+Every top-level test starts from a random state. `counters_reset` fails
+from two of the three random states tried (seeds 62 and 7) and passes from
+a zero start; the cause is not yet known (`doc/known_issues.rst` section 2).
+Gaps inside 8 KB retransmissions started on both ports with read data
+returned out of order are a known protocol violation, so this release cannot
+be tagged.
+
 The idle state is checked by the top-level test `idle_gates` (`make test`):
 with streams enabled and no traffic, no clock gate passes an edge and no RAM
 is enabled over 20,000 cycles. Idle and full-load power have not been
