@@ -32,10 +32,11 @@ Feature                                         State
                                                 after its first iteration (about 20,000
                                                 violations, mostly Metal2 shorts and spacing,
                                                 with no global routing overflow).
-                                                ``jsn_port_guard`` was in detailed routing at
-                                                the landing (10,489 violations after the
-                                                third iteration). The other units are not laid
-                                                out.
+                                                ``jsn_port_guard`` passes on the RTL before
+                                                the engine reset was synchronized for both
+                                                edges (slow setup 3.465 ns, fast hold 0.191
+                                                ns) and has not been laid out since. The
+                                                other units are not laid out.
 Gate-level simulation                           ``make gls-reset`` passes on the netlist of
                                                 ``make synth-small`` (every control output
                                                 known for 200 cycles after reset, ``ID``

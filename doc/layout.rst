@@ -167,6 +167,29 @@ jsn_report_fifo" PNR_CORES=3`` on a copy of commit 4bd4a7c, and its figures
 were read by ``syn/report.py --pnr``. It passes, with its worst setup path
 from the port ``port1_i`` to ``merged_o``.
 
+``jsn_port_guard`` was laid out by ``make pnr UNITS=jsn_port_guard
+PNR_CORES=2`` on a copy of commit 92c996f, before the engine reset was
+synchronized for both edges, beside other builds, and its figures were read
+by ``syn/report.py --pnr``. It passes on that RTL, as in the table below.
+The guard of this release, with the synchronized reset and its select
+register, has not been laid out.
+
+========================= ================
+Figure                    jsn_port_guard
+========================= ================
+Size                      Full
+Cells                     16,218
+Macros                    0
+Area (um2)                258,434
+Utilization               28 %
+Slow setup WNS / TNS      3.465 / 0.000
+Slow hold WNS / TNS       0.467 / 0.000
+Fast setup WNS / TNS      6.170 / 0.000
+Fast hold WNS / TNS       0.191 / 0.000
+Router DRC violations     0
+Every net routed          Yes
+========================= ================
+
 ``jsn_timebase`` passes. Its worst setup path runs from the port
 ``cfg_wr_i`` to the tick divider's count (``remaining_q``), and
 its worst hold path at the fast corner is the cycle counter's own feedback
@@ -181,7 +204,6 @@ Unit                 State
 ==================== ============================================================
 jsn_template_ram     In global routing, at the ninth of 30 extra iterations to remove overflow. After the clock tree, setup slack 2.317 ns and hold slack 0.203 ns with 4,427 instances.
 jsn_report_fifo      First attempt: in detailed routing on a copy of commit 4bd4a7c, with 3 violations left in an iteration, after more than two hours on 3 cores beside other builds. Second attempt, on a copy of commit e3702b7: stopped after the first detailed routing iteration with about 20,000 violations (Metal2 shorts and spacing), while global routing had no overflow.
-jsn_port_guard       On a copy of commit fa4d438, in detailed routing with 10,489 violations after the third iteration (Metal2 shorts and spacing), global routing without overflow. The die is 1,000 um square because the unit's 4,067 pins need a perimeter of about 3,900 um, and a first floorplan of 620 um stopped at pin placement.
 ==================== ============================================================
 
 ``make pnr`` over the whole table has not been run, so the release does not
@@ -273,7 +295,7 @@ jsn_count_merge      Routed, bind written, no trace recorded
 jsn_timebase         Bind written, no routed layout under ``PNR_RESULTS`` when this was written
 jsn_report_fifo      Being laid out, behind a clock gate (see above)
 jsn_report_rx        Being laid out, behind a clock gate
-jsn_port_guard       Being laid out, no bind yet
+jsn_port_guard       Routed on the RTL before the synchronized engine reset, no bind yet
 Every other unit     Not laid out (section 6)
 ==================== ====================================================
 
