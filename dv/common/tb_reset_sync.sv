@@ -1,5 +1,5 @@
 // ==========================================================================
-// tb_reset_sync.sv : asynchronous assert, two-edge release, test bypass
+// tb_reset_sync.sv : both synchronizer modes and the test bypass
 // ==========================================================================
 
 module tb_reset_sync;
@@ -9,22 +9,54 @@ module tb_reset_sync;
   localparam int Watchdog = 100000;
 
   logic clk;
+  // One reset drives both modes, so it is flopped both ways here only
+  /* verilator lint_off SYNCASYNCNET */
   logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
   logic test_en_i;
   logic rst_n_o;
   int   errors;
 
+  logic rst_n_sync_o;
+
   jsn_reset_sync u_dut (
       .clk      (clk),
+      .init_n   (1'b1),
       .rst_n    (rst_n),
       .test_en_i(test_en_i),
       .rst_n_o  (rst_n_o)
+  );
+
+  // Both edges synchronized, checked by its own assertion and below
+  jsn_reset_sync #(
+      .SyncAssert(1'b1)
+  ) u_dut_sync (
+      .clk      (clk),
+      .init_n   (1'b1),
+      .rst_n    (rst_n),
+      .test_en_i(1'b0),
+      .rst_n_o  (rst_n_sync_o)
   );
 
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
   end
+
+  // Both-edge mode: the output is the input of two edges before
+  logic [1:0] sampled;
+
+  initial begin
+    repeat (3) @(posedge clk);
+    forever begin
+      @(posedge clk);
+      #0.1;
+      check($sformatf("both-edge output %b, input two edges before %b", rst_n_sync_o, sampled[1]),
+            rst_n_sync_o == sampled[1]);
+    end
+  end
+
+  always @(posedge clk) sampled <= {sampled[0], rst_n};
 
   task automatic check(input string what, input bit condition);
     if (!condition) begin
