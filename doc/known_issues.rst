@@ -163,9 +163,11 @@ Retransmit latency                Met in every case measured with the port free:
                                   10 Gb/s on both ports: worst 75, mean 62.8 cycles over 18
                                   retransmissions. An 8 KB retransmission that waits for the
                                   other port's long retransmission is not measured (section 4).
-CI time of half an hour           Missed: one ``.ci/run`` from a clean clone on 8 cores took
-                                  2,249 s (37.5 min) with two lanes side by side, without
-                                  coverage (README). The test lane alone took 1,532 s.
+CI time of half an hour           Partly measured: one ``.ci/run`` from a clean clone on 8
+                                  cores took 1,176 s (19.6 min) with two lanes side by side,
+                                  without coverage, which is not in CI (README). The test lane
+                                  alone took 813 s. A machine with 2 cores has not been
+                                  measured.
 ================================= ===============================================================
 
 4 Weaknesses

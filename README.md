@@ -165,22 +165,23 @@ detailed routing in two attempts, and most other units are not laid out, so `mak
 passed.
 
 One `.ci/run` from a clean clone with an empty HOME on the machine's 8
-cores, with a layout on 3 cores beside it, took the times in the table below
-on commit 7f26502. `make ci` runs two lanes side by side (test, and lint,
-elab, formal and mutants), so the total is the wall time of the whole run.
-Its test target failed on `dram_rd_gap_free_90_reorder` and
-`retx_report_during_walk`, which are listed as known failures since. Every
-other test passed, the 29 mutant rows that run were all killed, and the 12
-formal tasks passed.
+cores took the times in the table below on commit 10c7851. `make ci` runs
+two lanes side by side (test, and lint, elab, formal and mutants), so the
+total is the wall time of the whole run. Lint, elab, formal and mutants
+passed, and the 29 mutant rows that run were all killed. The test target
+reported 422 passed and failed on one test outside the known-failure list:
+`tb_reset_sync` did not build, because its testbench did not connect the
+synchronizer's new `init_n` input. The testbench was mended afterwards and
+`make test-common` passes; the whole run was not repeated.
 
 | CI target | Wall time |
 |---|---|
-| `make lint` | 72 s |
-| `make elab` | 169 s |
-| `make formal` | 797 s |
-| `make mutants` | 1,191 s |
-| `make test` | 1,532 s |
-| Whole run | 2,249 s (37.5 min) |
+| `make lint` | 36 s |
+| `make elab` | 112 s |
+| `make formal` | 393 s |
+| `make mutants` | 635 s |
+| `make test` | 813 s |
+| Whole run | 1,176 s (19.6 min) |
 
 ## Documents
 
