@@ -1147,10 +1147,11 @@ Test                         Seed Covers
 ``retx_report_during_walk``  75   q and the 190 packets above it lost, every retransmission of q
                                   lost too, so the run is closed while the ACK point stays at q. A
                                   report with ACK point q + 1 makes the base walk over the run and
-                                  a stale report marking q and the run follows 0 to 7 cycles later,
-                                  with an echo older than the run's retransmissions. Nothing is sent
-                                  again, and in some round the stale report is at the scheduler's
-                                  input before the ACK update with the walked base
+                                  a stale report marking q and the run follows 0 to 7 cycles later
+                                  on the other port, with an echo older than the run's
+                                  retransmissions. Nothing is sent again, and in some round the
+                                  stale report is at the scheduler's input before the ACK update
+                                  with the walked base
 ``retx_commit_each_cycle``   76   As ``retx_path_change_offsets``, with the commit written 0 to 64
                                   cycles after the report is queued. The distance from the report's
                                   handshake to the commit's must cover every cycle up to the check,

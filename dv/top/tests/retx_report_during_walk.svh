@@ -12,6 +12,11 @@
 // stale report's echo is older than every retransmission of the run, and
 // each of its bits lies below the ACK point or the base, so nothing is sent
 // again.
+//
+// The two reports leave on their own ports without the 16-cycle spacing of
+// the report thread, which holds over both ports together. Behind it the
+// stale report would reach the scheduler only after the walk, which over
+// this run ends within 16 cycles of the walk report.
 task automatic test_retx_report_during_walk();
   int              streams[$] = '{0};
   int              run;
@@ -107,9 +112,11 @@ task automatic test_retx_report_during_walk();
     stale.echo = old_echo;
     for (int i = 0; i <= run; i++) stale.map[i] = 1'b1;
     shown = cycle;
+    report_spacing = 0;
     void'(queue_report(0, walk, 0, cycle));
     index = queue_report(1, stale, 1, cycle + 64'(offset));
     wait_report_end(index, ended);
+    report_spacing = 16;
     if (ended == 0) tb_fail($sformatf("round %0d: stale report not sent", offset));
     repeat (600) @(posedge clk);
 
