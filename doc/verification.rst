@@ -1153,10 +1153,13 @@ Test                         Seed Covers
                                   stale report is at the scheduler's input before the ACK update
                                   with the walked base
 ``retx_commit_each_cycle``   76   As ``retx_path_change_offsets``, with the commit written 0 to 64
-                                  cycles after the report is queued. The distance from the report's
-                                  handshake to the commit's must cover every cycle up to the check,
-                                  and the outcome (left on path 0 or waited) changes once as the
-                                  commit moves later
+                                  cycles after the report is queued, in two sweeps. In the first the
+                                  report moves the ACK point, and the distance from the report's
+                                  handshake to the commit's must cover every cycle up to the ACK
+                                  update. In the second an earlier report without loss bits has
+                                  moved the ACK point, and the distance must cover every cycle up
+                                  to the check. In each sweep the outcome (left on path 0 or
+                                  waited) changes once as the commit moves later
 ``retx_reset_mid_retx``      77   Five packets under a new session, the third lost, and an engine
                                   reset 0 to 80 cycles after the report, so that it falls before the
                                   check, with the check at the buffer manager, before the departure
