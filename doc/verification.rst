@@ -604,7 +604,8 @@ Test                     Seed Covers
                               mode changes once, no frame that started before the commit uses the
                               new mode and no frame read after the commit uses the old one.
 ``depart_reset``         18   Engine reset while a frame is on the wire of each port and reads are
-                              in flight. The frames completed before it are checked, each open
+                              in flight. The frames completed before it are checked, also one
+                              that ends in the two cycles after ``rst_n`` falls, each open
                               frame ends with the guard's beat and each port's first beat after
                               reset is the abort beat, the responses drained are not stray, an
                               APB read, an ingest beat and a report beat on each report port are
@@ -1020,7 +1021,9 @@ Test                 Seed Covers
                           drops lost to a full event queue with ``DROPS`` still exact
 ``counters_reset``   62   Counters at zero after an engine reset in mid-traffic, apart from the
                           abort beat of each port, and counting again from zero. The port guard
-                          counters keep the counts of the reset
+                          counters keep the counts of the reset. A frame that ends in the two
+                          cycles between the fall of ``rst_n`` and the engine reset is checked
+                          against the model before the model is reset
 ``idle_gates``       63   Every gate and more than half the RAMs active under traffic, then no
                           gate edge and no RAM access over 20,000 idle cycles with streams
                           enabled, every gate open with ``CLOCK_ENABLE`` at all ones and closed

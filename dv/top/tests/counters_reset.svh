@@ -61,6 +61,12 @@ task automatic test_counters_reset();
   rst_n = 1'b0;
   wait fork;
   repeat (6) @(posedge clk);
+
+  // The engine runs for two cycles after rst_n falls, and a frame can end
+  // whole in them. It is checked against the model before the reset.
+  drain_monitors();
+  check_new_frames(0);
+  check_new_frames(1);
   foreach (stream_frames[s]) begin
     stream_frames[s] = 0;
     parity_frames[s] = 0;

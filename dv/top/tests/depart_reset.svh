@@ -63,6 +63,12 @@ task automatic test_depart_reset();
   rst_n            = 1'b0;
   wait fork;
   repeat (6) @(posedge clk);
+
+  // The engine runs for two cycles after rst_n falls, and a frame can end
+  // whole in them. It is checked against the model before the reset.
+  drain_monitors();
+  check_new_frames(0);
+  check_new_frames(1);
   foreach (stream_frames[s]) stream_frames[s] = 0;
   release_reset();
 
