@@ -160,6 +160,12 @@ model. A frame open at an engine reset is neither compared with the model nor
 written to the pcap file, even when a beat taken unchanged in the reset
 completes it without ``tuser``.
 
+A test that keeps ``rst_n`` low until its sending thread has ended lets
+``rst_n`` fall only while the ingest source is idle or inside a transfer,
+and starts no transfer after the fall. A first beat offered before the
+engine reset would wait with ``tready`` low until the release, which waits
+for the thread.
+
 Every run starts from a random state. The testbench is built with
 ``--x-assign unique --x-initial unique`` and run with
 ``+verilator+rand+reset+2``, so every flop, memory and variable without an

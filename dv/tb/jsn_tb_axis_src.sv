@@ -37,6 +37,10 @@ module jsn_tb_axis_src
   logic            [63:0] tod_register;
   bit                     aborted;
 
+  // Set from the call of send until it returns, so a test can tell a
+  // transfer about to start from an idle source
+  bit                     sending;
+
   // A transfer in progress at an engine reset is cut. The port guard takes
   // the rest of it, and none of its beats reach the model.
   bit                     engine_reset;
@@ -52,6 +56,7 @@ module jsn_tb_axis_src
     tlast = 1'b0;
     tdest = '0;
     accepted_count = 0;
+    sending        = 1'b0;
     engine_reset   = 1'b0;
     in_transfer    = 1'b0;
     cut            = 1'b0;
@@ -77,6 +82,7 @@ module jsn_tb_axis_src
     #(DriveDelay);
     aborted = !rst_n || !engine_rst_n;
     if (aborted) return;
+    sending = 1'b1;
     for (int b = 0; b < beats; b++) begin
       logic [511:0] data;
       logic [ 63:0] keep;
@@ -118,6 +124,7 @@ module jsn_tb_axis_src
         tvalid  = 1'b0;
         tlast   = 1'b0;
         aborted = 1'b1;
+        sending = 1'b0;
         return;
       end
 
@@ -130,11 +137,13 @@ module jsn_tb_axis_src
       if (!rst_n) begin
         tvalid  = 1'b0;
         aborted = 1'b1;
+        sending = 1'b0;
         return;
       end
     end
-    tvalid = 1'b0;
-    tlast  = 1'b0;
+    tvalid  = 1'b0;
+    tlast   = 1'b0;
+    sending = 1'b0;
     if (cut_transfers != cuts) aborted = 1'b1;
   endtask
 

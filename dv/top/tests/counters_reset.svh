@@ -28,15 +28,18 @@ task automatic test_counters_reset();
     begin
       for (int t = 0; t < 16; t++) begin
         send(0, 1500 + 30 * t);
-        if (u_src.aborted) break;
+        if (u_src.aborted || !rst_n) break;
         send(1, 2048);
-        if (u_src.aborted) break;
+        if (u_src.aborted || !rst_n) break;
       end
     end
   join_none
 
   // Reset with frames on the wire of both ports, once some of each have
   // left. The frames up to then are checked first.
+  // The source is in a transfer or idle, and the sending thread stops at
+  // rst_n, so no first beat waits in the reset for a release that waits
+  // for the thread.
   for (int c = 0; c < 200_000; c++) begin
     @(posedge clk);
     #3;
@@ -45,7 +48,7 @@ task automatic test_counters_reset();
         ) >= 6 && frames_on(
             1
         ) >= 4 && g_sink[0].u_sink.open_frame != null && g_sink[1].u_sink.open_frame != null &&
-            !(u_src.tvalid && !u_src.in_transfer))
+            !(u_src.sending && !u_src.in_transfer))
       break;
   end
   if (g_sink[0].u_sink.open_frame == null || g_sink[1].u_sink.open_frame == null)

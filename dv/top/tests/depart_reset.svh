@@ -33,15 +33,18 @@ task automatic test_depart_reset();
     begin
       for (int t = 0; t < 4; t++) begin
         send(0, 20000);
-        if (u_src.aborted) break;
+        if (u_src.aborted || !rst_n) break;
         send(1, 20000);
-        if (u_src.aborted) break;
+        if (u_src.aborted || !rst_n) break;
       end
     end
   join_none
 
   // Reset once both ports are inside a frame and at least one frame of
   // each has left. The frames complete so far are checked first.
+  // The source is in a transfer or idle, and the sending thread stops at
+  // rst_n, so no first beat waits in the reset for a release that waits
+  // for the thread.
   for (int c = 0; c < 100_000; c++) begin
     @(posedge clk);
     #3;
@@ -50,7 +53,7 @@ task automatic test_depart_reset();
         ) >= 1 && frames_on(
             1
         ) >= 1 && g_sink[0].u_sink.open_frame != null && g_sink[1].u_sink.open_frame != null &&
-        !(u_src.tvalid && !u_src.in_transfer))
+        !(u_src.sending && !u_src.in_transfer))
       break;
   end
   if (g_sink[0].u_sink.open_frame == null || g_sink[1].u_sink.open_frame == null)

@@ -36,9 +36,9 @@ task automatic test_reset_engine_alone();
     begin
       for (int t = 0; t < 200; t++) begin
         send(0, 3000);
-        if (u_src.aborted) break;
+        if (u_src.aborted || !rst_n) break;
         send(1, 3000);
-        if (u_src.aborted) break;
+        if (u_src.aborted || !rst_n) break;
       end
     end
   join_none

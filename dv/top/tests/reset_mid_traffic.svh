@@ -28,8 +28,8 @@ task automatic test_reset_mid_traffic();
   fork
     begin
       send(0, 3000);
-      send(1, 500);
-      send(0, 6000);
+      if (rst_n) send(1, 500);
+      if (rst_n) send(0, 6000);
     end
   join_none
   while (u_mem.write_bursts < 12) @(posedge clk);
@@ -40,15 +40,17 @@ task automatic test_reset_mid_traffic();
   // transfer and drains the
   // write responses, which keeps the engine in reset after rst_n rises.
   // Then an APB read and an ingest beat in the first cycle.
-  // A first beat offered but not yet taken is avoided, because whether the
-  // guard takes it is not specified
+  // rst_n falls only while a transfer is in progress or the source is idle,
+  // and no transfer starts after it. A first beat offered before the engine
+  // reset would wait until the release, and the release waits for the
+  // sending thread.
   u_mem.w_ready_percent = 0;
   waits = 0;
   for (int c = 0; c < 20_000 && waits < 2; c++) begin
     @(posedge clk);
     #5;
     if (m_axi_wvalid && !m_axi_wready && m_egress_tvalid == 2'b11 && m_egress_tready == 2'b00 &&
-        !(u_src.tvalid && !u_src.in_transfer))
+        !(u_src.sending && !u_src.in_transfer))
       waits++;
     else waits = 0;
   end
