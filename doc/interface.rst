@@ -241,10 +241,8 @@ last packet ends at ``tlast`` and can be shorter. Packets therefore start on a
 beat. The segment size is sampled at the first beat of each packet.
 
 A beat is sampled at its handshake at the port, also when it then waits in
-the ingest buffer of section 2.3. A first beat taken at the port before the
-cycle in which ``pready`` completes a ``CTRL`` write takes the old enable,
-and one taken in that cycle or later takes the new value. A ``SEGMENT``
-write and the first beat of a packet follow the same rule.
+the ingest buffer of section 2.3. The first beats that a ``CTRL`` or
+``SEGMENT`` write applies to are given in section 10.
 
 A stream stopped after a repeated write error (section 4.3) is treated as
 disabled for every transfer whose first beat is taken at the port in the
