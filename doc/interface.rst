@@ -411,13 +411,24 @@ within ``floor(R/64) + 1`` ticks, which is the case for ``R`` of at least
 ``64 floor((7 n + 1) / TICK_DIV)`` ticks, with ``n`` the number of streams
 that hold retained packets. A released packet can no longer be sent again.
 
-The slots that a report's ACK point passes were released 8 to 18 cycles
-after the report's last beat in the top-level tests ``retx_basic`` and
-``dr_ack_reorder_two_paths`` (run with ``+ACK_TRACE``), with no other report
-waiting. Each report ahead of it in the report FIFO (section 7.3) and a walk
-of the window base over closed packets add to this time, and no hard bound
-is given. A packet that a new packet reclaims before then counts in
-``EARLY_RECLAIM``.
+The slots that a report's ACK point passes are released by cycle
+``T + 34 + 16 m + 4 w + 12 x + 4 b``, where ``T`` is the cycle of the
+report's last beat at the pins and the other terms count, from ``T`` to the
+release:
+
+* ``m``, the other accepted reports that the retransmit scheduler works on,
+* ``w``, the window words read by walks of the window base over closed
+  packets (section 7.6),
+* ``x``, the selections for a check (section 7.7), check answers, closes and
+  ``NEXT_SEQ`` writes that the retransmit scheduler works on, and the
+  departures of retransmissions,
+* ``b``, the ACK points of other streams and the other operations that the
+  buffer manager takes while an ACK point waits for it.
+
+The buffer manager gives ACK points no starvation guard, so ``b`` has no
+bound that holds for all traffic. A new packet whose first beat is taken at
+the ingest port at the release or later finds the slots free. One taken
+earlier can reclaim them and count in ``EARLY_RECLAIM``.
 
 5.3 Full ring
 -------------

@@ -349,6 +349,16 @@ check is not issued while every entry of the read table is valid or
 reserved. Its entry is reserved at issue and kept or freed in stage 4. A
 parity grant takes an entry in the same way and always frees it.
 
+An ACK point is issued in the first cycle in which its stream is free, no
+register request reserves it and no request of a higher class is issued.
+Each operation issued while it waits costs it at most four cycles, the
+issue cycle and three while the operation holds the stream, or the issue
+cycle and the empty cycle after a mode commit or timeout close. An ACK
+point is therefore issued within three cycles of its arrival, while an
+earlier operation may still hold its stream, plus four for each operation
+issued ahead of it. Its slots are released in its write stage, four cycles
+after the issue.
+
 4.3 Holding registers
 ---------------------
 
@@ -1090,7 +1100,13 @@ The points in the list below are open.
 * The ``ops`` run checks stale grants after a rewind but not the commit
   rules, which the ``directed`` and ``random`` runs cover.
 * Grants, ACK points and commits have no starvation guard. A steady flow of
-  commits on one stream could delay its grants.
+  commits on one stream could delay its grants. An ACK point can wait for
+  as long as reads of its stream's ``SEND_SLOT``, ``TAIL_SLOT`` or
+  ``NEXT_SEQ`` follow one another, each status read holding the stream for
+  four cycles of about ten, while commits of other streams' 64-byte packets,
+  allocated in the held cycles, and due scans take every cycle between
+  them. This case follows from the priority rules of section 4.2 and has not
+  been simulated.
 * The timing of section 10 is out of date, and ``make synth`` and
   ``make pnr`` have not been run on this unit since the issue register was
   added.

@@ -447,6 +447,47 @@ operation on it runs or while its ACK RAM write is in the same cycle, so a
 base in the middle of a walk is never sent and no read meets a write of its
 row. Changes of one stream while its update waits are merged.
 
+5.7 Release time of an ACK point
+--------------------------------
+
+The slots that a report's ACK point passes are released in the write stage
+of the buffer manager's ACK operation, four cycles after its issue. An alloc
+issued from that cycle reads the new ``tail``. The time from the report's
+last beat at the pins (cycle ``T``) is the sum of the steps in the table
+below, which gives the bound of section 5.2 of the interface specification.
+The counts ``m``, ``w``, ``x`` and ``b`` are taken from ``T`` to the release.
+
+=================================== ============== ===============================================================
+Step                                Cycles         Depends on
+=================================== ============== ===============================================================
+Port register and parser decision   3              Nothing. The report pulse is at ``T + 3``
+Report FIFO                         1 or 2         A tie with port 0 holds a report of port 1 for one cycle
+Load of the report's stream         3              None when the stream is already in a register
+Load started before the report      2              A load for a selection or probe that the report then displaces
+Reports handled first               16 each        ``m`` other reports: the one running at ``T``, those ahead of it
+                                                   in the FIFO and later ones of its stream that hold the ACK
+                                                   output back. A report takes at most 15 cycles and a swap one
+Walks                               4 each         ``w`` window words that a walk of ``B`` reads, the report's own
+                                                   walk and those of the reports and closes counted here
+Other operations first              12 each        ``x`` selections, check answers, closes, ``NEXT_SEQ`` writes
+                                                   and retransmission departures. Each costs a load, its step and
+                                                   a second load of the report's stream. A departure holds the
+                                                   report while its stamp waits, and a selection of the stream
+                                                   after the report holds its ACK output back
+Own report                          15             At most five map words
+ACK RAM write and output load       1              A change in the last cycle of the operation holds the load
+Output register                     1              None
+Stream of the ACK point busy        3              An earlier operation of the stream in the buffer manager
+Operations of the buffer manager    4 each         ``b`` ACK points of other streams and other operations issued
+                                                   while an ACK point waits (buffer manager datasheet, section 4.2)
+Issue to the table write            4              None
+=================================== ============== ===============================================================
+
+The sum is ``34 + 16 m + 4 w + 12 x + 4 b`` cycles. Every term but ``b`` is
+bounded by the traffic of the stream and the reports. The round robin of
+the output register serves each other marked stream at most once before the
+report's stream, and each such ACK point counts in ``b``.
+
 6 Requests that meet
 ====================
 
