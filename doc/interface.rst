@@ -747,9 +747,10 @@ reports wait, the retransmit scheduler takes at least one every 16 cycles
 (4 million reports per second at 64 MHz), and it can take them faster, but
 never two less than 3 cycles apart. It is slower when a report's window base
 walks over closed packets, which adds up to four cycles per window word
-passed, and when check answers, closes of unrecoverable packets and
-``NEXT_SEQ`` writes take its cycles, because they go first. A burst of up to
-16 reports beyond its rate is held in the FIFO.
+passed, and when check answers, closes of unrecoverable packets,
+``NEXT_SEQ`` writes and the selection that a retransmission's departure
+lets in take its cycles, because they go first. A burst of up to 16 reports
+beyond its rate is held in the FIFO.
 
 7.4 Software receive queue
 --------------------------
