@@ -704,6 +704,46 @@ first of these checks bounds it by the report and the departure only.
 for 66,000 packets. The first 256 unrecoverable events after the outage must
 start at the old ACK point and skip nothing.
 
+In every test, each report that moves its stream's ACK point is checked
+against the release bound of section 5.2 of the interface specification.
+The time runs from the report's last beat at the pins to four cycles after
+the buffer manager takes the ACK point. The terms ``m``, ``w``, ``x`` and
+``b`` are counted at the handshakes and steps of the retransmit scheduler
+and the buffer manager inside the block, not taken from the model, because
+the order of these operations is the block's choice. The check therefore
+tests the bound and not the counts. An operation that runs at the report's
+last beat counts in ``m``. A report pulse that does not follow a last beat
+at the pins by exactly three cycles, or a release later than its bound,
+fails the test at its end, and every test with a release prints how many it
+checked and the longest. With ``+ACK_TRACE`` the testbench also prints each
+report's last beat, pulse and take, every cycle in which an ACK point waits
+for the buffer manager with the operation issued instead, every ACK point
+taken and every release with its bound.
+
+The releases of eight tests are given in the table below. Each test was run
+from the build of ``make test-top`` as ``build/top/obj/Vtb_top
++TEST=<name> +SEED=<seed> +PCAP_DIR=<dir> +ACK_TRACE +verilator+rand+reset+2
++verilator+seed+<seed>``, with the plusargs of its line in the test list. No
+report in these runs found another report ahead of it in the report FIFO.
+``retx_report_during_walk`` and ``retx_commit_each_cycle`` fail their own
+checks and are known failures, so their figures cover the releases up to
+that point. The least margin is the smallest difference between a release's
+bound and its time.
+
+================================ ======== ============== =========== ============
+Test                             Releases Shortest       Longest     Least margin
+                                          (cycles)       (cycles)    (cycles)
+================================ ======== ============== =========== ============
+``retx_basic``                   42       13             20          16
+``dr_ack_reorder_two_paths``     31       12             15          19
+``retx_report_during_walk``      104      12             23          18
+``retx_commit_each_cycle``       202      13             22          16
+``retx_event_queue_full``        11       13             16          18
+``retx_report_meets_answer``     82       13             18          20
+``retx_inflight_one_path``       166      12             20          16
+``dr_unrecoverable_then_losses`` 69       12             19          19
+================================ ======== ============== =========== ============
+
 4.4 Measurements
 ----------------
 

@@ -2700,20 +2700,178 @@ module tb_top;
   // Retransmission trace
   // ========================================================================
 
-  // +ACK_TRACE prints the last beat of every report at the pins and every
-  // ACK point taken by the buffer manager, which releases its slots
+  // +ACK_TRACE prints the last beat of every report at the pins, its pulse,
+  // its take by the scheduler, every cycle in which an ACK point waits for
+  // the buffer manager with the operation issued instead, and every ACK
+  // point taken, which releases its slots four cycles later
   initial begin
     if ($test$plusargs("ACK_TRACE")) begin
       forever begin
         @(posedge clk);
-        for (int port = 0; port < 2; port++)
+        for (int port = 0; port < 2; port++) begin
           if (s_report_tvalid[port] && s_report_tready[port] && s_report_tlast[port])
             $display("TRACE ack %0d report end port %0d", cycle, port);
+          if (u_dut.report_valid[port])
+            $display("TRACE ack %0d report accepted port %0d stream %0d point %0d", cycle, port,
+                     u_dut.report[port].stream, u_dut.report[port].ack_point);
+        end
+        if (u_dut.report_fifo_valid && u_dut.report_fifo_ready)
+          $display("TRACE ack %0d report taken stream %0d point %0d", cycle,
+                   u_dut.report_fifo.stream, u_dut.report_fifo.ack_point);
+        if (u_dut.ack_valid)
+          $display("TRACE ack %0d offered stream %0d point %0d issue %0d op %0d stream %0d",
+                   cycle, u_dut.ack.stream, u_dut.ack.ack_point, u_dut.u_bufmgr.issue_valid,
+                   u_dut.u_bufmgr.issue_op, u_dut.u_bufmgr.issue_stream);
         if (u_dut.ack_valid && u_dut.ack_ready)
           $display("TRACE ack %0d taken stream %0d point %0d", cycle, u_dut.ack.stream,
                    u_dut.ack.ack_point);
       end
     end
+  end
+
+  // ========================================================================
+  // ACK release bound
+  // ========================================================================
+
+  // The slots of every report that moves its stream's ACK point must be
+  // released within 34 + 16 m + 4 w + 12 x + 4 b cycles of its last beat at
+  // the pins, for m reports, w walk words, x other scheduler operations and
+  // b buffer manager operations while an ACK point waits. The terms are
+  // counted at the handshakes of the scheduler and the buffer manager,
+  // because their order is the design's choice, so the check tests the
+  // bound and not the counts.
+  typedef struct {
+    longint unsigned reports;
+    longint unsigned walks;
+    longint unsigned others;
+    longint unsigned waits;
+  } ack_terms_t;
+
+  typedef struct {
+    longint unsigned last_beat;
+    int unsigned     stream;
+    int unsigned     point;
+    ack_terms_t      start;
+  } ack_report_t;
+
+  ack_terms_t      ack_terms;
+  ack_terms_t      ack_terms_history[4];
+  longint unsigned ack_last_beat    [2] [$];
+  ack_report_t     ack_fifo         [$];
+  ack_report_t     ack_open         [$];
+  ack_report_t     ack_taken;
+  bit              ack_taken_valid;
+  int unsigned     ack_checked;
+  longint unsigned ack_worst;
+  bit              ack_trace;
+
+  initial begin
+    ack_terms       = '{default: 0};
+    ack_taken_valid = 1'b0;
+    ack_checked     = 0;
+    ack_worst       = 0;
+    ack_trace       = $test$plusargs("ACK_TRACE");
+    forever begin
+      @(posedge clk);
+
+      // An operation that runs at the last beat counts as a report
+      ack_terms_history[cycle[1:0]] = ack_terms;
+      if (u_dut.u_retx.u_window.state_q != 0) ack_terms_history[cycle[1:0]].reports--;
+      if (!u_dut.rst_sync_n) begin
+        ack_last_beat[0].delete();
+        ack_last_beat[1].delete();
+        ack_fifo.delete();
+        ack_open.delete();
+        ack_taken_valid = 1'b0;
+        continue;
+      end
+
+      // Terms of this cycle
+      if (u_dut.report_fifo_valid && u_dut.report_fifo_ready) ack_terms.reports++;
+      if (u_dut.u_retx.u_window.state_q == 4) ack_terms.walks++;
+      if (u_dut.u_retx.u_window.select_take) ack_terms.others++;
+      if (u_dut.u_retx.u_window.answer_take) ack_terms.others++;
+      if (u_dut.u_retx.u_window.close_take) ack_terms.others++;
+      if (u_dut.u_retx.u_window.seqset_take) ack_terms.others++;
+      for (int port = 0; port < 2; port++) if (u_dut.u_retx.stamp_valid[port]) ack_terms.others++;
+      if (u_dut.ack_valid && u_dut.u_bufmgr.issue_valid) ack_terms.waits++;
+
+      // A report pulse follows its last beat at the pins by three cycles
+      for (int port = 0; port < 2; port++) begin
+        if (s_report_tvalid[port] && s_report_tready[port] && s_report_tlast[port])
+          ack_last_beat[port].push_back(cycle);
+        if (u_dut.report_valid[port]) begin
+          ack_report_t entry;
+          while (ack_last_beat[port].size() > 0 && ack_last_beat[port][0] + 3 < cycle)
+            void'(ack_last_beat[port].pop_front());
+          if (ack_last_beat[port].size() == 0 || ack_last_beat[port][0] + 3 != cycle) begin
+            tb_defer($sformatf(
+                     "report pulse of port %0d at cycle %0d is not three cycles after a last beat",
+                     port, cycle));
+            continue;
+          end
+          entry.last_beat = ack_last_beat[port].pop_front();
+          entry.stream    = int'(u_dut.report[port].stream);
+          entry.point     = u_dut.report[port].ack_point;
+          entry.start     = ack_terms_history[2'(cycle-3)];
+          ack_fifo.push_back(entry);
+        end
+      end
+
+      // The ACK point moves in the step after the take
+      if (ack_taken_valid && u_dut.u_retx.u_window.upd_ack) ack_open.push_back(ack_taken);
+      ack_taken_valid = 1'b0;
+      if (u_dut.report_fifo_valid && u_dut.report_fifo_ready) begin
+        while (ack_fifo.size() > 0 &&
+               ((ack_fifo[0].stream != int'(u_dut.report_fifo.stream)) ||
+                (ack_fifo[0].point != u_dut.report_fifo.ack_point)))
+          void'(ack_fifo.pop_front());
+        if (ack_fifo.size() > 0) begin
+          ack_taken       = ack_fifo.pop_front();
+          ack_taken_valid = 1'b1;
+        end
+      end
+
+      // NEXT_SEQ sets the ACK point anew
+      if (u_dut.u_retx.u_window.seqset_valid_i) begin
+        for (int index = ack_open.size() - 1; index >= 0; index--)
+          if (ack_open[index].stream == int'(u_dut.u_retx.u_window.seqset_stream_i))
+            ack_open.delete(index);
+      end
+
+      // Release in the write stage, four cycles after the issue
+      if (u_dut.ack_valid && u_dut.ack_ready) begin
+        for (int index = ack_open.size() - 1; index >= 0; index--) begin
+          ack_report_t entry;
+          longint unsigned release_time;
+          longint unsigned bound;
+          entry = ack_open[index];
+          if (entry.stream != int'(u_dut.ack.stream)) continue;
+          if (u_dut.ack.ack_point - entry.point >= 32'h8000_0000) continue;
+          release_time = cycle + 4 - entry.last_beat;
+          bound = 34 + 16 * (ack_terms.reports - entry.start.reports - 1) +
+              4 * (ack_terms.walks - entry.start.walks) +
+              12 * (ack_terms.others - entry.start.others) +
+              4 * (ack_terms.waits - entry.start.waits - 1);
+          ack_checked++;
+          if (release_time > ack_worst) ack_worst = release_time;
+          if (ack_trace)
+            $display("TRACE ack %0d release stream %0d point %0d after %0d bound %0d", cycle,
+                     entry.stream, entry.point, release_time, bound);
+          if (release_time > bound)
+            tb_defer($sformatf(
+                     "stream %0d ACK point %0d released %0d cycles after its report, bound %0d",
+                     entry.stream, entry.point, release_time, bound));
+          ack_open.delete(index);
+        end
+      end
+    end
+  end
+
+  final begin
+    if (ack_checked != 0)
+      $display("NOTE %s: %0d ACK releases checked against their bound, longest %0d cycles",
+               current_test, ack_checked, ack_worst);
   end
 
   // +RETX_TRACE prints the steps of every retransmission and probe at the
