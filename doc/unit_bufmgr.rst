@@ -356,8 +356,8 @@ issue cycle and three while the operation holds the stream, or the issue
 cycle and the empty cycle after a mode commit or timeout close. An ACK
 point is therefore issued within three cycles of its arrival, while an
 earlier operation may still hold its stream, plus four for each operation
-issued ahead of it. Its slots are released in its write stage, four cycles
-after the issue.
+issued ahead of it. The slots that it passes are released in its write
+stage, four cycles after the issue.
 
 4.3 Holding registers
 ---------------------
