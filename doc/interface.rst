@@ -241,10 +241,8 @@ last packet ends at ``tlast`` and can be shorter. Packets therefore start on a
 beat. The segment size is sampled at the first beat of each packet.
 
 A beat is sampled at its handshake at the port, also when it then waits in
-the ingest buffer of section 2.3. A first beat taken at the port before the
-cycle in which ``pready`` completes a ``CTRL`` write takes the old enable,
-and one taken in that cycle or later takes the new value. A ``SEGMENT``
-write and the first beat of a packet follow the same rule.
+the ingest buffer of section 2.3. The first beats that a ``CTRL`` or
+``SEGMENT`` write applies to are given in section 10.
 
 A stream stopped after a repeated write error (section 4.3) is treated as
 disabled for every transfer whose first beat is taken at the port in the
@@ -413,13 +411,24 @@ within ``floor(R/64) + 1`` ticks, which is the case for ``R`` of at least
 ``64 floor((7 n + 1) / TICK_DIV)`` ticks, with ``n`` the number of streams
 that hold retained packets. A released packet can no longer be sent again.
 
-The slots that a report's ACK point passes were released 8 to 18 cycles
-after the report's last beat in the top-level tests ``retx_basic`` and
-``dr_ack_reorder_two_paths`` (run with ``+ACK_TRACE``), with no other report
-waiting. Each report ahead of it in the report FIFO (section 7.3) and a walk
-of the window base over closed packets add to this time, and no hard bound
-is given. A packet that a new packet reclaims before then counts in
-``EARLY_RECLAIM``.
+The slots that a report's ACK point passes are released by cycle
+``T + 34 + 16 m + 4 w + 12 x + 4 b``, where ``T`` is the cycle of the
+report's last beat at the pins and the other terms count, from ``T`` to the
+release:
+
+* ``m``, the other accepted reports that the retransmit scheduler works on,
+* ``w``, the window words read by walks of the window base over closed
+  packets (section 7.6),
+* ``x``, the selections for a check (section 7.7), check answers, closes and
+  ``NEXT_SEQ`` writes that the retransmit scheduler works on, and the
+  departures of retransmissions,
+* ``b``, the ACK points of other streams and the other operations that the
+  buffer manager takes while an ACK point waits for it.
+
+The buffer manager gives ACK points no starvation guard, so ``b`` has no
+bound that holds for all traffic. A new packet whose first beat is taken at
+the ingest port at the release or later finds the slots free. One taken
+earlier can reclaim them and count in ``EARLY_RECLAIM``.
 
 5.3 Full ring
 -------------
@@ -738,9 +747,10 @@ reports wait, the retransmit scheduler takes at least one every 16 cycles
 (4 million reports per second at 64 MHz), and it can take them faster, but
 never two less than 3 cycles apart. It is slower when a report's window base
 walks over closed packets, which adds up to four cycles per window word
-passed, and when check answers, closes of unrecoverable packets and
-``NEXT_SEQ`` writes take its cycles, because they go first. A burst of up to
-16 reports beyond its rate is held in the FIFO.
+passed, and when check answers, closes of unrecoverable packets,
+``NEXT_SEQ`` writes and the selection that a retransmission's departure
+lets in take its cycles, because they go first. A burst of up to 16 reports
+beyond its rate is held in the FIFO.
 
 7.4 Software receive queue
 --------------------------
