@@ -691,18 +691,48 @@ module jsn_pacer
   // covered. A pick of this cycle and every head that this cycle's turn may
   // pick in the next one count as picked, so a check never takes bytes that
   // a pick decided in the same cycle counts on.
+  //
+  // The pick and the eligible bits arrive late, the first behind the port
+  // check of path_port_i and the second behind a compare of the same input
+  // tokens. All four remainders are therefore formed from registered claims
+  // and the two bits only select one, so the path from path_tokens_i to the
+  // output is one subtraction and a mux.
   logic         [ NumPaths-1:0]                  port_eligible;
+
+  // A claim above the tokens' range leaves nothing, so the subtraction is
+  // only LenW bits wide. Its upper half is formed for both borrows and picked
+  // by the borrow of the lower half.
+  localparam int unsigned LowW = LenW / 2;
+  localparam int unsigned HighW = LenW - LowW;
+
+  function automatic logic [LenW-1:0] tokens_left(input logic [LenW-1:0] tokens,
+                                                  input logic [ReserveW+1:0] claimed);
+    logic [ LowW:0] low;
+    logic [HighW:0] high;
+    logic [HighW:0] high_borrow;
+    low = {1'b0, tokens[LowW-1:0]} - {1'b0, claimed[LowW-1:0]};
+    high = {1'b0, tokens[LenW-1:LowW]} - {1'b0, claimed[LenW-1:LowW]};
+    high_borrow = {1'b0, tokens[LenW-1:LowW]} + ~{1'b0, claimed[LenW-1:LowW]};
+    if (low[LowW]) high = high_borrow;
+    return (claimed[ReserveW+1:LenW] == '0 && !high[HighW]) ? {high[HighW-1:0], low[LowW-1:0]} : '0;
+  endfunction
 
   always_comb begin
     for (int unsigned path_index = 0; path_index < NumPaths; path_index++) begin
       logic [ReserveW+1:0] claimed;
+      logic [ReserveW+1:0] claimed_pick;
+      logic [    LenW-1:0] left         [4];
+      logic                picked;
       claimed = (ReserveW + 2)'(reserved[path_index]);
-      if (pick_valid && pick_path == PathW'(path_index)) begin
-        claimed = claimed + (ReserveW + 2)'(pick_frame);
-      end
-      if (port_eligible[path_index]) claimed = claimed + (ReserveW + 2)'(head_frame[path_index]);
-      retx_path_tokens_o[path_index] = ((ReserveW + 2)'(path_tokens_i[path_index]) > claimed)
-          ? LenW'((ReserveW + 2)'(path_tokens_i[path_index]) - claimed) : '0;
+      claimed_pick = claimed + (ReserveW + 2)'(pick_frame);
+      left[0] = tokens_left(path_tokens_i[path_index], claimed);
+      left[1] =
+          tokens_left(path_tokens_i[path_index], claimed + (ReserveW + 2)'(head_frame[path_index]));
+      left[2] = tokens_left(path_tokens_i[path_index], claimed_pick);
+      left[3] = tokens_left(path_tokens_i[path_index],
+                            claimed_pick + (ReserveW + 2)'(head_frame[path_index]));
+      picked = pick_valid && (pick_path == PathW'(path_index));
+      retx_path_tokens_o[path_index] = left[{picked, port_eligible[path_index]}];
     end
   end
 
