@@ -85,11 +85,18 @@ repair_design
 
 puts $report [format "wns_buffered\t%.3f" [sta::time_sta_ui [sta::worst_slack_cmd max]]]
 puts $report [format "tns_buffered\t%.3f" [sta::time_sta_ui [sta::total_negative_slack_cmd max]]]
+
+# Every failing endpoint with its worst path's start, worst first
 set failing 0
+set endpoints [open $directory/endpoints.rpt w]
 foreach path_end [find_timing_paths -path_delay max -slack_max 0 \
-    -group_path_count 100000000 -endpoint_path_count 1] {
+    -group_path_count 100000000 -endpoint_path_count 1 -sort_by_slack] {
   incr failing
+  puts $endpoints [format "%.3f\t%s\t%s" [get_property $path_end slack] \
+    [get_full_name [get_property $path_end endpoint]] \
+    [get_full_name [get_property $path_end startpoint]]]
 }
+close $endpoints
 puts $report "failing_endpoints\t$failing"
 puts $report "\[end\]"
 close $report
