@@ -123,12 +123,12 @@ waiting.
 ====== ====================================================================================
 Stage  Work
 ====== ====================================================================================
-1      Path select of every register and state bit (registered into ``entry``), time since
-       the last change, loss compare
-2      Signed 33-bit difference ``sample - SRTT``, ``SRTT + (difference >>> g)``, both
-       candidate rates ``RATE_NOW - (RATE_NOW >> n)`` and ``RATE_NOW + STEP`` (saturated at
-       2^32 - 1), both candidates clamped to ``FLOOR`` and ``CEILING`` (registered into
-       ``result``)
+1      Path select of every register and state bit (registered into ``entry``), loss
+       compare
+2      Time since the last change, signed 33-bit difference ``sample - SRTT``,
+       ``SRTT + (difference >>> g)``, both candidate rates ``RATE_NOW - (RATE_NOW >> n)``
+       and ``RATE_NOW + STEP`` (saturated at 2^32 - 1), both candidates clamped to
+       ``FLOOR`` and ``CEILING`` (registered into ``result``)
 3      Hold-off compare, RTT compare, choice of the candidate, write-back and count pulse
 ====== ====================================================================================
 

@@ -44,7 +44,7 @@ module jsn_pathrate_law
     time_low_t           rtt;
     logic [ShiftW-1:0]   gain;
     time_low_t           srtt_base;
-    time_low_t           since;
+    time_low_t           last_change;
     rate_t               rate;
     rate_t               step;
     logic [ShiftW-1:0]   shift;
@@ -144,7 +144,7 @@ module jsn_pathrate_law
   end
 
   // ========================================================================
-  // Stage 1: read the path, hold-off time, loss compare
+  // Stage 1: read the path, loss compare
   // ========================================================================
 
   // Every register of the path is read in the cycle the sample arrives, so a
@@ -156,16 +156,16 @@ module jsn_pathrate_law
   assign sample_take = rate_sample_valid_i && (int'(rate_sample_i.path) < int'(NumPaths));
   assign sample_path = PathIdxW'(rate_sample_i.path);
 
-  // Only the path selects, the hold-off time and the loss compare are done
-  // here. The sample arrives late in the cycle from the retransmit
-  // scheduler, so the rate and SRTT arithmetic waits for stage 2.
+  // Only the path selects and the loss compare are done here. The sample
+  // arrives late in the cycle from the retransmit scheduler, so the hold-off
+  // time and the rate and SRTT arithmetic wait for stage 2.
   always_comb begin
     entry_next              = '0;
     entry_next.path         = sample_path;
     entry_next.rtt          = rate_sample_i.rtt;
     entry_next.gain         = have_srtt[sample_path] ? gain_g[sample_path] : '0;
     entry_next.srtt_base    = have_srtt[sample_path] ? srtt[sample_path] : '0;
-    entry_next.since        = rate_sample_i.take_time - last_change[sample_path];
+    entry_next.last_change  = last_change[sample_path];
     entry_next.rate         = rate_now[sample_path];
     entry_next.step         = step[sample_path];
     entry_next.shift        = shift_n[sample_path];
@@ -190,7 +190,7 @@ module jsn_pathrate_law
   end
 
   // ========================================================================
-  // Stage 2: difference, SRTT, both rates and clamp
+  // Stage 2: hold-off time, SRTT, both rates and clamp
   // ========================================================================
 
   // The ceiling wins over a floor above it.
@@ -220,7 +220,7 @@ module jsn_pathrate_law
     result_next.srtt         = srtt_sum[TimeLowW-1:0];
     result_next.rate_down    = clamp(rate_down, entry.floor_rate, entry.ceiling);
     result_next.rate_up      = clamp(rate_up, entry.floor_rate, entry.ceiling);
-    result_next.since        = entry.since;
+    result_next.since        = entry.take_time - entry.last_change;
     result_next.loss_high    = entry.loss_high;
     result_next.rtt_limit    = entry.rtt_limit;
     result_next.law_on       = entry.law_on;
