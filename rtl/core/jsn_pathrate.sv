@@ -619,16 +619,26 @@ module jsn_pathrate
   endfunction
 
   // Held bytes, a claim of this cycle and debits not yet written leave the
-  // tokens of their path
+  // tokens of their path. The claim arrives late from the retransmit
+  // scheduler, so the held bytes and debits, which are registers, are taken
+  // from the level first. A remainder beyond LenW+1 bits saturates the
+  // tokens whatever the claim, and within them the claim needs only a
+  // subtraction of LenW+2 bits.
+  function automatic logic [LenW-1:0] claimed_bytes(input logic [LenW:0] remainder,
+                                                    input logic [LenW-1:0] claim);
+    logic signed [LenW+1:0] value;
+    value = $signed({1'b0, remainder}) - $signed({2'b0, claim});
+    if (value < 0) return '0;
+    if (value > (LenW + 2)'({LenW{1'b1}})) return '1;
+    return value[LenW-1:0];
+  endfunction
+
   always_comb begin
     logic        [ HeldW-1:0] held;
     logic signed [WholeW-1:0] path_whole;
     logic signed [WholeW-1:0] retx_whole;
     for (int unsigned path = 0; path < NumPaths; path++) begin
       held = '0;
-      if (retx_claim_valid_i && claim_path == PathIdxW'(path)) begin
-        held = held + HeldW'(retx_claim_i.bytes);
-      end
       for (int unsigned port_index = 0; port_index < NumPorts; port_index++) begin
         if (hold_valid[port_index] && (hold_path[port_index] == PathIdxW'(path))) begin
           held = held + HeldW'(hold_bytes[port_index]);
@@ -642,6 +652,10 @@ module jsn_pathrate
       path_port_o[path]   = port[path];
       path_tokens_o[path] = whole_bytes(path_whole);
       retx_tokens_o[path] = whole_bytes(retx_whole);
+      if (retx_claim_valid_i && claim_path == PathIdxW'(path)
+          && path_whole[WholeW-1:LenW+1] == '0) begin
+        path_tokens_o[path] = claimed_bytes(path_whole[LenW:0], retx_claim_i.bytes);
+      end
     end
   end
 
