@@ -1161,13 +1161,15 @@ No. Issue
 8   The ageing of ideal times over 2^38-cycle boundaries is not tested, because a test would
     need hours of simulated time.
 9   The 64-stream case over 10,000 packets runs only in ``make test-pacer-long``.
-10  ``make synth-unit UNIT=jsn_pacer UNIT_SIZE=small`` gives 113,889 cells, 9,398 flops, no
-    macros and a worst slack of -4.18 ns before and after buffering, with 1,104 failing
-    endpoints. The worst paths run from ``path_tokens_i`` through the bucket cover of the
-    heads to ``retx_path_tokens_o``, an input-to-output path that the port delays of 4.0 ns
-    each leave 7.6 ns for. The other failing endpoints are not broken down in the report.
-    Before the pick timing check was registered, the worst path ran from ``time_i`` through
-    that check to the same output (-5.31 ns). The full size was not synthesized.
+10  ``make synth-unit UNIT=jsn_pacer UNIT_SIZE=small`` on commit 10f7f84 gives 117,351
+    cells, 9,398 flops, no macros and a worst slack of -2.108 ns before and -2.368 ns after
+    buffering, with 625 failing endpoints. Of these, 587 are reached from ``time_i``, 572
+    of them in the node flops and head registers of the ready lists (``u_ready``), and 26 from
+    ``desc_i`` in the fetch-ahead reservations and byte counts. The path from
+    ``path_tokens_i`` to ``retx_path_tokens_o`` misses by 0.191 ns (12 endpoints). It is an
+    input-to-output path that the port delays of 4.0 ns each leave 7.6 ns for, and in
+    ``jsn_top`` it lies between the bucket levels of ``jsn_pathrate`` and the budget compare
+    of ``jsn_retx`` without a register. The full size was not synthesized.
 11  The path state (levels, update times, rates and depths of 64 buckets at full size) and
     the per-stream counts are in flops, several thousand flip-flops in all. A path table in
     RAM with only the token counts in flops would be smaller. The parity state adds about
