@@ -633,9 +633,19 @@ module jsn_pathrate
     return value[LenW-1:0];
   endfunction
 
+  // The held bytes fit in HeldW bits, so only the low HeldW bits of the level
+  // meet a subtraction. The upper bits lose at most its borrow, and whether
+  // they are negative, zero or one is known from the level register.
+  localparam int unsigned UpperW = WholeW - HeldW;
+
   always_comb begin
     logic        [ HeldW-1:0] held;
-    logic signed [WholeW-1:0] path_whole;
+    logic signed [WholeW-1:0] level_whole;
+    logic signed [UpperW-1:0] upper;
+    logic        [   HeldW:0] remainder;
+    logic                     borrow;
+    logic                     upper_zero;
+    logic                     negative;
     logic signed [WholeW-1:0] retx_whole;
     for (int unsigned path = 0; path < NumPaths; path++) begin
       held = '0;
@@ -647,15 +657,24 @@ module jsn_pathrate
           held = held + HeldW'(debit_bytes[port_index]);
         end
       end
-      path_whole          = WholeW'(level[0][path] >>> FracW) - WholeW'(held);
+      level_whole = WholeW'(level[0][path] >>> FracW);
+      upper       = level_whole[WholeW-1:HeldW];
+      remainder   = {1'b0, level_whole[HeldW-1:0]} - {1'b0, held};
+      borrow      = remainder[HeldW];
+      upper_zero  = borrow ? (upper == UpperW'(1)) : (upper == '0);
+      negative    = (upper < 0) || (borrow && upper == '0);
+
+      if (negative) path_tokens_o[path] = '0;
+      else if (!upper_zero || remainder[HeldW-1:LenW] != '0) path_tokens_o[path] = '1;
+      else path_tokens_o[path] = remainder[LenW-1:0];
+      if (retx_claim_valid_i && claim_path == PathIdxW'(path)
+          && upper_zero && remainder[HeldW-1:LenW+1] == '0) begin
+        path_tokens_o[path] = claimed_bytes(remainder[LenW:0], retx_claim_i.bytes);
+      end
+
       retx_whole          = WholeW'(level[1][path] >>> FracW);
       path_port_o[path]   = port[path];
-      path_tokens_o[path] = whole_bytes(path_whole);
       retx_tokens_o[path] = whole_bytes(retx_whole);
-      if (retx_claim_valid_i && claim_path == PathIdxW'(path)
-          && path_whole[WholeW-1:LenW+1] == '0) begin
-        path_tokens_o[path] = claimed_bytes(path_whole[LenW:0], retx_claim_i.bytes);
-      end
     end
   end
 
