@@ -245,40 +245,121 @@ longer allow, so it is not in this release.
 3.3 Units on their own
 ----------------------
 
-``make synth-unit`` was run on the units in the table below, the framer in
-the reduced configuration (``UNIT_SIZE=small``) and the others at full size.
-The path rate controller was run on commit 4b6be02, before its law moved
-the rate and SRTT arithmetic from stage 1 to stage 2, and the report parser
-and the framer on the same RTL. Cells and flops are those of the netlist before
-buffering, and the slack is the worst setup slack at the slow corner.
+``make synth-unit`` was run on the units in the table below, the framer and
+the pacer in the reduced configuration (``UNIT_SIZE=small``) and the others
+at full size. Cells and flops are those of the netlist before buffering, and
+the slack is the worst setup slack at the slow corner. The target also
+writes every failing endpoint after buffering, with the start of its worst
+path, to ``endpoints.rpt`` beside ``unit.rpt``, and the groups of failing
+endpoints below are counted from it. Commit 7dcb1b6 holds the RTL before
+the changes described below, and the RTL of the statistics unit on 99a22e7
+and of the register file on 10f7f84 is still that of 7dcb1b6.
+
+================== ======= ======== ========== ====== ====== ========== ========== ========
+Unit               Commit  Cells    Area (um2) Flops  Macros WNS unbuf. WNS buf.   Failing
+================== ======= ======== ========== ====== ====== ========== ========== ========
+``jsn_pacer``      7dcb1b6 113,889  1,623,693  9,398  0      -4.180     -4.285     1,104
+``jsn_pacer``      10f7f84 117,351  1,626,390  9,398  0      -2.108     -2.368     625
+``jsn_pathrate``   7dcb1b6 197,577  2,592,846  17,809 0      -24.758    -22.880    748
+``jsn_pathrate``   10f7f84 189,023  2,527,970  17,809 0      -25.370    -16.485    634
+``jsn_pathrate``   da4c3a6 189,621  2,551,959  17,809 0      -23.960    -17.098    622
+``jsn_stats``      99a22e7 85,670   3,372,521  9,683  20     0.964      0.964      0
+``jsn_regs``       10f7f84 114,105  1,906,725  12,547 2      -98.215    6.007      0
+================== ======= ======== ========== ====== ====== ========== ========== ========
+
+The statistics unit and the register file meet timing after buffering. The
+worst path of the statistics unit runs from a counter RAM of the departure
+bank through the 64-bit addition into its last-word register
+(``last_word_q``), and that of the register file from the stream copy RAM to
+``prdata_o``. The unbuffered figure of the register file was not broken
+down.
+
+On 7dcb1b6 the pacer's worst paths (43 endpoints) ran from ``path_tokens_i``
+through the bucket cover of the heads, two additions and a compare to
+``retx_path_tokens_o``. A first change formed only the two remainders of
+the eligible choice in parallel, and the worst path moved to
+``path_port_i`` through the pick (-4.305 ns buffered, 706 endpoints, not
+committed). On 10f7f84 all four remainders are formed in parallel and the
+late pick and eligible bits only select one. That path then misses by
+0.191 ns (12 endpoints), as an input-to-output path that the port delays
+leave 7.6 ns for. The worst paths are now those from ``time_i``
+into the node flops and head registers of the ready lists (``u_ready``, 572
+endpoints, -2.368 ns), followed by ``desc_i`` into the fetch-ahead
+reservations and byte counts (26 endpoints, -1.838 ns).
+
+On 7dcb1b6 the path rate controller had three groups of failing endpoints,
+as in the table below. In the first and the third most of the slack is
+lost on one net, because ``repair_design`` left the path bits of
+``rate_sample_i`` (2,002 loads, a transition of 29 ns) and the bank select
+``stage3_retx`` (931 loads) on one driver each. The last column gives the
+logic from the first cell behind that net to the endpoint. With a buffer
+tree of about 1.5 ns on the net, an estimate that was not run, the hold-off
+path would end at about the period and the level select would meet timing.
+
+============================================== ========== ========= =======================================
+Start and end                                  Endpoints  Slack     Logic behind the high-fanout net
+============================================== ========== ========= =======================================
+``rate_sample_i`` to the law's ``entry``       238        -22.880   32-way select and 32-bit subtraction
+                                                                    of the hold-off time, 9.6 ns
+``retx_claim_i`` to ``path_tokens_o``          448        -9.624    None, decode of the claim path into
+                                                                    every held sum and 34-bit subtraction
+``stage3_retx`` to ``stage4_level``            58         -5.856    64-way select, 1.9 ns
+============================================== ========== ========= =======================================
+
+On 10f7f84 the hold-off time is formed in stage 2 of the law, and the claim
+is taken from a remainder of 15 bits. The ``rate_sample_i`` group keeps 238
+endpoints at -16.485 ns, now the loss compare, with 3.3 ns from the first
+cell behind the port net. ``stage3_retx`` is unchanged (-6.163 ns), and the
+tokens path now starts at the hold registers (``hold_bytes`` to
+``path_tokens_o``, 336 endpoints, -2.357 ns) through the held sum and the
+34-bit subtraction.
+
+On da4c3a6 the held bytes are taken from the low 18 bits of the level only.
+The failing endpoints of the tokens path fall to 308 from ``hold_bytes``
+(-1.255 ns) and 14 from ``retx_claim_i`` (-0.341 ns). The ``rate_sample_i``
+group (-17.098 ns, 3.9 ns from the first cell behind the port net) and the
+``stage3_retx`` group (-5.456 ns) are those of the nets above. After these
+two attempts the path rate controller still misses timing on its own, and
+no further change was made.
+
+The path from the bucket levels of ``jsn_pathrate`` through
+``path_tokens_o``, the remainders of the pacer and ``retx_path_tokens_o``
+to the budget compare of ``jsn_retx`` has no register in ``jsn_top``. A
+unit on its own gives each of its three parts the port delays of section 2,
+so no run above times it whole.
+
+The full-size pacer and framer and the reduced statistics unit and register
+file were not run, and ``make synth`` was not run on these commits.
+
+The earlier runs of the other units are listed in the table below.
 
 ================== ======== ========== ====== ======= ============ ========== ========
 Unit               Cells    Area (um2) Flops  Macros  WNS unbuf.   WNS buf.   Failing
 ================== ======== ========== ====== ======= ============ ========== ========
-``jsn_pathrate``   198,076  2,615,670  17,806 0       -25.252      -23.364    778
 ``jsn_report_rx``  29,248   1,318,365  4,973  8       3.832        3.832      0
 ``jsn_framer``     196,116  7,022,318  12,163 32      -75.238      -31.066    9,660
 ``jsn_ingest``     82,120   2,011,098  n/a    16      -6.670       2.040      0
 ``jsn_bufmgr``     n/a      4,470,077  8,093  32      -2.629       0.602      0
 ``jsn_retx`` (1)   169,925  n/a        13,793 29      -11.5        -1.6       780
 ``jsn_retx`` (2)   173,688  n/a        13,798 33      -102.581     -96.395    995
-``jsn_pacer``      113,889  n/a        9,398  0       -4.18        -4.18      1,104
 ``jsn_port_guard`` 8,529    n/a        n/a    0       n/a          5.384      0
 ================== ======== ========== ====== ======= ============ ========== ========
 
-The later rows were run on the registered inputs (ingest), the split buffer
-manager, the pacer in the reduced configuration after its changes of this
-release, and two versions of the retransmit scheduler: (1) with the load
-stage and the registered selection inputs (commit 3800629) and (2) with the
-window RAM in two banks and the sequence number built without an adder
-(merged RTL, ports buffered and fanout capped at 24). Figures marked n/a
-were not recorded. The worst path of (2) is a 1,096-load select net of the
-wait array's read multiplexer, which ``repair_design`` left unbuffered, so
-the best figure of the scheduler is that of (1), from the window RAM
-through the pending search to the check's sequence number. The buffer
-manager's worst path runs from the timeout walk's tick RAM through the due
-comparison to the walk's stream registers. The pacer's worst path is
-combinational from ``path_tokens_i`` to ``retx_path_tokens_o``.
+The report parser and the framer were run on commit 4b6be02, before
+``syn/unit_timing.tcl`` buffered the ports and capped the fanout. The
+report parser meets timing with 3.8 ns to spare, from its UDP checksum tree
+to the length FIFO of the software queue. The later rows were run on the
+registered inputs (ingest), the split buffer manager, and two versions of
+the retransmit scheduler: (1) with the load stage and the registered
+selection inputs (commit 3800629) and (2) with the window RAM in two banks
+and the sequence number built without an adder (merged RTL, ports buffered
+and fanout capped at 24). Figures marked n/a were not recorded. The worst
+path of (2) is a 1,096-load select net of the wait array's read
+multiplexer, which ``repair_design`` left unbuffered, so the best figure of
+the scheduler is that of (1), from the window RAM through the pending
+search to the check's sequence number. The buffer manager's worst path
+runs from the timeout walk's tick RAM through the due comparison to the
+walk's stream registers.
 
 The port guard was run with the engine reset synchronized for both edges.
 No timing exception applies to the path from its select register
@@ -290,24 +371,7 @@ the guard's registers, with a hold slack of 0.345 ns.
 
 Without placement every cell sits at one point, so ``repair_design`` builds
 buffer chains instead of trees and leaves some nets of high fanout alone.
-The buffered figures are therefore a rough guide. The runs of the path rate
-controller, the report parser and the framer were made before
-``syn/unit_timing.tcl`` buffered the ports and capped the fanout.
-
-The ten worst paths of ``jsn_pathrate`` start at the path bits of
-``rate_sample_i``, which drive 2,002 loads (18.7 pF) straight from the port
-because ``repair_design`` leaves input ports unbuffered. The port alone takes
-20.3 ns with a transition of 29 ns, and the 32-way select of the law's path
-registers and the rate arithmetic behind it take 10.3 ns more, into the law's
-stage-1 register (``entry``). The arithmetic was then moved to stage 2, which
-starts at a register, so stage 1 holds only the selects, the hold-off
-subtraction and the loss compare. This was not measured again. Of the
-198,076 cells, 108,531 are ``buf`` cells of the synthesized netlist, 17,806
-flops (``dfrbpq``), 12,856 ``mux2`` and 5,953 ``mux4`` (the 32-way and
-64-way selects and the load enables), 4,281 ``xor2`` and ``xnor2`` (adders
-and comparators) and the rest NAND, NOR and AND-OR gates. The report parser
-meets timing with 3.8 ns to spare, from its UDP checksum tree to the length
-FIFO of the software queue.
+The buffered figures are therefore a rough guide.
 
 The ten worst paths of the reduced framer start at the parity encoder's
 write target register (``u_parity/u_parity/s2_target``), which drives 1,541

@@ -381,7 +381,11 @@ register, so the select and the refill adder sit in different cycles.
 
 The points below are known and not resolved.
 
-* The sample arrives from the retransmit scheduler late in its cycle, so
-  stage 1 of the law holds only the 32-way selects, the hold-off subtraction
-  and the loss compare, and the arithmetic is done in stage 2. Timing after
-  this change has not been measured (``synthesis.rst`` section 3.3).
+* The unit misses timing on its own (``make synth-unit UNIT=jsn_pathrate``,
+  -17.1 ns after buffering on commit da4c3a6, ``synthesis.rst`` section
+  3.3). Most of that is lost on the path bits of ``rate_sample_i`` (2,002
+  loads) and on ``stage3_retx`` (931 loads), which the buffering before
+  placement leaves on one driver each. Stage 1 of the law holds only the
+  32-way selects and the loss compare. The path from the hold registers to
+  ``path_tokens_o`` misses by 1.3 ns and continues in ``jsn_top`` through
+  the pacer into the budget compare of ``jsn_retx`` without a register.
