@@ -123,12 +123,12 @@ waiting.
 ====== ====================================================================================
 Stage  Work
 ====== ====================================================================================
-1      Path select of every register and state bit (registered into ``entry``), time since
-       the last change, loss compare
-2      Signed 33-bit difference ``sample - SRTT``, ``SRTT + (difference >>> g)``, both
-       candidate rates ``RATE_NOW - (RATE_NOW >> n)`` and ``RATE_NOW + STEP`` (saturated at
-       2^32 - 1), both candidates clamped to ``FLOOR`` and ``CEILING`` (registered into
-       ``result``)
+1      Path select of every register and state bit (registered into ``entry``), loss
+       compare
+2      Time since the last change, signed 33-bit difference ``sample - SRTT``,
+       ``SRTT + (difference >>> g)``, both candidate rates ``RATE_NOW - (RATE_NOW >> n)``
+       and ``RATE_NOW + STEP`` (saturated at 2^32 - 1), both candidates clamped to
+       ``FLOOR`` and ``CEILING`` (registered into ``result``)
 3      Hold-off compare, RTT compare, choice of the candidate, write-back and count pulse
 ====== ====================================================================================
 
@@ -381,7 +381,11 @@ register, so the select and the refill adder sit in different cycles.
 
 The points below are known and not resolved.
 
-* The sample arrives from the retransmit scheduler late in its cycle, so
-  stage 1 of the law holds only the 32-way selects, the hold-off subtraction
-  and the loss compare, and the arithmetic is done in stage 2. Timing after
-  this change has not been measured (``synthesis.rst`` section 3.3).
+* The unit misses timing on its own (``make synth-unit UNIT=jsn_pathrate``,
+  -17.1 ns after buffering on commit da4c3a6, ``synthesis.rst`` section
+  3.3). Most of that is lost on the path bits of ``rate_sample_i`` (2,002
+  loads) and on ``stage3_retx`` (931 loads), which the buffering before
+  placement leaves on one driver each. Stage 1 of the law holds only the
+  32-way selects and the loss compare. The path from the hold registers to
+  ``path_tokens_o`` misses by 1.3 ns and continues in ``jsn_top`` through
+  the pacer into the budget compare of ``jsn_retx`` without a register.

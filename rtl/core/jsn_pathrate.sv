@@ -619,16 +619,36 @@ module jsn_pathrate
   endfunction
 
   // Held bytes, a claim of this cycle and debits not yet written leave the
-  // tokens of their path
+  // tokens of their path. The claim arrives late from the retransmit
+  // scheduler, so the held bytes and debits, which are registers, are taken
+  // from the level first. A remainder beyond LenW+1 bits saturates the
+  // tokens whatever the claim, and within them the claim needs only a
+  // subtraction of LenW+2 bits.
+  function automatic logic [LenW-1:0] claimed_bytes(input logic [LenW:0] remainder,
+                                                    input logic [LenW-1:0] claim);
+    logic signed [LenW+1:0] value;
+    value = $signed({1'b0, remainder}) - $signed({2'b0, claim});
+    if (value < 0) return '0;
+    if (value > (LenW + 2)'({LenW{1'b1}})) return '1;
+    return value[LenW-1:0];
+  endfunction
+
+  // The held bytes fit in HeldW bits, so only the low HeldW bits of the level
+  // meet a subtraction. The upper bits lose at most its borrow, and whether
+  // they are negative, zero or one is known from the level register.
+  localparam int unsigned UpperW = WholeW - HeldW;
+
   always_comb begin
     logic        [ HeldW-1:0] held;
-    logic signed [WholeW-1:0] path_whole;
+    logic signed [WholeW-1:0] level_whole;
+    logic signed [UpperW-1:0] upper;
+    logic        [   HeldW:0] remainder;
+    logic                     borrow;
+    logic                     upper_zero;
+    logic                     negative;
     logic signed [WholeW-1:0] retx_whole;
     for (int unsigned path = 0; path < NumPaths; path++) begin
       held = '0;
-      if (retx_claim_valid_i && claim_path == PathIdxW'(path)) begin
-        held = held + HeldW'(retx_claim_i.bytes);
-      end
       for (int unsigned port_index = 0; port_index < NumPorts; port_index++) begin
         if (hold_valid[port_index] && (hold_path[port_index] == PathIdxW'(path))) begin
           held = held + HeldW'(hold_bytes[port_index]);
@@ -637,10 +657,23 @@ module jsn_pathrate
           held = held + HeldW'(debit_bytes[port_index]);
         end
       end
-      path_whole          = WholeW'(level[0][path] >>> FracW) - WholeW'(held);
+      level_whole = WholeW'(level[0][path] >>> FracW);
+      upper       = level_whole[WholeW-1:HeldW];
+      remainder   = {1'b0, level_whole[HeldW-1:0]} - {1'b0, held};
+      borrow      = remainder[HeldW];
+      upper_zero  = borrow ? (upper == UpperW'(1)) : (upper == '0);
+      negative    = (upper < 0) || (borrow && upper == '0);
+
+      if (negative) path_tokens_o[path] = '0;
+      else if (!upper_zero || remainder[HeldW-1:LenW] != '0) path_tokens_o[path] = '1;
+      else path_tokens_o[path] = remainder[LenW-1:0];
+      if (retx_claim_valid_i && claim_path == PathIdxW'(path)
+          && upper_zero && remainder[HeldW-1:LenW+1] == '0) begin
+        path_tokens_o[path] = claimed_bytes(remainder[LenW:0], retx_claim_i.bytes);
+      end
+
       retx_whole          = WholeW'(level[1][path] >>> FracW);
       path_port_o[path]   = port[path];
-      path_tokens_o[path] = whole_bytes(path_whole);
       retx_tokens_o[path] = whole_bytes(retx_whole);
     end
   end
