@@ -21,8 +21,8 @@ Feature                                         State
                                                 of the test plan is confirmed hit. The target
                                                 is not in ``make ci`` by default
                                                 (``CI_COVERAGE=1`` adds it).
-``make pnr``                                    Only ``jsn_timebase`` and ``jsn_count_merge``
-                                                are routed, and both pass
+``make pnr``                                    Only ``jsn_timebase``, ``jsn_count_merge``
+                                                and ``jsn_port_guard`` are routed, and all pass
                                                 (``doc/layout.rst``). ``jsn_template_ram``
                                                 overflowed in global routing in both
                                                 floorplans tried. ``jsn_report_fifo`` has not
@@ -32,11 +32,9 @@ Feature                                         State
                                                 after its first iteration (about 20,000
                                                 violations, mostly Metal2 shorts and spacing,
                                                 with no global routing overflow).
-                                                ``jsn_port_guard`` passes on the RTL before
-                                                the engine reset was synchronized for both
-                                                edges (slow setup 3.465 ns, fast hold 0.191
-                                                ns) and has not been laid out since. The
-                                                other units are not laid out.
+                                                ``jsn_port_guard`` passes (slow setup 3.665
+                                                ns, fast hold 0.191 ns). The other units are
+                                                not laid out.
 Gate-level simulation                           ``make gls-reset`` passes on the netlist of
                                                 ``make synth-small`` (every control output
                                                 known for 200 cycles after reset, ``ID``

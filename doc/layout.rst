@@ -168,23 +168,22 @@ were read by ``syn/report.py --pnr``. It passes, with its worst setup path
 from the port ``port1_i`` to ``merged_o``.
 
 ``jsn_port_guard`` was laid out by ``make pnr UNITS=jsn_port_guard
-PNR_CORES=2`` on a copy of commit 92c996f, before the engine reset was
-synchronized for both edges, beside other builds, and its figures were read
-by ``syn/report.py --pnr``. It passes on that RTL, as in the table below.
-The guard of this release, with the synchronized reset and its select
-register, has not been laid out.
+PNR_CORES=2`` on a copy of commit 7dcb1b6, with the engine reset
+synchronized for both edges and the guard's select register, beside other
+builds, and its figures were read by ``syn/report.py --pnr``. It passes, as
+in the table below. The guard's RTL has not changed since that commit.
 
 ========================= ================
 Figure                    jsn_port_guard
 ========================= ================
 Size                      Full
-Cells                     16,218
+Cells                     16,473
 Macros                    0
-Area (um2)                258,434
+Area (um2)                259,842
 Utilization               28 %
-Slow setup WNS / TNS      3.465 / 0.000
-Slow hold WNS / TNS       0.467 / 0.000
-Fast setup WNS / TNS      6.170 / 0.000
+Slow setup WNS / TNS      3.665 / 0.000
+Slow hold WNS / TNS       0.466 / 0.000
+Fast setup WNS / TNS      6.035 / 0.000
 Fast hold WNS / TNS       0.191 / 0.000
 Router DRC violations     0
 Every net routed          Yes
@@ -295,7 +294,7 @@ jsn_count_merge      Routed, bind written, no trace recorded
 jsn_timebase         Bind written, no routed layout under ``PNR_RESULTS`` when this was written
 jsn_report_fifo      Being laid out, behind a clock gate (see above)
 jsn_report_rx        Being laid out, behind a clock gate
-jsn_port_guard       Routed on the RTL before the synchronized engine reset, no bind yet
+jsn_port_guard       Routed, no bind yet
 Every other unit     Not laid out (section 6)
 ==================== ====================================================
 

@@ -157,8 +157,8 @@ scheduler's best figure after two attempts is -1.6 ns.
 `make pnr` lays the design out unit by unit (`doc/layout.rst`). Of its 15
 units `jsn_timebase` (setup slack 7.170 ns, hold slack 0.193 ns over the
 slow and fast corners) and `jsn_count_merge` (6.461 ns and 0.257 ns) are
-routed and pass with no DRC violation. `jsn_port_guard` passes too (3.465 ns
-and 0.191 ns) on the RTL before its reset change of this release.
+routed and pass with no DRC violation. `jsn_port_guard` passes too (3.665 ns
+and 0.191 ns).
 `jsn_template_ram` overflowed in
 global routing in both floorplans tried, `jsn_report_fifo` has not finished
 detailed routing in two attempts, and most other units are not laid out, so `make pnr` has not
