@@ -57,7 +57,8 @@ module jsn_dram_rd
   localparam int unsigned RetxFrames = 4;
   localparam int unsigned FrameW = 3;
   localparam int unsigned RetxLead = 32;
-  localparam int unsigned RetxQueue = 40;
+  localparam int unsigned StartMargin = 24;
+  localparam int unsigned StreamMargin = 32;
   localparam int unsigned Ids = Cfg.num_read_ids;
   localparam int unsigned IdSlots = 1 << AxiIdW;
   localparam int unsigned IndexW = $clog2(MaxPayload / BeatBytes + 1);
@@ -166,23 +167,50 @@ module jsn_dram_rd
 
   // Read beats asked for and not yet returned, over every ID
   localparam int unsigned QueueW = $clog2(Ids * MaxBurstBeats + 1);
+  localparam int unsigned RunW = $clog2(Cfg.retx_area_beats + 1);
+  localparam int unsigned RoomW = QueueW + 2;
   logic [       QueueW-1:0] queue_q;
-  logic                     queue_short;
 
-  // One port at a time starts a retransmission on its lead, and the next
-  // waits until the first has issued its last burst
+  // Lead frame of each retransmit area
+  logic [Cfg.num_ports-1:0] lead_ready;
+  logic [Cfg.num_ports-1:0] lead_room;
   logic [Cfg.num_ports-1:0] lead_allowed;
   logic [Cfg.num_ports-1:0] lead_present;
   logic [Cfg.num_ports-1:0] lead_stream;
+  logic [Cfg.num_ports-1:0] lead_short;
+  logic [         RunW-1:0] lead_run     [Cfg.num_ports];
+  logic [       QueueW-1:0] lead_pending [Cfg.num_ports];
+  logic [Cfg.num_ports-1:0] lead_own;
+  logic [Cfg.num_ports-1:0] lead_busy_q;
+  logic [       QueueW-1:0] other_beats  [Cfg.num_ports];
+  logic [         RunW-1:0] start_run    [Cfg.num_ports];
 
+  // One lead frame at a time over both ports. A port starts a frame on its
+  // lead only while the beats outstanding for other frames leave it room,
+  // and the next lead frame waits until the last burst of the first has
+  // returned. Of two ports that are ready in one cycle the lower goes first.
   always_comb begin
     for (int port = 0; port < Cfg.num_ports; port++) begin
-      lead_allowed[port] = queue_short;
+      other_beats[port] = queue_q - lead_pending[port];
+      start_run[port]   = lead_run[port];
+      if (start_run[port] < RunW'(RetxLead)) start_run[port] = RunW'(RetxLead);
+      lead_room[port] = !lead_stream[port]
+          && (RoomW'(other_beats[port]) + RoomW'(StartMargin) <= RoomW'(start_run[port]));
       for (int other = 0; other < Cfg.num_ports; other++) begin
-        if (other < port && (lead_present[other] || lead_stream[other])) lead_allowed[port] = 1'b0;
-        if (other > port && lead_stream[other]) lead_allowed[port] = 1'b0;
+        if (other != port && lead_busy_q[other]) lead_room[port] = 1'b0;
       end
     end
+    for (int port = 0; port < Cfg.num_ports; port++) begin
+      lead_allowed[port] = lead_room[port];
+      for (int other = 0; other < port; other++) begin
+        if (lead_ready[other] && lead_room[other]) lead_allowed[port] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lead_busy_q <= '0;
+    else lead_busy_q <= lead_present | lead_stream;
   end
 
   for (genvar port = 0; port < Cfg.num_ports; port++) begin : g_port
@@ -230,8 +258,13 @@ module jsn_dram_rd
         .lead_allowed_i   (1'b0),
         // The data buffer has no lead
         /* verilator lint_off PINCONNECTEMPTY */
+        .lead_ready_o     (),
         .lead_present_o   (),
         .lead_stream_o    (),
+        .lead_short_o     (),
+        .lead_run_o       (),
+        .lead_pending_o   (),
+        .lead_own_o       (),
         /* verilator lint_on PINCONNECTEMPTY */
         .fd_valid_o       (data_fd_valid_o[port]),
         .fd_ready_i       (data_fd_ready_i[port]),
@@ -285,8 +318,13 @@ module jsn_dram_rd
         .read_done_o      (buffer_done[2*port+1]),
         .read_error_o     (buffer_read_error[2*port+1]),
         .lead_allowed_i   (lead_allowed[port]),
+        .lead_ready_o     (lead_ready[port]),
         .lead_present_o   (lead_present[port]),
         .lead_stream_o    (lead_stream[port]),
+        .lead_short_o     (lead_short[port]),
+        .lead_run_o       (lead_run[port]),
+        .lead_pending_o   (lead_pending[port]),
+        .lead_own_o       (lead_own[port]),
         .fd_valid_o       (retx_fd_valid_o[port]),
         .fd_ready_i       (retx_fd_ready_i[port]),
         .fd_o             (retx_fd_o[port]),
@@ -318,6 +356,7 @@ module jsn_dram_rd
 
   logic                pick_valid;
   logic [ BufferW-1:0] pick;
+  logic [ Buffers-1:0] burst_open;
   logic                retx_found;
   logic [   PortW-1:0] retx_port;
   logic                data_found;
@@ -326,6 +365,22 @@ module jsn_dram_rd
   // Loaded at most two service steps above zero, so the AR handshake finds
   // less than one beat left
   assign data_rate_ok = (backlog_q <= BacklogW'(DataSlack));
+
+  // While a lead frame is short of data, a burst of any other frame is
+  // loaded only if the beats then outstanding for other frames stay a margin
+  // below the frame's landed words, whatever order the memory returns them in
+  always_comb begin
+    for (int buffer = 0; buffer < Buffers; buffer++) begin
+      burst_open[buffer] = burst_valid[buffer];
+      for (int port = 0; port < Cfg.num_ports; port++) begin
+        if (lead_short[port] && !((buffer == 2 * port + 1) && lead_own[port])
+            && (RoomW'(other_beats[port]) + RoomW'(burst_beats[buffer]) + RoomW'(StreamMargin)
+                > RoomW'(lead_run[port]))) begin
+          burst_open[buffer] = 1'b0;
+        end
+      end
+    end
+  end
 
   // Retransmit bursts go round robin. Among new-data bursts the frame with
   // the earlier deadline starts first and is served first, in serial order,
@@ -347,12 +402,12 @@ module jsn_dram_rd
       data_candidate = int'(data_turn_q) + offset;
       if (retx_candidate >= Cfg.num_ports) retx_candidate -= Cfg.num_ports;
       if (data_candidate >= Cfg.num_ports) data_candidate -= Cfg.num_ports;
-      if (burst_valid[2*retx_candidate+1] && !retx_found) begin
+      if (burst_open[2*retx_candidate+1] && !retx_found) begin
         retx_found = 1'b1;
         retx_port  = PortW'(retx_candidate);
       end
       deadline_gap = burst_deadline[2*data_candidate] - best_deadline;
-      if (burst_valid[2*data_candidate] && data_rate_ok
+      if (burst_open[2*data_candidate] && data_rate_ok
           && (!data_found || deadline_gap[DeadlineW-1])) begin
         data_found    = 1'b1;
         data_port     = PortW'(data_candidate);
@@ -502,8 +557,6 @@ module jsn_dram_rd
     end
   end
 
-  assign queue_short = (queue_q <= QueueW'(RetxQueue));
-
   // ID table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -645,6 +698,27 @@ module jsn_dram_rd
   a_active_buffers :
   assert property (@(posedge clk) disable iff (!rst_n) buffer_busy != '0 |-> active_o)
   else $error("jsn_dram_rd: egress buffer busy while inactive");
+
+  for (genvar port = 0; port < Cfg.num_ports; port++) begin : g_lead_assert
+    a_lead_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ar_load && lead_short[port] && !((int'(pick) == 2 * port + 1) && lead_own[port])
+        |-> RoomW'(other_beats[port]) + RoomW'(burst_beats[pick]) + RoomW'(StreamMargin)
+        <= RoomW'(lead_run[port]))
+    else
+      $error("jsn_dram_rd: burst loaded while the lead frame of port %0d is short of data", port);
+
+    a_lead_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) lead_pending[port] <= queue_q)
+    else
+      $error(
+          "jsn_dram_rd: lead frame of port %0d has more beats outstanding than the channel", port
+      );
+  end
+
+  a_one_lead :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lead_present | lead_stream))
+  else $error("jsn_dram_rd: two lead frames at once");
 
   a_port_range :
   assert property (@(posedge clk) disable iff (!rst_n)

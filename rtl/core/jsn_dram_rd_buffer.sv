@@ -25,7 +25,8 @@ module jsn_dram_rd_buffer
     localparam int unsigned CountW       = $clog2(Depth + 1),
     localparam int unsigned IndexW       = $clog2(MaxPayload / BeatBytes + 1),
     localparam int unsigned BurstW       = $clog2(MaxBurstBeats + 1),
-    localparam int unsigned OutstandingW = $clog2(Cfg.num_read_ids + 1)
+    localparam int unsigned OutstandingW = $clog2(Cfg.num_read_ids + 1),
+    localparam int unsigned PendingW     = $clog2(Cfg.num_read_ids * MaxBurstBeats + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -64,16 +65,21 @@ module jsn_dram_rd_buffer
 
     // Read only by the start rule with a lead
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         lead_allowed_i,
+    input  logic                        lead_allowed_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic         lead_present_o,
-    output logic         lead_stream_o,
-    output logic         fd_valid_o,
-    input  logic         fd_ready_i,
-    output frame_desc_t  fd_o,
-    output logic         beat_valid_o,
-    input  logic         beat_ready_i,
-    output egress_beat_t beat_o,
+    output logic                        lead_ready_o,
+    output logic                        lead_present_o,
+    output logic                        lead_stream_o,
+    output logic                        lead_short_o,
+    output logic         [  CountW-1:0] lead_run_o,
+    output logic         [PendingW-1:0] lead_pending_o,
+    output logic                        lead_own_o,
+    output logic                        fd_valid_o,
+    input  logic                        fd_ready_i,
+    output frame_desc_t                 fd_o,
+    output logic                        beat_valid_o,
+    input  logic                        beat_ready_i,
+    output egress_beat_t                beat_o,
 
     output logic busy_o
 );
@@ -104,6 +110,7 @@ module jsn_dram_rd_buffer
   logic       [      IndexW-1:0] segment_q         [Frames];
   logic       [       AddrW-1:0] base_q            [Frames];
   logic       [OutstandingW-1:0] outstanding_q     [Frames];
+  logic       [    PendingW-1:0] pending_q         [Frames];
 
   logic       [      Frames-1:0] frame_valid_q;
   logic       [      Frames-1:0] first_issued_q;
@@ -354,9 +361,13 @@ module jsn_dram_rd_buffer
             || (fd_is_head && (IndexW'(word) < read_words));
       end
     end
-    assign fd_prefix = (payload_beats_q[fd_ptr_q] > IndexW'(Lead)) && (&window) && lead_allowed_i;
+    assign lead_ready_o = frame_valid_q[fd_ptr_q] && !fd_taken_q[fd_ptr_q] && desc_landed_q[fd_ptr_q]
+        && !aborted_q[fd_ptr_q] && !fd_complete && (payload_beats_q[fd_ptr_q] > IndexW'(Lead))
+        && (&window);
+    assign fd_prefix = lead_ready_o && lead_allowed_i;
   end else begin : g_no_lead
-    assign fd_prefix = 1'b0;
+    assign lead_ready_o = 1'b0;
+    assign fd_prefix    = 1'b0;
   end
 
   // An aborted frame is presented once its descriptor beat is back. The
@@ -368,7 +379,7 @@ module jsn_dram_rd_buffer
       && (aborted_q[fd_ptr_q] || (desc_landed_q[fd_ptr_q] && (fd_complete || fd_prefix))));
   assign fd_fire = fd_valid_o && fd_ready_i;
 
-  // A frame started on its lead streams until its last burst is issued
+  // A frame started on its lead streams until its last burst has returned
   logic            stream_q;
   logic [PtrW-1:0] stream_frame_q;
 
@@ -382,9 +393,72 @@ module jsn_dram_rd_buffer
     end else if (fd_fire && lead_present_o) begin
       stream_q       <= 1'b1;
       stream_frame_q <= fd_ptr_q;
-    end else if (issue_done_q[stream_frame_q]) begin
+    end else if (issue_done_q[stream_frame_q] && (outstanding_q[stream_frame_q] == '0)) begin
       stream_q <= 1'b0;
     end
+  end
+
+  // ========================================================================
+  // Lead frame
+  // ========================================================================
+
+  if (Lead > 0) begin : g_lead_run
+    logic [  PtrW-1:0] lead_frame;
+    logic              lead_active;
+    logic              lead_is_head;
+    logic [ AddrW-1:0] run_start;
+    logic [IndexW-1:0] run_left;
+    logic [ Depth-1:0] run_bits;
+    logic [CountW-1:0] run_count;
+    logic              run_hole;
+    logic [CountW-1:0] run_q;
+    logic              hole_q;
+    logic [  PtrW-1:0] run_frame_q;
+    logic              run_match;
+
+    assign lead_frame   = stream_q ? stream_frame_q : fd_ptr_q;
+    assign lead_active  = stream_q || lead_present_o;
+    assign lead_is_head = (lead_frame == read_head_q);
+
+    // Landed words in a row from the next word the reader takes
+    always_comb begin
+      run_start = lead_is_head ? read_ptr : base_q[lead_frame];
+      run_left  = payload_beats_q[lead_frame] - (lead_is_head ? read_words : '0);
+      for (int word = 0; word < Depth; word++) begin
+        run_bits[word] = landed_q[AddrW'(run_start+AddrW'(word))];
+      end
+      run_count = CountW'(Depth);
+      for (int word = Depth - 1; word >= 0; word--) begin
+        if (!run_bits[word]) run_count = CountW'(word);
+      end
+      run_hole = ((CountW + IndexW)'(run_count) < (CountW + IndexW)'(run_left));
+    end
+
+    // Registered for timing. A word taken in this cycle is taken off, so the
+    // registered run never exceeds the run of the next cycle.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        run_q       <= '0;
+        hole_q      <= 1'b0;
+        run_frame_q <= '0;
+      end else begin
+        run_q       <= run_count - CountW'(lead_is_head && read_word && (run_count != '0));
+        hole_q      <= run_hole;
+        run_frame_q <= lead_frame;
+      end
+    end
+
+    // A run of another frame counts as none
+    assign run_match      = (run_frame_q == lead_frame);
+    assign lead_short_o   = lead_active && !aborted_q[lead_frame] && (hole_q || !run_match);
+    assign lead_run_o     = run_match ? run_q : '0;
+    assign lead_pending_o = pending_q[lead_frame];
+    assign lead_own_o     = lead_active && !bypass && (issue_ptr_q == lead_frame);
+  end else begin : g_no_lead_run
+    assign lead_short_o   = 1'b0;
+    assign lead_run_o     = '0;
+    assign lead_pending_o = '0;
+    assign lead_own_o     = 1'b0;
   end
 
   always_comb begin
@@ -460,6 +534,7 @@ module jsn_dram_rd_buffer
       landed_q       <= '0;
       for (int frame = 0; frame < Frames; frame++) begin
         outstanding_q[frame] <= '0;
+        pending_q[frame]     <= '0;
       end
     end else begin
       // Release and allocation
@@ -525,6 +600,9 @@ module jsn_dram_rd_buffer
           2'b01:   outstanding_q[frame] <= outstanding_q[frame] - 1'b1;
           default: ;
         endcase
+        pending_q[frame] <= pending_q[frame]
+            + ((burst_take_i && (issue_ptr_q == PtrW'(frame))) ? PendingW'(burst_beats_o) : '0)
+            - PendingW'(beat_valid_i && (beat_frame == PtrW'(frame)));
       end
 
       // Descriptor output and read done
