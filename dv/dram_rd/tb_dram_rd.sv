@@ -266,6 +266,7 @@ module tb_dram_rd;
   int                         latency_max;
   bit                         reorder;
   bit                         interleave;
+  bit                         newest;
   int                         ar_ready_percent;
   int                         fd_ready_percent;
   int                         beat_ready_percent;
@@ -285,8 +286,6 @@ module tb_dram_rd;
   int                         r_gap_period;
   int                         r_gap_phase;
   int                         gaps_seen;
-  // Gaps are counted and reported, not failed, in a test of a known issue
-  bit                         gaps_known;
   longint                     wire_beats           [          Ports];
   int unsigned                last_started         [          Ports];
   frame_c                     data_started         [          Ports];
@@ -967,8 +966,15 @@ module tb_dram_rd;
         current = null;
         return;
       end
-      if (reorder) current = ready_list[$urandom%ready_list.size()];
-      else current = ready_list[0];
+      if (newest) begin
+        current = ready_list[0];
+        foreach (ready_list[index])
+        if (ready_list[index].ready_cycle >= current.ready_cycle) current = ready_list[index];
+      end else if (reorder) begin
+        current = ready_list[$urandom%ready_list.size()];
+      end else begin
+        current = ready_list[0];
+      end
       if (current != ready_list[0]) reordered_beats++;
     end
 
@@ -1104,11 +1110,8 @@ module tb_dram_rd;
       last  = (wire_kind[port] == 1) ? retx_beat[port].last : data_beat[port].last;
       if (cycle >= wire_need[port] && !valid) begin
         gaps_seen++;
-        if (!gaps_known) fail($sformatf(
-             "port %0d frame %0d: payload beat missing inside the frame",
-             port,
-             wire_frame[port].serial
-             ));
+        fail($sformatf("port %0d frame %0d: payload beat missing inside the frame", port,
+                       wire_frame[port].serial));
       end
       if (valid) wire_beats[port]++;
       if (valid && last) begin
@@ -1299,6 +1302,7 @@ module tb_dram_rd;
     latency_max        = Latency400ns;
     reorder            = 1'b0;
     interleave         = 1'b0;
+    newest             = 1'b0;
     ar_ready_percent   = 100;
     fd_ready_percent   = 100;
     beat_ready_percent = 100;
@@ -1307,7 +1311,6 @@ module tb_dram_rd;
     data_cap           = 2;
     retx_cap           = 1;
     wire_framer        = 1'b0;
-    gaps_known         = 1'b0;
     r_gap_period       = 0;
     r_gap_phase        = 0;
     for (int port = 0; port < Ports; port++) begin
@@ -1939,10 +1942,10 @@ module tb_dram_rd;
   // ------------------------------------------------------------------------
 
   task automatic test_gap_free_reorder();
-    frame_c retx[Ports];
+    frame_c retx       [Ports];
+    longint worst_start;
     begin_test("gap_free_90_reorder");
     gaps_seen    = 0;
-    gaps_known   = 1'b1;
     wire_framer  = 1'b1;
     reorder      = 1'b1;
     r_gap_period = 10;
@@ -1954,21 +1957,66 @@ module tb_dram_rd;
       void'(request(port, 1'b0, 0, MaxPayload));
       void'(request(port, 1'b0, 0, MaxPayload));
     end
+    worst_start = 0;
     for (int round = 0; round < 12; round++) begin
       wait_cycles(int'(random_range(50, 400)));
       for (int port = 0; port < Ports; port++) retx[port] = request(port, 1'b1, 0, MaxPayload);
-      for (int port = 0; port < Ports; port++) wait_frame(retx[port], "gap_free_90_reorder");
+      for (int port = 0; port < Ports; port++) begin
+        wait_frame(retx[port], "gap_free_90_reorder");
+        if (retx[port].fd_valid_cycle - retx[port].request_cycle > worst_start)
+          worst_start = retx[port].fd_valid_cycle - retx[port].request_cycle;
+      end
     end
     for (int port = 0; port < Ports; port++) refill[port] = 1'b0;
+    $display("  8192-byte retransmissions on both ports: start %0d cycles after the request, worst",
+             worst_start);
     $display("  payload beats missing inside a frame: %0d", gaps_seen);
-    // Two retransmissions started together can lose their refill bursts to
-    // each other's reads (datasheet, section 13). The failure has its own
-    // name so that the known-failure list can hold it.
-    if (gaps_seen > 0) begin
-      $display("FAIL dram_rd_gap_free_90_reorder: %0d payload beats missing inside frames",
-               gaps_seen);
-    end
     end_test("gap_free_90_reorder", 60000);
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Retransmissions on both ports, newest read data first
+  // ------------------------------------------------------------------------
+
+  // The memory always returns a beat of the burst that became ready last,
+  // beats of different IDs interleaved, so the oldest burst waits as long as
+  // newer ones keep coming
+  task automatic test_gap_free_newest();
+    frame_c retx       [Ports];
+    int     skew;
+    longint worst_start;
+    begin_test("gap_free_90_newest");
+    gaps_seen    = 0;
+    wire_framer  = 1'b1;
+    newest       = 1'b1;
+    interleave   = 1'b1;
+    r_gap_period = 10;
+    r_gap_phase  = int'(random_range(0, 9));
+    data_cap     = 4;
+    retx_cap     = 2;
+    for (int port = 0; port < Ports; port++) begin
+      refill[port] = 1'b1;
+      void'(request(port, 1'b0, 0, MaxPayload));
+      void'(request(port, 1'b0, 0, MaxPayload));
+    end
+    worst_start = 0;
+    for (int round = 0; round < 16; round++) begin
+      wait_cycles(int'(random_range(50, 400)));
+      skew = int'(random_range(0, 120));
+      retx[round%Ports] = request(round % Ports, 1'b1, 0, MaxPayload);
+      wait_cycles(skew);
+      retx[(round+1)%Ports] = request((round + 1) % Ports, 1'b1, 0, MaxPayload);
+      for (int port = 0; port < Ports; port++) begin
+        wait_frame(retx[port], "gap_free_90_newest");
+        if (retx[port].fd_valid_cycle - retx[port].request_cycle > worst_start)
+          worst_start = retx[port].fd_valid_cycle - retx[port].request_cycle;
+      end
+    end
+    for (int port = 0; port < Ports; port++) refill[port] = 1'b0;
+    $display("  8192-byte retransmissions on both ports: start %0d cycles after the request, worst",
+             worst_start);
+    $display("  payload beats missing inside a frame: %0d", gaps_seen);
+    end_test("gap_free_90_newest", 60000);
   endtask
 
   // ------------------------------------------------------------------------
@@ -2229,6 +2277,7 @@ module tb_dram_rd;
     if (selected("probes")) test_probes();
     if (selected("gap_free_90")) test_gap_free();
     if (selected("gap_free_90_reorder")) test_gap_free_reorder();
+    if (selected("gap_free_90_newest")) test_gap_free_newest();
     if (selected("port_order")) test_port_order();
     if (selected("short_fetch_ahead")) test_short_fetch_ahead();
     if (selected("parity_mixed")) test_parity_mixed();
