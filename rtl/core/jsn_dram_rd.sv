@@ -173,11 +173,15 @@ module jsn_dram_rd
 
   // Lead frame of each retransmit area
   logic [Cfg.num_ports-1:0] lead_ready;
-  logic [Cfg.num_ports-1:0] lead_room;
   logic [Cfg.num_ports-1:0] lead_allowed;
   logic [Cfg.num_ports-1:0] lead_present;
   logic [Cfg.num_ports-1:0] lead_stream;
+  logic [Cfg.num_ports-1:0] lead_hole;
+  logic [Cfg.num_ports-1:0] lead_free;
+  logic [Cfg.num_ports-1:0] lead_claim;
   logic [Cfg.num_ports-1:0] lead_short;
+  logic [         RunW-1:0] lead_limit   [Cfg.num_ports];
+  logic [         RunW-1:0] lead_margin  [Cfg.num_ports];
   logic [         RunW-1:0] lead_run     [Cfg.num_ports];
   logic [       QueueW-1:0] lead_pending [Cfg.num_ports];
   logic [Cfg.num_ports-1:0] lead_own;
@@ -185,25 +189,42 @@ module jsn_dram_rd
   logic [       QueueW-1:0] other_beats  [Cfg.num_ports];
   logic [         RunW-1:0] start_run    [Cfg.num_ports];
 
-  // One lead frame at a time over both ports. A port starts a frame on its
-  // lead only while the beats outstanding for other frames leave it room,
-  // and the next lead frame waits until the last burst of the first has
-  // returned. Of two ports that are ready in one cycle the lower goes first.
+  // One lead frame at a time over both ports, and of two ports ready in one
+  // cycle the lower goes first. A ready frame claims the lead and starts
+  // once the beats outstanding for other frames leave it room. Until then
+  // other frames load only bursts that keep that room, so the start is not
+  // put off by new reads. The next lead frame waits until the last burst of
+  // the first has returned.
   always_comb begin
     for (int port = 0; port < Cfg.num_ports; port++) begin
       other_beats[port] = queue_q - lead_pending[port];
       start_run[port]   = lead_run[port];
       if (start_run[port] < RunW'(RetxLead)) start_run[port] = RunW'(RetxLead);
-      lead_room[port] = !lead_stream[port]
-          && (RoomW'(other_beats[port]) + RoomW'(StartMargin) <= RoomW'(start_run[port]));
+      lead_free[port] = !lead_stream[port];
       for (int other = 0; other < Cfg.num_ports; other++) begin
-        if (other != port && lead_busy_q[other]) lead_room[port] = 1'b0;
+        if (other != port && lead_busy_q[other]) lead_free[port] = 1'b0;
       end
     end
     for (int port = 0; port < Cfg.num_ports; port++) begin
-      lead_allowed[port] = lead_room[port];
+      lead_claim[port] = lead_ready[port] && lead_free[port];
       for (int other = 0; other < port; other++) begin
-        if (lead_ready[other] && lead_room[other]) lead_allowed[port] = 1'b0;
+        if (lead_ready[other] && lead_free[other]) lead_claim[port] = 1'b0;
+      end
+      lead_allowed[port] = lead_claim[port]
+          && (RoomW'(other_beats[port]) + RoomW'(StartMargin) <= RoomW'(start_run[port]));
+    end
+  end
+
+  // Room kept for a started frame, or for a claim waiting to start
+  always_comb begin
+    for (int port = 0; port < Cfg.num_ports; port++) begin
+      lead_short[port]  = lead_hole[port] && (lead_present[port] || lead_stream[port]);
+      lead_limit[port]  = lead_run[port];
+      lead_margin[port] = RunW'(StreamMargin);
+      if (!lead_short[port] && lead_hole[port] && lead_claim[port]) begin
+        lead_short[port]  = 1'b1;
+        lead_limit[port]  = start_run[port];
+        lead_margin[port] = RunW'(StartMargin);
       end
     end
   end
@@ -261,7 +282,7 @@ module jsn_dram_rd
         .lead_ready_o     (),
         .lead_present_o   (),
         .lead_stream_o    (),
-        .lead_short_o     (),
+        .lead_hole_o      (),
         .lead_run_o       (),
         .lead_pending_o   (),
         .lead_own_o       (),
@@ -321,7 +342,7 @@ module jsn_dram_rd
         .lead_ready_o     (lead_ready[port]),
         .lead_present_o   (lead_present[port]),
         .lead_stream_o    (lead_stream[port]),
-        .lead_short_o     (lead_short[port]),
+        .lead_hole_o      (lead_hole[port]),
         .lead_run_o       (lead_run[port]),
         .lead_pending_o   (lead_pending[port]),
         .lead_own_o       (lead_own[port]),
@@ -374,8 +395,8 @@ module jsn_dram_rd
       burst_open[buffer] = burst_valid[buffer];
       for (int port = 0; port < Cfg.num_ports; port++) begin
         if (lead_short[port] && !((buffer == 2 * port + 1) && lead_own[port])
-            && (RoomW'(other_beats[port]) + RoomW'(burst_beats[buffer]) + RoomW'(StreamMargin)
-                > RoomW'(lead_run[port]))) begin
+            && (RoomW'(other_beats[port]) + RoomW'(burst_beats[buffer]) + RoomW'(lead_margin[port])
+                > RoomW'(lead_limit[port]))) begin
           burst_open[buffer] = 1'b0;
         end
       end
@@ -703,8 +724,8 @@ module jsn_dram_rd
     a_lead_room :
     assert property (@(posedge clk) disable iff (!rst_n)
         ar_load && lead_short[port] && !((int'(pick) == 2 * port + 1) && lead_own[port])
-        |-> RoomW'(other_beats[port]) + RoomW'(burst_beats[pick]) + RoomW'(StreamMargin)
-        <= RoomW'(lead_run[port]))
+        |-> RoomW'(other_beats[port]) + RoomW'(burst_beats[pick]) + RoomW'(lead_margin[port])
+        <= RoomW'(lead_limit[port]))
     else
       $error("jsn_dram_rd: burst loaded while the lead frame of port %0d is short of data", port);
 

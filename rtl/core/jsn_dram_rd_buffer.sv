@@ -70,7 +70,7 @@ module jsn_dram_rd_buffer
     output logic                        lead_ready_o,
     output logic                        lead_present_o,
     output logic                        lead_stream_o,
-    output logic                        lead_short_o,
+    output logic                        lead_hole_o,
     output logic         [  CountW-1:0] lead_run_o,
     output logic         [PendingW-1:0] lead_pending_o,
     output logic                        lead_own_o,
@@ -404,7 +404,6 @@ module jsn_dram_rd_buffer
 
   if (Lead > 0) begin : g_lead_run
     logic [  PtrW-1:0] lead_frame;
-    logic              lead_active;
     logic              lead_is_head;
     logic [ AddrW-1:0] run_start;
     logic [IndexW-1:0] run_left;
@@ -417,7 +416,6 @@ module jsn_dram_rd_buffer
     logic              run_match;
 
     assign lead_frame   = stream_q ? stream_frame_q : fd_ptr_q;
-    assign lead_active  = stream_q || lead_present_o;
     assign lead_is_head = (lead_frame == read_head_q);
 
     // Landed words in a row from the next word the reader takes
@@ -450,12 +448,12 @@ module jsn_dram_rd_buffer
 
     // A run of another frame counts as none
     assign run_match      = (run_frame_q == lead_frame);
-    assign lead_short_o   = lead_active && !aborted_q[lead_frame] && (hole_q || !run_match);
+    assign lead_hole_o    = !aborted_q[lead_frame] && (hole_q || !run_match);
     assign lead_run_o     = run_match ? run_q : '0;
     assign lead_pending_o = pending_q[lead_frame];
-    assign lead_own_o     = lead_active && !bypass && (issue_ptr_q == lead_frame);
+    assign lead_own_o     = !bypass && (issue_ptr_q == lead_frame);
   end else begin : g_no_lead_run
-    assign lead_short_o   = 1'b0;
+    assign lead_hole_o    = 1'b0;
     assign lead_run_o     = '0;
     assign lead_pending_o = '0;
     assign lead_own_o     = 1'b0;
