@@ -67,6 +67,19 @@ module jsn_tb_axi_mem
   // at the given phase, in place of the random RVALID above
   int unsigned     r_gap_period = 0;
   int unsigned     r_gap_phase = 0;
+  // With this set, the low cycle is drawn anew in each period
+  bit              r_gap_phase_random = 1'b0;
+  // ReadNewest returns the newest due burst first. ReadHoldOldest does
+  // too, and holds the oldest outstanding burst back as long as every
+  // burst can still reach the R handshake of its first beat within
+  // read_bound cycles of its AR request (ARVALID first seen), where the
+  // channel allows it. A burst that waits for nothing has read_latency + 1
+  // cycles by that count. With read_bound set, every burst is due by then.
+  read_order_e     read_order = ReadOldest;
+  int unsigned     read_bound = 0;
+  // ARREADY low on the first ar_hold_cycles of every ar_hold_period
+  int unsigned     ar_hold_period = 0;
+  int unsigned     ar_hold_cycles = 0;
   longint unsigned write_error_addr         [$];
   longint unsigned write_error_burst        [$];
   // An address here fails the first write burst that covers it only
@@ -126,6 +139,8 @@ module jsn_tb_axi_mem
     int unsigned     sent;
     longint unsigned due;
     longint unsigned issued;
+    longint unsigned requested;
+    longint unsigned deadline;
     longint unsigned ordinal;
     bit              error;
     int              error_beat;
@@ -151,6 +166,9 @@ module jsn_tb_axi_mem
   response_t               b_queue              [ $];
   read_t                   r_queue              [ $];
   int                      r_current;
+  int unsigned             r_gap_phase_now;
+  bit                      ar_waiting;
+  longint unsigned         ar_requested;
   bit                      in_reset;
   bit                      outstanding_id       [16];
 
@@ -177,6 +195,10 @@ module jsn_tb_axi_mem
   int unsigned             stray_r_sent;
   int unsigned             reordered;
   int unsigned             max_reads;
+  // first beat of each burst against read_bound
+  int unsigned             read_first_worst;
+  int unsigned             read_late;
+  int unsigned             read_held_cycles;
   longint unsigned         last_activity;
   int unsigned             write_over_read;
   longint unsigned         write_over_read_addr;
@@ -201,6 +223,12 @@ module jsn_tb_axi_mem
     r_injected = 1'b0;
     foreach (outstanding_id[i]) outstanding_id[i] = 1'b0;
     r_current            = -1;
+    r_gap_phase_now      = 0;
+    ar_waiting           = 1'b0;
+    ar_requested         = 0;
+    read_first_worst     = 0;
+    read_late            = 0;
+    read_held_cycles     = 0;
     in_reset             = 1'b0;
     write_bursts         = 0;
     read_bursts          = 0;
@@ -348,8 +376,25 @@ module jsn_tb_axi_mem
   endfunction
 
   function automatic bit read_beat_allowed();
-    if (r_gap_period != 0) return cycle % 64'(r_gap_period) != 64'(r_gap_phase);
+    if (r_gap_period != 0) return !gap_cycle(cycle);
     return chance(r_valid_percent);
+  endfunction
+
+  function automatic bit gap_cycle(longint unsigned at);
+    return at % 64'(r_gap_period) == 64'(r_gap_phase_random ? r_gap_phase_now : r_gap_phase);
+  endfunction
+
+  // A random pattern cannot be planned, so the first beat of a burst goes
+  // out at its deadline whatever the pattern draws
+  function automatic bit read_beat_forced();
+    if (read_bound == 0 || read_order != ReadHoldOldest || r_current < 0) return 1'b0;
+    if (r_gap_period != 0 && !r_gap_phase_random) return 1'b0;
+    return r_queue[r_current].sent == 0 && !r_queue[r_current].stray &&
+        cycle >= r_queue[r_current].deadline;
+  endfunction
+
+  function automatic bit ar_held();
+    return ar_hold_period != 0 && cycle % 64'(ar_hold_period) < 64'(ar_hold_cycles);
   endfunction
 
   // ========================================================================
@@ -363,6 +408,7 @@ module jsn_tb_axi_mem
     b_queue.delete();
     r_queue.delete();
     r_current        = -1;
+    ar_waiting       = 1'b0;
     engine_reset     = 1'b0;
     guard_aw_pending = 1'b0;
     guard_ar_pending = 1'b0;
@@ -503,9 +549,98 @@ module jsn_tb_axi_mem
       for (int j = 0; j < i; j++) if (r_queue[j].id == r_queue[i].id) older_same_id = 1'b1;
       if (!older_same_id) candidates.push_back(i);
     end
+    if (read_order != ReadOldest) return pick_adverse(candidates);
     if (candidates.size() == 0) return -1;
     if (!reorder) return candidates[0];
     return candidates[$urandom%candidates.size()];
+  endfunction
+
+  // ========================================================================
+  // Adverse read order
+  // ========================================================================
+
+  // First cycle from at with a beat allowed, for the fixed pattern only
+  function automatic longint unsigned beat_start(longint unsigned at);
+    if (r_gap_period != 0 && !r_gap_phase_random && gap_cycle(at)) return at + 1;
+    return at;
+  endfunction
+
+  // Cycle after the last beat of a burst that starts at start. Random
+  // patterns are taken at their worst.
+  function automatic longint unsigned burst_end(longint unsigned start, int unsigned beats);
+    longint unsigned at;
+    int unsigned     left;
+    int unsigned     cycles;
+    if (r_gap_period != 0 && r_gap_phase_random) begin
+      cycles = beats + (beats + 8) / 9 + 1;
+      return start + 64'(cycles);
+    end
+    if (r_gap_period == 0) begin
+      cycles = r_valid_percent >= 100 ? beats :
+          (beats * 100 + r_valid_percent - 1) / r_valid_percent + 2;
+      return start + 64'(cycles);
+    end
+    at   = start;
+    left = beats;
+    while (left != 0) begin
+      if (!gap_cycle(at)) left--;
+      at++;
+    end
+    return at;
+  endfunction
+
+  // Whether every outstanding burst still meets its deadline when the
+  // burst first goes from start (none when negative) and the others
+  // follow by deadline
+  function automatic bit plan_fits(int first, longint unsigned start);
+    int              order[$];
+    longint unsigned at;
+    longint unsigned begin_at;
+    foreach (r_queue[i]) begin
+      int position;
+      if (r_queue[i].stray || i == first) continue;
+      position = order.size();
+      while (position > 0 && r_queue[order[position-1]].deadline > r_queue[i].deadline) position--;
+      order.insert(position, i);
+    end
+    if (first >= 0) order.push_front(first);
+    at = start;
+    foreach (order[k]) begin
+      begin_at = r_queue[order[k]].due > at ? r_queue[order[k]].due : at;
+      begin_at = beat_start(begin_at);
+      if (begin_at > r_queue[order[k]].deadline) return 1'b0;
+      at = burst_end(begin_at, r_queue[order[k]].beats - r_queue[order[k]].sent);
+    end
+    return 1'b1;
+  endfunction
+
+  // Newest due burst. In ReadHoldOldest, the newest due burst that keeps
+  // every deadline, else the due burst with the earliest deadline, and the
+  // channel idles while the oldest burst is the only one that fits and can
+  // still wait a cycle.
+  function automatic int pick_adverse(int candidates[$]);
+    int oldest;
+    int earliest;
+    foreach (candidates[k]) if (r_queue[candidates[k]].stray) return candidates[k];
+    oldest = -1;
+    foreach (r_queue[i])
+      if (!r_queue[i].stray && (oldest < 0 || r_queue[i].deadline < r_queue[oldest].deadline))
+        oldest = i;
+    for (int k = candidates.size() - 1; k >= 0; k--) begin
+      if (read_order == ReadHoldOldest && candidates[k] == oldest) continue;
+      if (read_order == ReadNewest || read_bound == 0 || plan_fits(candidates[k], cycle))
+        return candidates[k];
+    end
+    if (read_order == ReadHoldOldest && read_bound != 0 && oldest >= 0 && plan_fits(-1, cycle + 1))
+    begin
+      if (candidates.size() != 0) read_held_cycles++;
+      return -1;
+    end
+    earliest = -1;
+    foreach (candidates[k])
+      if (earliest < 0 || r_queue[candidates[k]].deadline < r_queue[earliest].deadline)
+        earliest = candidates[k];
+    return earliest;
   endfunction
 
   task automatic drive_read_beat();
@@ -542,6 +677,10 @@ module jsn_tb_axi_mem
         in_reset = 1'b0;
         if (!engine_rst_n && !engine_reset) enter_engine_reset();
         engine_reset = !engine_rst_n;
+        if (arvalid && !ar_waiting) begin
+          ar_waiting   = 1'b1;
+          ar_requested = cycle;
+        end
 
         // address and data handshakes
         if (awvalid && awready) begin
@@ -633,6 +772,10 @@ module jsn_tb_axi_mem
             else extra = $urandom % (read_latency_max - read_latency + 1);
             request.due += 64'(extra);
           end
+          request.requested = ar_requested;
+          request.deadline  = read_bound == 0 ? '1 : ar_requested + 64'(read_bound) - 1;
+          if (request.due > request.deadline) request.due = request.deadline;
+          ar_waiting = 1'b0;
           request.ordinal = read_bursts;
           request.error = listed(read_error_burst, read_bursts) ||
               covers(read_error_addr, araddr, int'(arlen) + 1);
@@ -668,6 +811,12 @@ module jsn_tb_axi_mem
 
         // read data
         if (rvalid && rready) begin
+          if (r_queue[r_current].sent == 0 && !r_queue[r_current].stray) begin
+            int unsigned latency;
+            latency = int'(cycle - r_queue[r_current].requested);
+            if (latency > read_first_worst) read_first_worst = latency;
+            if (read_bound != 0 && latency > read_bound) read_late++;
+          end
           if (r_queue[r_current].stray) stray_r_sent++;
           else if (r_queue[r_current].guard) guard_r_drained++;
           r_queue[r_current].sent++;
@@ -682,17 +831,19 @@ module jsn_tb_axi_mem
           end
           last_activity = cycle;
         end
+        if (r_gap_phase_random && r_gap_period != 0 && cycle % 64'(r_gap_period) == 0)
+          r_gap_phase_now = $urandom % r_gap_period;
         if (r_current < 0) begin
           r_current = pick_read();
           if (r_current > 0) reordered++;
         end
-        if (r_current >= 0 && read_beat_allowed()) drive_read_beat();
+        if (r_current >= 0 && (read_beat_allowed() || read_beat_forced())) drive_read_beat();
         else if (!(rvalid && !rready)) rvalid <= 1'b0;
 
         // ready pattern
         awready <= !stray_pending() && aw_queue.size() < 16 && chance(aw_ready_percent);
         wready  <= w_queue.size() < 64 && chance(w_ready_percent);
-        arready <= !stray_pending() && chance(ar_ready_percent);
+        arready <= !stray_pending() && chance(ar_ready_percent) && !ar_held();
       end
     end
   end

@@ -282,6 +282,13 @@ package jsn_tlm_pkg;
     ReadyStalls   = 3
   } ready_mode_e;
 
+  // Order in which the DRAM model returns bursts that are due
+  typedef enum int {
+    ReadOldest     = 0,
+    ReadNewest     = 1,
+    ReadHoldOldest = 2
+  } read_order_e;
+
   typedef enum int {
     DropNone     = 0,
     DropRandom   = 1,
