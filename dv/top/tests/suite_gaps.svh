@@ -8,6 +8,7 @@
 `ifndef JSN_TB_FULL
 `include "tests/gap_after_abort.svh"
 `include "tests/gap_retx_both.svh"
+`include "tests/gap_adversary.svh"
 `endif
 
   // Runs the named test of this suite, known is 0 for a name it does not
@@ -22,6 +23,14 @@
           "gap_retx_both_same_2", "gap_retx_both_port0_first", "gap_retx_both_port1_first",
           "gap_retx_both_in_order":
       tb_top.test_claimed = 1'b1;
+      "gap_adv_both_same_hold", "gap_adv_both_same_newest", "gap_adv_both_skew_hold",
+          "gap_adv_both_skew_newest", "gap_adv_filler_hold", "gap_adv_filler_newest",
+          "gap_adv_back_to_back", "gap_adv_back_to_back_both", "gap_adv_mid_sizes_hold",
+          "gap_adv_mid_sizes_newest", "gap_adv_v6_vlan", "gap_adv_rvalid_phase",
+          "gap_adv_rvalid_random", "gap_adv_latency_mixed", "gap_adv_arready_hold",
+          "gap_adv_filler_arready", "gap_adv_filler_random", "gap_adv_idle_hold",
+          "gap_adv_idle_newest":
+      tb_top.test_claimed = 1'b1;
 `endif
       default: known = 1'b0;
     endcase
@@ -32,6 +41,13 @@
       "gap_retx_both_port0_first": test_gap_retx_both(name, 1, 6, 1'b1, 26);
       "gap_retx_both_port1_first": test_gap_retx_both(name, -1, 6, 1'b1, 26);
       "gap_retx_both_in_order":    test_gap_retx_both(name, 1, 0, 1'b0, 26);
+      "gap_adv_both_same_hold", "gap_adv_both_same_newest", "gap_adv_both_skew_hold",
+          "gap_adv_both_skew_newest", "gap_adv_filler_hold", "gap_adv_filler_newest",
+          "gap_adv_back_to_back", "gap_adv_back_to_back_both", "gap_adv_mid_sizes_hold",
+          "gap_adv_mid_sizes_newest", "gap_adv_v6_vlan", "gap_adv_rvalid_phase",
+          "gap_adv_rvalid_random", "gap_adv_latency_mixed", "gap_adv_arready_hold",
+          "gap_adv_filler_arready", "gap_adv_filler_random", "gap_adv_idle_hold",
+          "gap_adv_idle_newest": test_gap_adversary(name);
 `endif
       default: ;
     endcase
