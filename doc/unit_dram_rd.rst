@@ -206,9 +206,15 @@ the backlog is at most 18 (``a_rate_rule``). An 8 KB data frame of 16-beat
 bursts is then read at 16 beats in 18 cycles at most. A burst already in the
 AR register is not withdrawn. Because the backlog is at most 18 when a
 new-data burst is loaded, the bursts before it have returned, less than two
-beats, on a channel of 9 beats in 10 cycles. At most one 16-beat new-data
-burst therefore stands ahead of a retransmit burst on the read channel, also
-when it waits in the AR register while ARREADY is low.
+beats, on a channel of 9 beats in 10 cycles. On a channel that returns
+bursts in issue order, at most one 16-beat new-data burst therefore stands
+ahead of a retransmit burst, also when it waits in the AR register while
+ARREADY is low.
+
+A burst of any buffer, retransmit bursts included, is also held while a
+lead frame is short of data and the burst would leave it too little room
+(section 7.1). The lead frame's own bursts are never held, and a held burst
+does not keep another buffer's burst from being selected.
 
 5 Read IDs
 ==========
@@ -294,50 +300,91 @@ outstanding, so the first word of a complete frame is ready when the framer
 asks for it. A retransmission of up to 2 KB fits the retransmit area whole
 and starts in the same way.
 
-A longer retransmission starts on a lead. Its descriptor is presented when
-all of the conditions below hold.
+A longer retransmission starts on a lead. Two counts are used for it. The
+landed run ``s`` of a frame is the number of its payload words landed in a
+row from the next word its beat reader takes, or from word 0 before the
+frame starts. ``O`` is the number of read beats outstanding for every other
+frame, data or retransmission, of either port. A beat is outstanding from
+the cycle its burst is loaded into the AR register until the beat is
+processed. The descriptor is presented when all of the conditions below
+hold.
 
-* ``P`` exceeds 32 and words 0 to 31 of the payload have landed (or been
-  read).
-* At most 40 beats of read data are outstanding on the read channel, over
-  every ID. The count rises by a burst's length when it is loaded into the
-  AR register and falls with each beat returned.
-* No retransmission of the other port has started on its lead and still has
-  bursts to issue. Of two ports that meet the rule in the same cycle, the
-  lower-numbered port goes first.
+* ``P`` exceeds 32 and words 0 to 31 of the payload have landed.
+* No other frame of either port is a lead frame (below), and no
+  lower-numbered port has a frame that meets these two conditions.
+* ``O + 24 <= s``, where ``s`` is taken as at least 32.
+
+A frame that meets the first two conditions claims the lead. While it waits
+for the third, a burst of ``n`` beats of any other frame is loaded only if
+``O + n + 24 <= s``, so new reads cannot put off its start. From the cycle
+its descriptor is presented until its last burst has returned, the frame is
+the lead frame. While the lead frame is short of data, that is while a
+payload word it has not taken has not landed, a burst of ``n`` beats of any
+other frame is loaded into the AR register only if ``O + n + 32 <= s``
+(``a_lead_room``, which checks the claim's rule too). The lead frame's own
+bursts are never held, and an aborted lead frame holds nothing. The run and
+the flag that the frame is short of data come from registers, and a word
+taken in the cycle is taken off the registered run, so it never exceeds the
+true run. Only one lead frame exists at a time (``a_one_lead``), so a long
+retransmission of one port waits while the other port's lead frame has
+bursts outstanding.
 
 The framer takes the descriptor in the cycle after the start and a 64-byte
 word every two cycles from the cycle after that, so word ``i`` is needed
-``2i + 1`` cycles after the descriptor (``t0``). The arithmetic below
-assumes the conditions of the specification (read channel valid on at least
-9 cycles in 10, read latency 26 cycles at 64 MHz).
+``2i + 1`` cycles after the descriptor is presented (``t0``), and a word
+``k`` words ahead of the reader is needed at least ``2k - 1`` cycles later.
+The arithmetic below assumes only the conditions of the specification. A
+burst can return from 28 cycles after it is loaded (``arvalid`` rises in the
+cycle after the load, 26 cycles of read latency count from there, and the R
+register adds one). From then on the memory may return beats of any other
+ID first, with beats of different IDs interleaved, and the read channel is
+valid on at least 9 cycles in 10 while any beat can return. The argument
+holds for any order of return.
 
 * Budget. Two ports drain 64 bytes per cycle together (one word per cycle)
-  and a read channel valid on 90% of cycles returns 57.6 bytes per cycle
-  (0.9 words). Two 8 KB retransmissions that read at the same time would
-  fall behind by up to 25.6 words over the 256 cycles of a frame, with a
-  share that the order of return decides. The third condition therefore
-  lets only one retransmission at a time read past its lead. The one that
-  waits has at most 64 words in its area, all reserved before the other
-  started, and reads the rest of its frame only once that frame has issued
-  its last burst.
-* Words 32 to 63 are in the area or in flight at ``t0``. At most 40 beats
-  are outstanding then, so in issue order all of them have returned by
-  ``t0 + 26 + 40 / 0.9 = t0 + 71``, and the burst that holds word 32,
-  issued right after the one that holds word 31, returns within
-  ``16 / 0.9 = 18`` cycles of it. Word 32 is needed at ``t0 + 65`` and word
-  63 at ``t0 + 127``.
-* Word ``64 + k`` is issued when the burst before it frees, by
-  ``t0 + 2 (k + 16) + 1``, and is needed at ``t0 + 2 (64 + k) + 1``, 96
-  cycles later. While the frame streams, its own bursts and new data share
-  the channel. The frame issues 0.5 words per cycle and the rate rule
-  (section 4.3) admits new data up to the 0.9 words the channel returns, so
-  at most 0.4 words per cycle of new data compete with it.
+  and a read channel valid on 90% of cycles returns 0.9 words. Two 8 KB
+  retransmissions that read at the same time would fall behind by up to
+  25.6 words over the 256 cycles of a frame, so only one frame reads past
+  its lead at a time. The one that waits has at most 64 words in its area.
+* Pool. The beats that can return ahead of the first missing word ``m`` of
+  the lead frame are the beats of other frames and the frame's own words
+  that have not landed. The frame's own words not landed are at most
+  ``64 - s``, because its area holds 64 words. At the start the pool is
+  therefore at most ``(s - 24) + (64 - s) = 40`` beats, and after every
+  load of another frame's burst at most ``(s - 32) + (64 - s) = 32``
+  beats. Other frames then load nothing until the run has grown, and the
+  frame adds its own bursts at most as fast as its reader frees the area,
+  0.5 words per cycle.
+* Start. The read-ahead bursts of a frame are loaded back to back, at most
+  one burst of the other port between two of them, so the burst of word
+  ``m = s`` can return within 4 cycles of ``t0``, because the burst before
+  it has returned. Word ``m`` is needed at ``t0 + 2s + 1``, and by then the
+  channel returns at least ``1.8 s - 6`` beats (52 for ``s = 32``) against
+  at most 39 of the pool and 3 of a burst the frame loads after ``t0``.
+* Streaming. The frame's bursts go first and are loaded as soon as 16 words
+  of the area are free, so a word is loaded while at least 46 words ahead
+  of it are in the area, at least 92 cycles before it is needed, and can
+  return from 64 cycles before. If the channel had a beat to return in
+  every one of those cycles, it returns at least 55 beats while ``m`` is
+  missing, against at most 33 of the pool (32, grown by at most 0.5 and
+  reduced by 0.9 beats per cycle) and 18 of the frame's own bursts loaded
+  in the first 36 cycles, 51 in all. If in some cycle ``z`` it had none,
+  every beat outstanding then was loaded less than 28 cycles before, so the
+  frame has at most one burst outstanding and ``m`` is its first word,
+  needed at least 60 cycles after ``z``. The channel then returns at least
+  52 beats against at most 32 of other frames and 16 of the frame's later
+  bursts.
 
-The second and third bullets hold with bursts returning in issue order. A
-memory that returns bursts of other IDs first can still hold a burst of the
-frame behind later new-data bursts, and the engine cannot bound that delay
-(section 14).
+The margins are a few beats. The argument has not been proved formally. It
+is checked in simulation by ``gap_free_90_newest`` (section 13), whose
+memory always returns the burst that became ready last, beats interleaved,
+and by the top-level tests ``gap_retx_both_*`` and ``gap_adv_*``.
+
+A second long retransmission waits for the first one's last burst, and a
+new-data burst waits while the lead frame is short of data and too many
+other beats are outstanding. Data frames start only once complete, so this
+costs them time in the data buffer but never a gap. The waits measured are
+in section 13.
 
 7.2 Payload beats
 -----------------
@@ -435,6 +482,8 @@ Frame entries                 24 x about 400 bits    Flops, loaded on events onl
 SEGMENT copy                  128 x 8 bits           Flops
 ID table                      16 x 21 bits           Flops
 Landed bits                   2 x (128 + 64)         Flops
+Lead rule                     2 x about 50 bits      Flops: landed run, beats
+                                                     outstanding per frame
 ============================= ====================== =============================
 
 With ``JSN_SRAM_MACROS`` the wrapper tiles each RAM with the two-port
@@ -447,10 +496,15 @@ shared read port between the two beat readers and is not built (section 14).
 
 The longest paths are the burst candidate of each buffer through the
 selection into the AR register, the ID table and the buffer's issue state,
-and the R port register in ``jsn_top`` through the ID table into the RAM write
-port and the frame entries. A framer's ``beat_ready_i`` reaches the RAM read enable of
-its buffer combinationally. Adders are at most 40 bits (the issue address).
-The release of an aborted frame's space compares each buffer word with the
+and the R port register in ``jsn_top`` through the ID table into the RAM
+write port and the frame entries. The selection also takes the lead rule,
+which compares the burst length with the registered landed run and the read
+queue, and depends on the lower port's lead frame being presented in the
+same cycle. The landed run of a retransmit area is a count of leading ones
+over its 64 landed bits, rotated to the reader's position, and is
+registered. A framer's ``beat_ready_i`` reaches the RAM read enable of its
+buffer combinationally. Adders are at most 40 bits (the issue address). The
+release of an aborted frame's space compares each buffer word with the
 unread range in one cycle (128 7-bit comparisons per data buffer). No path
 has been timed yet. Yosys (``read_slang``, ``proc``, ``check``) was run by
 hand on the unit and reported no latch and no problem.
@@ -514,6 +568,12 @@ Assertion                    Module                  Checks
 ``a_issued_busy``            top                     A matched beat has a live table entry
 ``a_rlast_count``            top                     RLAST comes with the burst's last beat
 ``a_rate_rule``              top                     New-data rate rule
+``a_lead_room``              top                     A burst of another frame is loaded while a lead
+                                                     frame or claim is short of data only with the
+                                                     room of section 7.1
+``a_lead_pending``           top                     The lead frame's outstanding beats are part of
+                                                     the read queue
+``a_one_lead``               top                     At most one lead frame over both ports
 ``a_one_event``              top                     One descriptor, read done and error per cycle
 ``a_parity_to_data``         top                     A parity request goes to the data buffer of its
                                                      port only
@@ -538,8 +598,8 @@ activity assertions included, are evaluated in every cycle. At the end of every 
 drained, ``active_o`` must fall within 1,000 cycles and no payload RAM may
 be enabled, and the share of cycles with the gate open is printed. The testbench has its own
 AXI read slave with a memory image of slots (descriptor and payload written
-by the testbench), latency between set bounds, reordering and beat
-interleaving between IDs, random ARREADY, error injection on chosen beats
+by the testbench), latency between set bounds, random or newest-first order
+and beat interleaving between IDs, random ARREADY, error injection on chosen beats
 and stray beat injection. Its reference, written from the interface
 specification and the rules of this document, predicts each frame's bursts,
 frame descriptor, payload beats, descriptor information and read done, and
@@ -599,6 +659,10 @@ Test                            Content
                                 8 KB retransmission arrives on each port at once, 12 rounds,
                                 read data in random order between bursts, read channel valid
                                 on 9 cycles in 10
+``gap_free_90_newest``          As ``gap_free_90_reorder``, 16 rounds, the second port's
+                                retransmission 0 to 120 cycles after the first, and the memory
+                                always returns a beat of the burst that became ready last,
+                                beats of different IDs interleaved
 ``port_order``                  Both ports need a new-data burst in one rate gap, 10 rounds,
                                 the earlier deadline must be read first
 ``short_fetch_ahead``           Wire framer. Port 0 with eight 256-byte, then eight 1,500-byte
@@ -618,10 +682,12 @@ Test                            Content
                                 order between bursts, read channel valid on 9 cycles in 10
 =============================== ===============================================================
 
-All 19 tests pass for seeds 1, 2 and 3. ``gap_free_90_reorder`` counts
-its gaps as a known issue (section 14) and reported 16, 0 and 0 missing
-beats for seeds 1 to 3. ``abort_wire`` fails on the beat reader that held an
-aborted frame until all its bursts had returned.
+All 20 tests pass for seeds 1, 2 and 3, with no payload beat missing in any
+test with the wire framer. With the start rule of the previous release (at
+most 40 beats outstanding at the start, and no rule after it)
+``gap_free_90_reorder`` missed 16 beats on seed 1 and ``gap_free_90_newest``
+missed 42, 87 and 267 beats on seeds 1 to 3. ``abort_wire`` fails on the beat
+reader that held an aborted frame until all its bursts had returned.
 
 The figures measured by ``make test-dram_rd`` (seeds 1 to 3, 26-cycle read
 latency) are listed in the table below. The first figure is set against the
@@ -630,25 +696,28 @@ need of 2 x 10 Gb/s of payload, which is 39 bytes per cycle at 64 MHz.
 ======================================================== ===================== ===========
 Figure                                                   Measured              Need
 ======================================================== ===================== ===========
-Payload throughput, both ports, 8,192-byte payloads      51.0 to 51.3 B/cycle  39 B/cycle
+Payload throughput, both ports, 8,192-byte payloads      50.6 to 51.2 B/cycle  39 B/cycle
 Retransmit latency, port idle, slot at a page start      30 cycles
 Retransmit latency, port idle, slot at a page end        31 cycles
-Retransmit start, port idle, 8,192 bytes, any slot       67 cycles worst
-Retransmit latency, other port refilling, page start     41 to 42 cycles,
-                                                         mean 32.5 to 35.0
+Retransmit start, port idle, 8,192 bytes, any slot       61 cycles worst
+Retransmit latency, other port refilling, page start     38 to 43 cycles,
+                                                         mean 31.9 to 35.5
 Retransmit latency, other port refilling, any slot       41 to 43 cycles
 Retransmit latency, behind a fetched 8 KB data frame     30 cycles
 Retransmission through the retransmit area, 8,192 bytes  32.0 B/cycle          32 B/cycle
 8,192-byte retransmission, port idle, request to last    318 cycles
 beat
-8,192-byte retransmission, both ports busy, channel      start 78 to 81
+8,192-byte retransmission, both ports busy, channel      start 78 to 86
 valid 90%, worst                                         cycles, last beat
-                                                         339 to 549
-Payload beats missing inside a frame, ``gap_free_90``    0                     0
-Payload beats missing inside a frame,                    16, 0 and 0           0
-``gap_free_90_reorder``
-Payload beats missing inside a frame, ``parity_wire``    0                     0
-Payload beats on the cycles of port 0, 256-byte frames   0.64 to 0.72
+                                                         538 to 560
+8,192-byte retransmissions on both ports at once,        start 411 to 432
+random order (``gap_free_90_reorder``), worst            cycles
+8,192-byte retransmissions on both ports, newest first   start 374 to 454
+(``gap_free_90_newest``), worst                          cycles
+Payload beats missing inside a frame, ``gap_free_90``,   0                     0
+``gap_free_90_reorder``, ``gap_free_90_newest``,
+``parity_wire``
+Payload beats on the cycles of port 0, 256-byte frames   0.61 to 0.73
 fetched ahead
 Payload beats on the cycles of port 0, 1,500-byte        0.958
 frames fetched ahead
@@ -656,7 +725,9 @@ frames fetched ahead
 
 Retransmit latency is counted from the cycle the request is presented to the
 first cycle a retransmit payload beat is valid, and retransmit start to the
-first cycle its frame descriptor is presented. A page is the 1 KB that a
+first cycle its frame descriptor is presented. The start of two 8 KB
+retransmissions at once is that of the later one, which waits for the
+last burst of the first (section 7.1). A page is the 1 KB that a
 burst may not cross, and a slot at a page end has its descriptor in the
 page's last beat. With the 16-beat area of the previous release an 8,192-byte
 retransmission took about 460 cycles from request to last beat, with gaps,
@@ -687,15 +758,23 @@ payload beat.
   7.7) for 8 KB retransmissions. A start rule that follows the rate at which
   the frame's words land was tried and left gaps in ``gap_free_90``, so it
   is not built.
-* The start rule of the retransmit area is shown gap-free for bursts that
-  return in issue order. Read data may return in any order between IDs, and
-  a memory that keeps returning later bursts of other IDs can hold a burst
-  of a streaming retransmission past its need. ``gap_free_90_reorder``
-  (random order among ready bursts) still reports 16 missing beats for
-  seed 1 of ``make test-dram_rd``.
-* While one port streams a retransmission on its lead, a long
-  retransmission of the other port waits until the first has issued its
-  last burst, up to about 130 cycles for an 8 KB frame.
+* The start rule of the retransmit area rests on an argument with margins
+  of a few beats (section 7.1) and on simulation. It has not been proved
+  formally.
+* While one port's lead frame has bursts outstanding, a long retransmission
+  of the other port waits. Of two 8 KB retransmissions requested together,
+  the later one started up to 454 cycles after its request (section 13). At
+  the top level, in ``make test-top CASE=gap_adv_back_to_back_both``, where
+  each port retransmits two adjacent 8 KB packets per round while sending
+  8 KB data frames, a retransmission of port 1 left up to 7,487 cycles
+  after the end of its report (3,892 on average), and a long retransmission
+  on a port with nothing else to send waited up to 341 cycles
+  (``gap_adv_idle_newest``), beyond the 64 + 25.6 cycles of the latency
+  target. How much of these waits the framer's order of frames adds was not
+  traced.
+  New-data reads wait while the lead frame is short of data. A lead frame
+  whose port the MAC holds keeps the other port's long retransmissions
+  waiting for as long as it is held.
 * The data buffer frees the entry of a parity frame one cycle after its
   descriptor is taken. The framer must spend at least two cycles on a
   parity frame before it takes the next data frame's descriptor, or that
