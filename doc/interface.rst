@@ -595,10 +595,15 @@ A frame never has a gap. Once its first beat is valid, ``tvalid`` stays high
 until ``tlast``. A data frame starts only when all of its data has arrived,
 so it never has a gap. A retransmission of up to 2 KB starts in the same
 way. A retransmission longer than 2 KB starts once its first 2 KB have
-arrived, at most 40 beats of read data are outstanding on the read channel
-and no such retransmission of the other port is still issuing reads. It has
-no gap while reads return within 400 ns and the read channel is valid on at
-least 90% of cycles.
+arrived and every retransmission longer than 2 KB started before it, on
+either port, has all its reads back. It has no gap while every read can
+return 400 ns after ``arvalid`` rises for it and the read channel is valid
+on at least 90% of the cycles in which a read can return, whatever order
+reads return in. Reads of other frames wait while it is short of data. Of
+two 8 KB retransmissions reported on the two ports in the same cycle, the
+second began 456 to 1,372 cycles after the end of its report and the first
+190 to 249 cycles after in ``make test-top CASE=gap_retx_both_same_1``,
+where both ports also send 8 KB data frames.
 
 6.9 Parity groups
 -----------------
