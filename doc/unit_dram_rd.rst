@@ -771,7 +771,11 @@ payload beat.
   on a port with nothing else to send waited up to 341 cycles
   (``gap_adv_idle_newest``), beyond the 64 + 25.6 cycles of the latency
   target. How much of these waits the framer's order of frames adds was not
-  traced.
+  traced. Of two ports with a long retransmission ready, the lower-numbered
+  one always goes first, so port 1 can wait for several lead frames of
+  port 0 in a row. A presented lead frame that its framer has not taken yet
+  holds other reads with the streaming margin, which slows the data frames
+  of both ports while it waits.
   New-data reads wait while the lead frame is short of data. A lead frame
   whose port the MAC holds keeps the other port's long retransmissions
   waiting for as long as it is held.
