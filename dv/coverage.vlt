@@ -7,3 +7,9 @@
 // only the RTL is measured and their points made the top-level build
 // several times larger. Cover properties are user coverage and stay.
 coverage_off -file "*dv/*"
+
+// The line points in the port loop of lead_allowed keep Verilator from
+// splitting the vector by bit, so the bits that depend on other ports'
+// leads are seen as a loop. The bits form no loop, and the build without
+// coverage reports none.
+lint_off -rule UNOPTFLAT -file "*rtl/core/jsn_dram_rd.sv" -match "*lead_allowed*"
