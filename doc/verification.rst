@@ -1449,39 +1449,42 @@ then run once for both targets. Line points are placed in the RTL only. The
 control file ``dv/coverage.vlt`` turns line coverage off in every file under
 ``dv/``, so the testbenches, the transaction-level model and the property
 modules carry none, while the cover properties of section 7.2, which are
-user coverage, stay. Every testbench binary depends on
-``build/coverage.flag``, which holds the last value of ``COVERAGE``, so a
-change of the flag rebuilds the testbenches. ``make coverage`` merges the
-files with ``verilator_coverage``, writes the annotated sources to
-``build/coverage/annotated/`` and an info file to
+user coverage, stay. The same file waives one ``UNOPTFLAT`` warning on
+``lead_allowed`` in ``jsn_dram_rd``. With line points in its port loop,
+Verilator keeps the vector whole and reports a loop between the ports' bits
+that does not exist, and the build without coverage reports none. Every
+testbench binary depends on ``build/coverage.flag``, which holds the last
+value of ``COVERAGE``, so a change of the flag rebuilds the testbenches.
+``make coverage`` merges the files with ``verilator_coverage``, writes the
+annotated sources to ``build/coverage/annotated/`` and an info file to
 ``build/coverage/coverage.info``, and reads the merged file with
 ``dv/coverage.py``, which prints a table per unit, the hits of every cover
 point and the verdicts. It lists every line and arm that no test reached in
 ``build/coverage/unhit.txt``. Run alone, ``make coverage`` runs ``make
 test`` first, and within ``make ci`` it reads the files of the test run
 before it. The mutant runs build without coverage. Toggle coverage is not
-collected.
+collected. The Python checks of the tests look for their packages in
+``$(BUILD)/venv``, so a separate build folder such as ``build_cov`` needs
+its own ``make setup BUILD=build_cov`` or a link to an existing venv.
 
-The top-level coverage build is dominated by the C++ compile. Its
-Verilator front end took 213 s of one core and 1.6 GB with line points in
-the testbench as well, and the generated C++ is listed in the table below
-(``--output-split 20000``, inserts counted as the lines of the C++ that
-name ``__vlCoverInsert``). An earlier build with both had not finished
-in 77 minutes on a loaded machine. The cause is the grouping of the split
-files: Verilator 5.052 joins them into as many files as it has build jobs
-unless ``--output-groups`` is given, so with ``NPROC=2`` the whole model was
-compiled as two fast and two slow files of some 40 MB each. After 7 minutes
-of compiling, the two slow files were built and the two fast ones were
-still compiling when the build was stopped. The
-top-level builds now pass ``--output-groups 0``, which compiles every split
-file on its own. No full top-level build with it has been timed yet.
+The top-level build with coverage was timed with ``/usr/bin/time -v make
+build_cov/top/obj/Vtb_top COVERAGE=1 BUILD=build_cov NPROC=2`` on the
+shared 8-core machine, whose load average stood between 12 and 17 during
+the compile. Its figures are given in the table below. The C++ is split with
+``--output-split 20000`` and ``--output-groups 64``, and each of the 203
+files was compiled on its own. Coverage inserts are counted as the lines of
+the C++ that name ``__vlCoverInsert``.
 
-============================ ========= ========== ============= ================
-Top-level build              C++ files C++ lines  C++ size (MB) Coverage inserts
-============================ ========= ========== ============= ================
-Testbench and RTL points     193       2,966,428  200           21,613
-RTL points only              197       2,384,547  171           11,214
-============================ ========= ========== ============= ================
+=================================== ================================
+Top-level coverage build            Value
+=================================== ================================
+Verilator front end                 92 s wall, 105 s CPU, 1.44 GB
+C++ compile (``-O0``, 2 jobs)       924 s wall
+Whole build                         1,025 s wall, 1,125 s CPU
+Peak memory of one process          2.4 GB
+Generated C++                       203 files, 2,668,972 lines, 186 MB
+Coverage inserts                    11,730
+=================================== ================================
 
 7.1 Line and branch figures
 ---------------------------
@@ -1523,32 +1526,32 @@ stats        ``jsn_stats*``
 top          ``jsn_top``, ``jsn_count_merge``, ``jsn_pkg``
 ============ ==================================================================
 
-The unit targets alone, each run as ``make test-<unit> COVERAGE=1
-BUILD=build_cov`` and merged and read by ``dv/coverage.py`` with the
-exclusions of section 7.3, give the figures in the table below. The
-top-level test list had not run with coverage when they were taken, so
-``jsn_top`` and ``jsn_count_merge`` have no points in them, no cover point
-of section 7.2 is counted, and they are not a result of ``make coverage``.
-The Python checks of the parity and framer targets could not import their
-packages in that build folder, which changes no simulation.
+The whole test list, unit targets and top level, was run with ``make test
+COVERAGE=1 BUILD=build_cov TEST_JOBS=2 TOP_JOBS=2 NPROC=2`` and read with
+``make coverage COVERAGE=1 COVERAGE_REUSE=1 BUILD=build_cov``, with the
+exclusions of section 7.3. The test run reported 423 passed and the nine
+tests of the known-failure list as failed, and their data files are merged
+as well. It took 96 minutes on the shared machine. The figures are given in
+the table below.
 
 ============ =============== ======= =============== =======
 Unit         Lines           %       Branches        %
 ============ =============== ======= =============== =======
-bufmgr       909 / 910       99.9    391 / 397       98.5
-common       110 / 110       100.0   101 / 101       100.0
-dram_rd      382 / 382       100.0   161 / 162       99.4
-framer       550 / 559       98.4    260 / 271       95.9
-ingest       264 / 264       100.0   169 / 169       100.0
-pacer        797 / 805       99.0    334 / 355       94.1
+bufmgr       929 / 930       99.9    405 / 409       99.0
+common       121 / 121       100.0   97 / 97         100.0
+dram_rd      418 / 418       100.0   176 / 177       99.4
+framer       550 / 558       98.6    261 / 270       96.7
+ingest       317 / 317       100.0   186 / 186       100.0
+pacer        840 / 841       99.9    358 / 362       98.9
 parity       162 / 162       100.0   80 / 81         98.8
-pathrate     353 / 353       100.0   137 / 141       97.2
-port_guard   124 / 124       100.0   65 / 65         100.0
-regs         543 / 559       97.1    229 / 245       93.5
+pathrate     358 / 358       100.0   137 / 141       97.2
+port_guard   129 / 129       100.0   66 / 66         100.0
+regs         556 / 571       97.4    230 / 245       93.9
 report_rx    269 / 269       100.0   135 / 141       95.7
-retx         730 / 735       99.3    381 / 386       98.7
-stats        234 / 234       100.0   139 / 141       98.6
-total        5427 / 5466     99.3    2582 / 2655     97.3
+retx         794 / 794       100.0   400 / 400       100.0
+stats        247 / 247       100.0   138 / 138       100.0
+top          28 / 28         100.0   4 / 4           100.0
+total        5718 / 5743     99.6    2673 / 2717     98.4
 ============ =============== ======= =============== =======
 
 7.2 Cover points
@@ -1559,48 +1562,53 @@ The test plan's cases are cover properties of ``jsn_tb_cover``
 top-level testbench and reaches the units' signals by their instance names.
 Nothing is counted in the first microsecond of a run, which holds the first
 reset and in which the module's own flops still hold random values. The
-cover points are listed in the table below.
+cover points and their hits in the run of section 7.1 are listed in the
+table below, where a row of several points gives the fewest and the most
+hits among them. Every point was hit.
 
-========================================== ====================================================
-Cover point                                Case
-========================================== ====================================================
-``cover_loss_map_across_wrap``             Report taken whose loss map runs across the 32-bit
+========================================== ==================================================== ========
+Cover point                                Case                                                 Hits
+========================================== ==================================================== ========
+``cover_loss_map_across_wrap``             Report taken whose loss map runs across the 32-bit   4
                                            sequence wrap and marks a loss
-``cover_loss_of_retransmission_in_flight`` Loss bit applied to a packet whose retransmission
+``cover_loss_of_retransmission_in_flight`` Loss bit applied to a packet whose retransmission    973,417
                                            is in flight and not yet re-armed
-``cover_report_of_overwritten_packet``     Retransmission request answered ``GrantLeftRing``
-``cover_group_closed_short_by_timeout``    Timeout close of an open parity group
-``cover_rate_change_mid_packet``           Stream or path ``RATE`` write while an egress frame
+``cover_report_of_overwritten_packet``     Retransmission request answered ``GrantLeftRing``    418
+``cover_group_closed_short_by_timeout``    Timeout close of an open parity group                34
+``cover_rate_change_mid_packet``           Stream or path ``RATE`` write while an egress frame  8
                                            is open
-``cover_overflow_drop_oldest``             Allocation that drops the oldest unsent packet
-``cover_overflow_backpressure``            Allocation held on a full ring of unsent packets
+``cover_overflow_drop_oldest``             Allocation that drops the oldest unsent packet       1,868
+``cover_overflow_backpressure``            Allocation held on a full ring of unsent packets     299
                                            under the backpressure policy
-``cover_commit_<field>``                   Taken mode commit that changes the field from the
+``cover_commit_<field>``                   Taken mode commit that changes the field from the    5-410
                                            stream's active mode, one point for each of
                                            ``ip_version``, ``vlan``, ``two_path``,
                                            ``overflow``, ``template``, ``path_a``,
                                            ``path_b``, ``k``, ``r``, ``context_a`` and
                                            ``context_b``
-``cover_interrupt_<cause>``                Cause set in ``INT_STATUS``, one point for each of
+``cover_interrupt_<cause>``                Cause set in ``INT_STATUS``, one point for each of   3-60
                                            the nine causes
-``cover_engine_reset_mid_traffic``         ``rst_n`` asserted alone within 31 cycles of a
+``cover_engine_reset_mid_traffic``         ``rst_n`` asserted alone within 31 cycles of a       45
                                            valid on any port
-``cover_power_on_reset_mid_traffic``       ``por_n`` asserted within 31 cycles of a valid on
+``cover_power_on_reset_mid_traffic``       ``por_n`` asserted within 31 cycles of a valid on    1
                                            any port
-========================================== ====================================================
+========================================== ==================================================== ========
 
 7.3 Exclusions
 --------------
 
 ``dv/coverage.py`` drops the points whose line lies in a range of
 ``dv/coverage_exclusions.tsv``, and fails if a range is not also listed
-here. The ranges are listed in the table below. Each is a constant function
-that is called only in a parameter or generate condition, so it is
-evaluated at elaboration and no simulation can reach it. Verilator still
-places line points in it.
+here. The ranges are listed in the table below. Each holds code that no
+simulation can reach: a constant function that is called only in a
+parameter or generate condition and is evaluated at elaboration, the
+default arm of a case that lists every value of a 2-bit state, or the
+padding of an arbitration tree to a power of two, whose condition is
+constant because both configurations have power-of-two stream and path
+counts. Verilator still places points in them.
 
 =============================== ======= ===============================================
-File                            Lines   Function
+File                            Lines   Code
 =============================== ======= ===============================================
 ``rtl/common/jsn_ram_sp.sv``    38-80   ``shape``, ``tiled_area`` and ``best_shape``,
                                         the choice of macro
@@ -1610,43 +1618,64 @@ File                            Lines   Function
                                         ``register_after``
 ``rtl/core/jsn_pacer_rr.sv``    22-30   ``position_masks``
 ``rtl/core/jsn_report_rx.sv``   138-142 ``slot_byte``
+``rtl/core/jsn_framer_hdr.sv``  93      Default arm of the header state
+``rtl/core/jsn_pacer_recip.sv`` 139     Default arm of the divider state
+``rtl/core/jsn_retx.sv``        466     Default arm of the arbiter state
+``rtl/core/jsn_bufmgr_arb.sv``  126     Stream tree padding
+``rtl/core/jsn_pacer_port.sv``  117     Path group padding
+``rtl/core/jsn_pacer_port.sv``  161     Group tree padding
 =============================== ======= ===============================================
 
-The lines and arms that the tests do not reach are listed in
-``build/coverage/unhit.txt``. The unit data of section 7.1 leaves the
-following, none of which is excluded:
+Verilator 5.052 never counts an arm of a function that ends in a
+``return``. The function's entry and the arm that falls through are
+counted, and their difference shows that the arm was taken. The arms of
+``header_bytes`` (``jsn_framer_hdr``), ``headers_length``
+(``jsn_framer_parity``), ``stream_field_mask`` and ``stream_reset_value``
+(``jsn_regs``), ``target_of`` (``jsn_parity``), ``whole_bytes``
+(``jsn_pathrate``), ``clamp`` (``jsn_pathrate_law``) and ``ip_mask`` and
+``byte_slot`` (``jsn_report_rx``) therefore stay unhit, although the tests
+take them. For example, the negative clamp of ``whole_bytes`` was taken
+8,093 times. They are reached code, so they are not excluded, and they
+make up 22 of the 25 unhit lines and 30 of the 44 unhit branches.
 
-* The arms of functions that are called at run time and read zero in every
-  instance, although the tests take them: ``header_bytes`` in
-  ``jsn_framer_hdr.sv`` and ``headers_length`` in ``jsn_framer_parity.sv``
-  (every framer test sends IPv4 frames), and ``stream_field_mask`` and
-  ``stream_reset_value`` in ``jsn_regs.sv``. Verilator does not count the
-  line points inside these function bodies.
-* Default arms of case statements that list every value of their state
-  type (``jsn_framer_hdr``, ``jsn_regs``, ``jsn_regs_path``,
-  ``jsn_retx``, ``jsn_retx_window``, ``jsn_pacer_place``,
-  ``jsn_pacer_recip``).
-* The negative and overflow clamps of ``whole_bytes`` in ``jsn_pathrate``
-  and of the rate law in ``jsn_pathrate_law``, which no level reaches (the
-  lines of the equivalent mutants M17 and M33).
-* A write of ``PACER_LEAD`` in the pacer unit test, the wrap of the parity
-  group number from 65,535 (section 6), and single arms in the buffer
-  manager's queue, commit and age logic, the statistics merge, the parity
-  pacing and the report parser.
+The other lines and arms that the run of section 7.1 leaves unhit are
+holes for tests:
 
+* ``jsn_bufmgr_cfg``, lines 113 and 114. An update pushed into the second
+  place of the queue.
+* ``jsn_bufmgr_group``, line 265. The wrap of the group number from
+  65,535 to 1 (section 6).
+* ``jsn_bufmgr_ops``, line 171. A drop-oldest allocation held because the
+  oldest packet is in flight, and line 212, a write error over more packets
+  in writing than the event count holds.
+* ``jsn_dram_rd``, line 418. The saturation of the read backlog sum.
+* ``jsn_framer_align``, line 275. A beat loaded while the count of
+  remaining beats is already zero.
+* ``jsn_pacer_count``, line 56. A dropped note on an empty response of the
+  same stream.
+* ``jsn_pacer_place``, line 93. The saturation of the free-run count, and
+  lines 144 and 145, a search that reaches its last chunk without a place.
+* ``jsn_pacer_state``, line 72. The age step of a stream that is not yet
+  stale.
+* ``jsn_regs_path``, line 93. A write to an offset of a path block that
+  holds no writable register.
+* ``jsn_report_rx``, line 225. A report frame longer than its beat index
+  can count.
+* ``jsn_report_rx_swq``, lines 85 and 89. A software queue frame longer
+  than its beat count can hold.
 
 7.4 Run time of make ci
 -----------------------
 
 ``make ci`` runs its targets in two lanes side by side. The first runs
-``test`` and, with ``CI_COVERAGE=1``, ``coverage``, and the second runs
-``lint``, ``elab``, ``formal`` and ``mutants`` on ``CI_SIDE_JOBS`` parallel
-jobs (half the cores, rounded up). The top-level build and test list take
-longest, so the other targets fit beside them. Every target writes its own
-log to ``build/ci/``, runs even after an earlier one failed, and the run
-fails if any failed. Once both lanes have ended, the logs are printed in
-target order, followed by the wall time of every target and of the whole
-run.
+``test`` and ``coverage``, and the second runs ``lint``, ``elab``,
+``formal`` and ``mutants`` on ``CI_SIDE_JOBS`` parallel jobs (half the
+cores, rounded up). ``CI_COVERAGE=0`` leaves out ``coverage`` and builds the
+testbenches without it. The top-level build and test list take longest, so
+the other targets fit beside them. Every target writes its own log to
+``build/ci/``, runs even after an earlier one failed, and the run fails if
+any failed. Once both lanes have ended, the logs are printed in target
+order, followed by the wall time of every target and of the whole run.
 
 The parallelism follows ``nproc``: ``TEST_JOBS`` unit targets run side by
 side, the top-level test list runs ``TOP_JOBS`` tests at once, the
@@ -1654,10 +1683,37 @@ top-level testbench is compiled with ``-j`` ``NPROC``, ``MUTANT_JOBS``
 mutant rows run side by side, each on its own copy of the tree and built
 without coverage, and ``FORMAL_JOBS`` proof tasks run at once. Every
 testbench is a file target of make, built once per configuration, and runs
-all its seeds and tests from that build. With ``CI_COVERAGE=1`` every
-testbench is built with coverage and ``coverage`` merges the data files of
-the test run before it, so it builds and runs nothing. Each mutant row
-builds only the testbench of its own case (``doc/mutants.rst``).
+all its seeds and tests from that build. With coverage every testbench is
+built with it and ``coverage`` merges the data files of the test run before
+it, so it builds and runs nothing. Each mutant row builds only the
+testbench of its own case (``doc/mutants.rst``).
+
+``make ci`` must end within two hours on a machine with two cores. Its time
+there is estimated from the CPU time (user and system) of each target,
+measured with ``/usr/bin/time -v`` on the shared 8-core machine at a load
+average of 12 to 25, and divided by two on the assumption that the two
+lanes keep both cores busy. The estimate is given in the table below. The
+formal figure is the measured time of the eleven tasks that ended plus the
+900 s limit of ``formal_dram_rd_bmc``, which reached that limit in this run.
+The mutant figure is the measured 326 s of rows M01, M02 and M04, taken over
+the 29 rows that run. The whole estimate is 86 minutes. If the mutant rows
+used every core during the 635 s of ``make mutants`` in the last 8-core
+``make ci``, they would take 5,080 s and the estimate would be 102 minutes,
+which also fits.
+
+====================================================== ============= ========================
+Target and command                                     CPU time (s)  Source
+====================================================== ============= ========================
+Top-level build, ``make build_cov/top/obj/Vtb_top``    1,125         measured
+``make test COVERAGE=1 BUILD=build_cov``               4,904         measured
+``make coverage COVERAGE=1 COVERAGE_REUSE=1``          4             measured
+``make lint``                                          27            measured
+``make elab``                                          89            measured
+``make formal FORMAL_JOBS=1``                          1,027         127 measured, 900 limit
+``make mutants``                                       3,150         326 measured for 3 rows
+Total                                                  10,326
+Two cores                                              5,163         86 minutes
+====================================================== ============= ========================
 
 8 Formal proofs
 ===============
