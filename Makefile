@@ -63,9 +63,9 @@ all: lint test elab
 # beside it on a share of the cores (CI_SIDE_JOBS), because the top-level
 # build and test list take longest. Every target runs even after one has
 # failed, into its own log, and the logs and the wall time of each target
-# are printed once both lanes have ended. CI_COVERAGE=1 adds coverage and
-# builds every testbench with it.
-CI_COVERAGE  ?= 0
+# are printed once both lanes have ended. Every testbench is built with
+# coverage, and CI_COVERAGE=0 leaves coverage out.
+CI_COVERAGE  ?= 1
 CI_SIDE_JOBS ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
 CI_LANE_TEST := test $(if $(filter 1,$(CI_COVERAGE)),coverage)
 CI_LANE_SIDE := lint elab formal mutants
