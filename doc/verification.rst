@@ -1638,8 +1638,8 @@ take them. For example, the negative clamp of ``whole_bytes`` was taken
 8,093 times. They are reached code, so they are not excluded, and they
 make up 22 of the 25 unhit lines and 30 of the 44 unhit branches.
 
-The other lines and arms that the run of section 7.1 leaves unhit are
-holes for tests:
+No test of the run of section 7.1 reaches the following lines and arms.
+None of them has been shown unreachable, so they stay as holes for tests:
 
 * ``jsn_bufmgr_cfg``, lines 113 and 114. An update pushed into the second
   place of the queue.
