@@ -1691,15 +1691,13 @@ testbench of its own case (``doc/mutants.rst``).
 ``make ci`` must end within two hours on a machine with two cores. Its time
 there is estimated from the CPU time (user and system) of each target,
 measured with ``/usr/bin/time -v`` on the shared 8-core machine at a load
-average of 12 to 25, and divided by two on the assumption that the two
+average of 5 to 25, and divided by two on the assumption that the two
 lanes keep both cores busy. The estimate is given in the table below. The
 formal figure is the measured time of the eleven tasks that ended plus the
 900 s limit of ``formal_dram_rd_bmc``, which reached that limit in this run.
-The mutant figure is the measured 326 s of rows M01, M02 and M04, taken over
-the 29 rows that run. The whole estimate is 86 minutes. If the mutant rows
-used every core during the 635 s of ``make mutants`` in the last 8-core
-``make ci``, they would take 5,080 s and the estimate would be 102 minutes,
-which also fits.
+The mutant figure is the sum of two runs of ``dv/mutants/run.sh``, one of
+rows M01, M02 and M04 and one of the other 26 rows that run, together all
+29. The whole estimate is 84 minutes.
 
 ====================================================== ============= ========================
 Target and command                                     CPU time (s)  Source
@@ -1710,9 +1708,9 @@ Top-level build, ``make build_cov/top/obj/Vtb_top``    1,125         measured
 ``make lint``                                          27            measured
 ``make elab``                                          89            measured
 ``make formal FORMAL_JOBS=1``                          1,027         127 measured, 900 limit
-``make mutants``                                       3,150         326 measured for 3 rows
-Total                                                  10,326
-Two cores                                              5,163         86 minutes
+Mutant rows, ``dv/mutants/run.sh``                     2,930         measured
+Total                                                  10,106
+Two cores                                              5,053         84 minutes
 ====================================================== ============= ========================
 
 8 Formal proofs
