@@ -1693,11 +1693,14 @@ there is estimated from the CPU time (user and system) of each target,
 measured with ``/usr/bin/time -v`` on the shared 8-core machine at a load
 average of 5 to 25, and divided by two on the assumption that the two
 lanes keep both cores busy. The estimate is given in the table below. The
-formal figure is the measured time of the eleven tasks that ended plus the
-900 s limit of ``formal_dram_rd_bmc``, which reached that limit in this run.
+formal figure is the sum of two runs. In the first, at a load average
+near 20, ``formal_dram_rd_bmc`` reached its 900 s limit and the eleven other
+tasks took 127 s. In the second, ``make formal FORMAL_PROOFS=dram_rd`` at a
+load average near 5, the bounded check passed in 245 s and both dram_rd
+tasks took 278 s.
 The mutant figure is the sum of two runs of ``dv/mutants/run.sh``, one of
 rows M01, M02 and M04 and one of the other 26 rows that run, together all
-29. The whole estimate is 84 minutes.
+29. The whole estimate is 79 minutes.
 
 ====================================================== ============= ========================
 Target and command                                     CPU time (s)  Source
@@ -1707,10 +1710,10 @@ Top-level build, ``make build_cov/top/obj/Vtb_top``    1,125         measured
 ``make coverage COVERAGE=1 COVERAGE_REUSE=1``          4             measured
 ``make lint``                                          27            measured
 ``make elab``                                          89            measured
-``make formal FORMAL_JOBS=1``                          1,027         127 measured, 900 limit
+``make formal FORMAL_JOBS=1``                          405           measured in two runs
 Mutant rows, ``dv/mutants/run.sh``                     2,930         measured
-Total                                                  10,106
-Two cores                                              5,053         84 minutes
+Total                                                  9,484
+Two cores                                              4,742         79 minutes
 ====================================================== ============= ========================
 
 8 Formal proofs
