@@ -1775,8 +1775,9 @@ Two cores                                              4,742         79 minutes
 ``make formal`` runs the SymbiYosys proofs in ``dv/formal/*.sby``, up to
 ``FORMAL_JOBS`` tasks at a time (``nproc`` by default), and prints one
 ``PASS`` or ``FAIL`` line per task with its engine, its depth and its time.
-Each task is given ``FORMAL_LIMIT`` seconds (900). An error, a time-out, an
-undecided proof and a proof held out all fail the target. A proof is held
+Each task is given ``FORMAL_LIMIT`` seconds (1,800, because the read
+engine's bounded check ran past 900 s on a loaded machine). An error, a
+time-out, an undecided proof and a proof held out all fail the target. A proof is held
 out by a ``# held out:`` line in its sby file, which gives the reason, and
 ``FORMAL_RUN_HELD=1`` runs it anyway.
 

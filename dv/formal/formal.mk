@@ -6,7 +6,9 @@
 
 FORMAL_DIR   := $(BUILD)/formal
 FORMAL_JOBS  ?= $(shell nproc)
-FORMAL_LIMIT ?= 900
+# The read engine's bounded check takes about 300 s alone and ran past 900 s
+# on a loaded machine, so each task gets 1,800 s
+FORMAL_LIMIT ?= 1800
 
 # Every task prints its own verdict. An error, a time-out or an undecided
 # proof fails the target like a failed one, and so does a proof held out
