@@ -31,7 +31,11 @@ DRAM model               ``dv/tb/jsn_tb_axi_mem.sv``         Sparse 512-bit AXI4
                                                              cycles (the read latency fixed or drawn per burst
                                                              from a range, plus an extra latency per ARID),
                                                              random AWREADY, WREADY, ARREADY and RVALID,
-                                                             read reordering between IDs, SLVERR on chosen bursts,
+                                                             RVALID low once in ten cycles at a fixed or drawn
+                                                             phase, ARREADY low in stretches, read reordering
+                                                             between IDs (at random, newest due burst first, or
+                                                             the oldest held back to a latency bound),
+                                                             SLVERR on chosen bursts,
                                                              stray responses on request, what the port guard owes
                                                              in an engine reset, logs of written beats,
                                                              write responses and read addresses
@@ -1272,6 +1276,52 @@ Test                            Seed Covers
 ``gap_retx_both_port0_first``   2    The two reports 1 to 6 cycles apart, port 0 first
 ``gap_retx_both_port1_first``   3    The two reports 1 to 6 cycles apart, port 1 first
 ``gap_retx_both_in_order``      1    As ``gap_retx_both_same_1`` with reads returned in order
+=============================== ==== ==============================================================
+
+The ``gap_adv`` tests run one stream of 8 KB packets per port at 20 bytes
+per cycle, or a lossy stream on port 0 beside a data stream on port 1 at up
+to the line rate (the filler). In each of six rounds the MAC sink loses the
+first departure of one packet of each lossy stream, or of two adjacent
+packets, and the receiver model's reports are launched by hand with no
+loss fraction, both in one cycle or 1 to 300 cycles apart in either order.
+The memory model returns due bursts newest first, or holds the oldest
+outstanding burst back as long as every burst can still reach its first R
+handshake within 26 cycles of its AR request (hold). Unless a row says
+otherwise, reads are in the hold order with latencies drawn from 1 to 26
+cycles, ``rvalid`` is low once in ten cycles at a fixed phase and ARREADY
+is high. Latencies count from the AR request to the first R handshake, so
+26 cycles at the pins are ``read_latency`` 25 of the model. Every round
+prints each port's retransmit latency from the end of the report to the
+first beat, marked port free or busy as in ``measure_retx_latency``, and
+the test prints the worst and mean against 64 + 25.6 cycles without
+failing on them. The tests are listed in the table below.
+
+=============================== ==== ==============================================================
+Test                            Seed Covers
+=============================== ==== ==============================================================
+``gap_adv_both_same_hold``      401  Both ports retransmit 8 KB, reports in one cycle
+``gap_adv_both_same_newest``    402  As above, newest first, latency 26 cycles
+``gap_adv_both_skew_hold``      403  Reports 1 to 300 cycles apart
+``gap_adv_both_skew_newest``    404  As above, newest first, latency 26 cycles
+``gap_adv_filler_hold``         405  Port 0 retransmits, port 1 sends 8 KB data at 30 bytes per
+                                     cycle
+``gap_adv_filler_newest``       406  As above at 32 bytes per cycle, newest first, latency 26 cycles
+``gap_adv_filler_random``       417  As above at 30 bytes per cycle, random order, latency 26 cycles
+``gap_adv_filler_arready``      416  Filler, ARREADY low 8 cycles in 37
+``gap_adv_back_to_back``        407  Filler, two adjacent losses on port 0 in each round
+``gap_adv_back_to_back_both``   408  Two adjacent losses on both ports, reports 1 to 300 cycles
+                                     apart, newest first, latency 26 cycles
+``gap_adv_mid_sizes_hold``      409  Payloads of 2,049 to 4,200 bytes, reports 1 to 300 cycles apart
+``gap_adv_mid_sizes_newest``    410  As above, newest first, latency 26 cycles, ``rvalid`` low at a
+                                     phase drawn in each ten cycles
+``gap_adv_v6_vlan``             411  IPv6 with 802.1Q, reports 1 to 40 cycles apart
+``gap_adv_rvalid_phase``        412  ``rvalid`` low at a phase drawn in each ten cycles
+``gap_adv_rvalid_random``       413  ``rvalid`` high on 90% of cycles drawn at random
+``gap_adv_latency_mixed``       414  Newest first, reports 1 to 300 cycles apart
+``gap_adv_arready_hold``        415  As above, ARREADY low 10 cycles in 37
+``gap_adv_idle_hold``           418  Streams at 10 bytes per cycle, reports launched once both ports
+                                     are idle, 1 to 300 cycles apart
+``gap_adv_idle_newest``         419  As above, reports in one cycle, newest first, latency 26 cycles
 =============================== ==== ==============================================================
 
 4.15 Sampling at the ingest port and APB around an engine reset
