@@ -1321,7 +1321,9 @@ Test                            Seed Covers
 ``gap_adv_arready_hold``        415  As above, ARREADY low 10 cycles in 37
 ``gap_adv_idle_hold``           418  Streams at 10 bytes per cycle, reports launched once both ports
                                      are idle, 1 to 300 cycles apart
-``gap_adv_idle_newest``         419  As above, reports in one cycle, newest first, latency 26 cycles
+``gap_adv_idle_newest``         419  Port 0 at 10 bytes per cycle retransmits with the port idle while
+                                     port 1 sends 8 KB data at 32 bytes per cycle, newest first,
+                                     latency 26 cycles
 =============================== ==== ==============================================================
 
 4.15 Sampling at the ingest port and APB around an engine reset
