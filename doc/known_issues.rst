@@ -11,16 +11,12 @@ this release.
 =============================================== ===========================================
 Feature                                         State
 =============================================== ===========================================
-``make coverage`` in CI                         Line points are placed in the RTL only
-                                                (``dv/coverage.vlt``). The unit targets give
-                                                99.3 % of lines and 97.3 % of branches
-                                                (``make test-<unit> COVERAGE=1``,
-                                                ``verification.rst`` section 7.1). No
-                                                top-level coverage build has finished, so
-                                                ``jsn_top`` has no figure and no cover point
-                                                of the test plan is confirmed hit. The target
-                                                is not in ``make ci`` by default
-                                                (``CI_COVERAGE=1`` adds it).
+Coverage holes                                  ``make coverage`` passes in CI at 99.6 % of
+                                                lines and 98.4 % of branches, with all 29
+                                                cover points hit (``verification.rst``
+                                                section 7). No test reaches 3 lines and 14
+                                                branches of the RTL, and none is shown
+                                                unreachable (section 7.3).
 ``make pnr``                                    Only ``jsn_timebase``, ``jsn_count_merge``
                                                 and ``jsn_port_guard`` are routed, and all pass
                                                 (``doc/layout.rst``). ``jsn_template_ram``
@@ -57,40 +53,14 @@ Every test in the table below fails and stays in the suite. The file
 ================================ =============================================================
 Test                             Reason
 ================================ =============================================================
-``dram_rd_gap_free_90_reorder``  Both ports start an 8 KB retransmission together while the
-                                 memory returns bursts out of order, and 16 payload beats are
-                                 missing inside a frame for seed 1 (``make test-dram_rd``,
-                                 seeds 2 and 3 have none). The start rule of a long
-                                 retransmission (at most 40 beats outstanding, one port at a
-                                 time) is argued for reads returned in issue order only. A
-                                 frame with a gap is aborted by the MAC, so this is a protocol
-                                 violation and blocks the release.
-``gap_retx_both_same_1``,        The same fault at the top level: one 8 KB stream per port, a
-``gap_retx_both_same_2``,        loss on each port reported in the same cycle or 1 to 6 cycles
-``gap_retx_both_port0_first``,   apart, reads returned out of order. ``tvalid`` falls 104 to
-``gap_retx_both_port1_first``    118 beats into port 0's retransmission (for example cycle 4860
-                                 of ``gap_retx_both_same_1``). ``gap_retx_both_in_order``, with
-                                 reads in order, passes.
-``counters_reset``               Fails from the random start states 62 and 7 and passes from
-                                 1062 and from a zero start. A frame of stream 1 on port 1 that
-                                 the engine reset cuts (it is not in the pcap) is checked after
-                                 the reset against the model's cleared stream mode and reads as
-                                 sent on the wrong port. Whether the frame started in the two
-                                 cycles between the fall of ``rst_n`` and the engine reset was
-                                 not analysed, so an RTL fault is not ruled out.
-``retx_commit_each_cycle``       The test's own check that a mode commit lands at every cycle
-                                 distance from 0 to 8 from a report fails: since retransmissions
-                                 read their first segment ahead, its offsets map to distances
-                                 7 and then 10, so 8 and 9 are never tried. The order check
-                                 passes for every distance reached. The stimulus needs a finer
-                                 step.
-``retx_report_during_walk``      The test's own check that a stale report reaches the
-                                 retransmit scheduler while the base walks over a closed run
-                                 fails. The walk now takes its passed slots from the word
-                                 read, so over the run of 190 closed packets its result leaves
-                                 15 cycles after the walk report, and the stale report arrives
-                                 after 16 in every round. A run of 400 did not find the walk's
-                                 result, so the test needs a new stimulus.
+``write_error_bursts_64``        Full size, 128 streams of 330-byte frames every 1,792 cycles,
+                                 streams 0 to 63 with five write errors each. Streams 64 to 127
+                                 have no errors, and 686 of their frames leave after the test's
+                                 bound of commit, gap and 260 cycles, the worst by 1,024 cycles
+                                 (stream 64 packet 3, committed at cycle 29,008, not sent by
+                                 33,119), while neither port is more than 72% busy in any
+                                 1,024-cycle window (``make test-write-errors``). This misses
+                                 the pacing bound of interface section 6.6.
 ``pacer_drift``                  At 90% load with mixed rates and frame sizes, 28 of 104,120
                                  departures start more than 260 cycles after their ideal slot
                                  (worst +304, ``make test-pacer``). ``make
@@ -139,28 +109,38 @@ Timing at 64 MHz                  Missed. ``make synth`` at full size on commit 
                                   ns), path rate controller (-38.2 ns), retransmit scheduler
                                   (-31.6 ns), statistics unit (-92.1 ns) and one clock gate
                                   (-5.1 ns) failing before buffering (``synthesis.rst``
-                                  section 3.1). Units alone after this release's changes
-                                  (``make synth-unit``, section 3.3): ingest +2.04 ns and
-                                  buffer manager +0.60 ns after buffering; the retransmit
-                                  scheduler misses after two attempts, best -1.6 ns after
-                                  buffering from the window RAM through the pending search to
-                                  the check's sequence number; the path rate controller -23.4
-                                  ns and the reduced framer -31.1 ns on unbuffered nets of
-                                  high fanout; the reduced pacer -4.18 ns on a combinational
-                                  path from ``path_tokens_i`` to ``retx_path_tokens_o``. The
-                                  statistics unit with its counter RAMs, the register unit
-                                  and the full-size framer were not synthesized alone. ``make
-                                  synth-small`` on commit 19e4599: 647,177 cells, worst -73.4
-                                  ns in the ingest segmenter before the registered inputs.
-Retransmit latency                Met in every case measured with the port free: worst 64
-                                  cycles against 89.6 (``make measure-retx-latency``), 89
-                                  cycles over payloads of 64 bytes to 8 KB
+                                  section 3.1). Units alone (``make synth-unit``, section
+                                  3.3), after buffering: ingest +2.04 ns, buffer manager +0.60
+                                  ns, statistics unit +0.964 ns and register unit +6.007 ns
+                                  meet timing. The retransmit scheduler misses after two
+                                  attempts, best -1.6 ns from the window RAM through the
+                                  pending search to the check's sequence number. The path
+                                  rate controller misses after two attempts, best -17.1 ns,
+                                  mostly on the 2,002-load ``rate_sample_i`` path bits and the
+                                  931-load ``stage3_retx`` that unplaced buffering leaves on
+                                  one driver, with its tokens output 1.3 ns short. The reduced
+                                  pacer misses after two attempts by 2.37 ns, from ``time_i``
+                                  into the ready lists and ``desc_i`` into the fetch
+                                  reservations. The reduced framer misses by 31.1 ns on
+                                  unbuffered nets of high fanout into a RAM that is a macro at
+                                  full size. The full-size framer and pacer were not
+                                  synthesized alone. ``make synth-small`` on commit 19e4599:
+                                  647,177 cells, worst -73.4 ns in the ingest segmenter before
+                                  the registered inputs.
+Retransmit latency                Met with the port free and one long retransmission at a
+                                  time: worst 64 cycles against 89.6 (``make
+                                  measure-retx-latency``), 89 cycles over payloads of 64 bytes
+                                  to 8 KB
                                   (``retx_latency_sizes``), 76 with 1 KB payloads across the
                                   1 KB boundaries (``retx_latency_stride17``), 63 while the
                                   other port refills (``dr_other_port_refill``). With data at
                                   10 Gb/s on both ports: worst 75, mean 62.8 cycles over 18
-                                  retransmissions. An 8 KB retransmission that waits for the
-                                  other port's long retransmission is not measured (section 4).
+                                  retransmissions. Missed with the port free when the other
+                                  port sends 8 KB data frames at 32 bytes per cycle and the
+                                  memory returns the newest burst first: worst 145 cycles
+                                  (``gap_adv_idle_newest``). Missed when the other port's
+                                  long retransmission is reading: up to 241 cycles
+                                  (``gap_adv_idle_hold``, section 4).
 CI time of half an hour           Partly measured: one ``.ci/run`` from a clean clone on 8
                                   cores took 1,176 s (19.6 min) with two lanes side by side,
                                   without coverage, which is not in CI (README). The test lane
@@ -174,10 +154,6 @@ CI time of half an hour           Partly measured: one ``.ci/run`` from a clean 
 The weaknesses below were found by tests, probes or reasoning and are not
 fixed.
 
-* ``write_error_bursts_64`` (``make test-write-errors``), which found the
-  duplicate delivery after a probe that overtook a data frame, has not been
-  run on the mended RTL. The mend is covered by ``probe_data_order`` in both
-  builds and by ``make test-retx`` (``probeorder``).
 * A data grant of a two-path stream for the port other than that of its
   probe in flight answers ``GrantStale`` until the probe departs, and the
   pacer restarts the stream's schedule, possibly several times while the
@@ -194,12 +170,20 @@ fixed.
 * The top-level runs turn every assertion off for the first clock edge,
   where Verilator clears a flop whose asynchronous reset net starts low
   from a random value only at that edge. A fault at that edge is not seen.
-* An 8 KB retransmission that waits for the other port's long
-  retransmission to finish issuing reads can start about 130 cycles later
-  than one that does not. This case and a retransmission whose payload is
-  longer than its stream's current segment are not tested at the top level.
-  The combinational path between the two ports' start rules and the count
-  of outstanding read beats have not been timed.
+* Only one retransmission longer than 2 KB reads past its lead at a time
+  over both ports, and the lower port wins a tie, so a long retransmission
+  waits for the other port's. In ``gap_adv_back_to_back_both`` port 1's
+  second long retransmission of a pair waited up to 7,651 cycles from its
+  report (2,200 before the lead rule), and in ``gap_adv_idle_hold`` a
+  long retransmission on a free port waited up to 241 cycles. Where the
+  rest of the wait comes from was not traced. A retransmission whose
+  payload is longer than its stream's current segment is not tested at the
+  top level, and the read engine's start and claim logic has not been
+  timed.
+* The no-gap rule of a long retransmission rests on the arithmetic of
+  ``unit_dram_rd.rst`` section 7.1, whose margins are a few beats, and on
+  simulation with read orders that return the newest burst first or hold
+  the oldest back. It is not proved.
 * A ``RING_*`` write after a disabling ``CTRL`` write, while a transfer that
   began before it still arrives, places that transfer's later packets in the
   new ring, because ring settings are read at slot allocation. No test makes
@@ -275,19 +259,18 @@ fixed.
 * The top-level model places a packet after a write error by where its
   first write goes, so it does not check how soon the block sets the head
   back.
-* Of ``make test-write-errors``, ``write_error_bursts_8`` passes (35 s)
-  and ``write_error_bursts_64`` fails on the duplicate delivery above (both
-  run alone on the full-size build of the RTL before this release's RTL
-  changes). ``write_error_random`` (20,000 packets) has not finished a run
-  with a correct model check.
+* Of ``make test-write-errors``, ``write_error_random`` (1,257 s) and
+  ``write_error_bursts_8`` (32 s) pass, and ``write_error_bursts_64``
+  fails (section 2). They ran on the RTL before the read engine's lead
+  rule and the pacer and path rate timing changes.
 * Retransmissions are charged their maximum frame to the path at departure,
   so a path with many short retransmissions runs below its rate. The path
   holds assume one retransmission or probe per port from check to departure
   (``a_hold_single``, ``a_hold_departure``).
 * ``stats_bursts_64`` (``make test-stats-64``, 64 streams dropping at once
-  on the full-size build) passed once, with its pcap check, on the RTL before
-  the statistics counter RAMs, and has not been run on them. The path
-  monitor charges retransmissions and probes only in tests that set
+  on the full-size build) passes with its pcap check on the statistics
+  counter RAMs (36 s), on the RTL before the read engine's lead rule. The
+  path monitor charges retransmissions and probes only in tests that set
   ``count_all`` (``path_bound_low_rate``).
 * Parity frames sent at ``RATE`` 0 are not checked against an ideal time
   (``make test-pacer``, ``zero_rate``).
@@ -378,6 +361,24 @@ fixed.
   landed. With the port free its first beat left 88 to 89 cycles after the
   report (``retx_latency_sizes``), one cycle inside the bound of 64 cycles
   plus the read latency.
+* ``retx_commit_each_cycle`` reaches commit distances 0 to 8 from a report
+  but not 9, because the buffer manager takes one operation of a stream
+  every four cycles, so the cycle after the check or after an ACK update
+  cannot hold a commit.
+* ``regs_reset_first_cycle`` and ``retx_reset_mid_retx`` check frames up to
+  the fall of ``rst_n`` and reset the model when the reset ends, so a frame
+  that ends in the two cycles before the engine reset would be checked
+  against the cleared model. Neither reached it in 12 runs.
+  ``counters_reset`` and ``depart_reset`` check such a frame before the
+  model is reset.
+* The path rate controller's tokens, the pacer's remainders and the
+  retransmit scheduler's budget compare form one combinational path across
+  three units with no register in ``jsn_top``, and no run times it whole.
+* Verilator 5.052 never counts an arm of a function that ends in
+  ``return``, so 22 lines and 30 branches read as unhit although their
+  counts around them show them taken. They are not excluded.
+* ``formal_dram_rd_bmc`` ran past 900 s in ``make formal`` at a load
+  average near 20 and passed in 245 s near 5. Each task now has 1,800 s.
 * ``make test-outage`` (``release_point_outage``, an outage of more than
   65,536 packets) needs about three hours in the unoptimized simulation and
   has not finished a run. It had sent 17,963 of the 66,100 frames it needs
