@@ -6,13 +6,14 @@ module jsn_formal_arb
   import jsn_pkg::*;
   import jsn_bufmgr_pkg::*;
 (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               mode_valid_i,
-    input logic               status_valid_i,
-    input logic               seq_valid_i,
-    input logic               issue_valid_o,
-    input op_e                issue_op_o
+    input logic clk,
+    input logic rst_n,
+    input logic mode_valid_i,
+    input logic status_valid_i,
+    input logic seq_valid_i,
+    input logic ack_valid_i,
+    input logic issue_valid_o,
+    input op_e  issue_op_o
 );
 
   localparam int unsigned WaitW = 6;
@@ -23,10 +24,13 @@ module jsn_formal_arb
   logic             mode_issue;
   logic             status_issue;
   logic             seq_issue;
+  logic [WaitW-1:0] ack_wait_q;
+  logic             ack_issue;
 
   assign mode_issue   = issue_valid_o && (issue_op_o == OpMode);
   assign status_issue = issue_valid_o && (issue_op_o == OpStatus);
   assign seq_issue    = issue_valid_o && (issue_op_o == OpSeq);
+  assign ack_issue    = issue_valid_o && (issue_op_o == OpAck);
 
   // Cycles a request has waited without being issued, saturating
   always_ff @(posedge clk or negedge rst_n) begin
@@ -34,6 +38,7 @@ module jsn_formal_arb
       mode_wait_q   <= '0;
       status_wait_q <= '0;
       seq_wait_q    <= '0;
+      ack_wait_q    <= '0;
     end else begin
       mode_wait_q   <= (mode_valid_i && !mode_issue) ?
           ((mode_wait_q == '1) ? mode_wait_q : mode_wait_q + 1'b1) : '0;
@@ -41,6 +46,8 @@ module jsn_formal_arb
           ((status_wait_q == '1) ? status_wait_q : status_wait_q + 1'b1) : '0;
       seq_wait_q    <= (seq_valid_i && !seq_issue) ?
           ((seq_wait_q == '1) ? seq_wait_q : seq_wait_q + 1'b1) : '0;
+      ack_wait_q    <= (ack_valid_i && !ack_issue) ?
+          ((ack_wait_q == '1) ? ack_wait_q : ack_wait_q + 1'b1) : '0;
     end
   end
 
@@ -60,6 +67,13 @@ module jsn_formal_arb
       p_mode_wait : assert (mode_wait_q < WaitW'(RegisterWait));
       p_status_wait : assert (status_wait_q < WaitW'(RegisterWait));
       p_seq_wait : assert (seq_wait_q < WaitW'(RegisterWait));
+    end
+  end
+
+  always_comb begin
+    if (rst_n && !init) begin
+      p_ack_wait : assert (ack_wait_q < WaitW'(AckWait));
+      c_ack_late : cover (ack_issue && (ack_wait_q > WaitW'(PromoteWait + 4)));
     end
   end
 
@@ -96,6 +110,7 @@ bind jsn_bufmgr_arb jsn_formal_arb u_formal_arb (
     .mode_valid_i  (mode_valid_i),
     .status_valid_i(status_valid_i),
     .seq_valid_i   (seq_valid_i),
+    .ack_valid_i   (ack_valid_i),
     .issue_valid_o (issue_valid_o),
     .issue_op_o    (issue_op_o)
 );

@@ -41,7 +41,7 @@ module jsn_formal_arb_top
   logic [StreamW-1:0] issue_stream;
   logic               busy;
   logic [        2:0] stage_valid_q;
-  logic [StreamW-1:0] stage_stream_q [3];
+  logic [StreamW-1:0] stage_stream_q   [3];
   logic               mode_q;
   logic               status_q;
   logic               seq_q;
@@ -49,6 +49,10 @@ module jsn_formal_arb_top
   logic [StreamW-1:0] mode_stream_q;
   logic [StreamW-1:0] status_stream_q;
   logic [StreamW-1:0] seq_stream_q;
+  logic               ack_q;
+  logic [StreamW-1:0] ack_stream_q;
+  logic [        3:0] register_since_q;
+  logic               register_issue;
 
   jsn_formal_reset u_reset (
       .clk  (clk),
@@ -83,6 +87,34 @@ module jsn_formal_arb_top
     if (init) seq_done_q <= 1'b1;
     else if (seq_valid && issue_valid && issue_op == OpSeq) seq_done_q <= 1'b0;
     else if (status_valid && issue_valid && issue_op == OpStatus) seq_done_q <= 1'b1;
+  end
+
+  // ACK points are held until issued, as the retransmit scheduler's
+  // output register holds them
+  always_ff @(posedge clk) begin
+    ack_q        <= !init && ack_valid && !(issue_valid && issue_op == OpAck);
+    ack_stream_q <= ack_stream;
+  end
+
+  always_comb begin
+    if (!init && ack_q) assume (ack_valid && ack_stream == ack_stream_q);
+  end
+
+  // A mode commit or status read comes RegisterGap cycles or more after the
+  // issue of the one before, as one APB access at a time allows
+  assign register_issue = issue_valid && (issue_op inside {OpMode, OpStatus});
+
+  always_ff @(posedge clk) begin
+    if (init) register_since_q <= 4'(RegisterGap);
+    else if (register_issue) register_since_q <= 4'd1;
+    else if (register_since_q != 4'(RegisterGap)) register_since_q <= register_since_q + 4'd1;
+  end
+
+  always_comb begin
+    if (!init) begin
+      if (!mode_q && mode_valid) assume (register_since_q == 4'(RegisterGap));
+      if (!status_q && status_valid) assume (register_since_q == 4'(RegisterGap));
+    end
   end
 
   always_comb begin

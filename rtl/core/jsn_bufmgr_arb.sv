@@ -87,19 +87,21 @@ module jsn_bufmgr_arb
   logic                 scan_go;
   logic                 bubble_q;
 
-  // Starvation guard for the classes below the grant
+  // Starvation guard for the ACK point and the classes below the grant
   typedef enum int unsigned {
     LowRetx  = 0,
-    LowAlloc = 1
+    LowAlloc = 1,
+    LowAck   = 2
   } low_class_e;
 
-  localparam int unsigned LowClasses = 2;
+  localparam int unsigned LowClasses = 3;
 
   logic [  LowClasses-1:0] low_valid;
   logic [  LowClasses-1:0] low_go;
   logic [  LowClasses-1:0] low_issued;
   logic [  LowClasses-1:0] promoted;
-  logic [PromoteWaitW-1:0] low_wait_q [LowClasses];
+  logic [PromoteWaitW-1:0] low_wait_q   [LowClasses];
+  logic                    ack_promoted;
 
   // The stages from the address to the operation hold their stream. An
   // issue for a stream in the write stage reads the table one cycle later,
@@ -115,6 +117,11 @@ module jsn_bufmgr_arb
     return (seq_valid_i && (seq_stream_i == stream)) ||
         (mode_valid_i && (mode_stream_i == stream)) ||
         (status_valid_i && (status_stream_i == stream));
+  endfunction
+
+  // A promoted ACK point keeps register requests and the scan off its stream
+  function automatic logic ack_held(input logic [StreamW-1:0] stream);
+    return ack_promoted && ack_valid_i && (ack_stream_i == stream);
   endfunction
 
   // Lowest set bit as a balanced tree, so the depth grows with log2 of
@@ -217,27 +224,35 @@ module jsn_bufmgr_arb
     grant_go = grant_valid_i && read_free_i && !busy(grant_stream_i) && !reserved(grant_stream_i);
     retx_go = retx_valid_i && read_free_i && !busy(retx_stream_i) && !reserved(retx_stream_i);
     alloc_go = alloc_valid_i && !busy(alloc_stream_i) && !reserved(alloc_stream_i);
-    seq_go = seq_valid_i && !busy(seq_stream_i);
-    mode_go = mode_valid_i && !busy(mode_stream_i) &&
+    seq_go = seq_valid_i && !busy(seq_stream_i) && !ack_held(seq_stream_i);
+    mode_go = mode_valid_i && !busy(mode_stream_i) && !ack_held(mode_stream_i) &&
         !(seq_valid_i && (seq_stream_i == mode_stream_i));
-    status_go = status_valid_i && !busy(status_stream_i) &&
+    status_go = status_valid_i && !busy(status_stream_i) && !ack_held(status_stream_i) &&
         !(seq_valid_i && (seq_stream_i == status_stream_i)) &&
         !(mode_valid_i && (mode_stream_i == status_stream_i));
-    close_go = close_valid_i && !busy(close_stream_i) && !reserved(close_stream_i);
-    scan_go = target_valid_q && !busy(scan_stream) && !reserved(scan_stream);
+    // The idle cycle after a close could take the first free cycle of the
+    // stream of a promoted ACK point, so closes wait for it
+    close_go = close_valid_i && !busy(close_stream_i) && !reserved(close_stream_i) &&
+        !(ack_promoted && ack_valid_i);
+    scan_go = target_valid_q && !busy(scan_stream) && !reserved(scan_stream) &&
+        !ack_held(scan_stream);
 
     low_valid[LowRetx] = retx_valid_i && read_free_i;
     low_valid[LowAlloc] = alloc_valid_i;
+    low_valid[LowAck] = ack_valid_i;
     low_go[LowRetx] = retx_go;
     low_go[LowAlloc] = alloc_go;
+    low_go[LowAck] = ack_go;
     for (int class_index = 0; class_index < LowClasses; class_index++) begin
       promoted[class_index] = low_go[class_index] &&
           (low_wait_q[class_index] == PromoteWaitW'(PromoteWait));
     end
+    // A promoted ACK point ignores the register requests of its stream
+    promoted[LowAck] = ack_promoted && ack_valid_i && !busy(ack_stream_i);
 
-    issue_valid_o  = 1'b1;
-    issue_op_o     = OpNone;
-    issue_stream_o = '0;
+    issue_valid_o    = 1'b1;
+    issue_op_o       = OpNone;
+    issue_stream_o   = '0;
     if (scan_go && scan_due) begin
       issue_op_o     = OpScan;
       issue_stream_o = scan_stream;
@@ -250,6 +265,9 @@ module jsn_bufmgr_arb
     end else if (status_go) begin
       issue_op_o     = OpStatus;
       issue_stream_o = status_stream_i;
+    end else if (promoted[LowAck]) begin
+      issue_op_o     = OpAck;
+      issue_stream_o = ack_stream_i;
     end else if (close_go) begin
       issue_op_o     = OpClose;
       issue_stream_o = close_stream_i;
@@ -291,10 +309,13 @@ module jsn_bufmgr_arb
 
   assign low_issued[LowRetx] = issue_valid_o && (issue_op_o == OpRetx);
   assign low_issued[LowAlloc] = issue_valid_o && (issue_op_o == OpAlloc);
+  assign low_issued[LowAck] = issue_valid_o && (issue_op_o == OpAck);
 
   // A waiting request of a lower class gains the first place after
   // PromoteWait cycles, so a stream of higher requests on the same stream
-  // cannot hold it off for good
+  // cannot hold it off for good. A promoted ACK point also holds the
+  // register requests and the scan of its stream, which together could
+  // otherwise take every cycle in which the stream is free.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int class_index = 0; class_index < LowClasses; class_index++) begin
@@ -311,6 +332,8 @@ module jsn_bufmgr_arb
     end
   end
 
+  assign ack_promoted = low_wait_q[LowAck] == PromoteWaitW'(PromoteWait);
+
   // ========================================================================
   // Activity
   // ========================================================================
@@ -320,7 +343,7 @@ module jsn_bufmgr_arb
   // the visits of the last scanned stream are cleared after it.
   assign busy_o = (tick_i && scanning) || (!scanning && (visited_q != '0)) || target_valid_q ||
       next_found || (wait_q != '0) || bubble_q || (low_wait_q[LowRetx] != '0) ||
-      (low_wait_q[LowAlloc] != '0);
+      (low_wait_q[LowAlloc] != '0) || (low_wait_q[LowAck] != '0);
 
   // ========================================================================
   // Assertions
@@ -345,17 +368,85 @@ module jsn_bufmgr_arb
   assert property (@(posedge clk) disable iff (!rst_n) scan_due && scan_go && !bubble_q |-> scan_issue)
   else $error("jsn_bufmgr_arb: scan due but not issued");
 
+  // A promoted ACK point goes in the first cycle its stream is free that no
+  // due scan, register request or idle cycle takes, and holds off the
+  // register requests and the scan of its stream
+  logic ack_stream_free;
+  logic ack_first_place;
+
+  assign ack_stream_free = !busy(ack_stream_i);
+  assign ack_first_place = ack_promoted && ack_valid_i && ack_stream_free && !bubble_q &&
+      !(scan_go && scan_due) && !seq_go && !mode_go && !status_go;
+
+  a_ack_promoted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ack_first_place |-> issue_valid_o && (issue_op_o == OpAck))
+  else $error("jsn_bufmgr_arb: promoted ACK point of stream %0d not issued", ack_stream_i);
+
+  a_ack_holds_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ack_promoted && ack_valid_i && issue_valid_o &&
+                   (issue_op_o inside {OpSeq, OpMode, OpStatus, OpScan}) |->
+                   issue_stream_o != ack_stream_i)
+  else $error("jsn_bufmgr_arb: stream %0d of a promoted ACK point issued", ack_stream_i);
+
+  // An ACK point is issued within AckWait cycles while every mode commit and
+  // status read comes RegisterGap cycles or more after the issue of the
+  // mode commit or status read before it
+  int unsigned register_since;
+  int unsigned ack_wait_count;
+  logic        mode_waiting_q;
+  logic        status_waiting_q;
+  logic        ack_spaced_q;
+  logic        traffic_close;
+
+  assign traffic_close = register_since < RegisterGap &&
+      ((mode_valid_i && !mode_waiting_q) || (status_valid_i && !status_waiting_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      register_since   <= RegisterGap;
+      ack_wait_count   <= 0;
+      mode_waiting_q   <= 1'b0;
+      status_waiting_q <= 1'b0;
+      ack_spaced_q     <= 1'b1;
+    end else begin
+      if (issue_valid_o && (issue_op_o inside {OpMode, OpStatus})) register_since <= 1;
+      else if (register_since < RegisterGap) register_since <= register_since + 1;
+      mode_waiting_q   <= mode_valid_i && !(issue_valid_o && (issue_op_o == OpMode));
+      status_waiting_q <= status_valid_i && !(issue_valid_o && (issue_op_o == OpStatus));
+      if (!ack_valid_i || low_issued[LowAck]) begin
+        ack_wait_count <= 0;
+        ack_spaced_q   <= 1'b1;
+      end else begin
+        ack_wait_count <= ack_wait_count + 1;
+        if (traffic_close) ack_spaced_q <= 1'b0;
+      end
+    end
+  end
+
+  a_ack_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ack_valid_i && ack_spaced_q && !traffic_close |-> ack_wait_count < AckWait)
+  else
+    $error(
+        "jsn_bufmgr_arb: ACK point of stream %0d waiting for %0d cycles",
+        ack_stream_i,
+        ack_wait_count
+    );
+
   // A held target is visited within ScanGap cycles, plus three while its
-  // stream is in the pipeline. Cycles in which a register request holds
-  // the target stream are not counted, and its pass through the pipeline
-  // adds three more. The idle cycle after a mode commit or a timeout close
+  // stream is in the pipeline. Cycles in which a register request or a
+  // promoted ACK point holds the target stream are not counted, and its
+  // pass through the pipeline adds three more. The idle cycle after a mode commit or a timeout close
   // is not counted either.
   int unsigned scan_wait_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) scan_wait_count <= 0;
     else if (scan_issue || !target_valid_q) scan_wait_count <= 0;
-    else if (!reserved(scan_stream) && !bubble_q) scan_wait_count <= scan_wait_count + 1;
+    else if (!reserved(scan_stream) && !ack_held(scan_stream) && !bubble_q)
+      scan_wait_count <= scan_wait_count + 1;
   end
 
   a_scan_interval :

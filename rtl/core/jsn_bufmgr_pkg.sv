@@ -11,9 +11,13 @@ package jsn_bufmgr_pkg;
   // ------------------------------------------------------------------------
 
   // The age scan issues at least once in every ScanGap cycles, and a
-  // request of a lower class that has waited PromoteWait cycles goes first
+  // request of a lower class that has waited PromoteWait cycles goes first.
+  // AckWait holds while every mode commit and status read comes RegisterGap
+  // cycles or more after the issue of the one before.
   localparam int unsigned ScanGap = 4;
   localparam int unsigned RegisterWait = 32;
+  localparam int unsigned RegisterGap = 8;
+  localparam int unsigned AckWait = 40;
   localparam int unsigned ScanWaitW = $clog2(ScanGap);
   localparam int unsigned PromoteWait = 15;
   localparam int unsigned PromoteWaitW = $clog2(PromoteWait + 1);
