@@ -28,6 +28,7 @@ module tb_bufmgr;
   localparam int Contexts = Cfg.num_parity_ctx;
   localparam int Stall = 200;
   localparam int RegisterBound = 32;
+  localparam int AckBound = 40;
   localparam int CommitBound = 64;
 
   // ========================================================================
@@ -1597,6 +1598,57 @@ module tb_bufmgr;
     wait_reads();
   endtask
 
+  // Commits of one stream as fast as its holding register takes them, with
+  // status reads of the stream queued behind each other. Its ACK point must
+  // be taken within AckBound cycles.
+  task automatic directed_ack_commits();
+    int unsigned s;
+    int unsigned planned;
+    int unsigned waited;
+    int          saved;
+    stream_model st;
+    begin_case();
+    s             = 5;
+    st            = model.streams[s];
+    saved         = error_percent;
+    error_percent = 0;
+    fill(s, 2);
+    repeat (2) grant(s);
+    wait_idle();
+    wait_reads();
+
+    commit_hold = 1'b1;
+    planned     = (1 << ring_log2[s]) - 2;
+    repeat (planned) alloc_queue.push_back(s);
+    waited = 0;
+    while (commit_queue.size() < planned && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 4000) fail("ack commits: allocs did not complete");
+
+    repeat (20) status_queue.push_back(s);
+    commit_hold = 1'b0;
+    while (commit_queue.size() + 2 > planned) @(posedge clk);
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq, base: st.window_base});
+
+    while (!ack_valid) @(posedge clk);
+    waited = 0;
+    while (!(ack_valid && ack_ready) && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("ack-commits: ACK point taken after %0d cycles, %0d of %0d commits left",
+             waited, commit_queue.size(), planned);
+    if (waited >= AckBound)
+      fail($sformatf("ACK point of stream %0d waited %0d cycles, bound %0d", s, waited, AckBound));
+    wait_idle();
+    if (st.tail != st.send) fail("ack commits: ACK point did not release the stream");
+    error_percent = saved;
+    wait_reads();
+    end_case("ack-commits");
+  endtask
+
   // Runs one directed case and prints its result line
   int unsigned case_errors;
 
@@ -2640,12 +2692,13 @@ module tb_bufmgr;
       $display("%s: %0d streams, %0d%% write errors, bursts on %0d streams, retention checked %0d",
                test_name, Streams, error_percent, burst_streams, strict);
     if (test_name == "directed") run_directed();
+    else if (test_name == "ack_commits") directed_ack_commits();
     else run_random(cycles);
     drain();
     if (commits_done < longint'(packets_min))
       fail($sformatf("%0d packets committed, %0d asked for", commits_done, packets_min));
-    if (test_name != "directed") check_idle_gate();
-    report_coverage(test_name != "directed");
+    if (test_name == "random") check_idle_gate();
+    report_coverage(test_name == "random");
 
     $display("%s: gate open in %0d of %0d cycles", test_name, gate_open_cycles, gate_cycles);
     if (errors == 0) $display("PASS %s", test_name);
