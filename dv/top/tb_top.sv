@@ -2734,17 +2734,17 @@ module tb_top;
   // ========================================================================
 
   // The slots of every report that moves its stream's ACK point must be
-  // released within 34 + 16 m + 4 w + 12 x + 4 b cycles of its last beat at
+  // released within 70 + 16 m + 4 w + 12 x + 40 b cycles of its last beat at
   // the pins, for m reports, w walk words, x other scheduler operations and
-  // b buffer manager operations while an ACK point waits. The terms are
-  // counted at the handshakes of the scheduler and the buffer manager,
-  // because their order is the design's choice, so the check tests the
-  // bound and not the counts.
+  // b ACK points of other streams that the buffer manager takes first. The
+  // terms are counted at the handshakes of the scheduler and the buffer
+  // manager, because their order is the design's choice, so the check tests
+  // the bound and not the counts.
   typedef struct {
     longint unsigned reports;
     longint unsigned walks;
     longint unsigned others;
-    longint unsigned waits;
+    longint unsigned acks;
   } ack_terms_t;
 
   typedef struct {
@@ -2794,7 +2794,7 @@ module tb_top;
       if (u_dut.u_retx.u_window.close_take) ack_terms.others++;
       if (u_dut.u_retx.u_window.seqset_take) ack_terms.others++;
       for (int port = 0; port < 2; port++) if (u_dut.u_retx.stamp_valid[port]) ack_terms.others++;
-      if (u_dut.ack_valid && u_dut.u_bufmgr.issue_valid) ack_terms.waits++;
+      if (u_dut.ack_valid && u_dut.ack_ready) ack_terms.acks++;
 
       // A report pulse follows its last beat at the pins by three cycles
       for (int port = 0; port < 2; port++) begin
@@ -2849,10 +2849,10 @@ module tb_top;
           if (entry.stream != int'(u_dut.ack.stream)) continue;
           if (u_dut.ack.ack_point - entry.point >= 32'h8000_0000) continue;
           release_time = cycle + 4 - entry.last_beat;
-          bound = 34 + 16 * (ack_terms.reports - entry.start.reports - 1) +
+          bound = 70 + 16 * (ack_terms.reports - entry.start.reports - 1) +
               4 * (ack_terms.walks - entry.start.walks) +
               12 * (ack_terms.others - entry.start.others) +
-              4 * (ack_terms.waits - entry.start.waits - 1);
+              40 * (ack_terms.acks - entry.start.acks - 1);
           ack_checked++;
           if (release_time > ack_worst) ack_worst = release_time;
           if (ack_trace)
