@@ -16,7 +16,7 @@ package jsn_bufmgr_pkg;
   // cycles or more after the issue of the one before.
   localparam int unsigned ScanGap = 4;
   localparam int unsigned RegisterWait = 32;
-  localparam int unsigned RegisterGap = 8;
+  localparam int unsigned RegisterGap = 5;
   localparam int unsigned AckWait = 40;
   localparam int unsigned ScanWaitW = $clog2(ScanGap);
   localparam int unsigned PromoteWait = 15;
