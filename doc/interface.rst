@@ -412,7 +412,7 @@ within ``floor(R/64) + 1`` ticks, which is the case for ``R`` of at least
 that hold retained packets. A released packet can no longer be sent again.
 
 The slots that a report's ACK point passes are released by cycle
-``T + 34 + 16 m + 4 w + 12 x + 4 b``, where ``T`` is the cycle of the
+``T + 70 + 16 m + 4 w + 12 x + 40 b``, where ``T`` is the cycle of the
 report's last beat at the pins and the other terms count, from ``T`` to the
 release:
 
@@ -422,13 +422,12 @@ release:
 * ``x``, the selections for a check (section 7.7), check answers, closes and
   ``NEXT_SEQ`` writes that the retransmit scheduler works on, and the
   departures of retransmissions,
-* ``b``, the ACK points of other streams and the other operations that the
-  buffer manager takes while an ACK point waits for it.
+* ``b``, the ACK points of other streams that the buffer manager takes
+  first.
 
-The buffer manager gives ACK points no starvation guard, so ``b`` has no
-bound that holds for all traffic. A new packet whose first beat is taken at
-the ingest port at the release or later finds the slots free. One taken
-earlier can reclaim them and count in ``EARLY_RECLAIM``.
+A new packet whose first beat is taken at the ingest port at the release or
+later finds the slots free. One taken earlier can reclaim them and count in
+``EARLY_RECLAIM``.
 
 5.3 Full ring
 -------------

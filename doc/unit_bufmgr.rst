@@ -329,35 +329,42 @@ One operation is issued per cycle, in the order below, among the requests
 whose stream is free:
 
 1. the age scan, when it is due (section 6.4) and its stream has no register
-   request waiting,
+   request or promoted ACK point waiting,
 2. a ``NEXT_SEQ`` write, a mode commit, a status read, in this order,
-3. a timeout close request (section 7.3),
-4. a retransmit check or alloc that has waited 15 cycles, in this order,
-5. commit, ACK point, grant, retransmit check, alloc, age scan.
+3. an ACK point that has waited 15 cycles (promoted),
+4. a timeout close request (section 7.3),
+5. a retransmit check or alloc that has waited 15 cycles, in this order,
+6. commit, ACK point, grant, retransmit check, alloc, age scan.
 
 A waiting register request (class 2) reserves its stream, so no request of
-class 3 to 5 and no scan is issued on it. Nothing is issued in the cycle
+class 4 to 6 and no scan is issued on it. Nothing is issued in the cycle
 after a mode commit or a timeout close, because either can close the groups
-of both slots and their two close pulses leave in consecutive cycles. The stream is then free within
-three cycles, and on it only the register requests before it can go first,
-each holding the stream for four cycles, while a due scan of another stream
-takes one cycle in four. By this count a mode commit or status read is
-issued about 16 cycles after it arrives at the latest. The bound stated and
-asserted for any traffic is 32 cycles (``a_register_wait``). Rule 4 keeps a steady flow of higher requests
-on one stream from holding off a lower one for good. A grant or retransmit
-check is not issued while every entry of the read table is valid or
-reserved. Its entry is reserved at issue and kept or freed in stage 4. A
-parity grant takes an entry in the same way and always frees it.
+of both slots and their two close pulses leave in consecutive cycles. Rules 3
+and 5 keep a steady flow of higher requests from holding off a lower one for
+good. A grant or retransmit check is not issued while every entry of the
+read table is valid or reserved. Its entry is reserved at issue and kept or
+freed in stage 4. A parity grant takes an entry in the same way and always
+frees it.
 
-An ACK point is issued in the first cycle in which its stream is free, no
-register request reserves it and no request of a higher class is issued.
-Each operation issued while it waits costs it at most four cycles, the
-issue cycle and three while the operation holds the stream, or the issue
-cycle and the empty cycle after a mode commit or timeout close. An ACK
-point is therefore issued within three cycles of its arrival, while an
-earlier operation may still hold its stream, plus four for each operation
-issued ahead of it. The slots that it passes are released in its write
-stage, four cycles after the issue.
+A register request waits for its stream to be free. On it only the register
+requests before it and one promoted ACK point can go first, each holding the
+stream for four cycles, while a due scan of another stream takes one cycle in
+four. The bound stated for any other traffic is 32 cycles
+(``a_register_wait``). The ``arb`` proof shows it while mode commits and
+status reads come one at a time, 5 cycles or more after the issue of the one
+before. The register unit gives this spacing, the shortest case being an
+access that follows a refused mode commit.
+
+An ACK point is promoted after 15 cycles of waiting. A promoted ACK point
+holds the register requests and the age scan off its stream and stops
+timeout closes, so that it is issued in the first cycle in which its stream
+is free, unless a due scan of another stream, a register request of another
+stream or the empty cycle after a mode commit takes that cycle. It is issued
+within 40 cycles of its arrival (``AckWait``, the handshake at most 39 cycles
+after the first cycle of ``ack_valid_i``) under the same spacing of register
+requests (``RegisterGap``). The ``arb`` proof shows the bound and
+``a_ack_wait`` checks it in simulation. The slots that the ACK point passes
+are released in its write stage, four cycles after the issue.
 
 4.3 Holding registers
 ---------------------
@@ -524,10 +531,11 @@ first place after three cycles without a visit. A visit is therefore issued
 at most four cycles after the previous one, or seven when the stream to visit
 is still in the pipeline. The next stream to visit is held until it is
 visited, so a due scan never moves to another busy stream. A register
-request waiting on the stream to visit holds the scan until it has issued,
-and its pass through the pipeline adds three cycles. Register requests come
-one at a time from APB, several cycles apart, and ``L`` below leaves them
-out. From a tick pulse, every stream is therefore visited within
+request or a promoted ACK point waiting on the stream to visit holds the
+scan until it has issued, and its pass through the pipeline adds three
+cycles. Register requests come one at a time from APB, several cycles apart,
+an ACK point is promoted at most once in 16 cycles, and ``L`` below leaves
+both out. From a tick pulse, every stream is therefore visited within
 ``L = 7 n + 1`` cycles for ``n`` scanned streams, which gives
 
    ``D <= 1 + floor(L / TICK_DIV)``.
@@ -793,6 +801,9 @@ Run                 Content
                     points beyond ``next_seq`` and moving back, drop-oldest waiting for a commit,
                     backpressure, release by age, reset with requests in the first cycle after it,
                     and the named cases below
+``ack-commits``     Rings of 16 slots. One stream commits 14 packets as fast as the port takes
+                    them, with 20 status reads of it queued, and its ACK point must be taken
+                    within 40 cycles
 ``random-1`` to 6   Random traffic on 8 streams with rings of 2, 4 and 8 slots, random read-done
                     delays, write errors, probes, window bases, mode changes that move path A,
                     grants for a wrong path (one in 16), resets in mid-traffic
@@ -989,7 +1000,15 @@ Assertion                  Checks
 ``a_issue_not_busy``       No issue for a stream in the pipeline
 ``a_scan_gap``             A due scan with a free stream is issued
 ``a_scan_interval``        The held scan target is visited within seven cycles, not counting
-                           the cycles and pass of a register request on it
+                           the cycles and pass of a register request or promoted ACK point
+                           on it
+``a_ack_promoted``         A promoted ACK point with its stream free is issued unless a due
+                           scan, a register request or the cycle after a mode commit or
+                           close goes first
+``a_ack_holds_stream``     No register request or scan is issued on the stream of a
+                           promoted ACK point
+``a_ack_wait``             An ACK point is issued within 40 cycles while mode commits and
+                           status reads come 5 cycles or more after the one before
 ``a_queue_no_overflow``    The configuration write queue never overflows
 ``a_active_inputs``        ``active_o`` is high with every request the unit can take
 ``a_active_rams``          No pointer table, configuration or tick RAM enable while ``active_o`` is low
@@ -1099,14 +1118,13 @@ The points in the list below are open.
   requests.
 * The ``ops`` run checks stale grants after a rewind but not the commit
   rules, which the ``directed`` and ``random`` runs cover.
-* Grants, ACK points and commits have no starvation guard. A steady flow of
-  commits on one stream could delay its grants. An ACK point can wait for
-  as long as reads of its stream's ``SEND_SLOT``, ``TAIL_SLOT`` or
-  ``NEXT_SEQ`` follow one another, each status read holding the stream for
-  four cycles of about ten, while commits of other streams' 64-byte packets,
-  allocated in the held cycles, and due scans take every cycle between
-  them. This case follows from the priority rules of section 4.2 and has not
-  been simulated.
+* Grants and commits have no starvation guard. A steady flow of commits on
+  one stream could delay its grants.
+* The ``ack-commits`` run also passes on the arbiter without the ACK guard
+  (the ACK point is taken after 6 cycles), because the commit holding
+  register takes one commit in about five cycles and leaves the stream free
+  in the others. Only the ``arb`` proof shows a longer wait without the
+  guard, as a 41-step trace that fails ``p_ack_wait``.
 * The timing of section 10 is out of date, and ``make synth`` and
   ``make pnr`` have not been run on this unit since the issue register was
   added.
