@@ -377,6 +377,17 @@ fixed.
 * Verilator 5.052 never counts an arm of a function that ends in
   ``return``, so 22 lines and 30 branches read as unhit although their
   counts around them show them taken. They are not excluded.
+* The buffer manager's ``ack-commits`` run passes also without the ACK
+  point's starvation guard, because the commit holding register leaves the
+  stream free between commits. The unbounded wait before the guard is shown
+  only by the ``arb`` proof (``p_ack_wait`` fails at step 41 on the old
+  arbiter).
+* The ``arb`` proof of the register wait (32 cycles) and the ACK point wait
+  (40 cycles) assumes that mode commits and status reads come 5 or more
+  cycles after the issue of the one before, which the register unit gives.
+  A promoted ACK point can delay its stream's age scan visit by up to 42
+  cycles once per 16 cycles, which the scan bound of interface section 5.2
+  leaves out.
 * ``formal_dram_rd_bmc`` ran past 900 s in ``make formal`` at a load
   average near 20 and passed in 245 s near 5. Each task now has 1,800 s.
 * ``make test-outage`` (``release_point_outage``, an outage of more than

@@ -477,16 +477,18 @@ Other operations first              12 each        ``x`` selections, check answe
 Own report                          15             At most five map words
 ACK RAM write and output load       1              A change in the last cycle of the operation holds the load
 Output register                     1              None
-Stream of the ACK point busy        3              An earlier operation of the stream in the buffer manager
-Operations of the buffer manager    4 each         ``b`` ACK points of other streams and other operations issued
-                                                   while an ACK point waits (buffer manager datasheet, section 4.2)
+Wait in the buffer manager          39             Promotion after 15 cycles, due scans and register requests of
+                                                   other streams (buffer manager datasheet, section 4.2)
+ACK points taken first              40 each        ``b`` ACK points of other streams that the output register
+                                                   offers first, each a wait of up to 39 cycles and one cycle to
+                                                   load the next
 Issue to the table write            4              None
 =================================== ============== ===============================================================
 
-The sum is ``34 + 16 m + 4 w + 12 x + 4 b`` cycles. Every term but ``b`` is
-bounded by the traffic of the stream and the reports. The round robin of
-the output register serves each other marked stream at most once before the
-report's stream, and each such ACK point counts in ``b``.
+The sum is ``70 + 16 m + 4 w + 12 x + 40 b`` cycles. Every term is bounded
+by the traffic of the stream and the reports. The round robin of the output
+register serves each other marked stream at most once before the report's
+stream, and each such ACK point counts in ``b``.
 
 6 Requests that meet
 ====================

@@ -1726,7 +1726,7 @@ File                            Lines   Code
 ``rtl/core/jsn_framer_hdr.sv``  93      Default arm of the header state
 ``rtl/core/jsn_pacer_recip.sv`` 139     Default arm of the divider state
 ``rtl/core/jsn_retx.sv``        466     Default arm of the arbiter state
-``rtl/core/jsn_bufmgr_arb.sv``  126     Stream tree padding
+``rtl/core/jsn_bufmgr_arb.sv``  133     Stream tree padding
 ``rtl/core/jsn_pacer_port.sv``  117     Path group padding
 ``rtl/core/jsn_pacer_port.sv``  161     Group tree padding
 =============================== ======= ===============================================
@@ -1912,8 +1912,8 @@ Proof            Module                      Property                           
                                              again before then, and a hit names the
                                              read of that slot
 ``arb``          ``jsn_bufmgr_arb``          A mode commit, status read or ``NEXT_SEQ`` abc pdr   Unbounded
-                                             write is issued within 32 cycles of its
-                                             request under any other traffic
+                                             write is issued within 32 cycles, and an
+                                             ACK point within 40, of its request
 ``events``       ``jsn_regs_events``         An unrecoverable event taken at its        abc pdr   Unbounded
                                              handshake (the close of its packet), or
                                              a drop event queued, stays within the
@@ -1971,8 +1971,11 @@ Proof           Assumptions
 ``arb``         The stages hold the streams issued one, two and three cycles
                 before. Register requests are held until issued, a mode commit
                 and a status read never wait together, and a ``NEXT_SEQ`` write
-                comes only after the status read of the previous one. Every other
-                request, ``read_free_i``, the tick and the scan inputs are free
+                comes only after the status read of the previous one. Mode commits
+                and status reads come 5 or more cycles after the issue of the one
+                before, as the register unit gives them. ACK points are held until
+                issued. Every other request, ``read_free_i``, the tick and the scan
+                inputs are free
 ``events``      An unrecoverable event is held with its content until taken
 ``regs``        APB setup then access phase with the request held until
                 ``PREADY``. The buffer manager raises its readies within 32
@@ -2025,6 +2028,7 @@ Event per closed packet None                     ``jsn_formal_retx_close`` in ``
 Register request wait   ``arb`` (unbounded)      ``a_formal_mode_wait`` and
                                                  ``a_formal_status_wait`` in ``make
                                                  test-bufmgr``
+ACK point wait          ``arb`` (unbounded)      ``a_ack_wait`` in ``make test-bufmgr``
 Operation answer        None                     ``a_formal_grant_delay``,
                                                  ``a_formal_retx_delay`` and
                                                  ``a_formal_status_delay`` in ``make
