@@ -82,7 +82,7 @@ target and feature not yet checked.
 | `make mutants` | The mutant table's deliberate test bugs, each run against the one test case that catches it (`dv/mutants/run.sh --pick` chooses it, outside CI) |
 | `make model` | The Rumur protocol models (outside CI, needs the Debian package `rumur`) |
 | `make formal` | SymbiYosys proofs at the formal size, in CI |
-| `make coverage COVERAGE=1` | Line and branch coverage of the RTL and the test plan's cover points from the tests (outside CI; the top-level coverage build has not finished) |
+| `make coverage COVERAGE=1` | Line and branch coverage of the RTL and the test plan's cover points from the tests, in CI (`doc/verification.rst` section 7) |
 | `make test-<unit> CASE=<case>` | One case of a unit or top-level test; `make cases-test-<unit>` lists them |
 | `make check-pacer-feasibility` | The pacer's drift run with an offline check of whether each late departure lies in a cluster that no order can serve (outside CI) |
 | `make pnr`, `make pnr UNITS="..."` | Layout unit by unit with the OpenROAD flow (outside CI, `doc/layout.rst`) |
@@ -102,7 +102,7 @@ The test command, run by `.ci/run`, is:
 make setup && make ci
 ```
 
-`make ci` runs `lint test elab mutants formal` and prints the wall time of each target at the end. `CI_COVERAGE=1` adds `coverage`. The tools are those of the rtl-flow
+`make ci` runs `lint test elab mutants formal coverage`, builds every testbench with coverage, and prints the wall time of each target at the end. `CI_COVERAGE=0` leaves out `coverage`. The tools are those of the rtl-flow
 machine (Verilator 5.052, slang, Yosys with read_slang). `make setup` puts
 scapy, reedsolo and galois from PyPI into a virtual environment in `build/`.
 
@@ -127,17 +127,17 @@ not every measurement was repeated on the merged design.
 | New data with 2% loss on both ports, 64 streams, 8,192-byte payloads, 400 ns reads, 2,048 data frames per port | 10 Gb/s per port plus 5% retransmission | 9.9986 and 9.9985 Gb/s, retransmissions 2.22% and 2.02% of new data, every sequence number delivered once; 864 of 4,096 departures beyond 260 cycles, worst 702.8 (missed); the run's verdict failed on its own replica of the retransmit share (known issues) | `make measure-throughput-loss` | before the pacer changes of this release |
 | Path rule with retransmissions and probes on a bucket-limited path | DEPTH + RATE x W never exceeded | never exceeded, closest 90 bytes below | `make test-pathrate` (`charge`, `charge_late`), `path_bound_low_rate` | earlier release |
 | 8 KB retransmission, both ports busy, read channel valid on 90% of cycles | no gap inside a frame | no gap | `make test` (`retx_8k_read90`) | this release |
-| 8 KB retransmissions started on both ports together, reads returned out of order | no gap inside a frame | gaps of 16 beats and more (missed, a release blocker) | `make test` (`gap_retx_both_*`, `dram_rd_gap_free_90_reorder`) | this release |
+| 8 KB and 2 to 4 KB retransmissions on both ports, reads returned in any order (newest first, oldest held back), latencies of 1 to 26 cycles, read channel valid on 90% of cycles | no gap inside a frame | no gap in 19 top-level cases and 20 unit cases | `make test` (`gap_retx_both_*`, `gap_adv_*`, `dram_rd_gap_free_90_reorder`, `dram_rd_gap_free_90_newest`) | this release |
+| Report end to the first beat when the other port's long retransmission is reading | 89.6 cycles | up to 241 cycles with the port free (missed); up to 7,651 cycles for a second long retransmission with the port busy | `make test` (`gap_adv_idle_hold`, `gap_adv_back_to_back_both`) | this release |
+| Report end to the release of the slots that its ACK point passes | within the bound of interface section 5.2 | every release of the top-level tests within the bound, longest 24 cycles | `make test` (checked in every top-level test) | this release |
 | Frame rate of one stream above its limit, 64-byte payloads, 26-cycle reads | one frame per pick-to-descriptor time | 44 cycles between departures | `make measure-pacing MEASURE_ARGS="+RATE=20000000 +PACKETS=300 +GAPS"` | this release |
 | Line and branch coverage, unit targets only | 90% | 99.3% of lines, 97.3% of branches | `make test-<unit> COVERAGE=1` merged by `dv/coverage.py` | this release |
 | Netlist from unknown values, reduced configuration | every control output known after reset | passes (compile 62 s at 6.5 GB, run 56 s) | `make gls-reset` | commit 19e4599 |
 
-Every top-level test starts from a random state. `counters_reset` fails
-from two of the three random states tried (seeds 62 and 7) and passes from
-a zero start; the cause is not yet known (`doc/known_issues.rst` section 2).
-Gaps inside 8 KB retransmissions started on both ports with read data
-returned out of order are a known protocol violation, so this release cannot
-be tagged.
+Every top-level test starts from a random state with a seed of its own.
+This release cannot be tagged 1.0: `make pnr` has not passed, timing at
+64 MHz is not met, power is not measured, and the pacing bound is missed in
+`pacer_drift` and `write_error_bursts_64` (`doc/known_issues.rst`).
 
 The idle state is checked by the top-level test `idle_gates` (`make test`):
 with streams enabled and no traffic, no clock gate passes an edge and no RAM
