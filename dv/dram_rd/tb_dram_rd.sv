@@ -74,6 +74,7 @@ module tb_dram_rd;
     longint                 first_ar_cycle;
     bit                     probe;
     bit                     parity;
+    bit                     split;
   endclass
 
   class burst_c;
@@ -463,7 +464,15 @@ module tb_dram_rd;
     f.burst_beats.push_back(first);
     f.segment_beats = min2(segment_units[stream], MaxPayload / BeatBytes);
     f.payload_beats = payload_beats;
-    beat = first;
+
+    // A data frame whose first burst is cut at the page end reads the rest
+    // of a segment shorter than a burst at once, and nothing beyond it
+    f.split = !retx && f.segment_beats < MaxBurstBeats && first < 1 + f.segment_beats;
+    if (f.split) begin
+      f.burst_addr.push_back(f.slot + longint'(first) * BeatBytes);
+      f.burst_beats.push_back(1 + f.segment_beats - first);
+    end
+    beat = f.split ? payload_beats + 1 : first;
     while (beat <= payload_beats) begin
       span = min2(MaxBurstBeats, payload_beats - beat + 1);
       span = min2(span, PageBeats - int'((slot_beat + longint'(beat)) % PageBeatsLong));
@@ -476,7 +485,7 @@ module tb_dram_rd;
     descriptor               = '0;
     descriptor.sample_time   = f.sample_time;
     descriptor.length        = bad_length_next ? 16'(bad_length_value) : 16'(length);
-    f.bad_length             = bad_length_next;
+    f.bad_length             = bad_length_next || (f.split && payload_beats > f.segment_beats);
     bad_length_next          = 1'b0;
     descriptor.csum          = f.csum;
     descriptor.packet_number = f.packet_number;
@@ -493,7 +502,7 @@ module tb_dram_rd;
       end
       memory[slot_beat+index] = word;
       if (index <= longint'(payload_beats) || index < longint'(first)
-          || (retx && index <= longint'(f.segment_beats)))
+          || ((retx || f.split) && index <= longint'(f.segment_beats)))
         owner[slot_beat+index] = f;
     end
 
@@ -826,7 +835,7 @@ module tb_dram_rd;
            f.burst_beats[index]
            ));
     end
-    if (!f.retx && index > 0 && !f.desc_returned)
+    if (!f.retx && !f.split && index > 0 && !f.desc_returned)
       fail($sformatf("frame %0d: burst before its descriptor returned", f.serial));
     f.next_beat += int'(request.len) + 1;
     if (index == 0 && f.burst_beats[0] < 3) short_first_bursts++;
@@ -1565,6 +1574,42 @@ module tb_dram_rd;
     end_test("fetch_ahead_both_ports", 20000);
   endtask
 
+  // Seven 256-byte frames whose descriptors sit in the last beat of a 1 KB
+  // page are read while the framer waits. Each needs a second burst for its
+  // payload, and none may wait for the descriptor of the frame ahead, so all
+  // are read within three round trips plus ten cycles a frame.
+  localparam int SplitLatency = 40;
+  localparam int SplitFrames = 7;
+  localparam int SplitLimit = 3 * SplitLatency + 10 * SplitFrames;
+
+  task automatic test_split_fetch_ahead();
+    frame_c frames   [$];
+    longint start_cycle;
+    bit     all_done;
+    begin_test("split_fetch_ahead");
+    latency_min = SplitLatency;
+    latency_max = SplitLatency;
+    data_cap    = SplitFrames;
+    write_segment(4, 4);
+    wait_cycles(4);
+    data_blocked[0] = 1'b1;
+    start_cycle     = cycle;
+    for (int n = 0; n < SplitFrames; n++) frames.push_back(request(0, 1'b0, 4, 256, PageBeats - 1));
+    all_done = 1'b0;
+    while (!all_done && cycle - start_cycle < 4000) begin
+      @(posedge clk);
+      all_done = 1'b1;
+      foreach (frames[index]) all_done &= frames[index].done_seen;
+    end
+    $display("  %0d split frames read in %0d cycles, limit %0d", SplitFrames, cycle - start_cycle,
+             SplitLimit);
+    if (!all_done || cycle - start_cycle > longint'(SplitLimit))
+      fail($sformatf("split frames read in %0d cycles, limit %0d", cycle - start_cycle,
+                     SplitLimit));
+    data_blocked[0] = 1'b0;
+    end_test("split_fetch_ahead", 20000);
+  endtask
+
   // A retransmission overtakes a fetched-ahead data frame and any data
   // bursts still waiting for space.
   task automatic test_retx_overtake();
@@ -2231,6 +2276,7 @@ module tb_dram_rd;
     if (selected("gap_free_90_reorder")) test_gap_free_reorder();
     if (selected("port_order")) test_port_order();
     if (selected("short_fetch_ahead")) test_short_fetch_ahead();
+    if (selected("split_fetch_ahead")) test_split_fetch_ahead();
     if (selected("parity_mixed")) test_parity_mixed();
     if (selected("parity_wire")) test_parity_wire();
     if (selected("abort_wire")) test_abort_wire();
