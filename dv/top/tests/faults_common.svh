@@ -306,9 +306,12 @@
     end
     if (expected.num() != 0) begin
       longint unsigned key;
+      int unsigned     lost;
       void'(expected.first(key));
-      tb_fail($sformatf("%0d failed packets without a drop event, first stream %0d packet %0d",
-                        expected.num(), key >> 32, 32'(key)));
+      reg_read(count_reg(CountEventsLost), lost);
+      tb_fail($sformatf("%0d failed packets without a drop event, first stream %0d packet %0d, EVENTS_LOST %0d (model %0d)",
+                        expected.num(), key >> 32, 32'(key), lost,
+                        model.counts[CountEventsLost]));
     end
     if (event_mismatches != 0)
       tb_fail($sformatf("%0d drop events differ from the model, first: %s", event_mismatches,
