@@ -640,11 +640,13 @@ the fix.
      - Both ports start an 8 KB retransmission and the memory returns the
        other port's bursts first. The started frame runs out of data.
      - Protocol (gap)
-     - Partly fixed: a long retransmission starts with at most 40 beats
-       outstanding and only while the other port has none issuing reads.
-       It still fails with read data returned out of order (known issues).
-     - ``gap_retx_both_*``, ``make test-dram_rd``
-       (``gap_free_90_reorder``).
+     - One retransmission at a time reads past its lead, over both ports,
+       until its last burst has returned. While it is short of data, a burst
+       of any other frame is loaded only if the beats outstanding for other
+       frames stay 32 below its landed words, so no order of return can
+       starve it.
+     - ``gap_retx_both_*``, ``gap_adv_*``, ``make test-dram_rd``
+       (``gap_free_90_reorder``, ``gap_free_90_newest``).
    * - 52
      - A retransmission whose payload is not covered by its first burst
        waits for two read latencies in series, up to 103 cycles from the
@@ -690,3 +692,83 @@ the fix.
        seed of their own. Assertions are off for the first clock edge,
        where Verilator clears a flop whose reset net starts low.
      - ``make test`` (every top-level test).
+
+
+9 Findings of the closing work
+==============================
+
+The faults below were found by adversarial top-level tests, by reruns of
+the long tests, by reading the release path and by synthesis of units
+alone. Each row names the test or run that failed before the fix.
+
+.. list-table:: Closing findings
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 57
+     - Two 8 KB retransmissions back to back on each port, reads returned in
+       issue order 26 cycles after the AR request. Port 1's retransmission
+       runs out of data after 154 beats.
+     - Protocol (gap)
+     - The lead rule of row 51.
+     - ``gap_adv_back_to_back_both``.
+   * - 58
+     - Status reads and ``NEXT_SEQ`` writes of one stream, scan visits and
+       closes take every cycle in which the stream is free, so its ACK point
+       is never issued and acknowledged slots are reclaimed early.
+     - Correctness
+     - An ACK point is promoted after 15 cycles of waiting, holds register
+       requests and the scan off its stream and stops closes while promoted.
+       It is taken within 40 cycles.
+     - ``make formal`` (``arb``, ``p_ack_wait``), ``a_ack_wait``, ``make
+       test-bufmgr`` (``ack-commits``), the release check of every
+       top-level test.
+   * - 59
+     - Data frames whose first burst is cut at a 1 KB page end wait for
+       their descriptor and hold every frame behind them, so a port falls
+       to one frame per read round trip and clean streams leave up to
+       1,536 cycles late.
+     - Target (pacing)
+     - The rest of a segment under 16 beats is read in a second burst at
+       once.
+     - ``make test-dram_rd`` (``split_fetch_ahead``),
+       ``write_error_bursts_64``.
+   * - 60
+     - The pacer's ``retx_path_tokens_o`` is a chain of additions and
+       compares from ``path_tokens_i`` and ``path_port_i`` (-4.3 ns alone).
+     - Timing
+     - The four remainders are formed in parallel from registers and the
+       late bits only select one.
+     - ``make synth-unit UNIT=jsn_pacer UNIT_SIZE=small``, ``make
+       test-pacer``.
+   * - 61
+     - The path rate controller's claim and held-byte subtractions on
+       ``path_tokens_o`` (-9.6 ns alone) and the law's hold-off subtraction
+       in stage 1.
+     - Timing
+     - Narrower subtractions on the tokens and the hold-off subtraction in
+       stage 2, with the latency unchanged.
+     - ``make synth-unit UNIT=jsn_pathrate``, ``make test-pathrate``.
+   * - 62
+     - A frame whose last beat is taken in the cycles between the fall of
+       ``rst_n`` and the engine reset is checked after the reset against
+       the cleared model, and an ingest transfer offered before the engine
+       reset holds the test's sender, which holds the reset, for good.
+     - Test
+     - ``counters_reset`` and ``depart_reset`` check such frames before the
+       model is reset, and the reset tests start no transfer after
+       ``rst_n`` falls.
+     - ``counters_reset``, ``reset_mid_traffic`` from random start states.
+   * - 63
+     - A long retransmission waits for the other port's, up to 241 cycles
+       with its port free and up to 7,651 cycles for the second of a pair
+       with its port busy.
+     - Target (retransmit latency)
+     - Open (known issues).
+     - ``gap_adv_idle_hold``, ``gap_adv_back_to_back_both`` (figures
+       printed).

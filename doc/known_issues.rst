@@ -53,14 +53,14 @@ Every test in the table below fails and stays in the suite. The file
 ================================ =============================================================
 Test                             Reason
 ================================ =============================================================
-``write_error_bursts_64``        Full size, 128 streams of 330-byte frames every 1,792 cycles,
-                                 streams 0 to 63 with five write errors each. Streams 64 to 127
-                                 have no errors, and 686 of their frames leave after the test's
-                                 bound of commit, gap and 260 cycles, the worst by 1,024 cycles
-                                 (stream 64 packet 3, committed at cycle 29,008, not sent by
-                                 33,119), while neither port is more than 72% busy in any
-                                 1,024-cycle window (``make test-write-errors``). This misses
-                                 the pacing bound of interface section 6.6.
+``write_error_bursts_64``        Full size, 128 streams, 64 of them with five write errors each.
+                                 It meets the pacing bound but fails its drop-event check. The
+                                 burst phase fails 64 streams within a few hundred cycles, the
+                                 64-entry event queue overflows and 128 drop events are lost,
+                                 counted in ``EVENTS_LOST`` (interface section 9.1), while the
+                                 check expects every event. With events read every 16 cycles
+                                 instead of 200, 68 are still lost and the model predicts 69,
+                                 which is not explained (``make test-write-errors``).
 ``pacer_drift``                  At 90% load with mixed rates and frame sizes, 28 of 104,120
                                  departures start more than 260 cycles after their ideal slot
                                  (worst +304, ``make test-pacer``). ``make
@@ -259,10 +259,17 @@ fixed.
 * The top-level model places a packet after a write error by where its
   first write goes, so it does not check how soon the block sets the head
   back.
-* Of ``make test-write-errors``, ``write_error_random`` (1,257 s) and
-  ``write_error_bursts_8`` (32 s) pass, and ``write_error_bursts_64``
-  fails (section 2). They ran on the RTL before the read engine's lead
-  rule and the pacer and path rate timing changes.
+* Of ``make test-write-errors``, ``write_error_random`` and
+  ``write_error_bursts_8`` pass and ``write_error_bursts_64`` fails
+  (section 2). They ran on the RTL with the split-frame read but before the
+  read engine's lead rule and the pacer and path rate timing changes.
+* A data frame of 16 or more segment beats whose first burst is cut at a
+  1 KB page end still waits for its descriptor before its second burst,
+  and holds the frames behind it meanwhile. Such a frame takes at least 34
+  cycles on the wire, which was argued, not measured.
+* The pacer's phase search places each restarting stream at the first free
+  bucket, so 64 streams of one rate clump into about 1,000 of their 1,792
+  cycles in ``write_error_bursts_64``, which leaves little margin.
 * Retransmissions are charged their maximum frame to the path at departure,
   so a path with many short retransmissions runs below its rate. The path
   holds assume one retransmission or probe per port from check to departure
