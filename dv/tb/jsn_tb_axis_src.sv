@@ -38,8 +38,11 @@ module jsn_tb_axis_src
   bit                     aborted;
 
   // Set from the call of send until it returns, so a test can tell a
-  // transfer about to start from an idle source
+  // transfer about to start from an idle source. The full-size build
+  // compiles no test that reads it.
+  /* verilator lint_off UNUSEDSIGNAL */
   bit                     sending;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A transfer in progress at an engine reset is cut. The port guard takes
   // the rest of it, and none of its beats reach the model.
