@@ -734,8 +734,10 @@ alone. Each row names the test or run that failed before the fix.
        to one frame per read round trip and clean streams leave up to
        1,536 cycles late.
      - Target (pacing)
-     - The rest of a segment under 16 beats is read in a second burst at
-       once.
+     - Open (known issues). Reading the rest of a segment under 16 beats in
+       a second burst at once met the bound, but broke
+       ``regs_reset_first_cycle`` and ``retx_latency_sizes`` in the merged
+       design and was taken out.
      - ``make test-dram_rd`` (``split_fetch_ahead``),
        ``write_error_bursts_64``.
    * - 60

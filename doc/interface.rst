@@ -364,10 +364,7 @@ bursts are outstanding. Read data may return in any order between IDs.
 
 For a data frame, the first burst starts at the descriptor and covers at
 most ``1 + SEGMENT / 64`` beats. The rest of the payload is read once the
-descriptor gives the length. When ``SEGMENT`` is below 16 units and the
-first burst is cut at a 1 KB boundary, the rest of the
-``1 + SEGMENT / 64`` beats is read at once in a second burst instead, and a
-payload longer than ``SEGMENT`` aborts the frame (section 6.5).
+descriptor gives the length.
 
 A retransmission reads the descriptor and one segment of payload at once,
 the ``1 + SEGMENT / 64`` beats from the descriptor, without waiting for the

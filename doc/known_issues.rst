@@ -53,14 +53,28 @@ Every test in the table below fails and stays in the suite. The file
 ================================ =============================================================
 Test                             Reason
 ================================ =============================================================
-``write_error_bursts_64``        Full size, 128 streams, 64 of them with five write errors each.
-                                 It meets the pacing bound but fails its drop-event check. The
-                                 burst phase fails 64 streams within a few hundred cycles, the
-                                 64-entry event queue overflows and 128 drop events are lost,
-                                 counted in ``EVENTS_LOST`` (interface section 9.1), while the
-                                 check expects every event. With events read every 16 cycles
-                                 instead of 200, 68 are still lost and the model predicts 69,
-                                 which is not explained (``make test-write-errors``).
+``write_error_bursts_64``        Full size, 128 streams of 330-byte frames every 1,792 cycles,
+                                 64 of them with five write errors each. The clean streams
+                                 leave up to 1,024 cycles beyond the test's bound of commit,
+                                 gap and 260 cycles (686 frames, ``make test-write-errors``),
+                                 which misses the pacing bound of interface section 6.6. The
+                                 rings' stride of five beats puts the descriptor of every
+                                 third slot in the last beats of a 1 KB page, so the data
+                                 buffer reads the descriptor alone, waits for it before the
+                                 payload burst and holds the first burst of every frame
+                                 behind it, and a port falls to one frame per read round
+                                 trip. A mend that read the rest of the segment at once met
+                                 the bound, but in the merged design it sent a frame that the
+                                 model does not know in ``regs_reset_first_cycle`` and added
+                                 2 cycles to the retransmit latency in ``retx_latency_sizes``,
+                                 so it was taken out. With that mend the test went on to fail
+                                 its drop-event check: 128 drop events were lost to the full
+                                 event queue (``EVENTS_LOST`` 128, interface section 9.1),
+                                 which the check does not allow.
+``dram_rd_split_fetch_ahead``    Seven 256-byte data frames whose descriptors sit in the last
+                                 beat of a 1 KB page take 373 cycles to read at a 40-cycle
+                                 latency against a limit of 190 (``make test-dram_rd``), the
+                                 unit form of the fault above.
 ``pacer_drift``                  At 90% load with mixed rates and frame sizes, 28 of 104,120
                                  departures start more than 260 cycles after their ideal slot
                                  (worst +304, ``make test-pacer``). ``make
@@ -261,12 +275,8 @@ fixed.
   back.
 * Of ``make test-write-errors``, ``write_error_random`` and
   ``write_error_bursts_8`` pass and ``write_error_bursts_64`` fails
-  (section 2). They ran on the RTL with the split-frame read but before the
-  read engine's lead rule and the pacer and path rate timing changes.
-* A data frame of 16 or more segment beats whose first burst is cut at a
-  1 KB page end still waits for its descriptor before its second burst,
-  and holds the frames behind it meanwhile. Such a frame takes at least 34
-  cycles on the wire, which was argued, not measured.
+  (section 2). They ran on the RTL before the read engine's lead rule and
+  the pacer and path rate timing changes.
 * The pacer's phase search places each restarting stream at the first free
   bucket, so 64 streams of one rate clump into about 1,000 of their 1,792
   cycles in ``write_error_bursts_64``, which leaves little margin.

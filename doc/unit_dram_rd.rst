@@ -135,14 +135,6 @@ returned. When the first burst already covers the payload (``P`` at most the
 first burst length less one), no later burst is issued. Beats of the first
 burst beyond the payload are read, checked for errors and discarded.
 
-A data frame whose segment is shorter than 16 beats and whose first burst is
-cut at the page end (a split frame) is the exception. It issues a second
-burst from the page start to the end of its segment
-(``1 + SEGMENT/64 - n1`` beats, where ``n1`` is the first burst length) right
-after the first, without waiting for its descriptor, and never a third. It
-therefore reads the same ``1 + SEGMENT/64`` beats as a frame whose first
-burst is not cut.
-
 The retransmit area reads ahead. Until the descriptor has returned, ``P`` is
 taken as ``SEGMENT/64``, so the descriptor and one segment of payload are
 read at once in as many bursts as the table gives. Once the descriptor has
@@ -169,10 +161,8 @@ is ``1 + SEGMENT/64``, not cut by the 1 KB boundary), the frame has no later
 burst. Its issue ends with that burst and its reservation is kept whole
 until its last beat has been taken, when the unused part is returned. A
 descriptor length beyond that reservation fails the frame like a length
-of 0. A split frame is handled in the same way, with its issue ending at its
-second burst and its segment as the reservation. Otherwise the frame issues
-its later bursts once its descriptor has landed, and the next frame of the
-buffer waits until they are issued.
+of 0. Otherwise the frame issues its later bursts once its descriptor has
+landed, and the next frame of the buffer waits until they are issued.
 
 A retransmission keeps the reservation of all its bursts whole in the same
 way, because bursts beyond its payload can be in flight when the descriptor
@@ -680,7 +670,8 @@ Test                            Content
 ``split_fetch_ahead``           Seven 256-byte data frames (SEGMENT 4) with the descriptor in
                                 the last beat of a 1 KB page, framer stopped, 40-cycle latency.
                                 All must be read within 190 cycles, which fails when each
-                                frame waits for the descriptor of the frame ahead
+                                frame waits for the descriptor of the frame ahead. It fails
+                                (373 cycles) and is a known failure
 ``parity_mixed``                Eight entries of port 0 filled with data frames and parity
                                 frames while its framer is stopped, the data frames read
                                 ahead. Then 240 rounds on both ports of runs of 1 to 4 parity
@@ -807,19 +798,12 @@ payload beat.
   at ``t0``.
 * Only the data buffer orders ports by deadline. Retransmit bursts of the
   two ports go round robin.
-* A split data frame reads its segment without waiting for its descriptor,
-  because a frame that waits holds back the first bursts of every frame
-  behind it in its buffer. With slots at a stride of five beats, every
-  fourth slot crosses a 1 KB page, and a port of such short frames would
-  otherwise fall to one frame per read round trip. Retransmissions read
-  ahead (section 4.1).
-* A frame whose segment is 16 beats or more and that needs a later burst
-  holds back the first bursts of the frames behind it in its buffer until
-  its descriptor has returned. Such frames take at least 34 cycles on the
-  wire, which covers the round trip.
-* A split frame whose payload is longer than its segment (``SEGMENT``
-  lowered while the packet was committed) fails like a bad length, as a
-  frame whose first burst covers its segment already does.
+* When the first burst of a data frame's slot starts in the last beat of
+  a 1 KB page, it holds the descriptor only and the payload waits for a
+  second round trip. Data frames are fetched ahead, so this costs no
+  latency at the port. Retransmissions read ahead (section 4.1).
+* A frame that needs a later burst holds back the first bursts of the frames
+  behind it in its buffer until its descriptor has returned.
 * Read data of a pre-reset burst that arrives after its ID has been reused
   is taken as the new burst's data (section 8).
 * Static timing and synthesis have not been run on this unit yet.

@@ -74,7 +74,6 @@ module tb_dram_rd;
     longint                 first_ar_cycle;
     bit                     probe;
     bit                     parity;
-    bit                     split;
   endclass
 
   class burst_c;
@@ -463,15 +462,7 @@ module tb_dram_rd;
     f.burst_beats.push_back(first);
     f.segment_beats = min2(segment_units[stream], MaxPayload / BeatBytes);
     f.payload_beats = payload_beats;
-
-    // A data frame whose first burst is cut at the page end reads the rest
-    // of a segment shorter than a burst at once, and nothing beyond it
-    f.split = !retx && f.segment_beats < MaxBurstBeats && first < 1 + f.segment_beats;
-    if (f.split) begin
-      f.burst_addr.push_back(f.slot + longint'(first) * BeatBytes);
-      f.burst_beats.push_back(1 + f.segment_beats - first);
-    end
-    beat = f.split ? payload_beats + 1 : first;
+    beat = first;
     while (beat <= payload_beats) begin
       span = min2(MaxBurstBeats, payload_beats - beat + 1);
       span = min2(span, PageBeats - int'((slot_beat + longint'(beat)) % PageBeatsLong));
@@ -484,7 +475,7 @@ module tb_dram_rd;
     descriptor               = '0;
     descriptor.sample_time   = f.sample_time;
     descriptor.length        = bad_length_next ? 16'(bad_length_value) : 16'(length);
-    f.bad_length             = bad_length_next || (f.split && payload_beats > f.segment_beats);
+    f.bad_length             = bad_length_next;
     bad_length_next          = 1'b0;
     descriptor.csum          = f.csum;
     descriptor.packet_number = f.packet_number;
@@ -501,7 +492,7 @@ module tb_dram_rd;
       end
       memory[slot_beat+index] = word;
       if (index <= longint'(payload_beats) || index < longint'(first)
-          || ((retx || f.split) && index <= longint'(f.segment_beats)))
+          || (retx && index <= longint'(f.segment_beats)))
         owner[slot_beat+index] = f;
     end
 
@@ -834,7 +825,7 @@ module tb_dram_rd;
            f.burst_beats[index]
            ));
     end
-    if (!f.retx && !f.split && index > 0 && !f.desc_returned)
+    if (!f.retx && index > 0 && !f.desc_returned)
       fail($sformatf("frame %0d: burst before its descriptor returned", f.serial));
     f.next_beat += int'(request.len) + 1;
     if (index == 0 && f.burst_beats[0] < 3) short_first_bursts++;

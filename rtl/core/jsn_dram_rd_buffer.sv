@@ -121,7 +121,6 @@ module jsn_dram_rd_buffer
   logic       [      Frames-1:0] done_sent_q;
   logic       [      Frames-1:0] fd_taken_q;
   logic       [      Frames-1:0] single_q;
-  logic       [      Frames-1:0] split_q;
   logic       [      Frames-1:0] quiet_q;
   logic       [      Frames-1:0] passed_q;
 
@@ -153,19 +152,9 @@ module jsn_dram_rd_buffer
 
   // Probes and parity frames read nothing from DRAM
   logic                          req_quiet;
-  logic                          req_split;
   logic                          bypass;
 
   assign req_quiet = (req_i.kind == KindProbe) || (req_i.kind == KindParity);
-
-  // A data frame whose first burst is cut at a 1 KB boundary reads the rest
-  // of its segment at once in one more burst, when the segment fits one
-  // burst, whatever its descriptor says. Waiting for the descriptor would
-  // hold back the first bursts of every frame behind it, so a port of short
-  // frames that all cross a boundary would fall to one frame per read round
-  // trip.
-  assign req_split = !ReadAhead && !req_quiet && !req_single_i
-      && (req_segment_i < IndexW'(MaxBurstBeats));
   assign free_beats = CountW'(Depth) - reserved_q;
 
   // With every earlier frame issued, the issue pointer is at the free entry
@@ -180,7 +169,6 @@ module jsn_dram_rd_buffer
     // Before the descriptor returns, a read-ahead frame reads up to one segment
     issue_limit = payload_beats_q[issue_ptr_q];
     if (ReadAhead && !desc_landed_q[issue_ptr_q]) issue_limit = segment_q[issue_ptr_q];
-    if (split_q[issue_ptr_q]) issue_limit = segment_q[issue_ptr_q];
     issue_remaining   = issue_limit - extent_q[issue_ptr_q];
     issue_to_boundary = BurstW'(BoundaryBeats) - BurstW'(issue_addr_q[PageMsb:PageLsb]);
     issue_next_beats  = BurstW'(MaxBurstBeats);
@@ -201,7 +189,7 @@ module jsn_dram_rd_buffer
       burst_index_o = extent_q[issue_ptr_q];
       burst_first_o = 1'b0;
       issue_ready   = desc_landed_q[issue_ptr_q]
-          || ((ReadAhead || split_q[issue_ptr_q]) && (extent_q[issue_ptr_q] < issue_limit));
+          || (ReadAhead && (extent_q[issue_ptr_q] < issue_limit));
     end
 
     burst_frame_o    = FrameW'(issue_ptr_q);
@@ -245,12 +233,10 @@ module jsn_dram_rd_buffer
 
   assign beat_frame = PtrW'(beat_frame_i);
   assign descriptor = descriptor_t'(beat_data_i);
-  // A frame that has read its whole segment before its descriptor, in one
-  // burst or split at a boundary, has no later burst, so a longer length
-  // cannot be read and fails like a bad length
+  // A frame whose first burst covered its segment has no later burst, so a
+  // longer length cannot be read and fails like a bad length
   assign desc_bad   = (descriptor.length == '0) || (descriptor.length > 16'(MaxPayload))
-      || (single_q[beat_frame] && (desc_beats > extent_q[beat_frame]))
-      || (split_q[beat_frame] && (desc_beats > segment_q[beat_frame]));
+      || (single_q[beat_frame] && (desc_beats > extent_q[beat_frame]));
   assign desc_beats = IndexW'((32'(descriptor.length) + BeatBytes - 1) >> PageLsb);
 
   always_comb begin
@@ -262,7 +248,7 @@ module jsn_dram_rd_buffer
 
     // A read-ahead frame keeps its reservation whole like a single-burst
     // frame, because its later bursts may already be in flight
-    keep_whole = single_q[beat_frame] || split_q[beat_frame] || ReadAhead;
+    keep_whole = single_q[beat_frame] || ReadAhead;
     shrink = '0;
     if (desc_ok && !keep_whole && (desc_beats < extent_q[beat_frame])) begin
       shrink = extent_q[beat_frame] - desc_beats;
@@ -533,7 +519,6 @@ module jsn_dram_rd_buffer
       fd_taken_q     <= '0;
       fd_hold_q      <= 1'b0;
       single_q       <= '0;
-      split_q        <= '0;
       quiet_q        <= '0;
       passed_q       <= '0;
       head_q         <= '0;
@@ -571,7 +556,6 @@ module jsn_dram_rd_buffer
         done_sent_q[tail_q]    <= req_quiet;
         fd_taken_q[tail_q]     <= 1'b0;
         single_q[tail_q]       <= req_single_i && !ReadAhead;
-        split_q[tail_q]        <= req_split;
         quiet_q[tail_q]        <= req_quiet;
         passed_q[tail_q]       <= 1'b0;
         tail_q                 <= next_frame(tail_q);
@@ -588,8 +572,7 @@ module jsn_dram_rd_buffer
       if (burst_take_i) begin
         first_issued_q[issue_ptr_q] <= 1'b1;
         if (burst_first_o ? issue_single
-            : ((desc_landed_q[issue_ptr_q] || split_q[issue_ptr_q])
-               && (IndexW'(burst_beats_o) == issue_remaining))) begin
+            : (desc_landed_q[issue_ptr_q] && (IndexW'(burst_beats_o) == issue_remaining))) begin
           issue_done_q[issue_ptr_q] <= 1'b1;
         end
       end
@@ -599,7 +582,7 @@ module jsn_dram_rd_buffer
       if (desc_ok || desc_fail) desc_back_q[beat_frame] <= 1'b1;
       if (desc_ok) begin
         desc_landed_q[beat_frame] <= 1'b1;
-        if (desc_beats <= extent_now && !split_q[beat_frame]) issue_done_q[beat_frame] <= 1'b1;
+        if (desc_beats <= extent_now) issue_done_q[beat_frame] <= 1'b1;
       end
       if (abort_now) begin
         aborted_q[beat_frame]    <= 1'b1;
