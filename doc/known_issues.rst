@@ -155,11 +155,11 @@ Retransmit latency                Met with the port free and one long retransmis
                                   (``gap_adv_idle_newest``). Missed when the other port's
                                   long retransmission is reading: up to 241 cycles
                                   (``gap_adv_idle_hold``, section 4).
-CI time of half an hour           Partly measured: one ``.ci/run`` from a clean clone on 8
-                                  cores took 1,176 s (19.6 min) with two lanes side by side,
-                                  without coverage, which is not in CI (README). The test lane
-                                  alone took 813 s. A machine with 2 cores has not been
-                                  measured.
+CI time of half an hour           Met on 8 cores: one ``.ci/run`` from a clean clone took
+                                  1,505 s (25.1 min) with coverage (README). A machine with 2
+                                  cores has not been measured. The run's CPU time of 176
+                                  minutes, shared by two cores, gives about 88 minutes there,
+                                  inside the two-hour limit and above the aim.
 ================================= ===============================================================
 
 4 Weaknesses

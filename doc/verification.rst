@@ -1631,32 +1631,33 @@ stats        ``jsn_stats*``
 top          ``jsn_top``, ``jsn_count_merge``, ``jsn_pkg``
 ============ ==================================================================
 
-The whole test list, unit targets and top level, was run with ``make test
-COVERAGE=1 BUILD=build_cov TEST_JOBS=2 TOP_JOBS=2 NPROC=2`` and read with
-``make coverage COVERAGE=1 COVERAGE_REUSE=1 BUILD=build_cov``, with the
-exclusions of section 7.3. The test run reported 423 passed and the nine
-tests of the known-failure list as failed, and their data files are merged
-as well. It took 96 minutes on the shared machine. The figures are given in
-the table below.
+The whole test list, unit targets and top level, was run by ``.ci/run``
+from a clean clone on commit fbea145 (``make ci``, 8 cores), and read by
+``make coverage`` with the exclusions of section 7.3. The test run reported
+450 passed and the four known failures, whose data files are merged as
+well. The figures are given in the table below. The unhit lines of section
+7.3 were listed from an earlier run on the RTL before the read engine's lead
+rule and the ACK point's guard, so their line numbers in those two units may
+have moved.
 
 ============ =============== ======= =============== =======
 Unit         Lines           %       Branches        %
 ============ =============== ======= =============== =======
-bufmgr       929 / 930       99.9    405 / 409       99.0
+bufmgr       956 / 957       99.9    415 / 419       99.0
 common       121 / 121       100.0   97 / 97         100.0
-dram_rd      418 / 418       100.0   176 / 177       99.4
+dram_rd      469 / 469       100.0   195 / 195       100.0
 framer       550 / 558       98.6    261 / 270       96.7
 ingest       317 / 317       100.0   186 / 186       100.0
-pacer        840 / 841       99.9    358 / 362       98.9
+pacer        856 / 857       99.9    356 / 360       98.9
 parity       162 / 162       100.0   80 / 81         98.8
-pathrate     358 / 358       100.0   137 / 141       97.2
+pathrate     377 / 377       100.0   144 / 150       96.0
 port_guard   129 / 129       100.0   66 / 66         100.0
 regs         556 / 571       97.4    230 / 245       93.9
 report_rx    269 / 269       100.0   135 / 141       95.7
 retx         794 / 794       100.0   400 / 400       100.0
 stats        247 / 247       100.0   138 / 138       100.0
 top          28 / 28         100.0   4 / 4           100.0
-total        5718 / 5743     99.6    2673 / 2717     98.4
+total        5831 / 5856     99.6    2707 / 2752     98.4
 ============ =============== ======= =============== =======
 
 7.2 Cover points

@@ -131,7 +131,7 @@ not every measurement was repeated on the merged design.
 | Report end to the first beat when the other port's long retransmission is reading | 89.6 cycles | up to 241 cycles with the port free (missed); up to 7,651 cycles for a second long retransmission with the port busy | `make test` (`gap_adv_idle_hold`, `gap_adv_back_to_back_both`) | this release |
 | Report end to the release of the slots that its ACK point passes | within the bound of interface section 5.2 | every release of the top-level tests within the bound, longest 24 cycles | `make test` (checked in every top-level test) | this release |
 | Frame rate of one stream above its limit, 64-byte payloads, 26-cycle reads | one frame per pick-to-descriptor time | 44 cycles between departures | `make measure-pacing MEASURE_ARGS="+RATE=20000000 +PACKETS=300 +GAPS"` | this release |
-| Line and branch coverage, unit targets only | 90% | 99.3% of lines, 97.3% of branches | `make test-<unit> COVERAGE=1` merged by `dv/coverage.py` | this release |
+| Line and branch coverage of the RTL over every unit and top-level test, and the test plan's cover points | 90%, every cover point hit | 99.6% of lines, 98.4% of branches, 29 of 29 cover points hit | `make coverage COVERAGE=1` in `make ci` | this release |
 | Netlist from unknown values, reduced configuration | every control output known after reset | passes (compile 62 s at 6.5 GB, run 56 s) | `make gls-reset` | commit 19e4599 |
 
 Every top-level test starts from a random state with a seed of its own.
@@ -149,39 +149,40 @@ the start of this release, gave 1,267,347 cells, 152,460 flops and 353
 macros, with the ingest segmenter, pacer, path rate controller, retransmit
 scheduler and statistics unit short of 64 MHz before buffering
 (`doc/synthesis.rst` section 3.1, with each large unit's cells by kind).
-Units synthesized alone after this release's changes (`make synth-unit`,
-section 3.3): the ingest segmenter meets timing with 2.04 ns after
-buffering and the buffer manager with 0.60 ns, and the retransmit
-scheduler's best figure after two attempts is -1.6 ns.
+Units synthesized alone (`make synth-unit`, section 3.3), after
+buffering: the ingest segmenter (+2.04 ns), buffer manager (+0.60 ns),
+statistics unit (+0.964 ns) and register unit (+6.007 ns) meet timing. The
+retransmit scheduler (-1.6 ns), path rate controller (-17.1 ns, mostly on
+nets of high fanout that unplaced buffering leaves on one driver) and
+reduced pacer (-2.37 ns) miss after two attempts each.
 
 `make pnr` lays the design out unit by unit (`doc/layout.rst`). Of its 15
 units `jsn_timebase` (setup slack 7.170 ns, hold slack 0.193 ns over the
 slow and fast corners) and `jsn_count_merge` (6.461 ns and 0.257 ns) are
 routed and pass with no DRC violation. `jsn_port_guard` passes too (3.665 ns
-and 0.191 ns).
-`jsn_template_ram` overflowed in
-global routing in both floorplans tried, `jsn_report_fifo` has not finished
-detailed routing in two attempts, and most other units are not laid out, so `make pnr` has not
+and 0.191 ns). `jsn_template_ram` overflowed in global routing in both
+floorplans tried, `jsn_report_fifo` has not finished detailed routing in
+two attempts, and most other units are not laid out, so `make pnr` has not
 passed.
 
 One `.ci/run` from a clean clone with an empty HOME on the machine's 8
-cores took the times in the table below on commit 10c7851. `make ci` runs
-two lanes side by side (test, and lint, elab, formal and mutants), so the
-total is the wall time of the whole run. Lint, elab, formal and mutants
-passed, and the 29 mutant rows that run were all killed. The test target
-reported 422 passed and failed on one test outside the known-failure list:
-`tb_reset_sync` did not build, because its testbench did not connect the
-synchronizer's new `init_n` input. The testbench was mended afterwards and
-`make test-common` passes; the whole run was not repeated.
+cores passed on commit fbea145 in the times of the table below. `make ci`
+runs two lanes side by side (test and coverage, and lint, elab, formal and
+mutants), so the total is the wall time of the whole run. The test target
+reported 450 passed and the four known failures, formal passed 12 of 12
+tasks and the 29 mutant rows that run were all killed. A machine with 2
+cores has not been measured; the CPU time of the run (176 minutes) gives
+an estimate of about 88 minutes there.
 
 | CI target | Wall time |
 |---|---|
-| `make lint` | 36 s |
-| `make elab` | 112 s |
-| `make formal` | 393 s |
-| `make mutants` | 635 s |
-| `make test` | 813 s |
-| Whole run | 1,176 s (19.6 min) |
+| `make lint` | 41 s |
+| `make elab` | 119 s |
+| `make formal` | 657 s |
+| `make mutants` | 688 s |
+| `make test` (built with coverage) | 1,070 s |
+| `make coverage` | 4 s |
+| Whole run | 1,505 s (25.1 min) |
 
 ## Documents
 
