@@ -1806,7 +1806,9 @@ load average near 5, the bounded check passed in 245 s and both dram_rd
 tasks took 278 s.
 The mutant figure is the sum of two runs of ``dv/mutants/run.sh``, one of
 rows M01, M02 and M04 and one of the other 26 rows that run, together all
-29. The whole estimate is 79 minutes.
+29. The whole estimate is 79 minutes. The later ``.ci/run`` of commit fbea145
+used 176 minutes of CPU time (``time``), which gives about 88 minutes on
+two cores.
 
 ====================================================== ============= ========================
 Target and command                                     CPU time (s)  Source
