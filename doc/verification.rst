@@ -1724,7 +1724,7 @@ File                            Lines   Code
                                         ``register_after``
 ``rtl/core/jsn_pacer_rr.sv``    22-30   ``position_masks``
 ``rtl/core/jsn_report_rx.sv``   138-142 ``slot_byte``
-``rtl/core/jsn_framer_hdr.sv``  93      Default arm of the header state
+``rtl/core/jsn_framer_hdr.sv``  94      Default arm of the header state
 ``rtl/core/jsn_pacer_recip.sv`` 139     Default arm of the divider state
 ``rtl/core/jsn_retx.sv``        466     Default arm of the arbiter state
 ``rtl/core/jsn_bufmgr_arb.sv``  133     Stream tree padding

@@ -925,7 +925,8 @@ module tb_bufmgr;
           depart[port] <= '{port: PortW'(port), kind: frame.kind, stream: frame.stream,
                             path: frame.path,
                             in_group: frame.kind == KindData && frame.group_r != '0,
-                            slot: frame.group_slot, seq: frame.seq, time_low: cycle};
+                            slot: frame.group_slot, seq: frame.seq, time_low: cycle,
+                            bytes: '0};
           if (frame.kind == KindParity && frame.group_last)
             done_queue[port].push_back('{done: '{stream: frame.stream, slot: frame.group_slot,
                                                  ctx: frame.group_ctx, count: frame.group_r,

@@ -104,8 +104,6 @@ module tb_pacer;
   rate_sample_t                             rate_sample;
   logic                                     charge_valid;
   path_debit_t                              charge;
-  logic                                     refund_valid;
-  path_debit_t                              refund;
   logic                                     retx_charge_valid;
   path_debit_t                              retx_charge;
   logic                                     retx_claim_valid;
@@ -157,8 +155,6 @@ module tb_pacer;
       .parity_done_i      (parity_done),
       .charge_valid_o     (charge_valid),
       .charge_o           (charge),
-      .refund_valid_o     (refund_valid),
-      .refund_o           (refund),
       .path_port_i        (path_port),
       .path_tokens_i      (path_tokens),
       .path_rate_i        (path_rate),
@@ -184,8 +180,6 @@ module tb_pacer;
       .cfg_wr_i           (cfg_wr),
       .charge_valid_i     (charge_valid),
       .charge_i           (charge),
-      .refund_valid_i     (refund_valid),
-      .refund_i           (refund),
       .retx_charge_valid_i(retx_charge_valid),
       .retx_charge_i      (retx_charge),
       .retx_claim_valid_i (retx_claim_valid),
@@ -1559,6 +1553,7 @@ module tb_pacer;
           item.kind     = frame_kind_e'(retx.kind);
           item.stream   = StreamW'(retx.stream);
           item.time_low = 32'(next);
+          item.bytes    = LenW'(retx.frame);
           depart_valid[p] <= 1'b1;
           depart[p]       <= item;
           port_free[p] = next + (retx.frame + PortBytes - 1) / PortBytes;
@@ -1583,6 +1578,7 @@ module tb_pacer;
             item.in_group = frame.member;
             item.slot     = frame.slot[0];
             item.time_low = 32'(next);
+            item.bytes    = LenW'(bytes);
             if (frame.member) group[frame.stream][frame.slot].outstanding--;
             if (frame.parity) begin
               parity_departures++;

@@ -94,8 +94,6 @@ module tb_pathrate;
       .cfg_wr_i           (cfg_wr),
       .charge_valid_i     (charge_valid),
       .charge_i           (charge),
-      .refund_valid_i     (1'b0),
-      .refund_i           ('0),
       .retx_charge_valid_i(retx_charge_valid),
       .retx_charge_i      (retx_charge),
       .retx_claim_valid_i (retx_claim_valid),
@@ -142,8 +140,6 @@ module tb_pathrate;
       .cfg_wr_i             (cfg_wr),
       .charge_valid_i       (charge_valid),
       .charge_i             (charge),
-      .refund_valid_i       (1'b0),
-      .refund_i             ('0),
       .retx_charge_valid_i  (retx_charge_valid),
       .retx_charge_i        (retx_charge),
       .retx_claim_valid_i   (retx_claim_valid),
@@ -891,6 +887,7 @@ module tb_pathrate;
         item.port = PortW'(TrafficPort);
         item.kind = frame.probe ? KindProbe : (frame.retx ? KindRetx : KindData);
         item.path = PathW'(TrafficPath);
+        item.bytes = LenW'(frame.bytes);
         depart[TrafficPort] <= item;
         depart_valid[TrafficPort] <= 1'b1;
         monitor_depart(frame.bytes);

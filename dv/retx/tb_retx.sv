@@ -448,6 +448,7 @@ module tb_retx;
     entry.value.path = 0;
     entry.value.seq = value.frame.seq;
     entry.value.time_low = 0;
+    entry.value.bytes = '0;
     departures[value.frame.port].push_back(entry);
   endfunction
 

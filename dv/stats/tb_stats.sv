@@ -473,6 +473,7 @@ module tb_stats;
     info.path              = PathW'(path);
     info.seq               = $urandom;
     info.time_low          = $urandom;
+    info.bytes             = LenW'($urandom);
     depart_valid[port]     = 1'b1;
     depart[port]           = info;
     frame_open[port]       = 1'b1;

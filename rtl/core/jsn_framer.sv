@@ -236,6 +236,7 @@ module jsn_framer
 
   header_layout_e                            hdr_layout;
   logic           [FrameBeatCountW-1:0]      hdr_beats;
+  logic           [           LenW-1:0]      hdr_frame_bytes;
   logic           [ MaxHeaderBytes-1:0][7:0] hdr_bytes;
   logic           [               15:0]      udp_csum;
   logic                                      hdr_release;
@@ -267,6 +268,7 @@ module jsn_framer
       .path_o         (hdr_path),
       .seq_o          (hdr_seq),
       .beats_o        (hdr_beats),
+      .bytes_o        (hdr_frame_bytes),
       .release_i      (hdr_release),
       .depart_i       (depart),
       .depart_time_i  (time_i.tod[31:0]),
@@ -379,6 +381,7 @@ module jsn_framer
   assign depart_o.slot     = depart_slot;
   assign depart_o.seq      = hdr_seq;
   assign depart_o.time_low = time_i.tod[31:0];
+  assign depart_o.bytes    = hdr_frame_bytes;
 
   // ========================================================================
   // Activity

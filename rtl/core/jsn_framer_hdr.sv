@@ -36,6 +36,7 @@ module jsn_framer_hdr
     output logic           [          PathW-1:0]      path_o,
     output logic           [           SeqW-1:0]      seq_o,
     output logic           [FrameBeatCountW-1:0]      beats_o,
+    output logic           [           LenW-1:0]      bytes_o,
     input  logic                                      release_i,
 
     input  logic        depart_i,
@@ -132,6 +133,7 @@ module jsn_framer_hdr
   logic           [                7:0] session_q;
   logic           [               15:0] path_seq_q;
   logic           [FrameBeatCountW-1:0] beats_q;
+  logic           [           LenW-1:0] bytes_q;
   header_layout_e                       take_layout;
   logic                                 take_grouped;
   logic                                 take_parity;
@@ -167,6 +169,7 @@ module jsn_framer_hdr
       session_q      <= session_i;
       path_seq_q     <= path_seq_i;
       beats_q        <= FrameBeatCountW'((header_bytes(take_layout) + int'(take_length) + 31) / 32);
+      bytes_q        <= LenW'(header_bytes(take_layout)) + take_length;
     end
   end
 
@@ -176,6 +179,7 @@ module jsn_framer_hdr
   assign path_o   = path_q;
   assign seq_o    = seq_q;
   assign beats_o  = beats_q;
+  assign bytes_o  = bytes_q;
 
   // ========================================================================
   // Template read

@@ -50,8 +50,6 @@ module jsn_pacer
     // Path rate
     output logic                                       charge_valid_o,
     output path_debit_t                                charge_o,
-    output logic                                       refund_valid_o,
-    output path_debit_t                                refund_o,
     input  logic        [Cfg.num_paths-1:0][PortW-1:0] path_port_i,
     input  logic        [Cfg.num_paths-1:0][ LenW-1:0] path_tokens_i,
     input  logic        [Cfg.num_paths-1:0][RateW-1:0] path_rate_i,
@@ -381,14 +379,13 @@ module jsn_pacer
   logic [ StreamW-1:0] credit_stream;
   logic                credit_slot;
   logic [CorrectW-1:0] credit_bytes;
-  logic [  FrameW-1:0] rsp_charge;
+  logic [  FrameW-1:0] rsp_maximum;
   logic                parity_busy;
 
   jsn_pacer_parity #(
       .Cfg          (Cfg),
       .group_close_t(group_close_t),
-      .parity_done_t(parity_done_t),
-      .path_debit_t (path_debit_t)
+      .parity_done_t(parity_done_t)
   ) u_parity (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -399,7 +396,7 @@ module jsn_pacer
       .rsp_stream_i   (outstanding.stream),
       .rsp_slot_i     (outstanding.slot),
       .rsp_port_i     (outstanding.port),
-      .rsp_bytes_i    (rsp_charge),
+      .rsp_bytes_i    (rsp_maximum),
       .done_valid_i   (parity_done_valid_i),
       .done_i         (parity_done_i),
       .owed_o         (owed),
@@ -410,8 +407,6 @@ module jsn_pacer
       .credit_stream_o(credit_stream),
       .credit_slot_o  (credit_slot),
       .credit_bytes_o (credit_bytes),
-      .refund_valid_o (refund_valid_o),
-      .refund_o       (refund_o),
       .busy_o         (parity_busy)
   );
 
@@ -825,12 +820,12 @@ module jsn_pacer
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Buckets are charged at departure with the frame length. A parity frame
-  // is charged its maximum, and the excess is refunded at its parity done.
+  // A granted frame reserves its maximum on the path until its departure
+  // charge, which is the length in its headers
   logic rsp_ipv6;
 
   assign rsp_ipv6 = (grant_rsp_i.frame.mode.ip_version == IpV6);
-  assign rsp_charge = rsp_parity ? parity_frame_bytes(
+  assign rsp_maximum = rsp_parity ? parity_frame_bytes(
       segment[rsp_stream], rsp_ipv6, grant_rsp_i.frame.mode.vlan
   ) : max_frame_bytes(
       segment[rsp_stream], rsp_ipv6, grant_rsp_i.frame.mode.vlan
@@ -841,7 +836,7 @@ module jsn_pacer
   // group's parity done
   assign event_push = rsp_valid && ((rsp_parity && rsp_ok) || rsp_wait);
   assign event_in.stream = outstanding.stream;
-  assign event_in.frame = rsp_charge;
+  assign event_in.frame = rsp_maximum;
   assign event_in.requeue = rsp_wait;
 
   // ========================================================================
@@ -873,7 +868,7 @@ module jsn_pacer
       .rsp_path_i     (grant_rsp_i.frame.path),
       .rsp_ipv6_i     (rsp_ipv6),
       .rsp_vlan_i     (grant_rsp_i.frame.mode.vlan),
-      .rsp_charge_i   (rsp_charge),
+      .rsp_maximum_i  (rsp_maximum),
       .desc_valid_i   (desc_valid_i),
       .desc_i         (desc_i),
       .depart_valid_i (depart_valid_i),

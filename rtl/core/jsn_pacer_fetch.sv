@@ -32,7 +32,7 @@ module jsn_pacer_fetch
     input logic [  PathW-1:0] rsp_path_i,
     input logic               rsp_ipv6_i,
     input logic               rsp_vlan_i,
-    input logic [ FrameW-1:0] rsp_charge_i,
+    input logic [ FrameW-1:0] rsp_maximum_i,
 
     // Read engine and framers
     input logic                           desc_valid_i,
@@ -93,6 +93,7 @@ module jsn_pacer_fetch
   logic   [FetchBytesW-1:0]                  bytes             [   NumPorts];
   logic   [   ReserveW-1:0]                  reserved          [   NumPaths];
   debit_t                                    pending           [   NumPorts];
+  logic   [     FrameW-1:0]                  pending_reserved  [   NumPorts];
   debit_t                                    release_line      [ChargeDelay];
   logic   [   NumPorts-1:0]                  wire_busy;
   logic   [  DeadlineW-1:0]                  wire_end          [   NumPorts];
@@ -103,7 +104,7 @@ module jsn_pacer_fetch
   logic                                      desc_hit;
   logic   [FetchIndexW-1:0]                  desc_index;
   logic   [      PathW-1:0]                  desc_path;
-  logic   [     FrameW-1:0]                  desc_charge;
+  logic   [     FrameW-1:0]                  desc_reserved;
   logic   [     FrameW-1:0]                  desc_length;
   logic   [   NumPorts-1:0]                  pop;
   logic   [     FrameW-1:0]                  pop_length        [   NumPorts];
@@ -136,7 +137,7 @@ module jsn_pacer_fetch
 
   assign desc_hit = desc_frame && (|desc_match);
   assign desc_path = entry[desc_port][desc_index].path;
-  assign desc_charge = entry[desc_port][desc_index].length;
+  assign desc_reserved = entry[desc_port][desc_index].length;
   assign desc_length = FrameW'(desc_i.length) + header_bytes(
       entry[desc_port][desc_index].ipv6, entry[desc_port][desc_index].vlan
   );
@@ -178,7 +179,7 @@ module jsn_pacer_fetch
           path: rsp_path_i,
           ipv6: rsp_ipv6_i,
           vlan: rsp_vlan_i,
-          length: rsp_charge_i
+          length: rsp_maximum_i
       };
     end
     if (desc_hit) begin
@@ -218,10 +219,10 @@ module jsn_pacer_fetch
         if (add) delta = delta + DeltaW'(pick_frame_i);
         if (rsp_valid_i && rsp_port_i == PortW'(port)) begin
           delta = delta - DeltaW'(rsp_reserve_i);
-          if (rsp_ok_i) delta = delta + DeltaW'(rsp_charge_i);
+          if (rsp_ok_i) delta = delta + DeltaW'(rsp_maximum_i);
         end
         if (desc_hit && desc_port == PortW'(port)) begin
-          delta = delta + DeltaW'(desc_length) - DeltaW'(desc_charge);
+          delta = delta + DeltaW'(desc_length) - DeltaW'(desc_reserved);
         end
         if (pop[port]) delta = delta - DeltaW'(pop_length[port]);
         if (delta != '0) bytes[port] <= FetchBytesW'(DeltaW'(bytes[port]) + delta);
@@ -300,6 +301,8 @@ module jsn_pacer_fetch
   // A departing frame waits here for the single charge port. Both ports can
   // depart in one cycle, but a frame takes at least three cycles on its
   // port, so one register per port and a round-robin pick lose no charge.
+  // The charge is the length in the frame's headers, while the release is
+  // what the frame reserved, which for a parity frame is its maximum.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned port = 0; port < NumPorts; port++) pending[port] <= '0;
@@ -309,12 +312,18 @@ module jsn_pacer_fetch
           pending[port] <= '{
               valid: 1'b1,
               path: entry[port][read_ptr[port]].path,
-              bytes: pop_length[port]
+              bytes: FrameW'(depart_i[port].bytes)
           };
         end else if (charge_pick_valid && charge_port == PortIdxW'(port)) begin
           pending[port].valid <= 1'b0;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      if (pop[port]) pending_reserved[port] <= pop_length[port];
     end
   end
 
@@ -351,7 +360,7 @@ module jsn_pacer_fetch
       release_line[0].valid <= charge_valid_o;
       if (charge_valid_o) begin
         release_line[0].path  <= charge_o.path;
-        release_line[0].bytes <= charge_o.bytes;
+        release_line[0].bytes <= pending_reserved[charge_port];
       end
       for (int unsigned stage = 1; stage < ChargeDelay; stage++) begin
         release_line[stage].valid <= release_line[stage-1].valid;
@@ -379,12 +388,12 @@ module jsn_pacer_fetch
         // Grant response, released at once unless granted
         if (rsp_valid_i && rsp_pick_path_i == PathW'(path)) begin
           delta = delta - ReserveDeltaW'(rsp_reserve_i);
-          if (rsp_ok_i) delta = delta + ReserveDeltaW'(rsp_charge_i);
+          if (rsp_ok_i) delta = delta + ReserveDeltaW'(rsp_maximum_i);
         end
 
         // Descriptor
         if (desc_hit && desc_path == PathW'(path)) begin
-          delta = delta + ReserveDeltaW'(desc_length) - ReserveDeltaW'(desc_charge);
+          delta = delta + ReserveDeltaW'(desc_length) - ReserveDeltaW'(desc_reserved);
         end
 
         // Charge in the tokens
@@ -449,6 +458,19 @@ module jsn_pacer_fetch
           "jsn_pacer_fetch: port %0d departure of stream %0d is not its next described frame",
           port,
           depart_i[port].stream
+      );
+
+    a_data_charge :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     pop[port] && depart_i[port].kind == KindData
+                     |-> FrameW'(depart_i[port].bytes) == pop_length[port])
+    else
+      $error(
+          "jsn_pacer_fetch: port %0d data frame of stream %0d leaves with %0d bytes, described with %0d",
+          port,
+          depart_i[port].stream,
+          depart_i[port].bytes,
+          pop_length[port]
       );
 
     a_bytes_bound :

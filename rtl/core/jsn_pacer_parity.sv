@@ -8,8 +8,7 @@ module jsn_pacer_parity
 #(
     parameter jsn_cfg_t Cfg           = JsnCfgDefault,
     parameter type      group_close_t = jsn_pkg::group_close_t,
-    parameter type      parity_done_t = jsn_pkg::parity_done_t,
-    parameter type      path_debit_t  = jsn_pkg::path_debit_t
+    parameter type      parity_done_t = jsn_pkg::parity_done_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,10 +41,6 @@ module jsn_pacer_parity
     output logic                  credit_slot_o,
     output logic [  CorrectW-1:0] credit_bytes_o,
 
-    // Path bucket credit
-    output logic        refund_valid_o,
-    output path_debit_t refund_o,
-
     output logic busy_o
 );
 
@@ -58,12 +53,10 @@ module jsn_pacer_parity
   // the frames fetched ahead, the frame on the wire and one in its tlast cycle
   localparam int unsigned RecordDepth = FetchFrames + 2;
   localparam int unsigned DoneDepth = 4;
-  localparam logic [LenW-1:0] RefundMax = '1;
 
   typedef struct packed {
     logic [StreamW-1:0] stream;
     logic               slot;
-    logic [PathW-1:0]   path;
     logic [FrameW-1:0]  bytes;
   } record_t;
 
@@ -94,12 +87,9 @@ module jsn_pacer_parity
   logic                     credit_pending;
   logic    [   IndexW-1:0]  engine_stream;
   logic                     engine_slot;
-  logic    [     PathW-1:0] engine_path;
   logic    [  CorrectW-1:0] engine_credit;
-  logic    [   RefundW-1:0] refund_left;
-  logic                     refund_gap;
   logic                     last_grant;
-  logic    [   RefundW-1:0] load_bytes;
+  logic    [   ExcessW-1:0] load_bytes;
 
   // ========================================================================
   // Owed frames and slot waits
@@ -158,7 +148,6 @@ module jsn_pacer_parity
 
   assign record_in.stream = rsp_stream_i;
   assign record_in.slot   = rsp_slot_i;
-  assign record_in.path   = group_path[IndexW'(rsp_stream_i)][rsp_slot_i];
   assign record_in.bytes  = rsp_bytes_i;
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
@@ -206,7 +195,7 @@ module jsn_pacer_parity
   end
 
   // ========================================================================
-  // Correction and refund of one group at a time
+  // Correction of one group at a time
   // ========================================================================
 
   jsn_pacer_rr #(
@@ -220,34 +209,26 @@ module jsn_pacer_parity
       .index_o  (pick_port)
   );
 
-  assign load = pick_valid && !credit_pending && (refund_left == '0);
+  assign load = pick_valid && !credit_pending;
 
-  // Each parity frame was paced and charged at its maximum. A frame longer
-  // than that, possible only after a change of headers, is not charged back.
+  // Each parity frame was paced at its maximum. A frame longer than that,
+  // possible only after a SEGMENT write, is not corrected.
   always_comb begin
     done_t             head;
     logic [FrameW-1:0] excess;
     head       = done_head[pick_port];
     excess     = (head.record.bytes > FrameW'(head.length)) ?
         head.record.bytes - FrameW'(head.length) : '0;
-    load_bytes = RefundW'(head.count) * RefundW'(excess);
+    load_bytes = ExcessW'(head.count) * ExcessW'(excess);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_pending <= 1'b0;
-      refund_left    <= '0;
-      refund_gap     <= 1'b0;
+    end else if (load) begin
+      credit_pending <= 1'b1;
     end else begin
-      if (load) begin
-        credit_pending <= 1'b1;
-        refund_left    <= load_bytes;
-        refund_gap     <= 1'b0;
-      end else begin
-        if (credit_ready_i) credit_pending <= 1'b0;
-        if (refund_valid_o) refund_left <= refund_left - RefundW'(refund_o.bytes);
-        refund_gap <= refund_valid_o;
-      end
+      if (credit_ready_i) credit_pending <= 1'b0;
     end
   end
 
@@ -255,7 +236,6 @@ module jsn_pacer_parity
     if (load) begin
       engine_stream <= IndexW'(done_head[pick_port].record.stream);
       engine_slot   <= done_head[pick_port].record.slot;
-      engine_path   <= done_head[pick_port].record.path;
       engine_credit <= CorrectW'(load_bytes);
     end
   end
@@ -265,14 +245,8 @@ module jsn_pacer_parity
   assign credit_slot_o   = engine_slot;
   assign credit_bytes_o  = engine_credit;
 
-  // Refunds go out every other cycle so the path rate unit's queue, which
-  // departure charges take first, never fills
-  assign refund_valid_o = (refund_left != '0) && !refund_gap;
-  assign refund_o.path  = engine_path;
-  assign refund_o.bytes = (refund_left > RefundW'(RefundMax)) ? RefundMax : LenW'(refund_left);
-
   // Records wait for their parity done with the clock stopped
-  assign busy_o = (|done_valid) || credit_pending || (refund_left != '0) || refund_gap;
+  assign busy_o = (|done_valid) || credit_pending;
 
   // ========================================================================
   // Assertions

@@ -24,7 +24,7 @@ package jsn_pacer_pkg;
   localparam int unsigned ParityExtra = 16;
   localparam int unsigned MinAdvance = 64;
   localparam int unsigned CorrectW = 18;
-  localparam int unsigned RefundW = LenW + RW;
+  localparam int unsigned ExcessW = LenW + RW;
 
   // Two-path accumulator, signed, saturating at +-2^47
   localparam int unsigned SplitW = 49;

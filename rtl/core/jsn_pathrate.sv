@@ -21,8 +21,6 @@ module jsn_pathrate
     // Bucket debits
     input logic        charge_valid_i,
     input path_debit_t charge_i,
-    input logic        refund_valid_i,
-    input path_debit_t refund_i,
     input logic        retx_charge_valid_i,
     input path_debit_t retx_charge_i,
 
@@ -73,7 +71,6 @@ module jsn_pathrate
   typedef enum logic [1:0] {
     OpRefresh,
     OpCharge,
-    OpCredit,
     OpConfig
   } op_kind_e;
 
@@ -112,9 +109,6 @@ module jsn_pathrate
   logic                        charge_out_valid;
   logic                        charge_take;
   path_debit_t                 charge_out;
-  logic                        refund_out_valid;
-  logic                        refund_take;
-  path_debit_t                 refund_out;
   logic                        retx_out_valid;
   logic                        retx_take;
   path_debit_t                 retx_out;
@@ -134,7 +128,6 @@ module jsn_pathrate
   logic                        debit_select;
   logic        [    PortW-1:0] debit_port;
   logic                        charge_in_ready;
-  logic                        refund_in_ready;
   logic                        retx_in_ready;
 
   // Pipeline
@@ -173,7 +166,6 @@ module jsn_pathrate
   logic signed [   LevelW-1:0] amount;
   logic signed [   LevelW-1:0] filled;
   logic signed [   LevelW-1:0] drained;
-  logic signed [   LevelW-1:0] credited;
   logic signed [   LevelW-1:0] next_level;
 
   // ========================================================================
@@ -265,23 +257,6 @@ module jsn_pathrate
       .out_valid(charge_out_valid),
       .out_ready(charge_take),
       .out_data (charge_out),
-      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
-      .level    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  jsn_fifo #(
-      .T    (path_debit_t),
-      .DEPTH(FifoDepth)
-  ) u_refund_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (refund_valid_i),
-      .in_ready (refund_in_ready),
-      .in_data  (refund_i),
-      .out_valid(refund_out_valid),
-      .out_ready(refund_take),
-      .out_data (refund_out),
       /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
       .level    ()
       /* verilator lint_on PINCONNECTEMPTY */
@@ -387,7 +362,6 @@ module jsn_pathrate
     logic                retx;
     select      = '0;
     charge_take = 1'b0;
-    refund_take = 1'b0;
     retx_take   = 1'b0;
     path        = '0;
     retx        = 1'b0;
@@ -398,12 +372,6 @@ module jsn_pathrate
       select.kind  = OpCharge;
       path         = PathIdxW'(charge_out.path);
       select.bytes = charge_out.bytes;
-    end else if (refund_out_valid) begin
-      refund_take  = 1'b1;
-      select.valid = 1'b1;
-      select.kind  = OpCredit;
-      path         = PathIdxW'(refund_out.path);
-      select.bytes = refund_out.bytes;
     end else if (debit_select) begin
       select.valid = 1'b1;
       select.kind  = OpCharge;
@@ -561,19 +529,17 @@ module jsn_pathrate
   end
 
   // ========================================================================
-  // Stage 4: refill, cap at the depth, then debit or credit
+  // Stage 4: refill, cap at the depth, then debit
   // ========================================================================
 
   // The sums with and without the debit are formed side by side, so the
   // cap and the debit need one adder delay.
-  assign filled   = stage4_level + LevelW'(stage4_product);
-  assign drained  = stage4_level + LevelW'(stage4_product) - stage4_amount;
-  assign credited = stage4_level + LevelW'(stage4_product) + stage4_amount;
+  assign filled  = stage4_level + LevelW'(stage4_product);
+  assign drained = stage4_level + LevelW'(stage4_product) - stage4_amount;
 
   always_comb begin
     unique case (stage4_kind)
       OpCharge: next_level = (filled > stage4_ceiling) ? stage4_ceiling_less : drained;
-      OpCredit: next_level = (credited > stage4_ceiling) ? stage4_ceiling : credited;
       default:  next_level = (filled > stage4_ceiling) ? stage4_ceiling : filled;
     endcase
   end
@@ -727,8 +693,8 @@ module jsn_pathrate
   // falling edge and is then applied by the clock alone. The debit queues
   // raise in_ready on the first edge after reset, so the gate stays open
   // for that edge too.
-  assign active_o = !rst_n || !settled_q || cfg_wr_valid_i || charge_valid_i || refund_valid_i
-      || retx_charge_valid_i || rate_sample_valid_i || charge_out_valid || refund_out_valid
+  assign active_o = !rst_n || !settled_q || cfg_wr_valid_i || charge_valid_i
+      || retx_charge_valid_i || rate_sample_valid_i || charge_out_valid
       || retx_out_valid || (dirty != '0) || stage2.valid || stage3_valid || stage4_valid
       || law_busy || refill_pending || retx_claim_valid_i || (retx_release_i != '0)
       || (retx_depart != '0) || (debit_due != '0);
@@ -743,10 +709,6 @@ module jsn_pathrate
   assert property (@(posedge clk) disable iff (!rst_n) charge_valid_i |-> charge_in_ready)
   else $error("jsn_pathrate: charge queue overflow");
 
-  a_refund_fifo_space :
-  assert property (@(posedge clk) disable iff (!rst_n) refund_valid_i |-> refund_in_ready)
-  else $error("jsn_pathrate: refund queue overflow");
-
   a_retx_fifo_space :
   assert property (@(posedge clk) disable iff (!rst_n) retx_charge_valid_i |-> retx_in_ready)
   else $error("jsn_pathrate: retransmit charge queue overflow");
@@ -754,7 +716,7 @@ module jsn_pathrate
   // Activity, checked whenever the gate is open
   a_active_inputs :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   cfg_wr_valid_i || charge_valid_i || refund_valid_i || retx_charge_valid_i
+                   cfg_wr_valid_i || charge_valid_i || retx_charge_valid_i
                    || rate_sample_valid_i |-> active_o)
   else $error("jsn_pathrate: input valid while inactive");
 

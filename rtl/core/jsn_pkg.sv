@@ -665,7 +665,8 @@ package jsn_pkg;
 
   // First beat of a frame accepted by the MAC, from a framer
   // in_group marks a first departure that is a member of a parity group, and
-  // slot its path slot.
+  // slot its path slot. bytes counts the frame from the destination address to
+  // the end of the payload, as its headers give it.
   typedef struct packed {
     logic [PortW-1:0]   port;
     frame_kind_e        kind;
@@ -675,6 +676,7 @@ package jsn_pkg;
     logic               slot;
     logic [SeqW-1:0]    seq;
     logic [31:0]        time_low;
+    logic [LenW-1:0]    bytes;
   } depart_t;
 
   // Path sample of an accepted report, to the path rate law. The take time

@@ -270,8 +270,6 @@ module jsn_top
   logic         [Cfg.num_ports-1:0]  swq_data_valid;
   logic         [31:0]               swq_data [Cfg.num_ports];
   logic         [Cfg.num_ports-1:0]  swq_pop;
-  logic                              refund_valid;
-  path_debit_t                       refund;
   logic [Cfg.num_paths-1:0][PortW-1:0] path_port;
   logic [Cfg.num_paths-1:0][LenW-1:0]  path_tokens;
   logic [Cfg.num_paths-1:0][LenW-1:0]  retx_path_tokens;
@@ -584,8 +582,6 @@ module jsn_top
     .depart_i            (depart),
     .charge_valid_o      (charge_valid),
     .charge_o            (charge),
-    .refund_valid_o      (refund_valid),
-    .refund_o            (refund),
     .path_port_i         (path_port),
     .path_tokens_i       (path_tokens),
     .path_rate_i         (path_rate),
@@ -608,8 +604,6 @@ module jsn_top
     .cfg_wr_i            (cfg_wr),
     .charge_valid_i      (charge_valid),
     .charge_i            (charge),
-    .refund_valid_i      (refund_valid),
-    .refund_i            (refund),
     .retx_charge_valid_i (retx_charge_valid),
     .retx_charge_i       (retx_charge),
     .retx_claim_valid_i  (retx_claim_valid),
