@@ -233,6 +233,7 @@ module tb_pacer;
   bit          src_on             [NumStreams];
   int          src_backlog        [NumStreams];
   longint      src_min_len        [NumStreams];
+  longint      src_max_len        [NumStreams];
   longint      q_len              [NumStreams] [$];
   bit          need               [NumStreams];
   int          need_total;
@@ -387,6 +388,17 @@ module tb_pacer;
   bit     pd_seen                    [  NumPaths];
   real    pd_excess                  [  NumPaths];
 
+  // Departure charges: every data or parity frame is charged its own
+  // length, in departure order on its path
+  typedef struct {
+    longint bytes;
+    bit     parity;
+  } charge_entry_t;
+
+  charge_entry_t charge_q            [  NumPaths] [$];
+  longint        charges_checked;
+  longint        parity_charges_checked;
+
   task automatic error(input string message);
     errors++;
     if (errors <= 20) $display("ERROR %0d: %s", now_cycle, message);
@@ -414,6 +426,8 @@ module tb_pacer;
     wait_retries    = 0;
     holds           = 0;
     split_checked   = 0;
+    charges_checked = 0;
+    parity_charges_checked = 0;
     for (int p = 0; p < NumPorts; p++) begin
       fetch_max_bytes[p]  = 0;
       fetch_max_frames[p] = 0;
@@ -584,6 +598,7 @@ module tb_pacer;
     retx_desc_q.delete();
     fetch_pick_q.delete();
     close_q.delete();
+    for (int p = 0; p < NumPaths; p++) charge_q[p].delete();
     for (int p = 0; p < NumPorts; p++) begin
       done_q[p].delete();
       port_q[p].delete();
@@ -926,6 +941,24 @@ module tb_pacer;
     if (excess > pd_excess[path]) pd_excess[path] = excess;
   endtask
 
+  task automatic charge_model();
+    int            path;
+    charge_entry_t expected;
+    if (!charge_valid) return;
+    path = int'(charge.path);
+    if (charge_q[path].size() == 0) begin
+      error($sformatf("path %0d charged %0d bytes with no departure", path, charge.bytes));
+      return;
+    end
+    expected = charge_q[path].pop_front();
+    charges_checked++;
+    if (expected.parity) parity_charges_checked++;
+    if (longint'(charge.bytes) != expected.bytes) begin
+      error($sformatf("path %0d charged %0d bytes for a %s frame of %0d", path, charge.bytes,
+                      expected.parity ? "parity" : "data", expected.bytes));
+    end
+  endtask
+
   // ========================================================================
   // Fetch-ahead model, checked against the port budget
   // ========================================================================
@@ -1196,6 +1229,7 @@ module tb_pacer;
       fetch_model();
       release_model(t);
       split_model();
+      charge_model();
 
       if (grant_req_valid && grant_req_ready) begin
         pend_rsp_t        entry;
@@ -1579,6 +1613,7 @@ module tb_pacer;
             item.slot     = frame.slot[0];
             item.time_low = 32'(next);
             item.bytes    = LenW'(bytes);
+            charge_q[frame.path].push_back('{bytes: bytes, parity: frame.parity});
             if (frame.member) group[frame.stream][frame.slot].outstanding--;
             if (frame.parity) begin
               parity_departures++;
@@ -1644,7 +1679,8 @@ module tb_pacer;
           s = (commit_pointer + k) % NumStreams;
           if (need[s]) begin
             longint length;
-            length = rnd_range(src_min_len[s], longint'(st_segment[s]) * 64);
+            length = rnd_range(src_min_len[s], (src_max_len[s] != 0) ? src_max_len[s]
+                                                : longint'(st_segment[s]) * 64);
             q_len[s].push_back(length);
             update_need(s);
             sendable_valid   <= 1'b1;
@@ -2469,6 +2505,40 @@ module tb_pacer;
     check_groups_done(streams);
   endtask
 
+  // A stream held by a path of 1.3122 bytes per cycle and a depth of 972,
+  // with 704-byte segments, VLAN headers (782-byte maximum frame) and
+  // groups of k = 2, r = 3. Payloads of at most 410 bytes keep the parity
+  // frames at most 504 bytes, well below the 798 they are paced at.
+  task automatic test_parity_charge();
+    int  streams[$];
+    real rate;
+    streams = '{0};
+    rate    = real'(32'h014F_EB01) / 16777216.0;
+    setup_path(0, 0, rate, 972);
+    set_groups(0, 2, 3);
+    setup_stream(0, 0, 11, 1'b0, 1'b1);
+    wait_config();
+    check_offsets[0] = 1'b0;
+    start_streams(streams, 4);
+    src_min_len[0] = 64;
+    src_max_len[0] = 410;
+    wait_cycles(64);
+    set_rate(0, 9.36);
+    run_until_departures(0, 400, 4_000_000);
+    report_parity();
+    $display(
+        "figure %s: path 0 worst excess over the bound %.1f bytes at grants, %.1f at departures",
+        test_name, pa_excess[0], pd_excess[0]);
+    $display("figure %s: %0d departure charges checked, %0d of parity frames", test_name,
+             charges_checked, parity_charges_checked);
+    if (pa_excess[0] > 0.0) error("path 0 exceeded its bucket at its grants");
+    if (pd_excess[0] > 0.0) error("path 0 exceeded its bucket at its departures");
+    if (pd_excess[0] < -800.0) error("path 0 never came within a frame of its bucket bound");
+    if (parity_charges_checked < 200) error("too few parity frames were charged");
+    check_drained(streams);
+    check_groups_done(streams);
+  endtask
+
   // RATE 0 on streams with parity groups, one of them on a path held by its
   // bucket. Groups closed before the write and groups closed after it by
   // the timeout still send their parity frames, no data frame leaves once
@@ -2674,6 +2744,7 @@ module tb_pacer;
       st_r[s]       = 0;
       src_backlog[s] = 0;
       src_min_len[s] = 64;
+      src_max_len[s] = 0;
     end
     for (int p = 0; p < NumPaths; p++) begin
       pa_rate[p]  = 0;
@@ -2721,6 +2792,7 @@ module tb_pacer;
       "idle_wake":      test_idle_wake();
       "bucket":         test_bucket();
       "parity_groups":  test_parity_groups();
+      "parity_charge":  test_parity_charge();
       "parity_wait":    test_parity_wait();
       "zero_rate":      test_zero_rate();
       "two_path":       test_two_path();
