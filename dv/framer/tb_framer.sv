@@ -1095,6 +1095,17 @@ module tb_framer;
            time_now.tod[31:0]
            ));
     end
+
+    // Frame length that the headers give
+    if (departure[port].bytes != LenW'(header_bytes(f.layout) + (f.probe ? 0 : f.length))) begin
+      fail($sformatf(
+           "port %0d frame %0d: departure of %0d bytes, expected %0d",
+           port,
+           f.id,
+           departure[port].bytes,
+           header_bytes(f.layout) + (f.probe ? 0 : f.length)
+           ));
+    end
     departures[kind]++;
   endfunction
 
