@@ -1087,15 +1087,29 @@ Offset Name              Access Reset Function
 A data frame is picked only when its path's bucket holds the stream's maximum
 frame (``SEGMENT`` plus the headers of its mode, section 6.1) on top of the
 bytes of the path's frames that were picked or checked and have not yet
-departed. A retransmission or probe is checked in the same way (section
-7.7). The bucket is charged with the frame's bytes when its first beat
-leaves the port: a data frame its length, a parity frame its maximum
-length (the excess is returned when the group's parity frames are done), a
-retransmission its maximum frame and a probe its length. Every frame is
-thus covered when it is committed and charged when it leaves, so the bytes
-of the frames of every kind leaving a path in any window of W cycles are at
-most ``DEPTH`` + ``RATE`` x W. The rate and depth count the same bytes as
-the pacing rate (section 6.6).
+departed. A parity frame is picked against its maximum length, which is the
+stream's maximum frame plus 16 bytes, and a retransmission or probe is
+checked in the same way (section 7.7). The bucket is charged when the
+frame's first beat leaves the port, as in the table below, and nothing is
+credited back to it afterwards.
+
+=============== ==================================================
+Frame           Charge at departure
+=============== ==================================================
+Data            Its length
+Parity          Its length
+Retransmission  Its maximum frame
+Probe           Its length
+=============== ==================================================
+
+A length here is the one that the frame's IP and UDP headers give, so an
+aborted frame can be charged more bytes than it sends. A parity frame of a
+poisoned group (section 6.9) is sent as headers only and is charged the 16
+bytes of payload that its headers give as well. Every frame is thus covered
+when it is committed and charged at least its bytes when it leaves, so the
+bytes of the frames of every kind leaving a path in any window of W cycles
+are at most ``DEPTH`` + ``RATE`` x W. The rate and depth count the same
+bytes as the pacing rate (section 6.6).
 
 A path whose ``DEPTH`` is below the largest maximum frame of its streams
 never sends, so software must set ``RATE`` and ``DEPTH`` of every path in

@@ -284,6 +284,13 @@ fixed.
   so a path with many short retransmissions runs below its rate. The path
   holds assume one retransmission or probe per port from check to departure
   (``a_hold_single``, ``a_hold_departure``).
+* A ``SEGMENT`` write that lowers the segment of a disabled stream leaves
+  its packets committed before the write longer than the maximum frame that
+  their picks and checks now cover. Their data frames and their groups'
+  parity frames are charged their length, and their retransmissions the new
+  maximum frame, so the path can exceed ``DEPTH`` + ``RATE`` x W by the
+  bytes that the checks did not cover. This follows from the charge rules
+  and is not tested.
 * ``stats_bursts_64`` (``make test-stats-64``, 64 streams dropping at once
   on the full-size build) passes with its pcap check on the statistics
   counter RAMs (36 s), on the RTL before the read engine's lead rule. The
@@ -370,8 +377,8 @@ fixed.
   only at elaboration (``stream_field_mask`` in ``jsn_regs.sv``,
   ``level_count`` in ``jsn_csum_tree.sv``, ``slot_byte`` in
   ``jsn_report_rx.sv``) are counted as lines and never hit. They are not
-  excluded. The path rate unit test does not reach the charge and refund
-  selection of ``jsn_pathrate.sv``.
+  excluded. The path rate unit test does not reach the charge selection of
+  ``jsn_pathrate.sv``.
 * The retransmit area has its own 16 macros per port instead of sharing the
   data buffer's.
 * A retransmission longer than 2 KB starts only when its first 2 KB have

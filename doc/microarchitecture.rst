@@ -171,7 +171,10 @@ The length of a parity frame is known only when its group's last member has
 passed the encoder, after the parity frame was granted. The pacer advances
 the stream's ideal time by the stream's maximum frame plus the 16-byte
 metadata block for each parity frame, and the framer reports the true length
-when the group's last parity frame has left (``parity_done_t``).
+when the group's last parity frame has left (``parity_done_t``). The path
+bucket does not wait for it. Every departure carries the frame length from
+its headers (``depart_t.bytes``), and the pacer charges the path with that
+length when the parity frame leaves.
 
 A parity context is bound to a stream until a commit of that stream no longer
 names it and the context's last group has been read out. A commit that names

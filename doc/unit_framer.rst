@@ -72,9 +72,10 @@ Port                    Dir   Type              Function
 ``m_tuser_o``           out   logic             Abort, valid on the ``tlast`` beat
 ``frame_start_o``       out   logic             The MAC takes the first beat of a frame
 ``depart_valid_o``      out   logic             Departure, high with ``frame_start_o``
-``depart_o``            out   depart_t          Port, kind, stream, path, sequence number and
-                                                ``tod[31:0]`` of the departing frame, ``in_group``
-                                                for a group member, ``slot`` the ``group_slot``
+``depart_o``            out   depart_t          Port, kind, stream, path, sequence number,
+                                                ``tod[31:0]`` and length (section 7) of the
+                                                departing frame, ``in_group`` for a group
+                                                member, ``slot`` the ``group_slot``
 ``count_o``             out   count_pulse_t     Pulses of ``CntParityFrames`` and
                                                 ``CntGroupsPoisoned`` (section 9.5), other bits zero
 ``parity_done_valid_o`` out   logic             The last parity frame of a group has ended
@@ -341,11 +342,14 @@ A frame departs in the cycle in which ``m_tvalid_o``, ``m_tready_i`` and the
 first-beat flag of the output register are all high. ``frame_start_o`` and
 ``depart_valid_o`` are high in exactly that cycle, with ``depart_o``
 carrying the frame's kind, stream, path and sequence number from the held
-header and ``time_i.tod[31:0]``. Every frame departs this way, aborted
-frames and probes included. In the same cycle the header register receives
-``time_i.tod[31:0]`` in the last four bytes of the application header and
-the completed UDP checksum in the UDP header. The positions are listed in
-the table below.
+header and ``time_i.tod[31:0]``. ``depart_o.bytes`` is the frame length that
+the held header gives, the header bytes of the layout plus the payload
+length of the descriptor (0 for a probe, 16 plus the row length for a
+parity frame, 16 for a parity frame of a poisoned group). The pacer charges
+the path with it. Every frame departs this way, aborted frames and probes
+included. In the same cycle the header register receives ``time_i.tod[31:0]``
+in the last four bytes of the application header and the completed UDP
+checksum in the UDP header. The positions are listed in the table below.
 
 ================== ================ =================== ===================
 Layout             UDP checksum     Departure time      Beats
@@ -719,7 +723,8 @@ for byte, and the checksums of every received frame are verified from its
 bytes alone.
 
 The testbench also checks the abort beat after every reset, the ``tkeep``
-and ``tuser`` rules, ``frame_start_o`` and ``depart_o`` on every first beat,
+and ``tuser`` rules, ``frame_start_o`` and ``depart_o`` on every first beat
+(its length against the reference frame's headers),
 that ``m_tvalid_o`` never falls inside a frame, and the order rule of
 section 4.2. For the order rule it evaluates the choice from the presented
 descriptors two cycles before each descriptor is taken (the cycle before

@@ -44,7 +44,7 @@ Timing wheel       ``jsn_pacer_wheel``  Bucket lists and releases
 Ready lists        ``jsn_pacer_ready``  One list of released streams per path
 Port choice        ``jsn_pacer_port``   Earliest eligible stream per port, deadline
 Fetch-ahead        ``jsn_pacer_fetch``  Port budgets, granted frames, path reservations, charges
-Parity groups      ``jsn_pacer_parity`` Owed parity frames, slot waits, corrections, refunds
+Parity groups      ``jsn_pacer_parity`` Owed parity frames, slot waits, corrections
 Two-path split     ``jsn_pacer_split``  Split accumulator per stream
 Round-robin pick   ``jsn_pacer_rr``     Pick over a request vector
 Path buckets       ``jsn_pathrate``     Token buckets and retransmit shares
@@ -424,15 +424,14 @@ A ``GrantEmpty`` of a parity frame clears the owed count of the slot and
 leaves the stream idle. ``GrantStale`` and ``GrantWait`` are never expected
 for a parity frame.
 
-Each port keeps a queue of ten group records (stream, slot, path and P),
-written at the ``GrantOk`` of a group's last parity frame. A port sends its
-groups' parity frames in grant order, so a parity done always belongs to the
-oldest record of its port. At the parity done, the bytes paced and charged
-in excess of the true length L are C = ``count`` x max(P - L, 0). The group's
-path is refunded C in pieces of at most 16,383 bytes, one every other cycle,
-so the refund queue of ``jsn_pathrate`` never fills behind departure charges.
-A correction operation adds C to the stream's correction field in the pacing
-table (section 5).
+Each port keeps a queue of ten group records (stream, slot and P), written
+at the ``GrantOk`` of a group's last parity frame. A port sends its groups'
+parity frames in grant order, so a parity done always belongs to the oldest
+record of its port. At the parity done, the bytes paced in excess of the
+true length L are C = ``count`` x max(P - L, 0). A correction operation adds
+C to the stream's correction field in the pacing table (section 5). The path
+bucket needs no such correction, because each parity frame is charged its
+own length at its departure (section 6.2).
 
 Each later ideal-time update of the stream (descriptor or parity grant) of
 F bytes takes back min(correction, F - 64) bytes and advances the ideal time
@@ -442,8 +441,8 @@ frames that follow a group, because every frame is longer than 64 bytes. The
 correction is exact with the reciprocal in the pacing table at those updates.
 A ``RATE`` write between the parity grants and those updates applies the new
 reciprocal to the bytes taken back. A parity frame longer than P, possible
-only after a change of headers between its grant and its parity done, is
-neither corrected nor refunded. A placement clears the correction field.
+only after a ``SEGMENT`` write, is not corrected. A placement clears the
+correction field.
 
 4.6 Two-path split
 ------------------
@@ -536,10 +535,10 @@ Tokens          14 bits      Whole bytes of the level, 0 when negative, saturati
 The buckets are updated lazily. Every operation takes one bucket, multiplies
 its rate by the cycles since that bucket's last update (at most 65,535),
 adds the product, caps the sum at the depth and then applies its debit. The
-operations are, in priority order: a charge, a refund (parity frames only),
-the path charge of a departed retransmission or probe, a share charge of a
-granted one, a recomputation of a share rate after a ``RATE`` or
-``RETX_FRACTION`` write, and a refresh of the next bucket in turn. The
+operations are, in priority order: a charge, the path charge of a departed
+retransmission or probe, a share charge of a granted one, a recomputation
+of a share rate after a ``RATE`` or ``RETX_FRACTION`` write, and a refresh
+of the next bucket in turn. The
 refreshes fill idle cycles, so the tokens seen by the pacer are never above
 the exact level and trail it by at most one round of refreshes. A full
 bucket is not refreshed, because its next operation caps the refill at the
@@ -567,14 +566,17 @@ buckets fill at ``RATE_NOW``, which the rate law sets (``unit_pathrate.rst``).
 
 The pacer charges a data or parity frame to its path when the frame departs
 (``depart_valid_i`` of its port with ``depart_i`` of kind ``KindData`` or
-``KindParity``), a data frame with its length from its descriptor and a
-parity frame with P, its maximum frame plus 16 bytes. An aborted frame
-departs like any other and is charged its length. Both ports may depart in
-one cycle, so each port keeps its last departure in a register and a
-round-robin pick sends one charge per cycle. A charge leaves the pacer one or
-two cycles after its departure. Grant answers charge nothing. The excess of
-the parity frames over their true length is refunded at the group's parity
-done (section 4.5), which is the only refund the pacer sends.
+``KindParity``). The charge is the frame length that its headers give,
+which the framer sends with the departure (``depart_i.bytes``). For a data
+frame this equals the length from its descriptor, which ``a_data_charge``
+checks. A parity frame is charged its own length, at most P unless
+``SEGMENT`` was lowered after its group's members were sent. An aborted
+frame departs like any other and is charged its length, and a parity frame
+of a poisoned group is charged its headers plus the 16 bytes of payload
+they give. Both ports may depart in one cycle, so each port keeps its last
+departure in a register and a round-robin pick sends one charge per cycle.
+A charge leaves the pacer one or two cycles after its departure. Grant
+answers charge nothing, and the pacer never credits a path.
 
 The retransmit scheduler charges the share once for every granted
 retransmission or probe (``retx_charge_valid_i``), at the grant. Its path
@@ -597,16 +599,16 @@ Pick               Maximum frame of the mode the ready list holds
 ``GrantWait``      None
 Descriptor info    Frame length (data frames)
 Departure          Frame length, or P for a parity frame, until 8 cycles
-                   after the charge is sent
+                   after the charge is sent, whatever the charge
 ================== ======================================================
 
 The charge takes five cycles to reach the tokens, so the reservation is held
 three cycles longer than needed (``ChargeDelay``). The tokens never exceed
-the level and the reservations cover every frame between pick and charge, so
-the level before every data charge holds the frame. The bytes of data and
-parity frames leaving a path in any window of W cycles are therefore at most
-``DEPTH`` plus the path rate times W, with an error of one cycle of the path
-rate for the wait of a charge behind the other port. A mode commit that moves
+the level and the reservations cover every frame between pick and charge,
+so the level before every data or parity charge holds the frame. The bytes
+of data and parity frames leaving a path in any window of W cycles are
+therefore at most ``DEPTH`` plus the path rate times W, with an error of one
+cycle of the path rate for the wait of a charge behind the other port. A mode commit that moves
 a stream to another path between its pick and its grant is answered
 ``GrantStale``, and the frame is picked again against the bucket of the new
 path.
@@ -707,7 +709,7 @@ Port choice       A ready head whose bucket covers it after the path's reservati
                   group winner waiting in stage 1
 Grants            A request queued for the buffer manager, a request waiting for its response
 Fetch-ahead       A departure charge waiting, a reservation still to be released
-Parity            A parity done queued, a correction or refund in progress
+Parity            A parity done queued, a correction in progress
 ================= ===========================================================================
 
 A stream on the wheel, held on its slot, waiting for a descriptor or for
@@ -814,8 +816,9 @@ Module                Checks
 ``jsn_pacer_fetch``   Every data descriptor matches exactly one granted frame;
                       every data or parity departure is the port's oldest described frame
                       of that stream; no grant or pick beyond 7 frames; bytes in range;
-                      no departure charge lost before it is sent
-``jsn_pathrate``      Charge, refund and retransmit queues never overflow; the level never
+                      no departure charge lost before it is sent; a data frame's
+                      departure length equals its descriptor length
+``jsn_pathrate``      Charge and retransmit queues never overflow; the level never
                       above the depth after an update
 ===================== ====================================================================
 
@@ -854,14 +857,12 @@ Port                     Dir   Type                  Function
 ``desc_valid_i``         in    1
 ``desc_i``               in    ``desc_info_t``       Port, kind, stream and payload length
 ``depart_valid_i``       in    ``[num_ports]``       First beat of a frame taken by the MAC
-``depart_i``             in    ``depart_t [ports]``  Kind and stream of that frame
+``depart_i``             in    ``depart_t [ports]``  Kind, stream and length of that frame
 ``parity_done_valid_i``  in    ``[num_ports]``       Last parity frame of a group sent
 ``parity_done_i``        in    ``parity_done_t``     One per port: stream, slot, count and
                                                      length of each parity frame
 ``charge_valid_o``       out   1                     Charge of a data or parity departure
 ``charge_o``             out   ``path_debit_t``      Path of the grant and frame length
-``refund_valid_o``       out   1                     Refund of parity bytes charged in excess
-``refund_o``             out   ``path_debit_t``      Group path and bytes, at most 16,383
 ``path_port_i``          in    ``[num_paths][1]``    ``PORT`` of every path
 ``path_tokens_i``        in    ``[num_paths][14]``   Whole bytes in every path bucket
 ``path_rate_i``          in    ``[num_paths][32]``   ``RATE_NOW`` of every path, 8.24
@@ -888,7 +889,6 @@ path.
 
   jsn_pacer    .depart_valid_i (depart_valid)    .depart_i       (depart)
                .charge_valid_o (charge_valid)    .charge_o       (charge)
-               .refund_valid_o (refund_valid)    .refund_o       (refund)
                .path_port_i    (path_port)       .path_tokens_i  (path_tokens)
                .path_rate_i    (path_rate)       .retx_path_tokens_o (retx_path_tokens)
                .group_close_valid_i (group_close_valid) .group_close_i (group_close)
@@ -898,7 +898,6 @@ path.
   jsn_pathrate .clk (clk) .rst_n (rst_sync_n) .time_i (time_now)
                .cfg_wr_valid_i (cfg_wr_valid)    .cfg_wr_i       (cfg_wr)
                .charge_valid_i (charge_valid)    .charge_i       (charge)
-               .refund_valid_i (refund_valid)    .refund_i       (refund)
                .retx_charge_valid_i (retx_charge_valid) .retx_charge_i (retx_charge)
                .retx_claim_valid_i (retx_claim_valid) .retx_claim_i (retx_claim)
                .retx_release_i (retx_release)
@@ -966,6 +965,8 @@ either side), and every stream's mean rate is measured from its departures
 over 10,000 frames as the bytes of the first 9,999 over the time from the
 first to the last start. Bucket conformance is checked at every grant and at
 every departure as bytes(i..j) <= ``DEPTH`` + path rate x (t(j) - t(i)).
+Every charge that the scheduler sends must match the oldest data or parity
+departure of its path not yet charged, with that frame's length in bytes.
 After a stale answer the next request of the stream must carry its new path,
 unless another mode commit has moved it since, and every request's port must
 be the port of its path.
@@ -1072,6 +1073,11 @@ Test               Config  Stimulus                                         Resu
                                                                             -245 to 91, none beyond 260 over 10,911
                                                                             departures, no bucket exceeded, budget,
                                                                             reservations and groups empty after draining
+``parity_charge``  Small   Stream 0 held by a path of 1.3122 bytes per      240 parity frames in 80 groups, each charged
+                           cycle and depth 972, 704-byte segments with      its own length, 400 charges checked. Path 0
+                           VLAN headers, k 2 and r 3, payloads of 64 to     stayed 456 bytes under the bound at grants and
+                           410 bytes, 9.36 bytes per cycle asked            417 at departures. Budget, reservations and
+                                                                            groups empty after draining
 ``zero_rate``      Small   Streams 0 (k 8, r 2, 8 bytes per cycle) and 2    In each of three rounds every group finished
                            (k 6, r 4, 2.5 bytes per cycle on a path of 3    and no data frame left at ``RATE`` 0. 1 to 4
                            bytes per cycle and 12,000 bytes), ``RATE`` 0    parity frames per stream and round left after
@@ -1090,7 +1096,7 @@ Test               Config  Stimulus                                         Resu
 ================== ======= ================================================ ==============================================
 
 Every test ran with the scheduler behind its clock gate (section 8). No cycle
-had an input valid or a RAM enabled with ``active_o`` low, and in the six
+had an input valid or a RAM enabled with ``active_o`` low, and in the seven
 tests that end with a drain ``active_o`` stayed low for the 256 cycles after
 it. The share of cycles with the gate open is listed in the table below.
 
@@ -1112,6 +1118,7 @@ Test               Gate open
 ``retx_departure`` 44.5 %
 ``mode_race``      21.8 %
 ``parity_groups``  52.9 %
+``parity_charge``  4.8 %
 ``parity_wait``    38.8 %
 ``two_path``       21.1 %
 ================== ==========

@@ -49,8 +49,6 @@ Port                        Dir Type                     Function
 ``cfg_wr_i``                in  ``cfg_write_t``          Path registers at offsets 0x00 to 0x24
 ``charge_valid_i``          in  logic                    Data or parity charge from the pacer
 ``charge_i``                in  ``path_debit_t``         Path and bytes
-``refund_valid_i``          in  logic                    Parity refund from the pacer
-``refund_i``                in  ``path_debit_t``         Path and bytes
 ``retx_charge_valid_i``     in  logic                    Retransmit or probe granted
 ``retx_charge_i``           in  ``path_debit_t``         Path and bytes, charged to the share
 ``retx_claim_valid_i``      in  logic                    Retransmit or probe budget checked, one cycle later
@@ -208,8 +206,8 @@ flops and inputs. It is the OR of the terms below.
 * Reset, and the first cycle after it, in which the debit queues raise their
   ready. A reset held from power-up has no falling edge, so it is applied by
   the clock.
-* A configuration write, a charge, a refund, a retransmit charge and a rate
-  sample, whatever their content.
+* A configuration write, a charge, a retransmit charge and a rate sample,
+  whatever their content.
 * An entry in a debit queue, a share rate marked for recomputation, a valid
   bucket pipeline stage, a sample in the law pipeline, and a share
   recomputation or ``RATE_DECREASE`` pulse that must fall.
@@ -324,8 +322,7 @@ The unit checks the properties in the table below in simulation.
 ============================== ==================================================================
 Assertion                      Property
 ============================== ==================================================================
-``a_charge_fifo_space``,       Charge, refund and retransmit queues never overflow
-``a_refund_fifo_space``,
+``a_charge_fifo_space``,       Charge and retransmit queues never overflow
 ``a_retx_fifo_space``
 ``a_level_capped``             Level never above the depth after an update
 ``a_hold_single``              No claim on a port whose hold is still open
