@@ -22,7 +22,8 @@ module jsn_tb_path_monitor
     input logic [  1:0]        tready,
     input logic [  1:0][255:0] tdata,
     input logic [  1:0][ 31:0] tkeep,
-    input logic [  1:0]        tlast
+    input logic [  1:0]        tlast,
+    input logic [  1:0]        tuser
 );
 
   // ========================================================================
@@ -43,22 +44,26 @@ module jsn_tb_path_monitor
   longint          level      [int];
   longint unsigned level_cycle[int];
   int unsigned     depth      [int];
-  int unsigned     max_rate   [int];
   bit              law_used   [int];
   longint          lowest     [int];
   longint unsigned charged    [int];
   int unsigned     frames     [int];
+  longint unsigned window_from[int];
+  longint unsigned window_sent[int];
   int unsigned     violations;
-  // Set by a test whose bound covers retransmissions and probes too
-  bit              count_all = 1'b0;
+  int unsigned     short_aborts;
   path_departure_t departures [$];
+  bit              trace;
 
   bit              in_frame   [2];
   bit              parsed     [2];
   byte unsigned    head       [2][$];
   longint unsigned start      [2];
 
-  initial clear();
+  initial begin
+    clear();
+    trace = $test$plusargs("PATH_TRACE");
+  end
 
   function automatic void clear();
     for (int p = 0; p < NumPaths; p++) begin
@@ -67,13 +72,15 @@ module jsn_tb_path_monitor
       level[p]       = 0;
       level_cycle[p] = 0;
       depth[p]       = 0;
-      max_rate[p]    = 0;
       law_used[p]    = 1'b0;
       lowest[p]      = 64'h7FFF_FFFF_FFFF_FFFF;
       charged[p]     = 0;
       frames[p]      = 0;
+      window_from[p] = 0;
+      window_sent[p] = 0;
     end
-    violations = 0;
+    violations   = 0;
+    short_aborts = 0;
     departures.delete();
     for (int q = 0; q < 2; q++) begin
       in_frame[q] = 1'b0;
@@ -115,7 +122,6 @@ module jsn_tb_path_monitor
       else if (segments[path][i].from >= first && segments[path][i].rate < rate)
         segments[path][i].rate = rate;
     end
-    if (rate > max_rate[path]) max_rate[path] = rate;
   endfunction
 
   // Fills the bucket up to a cycle, segment by segment, capped at DEPTH
@@ -161,8 +167,10 @@ module jsn_tb_path_monitor
           end
           PathDepth: begin
             advance(path, cycle);
-            depth[path] = pwdata;
-            level[path] = longint'(pwdata) * Unit;
+            depth[path]       = pwdata;
+            level[path]       = longint'(pwdata) * Unit;
+            window_from[path] = cycle;
+            window_sent[path] = 0;
           end
           RatePathShift: if ((pwdata & 32'hF) != 0) law_used[path] = 1'b1;
           default: ;
@@ -175,8 +183,11 @@ module jsn_tb_path_monitor
   // Departures
   // ========================================================================
 
-  // A departure is charged at its first beat once the application header
-  // has arrived, two or three beats later.
+  // A departure of every kind is charged at its first beat once the
+  // application header has arrived, two or three beats later. The frames of
+  // cycles t1 and t2 lie in a window of t2 - t1 + 1 cycles, so the bucket
+  // may fall by the rate of the charge cycle below zero. The window of a
+  // violation starts at the first frame after the bucket was last full.
   function automatic void charge(int port);
     int          l2;
     int          ip;
@@ -184,6 +195,8 @@ module jsn_tb_path_monitor
     int unsigned ether;
     int unsigned length;
     int unsigned word;
+    int unsigned rate;
+    longint      excess;
     path_departure_t entry;
     l2    = 14;
     ether = 32'({head[port][12], head[port][13]});
@@ -198,6 +211,9 @@ module jsn_tb_path_monitor
       ip     = 40;
       length = 32'(l2) + 40 + 32'({head[port][l2+4], head[port][l2+5]});
     end else begin
+      parsed[port] = 1'b1;
+      tb_defer($sformatf("path monitor: frame on port %0d at cycle %0d has EtherType 0x%04h",
+                         port, start[port], ether));
       return;
     end
     app = l2 + ip + 8;
@@ -219,25 +235,38 @@ module jsn_tb_path_monitor
       return;
     end
 
-    // retransmissions and probes are charged at their grant, outside the bound
-    if (!count_all && entry.frame_type == TypeData && (entry.flags & (FlagRetx | FlagProbe)) != 0)
-      return;
-    if (entry.frame_type != TypeData && entry.frame_type != 2) return;
     advance(entry.path, start[port]);
+    if (level[entry.path] == longint'(depth[entry.path]) * Unit) begin
+      window_from[entry.path] = start[port];
+      window_sent[entry.path] = 0;
+    end
     level[entry.path] -= longint'(length) * Unit;
+    window_sent[entry.path] += 64'(length);
     charged[entry.path] += 64'(length);
     frames[entry.path]++;
     if (level[entry.path] < lowest[entry.path]) lowest[entry.path] = level[entry.path];
-    if (level[entry.path] < -longint'(max_rate[entry.path]) - 1) begin
+    rate   = rate_at(entry.path, start[port]);
+    excess = -level[entry.path] - longint'(rate);
+    if (trace)
+      $display("TRACE path %0d path %0d port %0d stream %0d type %0d flags %0h seq %0d length %0d level %.1f",
+               start[port], entry.path, port, entry.stream, entry.frame_type, entry.flags,
+               entry.seq, length, real'(level[entry.path]) / real'(Unit));
+    if (excess > 0) begin
       violations++;
       if (violations <= 5)
-        $display("NOTE %s: path monitor: path %0d, %0d bytes at cycle %0d leave the bucket %.1f bytes short (DEPTH %0d, rate 0x%08h)",
-                 current_test, entry.path, length, start[port],
-                 -real'(level[entry.path]) / real'(Unit), depth[entry.path],
-                 rate_at(entry.path, start[port]));
-      tb_defer($sformatf("path monitor: path %0d over DEPTH + RATE x W at cycle %0d by %.1f bytes",
-                         entry.path, start[port], -real'(level[entry.path]) / real'(Unit)));
-      level[entry.path] = 0;
+        $display("NOTE %s: path monitor: path %0d sends %0d bytes in cycles %0d to %0d, %.1f bytes over DEPTH %0d + RATE 0x%08h x %0d",
+                 current_test, entry.path, window_sent[entry.path], window_from[entry.path],
+                 start[port], real'(excess) / real'(Unit), depth[entry.path], rate,
+                 start[port] - window_from[entry.path] + 1);
+      tb_defer($sformatf(
+               "path monitor: path %0d over DEPTH + RATE x W by %.1f bytes, %0d bytes in cycles %0d to %0d",
+               entry.path, real'(excess) / real'(Unit), window_sent[entry.path],
+               window_from[entry.path], start[port]));
+
+      // the count starts over from an empty bucket
+      level[entry.path]       = 0;
+      window_from[entry.path] = start[port] + 1;
+      window_sent[entry.path] = 0;
     end
   endfunction
 
@@ -255,6 +284,13 @@ module jsn_tb_path_monitor
         for (int i = 0; i < 32; i++)
           if (tkeep[q][i] && head[q].size() < HeaderBytes) head[q].push_back(tdata[q][8*i+:8]);
         if (!parsed[q] && head[q].size() >= 18) charge(q);
+
+        // An abort that ends before its application header names no path.
+        // It is counted and left out, and any other such frame fails.
+        if (tlast[q] && !parsed[q] && tuser[q]) short_aborts++;
+        else if (tlast[q] && !parsed[q])
+          tb_defer($sformatf("path monitor: frame on port %0d at cycle %0d ends after %0d bytes, before its application header",
+                             q, start[q], head[q].size()));
         in_frame[q] = !tlast[q];
       end
     end
@@ -265,10 +301,13 @@ module jsn_tb_path_monitor
   // ========================================================================
 
   function automatic void print_summary();
+    if (short_aborts != 0)
+      $display("NOTE %s: path monitor: %0d aborted frames ended before their application header and were not charged",
+               current_test, short_aborts);
     for (int p = 0; p < NumPaths; p++) begin
       if (frames[p] == 0) continue;
-      $display("NOTE %s: path monitor: path %0d, %0d %s frames, %0d bytes, lowest level %.1f bytes, DEPTH %0d, rate law %s",
-               current_test, p, frames[p], count_all ? "departed" : "data and parity", charged[p],
+      $display("NOTE %s: path monitor: path %0d, %0d frames, %0d bytes, lowest level %.1f bytes, DEPTH %0d, rate law %s",
+               current_test, p, frames[p], charged[p],
                real'(lowest[p]) / real'(Unit), depth[p],
                law_used[p] ? "used" : "not used");
     end

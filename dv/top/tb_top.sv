@@ -365,7 +365,8 @@ module tb_top;
       .tready (m_egress_tready),
       .tdata  (m_egress_tdata),
       .tkeep  (m_egress_tkeep),
-      .tlast  (m_egress_tlast)
+      .tlast  (m_egress_tlast),
+      .tuser  (m_egress_tuser)
   );
 
   // ========================================================================

@@ -16,7 +16,6 @@ task automatic test_path_bound_low_rate();
   start_test("path_bound_low_rate");
   counters_checked                = NumCounters;
   u_mem.read_latency              = 26;
-  u_path_mon.count_all            = 1'b1;
   g_sink[0].u_sink.drop_mode      = DropRandom;
   g_sink[0].u_sink.drop_per_mille = 50;
 
