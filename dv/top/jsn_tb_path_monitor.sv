@@ -187,7 +187,9 @@ module jsn_tb_path_monitor
   // application header has arrived, two or three beats later. The frames of
   // cycles t1 and t2 lie in a window of t2 - t1 + 1 cycles, so the bucket
   // may fall by the rate of the charge cycle below zero. The window of a
-  // violation starts at the first frame after the bucket was last full.
+  // violation starts at the first frame after the bucket was last full. The
+  // level is kept after a violation, so each later frame is checked against
+  // the longest window that ends with it.
   function automatic void charge(int port);
     int          l2;
     int          ip;
@@ -262,11 +264,6 @@ module jsn_tb_path_monitor
                "path monitor: path %0d over DEPTH + RATE x W by %.1f bytes, %0d bytes in cycles %0d to %0d",
                entry.path, real'(excess) / real'(Unit), window_sent[entry.path],
                window_from[entry.path], start[port]));
-
-      // the count starts over from an empty bucket
-      level[entry.path]       = 0;
-      window_from[entry.path] = start[port] + 1;
-      window_sent[entry.path] = 0;
     end
   endfunction
 
