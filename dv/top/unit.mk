@@ -207,6 +207,37 @@ test-stats-64: $(FULL_SIM)
 	case "$$verdict" in PASS*) ;; *) exit 1;; esac; \
 	case "$$pcap" in PASS*) ;; *) exit 1;; esac
 
+# The path bound after parity groups, on stream 70 and path 2 of the
+# full-size configuration. Both tests and the pcap check over their files
+# must pass.
+PATH_PARITY_PCAP := $(FULL_BUILD)/pcap_path_parity
+PATH_PARITY_RUNS := "path_parity_short_128 393" "path_parity_full_128 394"
+
+.PHONY: test-path-parity-128
+test-path-parity-128: $(FULL_SIM)
+	@mkdir -p $(FULL_BUILD)/logs $(PATH_PARITY_PCAP)
+	@rm -f $(PATH_PARITY_PCAP)/*.pcap $(PATH_PARITY_PCAP)/*.expect
+	@failed=0; \
+	for run in $(PATH_PARITY_RUNS); do \
+	  set -- $$run; name=$$1; seed=$$2; \
+	  log=$(FULL_BUILD)/logs/$$name.log; start=$$(date +%s); \
+	  args="+TEST=$$name +SEED=$$seed +PCAP_DIR=$(PATH_PARITY_PCAP) $(call top_rand,$$seed)"; \
+	  echo "RUN $$args" > $$log; \
+	  timeout $(TOP_TIMEOUT) $(FULL_SIM) $$args >> $$log 2>&1 < /dev/null; \
+	  verdict=$$(grep -E "^(PASS|FAIL) $$name" $$log | head -n 1); \
+	  [ -n "$$verdict" ] || verdict="FAIL $$name: no verdict, see $$log"; \
+	  echo "$$verdict ($$(( $$(date +%s) - start )) s)"; \
+	  case "$$verdict" in PASS*) ;; *) failed=1;; esac; \
+	done; \
+	log=$(FULL_BUILD)/logs/pcap_check_path_parity.log; \
+	timeout $(TOP_TIMEOUT) $(PCAP_PYTHON) dv/top/check_pcap.py $(PATH_PARITY_PCAP) > $$log 2>&1 < /dev/null; \
+	pcap=$$(grep -E "^(PASS|FAIL) pcap_check" $$log | head -n 1); \
+	[ -n "$$pcap" ] || pcap="FAIL pcap_check: no verdict, see $$log"; \
+	grep "^NOTE" $$log; \
+	echo "$$pcap"; \
+	case "$$pcap" in PASS*) ;; *) failed=1;; esac; \
+	[ $$failed -eq 0 ]
+
 # --------------------------------------------------------------------------
 # Long write error runs and throughput with loss, outside the test list
 # --------------------------------------------------------------------------

@@ -3,6 +3,7 @@
 // ==========================================================================
 
 `include "tests/stats_bursts.svh"
+`include "tests/path_parity_short.svh"
 
 // The tests size their stimulus for the reduced configuration
 `ifndef JSN_TB_FULL
@@ -21,10 +22,12 @@
     known = 1'b1;
     case (name)
 `ifdef JSN_TB_FULL
-      "stats_bursts_64": tb_top.test_claimed = 1'b1;
+      "stats_bursts_64", "path_parity_short_128", "path_parity_full_128":
+      tb_top.test_claimed = 1'b1;
 `else
       "stats_bursts", "retx_map_beyond_window", "event_meet_drop", "pacer_wake_bit31",
-          "pacer_wake_wrap40", "parity_rate_zero", "path_bound_low_rate":
+          "pacer_wake_wrap40", "parity_rate_zero", "path_bound_low_rate", "path_parity_short",
+          "path_parity_full":
       tb_top.test_claimed = 1'b1;
 `endif
       default: known = 1'b0;
@@ -32,6 +35,8 @@
     case (name)
 `ifdef JSN_TB_FULL
       "stats_bursts_64":        test_stats_bursts();
+      "path_parity_short_128":  test_path_parity(name, 70, 2, 1'b1);
+      "path_parity_full_128":   test_path_parity(name, 70, 2, 1'b0);
 `else
       "stats_bursts":           test_stats_bursts();
       "retx_map_beyond_window": test_retx_map_beyond_window();
@@ -40,6 +45,8 @@
       "pacer_wake_wrap40":      test_pacer_wake_wrap40();
       "parity_rate_zero":       test_parity_rate_zero();
       "path_bound_low_rate":    test_path_bound_low_rate();
+      "path_parity_short":      test_path_parity(name, 6, 2, 1'b1);
+      "path_parity_full":       test_path_parity(name, 6, 2, 1'b0);
 `endif
       default: ;
     endcase
