@@ -75,6 +75,16 @@ Test                             Reason
                                  beat of a 1 KB page take 373 cycles to read at a 40-cycle
                                  latency against a limit of 190 (``make test-dram_rd``), the
                                  unit form of the fault above.
+``path_parity_short``            Stream 6 with k = 2, r = 3 on path 2 (``RATE`` 0x014FEB01,
+                                 ``DEPTH`` 972) sends more than ``DEPTH`` + ``RATE`` x W of
+                                 interface section 8.4 after parity groups whose frames are
+                                 shorter than their 798-byte maximum. A parity frame is charged
+                                 its maximum at departure and the group's excess is credited
+                                 after its last parity frame, so the credit adds refill that a
+                                 bucket charged with the true lengths would have lost at its
+                                 cap. ``path_parity_short_128`` (``make test-path-parity-128``,
+                                 seed 393) sends 1,339 bytes in cycles 2,441 to 2,610 of stream
+                                 70 on path 2, 143.9 bytes over the bound.
 ``pacer_drift``                  At 90% load with mixed rates and frame sizes, 28 of 104,120
                                  departures start more than 260 cycles after their ideal slot
                                  (worst +304, ``make test-pacer``). ``make
@@ -286,9 +296,11 @@ fixed.
   (``a_hold_single``, ``a_hold_departure``).
 * ``stats_bursts_64`` (``make test-stats-64``, 64 streams dropping at once
   on the full-size build) passes with its pcap check on the statistics
-  counter RAMs (36 s), on the RTL before the read engine's lead rule. The
-  path monitor charges retransmissions and probes only in tests that set
-  ``count_all`` (``path_bound_low_rate``).
+  counter RAMs (36 s), on the RTL before the read engine's lead rule.
+* The path monitor learns a change of ``RATE_NOW`` by the rate law only from
+  the model's predictions that a test passes to it (the rate tests and
+  ``stats_bursts``). A test that turns the rate law on without them is
+  checked against the last ``RATE`` written.
 * Parity frames sent at ``RATE`` 0 are not checked against an ideal time
   (``make test-pacer``, ``zero_rate``).
 * The retransmit pipeline model (``make model``, ``jsn_retx_pipe``) leaves out

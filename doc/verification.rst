@@ -946,14 +946,21 @@ rate-law unit testbench compares the unit with it after every sample
 
 The path monitor (``dv/top/jsn_tb_path_monitor.sv``) runs in every top-level
 test. It keeps a copy of each path's token bucket, filled at the rate in
-force and charged with each data or parity frame at its first beat, and so
-checks the bound of section 8.4, ``DEPTH`` plus ``RATE`` x W over every
-window W, at once. With the rate law on, the rate in force is the model's
-prediction for each report, and the higher of the old and new rate is kept
-until the report must have been taken. The bound covers every kind of frame
-(section 8.4 of the interface specification), but the monitor charges
-retransmissions and probes only in a test that sets it to
-(``path_bound_low_rate``), and leaves them out elsewhere.
+force and charged at its first beat with every frame that leaves the path
+(data, parity, retransmission and probe), counted in the bytes of section
+6.6 of the interface specification. It so checks the bound of section 8.4,
+``DEPTH`` plus ``RATE`` x W over every window W, at once. The frames of
+cycles t1 and t2 lie in a window of t2 - t1 + 1 cycles, so the bucket may
+fall below zero by the rate of the charge cycle and by no more. A failure
+names the window, from the first frame after the bucket was last full to the
+frame that broke the bound, with the bytes sent in it. With the rate law on,
+the rate in force is the model's prediction for each report, and the higher
+of the old and new rate is kept until the report must have been taken. A
+frame with an EtherType other than IPv4 or IPv6, or one that ends before its
+application header without ``tuser``, fails the test. An aborted frame that
+ends before its application header names no path, so it is counted in the
+monitor's summary and not charged. With ``+PATH_TRACE`` the monitor prints
+every charge and the bucket level after it.
 
 Two-path streams are checked through the accumulator rule of section 6.6.
 Data frames are taken in sequence order. From the mode commit, an
@@ -1259,12 +1266,29 @@ Test                       Seed Covers
                                 loss, a report after every four frames and k = 4, r = 1. Data,
                                 parity, retransmission and probe frames all charged at their first
                                 beat against ``DEPTH`` + ``RATE`` x W
+``path_parity_short``      391  Stream 6 with ``SEGMENT`` 11, IPv4 with 802.1Q, k = 2, r = 3 and
+                                ``RATE`` 9.36 bytes per cycle on path 2, whose ``RATE`` 0x014FEB01
+                                (1.3122 bytes per cycle) and ``DEPTH`` of 972 bytes pace it. Two
+                                other streams on paths 3 and 0, one per port, 5% loss on both
+                                ports, a report after every frame and a probe after four ticks
+                                without a data grant. 120 packets with payloads of 64 to 704
+                                bytes make parity frames shorter than their 798-byte maximum. Every
+                                frame of path 2 within ``DEPTH`` + ``RATE`` x W
+``path_parity_full``       392  The same with every payload 704 bytes, so every parity frame is
+                                exactly its maximum
 ========================== ==== ===================================================================
 
 ``make test-stats-64`` runs the same test as ``stats_bursts_64`` on the
 full-size build (seed 81), where 64 streams drop at once and the rate
 reports cover all 32 paths, then the pcap check over its files in
 ``build/top_full/pcap_stats/``. Either failing fails the target.
+
+``make test-path-parity-128`` runs the two path parity tests on the
+full-size build with stream 70 on path 2 and the other streams on paths 3
+and 4 (``path_parity_short_128``, seed 393, and ``path_parity_full_128``,
+seed 394), then the pcap check over their files in
+``build/top_full/pcap_path_parity/``. Any of the three failing fails the
+target.
 
 The cycle counter is 0 in reset and the pacer's wrap count with it, and
 neither can be reached from the pins in a simulation. The two pacer tests
