@@ -35,33 +35,40 @@ module jsn_pathrate_law
   localparam int unsigned ShiftW = 4;
   localparam int unsigned DiffW = TimeLowW + 1;
 
+  // Copies of the sample's decoded path, one per group of fields
+  localparam int unsigned CopyRate = 0;
+  localparam int unsigned CopySrtt = 1;
+  localparam int unsigned CopyChange = 2;
+  localparam int unsigned CopyStep = 3;
+  localparam int unsigned CopyFloor = 4;
+  localparam int unsigned CopyCeiling = 5;
+  localparam int unsigned CopyRttLimit = 6;
+  localparam int unsigned CopyShort = 7;
+  localparam int unsigned Copies = 8;
+
   typedef logic [RateW-1:0] rate_t;
   typedef logic [TimeLowW-1:0] time_low_t;
 
-  // Sample with the path state it read, one cycle after the report
+  // Path state picked for a sample in stage 2
   typedef struct packed {
-    logic [PathIdxW-1:0] path;
-    time_low_t           rtt;
-    logic [ShiftW-1:0]   gain;
-    time_low_t           srtt_base;
-    time_low_t           last_change;
-    rate_t               rate;
-    rate_t               step;
-    logic [ShiftW-1:0]   shift;
-    logic                loss_high;
-    time_low_t           rtt_limit;
-    rate_t               floor_rate;
-    rate_t               ceiling;
-    logic                law_on;
-    logic                changed;
-    time_low_t           take_time;
-    logic                rate_written;
-  } entry_t;
+    logic [ShiftW-1:0] gain;
+    time_low_t         srtt_base;
+    time_low_t         last_change;
+    rate_t             rate;
+    rate_t             step;
+    logic [ShiftW-1:0] shift;
+    logic [LossW-1:0]  loss_limit;
+    time_low_t         rtt_limit;
+    rate_t             floor_rate;
+    rate_t             ceiling;
+    logic              changed;
+  } path_state_t;
 
   // New SRTT and both clamped rates, written back in the next cycle
   typedef struct packed {
     logic [PathIdxW-1:0] path;
     time_low_t           srtt;
+    rate_t               rate;
     rate_t               rate_down;
     rate_t               rate_up;
     time_low_t           since;
@@ -74,47 +81,72 @@ module jsn_pathrate_law
   } result_t;
 
   // Registers
-  rate_t                    floor_rate    [NumPaths];
-  rate_t                    ceiling       [NumPaths];
-  logic      [   LossW-1:0] loss_limit    [NumPaths];
-  time_low_t                rtt_limit     [NumPaths];
-  rate_t                    step          [NumPaths];
-  logic      [  ShiftW-1:0] shift_n       [NumPaths];
-  logic      [  ShiftW-1:0] gain_g        [NumPaths];
+  rate_t                       floor_rate          [NumPaths];
+  rate_t                       ceiling             [NumPaths];
+  logic         [   LossW-1:0] loss_limit          [NumPaths];
+  time_low_t                   rtt_limit           [NumPaths];
+  rate_t                       step                [NumPaths];
+  logic         [  ShiftW-1:0] shift_n             [NumPaths];
+  logic         [  ShiftW-1:0] gain_g              [NumPaths];
 
   // Law state
-  rate_t                    rate_now      [NumPaths];
-  time_low_t                srtt          [NumPaths];
-  time_low_t                last_change   [NumPaths];
-  logic      [NumPaths-1:0] have_srtt;
-  logic      [NumPaths-1:0] changed;
+  rate_t                       rate_now            [NumPaths];
+  time_low_t                   srtt                [NumPaths];
+  time_low_t                   last_change         [NumPaths];
+  logic         [NumPaths-1:0] have_srtt;
+  logic         [NumPaths-1:0] changed;
 
   // Pipeline
-  logic                     entry_valid;
-  entry_t                   entry;
-  entry_t                   entry_next;
-  logic                     result_valid;
-  result_t                  result;
-  result_t                  result_next;
+  logic                        sample_valid;
+  rate_sample_t                sample;
+  logic                        sample_rate_written;
+  logic         [NumPaths-1:0] sample_select       [  Copies];
+  path_state_t                 picked;
+  logic                        result_valid;
+  result_t                     result;
+  result_t                     result_next;
 
   // Write-back
-  logic                     held;
-  logic                     slow;
-  logic                     apply;
-  rate_t                    law_rate;
-  logic                     law_rate_load;
+  logic                        held;
+  logic                        slow;
+  logic                        apply;
+  rate_t                       law_rate;
+  logic                        law_rate_load;
 
   // ========================================================================
   // Path registers
   // ========================================================================
 
-  logic      [PathIdxW-1:0] write_path;
-  logic      [         6:0] write_offset;
-  logic                     rate_write;
+  // RATE is written at once, because path_rate_o shows it. The other
+  // registers are written one cycle late, so a sample, which reads them in
+  // the cycle after its own, still sees only the writes before it.
+  logic         [PathIdxW-1:0] write_path;
+  logic         [         6:0] write_offset;
+  logic                        rate_write;
+  logic                        config_valid;
+  logic         [PathIdxW-1:0] config_path;
+  logic         [         6:0] config_offset;
+  logic         [        31:0] config_data;
 
   assign write_path   = PathIdxW'(write_i.addr[11:7]);
   assign write_offset = write_i.addr[6:0];
   assign rate_write   = write_valid_i && (write_offset == PathRate);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      config_valid <= 1'b0;
+    end else begin
+      config_valid <= write_valid_i && (write_offset != PathRate);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_valid_i) begin
+      config_path   <= write_path;
+      config_offset <= write_offset;
+      config_data   <= write_i.data;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,16 +159,16 @@ module jsn_pathrate_law
         shift_n[path]    <= '0;
         gain_g[path]     <= '0;
       end
-    end else if (write_valid_i) begin
-      unique case (write_offset)
-        PathFloor:     floor_rate[write_path] <= write_i.data;
-        PathCeiling:   ceiling[write_path] <= write_i.data;
-        PathLossLimit: loss_limit[write_path] <= write_i.data[LossW-1:0];
-        PathRttLimit:  rtt_limit[write_path] <= write_i.data;
-        PathStep:      step[write_path] <= write_i.data;
+    end else if (config_valid) begin
+      unique case (config_offset)
+        PathFloor:     floor_rate[config_path] <= config_data;
+        PathCeiling:   ceiling[config_path] <= config_data;
+        PathLossLimit: loss_limit[config_path] <= config_data[LossW-1:0];
+        PathRttLimit:  rtt_limit[config_path] <= config_data;
+        PathStep:      step[config_path] <= config_data;
         PathLawShift: begin
-          shift_n[write_path] <= write_i.data[ShiftW-1:0];
-          gain_g[write_path]  <= write_i.data[8+:ShiftW];
+          shift_n[config_path] <= config_data[ShiftW-1:0];
+          gain_g[config_path]  <= config_data[8+:ShiftW];
         end
         default:       ;
       endcase
@@ -144,54 +176,69 @@ module jsn_pathrate_law
   end
 
   // ========================================================================
-  // Stage 1: read the path, loss compare
+  // Stage 1: sample and its path
   // ========================================================================
 
-  // Every register of the path is read in the cycle the sample arrives, so a
-  // write in that cycle or later is ordered after the sample. A first sample
-  // runs the average from zero with g of 0, which gives the sample itself.
+  // The sample arrives late from the retransmit scheduler and its path
+  // would select some 280 bits of every path, so it is only registered
+  // here, with its path decoded once for each group of fields.
   logic                sample_take;
   logic [PathIdxW-1:0] sample_path;
 
   assign sample_take = rate_sample_valid_i && (int'(rate_sample_i.path) < int'(NumPaths));
   assign sample_path = PathIdxW'(rate_sample_i.path);
 
-  // Only the path selects and the loss compare are done here. The sample
-  // arrives late in the cycle from the retransmit scheduler, so the hold-off
-  // time and the rate and SRTT arithmetic wait for stage 2.
-  always_comb begin
-    entry_next              = '0;
-    entry_next.path         = sample_path;
-    entry_next.rtt          = rate_sample_i.rtt;
-    entry_next.gain         = have_srtt[sample_path] ? gain_g[sample_path] : '0;
-    entry_next.srtt_base    = have_srtt[sample_path] ? srtt[sample_path] : '0;
-    entry_next.last_change  = last_change[sample_path];
-    entry_next.rate         = rate_now[sample_path];
-    entry_next.step         = step[sample_path];
-    entry_next.shift        = shift_n[sample_path];
-    entry_next.loss_high    = rate_sample_i.loss_fraction > loss_limit[sample_path];
-    entry_next.rtt_limit    = rtt_limit[sample_path];
-    entry_next.floor_rate   = floor_rate[sample_path];
-    entry_next.ceiling      = ceiling[sample_path];
-    entry_next.law_on       = (shift_n[sample_path] != '0);
-    entry_next.changed      = changed[sample_path];
-    entry_next.take_time    = rate_sample_i.take_time;
-    entry_next.rate_written = rate_write && (write_path == sample_path);
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_valid <= 1'b0;
-      entry       <= '0;
+      sample_valid        <= 1'b0;
+      sample              <= '0;
+      sample_rate_written <= 1'b0;
     end else begin
-      entry_valid <= sample_take;
-      if (sample_take) entry <= entry_next;
+      sample_valid <= sample_take;
+      if (sample_take) begin
+        sample              <= rate_sample_i;
+        sample_rate_written <= rate_write && (write_path == sample_path);
+      end
+    end
+  end
+
+  // Kept apart in synthesis, so that each copy drives one group of fields
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned copy = 0; copy < Copies; copy++) sample_select[copy] <= '0;
+    end else if (sample_take) begin
+      for (int unsigned copy = 0; copy < Copies; copy++) begin
+        sample_select[copy] <= NumPaths'(1) << sample_path;
+      end
     end
   end
 
   // ========================================================================
-  // Stage 2: hold-off time, SRTT, both rates and clamp
+  // Stage 2: path state, hold-off time, SRTT, both rates and clamp
   // ========================================================================
+
+  // No write-back falls between the sample's cycle and this one, because
+  // samples are 3 cycles apart, and a RATE write in that cycle is flagged,
+  // so the state picked here is the state of the sample's cycle. A first
+  // sample runs the average from zero with g of 0, which gives the sample
+  // itself.
+  always_comb begin
+    picked = '0;
+    for (int unsigned path = 0; path < NumPaths; path++) begin
+      picked.rate |= sample_select[CopyRate][path] ? rate_now[path] : '0;
+      picked.srtt_base |= (sample_select[CopySrtt][path] && have_srtt[path]) ? srtt[path] : '0;
+      picked.last_change |= sample_select[CopyChange][path] ? last_change[path] : '0;
+      picked.changed |= sample_select[CopyChange][path] && changed[path];
+      picked.step |= sample_select[CopyStep][path] ? step[path] : '0;
+      picked.floor_rate |= sample_select[CopyFloor][path] ? floor_rate[path] : '0;
+      picked.ceiling |= sample_select[CopyCeiling][path] ? ceiling[path] : '0;
+      picked.rtt_limit |= sample_select[CopyRttLimit][path] ? rtt_limit[path] : '0;
+      picked.loss_limit |= sample_select[CopyShort][path] ? loss_limit[path] : '0;
+      picked.shift |= sample_select[CopyShort][path] ? shift_n[path] : '0;
+      picked.gain |= (sample_select[CopyShort][path] && have_srtt[path]) ? gain_g[path] : '0;
+    end
+  end
 
   // The ceiling wins over a floor above it.
   function automatic rate_t clamp(input rate_t value, input rate_t low, input rate_t high);
@@ -206,27 +253,30 @@ module jsn_pathrate_law
   rate_t                   rate_down;
   logic        [  RateW:0] raised;
   rate_t                   rate_up;
+  logic                    sample_rate_write;
 
-  assign difference = $signed({1'b0, entry.rtt}) - $signed({1'b0, entry.srtt_base});
-  assign srtt_step  = difference >>> entry.gain;
-  assign srtt_sum   = {1'b0, entry.srtt_base} + srtt_step;
-  assign rate_down  = entry.rate - (entry.rate >> entry.shift);
-  assign raised     = {1'b0, entry.rate} + {1'b0, entry.step};
-  assign rate_up    = raised[RateW] ? '1 : raised[RateW-1:0];
+  assign sample_rate_write = rate_write && (write_path == PathIdxW'(sample.path));
+  assign difference        = $signed({1'b0, sample.rtt}) - $signed({1'b0, picked.srtt_base});
+  assign srtt_step         = difference >>> picked.gain;
+  assign srtt_sum          = {1'b0, picked.srtt_base} + srtt_step;
+  assign rate_down         = picked.rate - (picked.rate >> picked.shift);
+  assign raised            = {1'b0, picked.rate} + {1'b0, picked.step};
+  assign rate_up           = raised[RateW] ? '1 : raised[RateW-1:0];
 
   always_comb begin
     result_next              = '0;
-    result_next.path         = entry.path;
+    result_next.path         = PathIdxW'(sample.path);
     result_next.srtt         = srtt_sum[TimeLowW-1:0];
-    result_next.rate_down    = clamp(rate_down, entry.floor_rate, entry.ceiling);
-    result_next.rate_up      = clamp(rate_up, entry.floor_rate, entry.ceiling);
-    result_next.since        = entry.take_time - entry.last_change;
-    result_next.loss_high    = entry.loss_high;
-    result_next.rtt_limit    = entry.rtt_limit;
-    result_next.law_on       = entry.law_on;
-    result_next.changed      = entry.changed;
-    result_next.take_time    = entry.take_time;
-    result_next.rate_written = entry.rate_written || (rate_write && (write_path == entry.path));
+    result_next.rate         = picked.rate;
+    result_next.rate_down    = clamp(rate_down, picked.floor_rate, picked.ceiling);
+    result_next.rate_up      = clamp(rate_up, picked.floor_rate, picked.ceiling);
+    result_next.since        = sample.take_time - picked.last_change;
+    result_next.loss_high    = sample.loss_fraction > picked.loss_limit;
+    result_next.rtt_limit    = picked.rtt_limit;
+    result_next.law_on       = (picked.shift != '0);
+    result_next.changed      = picked.changed;
+    result_next.take_time    = sample.take_time;
+    result_next.rate_written = sample_rate_written || sample_rate_write;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -234,8 +284,8 @@ module jsn_pathrate_law
       result_valid <= 1'b0;
       result       <= '0;
     end else begin
-      result_valid <= entry_valid;
-      if (entry_valid) result <= result_next;
+      result_valid <= sample_valid;
+      if (sample_valid) result <= result_next;
     end
   end
 
@@ -251,7 +301,7 @@ module jsn_pathrate_law
   assign apply = result_valid && result.law_on && !held;
   assign law_rate = slow ? result.rate_down : result.rate_up;
   assign law_rate_load = apply && !result.rate_written && !(rate_write && (write_path == result.path))
-                      && (law_rate != rate_now[result.path]);
+                      && (law_rate != result.rate);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -289,9 +339,9 @@ module jsn_pathrate_law
     if (apply && slow) decrease_path_o <= PathW'(result.path);
   end
 
-  // A sample in flight, or a pulse that must fall
-  assign busy_o = rate_sample_valid_i || entry_valid || result_valid || (rate_set_o != '0)
-      || decrease_o;
+  // A sample in flight, a pulse that must fall or a register write to land
+  assign busy_o = rate_sample_valid_i || sample_valid || result_valid || (rate_set_o != '0)
+      || decrease_o || config_valid;
 
   // ========================================================================
   // Outputs
@@ -312,30 +362,30 @@ module jsn_pathrate_law
   /* verilator lint_off SYNCASYNCNET */  // disable iff only samples rst_n
   a_sample_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rate_sample_valid_i |-> !entry_valid && !result_valid)
+                   rate_sample_valid_i |-> !sample_valid && !result_valid)
   else $error("jsn_pathrate_law: sample while another is in flight");
 
   a_rate_below_ceiling :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   entry_valid |-> result_next.rate_down <= entry.ceiling
-                                   && result_next.rate_up <= entry.ceiling)
-  else $error("jsn_pathrate_law: path %0d clamped rate above its ceiling", entry.path);
+                   sample_valid |-> result_next.rate_down <= picked.ceiling
+                                    && result_next.rate_up <= picked.ceiling)
+  else $error("jsn_pathrate_law: path %0d clamped rate above its ceiling", sample.path);
 
   a_rate_above_floor :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   entry_valid && entry.floor_rate <= entry.ceiling
-                   |-> result_next.rate_down >= entry.floor_rate
-                       && result_next.rate_up >= entry.floor_rate)
-  else $error("jsn_pathrate_law: path %0d clamped rate below its floor", entry.path);
+                   sample_valid && picked.floor_rate <= picked.ceiling
+                   |-> result_next.rate_down >= picked.floor_rate
+                       && result_next.rate_up >= picked.floor_rate)
+  else $error("jsn_pathrate_law: path %0d clamped rate below its floor", sample.path);
 
   a_srtt_between :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   entry_valid |-> !difference[DiffW-1]
-                                   ? (srtt_sum <= {1'b0, entry.srtt_base} + difference
-                                      && srtt_sum >= {1'b0, entry.srtt_base})
-                                   : (srtt_sum >= {1'b0, entry.srtt_base} + difference
-                                      && srtt_sum <= {1'b0, entry.srtt_base}))
-  else $error("jsn_pathrate_law: path %0d SRTT outside the sample and the old value", entry.path);
+                   sample_valid |-> !difference[DiffW-1]
+                                    ? (srtt_sum <= {1'b0, picked.srtt_base} + difference
+                                       && srtt_sum >= {1'b0, picked.srtt_base})
+                                    : (srtt_sum >= {1'b0, picked.srtt_base} + difference
+                                       && srtt_sum <= {1'b0, picked.srtt_base}))
+  else $error("jsn_pathrate_law: path %0d SRTT outside the sample and the old value", sample.path);
 
   a_load_only_on_change :
   assert property (@(posedge clk) disable iff (!rst_n) law_rate_load |-> apply)
