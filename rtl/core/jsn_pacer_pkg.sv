@@ -60,7 +60,7 @@ package jsn_pacer_pkg;
   localparam int unsigned PickAhead = 192;
 
   // Cycles from a departure charge until it shows in the path tokens. The
-  // path rate unit takes five, and the rest is margin.
+  // path rate unit takes six, and the rest is margin.
   localparam int unsigned ChargeDelay = 8;
 
   // ------------------------------------------------------------------------

@@ -64,11 +64,13 @@ module jsn_pathrate
   localparam int unsigned LevelW = DepthW + FracW + 2;
   localparam int unsigned WholeW = LevelW - FracW;
   localparam int unsigned HeldW = LenW + 1 + $clog2(2 * NumPorts + 1);
+  localparam int unsigned AvailW = LenW + 1;
   localparam int unsigned RefreshW = PathIdxW + 1;
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned RefreshRound = 2 * NumPaths;
 
   localparam logic [ElapsedW-1:0] ElapsedMax = '1;
+  localparam logic [AvailW-1:0] AvailMax = '1;
 
   typedef enum logic [1:0] {
     OpRefresh,
@@ -137,6 +139,11 @@ module jsn_pathrate
   logic                        refund_in_ready;
   logic                        retx_in_ready;
 
+  // Bytes left to the pacer on every path bucket
+  logic        [   AvailW-1:0] available           [NumPaths];
+  logic        [   AvailW-1:0] available_next      [NumPaths];
+  logic                        tokens_stale;
+
   // Pipeline
   op_t                         select;
   op_t                         stage2;
@@ -146,6 +153,8 @@ module jsn_pathrate
   logic                        stage3_held;
   logic        [    PortW-1:0] stage3_port;
   logic        [ PathIdxW-1:0] stage3_path;
+  logic        [ NumPaths-1:0] stage3_bucket       [       2];
+  logic signed [   LevelW-1:0] stage3_level;
   logic                        stage4_valid;
   op_kind_e                    stage4_kind;
   logic                        stage4_retx;
@@ -500,6 +509,7 @@ module jsn_pathrate
       stage3_held    <= 1'b0;
       stage3_port    <= '0;
       stage3_path    <= '0;
+      stage3_bucket  <= '{default: '0};
       stage3_product <= '0;
       ceiling        <= '0;
       amount         <= '0;
@@ -512,6 +522,8 @@ module jsn_pathrate
         stage3_held <= stage2.held;
         stage3_port <= stage2.port;
         stage3_path <= stage2.path;
+        stage3_bucket[0] <= stage2.retx ? '0 : NumPaths'(1) << stage2.path;
+        stage3_bucket[1] <= stage2.retx ? NumPaths'(1) << stage2.path : '0;
         stage3_product <= product;
         ceiling <= LevelW'({depth[stage2.path], {FracW{1'b0}}});
         amount <= LevelW'({stage2.bytes, {FracW{1'b0}}});
@@ -525,8 +537,18 @@ module jsn_pathrate
   // Stage 3: level of the bucket
   // ========================================================================
 
-  // The level is registered after its 64-way select. An update of the same
-  // bucket in the last stage is forwarded instead.
+  // The level is registered after its 64-way select, which takes the bucket
+  // decoded into one flop per bucket, so no select line reaches every level.
+  // An update of the same bucket in the last stage is forwarded instead.
+  always_comb begin
+    stage3_level = '0;
+    for (int unsigned bucket = 0; bucket < 2; bucket++) begin
+      for (int unsigned path = 0; path < NumPaths; path++) begin
+        stage3_level |= stage3_bucket[bucket][path] ? level[bucket][path] : '0;
+      end
+    end
+  end
+
   assign forward = stage4_valid && (stage4_kind != OpConfig) && (stage4_retx == stage3_retx)
                 && (stage4_path == stage3_path);
 
@@ -551,7 +573,7 @@ module jsn_pathrate
         stage4_held         <= stage3_held;
         stage4_port         <= stage3_port;
         stage4_path         <= stage3_path;
-        stage4_level        <= forward ? next_level : level[stage3_retx][stage3_path];
+        stage4_level        <= forward ? next_level : stage3_level;
         stage4_product      <= stage3_product;
         stage4_ceiling      <= ceiling;
         stage4_ceiling_less <= ceiling_less;
@@ -618,35 +640,25 @@ module jsn_pathrate
     return value[LenW-1:0];
   endfunction
 
-  // Held bytes, a claim of this cycle and debits not yet written leave the
-  // tokens of their path. The claim arrives late from the retransmit
-  // scheduler, so the held bytes and debits, which are registers, are taken
-  // from the level first. A remainder beyond LenW+1 bits saturates the
-  // tokens whatever the claim, and within them the claim needs only a
-  // subtraction of LenW+2 bits.
-  function automatic logic [LenW-1:0] claimed_bytes(input logic [LenW:0] remainder,
+  // A claim above the available bytes leaves nothing
+  function automatic logic [LenW-1:0] claimed_bytes(input logic [AvailW-1:0] bytes,
                                                     input logic [LenW-1:0] claim);
-    logic signed [LenW+1:0] value;
-    value = $signed({1'b0, remainder}) - $signed({2'b0, claim});
+    logic signed [AvailW:0] value;
+    value = $signed({1'b0, bytes}) - $signed({2'b0, claim});
     if (value < 0) return '0;
-    if (value > (LenW + 2)'({LenW{1'b1}})) return '1;
+    if (value > (AvailW + 1)'({LenW{1'b1}})) return '1;
     return value[LenW-1:0];
   endfunction
 
-  // The held bytes fit in HeldW bits, so only the low HeldW bits of the level
-  // meet a subtraction. The upper bits lose at most its borrow, and whether
-  // they are negative, zero or one is known from the level register.
-  localparam int unsigned UpperW = WholeW - HeldW;
-
+  // Held bytes and debits not yet written leave the tokens of their path.
+  // The bytes left are registered, so the tokens trail the level by one
+  // cycle, which the reservations of the pacer cover. A claim leaves the
+  // tokens in its own cycle, taken from the register output, and also
+  // enters the register, because its hold is set only in the next cycle.
+  // A value beyond AvailW bits saturates the tokens whatever the claim.
   always_comb begin
     logic        [ HeldW-1:0] held;
-    logic signed [WholeW-1:0] level_whole;
-    logic signed [UpperW-1:0] upper;
-    logic        [   HeldW:0] remainder;
-    logic                     borrow;
-    logic                     upper_zero;
-    logic                     negative;
-    logic signed [WholeW-1:0] retx_whole;
+    logic signed [WholeW-1:0] left;
     for (int unsigned path = 0; path < NumPaths; path++) begin
       held = '0;
       for (int unsigned port_index = 0; port_index < NumPorts; port_index++) begin
@@ -657,19 +669,34 @@ module jsn_pathrate
           held = held + HeldW'(debit_bytes[port_index]);
         end
       end
-      level_whole = WholeW'(level[0][path] >>> FracW);
-      upper       = level_whole[WholeW-1:HeldW];
-      remainder   = {1'b0, level_whole[HeldW-1:0]} - {1'b0, held};
-      borrow      = remainder[HeldW];
-      upper_zero  = borrow ? (upper == UpperW'(1)) : (upper == '0);
-      negative    = (upper < 0) || (borrow && upper == '0);
+      left = WholeW'(level[0][path] >>> FracW) - $signed(WholeW'(held));
+      if (retx_claim_valid_i && claim_path == PathIdxW'(path)) begin
+        left = left - $signed(WholeW'(retx_claim_i.bytes));
+      end
+      if (left < 0) available_next[path] = '0;
+      else if (left > $signed(WholeW'(AvailMax))) available_next[path] = AvailMax;
+      else available_next[path] = left[AvailW-1:0];
+    end
+  end
 
-      if (negative) path_tokens_o[path] = '0;
-      else if (!upper_zero || remainder[HeldW-1:LenW] != '0) path_tokens_o[path] = '1;
-      else path_tokens_o[path] = remainder[LenW-1:0];
-      if (retx_claim_valid_i && claim_path == PathIdxW'(path)
-          && upper_zero && remainder[HeldW-1:LenW+1] == '0) begin
-        path_tokens_o[path] = claimed_bytes(remainder[LenW:0], retx_claim_i.bytes);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tokens_stale <= 1'b0;
+      for (int unsigned path = 0; path < NumPaths; path++) available[path] <= '0;
+    end else begin
+      tokens_stale <= stage4_valid || retx_claim_valid_i || (retx_release_i != '0)
+          || (retx_depart != '0);
+      for (int unsigned path = 0; path < NumPaths; path++) available[path] <= available_next[path];
+    end
+  end
+
+  always_comb begin
+    logic signed [WholeW-1:0] retx_whole;
+    for (int unsigned path = 0; path < NumPaths; path++) begin
+      if (retx_claim_valid_i && claim_path == PathIdxW'(path)) begin
+        path_tokens_o[path] = claimed_bytes(available[path], retx_claim_i.bytes);
+      end else begin
+        path_tokens_o[path] = available[path][LenW] ? '1 : available[path][LenW-1:0];
       end
 
       retx_whole          = WholeW'(level[1][path] >>> FracW);
@@ -731,7 +758,7 @@ module jsn_pathrate
       || retx_charge_valid_i || rate_sample_valid_i || charge_out_valid || refund_out_valid
       || retx_out_valid || (dirty != '0) || stage2.valid || stage3_valid || stage4_valid
       || law_busy || refill_pending || retx_claim_valid_i || (retx_release_i != '0)
-      || (retx_depart != '0) || (debit_due != '0);
+      || (retx_depart != '0) || (debit_due != '0) || tokens_stale;
 
   // ========================================================================
   // Assertions
