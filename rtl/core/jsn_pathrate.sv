@@ -62,11 +62,16 @@ module jsn_pathrate
   localparam int unsigned LevelW = DepthW + FracW + 2;
   localparam int unsigned WholeW = LevelW - FracW;
   localparam int unsigned HeldW = LenW + 1 + $clog2(2 * NumPorts + 1);
+  localparam int unsigned AvailW = LenW + 1;
+  localparam int unsigned PreW = AvailW + 1;
+  localparam int unsigned BlockW = 4;
   localparam int unsigned RefreshW = PathIdxW + 1;
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned RefreshRound = 2 * NumPaths;
 
   localparam logic [ElapsedW-1:0] ElapsedMax = '1;
+  localparam logic [AvailW-1:0] AvailMax = '1;
+  localparam logic [PreW-1:0] PreMax = '1;
 
   typedef enum logic [1:0] {
     OpRefresh,
@@ -130,6 +135,11 @@ module jsn_pathrate
   logic                        charge_in_ready;
   logic                        retx_in_ready;
 
+  // Bytes left to the pacer on every path bucket
+  logic        [   AvailW-1:0] available           [NumPaths];
+  logic        [   AvailW-1:0] available_next      [NumPaths];
+  logic                        tokens_stale;
+
   // Pipeline
   op_t                         select;
   op_t                         stage2;
@@ -139,6 +149,8 @@ module jsn_pathrate
   logic                        stage3_held;
   logic        [    PortW-1:0] stage3_port;
   logic        [ PathIdxW-1:0] stage3_path;
+  logic        [ NumPaths-1:0] stage3_bucket       [       2];
+  logic signed [   LevelW-1:0] stage3_level;
   logic                        stage4_valid;
   op_kind_e                    stage4_kind;
   logic                        stage4_retx;
@@ -162,7 +174,6 @@ module jsn_pathrate
   logic        [ ProductW-1:0] product;
   logic        [ ProductW-1:0] stage3_product;
   logic signed [   LevelW-1:0] ceiling;
-  logic signed [   LevelW-1:0] ceiling_less;
   logic signed [   LevelW-1:0] amount;
   logic signed [   LevelW-1:0] filled;
   logic signed [   LevelW-1:0] drained;
@@ -468,10 +479,10 @@ module jsn_pathrate
       stage3_held    <= 1'b0;
       stage3_port    <= '0;
       stage3_path    <= '0;
+      stage3_bucket  <= '{default: '0};
       stage3_product <= '0;
       ceiling        <= '0;
       amount         <= '0;
-      ceiling_less   <= '0;
     end else begin
       stage3_valid <= stage2.valid;
       if (stage2.valid) begin
@@ -480,21 +491,31 @@ module jsn_pathrate
         stage3_held <= stage2.held;
         stage3_port <= stage2.port;
         stage3_path <= stage2.path;
+        stage3_bucket[0] <= stage2.retx ? '0 : NumPaths'(1) << stage2.path;
+        stage3_bucket[1] <= stage2.retx ? NumPaths'(1) << stage2.path : '0;
         stage3_product <= product;
         ceiling <= LevelW'({depth[stage2.path], {FracW{1'b0}}});
         amount <= LevelW'({stage2.bytes, {FracW{1'b0}}});
-        ceiling_less   <= LevelW'({depth[stage2.path], {FracW{1'b0}}})
-                        - LevelW'({stage2.bytes, {FracW{1'b0}}});
       end
     end
   end
 
   // ========================================================================
-  // Stage 3: level of the bucket
+  // Stage 3: level of the bucket, depth less the debit
   // ========================================================================
 
-  // The level is registered after its 64-way select. An update of the same
-  // bucket in the last stage is forwarded instead.
+  // The level is registered after its 64-way select, which takes the bucket
+  // decoded into one flop per bucket, so no select line reaches every level.
+  // An update of the same bucket in the last stage is forwarded instead.
+  always_comb begin
+    stage3_level = '0;
+    for (int unsigned bucket = 0; bucket < 2; bucket++) begin
+      for (int unsigned path = 0; path < NumPaths; path++) begin
+        stage3_level |= stage3_bucket[bucket][path] ? level[bucket][path] : '0;
+      end
+    end
+  end
+
   assign forward = stage4_valid && (stage4_kind != OpConfig) && (stage4_retx == stage3_retx)
                 && (stage4_path == stage3_path);
 
@@ -519,10 +540,10 @@ module jsn_pathrate
         stage4_held         <= stage3_held;
         stage4_port         <= stage3_port;
         stage4_path         <= stage3_path;
-        stage4_level        <= forward ? next_level : level[stage3_retx][stage3_path];
+        stage4_level        <= forward ? next_level : stage3_level;
         stage4_product      <= stage3_product;
         stage4_ceiling      <= ceiling;
-        stage4_ceiling_less <= ceiling_less;
+        stage4_ceiling_less <= ceiling - amount;
         stage4_amount       <= amount;
       end
     end
@@ -584,35 +605,40 @@ module jsn_pathrate
     return value[LenW-1:0];
   endfunction
 
-  // Held bytes, a claim of this cycle and debits not yet written leave the
-  // tokens of their path. The claim arrives late from the retransmit
-  // scheduler, so the held bytes and debits, which are registers, are taken
-  // from the level first. A remainder beyond LenW+1 bits saturates the
-  // tokens whatever the claim, and within them the claim needs only a
-  // subtraction of LenW+2 bits.
-  function automatic logic [LenW-1:0] claimed_bytes(input logic [LenW:0] remainder,
-                                                    input logic [LenW-1:0] claim);
-    logic signed [LenW+1:0] value;
-    value = $signed({1'b0, remainder}) - $signed({2'b0, claim});
-    if (value < 0) return '0;
-    if (value > (LenW + 2)'({LenW{1'b1}})) return '1;
-    return value[LenW-1:0];
+  // The claim arrives late, so a subtraction of it is formed in blocks for
+  // both borrows, and the borrows only select. Bit PreW is the borrow.
+  function automatic logic [PreW:0] late_difference(input logic [PreW-1:0] minuend,
+                                                    input logic [PreW-1:0] subtrahend);
+    logic [  PreW-1:0] difference;
+    logic [BlockW-1:0] high;
+    logic [BlockW-1:0] low;
+    logic [  BlockW:0] plain;
+    logic [  BlockW:0] borrowed;
+    logic              borrow;
+    borrow = 1'b0;
+    for (int unsigned block = 0; block < PreW / BlockW; block++) begin
+      high = minuend[block*BlockW+:BlockW];
+      low = subtrahend[block*BlockW+:BlockW];
+      plain = {1'b0, high} - {1'b0, low};
+      borrowed = {1'b0, high} + ~{1'b0, low};
+      difference[block*BlockW+:BlockW] = borrow ? borrowed[BlockW-1:0] : plain[BlockW-1:0];
+      borrow = borrow ? borrowed[BlockW] : plain[BlockW];
+    end
+    return {borrow, difference};
   endfunction
 
-  // The held bytes fit in HeldW bits, so only the low HeldW bits of the level
-  // meet a subtraction. The upper bits lose at most its borrow, and whether
-  // they are negative, zero or one is known from the level register.
-  localparam int unsigned UpperW = WholeW - HeldW;
-
+  // Held bytes and debits not yet written leave the tokens of their path.
+  // The bytes left are registered, so the tokens trail the level by one
+  // cycle, which the reservations of the pacer cover. A claim leaves the
+  // tokens in its own cycle, taken from the register output, and also
+  // enters the register, because its hold is set only in the next cycle.
+  // The bytes before the claim are cut to PreW bits first, which leaves the
+  // result exact, because a claim has fewer than AvailW bits.
   always_comb begin
     logic        [ HeldW-1:0] held;
-    logic signed [WholeW-1:0] level_whole;
-    logic signed [UpperW-1:0] upper;
-    logic        [   HeldW:0] remainder;
-    logic                     borrow;
-    logic                     upper_zero;
-    logic                     negative;
-    logic signed [WholeW-1:0] retx_whole;
+    logic signed [WholeW-1:0] left;
+    logic        [  PreW-1:0] reach;
+    logic        [    PreW:0] claimed;
     for (int unsigned path = 0; path < NumPaths; path++) begin
       held = '0;
       for (int unsigned port_index = 0; port_index < NumPorts; port_index++) begin
@@ -623,19 +649,45 @@ module jsn_pathrate
           held = held + HeldW'(debit_bytes[port_index]);
         end
       end
-      level_whole = WholeW'(level[0][path] >>> FracW);
-      upper       = level_whole[WholeW-1:HeldW];
-      remainder   = {1'b0, level_whole[HeldW-1:0]} - {1'b0, held};
-      borrow      = remainder[HeldW];
-      upper_zero  = borrow ? (upper == UpperW'(1)) : (upper == '0);
-      negative    = (upper < 0) || (borrow && upper == '0);
+      left = WholeW'(level[0][path] >>> FracW) - $signed(WholeW'(held));
+      if (left < 0) reach = '0;
+      else if (left > $signed(WholeW'(PreMax))) reach = PreMax;
+      else reach = left[PreW-1:0];
 
-      if (negative) path_tokens_o[path] = '0;
-      else if (!upper_zero || remainder[HeldW-1:LenW] != '0) path_tokens_o[path] = '1;
-      else path_tokens_o[path] = remainder[LenW-1:0];
-      if (retx_claim_valid_i && claim_path == PathIdxW'(path)
-          && upper_zero && remainder[HeldW-1:LenW+1] == '0) begin
-        path_tokens_o[path] = claimed_bytes(remainder[LenW:0], retx_claim_i.bytes);
+      claimed = late_difference(reach, PreW'(retx_claim_i.bytes));
+      if (retx_claim_valid_i && claim_path == PathIdxW'(path)) begin
+        if (claimed[PreW]) available_next[path] = '0;
+        else if (claimed[PreW-1:AvailW] != '0) available_next[path] = AvailMax;
+        else available_next[path] = claimed[AvailW-1:0];
+      end else begin
+        if (reach[PreW-1:AvailW] != '0) available_next[path] = AvailMax;
+        else available_next[path] = reach[AvailW-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tokens_stale <= 1'b0;
+      for (int unsigned path = 0; path < NumPaths; path++) available[path] <= '0;
+    end else begin
+      tokens_stale <= stage4_valid || retx_claim_valid_i || (retx_release_i != '0)
+          || (retx_depart != '0);
+      for (int unsigned path = 0; path < NumPaths; path++) available[path] <= available_next[path];
+    end
+  end
+
+  always_comb begin
+    logic        [    PreW:0] claimed;
+    logic signed [WholeW-1:0] retx_whole;
+    for (int unsigned path = 0; path < NumPaths; path++) begin
+      claimed = late_difference(PreW'(available[path]), PreW'(retx_claim_i.bytes));
+      if (retx_claim_valid_i && claim_path == PathIdxW'(path)) begin
+        if (claimed[PreW]) path_tokens_o[path] = '0;
+        else if (claimed[PreW-1:LenW] != '0) path_tokens_o[path] = '1;
+        else path_tokens_o[path] = claimed[LenW-1:0];
+      end else begin
+        path_tokens_o[path] = available[path][LenW] ? '1 : available[path][LenW-1:0];
       end
 
       retx_whole          = WholeW'(level[1][path] >>> FracW);
@@ -697,7 +749,7 @@ module jsn_pathrate
       || retx_charge_valid_i || rate_sample_valid_i || charge_out_valid
       || retx_out_valid || (dirty != '0) || stage2.valid || stage3_valid || stage4_valid
       || law_busy || refill_pending || retx_claim_valid_i || (retx_release_i != '0)
-      || (retx_depart != '0) || (debit_due != '0);
+      || (retx_depart != '0) || (debit_due != '0) || tokens_stale;
 
   // ========================================================================
   // Assertions
@@ -745,6 +797,10 @@ module jsn_pathrate
                                                       && stage4_port == PortW'(port_index)))
                      && (PathIdxW'(depart_i[port_index].path) == hold_path[port_index]))
     else $error("jsn_pathrate: retransmit departure on port %0d without its claim", port_index);
+  end
+
+  if (PreW % BlockW != 0) begin : g_block_check
+    $error("jsn_pathrate: PreW is not a multiple of BlockW");
   end
 
   a_level_capped :
