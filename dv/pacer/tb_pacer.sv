@@ -109,7 +109,7 @@ module tb_pacer;
   logic                                     retx_claim_valid;
   path_debit_t                              retx_claim;
   logic           [NumPaths-1:0][PortW-1:0] path_port;
-  logic           [NumPaths-1:0][ LenW-1:0] path_tokens;
+  logic           [NumPaths-1:0][TokenW-1:0] path_tokens;
   /* verilator lint_off UNUSEDSIGNAL */  // the stand-in retransmissions take no budget
   logic           [NumPaths-1:0][ LenW-1:0] retx_path_tokens;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -52,7 +52,7 @@ module tb_pathrate;
   logic                                sample_valid;
   rate_sample_t                        sample;
   logic         [Paths-1:0][PortW-1:0] path_port;
-  logic         [Paths-1:0][ LenW-1:0] path_tokens;
+  logic         [Paths-1:0][TokenW-1:0] path_tokens;
   logic         [Paths-1:0][ LenW-1:0] retx_tokens;
   logic         [Paths-1:0][RateW-1:0] path_rate;
   logic         [Paths-1:0][     31:0] path_srtt;

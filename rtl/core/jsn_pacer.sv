@@ -51,7 +51,7 @@ module jsn_pacer
     output logic                                       charge_valid_o,
     output path_debit_t                                charge_o,
     input  logic        [Cfg.num_paths-1:0][PortW-1:0] path_port_i,
-    input  logic        [Cfg.num_paths-1:0][ LenW-1:0] path_tokens_i,
+    input  logic        [Cfg.num_paths-1:0][TokenW-1:0] path_tokens_i,
     input  logic        [Cfg.num_paths-1:0][RateW-1:0] path_rate_i,
     output logic        [Cfg.num_paths-1:0][ LenW-1:0] retx_path_tokens_o,
 
@@ -695,21 +695,26 @@ module jsn_pacer
   logic         [ NumPaths-1:0]                  port_eligible;
 
   // A claim above the tokens' range leaves nothing, so the subtraction is
-  // only LenW bits wide. Its upper half is formed for both borrows and picked
-  // by the borrow of the lower half.
-  localparam int unsigned LowW = LenW / 2;
-  localparam int unsigned HighW = LenW - LowW;
+  // only TokenW bits wide. Its upper half is formed for both borrows and
+  // picked by the borrow of the lower half. The retransmit scheduler
+  // compares with one maximum frame, so a remainder past LenW bits is cut
+  // to its top.
+  localparam int unsigned LowW = TokenW / 2;
+  localparam int unsigned HighW = TokenW - LowW;
 
-  function automatic logic [LenW-1:0] tokens_left(input logic [LenW-1:0] tokens,
+  function automatic logic [LenW-1:0] tokens_left(input logic [TokenW-1:0] tokens,
                                                   input logic [ReserveW+1:0] claimed);
-    logic [ LowW:0] low;
-    logic [HighW:0] high;
-    logic [HighW:0] high_borrow;
+    logic [   LowW:0] low;
+    logic [  HighW:0] high;
+    logic [  HighW:0] high_borrow;
+    logic [TokenW-1:0] left;
     low = {1'b0, tokens[LowW-1:0]} - {1'b0, claimed[LowW-1:0]};
-    high = {1'b0, tokens[LenW-1:LowW]} - {1'b0, claimed[LenW-1:LowW]};
-    high_borrow = {1'b0, tokens[LenW-1:LowW]} + ~{1'b0, claimed[LenW-1:LowW]};
+    high = {1'b0, tokens[TokenW-1:LowW]} - {1'b0, claimed[TokenW-1:LowW]};
+    high_borrow = {1'b0, tokens[TokenW-1:LowW]} + ~{1'b0, claimed[TokenW-1:LowW]};
     if (low[LowW]) high = high_borrow;
-    return (claimed[ReserveW+1:LenW] == '0 && !high[HighW]) ? {high[HighW-1:0], low[LowW-1:0]} : '0;
+    if (claimed[ReserveW+1:TokenW] != '0 || high[HighW]) return '0;
+    left = {high[HighW-1:0], low[LowW-1:0]};
+    return (left[TokenW-1:LenW] != '0) ? '1 : left[LenW-1:0];
   endfunction
 
   always_comb begin

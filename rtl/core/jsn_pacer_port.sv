@@ -20,7 +20,7 @@ module jsn_pacer_port
 
     // Path binding, buckets and reservations
     input logic [Cfg.num_paths-1:0][   PortW-1:0] path_port_i,
-    input logic [Cfg.num_paths-1:0][    LenW-1:0] path_tokens_i,
+    input logic [Cfg.num_paths-1:0][  TokenW-1:0] path_tokens_i,
     input logic [Cfg.num_paths-1:0][ReserveW-1:0] reserved_i,
 
     // Fetch-ahead budget

@@ -41,7 +41,7 @@ module jsn_pathrate
 
     // Path state
     output logic         [Cfg.num_paths-1:0][PortW-1:0] path_port_o,
-    output logic         [Cfg.num_paths-1:0][ LenW-1:0] path_tokens_o,
+    output logic         [Cfg.num_paths-1:0][TokenW-1:0] path_tokens_o,
     output logic         [Cfg.num_paths-1:0][ LenW-1:0] retx_tokens_o,
     output logic         [Cfg.num_paths-1:0][RateW-1:0] path_rate_o,
     output logic         [Cfg.num_paths-1:0][     31:0] path_srtt_o,
@@ -62,9 +62,9 @@ module jsn_pathrate
   localparam int unsigned LevelW = DepthW + FracW + 2;
   localparam int unsigned WholeW = LevelW - FracW;
   localparam int unsigned HeldW = LenW + 1 + $clog2(2 * NumPorts + 1);
-  localparam int unsigned AvailW = LenW + 1;
-  localparam int unsigned PreW = AvailW + 1;
+  localparam int unsigned AvailW = TokenW + 1;
   localparam int unsigned BlockW = 4;
+  localparam int unsigned PreW = ((AvailW + BlockW) / BlockW) * BlockW;
   localparam int unsigned RefreshW = PathIdxW + 1;
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned RefreshRound = 2 * NumPaths;
@@ -684,10 +684,10 @@ module jsn_pathrate
       claimed = late_difference(PreW'(available[path]), PreW'(retx_claim_i.bytes));
       if (retx_claim_valid_i && claim_path == PathIdxW'(path)) begin
         if (claimed[PreW]) path_tokens_o[path] = '0;
-        else if (claimed[PreW-1:LenW] != '0) path_tokens_o[path] = '1;
-        else path_tokens_o[path] = claimed[LenW-1:0];
+        else if (claimed[PreW-1:TokenW] != '0) path_tokens_o[path] = '1;
+        else path_tokens_o[path] = claimed[TokenW-1:0];
       end else begin
-        path_tokens_o[path] = available[path][LenW] ? '1 : available[path][LenW-1:0];
+        path_tokens_o[path] = available[path][TokenW] ? '1 : available[path][TokenW-1:0];
       end
 
       retx_whole          = WholeW'(level[1][path] >>> FracW);

@@ -82,6 +82,8 @@ package jsn_pkg;
   localparam int unsigned SlotW        = 32;
   localparam int unsigned SeqW         = 32;
   localparam int unsigned LenW         = 14;
+  // Path tokens reach past the largest reservation plus a maximum frame
+  localparam int unsigned TokenW       = LenW + 3;
   localparam int unsigned TimeW        = 64;
   localparam int unsigned TickW        = 32;
   localparam int unsigned CsumW        = 16;

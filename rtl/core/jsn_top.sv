@@ -271,7 +271,7 @@ module jsn_top
   logic         [31:0]               swq_data [Cfg.num_ports];
   logic         [Cfg.num_ports-1:0]  swq_pop;
   logic [Cfg.num_paths-1:0][PortW-1:0] path_port;
-  logic [Cfg.num_paths-1:0][LenW-1:0]  path_tokens;
+  logic [Cfg.num_paths-1:0][TokenW-1:0] path_tokens;
   logic [Cfg.num_paths-1:0][LenW-1:0]  retx_path_tokens;
   logic [Cfg.num_paths-1:0][RateW-1:0] path_rate;
   logic [Cfg.num_paths-1:0][31:0]      path_srtt;
