@@ -2586,6 +2586,7 @@ module tb_top;
   `include "tests/suite_limits.svh"
   `include "tests/suite_order.svh"
   `include "tests/suite_gaps.svh"
+  `include "tests/suite_latency.svh"
   `include "tests/suite_sampling.svh"
   `include "tests/measure_pacing.svh"
   `include "tests/measure_throughput.svh"
@@ -2684,7 +2685,7 @@ module tb_top;
   `JSN_TEST(measure_pacing)
   `JSN_TEST(measure_throughput)
   `JSN_TEST(measure_throughput_64)
-  localparam int NumSuites = 9;
+  localparam int NumSuites = 10;
 
   `JSN_SUITE(registers)
   `JSN_SUITE(counters)
@@ -2694,6 +2695,7 @@ module tb_top;
   `JSN_SUITE(limits)
   `JSN_SUITE(order)
   `JSN_SUITE(gaps)
+  `JSN_SUITE(latency)
   `JSN_SUITE(sampling)
 
   // ========================================================================
