@@ -1408,6 +1408,58 @@ Test                       Seed Covers
                                 section 8.1
 ========================== ==== ===================================================================
 
+4.16 Retransmit latency of short packets and of resends on both ports
+---------------------------------------------------------------------
+
+These tests measure every retransmission from the last beat of the
+earliest report that marks its packet to its first beat at the egress
+port, print each latency with the packet's sequence number, payload length
+and segment, and print the worst and the median. The reports are built by
+hand with ACK point and base at the first marked number and the departure
+time of the newest frame of the path as echo, and the MAC sink loses the
+first departure of every marked packet. Every path has a 64 KB bucket at 32
+bytes per cycle with all of it as retransmit share, and
+``PROBE_INTERVAL`` is 0. The gap monitor of section 4.14 and the MAC sink
+check every frame of both ports for ``tvalid`` low inside a frame. Each
+test ends with the exactly-once, counter, ``NEXT_SEQ`` and pcap checks.
+
+Reads answer 26 cycles after their AR handshake. In the tests without a
+suffix they return in order with ``rvalid`` on every cycle, and a
+retransmission beyond the bound in the table fails the test. In the
+``_read90`` tests ``+GAP_ORDER`` returns due bursts newest first or in a
+random order and ``+GAP_RVALID=random`` holds ``rvalid`` high on 90% of the
+cycles. A burst then also waits behind other bursts and for the missing
+valid cycles, so there is no single read latency to add to the 64 cycles
+of interface section 7.7. These tests fail on a gap and print the latency
+without a bound. The tests are listed in the table below.
+
+===================================== ==== ==========================================================
+Test                                  Seed Covers
+===================================== ==== ==========================================================
+``retx_latency_short_packets``        94   Streams with ``SEGMENT`` 1, 128 and two drawn from 2 to
+                                           127 on paths 0 to 3 of port 0, strides of ``SEGMENT`` + 1
+                                           to + 4 and 64 slots, 12 payloads each of 1 byte up to the
+                                           segment. Once the port is idle, one report at a time,
+                                           300 to 700 cycles apart and after the previous
+                                           retransmission has ended. Each within 64 + 26 cycles
+``retx_latency_short_packets_read90`` 95   As above, newest first
+``retx_latency_both_idle``            96   8 KB payloads, stream 0 on port 0 and stream 1 on port
+                                           1, 20 packets each. Once both ports are idle, 20 rounds
+                                           of one report per report port, both ending in the same
+                                           cycle, 300 to 700 cycles apart and after both
+                                           retransmissions have ended. Each within 64 + 26 cycles
+``retx_latency_both_idle_read90``     97   As above, newest first
+``retx_latency_both_loaded``          98   As ``retx_latency_both_idle`` with both streams sending
+                                           at 19 bytes per cycle throughout and two adjacent losses
+                                           per port in each of 12 rounds, 48 retransmissions. The
+                                           worst within 547 cycles
+``retx_latency_both_loaded_read90``   99   As above, random order
+===================================== ==== ==========================================================
+
+``make test-retx-latency-full`` runs the six tests on the full-size build
+with the seeds and plusargs of the test list, then the pcap check over their
+files in ``build/top_full/pcap_latency/``. Any failure fails the target.
+
 5 Readings of the specification
 ===============================
 
@@ -1522,7 +1574,8 @@ The following are not covered by the top-level tests.
 * A statistics high word other than zero, because no count reaches 2^32 in
   simulation.
 * The functional tests in the full-size configuration, which runs the
-  measurements only.
+  measurements, the ``_full`` tests of section 4.15 and the latency tests of
+  section 4.16 only.
 * Seeds other than those of the test list.
 * The moment at which the block sets the head back after a write error. A
   transfer to a stream that stops, started within a few cycles of the

@@ -270,3 +270,43 @@ measure-throughput-loss: $(FULL_SIM)
 	echo "$$pcap"; \
 	case "$$verdict" in PASS*) ;; *) exit 1;; esac; \
 	case "$$pcap" in PASS*) ;; *) exit 1;; esac
+
+# --------------------------------------------------------------------------
+# Retransmit latency cases on the full-size configuration, outside CI
+# --------------------------------------------------------------------------
+
+# The latency cases of the test list run on the full-size build with their
+# seeds and plusargs from the list. Every case and the pcap check over
+# their files must pass.
+LATENCY_CASES   := retx_latency_short_packets retx_latency_short_packets_read90 \
+                   retx_latency_both_idle retx_latency_both_idle_read90 \
+                   retx_latency_both_loaded retx_latency_both_loaded_read90
+LATENCY_TIMEOUT ?= 3600
+LATENCY_LOGS    := $(FULL_BUILD)/logs_latency
+LATENCY_PCAP    := $(FULL_BUILD)/pcap_latency
+
+.PHONY: test-retx-latency-full
+test-retx-latency-full: $(FULL_SIM)
+	@mkdir -p $(LATENCY_LOGS) $(LATENCY_PCAP)
+	@rm -f $(LATENCY_PCAP)/*.pcap $(LATENCY_PCAP)/*.expect
+	@sed 's/#.*//' $(TOP_LIST) | awk -v names="$(LATENCY_CASES)" \
+	  'BEGIN {split(names, list, " "); for (i in list) keep[list[i]] = 1} NF >= 2 && ($$1 in keep)' \
+	  > $(LATENCY_LOGS)/case_list.txt
+	@[ $$(wc -l < $(LATENCY_LOGS)/case_list.txt) -eq $(words $(LATENCY_CASES)) ] || \
+	  { echo "FAIL test-retx-latency-full: not every latency case is in $(TOP_LIST)"; exit 1; }
+	@dv/top/run_list.sh $(FULL_SIM) $(LATENCY_LOGS)/case_list.txt $(LATENCY_LOGS) $(LATENCY_PCAP) \
+	  $(LATENCY_TIMEOUT) $(TOP_JOBS); \
+	read -r passed failed notrun < $(LATENCY_LOGS)/run_list.count; \
+	grep -h "^MEASURE" $(LATENCY_LOGS)/retx_latency_*.log; \
+	log=$(LATENCY_LOGS)/pcap_check.log; \
+	timeout $(TOP_TIMEOUT) $(PCAP_PYTHON) dv/top/check_pcap.py $(LATENCY_PCAP) > $$log 2>&1 < /dev/null; \
+	verdict=$$(grep -E "^(PASS|FAIL) pcap_check" $$log | head -n 1); \
+	[ -n "$$verdict" ] || verdict="FAIL pcap_check: no verdict, see $$log"; \
+	grep "^NOTE" $$log; \
+	echo "$$verdict"; \
+	case "$$verdict" in \
+	  PASS*) passed=$$((passed + 1));; \
+	  *)     failed=$$((failed + 1));; \
+	esac; \
+	echo "$$passed passed, $$failed failed, $$notrun not run"; \
+	[ $$failed -eq 0 ] && [ $$notrun -eq 0 ]
