@@ -20,9 +20,10 @@ endtask
 // before both retransmissions have ended, so both ports are free at every
 // report's end.
 //
-// Loaded (loaded 1): both streams send at 19 bytes per cycle throughout.
-// Round r loses the first departures of 5 + 7r and 6 + 7r and reports them
-// once both streams have sent three packets past them, 12 rounds.
+// Loaded (loaded 1): both streams send 120 packets at 19 bytes per cycle,
+// so data and ingest go on past the last round's retransmissions. Round r
+// loses the first departures of 5 + 7r and 6 + 7r and reports them once
+// both streams have sent three packets past them, 12 rounds.
 task automatic test_retx_latency_both_ports(input string name, input bit loaded);
   int              streams[$] = '{0, 1};
   int              paths  [$] = '{0, 2};
@@ -40,7 +41,7 @@ task automatic test_retx_latency_both_ports(input string name, input bit loaded)
   latency_start(name);
   rounds  = loaded ? 12 : 20;
   missing = loaded ? 2 : 1;
-  packets = loaded ? 5 + 7 * 11 + 2 + 6 : 20;
+  packets = loaded ? 120 : 20;
   for (int unsigned r = 0; r < rounds; r++)
     for (int unsigned m = 0; m < missing; m++) lost.push_back(loaded ? 5 + 7 * r + m : r);
 
