@@ -85,6 +85,29 @@ Test                             Reason
                                  only one released when its port falls idle, and the shorter
                                  frames released after it wait (``unit_pacer.rst``, known
                                  issue 1).
+``retx_latency_short_packets``   Short packets of streams with a large ``SEGMENT`` miss the
+                                 retransmit bound of interface section 7.7 with the port free
+                                 and 26-cycle reads in order: worst 122 cycles against 90
+                                 (``SEGMENT`` 128, a 91-byte payload), 101 to 122 for payloads
+                                 up to 2 KB of segments 45, 85 and 128. A retransmission reads
+                                 ``1 + SEGMENT / 64`` beats before its length is known and
+                                 starts only when all of them have returned. Payloads above 2
+                                 KB left after 88 to 92 cycles, and up to 94 on the full-size
+                                 build.
+``retx_latency_both_idle``       Two 8 KB retransmissions whose reports end in the same cycle
+                                 on the two ports, both ports free: port 0 left after 141 to
+                                 157 cycles and port 1 after 320 to 337 against 90. The first
+                                 port's 4 KB retransmit area is read ahead of the second
+                                 port's first 2 KB on the one read channel, and only one long
+                                 retransmission reads past its lead at a time. The bound of
+                                 section 7.7 cannot hold for both frames under the start rule
+                                 of section 6.8: their descriptors and first 2 KB are 66 beats
+                                 on the one read channel, so with 26-cycle reads the second
+                                 cannot start before 92 cycles after the reports.
+``retx_latency_both_loaded``     The same with both ports sending 8 KB data frames at 19 bytes
+                                 per cycle and two losses per port in each of 12 rounds: worst
+                                 4,856, median 1,821 cycles over 48 retransmissions against
+                                 547, on the full-size build.
 ================================ =============================================================
 
 3 Missed or partly measured targets
@@ -141,20 +164,26 @@ Timing at 64 MHz                  Missed. ``make synth`` at full size on commit 
                                   synthesized alone. ``make synth-small`` on commit 19e4599:
                                   647,177 cells, worst -73.4 ns in the ingest segmenter before
                                   the registered inputs.
-Retransmit latency                Met with the port free and one long retransmission at a
-                                  time: worst 64 cycles against 89.6 (``make
-                                  measure-retx-latency``), 89 cycles over payloads of 64 bytes
-                                  to 8 KB
-                                  (``retx_latency_sizes``), 76 with 1 KB payloads across the
-                                  1 KB boundaries (``retx_latency_stride17``), 63 while the
-                                  other port refills (``dr_other_port_refill``). With data at
-                                  10 Gb/s on both ports: worst 75, mean 62.8 cycles over 18
-                                  retransmissions. Missed with the port free when the other
-                                  port sends 8 KB data frames at 32 bytes per cycle and the
-                                  memory returns the newest burst first: worst 145 cycles
-                                  (``gap_adv_idle_newest``). Missed when the other port's
-                                  long retransmission is reading: up to 241 cycles
-                                  (``gap_adv_idle_hold``, section 4).
+Retransmit latency                Missed. With the port free the bound of 64 cycles plus the
+                                  read latency (90 cycles with 26-cycle reads) is met in
+                                  ``make measure-retx-latency`` (worst 64 cycles, 256-byte
+                                  payloads), ``retx_latency_sizes`` (89 cycles, payloads of a
+                                  full segment from 64 bytes to 8 KB),
+                                  ``retx_latency_stride17`` (76) and ``dr_other_port_refill``
+                                  (63). It is missed by payloads shorter than their segment
+                                  (up to 122 cycles, ``retx_latency_short_packets``), by two
+                                  8 KB retransmissions reported on both ports at once (up to
+                                  157 and 337 cycles, ``retx_latency_both_idle``), when the
+                                  other port sends 8 KB data frames at 32 bytes per cycle and
+                                  the memory returns the newest burst first (145 cycles,
+                                  ``gap_adv_idle_newest``) and when the other port's long
+                                  retransmission is reading (241 cycles,
+                                  ``gap_adv_idle_hold``). With data at 10 Gb/s on both ports
+                                  the 256-byte retransmissions of ``make
+                                  measure-retx-latency`` left within 75 cycles (mean 62.8 over
+                                  18), and 8 KB retransmissions reported on both ports at once
+                                  within 4,856 cycles (median 1,821 over 48,
+                                  ``retx_latency_both_loaded``) against 547 (section 2).
 CI time of half an hour           Met on 8 cores: one ``.ci/run`` from a clean clone took
                                   1,505 s (25.1 min) with coverage (README). A machine with 2
                                   cores has not been measured. The run's CPU time of 176
@@ -376,8 +405,16 @@ fixed.
   data buffer's.
 * A retransmission longer than 2 KB starts only when its first 2 KB have
   landed. With the port free its first beat left 88 to 89 cycles after the
-  report (``retx_latency_sizes``), one cycle inside the bound of 64 cycles
-  plus the read latency.
+  report in ``retx_latency_sizes`` and 88 to 94 cycles in
+  ``retx_latency_short_packets``, against the bound of 90 cycles (64 plus
+  the read latency).
+* With reads returned newest first or in a random order and ``rvalid`` on
+  90% of the cycles, the retransmissions of the ``_read90`` latency tests
+  left without a gap on the full-size build, after up to 134 cycles (short
+  packets, port free), 351 (8 KB on both ports, ports free) and 4,904 (8 KB
+  on both ports with data). The bound of interface section 7.7 is not
+  applied there, because a burst also waits behind other bursts and for
+  missing valid cycles.
 * ``retx_commit_each_cycle`` reaches commit distances 0 to 8 from a report
   but not 9, because the buffer manager takes one operation of a stream
   every four cycles, so the cycle after the check or after an ACK update

@@ -94,6 +94,7 @@ target and feature not yet checked.
 | `make synth-unit UNIT=<module>` | One unit synthesized alone, buffered and timed, with its cells by kind (outside CI) |
 | `make measure-pacing`, `make measure-throughput`, `make measure-throughput-64` | Pacing and throughput figures (outside CI, `MEASURE_ARGS` adds plusargs to the first two) |
 | `make measure-retx-latency` | Retransmit latency from the end of a report to the first beat (outside CI) |
+| `make test-retx-latency-full` | The retransmit latency tests of the test list on the full-size build (outside CI) |
 | `make test-outage` | The release point after an outage of more than 65,536 packets (outside CI, long) |
 
 The test command, run by `.ci/run`, is:
@@ -117,7 +118,10 @@ not every measurement was repeated on the merged design.
 |---|---|---|---|---|
 | Report end to the retransmission's first beat, port free, 400 ns reads | 64 cycles plus the DRAM latency (89.6 cycles) | worst 64 cycles over 20 retransmissions | `make measure-retx-latency` | this release |
 | The same over payloads of 64 bytes to 8 KB and slots across 1 KB boundaries | 90 cycles with 26-cycle reads | worst 89 cycles over 112 retransmissions, 76 over 50 with 1 KB payloads in 17-beat slots, in both builds within 1 cycle | `make test` (`retx_latency_sizes`, `retx_latency_stride17`), full-size build by hand | this release |
-| The same with data at 10 Gb/s on both ports | reported separately | worst 75, mean 62.8 cycles over 18 retransmissions | `make measure-retx-latency` | this release |
+| The same for 256-byte retransmissions with data at 10 Gb/s on both ports | reported separately | worst 75, mean 62.8 cycles over 18 retransmissions | `make measure-retx-latency` | this release |
+| The same for payloads shorter than their segment (`SEGMENT` 1, 128 and two drawn), port free, 26-cycle reads | 90 cycles | worst 122, median 91 cycles over 48 retransmissions (missed), 120 and 91 on the full-size build | `make test` (`retx_latency_short_packets`), `make test-retx-latency-full` | this release |
+| Two 8 KB retransmissions reported on both ports in the same cycle, ports free, 26-cycle reads | 90 cycles | 141 to 157 cycles for port 0, 320 to 337 for port 1 over 20 pairs (missed), the same on the full-size build | `make test` (`retx_latency_both_idle`), `make test-retx-latency-full` | this release |
+| The same with 8 KB data at 19 bytes per cycle on both ports, two losses per port in each of 12 rounds | 547 cycles | worst 4,856, median 1,821 cycles over 48 retransmissions (missed) | `make test-retx-latency-full` (`retx_latency_both_loaded`) | this release |
 | Report rate of the retransmit scheduler, reports of streams in turn | one report every 16 cycles | 14.5 cycles per report | `make test-retx` (`rate`) | this release |
 | Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 28 of 104,120, worst +304 (missed); none lies in a cluster that no order could serve | `make test-pacer` (`pacer_drift`), `make check-pacer-feasibility` | this release |
 | Stream mean rate over 10,000 packets, one stream | within 0.01% | +0.00005%, offsets 10.2 to 42.8 cycles | `make measure-pacing` | earlier release |
@@ -136,8 +140,10 @@ not every measurement was repeated on the merged design.
 
 Every top-level test starts from a random state with a seed of its own.
 This release cannot be tagged 1.0: `make pnr` has not passed, timing at
-64 MHz is not met, power is not measured, and the pacing bound is missed in
-`pacer_drift` and `write_error_bursts_64` (`doc/known_issues.rst`).
+64 MHz is not met, power is not measured, the pacing bound is missed in
+`pacer_drift` and `write_error_bursts_64`, and the retransmit latency bound
+is missed in `retx_latency_short_packets` and `retx_latency_both_idle`
+(`doc/known_issues.rst`).
 
 The idle state is checked by the top-level test `idle_gates` (`make test`):
 with streams enabled and no traffic, no clock gate passes an edge and no RAM
