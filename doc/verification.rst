@@ -1417,8 +1417,9 @@ port, print each latency with the packet's sequence number, payload length
 and segment, and print the worst and the median. The reports are built by
 hand with ACK point and base at the first marked number and the departure
 time of the newest frame of the path as echo, and the MAC sink loses the
-first departure of every marked packet. Every path has a 64 KB bucket at 32
-bytes per cycle with all of it as retransmit share, and
+first departure of every marked packet. Every path has a bucket of 64 KB
+(256 KB with data on the ports) at 32 bytes per cycle with all of it as
+retransmit share, and
 ``PROBE_INTERVAL`` is 0. The gap monitor of section 4.14 and the MAC sink
 check every frame of both ports for ``tvalid`` low inside a frame. Each
 test ends with the exactly-once, counter, ``NEXT_SEQ`` and pcap checks.

@@ -21,9 +21,11 @@ endtask
 // report's end.
 //
 // Loaded (loaded 1): both streams send 120 packets at 19 bytes per cycle,
-// so data and ingest go on past the last round's retransmissions. Round r
-// loses the first departures of 5 + 7r and 6 + 7r and reports them once
-// both streams have sent three packets past them, 12 rounds.
+// so data and ingest go on past the last round's retransmissions. The path
+// buckets are 256 KB deep, so that the data frames granted ahead of their
+// departure do not hold a retransmission's budget check. Round r loses the
+// first departures of 5 + 7r and 6 + 7r and reports them once both streams
+// have sent three packets past them, 12 rounds.
 task automatic test_retx_latency_both_ports(input string name, input bit loaded);
   int              streams[$] = '{0, 1};
   int              paths  [$] = '{0, 2};
@@ -50,6 +52,7 @@ task automatic test_retx_latency_both_ports(input string name, input bit loaded)
     setup_retx_stream(p, paths[p], p, 1'b0, 1'b0, 88 + p, 64'h00_B800_0000 + 64'(p) * 64'h0100_0000,
                       128, loaded ? 32'h1300_0000 : 32'h1400_0000);
     reg_write(path_reg(paths[p], PathRetxFraction), 32'h0000_FFFF);
+    if (loaded) reg_write(path_reg(paths[p], PathDepth), 32'd262_144);
   end
   g_sink[0].u_sink.drop_stream    = 0;
   g_sink[0].u_sink.drop_data_seqs = lost;
