@@ -65,15 +65,12 @@ module jsn_pathrate
   localparam int unsigned WholeW = LevelW - FracW;
   localparam int unsigned HeldW = LenW + 1 + $clog2(2 * NumPorts + 1);
   localparam int unsigned AvailW = LenW + 1;
-  localparam int unsigned PreW = AvailW + 1;
-  localparam int unsigned BlockW = 4;
   localparam int unsigned RefreshW = PathIdxW + 1;
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned RefreshRound = 2 * NumPaths;
 
   localparam logic [ElapsedW-1:0] ElapsedMax = '1;
   localparam logic [AvailW-1:0] AvailMax = '1;
-  localparam logic [PreW-1:0] PreMax = '1;
 
   typedef enum logic [1:0] {
     OpRefresh,
@@ -181,6 +178,7 @@ module jsn_pathrate
   logic        [ ProductW-1:0] product;
   logic        [ ProductW-1:0] stage3_product;
   logic signed [   LevelW-1:0] ceiling;
+  logic signed [   LevelW-1:0] ceiling_less;
   logic signed [   LevelW-1:0] amount;
   logic signed [   LevelW-1:0] filled;
   logic signed [   LevelW-1:0] drained;
@@ -515,6 +513,7 @@ module jsn_pathrate
       stage3_product <= '0;
       ceiling        <= '0;
       amount         <= '0;
+      ceiling_less   <= '0;
     end else begin
       stage3_valid <= stage2.valid;
       if (stage2.valid) begin
@@ -528,12 +527,14 @@ module jsn_pathrate
         stage3_product <= product;
         ceiling <= LevelW'({depth[stage2.path], {FracW{1'b0}}});
         amount <= LevelW'({stage2.bytes, {FracW{1'b0}}});
+        ceiling_less   <= LevelW'({depth[stage2.path], {FracW{1'b0}}})
+                        - LevelW'({stage2.bytes, {FracW{1'b0}}});
       end
     end
   end
 
   // ========================================================================
-  // Stage 3: level of the bucket, depth less the debit
+  // Stage 3: level of the bucket
   // ========================================================================
 
   // The level is registered after its 64-way select, which takes the bucket
@@ -575,7 +576,7 @@ module jsn_pathrate
         stage4_level        <= forward ? next_level : stage3_level;
         stage4_product      <= stage3_product;
         stage4_ceiling      <= ceiling;
-        stage4_ceiling_less <= ceiling - amount;
+        stage4_ceiling_less <= ceiling_less;
         stage4_amount       <= amount;
       end
     end
@@ -639,26 +640,14 @@ module jsn_pathrate
     return value[LenW-1:0];
   endfunction
 
-  // The claim arrives late, so a subtraction of it is formed in blocks for
-  // both borrows, and the borrows only select. Bit PreW is the borrow.
-  function automatic logic [PreW:0] late_difference(input logic [PreW-1:0] minuend,
-                                                    input logic [PreW-1:0] subtrahend);
-    logic [  PreW-1:0] difference;
-    logic [BlockW-1:0] high;
-    logic [BlockW-1:0] low;
-    logic [  BlockW:0] plain;
-    logic [  BlockW:0] borrowed;
-    logic              borrow;
-    borrow = 1'b0;
-    for (int unsigned block = 0; block < PreW / BlockW; block++) begin
-      high = minuend[block*BlockW+:BlockW];
-      low = subtrahend[block*BlockW+:BlockW];
-      plain = {1'b0, high} - {1'b0, low};
-      borrowed = {1'b0, high} + ~{1'b0, low};
-      difference[block*BlockW+:BlockW] = borrow ? borrowed[BlockW-1:0] : plain[BlockW-1:0];
-      borrow = borrow ? borrowed[BlockW] : plain[BlockW];
-    end
-    return {borrow, difference};
+  // A claim above the available bytes leaves nothing
+  function automatic logic [LenW-1:0] claimed_bytes(input logic [AvailW-1:0] bytes,
+                                                    input logic [LenW-1:0] claim);
+    logic signed [AvailW:0] value;
+    value = $signed({1'b0, bytes}) - $signed({2'b0, claim});
+    if (value < 0) return '0;
+    if (value > (AvailW + 1)'({LenW{1'b1}})) return '1;
+    return value[LenW-1:0];
   endfunction
 
   // Held bytes and debits not yet written leave the tokens of their path.
@@ -666,13 +655,10 @@ module jsn_pathrate
   // cycle, which the reservations of the pacer cover. A claim leaves the
   // tokens in its own cycle, taken from the register output, and also
   // enters the register, because its hold is set only in the next cycle.
-  // The bytes before the claim are cut to PreW bits first, which leaves the
-  // result exact, because a claim has fewer than AvailW bits.
+  // A value beyond AvailW bits saturates the tokens whatever the claim.
   always_comb begin
     logic        [ HeldW-1:0] held;
     logic signed [WholeW-1:0] left;
-    logic        [  PreW-1:0] reach;
-    logic        [    PreW:0] claimed;
     for (int unsigned path = 0; path < NumPaths; path++) begin
       held = '0;
       for (int unsigned port_index = 0; port_index < NumPorts; port_index++) begin
@@ -684,19 +670,12 @@ module jsn_pathrate
         end
       end
       left = WholeW'(level[0][path] >>> FracW) - $signed(WholeW'(held));
-      if (left < 0) reach = '0;
-      else if (left > $signed(WholeW'(PreMax))) reach = PreMax;
-      else reach = left[PreW-1:0];
-
-      claimed = late_difference(reach, PreW'(retx_claim_i.bytes));
       if (retx_claim_valid_i && claim_path == PathIdxW'(path)) begin
-        if (claimed[PreW]) available_next[path] = '0;
-        else if (claimed[PreW-1:AvailW] != '0) available_next[path] = AvailMax;
-        else available_next[path] = claimed[AvailW-1:0];
-      end else begin
-        if (reach[PreW-1:AvailW] != '0) available_next[path] = AvailMax;
-        else available_next[path] = reach[AvailW-1:0];
+        left = left - $signed(WholeW'(retx_claim_i.bytes));
       end
+      if (left < 0) available_next[path] = '0;
+      else if (left > $signed(WholeW'(AvailMax))) available_next[path] = AvailMax;
+      else available_next[path] = left[AvailW-1:0];
     end
   end
 
@@ -712,14 +691,10 @@ module jsn_pathrate
   end
 
   always_comb begin
-    logic        [    PreW:0] claimed;
     logic signed [WholeW-1:0] retx_whole;
     for (int unsigned path = 0; path < NumPaths; path++) begin
-      claimed = late_difference(PreW'(available[path]), PreW'(retx_claim_i.bytes));
       if (retx_claim_valid_i && claim_path == PathIdxW'(path)) begin
-        if (claimed[PreW]) path_tokens_o[path] = '0;
-        else if (claimed[PreW-1:LenW] != '0) path_tokens_o[path] = '1;
-        else path_tokens_o[path] = claimed[LenW-1:0];
+        path_tokens_o[path] = claimed_bytes(available[path], retx_claim_i.bytes);
       end else begin
         path_tokens_o[path] = available[path][LenW] ? '1 : available[path][LenW-1:0];
       end
@@ -835,10 +810,6 @@ module jsn_pathrate
                                                       && stage4_port == PortW'(port_index)))
                      && (PathIdxW'(depart_i[port_index].path) == hold_path[port_index]))
     else $error("jsn_pathrate: retransmit departure on port %0d without its claim", port_index);
-  end
-
-  if (PreW % BlockW != 0) begin : g_block_check
-    $error("jsn_pathrate: PreW is not a multiple of BlockW");
   end
 
   a_level_capped :
