@@ -540,10 +540,10 @@ operations are, in priority order: a charge, a refund (parity frames only),
 the path charge of a departed retransmission or probe, a share charge of a
 granted one, a recomputation of a share rate after a ``RATE`` or
 ``RETX_FRACTION`` write, and a refresh of the next bucket in turn. The
-refreshes fill idle cycles, so the tokens seen by the pacer are never above
-the exact level and trail it by at most one round of refreshes. A full
-bucket is not refreshed, because its next operation caps the refill at the
-depth whatever the elapsed time. A ``DEPTH`` write clears the full mark of
+refreshes fill idle cycles, so the tokens seen by the pacer trail the exact
+level by at most one round of refreshes, and by one more cycle because they
+are registered in ``jsn_pathrate``. A full bucket is not refreshed, because
+its next operation caps the refill at the depth whatever the elapsed time. A ``DEPTH`` write clears the full mark of
 both buckets of its path.
 
 The pipeline has four stages, as in the table below. Operations on one
@@ -559,7 +559,7 @@ Stage  Work
 4      Refill, cap, debit or credit, level write
 ====== =========================================================================
 
-A charge reaches the tokens five cycles after the pacer sends it. The
+A charge reaches the tokens six cycles after the pacer sends it. The
 buckets fill at ``RATE_NOW``, which the rate law sets (``unit_pathrate.rst``).
 
 6.2 Charges
@@ -600,16 +600,16 @@ Departure          Frame length, or P for a parity frame, until 8 cycles
                    after the charge is sent
 ================== ======================================================
 
-The charge takes five cycles to reach the tokens, so the reservation is held
-three cycles longer than needed (``ChargeDelay``). The tokens never exceed
-the level and the reservations cover every frame between pick and charge, so
-the level before every data charge holds the frame. The bytes of data and
-parity frames leaving a path in any window of W cycles are therefore at most
-``DEPTH`` plus the path rate times W, with an error of one cycle of the path
-rate for the wait of a charge behind the other port. A mode commit that moves
-a stream to another path between its pick and its grant is answered
-``GrantStale``, and the frame is picked again against the bucket of the new
-path.
+The charge takes six cycles to reach the tokens, so the reservation is held
+two cycles longer than needed (``ChargeDelay``). The tokens exceed the level
+only by charges that are still reserved, and the reservations cover every
+frame between pick and charge, so the level before every data charge holds
+the frame. The bytes of data and parity frames leaving a path in any window
+of W cycles are therefore at most ``DEPTH`` plus the path rate times W, with
+an error of one cycle of the path rate for the wait of a charge behind the
+other port. A mode commit that moves a stream to another path between its
+pick and its grant is answered ``GrantStale``, and the frame is picked again
+against the bucket of the new path.
 
 Retransmissions and probes are held in ``jsn_pathrate`` instead (section
 6.4). The tokens that the pacer sees already lack their bytes, and the

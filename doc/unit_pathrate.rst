@@ -33,6 +33,14 @@ multiplication uses ``RATE_NOW``, and a new ``RATE_NOW`` from the law marks
 the path's share rate for recomputation in the same way as a ``RATE``
 write.
 
+The bytes of every path bucket less its holds and debits are registered
+(``available``, 15 bits per path, saturating), so ``path_tokens_o`` trails
+the level by one cycle and a charge shows in it six cycles after it is
+sent. A claim of the retransmit scheduler is subtracted from the register
+output in its own cycle and enters the register with it, because its hold
+is set only in the next cycle. ``retx_tokens_o`` is taken from the share
+levels directly.
+
 2 Ports
 =======
 
@@ -62,6 +70,7 @@ Port                        Dir Type                     Function
 ``rate_sample_i``           in  ``rate_sample_t``        Path, loss fraction, RTT and take time
 ``path_port_o``             out ``[paths][1]``           ``PORT`` of every path
 ``path_tokens_o``           out ``[paths][14]``          Whole bytes in every path bucket, less the holds
+                                                         and a claim of the cycle (section 1)
 ``retx_tokens_o``           out ``[paths][14]``          Whole bytes in every retransmit share
 ``path_rate_o``             out ``[paths][32]``          ``RATE_NOW`` of every path, 8.24
 ``path_srtt_o``             out ``[paths][32]``          ``SRTT`` of every path, nanoseconds
@@ -123,9 +132,10 @@ waiting.
 ====== ====================================================================================
 Stage  Work
 ====== ====================================================================================
-1      Path select of every register and state bit (registered into ``entry``), loss
-       compare
-2      Time since the last change, signed 33-bit difference ``sample - SRTT``,
+1      Sample registered (``sample``), with its path decoded into eight one-hot copies
+       (``sample_select``), one for each group of fields
+2      Path select of every register and state bit through the copies, loss compare, time
+       since the last change, signed 33-bit difference ``sample - SRTT``,
        ``SRTT + (difference >>> g)``, both candidate rates ``RATE_NOW - (RATE_NOW >> n)``
        and ``RATE_NOW + STEP`` (saturated at 2^32 - 1), both candidates clamped to
        ``FLOOR`` and ``CEILING`` (registered into ``result``)
@@ -145,7 +155,8 @@ when the loss fraction is above ``LOSS_LIMIT`` or ``RTT_LIMIT`` is not zero
 and the new ``SRTT`` is above it, and the increased candidate otherwise. The
 decrease pulses ``RATE_DECREASE`` on ``count_o`` in the next cycle, also when
 the clamp gives back the old rate. ``RATE_NOW`` is loaded only when its value
-changes, and only then is the share rate recomputed.
+changes against the rate read in stage 2, and only then is the share rate
+recomputed.
 
 4.2 Clamp
 ---------
@@ -166,9 +177,14 @@ two less than 3 cycles apart. No sample is stalled or dropped.
 5 Requests that meet
 ====================
 
-Every sample reads all registers and state of its path in the cycle in which
-it arrives. The order of a sample and a write of the same path is given in
-the table below.
+Every sample uses the registers and state of its path as they stand in the
+cycle in which it arrives. It reads them one cycle later, in stage 2. The
+registers ``FLOOR`` to ``SHIFT`` are written one cycle after their write
+request, so stage 2 sees exactly the writes made before the sample's cycle.
+Samples are at least 3 cycles apart, so no write-back of the law falls
+between the two cycles, and a ``RATE`` write in the sample's cycle is
+flagged as below. The order of a sample and a write of the same path is
+given in the table below.
 
 ========================================================== ==========================================================
 Requests                                                   Outcome
@@ -211,8 +227,11 @@ flops and inputs. It is the OR of the terms below.
 * A configuration write, a charge, a refund, a retransmit charge and a rate
   sample, whatever their content.
 * An entry in a debit queue, a share rate marked for recomputation, a valid
-  bucket pipeline stage, a sample in the law pipeline, and a share
-  recomputation or ``RATE_DECREASE`` pulse that must fall.
+  bucket pipeline stage, a sample in the law pipeline, a law register write
+  still to land, and a share recomputation or ``RATE_DECREASE`` pulse that
+  must fall.
+* A level write, claim, release or departure of the previous cycle, which
+  the token register must still take (``tokens_stale``).
 * A bucket that is not full and can gain tokens.
 
 The bucket outputs are flops and hold while the gate is closed. A bucket
@@ -301,8 +320,8 @@ Run               Case
 ``charge_late``   As ``charge``, with answers 1 to 60 cycles after the check
 ================= ========================================================================
 
-In ``make test-pathrate`` the monitor bucket came within 95 bytes
-(``charge``) and 90 bytes (``charge_late``) of the bound and never below it.
+In ``make test-pathrate`` the monitor bucket came within 79 bytes
+(``charge``) and 91 bytes (``charge_late``) of the bound and never below it.
 The plusarg ``+CLAIM_AT_ANSWER`` sends each claim with its answer instead
 of at the check. It is not part of the target. Run by hand with
 ``charge_late`` and seed 25, it exceeded the bound by 1,231 bytes, which
@@ -349,15 +368,16 @@ which the gate is open.
 10 Storage
 ==========
 
-The per-path state is kept in flops, 8,512 bits in ``jsn_pathrate`` and
+The per-path state is kept in flops, 8,992 bits in ``jsn_pathrate`` and
 8,000 in the law at full size. No single array exceeds 4,096 bits, and none
 is moved behind a RAM wrapper, for the reasons in the table below.
 
 =============================== ====== ==============================================================
 State                           Bits   Reason to stay in flops
 =============================== ====== ==============================================================
-Bucket levels (``level``)       3,712  Every level is read in every cycle for ``path_tokens_o`` and
+Bucket levels (``level``)       3,712  Every level is read in every cycle for the token register and
                                        ``retx_tokens_o``
+Token register (``available``)  480    Shown for every path on ``path_tokens_o``
 ``RATE_NOW``                    1,024  Read for every path in every cycle by the activity term and
                                        by the pacer through ``path_rate_o``
 ``SRTT``                        1,024  Shown for every path on ``path_srtt_o``
@@ -374,18 +394,42 @@ Law registers, ``retx_rate``,   7,424  Read once per sample or operation, but 32
 
 The level of the selected bucket is registered after its 64-way select in
 stage 3, and an update of the same bucket in stage 4 is forwarded into that
-register, so the select and the refill adder sit in different cycles.
+register, so the select and the refill adder sit in different cycles. The
+select is an AND-OR of the levels with a one-hot register of the bucket
+(``stage3_bucket``), loaded from stage 2, so each of its flops drives the
+58 bits of one level only.
 
-11 Open points
+11 Timing
+=========
+
+The results of ``make synth-unit UNIT=jsn_pathrate`` at full size are given
+in the table below, after buffering at the slow corner
+(``synthesis.rst`` section 3.3).
+
+======= ======= ======= ========== ========== ========= =========================================
+Commit  Cells   Flops   WNS (ns)   TNS (ns)   Failing   Worst group
+======= ======= ======= ========== ========== ========= =========================================
+4685c13 189,621 17,809  -17.098    -4,037.2   622       ``rate_sample_i`` to the law's ``entry``
+873d343 215,118 18,468  -2.144     -134.0     163       ``retx_claim_i`` to ``path_tokens_o``
+======= ======= ======= ========== ========== ========= =========================================
+
+On 873d343 the sample's path reaches only a decoder, and the level select
+and the token outputs start at registers. The failing endpoints left are
+those of the claim, which passes a 15-bit subtraction on the way to
+``path_tokens_o`` (56 endpoints, -2.144 ns) and a 34-bit subtraction on the
+way into the token register (103 endpoints, -1.054 ns), and the depth less
+the debit of stage 2 (``ceiling_less``, 4 endpoints, -0.683 ns), which
+follows the 32-way depth select.
+
+12 Open points
 ==============
 
 The points below are known and not resolved.
 
-* The unit misses timing on its own (``make synth-unit UNIT=jsn_pathrate``,
-  -17.1 ns after buffering on commit da4c3a6, ``synthesis.rst`` section
-  3.3). Most of that is lost on the path bits of ``rate_sample_i`` (2,002
-  loads) and on ``stage3_retx`` (931 loads), which the buffering before
-  placement leaves on one driver each. Stage 1 of the law holds only the
-  32-way selects and the loss compare. The path from the hold registers to
-  ``path_tokens_o`` misses by 1.3 ns and continues in ``jsn_top`` through
-  the pacer into the budget compare of ``jsn_retx`` without a register.
+* The unit misses timing on its own by 2.144 ns after buffering, on the
+  claim paths and ``ceiling_less`` of section 11.
+* The claim of the retransmit scheduler still passes from its register
+  through the subtraction of this unit into the eligible compare and the
+  remainders of the pacer, and from there into the budget compare of
+  ``jsn_retx``, in one cycle. No run times that path whole. The levels and
+  holds now reach ``path_tokens_o`` only through the token register.
