@@ -129,10 +129,11 @@ Timing at 64 MHz                  Missed. ``make synth`` at full size on commit 
                                   meet timing. The retransmit scheduler misses after two
                                   attempts, best -1.6 ns from the window RAM through the
                                   pending search to the check's sequence number. The path
-                                  rate controller misses after two attempts, best -17.1 ns,
-                                  mostly on the 2,002-load ``rate_sample_i`` path bits and the
-                                  931-load ``stage3_retx`` that unplaced buffering leaves on
-                                  one driver, with its tokens output 1.3 ns short. The reduced
+                                  rate controller misses after four attempts, best -2.144 ns
+                                  on commit 873d343, from ``retx_claim_i`` through the claim
+                                  subtraction to ``path_tokens_o`` (56 endpoints) and to the
+                                  token register (103, -1.054 ns), and from the stage 2 depth
+                                  select to ``ceiling_less`` (4, -0.683 ns). The reduced
                                   pacer misses after two attempts by 2.37 ns, from ``time_i``
                                   into the ready lists and ``desc_i`` into the fetch
                                   reservations. The reduced framer misses by 31.1 ns on
@@ -388,9 +389,19 @@ fixed.
   against the cleared model. Neither reached it in 12 runs.
   ``counters_reset`` and ``depart_reset`` check such a frame before the
   model is reset.
-* The path rate controller's tokens, the pacer's remainders and the
+* The retransmit scheduler's claim register, the path rate controller's
+  claim subtraction, the pacer's eligible compare and remainders and the
   retransmit scheduler's budget compare form one combinational path across
   three units with no register in ``jsn_top``, and no run times it whole.
+  The bucket levels and holds reach ``path_tokens_o`` through the token
+  register.
+* ``make test-pathrate`` and the pacer cases ``one_stream``,
+  ``rate_change``, ``bucket``, ``retx_departure``, ``two_path`` and
+  ``zero_rate`` ran on the path rate RTL with the token register.
+  ``depart_basic`` and ``path_bound_low_rate`` ran on the same RTL with the
+  claim subtractions in blocks (f30e390), which was reverted for timing and
+  gives the same tokens. The other top-level tests and ``make test-retx``
+  were not run on it.
 * Verilator 5.052 never counts an arm of a function that ends in
   ``return``, so 22 lines and 30 branches read as unhit although their
   counts around them show them taken. They are not excluded.

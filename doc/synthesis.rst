@@ -263,6 +263,8 @@ Unit               Commit  Cells    Area (um2) Flops  Macros WNS unbuf. WNS buf.
 ``jsn_pathrate``   7dcb1b6 197,577  2,592,846  17,809 0      -24.758    -22.880    748
 ``jsn_pathrate``   10f7f84 189,023  2,527,970  17,809 0      -25.370    -16.485    634
 ``jsn_pathrate``   da4c3a6 189,621  2,551,959  17,809 0      -23.960    -17.098    622
+``jsn_pathrate``   873d343 215,118  2,688,940  18,468 0      -6.904     -2.144     163
+``jsn_pathrate``   f30e390 229,595  2,783,339  18,435 0      -4.983     -4.067     2,476
 ``jsn_stats``      99a22e7 85,670   3,372,521  9,683  20     0.964      0.964      0
 ``jsn_regs``       10f7f84 114,105  1,906,725  12,547 2      -98.215    6.007      0
 ================== ======= ======== ========== ====== ====== ========== ========== ========
@@ -318,15 +320,44 @@ On da4c3a6 the held bytes are taken from the low 18 bits of the level only.
 The failing endpoints of the tokens path fall to 308 from ``hold_bytes``
 (-1.255 ns) and 14 from ``retx_claim_i`` (-0.341 ns). The ``rate_sample_i``
 group (-17.098 ns, 3.9 ns from the first cell behind the port net) and the
-``stage3_retx`` group (-5.456 ns) are those of the nets above. After these
-two attempts the path rate controller still misses timing on its own, and
-no further change was made.
+``stage3_retx`` group (-5.456 ns) are those of the nets above.
 
-The path from the bucket levels of ``jsn_pathrate`` through
-``path_tokens_o``, the remainders of the pacer and ``retx_path_tokens_o``
-to the budget compare of ``jsn_retx`` has no register in ``jsn_top``. A
-unit on its own gives each of its three parts the port delays of section 2,
-so no run above times it whole.
+A rerun on 4685c13, whose path rate RTL is that of da4c3a6, gave the
+figures of da4c3a6 again. On 873d343 the law registers the sample with
+eight one-hot copies of its path, kept apart in synthesis, and picks the
+path state in stage 2. The level select of stage 3 takes a one-hot register
+of the bucket, and the bytes left on every path bucket are registered ahead
+of ``path_tokens_o``. The ``rate_sample_i`` and ``stage3_retx`` groups are
+gone, the TNS after buffering falls from -4,037.2 ns to -134.0 ns, and the
+three groups in the table below fail.
+
+============================================== ========== =========
+Start and end                                  Endpoints  Slack
+============================================== ========== =========
+``retx_claim_i`` to ``path_tokens_o``          56         -2.144
+``retx_claim_i`` to the token register         103        -1.054
+``stage2`` to ``ceiling_less``                 4          -0.683
+============================================== ========== =========
+
+Both claim groups end in a ripple subtraction of the claim bytes, 6.6 ns of
+the first path. On f30e390 both subtractions were formed in 4-bit blocks
+for both borrows, the bytes ahead of the claim were first cut to 16 bits,
+and ``ceiling_less`` was taken from the stage 3 registers. The claim path
+to ``path_tokens_o`` improved to -1.285 ns (66 endpoints), but the held
+bytes into the token register fell to -4.067 ns (419 endpoints) through the
+cut and the blocks, and the stage 1 paths from the debit queues into
+``last`` and ``stage2_multiplier``, which had not changed, missed by up to
+1.775 ns. That commit was reverted, so the RTL is that of 873d343. After
+these two attempts the path rate controller still misses timing on its own
+by 2.144 ns.
+
+The claim of ``jsn_retx`` passes from its register through the claim
+subtraction of ``jsn_pathrate``, the eligible compare and the remainders of
+the pacer and ``retx_path_tokens_o`` into the budget compare of
+``jsn_retx``, with no register in ``jsn_top``. A unit on its own gives each
+of its three parts the port delays of section 2, so no run above times it
+whole. The bucket levels and holds reach ``path_tokens_o`` only through the
+token register.
 
 The full-size pacer and framer and the reduced statistics unit and register
 file were not run, and ``make synth`` was not run on these commits.
