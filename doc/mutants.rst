@@ -152,7 +152,7 @@ M06  ``directed``      Killed
 M07  ``random-1``      Killed. ``directed`` does not kill it
 M14  ``one_stream``    Killed
 M16  ``one_stream``    Killed
-M17  None              Its line moved to 616. Survived every case of ``make
+M17  None              Its line moved to 638. Survived every case of ``make
                        test-pacer`` (present runner), as equivalent. The proof was
                        not run again
 M23  ``wrap``          Killed, line moved to 258
