@@ -82,9 +82,11 @@ Test                             Reason
                                  its maximum at departure and the group's excess is credited
                                  after its last parity frame, so the credit adds refill that a
                                  bucket charged with the true lengths would have lost at its
-                                 cap. ``path_parity_short_128`` (``make test-path-parity-128``,
-                                 seed 393) sends 1,339 bytes in cycles 2,441 to 2,610 of stream
-                                 70 on path 2, 143.9 bytes over the bound.
+                                 cap. With seed 391 path 2 sends 2,186 bytes in cycles 2,319
+                                 to 3,174, 90.8 bytes over the bound. ``path_parity_short_128``
+                                 (``make test-path-parity-128``, seed 393) sends 1,339 bytes
+                                 in cycles 2,441 to 2,610 of stream 70 on path 2, 143.9 bytes
+                                 over.
 ``pacer_drift``                  At 90% load with mixed rates and frame sizes, 28 of 104,120
                                  departures start more than 260 cycles after their ideal slot
                                  (worst +304, ``make test-pacer``). ``make
