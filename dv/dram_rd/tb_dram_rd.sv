@@ -72,6 +72,7 @@ module tb_dram_rd;
     longint                 complete_cycle;
     longint                 fd_valid_cycle;
     longint                 first_ar_cycle;
+    longint                 payload_back_cycle;
     bit                     probe;
     bit                     parity;
   endclass
@@ -351,6 +352,7 @@ module tb_dram_rd;
   int                         frames_aborted;
   int                         desc_failures;
   int                         stale_errors;
+  int                         ignored_errors;
   int                         reordered_beats;
   int                         short_first_bursts;
   frame_c                     watch_retx;
@@ -505,6 +507,7 @@ module tb_dram_rd;
     f.first_beat_cycle  = -1;
     f.fd_valid_cycle    = -1;
     f.first_ar_cycle    = -1;
+    f.payload_back_cycle = -1;
     return f;
   endfunction
 
@@ -878,6 +881,8 @@ module tb_dram_rd;
   function automatic void accept_r(axi_rdata_t beat);
     burst_c b;
     frame_c f;
+    bit     beyond;
+    longint slot_index;
     if (current_stray) begin
       stray_sent++;
       current_stray = 1'b0;
@@ -889,16 +894,22 @@ module tb_dram_rd;
       stray_sent++;
     end else begin
       f = b.owner;
-      if (beat.resp != AxiRespOkay && !f.error_returned) begin
+      slot_index = longint'(b.addr / BeatBytesLong) + longint'(b.sent)
+          - longint'(f.slot / BeatBytesLong);
+      beyond = slot_index > longint'(payload_beats_of(f));
+      // A retransmission ignores an error beyond its payload once its
+      // descriptor has returned
+      if (beat.resp != AxiRespOkay && !f.error_returned && f.retx && beyond && f.desc_returned
+          && !f.desc_failed) begin
+        ignored_errors++;
+      end else if (beat.resp != AxiRespOkay && !f.error_returned) begin
         f.error_returned = 1'b1;
         f.error_cycle    = cycle;
         read_errors_expected++;
-        if (b.addr / BeatBytesLong + longint'(b.sent) > f.slot / BeatBytesLong + longint'(payload_beats_of(
-                f
-            ))) begin
-          stale_errors++;
-        end
+        if (beyond) stale_errors++;
       end
+      if (beat.resp == AxiRespOkay && slot_index == longint'(payload_beats_of(f)))
+        f.payload_back_cycle = cycle;
       if (b.sent == 0 && b.addr == f.slot) begin
         f.desc_returned = 1'b1;
         f.desc_cycle    = cycle;
@@ -1405,6 +1416,7 @@ module tb_dram_rd;
     frames_aborted       = 0;
     desc_failures        = 0;
     stale_errors         = 0;
+    ignored_errors       = 0;
     reordered_beats      = 0;
     short_first_bursts   = 0;
     reads_requested      = 0;
@@ -1442,9 +1454,9 @@ module tb_dram_rd;
     $display("  gate open in %0d of %0d cycles", gate_open_cycles, gate_cycles);
 
     $display(
-        "  frames %0d, aborted %0d (descriptor %0d, beyond payload %0d), stray %0d, out-of-order picks %0d, first bursts under 3 beats %0d",
-        frames_checked, frames_aborted, desc_failures, stale_errors, stray_sent, reordered_beats,
-        short_first_bursts);
+        "  frames %0d, aborted %0d (descriptor %0d, beyond payload %0d), errors ignored %0d, stray %0d, out-of-order picks %0d, first bursts under 3 beats %0d",
+        frames_checked, frames_aborted, desc_failures, stale_errors, ignored_errors, stray_sent,
+        reordered_beats, short_first_bursts);
     if (stray_counted != stray_sent)
       fail($sformatf("%0d stray beats sent, %0d counted", stray_sent, stray_counted));
     if (read_errors_counted != read_errors_expected) begin
@@ -1873,6 +1885,97 @@ module tb_dram_rd;
     end_test("retx_latency", 40000);
   endtask
 
+
+  // ------------------------------------------------------------------------
+  // Short retransmissions of a stream with a large segment
+  // ------------------------------------------------------------------------
+
+  // Up to 64 beats are read ahead for these frames. The descriptor must be
+  // presented once the payload is back, not after the bursts beyond it.
+  localparam int ShortSegment = 102;
+  localparam longint ShortStartSlack = 4;
+
+  task automatic test_short_retx_large_segment();
+    int unsigned lengths       [$] = '{24, 1, 64, 65, 914, 1786, 2048};
+    int          offsets       [3] = '{0, PageBeats - 1, 5};
+    frame_c      retx;
+    frame_c      pair          [2];
+    longint      wait_start;
+    longint      latency;
+    longint      worst_wait;
+    longint      worst_latency;
+    begin_test("short_retx_large_segment");
+    write_segment(3, ShortSegment);
+    wait_cycles(4);
+    worst_wait    = 0;
+    worst_latency = 0;
+
+    // One at a time on an idle port
+    foreach (offsets[place]) begin
+      foreach (lengths[index]) begin
+        retx = request(0, 1'b1, 3, lengths[index], offsets[place]);
+        wait_frame(retx, "short_retx_large_segment");
+        wait_start = retx.fd_valid_cycle - retx.payload_back_cycle;
+        latency    = retx.first_beat_cycle - retx.request_cycle;
+        if (wait_start > worst_wait) worst_wait = wait_start;
+        if (latency > worst_latency) worst_latency = latency;
+        if (wait_start > ShortStartSlack) begin
+          fail($sformatf(
+               "frame %0d, %0d bytes: descriptor presented %0d cycles after its last payload beat returned",
+               retx.serial,
+               retx.length,
+               wait_start
+               ));
+        end
+        wait_cycles(10);
+      end
+    end
+
+    // Two in a row on each port, the second waiting for room in the area
+    retx_cap = 2;
+    for (int port = 0; port < Ports; port++) begin
+      pair[0] = request(port, 1'b1, 3, 24, 0);
+      pair[1] = request(port, 1'b1, 3, 900, -1);
+      wait_frame(pair[1], "short_retx_large_segment");
+      foreach (pair[index]) begin
+        wait_start = pair[index].fd_valid_cycle - pair[index].payload_back_cycle;
+        if (wait_start > worst_wait) worst_wait = wait_start;
+        if (wait_start > ShortStartSlack) begin
+          fail($sformatf(
+               "frame %0d, %0d bytes: descriptor presented %0d cycles after its last payload beat returned",
+               pair[index].serial,
+               pair[index].length,
+               wait_start
+               ));
+        end
+      end
+      $display("  pair on port %0d: first beats %0d and %0d cycles after the requests", port,
+               pair[0].first_beat_cycle - pair[0].request_cycle,
+               pair[1].first_beat_cycle - pair[1].request_cycle);
+      wait_cycles(10);
+    end
+    retx_cap = 1;
+
+    // Errors beyond the payload, one in the first burst and one in a later
+    // burst, are ignored. An error on the payload beat aborts the frame.
+    retx = request_with_errors(0, 1'b1, 3, 24, 0, '{2});
+    wait_frame(retx, "short_retx_large_segment");
+    retx = request_with_errors(1, 1'b1, 3, 24, 0, '{40});
+    wait_frame(retx, "short_retx_large_segment");
+    retx = request_with_errors(0, 1'b1, 3, 100, 0, '{50});
+    wait_frame(retx, "short_retx_large_segment");
+    retx = request_with_errors(1, 1'b1, 3, 24, 0, '{1});
+    wait_frame(retx, "short_retx_large_segment");
+    if (ignored_errors != 3)
+      fail($sformatf("%0d errors beyond the payload returned, expected 3", ignored_errors));
+
+    $display(
+        "  segment %0d, port idle: descriptor %0d cycles after the last payload beat returned, first beat %0d cycles after the request, worst",
+        ShortSegment, worst_wait, worst_latency);
+    if (worst_latency > LatencyBound)
+      fail("retransmit latency with the port idle exceeds 64 cycles plus the read latency");
+    end_test("short_retx_large_segment", 40000);
+  endtask
 
   // ------------------------------------------------------------------------
   // Probes pass as descriptors only, in order with retransmissions
@@ -2320,6 +2423,7 @@ module tb_dram_rd;
     if (selected("parity_mixed")) test_parity_mixed();
     if (selected("parity_wire")) test_parity_wire();
     if (selected("abort_wire")) test_abort_wire();
+    if (selected("short_retx_large_segment")) test_short_retx_large_segment();
 
     $display("tb_dram_rd: %0d passed, %0d failed, seed %0d", tests_passed, tests_failed, seed);
     $finish;
