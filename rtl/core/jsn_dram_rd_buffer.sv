@@ -264,7 +264,11 @@ module jsn_dram_rd_buffer
     payload_write = beat_valid_i && !beat_desc_i && !beat_error_i && !aborted_q[beat_frame]
         && (beat_index_i < (desc_landed_q[beat_frame] ? payload_beats_q[beat_frame]
                                                       : extent_q[beat_frame]));
-    payload_fail = beat_valid_i && !beat_desc_i && beat_error_i && !aborted_q[beat_frame];
+    // Once a retransmission's descriptor is back, an error beyond its payload
+    // is ignored, so a frame whose words have all landed is never aborted
+    payload_fail = beat_valid_i && !beat_desc_i && beat_error_i && !aborted_q[beat_frame]
+        && !(ReadAhead && desc_landed_q[beat_frame]
+             && (beat_index_i >= payload_beats_q[beat_frame]));
     abort_now = (desc_fail && !aborted_q[beat_frame]) || payload_fail;
     write_addr = base_q[beat_frame] + AddrW'(beat_index_i);
   end
@@ -292,6 +296,12 @@ module jsn_dram_rd_buffer
   assign release_head = frame_valid_q[head_q] && done_sent_q[head_q]
       && (passed_q[head_q] || (read_advance && (read_head_q == head_q)));
 
+  // The final beat of a retransmission waits only for its own words, because
+  // the bursts beyond its payload can no longer abort it
+  logic head_complete;
+  assign head_complete = (issue_done_q[read_head_q] && (outstanding_q[read_head_q] == '0))
+      || (ReadAhead && desc_landed_q[read_head_q]);
+
   jsn_dram_rd_reader #(
       .Depth        (Depth),
       .egress_beat_t(egress_beat_t)
@@ -299,7 +309,7 @@ module jsn_dram_rd_buffer
       .clk               (clk),
       .rst_n             (rst_n),
       .head_valid_i      (read_valid),
-      .head_complete_i   (issue_done_q[read_head_q] && (outstanding_q[read_head_q] == '0)),
+      .head_complete_i   (head_complete),
       .head_desc_landed_i(desc_landed_q[read_head_q]),
       .head_aborted_i    (aborted_q[read_head_q]),
       .head_quiet_i      (quiet_q[read_head_q]),
@@ -345,27 +355,37 @@ module jsn_dram_rd_buffer
   logic fd_fire;
 
   // Start rule: a frame is offered once every burst has returned, or, with a
-  // lead, once its first Lead payload words have landed and it is longer
+  // lead, once its first Lead payload words have landed and it is longer.
+  // A read-ahead frame of up to Lead words is complete once its words have
+  // landed, even with bursts beyond its payload still outstanding.
   logic fd_complete;
+  logic fd_landed;
   logic fd_prefix;
 
-  assign fd_complete = issue_done_q[fd_ptr_q] && (outstanding_q[fd_ptr_q] == '0);
+  assign fd_complete = (issue_done_q[fd_ptr_q] && (outstanding_q[fd_ptr_q] == '0)) || fd_landed;
 
   if (Lead > 0) begin : g_lead
     logic [Lead-1:0] window;
+    logic [Lead-1:0] beyond;
     logic            fd_is_head;
     assign fd_is_head = (fd_ptr_q == read_head_q);
     always_comb begin
       for (int word = 0; word < Lead; word++) begin
         window[word] = landed_q[AddrW'(base_q[fd_ptr_q] + AddrW'(word))]
             || (fd_is_head && (IndexW'(word) < read_words));
+        beyond[word] = (IndexW'(word) >= payload_beats_q[fd_ptr_q]);
       end
     end
+    // Words beyond the reservation can still hold an older frame's words
+    assign fd_landed = ReadAhead && desc_landed_q[fd_ptr_q]
+        && (payload_beats_q[fd_ptr_q] <= IndexW'(Lead))
+        && (payload_beats_q[fd_ptr_q] <= extent_q[fd_ptr_q]) && (&(window | beyond));
     assign lead_ready_o = frame_valid_q[fd_ptr_q] && !fd_taken_q[fd_ptr_q] && desc_landed_q[fd_ptr_q]
         && !aborted_q[fd_ptr_q] && !fd_complete && (payload_beats_q[fd_ptr_q] > IndexW'(Lead))
         && (&window);
     assign fd_prefix = lead_ready_o && lead_allowed_i;
   end else begin : g_no_lead
+    assign fd_landed    = 1'b0;
     assign lead_ready_o = 1'b0;
     assign fd_prefix    = 1'b0;
   end

@@ -102,7 +102,7 @@ module jsn_dram_rd_reader
       if (head_aborted_i) begin
         present_terminator = out_advance && !terminator_sent_q;
       end else if (head_desc_landed_i && out_advance && (!next_last || head_complete_i)) begin
-        // The final beat waits for every burst of the frame, so a late error can still abort it
+        // The final beat waits until no late error can abort the frame
         if (half_pending_q) begin
           present_second = 1'b1;
         end else begin
