@@ -376,7 +376,9 @@ lowered while the packet was retained) is read to its end after the
 descriptor has returned. Beats read beyond the payload are discarded.
 
 A read response other than OKAY aborts the frame that the burst belongs to
-(section 6.5), and ``READ_ERROR`` counts it once per frame.
+(section 6.5), and ``READ_ERROR`` counts it once per frame. The exception is
+a beat that a retransmission reads beyond its payload and that returns after
+its descriptor. An error on it is ignored and not counted.
 
 5 Buffer management
 ===================

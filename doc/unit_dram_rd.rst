@@ -141,7 +141,8 @@ read at once in as many bursts as the table gives. Once the descriptor has
 returned, later bursts are cut to its length. A payload longer than the
 segment (a packet written before ``SEGMENT`` was lowered) is read to its end
 after the descriptor has returned. Beats read beyond the payload are
-checked for errors and discarded.
+discarded, and an error on one of them aborts the frame only when it
+returns before the descriptor (section 8).
 
 4.2 Space reservation
 ---------------------
@@ -166,10 +167,12 @@ landed, and the next frame of the buffer waits until they are issued.
 
 A retransmission keeps the reservation of all its bursts whole in the same
 way, because bursts beyond its payload can be in flight when the descriptor
-returns. The next frame of the area waits until the descriptor has returned
-and every burst the length needs has been issued.
-Short frames fetched ahead therefore issue their bursts back to back, and
-a 1.5 KB frame waits for its own descriptor before its second burst.
+returns. Its last beat can be taken while they are still in flight. Their
+beats never land once the descriptor is back, so the unused part is returned
+at that point all the same. The next frame of the area waits until the
+descriptor has returned and every burst the length needs has been issued.
+Short frames fetched ahead therefore issue their bursts back to back, and a
+1.5 KB frame waits for its own descriptor before its second burst.
 
 The retransmit area is 64 beats, so it keeps up to four 16-beat bursts in
 flight. A fetched-ahead data frame never holds the retransmit area.
@@ -288,8 +291,8 @@ descriptor stays presented until it is taken.
 Buffer             Descriptor presented when
 ================== =====================================================================
 Data buffer        Every burst of the frame has returned, or the frame is aborted
-Retransmit area    Every burst has returned, or the frame is aborted, or the lead rule
-                   below holds
+Retransmit area    Every burst has returned, or the frame is aborted, or its payload is
+                   at most 32 words and has landed, or the lead rule below holds
 ================== =====================================================================
 
 A data frame of up to 8 KB fits the data buffer whole, so it never waits
@@ -298,7 +301,9 @@ channel. The beat reader reaches the next frame two cycles after the last
 beat of the one before, also when that frame was aborted with bursts still
 outstanding, so the first word of a complete frame is ready when the framer
 asks for it. A retransmission of up to 2 KB fits the retransmit area whole
-and starts in the same way.
+and starts once all its payload words have landed. The bursts read ahead
+beyond its payload may still be outstanding then, and until they return
+they count in ``O`` (below) for the other frames.
 
 A longer retransmission starts on a lead. Two counts are used for it. The
 landed run ``s`` of a frame is the number of its payload words landed in a
@@ -402,13 +407,15 @@ that has not (``a_write_free_location``), so a read and a write never meet
 at one address (``a_no_same_address``). The RAM enables are high only for
 an access.
 
-The final beat of a frame is presented only when all bursts of the frame
-have returned. A read error on a beat that follows the payload in the first
-burst can still abort the frame this way. Between two frames of one buffer
-the beat output idles for two cycles while the beat reader moves to the
-next frame entry, also after the last beat of an aborted frame. The beat
-reader does not wait for the release of an entry, which for an aborted
-frame comes only once its outstanding bursts have returned.
+In the data buffer the final beat of a frame is presented only when all
+bursts of the frame have returned, so a read error on a beat that follows
+the payload in the first burst still aborts the frame. In the retransmit
+area the final beat is presented once the frame's last payload word has
+landed, because no later beat can abort the frame then (section 8). Between
+two frames of one buffer the beat output idles for two cycles while the beat
+reader moves to the next frame entry, also after the last beat of an aborted
+frame. The beat reader does not wait for the release of an entry, which for
+an aborted frame comes only once its outstanding bursts have returned.
 
 A parity frame between two data frames adds one cycle to this, because its
 entry is freed only after its descriptor has been taken. The framer sends
@@ -450,6 +457,13 @@ A descriptor length of 0 or over 8,192 is not a DRAM read error in the sense
 of the interface specification. It is counted as ``READ_ERROR`` because the
 frame is lost in the same way.
 
+A retransmission discards a beat beyond its payload that returns after its
+descriptor, response included. An error on such a beat aborts nothing and
+is not counted, because the beat holds no data of the frame and the frame
+may already have been sent whole. An error on a beat beyond the payload
+that returns before the descriptor aborts the frame, because the length is
+not known yet. In the data buffer every error aborts its frame.
+
 A beat whose ID has no burst that completed its AR handshake is accepted,
 discarded and counted, one ``CntStrayReadResp`` pulse per beat, one cycle
 after the beat. A stray beat in the last cycle before a reset is therefore
@@ -465,8 +479,9 @@ such data after the engine's first AR on that ID.
 
 ``read_done_valid_o`` carries the frame's read tag one cycle after the last
 outstanding burst of the frame has returned, with ``error`` set for an
-aborted frame. Completions happen only on R beats, so at most one read done
-leaves per cycle (``a_one_event``).
+aborted frame. For a retransmission this can come after its last beat has
+been taken, and its entry is held until then. Completions happen only on R
+beats, so at most one read done leaves per cycle (``a_one_event``).
 
 10 Implementation notes
 =======================
@@ -685,14 +700,21 @@ Test                            Content
                                 frame with a read error in its first 30 beats and a data frame
                                 of 64 to 1,500 bytes behind it, latency 1 to 60 cycles, random
                                 order between bursts, read channel valid on 9 cycles in 10
+``short_retx_large_segment``    Retransmissions of 1 byte to 2,048 bytes of a stream with
+                                SEGMENT 102, slots at a page start, at a page end and inside a
+                                page, one at a time, then two at once on each port, then
+                                errors beyond the payload in the first and in a later burst
+                                and on the payload beat. The descriptor must be presented
+                                within 4 cycles of the return of the last payload beat
 =============================== ===============================================================
 
-All 20 tests pass for seeds 1, 2 and 3, with no payload beat missing in any
-test with the wire framer. With the start rule of the previous release (at
-most 40 beats outstanding at the start, and no rule after it)
-``gap_free_90_reorder`` missed 16 beats on seed 1 and ``gap_free_90_newest``
-missed 42, 87 and 267 beats on seeds 1 to 3. ``abort_wire`` fails on the beat
-reader that held an aborted frame until all its bursts had returned.
+All tests but ``split_fetch_ahead`` pass for seeds 1, 2 and 3, with no
+payload beat missing in any test with the wire framer. With the start rule
+of the previous release (at most 40 beats outstanding at the start, and no
+rule after it) ``gap_free_90_reorder`` missed 16 beats on seed 1 and
+``gap_free_90_newest`` missed 42, 87 and 267 beats on seeds 1 to 3.
+``abort_wire`` fails on the beat reader that held an aborted frame until all
+its bursts had returned.
 
 The figures measured by ``make test-dram_rd`` (seeds 1 to 3, 26-cycle read
 latency) are listed in the table below. The first figure is set against the
@@ -701,28 +723,34 @@ need of 2 x 10 Gb/s of payload, which is 39 bytes per cycle at 64 MHz.
 ======================================================== ===================== ===========
 Figure                                                   Measured              Need
 ======================================================== ===================== ===========
-Payload throughput, both ports, 8,192-byte payloads      50.6 to 51.2 B/cycle  39 B/cycle
+Payload throughput, both ports, 8,192-byte payloads      50.9 to 51.3 B/cycle  39 B/cycle
 Retransmit latency, port idle, slot at a page start      30 cycles
 Retransmit latency, port idle, slot at a page end        31 cycles
 Retransmit start, port idle, 8,192 bytes, any slot       61 cycles worst
-Retransmit latency, other port refilling, page start     38 to 43 cycles,
-                                                         mean 31.9 to 35.5
-Retransmit latency, other port refilling, any slot       41 to 43 cycles
+Retransmit latency, other port refilling, page start     37 to 44 cycles,
+                                                         mean 31.8 to 33.6
+Retransmit latency, other port refilling, any slot       37 to 44 cycles
 Retransmit latency, behind a fetched 8 KB data frame     30 cycles
+Retransmit start, port idle, 1 to 2,048 bytes, SEGMENT   1 cycle after the
+102, from the return of the last payload beat            beat
+Retransmit latency, port idle, 1 to 2,048 bytes,         31 cycles worst
+SEGMENT 102
+Second of two retransmissions of 24 and 900 bytes at     93 cycles
+once, SEGMENT 102, request to first beat
 Retransmission through the retransmit area, 8,192 bytes  32.0 B/cycle          32 B/cycle
 8,192-byte retransmission, port idle, request to last    318 cycles
 beat
-8,192-byte retransmission, both ports busy, channel      start 78 to 86
+8,192-byte retransmission, both ports busy, channel      start 79 to 81
 valid 90%, worst                                         cycles, last beat
-                                                         538 to 560
-8,192-byte retransmissions on both ports at once,        start 411 to 432
+                                                         532 to 553
+8,192-byte retransmissions on both ports at once,        start 395 to 461
 random order (``gap_free_90_reorder``), worst            cycles
-8,192-byte retransmissions on both ports, newest first   start 374 to 454
+8,192-byte retransmissions on both ports, newest first   start 399 to 440
 (``gap_free_90_newest``), worst                          cycles
 Payload beats missing inside a frame, ``gap_free_90``,   0                     0
 ``gap_free_90_reorder``, ``gap_free_90_newest``,
 ``parity_wire``
-Payload beats on the cycles of port 0, 256-byte frames   0.61 to 0.73
+Payload beats on the cycles of port 0, 256-byte frames   0.65 to 0.74
 fetched ahead
 Payload beats on the cycles of port 0, 1,500-byte        0.958
 frames fetched ahead
@@ -768,7 +796,7 @@ payload beat.
   formally.
 * While one port's lead frame has bursts outstanding, a long retransmission
   of the other port waits. Of two 8 KB retransmissions requested together,
-  the later one started up to 454 cycles after its request (section 13). At
+  the later one started up to 461 cycles after its request (section 13). At
   the top level, in ``make test-top CASE=gap_adv_back_to_back_both``, where
   each port retransmits two adjacent 8 KB packets per round while sending
   8 KB data frames, a retransmission of port 1 left up to 7,487 cycles
@@ -804,6 +832,12 @@ payload beat.
   latency at the port. Retransmissions read ahead (section 4.1).
 * A frame that needs a later burst holds back the first bursts of the frames
   behind it in its buffer until its descriptor has returned.
+* A retransmission reads up to 64 beats before its length is known, and a
+  short one of a stream with a large ``SEGMENT`` discards most of them. On
+  a read channel that returns bursts in order, the next retransmission of
+  the area gets its data only behind those beats. Of two short
+  retransmissions requested together in ``short_retx_large_segment``, the
+  second sent its first beat 93 cycles after its request.
 * Read data of a pre-reset burst that arrives after its ID has been reused
   is taken as the new burst's data (section 8).
 * Static timing and synthesis have not been run on this unit yet.
