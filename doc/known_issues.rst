@@ -378,6 +378,21 @@ fixed.
   landed. With the port free its first beat left 88 to 89 cycles after the
   report (``retx_latency_sizes``), one cycle inside the bound of 64 cycles
   plus the read latency.
+* A retransmission reads its descriptor and one segment, up to 64 beats,
+  before its length is known. For a short packet of a stream with a large
+  ``SEGMENT`` most of these beats are discarded, but they still occupy the
+  read channel, so on a channel that returns bursts in order the next
+  retransmission of the same port gets its data only behind them. In ``make
+  test-dram_rd`` (``short_retx_large_segment``) the second of two short
+  retransmissions requested together sent its first beat 93 cycles after
+  its request. The top level has no test of two such reports at once.
+* The lead rule's window of ``jsn_dram_rd_buffer`` checks the landed bits
+  of words 0 to 31 from the frame's base even while fewer than 32 words are
+  reserved for the frame. With the retransmit area full, the words past its
+  reservation are the first words of the frame ahead of it, and landed,
+  unread words there would count for the waiting frame. This was found by
+  reasoning and has not been reproduced. The start of short
+  retransmissions checks only words inside the frame's reservation.
 * ``retx_commit_each_cycle`` reaches commit distances 0 to 8 from a report
   but not 9, because the buffer manager takes one operation of a stream
   every four cycles, so the cycle after the check or after an ACK update
