@@ -154,7 +154,11 @@ Retransmit latency                Met with the port free and one long retransmis
                                   memory returns the newest burst first: worst 145 cycles
                                   (``gap_adv_idle_newest``). Missed when the other port's
                                   long retransmission is reading: up to 241 cycles
-                                  (``gap_adv_idle_hold``, section 4).
+                                  (``gap_adv_idle_hold``, section 4). Met for payloads of up to
+                                  2 KB of streams with ``SEGMENT`` 1, 45, 85 and 128: worst 87
+                                  cycles over 32 (``retx_latency_short_packets``). Missed by up
+                                  to 4 cycles for the payloads over 2 KB of the same run: 88 to
+                                  94 cycles over 16, 14 of them above 90 (section 4).
 CI time of half an hour           Met on 8 cores: one ``.ci/run`` from a clean clone took
                                   1,505 s (25.1 min) with coverage (README). A machine with 2
                                   cores has not been measured. The run's CPU time of 176
@@ -376,8 +380,10 @@ fixed.
   data buffer's.
 * A retransmission longer than 2 KB starts only when its first 2 KB have
   landed. With the port free its first beat left 88 to 89 cycles after the
-  report (``retx_latency_sizes``), one cycle inside the bound of 64 cycles
-  plus the read latency.
+  report in ``retx_latency_sizes`` and 88 to 94 cycles in
+  ``retx_latency_short_packets``, which misses the bound of 64 cycles plus
+  the read latency (90 cycles) by up to 4 cycles. Where the extra cycles
+  come from was not traced.
 * A retransmission reads its descriptor and one segment, up to 64 beats,
   before its length is known. For a short packet of a stream with a large
   ``SEGMENT`` most of these beats are discarded, but they still occupy the

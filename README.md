@@ -117,6 +117,7 @@ not every measurement was repeated on the merged design.
 |---|---|---|---|---|
 | Report end to the retransmission's first beat, port free, 400 ns reads | 64 cycles plus the DRAM latency (89.6 cycles) | worst 64 cycles over 20 retransmissions | `make measure-retx-latency` | this release |
 | The same over payloads of 64 bytes to 8 KB and slots across 1 KB boundaries | 90 cycles with 26-cycle reads | worst 89 cycles over 112 retransmissions, 76 over 50 with 1 KB payloads in 17-beat slots, in both builds within 1 cycle | `make test` (`retx_latency_sizes`, `retx_latency_stride17`), full-size build by hand | this release |
+| The same for payloads of up to 2 KB of streams with `SEGMENT` 1, 45, 85 and 128, slots anywhere in a page | 90 cycles with 26-cycle reads | worst 87 cycles over 32 retransmissions; payloads over 2 KB of the same run 88 to 94 over 16 (missed) | `make test-top CASE=retx_latency_short_packets`, reduced build | this release |
 | The same with data at 10 Gb/s on both ports | reported separately | worst 75, mean 62.8 cycles over 18 retransmissions | `make measure-retx-latency` | this release |
 | Report rate of the retransmit scheduler, reports of streams in turn | one report every 16 cycles | 14.5 cycles per report | `make test-retx` (`rate`) | this release |
 | Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 28 of 104,120, worst +304 (missed); none lies in a cluster that no order could serve | `make test-pacer` (`pacer_drift`), `make check-pacer-feasibility` | this release |
