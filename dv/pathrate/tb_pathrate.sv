@@ -795,7 +795,8 @@ module tb_pathrate;
   // check, answered up to grant_delay cycles later and departs later still.
   // One answer in ten grants nothing and releases the claim. A monitor
   // bucket of the path's RATE and DEPTH takes every departure.
-  localparam int TrafficPath = 5;
+  // The reduced build has four paths and does not run these cases
+  localparam int TrafficPath = (Paths > 5) ? 5 : Paths - 1;
   localparam int TrafficPort = 1;
   localparam int MaxFrame = 1500;
   localparam int ProbeFrame = 66;
