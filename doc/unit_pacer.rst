@@ -529,7 +529,7 @@ Path rate       8.24         Path ``RATE`` register, bytes per cycle
 Depth           32 bits      Path ``DEPTH`` register, bytes, for both buckets
 Share rate      8.24         Path rate x ``RETX_FRACTION`` / 2^16
 Level           signed 34.24 Bytes in the bucket, at most the depth
-Tokens          14 bits      Whole bytes of the level, 0 when negative, saturating
+Tokens          17 bits      Whole bytes of the level, 0 when negative, saturating
 =============== ============ =================================================
 
 The buckets are updated lazily. Every operation takes one bucket, multiplies
@@ -663,12 +663,11 @@ rate but not for the pacing bound: ``many_reads`` run with ``+DEPTH=4292``
 (twice its 2,146-byte frame) kept its rates and had 16,540 of 96,017
 departures beyond 260 cycles (up to 634), and 0 with ``+DEPTH=10338``.
 
-The pick sees at most 16,383 tokens, so a larger ``DEPTH`` lets no more
-frames be in flight on the path, only a longer burst after an idle period.
-For maximum frames above 8,191 bytes the rule cannot be met within these
-tokens, and each frame of the path is picked after the previous one has
-been charged. ``one_stream`` keeps its offsets within -219 to 0 cycles in
-that case.
+The tokens saturate at 131,071 bytes (``TokenW``), above the largest
+reservation of a path (65,535 bytes) plus a maximum frame, so the pick and
+the retransmit check see every byte that the rule needs at any ``DEPTH``.
+The remainder given to the retransmit scheduler is cut to 16,383 bytes,
+which is above every maximum frame.
 
 All path registers reset to 0, so no stream leaves until its path has a
 ``RATE`` and a ``DEPTH``.
@@ -864,7 +863,7 @@ Port                     Dir   Type                  Function
 ``charge_valid_o``       out   1                     Charge of a data or parity departure
 ``charge_o``             out   ``path_debit_t``      Path of the grant and frame length
 ``path_port_i``          in    ``[num_paths][1]``    ``PORT`` of every path
-``path_tokens_i``        in    ``[num_paths][14]``   Whole bytes in every path bucket
+``path_tokens_i``        in    ``[num_paths][17]``   Whole bytes in every path bucket
 ``path_rate_i``          in    ``[num_paths][32]``   ``RATE_NOW`` of every path, 8.24
 ``retx_path_tokens_o``   out   ``[num_paths][14]``   Tokens left to a retransmit check (section 6.3)
 ``count_o``              out   ``count_pulse_t``     No counters, always zero

@@ -34,7 +34,7 @@ the path's share rate for recomputation in the same way as a ``RATE``
 write.
 
 The bytes of every path bucket less its holds and debits are registered
-(``available``, 15 bits per path, saturating), so ``path_tokens_o`` trails
+(``available``, 18 bits per path, saturating), so ``path_tokens_o`` trails
 the level by one cycle and a charge shows in it six cycles after it is
 sent. A claim of the retransmit scheduler is subtracted from the register
 output in its own cycle and enters the register with it, because its hold
@@ -67,7 +67,7 @@ Port                        Dir Type                     Function
 ``rate_sample_valid_i``     in  logic                    One report sample, at least 3 cycles apart
 ``rate_sample_i``           in  ``rate_sample_t``        Path, loss fraction, RTT and take time
 ``path_port_o``             out ``[paths][1]``           ``PORT`` of every path
-``path_tokens_o``           out ``[paths][14]``          Whole bytes in every path bucket, less the holds
+``path_tokens_o``           out ``[paths][17]``          Whole bytes in every path bucket, less the holds
                                                          and a claim of the cycle (section 1)
 ``retx_tokens_o``           out ``[paths][14]``          Whole bytes in every retransmit share
 ``path_rate_o``             out ``[paths][32]``          ``RATE_NOW`` of every path, 8.24
@@ -374,7 +374,7 @@ State                           Bits   Reason to stay in flops
 =============================== ====== ==============================================================
 Bucket levels (``level``)       3,712  Every level is read in every cycle for the token register and
                                        ``retx_tokens_o``
-Token register (``available``)  480    Shown for every path on ``path_tokens_o``
+Token register (``available``)  576    Shown for every path on ``path_tokens_o``
 ``RATE_NOW``                    1,024  Read for every path in every cycle by the activity term and
                                        by the pacer through ``path_rate_o``
 ``SRTT``                        1,024  Shown for every path on ``path_srtt_o``
