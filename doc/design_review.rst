@@ -774,3 +774,63 @@ alone. Each row names the test or run that failed before the fix.
      - Open (known issues).
      - ``gap_adv_idle_hold``, ``gap_adv_back_to_back_both`` (figures
        printed).
+
+10 Findings of the path charge and latency review
+=================================================
+
+The faults below were found by a review of the path rule and of the
+retransmit latency, and by tracing its cases. Each row names the test that
+failed before the fix, or the test that shows the case still open.
+
+.. list-table:: Path charge and latency findings
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 64
+     - Parity frames shorter than their maximum are charged the maximum at
+       departure, and the group's excess is credited after its last parity
+       frame. The credit adds refill that a bucket charged the true lengths
+       would have lost at its cap, so a path sends up to the credit beyond
+       ``DEPTH`` + ``RATE`` x W.
+     - Correctness
+     - Every departure carries the frame length that its headers give, and
+       a parity frame is charged that length. Nothing is credited back.
+     - ``path_parity_short``, ``make test-path-parity-128``
+       (``path_parity_short_128``), ``make test-pacer``
+       (``parity_charge``).
+   * - 65
+     - The path tokens were cut at 16,383 bytes. With one 8 KB data frame
+       picked and not departed, a path never showed the 8,266 bytes of a
+       maximum frame to the retransmit check, whatever its ``DEPTH``, so a
+       retransmission on a loaded path waited for the data frame's
+       departure (up to 4,856 cycles over 12 rounds of two losses per port).
+     - Target (retransmit latency)
+     - The tokens are 17 bits, above the largest reservation plus a
+       maximum frame.
+     - ``retx_latency_both_loaded`` (worst 884 cycles, still above 547,
+       known issues).
+   * - 66
+     - A retransmission of a stream with a large ``SEGMENT`` reads its
+       descriptor and one segment before its length is known, and a short
+       one was presented only when every burst had returned (up to 122
+       cycles against 90).
+     - Target (retransmit latency)
+     - A retransmission of up to 2 KB starts once its descriptor and its
+       payload words have landed. Beats beyond the payload are discarded,
+       and an error on them after the descriptor aborts nothing.
+     - ``retx_latency_short_packets`` (payloads up to 2 KB), ``make
+       test-dram_rd`` (``short_retx_large_segment``).
+   * - 67
+     - Two 8 KB retransmissions whose reports end in the same cycle on the
+       two ports. Their descriptors and first 2 KB need 66 beats of the one
+       read channel, so with 26-cycle reads the second cannot start within
+       90 cycles under the start rule of interface section 6.8.
+     - Target (retransmit latency)
+     - Open (known issues). The bound of section 7.7 and the start rule of
+       section 6.8 cannot both hold for this case.
+     - ``retx_latency_both_idle``.
