@@ -75,18 +75,6 @@ Test                             Reason
                                  beat of a 1 KB page take 373 cycles to read at a 40-cycle
                                  latency against a limit of 190 (``make test-dram_rd``), the
                                  unit form of the fault above.
-``path_parity_short``            Stream 6 with k = 2, r = 3 on path 2 (``RATE`` 0x014FEB01,
-                                 ``DEPTH`` 972) sends more than ``DEPTH`` + ``RATE`` x W of
-                                 interface section 8.4 after parity groups whose frames are
-                                 shorter than their 798-byte maximum. A parity frame is charged
-                                 its maximum at departure and the group's excess is credited
-                                 after its last parity frame, so the credit adds refill that a
-                                 bucket charged with the true lengths would have lost at its
-                                 cap. With seed 391 path 2 sends 2,186 bytes in cycles 2,319
-                                 to 3,174, 90.8 bytes over the bound. ``path_parity_short_128``
-                                 (``make test-path-parity-128``, seed 393) sends 1,339 bytes
-                                 in cycles 2,441 to 2,610 of stream 70 on path 2, 143.9 bytes
-                                 over.
 ``pacer_drift``                  At 90% load with mixed rates and frame sizes, 28 of 104,120
                                  departures start more than 260 cycles after their ideal slot
                                  (worst +304, ``make test-pacer``). ``make
@@ -97,15 +85,15 @@ Test                             Reason
                                  only one released when its port falls idle, and the shorter
                                  frames released after it wait (``unit_pacer.rst``, known
                                  issue 1).
-``retx_latency_short_packets``   Short packets of streams with a large ``SEGMENT`` miss the
-                                 retransmit bound of interface section 7.7 with the port free
-                                 and 26-cycle reads in order: worst 122 cycles against 90
-                                 (``SEGMENT`` 128, a 91-byte payload), 101 to 122 for payloads
-                                 up to 2 KB of segments 45, 85 and 128. A retransmission reads
-                                 ``1 + SEGMENT / 64`` beats before its length is known and
-                                 starts only when all of them have returned. Payloads above 2
-                                 KB left after 88 to 92 cycles, and up to 94 on the full-size
-                                 build.
+``retx_latency_short_packets``   Retransmissions of payloads above 2 KB of streams with
+                                 ``SEGMENT`` 45, 85 and 128 leave 88 to 95 cycles after their
+                                 report with the port free and 26-cycle reads in order,
+                                 against the bound of 90 of interface section 7.7 (worst 95
+                                 on the full-size build, ``make test-retx-latency-full``).
+                                 They start on the lead rule of section 6.8 once their
+                                 descriptor and first 2 KB have landed, which leaves no
+                                 cycles to spare. Payloads of up to 2 KB of the same run meet
+                                 the bound.
 ``retx_latency_both_idle``       Two 8 KB retransmissions whose reports end in the same cycle
                                  on the two ports, both ports free: port 0 left after 141 to
                                  157 cycles and port 1 after 320 to 337 against 90. The first
@@ -118,8 +106,10 @@ Test                             Reason
                                  cannot start before 92 cycles after the reports.
 ``retx_latency_both_loaded``     The same with both ports sending 8 KB data frames at 19 bytes
                                  per cycle and two losses per port in each of 12 rounds: worst
-                                 4,856, median 1,821 cycles over 48 retransmissions against
-                                 547, on the full-size build.
+                                 884, median 573 cycles over 48 retransmissions against 547,
+                                 on both builds. The four long retransmissions of a round
+                                 read past their lead one after another over both ports, and
+                                 the second of a port also waits for the first to leave.
 ================================ =============================================================
 
 3 Missed or partly measured targets
@@ -180,21 +170,23 @@ Timing at 64 MHz                  Missed. ``make synth`` at full size on commit 
 Retransmit latency                Met with the port free and one long retransmission at a
                                   time: worst 64 cycles against 89.6 (``make
                                   measure-retx-latency``), 89 cycles over payloads of 64 bytes
-                                  to 8 KB
-                                  (``retx_latency_sizes``), 76 with 1 KB payloads across the
-                                  1 KB boundaries (``retx_latency_stride17``), 63 while the
-                                  other port refills (``dr_other_port_refill``). With data at
-                                  10 Gb/s on both ports: worst 75, mean 62.8 cycles over 18
-                                  retransmissions. Missed with the port free when the other
-                                  port sends 8 KB data frames at 32 bytes per cycle and the
-                                  memory returns the newest burst first: worst 145 cycles
-                                  (``gap_adv_idle_newest``). Missed when the other port's
-                                  long retransmission is reading: up to 241 cycles
-                                  (``gap_adv_idle_hold``, section 4). Met for payloads of up to
-                                  2 KB of streams with ``SEGMENT`` 1, 45, 85 and 128: worst 87
-                                  cycles over 32 (``retx_latency_short_packets``). Missed by up
-                                  to 4 cycles for the payloads over 2 KB of the same run: 88 to
-                                  94 cycles over 16, 14 of them above 90 (section 4).
+                                  to 8 KB (``retx_latency_sizes``), 76 with 1 KB payloads
+                                  across the 1 KB boundaries (``retx_latency_stride17``), 63
+                                  while the other port refills (``dr_other_port_refill``), 87
+                                  for payloads of up to 2 KB of streams with ``SEGMENT`` 1,
+                                  45, 85 and 128 (``retx_latency_short_packets``). With data
+                                  at 10 Gb/s on both ports: worst 75, mean 62.8 cycles over 18
+                                  256-byte retransmissions. Missed by up to 5 cycles for
+                                  payloads over 2 KB in ``retx_latency_short_packets``, by two
+                                  8 KB retransmissions reported on both ports at once (up to
+                                  157 and 337 cycles, ``retx_latency_both_idle``, which cannot
+                                  meet 90 under the start rule of interface section 6.8), with
+                                  8 KB data on both ports (worst 884 against 547,
+                                  ``retx_latency_both_loaded``), when the other port sends 8 KB
+                                  data frames at 32 bytes per cycle and the memory returns the
+                                  newest burst first (144 cycles, ``gap_adv_idle_newest``) and
+                                  when the other port's long retransmission is reading (241
+                                  cycles, ``gap_adv_idle_hold``). Section 2 gives the causes.
 CI time of half an hour           Met on 8 cores: one ``.ci/run`` from a clean clone took
                                   1,505 s (25.1 min) with coverage (README). A machine with 2
                                   cores has not been measured. The run's CPU time of 176
@@ -227,10 +219,10 @@ fixed.
 * Only one retransmission longer than 2 KB reads past its lead at a time
   over both ports, and the lower port wins a tie, so a long retransmission
   waits for the other port's. In ``gap_adv_back_to_back_both`` port 1's
-  second long retransmission of a pair waited up to 7,651 cycles from its
-  report (2,200 before the lead rule), and in ``gap_adv_idle_hold`` a
-  long retransmission on a free port waited up to 241 cycles. Where the
-  rest of the wait comes from was not traced. A retransmission whose
+  long retransmissions waited up to 825 cycles from their report with
+  their port busy, and in ``gap_adv_idle_hold`` a long retransmission on a
+  free port waited up to 241 cycles. Where the rest of the wait comes from
+  was not traced. A retransmission whose
   payload is longer than its stream's current segment is not tested at the
   top level, and the read engine's start and claim logic has not been
   timed.

@@ -799,9 +799,9 @@ payload beat.
   the later one started up to 461 cycles after its request (section 13). At
   the top level, in ``make test-top CASE=gap_adv_back_to_back_both``, where
   each port retransmits two adjacent 8 KB packets per round while sending
-  8 KB data frames, a retransmission of port 1 left up to 7,487 cycles
-  after the end of its report (3,892 on average), and a long retransmission
-  on a port with nothing else to send waited up to 341 cycles
+  8 KB data frames, a retransmission left up to 825 cycles after the end
+  of its report (522 on average on port 1), and a long retransmission
+  on a port with nothing else to send waited up to 144 cycles
   (``gap_adv_idle_newest``), beyond the 64 + 25.6 cycles of the latency
   target. How much of these waits the framer's order of frames adds was not
   traced. Of two ports with a long retransmission ready, the lower-numbered
