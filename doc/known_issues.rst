@@ -20,8 +20,9 @@ Coverage holes                                  ``make coverage`` passes in CI a
 ``make pnr``                                    Only ``jsn_timebase``, ``jsn_count_merge``
                                                 and ``jsn_port_guard`` are routed, and all pass
                                                 (``doc/layout.rst``). ``jsn_template_ram``
-                                                overflowed in global routing in both
-                                                floorplans tried. ``jsn_report_fifo`` has not
+                                                overflowed in global routing in the first two
+                                                floorplans, and in the third held at 3
+                                                detailed routing violations. ``jsn_report_fifo`` has not
                                                 finished detailed routing in two attempts: the
                                                 first was at 3 violations in an iteration after
                                                 more than two hours, the second was stopped

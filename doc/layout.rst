@@ -122,7 +122,7 @@ tried.
 ==================== ============= ============= ===============
 Unit                 Die (um)      Core (um)     Halo (um)
 ==================== ============= ============= ===============
-jsn_template_ram     1900 x 1500   1860 x 1460   20 x 60
+jsn_template_ram     1900 x 1800   1860 x 1760   20 x 100
 jsn_timebase         200 x 200     160 x 160     20 x 20
 jsn_count_merge      160 x 160     120 x 120     20 x 20
 jsn_report_fifo      2200 x 1700   2160 x 1660   20 x 60
@@ -201,7 +201,7 @@ worst over both corners, and are not results.
 ==================== ============================================================
 Unit                 State
 ==================== ============================================================
-jsn_template_ram     In global routing, at the ninth of 30 extra iterations to remove overflow. After the clock tree, setup slack 2.317 ns and hold slack 0.203 ns with 4,427 instances.
+jsn_template_ram     Third floorplan, on a copy of commit 4685c13: global routing without overflow, then 3 violations left in every detailed routing iteration from the 27th to the 32nd (one Metal2 spacing to ``VDD`` and two Metal5 shorts, all within 30 um of each other), on 2 cores beside other builds.
 jsn_report_fifo      First attempt: in detailed routing on a copy of commit 4bd4a7c, with 3 violations left in an iteration, after more than two hours on 3 cores beside other builds. Second attempt, on a copy of commit e3702b7: stopped after the first detailed routing iteration with about 20,000 violations (Metal2 shorts and spacing), while global routing had no overflow.
 ==================== ============================================================
 
@@ -311,7 +311,12 @@ Every other unit     Not laid out (section 6)
   macros leave little room for vertical routes between the upper and lower
   halves, and the unit has 1,166 ports. A wider die with a free band beside
   the macros, as given to ``jsn_report_fifo`` and ``jsn_stats``, is the next
-  floorplan to try.
+  floorplan to try. A die of 1900 x 1500 um with a halo of 20 x 150 um left
+  the macro placer no tiling. The third floorplan (section 4, 20 x 100 um)
+  routes globally without overflow, but the incremental global route after
+  the repair of the routed unit stopped with ``GRT-0183`` (heap underflow in
+  the maze route), so ``syn/config.mk`` skips that repair for this unit.
+  Detailed routing then held at 3 violations in one spot (section 5).
 * Pin access in detailed routing took about 25 minutes for 425 cell patterns
   of ``jsn_timebase`` on the shared machine.
 * The floorplans of every unit except ``jsn_template_ram`` and

@@ -134,7 +134,7 @@ export PLACE_DENSITY = 0.60
 # laid out yet. The port guard's die is set by its 4,067 pins, which need
 # a perimeter of about 3,900 um.
 #                          width height halo_x halo_y
-jsn_floorplan.jsn_template_ram  = 1900   1500     20     60
+jsn_floorplan.jsn_template_ram  = 1900   1800     20    100
 jsn_floorplan.jsn_timebase      =  200    200     20     20
 jsn_floorplan.jsn_count_merge   =  160    160     20     20
 jsn_floorplan.jsn_report_fifo   = 2200   1700     20     60
@@ -161,6 +161,14 @@ ifneq ($(JSN_UNIT),)
   export PRE_CTS_TCL           = $(SYN_DIR)/pnr_repair.tcl
   export PRE_GLOBAL_ROUTE_TCL  = $(SYN_DIR)/pnr_repair.tcl
   export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_report.tcl
+endif
+
+# The incremental global route after the repair of the routed template RAM
+# stops with GRT-0183 (heap underflow in the 3D maze route), so that unit
+# skips the repair there. Its timing is repaired after the clock tree and
+# checked on the routed unit as for every other unit.
+ifeq ($(JSN_UNIT),jsn_template_ram)
+  export SKIP_INCREMENTAL_REPAIR = 1
 endif
 
 # The platform grid does not join VDD!, VDDARRAY! and VSS! of the SRAM

@@ -167,8 +167,8 @@ retransmit claim through its subtraction to the tokens) and reduced pacer
 units `jsn_timebase` (setup slack 7.170 ns, hold slack 0.193 ns over the
 slow and fast corners) and `jsn_count_merge` (6.461 ns and 0.257 ns) are
 routed and pass with no DRC violation. `jsn_port_guard` passes too (3.665 ns
-and 0.191 ns). `jsn_template_ram` overflowed in global routing in both
-floorplans tried, `jsn_report_fifo` has not finished detailed routing in
+and 0.191 ns). `jsn_template_ram` held at 3 detailed routing violations in its
+third floorplan, `jsn_report_fifo` has not finished detailed routing in
 two attempts, and most other units are not laid out, so `make pnr` has not
 passed.
 
