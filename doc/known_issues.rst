@@ -188,11 +188,14 @@ Retransmit latency                Met with the port free and one long retransmis
                                   newest burst first (144 cycles, ``gap_adv_idle_newest``) and
                                   when the other port's long retransmission is reading (241
                                   cycles, ``gap_adv_idle_hold``). Section 2 gives the causes.
-CI time of half an hour           Met on 8 cores: one ``.ci/run`` from a clean clone took
-                                  1,505 s (25.1 min) with coverage (README). A machine with 2
-                                  cores has not been measured. The run's CPU time of 176
-                                  minutes, shared by two cores, gives about 88 minutes there,
-                                  inside the two-hour limit and above the aim.
+CI time of half an hour           Missed. One ``.ci/run`` from a clean clone on 8 cores, with a
+                                  layout on 2 of them beside it, took 3,339 s (55.7 min) with
+                                  coverage (README). A machine with 2 cores has not been
+                                  measured. The run's CPU time of 361 minutes, shared by two
+                                  cores, gives about 180 minutes there, beyond the two-hour
+                                  limit. The eight latency and path parity tests added in this
+                                  release take about 1,500 s of it, and how much of the rest
+                                  the shared machine added was not measured.
 ================================= ===============================================================
 
 4 Weaknesses

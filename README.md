@@ -173,23 +173,25 @@ two attempts, and most other units are not laid out, so `make pnr` has not
 passed.
 
 One `.ci/run` from a clean clone with an empty HOME on the machine's 8
-cores passed on commit fbea145 in the times of the table below. `make ci`
-runs two lanes side by side (test and coverage, and lint, elab, formal and
-mutants), so the total is the wall time of the whole run. The test target
-reported 450 passed and the four known failures, formal passed 12 of 12
-tasks and the 29 mutant rows that run were all killed. A machine with 2
-cores has not been measured; the CPU time of the run (176 minutes) gives
-an estimate of about 88 minutes there.
+cores passed on commit 732d146 in the times of the table below, while a
+layout used 2 of the cores and other test runs shared the machine for its
+first minutes. `make ci` runs two lanes side by side (test and coverage, and
+lint, elab, formal and mutants), so the total is the wall time of the whole
+run. The test target reported 456 passed and the seven known failures,
+formal passed 12 of 12 tasks, the 29 mutant rows that run were all killed,
+and coverage gave 99.6% of lines and 98.3% of branches. The run took 361
+minutes of CPU time, which on a machine with 2 cores gives an estimate of
+about 180 minutes, beyond the two-hour limit (known issues).
 
 | CI target | Wall time |
 |---|---|
-| `make lint` | 41 s |
-| `make elab` | 119 s |
-| `make formal` | 657 s |
-| `make mutants` | 688 s |
-| `make test` (built with coverage) | 1,070 s |
-| `make coverage` | 4 s |
-| Whole run | 1,505 s (25.1 min) |
+| `make lint` | 87 s |
+| `make elab` | 337 s |
+| `make formal` | 1,009 s |
+| `make mutants` | 1,877 s |
+| `make test` (built with coverage) | 3,027 s |
+| `make coverage` | 11 s |
+| Whole run | 3,339 s (55.7 min) |
 
 ## Documents
 
