@@ -14,6 +14,16 @@ TOP_F       := rtl/core/jsn_top.f
 UNIT_TESTS  :=
 NPROC       ?= $(shell nproc)
 
+# Verilated C++ is compiled through ccache when it is installed. The cache
+# lives in the build folder, and the mutant copies use the same one, so a
+# copy that changes one RTL line compiles only the files of that change.
+# The precompiled headers need the sloppiness below to be cached, and the
+# header times are ignored because the headers are written just before
+# their first use.
+export OBJCACHE          ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
+export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+
 # With COVERAGE=1 every testbench is built with line and user coverage and
 # every run writes its own data file, so the tests of make test also give
 # make coverage. Line points are placed in the RTL only (dv/coverage.vlt).
@@ -83,6 +93,7 @@ endef
 
 ci:
 	@mkdir -p $(BUILD)/ci; rm -f $(BUILD)/ci_times.txt $(BUILD)/ci_failed.txt; \
+	if [[ -n "$(OBJCACHE)" ]]; then $(OBJCACHE) --zero-stats > /dev/null; fi; \
 	start=$$(date +%s); \
 	( $(call ci_lane,$(CI_LANE_TEST),) ) & \
 	( $(call ci_lane,$(CI_LANE_SIDE),MUTANT_JOBS=$(CI_SIDE_JOBS) FORMAL_JOBS=$(CI_SIDE_JOBS)) ) & \
@@ -92,6 +103,8 @@ ci:
 	for target in $(CI_TARGETS); do grep "^$$target " $(BUILD)/ci_times.txt; done | \
 	  awk '{ printf "%-10s %6d s\n", $$1, $$2 }'; \
 	printf "%-10s %6d s\n" total $$(( $$(date +%s) - start )); \
+	if [[ -n "$(OBJCACHE)" ]]; then echo "=== compiler cache"; $(OBJCACHE) --show-stats; \
+	else echo "=== compiler cache: ccache not installed, every build compiled in full"; fi; \
 	if [[ -s $(BUILD)/ci_failed.txt ]]; then echo "FAIL ci: $$(sort $(BUILD)/ci_failed.txt | xargs)"; exit 1; fi; \
 	echo "PASS ci"
 
@@ -153,12 +166,14 @@ elab:
 # Mutants: the rows of dv/mutants/mutants.tsv (deliberate test bugs)
 # --------------------------------------------------------------------------
 
-# The rows run side by side, each on its own copy and build without coverage
+# The rows run side by side, each on its own copy and build. The copies are
+# built with coverage when COVERAGE is set, as in make ci, because their C++
+# then differs from that of make test in the mutated files only.
 MUTANT_JOBS ?= $(NPROC)
 
 mutants:
 	MUTANT_WORK=$(abspath $(BUILD))/mutants MUTANT_VENV=$(abspath $(BUILD))/venv \
-	  MUTANT_JOBS=$(MUTANT_JOBS) dv/mutants/run.sh
+	  MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_COVERAGE=$(COVERAGE) dv/mutants/run.sh
 
 # --------------------------------------------------------------------------
 # Coverage: RTL lines and branches and the test plan's cover points

@@ -12,7 +12,8 @@
 # or the wall-clock limit is not a kill. The testbenches of the case are
 # built first under MUTANT_BUILD_TIMEOUT (3,600 s), and MUTANT_TIMEOUT
 # (900 s) holds the run alone. Results go to results.tsv (picks.tsv with
-# --pick) in MUTANT_WORK (build/mutants by default).
+# --pick) in MUTANT_WORK (build/mutants by default). MUTANT_COVERAGE (0)
+# builds the testbenches with coverage, as make ci does for its tests.
 
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -21,6 +22,9 @@ work=${MUTANT_WORK:-$root/build/mutants}
 venv=${MUTANT_VENV:-$root/build/venv}
 limit=${MUTANT_TIMEOUT:-900}
 build_limit=${MUTANT_BUILD_TIMEOUT:-3600}
+coverage=${MUTANT_COVERAGE:-0}
+# Every copy compiles through the cache of the main build folder
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 pick=0
 if [[ ${1:-} == --pick ]]; then
   pick=1
@@ -75,13 +79,20 @@ run_case() {
   # the simulation alone. A build that fails or runs out of time is no kill.
   local binaries
   binaries=$(cd "$dir" && make -pq --no-print-directory "$test" CASE="$pick_case" BUILD="$dir/build" \
-    COVERAGE=0 2>/dev/null | awk -v target="$test:" '
+    COVERAGE="$coverage" 2>/dev/null | awk -v target="$test:" '
       $1 == ".PHONY:" { for (i = 2; i <= NF; i++) phony[$i] = 1 }
       $1 == target    { for (i = 2; i <= NF && $i != "|"; i++) wanted[$i] = 1 }
       END             { for (name in wanted) if (!(name in phony)) print name }')
   if [[ -n $binaries ]]; then
+    # Copies that build the same testbenches take turns, so that all but
+    # the first find the unchanged files in the compiler cache. The wait
+    # for the turn is outside the build limit.
+    local bench
+    bench=$(printf '%s\n' $binaries | sed "s|^$dir/||" | sort | md5sum | cut -c1-16)
+    mkdir -p "$work/locks"
     # shellcheck disable=SC2086
-    (cd "$dir" && timeout "$build_limit" make --no-print-directory $binaries BUILD="$dir/build" COVERAGE=0) \
+    (cd "$dir" && flock "$work/locks/$bench" \
+      timeout "$build_limit" make --no-print-directory $binaries BUILD="$dir/build" COVERAGE="$coverage") \
       > "$dir/build-$case.log" 2>&1
     case $? in
       0)   ;;
@@ -90,7 +101,8 @@ run_case() {
     esac
   fi
 
-  (cd "$dir" && timeout "$limit" make --no-print-directory "$test" CASE="$pick_case" BUILD="$dir/build" COVERAGE=0) \
+  (cd "$dir" && timeout "$limit" make --no-print-directory "$test" CASE="$pick_case" BUILD="$dir/build" \
+    COVERAGE="$coverage") \
     > "$log" 2>&1
   local rc=$?
   # A FAIL of a test on the known-failure list is no kill
@@ -134,7 +146,7 @@ run_one() {
 }
 
 export -f apply_mutant run_case run_one
-export root work venv limit build_limit pick
+export root work venv limit build_limit coverage pick
 
 # --------------------------------------------------------------------------
 # Rows side by side
@@ -143,7 +155,10 @@ export root work venv limit build_limit pick
 results="$work/results.tsv"
 [[ $pick -eq 1 ]] && results="$work/picks.tsv"
 
-tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind op old new test case result; do
+# Rows of the same target are spread over the list, so that parallel jobs
+# seldom wait for the same testbench
+tail -n +2 "$table" | awk -F '\t' '{ print ++rank[$9] "\t" $0 }' | sort -s -t $'\t' -k1,1n | cut -f 2- |
+while IFS=$'\t' read -r id unit file line kind op old new test case result; do
   if [[ $# -gt 0 ]] && [[ ! " $* " =~ " $id " ]]; then continue; fi
   # Rows proved equivalent or waived in the table are not run, except to
   # pick a case when their IDs are given
