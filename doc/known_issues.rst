@@ -195,7 +195,13 @@ CI time of half an hour           Missed. One ``.ci/run`` from a clean clone on 
                                   cores, gives about 180 minutes there, beyond the two-hour
                                   limit. The eight latency and path parity tests added in this
                                   release take about 1,500 s of it, and how much of the rest
-                                  the shared machine added was not measured.
+                                  the shared machine added was not measured. With the compiler
+                                  cache the targets, measured one by one, add up to 291 minutes
+                                  of CPU time, about 145 minutes on 2 cores, still beyond the
+                                  limit (``doc/verification.rst`` section 7.4). The top-level
+                                  test list (5,420 s) and its ``-O0`` build (2,660 s) are the
+                                  largest parts. At ``-O1`` the tests run about 8 times faster,
+                                  but the build from an empty cache costs 9,309 s.
 ================================= ===============================================================
 
 4 Weaknesses

@@ -52,7 +52,12 @@ where the testbench runs all its tests in one simulation, and only the
 testbench that the case needs is built. ``make cases-<test>`` lists the
 cases of a target in the order the whole target runs them. Each copy of the
 tree shares the checkers' Python packages of ``build/venv``, so a missing
-package is never taken for a kill. A mutant is killed when its case prints a
+package is never taken for a kill. Every copy also compiles through the
+compiler cache of ``build/ccache``, so only the C++ files that the mutated
+line changes are compiled again. Copies that build the same testbench take turns for the
+build. ``make mutants`` builds the copies with coverage when ``COVERAGE=1``
+is given, as ``make ci`` does, so that they share the cached files of the
+tests. A mutant is killed when its case prints a
 FAIL line (a check, an assertion or the testbench's cycle watchdog) for a
 test that is not on the known-failure list. A build error or the
 wall-clock limit is no kill. The testbenches that the case needs are built

@@ -1864,43 +1864,62 @@ order, followed by the wall time of every target and of the whole run.
 The parallelism follows ``nproc``: ``TEST_JOBS`` unit targets run side by
 side, the top-level test list runs ``TOP_JOBS`` tests at once, the
 top-level testbench is compiled with ``-j`` ``NPROC``, ``MUTANT_JOBS``
-mutant rows run side by side, each on its own copy of the tree and built
-without coverage, and ``FORMAL_JOBS`` proof tasks run at once. Every
-testbench is a file target of make, built once per configuration, and runs
-all its seeds and tests from that build. With coverage every testbench is
-built with it and ``coverage`` merges the data files of the test run before
-it, so it builds and runs nothing. Each mutant row builds only the
-testbench of its own case (``doc/mutants.rst``).
+mutant rows run side by side, each on its own copy of the tree, and
+``FORMAL_JOBS`` proof tasks run at once. Every testbench is a file target
+of make, built once per configuration, and runs all its seeds and tests
+from that build. With coverage every testbench is built with it and
+``coverage`` merges the data files of the test run before it, so it builds
+and runs nothing. Each mutant row builds only the testbench of its own case
+(``doc/mutants.rst``), with coverage like the tests.
 
-``make ci`` must end within two hours on a machine with two cores. Its time
-there is estimated from the CPU time (user and system) of each target,
-measured with ``/usr/bin/time -v`` on the shared 8-core machine at a load
-average of 5 to 25, and divided by two on the assumption that the two
-lanes keep both cores busy. The estimate is given in the table below. The
-formal figure is the sum of two runs. In the first, at a load average
-near 20, ``formal_dram_rd_bmc`` reached its 900 s limit and the eleven other
-tasks took 127 s. In the second, ``make formal FORMAL_PROOFS=dram_rd`` at a
-load average near 5, the bounded check passed in 245 s and both dram_rd
-tasks took 278 s.
-The mutant figure is the sum of two runs of ``dv/mutants/run.sh``, one of
-rows M01, M02 and M04 and one of the other 26 rows that run, together all
-29. The whole estimate is 79 minutes. The later ``.ci/run`` of commit fbea145
-used 176 minutes of CPU time (``time``), which gives about 88 minutes on
-two cores.
+The verilated C++ is compiled through ccache (``OBJCACHE``) with its cache
+in ``build/ccache``, and ``.ci/run`` installs the Debian package. Within one
+run the cache serves the Verilator run-time files, which every testbench
+compiles, and the mutant copies, whose C++ differs from that of the tests
+in the files of the mutated line only. ``make ci`` prints the cache
+statistics after the wall times. Nothing is kept between runs of
+``.ci/run`` from a clean clone.
 
-====================================================== ============= ========================
-Target and command                                     CPU time (s)  Source
-====================================================== ============= ========================
-Top-level build, ``make build_cov/top/obj/Vtb_top``    1,125         measured
-``make test COVERAGE=1 BUILD=build_cov``               4,904         measured
-``make coverage COVERAGE=1 COVERAGE_REUSE=1``          4             measured
-``make lint``                                          27            measured
-``make elab``                                          89            measured
-``make formal FORMAL_JOBS=1``                          405           measured in two runs
-Mutant rows, ``dv/mutants/run.sh``                     2,930         measured
-Total                                                  9,484
-Two cores                                              4,742         79 minutes
-====================================================== ============= ========================
+The top-level testbench stays at ``-O0``. Built with ``OPT_FAST=-O1`` it
+ran ``probe_data_order`` in 26 s of CPU time instead of 204 s, but its
+build took 9,309 s of CPU time instead of 2,660 s, more than the whole
+test list saves.
+
+``make ci`` must end within two hours on a machine with two cores. No run
+on two cores has been made. The CPU time (user and system) of each target
+is given in the table below, built with coverage and measured one target at
+a time with ``-j2`` or ``NPROC=2`` on the shared 8-core machine at a load average of 3 to 20, or
+read from the logs of the ``.ci/run`` on commit 732d146 where the source
+says so. Their sum, divided by two on the assumption that the two lanes
+keep both cores busy, is the estimate for two cores. The ``.ci/run`` on
+commit 732d146, before the compiler cache, used 368 minutes of CPU time.
+The estimate of 145 minutes misses the two-hour limit.
+
+================================================== ============ =====================
+Target and command                                 CPU time (s) Source
+================================================== ============ =====================
+Top-level build, ``make build/top/obj/Vtb_top``    2,660        measured, no cache
+Top-level test list, 129 tests                     5,420        Verilator's CPU line
+                                                                of each test, 732d146
+Unit targets, ``make test-<unit>``, all 14         4,687        measured, cold cache
+``make mutants COVERAGE=1 MUTANT_JOBS=2``, 29 rows 3,066        measured after the
+                                                                unit targets
+``make formal``, 12 tasks                          1,168        SBY process times,
+                                                                732d146
+``make elab``                                      337          wall time, 732d146
+``make lint``                                      87           wall time, 732d146
+``make coverage``                                  11           wall time, 732d146
+Total                                              17,436       291 minutes
+Two cores                                          8,718        145 minutes
+================================================== ============ =====================
+
+The mutant rows killed 29 of 29 in that run, and the compiler cache found
+430 of their 486 C++ files (88%). Before the cache the rows took about
+7,400 s, the run's CPU time less the other targets. The longest top-level
+tests at ``-O0`` are ``retx_report_during_walk`` (349 s),
+``path_parity_full`` (187 s), ``probe_data_order`` (185 s),
+``retx_commit_each_cycle`` (172 s) and ``retx_latency_both_loaded``
+(167 s).
 
 8 Formal proofs
 ===============

@@ -103,7 +103,7 @@ The test command, run by `.ci/run`, is:
 make setup && make ci
 ```
 
-`make ci` runs `lint test elab mutants formal coverage`, builds every testbench with coverage, and prints the wall time of each target at the end. `CI_COVERAGE=0` leaves out `coverage`. The tools are those of the rtl-flow
+`make ci` runs `lint test elab mutants formal coverage`, builds every testbench with coverage, and prints the wall time of each target and the hit rate of the compiler cache at the end. `CI_COVERAGE=0` leaves out `coverage`. The verilated C++ is compiled through ccache, which `.ci/run` installs, with its cache in `build/ccache`. The tools are those of the rtl-flow
 machine (Verilator 5.052, slang, Yosys with read_slang). `make setup` puts
 scapy, reedsolo and galois from PyPI into a virtual environment in `build/`.
 
@@ -181,7 +181,12 @@ run. The test target reported 456 passed and the seven known failures,
 formal passed 12 of 12 tasks, the 29 mutant rows that run were all killed,
 and coverage gave 99.6% of lines and 98.3% of branches. The run took 361
 minutes of CPU time, which on a machine with 2 cores gives an estimate of
-about 180 minutes, beyond the two-hour limit (known issues).
+about 180 minutes, beyond the two-hour limit (known issues). With the
+compiler cache that the mutant copies now share with the tests, the CPU
+time of the targets, measured one by one, adds up to 291 minutes, which
+gives an estimate of about 145 minutes on 2 cores (`doc/verification.rst`
+section 7.4). Neither figure comes from a run on 2 cores, and no whole
+`.ci/run` has been made with the cache.
 
 | CI target | Wall time |
 |---|---|
