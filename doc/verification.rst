@@ -1645,7 +1645,8 @@ annotated sources to ``build/coverage/annotated/`` and an info file to
 point and the verdicts. It lists every line and arm that no test reached in
 ``build/coverage/unhit.txt``. Run alone, ``make coverage`` runs ``make
 test`` first, and within ``make ci`` it reads the files of the test run
-before it. The mutant runs build without coverage. Toggle coverage is not
+before it. The mutant copies of ``make ci`` are built with coverage too,
+and their data files stay in the copies and are never merged. Toggle coverage is not
 collected. The Python checks of the tests look for their packages in
 ``$(BUILD)/venv``, so a separate build folder such as ``build_cov`` needs
 its own ``make setup BUILD=build_cov`` or a link to an existing venv.
