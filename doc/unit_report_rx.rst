@@ -330,7 +330,13 @@ reports is dropped and counted in ``REPORT_FIFO_DROPS``.
 
 The reports are stored in ``jsn_fifo_ram`` (16 entries of 381 bits, which
 the RAM wrapper places in a macro), whose output prefetch presents the
-oldest report from a register.
+oldest report from a register. While the FIFO is empty, the report whose
+turn it is appears at the output in its pulse cycle and enters the FIFO
+only when the retransmit scheduler does not take it in that cycle. It then
+stays at the output unchanged from the prefetch register. A report of an
+idle FIFO therefore costs no cycle, one held for a tie costs one, and the
+output valid and data depend on the parsers' registered outputs through
+the pick multiplexer.
 
 7 Configuration and reset
 =========================
@@ -409,6 +415,7 @@ Assertion                   Module       Check
 ``a_active_inputs``         FIFO         ``active_o`` high with any arriving report
 ``a_idle_empty``            FIFO         No output valid while inactive
 ``a_out_stable``            FIFO         Output held until taken
+``a_through_order``         FIFO         A report passed straight to the output has no older report waiting
 =========================== ============ ================================================================
 
 The FIFO wrappers add their own overflow, underflow and level assertions.

@@ -21,6 +21,7 @@ module jsn_formal_report_fifo
     input logic    [((Cfg.num_ports > 1) ? $clog2(Cfg.num_ports) : 1)-1:0] pick_port,
     input logic                     [ ReportBits-1:0]   pick_report,
     input logic                                         push,
+    input logic                                         through,
     input logic    [$clog2(Cfg.report_fifo_depth+1)-1:0] level,
     input count_pulse_t                                 count_o
 );
@@ -79,6 +80,8 @@ module jsn_formal_report_fifo
   logic                picked_new;
   logic                picked_held;
   logic                picked;
+  logic                passes;
+  logic                dropped;
   logic                leaves;
   logic                start;
 
@@ -91,6 +94,8 @@ module jsn_formal_report_fifo
   assign picked_new = arrived_now && !pick_held && (pick_port == choose_port);
   assign picked_held = arrived_q && pick_held && (pick_port == port_q);
   assign picked = picked_new || picked_held;
+  assign passes = picked && through && out_ready_i;
+  assign dropped = picked && !push && !passes;
   assign leaves = inside_q && pop && (ahead_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -112,7 +117,7 @@ module jsn_formal_report_fifo
         inside_q <= 1'b1;
         ahead_q  <= level - LevelW'(pop);
       end
-      if (picked && !push) dropped_q <= 1'b1;
+      if (dropped) dropped_q <= 1'b1;
       if (inside_q && pop && (ahead_q != '0)) ahead_q <= ahead_q - 1'b1;
       if (leaves) inside_q <= 1'b0;
       if (picked) waited_q <= 1'b0;
@@ -135,8 +140,8 @@ module jsn_formal_report_fifo
   // ========================================================================
 
   // Held at most one cycle, picked with its own data, left at its own pop
-  // with its own data, counted when dropped, and inside the FIFO's level
-  // while it waits.
+  // with its own data or taken in its pick cycle from an empty FIFO,
+  // counted when dropped, and inside the FIFO's level while it waits.
 
 `ifdef FORMAL
   logic init = 1'b1;
@@ -147,6 +152,7 @@ module jsn_formal_report_fifo
       p_held_once : assert (!(waited_q && arrived_q && !picked_held));
       p_pick_data : assert (!(picked_held && (pick_report != data_q)));
       p_leave_data : assert (!(leaves && (out_o != data_q)));
+      p_pass_data : assert (!(passes && (out_o != pick_report)));
       p_inside_level : assert (!(inside_q && (ahead_q >= level)));
       p_drop_counted : assert (!(dropped_q && !count_o[CntReportFifoDrops]));
     end
@@ -158,7 +164,8 @@ module jsn_formal_report_fifo
       c_leave_behind : cover (leaves && waited_q == 1'b0 && level > LevelW'(1));
       c_leave_held : cover (leaves);
       c_held_enter : cover (picked_held && push);
-      c_drop : cover (picked && !push);
+      c_drop : cover (dropped);
+      c_pass : cover (passes);
     end
   end
 `else
@@ -179,9 +186,12 @@ module jsn_formal_report_fifo
   assert property (@(posedge clk) disable iff (!rst_n) inside_q |-> ahead_q < level)
   else $error("jsn_formal_report_fifo: report lost from the FIFO");
 
+  a_formal_pass_data :
+  assert property (@(posedge clk) disable iff (!rst_n) passes |-> out_o == pick_report)
+  else $error("jsn_formal_report_fifo: report passed with other data");
+
   a_formal_drop_counted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   picked && !push |=> count_o[CntReportFifoDrops])
+  assert property (@(posedge clk) disable iff (!rst_n) dropped |=> count_o[CntReportFifoDrops])
   else $error("jsn_formal_report_fifo: dropped report not counted");
   /* verilator lint_on SYNCASYNCNET */
 `endif
@@ -205,6 +215,7 @@ bind jsn_report_fifo jsn_formal_report_fifo #(
     .pick_port   (pick_port),
     .pick_report (pick_report),
     .push        (push),
+    .through     (through),
     .level       (level),
     .count_o     (count_o)
 );

@@ -44,6 +44,9 @@ module jsn_report_fifo
   logic                   push;
   logic                   fifo_ready;
   logic    [  LevelW-1:0] level;
+  logic                   through;
+  logic                   fifo_valid;
+  report_t                fifo_out;
 
   always_comb begin
     pick_valid = 1'b0;
@@ -65,7 +68,12 @@ module jsn_report_fifo
   end
 
   assign pick_report = pick_held ? held_q[pick_port] : in_i[pick_port];
-  assign push = pick_valid && fifo_ready;
+
+  // An empty FIFO shows the picked report in its arrival cycle. It enters
+  // the FIFO only when it is not taken at once, and then stays at the
+  // output unchanged.
+  assign through = pick_valid && fifo_ready && (level == '0);
+  assign push = pick_valid && fifo_ready && !(through && out_ready_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,11 +109,14 @@ module jsn_report_fifo
       .in_valid (push),
       .in_ready (fifo_ready),
       .in_data  (pick_report),
-      .out_valid(out_valid_o),
+      .out_valid(fifo_valid),
       .out_ready(out_ready_i),
-      .out_data (out_o),
+      .out_data (fifo_out),
       .level    (level)
   );
+
+  assign out_valid_o = fifo_valid || through;
+  assign out_o       = fifo_valid ? fifo_out : pick_report;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,6 +172,10 @@ module jsn_report_fifo
       out_o
   ))
   else $error("jsn_report_fifo: output changed before it was taken");
+
+  a_through_order :
+  assert property (@(posedge clk) disable iff (!rst_n) through |-> !fifo_valid)
+  else $error("jsn_report_fifo: report passed an older one");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
