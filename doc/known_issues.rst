@@ -87,14 +87,20 @@ Test                             Reason
                                  frames released after it wait (``unit_pacer.rst``, known
                                  issue 1).
 ``retx_latency_short_packets``   Retransmissions of payloads above 2 KB of streams with
-                                 ``SEGMENT`` 45, 85 and 128 leave 88 to 95 cycles after their
+                                 ``SEGMENT`` 45, 85 and 128 leave 87 to 91 cycles after their
                                  report with the port free and 26-cycle reads in order,
-                                 against the bound of 90 of interface section 7.7 (worst 95
-                                 on the full-size build, ``make test-retx-latency-full``).
-                                 They start on the lead rule of section 6.8 once their
-                                 descriptor and first 2 KB have landed, which leaves no
-                                 cycles to spare. Payloads of up to 2 KB of the same run meet
-                                 the bound.
+                                 against the bound of 90 of interface section 7.7 (reduced
+                                 build; the full-size build gave up to 95 before the report
+                                 FIFO pass-through and the earlier ACK update and was not run
+                                 again). From the first AR to the first beat such a frame
+                                 takes 67 cycles: 27 to the descriptor, 32 beats of payload,
+                                 2 cycles to the descriptor offer and 6 in the framer, which
+                                 leaves 23 cycles from the report's end to the first AR. The
+                                 report reaches its check in 15 cycles, the buffer manager
+                                 issues it at once unless an age scan or ACK operation of the
+                                 same stream holds the stream (up to 4 cycles, the 91-cycle
+                                 case), and the read request follows 5 cycles later. Payloads
+                                 of up to 2 KB of the same run meet the bound.
 ``retx_latency_both_idle``       Two 8 KB retransmissions whose reports end in the same cycle
                                  on the two ports, both ports free: port 0 left after 141 to
                                  157 cycles and port 1 after 320 to 337 against 90. The first
@@ -170,15 +176,17 @@ Timing at 64 MHz                  Missed. ``make synth`` at full size on commit 
                                   the registered inputs.
 Retransmit latency                Met with the port free and one long retransmission at a
                                   time: worst 64 cycles against 89.6 (``make
-                                  measure-retx-latency``), 89 cycles over payloads of 64 bytes
-                                  to 8 KB (``retx_latency_sizes``), 76 with 1 KB payloads
+                                  measure-retx-latency``), 87 cycles over payloads of 64 bytes
+                                  to 8 KB (``retx_latency_sizes``), 73 with 1 KB payloads
                                   across the 1 KB boundaries (``retx_latency_stride17``), 63
                                   while the other port refills (``dr_other_port_refill``), 87
                                   for payloads of up to 2 KB of streams with ``SEGMENT`` 1,
-                                  45, 85 and 128 (``retx_latency_short_packets``). With data
+                                  45, 85 and 128 (``retx_latency_short_packets``, 86 on the
+                                  reduced build after the front-path changes). With data
                                   at 10 Gb/s on both ports: worst 75, mean 62.8 cycles over 18
                                   256-byte retransmissions. Missed by up to 5 cycles for
-                                  payloads over 2 KB in ``retx_latency_short_packets``, by two
+                                  payloads over 2 KB in ``retx_latency_short_packets`` (worst
+                                  91 on the reduced build), by two
                                   8 KB retransmissions reported on both ports at once (up to
                                   157 and 337 cycles, ``retx_latency_both_idle``, which cannot
                                   meet 90 under the start rule of interface section 6.8), with
@@ -420,11 +428,12 @@ fixed.
 * The retransmit area has its own 16 macros per port instead of sharing the
   data buffer's.
 * A retransmission longer than 2 KB starts only when its first 2 KB have
-  landed. With the port free its first beat left 88 to 89 cycles after the
-  report in ``retx_latency_sizes`` and 88 to 94 cycles in
-  ``retx_latency_short_packets``, which misses the bound of 64 cycles plus
-  the read latency (90 cycles) by up to 4 cycles. Where the extra cycles
-  come from was not traced.
+  landed. With the port free its first beat left 85 to 87 cycles after the
+  report in ``retx_latency_sizes`` and 87 to 91 cycles in
+  ``retx_latency_short_packets`` on the reduced build, which misses the
+  bound of 64 cycles plus the read latency (90 cycles) by up to 1 cycle.
+  The 91-cycle case waited 4 cycles in the buffer manager behind an age
+  scan and the ACK operation of its own stream.
 * A retransmission reads its descriptor and one segment, up to 64 beats,
   before its length is known. For a short packet of a stream with a large
   ``SEGMENT`` most of these beats are discarded, but they still occupy the

@@ -117,11 +117,11 @@ not every measurement was repeated on the merged design.
 | Figure | Target | Measured | Make target | RTL |
 |---|---|---|---|---|
 | Report end to the retransmission's first beat, port free, 400 ns reads | 64 cycles plus the DRAM latency (89.6 cycles) | worst 64 cycles over 20 retransmissions | `make measure-retx-latency` | this release |
-| The same over payloads of 64 bytes to 8 KB and slots across 1 KB boundaries | 90 cycles with 26-cycle reads | worst 89 cycles over 112 retransmissions, 76 over 50 with 1 KB payloads in 17-beat slots, in both builds within 1 cycle | `make test` (`retx_latency_sizes`, `retx_latency_stride17`), full-size build by hand | this release |
+| The same over payloads of 64 bytes to 8 KB and slots across 1 KB boundaries | 90 cycles with 26-cycle reads | worst 87 cycles over 112 retransmissions, 73 over 50 with 1 KB payloads in 17-beat slots (reduced build; the full-size build gave 89 and 76 before the report FIFO pass-through and the earlier ACK update and was not run again) | `make test` (`retx_latency_sizes`, `retx_latency_stride17`), full-size build by hand | this release |
 | The same for 256-byte retransmissions with data at 10 Gb/s on both ports | reported separately | worst 75, mean 62.8 cycles over 18 retransmissions | `make measure-retx-latency` | this release |
-| The same for payloads of 1 byte up to the segment of streams with `SEGMENT` 1, 45, 85 and 128, port free, 26-cycle reads | 90 cycles | payloads up to 2 KB worst 87 over 32; payloads over 2 KB 88 to 94 over 16 (missed); all 48 worst 94, median 80, on the full-size build worst 95, median 87 | `make test` (`retx_latency_short_packets`), `make test-retx-latency-full` | this release |
-| Two 8 KB retransmissions reported on both ports in the same cycle, ports free, 26-cycle reads | 90 cycles | 141 to 157 cycles for port 0, 320 to 337 for port 1 over 20 pairs (missed), the same on the full-size build | `make test` (`retx_latency_both_idle`), `make test-retx-latency-full` | this release |
-| The same with 8 KB data at 19 bytes per cycle on both ports, two losses per port in each of 12 rounds | 547 cycles | worst 884, median 573 cycles over 48 retransmissions (missed), both builds | `make test` (`retx_latency_both_loaded`), `make test-retx-latency-full` | this release |
+| The same for payloads of 1 byte up to the segment of streams with `SEGMENT` 1, 45, 85 and 128, port free, 26-cycle reads | 90 cycles | reduced build: payloads up to 2 KB worst 86 over 32; payloads over 2 KB 87 to 91 over 16 (missed); all 48 worst 91, median 73. The full-size build gave worst 95 before the two front-path changes of this release and was not run again | `make test` (`retx_latency_short_packets`), `make test-retx-latency-full` | this release |
+| Two 8 KB retransmissions reported on both ports in the same cycle, ports free, 26-cycle reads | 90 cycles | worst 336, median 319 cycles over 40 retransmissions on the reduced build (missed); earlier 141 to 157 for port 0 and 320 to 337 for port 1 on both builds | `make test` (`retx_latency_both_idle`), `make test-retx-latency-full` | this release |
+| The same with 8 KB data at 19 bytes per cycle on both ports, two losses per port in each of 12 rounds | 547 cycles | worst 883, median 573 cycles over 48 retransmissions on the reduced build (missed); earlier worst 884 on both builds | `make test` (`retx_latency_both_loaded`), `make test-retx-latency-full` | this release |
 | Report rate of the retransmit scheduler, reports of streams in turn | one report every 16 cycles | 14.5 cycles per report | `make test-retx` (`rate`) | this release |
 | Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 28 of 104,120, worst +304 (missed); none lies in a cluster that no order could serve | `make test-pacer` (`pacer_drift`), `make check-pacer-feasibility` | this release |
 | Stream mean rate over 10,000 packets, one stream | within 0.01% | +0.00005%, offsets 10.2 to 42.8 cycles | `make measure-pacing` | earlier release |
