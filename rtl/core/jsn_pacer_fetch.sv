@@ -60,10 +60,7 @@ module jsn_pacer_fetch
 
   localparam int unsigned NumPorts = Cfg.num_ports;
   localparam int unsigned NumPaths = Cfg.num_paths;
-  localparam int unsigned DeltaW = FetchBytesW + 2;
-  localparam int unsigned ReserveDeltaW = ReserveW + 2;
   localparam int unsigned PortIdxW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
-  localparam int unsigned AheadW = FetchBytesW - 5 + 2;
   localparam int unsigned WireShift = 5;  // 32 bytes per cycle on the port
 
   typedef struct packed {
@@ -101,10 +98,11 @@ module jsn_pacer_fetch
   logic                                      desc_frame;
   logic   [      PortW-1:0]                  desc_port;
   logic   [FetchFrames-1:0]                  desc_match;
+  logic   [   NumPorts-1:0][FetchFrames-1:0] entry_match;
   logic                                      desc_hit;
-  logic   [FetchIndexW-1:0]                  desc_index;
   logic   [      PathW-1:0]                  desc_path;
-  logic   [     FrameW-1:0]                  desc_reserved;
+  logic   [     FrameW-1:0]                  desc_header;
+  logic   [   ReserveW-1:0]                  desc_offset;
   logic   [     FrameW-1:0]                  desc_length;
   logic   [   NumPorts-1:0]                  pop;
   logic   [     FrameW-1:0]                  pop_length        [   NumPorts];
@@ -112,6 +110,8 @@ module jsn_pacer_fetch
   logic   [   NumPorts-1:0]                  pending_valid;
   logic                                      charge_pick_valid;
   logic   [   PortIdxW-1:0]                  charge_port;
+  logic   [   ReserveW-1:0]                  desc_delta;
+  logic   [   ReserveW-1:0]                  rsp_delta;
 
   function automatic logic data_kind(input frame_kind_e kind);
     return (kind == KindData) || (kind == KindParity);
@@ -124,23 +124,35 @@ module jsn_pacer_fetch
   assign desc_frame = desc_valid_i && (desc_i.kind == KindData);
   assign desc_port  = desc_i.port;
 
+  // The match is one-hot, so the matched entry's fields are taken by an
+  // AND-OR over both ports. Each entry's header bytes less its reserved
+  // length are formed from its flops ahead of the match, which leaves one
+  // addition behind it.
   always_comb begin
-    desc_index = '0;
-    for (int unsigned index = 0; index < FetchFrames; index++) begin
-      desc_match[index] = occupied[desc_port][index] && !entry[desc_port][index].described
-                       && (entry[desc_port][index].stream == desc_i.stream);
+    desc_path   = '0;
+    desc_header = '0;
+    desc_offset = '0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned index = 0; index < FetchFrames; index++) begin
+        logic [FrameW-1:0] header;
+        header = header_bytes(entry[port][index].ipv6, entry[port][index].vlan);
+        entry_match[port][index] = (desc_port == PortW'(port)) && occupied[port][index]
+                                && !entry[port][index].described
+                                && (entry[port][index].stream == desc_i.stream);
+        desc_path = desc_path | ({PathW{entry_match[port][index]}} & entry[port][index].path);
+        desc_header = desc_header | ({FrameW{entry_match[port][index]}} & header);
+        desc_offset = desc_offset | ({ReserveW{entry_match[port][index]}}
+                                     & (ReserveW'(header) - ReserveW'(entry[port][index].length)));
+      end
     end
-    for (int index = int'(FetchFrames) - 1; index >= 0; index--) begin
-      if (desc_match[index]) desc_index = FetchIndexW'(index);
+    for (int unsigned index = 0; index < FetchFrames; index++) begin
+      desc_match[index] = entry_match[desc_port][index];
     end
   end
 
-  assign desc_hit = desc_frame && (|desc_match);
-  assign desc_path = entry[desc_port][desc_index].path;
-  assign desc_reserved = entry[desc_port][desc_index].length;
-  assign desc_length = FrameW'(desc_i.length) + header_bytes(
-      entry[desc_port][desc_index].ipv6, entry[desc_port][desc_index].vlan
-  );
+  assign desc_hit    = desc_frame && (|desc_match);
+  assign desc_length = FrameW'(desc_i.length) + desc_header;
+  assign desc_delta  = ReserveW'(desc_i.length) + desc_offset;
 
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
@@ -182,9 +194,13 @@ module jsn_pacer_fetch
           length: rsp_maximum_i
       };
     end
-    if (desc_hit) begin
-      entry[desc_port][desc_index].described <= 1'b1;
-      entry[desc_port][desc_index].length    <= desc_length;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned index = 0; index < FetchFrames; index++) begin
+        if (desc_frame && entry_match[port][index]) begin
+          entry[port][index].described <= 1'b1;
+          entry[port][index].length    <= desc_length;
+        end
+      end
     end
   end
 
@@ -192,7 +208,7 @@ module jsn_pacer_fetch
   // Frame lengths
   // ========================================================================
 
-  assign frame_valid_o  = desc_hit;
+  assign frame_valid_o = desc_hit;
   assign frame_stream_o = desc_i.stream;
   assign frame_length_o = desc_length;
 
@@ -200,8 +216,15 @@ module jsn_pacer_fetch
   // Port budgets
   // ========================================================================
 
+  assign rsp_delta = rsp_ok_i ? ReserveW'(rsp_maximum_i) - ReserveW'(rsp_reserve_i)
+                              : ReserveW'(0) - ReserveW'(rsp_reserve_i);
+
   // A frame counts at its pick's maximum frame, then at the granted mode's
   // maximum frame, then at its length until its first beat leaves.
+  //
+  // The pick arrives last, so the sums with and without it are both formed
+  // and an AND-OR takes one. A mux would let synthesis share the two adders
+  // and put the pick in front of one of them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned port = 0; port < NumPorts; port++) begin
@@ -210,22 +233,26 @@ module jsn_pacer_fetch
       end
     end else begin
       for (int unsigned port = 0; port < NumPorts; port++) begin
-        logic signed [DeltaW-1:0] delta;
-        logic                     add;
-        logic                     failed;
-        delta  = '0;
-        add    = pick_valid_i && (pick_port_i == PortW'(port));
-        failed = rsp_valid_i && !rsp_ok_i && (rsp_port_i == PortW'(port));
-        if (add) delta = delta + DeltaW'(pick_frame_i);
-        if (rsp_valid_i && rsp_port_i == PortW'(port)) begin
-          delta = delta - DeltaW'(rsp_reserve_i);
-          if (rsp_ok_i) delta = delta + DeltaW'(rsp_maximum_i);
+        logic                   add;
+        logic                   answered;
+        logic                   failed;
+        logic                   described;
+        logic [FetchBytesW-1:0] early;
+        logic [FetchBytesW-1:0] late;
+        logic [FetchBytesW-1:0] with_pick;
+        add = pick_valid_i && (pick_port_i == PortW'(port));
+        answered = rsp_valid_i && (rsp_port_i == PortW'(port));
+        failed = answered && !rsp_ok_i;
+        described = desc_hit && (desc_port == PortW'(port));
+
+        early = bytes[port] + (described ? FetchBytesW'(desc_delta) : '0);
+        late = (answered ? FetchBytesW'(rsp_delta) : '0)
+             - (pop[port] ? FetchBytesW'(pop_length[port]) : '0);
+        with_pick = early + FetchBytesW'(pick_frame_i);
+        if (add || answered || described || pop[port]) begin
+          bytes[port] <= ({FetchBytesW{add}} & (with_pick + late))
+                       | ({FetchBytesW{!add}} & (early + late));
         end
-        if (desc_hit && desc_port == PortW'(port)) begin
-          delta = delta + DeltaW'(desc_length) - DeltaW'(desc_reserved);
-        end
-        if (pop[port]) delta = delta - DeltaW'(pop_length[port]);
-        if (delta != '0) bytes[port] <= FetchBytesW'(DeltaW'(bytes[port]) + delta);
 
         // A departure and a failed grant of one port can meet in a cycle
         frames[port] <= frames[port] + FetchCountW'(add) - FetchCountW'(pop[port])
@@ -248,8 +275,10 @@ module jsn_pacer_fetch
   // The end of the frame on the wire is kept as a cycle count and compared
   // with the counter, so no clock is needed while a frame leaves. Every
   // clocked cycle clears an end that has passed, and a change of counter
-  // bit 31 clocks the unit, so the signed difference never wraps.
-  logic signed [DeadlineW-1:0] wire_left[NumPorts];
+  // bit 31 clocks the unit, so the signed difference never wraps. Only the
+  // sign of each difference is used, which needs no zero detect.
+  logic [NumPorts-1:0] wire_passed;
+  logic [NumPorts-1:0] ahead_passed;
 
   function automatic logic [FrameW-1:0] wire_cycles(input logic [FrameW-1:0] length);
     return (length + FrameW'(31)) >> WireShift;
@@ -257,7 +286,9 @@ module jsn_pacer_fetch
 
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
-      wire_left[port] = wire_end[port] - now_i;
+      logic [DeadlineW-1:0] since_end;
+      since_end = now_i - wire_end[port];
+      wire_passed[port] = !since_end[DeadlineW-1];
     end
   end
 
@@ -270,10 +301,24 @@ module jsn_pacer_fetch
         if (pop[port]) begin
           wire_busy[port] <= 1'b1;
           wire_end[port]  <= now_i + DeadlineW'(wire_cycles(pop_length[port]));
-        end else if (wire_busy[port] && wire_left[port] <= 0) begin
+        end else if (wire_busy[port] && wire_passed[port]) begin
           wire_busy[port] <= 1'b0;
         end
       end
+    end
+  end
+
+  // A port is due once its counted bytes divided by 32 and the rest of the
+  // frame on its wire come to at most PickAhead cycles. The rest of the wire
+  // is at most PickAhead less the counted cycles once the counter has
+  // reached the wire end less that margin, so the margin is taken off the
+  // registered end and the counter is compared once.
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      logic [DeadlineW-1:0] since_limit;
+      since_limit = now_i - (wire_end[port] - DeadlineW'(PickAhead)
+                             + DeadlineW'(bytes[port] >> WireShift));
+      ahead_passed[port] = !since_limit[DeadlineW-1];
     end
   end
 
@@ -284,12 +329,8 @@ module jsn_pacer_fetch
       fetch_due_o <= '1;
     end else begin
       for (int unsigned port = 0; port < NumPorts; port++) begin
-        logic [AheadW-1:0] ahead;
-        ahead = AheadW'(bytes[port] >> WireShift);
-        if (wire_busy[port] && wire_left[port] > 0) begin
-          ahead = ahead + AheadW'(wire_left[port][FrameW-WireShift:0]);
-        end
-        fetch_due_o[port] <= (ahead <= AheadW'(PickAhead));
+        fetch_due_o[port] <= ((bytes[port] >> WireShift) <= FetchBytesW'(PickAhead))
+                          && (!wire_busy[port] || wire_passed[port] || ahead_passed[port]);
       end
     end
   end
@@ -372,37 +413,32 @@ module jsn_pacer_fetch
     end
   end
 
+  // The pick is added last, as in the port budgets
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned path = 0; path < NumPaths; path++) reserved[path] <= '0;
     end else begin
       for (int unsigned path = 0; path < NumPaths; path++) begin
-        logic signed [ReserveDeltaW-1:0] delta;
-        delta = '0;
+        logic                picked;
+        logic                answered;
+        logic                described;
+        logic                charged;
+        logic [ReserveW-1:0] early;
+        logic [ReserveW-1:0] with_pick;
+        picked = pick_valid_i && (pick_path_i == PathW'(path));
+        answered = rsp_valid_i && (rsp_pick_path_i == PathW'(path));
+        described = desc_hit && (desc_path == PathW'(path));
+        charged   = release_line[ChargeDelay-1].valid
+                 && (release_line[ChargeDelay-1].path == PathW'(path));
 
-        // Pick
-        if (pick_valid_i && pick_path_i == PathW'(path)) begin
-          delta = delta + ReserveDeltaW'(pick_frame_i);
+        early = reserved[path] + (described ? desc_delta : '0)
+              - (charged ? ReserveW'(release_line[ChargeDelay-1].bytes) : '0);
+        with_pick = early + ReserveW'(pick_frame_i);
+        early = early + (answered ? rsp_delta : '0);
+        with_pick = with_pick + (answered ? rsp_delta : '0);
+        if (picked || answered || described || charged) begin
+          reserved[path] <= ({ReserveW{picked}} & with_pick) | ({ReserveW{!picked}} & early);
         end
-
-        // Grant response, released at once unless granted
-        if (rsp_valid_i && rsp_pick_path_i == PathW'(path)) begin
-          delta = delta - ReserveDeltaW'(rsp_reserve_i);
-          if (rsp_ok_i) delta = delta + ReserveDeltaW'(rsp_maximum_i);
-        end
-
-        // Descriptor
-        if (desc_hit && desc_path == PathW'(path)) begin
-          delta = delta + ReserveDeltaW'(desc_length) - ReserveDeltaW'(desc_reserved);
-        end
-
-        // Charge in the tokens
-        if (release_line[ChargeDelay-1].valid && release_line[ChargeDelay-1].path == PathW'(path))
-        begin
-          delta = delta - ReserveDeltaW'(release_line[ChargeDelay-1].bytes);
-        end
-
-        if (delta != '0) reserved[path] <= ReserveW'(ReserveDeltaW'(reserved[path]) + delta);
       end
     end
   end
