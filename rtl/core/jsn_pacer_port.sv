@@ -61,18 +61,19 @@ module jsn_pacer_port
     logic [FrameW-1:0]   frame;
   } candidate_t;
 
-  logic        [   PortW-1:0] turn;
-  logic        [NumPaths-1:0] covered;
-  logic        [NumPaths-1:0] eligible;
-  candidate_t                 group_best   [NumGroups];
-  candidate_t                 group_reg    [NumGroups];
-  logic                       stage1_valid;
-  logic        [   PortW-1:0] stage1_port;
-  candidate_t                 winner;
-  logic                       winner_ok;
-  logic                       winner_fits;
-  logic                       take;
-  logic signed [    KeyW-1:0] slack;
+  logic        [    PortW-1:0] turn;
+  logic        [ NumPaths-1:0] covered;
+  logic        [ NumPaths-1:0] eligible;
+  candidate_t                  group_best   [NumGroups];
+  candidate_t                  group_reg    [NumGroups];
+  logic                        stage1_valid;
+  logic        [    PortW-1:0] stage1_port;
+  logic        [DeadlineW-1:0] stage1_now;
+  candidate_t                  winner;
+  logic                        winner_ok;
+  logic                        winner_fits;
+  logic                        take;
+  logic signed [     KeyW-1:0] slack;
 
   // ========================================================================
   // Earliest finish
@@ -138,12 +139,14 @@ module jsn_pacer_port
       turn         <= '0;
       stage1_valid <= 1'b0;
       stage1_port  <= '0;
+      stage1_now   <= '0;
       for (int unsigned group = 0; group < NumGroups; group++) group_reg[group] <= '0;
     end else begin
       turn         <= turn + 1'b1;
       stage1_valid <= !fetch_full_i[turn];
       stage1_port  <= turn;
       if (!fetch_full_i[turn]) begin
+        stage1_now <= now_i;
         for (int unsigned group = 0; group < NumGroups; group++) begin
           group_reg[group] <= group_best[group];
         end
@@ -184,8 +187,11 @@ module jsn_pacer_port
              && grant_space_i;
 
   // The ideal time lies within 2^23 cycles of now, so its low 32 bits
-  // follow from the finish key, the frame cycles and the cycle counter.
-  assign slack = winner.finish - wire_cycles(winner.frame) - now_i[KeyW-1:0];
+  // follow from the finish key, the frame cycles and the cycle counter. The
+  // counter is the one registered with the group winners, which is always
+  // that of the cycle before the pick, so the counter input stays off the
+  // grant request.
+  assign slack = winner.finish - wire_cycles(winner.frame) - stage1_now[KeyW-1:0];
 
   assign eligible_o = eligible;
 
@@ -194,7 +200,7 @@ module jsn_pacer_port
   assign pick_path_o = PathW'(winner.path);
   assign pick_stream_o = winner.stream;
   assign pick_frame_o = winner.frame;
-  assign pick_deadline_o = now_i + DeadlineW'(slack) + DeadlineW'(SlotTolerance);
+  assign pick_deadline_o = stage1_now + DeadlineW'(slack) + DeadlineW'(SlotTolerance);
 
   // ========================================================================
   // Activity
@@ -229,6 +235,18 @@ module jsn_pacer_port
   a_pick_covered :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> eligible_before[winner.path])
   else $error("jsn_pacer_port: pick without bucket cover");
+
+  // The deadline from the counter of the cycle before is the one from the
+  // counter of the pick
+  logic signed [KeyW-1:0] slack_now;
+
+  assign slack_now = winner.finish - wire_cycles(winner.frame) - now_i[KeyW-1:0];
+
+  a_deadline_counter :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   take |-> pick_deadline_o
+                   == now_i + DeadlineW'(slack_now) + DeadlineW'(SlotTolerance))
+  else $error("jsn_pacer_port: deadline differs from the one at the pick's counter");
 
   a_frame_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
