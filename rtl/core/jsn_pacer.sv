@@ -48,12 +48,12 @@ module jsn_pacer
     input parity_done_t                     parity_done_i      [Cfg.num_ports],
 
     // Path rate
-    output logic                                       charge_valid_o,
-    output path_debit_t                                charge_o,
-    input  logic        [Cfg.num_paths-1:0][PortW-1:0] path_port_i,
+    output logic                                        charge_valid_o,
+    output path_debit_t                                 charge_o,
+    input  logic        [Cfg.num_paths-1:0][ PortW-1:0] path_port_i,
     input  logic        [Cfg.num_paths-1:0][TokenW-1:0] path_tokens_i,
-    input  logic        [Cfg.num_paths-1:0][RateW-1:0] path_rate_i,
-    output logic        [Cfg.num_paths-1:0][ LenW-1:0] retx_path_tokens_o,
+    input  logic        [Cfg.num_paths-1:0][ RateW-1:0] path_rate_i,
+    output logic        [Cfg.num_paths-1:0][  LenW-1:0] retx_path_tokens_o,
 
     output count_pulse_t count_o,
     output logic active_o
@@ -540,6 +540,9 @@ module jsn_pacer
   logic          [BucketW-1:0] release_tag;
   logic                        insert_valid;
   wheel_insert_t               insert;
+  logic                        insert_behind;
+  logic          [BucketW-1:0] next_bucket;
+  logic signed   [BucketW-1:0] next_distance;
 
   logic                        sched_more;
   logic                        sched_unhold;
@@ -557,15 +560,22 @@ module jsn_pacer
       default:               sched_go = sched_more;
     endcase
   end
-  assign release_tag = BucketW'((sched_ideal[IdealW-1:FracW] - IdealIntW'(lead)) >> BucketShift);
+  assign release_tag   = BucketW'((sched_ideal[IdealW-1:FracW] - IdealIntW'(lead)) >> BucketShift);
+
+  // The insert is used in the cycle after this one, whose counter is one
+  // higher, so whether its bucket has come is decided here
+  assign next_bucket   = BucketW'((now + IdealIntW'(1)) >> BucketShift);
+  assign next_distance = next_bucket - release_tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      insert_valid <= 1'b0;
-      insert       <= '0;
+      insert_valid  <= 1'b0;
+      insert        <= '0;
+      insert_behind <= 1'b0;
     end else begin
       insert_valid <= sched_valid && sched_go;
       if (sched_valid && sched_go) begin
+        insert_behind <= !next_distance[BucketW-1];
         insert.stream <= sched_stream;
         insert.tag    <= release_tag;
         insert.key    <= sched_ideal[FracW+:KeyW];
@@ -598,6 +608,7 @@ module jsn_pacer
       .now_bucket_i    (now[IdealIntW-1:BucketShift]),
       .insert_valid_i  (insert_valid),
       .insert_i        (insert),
+      .insert_behind_i (insert_behind),
       .release_valid_o (release_valid),
       .release_stream_o(release_stream),
       .release_key_o   (release_key),
@@ -691,14 +702,16 @@ module jsn_pacer
   // check of path_port_i and the second behind a compare of the same input
   // tokens. All four remainders are therefore formed from registered claims
   // and the two bits only select one, so the path from path_tokens_i to the
-  // output is one subtraction and a mux.
+  // output is one subtraction and a select. The select is an AND-OR,
+  // because synthesis shares the four subtractions behind a mux and puts
+  // the eligible compare in front of the shared one.
   logic         [ NumPaths-1:0]                  port_eligible;
 
   // A claim above the tokens' range leaves nothing, so the subtraction is
   // only TokenW bits wide. Its upper half is formed for both borrows and
   // picked by the borrow of the lower half. The retransmit scheduler
   // compares with one maximum frame, so a remainder past LenW bits is cut
-  // to its top.
+  // to its top. The halves are joined by an AND-OR for the same reason.
   localparam int unsigned LowW = TokenW / 2;
   localparam int unsigned HighW = TokenW - LowW;
 
@@ -711,7 +724,7 @@ module jsn_pacer
     low = {1'b0, tokens[LowW-1:0]} - {1'b0, claimed[LowW-1:0]};
     high = {1'b0, tokens[TokenW-1:LowW]} - {1'b0, claimed[TokenW-1:LowW]};
     high_borrow = {1'b0, tokens[TokenW-1:LowW]} + ~{1'b0, claimed[TokenW-1:LowW]};
-    if (low[LowW]) high = high_borrow;
+    high = ({(HighW + 1) {low[LowW]}} & high_borrow) | ({(HighW + 1) {!low[LowW]}} & high);
     if (claimed[ReserveW+1:TokenW] != '0 || high[HighW]) return '0;
     left = {high[HighW-1:0], low[LowW-1:0]};
     return (left[TokenW-1:LenW] != '0) ? '1 : left[LenW-1:0];
@@ -732,7 +745,11 @@ module jsn_pacer
       left[3] = tokens_left(path_tokens_i[path_index],
                             claimed_pick + (ReserveW + 2)'(head_frame[path_index]));
       picked = pick_valid && (pick_path == PathW'(path_index));
-      retx_path_tokens_o[path_index] = left[{picked, port_eligible[path_index]}];
+      retx_path_tokens_o[path_index] =
+          ({LenW{!picked && !port_eligible[path_index]}} & left[0])
+        | ({LenW{!picked && port_eligible[path_index]}} & left[1])
+        | ({LenW{picked && !port_eligible[path_index]}} & left[2])
+        | ({LenW{picked && port_eligible[path_index]}} & left[3]);
     end
   end
 
@@ -1024,6 +1041,16 @@ module jsn_pacer
   assert property (@(posedge clk) disable iff (!rst_n)
                    release_valid && release_hold |-> !owed_any[release_index])
   else $error("jsn_pacer: stream %0d held with parity owed", release_index);
+
+  // The wrap count follows the counter one cycle late, so the cycle after a
+  // wrap is left out
+  a_insert_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   insert_valid && !(cycle_high && !time_i.cycle[31]) |-> insert_behind == !($signed(
+      now[IdealIntW-1:BucketShift] - insert.tag
+  ) < 0))
+  else
+    $error("jsn_pacer: precomputed release of stream %0d differs from the counter", insert.stream);
 
   a_desc_fifo_space :
   assert property (@(posedge clk) disable iff (!rst_n) desc_data |-> desc_in_ready)

@@ -15,6 +15,7 @@ module jsn_pacer_wheel
     // Insert, always taken
     input logic          insert_valid_i,
     input wheel_insert_t insert_i,
+    input logic          insert_behind_i,
 
     // Release, always taken
     output logic               release_valid_o,
@@ -70,9 +71,9 @@ module jsn_pacer_wheel
   // Current bucket
   logic                         wheel_empty;
   logic          [ BucketW-1:0] cur;
+  logic          [ BucketW-1:0] last;
   logic          [ BucketW-1:0] cur_live;
   logic          [ BucketW-1:0] now_bucket;
-  logic signed   [ BucketW-1:0] due_distance;
   logic                         detach_due;
   logic                         slot_cur_empty;
 
@@ -117,11 +118,16 @@ module jsn_pacer_wheel
   // An empty wheel has detached every bucket up to now. Its position is
   // taken from the cycle counter, because the clock may have been stopped
   // for any time since the last detach.
+  //
+  // The current bucket is never more than one past the counter's bucket,
+  // because it advances only by due detaches or to the bucket after the
+  // counter's. A bucket is therefore due whenever the counter's bucket
+  // differs from the last one detached (last, always cur less one), which
+  // an equality gives faster than a subtraction.
   assign wheel_empty = !(|occupied_any) && (op1 == WheelNone) && !walk_data_valid && !out_valid;
   assign now_bucket = now_bucket_i;
   assign cur_live = wheel_empty ? now_bucket + 1'b1 : cur;
-  assign due_distance = now_bucket - cur;
-  assign detach_due = !wheel_empty && !due_distance[BucketW-1];
+  assign detach_due = !wheel_empty && (now_bucket != last);
 
   // A slot written by the insert in stage 1 is not empty yet in the flops
   assign slot_cur_empty = !occupied_any[SlotIdxW'(cur)]
@@ -145,8 +151,11 @@ module jsn_pacer_wheel
     insert_distance = '0;
 
     if (insert_valid_i) begin
-      insert_distance = insert_i.tag - cur_live;
-      immediate0      = insert_distance[BucketW-1];
+      // An empty wheel releases a tag up to the counter's bucket, which
+      // comes precomputed with the insert so that the counter input stays
+      // off the release
+      insert_distance = insert_i.tag - cur;
+      immediate0      = wheel_empty ? insert_behind_i : insert_distance[BucketW-1];
       op0             = immediate0 ? WheelNone : WheelInsert;
     end else if (out_valid && !out_due) begin
       reinsert_valid = 1'b1;
@@ -160,15 +169,24 @@ module jsn_pacer_wheel
     end
   end
 
-  assign slot0 = (op0 == WheelDetach) ? SlotIdxW'(cur) : SlotIdxW'(insert0.tag);
+  // The slot follows from the candidates in priority order, so the due
+  // compare on the counter enables the head read but does not steer it
+  always_comb begin
+    if (insert_valid_i) slot0 = SlotIdxW'(insert_i.tag);
+    else if (out_valid && !out_due) slot0 = SlotIdxW'(out_tag);
+    else slot0 = SlotIdxW'(cur);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur <= '0;
+      cur  <= '0;
+      last <= '1;
     end else if (op0 == WheelDetach) begin
-      cur <= cur + 1'b1;
+      cur  <= cur + 1'b1;
+      last <= cur;
     end else if (wheel_empty && op0 == WheelInsert) begin
-      cur <= cur_live;
+      cur  <= cur_live;
+      last <= now_bucket;
     end
   end
 
@@ -364,6 +382,12 @@ module jsn_pacer_wheel
   assert property (@(posedge clk) disable iff (!rst_n)
                    (op1 == WheelDetach && slot1_occupied) |-> !walk_data_valid && !out_valid)
   else $error("jsn_pacer_wheel: list detached while the walker is busy");
+
+  a_cur_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !wheel_empty |-> !($signed(
+      now_bucket - last
+  ) < 0) && last + 1'b1 == cur)
+  else $error("jsn_pacer_wheel: current bucket more than one past the counter");
 
   a_reinsert_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) reinsert_valid |-> !($signed(
