@@ -160,9 +160,11 @@ Timing at 64 MHz                  Missed. ``make synth`` at full size on commit 
                                   subtraction to ``path_tokens_o`` (56 endpoints) and to the
                                   token register (103, -1.054 ns), and from the stage 2 depth
                                   select to ``ceiling_less`` (4, -0.683 ns). The reduced
-                                  pacer misses after two attempts by 2.37 ns, from ``time_i``
-                                  into the ready lists and ``desc_i`` into the fetch
-                                  reservations. The reduced framer misses by 31.1 ns on
+                                  pacer misses after two further attempts by 0.953 ns on
+                                  commit 30ea188, on the input-to-output path from
+                                  ``path_tokens_i`` to ``retx_path_tokens_o`` (57
+                                  endpoints), and by 0.507 ns from ``desc_i`` into the
+                                  fetch reservations (4). The reduced framer misses by 31.1 ns on
                                   unbuffered nets of high fanout into a RAM that is a macro at
                                   full size. The full-size framer and pacer were not
                                   synthesized alone. ``make synth-small`` on commit 19e4599:
@@ -531,7 +533,7 @@ fixed.
   that waits for the event queue, a grant that waits for a read entry, and
   the report FIFO while it holds a report. A timing wheel that holds a slow
   stream is clocked once per 16-cycle bucket.
-* The pacer's deadline adder, late check and wheel due compare, and the
+* The pacer's late check, wheel due compare and insert check, and the
   framer's deadline compare while both frames are presented, take
   ``time_i.cycle`` directly and switch every cycle whatever the gate.
 * A path bucket at rate 0 stops holding the gate after one refresh. Its first

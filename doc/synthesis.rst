@@ -260,6 +260,8 @@ Unit               Commit  Cells    Area (um2) Flops  Macros WNS unbuf. WNS buf.
 ================== ======= ======== ========== ====== ====== ========== ========== ========
 ``jsn_pacer``      7dcb1b6 113,889  1,623,693  9,398  0      -4.180     -4.285     1,104
 ``jsn_pacer``      10f7f84 117,351  1,626,390  9,398  0      -2.108     -2.368     625
+``jsn_pacer``      d94dc84 117,537  1,620,337  9,215  0      -2.916     -3.037     696
+``jsn_pacer``      30ea188 117,056  1,572,281  9,284  0      -0.812     -0.953     61
 ``jsn_pathrate``   7dcb1b6 197,577  2,592,846  17,809 0      -24.758    -22.880    748
 ``jsn_pathrate``   10f7f84 189,023  2,527,970  17,809 0      -25.370    -16.485    634
 ``jsn_pathrate``   da4c3a6 189,621  2,551,959  17,809 0      -23.960    -17.098    622
@@ -288,6 +290,50 @@ leave 7.6 ns for. The worst paths are now those from ``time_i``
 into the node flops and head registers of the ready lists (``u_ready``, 572
 endpoints, -2.368 ns), followed by ``desc_i`` into the fetch-ahead
 reservations and byte counts (26 endpoints, -1.838 ns).
+
+On d94dc84, with the 17-bit tokens, the pacer misses by 3.037 ns after
+buffering. Every register-to-register path meets timing (worst +0.846 ns in
+the phase search), and the failing endpoints all start at input ports, as
+in the table below.
+
+============================================== ========== =========
+Start and end                                  Endpoints  Slack
+============================================== ========== =========
+``desc_i`` to the reservations and byte counts 45         -3.037
+``time_i`` to the ready lists and node RAM     572        -1.908
+``time_i`` to the grant request queue          16         -1.118
+``path_tokens_i`` to ``retx_path_tokens_o``    53         -0.546
+``time_i`` to the fetch-ahead, wheel and       10         -0.373
+``active_o``
+============================================== ========== =========
+
+The descriptor path ran from the stream match through the entry select and
+a chain of 16-bit additions, one per event of the cycle, into the sums. The
+counter reached the ready lists through the wheel's release of an insert
+into an empty wheel, the release decisions and the compare of a push with
+the head. The remainders for the retransmit scheduler were formed four
+times, but synthesis shared the four subtractions behind their mux and put
+the eligible compare in front of the shared one.
+
+Two attempts were made. The first registered the release before the ready
+lists and the descriptor before the budgets (not committed). It gave -0.723
+ns, but both registers move events by a cycle. The drift case then had 32
+departures beyond 260 cycles instead of 28, and four unit tests failed
+their cycle-by-cycle budget check. The second, on 30ea188, changes no
+cycle. Each entry forms its header bytes less its reserved length ahead of
+the match, the one-hot match selects by AND-OR, and the pick is added last
+through an AND-OR of the sums with and without it. The insert register
+records whether its bucket has come by the next cycle, the due detach is an
+equality with the last bucket detached, the deadline takes the counter
+registered with the group winners, and the remainders and the halves of
+each subtraction are selected by AND-OR. Every ``time_i`` group is gone. 57
+endpoints still fail from ``path_tokens_i`` to ``retx_path_tokens_o`` and
+``active_o`` (-0.953 ns), an input-to-output path with 7.6 ns, and 4 from
+``desc_i`` to the reservations and byte counts of the last two bits
+(-0.507 ns). The same RTL with the halves of each subtraction joined by a
+mux gave -1.022 ns on the remainders, so that variant was not kept.
+``make test-pacer`` gives the figures of section 12 of ``unit_pacer.rst``
+unchanged on 30ea188.
 
 On 7dcb1b6 the path rate controller had three groups of failing endpoints,
 as in the table below. In the first and the third most of the slack is

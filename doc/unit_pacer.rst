@@ -173,7 +173,12 @@ reset 240). Its bucket number is t / 16, its slot is the bucket number modulo
 the slot count, and the full 36-bit bucket number is kept as its tag. The
 wheel detaches the list of bucket b once the current time has reached 16 x b,
 so a stream is released between t - 15 cycles and t plus the walk delay.
-An insert whose bucket has already been detached is released at once.
+An insert whose bucket has already been detached is released at once. For
+an empty wheel this is decided when the stream control registers the
+insert, against the cycle counter plus one, which is the counter of the
+cycle in which the wheel takes it. A bucket is due while the bucket of the
+cycle counter differs from the last bucket detached, because the current
+bucket is never more than one past the counter's.
 
 A frame released at t can start no earlier than t - 15 plus the latency from
 the pick to the first beat on the port (grant, descriptor read and framer,
@@ -292,7 +297,8 @@ passes it, because frames leave the port in the order they are granted.
 
 The deadline of a grant request is the low 32 bits of the frame's ideal time
 plus 260 cycles, in units of ``time_i.cycle``. It is formed from the finish
-key less the frame cycles and from the cycle counter, which gives the exact
+key less the frame cycles and from the cycle counter of the cycle before the
+pick, which stage 1 registers with the group winners. This gives the exact
 value while the ideal time is within 2^23 cycles of the pick.
 
 4.3 Grants and sendable counts
@@ -720,8 +726,12 @@ clock stopped until the tokens from ``jsn_pathrate`` cover it.
 
 Every value that the unit measures against the cycle counter (ideal times,
 deadlines, due buckets) is formed from ``time_i.cycle`` in the cycle of
-use. Two registers hold a copy of it. The wrap detector of the 40-bit time
-is kept up to date by the first term of the time group. The wheel's current
+use or, for the deadline and for an insert into an empty wheel, from a
+register loaded in the cycle before. Such a register is used only in the
+cycle right after a clock edge loaded it, which is always the next cycle
+of the counter. Apart from these, only the wrap detector's copy of bit 31
+and the wire ends of the fetch-ahead hold values taken from it. The wrap
+detector of the 40-bit time is kept up to date by the first term of the time group. The wheel's current
 bucket is kept up to date by the due detaches while the wheel holds a
 stream, and is taken from the cycle counter while it is empty (section
 3.2). The port turn of section 4.2 advances only in clocked cycles, which
@@ -794,7 +804,9 @@ Module                Checks
                       drop note or data grant on a zero count; count never overflows; no
                       release with a split update in flight; no hold with parity owed; every
                       state event from its expected state; ``active_o`` high with any input
-                      valid and with any rate write, update, insert, push or pick
+                      valid and with any rate write, update, insert, push or pick; an
+                      insert's precomputed release equal to the counter's, outside the
+                      cycle after a wrap
 ``jsn_pacer_recip``   Result stable until taken; remainder below the divisor; rate RAM read
                       only while busy
 ``jsn_pacer_sched``   No placement request while the search is busy; never two operations
@@ -808,10 +820,12 @@ Module                Checks
 ``jsn_pacer_place``   Request only when idle; frame time at least one bucket and within the
                       wheel
 ``jsn_pacer_wheel``   Detach only with the walker idle; re-inserted entries are ahead of the
-                      current bucket; RAMs enabled only while busy or with an insert
+                      current bucket; RAMs enabled only while busy or with an insert; the
+                      current bucket at most one past the counter's
 ``jsn_pacer_ready``   Pop only of a ready head; push only to a configured path
 ``jsn_pacer_port``    A pick within the fetch-ahead budget and covered by its bucket after
-                      the path's reservations; picked head unchanged
+                      the path's reservations; picked head unchanged; the deadline equal to
+                      the one from the counter of the pick
 ``jsn_pacer_fetch``   Every data descriptor matches exactly one granted frame;
                       every data or parity departure is the port's oldest described frame
                       of that stream; no grant or pick beyond 7 frames; bytes in range;
@@ -1167,15 +1181,15 @@ No. Issue
 8   The ageing of ideal times over 2^38-cycle boundaries is not tested, because a test would
     need hours of simulated time.
 9   The 64-stream case over 10,000 packets runs only in ``make test-pacer-long``.
-10  ``make synth-unit UNIT=jsn_pacer UNIT_SIZE=small`` on commit 10f7f84 gives 117,351
-    cells, 9,398 flops, no macros and a worst slack of -2.108 ns before and -2.368 ns after
-    buffering, with 625 failing endpoints. Of these, 587 are reached from ``time_i``, 572
-    of them in the node flops and head registers of the ready lists (``u_ready``), and 26 from
-    ``desc_i`` in the fetch-ahead reservations and byte counts. The path from
-    ``path_tokens_i`` to ``retx_path_tokens_o`` misses by 0.191 ns (12 endpoints). It is an
-    input-to-output path that the port delays of 4.0 ns each leave 7.6 ns for, and in
-    ``jsn_top`` it lies between the bucket levels of ``jsn_pathrate`` and the budget compare
-    of ``jsn_retx`` without a register. The full size was not synthesized.
+10  ``make synth-unit UNIT=jsn_pacer UNIT_SIZE=small`` on commit 30ea188 gives 117,056
+    cells, 9,284 flops, no macros and a worst slack of -0.812 ns before and -0.953 ns after
+    buffering, with 61 failing endpoints (``synthesis.rst`` section 3.3). 57 lie on the
+    input-to-output path from ``path_tokens_i`` to ``retx_path_tokens_o`` and ``active_o``,
+    which the port delays of 4.0 ns each leave 7.6 ns for. In ``jsn_top`` it lies between
+    the bucket levels of ``jsn_pathrate`` and the budget compare of ``jsn_retx`` without a
+    register. The other 4 run from ``desc_i`` to the top bits of the reservations and byte
+    counts (-0.507 ns). The full size was not synthesized, and its 128-way stream and 32-way
+    path selections are deeper than those of the reduced size.
 11  The path state (levels, update times, rates and depths of 64 buckets at full size) and
     the per-stream counts are in flops, several thousand flip-flops in all. A path table in
     RAM with only the token counts in flops would be smaller. The parity state adds about
@@ -1200,9 +1214,9 @@ No. Issue
 18  A wheel that holds a stream is clocked in the first cycle of every 16-cycle bucket to
     skip the empty buckets one by one, so a slow stream keeps the gate open about 6 % of
     the time between its frames.
-19  The deadline adder of the port choice, the late check of the ideal-time pipeline and
-    the wheel's due compare take ``time_i.cycle`` directly, so they switch in every cycle
-    also with the gate closed.
+19  The late check of the ideal-time pipeline, the wheel's due compare and insert check and
+    the fetch-ahead wire checks take ``time_i.cycle`` directly, so they switch in every
+    cycle also with the gate closed.
 20  The port turn advances only in clocked cycles, so the order in which the two ports are
     offered picks differs from an ungated run and the figures of section 12.2 differ
     slightly from those measured without the gate.
