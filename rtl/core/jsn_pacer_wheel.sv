@@ -383,8 +383,13 @@ module jsn_pacer_wheel
                    (op1 == WheelDetach && slot1_occupied) |-> !walk_data_valid && !out_valid)
   else $error("jsn_pacer_wheel: list detached while the walker is busy");
 
+  // The wrap count of the counter follows one cycle late, so the first
+  // bucket after a wrap of the cycle counter is left out
+  localparam int unsigned CycleBucketW = 32 - BucketShift;
+
   a_cur_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) !wheel_empty |-> !($signed(
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !wheel_empty && now_bucket[CycleBucketW-1:0] != '0 |-> !($signed(
       now_bucket - last
   ) < 0) && last + 1'b1 == cur)
   else $error("jsn_pacer_wheel: current bucket more than one past the counter");
