@@ -536,6 +536,11 @@ fixed.
 * The pacer's late check, wheel due compare and insert check, and the
   framer's deadline compare while both frames are presented, take
   ``time_i.cycle`` directly and switch every cycle whatever the gate.
+* The pacer's 40-bit time reads one turn of the cycle counter early in the
+  cycle at counter 0, because its wrap count follows one cycle late. An
+  insert into an empty timing wheel in that cycle leaves the wheel about
+  2^28 cycles behind (``unit_pacer.rst`` known issue 21). Found by reading
+  the RTL, not tested.
 * A path bucket at rate 0 stops holding the gate after one refresh. Its first
   operation at a new rate counts at most 2 x paths cycles of elapsed time.
 * The statistics counter RAM takes 12 macros (about 1.37 mm^2 by the RAM

@@ -178,7 +178,8 @@ an empty wheel this is decided when the stream control registers the
 insert, against the cycle counter plus one, which is the counter of the
 cycle in which the wheel takes it. A bucket is due while the bucket of the
 cycle counter differs from the last bucket detached, because the current
-bucket is never more than one past the counter's.
+bucket is never more than one past the counter's (except in the cycle of
+known issue 21).
 
 A frame released at t can start no earlier than t - 15 plus the latency from
 the pick to the first beat on the port (grant, descriptor read and framer,
@@ -1220,4 +1221,10 @@ No. Issue
 20  The port turn advances only in clocked cycles, so the order in which the two ports are
     offered picks differs from an ungated run and the figures of section 12.2 differ
     slightly from those measured without the gate.
+21  The wrap count of the 40-bit time follows the cycle counter one cycle late, so in the
+    cycle at counter 0 the time reads one turn of the counter (2^32 cycles) early. An insert
+    into an empty wheel in that cycle sets the current bucket a turn behind, and the wheel
+    then detaches one empty bucket per cycle for about 2^28 cycles before it releases a
+    stream. This was found by reading the RTL and is not tested. Only the current-bucket
+    assertion leaves that cycle out.
 === ========================================================================================
