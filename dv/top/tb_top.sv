@@ -369,6 +369,20 @@ module tb_top;
       .tuser  (m_egress_tuser)
   );
 
+  jsn_tb_read_trace u_read_trace (
+      .clk    (clk),
+      .rst_n  (por_n),
+      .cycle  (cycle),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid    (m_axi_rid),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready)
+  );
+
   // ========================================================================
   // Protocol checkers
   // ========================================================================
@@ -2515,6 +2529,251 @@ module tb_top;
         departure = 32'(frames[f].departure_tod);
       end
   endfunction
+
+  // ========================================================================
+  // Retransmit latency breakdown
+  // ========================================================================
+
+  // +LATMON prints one line per retransmission when the test ends, from the
+  // pins and the ring of the model. The report is the earliest one that
+  // marked the packet and ended after any earlier retransmission of it.
+  // The lead is the descriptor and up to 32 payload beats (2 KB), and it
+  // is back once each of its beats has returned on R from a burst issued
+  // after the report. The slot is back with the last beat of those bursts.
+  // The port is free once the last frame that was on the wire at the
+  // report's end, or started after it, has ended.
+  typedef struct {
+    int              port;
+    int              stream;
+    int unsigned     seq;
+    longint unsigned first;
+    longint unsigned last;
+  } latmon_frame_t;
+
+  typedef struct {
+    int              latency;
+    int              port;
+    int              stream;
+    int unsigned     seq;
+    int unsigned     lead;
+    int unsigned     needed;
+    longint unsigned report;
+    longint unsigned lead_back;
+    int unsigned     others_open;
+    string           text;
+  } latmon_line_t;
+
+  function automatic string latmon_offset(input longint unsigned at, input longint unsigned from);
+    return at == 0 ? "-" : $sformatf("+%0d", longint'(at) - longint'(from));
+  endfunction
+
+  // Earliest end of a report that marked seq in (since, start), 0 if none
+  function automatic longint unsigned latmon_report(input int stream, input int unsigned seq,
+                                                    input longint unsigned since,
+                                                    input longint unsigned start);
+    longint unsigned marked;
+    marked = 0;
+    foreach (report_log[r]) begin
+      longint unsigned ended;
+      int              offset;
+      if (!report_log[r].sent || report_log[r].report.stream != stream) continue;
+      offset = serial_diff(seq, report_log[r].report.base);
+      if (offset < 0 || offset >= LossMapBits || !report_log[r].report.map[offset]) continue;
+      ended = report_end(r);
+      if (ended == 0 || ended <= since || ended >= start) continue;
+      if (marked == 0 || ended < marked) marked = ended;
+    end
+    return marked;
+  endfunction
+
+  function automatic latmon_line_t latmon_breakdown(input latmon_frame_t retx,
+                                                    input longint unsigned after);
+    latmon_line_t    line;
+    tlm_packet       packet;
+    egress_frame     frames     [$];
+    bit              owned      [int];
+    bit              seen       [longint unsigned];
+    longint unsigned marked;
+    longint unsigned slot;
+    longint unsigned slot_end;
+    longint unsigned lead_end;
+    longint unsigned first_read;
+    longint unsigned lead_back;
+    longint unsigned slot_back;
+    longint unsigned free_at;
+    int unsigned     needed;
+    int unsigned     lead;
+    int unsigned     lead_seen;
+    int unsigned     bursts;
+    int unsigned     slot_beats;
+    int unsigned     other_beats;
+    int unsigned     ahead;
+    int unsigned     others_open;
+    longint unsigned others_done;
+    bit              busy;
+
+    line.port   = retx.port;
+    line.stream = retx.stream;
+    line.seq    = retx.seq;
+    line.latency = -1;
+    line.report  = 0;
+    line.lead_back = 0;
+    line.others_open = 0;
+    line.text   = $sformatf("port %0d stream %0d seq %0d", retx.port, retx.stream, retx.seq);
+    if (retx.stream >= NumStreams || !model.streams[retx.stream].by_seq.exists(retx.seq)) begin
+      line.text = {line.text, ": not a packet of the model"};
+      return line;
+    end
+    marked = latmon_report(retx.stream, retx.seq, after, retx.first);
+    if (marked == 0) begin
+      line.text = {line.text, $sformatf(": no report marked it before cycle %0d", retx.first)};
+      return line;
+    end
+    line.report  = marked;
+    line.latency = int'(retx.first - marked);
+
+    // Slot of the model's ring
+    packet   = model.streams[retx.stream].by_seq[retx.seq];
+    slot     = packet.slot_addr;
+    slot_end = slot + model.streams[retx.stream].slot_bytes();
+    needed   = 1 + (packet.length() + 63) / 64;
+    lead     = needed < 33 ? needed : 33;
+    lead_end = slot + 64 * longint'(lead);
+
+    // Bursts into the slot from the report to the frame's end
+    first_read = 0;
+    bursts     = 0;
+    slot_beats = 0;
+    foreach (u_read_trace.bursts[b]) begin
+      if (u_read_trace.bursts[b].cycle <= marked) continue;
+      if (u_read_trace.bursts[b].cycle > retx.last) break;
+      if (u_read_trace.bursts[b].addr < slot || u_read_trace.bursts[b].addr >= slot_end) continue;
+      if (first_read == 0) first_read = u_read_trace.bursts[b].cycle;
+      owned[b] = 1'b1;
+      bursts++;
+      slot_beats += u_read_trace.bursts[b].beats;
+    end
+
+    // Their beats on R, and the beats of other bursts ahead of the lead
+    lead_back   = 0;
+    slot_back   = 0;
+    lead_seen   = 0;
+    other_beats = 0;
+    if (first_read != 0) begin
+      foreach (u_read_trace.beats[i]) begin
+        longint unsigned addr;
+        if (u_read_trace.beats[i].cycle <= first_read) continue;
+        if (!owned.exists(u_read_trace.beats[i].burst)) begin
+          if (lead_back == 0) other_beats++;
+          continue;
+        end
+        addr      = u_read_trace.beats[i].addr;
+        slot_back = u_read_trace.beats[i].cycle;
+        if (addr < lead_end && !seen.exists(addr)) begin
+          seen[addr] = 1'b1;
+          lead_seen++;
+          if (lead_seen == lead) lead_back = u_read_trace.beats[i].cycle;
+        end
+      end
+    end
+
+    // Bursts of other frames still open when the lead was back
+    others_open = 0;
+    others_done = 0;
+    if (lead_back != 0) begin
+      foreach (u_read_trace.bursts[b]) begin
+        if (u_read_trace.bursts[b].cycle > lead_back) break;
+        if (owned.exists(b)) continue;
+        if (u_read_trace.bursts[b].done != 0 && u_read_trace.bursts[b].done <= lead_back) continue;
+        others_open++;
+        if (u_read_trace.bursts[b].done > others_done) others_done = u_read_trace.bursts[b].done;
+      end
+    end
+    line.lead        = lead;
+    line.needed      = needed;
+    line.lead_back   = lead_back;
+    line.others_open = others_open;
+
+    // The port at the report's end
+    frames  = retx.port == 0 ? g_sink[0].u_sink.frames : g_sink[1].u_sink.frames;
+    busy    = 1'b0;
+    free_at = marked;
+    ahead   = 0;
+    foreach (frames[f]) begin
+      if (frames[f].reset_abort || frames[f].first_cycle >= retx.first) continue;
+      if (frames[f].last_cycle < marked) continue;
+      if (frames[f].first_cycle <= marked) busy = 1'b1;
+      else ahead++;
+      if (frames[f].last_cycle > free_at) free_at = frames[f].last_cycle;
+    end
+
+    line.text = {line.text, $sformatf(
+                 ", %0d bytes (lead %0d of %0d beats): report end %0d, first AR %s, lead back %s, slot back %s (%0d bursts, %0d beats), port %s, first beat %s (cycle %0d), %0d other beats on R from the first AR to the lead, %0d other bursts open at the lead, back %s",
+                 packet.length(), lead, needed, marked, latmon_offset(first_read, marked),
+                 latmon_offset(lead_back, marked), latmon_offset(slot_back, marked), bursts,
+                 slot_beats,
+                 !busy && ahead == 0 ? "free" :
+                 $sformatf("%s, free %s after %0d frames started later", busy ? "busy" : "idle",
+                           latmon_offset(free_at, marked), ahead),
+                 latmon_offset(retx.first, marked), retx.first, other_beats, others_open,
+                 latmon_offset(others_done, marked))};
+    return line;
+  endfunction
+
+  // One breakdown per retransmission of either port, by first beat
+  function automatic void latmon_lines(output latmon_line_t lines[$]);
+    latmon_frame_t   retx[$];
+    longint unsigned after;
+
+    lines.delete();
+    for (int p = 0; p < NumPorts; p++) begin
+      egress_frame frames[$];
+      frames = p == 0 ? g_sink[0].u_sink.frames : g_sink[1].u_sink.frames;
+      foreach (frames[f]) begin
+        app_header_t header;
+        int          app;
+        if (frames[f].reset_abort || frames[f].aborted) continue;
+        app = app_offset(frames[f].bytes);
+        if (app < 0 || frames[f].bytes.size() < app + AppHeaderBytes) continue;
+        header = parse_app_header(frames[f].bytes, app);
+        if (header_kind(header) != FrameRetx) continue;
+        retx.push_back('{port: p, stream: int'(header.stream), seq: header.seq,
+                         first: frames[f].first_cycle, last: frames[f].last_cycle});
+      end
+    end
+    retx.sort() with (item.first);
+
+    foreach (retx[i]) begin
+      after = 0;
+      for (int j = 0; j < i; j++)
+        if (retx[j].stream == retx[i].stream && retx[j].seq == retx[i].seq) after = retx[j].first;
+      lines.push_back(latmon_breakdown(retx[i], after));
+    end
+  endfunction
+
+  function automatic void latmon_print();
+    latmon_line_t lines[$];
+    latmon_line_t worst;
+    int           missing;
+
+    latmon_lines(lines);
+    worst.latency = -1;
+    missing       = 0;
+    foreach (lines[i]) begin
+      $display("LATMON %s: %s", current_test, lines[i].text);
+      if (lines[i].latency < 0) missing++;
+      else if (lines[i].latency > worst.latency) worst = lines[i];
+    end
+    if (worst.latency >= 0)
+      $display("LATMON %s: %0d retransmissions, worst %0d cycles (port %0d stream %0d seq %0d), %0d with no marking report",
+               current_test, lines.size(), worst.latency, worst.port, worst.stream, worst.seq,
+               missing);
+    else $display("LATMON %s: %0d retransmissions, none measured", current_test, lines.size());
+  endfunction
+
+  final begin
+    if (u_read_trace.enable && model != null) latmon_print();
+  end
 
   // ========================================================================
   // Test cases

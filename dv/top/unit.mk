@@ -44,6 +44,7 @@ TOP_DV_FILES := dv/tlm/jsn_tlm_pkg.sv \
                 dv/tb/jsn_tb_axi_checker.sv \
                 dv/tb/jsn_tb_axis_checker.sv \
                 dv/top/jsn_tb_path_monitor.sv \
+                dv/top/jsn_tb_read_trace.sv \
                 dv/top/jsn_tb_cover.sv \
                 dv/top/tb_top.sv
 TOP_RTL      := $(wildcard rtl/common/*.sv rtl/core/*.sv rtl/core/*.f rtl/common/*.f)
