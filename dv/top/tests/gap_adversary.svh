@@ -8,6 +8,7 @@ bit          adv_rounds_done;
 bit          adv_sent;
 int unsigned adv_shortest;
 int unsigned adv_longest;
+bit          adv_plain;
 
 // Each stream is kept at most 16 packets ahead of its departures, and a
 // stream with room is served whatever the others wait for, so a fast
@@ -67,8 +68,9 @@ endfunction
 // from +GAP_LATENCY_MIN (default 1) to the bound. +GAP_RVALID sets the
 // read channel to one low cycle in ten at a fixed phase (fixed, default),
 // at a phase drawn in every ten cycles (phase) or to 90% drawn in each
-// cycle (random). +GAP_ARREADY_HOLD holds ARREADY low for that many
-// cycles in every +GAP_ARREADY_PERIOD (default 37).
+// cycle (random), or keeps it valid whenever a beat is due (full).
+// +GAP_ARREADY_HOLD holds ARREADY low for that many cycles in every
+// +GAP_ARREADY_PERIOD (default 37).
 task automatic adv_memory();
   string       order;
   string       pattern;
@@ -110,16 +112,81 @@ task automatic adv_memory();
       u_mem.r_gap_phase_random = 1'b1;
     end
     "random": u_mem.r_valid_percent = 90;
+    "full": ;
     default:  tb_fail($sformatf("+GAP_RVALID=%s", pattern));
   endcase
+  adv_plain = order == "oldest" && pattern == "full" && shortest == bound && hold == 0;
   u_mem.ar_hold_period = hold == 0 ? 0 : period;
   u_mem.ar_hold_cycles = hold;
 
   $display("NOTE %s: reads %s, latency %0d to %0d cycles from the AR request, RVALID %s, ARREADY low %0d of %0d cycles",
            current_test, order, shortest, bound,
            pattern == "fixed" ? $sformatf("low at phase %0d of 10", u_mem.r_gap_phase) :
-           pattern == "phase" ? "low once in ten at a drawn phase" : "drawn at 90%",
+           pattern == "phase" ? "low once in ten at a drawn phase" :
+           pattern == "full" ? "on every cycle" : "drawn at 90%",
            hold, hold == 0 ? 0 : period);
+endtask
+
+// ==========================================================================
+// Chase and lead checks
+// ==========================================================================
+
+// Waits for the AR handshake of a read that covers beat back beats before
+// the last beat of the leader's retransmission of seq, then delay cycles.
+// Returns the cycles from the leader's launch.
+task automatic adv_chase(input int leader, input int unsigned seq, input int back,
+                         input int delay, output int skew);
+  tlm_packet       packet;
+  longint unsigned target;
+  longint unsigned launched;
+  int              next;
+  int              needed;
+  int              beat;
+  bit              found;
+
+  packet   = model.streams[leader].by_seq[seq];
+  needed   = 1 + int'((packet.length() + 63) / 64);
+  if (back >= needed) back = needed - 1;
+  beat     = needed - 1 - back;
+  target   = packet.slot_addr + 64 * longint'(beat);
+  launched = cycle;
+  next     = u_mem.read_log.size();
+  found    = 1'b0;
+  for (int c = 0; c < 5000 && !found; c++) begin
+    @(negedge clk);
+    for (; next < u_mem.read_log.size(); next++) begin
+      longint unsigned addr;
+      addr = longint'(u_mem.read_log[next].addr);
+      if (target >= addr && target < addr + 64 * (longint'(u_mem.read_log[next].len) + 1))
+        found = 1'b1;
+    end
+  end
+  if (!found)
+    tb_fail($sformatf("stimulus: no read of beat %0d of port %0d seq %0d within 5,000 cycles",
+                      beat, leader, seq));
+  repeat (delay) @(negedge clk);
+  skew = int'(cycle - launched);
+  $display("NOTE %s: port %0d seq %0d, other port reported %0d cycles later, %0d cycles after the read of beat %0d of %0d",
+           current_test, leader, seq, skew, delay, beat, needed);
+endtask
+
+// Some retransmission longer than 2 KB must have had its lead back while
+// bursts of other frames were open, or the stimulus missed its aim
+task automatic adv_check_lead_busy();
+  latmon_line_t lines[$];
+  int unsigned  long_frames;
+  int unsigned  hits;
+  latmon_lines(lines);
+  long_frames = 0;
+  hits        = 0;
+  foreach (lines[i]) begin
+    if (lines[i].lead >= lines[i].needed || lines[i].lead_back == 0) continue;
+    long_frames++;
+    if (lines[i].others_open != 0) hits++;
+  end
+  $display("NOTE %s: %0d of %0d retransmissions longer than 2 KB had their lead back with bursts of other frames open",
+           current_test, hits, long_frames);
+  if (hits == 0) tb_fail("stimulus: no lead back with bursts of other frames open");
 endtask
 
 // ==========================================================================
@@ -139,6 +206,22 @@ endtask
 // +GAP_IDLE the reports wait until no frame is on the wire of a port that
 // retransmits, for up to 5,000 cycles, so that the port-free latency is
 // measured.
+//
+// +GAP_SEGMENT sets a segment larger than the longest payload, so that a
+// retransmission reads beyond its payload. +GAP_ROUNDS sets the number of
+// rounds (default 6, a lost number every 7 packets from 5 on), and
+// +GAP_SKEW_MIN the least skew drawn (default 1, 0 allows reports in the
+// same cycle). +GAP_CHASE=n launches the reports of one port, the two
+// ports taking turns, and those of the other port once the first port's
+// retransmission has issued the read of its slot's beat n' from the end,
+// n' drawn from 0 to n, and a further 0 to +GAP_CHASE_DELAY cycles
+// (default 16) have passed. The second retransmission is thus reported
+// around the issue of the first one's last read. +GAP_LEAD_BUSY traces
+// the reads and requires some retransmission longer than 2 KB whose lead
+// was back while bursts of other frames were open. +GAP_LATENCY_CHECK
+// fails a port-free latency above 64 cycles plus the read latency, with
+// reads answered in order after exactly +GAP_BOUND cycles on a read
+// channel valid on every cycle.
 task automatic test_gap_adversary(input string name);
   int              streams [$] = '{0, 1};
   int unsigned     seeds   [$] = '{5, 12, 19, 26, 33, 40};
@@ -172,6 +255,15 @@ task automatic test_gap_adversary(input string name);
   int              all_count [NumPorts];
   real             all_mean  [NumPorts];
   real             target;
+  int unsigned     rounds;
+  int unsigned     min_skew;
+  int unsigned     chase;
+  int unsigned     chase_delay;
+  int unsigned     packets;
+  int              segment_units;
+  int              leader;
+  bit              lead_busy;
+  bit              latency_check;
 
   start_test(name);
   gap_watch = 1'b1;
@@ -186,12 +278,34 @@ task automatic test_gap_adversary(input string name);
   if (!$value$plusargs("GAP_SKEW=%d", max_skew)) max_skew = 0;
   if (!$value$plusargs("GAP_SHORTEST=%d", adv_shortest)) adv_shortest = 8192;
   if (!$value$plusargs("GAP_LONGEST=%d", adv_longest)) adv_longest = 8192;
+  if (!$value$plusargs("GAP_SKEW_MIN=%d", min_skew)) min_skew = 1;
+  if (!$value$plusargs("GAP_ROUNDS=%d", rounds)) rounds = 6;
+  if (!$value$plusargs("GAP_CHASE=%d", chase)) chase = 0;
+  if (!$value$plusargs("GAP_CHASE_DELAY=%d", chase_delay)) chase_delay = 16;
+  if (!$value$plusargs("GAP_SEGMENT=%d", segment_units)) segment_units = 0;
+  lead_busy     = $test$plusargs("GAP_LEAD_BUSY");
+  latency_check = $test$plusargs("GAP_LATENCY_CHECK");
   if (adv_shortest < 1 || adv_longest > 8192 || adv_shortest > adv_longest)
     tb_fail($sformatf("payloads of %0d to %0d bytes", adv_shortest, adv_longest));
   segment = (adv_longest + 63) / 64;
+  if (segment_units != 0) begin
+    if (segment_units < int'(segment) || segment_units > 128)
+      tb_fail($sformatf("+GAP_SEGMENT=%0d for payloads up to %0d bytes", segment_units,
+                        adv_longest));
+    segment = segment_units;
+  end
+  if ((max_skew != 0 && min_skew > max_skew) || rounds < 1 || rounds > 10 || (chase != 0 && filler))
+    tb_fail($sformatf("skew %0d to %0d, %0d rounds, chase %0d%s", min_skew, max_skew, rounds,
+                      chase, filler ? " with the filler" : ""));
+  if (latency_check && !adv_plain)
+    tb_fail("+GAP_LATENCY_CHECK needs reads in order after a fixed latency and RVALID on every cycle");
   ports   = filler ? 1 : 2;
   target  = 64.0 + 25.6;
+  packets = 7 * rounds + 6;
+  if (lead_busy) u_read_trace.enable = 1'b1;
 
+  seeds.delete();
+  for (int unsigned r = 0; r < rounds; r++) seeds.push_back(5 + 7 * r);
   foreach (seeds[i]) begin
     lost.push_back(seeds[i]);
     if (adjacent) lost.push_back(seeds[i] + 1);
@@ -213,18 +327,22 @@ task automatic test_gap_adversary(input string name);
   reports_automatic = 1'b0;
   mode = ipv6 ? "IPv6" : "IPv4";
   if (vlan) mode = {mode, " 802.1Q"};
-  $display("NOTE %s: %s, payloads %0d to %0d bytes in %0d-byte segments, %s, skew up to %0d cycles%s",
+  $display("NOTE %s: %s, payloads %0d to %0d bytes in %0d-byte segments, %s, %0d rounds, %s%s",
            current_test,
            filler ? $sformatf("port 0 retransmits, port 1 data at 0x%08h", filler_rate) :
                     "both ports retransmit", adv_shortest, adv_longest, 64 * segment, mode,
-           max_skew, idle ? ", reports with the ports idle" : "");
+           rounds,
+           chase != 0 ? $sformatf("second report at the read of beat 0 to %0d from the end, then 0 to %0d cycles",
+                                  chase, chase_delay) :
+                        $sformatf("skew %0d to %0d cycles", min_skew, max_skew),
+           idle ? ", reports with the ports idle" : "");
 
   adv_lossy       = filler ? '{0} : '{0, 1};
   adv_filler      = filler ? 1 : -1;
   adv_rounds_done = 1'b0;
   adv_sent        = 1'b0;
   fork
-    adv_sender(48);
+    adv_sender(int'(packets));
   join_none
 
   foreach (free_worst[p]) begin
@@ -268,9 +386,16 @@ task automatic test_gap_adversary(input string name);
     end
     report_waiting.delete();
 
-    skew = max_skew == 0 ? 0 : int'(1 + $urandom % max_skew);
+    skew = max_skew == 0 ? 0 : int'(min_skew + $urandom % (max_skew - min_skew + 1));
     if ($urandom % 2 == 1) skew = -skew;
-    if (skew >= 0) begin
+    if (chase != 0) begin
+      leader = int'(r % 2);
+      foreach (index[leader][i]) launch_report(index[leader][i]);
+      adv_chase(leader, newest, int'($urandom % (chase + 1)), int'($urandom % (chase_delay + 1)),
+                skew);
+      foreach (index[1-leader][i]) launch_report(index[1-leader][i]);
+      if (leader == 1) skew = -skew;
+    end else if (skew >= 0) begin
       foreach (index[0][i]) launch_report(index[0][i]);
       repeat (skew) @(negedge clk);
       foreach (index[1][i]) launch_report(index[1][i]);
@@ -311,6 +436,9 @@ task automatic test_gap_adversary(input string name);
         if (free) begin
           free_count[p]++;
           if (latency > free_worst[p]) free_worst[p] = latency;
+          if (latency_check && real'(latency) > target)
+            tb_defer($sformatf("port %0d seq %0d: retransmission %0d cycles after its report with the port free, bound %0.1f",
+                               p, seq, latency, target));
         end else if (latency > busy_worst[p]) begin
           busy_worst[p] = latency;
         end
@@ -335,5 +463,8 @@ task automatic test_gap_adversary(input string name);
            u_mem.read_first_worst, u_mem.read_late, u_mem.read_held_cycles);
   $display("NOTE %s: %0d and %0d frames ended without a gap", current_test, gap_frames[0],
            gap_frames[1]);
+  if (lead_busy) adv_check_lead_busy();
+  if (latency_check && free_count[0] + free_count[1] == 0)
+    tb_fail("stimulus: no retransmission with the port free to check the latency of");
   end_retx_test(streams, 1'b0, 200_000);
 endtask

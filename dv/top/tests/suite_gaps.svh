@@ -29,7 +29,10 @@
           "gap_adv_mid_sizes_newest", "gap_adv_v6_vlan", "gap_adv_rvalid_phase",
           "gap_adv_rvalid_random", "gap_adv_latency_mixed", "gap_adv_arready_hold",
           "gap_adv_filler_arready", "gap_adv_filler_random", "gap_adv_idle_hold",
-          "gap_adv_idle_newest":
+          "gap_adv_idle_newest", "gap_adv_segment_newest", "gap_adv_segment_random",
+          "gap_adv_segment_short", "gap_adv_skew60_newest", "gap_adv_skew60_plain",
+          "gap_adv_chase_newest", "gap_adv_chase_random", "gap_adv_chase_plain",
+          "gap_adv_lead_busy_hold", "gap_adv_lead_busy_newest":
       tb_top.test_claimed = 1'b1;
 `endif
       default: known = 1'b0;
@@ -47,7 +50,11 @@
           "gap_adv_mid_sizes_newest", "gap_adv_v6_vlan", "gap_adv_rvalid_phase",
           "gap_adv_rvalid_random", "gap_adv_latency_mixed", "gap_adv_arready_hold",
           "gap_adv_filler_arready", "gap_adv_filler_random", "gap_adv_idle_hold",
-          "gap_adv_idle_newest": test_gap_adversary(name);
+          "gap_adv_idle_newest", "gap_adv_segment_newest", "gap_adv_segment_random",
+          "gap_adv_segment_short", "gap_adv_skew60_newest", "gap_adv_skew60_plain",
+          "gap_adv_chase_newest", "gap_adv_chase_random", "gap_adv_chase_plain",
+          "gap_adv_lead_busy_hold", "gap_adv_lead_busy_newest":
+      test_gap_adversary(name);
 `endif
       default: ;
     endcase
