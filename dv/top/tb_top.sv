@@ -2541,7 +2541,9 @@ module tb_top;
   // is back once each of its beats has returned on R from a burst issued
   // after the report. The slot is back with the last beat of those bursts.
   // The port is free once the last frame that was on the wire at the
-  // report's end, or started after it, has ended.
+  // report's end, or started after it, has ended. The last column is the
+  // return of the last read of any retransmission over 2 KB that started
+  // on either port before this one and was still reading at its report.
   typedef struct {
     int              port;
     int              stream;
@@ -2559,6 +2561,8 @@ module tb_top;
     int unsigned     needed;
     longint unsigned report;
     longint unsigned lead_back;
+    longint unsigned slot_back;
+    longint unsigned first;
     int unsigned     others_open;
     string           text;
   } latmon_line_t;
@@ -2618,6 +2622,8 @@ module tb_top;
     line.latency = -1;
     line.report  = 0;
     line.lead_back = 0;
+    line.slot_back = 0;
+    line.first     = retx.first;
     line.others_open = 0;
     line.text   = $sformatf("port %0d stream %0d seq %0d", retx.port, retx.stream, retx.seq);
     if (retx.stream >= NumStreams || !model.streams[retx.stream].by_seq.exists(retx.seq)) begin
@@ -2692,6 +2698,8 @@ module tb_top;
     line.lead        = lead;
     line.needed      = needed;
     line.lead_back   = lead_back;
+    line.slot_back   = slot_back;
+    line.first       = retx.first;
     line.others_open = others_open;
 
     // The port at the report's end
@@ -2748,6 +2756,20 @@ module tb_top;
       for (int j = 0; j < i; j++)
         if (retx[j].stream == retx[i].stream && retx[j].seq == retx[i].seq) after = retx[j].first;
       lines.push_back(latmon_breakdown(retx[i], after));
+    end
+
+    // Last read back of a longer retransmission that started earlier
+    foreach (lines[i]) begin
+      longint unsigned back;
+      if (lines[i].latency < 0) continue;
+      back = 0;
+      foreach (lines[j]) begin
+        if (j == i || lines[j].latency < 0 || lines[j].lead >= lines[j].needed) continue;
+        if (lines[j].first >= lines[i].first || lines[j].slot_back <= lines[i].report) continue;
+        if (lines[j].slot_back > back) back = lines[j].slot_back;
+      end
+      lines[i].text = {lines[i].text, ", reads of an earlier retransmission over 2 KB back ",
+                       latmon_offset(back, lines[i].report)};
     end
   endfunction
 
