@@ -111,6 +111,16 @@ Test                             Reason
                                  on both builds. The four long retransmissions of a round
                                  read past their lead one after another over both ports, and
                                  the second of a port also waits for the first to leave.
+``gap_adv_skew60_plain``         Two 8 KB retransmissions on the two ports with both ports idle,
+                                 reports 0 to 60 cycles apart in either order, 26-cycle reads
+                                 in order: 87 to 311 cycles, median 260, against 90 of
+                                 section 7.7, with no gap. The later one starts 10 cycles after
+                                 the other's last read has returned.
+``gap_adv_chase_plain``          As above with the second report launched around the issue of
+                                 the first retransmission's last reads: 87 to 170 cycles
+                                 against 90, with no gap. The second report's first read waits
+                                 until the first retransmission's reads are all back, up to
+                                 104 cycles after the report.
 ================================ =============================================================
 
 3 Missed or partly measured targets

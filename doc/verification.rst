@@ -1371,7 +1371,25 @@ is high. Latencies count from the AR request to the first R handshake, so
 prints each port's retransmit latency from the end of the report to the
 first beat, marked port free or busy as in ``measure_retx_latency``, and
 the test prints the worst and mean against 64 + 25.6 cycles without
-failing on them. The tests are listed in the table below.
+failing on them.
+
+Further plusargs aim the tests at the start and claim rules of long
+retransmissions in section 6.8 of the interface specification.
+``+GAP_SEGMENT`` sets a segment above the longest payload, so that a
+retransmission reads beyond its payload and those beats are still
+outstanding when it could start. ``+GAP_ROUNDS`` sets up to ten rounds, and
+``+GAP_SKEW_MIN=0`` lets the drawn skew be zero. With ``+GAP_CHASE=n`` the
+ports take turns reporting first, and the other port's reports are launched
+once the first retransmission has issued the read of the beat 0 to ``n``
+beats before the last beat of its slot, plus 0 to 16 cycles. The second
+retransmission is so reported around the issue of the first one's last
+read, where a second lead could start. ``+GAP_LEAD_BUSY`` fails the test
+unless some retransmission with more than 2 KB of payload had its lead
+back while bursts of other frames were open, as seen by the latency
+breakdown of section 4.16. ``+GAP_LATENCY_CHECK`` fails a port-free
+latency above 64 + 25.6 cycles, and is accepted only with reads in order
+after exactly 26 cycles and ``rvalid`` high whenever a beat is due
+(``+GAP_RVALID=full``). The tests are listed in the table below.
 
 =============================== ==== ==============================================================
 Test                            Seed Covers
@@ -1401,6 +1419,29 @@ Test                            Seed Covers
 ``gap_adv_idle_newest``         419  Port 0 at 10 bytes per cycle retransmits with the port idle while
                                      port 1 sends 8 KB data at 32 bytes per cycle, newest first,
                                      latency 26 cycles
+``gap_adv_segment_newest``      420  Payloads of 2,049 to 4,096 bytes in 8 KB segments, newest first,
+                                     latency 26 cycles, ``rvalid`` high on 90% of cycles, reports 0
+                                     to 60 cycles apart
+``gap_adv_segment_random``      421  As above in a random order, latencies of 1 to 26 cycles, two
+                                     adjacent losses per port
+``gap_adv_segment_short``       422  Payloads of 1 to 4,096 bytes in 8 KB segments, two adjacent
+                                     losses, newest first, 90% ``rvalid``, 8 rounds
+``gap_adv_skew60_newest``       423  8 KB, reports 0 to 60 cycles apart, newest first, latency 26
+                                     cycles, 90% ``rvalid``, 10 rounds
+``gap_adv_skew60_plain``        424  8 KB at 10 bytes per cycle, reports once both ports are idle, 0
+                                     to 60 cycles apart, reads in order after 26 cycles, port-free
+                                     latency within 64 + 25.6 cycles, 8 rounds
+``gap_adv_chase_newest``        425  8 KB, chase up to 48 beats, newest first, latency 26 cycles, 90%
+                                     ``rvalid``, 10 rounds
+``gap_adv_chase_random``        426  Payloads of 2,049 to 8,192 bytes in 8 KB segments, chase up to
+                                     48 beats, random order, 90% ``rvalid``, 10 rounds
+``gap_adv_chase_plain``         427  As ``gap_adv_skew60_plain`` with a chase up to 48 beats
+``gap_adv_lead_busy_hold``      428  Payloads of 2,049 to 8,192 bytes in 8 KB segments at 28 bytes
+                                     per cycle, hold order, 90% ``rvalid``, reports 0 to 60 cycles
+                                     apart, a lead back with other bursts open, 8 rounds
+``gap_adv_lead_busy_newest``    429  8 KB at 28 bytes per cycle, two adjacent losses, newest first,
+                                     latency 26 cycles, 90% ``rvalid``, a lead back with other
+                                     bursts open, 8 rounds
 =============================== ==== ==============================================================
 
 4.15 Sampling at the ingest port and APB around an engine reset
@@ -1484,6 +1525,37 @@ Test                                  Seed Covers
 ``make test-retx-latency-full`` runs the six tests on the full-size build
 with the seeds and plusargs of the test list, then the pcap check over their
 files in ``build/top_full/pcap_latency/``. Any failure fails the target.
+
+With ``+LATMON`` any top-level test prints, when it ends, one ``LATMON``
+line for every retransmission on either egress port and a last line with
+the worst. The read trace (``dv/top/jsn_tb_read_trace.sv``) logs every AR
+handshake and the address of every R beat at the pins, following each
+burst by its ID. The slot comes from the model's ring, and the marking
+report from the reports the testbench sent. The plusarg is off by default
+and changes no check. The fields of a line are listed in the table below,
+each counted in cycles from the last beat of the report.
+
+================================== ===================================================================
+Field                              Meaning
+================================== ===================================================================
+Report end                         Last beat at the report port of the earliest report that marked
+                                   the packet and ended after any earlier retransmission of it
+First AR                           First AR handshake at an address in the packet's slot
+Lead back                          Return of the last of the descriptor and the first 32 payload
+                                   beats (all beats of a shorter packet) on R, from bursts issued
+                                   after the report
+Slot back                          Last beat of every burst into the slot issued up to the end of
+                                   the frame, with the count of bursts and beats
+Port                               Free, or busy with a frame at the report's end or idle with
+                                   frames started later, and the cycle the last of them ended
+First beat                         First egress beat of the retransmission
+Other beats                        Beats of other bursts on R from the first AR to the lead's return
+Other bursts open                  Bursts of other frames issued and not yet back when the lead
+                                   was back, and the return of the last of them
+Earlier retransmission             Return of the last read of a retransmission with more than 2 KB
+                                   of payload that started before this one, on either port, and was
+                                   still reading at the report's end
+================================== ===================================================================
 
 5 Readings of the specification
 ===============================
