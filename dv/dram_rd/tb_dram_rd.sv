@@ -16,6 +16,7 @@ module tb_dram_rd;
   localparam longint unsigned BeatBytesLong = 64;
   localparam longint unsigned PageBeatsLong = 16;
   localparam longint LatencyBound = 90;  // 64 cycles plus the read latency
+  localparam int RetxLeadWords = 32;
   localparam int EgressBytes = EgressDataW / 8;
   localparam int Latency400ns = 26;
   localparam int ReleaseSlack = 4;
@@ -73,6 +74,7 @@ module tb_dram_rd;
     longint                 fd_valid_cycle;
     longint                 first_ar_cycle;
     longint                 payload_back_cycle;
+    longint                 lead_back_cycle;
     bit                     probe;
     bit                     parity;
   endclass
@@ -508,6 +510,7 @@ module tb_dram_rd;
     f.fd_valid_cycle    = -1;
     f.first_ar_cycle    = -1;
     f.payload_back_cycle = -1;
+    f.lead_back_cycle    = -1;
     return f;
   endfunction
 
@@ -910,6 +913,7 @@ module tb_dram_rd;
       end
       if (beat.resp == AxiRespOkay && slot_index == longint'(payload_beats_of(f)))
         f.payload_back_cycle = cycle;
+      if (slot_index == longint'(RetxLeadWords)) f.lead_back_cycle = cycle;
       if (b.sent == 0 && b.addr == f.slot) begin
         f.desc_returned = 1'b1;
         f.desc_cycle    = cycle;
@@ -2159,6 +2163,101 @@ module tb_dram_rd;
   endtask
 
   // ------------------------------------------------------------------------
+  // Long retransmissions that start on fewer than 32 landed words
+  // ------------------------------------------------------------------------
+
+  // Wire framer, port idle, reads in order, channel always valid. With nothing else
+  // outstanding the start needs fewer than words 0 to 31, also when the
+  // whole payload was read ahead.
+  task automatic test_early_start();
+    int unsigned lengths[$] = '{2112, 2560, 4096, 8192};
+    int          offsets[3] = '{0, 5, PageBeats - 1};
+    frame_c      retx;
+    longint      start;
+    longint      worst_start;
+    longint      worst_latency;
+    begin_test("early_start");
+    wire_framer   = 1'b1;
+    worst_start   = 0;
+    worst_latency = 0;
+    foreach (offsets[place]) begin
+      foreach (lengths[index]) begin
+        retx = request(place % Ports, 1'b1, 0, lengths[index], offsets[place]);
+        wait_frame(retx, "early_start");
+        start = retx.fd_valid_cycle - retx.request_cycle;
+        if (start > worst_start) worst_start = start;
+        if (retx.first_valid_cycle - retx.request_cycle > worst_latency)
+          worst_latency = retx.first_valid_cycle - retx.request_cycle;
+        if (retx.lead_back_cycle < 0 || retx.fd_valid_cycle >= retx.lead_back_cycle) begin
+          fail($sformatf(
+               "frame %0d, %0d bytes, offset %0d: descriptor presented in cycle %0d, payload word 31 returned in cycle %0d",
+               retx.serial,
+               retx.length,
+               offsets[place],
+               retx.fd_valid_cycle,
+               retx.lead_back_cycle
+               ));
+        end
+        wait_cycles(10);
+      end
+    end
+    $display(
+        "  long retransmission, port idle: descriptor %0d cycles and first beat %0d cycles after the request, worst",
+        worst_start, worst_latency);
+    end_test("early_start", 40000);
+  endtask
+
+  // Wire framer, both ports refilling 8 KB data frames, read channel valid on
+  // 9 cycles in 10. Retransmissions of 2,049 to 8,192 bytes at any place in
+  // a page, at times with a short retransmission ahead of them in the area
+  // or one on the other port a few cycles apart. Half of the rounds return
+  // the burst that became ready last, beats interleaved, the other half
+  // bursts in random order.
+  task automatic test_early_start_adversary();
+    frame_c retx[$];
+    int     port;
+    int     length;
+    longint worst_start;
+    begin_test("early_start_adversary");
+    gaps_seen    = 0;
+    wire_framer  = 1'b1;
+    r_gap_period = 10;
+    r_gap_phase  = int'(random_range(0, 9));
+    data_cap     = 4;
+    retx_cap     = 2;
+    for (int side = 0; side < Ports; side++) begin
+      refill[side] = 1'b1;
+      void'(request(side, 1'b0, 0, MaxPayload));
+      void'(request(side, 1'b0, 0, MaxPayload));
+    end
+    worst_start = 0;
+    for (int round = 0; round < 32; round++) begin
+      newest     = (round % 2 == 0);
+      interleave = newest;
+      reorder    = !newest;
+      wait_cycles(int'(random_range(20, 400)));
+      retx.delete();
+      port = int'(random_range(0, Ports - 1));
+      if (chance(30)) retx.push_back(request(port, 1'b1, 0, random_range(64, 1500), -1));
+      length = chance(30) ? int'(random_range(2049, 2600)) : int'(random_range(2049, MaxPayload));
+      retx.push_back(request(port, 1'b1, 0, length, int'(random_range(0, PageBeats - 1))));
+      if (chance(50)) begin
+        wait_cycles(int'(random_range(0, 60)));
+        retx.push_back(request(1 - port, 1'b1, 0, random_range(2049, MaxPayload), -1));
+      end
+      foreach (retx[index]) begin
+        wait_frame(retx[index], "early_start_adversary");
+        if (retx[index].fd_valid_cycle - retx[index].request_cycle > worst_start)
+          worst_start = retx[index].fd_valid_cycle - retx[index].request_cycle;
+      end
+    end
+    for (int side = 0; side < Ports; side++) refill[side] = 1'b0;
+    $display("  long retransmissions: start %0d cycles after the request, worst", worst_start);
+    $display("  payload beats missing inside a frame: %0d", gaps_seen);
+    end_test("early_start_adversary", 60000);
+  endtask
+
+  // ------------------------------------------------------------------------
   // Both ports need data at once: the earlier deadline is served first
   // ------------------------------------------------------------------------
 
@@ -2424,6 +2523,8 @@ module tb_dram_rd;
     if (selected("parity_wire")) test_parity_wire();
     if (selected("abort_wire")) test_abort_wire();
     if (selected("short_retx_large_segment")) test_short_retx_large_segment();
+    if (selected("early_start")) test_early_start();
+    if (selected("early_start_adversary")) test_early_start_adversary();
 
     $display("tb_dram_rd: %0d passed, %0d failed, seed %0d", tests_passed, tests_failed, seed);
     $finish;

@@ -59,6 +59,9 @@ module jsn_dram_rd
   localparam int unsigned RetxLead = 32;
   localparam int unsigned StartMargin = 24;
   localparam int unsigned StreamMargin = 32;
+  localparam int unsigned EarlyFloor = 24;
+  localparam int unsigned EarlySlack = 6;
+  localparam int unsigned EarlyReturn = 25;
   localparam int unsigned Ids = Cfg.num_read_ids;
   localparam int unsigned IdSlots = 1 << AxiIdW;
   localparam int unsigned IndexW = $clog2(MaxPayload / BeatBytes + 1);
@@ -173,6 +176,13 @@ module jsn_dram_rd
 
   // Lead frame of each retransmit area
   logic [Cfg.num_ports-1:0] lead_ready;
+  logic [Cfg.num_ports-1:0] lead_full;
+  logic [Cfg.num_ports-1:0] lead_settled;
+  logic [Cfg.num_ports-1:0] lead_reach;
+  logic [         RunW-1:0] lead_room    [Cfg.num_ports];
+  logic [       BurstW-1:0] lead_next    [Cfg.num_ports];
+  logic [Cfg.num_ports-1:0] lead_early;
+  logic [        RoomW-1:0] early_pool   [Cfg.num_ports];
   logic [Cfg.num_ports-1:0] lead_allowed;
   logic [Cfg.num_ports-1:0] lead_present;
   logic [Cfg.num_ports-1:0] lead_stream;
@@ -189,6 +199,29 @@ module jsn_dram_rd
   logic [       QueueW-1:0] other_beats  [Cfg.num_ports];
   logic [         RunW-1:0] start_run    [Cfg.num_ports];
 
+  // Early start on fewer than RetxLead words. Any beat outstanding may come
+  // ahead of the first missing word, needed 2s + 1 cycles after the start,
+  // and so may the beats of an own burst loaded once the reader has freed
+  // room for it, from 28 cycles after its load at one beat per cycle.
+  logic [RoomW-1:0] own_reach [Cfg.num_ports];
+  logic [RoomW-1:0] own_delay [Cfg.num_ports];
+
+  always_comb begin
+    for (int port = 0; port < Cfg.num_ports; port++) begin
+      other_beats[port] = queue_q - lead_pending[port];
+      own_reach[port]   = (RoomW'(lead_run[port]) + RoomW'(lead_room[port])) << 1;
+      own_delay[port]   = (RoomW'(lead_next[port]) << 1) + RoomW'(EarlyReturn);
+      early_pool[port]  = RoomW'(queue_q) + RoomW'(EarlySlack);
+      if (lead_own[port] && (own_reach[port] > own_delay[port]))
+        early_pool[port] = early_pool[port] + own_reach[port] - own_delay[port];
+      lead_early[port] = lead_settled[port] && lead_reach[port]
+          && (RoomW'(lead_run[port]) >= RoomW'(EarlyFloor))
+          && (RoomW'(other_beats[port]) + RoomW'(StartMargin) <= RoomW'(lead_run[port]))
+          && ((RoomW + 3)'(early_pool[port]) * (RoomW + 3)'(5)
+              <= (RoomW + 3)'(lead_run[port]) * (RoomW + 3)'(9));
+    end
+  end
+
   // One lead frame at a time over both ports, and of two ports ready in one
   // cycle the lower goes first. A ready frame claims the lead and starts
   // once the beats outstanding for other frames leave it room. Until then
@@ -197,8 +230,7 @@ module jsn_dram_rd
   // the first has returned.
   always_comb begin
     for (int port = 0; port < Cfg.num_ports; port++) begin
-      other_beats[port] = queue_q - lead_pending[port];
-      start_run[port]   = lead_run[port];
+      start_run[port] = lead_run[port];
       if (start_run[port] < RunW'(RetxLead)) start_run[port] = RunW'(RetxLead);
       lead_free[port] = !lead_stream[port];
       for (int other = 0; other < Cfg.num_ports; other++) begin
@@ -210,8 +242,8 @@ module jsn_dram_rd
       for (int other = 0; other < port; other++) begin
         if (lead_ready[other] && lead_free[other]) lead_claim[port] = 1'b0;
       end
-      lead_allowed[port] = lead_claim[port]
-          && (RoomW'(other_beats[port]) + RoomW'(StartMargin) <= RoomW'(start_run[port]));
+      lead_allowed[port] = lead_claim[port] && (lead_early[port] || (lead_full[port]
+          && (RoomW'(other_beats[port]) + RoomW'(StartMargin) <= RoomW'(start_run[port]))));
     end
   end
 
@@ -225,6 +257,12 @@ module jsn_dram_rd
         lead_short[port]  = 1'b1;
         lead_limit[port]  = start_run[port];
         lead_margin[port] = RunW'(StartMargin);
+        // A claim short of RetxLead words holds every other burst, so that
+        // the early start sees every beat that can come ahead of its run
+        if (!lead_full[port]) begin
+          lead_limit[port]  = '0;
+          lead_margin[port] = '0;
+        end
       end
     end
   end
@@ -280,6 +318,11 @@ module jsn_dram_rd
         // The data buffer has no lead
         /* verilator lint_off PINCONNECTEMPTY */
         .lead_ready_o     (),
+        .lead_full_o      (),
+        .lead_settled_o   (),
+        .lead_reach_o     (),
+        .lead_room_o      (),
+        .lead_next_o      (),
         .lead_present_o   (),
         .lead_stream_o    (),
         .lead_hole_o      (),
@@ -302,6 +345,7 @@ module jsn_dram_rd
         .Frames       (RetxFrames),
         .FrameW       (FrameW),
         .Lead         (RetxLead),
+        .Floor        (EarlyFloor),
         .Bypass       (1'b1),
         .ReadAhead    (1'b1),
         .Port         (PortW'(port)),
@@ -340,6 +384,11 @@ module jsn_dram_rd
         .read_error_o     (buffer_read_error[2*port+1]),
         .lead_allowed_i   (lead_allowed[port]),
         .lead_ready_o     (lead_ready[port]),
+        .lead_full_o      (lead_full[port]),
+        .lead_settled_o   (lead_settled[port]),
+        .lead_reach_o     (lead_reach[port]),
+        .lead_room_o      (lead_room[port]),
+        .lead_next_o      (lead_next[port]),
         .lead_present_o   (lead_present[port]),
         .lead_stream_o    (lead_stream[port]),
         .lead_hole_o      (lead_hole[port]),

@@ -10,6 +10,8 @@ module jsn_dram_rd_buffer
     parameter int unsigned             Frames        = 3,
     parameter int unsigned             FrameW        = 3,
     parameter int unsigned             Lead          = 0,
+    // Landed words from which a frame longer than Lead can claim the lead
+    parameter int unsigned             Floor         = 0,
     // First burst of a request to an idle buffer offered in its own cycle
     parameter bit                      Bypass        = 1'b0,
     // Bursts up to one segment issued before the descriptor returns
@@ -68,6 +70,11 @@ module jsn_dram_rd_buffer
     input  logic                        lead_allowed_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                        lead_ready_o,
+    output logic                        lead_full_o,
+    output logic                        lead_settled_o,
+    output logic                        lead_reach_o,
+    output logic         [  CountW-1:0] lead_room_o,
+    output logic         [  BurstW-1:0] lead_next_o,
     output logic                        lead_present_o,
     output logic                        lead_stream_o,
     output logic                        lead_hole_o,
@@ -382,11 +389,13 @@ module jsn_dram_rd_buffer
         && (payload_beats_q[fd_ptr_q] <= extent_q[fd_ptr_q]) && (&(window | beyond));
     assign lead_ready_o = frame_valid_q[fd_ptr_q] && !fd_taken_q[fd_ptr_q] && desc_landed_q[fd_ptr_q]
         && !aborted_q[fd_ptr_q] && !fd_complete && (payload_beats_q[fd_ptr_q] > IndexW'(Lead))
-        && (&window);
+        && (&window[Floor-1:0]);
+    assign lead_full_o = &window;
     assign fd_prefix = lead_ready_o && lead_allowed_i;
   end else begin : g_no_lead
     assign fd_landed    = 1'b0;
     assign lead_ready_o = 1'b0;
+    assign lead_full_o  = 1'b0;
     assign fd_prefix    = 1'b0;
   end
 
@@ -472,11 +481,42 @@ module jsn_dram_rd_buffer
     assign lead_run_o     = run_match ? run_q : '0;
     assign lead_pending_o = pending_q[lead_frame];
     assign lead_own_o     = !bypass && (issue_ptr_q == lead_frame);
+
+    // The word after the run has been issued, and no burst of the area was
+    // loaded for SettleCycles, so every beat of the frame can return soon
+    localparam int unsigned SettleCycles = 24;
+    localparam int unsigned SettleW = $clog2(SettleCycles + 1);
+
+    logic [ SettleW-1:0] settle_q;
+    logic                reach_q;
+    logic [  IndexW+1:0] run_end;
+
+    assign run_end = (IndexW + 2)'(run_count) + (IndexW + 2)'(lead_is_head ? read_words : '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        settle_q <= SettleW'(SettleCycles);
+        reach_q  <= 1'b0;
+      end else begin
+        if (burst_take_i) settle_q <= '0;
+        else if (settle_q != SettleW'(SettleCycles)) settle_q <= settle_q + 1'b1;
+        reach_q <= (run_end < (IndexW + 2)'(extent_q[lead_frame]));
+      end
+    end
+
+    assign lead_settled_o = (settle_q == SettleW'(SettleCycles));
+    assign lead_reach_o   = run_match && reach_q;
+    assign lead_room_o    = free_beats;
+    assign lead_next_o    = burst_beats_o;
   end else begin : g_no_lead_run
     assign lead_hole_o    = 1'b0;
     assign lead_run_o     = '0;
     assign lead_pending_o = '0;
     assign lead_own_o     = 1'b0;
+    assign lead_settled_o = 1'b0;
+    assign lead_reach_o   = 1'b0;
+    assign lead_room_o    = '0;
+    assign lead_next_o    = '0;
   end
 
   always_comb begin
