@@ -2170,7 +2170,7 @@ module tb_dram_rd;
   // outstanding the start needs fewer than words 0 to 31, also when the
   // whole payload was read ahead.
   task automatic test_early_start();
-    int unsigned lengths[$] = '{2112, 2560, 4096, 8192};
+    int unsigned lengths[$] = '{2112, 2560, 4096, 4377, 8192};
     int          offsets[3] = '{0, 5, PageBeats - 1};
     frame_c      retx;
     longint      start;
@@ -2255,6 +2255,40 @@ module tb_dram_rd;
     $display("  long retransmissions: start %0d cycles after the request, worst", worst_start);
     $display("  payload beats missing inside a frame: %0d", gaps_seen);
     end_test("early_start_adversary", 60000);
+  endtask
+
+  // Two 8 KB retransmissions on idle ports, requested in consecutive cycles,
+  // reads in order, channel always valid. The earlier one must start as
+  // soon as it would alone.
+  localparam longint BothStartBound = 60;
+
+  task automatic test_both_ports_long();
+    frame_c retx[Ports];
+    int     first;
+    longint worst_first;
+    longint worst_second;
+    begin_test("both_ports_long");
+    wire_framer  = 1'b1;
+    retx_cap     = 2;
+    worst_first  = 0;
+    worst_second = 0;
+    for (int round = 0; round < 8; round++) begin
+      first = round % Ports;
+      retx[first] = request(first, 1'b1, 0, MaxPayload, (round < 4) ? 0 : PageBeats - 1);
+      retx[1-first] = request(1 - first, 1'b1, 0, MaxPayload, -1);
+      foreach (retx[port]) wait_frame(retx[port], "both_ports_long");
+      if (retx[first].fd_valid_cycle - retx[first].request_cycle > worst_first)
+        worst_first = retx[first].fd_valid_cycle - retx[first].request_cycle;
+      if (retx[1-first].fd_valid_cycle - retx[1-first].request_cycle > worst_second)
+        worst_second = retx[1-first].fd_valid_cycle - retx[1-first].request_cycle;
+      wait_cycles(20);
+    end
+    $display(
+        "  8192-byte retransmissions on idle ports at once: starts %0d and %0d cycles after the requests, worst",
+        worst_first, worst_second);
+    if (worst_first > BothStartBound)
+      fail($sformatf("the earlier retransmission started %0d cycles after its request", worst_first));
+    end_test("both_ports_long", 40000);
   endtask
 
   // ------------------------------------------------------------------------
@@ -2525,6 +2559,7 @@ module tb_dram_rd;
     if (selected("short_retx_large_segment")) test_short_retx_large_segment();
     if (selected("early_start")) test_early_start();
     if (selected("early_start_adversary")) test_early_start_adversary();
+    if (selected("both_ports_long")) test_both_ports_long();
 
     $display("tb_dram_rd: %0d passed, %0d failed, seed %0d", tests_passed, tests_failed, seed);
     $finish;

@@ -62,6 +62,8 @@ module jsn_dram_rd
   localparam int unsigned EarlyFloor = 24;
   localparam int unsigned EarlySlack = 6;
   localparam int unsigned EarlyReturn = 25;
+  localparam int unsigned EarlyNextBurst = 2 * MaxBurstBeats;
+  localparam int unsigned SerialW = 4;
   localparam int unsigned Ids = Cfg.num_read_ids;
   localparam int unsigned IdSlots = 1 << AxiIdW;
   localparam int unsigned IndexW = $clog2(MaxPayload / BeatBytes + 1);
@@ -179,41 +181,56 @@ module jsn_dram_rd
   logic [Cfg.num_ports-1:0] lead_full;
   logic [Cfg.num_ports-1:0] lead_settled;
   logic [Cfg.num_ports-1:0] lead_reach;
-  logic [         RunW-1:0] lead_room    [Cfg.num_ports];
-  logic [       BurstW-1:0] lead_next    [Cfg.num_ports];
+  logic [         RunW-1:0] lead_room     [Cfg.num_ports];
+  logic [       BurstW-1:0] lead_next     [Cfg.num_ports];
   logic [Cfg.num_ports-1:0] lead_early;
-  logic [        RoomW-1:0] early_pool   [Cfg.num_ports];
+  logic [        RoomW-1:0] early_pool    [Cfg.num_ports];
   logic [Cfg.num_ports-1:0] lead_allowed;
+  logic [Cfg.num_ports-1:0] lead_waiting;
+  logic [      SerialW-1:0] waiting_serial[Cfg.num_ports];
+  logic [      SerialW-1:0] issue_serial  [Cfg.num_ports];
+  logic [Cfg.num_ports-1:0] retx_yield;
+  logic [      SerialW-1:0] retx_serial_q;
   logic [Cfg.num_ports-1:0] lead_present;
   logic [Cfg.num_ports-1:0] lead_stream;
   logic [Cfg.num_ports-1:0] lead_hole;
   logic [Cfg.num_ports-1:0] lead_free;
   logic [Cfg.num_ports-1:0] lead_claim;
   logic [Cfg.num_ports-1:0] lead_short;
-  logic [         RunW-1:0] lead_limit   [Cfg.num_ports];
-  logic [         RunW-1:0] lead_margin  [Cfg.num_ports];
-  logic [         RunW-1:0] lead_run     [Cfg.num_ports];
-  logic [       QueueW-1:0] lead_pending [Cfg.num_ports];
+  logic [         RunW-1:0] lead_limit    [Cfg.num_ports];
+  logic [         RunW-1:0] lead_margin   [Cfg.num_ports];
+  logic [         RunW-1:0] lead_run      [Cfg.num_ports];
+  logic [       QueueW-1:0] lead_pending  [Cfg.num_ports];
   logic [Cfg.num_ports-1:0] lead_own;
   logic [Cfg.num_ports-1:0] lead_busy_q;
-  logic [       QueueW-1:0] other_beats  [Cfg.num_ports];
-  logic [         RunW-1:0] start_run    [Cfg.num_ports];
+  logic [       QueueW-1:0] other_beats   [Cfg.num_ports];
+  logic [         RunW-1:0] start_run     [Cfg.num_ports];
 
   // Early start on fewer than RetxLead words. Any beat outstanding may come
   // ahead of the first missing word, needed 2s + 1 cycles after the start,
-  // and so may the beats of an own burst loaded once the reader has freed
-  // room for it, from 28 cycles after its load at one beat per cycle.
-  logic [RoomW-1:0] own_reach [Cfg.num_ports];
-  logic [RoomW-1:0] own_delay [Cfg.num_ports];
+  // and so may the beats of own bursts loaded once the reader has freed
+  // room for them, from 28 cycles after the load at one beat per cycle. A
+  // burst after the next one needs 16 more free words, 32 cycles later.
+  logic [        RoomW-1:0] own_reach     [Cfg.num_ports];
+  logic [        RoomW-1:0] own_delay     [Cfg.num_ports];
+  logic [        RoomW-1:0] own_time      [Cfg.num_ports];
+  logic [        RoomW-1:0] own_late      [Cfg.num_ports];
 
   always_comb begin
     for (int port = 0; port < Cfg.num_ports; port++) begin
       other_beats[port] = queue_q - lead_pending[port];
       own_reach[port]   = (RoomW'(lead_run[port]) + RoomW'(lead_room[port])) << 1;
       own_delay[port]   = (RoomW'(lead_next[port]) << 1) + RoomW'(EarlyReturn);
-      early_pool[port]  = RoomW'(queue_q) + RoomW'(EarlySlack);
-      if (lead_own[port] && (own_reach[port] > own_delay[port]))
-        early_pool[port] = early_pool[port] + own_reach[port] - own_delay[port];
+      own_time[port]    = '0;
+      own_late[port]    = '0;
+      if (lead_own[port] && (own_reach[port] > own_delay[port])) begin
+        own_time[port] = own_reach[port] - own_delay[port];
+        own_late[port] = RoomW'(lead_next[port]);
+        if (own_time[port] > RoomW'(EarlyNextBurst))
+          own_late[port] = own_late[port] + own_time[port] - RoomW'(EarlyNextBurst);
+        if (own_time[port] < own_late[port]) own_late[port] = own_time[port];
+      end
+      early_pool[port] = RoomW'(queue_q) + RoomW'(EarlySlack) + own_late[port];
       lead_early[port] = lead_settled[port] && lead_reach[port]
           && (RoomW'(lead_run[port]) >= RoomW'(EarlyFloor))
           && (RoomW'(other_beats[port]) + RoomW'(StartMargin) <= RoomW'(lead_run[port]))
@@ -272,6 +289,29 @@ module jsn_dram_rd
     else lead_busy_q <= lead_present | lead_stream;
   end
 
+  // A retransmit area yields to an older retransmission of the other port
+  // that may be long and has not been presented, so that nothing of its own
+  // is outstanding when that frame comes to start. Eight frames at most are
+  // in the areas, so the serial compares in serial order.
+  logic [SerialW-1:0] serial_gap;
+
+  always_comb begin
+    serial_gap = '0;
+    for (int port = 0; port < Cfg.num_ports; port++) begin
+      retx_yield[port] = 1'b0;
+      for (int other = 0; other < Cfg.num_ports; other++) begin
+        serial_gap = waiting_serial[other] - issue_serial[port];
+        if (other != port && lead_waiting[other] && serial_gap[SerialW-1]) retx_yield[port] = 1'b1;
+      end
+      if ((lead_present[port] || lead_stream[port]) && lead_own[port]) retx_yield[port] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) retx_serial_q <= '0;
+    else if (read_req_valid_i && req_retx) retx_serial_q <= retx_serial_q + 1'b1;
+  end
+
   for (genvar port = 0; port < Cfg.num_ports; port++) begin : g_port
 
     jsn_dram_rd_buffer #(
@@ -287,56 +327,60 @@ module jsn_dram_rd
         .desc_info_t  (desc_info_t),
         .read_done_t  (read_done_t)
     ) u_data (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .req_valid_i      (req_valid[2*port]),
-        .req_i            (read_req_i),
-        .req_first_beats_i(first_beats),
-        .req_single_i     (first_single),
-        .req_segment_i    (segment_beats),
-        .burst_valid_o    (burst_valid[2*port]),
-        .burst_addr_o     (burst_addr[2*port]),
-        .burst_beats_o    (burst_beats[2*port]),
-        .burst_frame_o    (burst_frame[2*port]),
-        .burst_index_o    (burst_index[2*port]),
-        .burst_first_o    (burst_first[2*port]),
-        .burst_deadline_o (burst_deadline[2*port]),
-        .burst_take_i     (burst_take[2*port]),
-        .beat_valid_i     (beat_valid[2*port]),
-        .beat_frame_i     (beat_frame),
-        .beat_desc_i      (beat_desc),
-        .beat_index_i     (beat_index),
-        .beat_data_i      (r_i.data),
-        .beat_error_i     (beat_error),
-        .beat_last_i      (r_i.last),
-        .desc_valid_o     (buffer_desc_valid[2*port]),
-        .desc_o           (buffer_desc[2*port]),
-        .read_done_valid_o(buffer_done_valid[2*port]),
-        .read_done_o      (buffer_done[2*port]),
-        .read_error_o     (buffer_read_error[2*port]),
-        .lead_allowed_i   (1'b0),
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .req_valid_i          (req_valid[2*port]),
+        .req_i                (read_req_i),
+        .req_first_beats_i    (first_beats),
+        .req_single_i         (first_single),
+        .req_segment_i        (segment_beats),
+        .req_serial_i         ('0),
+        .burst_valid_o        (burst_valid[2*port]),
+        .burst_addr_o         (burst_addr[2*port]),
+        .burst_beats_o        (burst_beats[2*port]),
+        .burst_frame_o        (burst_frame[2*port]),
+        .burst_index_o        (burst_index[2*port]),
+        .burst_first_o        (burst_first[2*port]),
+        .burst_deadline_o     (burst_deadline[2*port]),
+        .burst_take_i         (burst_take[2*port]),
+        .beat_valid_i         (beat_valid[2*port]),
+        .beat_frame_i         (beat_frame),
+        .beat_desc_i          (beat_desc),
+        .beat_index_i         (beat_index),
+        .beat_data_i          (r_i.data),
+        .beat_error_i         (beat_error),
+        .beat_last_i          (r_i.last),
+        .desc_valid_o         (buffer_desc_valid[2*port]),
+        .desc_o               (buffer_desc[2*port]),
+        .read_done_valid_o    (buffer_done_valid[2*port]),
+        .read_done_o          (buffer_done[2*port]),
+        .read_error_o         (buffer_read_error[2*port]),
+        .lead_allowed_i       (1'b0),
         // The data buffer has no lead
         /* verilator lint_off PINCONNECTEMPTY */
-        .lead_ready_o     (),
-        .lead_full_o      (),
-        .lead_settled_o   (),
-        .lead_reach_o     (),
-        .lead_room_o      (),
-        .lead_next_o      (),
-        .lead_present_o   (),
-        .lead_stream_o    (),
-        .lead_hole_o      (),
-        .lead_run_o       (),
-        .lead_pending_o   (),
-        .lead_own_o       (),
+        .lead_ready_o         (),
+        .lead_full_o          (),
+        .lead_settled_o       (),
+        .lead_reach_o         (),
+        .lead_room_o          (),
+        .lead_next_o          (),
+        .lead_waiting_o       (),
+        .lead_waiting_serial_o(),
+        .lead_issue_serial_o  (),
+        .lead_present_o       (),
+        .lead_stream_o        (),
+        .lead_hole_o          (),
+        .lead_run_o           (),
+        .lead_pending_o       (),
+        .lead_own_o           (),
         /* verilator lint_on PINCONNECTEMPTY */
-        .fd_valid_o       (data_fd_valid_o[port]),
-        .fd_ready_i       (data_fd_ready_i[port]),
-        .fd_o             (data_fd_o[port]),
-        .beat_valid_o     (data_beat_valid_o[port]),
-        .beat_ready_i     (data_beat_ready_i[port]),
-        .beat_o           (data_beat_o[port]),
-        .busy_o           (buffer_busy[2*port])
+        .fd_valid_o           (data_fd_valid_o[port]),
+        .fd_ready_i           (data_fd_ready_i[port]),
+        .fd_o                 (data_fd_o[port]),
+        .beat_valid_o         (data_beat_valid_o[port]),
+        .beat_ready_i         (data_beat_ready_i[port]),
+        .beat_o               (data_beat_o[port]),
+        .busy_o               (buffer_busy[2*port])
     );
 
     jsn_dram_rd_buffer #(
@@ -349,59 +393,64 @@ module jsn_dram_rd
         .Bypass       (1'b1),
         .ReadAhead    (1'b1),
         .Port         (PortW'(port)),
+        .SerialW      (SerialW),
         .frame_req_t  (frame_req_t),
         .frame_desc_t (frame_desc_t),
         .egress_beat_t(egress_beat_t),
         .desc_info_t  (desc_info_t),
         .read_done_t  (read_done_t)
     ) u_retx (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .req_valid_i      (req_valid[2*port+1]),
-        .req_i            (read_req_i),
-        .req_first_beats_i(first_beats),
-        .req_single_i     (first_single),
-        .req_segment_i    (segment_beats),
-        .burst_valid_o    (burst_valid[2*port+1]),
-        .burst_addr_o     (burst_addr[2*port+1]),
-        .burst_beats_o    (burst_beats[2*port+1]),
-        .burst_frame_o    (burst_frame[2*port+1]),
-        .burst_index_o    (burst_index[2*port+1]),
-        .burst_first_o    (burst_first[2*port+1]),
-        .burst_deadline_o (burst_deadline[2*port+1]),
-        .burst_take_i     (burst_take[2*port+1]),
-        .beat_valid_i     (beat_valid[2*port+1]),
-        .beat_frame_i     (beat_frame),
-        .beat_desc_i      (beat_desc),
-        .beat_index_i     (beat_index),
-        .beat_data_i      (r_i.data),
-        .beat_error_i     (beat_error),
-        .beat_last_i      (r_i.last),
-        .desc_valid_o     (buffer_desc_valid[2*port+1]),
-        .desc_o           (buffer_desc[2*port+1]),
-        .read_done_valid_o(buffer_done_valid[2*port+1]),
-        .read_done_o      (buffer_done[2*port+1]),
-        .read_error_o     (buffer_read_error[2*port+1]),
-        .lead_allowed_i   (lead_allowed[port]),
-        .lead_ready_o     (lead_ready[port]),
-        .lead_full_o      (lead_full[port]),
-        .lead_settled_o   (lead_settled[port]),
-        .lead_reach_o     (lead_reach[port]),
-        .lead_room_o      (lead_room[port]),
-        .lead_next_o      (lead_next[port]),
-        .lead_present_o   (lead_present[port]),
-        .lead_stream_o    (lead_stream[port]),
-        .lead_hole_o      (lead_hole[port]),
-        .lead_run_o       (lead_run[port]),
-        .lead_pending_o   (lead_pending[port]),
-        .lead_own_o       (lead_own[port]),
-        .fd_valid_o       (retx_fd_valid_o[port]),
-        .fd_ready_i       (retx_fd_ready_i[port]),
-        .fd_o             (retx_fd_o[port]),
-        .beat_valid_o     (retx_beat_valid_o[port]),
-        .beat_ready_i     (retx_beat_ready_i[port]),
-        .beat_o           (retx_beat_o[port]),
-        .busy_o           (buffer_busy[2*port+1])
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .req_valid_i          (req_valid[2*port+1]),
+        .req_i                (read_req_i),
+        .req_first_beats_i    (first_beats),
+        .req_single_i         (first_single),
+        .req_segment_i        (segment_beats),
+        .req_serial_i         (retx_serial_q),
+        .burst_valid_o        (burst_valid[2*port+1]),
+        .burst_addr_o         (burst_addr[2*port+1]),
+        .burst_beats_o        (burst_beats[2*port+1]),
+        .burst_frame_o        (burst_frame[2*port+1]),
+        .burst_index_o        (burst_index[2*port+1]),
+        .burst_first_o        (burst_first[2*port+1]),
+        .burst_deadline_o     (burst_deadline[2*port+1]),
+        .burst_take_i         (burst_take[2*port+1]),
+        .beat_valid_i         (beat_valid[2*port+1]),
+        .beat_frame_i         (beat_frame),
+        .beat_desc_i          (beat_desc),
+        .beat_index_i         (beat_index),
+        .beat_data_i          (r_i.data),
+        .beat_error_i         (beat_error),
+        .beat_last_i          (r_i.last),
+        .desc_valid_o         (buffer_desc_valid[2*port+1]),
+        .desc_o               (buffer_desc[2*port+1]),
+        .read_done_valid_o    (buffer_done_valid[2*port+1]),
+        .read_done_o          (buffer_done[2*port+1]),
+        .read_error_o         (buffer_read_error[2*port+1]),
+        .lead_allowed_i       (lead_allowed[port]),
+        .lead_ready_o         (lead_ready[port]),
+        .lead_full_o          (lead_full[port]),
+        .lead_settled_o       (lead_settled[port]),
+        .lead_reach_o         (lead_reach[port]),
+        .lead_room_o          (lead_room[port]),
+        .lead_next_o          (lead_next[port]),
+        .lead_waiting_o       (lead_waiting[port]),
+        .lead_waiting_serial_o(waiting_serial[port]),
+        .lead_issue_serial_o  (issue_serial[port]),
+        .lead_present_o       (lead_present[port]),
+        .lead_stream_o        (lead_stream[port]),
+        .lead_hole_o          (lead_hole[port]),
+        .lead_run_o           (lead_run[port]),
+        .lead_pending_o       (lead_pending[port]),
+        .lead_own_o           (lead_own[port]),
+        .fd_valid_o           (retx_fd_valid_o[port]),
+        .fd_ready_i           (retx_fd_ready_i[port]),
+        .fd_o                 (retx_fd_o[port]),
+        .beat_valid_o         (retx_beat_valid_o[port]),
+        .beat_ready_i         (retx_beat_ready_i[port]),
+        .beat_o               (retx_beat_o[port]),
+        .busy_o               (buffer_busy[2*port+1])
     );
   end
 
@@ -442,6 +491,7 @@ module jsn_dram_rd
   always_comb begin
     for (int buffer = 0; buffer < Buffers; buffer++) begin
       burst_open[buffer] = burst_valid[buffer];
+      if (((buffer & 1) == 1) && retx_yield[buffer>>1]) burst_open[buffer] = 1'b0;
       for (int port = 0; port < Cfg.num_ports; port++) begin
         if (lead_short[port] && !((buffer == 2 * port + 1) && lead_own[port])
             && (RoomW'(other_beats[port]) + RoomW'(burst_beats[buffer]) + RoomW'(lead_margin[port])

@@ -17,6 +17,7 @@ module jsn_dram_rd_buffer
     // Bursts up to one segment issued before the descriptor returns
     parameter bit                      ReadAhead     = 1'b0,
     parameter logic        [PortW-1:0] Port          = '0,
+    parameter int unsigned             SerialW       = 1,
     parameter type                     frame_req_t   = jsn_pkg::frame_req_t,
     parameter type                     frame_desc_t  = jsn_pkg::frame_desc_t,
     parameter type                     egress_beat_t = jsn_pkg::egress_beat_t,
@@ -33,11 +34,15 @@ module jsn_dram_rd_buffer
     input logic clk,
     input logic rst_n,
 
-    input logic                    req_valid_i,
-    input frame_req_t              req_i,
-    input logic       [BurstW-1:0] req_first_beats_i,
-    input logic                    req_single_i,
-    input logic       [IndexW-1:0] req_segment_i,
+    input logic                     req_valid_i,
+    input frame_req_t               req_i,
+    input logic       [ BurstW-1:0] req_first_beats_i,
+    input logic                     req_single_i,
+    input logic       [ IndexW-1:0] req_segment_i,
+    // Arrival order of retransmit requests over both ports
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic       [SerialW-1:0] req_serial_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic                 burst_valid_o,
     output logic [ AxiAddrW-1:0] burst_addr_o,
@@ -75,6 +80,9 @@ module jsn_dram_rd_buffer
     output logic                        lead_reach_o,
     output logic         [  CountW-1:0] lead_room_o,
     output logic         [  BurstW-1:0] lead_next_o,
+    output logic                        lead_waiting_o,
+    output logic         [ SerialW-1:0] lead_waiting_serial_o,
+    output logic         [ SerialW-1:0] lead_issue_serial_o,
     output logic                        lead_present_o,
     output logic                        lead_stream_o,
     output logic                        lead_hole_o,
@@ -118,6 +126,10 @@ module jsn_dram_rd_buffer
   logic       [       AddrW-1:0] base_q            [Frames];
   logic       [OutstandingW-1:0] outstanding_q     [Frames];
   logic       [    PendingW-1:0] pending_q         [Frames];
+  // Read only by the lead rule
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [     SerialW-1:0] serial_q          [Frames];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic       [      Frames-1:0] frame_valid_q;
   logic       [      Frames-1:0] first_issued_q;
@@ -298,8 +310,9 @@ module jsn_dram_rd_buffer
   logic                release_head;
 
   // The reader runs ahead of the entry release, because an aborted frame
-  // keeps its entry until its last burst has returned
-  assign read_valid = frame_valid_q[read_head_q];
+  // keeps its entry until its last burst has returned. It stops at an entry
+  // it has passed, which it can reach again after a run of parity frames.
+  assign read_valid = frame_valid_q[read_head_q] && !passed_q[read_head_q];
   assign release_head = frame_valid_q[head_q] && done_sent_q[head_q]
       && (passed_q[head_q] || (read_advance && (read_head_q == head_q)));
 
@@ -487,9 +500,9 @@ module jsn_dram_rd_buffer
     localparam int unsigned SettleCycles = 24;
     localparam int unsigned SettleW = $clog2(SettleCycles + 1);
 
-    logic [ SettleW-1:0] settle_q;
-    logic                reach_q;
-    logic [  IndexW+1:0] run_end;
+    logic [SettleW-1:0] settle_q;
+    logic               reach_q;
+    logic [ IndexW+1:0] run_end;
 
     assign run_end = (IndexW + 2)'(run_count) + (IndexW + 2)'(lead_is_head ? read_words : '0);
 
@@ -508,15 +521,27 @@ module jsn_dram_rd_buffer
     assign lead_reach_o   = run_match && reach_q;
     assign lead_room_o    = free_beats;
     assign lead_next_o    = burst_beats_o;
+
+    // A head frame that may be longer than Lead and has not been presented
+    logic head_long;
+    assign head_long = desc_landed_q[fd_ptr_q] ? (payload_beats_q[fd_ptr_q] > IndexW'(Lead))
+                                               : (segment_q[fd_ptr_q] > IndexW'(Lead));
+    assign lead_waiting_o = frame_valid_q[fd_ptr_q] && !fd_taken_q[fd_ptr_q] && !fd_hold_q
+        && !quiet_q[fd_ptr_q] && !aborted_q[fd_ptr_q] && head_long;
+    assign lead_waiting_serial_o = serial_q[fd_ptr_q];
+    assign lead_issue_serial_o = bypass ? req_serial_i : serial_q[issue_ptr_q];
   end else begin : g_no_lead_run
-    assign lead_hole_o    = 1'b0;
-    assign lead_run_o     = '0;
-    assign lead_pending_o = '0;
-    assign lead_own_o     = 1'b0;
-    assign lead_settled_o = 1'b0;
-    assign lead_reach_o   = 1'b0;
-    assign lead_room_o    = '0;
-    assign lead_next_o    = '0;
+    assign lead_waiting_o        = 1'b0;
+    assign lead_waiting_serial_o = '0;
+    assign lead_issue_serial_o   = '0;
+    assign lead_hole_o           = 1'b0;
+    assign lead_run_o            = '0;
+    assign lead_pending_o        = '0;
+    assign lead_own_o            = 1'b0;
+    assign lead_settled_o        = 1'b0;
+    assign lead_reach_o          = 1'b0;
+    assign lead_room_o           = '0;
+    assign lead_next_o           = '0;
   end
 
   always_comb begin
@@ -692,6 +717,7 @@ module jsn_dram_rd_buffer
       payload_beats_q[tail_q] <= '0;
       extent_q[tail_q]        <= '0;
       segment_q[tail_q]       <= req_segment_i;
+      serial_q[tail_q]        <= req_serial_i;
     end
 
     if (burst_take_i) begin
