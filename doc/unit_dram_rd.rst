@@ -219,6 +219,16 @@ lead frame is short of data and the burst would leave it too little room
 (section 7.1). The lead frame's own bursts are never held, and a held burst
 does not keep another buffer's burst from being selected.
 
+A retransmit burst is also held while the other port's retransmit area has
+an older retransmission at its head that may be longer than 32 words and
+has not been presented. It may be longer when its descriptor shows a
+payload over 32 words, or, before the descriptor has returned, when its
+stream's ``SEGMENT`` exceeds 32 units. Retransmit requests carry a 4-bit
+arrival count over both ports for this, and at most eight of them are held
+in the two areas. The older frame therefore finds nothing of the other port
+outstanding when it comes to start, and can start on the early rule. The
+bursts of a lead frame are not held by this rule.
+
 5 Read IDs
 ==========
 
@@ -305,30 +315,48 @@ and starts once all its payload words have landed. The bursts read ahead
 beyond its payload may still be outstanding then, and until they return
 they count in ``O`` (below) for the other frames.
 
-A longer retransmission starts on a lead. Two counts are used for it. The
+A longer retransmission starts on a lead. Three counts are used for it. The
 landed run ``s`` of a frame is the number of its payload words landed in a
 row from the next word its beat reader takes, or from word 0 before the
 frame starts. ``O`` is the number of read beats outstanding for every other
-frame, data or retransmission, of either port. A beat is outstanding from
-the cycle its burst is loaded into the AR register until the beat is
-processed. The descriptor is presented when all of the conditions below
-hold.
+frame, data or retransmission, of either port, and ``Q`` is the number of
+read beats outstanding for every frame, so ``Q`` is ``O`` plus the frame's
+own beats, including those read beyond its payload. A beat is outstanding
+from the cycle its burst is loaded into the AR register until the beat is
+processed. The frame is ready when ``P`` exceeds 32 and words 0 to 23 of
+its payload have landed. A ready frame claims the lead when no other frame
+of either port is a lead frame (below) and no lower-numbered port has a
+ready frame that could claim. A claiming frame is presented when either
+start condition in the table below holds.
 
-* ``P`` exceeds 32 and words 0 to 31 of the payload have landed.
-* No other frame of either port is a lead frame (below), and no
-  lower-numbered port has a frame that meets these two conditions.
-* ``O + 24 <= s``, where ``s`` is taken as at least 32.
+============== ==========================================================================
+Start          Conditions
+============== ==========================================================================
+Lead rule      Words 0 to 31 have landed and ``O + 24 <= s``, with ``s`` taken as at least
+               32
+Early rule     ``O + 24 <= s``, the word after the run has been issued, no burst of the
+               frame's area was loaded in the last 24 cycles, and
+               ``5 (Q + A + 6) <= 9 s``
+============== ==========================================================================
 
-A frame that meets the first two conditions claims the lead. While it waits
-for the third, a burst of ``n`` beats of any other frame is loaded only if
-``O + n + 24 <= s``, so new reads cannot put off its start. From the cycle
-its descriptor is presented until its last burst has returned, the frame is
-the lead frame. While the lead frame is short of data, that is while a
-payload word it has not taken has not landed, a burst of ``n`` beats of any
-other frame is loaded into the AR register only if ``O + n + 32 <= s``
-(``a_lead_room``, which checks the claim's rule too). The lead frame's own
-bursts are never held, and an aborted lead frame holds nothing. The run and
-the flag that the frame is short of data come from registers, and a word
+``A`` counts the beats of the frame's own bursts that could be loaded after
+the start and still return before word ``s`` is needed. It is 0 when the
+frame has issued all its bursts, and otherwise ``2 (s + F - b) - 25`` when
+that is positive, where ``b`` is the length of the frame's next burst and
+``F`` the number of free words of its area.
+
+While a claiming frame has fewer than words 0 to 31 landed, no burst of any
+other frame is loaded. From then on, while it waits, a burst of ``n``
+beats of any other frame is loaded only if ``O + n + 24 <= s``, so new
+reads cannot put off its start. From the cycle its descriptor is presented
+until its last burst has returned, the frame is the lead frame. While the
+lead frame is short of data, that is while a payload word it has not taken
+has not landed, a burst of ``n`` beats of any other frame is loaded into
+the AR register only if ``O + n + 32 <= s`` (``a_lead_room``, which checks
+the claim's rule too). The lead frame's own bursts are never held, and an
+aborted lead frame holds nothing. The run, the flag that the frame is short
+of data, the count of cycles since the area's last burst load and the flag
+that the word after the run has been issued come from registers, and a word
 taken in the cycle is taken off the registered run, so it never exceeds the
 true run. Only one lead frame exists at a time (``a_one_lead``), so a long
 retransmission of one port waits while the other port's lead frame has
@@ -354,18 +382,34 @@ holds for any order of return.
 * Pool. The beats that can return ahead of the first missing word ``m`` of
   the lead frame are the beats of other frames and the frame's own words
   that have not landed. The frame's own words not landed are at most
-  ``64 - s``, because its area holds 64 words. At the start the pool is
-  therefore at most ``(s - 24) + (64 - s) = 40`` beats, and after every
-  load of another frame's burst at most ``(s - 32) + (64 - s) = 32``
-  beats. Other frames then load nothing until the run has grown, and the
-  frame adds its own bursts at most as fast as its reader frees the area,
-  0.5 words per cycle.
-* Start. The read-ahead bursts of a frame are loaded back to back, at most
-  one burst of the other port between two of them, so the burst of word
-  ``m = s`` can return within 4 cycles of ``t0``, because the burst before
-  it has returned. Word ``m`` is needed at ``t0 + 2s + 1``, and by then the
-  channel returns at least ``1.8 s - 6`` beats (52 for ``s = 32``) against
-  at most 39 of the pool and 3 of a burst the frame loads after ``t0``.
+  ``64 - s``, because its area holds 64 words. Both start rules need
+  ``O + 24 <= s``, so at the start the pool is at most
+  ``(s - 24) + (64 - s) = 40`` beats, and after every load of another
+  frame's burst at most ``(s - 32) + (64 - s) = 32`` beats. Other frames
+  then load nothing until the run has grown, and the frame adds its own
+  bursts at most as fast as its reader frees the area, 0.5 words per cycle.
+* Start on the lead rule. The read-ahead bursts of a frame are loaded back
+  to back, at most one burst of the other port between two of them, so the
+  burst of word ``m = s`` can return within 4 cycles of ``t0``, because the
+  burst before it has returned. Word ``m`` is needed at ``t0 + 2s + 1``, and
+  by then the channel returns at least ``1.8 s - 6`` beats (52 for
+  ``s = 32``) against at most 39 of the pool and 3 of a burst the frame
+  loads after ``t0``.
+* Start on the early rule. Every burst of the frame was loaded at least 25
+  cycles before ``t0``, so every beat of it can return from ``t0 + 3``,
+  word ``m = s`` among them, because it has been issued. By ``t0 + 2s + 1``
+  the channel returns at least ``1.8 s - 6`` beats. Ahead of ``m`` can come
+  at most the ``Q - 1`` other beats outstanding at ``t0``, because no other
+  frame loads a burst from the claim on while the run is below 32, and the
+  beats of own bursts loaded after ``t0``. The reader frees at most one word
+  every two cycles from ``t0``, so the frame's next burst is loaded at
+  ``t0 + 2 (b - F - 1)`` at the earliest, returns from 28 cycles later, one
+  beat per cycle, and brings at most ``A`` beats before ``t0 + 2s + 1``.
+  ``5 (Q + A + 6) <= 9 s`` is ``Q + A <= 1.8 s - 6``, so word ``m`` has
+  returned when it is needed. A later word ``m + k`` is needed ``2k``
+  cycles later, in which the channel returns ``1.8 k`` more beats, and the
+  pool ahead of it grows only by the frame's own later bursts, which the
+  streaming argument covers.
 * Streaming. The frame's bursts go first and are loaded as soon as 16 words
   of the area are free, so a word is loaded while at least 46 words ahead
   of it are in the area, at least 92 cycles before it is needed, and can
@@ -385,9 +429,23 @@ is checked in simulation by ``gap_free_90_newest`` (section 13), whose
 memory always returns the burst that became ready last, beats interleaved,
 and by the top-level tests ``gap_retx_both_*`` and ``gap_adv_*``.
 
+Two 8 KB retransmissions requested together cannot both start within the
+block's latency target (64 cycles plus the read latency, 90 cycles with
+26-cycle reads, from the end of the report). The first read of either
+reaches AR about 24 cycles after the end of the report and its first beat
+returns 27 cycles later. The first beat leaves the port about 8 cycles
+after the beat that allows the start has returned, so that beat must
+return by cycle 82, when the channel has carried at most 32 beats. Each
+frame needs its descriptor and 24 words, 25 beats, and under any return
+order the second frame's beats outstanding count in the first one's
+``O``. The older frame is
+therefore served first, and the other port's area loads nothing until it
+has been presented (section 4.3).
+
 A second long retransmission waits for the first one's last burst, and a
 new-data burst waits while the lead frame is short of data and too many
-other beats are outstanding. Data frames start only once complete, so this
+other beats are outstanding. Holding bursts only shrinks the pool of the
+argument above, so neither wait touches it. Data frames start only once complete, so this
 costs them time in the data buffer but never a gap. The waits measured are
 in section 13.
 
@@ -706,6 +764,19 @@ Test                            Content
                                 errors beyond the payload in the first and in a later burst
                                 and on the payload beat. The descriptor must be presented
                                 within 4 cycles of the return of the last payload beat
+``early_start``                 Wire framer. Retransmissions of 2,112, 2,560, 4,096, 4,377 and 8,192
+                                bytes on an idle port, slots at a page start, inside a page and
+                                at a page end, reads in order. Each descriptor must be presented
+                                before payload word 31 has returned
+``early_start_adversary``       Wire framer. Both ports refilling 8 KB data frames, read channel
+                                valid on 9 cycles in 10, 32 rounds of a retransmission of 2,049
+                                to 8,192 bytes at any place in a page, at times behind a short
+                                retransmission in its area or with a long one on the other port
+                                up to 60 cycles later. Newest burst first with beats interleaved
+                                in half of the rounds, random order in the others
+``both_ports_long``             Wire framer. Two 8 KB retransmissions on idle ports requested in
+                                consecutive cycles, 8 rounds, reads in order. The earlier one
+                                must be presented within 60 cycles of its request
 =============================== ===============================================================
 
 All tests but ``split_fetch_ahead`` pass for seeds 1, 2 and 3, with no
@@ -784,13 +855,18 @@ payload beat.
 
 * The retransmit area has its own 16 macros per port. Placing it in the
   unused half of the data buffer's macros (section 10) is not built.
-* A retransmission longer than 32 words starts only on its lead (section
-  7.1). With the port idle and 26-cycle reads its descriptor is presented
-  up to 61 cycles after the request, which with the report path of the
-  block exceeds the latency target of the interface specification (section
-  7.7) for 8 KB retransmissions. A start rule that follows the rate at which
-  the frame's words land was tried and left gaps in ``gap_free_90``, so it
-  is not built.
+* A retransmission longer than 32 words starts on its lead or on the early
+  rule (section 7.1). The early rule needs words 0 to 23 and a read queue
+  short enough for its arithmetic, so with the port idle and 26-cycle reads
+  the descriptor of an 8 KB retransmission is presented 56 cycles after the
+  request at the earliest. The early rule counts every outstanding beat,
+  also beats read beyond the payload, which cannot come ahead of the first
+  missing word when they belong to its own burst.
+* A retransmission of one port that was requested after a retransmission
+  of the other port that may be longer than 32 words reads nothing until
+  that frame has been presented (section 4.3). A short retransmission of a
+  stream with ``SEGMENT`` over 32 units therefore holds the other port's
+  retransmissions until its descriptor has returned, about 28 cycles.
 * The start rule of the retransmit area rests on an argument with margins
   of a few beats (section 7.1) and on simulation. It has not been proved
   formally.
