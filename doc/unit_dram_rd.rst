@@ -341,9 +341,10 @@ Early rule     ``O + 24 <= s``, the word after the run has been issued, no burst
 
 ``A`` counts the beats of the frame's own bursts that could be loaded after
 the start and still return before word ``s`` is needed. It is 0 when the
-frame has issued all its bursts, and otherwise ``2 (s + F - b) - 25`` when
-that is positive, where ``b`` is the length of the frame's next burst and
-``F`` the number of free words of its area.
+frame has issued all its bursts. Otherwise, with ``b`` the length of the
+frame's next burst, ``F`` the number of free words of its area and
+``T = 2 (s + F - b) - 25``, it is 0 for ``T <= 0`` and otherwise the lesser
+of ``T`` and ``b + max(0, T - 32)``.
 
 While a claiming frame has fewer than words 0 to 31 landed, no burst of any
 other frame is loaded. From then on, while it waits, a burst of ``n``
@@ -403,8 +404,12 @@ holds for any order of return.
   frame loads a burst from the claim on while the run is below 32, and the
   beats of own bursts loaded after ``t0``. The reader frees at most one word
   every two cycles from ``t0``, so the frame's next burst is loaded at
-  ``t0 + 2 (b - F - 1)`` at the earliest, returns from 28 cycles later, one
-  beat per cycle, and brings at most ``A`` beats before ``t0 + 2s + 1``.
+  ``t0 + 2 (b - F - 1)`` at the earliest and returns from 28 cycles later,
+  one beat per cycle, so it brings at most the lesser of ``b`` and ``T``
+  beats before ``t0 + 2s + 1``. Every further burst needs 16 more free
+  words, 32 cycles, and brings at most 16 beats, so all of them together
+  bring at most ``max(0, T - 32)``, and the channel carries no more than
+  ``T`` beats of these bursts in all. This is ``A``.
   ``5 (Q + A + 6) <= 9 s`` is ``Q + A <= 1.8 s - 6``, so word ``m`` has
   returned when it is needed. A later word ``m + k`` is needed ``2k``
   cycles later, in which the channel returns ``1.8 k`` more beats, and the
