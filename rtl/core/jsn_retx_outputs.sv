@@ -29,7 +29,6 @@ module jsn_retx_outputs
     output logic                    op_passed_o,
     // Stream held by a running operation, report at the input, close waiting
     input  logic                    engine_busy_i,
-    input  logic                    engine_moving_i,
     input  logic [StreamIndexW-1:0] engine_stream_i,
     input  logic                    report_valid_i,
     input  logic [StreamIndexW-1:0] report_stream_i,
@@ -172,13 +171,11 @@ module jsn_retx_outputs
       .rd_data(pair_rd_data)
   );
 
-  // The stream of a running operation waits until the operation can no
-  // longer move A or B, so a base in the middle of a walk is never sent.
-  // The map words and the selection change no pair, so the update leaves
-  // while they run and reaches the buffer manager ahead of the check.
+  // The stream of a running operation waits for its end, so a base in the
+  // middle of a walk is never sent
   always_comb begin
     ack_ready_streams = dirty_q;
-    if (engine_moving_i) ack_ready_streams[engine_stream_i] = 1'b0;
+    if (engine_busy_i) ack_ready_streams[engine_stream_i] = 1'b0;
     if (pair_q) ack_ready_streams[pair_stream_q] = 1'b0;
   end
 

@@ -135,7 +135,6 @@ module jsn_retx_window
   logic outputs_ram_enable;
   logic context_busy;
   logic outputs_busy;
-  logic pair_moving;
 
   // Idle choices
   logic seqset_pending;
@@ -338,11 +337,6 @@ module jsn_retx_window
       .busy_o            (context_busy)
   );
 
-  // A and B are final once the walk is over: in the map steps, in a next
-  // step that starts no walk and in the selection
-  assign pair_moving = (state_q != StIdle) && (state_q != StMap) && (state_q != StSelect) &&
-      !((state_q == StNext) && !walk_q);
-
   jsn_retx_outputs #(
       .Cfg    (Cfg),
       .ack_t  (ack_t),
@@ -363,7 +357,6 @@ module jsn_retx_window
       .op_wait_o        (op_wait),
       .op_passed_o      (op_passed),
       .engine_busy_i    (state_q != StIdle),
-      .engine_moving_i  (pair_moving),
       .engine_stream_i  (stream_q),
       .report_valid_i   (report_valid_i),
       .report_stream_i  (report_stream),
