@@ -834,3 +834,59 @@ failed before the fix, or the test that shows the case still open.
      - Open (known issues). The bound of section 7.7 and the start rule of
        section 6.8 cannot both hold for this case.
      - ``retx_latency_both_idle``.
+
+11 Findings of the second latency review
+========================================
+
+The cases below were traced at the pins and inside the read engine with
+26-cycle reads returned in order. Each row names the test that failed
+before the fix, or the test that shows the case still open.
+
+.. list-table:: Second latency review findings
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 68
+     - A retransmission longer than 2 KB with the port free waited for its
+       first 32 words even with nothing else outstanding. From the first
+       AR that fixes 67 cycles, which left 23 for the report, the scheduler
+       and the check, and payloads over 2 KB left 88 to 95 cycles after
+       their report.
+     - Target (retransmit latency)
+     - The frame may start from 24 landed words while every beat that can
+       come ahead of its run returns in time (``unit_dram_rd.rst`` section
+       7.1). An empty report FIFO passes a report in its arrival cycle.
+     - ``retx_latency_short_packets``, ``make test-dram_rd``
+       (``early_start``, ``early_start_adversary``).
+   * - 69
+     - Two 8 KB retransmissions reported on the two ports at once. The
+       second port read its 4 KB area while the first waited for its run,
+       so the first started 141 to 157 cycles after its report.
+     - Target (retransmit latency)
+     - A retransmit area reads nothing while an older retransmission of the
+       other port that may be longer than 2 KB waits to start. The first of
+       the pair now starts after 90 to 95 cycles.
+     - ``retx_latency_both_idle``, ``make test-dram_rd``
+       (``both_ports_long``).
+   * - 70
+     - The beat reader of a buffer could pass an aborted frame that still
+       held its entry, run through the other entries and reach it again,
+       so a parity frame's beats went out with no frame expected.
+     - Correctness
+     - The beat reader stops at an entry it has passed.
+     - ``make test-dram_rd`` (``parity_mixed``, seeds 4 and 5).
+   * - 71
+     - The second of two long retransmissions, on either port, starts only
+       once the first one's last read has returned (up to 328 cycles with
+       the ports free, 878 with data on both ports against 547).
+     - Target (retransmit latency)
+     - Open after two attempts (known issues). Two 8 KB frames that stream
+       together need one word per cycle against 0.9 of the read channel at
+       worst, so one of them must wait.
+     - ``retx_latency_both_idle``, ``retx_latency_both_loaded``,
+       ``gap_adv_skew60_plain``, ``gap_adv_chase_plain``.

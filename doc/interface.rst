@@ -612,11 +612,7 @@ them. While such a retransmission waits to start, the other port's
 retransmissions requested after it read nothing. It has no gap while every read can
 return 400 ns after ``arvalid`` rises for it and the read channel is valid
 on at least 90% of the cycles in which a read can return, whatever order
-reads return in. Reads of other frames wait while it is short of data. Of
-two 8 KB retransmissions reported on the two ports in the same cycle, the
-second began 456 to 1,372 cycles after the end of its report and the first
-190 to 249 cycles after in ``make test-top CASE=gap_retx_both_same_1``,
-where both ports also send 8 KB data frames.
+reads return in. Reads of other frames wait while it is short of data.
 
 6.9 Parity groups
 -----------------

@@ -86,44 +86,37 @@ Test                             Reason
                                  only one released when its port falls idle, and the shorter
                                  frames released after it wait (``unit_pacer.rst``, known
                                  issue 1).
-``retx_latency_short_packets``   Retransmissions of payloads above 2 KB of streams with
-                                 ``SEGMENT`` 45, 85 and 128 leave 87 to 91 cycles after their
-                                 report with the port free and 26-cycle reads in order,
-                                 against the bound of 90 of interface section 7.7 (reduced
-                                 build; the full-size build gave up to 95 before the report
-                                 FIFO pass-through and the earlier ACK update and was not run
-                                 again). From the first AR to the first beat such a frame
-                                 takes 67 cycles: 27 to the descriptor, 32 beats of payload,
-                                 2 cycles to the descriptor offer and 6 in the framer, which
-                                 leaves 23 cycles from the report's end to the first AR. The
-                                 report reaches its check in 15 cycles, the buffer manager
-                                 issues it at once unless an age scan or ACK operation of the
-                                 same stream holds the stream (up to 4 cycles, the 91-cycle
-                                 case), and the read request follows 5 cycles later. Payloads
-                                 of up to 2 KB of the same run meet the bound.
 ``retx_latency_both_idle``       Two 8 KB retransmissions whose reports end in the same cycle
-                                 on the two ports, both ports free: port 0 left after 141 to
-                                 157 cycles and port 1 after 320 to 337 against 90. The first
-                                 port's 4 KB retransmit area is read ahead of the second
-                                 port's first 2 KB on the one read channel, and only one long
-                                 retransmission reads past its lead at a time. The bound of
-                                 section 7.7 cannot hold for both frames under the start rule
-                                 of section 6.8: their descriptors and first 2 KB are 66 beats
-                                 on the one read channel, so with 26-cycle reads the second
-                                 cannot start before 92 cycles after the reports.
+                                 on the two ports, both ports free, 26-cycle reads in order:
+                                 worst 328, median 309 cycles over 40 retransmissions on both
+                                 builds against 90. The first of each pair leaves after 90 to
+                                 95 cycles and the second once the first one's last read has
+                                 returned, because only one retransmission longer than 2 KB
+                                 reads past its lead at a time. The bound of section 7.7
+                                 cannot hold for both frames together with the no-gap rule of
+                                 section 6.8: the first read of either frame reaches the
+                                 memory about 24 cycles after the report and returns 27
+                                 cycles later, and the first beat leaves about 8 cycles after
+                                 the last beat it waits for, so by 90 cycles the read channel
+                                 has carried at most 32 beats, while each frame needs its
+                                 descriptor and 24 payload words (25 beats) before it may
+                                 start, and the other frame's outstanding beats count against
+                                 it under any return order.
 ``retx_latency_both_loaded``     The same with both ports sending 8 KB data frames at 19 bytes
                                  per cycle and two losses per port in each of 12 rounds: worst
-                                 884, median 573 cycles over 48 retransmissions against 547,
+                                 878, median 554 cycles over 48 retransmissions against 547,
                                  on both builds. The four long retransmissions of a round
-                                 read past their lead one after another over both ports, and
-                                 the second of a port also waits for the first to leave.
+                                 read past their lead one after another over both ports, each
+                                 about 175 cycles after the one before (an 8 KB frame through
+                                 a 4 KB area), and the second of a port is checked only after
+                                 the first has left.
 ``gap_adv_skew60_plain``         Two 8 KB retransmissions on the two ports with both ports idle,
                                  reports 0 to 60 cycles apart in either order, 26-cycle reads
-                                 in order: 87 to 311 cycles, median 260, against 90 of
-                                 section 7.7, with no gap. The later one starts 10 cycles after
-                                 the other's last read has returned.
+                                 in order: up to 303 cycles against 90 of section 7.7, with no
+                                 gap. The later one starts about 10 cycles after the other's
+                                 last read has returned.
 ``gap_adv_chase_plain``          As above with the second report launched around the issue of
-                                 the first retransmission's last reads: 87 to 170 cycles
+                                 the first retransmission's last reads: up to 164 cycles
                                  against 90, with no gap. The second report's first read waits
                                  until the first retransmission's reads are all back, up to
                                  104 cycles after the report.
@@ -188,26 +181,24 @@ Timing at 64 MHz                  Missed. ``make synth`` at full size on commit 
                                   the registered inputs.
 Retransmit latency                Met with the port free and one long retransmission at a
                                   time: worst 64 cycles against 89.6 (``make
-                                  measure-retx-latency``), 87 cycles over payloads of 64 bytes
-                                  to 8 KB (``retx_latency_sizes``), 73 with 1 KB payloads
+                                  measure-retx-latency``), 90 cycles over payloads of 64 bytes
+                                  to 8 KB (``retx_latency_sizes``), 76 with 1 KB payloads
                                   across the 1 KB boundaries (``retx_latency_stride17``), 63
-                                  while the other port refills (``dr_other_port_refill``), 87
-                                  for payloads of up to 2 KB of streams with ``SEGMENT`` 1,
-                                  45, 85 and 128 (``retx_latency_short_packets``, 86 on the
-                                  reduced build after the front-path changes). With data
-                                  at 10 Gb/s on both ports: worst 75, mean 62.8 cycles over 18
-                                  256-byte retransmissions. Missed by up to 5 cycles for
-                                  payloads over 2 KB in ``retx_latency_short_packets`` (worst
-                                  91 on the reduced build), by two
-                                  8 KB retransmissions reported on both ports at once (up to
-                                  157 and 337 cycles, ``retx_latency_both_idle``, which cannot
-                                  meet 90 under the start rule of interface section 6.8), with
-                                  8 KB data on both ports (worst 884 against 547,
-                                  ``retx_latency_both_loaded``), when the other port sends 8 KB
-                                  data frames at 32 bytes per cycle and the memory returns the
-                                  newest burst first (144 cycles, ``gap_adv_idle_newest``) and
-                                  when the other port's long retransmission is reading (241
-                                  cycles, ``gap_adv_idle_hold``). Section 2 gives the causes.
+                                  while the other port refills (``dr_other_port_refill``), 88
+                                  for payloads of 1 byte up to the segment of streams with
+                                  ``SEGMENT`` 1, 45, 85 and 128 (``retx_latency_short_packets``,
+                                  89 on the full-size build, ``make test-retx-latency-full``).
+                                  With data at 10 Gb/s on both ports: worst 75, mean 62.8
+                                  cycles over 18 256-byte retransmissions. Missed by two 8 KB
+                                  retransmissions reported on both ports at once (worst 328
+                                  cycles, ``retx_latency_both_idle``, which cannot meet 90
+                                  under the no-gap rule of interface section 6.8), with 8 KB
+                                  data on both ports (worst 878 against 547,
+                                  ``retx_latency_both_loaded``), and whenever a long
+                                  retransmission waits for the other port's (up to 303 cycles
+                                  in ``gap_adv_skew60_plain``, 220 in ``gap_adv_idle_hold``,
+                                  144 in ``gap_adv_idle_newest``). These are the best figures
+                                  after two attempts at the bound. Section 2 gives the causes.
 CI time of half an hour           Missed. One ``.ci/run`` from a clean clone on 8 cores, with a
                                   layout on 2 of them beside it, took 3,339 s (55.7 min) with
                                   coverage (README). A machine with 2 cores has not been
@@ -247,15 +238,16 @@ fixed.
   where Verilator clears a flop whose asynchronous reset net starts low
   from a random value only at that edge. A fault at that edge is not seen.
 * Only one retransmission longer than 2 KB reads past its lead at a time
-  over both ports, and the lower port wins a tie, so a long retransmission
-  waits for the other port's. In ``gap_adv_back_to_back_both`` port 1's
-  long retransmissions waited up to 825 cycles from their report with
-  their port busy, and in ``gap_adv_idle_hold`` a long retransmission on a
-  free port waited up to 241 cycles. Where the rest of the wait comes from
-  was not traced. A retransmission whose
-  payload is longer than its stream's current segment is not tested at the
-  top level, and the read engine's start and claim logic has not been
-  timed.
+  over both ports, and while a retransmission that may be longer than 2 KB
+  waits to start, the other port's retransmissions requested after it read
+  nothing. A long retransmission therefore waits for the other port's last
+  read, and a short retransmission of a stream whose ``SEGMENT`` exceeds 32
+  units holds the other port's later retransmissions until its descriptor
+  has returned (about 28 cycles). In ``gap_adv_back_to_back_both`` a long
+  retransmission waited up to 919 cycles from its report with its port
+  busy. A retransmission whose payload is longer than its stream's current
+  segment is not tested at the top level, and the read engine's start and
+  claim logic has not been timed.
 * The no-gap rule of a long retransmission rests on the arithmetic of
   ``unit_dram_rd.rst`` section 7.1, whose margins are a few beats, and on
   simulation with read orders that return the newest burst first or hold
@@ -445,13 +437,22 @@ fixed.
   ``jsn_pathrate.sv``.
 * The retransmit area has its own 16 macros per port instead of sharing the
   data buffer's.
-* A retransmission longer than 2 KB starts only when its first 2 KB have
-  landed. With the port free its first beat left 85 to 87 cycles after the
-  report in ``retx_latency_sizes`` and 87 to 91 cycles in
-  ``retx_latency_short_packets`` on the reduced build, which misses the
-  bound of 64 cycles plus the read latency (90 cycles) by up to 1 cycle.
-  The 91-cycle case waited 4 cycles in the buffer manager behind an age
-  scan and the ACK operation of its own stream.
+* A retransmission longer than 2 KB starts early, from 24 landed words,
+  only while the beats that can come ahead of its run are few
+  (``unit_dram_rd.rst`` section 7.1). The rule counts every outstanding
+  beat, also beats beyond the payload in the missing word's own burst that
+  cannot come ahead of it, so it starts later than it could. Its argument
+  is written, not proved formally.
+* From the first AR to the first beat a retransmission longer than 2 KB
+  that starts on its first 2 KB takes 67 cycles, of which 6 are the
+  framer's from the descriptor offer to its first beat. The framer does
+  not fetch the template when the descriptor returns, which could save up
+  to 5 cycles. An age scan of the same stream in the buffer manager delays
+  a check by up to 4 cycles.
+* An empty report FIFO passes a report to the retransmit scheduler in its
+  arrival cycle, so the scheduler's input paths start at the report
+  receivers' registers. This path has not been timed in a synthesis of
+  the whole block.
 * A retransmission reads its descriptor and one segment, up to 64 beats,
   before its length is known. For a short packet of a stream with a large
   ``SEGMENT`` most of these beats are discarded, but they still occupy the
@@ -469,8 +470,8 @@ fixed.
   retransmissions checks only words inside the frame's reservation.
 * With reads returned newest first or in a random order and ``rvalid`` on
   90% of the cycles, the retransmissions of the ``_read90`` latency tests
-  left without a gap on the full-size build, after up to 134 cycles (short
-  packets, port free), 351 (8 KB on both ports, ports free) and 4,904 (8 KB
+  left without a gap on the full-size build, after up to 127 cycles (short
+  packets, port free), 374 (8 KB on both ports, ports free) and 945 (8 KB
   on both ports with data). The bound of interface section 7.7 is not
   applied there, because a burst also waits behind other bursts and for
   missing valid cycles.

@@ -93,6 +93,17 @@ test-dram_rd``, ``gap_free_90``). The area still has its own 16 macros per
 port, because sharing the data buffer's macros would make the two beat
 readers share one read port.
 
+The plan (section 6) lets an 8 KB retransmission leave at the port rate
+after its first burst, and has the read engine serve first the frame that
+starts first. Because reads of different IDs may return in any order and
+the read channel may be valid on only 90% of cycles, a retransmission
+longer than 2 KB starts only on 24 to 32 landed words, and only one such
+retransmission reads past that lead at a time over both ports
+(``unit_dram_rd.rst`` section 7.1). Two 8 KB retransmissions streaming
+together would need one word per cycle against 0.9 of the channel. The
+second of two long retransmissions therefore starts later than the plan's
+retransmit latency (known issues).
+
 The port guard of the plan (section 11) is built as ``jsn_port_guard``. Each
 egress port also sends one aborting beat as its first beat after every engine
 reset, which the MAC discards, because the framer cannot tell whether the

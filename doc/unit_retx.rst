@@ -443,13 +443,9 @@ Every change of ``A`` or ``B`` in the register is written to the ACK RAM one
 cycle later, which marks the stream. The output register takes marked
 streams round robin and reads the pair from the ACK RAM, so the pair is the
 one of the last write before the load. A stream is not loaded while an
-operation on it can still move ``A`` or ``B`` (from its handshake until its
-walk is over) or while its ACK RAM write is in the same cycle, so a base in
-the middle of a walk is never sent and no read meets a write of its row.
-The map steps and the selection change no pair, so the update of a report
-is loaded while its map words are written and reaches the buffer manager
-ahead of the check that the report leads to. Changes of one stream while
-its update waits are merged.
+operation on it runs or while its ACK RAM write is in the same cycle, so a
+base in the middle of a walk is never sent and no read meets a write of its
+row. Changes of one stream while its update waits are merged.
 
 5.7 Release time of an ACK point
 --------------------------------
@@ -476,8 +472,8 @@ Walks                               4 each         ``w`` window words that a wal
 Other operations first              12 each        ``x`` selections, check answers, closes, ``NEXT_SEQ`` writes
                                                    and retransmission departures. Each costs a load, its step and
                                                    a second load of the report's stream. A departure holds the
-                                                   report while its stamp waits, and the load for a selection of
-                                                   the stream after the report holds its ACK output back
+                                                   report while its stamp waits, and a selection of the stream
+                                                   after the report holds its ACK output back
 Own report                          15             At most five map words
 ACK RAM write and output load       1              A change in the last cycle of the operation holds the load
 Output register                     1              None
@@ -544,8 +540,7 @@ Base passing a waiting packet                          The wait and the held eve
 Event queue freeing while a report of the stream waits The event waits until the report has ended.
 Event accepted and close of the previous event         No event is loaded while a close waits.
 ACK RAM write and ACK output load of one stream        The load waits one cycle and reads the new pair.
-Engine operation and ACK output load of its stream     The load waits until the operation can no longer move
-                                                       ``A`` or ``B``.
+Engine operation and ACK output load of its stream     The load waits for the end of the operation.
 Mode commit during a selection                         The check keeps the path, port and length of the selection.
 Mode commit with a check in flight                     The check keeps the path and port of its request.
 Probe and a data grant of its stream in one cycle      The probe carries ``N`` before the grant.

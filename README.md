@@ -117,11 +117,11 @@ not every measurement was repeated on the merged design.
 | Figure | Target | Measured | Make target | RTL |
 |---|---|---|---|---|
 | Report end to the retransmission's first beat, port free, 400 ns reads | 64 cycles plus the DRAM latency (89.6 cycles) | worst 64 cycles over 20 retransmissions | `make measure-retx-latency` | this release |
-| The same over payloads of 64 bytes to 8 KB and slots across 1 KB boundaries | 90 cycles with 26-cycle reads | worst 87 cycles over 112 retransmissions, 73 over 50 with 1 KB payloads in 17-beat slots (reduced build; the full-size build gave 89 and 76 before the report FIFO pass-through and the earlier ACK update and was not run again) | `make test` (`retx_latency_sizes`, `retx_latency_stride17`), full-size build by hand | this release |
+| The same over payloads of 64 bytes to 8 KB and slots across 1 KB boundaries | 90 cycles with 26-cycle reads | worst 90 cycles over 112 retransmissions, 76 over 50 with 1 KB payloads in 17-beat slots (reduced build) | `make test` (`retx_latency_sizes`, `retx_latency_stride17`) | this release |
 | The same for 256-byte retransmissions with data at 10 Gb/s on both ports | reported separately | worst 75, mean 62.8 cycles over 18 retransmissions | `make measure-retx-latency` | this release |
-| The same for payloads of 1 byte up to the segment of streams with `SEGMENT` 1, 45, 85 and 128, port free, 26-cycle reads | 90 cycles | reduced build: payloads up to 2 KB worst 86 over 32; payloads over 2 KB 87 to 91 over 16 (missed); all 48 worst 91, median 73. The full-size build gave worst 95 before the two front-path changes of this release and was not run again | `make test` (`retx_latency_short_packets`), `make test-retx-latency-full` | this release |
-| Two 8 KB retransmissions reported on both ports in the same cycle, ports free, 26-cycle reads | 90 cycles | worst 336, median 319 cycles over 40 retransmissions on the reduced build (missed); earlier 141 to 157 for port 0 and 320 to 337 for port 1 on both builds | `make test` (`retx_latency_both_idle`), `make test-retx-latency-full` | this release |
-| The same with 8 KB data at 19 bytes per cycle on both ports, two losses per port in each of 12 rounds | 547 cycles | worst 883, median 573 cycles over 48 retransmissions on the reduced build (missed); earlier worst 884 on both builds | `make test` (`retx_latency_both_loaded`), `make test-retx-latency-full` | this release |
+| The same for payloads of 1 byte up to the segment of streams with `SEGMENT` 1, 45, 85 and 128, port free, 26-cycle reads | 90 cycles | worst 88, median 78 cycles over 48 retransmissions; on the full-size build worst 89, median 83 | `make test` (`retx_latency_short_packets`), `make test-retx-latency-full` | this release |
+| Two 8 KB retransmissions reported on both ports in the same cycle, ports free, 26-cycle reads | 90 cycles | first of each pair 90 to 95 cycles, second up to 328; worst 328, median 309 over 40 retransmissions on both builds (missed, known issues) | `make test` (`retx_latency_both_idle`), `make test-retx-latency-full` | this release |
+| The same with 8 KB data at 19 bytes per cycle on both ports, two losses per port in each of 12 rounds | 547 cycles | worst 878, median 554 cycles over 48 retransmissions on both builds (missed) | `make test` (`retx_latency_both_loaded`), `make test-retx-latency-full` | this release |
 | Report rate of the retransmit scheduler, reports of streams in turn | one report every 16 cycles | 14.5 cycles per report | `make test-retx` (`rate`) | this release |
 | Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 28 of 104,120, worst +304 (missed); none lies in a cluster that no order could serve | `make test-pacer` (`pacer_drift`), `make check-pacer-feasibility` | this release |
 | Stream mean rate over 10,000 packets, one stream | within 0.01% | +0.00005%, offsets 10.2 to 42.8 cycles | `make measure-pacing` | earlier release |
@@ -132,8 +132,8 @@ not every measurement was repeated on the merged design.
 | Path rule with retransmissions and probes on a bucket-limited path | DEPTH + RATE x W never exceeded | never exceeded, closest 90 bytes below | `make test-pathrate` (`charge`, `charge_late`), `path_bound_low_rate` | earlier release |
 | Path rule with parity groups whose frames are shorter than their maximum, 5% loss, retransmissions and probes on the path | DEPTH + RATE x W never exceeded in any window | never exceeded, lowest replica level 50.1 bytes | `make test` (`path_parity_short`, `path_parity_full`), `make test-path-parity-128` | this release |
 | 8 KB retransmission, both ports busy, read channel valid on 90% of cycles | no gap inside a frame | no gap | `make test` (`retx_8k_read90`) | this release |
-| 8 KB and 2 to 4 KB retransmissions on both ports, reads returned in any order (newest first, oldest held back), latencies of 1 to 26 cycles, read channel valid on 90% of cycles | no gap inside a frame | no gap in 19 top-level cases and 20 unit cases | `make test` (`gap_retx_both_*`, `gap_adv_*`, `dram_rd_gap_free_90_reorder`, `dram_rd_gap_free_90_newest`) | this release |
-| Report end to the first beat when the other port's long retransmission is reading | 89.6 cycles | up to 241 cycles with the port free (missed); up to 825 cycles for a second long retransmission with the port busy | `make test` (`gap_adv_idle_hold`, `gap_adv_back_to_back_both`) | this release |
+| 8 KB and 2 to 4 KB retransmissions on both ports, reads returned in any order (newest first, oldest held back), latencies of 1 to 26 cycles, read channel valid on 90% of cycles | no gap inside a frame | no gap in 34 top-level cases and in the gap cases of `make test-dram_rd` | `make test` (`gap_retx_both_*`, `gap_adv_*`, `dram_rd_gap_free_90_*`, `early_start_adversary` of `make test-dram_rd`) | this release |
+| Report end to the first beat when the other port's long retransmission is reading | 89.6 cycles | up to 303 cycles with the port free (missed); up to 919 cycles with the port busy | `make test` (`gap_adv_skew60_plain`, `gap_adv_idle_hold`, `gap_adv_back_to_back_both`) | this release |
 | Report end to the release of the slots that its ACK point passes | within the bound of interface section 5.2 | every release of the top-level tests within the bound, longest 24 cycles | `make test` (checked in every top-level test) | this release |
 | Frame rate of one stream above its limit, 64-byte payloads, 26-cycle reads | one frame per pick-to-descriptor time | 44 cycles between departures | `make measure-pacing MEASURE_ARGS="+RATE=20000000 +PACKETS=300 +GAPS"` | this release |
 | Line and branch coverage of the RTL over every unit and top-level test, and the test plan's cover points | 90%, every cover point hit | 99.6% of lines, 98.4% of branches, 29 of 29 cover points hit | `make coverage COVERAGE=1` in `make ci` | this release |
@@ -143,8 +143,9 @@ Every top-level test starts from a random state with a seed of its own.
 This release cannot be tagged 1.0: `make pnr` has not passed, timing at
 64 MHz is not met, power is not measured, the pacing bound is missed in
 `pacer_drift` and `write_error_bursts_64`, and the retransmit latency bound
-is missed in `retx_latency_short_packets`, `retx_latency_both_idle` and
-`retx_latency_both_loaded` (`doc/known_issues.rst`).
+is missed when long retransmissions meet on both ports (`retx_latency_both_idle`,
+`retx_latency_both_loaded`, `gap_adv_skew60_plain`, `gap_adv_chase_plain`,
+`doc/known_issues.rst`).
 
 The idle state is checked by the top-level test `idle_gates` (`make test`):
 with streams enabled and no traffic, no clock gate passes an edge and no RAM
