@@ -17,8 +17,9 @@ Coverage holes                                  ``make coverage`` passes in CI a
                                                 section 7). No test reaches 3 lines and 14
                                                 branches of the RTL, and none is shown
                                                 unreachable (section 7.3).
-``make pnr``                                    Only ``jsn_timebase``, ``jsn_count_merge``
-                                                and ``jsn_port_guard`` are routed, and all pass
+``make pnr``                                    Only ``jsn_timebase``, ``jsn_count_merge``,
+                                                ``jsn_port_guard`` and ``jsn_report_rx`` are
+                                                routed, and all pass
                                                 (``doc/layout.rst``). ``jsn_template_ram``
                                                 overflowed in global routing in the first two
                                                 floorplans, and in the third held at 3

@@ -63,7 +63,7 @@ jsn_report_fifo  Full    9,977 and 12 macros    Flow synthesis of the unit
 jsn_stats        Full    38,921 and 12 macros   Flow synthesis of the unit
 jsn_regs         Reduced 102,957 and 2 macros   Flow synthesis of the unit
 jsn_pathrate     Reduced 83,299                 ``make synth``, earlier release
-jsn_report_rx    Full    Not counted            None
+jsn_report_rx    Full    31,161 and 8 macros    Flow synthesis of the unit
 jsn_framer       Reduced 108,935 at reduced     ``make synth-small``
 jsn_port_guard   Full    About 2,600            ``make synth-small``
 jsn_ingest       Full    Not counted            None
@@ -189,6 +189,29 @@ Router DRC violations     0
 Every net routed          Yes
 ========================= ================
 
+``jsn_report_rx`` was laid out by ``make pnr UNITS=jsn_report_rx
+PNR_CORES=2`` on a copy of commit d94dc84, beside other builds, and its
+figures were read by ``syn/report.py --pnr``. It passes, as in the table
+below. The receiver's RTL has not changed since that commit. Its first
+detailed routing ended without violations, and the routing after the
+flow's antenna repair ended without violations as well.
+
+========================= ================
+Figure                    jsn_report_rx
+========================= ================
+Size                      Full
+Cells                     31,161
+Macros                    8
+Area (um2)                1,343,872
+Utilization               44 %
+Slow setup WNS / TNS      0.785 / 0.000
+Slow hold WNS / TNS       0.224 / 0.000
+Fast setup WNS / TNS      5.992 / 0.000
+Fast hold WNS / TNS       0.091 / 0.000
+Router DRC violations     0
+Every net routed          Yes
+========================= ================
+
 ``jsn_timebase`` passes. Its worst setup path runs from the port
 ``cfg_wr_i`` to the tick divider's count (``remaining_q``), and
 its worst hold path at the fast corner is the cycle counter's own feedback
@@ -222,7 +245,6 @@ jsn_ingest           Being changed
 jsn_stats            Not reached, floorplan not tried
 jsn_regs             Not reached, floorplan not tried
 jsn_pathrate         Not reached, floorplan not tried
-jsn_report_rx        Not reached, floorplan not tried
 jsn_framer           Not reached, floorplan not tried
 jsn_count_merge      Not reached, floorplan not tried
 jsn_dram_rd          Not reached, floorplan not tried
@@ -293,7 +315,7 @@ Unit                 State
 jsn_count_merge      Routed, bind written, no trace recorded
 jsn_timebase         Bind written, no routed layout under ``PNR_RESULTS`` when this was written
 jsn_report_fifo      Being laid out, behind a clock gate (see above)
-jsn_report_rx        Being laid out, behind a clock gate
+jsn_report_rx        Routed, behind a clock gate, no bind yet
 jsn_port_guard       Routed, no bind yet
 Every other unit     Not laid out (section 6)
 ==================== ====================================================

@@ -167,8 +167,8 @@ retransmit claim through its subtraction to the tokens) and reduced pacer
 `make pnr` lays the design out unit by unit (`doc/layout.rst`). Of its 15
 units `jsn_timebase` (setup slack 7.170 ns, hold slack 0.193 ns over the
 slow and fast corners) and `jsn_count_merge` (6.461 ns and 0.257 ns) are
-routed and pass with no DRC violation. `jsn_port_guard` passes too (3.665 ns
-and 0.191 ns). `jsn_template_ram` held at 3 detailed routing violations in its
+routed and pass with no DRC violation. `jsn_port_guard` (3.665 ns and 0.191 ns) and
+`jsn_report_rx` (0.785 ns and 0.091 ns, 31,161 cells and 8 macros) pass too. `jsn_template_ram` held at 3 detailed routing violations in its
 third floorplan, `jsn_report_fifo` has not finished detailed routing in
 two attempts, and most other units are not laid out, so `make pnr` has not
 passed.
