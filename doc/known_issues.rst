@@ -200,20 +200,15 @@ Retransmit latency                Met with the port free and one long retransmis
                                   in ``gap_adv_skew60_plain``, 220 in ``gap_adv_idle_hold``,
                                   144 in ``gap_adv_idle_newest``). These are the best figures
                                   after two attempts at the bound. Section 2 gives the causes.
-CI time of half an hour           Missed. One ``.ci/run`` from a clean clone on 8 cores, with a
-                                  layout on 2 of them beside it, took 3,339 s (55.7 min) with
-                                  coverage (README). A machine with 2 cores has not been
-                                  measured. The run's CPU time of 361 minutes, shared by two
-                                  cores, gives about 180 minutes there, beyond the two-hour
-                                  limit. The eight latency and path parity tests added in this
-                                  release take about 1,500 s of it, and how much of the rest
-                                  the shared machine added was not measured. With the compiler
-                                  cache the targets, measured one by one, add up to 291 minutes
-                                  of CPU time, about 145 minutes on 2 cores, still beyond the
-                                  limit (``doc/verification.rst`` section 7.4). The top-level
-                                  test list (5,420 s) and its ``-O0`` build (2,660 s) are the
-                                  largest parts. At ``-O1`` the tests run about 8 times faster,
-                                  but the build from an empty cache costs 9,309 s.
+CI time of half an hour           Missed. One ``.ci/run`` from a clean clone on 8 cores took
+                                  2,451 s (40.9 min) with coverage (README). A machine with 2
+                                  cores has not been measured. The run's CPU time of 300
+                                  minutes, shared by two cores, gives about 150 minutes there,
+                                  beyond the two-hour limit. The top-level test list (about
+                                  5,400 s of CPU) and its ``-O0`` build (2,660 s) are the
+                                  largest parts (``doc/verification.rst`` section 7.4). At
+                                  ``-O1`` the tests run about 8 times faster, but the build
+                                  from an empty cache costs 9,309 s.
 ================================= ===============================================================
 
 4 Weaknesses

@@ -1965,8 +1965,10 @@ a time with ``-j2`` or ``NPROC=2`` on the shared 8-core machine at a load averag
 read from the logs of the ``.ci/run`` on commit 732d146 where the source
 says so. Their sum, divided by two on the assumption that the two lanes
 keep both cores busy, is the estimate for two cores. The ``.ci/run`` on
-commit 732d146, before the compiler cache, used 368 minutes of CPU time.
-The estimate of 145 minutes misses the two-hour limit.
+commit 732d146, before the compiler cache, used 368 minutes of CPU time,
+and the ``.ci/run`` on commit 9e0a210, with the cache and 139 top-level
+tests, used 300 minutes (README), about 150 minutes on two cores. Both
+estimates miss the two-hour limit.
 
 ================================================== ============ =====================
 Target and command                                 CPU time (s) Source

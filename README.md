@@ -174,30 +174,27 @@ two attempts, and most other units are not laid out, so `make pnr` has not
 passed.
 
 One `.ci/run` from a clean clone with an empty HOME on the machine's 8
-cores passed on commit 732d146 in the times of the table below, while a
-layout used 2 of the cores and other test runs shared the machine for its
-first minutes. `make ci` runs two lanes side by side (test and coverage, and
-lint, elab, formal and mutants), so the total is the wall time of the whole
-run. The test target reported 456 passed and the seven known failures,
-formal passed 12 of 12 tasks, the 29 mutant rows that run were all killed,
-and coverage gave 99.6% of lines and 98.3% of branches. The run took 361
-minutes of CPU time, which on a machine with 2 cores gives an estimate of
-about 180 minutes, beyond the two-hour limit (known issues). With the
-compiler cache that the mutant copies now share with the tests, the CPU
-time of the targets, measured one by one, adds up to 291 minutes, which
-gives an estimate of about 145 minutes on 2 cores (`doc/verification.rst`
-section 7.4). Neither figure comes from a run on 2 cores, and no whole
-`.ci/run` has been made with the cache.
+cores passed on commit 9e0a210 in the times of the table below, with
+nothing else running. `make ci` runs two lanes side by side (test and
+coverage, and lint, elab, formal and mutants), so the total is the wall
+time of the whole run. The test target reported 465 passed and the eight
+known failures, formal passed 12 of 12 tasks, the 29 mutant rows that run
+were all killed, coverage gave 99.6% of lines and 98.3% of branches with
+29 of 29 cover points hit, and the compiler cache served 587 of 1,228
+compilations. The run took 300 minutes of CPU time (292 user, 7.5
+system), which on a machine with 2 cores gives an estimate of about 150
+minutes, beyond the two-hour limit (known issues). No run has been made on
+2 cores.
 
 | CI target | Wall time |
 |---|---|
-| `make lint` | 87 s |
-| `make elab` | 337 s |
-| `make formal` | 1,009 s |
-| `make mutants` | 1,877 s |
-| `make test` (built with coverage) | 3,027 s |
-| `make coverage` | 11 s |
-| Whole run | 3,339 s (55.7 min) |
+| `make lint` | 81 s |
+| `make elab` | 238 s |
+| `make formal` | 472 s |
+| `make mutants` | 1,446 s |
+| `make test` (built with coverage) | 2,407 s |
+| `make coverage` | 14 s |
+| Whole run | 2,451 s (40.9 min) |
 
 ## Documents
 
