@@ -870,7 +870,7 @@ before the fix, or the test that shows the case still open.
      - Target (retransmit latency)
      - A retransmit area reads nothing while an older retransmission of the
        other port that may be longer than 2 KB waits to start. The first of
-       the pair now starts after 90 to 95 cycles.
+       the pair now starts after 89 to 97 cycles.
      - ``retx_latency_both_idle``, ``make test-dram_rd``
        (``both_ports_long``).
    * - 70

@@ -90,8 +90,8 @@ Test                             Reason
 ``retx_latency_both_idle``       Two 8 KB retransmissions whose reports end in the same cycle
                                  on the two ports, both ports free, 26-cycle reads in order:
                                  worst 328, median 309 cycles over 40 retransmissions on both
-                                 builds against 90. The first of each pair leaves after 90 to
-                                 95 cycles and the second once the first one's last read has
+                                 builds against 90. The first of each pair leaves after 89 to
+                                 97 cycles and the second once the first one's last read has
                                  returned, because only one retransmission longer than 2 KB
                                  reads past its lead at a time. The bound of section 7.7
                                  cannot hold for both frames together with the no-gap rule of
