@@ -865,7 +865,8 @@ when the scheduler starts the selection, so a mode commit during a selection
 applies from the next check. The retransmission leaves on that path and names
 it in its application header. From the end of the report that marks a
 packet, with its path within budget and the port free, its first beat leaves
-within 64 cycles plus the DRAM read latency.
+within 64 cycles plus the DRAM read latency, with reads answered in order,
+one beat per cycle, a fixed time after their AR handshake.
 
 7.8 Probes
 ----------
@@ -1058,8 +1059,8 @@ A path's ``PORT`` must not be written while a stream whose mode names the
 path is enabled.
 
 A stream disabled through ``CTRL`` keeps sending and retaining the packets
-already committed to its ring, and they are retransmitted and released as
-before. ``RING_*`` must not be written while the stream's ring holds
+already committed to its ring. Its reports are not accepted while it is
+disabled (section 7.2). ``RING_*`` must not be written while the stream's ring holds
 packets, because they would be read at the new geometry.
 
 8.4 Path registers and templates
