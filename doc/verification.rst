@@ -1276,6 +1276,22 @@ Test                       Seed Covers
                                 frame of path 2 within ``DEPTH`` + ``RATE`` x W
 ``path_parity_full``       392  The same with every payload 704 bytes, so every parity frame is
                                 exactly its maximum
+``segment_lowered_reads``  451  Stream 3, IPv6, eight 8,192-byte packets committed at ``SEGMENT``
+                                128 to 16 slots of stride 129. After packet 0 has left, the stream
+                                is disabled, ``SEGMENT`` is lowered to 1 to 14 units (drawn from
+                                the seed) and the stream is enabled. Packet 0 and its first
+                                retransmission are lost, and two reports mark it, the second with
+                                an echo after the first retransmission. Path 1 has 32 bytes per
+                                cycle and a 64 KB bucket and the stream 3 bytes per cycle.
+                                Packets 1 to 7 must be read after the change, every data frame
+                                must leave with its 8,286 bytes and no frame with ``tuser``, and
+                                ``READ_ERROR`` must stay 0
+``segment_lowered_path``   452  The same with ``SEGMENT`` lowered to 16 to 64 units and a stream
+                                ``RATE`` of 20 bytes per cycle on path 1, whose ``RATE`` of 1 to 4
+                                bytes per cycle and ``DEPTH`` of 8,306 to 10,306 bytes (drawn from
+                                the seed) pace it. All ten frames of path 1, the eight data frames
+                                and both retransmissions, are 8,286 bytes, and every window must
+                                stay within ``DEPTH`` + ``RATE`` x W
 ========================== ==== ===================================================================
 
 ``make test-stats-64`` runs the same test as ``stats_bursts_64`` on the
@@ -1289,6 +1305,13 @@ and 4 (``path_parity_short_128``, seed 393, and ``path_parity_full_128``,
 seed 394), then the pcap check over their files in
 ``build/top_full/pcap_path_parity/``. Any of the three failing fails the
 target.
+
+``make test-segment-lowered-128`` runs the two tests of a lowered
+``SEGMENT`` on the full-size build with stream 70 on path 21
+(``segment_lowered_reads_128``, seed 453, and ``segment_lowered_path_128``,
+seed 454), then the pcap check over their files in
+``build/top_full/pcap_segment_lowered/``. Any of the three failing fails
+the target.
 
 The cycle counter is 0 in reset and the pacer's wrap count with it, and
 neither can be reached from the pins in a simulation. The two pacer tests

@@ -239,6 +239,37 @@ test-path-parity-128: $(FULL_SIM)
 	case "$$pcap" in PASS*) ;; *) failed=1;; esac; \
 	[ $$failed -eq 0 ]
 
+# Packets committed before SEGMENT is lowered, on stream 70 and path 21 of
+# the full-size configuration. Both tests and the pcap check over their
+# files must pass.
+SEGMENT_LOWERED_PCAP := $(FULL_BUILD)/pcap_segment_lowered
+SEGMENT_LOWERED_RUNS := "segment_lowered_reads_128 453" "segment_lowered_path_128 454"
+
+.PHONY: test-segment-lowered-128
+test-segment-lowered-128: $(FULL_SIM)
+	@mkdir -p $(FULL_BUILD)/logs $(SEGMENT_LOWERED_PCAP)
+	@rm -f $(SEGMENT_LOWERED_PCAP)/*.pcap $(SEGMENT_LOWERED_PCAP)/*.expect
+	@failed=0; \
+	for run in $(SEGMENT_LOWERED_RUNS); do \
+	  set -- $$run; name=$$1; seed=$$2; \
+	  log=$(FULL_BUILD)/logs/$$name.log; start=$$(date +%s); \
+	  args="+TEST=$$name +SEED=$$seed +PCAP_DIR=$(SEGMENT_LOWERED_PCAP) $(call top_rand,$$seed)"; \
+	  echo "RUN $$args" > $$log; \
+	  timeout $(TOP_TIMEOUT) $(FULL_SIM) $$args >> $$log 2>&1 < /dev/null; \
+	  verdict=$$(grep -E "^(PASS|FAIL) $$name" $$log | head -n 1); \
+	  [ -n "$$verdict" ] || verdict="FAIL $$name: no verdict, see $$log"; \
+	  echo "$$verdict ($$(( $$(date +%s) - start )) s)"; \
+	  case "$$verdict" in PASS*) ;; *) failed=1;; esac; \
+	done; \
+	log=$(FULL_BUILD)/logs/pcap_check_segment_lowered.log; \
+	timeout $(TOP_TIMEOUT) $(PCAP_PYTHON) dv/top/check_pcap.py $(SEGMENT_LOWERED_PCAP) > $$log 2>&1 < /dev/null; \
+	pcap=$$(grep -E "^(PASS|FAIL) pcap_check" $$log | head -n 1); \
+	[ -n "$$pcap" ] || pcap="FAIL pcap_check: no verdict, see $$log"; \
+	grep "^NOTE" $$log; \
+	echo "$$pcap"; \
+	case "$$pcap" in PASS*) ;; *) failed=1;; esac; \
+	[ $$failed -eq 0 ]
+
 # --------------------------------------------------------------------------
 # Long write error runs and throughput with loss, outside the test list
 # --------------------------------------------------------------------------
