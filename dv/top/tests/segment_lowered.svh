@@ -42,6 +42,7 @@ task automatic test_segment_lowered(input string name, input int stream, input i
   int unsigned     read_errors;
   int unsigned     aborted_seqs   [$];
   longint unsigned aborted_cycles [$];
+  int              aborted_bytes  [$];
   int              retx_on_path;
   int              long_on_path;
   longint unsigned on_path_cycle  [$];
@@ -127,16 +128,27 @@ task automatic test_segment_lowered(input string name, input int stream, input i
   foreach (aborted_frames[i])
     if (aborted_frames[i].stream == stream) aborted_seqs.push_back(aborted_frames[i].seq);
   frames = g_sink[0].u_sink.frames;
-  foreach (frames[i])
-    if (frames[i].aborted && !frames[i].reset_abort) aborted_cycles.push_back(frames[i].first_cycle);
+  foreach (frames[i]) begin
+    if (!frames[i].aborted || frames[i].reset_abort) continue;
+    aborted_cycles.push_back(frames[i].first_cycle);
+    aborted_bytes.push_back(frames[i].bytes.size());
+  end
   whole = 0;
   foreach (departures[stream][i]) if (departures[stream][i].length == FrameLength) whole++;
   reg_read(count_reg(CountReadError), read_errors);
   $display("NOTE %s: %0d of %0d data frames whole at %0d bytes, %0d aborted, READ_ERROR %0d",
            current_test, whole, Packets, FrameLength, aborted_seqs.size(), read_errors);
-  if (aborted_seqs.size() != 0)
-    $display("NOTE %s: aborted data frames, sequence numbers %p, first beats at cycles %p",
-             current_test, aborted_seqs, aborted_cycles);
+  if (aborted_seqs.size() != 0) begin
+    string seqs_text;
+    string cycles_text;
+    seqs_text   = "";
+    cycles_text = "";
+    foreach (aborted_seqs[i]) seqs_text = {seqs_text, $sformatf(" %0d", aborted_seqs[i])};
+    foreach (aborted_cycles[i])
+      cycles_text = {cycles_text, $sformatf(" %0d (%0d bytes)", aborted_cycles[i], aborted_bytes[i])};
+    $display("NOTE %s: aborted data frames, sequence numbers%s, first beats at cycles%s",
+             current_test, seqs_text, cycles_text);
+  end
   if (whole != Packets || aborted_cycles.size() != 0 || read_errors != 0)
     tb_fail($sformatf(
             "%0d of %0d data frames whole, %0d frames aborted with tuser, READ_ERROR %0d (expected %0d, 0, 0)",
