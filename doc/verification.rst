@@ -1312,6 +1312,8 @@ target.
 seed 454), then the pcap check over their files in
 ``build/top_full/pcap_segment_lowered/``. Any of the three failing fails
 the target.
+The plusarg ``+SEGMENT=<units>`` replaces the drawn ``SEGMENT`` in either
+test, and ``+SEGMENT=128`` runs the case with ``SEGMENT`` unchanged.
 
 The cycle counter is 0 in reset and the pacer's wrap count with it, and
 neither can be reached from the pins in a simulation. The two pacer tests

@@ -23,6 +23,9 @@
 // 8,306 to 10,306 bytes, so the path paces every frame after packet 0. The
 // path monitor fails any window whose bytes exceed DEPTH + RATE x W, and
 // the test names the worst window of its own count.
+//
+// +SEGMENT=<units> replaces the drawn SEGMENT, and 128 runs either case
+// with no change.
 task automatic test_segment_lowered(input string name, input int stream, input int path,
                                     input bit path_bound);
   localparam int              Packets     = 8;
@@ -33,6 +36,7 @@ task automatic test_segment_lowered(input string name, input int stream, input i
   localparam longint unsigned Base        = 64'h00_4000_0000;
   int              streams        [$];
   int              segment;
+  int              chosen;
   int unsigned     stream_rate;
   int unsigned     path_rate;
   int unsigned     path_depth;
@@ -71,6 +75,7 @@ task automatic test_segment_lowered(input string name, input int stream, input i
     path_rate   = 32 * Unit;
     path_depth  = 65536;
   end
+  if ($value$plusargs("SEGMENT=%d", chosen)) segment = chosen;
   $display("NOTE %s: stream %0d on path %0d, SEGMENT 128 lowered to %0d, path RATE 0x%08h (%.4f bytes per cycle), DEPTH %0d",
            current_test, stream, path, segment, path_rate, real'(path_rate) / real'(Unit),
            path_depth);
