@@ -52,76 +52,76 @@ Power                                           Idle and full-load power are not
 Every test in the table below fails and stays in the suite. The file
 ``dv/tests/cases/known_failures.txt`` names them so they do not fail CI.
 
-================================ =============================================================
-Test                             Reason
-================================ =============================================================
-``write_error_bursts_64``        Full size, 128 streams of 330-byte frames every 1,792 cycles,
-                                 64 of them with five write errors each. The clean streams
-                                 leave up to 1,024 cycles beyond the test's bound of commit,
-                                 gap and 260 cycles (686 frames, ``make test-write-errors``),
-                                 which misses the pacing bound of interface section 6.6. The
-                                 rings' stride of five beats puts the descriptor of every
-                                 third slot in the last beats of a 1 KB page, so the data
-                                 buffer reads the descriptor alone, waits for it before the
-                                 payload burst and holds the first burst of every frame
-                                 behind it, and a port falls to one frame per read round
-                                 trip. A mend that read the rest of the segment at once met
-                                 the bound, but in the merged design it sent a frame that the
-                                 model does not know in ``regs_reset_first_cycle`` and added
-                                 2 cycles to the retransmit latency in ``retx_latency_sizes``,
-                                 so it was taken out. With that mend the test went on to fail
-                                 its drop-event check: 128 drop events were lost to the full
-                                 event queue (``EVENTS_LOST`` 128, interface section 9.1),
-                                 which the check does not allow.
-``dram_rd_split_fetch_ahead``    Seven 256-byte data frames whose descriptors sit in the last
-                                 beat of a 1 KB page take 373 cycles to read at a 40-cycle
-                                 latency against a limit of 190 (``make test-dram_rd``), the
-                                 unit form of the fault above.
-``pacer_drift``                  At 90% load with mixed rates and frame sizes, 28 of 104,120
-                                 departures start more than 260 cycles after their ideal slot
-                                 (worst +304, ``make test-pacer``). ``make
-                                 check-pacer-feasibility`` finds none of them in an interval
-                                 whose frames need more port time than it has (the closest
-                                 falls 94 cycles short), so the misses come from the pacer. In
-                                 the misses examined, the longest frame of a cluster is the
-                                 only one released when its port falls idle, and the shorter
-                                 frames released after it wait (``unit_pacer.rst``, known
-                                 issue 1).
-``retx_latency_both_idle``       Two 8 KB retransmissions whose reports end in the same cycle
-                                 on the two ports, both ports free, 26-cycle reads in order:
-                                 worst 328, median 309 cycles over 40 retransmissions on both
-                                 builds against 90. The first of each pair leaves after 89 to
-                                 97 cycles and the second once the first one's last read has
-                                 returned, because only one retransmission longer than 2 KB
-                                 reads past its lead at a time. The bound of section 7.7
-                                 cannot hold for both frames together with the no-gap rule of
-                                 section 6.8: the first read of either frame reaches the
-                                 memory about 24 cycles after the report and returns 27
-                                 cycles later, and the first beat leaves about 8 cycles after
-                                 the last beat it waits for, so by 90 cycles the read channel
-                                 has carried at most 32 beats, while each frame needs its
-                                 descriptor and 24 payload words (25 beats) before it may
-                                 start, and the other frame's outstanding beats count against
-                                 it under any return order.
-``retx_latency_both_loaded``     The same with both ports sending 8 KB data frames at 19 bytes
-                                 per cycle and two losses per port in each of 12 rounds: worst
-                                 878, median 554 cycles over 48 retransmissions against 547,
-                                 on both builds. The four long retransmissions of a round
-                                 read past their lead one after another over both ports, each
-                                 about 175 cycles after the one before (an 8 KB frame through
-                                 a 4 KB area), and the second of a port is checked only after
-                                 the first has left.
-``gap_adv_skew60_plain``         Two 8 KB retransmissions on the two ports with both ports idle,
-                                 reports 0 to 60 cycles apart in either order, 26-cycle reads
-                                 in order: up to 303 cycles against 90 of section 7.7, with no
-                                 gap. The later one starts about 10 cycles after the other's
-                                 last read has returned.
-``gap_adv_chase_plain``          As above with the second report launched around the issue of
-                                 the first retransmission's last reads: up to 164 cycles
-                                 against 90, with no gap. The second report's first read waits
-                                 until the first retransmission's reads are all back, up to
-                                 104 cycles after the report.
-================================ =============================================================
+===================================== =============================================================
+Test                                  Reason
+===================================== =============================================================
+``write_error_bursts_64``             Full size, 128 streams of 330-byte frames every 1,792 cycles,
+                                      64 of them with five write errors each. The clean streams
+                                      leave up to 1,024 cycles beyond the test's bound of commit,
+                                      gap and 260 cycles (686 frames, ``make test-write-errors``),
+                                      which misses the pacing bound of interface section 6.6. The
+                                      rings' stride of five beats puts the descriptor of every
+                                      third slot in the last beats of a 1 KB page, so the data
+                                      buffer reads the descriptor alone, waits for it before the
+                                      payload burst and holds the first burst of every frame
+                                      behind it, and a port falls to one frame per read round
+                                      trip. A mend that read the rest of the segment at once met
+                                      the bound, but in the merged design it sent a frame that the
+                                      model does not know in ``regs_reset_first_cycle`` and added
+                                      2 cycles to the retransmit latency in ``retx_latency_sizes``,
+                                      so it was taken out. With that mend the test went on to fail
+                                      its drop-event check: 128 drop events were lost to the full
+                                      event queue (``EVENTS_LOST`` 128, interface section 9.1),
+                                      which the check does not allow.
+``dram_rd_split_fetch_ahead``         Seven 256-byte data frames whose descriptors sit in the last
+                                      beat of a 1 KB page take 373 cycles to read at a 40-cycle
+                                      latency against a limit of 190 (``make test-dram_rd``), the
+                                      unit form of the fault above.
+``pacer_drift``                       At 90% load with mixed rates and frame sizes, 28 of 104,120
+                                      departures start more than 260 cycles after their ideal slot
+                                      (worst +304, ``make test-pacer``). ``make
+                                      check-pacer-feasibility`` finds none of them in an interval
+                                      whose frames need more port time than it has (the closest
+                                      falls 94 cycles short), so the misses come from the pacer. In
+                                      the misses examined, the longest frame of a cluster is the
+                                      only one released when its port falls idle, and the shorter
+                                      frames released after it wait (``unit_pacer.rst``, known
+                                      issue 1).
+``retx_latency_both_idle``            Two 8 KB retransmissions whose reports end in the same cycle
+                                      on the two ports, both ports free, 26-cycle reads in order,
+                                      20 rounds: the first of each pair leaves after 89 to 94
+                                      cycles and the second after 309 to 328 (reduced build),
+                                      against 90 of interface section 7.7. The second frame reads
+                                      past its first words only once the first frame's last read
+                                      has returned, as the start rule of section 6.8 has it.
+``retx_latency_both_skew``            As above with the second report, on a port drawn in each
+                                      round, ending 74 to 124 cycles after the first: the earlier
+                                      report's retransmission leaves after 81 to 89 cycles and
+                                      the later one's after 184 to 249 (reduced build), against 90.
+``retx_latency_both_large_segment``   Streams of ``SEGMENT`` 116 and 93 with strides of
+                                      ``SEGMENT`` + 1 to + 4 and payloads of 1 byte to 2 KB,
+                                      reports in the same cycle, 20 rounds: the retransmission
+                                      that leaves first takes 68 to 96 cycles and the second 121
+                                      to 157 (reduced build), against 90. Each reads a whole
+                                      segment before its length is known.
+``retx_latency_both_loaded``          The same as ``retx_latency_both_idle`` with both ports
+                                      sending 8 KB data frames at 19 bytes per cycle and two
+                                      losses per port in each of 12 rounds. Two of the 48
+                                      retransmissions found their port free from the report to
+                                      their first beat and left after 434 and 344 cycles, against
+                                      90 (reduced build). The 46 with their port busy are held to
+                                      no bound (worst 878, median 571 cycles).
+``gap_adv_skew60_plain``              Two 8 KB retransmissions on the two ports with both ports idle,
+                                      reports 0 to 60 cycles apart in either order, 26-cycle reads
+                                      in order: up to 303 cycles against 90 of section 7.7, with no
+                                      gap. The later one starts about 10 cycles after the other's
+                                      last read has returned.
+``gap_adv_chase_plain``               As above with the second report launched around the issue of
+                                      the first retransmission's last reads: up to 164 cycles
+                                      against 90, with no gap. The second report's first read waits
+                                      until the first retransmission's reads are all back, up to
+                                      104 cycles after the report.
+===================================== =============================================================
 
 3 Missed or partly measured targets
 ===================================
@@ -192,10 +192,12 @@ Retransmit latency                Met with the port free and one long retransmis
                                   With data at 10 Gb/s on both ports: worst 75, mean 62.8
                                   cycles over 18 256-byte retransmissions. Missed by two 8 KB
                                   retransmissions reported on both ports at once (worst 328
-                                  cycles, ``retx_latency_both_idle``, which cannot meet 90
-                                  under the no-gap rule of interface section 6.8), with 8 KB
-                                  data on both ports (worst 878 against 547,
-                                  ``retx_latency_both_loaded``), and whenever a long
+                                  cycles, ``retx_latency_both_idle``) or up to 124 cycles
+                                  apart (249, ``retx_latency_both_skew``), by two short
+                                  retransmissions of streams with a segment over 2 KB (157,
+                                  ``retx_latency_both_large_segment``), with 8 KB data on both
+                                  ports (434 with the port free, ``retx_latency_both_loaded``),
+                                  and whenever a long
                                   retransmission waits for the other port's (up to 303 cycles
                                   in ``gap_adv_skew60_plain``, 220 in ``gap_adv_idle_hold``,
                                   144 in ``gap_adv_idle_newest``). These are the best figures

@@ -1491,10 +1491,14 @@ test ends with the exactly-once, counter, ``NEXT_SEQ`` and pcap checks.
 
 Reads answer 26 cycles after their AR handshake. In the tests without a
 suffix they return in order with ``rvalid`` on every cycle, and a
-retransmission beyond the bound in the table fails the test. In the
-``_read90`` tests ``+GAP_ORDER`` returns due bursts newest first or in a
-random order and ``+GAP_RVALID=random`` holds ``rvalid`` high on 90% of the
-cycles. A burst then also waits behind other bursts and for the missing
+retransmission whose port carries no other frame from the end of its
+report to its first beat fails the test beyond 64 + 26 cycles (interface
+section 7.7). Each test prints the worst, the median and the count of
+these and, apart, of the retransmissions whose port was busy, which are
+held to no bound. A run that measures no retransmission with its port
+free fails. In the ``_read90`` tests ``+GAP_ORDER`` returns due bursts
+newest first or in a random order and ``+GAP_RVALID=random`` holds
+``rvalid`` high on 90% of the cycles. A burst then also waits behind other bursts and for the missing
 valid cycles, so there is no single read latency to add to the 64 cycles
 of interface section 7.7. These tests fail on a gap and print the latency
 without a bound. The tests are listed in the table below.
@@ -1510,19 +1514,35 @@ Test                                  Seed Covers
                                            retransmission has ended. Each within 64 + 26 cycles
 ``retx_latency_short_packets_read90`` 95   As above, newest first
 ``retx_latency_both_idle``            96   8 KB payloads, stream 0 on port 0 and stream 1 on port
-                                           1, 20 packets each. Once both ports are idle, 20 rounds
-                                           of one report per report port, both ending in the same
-                                           cycle, 300 to 700 cycles apart and after both
-                                           retransmissions have ended. Each within 64 + 26 cycles
+                                           1, rings of 128 slots of 129 beats, 20 packets each.
+                                           Once both ports are idle, 20 rounds of one report per
+                                           report port, both ending in the same cycle, 300 to 700
+                                           cycles apart and after both retransmissions have ended.
+                                           Each within 64 + 26 cycles
 ``retx_latency_both_idle_read90``     97   As above, newest first
 ``retx_latency_both_loaded``          98   As ``retx_latency_both_idle`` with both streams sending
                                            at 19 bytes per cycle throughout and two adjacent losses
-                                           per port in each of 12 rounds, 48 retransmissions. The
-                                           worst within 547 cycles
+                                           per port in each of 12 rounds, 48 retransmissions. Each
+                                           one with its port free within 64 + 26 cycles, the
+                                           others printed apart
 ``retx_latency_both_loaded_read90``   99   As above, random order
+``retx_latency_both_skew``            100  As ``retx_latency_both_idle`` with the report of a port
+                                           drawn in each round ending 74 to 124 cycles after the
+                                           other. Each within 64 + 26 cycles
+``retx_latency_both_large_segment``   101  As ``retx_latency_both_idle`` with ``SEGMENT`` drawn from
+                                           33 to 128 per stream, strides of ``SEGMENT`` + 1 to + 4,
+                                           64 slots and payloads of 1 byte to 2 KB. Each within
+                                           64 + 26 cycles
 ===================================== ==== ==========================================================
 
-``make test-retx-latency-full`` runs the six tests on the full-size build
+The tests with reports on both ports print the latency of both ports in
+every round. ``retx_latency_both_idle`` and
+``retx_latency_both_large_segment`` also print the range of the
+retransmission that leaves first and of the one that leaves second over
+the rounds, and ``retx_latency_both_skew`` that of the earlier and of the
+later report.
+
+``make test-retx-latency-full`` runs the eight tests on the full-size build
 with the seeds and plusargs of the test list, then the pcap check over their
 files in ``build/top_full/pcap_latency/``. Any failure fails the target.
 

@@ -312,7 +312,8 @@ measure-throughput-loss: $(FULL_SIM)
 # their files must pass.
 LATENCY_CASES   := retx_latency_short_packets retx_latency_short_packets_read90 \
                    retx_latency_both_idle retx_latency_both_idle_read90 \
-                   retx_latency_both_loaded retx_latency_both_loaded_read90
+                   retx_latency_both_loaded retx_latency_both_loaded_read90 \
+                   retx_latency_both_skew retx_latency_both_large_segment
 LATENCY_TIMEOUT ?= 3600
 LATENCY_LOGS    := $(FULL_BUILD)/logs_latency
 LATENCY_PCAP    := $(FULL_BUILD)/pcap_latency

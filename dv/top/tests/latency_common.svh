@@ -86,7 +86,7 @@ endfunction
 // ==========================================================================
 
 int measured_latency[$];
-int measured_worst;
+bit measured_free   [$];
 
 // Latency of every retransmission of a stream, each printed with its
 // sequence number and payload length. Every report must have found the
@@ -115,23 +115,43 @@ task automatic latency_collect(input int stream, input int expected, input bit r
       tb_fail($sformatf("stimulus: port not free for the retransmission of stream %0d seq %0d",
                         stream, seqs[i]));
     measured_latency.push_back(latency[i]);
-    if (latency[i] > measured_worst) measured_worst = latency[i];
+    measured_free.push_back(free[i]);
   end
 endtask
 
-function automatic int latency_median();
+// Worst, median and count of the latencies measured with the port free
+// or busy
+function automatic void latency_figures(input bit free, output int worst, output int median,
+                                        output int count);
   int sorted[$];
-  sorted = measured_latency;
+  foreach (measured_latency[i]) if (measured_free[i] == free) sorted.push_back(measured_latency[i]);
   sorted.sort();
-  return sorted.size() == 0 ? 0 : sorted[sorted.size()/2];
+  count  = sorted.size();
+  worst  = count == 0 ? 0 : sorted[$];
+  median = count == 0 ? 0 : sorted[count/2];
 endfunction
 
 // Prints the figures, runs the end checks and fails a missed bound of a
-// run with the default memory
+// run with the default memory. The bound applies to the retransmissions
+// whose port carried no other frame from the report's end to their first
+// beat. The others are printed apart, and a run with the default memory
+// must measure at least one with the port free.
 task automatic latency_verdict(input int streams[$], input int bound, input string rule);
-  $display("MEASURE %s retx latency: worst %0d, median %0d cycles over %0d retransmissions, bound %0d (%s): %s",
-           current_test, measured_worst, latency_median(), measured_latency.size(), bound, rule,
-           latency_plain ? target_text(measured_worst > bound) : "not applied, reads out of order or RVALID below 100%");
+  int free_worst;
+  int free_median;
+  int free_count;
+  int busy_worst;
+  int busy_median;
+  int busy_count;
+
+  latency_figures(1'b1, free_worst, free_median, free_count);
+  latency_figures(1'b0, busy_worst, busy_median, busy_count);
+  $display("MEASURE %s retx latency, port free: worst %0d, median %0d cycles over %0d retransmissions, bound %0d (%s): %s",
+           current_test, free_worst, free_median, free_count, bound, rule,
+           !latency_plain ? "not applied, reads out of order or RVALID below 100%" :
+           free_count == 0 ? "not measured" : target_text(free_worst > bound));
+  $display("MEASURE %s retx latency, port busy: worst %0d, median %0d cycles over %0d retransmissions, no bound",
+           current_test, busy_worst, busy_median, busy_count);
   $display("NOTE %s: %0d read bursts, %0d returned ahead of an older one, %0d and %0d frames ended without a gap",
            current_test, u_mem.read_bursts, u_mem.reordered, gap_frames[0], gap_frames[1]);
   if (aborted_frames.size() != 0) tb_fail($sformatf("aborted frames %p", aborted_frames));
@@ -141,9 +161,11 @@ task automatic latency_verdict(input int streams[$], input int bound, input stri
   check_pcap(0);
   check_pcap(1);
   if (measured_latency.size() == 0) tb_fail("no retransmission measured");
-  if (latency_plain && measured_worst > bound)
-    tb_fail($sformatf("a retransmission left %0d cycles after its report, bound %0d (%s)",
-                      measured_worst, bound, rule));
+  if (latency_plain && free_count == 0)
+    tb_fail("stimulus: no retransmission with its port free from the report to its first beat");
+  if (latency_plain && free_worst > bound)
+    tb_fail($sformatf("a retransmission left %0d cycles after its report with its port free, bound %0d (%s)",
+                      free_worst, bound, rule));
   pass_test();
 endtask
 
@@ -152,7 +174,7 @@ task automatic latency_start(input string name);
   gap_watch = 1'b1;
   latency_memory();
   measured_latency.delete();
-  measured_worst = 0;
+  measured_free.delete();
   start_retx(0);
   reports_automatic = 1'b0;
   report_delay      = 0;

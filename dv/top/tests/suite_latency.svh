@@ -15,7 +15,8 @@
     case (name)
       "retx_latency_short_packets", "retx_latency_short_packets_read90",
           "retx_latency_both_idle", "retx_latency_both_idle_read90",
-          "retx_latency_both_loaded", "retx_latency_both_loaded_read90":
+          "retx_latency_both_loaded", "retx_latency_both_loaded_read90",
+          "retx_latency_both_skew", "retx_latency_both_large_segment":
       tb_top.test_claimed = 1'b1;
       default: known = 1'b0;
     endcase
@@ -23,9 +24,11 @@
       "retx_latency_short_packets", "retx_latency_short_packets_read90":
       test_retx_latency_short_packets(name);
       "retx_latency_both_idle", "retx_latency_both_idle_read90":
-      test_retx_latency_both_ports(name, 1'b0);
+      test_retx_latency_both_ports(name, PairIdle);
+      "retx_latency_both_skew": test_retx_latency_both_ports(name, PairSkew);
       "retx_latency_both_loaded", "retx_latency_both_loaded_read90":
-      test_retx_latency_both_ports(name, 1'b1);
+      test_retx_latency_both_ports(name, PairLoaded);
+      "retx_latency_both_large_segment": test_retx_latency_both_ports(name, PairLargeSegment);
       default: ;
     endcase
   endtask
