@@ -90,26 +90,30 @@ Test                                  Reason
 ``retx_latency_both_idle``            Two 8 KB retransmissions whose reports end in the same cycle
                                       on the two ports, both ports free, 26-cycle reads in order,
                                       20 rounds: the first of each pair leaves after 89 to 94
-                                      cycles and the second after 309 to 328 (reduced build),
+                                      cycles and the second after 309 to 328 on both builds,
                                       against 90 of interface section 7.7. The second frame reads
                                       past its first words only once the first frame's last read
                                       has returned, as the start rule of section 6.8 has it.
 ``retx_latency_both_skew``            As above with the second report, on a port drawn in each
                                       round, ending 74 to 124 cycles after the first: the earlier
                                       report's retransmission leaves after 81 to 89 cycles and
-                                      the later one's after 184 to 249 (reduced build), against 90.
+                                      the later one's after 184 to 249 (186 to 239 on the
+                                      full-size build), against 90. The later one's first read
+                                      is issued once the earlier one's last read has returned.
 ``retx_latency_both_large_segment``   Streams of ``SEGMENT`` 116 and 93 with strides of
                                       ``SEGMENT`` + 1 to + 4 and payloads of 1 byte to 2 KB,
                                       reports in the same cycle, 20 rounds: the retransmission
                                       that leaves first takes 68 to 96 cycles and the second 121
-                                      to 157 (reduced build), against 90. Each reads a whole
-                                      segment before its length is known.
+                                      to 157 on both builds, against 90. Each reads up to 64
+                                      beats of its slot, whatever its length, and the second
+                                      one's first read follows the return of the first one's
+                                      descriptor, so its words return behind that whole read.
 ``retx_latency_both_loaded``          The same as ``retx_latency_both_idle`` with both ports
                                       sending 8 KB data frames at 19 bytes per cycle and two
                                       losses per port in each of 12 rounds. Two of the 48
                                       retransmissions found their port free from the report to
-                                      their first beat and left after 434 and 344 cycles, against
-                                      90 (reduced build). The 46 with their port busy are held to
+                                      their first beat and left after 434 and 344 cycles on both
+                                      builds, against 90. The 46 with their port busy are held to
                                       no bound (worst 878, median 571 cycles).
 ``gap_adv_skew60_plain``              Two 8 KB retransmissions on the two ports with both ports idle,
                                       reports 0 to 60 cycles apart in either order, 26-cycle reads
