@@ -150,8 +150,11 @@ task automatic latency_verdict(input int streams[$], input int bound, input stri
            current_test, free_worst, free_median, free_count, bound, rule,
            !latency_plain ? "not applied, reads out of order or RVALID below 100%" :
            free_count == 0 ? "not measured" : target_text(free_worst > bound));
-  $display("MEASURE %s retx latency, port busy: worst %0d, median %0d cycles over %0d retransmissions, no bound",
-           current_test, busy_worst, busy_median, busy_count);
+  if (busy_count == 0)
+    $display("MEASURE %s retx latency, port busy: none", current_test);
+  else
+    $display("MEASURE %s retx latency, port busy: worst %0d, median %0d cycles over %0d retransmissions, no bound",
+             current_test, busy_worst, busy_median, busy_count);
   $display("NOTE %s: %0d read bursts, %0d returned ahead of an older one, %0d and %0d frames ended without a gap",
            current_test, u_mem.read_bursts, u_mem.reordered, gap_frames[0], gap_frames[1]);
   if (aborted_frames.size() != 0) tb_fail($sformatf("aborted frames %p", aborted_frames));
