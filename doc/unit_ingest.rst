@@ -69,7 +69,7 @@ Port                      Dir   Type              Function
 ``lookup_segment_o``      out   8 bits            Segment size in beats, from the flops
 ``alloc_req_valid_o``     out   logic             Slot allocation request, one per packet
 ``alloc_req_ready_i``     in    logic
-``alloc_req_o``           out   ``alloc_req_t``
+``alloc_req_o``           out   ``alloc_req_t``   Stream and the packet's segment size in beats
 ``alloc_rsp_valid_i``     in    logic             Allocation response, in request order
 ``alloc_rsp_i``           in    ``alloc_rsp_t``   Stream, absolute slot, slot address and packet number
 ``commit_valid_o``        out   logic             Commit request, in packet order
@@ -246,7 +246,7 @@ Stream copy       128 x 9 bits        Flops            Enable and segment size
 Staging RAM       16 x 1,024 bits     ``jsn_ram_sp``   Payload beats, two per word
 Staging registers 5 x 512 bits        Flops            Even beat waiting for its pair, head queue
 Last byte index   32 x 6 bits         Flops            Kept bytes of each staged beat, minus one
-Packet records    16 x 187 bits       Flops            See section 6
+Packet records    16 x 195 bits       Flops            See section 6
 Burst queue       4 x 13 bits         ``jsn_fifo``     Bursts loaded on AW, waiting for W
 Close delay line  3 x 19 bits         Flops            Record and length of a closing packet
 ================= =================== ================ ==========================================
@@ -318,6 +318,7 @@ table below.
 Field         Bits   Written at               Read by
 ============= ====== ======================== ==========================================
 stream        7      Open                     Allocation request, descriptor, commit, answer
+segment       8      Open                     Allocation request
 sample time   64     Open                     Descriptor
 beats         8      Every written beat       Burst scheduler
 slot          32     Allocation response      Commit

@@ -251,6 +251,7 @@ module jsn_ingest
   // ========================================================================
 
   logic [    StreamW-1:0] rec_stream          [NumRecords];
+  logic [  SegUnitsW-1:0] rec_segment         [NumRecords];
   logic [      TimeW-1:0] rec_time            [NumRecords];
   logic [      SlotW-1:0] rec_slot            [NumRecords];
   logic [           31:0] rec_number          [NumRecords];
@@ -281,8 +282,9 @@ module jsn_ingest
 
   always_ff @(posedge clk) begin
     if (open_packet) begin
-      rec_stream[open_ptr[RecIdxW-1:0]] <= beat_stream;
-      rec_time[open_ptr[RecIdxW-1:0]]   <= time_i.tod;
+      rec_stream[open_ptr[RecIdxW-1:0]]  <= beat_stream;
+      rec_segment[open_ptr[RecIdxW-1:0]] <= segment_now;
+      rec_time[open_ptr[RecIdxW-1:0]]    <= time_i.tod;
     end
     if (write_beat) rec_beats[beat_index] <= beats_next;
     if (alloc_rsp_valid_i) begin
@@ -330,9 +332,10 @@ module jsn_ingest
   // Allocation requests
   // ========================================================================
 
-  assign alloc_req_valid_o  = request_ptr != open_ptr;
-  assign alloc_req_o.stream = rec_stream[request_ptr[RecIdxW-1:0]];
-  assign request_take       = alloc_req_valid_o && alloc_req_ready_i;
+  assign alloc_req_valid_o   = request_ptr != open_ptr;
+  assign alloc_req_o.stream  = rec_stream[request_ptr[RecIdxW-1:0]];
+  assign alloc_req_o.segment = rec_segment[request_ptr[RecIdxW-1:0]];
+  assign request_take        = alloc_req_valid_o && alloc_req_ready_i;
 
   // ========================================================================
   // Payload checksum

@@ -440,8 +440,10 @@ package jsn_pkg;
   // Ingest to buffer manager
   // ------------------------------------------------------------------------
 
+  // The segment is the one sampled at the packet's first beat
   typedef struct packed {
-    logic [StreamW-1:0] stream;
+    logic [StreamW-1:0]   stream;
+    logic [SegUnitsW-1:0] segment;
   } alloc_req_t;
 
   // The packet number is the stream's ingest count, which a write error
