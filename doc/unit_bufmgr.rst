@@ -47,6 +47,7 @@ Module                  Content
 ``jsn_bufmgr_group``    Group RAM, slot flops, close pulses
 ``jsn_bufmgr_bind``     Parity context binding and commit refusal
 ``jsn_bufmgr_walk``     Group timeout walk, tick RAM and close request
+``jsn_bufmgr_bound``    Segment bound of every stream (section 3.9)
 ``jsn_bufmgr_pkg``      Table layout, operation and result types, serial arithmetic
 ======================= ===========================================================
 
@@ -62,8 +63,8 @@ Port                      Dir Type                Function
 ``clk``, ``rst_n``        in  logic               Clock and asynchronous reset
 ``time_i``                in  ``time_t``          Tick pulse and tick counter
 ``cfg_wr_valid_i``        in  logic               Configuration write, one cycle
-``cfg_wr_i``              in  ``cfg_write_t``     ``RING_*``, ``RETENTION``, ``NEXT_SEQ`` and ``GROUP_TIMEOUT`` are used
-``alloc_req_*``           in  ``alloc_req_t``     Slot request of the ingest, valid and ready
+``cfg_wr_i``              in  ``cfg_write_t``     ``SEGMENT``, ``RING_*``, ``RETENTION``, ``NEXT_SEQ`` and ``GROUP_TIMEOUT`` are used
+``alloc_req_*``           in  ``alloc_req_t``     Slot request of the ingest with the packet's segment, valid and ready
 ``alloc_rsp_*``           out ``alloc_rsp_t``     Slot and address, valid only, in request order
 ``commit_*``              in  ``commit_req_t``    Commit of the ingest, valid and ready
 ``commit_rsp_*``          out ``commit_rsp_t``    Outcome of every commit (kept, dropped, stream stopped), valid only, in order
@@ -86,6 +87,7 @@ Port                      Dir Type                Function
 ``event_*``               out ``event_t``         ``EvDropOldest``, ``EvDropWrite`` and ``EvDropWriteStop``
 ``count_o``               out ``count_pulse_t``   ``DROP_OLDEST``, ``PACKETS_GRANTED``, ``EARLY_RECLAIM``, ``COMMIT_REFUSED``
 ``stat_reclaim_*``        out ``stat_stream_t``   Stream of a packet released early, amount 1, valid only
+``seg_bound_o``           out 8 bits x streams    Segment bound of every stream in 64-byte units, from flops (section 3.9)
 ``active_o``              out logic               Clock gate request (section 9)
 ========================= === =================== ==================================================================================
 
@@ -285,6 +287,66 @@ stream and an amount of 1, in the cycle its response would leave.
 A read done clears the entry of its tag in the cycle after it arrives. It
 needs no pipeline slot, because the table of reads in flight is in flops and a
 read done touches no per-stream state, so it needs no queue either.
+
+3.9 Segment bound
+-----------------
+
+``SEGMENT`` may be lowered while a ring still holds packets cut at the
+larger size (interface specification, section 8.3). The read engine sizes
+the first burst and the read-ahead of a frame from the segment, the pacer
+picks data and parity frames against the maximum frame, and the retransmit
+scheduler checks and charges a retransmission at the maximum frame. Each of
+them therefore uses the segment bound ``B`` of the stream, which the unit
+keeps in ``jsn_bufmgr_bound`` and drives on ``seg_bound_o``. ``B`` is never
+below ``SEGMENT`` or the segment of a packet in ``[tail, head)``.
+
+The ingest sends the segment of each packet, as sampled at its first beat,
+with its alloc request. The unit keeps the state in the table below per
+stream, in flops. It is updated in the write stage of every operation from
+the pointers after the operation, and on every ``SEGMENT`` write.
+
+============ ====== ===================================================================
+State        Bits   Meaning
+============ ====== ===================================================================
+``segment``  8      ``SEGMENT``, reset 128
+``last``     8      Segment of every packet in ``[mark, head)``
+``mark``     18     Slot of the first packet allocated at ``last``
+``older``    8      At least the segment of every packet in ``[tail, mark)``
+Live bits    2      ``older`` and ``last`` still count
+``B``        8      ``max(segment, older if live, last if live)``, the output register
+============ ====== ===================================================================
+
+An alloc whose segment equals ``last`` changes nothing. An alloc of another
+segment moves ``last`` into ``older`` (the larger of the two when ``older``
+is live), and takes its own segment as ``last`` and its slot as ``mark``. An
+alloc into an empty ring starts afresh. ``older`` stops counting in the
+operation that moves ``tail`` to ``mark`` or beyond, and ``last`` in the
+operation that empties the ring. Neither stops while a parity group of the
+stream is open or waits for its parity frames (section 7.5), because a
+parity frame is as long as the longest member of its group, which may
+already have been released. A mark that the tail has passed moves up to the
+tail. The 18 bits of ``mark`` therefore keep the sign of ``mark - tail``,
+because a live mark is at most one ring of 2^16 slots ahead of the tail and
+one operation moves the tail by at most one ring.
+
+A ``SEGMENT`` write sets ``B`` at its own edge from the new value and the
+live state, so a raised ``SEGMENT`` reaches the other units in the next
+cycle. A packet allocated at a larger segment raises ``B`` in the cycle
+after its write stage, which is the cycle its alloc response leaves and
+long before it can be committed, granted or checked. ``B`` falls only when
+the packets that needed it can no longer be read or grouped. A read request
+therefore always finds its packet covered in the cycle it reaches the read
+engine.
+
+One larger size per stream was chosen over a count per segment size, which
+would need a counter for each of 128 sizes, and over a bound that only
+rises, which would hold a stream at its old maximum frame for good. After
+one change of ``SEGMENT``, ``B`` is exact. After several changes with
+packets of each size still in the ring, ``B`` stays at the largest of the
+earlier sizes until the tail reaches the first packet of the latest size.
+The state takes 52 flops per stream, 6,656 at full size, and replaces the
+``SEGMENT`` copies of the read engine, the pacer and the retransmit
+scheduler (3,072 flops). It has not been synthesized.
 
 4 Pipeline
 ==========
@@ -701,7 +763,9 @@ contexts, 10 bits).
 Reset clears the holding registers, the pipeline, the read table, the
 written bits of the pointer, configuration and group RAMs, the scan state,
 the counter queue, the open, wait and departure state of every slot, the
-binding table, the timeout walk and ``GROUP_TIMEOUT``. Every stream then
+binding table, the timeout walk and ``GROUP_TIMEOUT``, and sets the segment
+bound of every stream to its ``SEGMENT`` reset value of 128 with nothing
+live. Every stream then
 reads as zero pointers, sequence numbers, packet number and window base,
 nothing to discard, no watched slot, an empty checkpoint queue, mode 0, no group (next group number 1) and the
 register reset values of its ring configuration.
@@ -804,6 +868,10 @@ Run                 Content
 ``ack-commits``     Rings of 16 slots. One stream commits 14 packets as fast as the port takes
                     them, with 20 status reads of it queued, and its ACK point must be taken
                     within 40 cycles
+``segment-bound``   Three packets of 128 units, ``SEGMENT`` lowered to 8 and two packets of 8
+                    units behind them. ``B`` must stay 128 until the first three are
+                    acknowledged, then be 8. ``SEGMENT`` writes of 20, 4, 64 and 2 with and
+                    without packets in the ring, and an unsent packet of 64 units
 ``random-1`` to 6   Random traffic on 8 streams with rings of 2, 4 and 8 slots, random read-done
                     delays, write errors, probes, window bases, mode changes that move path A,
                     grants for a wrong path (one in 16), resets in mid-traffic
@@ -835,7 +903,12 @@ Run                 Content
 
 Every run checks two rules on top of the model. Every commit on the port
 must be taken within 64 cycles, and no commit may wait in the holding
-register. The ``write-*`` runs also check that every release of a retained
+register. Every run also checks the segment bound. In the cycle a grant or
+a retransmit check answers ``GrantOk``, ``B`` of its stream must be at least
+the segment that the packet of its slot was allocated with, and ``B`` must
+never be below ``SEGMENT``. The random runs write a random ``SEGMENT`` to a
+random stream in about one cycle in 1,000, and each alloc request carries
+the stream's ``SEGMENT`` of the cycle it is driven. The ``write-*`` runs also check that every release of a retained
 packet comes from its ACK point or its age, so a packet released for a new
 packet of a full ring fails the run. Their traffic keeps the rings from
 filling, so that case does not arise. ``write-burst-64`` is built with 64

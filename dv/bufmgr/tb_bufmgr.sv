@@ -71,6 +71,7 @@ module tb_bufmgr;
   alloc_req_t                   alloc_req;
   logic                         alloc_rsp_valid;
   alloc_rsp_t                   alloc_rsp;
+  logic         [SegUnitsW-1:0] seg_bound          [Streams];
   logic                         commit_valid;
   logic                         commit_ready;
   commit_req_t                  commit_req;
@@ -194,7 +195,8 @@ module tb_bufmgr;
       .count_o            (count),
       .active_o           (dut_active),
       .stat_reclaim_valid_o(stat_reclaim_valid),
-      .stat_reclaim_o     (stat_reclaim)
+      .stat_reclaim_o     (stat_reclaim),
+      .seg_bound_o        (seg_bound)
   );
 
   // RAM enables of the pointer table, the configuration store, the group
@@ -264,6 +266,7 @@ module tb_bufmgr;
   mode_commit_t  mode_queue   [$];
   int unsigned   status_queue [$];
   cfg_write_t    cfg_queue    [$];
+  int unsigned   tb_segment   [Streams];
   pending_read_t pending_reads[$];
   bit            read_hold;
   int unsigned   read_release;
@@ -287,8 +290,11 @@ module tb_bufmgr;
     end else begin
       if (alloc_req_valid && alloc_req_ready) alloc_req_valid <= 1'b0;
       if ((!alloc_req_valid || alloc_req_ready) && alloc_queue.size() > 0) begin
-        alloc_req_valid  <= 1'b1;
-        alloc_req.stream <= StreamW'(alloc_queue.pop_front());
+        int unsigned stream;
+        stream = alloc_queue.pop_front();
+        alloc_req_valid   <= 1'b1;
+        alloc_req.stream  <= StreamW'(stream);
+        alloc_req.segment <= SegUnitsW'(tb_segment[stream]);
       end
 
       if (commit_valid && commit_ready) commit_valid <= 1'b0;
@@ -1022,10 +1028,74 @@ module tb_bufmgr;
     if (parity) cfg_queue.push_back('{addr: RegGroupTimeout, data: group_timeout});
     for (int stream = 0; stream < Streams; stream++)
       configure(stream, (stream < int'(idle_streams)) ? idle_ring_log2 : ring_log2[stream],
-                (test_name == "directed" && stream != 6) ? 4000 : retention + stream * 3);
+                ((test_name == "directed" || test_name == "segment_bound") && stream != 6) ?
+                4000 : retention + stream * 3);
     while (cfg_queue.size() > 0 || cfg_wr_valid || mode_queue.size() > 0 || mode_commit_valid)
       @(posedge clk);
     repeat (4) @(posedge clk);
+  endtask
+
+  // ========================================================================
+  // Segment bound
+  // ========================================================================
+
+  // The ingest samples SEGMENT at a packet's first beat, which here is the
+  // cycle the alloc request is driven. Every packet that a grant or a
+  // retransmit check reads must be covered by the bound in the cycle its
+  // read request leaves.
+  int unsigned segment_sent [$];
+  int unsigned slot_segment [bit [63:0]];
+
+  function automatic void check_bound(string what, frame_req_t frame);
+    bit [63:0] key;
+    int unsigned bound;
+    key = {32'(frame.stream), frame.slot};
+    bound = int'(seg_bound[32'(frame.stream) % Streams]);
+    if (!slot_segment.exists(key)) begin
+      fail($sformatf("%s of stream %0d slot %0d with no alloc seen", what, frame.stream,
+                     frame.slot));
+    end else if (bound < slot_segment[key]) begin
+      fail($sformatf("%s of stream %0d slot %0d: bound %0d below its segment %0d", what,
+                     frame.stream, frame.slot, bound, slot_segment[key]));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      segment_sent.delete();
+      slot_segment.delete();
+      for (int stream = 0; stream < Streams; stream++) tb_segment[stream] = 128;
+    end else begin
+      if (alloc_req_valid && alloc_req_ready) segment_sent.push_back(int'(alloc_req.segment));
+      if (alloc_rsp_valid && segment_sent.size() > 0) begin
+        slot_segment[{32'(alloc_rsp.stream), alloc_rsp.slot}] = segment_sent.pop_front();
+      end
+      if (grant_rsp_valid && grant_rsp.status == GrantOk && grant_rsp.frame.kind == KindData)
+        check_bound("grant", grant_rsp.frame);
+      if (retx_rsp_valid && retx_rsp.status == GrantOk && retx_rsp.frame.kind == KindRetx)
+        check_bound("retransmit check", retx_rsp.frame);
+      for (int stream = 0; stream < Streams; stream++) begin
+        if (int'(seg_bound[stream]) < tb_segment[stream])
+          fail($sformatf("stream %0d bound %0d below SEGMENT %0d", stream, seg_bound[stream],
+                         tb_segment[stream]));
+      end
+      if (cfg_wr_valid && (cfg_wr.addr[5:0] == StrSegment) && (cfg_wr.addr >= RegStreamBase) &&
+          (((32'(cfg_wr.addr) - 32'(RegStreamBase)) >> 6) < Streams)) begin
+        tb_segment[(32'(cfg_wr.addr) - 32'(RegStreamBase)) >> 6] = int'(cfg_wr.data[7:0]);
+      end
+    end
+  end
+
+  task automatic write_segment(int unsigned stream, int unsigned units);
+    cfg_queue.push_back('{addr: stream_reg(StreamW'(stream), StrSegment), data: units});
+    while (cfg_queue.size() > 0 || cfg_wr_valid) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic expect_bound(int unsigned stream, int unsigned units, string what);
+    if (int'(seg_bound[stream]) != units)
+      fail($sformatf("%s: stream %0d bound %0d, expected %0d", what, stream, seg_bound[stream],
+                     units));
   endtask
 
   // Configuration writes reach the model in the cycle they are sent
@@ -1445,6 +1515,12 @@ module tb_bufmgr;
     random_on = 1'b1;
     for (int unsigned step = 0; step < length; step++) begin
       @(posedge clk);
+      // SEGMENT changes with packets in the ring, drawn from the step count
+      // so that the random traffic stays the same
+      if ((step % 997) == 996) begin
+        cfg_queue.push_back('{addr: stream_reg(StreamW'((step / 997) % Streams), StrSegment),
+                              data: 1 + ((step * 2654435761) >> 9) % 128});
+      end
       if (reset_at.size() > 0 && step == reset_at[0]) begin
         void'(reset_at.pop_front());
         reset_pulse();
@@ -2412,6 +2488,49 @@ module tb_bufmgr;
     end_case("parity-binding");
   endtask
 
+  // SEGMENT lowered while the ring holds packets of the larger segment. The
+  // bound stays at the larger segment until those packets have been
+  // released, then follows SEGMENT.
+  task automatic directed_segment_bound();
+    int unsigned s;
+    stream_model st;
+    s  = 3;
+    st = model.streams[s];
+    begin_case();
+    expect_bound(s, 128, "after reset");
+    fill(s, 3);
+    write_segment(s, 8);
+    expect_bound(s, 128, "SEGMENT 8 with three packets of 128 units");
+    fill(s, 2);
+    expect_bound(s, 128, "two packets of 8 units behind them");
+    repeat (5) begin
+      grant(s);
+      wait_idle();
+    end
+    wait_reads();
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq - 2, base: st.window_base});
+    wait_idle();
+    expect_bound(s, 8, "packets of 128 units released");
+    write_segment(s, 20);
+    expect_bound(s, 20, "SEGMENT raised to 20");
+    write_segment(s, 4);
+    expect_bound(s, 8, "SEGMENT 4 with two packets of 8 units");
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq, base: st.window_base});
+    wait_idle();
+    expect_bound(s, 4, "ring empty");
+    write_segment(s, 64);
+    fill(s, 1);
+    write_segment(s, 2);
+    expect_bound(s, 64, "SEGMENT 2 with one unsent packet of 64 units");
+    grant(s);
+    wait_idle();
+    wait_reads();
+    ack_queue.push_back('{stream: StreamW'(s), ack_point: st.next_seq, base: st.window_base});
+    wait_idle();
+    expect_bound(s, 2, "last packet released");
+    end_case("segment-bound");
+  endtask
+
   task automatic run_directed();
     directed_same_cycle();
     directed_reclaim_waits();
@@ -2694,6 +2813,7 @@ module tb_bufmgr;
                test_name, Streams, error_percent, burst_streams, strict);
     if (test_name == "directed") run_directed();
     else if (test_name == "ack_commits") directed_ack_commits();
+    else if (test_name == "segment_bound") directed_segment_bound();
     else run_random(cycles);
     drain();
     if (commits_done < longint'(packets_min))

@@ -21,6 +21,7 @@ BUFMGR_VERILATOR = $(VERILATOR) --binary --timing -Wall --assert -j 2 --timescal
 BUFMGR_RUNS := \
   directed:+TEST=directed,+SEED=11,+verilator+rand+reset+2,+verilator+seed+11 \
   ack-commits:+TEST=ack_commits,+SEED=12,+RING=4,+verilator+rand+reset+2,+verilator+seed+12 \
+  segment-bound:+TEST=segment_bound,+SEED=13,+RING=4,+verilator+rand+reset+2,+verilator+seed+13 \
   random-1:+TEST=random,+SEED=1,+verilator+rand+reset+2,+verilator+seed+1 \
   random-2:+TEST=random,+SEED=2,+ERRORS=10,+verilator+rand+reset+2,+verilator+seed+2 \
   random-3:+TEST=random,+SEED=3,+TICKDIV=32,+RETENTION=64,+verilator+rand+reset+2,+verilator+seed+3 \

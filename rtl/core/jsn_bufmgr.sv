@@ -95,7 +95,10 @@ module jsn_bufmgr
     output count_pulse_t                 count_o,
     output logic                         active_o,
     output logic                         stat_reclaim_valid_o,
-    output stat_stream_t                 stat_reclaim_o
+    output stat_stream_t                 stat_reclaim_o,
+    // Segment bound of every stream, to the pacer, the read engine and the
+    // retransmit scheduler
+    output logic           [SegUnitsW-1:0] seg_bound_o        [Cfg.num_streams]
 );
 
   localparam int unsigned Streams = Cfg.num_streams;
@@ -224,6 +227,9 @@ module jsn_bufmgr
   logic            [    StreamW-1:0] close_stream;
   logic            [  PathSlots-1:0] close_mask;
   logic                              close_take;
+
+  // Segment bound
+  logic            [    Streams-1:0] group_held;
 
   // Probes in flight
   logic            [  NumPorts-1:0]  probe_busy_q;
@@ -556,7 +562,26 @@ module jsn_bufmgr
       .parity_done_i      (parity_done_i),
       .depart_valid_i     (depart_valid_i),
       .depart_i           (depart_i),
+      .held_o             (group_held),
       .busy_o             (group_busy)
+  );
+
+  jsn_bufmgr_bound #(
+      .NUM_STREAMS(Streams)
+  ) u_bound (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_wr_valid_i (cfg_wr_valid_i),
+      .cfg_wr_i       (cfg_wr_i),
+      .alloc_take_i   (alloc_req_valid_i && alloc_req_ready_o),
+      .alloc_segment_i(alloc_req_i.segment),
+      .s3_valid_i     (s3_valid_q),
+      .s3_stream_i    (s3_stream_q[IndexW-1:0]),
+      .s3_alloc_i     ((s3_op_q == OpAlloc) && s3_result_q.alloc_done),
+      .s3_head_i      (s3_word_q.pointers.head),
+      .s3_tail_i      (s3_word_q.pointers.tail),
+      .group_held_i   (group_held),
+      .bound_o        (seg_bound_o)
   );
 
   // Probes in flight

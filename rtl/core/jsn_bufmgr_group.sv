@@ -62,6 +62,8 @@ module jsn_bufmgr_group
     /* verilator lint_off UNUSEDSIGNAL */
     input  depart_t                              depart_i             [NUM_PORTS],
     /* verilator lint_on UNUSEDSIGNAL */
+    // A group of the stream is open or waits for its parity frames
+    output logic          [     NUM_STREAMS-1:0] held_o,
     // Walk, binding or close pulse that moves at the next edge
     output logic                                 busy_o
 );
@@ -407,6 +409,12 @@ module jsn_bufmgr_group
           end
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int stream = 0; stream < Streams; stream++) begin
+      held_o[stream] = (open_q[stream] != '0) || (wait_q[stream] != '0);
     end
   end
 
