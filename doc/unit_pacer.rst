@@ -34,7 +34,7 @@ The blocks of the scheduler are listed in the table below.
 Block              Module               Function
 ================== ==================== ==============================================
 Stream control     ``jsn_pacer``        Configuration, releases, grants
-Mode table         ``jsn_pacer_mode``   Committed mode and ``SEGMENT`` per stream
+Mode table         ``jsn_pacer_mode``   Committed mode per stream
 Sendable counts    ``jsn_pacer_count``  Sendable packets per stream
 Stream states      ``jsn_pacer_state``  Scheduling state, age and next frame per stream
 Reciprocal unit    ``jsn_pacer_recip``  Cycles per byte from ``RATE``, one stream at a time
@@ -68,7 +68,7 @@ Rate            8.24      ``RATE`` register, bytes per cycle, 0 stops the stream
 Reciprocal      24.24     floor(2^48 / ``RATE``), cycles per byte, at most 2^48 - 1
 Ideal time      40.24     Cycles; the integer part extends ``time_i.cycle``
 Frame length    14 bits   Payload length plus the header bytes of the granted mode
-Maximum frame   14 bits   64 x ``SEGMENT`` plus the header bytes of the stream's mode
+Maximum frame   14 bits   64 x segment bound plus the header bytes of the stream's mode
 Release key     24 bits   Integer ideal time modulo 2^24, used to order ready streams
 =============== ========= ===========================================================
 
@@ -266,8 +266,11 @@ release (sections 4.5 and 4.6), and the stream joins the ready list of that
 path. The mode is the one of the last mode commit seen on the mode commit
 handshake (valid and ready both high), which is the mode the buffer manager
 uses for its next grant. The header bytes of the maximum frame come from the
-same commits, and ``SEGMENT`` from the configuration bus. A parity frame is
-listed with its maximum frame plus 16 bytes.
+same commits. The segment bound comes from the buffer manager
+(``seg_bound_i``), which keeps it at least as large as every packet of the
+stream that a data or parity frame can still carry, so a frame whose
+``SEGMENT`` was lowered after its packet was cut is still covered. A parity
+frame is listed with its maximum frame plus 16 bytes.
 
 4.2 Port choice
 ---------------
@@ -447,9 +450,9 @@ time therefore never moves back, and the bytes are taken back within the
 frames that follow a group, because every frame is longer than 64 bytes. The
 correction is exact with the reciprocal in the pacing table at those updates.
 A ``RATE`` write between the parity grants and those updates applies the new
-reciprocal to the bytes taken back. A parity frame longer than P, possible
-only after a ``SEGMENT`` write, is not corrected. A placement clears the
-correction field.
+reciprocal to the bytes taken back. A parity frame is never longer than P,
+because the segment bound covers every member of a group until its parity
+frames have been sent. A placement clears the correction field.
 
 4.6 Two-path split
 ------------------
@@ -576,8 +579,7 @@ The pacer charges a data or parity frame to its path when the frame departs
 ``KindParity``). The charge is the frame length that its headers give,
 which the framer sends with the departure (``depart_i.bytes``). For a data
 frame this equals the length from its descriptor, which ``a_data_charge``
-checks. A parity frame is charged its own length, at most P unless
-``SEGMENT`` was lowered after its group's members were sent. An aborted
+checks. A parity frame is charged its own length, at most P. An aborted
 frame departs like any other and is charged its length, and a parity frame
 of a poisoned group is charged its headers plus the 16 bytes of payload
 they give. Both ports may depart in one cycle, so each port keeps its last
@@ -781,7 +783,6 @@ Array                           Module               Bits
 =============================== ==================== ===========
 Sendable counts                 ``jsn_pacer_count``  2,176
 Group paths (two slots)         ``jsn_pacer_parity`` 1,280
-``SEGMENT``                     ``jsn_pacer_mode``   1,024
 Owed parity counts (two slots)  ``jsn_pacer_parity`` 768
 Path A and path B               ``jsn_pacer_mode``   640 each
 States                          ``jsn_pacer_state``  384
@@ -854,7 +855,8 @@ Port                     Dir   Type                  Function
 ``clk``, ``rst_n``       in    1
 ``time_i``               in    ``time_t``            Cycle counter only
 ``cfg_wr_valid_i``       in    1                     Configuration bus
-``cfg_wr_i``             in    ``cfg_write_t``       ``RATE``, ``SEGMENT``, ``PACER_LEAD``
+``cfg_wr_i``             in    ``cfg_write_t``       ``RATE``, ``PACER_LEAD``
+``seg_bound_i``          in    8 bits x streams      Segment bound of every stream, from the buffer manager
 ``sendable_valid_i``     in    1
 ``sendable_i``           in    ``sendable_note_t``   Commit or drop-oldest of one packet
 ``mode_commit_valid_i``  in    1                     Observed only
@@ -945,7 +947,8 @@ Buffer manager   Keeps a backlog of committed packets per stream and sends one
                  closes them at the k-th grant, at a commit, and with the group
                  timeout at a random cycle past ``GROUP_TIMEOUT`` once every member
                  has departed, and sends one close per cycle. Grants the owed parity
-                 frames on the group's path.
+                 frames on the group's path. Drives ``seg_bound_i`` with the larger
+                 of the stream's ``SEGMENT`` and the size of the packets it commits.
 Read engine      Returns descriptor info 26 to 42 cycles after ``GrantOk``, one per
                  cycle, in grant order per port. In ``many_reads`` a read channel
                  shared by both ports instead delivers one 64-byte beat on 90 % of
@@ -1107,6 +1110,9 @@ Test               Config  Stimulus                                         Resu
                            and 3 at a quarter of its slot B requests.       of path rate for a bound of 530.5. 33 slot B
                            Stream 1 on paths 2 and 3 (12 and 4) with        requests answered ``GrantStale``. Offsets -245
                            groups of 4 and r of 1 on both slots             to 76, none beyond 260 over 11,027 departures
+``segment_bound``  Small   Stream 0 with ``SEGMENT`` 21 and 8 KB packets    Path 0 stayed 643 bytes under the bound at
+                           (bound 128), 20 bytes per cycle asked, on a      grants and 603 at departures over 40 frames
+                           path of 3.3054 bytes per cycle and depth 8,948
 ================== ======= ================================================ ==============================================
 
 Every test ran with the scheduler behind its clock gate (section 8). No cycle
@@ -1135,6 +1141,7 @@ Test               Gate open
 ``parity_charge``  4.8 %
 ``parity_wait``    38.8 %
 ``two_path``       21.1 %
+``segment_bound``  0.9 %
 ================== ==========
 
 ``many_streams``, ``many_mixed`` and ``many_reads`` run 1,500 packets per
@@ -1174,8 +1181,9 @@ No. Issue
 5   Up to 7 data frames are fetched ahead per port, one fewer than the read engine holds. Frames
     below 1,024 bytes are limited by this count rather than by bytes.
 6   The count of a frame at its pick uses the maximum frame of the ready list. A mode commit
-    or ``SEGMENT`` write after the release changes it at the grant, and the budget can then
-    be exceeded by the difference (24 bytes for a change of headers).
+    or a rise of the segment bound (a larger ``SEGMENT`` and a packet allocated at it) after
+    the release changes it at the grant, and the budget can then be exceeded by the
+    difference (24 bytes for a change of headers).
 7   Path reservations are released eight cycles after the departure charge is sent, which
     assumes the five-cycle charge latency of ``jsn_pathrate``. A longer charge path needs a
     larger ``ChargeDelay``.

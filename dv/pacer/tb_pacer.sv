@@ -86,6 +86,7 @@ module tb_pacer;
   time_t                                    time_in;
   logic                                     cfg_wr_valid;
   cfg_write_t                               cfg_wr;
+  logic           [SegUnitsW-1:0]           seg_bound         [NumStreams];
   logic                                     sendable_valid;
   sendable_note_t                           sendable;
   logic                                     mode_commit_valid;
@@ -135,6 +136,7 @@ module tb_pacer;
       .time_i             (time_in),
       .cfg_wr_valid_i     (cfg_wr_valid),
       .cfg_wr_i           (cfg_wr),
+      .seg_bound_i        (seg_bound),
       .sendable_valid_i   (sendable_valid),
       .sendable_i         (sendable),
       .mode_commit_valid_i(mode_commit_valid),
@@ -223,6 +225,8 @@ module tb_pacer;
 
   int unsigned st_rate            [NumStreams];
   int          st_segment         [NumStreams];
+  // Payload units of the packets that the buffer manager model commits
+  int          st_packet          [NumStreams];
   bit          st_ipv6            [NumStreams];
   bit          st_vlan            [NumStreams];
   int          st_path            [NumStreams];
@@ -273,8 +277,23 @@ module tb_pacer;
     return 42 + 32 + (st_vlan[stream] ? 4 : 0) + (st_ipv6[stream] ? 20 : 0);
   endfunction
 
+  // Segment bound of the buffer manager model
+  always_comb begin
+    for (int s = 0; s < NumStreams; s++) begin
+      seg_bound[s] = SegUnitsW'((st_packet[s] > st_segment[s]) ? st_packet[s] : st_segment[s]);
+    end
+  end
+
+  // The segment bound that the buffer manager gives covers SEGMENT and
+  // every packet in the ring
+  function automatic longint bound_bytes(input int stream);
+    int units;
+    units = (st_packet[stream] > st_segment[stream]) ? st_packet[stream] : st_segment[stream];
+    return longint'(units) * 64;
+  endfunction
+
   function automatic longint max_frame(input int stream);
-    return longint'(st_segment[stream]) * 64 + header_len(stream);
+    return bound_bytes(stream) + header_len(stream);
   endfunction
 
   // Header bytes of the mode the buffer manager holds
@@ -284,7 +303,7 @@ module tb_pacer;
 
   // A parity frame is paced and charged at the maximum frame plus 16 bytes
   function automatic longint bm_parity_bytes(input int stream);
-    return longint'(st_segment[stream]) * 64 + bm_header_len(stream) + 16;
+    return bound_bytes(stream) + bm_header_len(stream) + 16;
   endfunction
 
   function automatic int bm_slot_path(input int stream, input int slot);
@@ -683,6 +702,7 @@ module tb_pacer;
                               input bit vlan);
     st_path[stream]    = path;
     st_segment[stream] = segment;
+    st_packet[stream]  = segment;
     st_ipv6[stream]    = ipv6;
     st_vlan[stream]    = vlan;
     write_cfg(stream_reg(StreamW'(stream), StrSegment), 32'(segment));
@@ -972,7 +992,7 @@ module tb_pacer;
       fetch_pick_t pick;
       s          = int'(u_pacer.pick_stream);
       pick.port  = int'(u_pacer.pick_port);
-      pick.bytes = longint'(st_segment[s]) * 64 + bm_header_len(s) + (expect_parity[s] ? 16 : 0);
+      pick.bytes = bound_bytes(s) + bm_header_len(s) + (expect_parity[s] ? 16 : 0);
       fetch_pick_q.push_back(pick);
       fetch_bytes[pick.port] += pick.bytes;
       fetch_frames[pick.port]++;
@@ -988,7 +1008,7 @@ module tb_pacer;
         entry.stream = int'(grant_rsp.frame.stream);
         entry.header    = 74 + (grant_rsp.frame.mode.vlan ? 4 : 0)
                         + (grant_rsp.frame.mode.ip_version == IpV6 ? 20 : 0);
-        entry.bytes = longint'(st_segment[entry.stream]) * 64 + entry.header;
+        entry.bytes = bound_bytes(entry.stream) + entry.header;
         entry.described = 1'b0;
         if (grant_rsp.frame.kind == KindParity) begin
           entry.bytes += 16;
@@ -1667,7 +1687,7 @@ module tb_pacer;
             sendable.dropped <= 1'b1;
           end
         end else begin
-          q_len[note.stream].push_back(longint'(st_segment[note.stream]) * 64);
+          q_len[note.stream].push_back(longint'(st_packet[note.stream]) * 64);
           update_need(note.stream);
           sendable_valid   <= 1'b1;
           sendable.stream  <= StreamW'(note.stream);
@@ -1680,7 +1700,7 @@ module tb_pacer;
           if (need[s]) begin
             longint length;
             length = rnd_range(src_min_len[s], (src_max_len[s] != 0) ? src_max_len[s]
-                                                : longint'(st_segment[s]) * 64);
+                                                : longint'(st_packet[s]) * 64);
             q_len[s].push_back(length);
             update_need(s);
             sendable_valid   <= 1'b1;
@@ -1978,7 +1998,7 @@ module tb_pacer;
   task automatic start_streams(input int streams[$], input int backlog);
     foreach (streams[i]) begin
       src_backlog[streams[i]] = backlog;
-      src_min_len[streams[i]] = longint'(st_segment[streams[i]]) * 64;
+      src_min_len[streams[i]] = longint'(st_packet[streams[i]]) * 64;
       set_source(streams[i], 1'b1);
     end
   endtask
@@ -2310,6 +2330,27 @@ module tb_pacer;
     $display("figure %s: path 3 retransmit tokens %0d then %0d after a 5000-byte charge",
              test_name, retx_before, retx_tokens[3]);
     report_offsets();
+  endtask
+
+  // SEGMENT lowered from 128 to 21 units while the ring still holds 8 KB
+  // packets, so the buffer manager's bound stays at 128. The path is slower
+  // than the stream and every pick waits for the bucket.
+  task automatic test_segment_bound();
+    int streams[$];
+    streams = '{0};
+    setup_path(0, 0, 3.3054, 8948);
+    setup_stream(0, 0, 21, 1'b0, 1'b0);
+    st_packet[0] = 128;
+    wait_config();
+    check_offsets[0] = 1'b0;
+    start_streams(streams, 4);
+    wait_cycles(64);
+    set_rate(0, 20.0);
+    run_until_departures(0, 40, 2_000_000);
+    $display("figure %s: path 0 worst excess over the bound %.1f bytes, at departures %.1f bytes",
+             test_name, pa_excess[0], pd_excess[0]);
+    if (pa_excess[0] > 0.0) error("path 0 exceeded its bucket");
+    if (pd_excess[0] > 0.0) error("path 0 exceeded its bucket at its departures");
   endtask
 
   // Reset in mid-traffic, then a RATE write in the first cycle after reset
@@ -2735,6 +2776,7 @@ module tb_pacer;
     for (int s = 0; s < NumStreams; s++) begin
       st_rate[s]    = 0;
       st_segment[s] = 128;
+      st_packet[s]  = 128;
       st_ipv6[s]    = 1'b0;
       st_vlan[s]    = 1'b0;
       st_path[s]    = 0;
@@ -2796,6 +2838,7 @@ module tb_pacer;
       "parity_wait":    test_parity_wait();
       "zero_rate":      test_zero_rate();
       "two_path":       test_two_path();
+      "segment_bound":  test_segment_bound();
       "reset":          test_reset();
       default:          error($sformatf("unknown test %s", test_name));
     endcase

@@ -15,7 +15,7 @@ PACER_SRC         := dv/pacer/pacer.vlt rtl/core/jsn_pkg.sv \
                      dv/pacer/tb_pacer.sv
 PACER_SMALL_TESTS := one_stream eight_streams drift rate_change restart idle_wake bucket reset \
                      short_frames retx_departure mode_race parity_groups parity_charge parity_wait \
-                     two_path zero_rate
+                     two_path zero_rate segment_bound
 PACER_FULL_TESTS  := many_streams many_mixed many_reads
 
 PACER_VFLAGS      := --binary --timing -Wall --assert -j 2 $(VERILATOR_COVERAGE) --top-module tb_pacer \

@@ -26,6 +26,7 @@ module jsn_pacer
     input cfg_write_t cfg_wr_i,
 
     // Buffer manager
+    input  logic           [SegUnitsW-1:0] seg_bound_i        [Cfg.num_streams],
     input  logic           sendable_valid_i,
     input  sendable_note_t sendable_i,
     input  logic           mode_commit_valid_i,
@@ -165,7 +166,6 @@ module jsn_pacer
   logic          [NumStreams-1:0]                 two_path;
   logic                                           ipv6           [NumStreams];
   logic                                           vlan           [NumStreams];
-  logic          [ SegUnitsW-1:0]                 segment        [NumStreams];
   logic          [NumStreams-1:0]                 rate_zero;
   logic          [NumStreams-1:0]                 idle;
   logic          [NumStreams-1:0]                 fresh;
@@ -185,7 +185,7 @@ module jsn_pacer
   assign commit_taken = mode_commit_valid_i && mode_commit_ready_i;
 
   function automatic logic [FrameW-1:0] stream_max_frame(input logic [IndexW-1:0] stream);
-    return max_frame_bytes(segment[stream], ipv6[stream], vlan[stream]);
+    return max_frame_bytes(seg_bound_i[stream], ipv6[stream], vlan[stream]);
   endfunction
 
   function automatic logic [PortW-1:0] stream_port(input logic [IndexW-1:0] stream);
@@ -200,15 +200,11 @@ module jsn_pacer
       .rst_n           (rst_n),
       .commit_valid_i  (commit_taken),
       .commit_i        (mode_commit_i),
-      .segment_valid_i (stream_hit && cfg_offset == StrSegment),
-      .segment_stream_i(cfg_stream),
-      .segment_i       (cfg_wr_i.data[SegUnitsW-1:0]),
       .path_o          (path),
       .path_b_o        (path_b),
       .two_path_o      (two_path),
       .ipv6_o          (ipv6),
-      .vlan_o          (vlan),
-      .segment_o       (segment)
+      .vlan_o          (vlan)
   );
 
   // ========================================================================
@@ -640,7 +636,7 @@ module jsn_pacer
     if (release_parity) begin
       release_path = group_path[release_index][release_slot];
       release_frame =
-          parity_frame_bytes(segment[release_index], ipv6[release_index], vlan[release_index]);
+          parity_frame_bytes(seg_bound_i[release_index], ipv6[release_index], vlan[release_index]);
     end else begin
       release_path  = release_slot ? path_b[release_index] : path[release_index];
       release_frame = stream_max_frame(release_index);
@@ -848,9 +844,9 @@ module jsn_pacer
 
   assign rsp_ipv6 = (grant_rsp_i.frame.mode.ip_version == IpV6);
   assign rsp_maximum = rsp_parity ? parity_frame_bytes(
-      segment[rsp_stream], rsp_ipv6, grant_rsp_i.frame.mode.vlan
+      seg_bound_i[rsp_stream], rsp_ipv6, grant_rsp_i.frame.mode.vlan
   ) : max_frame_bytes(
-      segment[rsp_stream], rsp_ipv6, grant_rsp_i.frame.mode.vlan
+      seg_bound_i[rsp_stream], rsp_ipv6, grant_rsp_i.frame.mode.vlan
   );
 
   // A wait sends the frame round again, behind the parity frames that the

@@ -1,5 +1,5 @@
 // ==========================================================================
-// jsn_pacer_mode.sv : committed mode and segment per stream
+// jsn_pacer_mode.sv : committed mode per stream
 // ==========================================================================
 
 module jsn_pacer_mode
@@ -17,17 +17,11 @@ module jsn_pacer_mode
     input logic         commit_valid_i,
     input mode_commit_t commit_i,
 
-    // SEGMENT writes
-    input logic                 segment_valid_i,
-    input logic [   IndexW-1:0] segment_stream_i,
-    input logic [SegUnitsW-1:0] segment_i,
-
     output logic [          PathW-1:0] path_o    [Cfg.num_streams],
     output logic [          PathW-1:0] path_b_o  [Cfg.num_streams],
     output logic [Cfg.num_streams-1:0] two_path_o,
     output logic                       ipv6_o    [Cfg.num_streams],
-    output logic                       vlan_o    [Cfg.num_streams],
-    output logic [      SegUnitsW-1:0] segment_o [Cfg.num_streams]
+    output logic                       vlan_o    [Cfg.num_streams]
 );
 
   localparam int unsigned NumStreams = Cfg.num_streams;
@@ -43,7 +37,6 @@ module jsn_pacer_mode
         path_b_o[stream]  <= '0;
         ipv6_o[stream]    <= 1'b0;
         vlan_o[stream]    <= 1'b0;
-        segment_o[stream] <= SegUnitsW'(128);
       end
       two_path_o <= '0;
     end else begin
@@ -54,7 +47,6 @@ module jsn_pacer_mode
         ipv6_o[commit_stream]     <= (commit_i.mode.ip_version == IpV6);
         vlan_o[commit_stream]     <= commit_i.mode.vlan;
       end
-      if (segment_valid_i) segment_o[segment_stream_i] <= segment_i;
     end
   end
 
