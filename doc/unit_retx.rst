@@ -32,8 +32,9 @@ around a context register that holds the context of one stream (section 2).
 The register is the only place an operation reads or changes a context, so
 no context value is read through a multiplexer over all streams and no two
 operations on one stream overlap. The snooped configuration of each stream
-(path A, header layout and ``SEGMENT``, 15 bits) and the wait flags remain
-flops read by stream index.
+(path A and header layout, 7 bits) and the wait flags remain flops read by
+stream index. The segment bound of each stream is read from the buffer
+manager's ``seg_bound_i`` in the same way.
 
 The unit is split into the modules in the table below. ``jsn_retx_window``
 instantiates the other window modules and keeps the step sequence of the
@@ -187,8 +188,13 @@ Report or answer of the loaded stream            Waits at its input or queue unt
 Valid bit of a window word and its read data     Registered with the read. No step changes the valid bit of a word
                                                  between its read and the use of the data, because a walk that
                                                  clears the bit of the base word starts no map read in that cycle.
-Mode commit or ``SEGMENT`` write of the          The registered path, header and frame lengths of the candidate
-candidate during a selection                     follow the write in the same edge (``a_candidate_config``).
+Mode commit of the candidate in a selection      The registered path, header and frame lengths of the candidate
+                                                 follow the commit in the same edge (``a_candidate_config``).
+Change of the candidate's segment bound during   The registered frame length follows one edge later. The bound
+a selection                                      rises only at an alloc, long before a retransmission of that
+                                                 packet can be checked, and falls only for packets that have
+                                                 left the ring, so the late edge never leaves a checked frame
+                                                 uncovered (``a_candidate_config``).
 ================================================ ==================================================================
 
 3 Ports
@@ -202,7 +208,8 @@ Port                      Dir Type                 Function
 ========================= === ==================== ==================================================
 ``clk``, ``rst_n``        in  logic                Clock and asynchronous reset
 ``time_i``                in  ``time_t``           Tick pulse and time of day
-``cfg_wr_*``              in  ``cfg_write_t``      ``PROBE_INTERVAL``, ``SEGMENT`` and ``NEXT_SEQ`` are used
+``cfg_wr_*``              in  ``cfg_write_t``      ``PROBE_INTERVAL`` and ``NEXT_SEQ`` are used
+``seg_bound_i``           in  8 bits x streams     Segment bound of every stream, from the buffer manager
 ``mode_commit_*``         in  ``mode_commit_t``    Active mode, taken when valid and ready are both high
 ``report_*``              in  ``report_t``         Reports from the report FIFO, valid and ready
 ``grant_rsp_*``           in  ``grant_rsp_t``      Data grants, ``GrantOk`` and ``KindData`` set ``N``
@@ -396,7 +403,7 @@ A stream asks for a check when it has a set pending hint, no waiting packet,
 a free record, no check in flight and a free port on path A. A probe is asked
 for when the stream is due and ``A != N``. Round robin picks one stream per
 two cycles. The candidate's budget (both buckets of path A at least the
-maximum frame, ``SEGMENT * 64`` plus the header length) is compared in the
+maximum frame, 64 times the segment bound plus the header length) is compared in the
 next cycle and again in every cycle the selection waits for the engine.
 When the engine takes the selection, path A, its port and the maximum frame
 are registered, and the check and its record use these values. They are
@@ -581,8 +588,11 @@ free clock the testbench fails a run when an input valid, a handshake or a
 RAM enable meets ``active_o`` low. After the traffic stops and the probe
 interval is set to 0, ``active_o`` must fall within 500 cycles and stay low
 for four ticks, and the log gives the share of cycles with the gate open.
-The gate is also held open while ``rst_n`` is low (section 10). The runs of
-``make test-retx`` are listed in the table below.
+The gate is also held open while ``rst_n`` is low (section 10). The
+testbench drives ``seg_bound_i`` with every ``SEGMENT`` it writes, as the
+buffer manager does for a ring that holds no larger packet, and
+``segmentbound`` raises it on its own. The runs of ``make test-retx`` are
+listed in the table below.
 
 ================ =====================================================================
 Run              Case
@@ -606,6 +616,9 @@ Run              Case
 ``pathcommit``   Mode commit between a grant and reports on the new and the granted path
 ``seqfirst``     ``NEXT_SEQ`` write as the first request after a reset, then a check
 ``seqwait``      ``NEXT_SEQ`` write while a left-ring packet waits on a full event queue
+``segmentbound`` ``SEGMENT`` lowered from 128 to 21 units with the bound held at 128. The
+                 retransmission of a retained packet must be claimed at least 8,192 bytes
+                 plus its headers
 ``passedevent``  Event queue full, a left-ring packet passed by a report, queue freed at 14 offsets
 ``commitselect`` Mode commit to a path without budget at 48 offsets of two selections
 ``rate``         400 reports back to back, five words each, base moving

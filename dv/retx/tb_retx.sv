@@ -47,6 +47,7 @@ module tb_retx;
   time_t                               time_now;
   logic                                cfg_wr_valid;
   cfg_write_t                          cfg_wr;
+  logic         [SegUnitsW-1:0]        seg_bound           [Streams];
   logic                                mode_valid;
   mode_commit_t                        mode_commit;
   logic                                report_valid;
@@ -74,6 +75,7 @@ module tb_retx;
   logic         [Ports-1:0]            release_port;
   bit                                  claim_open          [Ports];
   path_debit_t                         claim_held          [Ports];
+  path_debit_t                         claim_last;
   int unsigned                         claims_released;
   logic                                sample_valid;
   rate_sample_t                        sample;
@@ -109,6 +111,7 @@ module tb_retx;
       .time_i             (time_now),
       .cfg_wr_valid_i     (cfg_wr_valid),
       .cfg_wr_i           (cfg_wr),
+      .seg_bound_i        (seg_bound),
       .mode_commit_valid_i(mode_valid),
       .mode_commit_ready_i(1'b1),
       .mode_commit_i      (mode_commit),
@@ -387,6 +390,7 @@ module tb_retx;
       if (claim_open[port]) fail($sformatf("second claim on port %0d", port));
       claim_open[port] = 1'b1;
       claim_held[port] = claim;
+      claim_last = claim;
     end
     if (charge_valid) begin
       if (!claim_open[int'(path_port[charge.path])] ||
@@ -657,6 +661,14 @@ module tb_retx;
     repeat (number) @(posedge clk);
   endtask
 
+  // Segment bound above SEGMENT, as the buffer manager gives it while the
+  // ring holds packets written under a larger segment
+  task automatic set_bound(int unsigned stream, int unsigned units);
+    @(posedge clk);
+    seg_bound[stream] <= SegUnitsW'(units);
+    model.streams[stream].segment = units;
+  endtask
+
   task automatic cfg_write_now(logic [ApbAddrW-1:0] addr, logic [31:0] data);
     @(posedge clk);
     cfg_wr_valid <= 1'b1;
@@ -665,7 +677,11 @@ module tb_retx;
     cfg_wr_valid <= 1'b0;
     if (addr == RegProbeInterval) interval_ticks = data;
     for (int stream = 0; stream < Streams; stream++) begin
-      if (addr == stream_reg(StreamW'(stream), StrSegment)) model.streams[stream].segment = data;
+      // With an empty ring the buffer manager's bound follows SEGMENT
+      if (addr == stream_reg(StreamW'(stream), StrSegment)) begin
+        seg_bound[stream] <= data[SegUnitsW-1:0];
+        model.streams[stream].segment = data;
+      end
       if (addr == stream_reg(StreamW'(stream), StrNextSeq)) begin
         model.streams[stream].reset(data);
         bm_tail[stream] = data;
@@ -756,6 +772,7 @@ module tb_retx;
     rst_n <= 1'b0;
     wait_cycles(length);
     for (int port = 0; port < Ports; port++) claim_open[port] = 1'b0;
+    for (int stream = 0; stream < Streams; stream++) seg_bound[stream] <= SegUnitsW'(128);
     model.reset_all();
     model.ack_rejected = 0;
     model.retx_granted = 0;
@@ -803,6 +820,7 @@ module tb_retx;
     time_now = '0;
     cfg_wr_valid = 1'b0;
     cfg_wr = '0;
+    for (int stream = 0; stream < Streams; stream++) seg_bound[stream] = SegUnitsW'(128);
     mode_valid = 1'b0;
     mode_commit = '0;
     report_valid = 1'b0;

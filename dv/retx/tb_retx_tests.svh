@@ -78,6 +78,7 @@ task automatic run_test(string name);
     "stampreuse":  test_stamp_reuse();
     "waitread":    test_wait_read();
     "seqwait":     test_seq_wait();
+    "segmentbound": test_segment_bound();
     default:       fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -565,6 +566,24 @@ task automatic test_probe_order();
                    now - held));
   wait_cycles(3 * 8 * TickDiv);
   if (probe_requests[1] == probes) fail("probe order: no probe after the data grant");
+endtask
+
+// SEGMENT lowered from 128 to 21 units while the ring holds 8 KB packets.
+// The retransmission of one of them must be claimed, and so charged, at
+// least its own frame.
+task automatic test_segment_bound();
+  int unsigned longest;
+  setup_stream(6, 3, 0, 128);
+  grants(6, 20);
+  cfg_write_now(stream_reg(StreamW'(6), StrSegment), 21);
+  set_bound(6, 128);
+  longest = MaxPayload + model.streams[6].header();
+  claim_last = '0;
+  retransmit_once(6, 5, 3);
+  if (claim_last.path != PathW'(3) || int'(claim_last.bytes) < longest) begin
+    fail($sformatf("retransmission of an 8 KB packet claimed %0d bytes on path %0d, below %0d",
+                   claim_last.bytes, claim_last.path, longest));
+  end
 endtask
 
 // A NEXT_SEQ write is the first request after a reset, which the unit has

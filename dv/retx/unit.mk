@@ -42,6 +42,7 @@ RETX_RUNS := \
   stampreuse:+TEST=stampreuse,+SEED=24 \
   waitread:+TEST=waitread,+SEED=25 \
   seqwait:+TEST=seqwait,+SEED=26 \
+  segmentbound:+TEST=segmentbound,+SEED=28 \
   reset:+TEST=reset,+SEED=13,+CYCLES=40000 \
   random-1:+TEST=random,+SEED=21,+CYCLES=60000 \
   random-2:+TEST=random,+SEED=22,+CYCLES=60000 \

@@ -25,6 +25,8 @@ module jsn_retx
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                        cfg_wr_valid_i,
     input  cfg_write_t                                  cfg_wr_i,
+    // Segment bound of every stream, from the buffer manager
+    input  logic         [SegUnitsW-1:0]                seg_bound_i        [Cfg.num_streams],
     // Only the stream, path A and the header layout of a mode are used
     input  logic                                        mode_commit_valid_i,
     input  logic                                        mode_commit_ready_i,
@@ -116,13 +118,11 @@ module jsn_retx
 
   // Configuration
   logic [IntervalW-1:0] interval_q;
-  logic [SegUnitsW-1:0] segment_q[Streams];
   logic [PathW-1:0] path_a_q[Streams];
   header_layout_e layout_q[Streams];
   logic cfg_stream_hit;
   logic [StreamIndexW-1:0] cfg_stream;
   logic seqset_valid;
-  logic segment_write;
   logic commit_hit;
   logic [StreamIndexW-1:0] commit_stream;
   header_layout_e commit_layout;
@@ -177,6 +177,7 @@ module jsn_retx
   logic [StreamIndexW-1:0] pick;
   logic [PathW-1:0] candidate_path;
   logic [LenW-1:0] candidate_header;
+  logic [SegUnitsW-1:0] candidate_bound;
   logic [LenW-1:0] candidate_frame;
   logic candidate_budget;
   logic [PathW-1:0] candidate_path_next;
@@ -223,7 +224,6 @@ module jsn_retx
       (cfg_wr_i.addr[ApbAddrW-1:6+StreamW] == RegStreamBase[ApbAddrW-1:6+StreamW]) &&
       (int'(cfg_wr_i.addr[6+:StreamW]) < Streams);
   assign seqset_valid = cfg_stream_hit && (cfg_wr_i.addr[5:0] == StrNextSeq);
-  assign segment_write = cfg_stream_hit && (cfg_wr_i.addr[5:0] == StrSegment);
   assign commit_hit = mode_commit_valid_i && mode_commit_ready_i &&
       (int'(mode_commit_i.stream) < Streams);
   assign commit_stream = StreamIndexW'(mode_commit_i.stream);
@@ -233,7 +233,6 @@ module jsn_retx
     if (!rst_n) begin
       interval_q <= IntervalReset;
       for (int stream = 0; stream < Streams; stream++) begin
-        segment_q[stream] <= SegmentReset;
         path_a_q[stream]  <= '0;
         layout_q[stream]  <= LayoutV4;
       end
@@ -241,7 +240,6 @@ module jsn_retx
       if (cfg_wr_valid_i && (cfg_wr_i.addr == RegProbeInterval)) begin
         interval_q <= cfg_wr_i.data[IntervalW-1:0];
       end
-      if (segment_write) segment_q[cfg_stream] <= cfg_wr_i.data[SegUnitsW-1:0];
       if (commit_hit) begin
         path_a_q[commit_stream] <= mode_commit_i.mode.path_a;
         layout_q[commit_stream] <= commit_layout;
@@ -366,27 +364,27 @@ module jsn_retx
   assign candidate_header = header_bytes(
       ip_version_e'(layout_q[candidate_q][1]), layout_q[candidate_q][0]
   );
-  assign candidate_frame = LenW'({segment_q[candidate_q], 6'b0}) + candidate_header;
+  assign candidate_bound = seg_bound_i[candidate_q];
+  assign candidate_frame = LenW'({candidate_bound, 6'b0}) + candidate_header;
   assign candidate_budget = (path_tokens_i[candidate_path] >= candidate_frame) &&
       (retx_tokens_i[candidate_path] >= candidate_frame);
 
   // The candidate's path and lengths are registered during the check and
-  // follow commits and SEGMENT writes of the stream, so that the selection
-  // offered to the window starts from flops rather than from 128-way
-  // multiplexers behind the candidate register.
+  // follow commits of the stream, so that the selection offered to the
+  // window starts from flops rather than from 128-way multiplexers behind
+  // the candidate register. The frame follows a change of the segment bound
+  // one cycle late, which is safe because the bound rises only at an alloc
+  // and falls only for packets that have left the ring.
   always_comb begin
     header_layout_e layout;
-    logic [SegUnitsW-1:0] segment;
     candidate_path_next = path_a_q[candidate_q];
     layout = layout_q[candidate_q];
-    segment = segment_q[candidate_q];
     if (commit_hit && (commit_stream == candidate_q)) begin
       candidate_path_next = mode_commit_i.mode.path_a;
       layout = commit_layout;
     end
-    if (segment_write && (cfg_stream == candidate_q)) segment = cfg_wr_i.data[SegUnitsW-1:0];
     candidate_header_next = header_bytes(ip_version_e'(layout[1]), layout[0]);
-    candidate_frame_next  = LenW'({segment, 6'b0}) + candidate_header_next;
+    candidate_frame_next  = LenW'({candidate_bound, 6'b0}) + candidate_header_next;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -762,7 +760,8 @@ module jsn_retx
   assert property (@(posedge clk) disable iff (!rst_n)
                    (arb_state_q inside {ArbSelect, ArbWait}) |->
                    (candidate_path_q == candidate_path) && (candidate_header_q == candidate_header) &&
-                   (candidate_frame_q == candidate_frame))
+                   ((candidate_frame_q == candidate_frame) ||
+                    (candidate_bound != $past(candidate_bound))))
   else $error("jsn_retx: registered configuration differs from the candidate's");
 
   a_data_flight_range :
