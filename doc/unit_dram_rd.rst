@@ -20,7 +20,7 @@ The unit is built from the three modules listed in the table below.
 ========================= ============================================================
 Module                    Contents
 ========================= ============================================================
-``jsn_dram_rd``           SEGMENT copy, request routing, burst selection, AR register,
+``jsn_dram_rd``           Request routing, burst selection, AR register,
                           rate counter, ID table, event merge
 ``jsn_dram_rd_buffer``    Frame table, burst planning, space reservation, landed
                           bitmap, payload RAM, frame descriptor output
@@ -47,8 +47,8 @@ Port                  Dir   Type              Function
 ===================== ===== ================= =====================================================
 ``clk``               in    logic             Clock
 ``rst_n``             in    logic             Reset, asserted asynchronously, released synchronously
-``cfg_wr_valid_i``    in    logic             Configuration write
-``cfg_wr_i``          in    cfg_write_t       Only ``SEGMENT`` of each stream is decoded
+``seg_bound_i``       in    8 bits x streams  Segment bound of every stream in 64-byte units, from
+                                              the buffer manager
 ``read_req_valid_i``  in    logic             Read request, valid only, always accepted
 ``read_req_i``        in    frame_req_t       ``kind`` selects the data buffer (data, parity) or
                                               the retransmit area (retransmission, probe) of
@@ -84,7 +84,7 @@ the port register.
 A read request is written straight into the next free entry of its buffer in
 the cycle after it arrives. The entry holds the ``frame_req_t``, the first
 burst length and, once the descriptor returns, its fields. The first burst
-length is fixed at this point from the stream's ``SEGMENT`` (section 4).
+length is fixed at this point from the stream's segment bound (section 4).
 
 Each port can hold eight data or parity frames and four retransmissions or
 probes.
@@ -107,9 +107,11 @@ cycle after its frame descriptor has been taken, once the frames ahead of it
 have been freed, so a run of parity frames frees one entry per cycle. The
 framer builds the parity frame's payload from its own context.
 
-``SEGMENT`` is kept per stream in flops (8 bits, reset value 128) and is
-written when the configuration bus carries a write to
-``stream_reg(s, StrSegment)``.
+The segment bound ``S`` of the request's stream, in 64-byte units, is read from
+``seg_bound_i`` in the cycle the request arrives. The buffer manager keeps
+it at least as large as the segment of every packet in the stream's ring,
+so every frame fits the plan made from it, also after ``SEGMENT`` has been
+lowered (interface specification, section 8.3). The unit keeps no copy.
 
 4 Burst issue
 =============
@@ -125,7 +127,7 @@ index in the 1 KB page of the burst's first beat (address bits 9 to 6).
 ================== ==================================== ==================================
 Burst              Start                                Beats
 ================== ==================================== ==================================
-First              Slot address (descriptor beat)       ``min(16, 1 + SEGMENT/64, 16 - n)``
+First              Slot address (descriptor beat)       ``min(16, 1 + S, 16 - n)``
 Each later burst   Slot address + 64 x (beats so far)   ``min(16, P - payload beats so far, 16 - n)``
 ================== ==================================== ==================================
 
@@ -136,12 +138,10 @@ first burst length less one), no later burst is issued. Beats of the first
 burst beyond the payload are read, checked for errors and discarded.
 
 The retransmit area reads ahead. Until the descriptor has returned, ``P`` is
-taken as ``SEGMENT/64``, so the descriptor and one segment of payload are
-read at once in as many bursts as the table gives. Once the descriptor has
-returned, later bursts are cut to its length. A payload longer than the
-segment (a packet written before ``SEGMENT`` was lowered) is read to its end
-after the descriptor has returned. Beats read beyond the payload are
-discarded, and an error on one of them aborts the frame only when it
+taken as ``S``, so the descriptor and ``S`` beats of payload are read at
+once in as many bursts as the table gives. Once the descriptor has
+returned, later bursts are cut to its length. Beats read beyond the payload
+are discarded, and an error on one of them aborts the frame only when it
 returns before the descriptor (section 8).
 
 4.2 Space reservation
@@ -157,8 +157,8 @@ region. Space is freed one beat at a time as the beat reader takes words, or
 in one step for the unread rest of an aborted frame. The reserved count never
 exceeds the buffer size (``a_reserved_bound``).
 
-When the first burst of a data frame covers its whole segment (its length
-is ``1 + SEGMENT/64``, not cut by the 1 KB boundary), the frame has no later
+When the first burst of a data frame covers its whole segment bound (its
+length is ``1 + S``, not cut by the 1 KB boundary), the frame has no later
 burst. Its issue ends with that burst and its reservation is kept whole
 until its last beat has been taken, when the unused part is returned. A
 descriptor length beyond that reservation fails the frame like a length
@@ -223,7 +223,7 @@ A retransmit burst is also held while the other port's retransmit area has
 an older retransmission at its head that may be longer than 32 words and
 has not been presented. It may be longer when its descriptor shows a
 payload over 32 words, or, before the descriptor has returned, when its
-stream's ``SEGMENT`` exceeds 32 units. Retransmit requests carry a 4-bit
+stream's segment bound exceeds 32 units. Retransmit requests carry a 4-bit
 arrival count over both ports for this, and at most eight of them are held
 in the two areas. The older frame therefore finds nothing of the other port
 outstanding when it comes to start, and can start on the early rule. The
@@ -557,7 +557,6 @@ Item                          Size                   Implementation
 Data buffers                  2 x 128 x 512 bits     ``jsn_ram_1r1w``
 Retransmit areas              2 x 64 x 512 bits      ``jsn_ram_1r1w``
 Frame entries                 24 x about 400 bits    Flops, loaded on events only
-SEGMENT copy                  128 x 8 bits           Flops
 ID table                      16 x 21 bits           Flops
 Landed bits                   2 x (128 + 64)         Flops
 Lead rule                     2 x about 50 bits      Flops: landed run, beats
@@ -682,7 +681,7 @@ and stray beat injection. Its reference, written from the interface
 specification and the rules of this document, predicts each frame's bursts,
 frame descriptor, payload beats, descriptor information and read done, and
 the two counters. A later burst of a retransmission is checked as it comes,
-against the one-segment plan while the descriptor has not reached the
+against the plan of ``S`` beats while the descriptor has not reached the
 engine and against the payload after that. It checks the rate rule on each
 new-data burst against its own backlog model, and that no new-data burst is
 chosen once a retransmission is ready. Descriptor
@@ -699,6 +698,9 @@ descriptor taken in the cycle after the start, a payload beat every cycle
 from the cycle after that), and fails any cycle in a frame without a
 payload beat. It holds the port for three beats for a parity frame, the
 shortest the framer can send, and takes no beat from the engine for it.
+The testbench drives ``seg_bound_i`` with the ``SEGMENT`` that each test
+names, as the buffer manager gives it for a ring that holds no packet of a
+larger segment.
 With ``refill`` set, a port's next 8 KB data frame is requested when the
 framer takes a data frame's descriptor. The read channel can be made to carry no beat in one cycle of
 every ten. An assertion message, an error or the cycle watchdog ends a run
@@ -870,7 +872,7 @@ payload beat.
 * A retransmission of one port that was requested after a retransmission
   of the other port that may be longer than 32 words reads nothing until
   that frame has been presented (section 4.3). A short retransmission of a
-  stream with ``SEGMENT`` over 32 units therefore holds the other port's
+  stream with a segment bound over 32 units therefore holds the other port's
   retransmissions until its descriptor has returned, about 28 cycles.
 * The start rule of the retransmit area rests on an argument with margins
   of a few beats (section 7.1) and on simulation. It has not been proved
@@ -914,7 +916,7 @@ payload beat.
 * A frame that needs a later burst holds back the first bursts of the frames
   behind it in its buffer until its descriptor has returned.
 * A retransmission reads up to 64 beats before its length is known, and a
-  short one of a stream with a large ``SEGMENT`` discards most of them. On
+  short one of a stream with a large segment bound discards most of them. On
   a read channel that returns bursts in order, the next retransmission of
   the area gets its data only behind those beats. Of two short
   retransmissions requested together in ``short_retx_large_segment``, the

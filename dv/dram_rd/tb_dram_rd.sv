@@ -95,8 +95,7 @@ module tb_dram_rd;
 
   logic                     clk;
   logic                     rst_n;
-  logic                     cfg_wr_valid;
-  cfg_write_t               cfg_wr;
+  logic     [SegUnitsW-1:0] seg_bound       [Cfg.num_streams];
   logic                     read_req_valid;
   frame_req_t               read_req;
   logic                     ar_valid;
@@ -143,8 +142,7 @@ module tb_dram_rd;
   ) dut (
       .clk              (dut_clk),
       .rst_n            (rst_n),
-      .cfg_wr_valid_i   (cfg_wr_valid),
-      .cfg_wr_i         (cfg_wr),
+      .seg_bound_i      (seg_bound),
       .read_req_valid_i (read_req_valid),
       .read_req_i       (read_req),
       .ar_valid_o       (ar_valid),
@@ -198,8 +196,7 @@ module tb_dram_rd;
   ) twin (
       .clk              (clk),
       .rst_n            (rst_n),
-      .cfg_wr_valid_i   (cfg_wr_valid),
-      .cfg_wr_i         (cfg_wr),
+      .seg_bound_i      (seg_bound),
       .read_req_valid_i (read_req_valid),
       .read_req_i       (read_req),
       .ar_valid_o       (twin_ar_valid),
@@ -1155,7 +1152,7 @@ module tb_dram_rd;
     if (!in_reset && rst_n) begin
       gate_cycles++;
       if (dut_active) gate_open_cycles++;
-      if ((read_req_valid || cfg_wr_valid || r_valid) && !dut_active) begin
+      if ((read_req_valid || r_valid) && !dut_active) begin
         fail("input valid while the unit is inactive");
       end
       if ((ram_enable != '0) && !dut_active) fail("payload RAM enabled while inactive");
@@ -1258,12 +1255,11 @@ module tb_dram_rd;
       read_req       <= random_request();
     end
 
-    // Configuration bus
+    // Segment bound, as the buffer manager would give it
     if (!in_reset && cfg_queue.size() > 0) begin
-      cfg_wr_valid <= 1'b1;
-      cfg_wr       <= cfg_queue.pop_front();
-    end else begin
-      cfg_wr_valid <= 1'b0;
+      cfg_write_t write;
+      write = cfg_queue.pop_front();
+      seg_bound[StreamW'((write.addr - RegStreamBase) >> 6)] <= write.data[SegUnitsW-1:0];
     end
 
     // Read channels
@@ -2520,8 +2516,7 @@ module tb_dram_rd;
     rst_n           = 1'b0;
     read_req_valid  = 1'b0;
     read_req        = '0;
-    cfg_wr_valid    = 1'b0;
-    cfg_wr          = '0;
+    for (int stream = 0; stream < Cfg.num_streams; stream++) seg_bound[stream] = SegUnitsW'(128);
     ar_ready        = 1'b0;
     r_valid         = 1'b0;
     r               = '0;

@@ -138,13 +138,19 @@ module jsn_formal_dram_rd_top
   // Unit
   // ------------------------------------------------------------------------
 
+  // Every stream keeps the reset segment bound
+  logic [SegUnitsW-1:0] seg_bound[Cfg.num_streams];
+
+  always_comb begin
+    for (int stream = 0; stream < Cfg.num_streams; stream++) seg_bound[stream] = SegUnitsW'(128);
+  end
+
   jsn_dram_rd #(
       .Cfg(Cfg)
   ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
-      .cfg_wr_valid_i   (1'b0),
-      .cfg_wr_i         (cfg_write_t'('0)),
+      .seg_bound_i      (seg_bound),
       .read_req_valid_i (read_req_valid),
       .read_req_i       (read_req),
       .ar_valid_o       (ar_valid),

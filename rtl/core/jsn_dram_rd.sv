@@ -15,8 +15,8 @@ module jsn_dram_rd
     input logic clk,
     input logic rst_n,
 
-    input logic       cfg_wr_valid_i,
-    input cfg_write_t cfg_wr_i,
+    // Segment bound of every stream, from the buffer manager
+    input logic [SegUnitsW-1:0] seg_bound_i[Cfg.num_streams],
 
     input logic       read_req_valid_i,
     input frame_req_t read_req_i,
@@ -71,44 +71,18 @@ module jsn_dram_rd
   localparam int unsigned PageLsb = $clog2(BeatBytes);
   localparam int unsigned PageMsb = $clog2(BurstBoundary) - 1;
   localparam int unsigned BoundaryBeats = BurstBoundary / BeatBytes;
-  localparam int unsigned StreamBytes = Cfg.num_streams * StreamBlockBytes;
-  localparam logic [15:0] SegmentReset = 16'd128;
-  localparam int unsigned BlockLsb = $clog2(StreamBlockBytes);
-
-  // ========================================================================
-  // Segment size per stream
-  // ========================================================================
-
   localparam int unsigned StreamIdxW = (Cfg.num_streams > 1) ? $clog2(Cfg.num_streams) : 1;
 
-  logic [ SegUnitsW-1:0] segment_q      [Cfg.num_streams];
-  logic                  segment_write;
-  logic [  ApbAddrW-1:0] segment_offset;
-  logic [StreamIdxW-1:0] segment_stream;
   logic [StreamIdxW-1:0] request_stream;
 
-  assign segment_offset = cfg_wr_i.addr - RegStreamBase;
-  assign segment_stream = StreamIdxW'(segment_offset >> BlockLsb);
   assign request_stream = StreamIdxW'(read_req_i.stream);
-  assign segment_write  = cfg_wr_valid_i && (cfg_wr_i.addr >= RegStreamBase)
-      && (segment_offset < ApbAddrW'(StreamBytes))
-      && (cfg_wr_i.addr[BlockLsb-1:0] == StrSegment);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int stream = 0; stream < Cfg.num_streams; stream++) begin
-        segment_q[stream] <= SegUnitsW'(SegmentReset);
-      end
-    end else if (segment_write) begin
-      segment_q[segment_stream] <= cfg_wr_i.data[SegUnitsW-1:0];
-    end
-  end
 
   // ========================================================================
   // Request routing
   // ========================================================================
 
-  // The first burst holds the descriptor and at most one segment of payload
+  // The first burst holds the descriptor and at most one segment bound of
+  // payload, which covers every packet in the stream's ring
   logic [ BurstW-1:0] first_beats;
   logic [SegUnitsW:0] first_segment_beats;
   logic [ BurstW-1:0] first_to_boundary;
@@ -116,7 +90,7 @@ module jsn_dram_rd
   logic [ IndexW-1:0] segment_beats;
 
   always_comb begin
-    first_segment_beats = {1'b0, segment_q[request_stream]} + 1'b1;
+    first_segment_beats = {1'b0, seg_bound_i[request_stream]} + 1'b1;
     first_to_boundary   = BurstW'(BoundaryBeats) - BurstW'(read_req_i.addr[PageMsb:PageLsb]);
     first_beats         = BurstW'(MaxBurstBeats);
     if (first_segment_beats < (SegUnitsW + 1)'(first_beats))
@@ -125,8 +99,8 @@ module jsn_dram_rd
     first_single  = ((SegUnitsW + 1)'(first_beats) == first_segment_beats);
 
     segment_beats = IndexW'(MaxPayload / BeatBytes);
-    if ((SegUnitsW + 1)'(segment_q[request_stream]) < (SegUnitsW + 1)'(segment_beats))
-      segment_beats = IndexW'(segment_q[request_stream]);
+    if ((SegUnitsW + 1)'(seg_bound_i[request_stream]) < (SegUnitsW + 1)'(segment_beats))
+      segment_beats = IndexW'(seg_bound_i[request_stream]);
   end
 
   // Parity frames keep their place among the data frames of their port
@@ -734,7 +708,7 @@ module jsn_dram_rd
   // falling edge and is then applied by the clock alone. An outstanding ID
   // keeps the gate open for the whole read, although its beats would open
   // it on their own.
-  assign active_o = !rst_n || cfg_wr_valid_i || read_req_valid_i || r_valid_i || stray_q
+  assign active_o = !rst_n || read_req_valid_i || r_valid_i || stray_q
       || ar_valid_q || (backlog_q != '0) || (id_busy_q != '0) || (buffer_busy != '0);
 
   // ========================================================================
@@ -812,7 +786,7 @@ module jsn_dram_rd
   // Activity, checked whenever the gate is open
   a_active_inputs :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cfg_wr_valid_i || read_req_valid_i || r_valid_i |-> active_o)
+      read_req_valid_i || r_valid_i |-> active_o)
   else $error("jsn_dram_rd: input valid while inactive");
 
   a_active_buffers :

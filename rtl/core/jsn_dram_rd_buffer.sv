@@ -252,8 +252,8 @@ module jsn_dram_rd_buffer
 
   assign beat_frame = PtrW'(beat_frame_i);
   assign descriptor = descriptor_t'(beat_data_i);
-  // A frame whose first burst covered its segment has no later burst, so a
-  // longer length cannot be read and fails like a bad length
+  // A frame whose first burst covered its segment bound has no later burst,
+  // so a longer length cannot be read and fails like a bad length
   assign desc_bad   = (descriptor.length == '0) || (descriptor.length > 16'(MaxPayload))
       || (single_q[beat_frame] && (desc_beats > extent_q[beat_frame]));
   assign desc_beats = IndexW'((32'(descriptor.length) + BeatBytes - 1) >> PageLsb);
