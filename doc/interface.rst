@@ -363,17 +363,16 @@ a 1 KB boundary. Each burst uses an ID with no burst outstanding. Up to 16
 bursts are outstanding. Read data may return in any order between IDs.
 
 For a data frame, the first burst starts at the descriptor and covers at
-most ``1 + SEGMENT / 64`` beats. The rest of the payload is read once the
-descriptor gives the length.
+most ``1 + B / 64`` beats, where ``B`` is the stream's segment bound in bytes
+(section 8.3). The rest of the payload is read once the descriptor gives the
+length.
 
-A retransmission reads the descriptor and one segment of payload at once,
-the ``1 + SEGMENT / 64`` beats from the descriptor, without waiting for the
+A retransmission reads the descriptor and ``B`` bytes of payload at once,
+the ``1 + B / 64`` beats from the descriptor, without waiting for the
 descriptor. These beats are cut into bursts at 1 KB boundaries and at 16
 beats, and each burst is issued as soon as the port's 4 KB retransmit area
 has room for it. Once the descriptor has returned, the bursts not yet issued
-are cut to its length. A payload longer than the segment (``SEGMENT``
-lowered while the packet was retained) is read to its end after the
-descriptor has returned. Beats read beyond the payload are discarded.
+are cut to its length. Beats read beyond the payload are discarded.
 
 A read response other than OKAY aborts the frame that the burst belongs to
 (section 6.5), and ``READ_ERROR`` counts it once per frame. The exception is
@@ -1063,6 +1062,25 @@ already committed to its ring. Its reports are not accepted while it is
 disabled (section 7.2). ``RING_*`` must not be written while the stream's ring holds
 packets, because they would be read at the new geometry.
 
+``SEGMENT`` may be lowered while the ring still holds packets cut at the
+larger size. Every stream therefore has a segment bound ``B``, which sizes
+its maximum frame (section 8.4) and its reads (section 4.4). ``B`` is never
+below ``SEGMENT`` or below the segment size of a packet that still counts
+for the stream. A packet counts from its slot allocation until it is
+released (section 5.2), and after that for as long as a parity group of the
+stream is open or has parity frames left to send, because a parity frame is
+as long as the longest member of its group.
+
+``B`` follows a ``SEGMENT`` write in the cycle after the write completes. A
+larger size is kept per stream together with the first packet cut at the
+segment size that followed it. ``B`` falls back to ``SEGMENT`` with the
+buffer manager operation that releases the packet before that one, or with
+the first operation on the stream after the last parity frame of its groups
+has been sent. After a single change of ``SEGMENT`` this is the release of
+the last larger packet. After several changes ``B`` can stay at the largest
+earlier size until every packet allocated before the first packet of the
+latest size has been released. Software needs no step of its own.
+
 8.4 Path registers and templates
 --------------------------------
 
@@ -1087,7 +1105,7 @@ Offset Name              Access Reset Function
 ====== ================= ====== ===== ================================================
 
 A data frame is picked only when its path's bucket holds the stream's maximum
-frame (``SEGMENT`` plus the headers of its mode, section 6.1) on top of the
+frame (``B`` of section 8.3 plus the headers of its mode, section 6.1) on top of the
 bytes of the path's frames that were picked or checked and have not yet
 departed. A parity frame is picked against its maximum length, which is the
 stream's maximum frame plus 16 bytes, and a retransmission or probe is

@@ -334,13 +334,22 @@ fixed.
   so a path with many short retransmissions runs below its rate. The path
   holds assume one retransmission or probe per port from check to departure
   (``a_hold_single``, ``a_hold_departure``).
-* A ``SEGMENT`` write that lowers the segment of a disabled stream leaves
-  its packets committed before the write longer than the maximum frame that
-  their picks and checks now cover. Their data frames and their groups'
-  parity frames are charged their length, and their retransmissions the new
-  maximum frame, so the path can exceed ``DEPTH`` + ``RATE`` x W by the
-  bytes that the checks did not cover. This follows from the charge rules
-  and is not tested.
+* After a lowered ``SEGMENT``, the segment bound stays at the larger size
+  while a parity group of the stream is open or owes parity frames, also
+  when the larger packets have left the ring. A group that never closes (a
+  ``GROUP_TIMEOUT`` of 0 and a stream that stops sending with a group open)
+  holds the bound, and so the stream's maximum frame, at the larger size for
+  good. After several ``SEGMENT`` changes with packets of each size in the
+  ring, the bound stays at the largest earlier size until the tail reaches
+  the first packet of the latest size (``unit_bufmgr.rst`` section 3.9).
+* The parity group hold of the segment bound is exercised only by the
+  ``parity-*`` runs of ``make test-bufmgr`` with random ``SEGMENT`` writes,
+  whose check covers packets in the ring and not the length of parity
+  frames. No unit or top-level test sends a parity frame whose members were
+  released before it.
+* The segment bound state of ``jsn_bufmgr_bound`` (6,656 flops at full size)
+  and the 1,024-bit bound bus from the buffer manager to the read engine,
+  the pacer and the retransmit scheduler have not been synthesized or timed.
 * ``stats_bursts_64`` (``make test-stats-64``, 64 streams dropping at once
   on the full-size build) passes with its pcap check on the statistics
   counter RAMs (36 s), on the RTL before the read engine's lead rule.

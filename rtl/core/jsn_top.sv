@@ -454,6 +454,9 @@ module jsn_top
     .stat_protocol_o    (stat_protocol)
   );
 
+  // Segment bound of every stream, from the buffer manager
+  logic [SegUnitsW-1:0] seg_bound [Cfg.num_streams];
+
   jsn_bufmgr #(
     .Cfg (Cfg)
   ) u_bufmgr (
@@ -512,7 +515,8 @@ module jsn_top
     .count_o             (count_bufmgr),
     .active_o           (gate_active[GateBufmgr]),
     .stat_reclaim_valid_o (stat_reclaim_valid),
-    .stat_reclaim_o     (stat_reclaim)
+    .stat_reclaim_o     (stat_reclaim),
+    .seg_bound_o        (seg_bound)
   );
 
   // ------------------------------------------------------------------------
@@ -524,8 +528,7 @@ module jsn_top
   ) u_dram_rd (
     .clk               (gate_clk[GateDramRd]),
     .rst_n             (rst_sync_n),
-    .cfg_wr_valid_i    (cfg_wr_valid),
-    .cfg_wr_i          (cfg_wr),
+    .seg_bound_i       (seg_bound),
     .read_req_valid_i  (read_req_valid),
     .read_req_i        (read_req),
     .ar_valid_o        (ar_valid),
@@ -566,6 +569,7 @@ module jsn_top
     .time_i              (time_now),
     .cfg_wr_valid_i      (cfg_wr_valid),
     .cfg_wr_i            (cfg_wr),
+    .seg_bound_i         (seg_bound),
     .sendable_valid_i    (sendable_valid),
     .sendable_i          (sendable),
     .mode_commit_valid_i (mode_commit_valid),
@@ -744,6 +748,7 @@ module jsn_top
     .time_i              (time_now),
     .cfg_wr_valid_i      (cfg_wr_valid),
     .cfg_wr_i            (cfg_wr),
+    .seg_bound_i         (seg_bound),
     .mode_commit_valid_i (mode_commit_valid),
     .mode_commit_ready_i (mode_commit_taken),
     .mode_commit_i       (mode_commit),
