@@ -1110,9 +1110,10 @@ Test               Config  Stimulus                                         Resu
                            and 3 at a quarter of its slot B requests.       of path rate for a bound of 530.5. 33 slot B
                            Stream 1 on paths 2 and 3 (12 and 4) with        requests answered ``GrantStale``. Offsets -245
                            groups of 4 and r of 1 on both slots             to 76, none beyond 260 over 11,027 departures
-``segment_bound``  Small   Stream 0 with ``SEGMENT`` 21 and 8 KB packets    Path 0 stayed 643 bytes under the bound at
-                           (bound 128), 20 bytes per cycle asked, on a      grants and 603 at departures over 40 frames
-                           path of 3.3054 bytes per cycle and depth 8,948
+``segment_bound``  Small   Stream 0 with ``SEGMENT`` 21 and 8 KB packets    Path 0 stayed 152 bytes under the bound at
+                           (bound 128), 20 bytes per cycle asked, on a      grants and 146 at departures over 40 frames
+                           path of 3.3054 bytes per cycle and depth 8,948,
+                           started twice on a full bucket
 ================== ======= ================================================ ==============================================
 
 Every test ran with the scheduler behind its clock gate (section 8). No cycle

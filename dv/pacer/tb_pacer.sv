@@ -2334,7 +2334,7 @@ module tb_pacer;
 
   // SEGMENT lowered from 128 to 21 units while the ring still holds 8 KB
   // packets, so the buffer manager's bound stays at 128. The path is slower
-  // than the stream and every pick waits for the bucket.
+  // than the stream, and the stream starts twice on a full bucket.
   task automatic test_segment_bound();
     int streams[$];
     streams = '{0};
@@ -2343,9 +2343,14 @@ module tb_pacer;
     st_packet[0] = 128;
     wait_config();
     check_offsets[0] = 1'b0;
+    wait_cycles(4000);
     start_streams(streams, 4);
     wait_cycles(64);
     set_rate(0, 20.0);
+    run_until_departures(0, 20, 2_000_000);
+    set_source(0, 1'b0);
+    wait_cycles(8000);
+    set_source(0, 1'b1);
     run_until_departures(0, 40, 2_000_000);
     $display("figure %s: path 0 worst excess over the bound %.1f bytes, at departures %.1f bytes",
              test_name, pa_excess[0], pd_excess[0]);
