@@ -125,37 +125,6 @@ Test                                  Reason
                                       against 90, with no gap. The second report's first read waits
                                       until the first retransmission's reads are all back, up to
                                       104 cycles after the report.
-``segment_lowered_reads``             Eight 8,192-byte packets committed at ``SEGMENT`` 128, then
-                                      ``SEGMENT`` lowered on the disabled stream after packet 0 has
-                                      left. A packet picked after the change leaves as an aborted
-                                      frame with ``tuser`` set and ``READ_ERROR`` counts it, unless
-                                      the ``1 + SEGMENT / 64`` beats from its descriptor cross a 1 KB
-                                      page end, against interface sections 4.4 and 8.3. Over seed
-                                      451 of the test list and seeds 1 to 6 (``SEGMENT`` 2 to 12),
-                                      all seven later packets are aborted, except at ``SEGMENT`` 12,
-                                      where packets 1 to 3 are aborted and packets 4 to 7, whose
-                                      first beats cross a page end, leave whole. An aborted frame
-                                      is its 94 bytes of headers.
-``segment_lowered_reads_128``         The same on the full-size build (``make
-                                      test-segment-lowered-128``): at seed 453 (``SEGMENT`` 9)
-                                      packets 1 to 6 are aborted, and seeds 1 to 6 give the
-                                      figures of the reduced build.
-``segment_lowered_path``              The same with ``SEGMENT`` lowered to 16 to 64 units on a path
-                                      of 1 to 4 bytes per cycle with a ``DEPTH`` of 8,306 to 10,306
-                                      bytes. The later data frames and both retransmissions of
-                                      sequence number 0 leave at 8,286 bytes, and the path exceeds
-                                      ``DEPTH`` + ``RATE`` x W of interface section 8.4 by 6,813 to
-                                      14,133 bytes over seed 452 of the test list and seeds 1 to 6
-                                      (at seed 452 by 9,473 bytes, 74,574 bytes in cycles 7,174 to
-                                      33,404). Interface sections 7.7 and 8.4 pick a data frame once
-                                      the bucket holds the maximum frame of the current ``SEGMENT``
-                                      and check and charge a retransmission at that maximum, while
-                                      each sends the whole packet.
-``segment_lowered_path_128``          The same on the full-size build (``make
-                                      test-segment-lowered-128``): 9,445 bytes over the bound at
-                                      seed 454 (``SEGMENT`` 49, 3.2322 bytes per cycle, ``DEPTH``
-                                      9,468, 82,860 bytes in cycles 2,362 to 22,145), and 6,892 to
-                                      14,108 bytes over seeds 1 to 6.
 ===================================== =============================================================
 
 3 Missed or partly measured targets

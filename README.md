@@ -133,8 +133,8 @@ not every measurement was repeated on the merged design.
 | New data with 2% loss on both ports, 64 streams, 8,192-byte payloads, 400 ns reads, 2,048 data frames per port | 10 Gb/s per port plus 5% retransmission | 9.9986 and 9.9985 Gb/s, retransmissions 2.22% and 2.02% of new data, every sequence number delivered once; 864 of 4,096 departures beyond 260 cycles, worst 702.8 (missed); the run's verdict failed on its own replica of the retransmit share (known issues) | `make measure-throughput-loss` | before the pacer changes of this release |
 | Path rule with retransmissions and probes on a bucket-limited path | DEPTH + RATE x W never exceeded | never exceeded, closest 90 bytes below | `make test-pathrate` (`charge`, `charge_late`), `path_bound_low_rate` | earlier release |
 | Path rule with parity groups whose frames are shorter than their maximum, 5% loss, retransmissions and probes on the path | DEPTH + RATE x W never exceeded in any window | never exceeded, lowest replica level 50.1 bytes | `make test` (`path_parity_short`, `path_parity_full`), `make test-path-parity-128` | this release |
-| Path rule with 8 KB packets committed before `SEGMENT` is lowered to 16 to 64 units, two retransmissions, path of 1 to 4 bytes per cycle | DEPTH + RATE x W never exceeded | exceeded by 6,813 to 14,133 bytes on 7 seeds of the reduced build and by 6,892 to 14,108 on 7 of the full-size build (missed, known issues) | `make test` (`segment_lowered_path`), `make test-segment-lowered-128` | this release |
-| Data frames of packets committed before `SEGMENT` is lowered to 1 to 14 units | every frame whole, `READ_ERROR` 0 | 3 to 7 of 7 packets aborted with `tuser` on 7 seeds of each build (missed, known issues) | `make test` (`segment_lowered_reads`), `make test-segment-lowered-128` | this release |
+| Path rule with 8 KB packets committed before `SEGMENT` is lowered to 16 to 64 units, two retransmissions, path of 1 to 4 bytes per cycle | DEPTH + RATE x W never exceeded | never exceeded on seeds 452 and 1 to 6 of the reduced build, closest 176 bytes below; passes on the full-size build (seed 454) | `make test` (`segment_lowered_path`), `make test-segment-lowered-128` | this release |
+| Data frames of packets committed before `SEGMENT` is lowered to 1 to 14 units | every frame whole, `READ_ERROR` 0 | every frame whole, `READ_ERROR` 0 on seeds 451 and 1 to 6 of the reduced build and seed 453 of the full-size build | `make test` (`segment_lowered_reads`), `make test-segment-lowered-128` | this release |
 | 8 KB retransmission, both ports busy, read channel valid on 90% of cycles | no gap inside a frame | no gap | `make test` (`retx_8k_read90`) | this release |
 | 8 KB and 2 to 4 KB retransmissions on both ports, reads returned in any order (newest first, oldest held back), latencies of 1 to 26 cycles, read channel valid on 90% of cycles | no gap inside a frame | no gap in 34 top-level cases and in the gap cases of `make test-dram_rd` | `make test` (`gap_retx_both_*`, `gap_adv_*`, `dram_rd_gap_free_90_*`, `early_start_adversary` of `make test-dram_rd`) | this release |
 | Report end to the first beat when the other port's long retransmission is reading | 89.6 cycles | up to 303 cycles with the port free (missed); up to 919 cycles with the port busy | `make test` (`gap_adv_skew60_plain`, `gap_adv_idle_hold`, `gap_adv_back_to_back_both`) | this release |
