@@ -366,14 +366,19 @@ For a data frame, the first burst starts at the descriptor and covers at
 most ``1 + SEGMENT / 64`` beats. The rest of the payload is read once the
 descriptor gives the length.
 
-A retransmission reads the descriptor and one segment of payload at once,
-the ``1 + SEGMENT / 64`` beats from the descriptor, without waiting for the
+A retransmission reads the descriptor and one segment of payload, the
+``1 + SEGMENT / 64`` beats from the descriptor, without waiting for the
 descriptor. These beats are cut into bursts at 1 KB boundaries and at 16
-beats, and each burst is issued as soon as the port's 4 KB retransmit area
-has room for it. Once the descriptor has returned, the bursts not yet issued
-are cut to its length. A payload longer than the segment (``SEGMENT``
-lowered while the packet was retained) is read to its end after the
-descriptor has returned. Beats read beyond the payload are discarded.
+beats. The first burst is issued as soon as the port's 4 KB retransmit area
+has room for it. A later burst issued before the descriptor has returned
+also waits until a read channel that answers in order, one beat per cycle,
+would return it right behind the reads issued before it. A retransmission
+requested meanwhile on the other port is then not read behind beats that
+may lie beyond a short payload. Once the descriptor has returned, the
+bursts not yet issued are cut to its length. A payload longer than the
+segment (``SEGMENT`` lowered while the packet was retained) is read to its
+end after the descriptor has returned. Beats read beyond the payload are
+discarded.
 
 A read response other than OKAY aborts the frame that the burst belongs to
 (section 6.5), and ``READ_ERROR`` counts it once per frame. The exception is

@@ -52,76 +52,88 @@ Power                                           Idle and full-load power are not
 Every test in the table below fails and stays in the suite. The file
 ``dv/tests/cases/known_failures.txt`` names them so they do not fail CI.
 
-================================ =============================================================
-Test                             Reason
-================================ =============================================================
-``write_error_bursts_64``        Full size, 128 streams of 330-byte frames every 1,792 cycles,
-                                 64 of them with five write errors each. The clean streams
-                                 leave up to 1,024 cycles beyond the test's bound of commit,
-                                 gap and 260 cycles (686 frames, ``make test-write-errors``),
-                                 which misses the pacing bound of interface section 6.6. The
-                                 rings' stride of five beats puts the descriptor of every
-                                 third slot in the last beats of a 1 KB page, so the data
-                                 buffer reads the descriptor alone, waits for it before the
-                                 payload burst and holds the first burst of every frame
-                                 behind it, and a port falls to one frame per read round
-                                 trip. A mend that read the rest of the segment at once met
-                                 the bound, but in the merged design it sent a frame that the
-                                 model does not know in ``regs_reset_first_cycle`` and added
-                                 2 cycles to the retransmit latency in ``retx_latency_sizes``,
-                                 so it was taken out. With that mend the test went on to fail
-                                 its drop-event check: 128 drop events were lost to the full
-                                 event queue (``EVENTS_LOST`` 128, interface section 9.1),
-                                 which the check does not allow.
-``dram_rd_split_fetch_ahead``    Seven 256-byte data frames whose descriptors sit in the last
-                                 beat of a 1 KB page take 373 cycles to read at a 40-cycle
-                                 latency against a limit of 190 (``make test-dram_rd``), the
-                                 unit form of the fault above.
-``pacer_drift``                  At 90% load with mixed rates and frame sizes, 28 of 104,120
-                                 departures start more than 260 cycles after their ideal slot
-                                 (worst +304, ``make test-pacer``). ``make
-                                 check-pacer-feasibility`` finds none of them in an interval
-                                 whose frames need more port time than it has (the closest
-                                 falls 94 cycles short), so the misses come from the pacer. In
-                                 the misses examined, the longest frame of a cluster is the
-                                 only one released when its port falls idle, and the shorter
-                                 frames released after it wait (``unit_pacer.rst``, known
-                                 issue 1).
-``retx_latency_both_idle``       Two 8 KB retransmissions whose reports end in the same cycle
-                                 on the two ports, both ports free, 26-cycle reads in order:
-                                 worst 328, median 309 cycles over 40 retransmissions on both
-                                 builds against 90. The first of each pair leaves after 89 to
-                                 97 cycles and the second once the first one's last read has
-                                 returned, because only one retransmission longer than 2 KB
-                                 reads past its lead at a time. The bound of section 7.7
-                                 cannot hold for both frames together with the no-gap rule of
-                                 section 6.8: the first read of either frame reaches the
-                                 memory about 24 cycles after the report and returns 27
-                                 cycles later, and the first beat leaves about 8 cycles after
-                                 the last beat it waits for, so by 90 cycles the read channel
-                                 has carried at most 32 beats, while each frame needs its
-                                 descriptor and 24 payload words (25 beats) before it may
-                                 start, and the other frame's outstanding beats count against
-                                 it under any return order.
-``retx_latency_both_loaded``     The same with both ports sending 8 KB data frames at 19 bytes
-                                 per cycle and two losses per port in each of 12 rounds: worst
-                                 878, median 554 cycles over 48 retransmissions against 547,
-                                 on both builds. The four long retransmissions of a round
-                                 read past their lead one after another over both ports, each
-                                 about 175 cycles after the one before (an 8 KB frame through
-                                 a 4 KB area), and the second of a port is checked only after
-                                 the first has left.
-``gap_adv_skew60_plain``         Two 8 KB retransmissions on the two ports with both ports idle,
-                                 reports 0 to 60 cycles apart in either order, 26-cycle reads
-                                 in order: up to 303 cycles against 90 of section 7.7, with no
-                                 gap. The later one starts about 10 cycles after the other's
-                                 last read has returned.
-``gap_adv_chase_plain``          As above with the second report launched around the issue of
-                                 the first retransmission's last reads: up to 164 cycles
-                                 against 90, with no gap. The second report's first read waits
-                                 until the first retransmission's reads are all back, up to
-                                 104 cycles after the report.
-================================ =============================================================
+================================== =============================================================
+Test                               Reason
+================================== =============================================================
+``write_error_bursts_64``          Full size, 128 streams of 330-byte frames every 1,792 cycles,
+                                   64 of them with five write errors each. The clean streams
+                                   leave up to 1,024 cycles beyond the test's bound of commit,
+                                   gap and 260 cycles (686 frames, ``make test-write-errors``),
+                                   which misses the pacing bound of interface section 6.6. The
+                                   rings' stride of five beats puts the descriptor of every
+                                   third slot in the last beats of a 1 KB page, so the data
+                                   buffer reads the descriptor alone, waits for it before the
+                                   payload burst and holds the first burst of every frame
+                                   behind it, and a port falls to one frame per read round
+                                   trip. A mend that read the rest of the segment at once met
+                                   the bound, but in the merged design it sent a frame that the
+                                   model does not know in ``regs_reset_first_cycle`` and added
+                                   2 cycles to the retransmit latency in ``retx_latency_sizes``,
+                                   so it was taken out. With that mend the test went on to fail
+                                   its drop-event check: 128 drop events were lost to the full
+                                   event queue (``EVENTS_LOST`` 128, interface section 9.1),
+                                   which the check does not allow.
+``dram_rd_split_fetch_ahead``      Seven 256-byte data frames whose descriptors sit in the last
+                                   beat of a 1 KB page take 373 cycles to read at a 40-cycle
+                                   latency against a limit of 190 (``make test-dram_rd``), the
+                                   unit form of the fault above.
+``dram_rd_short_retx_both_ports``  Two retransmissions of 1 to 2,048 bytes of streams with
+                                   ``SEGMENT`` 110 and 100, one per port, requested in
+                                   consecutive cycles with 26-cycle reads in order: the later
+                                   one takes its first payload beat up to 96 cycles after its
+                                   request against 90 (``make test-dram_rd``). It reads nothing
+                                   until the earlier one's descriptor shows it short, and its
+                                   words return behind the earlier one's first two bursts.
+``dram_rd_long_retx_skew``         Two 8 KB retransmissions on idle ports, the second requested
+                                   74 to 124 cycles after the first, reads in order: the second
+                                   takes its first payload beat up to 193 cycles after its
+                                   request against 90 (``make test-dram_rd``), because it starts
+                                   only once the first one's last read has returned.
+``pacer_drift``                    At 90% load with mixed rates and frame sizes, 28 of 104,120
+                                   departures start more than 260 cycles after their ideal slot
+                                   (worst +304, ``make test-pacer``). ``make
+                                   check-pacer-feasibility`` finds none of them in an interval
+                                   whose frames need more port time than it has (the closest
+                                   falls 94 cycles short), so the misses come from the pacer. In
+                                   the misses examined, the longest frame of a cluster is the
+                                   only one released when its port falls idle, and the shorter
+                                   frames released after it wait (``unit_pacer.rst``, known
+                                   issue 1).
+``retx_latency_both_idle``         Two 8 KB retransmissions whose reports end in the same cycle
+                                   on the two ports, both ports free, 26-cycle reads in order:
+                                   worst 328, median 309 cycles over 40 retransmissions on both
+                                   builds against 90. The first of each pair leaves after 89 to
+                                   97 cycles and the second once the first one's last read has
+                                   returned, because only one retransmission longer than 2 KB
+                                   reads past its lead at a time. The bound of section 7.7
+                                   cannot hold for both frames together with the no-gap rule of
+                                   section 6.8: the first read of either frame reaches the
+                                   memory about 24 cycles after the report and returns 27
+                                   cycles later, and the first beat leaves about 8 cycles after
+                                   the last beat it waits for, so by 90 cycles the read channel
+                                   has carried at most 32 beats, while each frame needs its
+                                   descriptor and 24 payload words (25 beats) before it may
+                                   start, and the other frame's outstanding beats count against
+                                   it under any return order.
+``retx_latency_both_loaded``       The same with both ports sending 8 KB data frames at 19 bytes
+                                   per cycle and two losses per port in each of 12 rounds: worst
+                                   878, median 554 cycles over 48 retransmissions against 547,
+                                   on both builds. The four long retransmissions of a round
+                                   read past their lead one after another over both ports, each
+                                   about 175 cycles after the one before (an 8 KB frame through
+                                   a 4 KB area), and the second of a port is checked only after
+                                   the first has left.
+``gap_adv_skew60_plain``           Two 8 KB retransmissions on the two ports with both ports idle,
+                                   reports 0 to 60 cycles apart in either order, 26-cycle reads
+                                   in order: up to 303 cycles against 90 of section 7.7, with no
+                                   gap. The later one starts about 10 cycles after the other's
+                                   last read has returned.
+``gap_adv_chase_plain``            As above with the second report launched around the issue of
+                                   the first retransmission's last reads: up to 164 cycles
+                                   against 90, with no gap. The second report's first read waits
+                                   until the first retransmission's reads are all back, up to
+                                   104 cycles after the report.
+================================== =============================================================
 
 3 Missed or partly measured targets
 ===================================
@@ -449,14 +461,14 @@ fixed.
   arrival cycle, so the scheduler's input paths start at the report
   receivers' registers. This path has not been timed in a synthesis of
   the whole block.
-* A retransmission reads its descriptor and one segment, up to 64 beats,
-  before its length is known. For a short packet of a stream with a large
-  ``SEGMENT`` most of these beats are discarded, but they still occupy the
-  read channel, so on a channel that returns bursts in order the next
-  retransmission of the same port gets its data only behind them. In ``make
-  test-dram_rd`` (``short_retx_large_segment``) the second of two short
-  retransmissions requested together sent its first beat 93 cycles after
-  its request. The top level has no test of two such reports at once.
+* Before its length is known a retransmission reads its first burst and
+  the later bursts that return before its descriptor on a channel that
+  answers in order, about 32 beats with 26-cycle reads. For a short packet
+  of a stream with a large ``SEGMENT`` the beats beyond the payload are
+  discarded, but they still occupy the read channel, so the next
+  retransmission gets its data only behind them. In ``make test-dram_rd``
+  (``short_retx_large_segment``) the second of two short retransmissions
+  requested together sent its first beat 61 cycles after its request.
 * The lead rule's window of ``jsn_dram_rd_buffer`` checks the landed bits
   of words 0 to 31 from the frame's base even while fewer than 32 words are
   reserved for the frame. With the retransmit area full, the words past its

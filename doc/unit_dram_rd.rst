@@ -137,8 +137,10 @@ burst beyond the payload are read, checked for errors and discarded.
 
 The retransmit area reads ahead. Until the descriptor has returned, ``P`` is
 taken as ``SEGMENT/64``, so the descriptor and one segment of payload are
-read at once in as many bursts as the table gives. Once the descriptor has
-returned, later bursts are cut to its length. A payload longer than the
+read in as many bursts as the table gives. The first burst is issued at
+once, and a later burst issued before the descriptor has returned is paced
+to the read channel (section 4.3). Once the descriptor has returned, later
+bursts are cut to its length. A payload longer than the
 segment (a packet written before ``SEGMENT`` was lowered) is read to its end
 after the descriptor has returned. Beats read beyond the payload are
 discarded, and an error on one of them aborts the frame only when it
@@ -188,8 +190,10 @@ longer than a small buffer never fits.
 ---------------------------
 
 The AR register is loaded in a cycle in which it is empty, a buffer has a
-burst ready and an ID is free. A retransmit burst is taken first, round robin
-between ports. A new-data burst is taken next. Among the ports with a
+burst ready and an ID is free. A retransmit burst is taken first. Of two
+ports with a retransmit burst ready, the one whose issuing frame was
+requested first goes first, by the arrival count described at the end of
+this section. A new-data burst is taken next. Among the ports with a
 new-data burst ready, the one whose issuing frame has the earliest
 ``deadline`` goes first, because that frame starts first. Deadlines compare
 in serial order (the sign of the 32-bit difference), and the round robin
@@ -218,6 +222,18 @@ A burst of any buffer, retransmit bursts included, is also held while a
 lead frame is short of data and the burst would leave it too little room
 (section 7.1). The lead frame's own bursts are never held, and a held burst
 does not keep another buffer's burst from being selected.
+
+A later burst of a retransmission whose descriptor has not returned is
+paced. The unit keeps a horizon, the number of cycles until a read channel
+that returns one beat per cycle, each burst from 28 cycles after its load,
+would have returned every beat asked for. A load raises the horizon to at
+least 28 and adds its beats, and every cycle takes one off. Such a burst is
+loaded only while the horizon is at most 28 (``a_ahead_paced``). On a
+channel that answers in order at one beat per cycle its beats then return
+right behind those asked for before it, so the frame loses no time, while a
+frame of the other port that is requested meanwhile is read ahead of beats
+that may lie beyond a short payload. Bursts issued once the descriptor has
+returned are not paced.
 
 A retransmit burst is also held while the other port's retransmit area has
 an older retransmission at its head that may be longer than 32 words and
@@ -646,6 +662,8 @@ Assertion                    Module                  Checks
 ``a_issued_busy``            top                     A matched beat has a live table entry
 ``a_rlast_count``            top                     RLAST comes with the burst's last beat
 ``a_rate_rule``              top                     New-data rate rule
+``a_ahead_paced``            top                     A read-ahead retransmit burst is loaded only
+                                                     while the horizon is at most 28
 ``a_lead_room``              top                     A burst of another frame is loaded while a lead
                                                      frame or claim is short of data only with the
                                                      room of section 7.1
@@ -782,9 +800,21 @@ Test                            Content
 ``both_ports_long``             Wire framer. Two 8 KB retransmissions on idle ports requested in
                                 consecutive cycles, 8 rounds, reads in order. The earlier one
                                 must be presented within 60 cycles of its request
+``short_retx_both_ports``       Wire framer. Retransmissions of 1 to 2,048 bytes of two streams
+                                with SEGMENT 110 and 100, one on each port, requested in
+                                consecutive cycles, 20 rounds, slots at any place in a page,
+                                reads in order. Each first payload beat must be taken within
+                                90 cycles of its request. The later frame of a pair misses
+                                this (section 14), and the test is a known failure
+``long_retx_skew``              Wire framer. Two 8 KB retransmissions on idle ports, the second
+                                requested 74 to 124 cycles after the first, 8 rounds, reads in
+                                order. Each first payload beat must be taken within 90 cycles
+                                of its request. The second one misses this (section 14), and
+                                the test is a known failure
 =============================== ===============================================================
 
-All tests but ``split_fetch_ahead`` pass for seeds 1, 2 and 3, with no
+All tests but ``split_fetch_ahead``, ``short_retx_both_ports`` and
+``long_retx_skew`` pass for seeds 1, 2 and 3, with no
 payload beat missing in any test with the wire framer. With the start rule
 of the previous release (at most 40 beats outstanding at the start, and no
 rule after it) ``gap_free_90_reorder`` missed 16 beats on seed 1 and
@@ -871,7 +901,15 @@ payload beat.
   of the other port that may be longer than 32 words reads nothing until
   that frame has been presented (section 4.3). A short retransmission of a
   stream with ``SEGMENT`` over 32 units therefore holds the other port's
-  retransmissions until its descriptor has returned, about 28 cycles.
+  retransmissions until its descriptor has returned, about 28 cycles. Of
+  two retransmissions of 1 to 2,048 bytes requested in consecutive cycles
+  (``short_retx_both_ports``), the later one sent its first beat up to 96
+  cycles after its request, beyond the 90 of the latency target, because
+  its words return behind the first two bursts of the earlier frame, which
+  were issued before that frame's length was known. Reading the later one
+  at once would put its beats among those that the start rules count for
+  the earlier frame, which delays an 8 KB retransmission requested first by
+  about as many cycles as the later one gains.
 * The start rule of the retransmit area rests on an argument with margins
   of a few beats (section 7.1) and on simulation. It has not been proved
   formally.
@@ -905,20 +943,23 @@ payload beat.
   retransmission is cut short at a page end, up to 15 words of the area
   stay unused at the start, and fewer than words 32 to 63 are in flight
   at ``t0``.
-* Only the data buffer orders ports by deadline. Retransmit bursts of the
-  two ports go round robin.
+* Retransmit bursts of the two ports go in request order, not by
+  deadline. A long retransmission that streams through its area is read
+  ahead of a later one of the other port.
 * When the first burst of a data frame's slot starts in the last beat of
   a 1 KB page, it holds the descriptor only and the payload waits for a
   second round trip. Data frames are fetched ahead, so this costs no
   latency at the port. Retransmissions read ahead (section 4.1).
 * A frame that needs a later burst holds back the first bursts of the frames
   behind it in its buffer until its descriptor has returned.
-* A retransmission reads up to 64 beats before its length is known, and a
-  short one of a stream with a large ``SEGMENT`` discards most of them. On
-  a read channel that returns bursts in order, the next retransmission of
-  the area gets its data only behind those beats. Of two short
-  retransmissions requested together in ``short_retx_large_segment``, the
-  second sent its first beat 93 cycles after its request.
+* Before its length is known a retransmission reads its first burst and the
+  later bursts that the pacing of section 4.3 lets through before the
+  descriptor returns, about 32 beats with 26-cycle reads. A short one of a
+  stream with a large ``SEGMENT`` discards those beyond its payload, and on
+  a read channel that returns bursts in order the next retransmission gets
+  its data only behind them. Of two short retransmissions requested
+  together in ``short_retx_large_segment``, the second sent its first beat
+  61 cycles after its request.
 * Read data of a pre-reset burst that arrives after its ID has been reused
   is taken as the new burst's data (section 8).
 * Static timing and synthesis have not been run on this unit yet.

@@ -1964,9 +1964,9 @@ module tb_dram_rd;
     // burst, are ignored. An error on the payload beat aborts the frame.
     retx = request_with_errors(0, 1'b1, 3, 24, 0, '{2});
     wait_frame(retx, "short_retx_large_segment");
-    retx = request_with_errors(1, 1'b1, 3, 24, 0, '{40});
+    retx = request_with_errors(1, 1'b1, 3, 24, 0, '{20});
     wait_frame(retx, "short_retx_large_segment");
-    retx = request_with_errors(0, 1'b1, 3, 100, 0, '{50});
+    retx = request_with_errors(0, 1'b1, 3, 100, 0, '{25});
     wait_frame(retx, "short_retx_large_segment");
     retx = request_with_errors(1, 1'b1, 3, 24, 0, '{1});
     wait_frame(retx, "short_retx_large_segment");
@@ -2291,6 +2291,88 @@ module tb_dram_rd;
     end_test("both_ports_long", 40000);
   endtask
 
+  // Short retransmissions of two streams with a large segment, requested on
+  // the two ports in consecutive cycles, reads in order, channel always
+  // valid. Neither length is known when the first bursts are read.
+  localparam int PairRounds = 20;
+
+  task automatic test_short_retx_both_ports();
+    frame_c retx          [Ports];
+    int     first;
+    longint latency;
+    longint worst_first;
+    longint worst_second;
+    int     late;
+    begin_test("short_retx_both_ports");
+    write_segment(4, 110);
+    write_segment(5, 100);
+    wait_cycles(4);
+    wire_framer  = 1'b1;
+    worst_first  = 0;
+    worst_second = 0;
+    late         = 0;
+    for (int round = 0; round < PairRounds; round++) begin
+      first = round % Ports;
+      retx[first] = request(first, 1'b1, 4 + first, random_range(1, 2048), -1);
+      retx[1-first] = request(1 - first, 1'b1, 5 - first, random_range(1, 2048), -1);
+      foreach (retx[port]) wait_frame(retx[port], "short_retx_both_ports");
+      foreach (retx[port]) begin
+        latency = retx[port].first_beat_cycle - retx[port].request_cycle;
+        if (port == first && latency > worst_first) worst_first = latency;
+        if (port != first && latency > worst_second) worst_second = latency;
+        if (latency > LatencyBound) begin
+          late++;
+          fail($sformatf("frame %0d, %0d bytes, %s of the pair: first beat %0d cycles after the request",
+                         retx[port].serial, retx[port].length,
+                         (port == first) ? "first" : "second", latency));
+        end
+      end
+      wait_cycles(int'(random_range(20, 60)));
+    end
+    $display(
+        "  short retransmissions on both ports one cycle apart: first beats %0d and %0d cycles after the requests, worst, %0d beyond %0d",
+        worst_first, worst_second, late, LatencyBound);
+    end_test("short_retx_both_ports", 40000);
+  endtask
+
+  // Two 8 KB retransmissions on idle ports, the second requested 74 to 124
+  // cycles after the first, while the first is sent. Reads in order, channel
+  // always valid.
+  localparam int SkewRounds = 8;
+
+  task automatic test_long_retx_skew();
+    frame_c retx        [Ports];
+    int     first;
+    longint latency;
+    longint worst_first;
+    longint worst_second;
+    begin_test("long_retx_skew");
+    wire_framer  = 1'b1;
+    retx_cap     = 2;
+    worst_first  = 0;
+    worst_second = 0;
+    for (int round = 0; round < SkewRounds; round++) begin
+      first = round % Ports;
+      retx[first] = request(first, 1'b1, 0, MaxPayload, -1);
+      wait_cycles(int'(random_range(74, 124)));
+      retx[1-first] = request(1 - first, 1'b1, 0, MaxPayload, -1);
+      foreach (retx[port]) wait_frame(retx[port], "long_retx_skew");
+      foreach (retx[port]) begin
+        latency = retx[port].first_beat_cycle - retx[port].request_cycle;
+        if (port == first && latency > worst_first) worst_first = latency;
+        if (port != first && latency > worst_second) worst_second = latency;
+        if (latency > LatencyBound)
+          fail($sformatf("frame %0d, %s of the pair: first beat %0d cycles after the request",
+                         retx[port].serial, (port == first) ? "first" : "second", latency));
+      end
+      wait_cycles(int'(random_range(20, 60)));
+    end
+    $display(
+        "  8192-byte retransmissions, the second 74 to 124 cycles later: first beats %0d and %0d cycles after the requests, worst",
+        worst_first, worst_second);
+    end_test("long_retx_skew", 40000);
+  endtask
+
   // ------------------------------------------------------------------------
   // Both ports need data at once: the earlier deadline is served first
   // ------------------------------------------------------------------------
@@ -2560,6 +2642,8 @@ module tb_dram_rd;
     if (selected("early_start")) test_early_start();
     if (selected("early_start_adversary")) test_early_start_adversary();
     if (selected("both_ports_long")) test_both_ports_long();
+    if (selected("short_retx_both_ports")) test_short_retx_both_ports();
+    if (selected("long_retx_skew")) test_long_retx_skew();
 
     $display("tb_dram_rd: %0d passed, %0d failed, seed %0d", tests_passed, tests_failed, seed);
     $finish;

@@ -25,11 +25,12 @@ $(DRAM_RD_BIN): $(COVERAGE_STAMP) $(DRAM_RD_SRC) rtl/common/common.f rtl/core/dr
 	  dv/dram_rd/dram_rd.vlt dv/dram_rd/tb_dram_rd.sv dv/formal/formal.vlt dv/formal/jsn_formal_dram_rd.sv
 
 # One run per seed. A run passes when it ends with no FAIL line, no
-# assertion message and the summary line with zero failures. The case
-# split_fetch_ahead, a known failure, and the bound order property
-# (formal_dram_rd_order) print FAIL lines of their own, of which the first
-# is passed on for the known-failure list and judged there.
+# assertion message and the summary line with zero failures. The known
+# failures below and the bound order property (formal_dram_rd_order) print
+# FAIL lines of their own, of which the first of each is passed on for the
+# known-failure list and judged there.
 CASES_test-dram_rd := $(addprefix seed,$(DRAM_RD_SEEDS))
+DRAM_RD_KNOWN      := split_fetch_ahead|short_retx_both_ports|long_retx_skew
 
 test-dram_rd: $(DRAM_RD_BIN)
 	$(call check_case,test-dram_rd)
@@ -38,10 +39,12 @@ test-dram_rd: $(DRAM_RD_BIN)
 	  log=$(DRAM_RD_DIR)/seed$$seed.log; \
 	  $(DRAM_RD_BIN) +seed=$$seed $(call coverage_file,dram_rd-seed$$seed) > $$log 2>&1; code=$$?; \
 	  grep -E '^(PASS|FAIL) |^  ' $$log | sed "s/^/[seed $$seed] /"; \
-	  grep -m 1 -E '^FAIL split_fetch_ahead' $$log | sed 's/^FAIL /FAIL dram_rd_/'; \
-	  known=$$(grep -c -E '^FAIL split_fetch_ahead' $$log); \
+	  for name in $$(echo "$(DRAM_RD_KNOWN)" | tr '|' ' '); do \
+	    grep -m 1 -E "^FAIL $$name" $$log | sed 's/^FAIL /FAIL dram_rd_/'; \
+	  done; \
+	  known=$$(grep -c -E '^FAIL ($(DRAM_RD_KNOWN)):' $$log); \
 	  grep -m 1 -E '^FAIL formal_dram_rd_order' $$log; \
-	  if [ $$code -ne 0 ] || grep -v -E '^FAIL (split_fetch_ahead|formal_dram_rd_order)' $$log \
+	  if [ $$code -ne 0 ] || grep -v -E '^FAIL ($(DRAM_RD_KNOWN)|formal_dram_rd_order)' $$log \
 	       | grep -q -E '^FAIL |%Error|%Warning|Assertion failed' \
 	     || ! grep -q -E "^tb_dram_rd: [0-9]+ passed, $$known failed" $$log; then \
 	    echo "FAIL tb_dram_rd seed $$seed (see $$log)"; status=1; \

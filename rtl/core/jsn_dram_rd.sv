@@ -153,6 +153,7 @@ module jsn_dram_rd
   logic       [   FrameW-1:0] burst_frame       [Buffers];
   logic       [   IndexW-1:0] burst_index       [Buffers];
   logic                       burst_first       [Buffers];
+  logic       [  Buffers-1:0] burst_ahead;
   logic       [DeadlineW-1:0] burst_deadline    [Buffers];
   logic       [  Buffers-1:0] burst_take;
 
@@ -341,6 +342,7 @@ module jsn_dram_rd
         .burst_frame_o        (burst_frame[2*port]),
         .burst_index_o        (burst_index[2*port]),
         .burst_first_o        (burst_first[2*port]),
+        .burst_ahead_o        (burst_ahead[2*port]),
         .burst_deadline_o     (burst_deadline[2*port]),
         .burst_take_i         (burst_take[2*port]),
         .beat_valid_i         (beat_valid[2*port]),
@@ -414,6 +416,7 @@ module jsn_dram_rd
         .burst_frame_o        (burst_frame[2*port+1]),
         .burst_index_o        (burst_index[2*port+1]),
         .burst_first_o        (burst_first[2*port+1]),
+        .burst_ahead_o        (burst_ahead[2*port+1]),
         .burst_deadline_o     (burst_deadline[2*port+1]),
         .burst_take_i         (burst_take[2*port+1]),
         .beat_valid_i         (beat_valid[2*port+1]),
@@ -485,6 +488,21 @@ module jsn_dram_rd
   // less than one beat left
   assign data_rate_ok = (backlog_q <= BacklogW'(DataSlack));
 
+  // Cycles until a channel that returns one beat per cycle, each burst from
+  // ReturnCycles after its load, has returned every beat asked for. A burst
+  // read ahead of its descriptor waits until its beats would follow those
+  // without a pause, so that it never stands ahead of a burst that another
+  // frame asks for meanwhile. On such a channel this costs the frame nothing.
+  localparam int unsigned ReturnCycles = 28;
+  localparam int unsigned HorizonW = $clog2(ReturnCycles + 2 * Ids * MaxBurstBeats + 1);
+
+  logic [HorizonW-1:0] horizon_q;
+  logic [HorizonW-1:0] horizon_base;
+  logic [  HorizonW:0] horizon_sum;
+  logic                ahead_open;
+
+  assign ahead_open = (horizon_q <= HorizonW'(ReturnCycles));
+
   // While a lead frame is short of data, a burst of any other frame is
   // loaded only if the beats then outstanding for other frames stay a margin
   // below the frame's landed words, whatever order the memory returns them in
@@ -492,6 +510,7 @@ module jsn_dram_rd
     for (int buffer = 0; buffer < Buffers; buffer++) begin
       burst_open[buffer] = burst_valid[buffer];
       if (((buffer & 1) == 1) && retx_yield[buffer>>1]) burst_open[buffer] = 1'b0;
+      if (burst_ahead[buffer] && !ahead_open) burst_open[buffer] = 1'b0;
       for (int port = 0; port < Cfg.num_ports; port++) begin
         if (lead_short[port] && !((buffer == 2 * port + 1) && lead_own[port])
             && (RoomW'(other_beats[port]) + RoomW'(burst_beats[buffer]) + RoomW'(lead_margin[port])
@@ -502,11 +521,13 @@ module jsn_dram_rd
     end
   end
 
-  // Retransmit bursts go round robin. Among new-data bursts the frame with
-  // the earlier deadline starts first and is served first, in serial order,
-  // with the round robin breaking ties.
+  // Among retransmit bursts the older request goes first, and among new-data
+  // bursts the frame with the earlier deadline, which starts first. Both
+  // compare in serial order, with the round robin breaking ties.
   logic [DeadlineW-1:0] best_deadline;
   logic [DeadlineW-1:0] deadline_gap;
+  logic [  SerialW-1:0] best_serial;
+  logic [  SerialW-1:0] retx_gap;
 
   always_comb begin
     retx_found    = 1'b0;
@@ -515,6 +536,8 @@ module jsn_dram_rd
     data_port     = '0;
     best_deadline = '0;
     deadline_gap  = '0;
+    best_serial   = '0;
+    retx_gap      = '0;
     for (int offset = 1; offset <= Cfg.num_ports; offset++) begin
       int unsigned retx_candidate;
       int unsigned data_candidate;
@@ -522,9 +545,11 @@ module jsn_dram_rd
       data_candidate = int'(data_turn_q) + offset;
       if (retx_candidate >= Cfg.num_ports) retx_candidate -= Cfg.num_ports;
       if (data_candidate >= Cfg.num_ports) data_candidate -= Cfg.num_ports;
-      if (burst_open[2*retx_candidate+1] && !retx_found) begin
-        retx_found = 1'b1;
-        retx_port  = PortW'(retx_candidate);
+      retx_gap = issue_serial[retx_candidate] - best_serial;
+      if (burst_open[2*retx_candidate+1] && (!retx_found || retx_gap[SerialW-1])) begin
+        retx_found  = 1'b1;
+        retx_port   = PortW'(retx_candidate);
+        best_serial = issue_serial[retx_candidate];
       end
       deadline_gap = burst_deadline[2*data_candidate] - best_deadline;
       if (burst_open[2*data_candidate] && data_rate_ok
@@ -591,6 +616,19 @@ module jsn_dram_rd
     if (ar_fire)
       backlog_sum = backlog_sum + (BacklogW + 1)'(ar_beats_q) * (BacklogW + 1)'(BeatWeight);
     backlog_next = backlog_sum[BacklogW] ? '1 : backlog_sum[BacklogW-1:0];
+  end
+
+  // Channel horizon, saturating at the top of its range
+  always_comb begin
+    horizon_base = horizon_q;
+    if (horizon_base < HorizonW'(ReturnCycles)) horizon_base = HorizonW'(ReturnCycles);
+    horizon_sum = {1'b0, horizon_base} + (HorizonW + 1)'(burst_beats[pick]) - 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) horizon_q <= '0;
+    else if (ar_load) horizon_q <= horizon_sum[HorizonW] ? '1 : horizon_sum[HorizonW-1:0];
+    else if (horizon_q != '0) horizon_q <= horizon_q - 1'b1;
   end
 
   always_comb begin
@@ -791,6 +829,11 @@ module jsn_dram_rd
   assert property (@(posedge clk) disable iff (!rst_n)
       ar_load && !pick[0] |-> backlog_q <= BacklogW'(DataSlack))
   else $error("jsn_dram_rd: new-data burst ahead of the read rate");
+
+  a_ahead_paced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_load && burst_ahead[pick] |-> horizon_q <= HorizonW'(ReturnCycles))
+  else $error("jsn_dram_rd: read-ahead burst loaded before the channel could return it");
 
   a_one_event :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

@@ -50,6 +50,7 @@ module jsn_dram_rd_buffer
     output logic [   FrameW-1:0] burst_frame_o,
     output logic [   IndexW-1:0] burst_index_o,
     output logic                 burst_first_o,
+    output logic                 burst_ahead_o,
     output logic [DeadlineW-1:0] burst_deadline_o,
     input  logic                 burst_take_i,
 
@@ -227,6 +228,10 @@ module jsn_dram_rd_buffer
     // Compared at the wider width, so a burst longer than a small buffer never fits
     burst_valid_o = issue_open && issue_ready
         && ((BurstW + CountW)'(issue_reserve) <= (BurstW + CountW)'(free_beats));
+
+    // A later burst of a frame whose length is not known yet
+    burst_ahead_o = ReadAhead && !bypass && first_issued_q[issue_ptr_q]
+        && !desc_landed_q[issue_ptr_q];
   end
 
   // ========================================================================
