@@ -378,7 +378,9 @@ may lie beyond a short payload. Once the descriptor has returned, the
 bursts not yet issued are cut to its length. A payload longer than the
 segment (``SEGMENT`` lowered while the packet was retained) is read to its
 end after the descriptor has returned. Beats read beyond the payload are
-discarded.
+discarded. While another retransmission longer than 2 KB is sent, the
+bursts of a retransmission can be cut shorter, to no fewer than 8 beats, to
+fit the reads that the no-gap rule of section 6.8 still admits.
 
 A read response other than OKAY aborts the frame that the burst belongs to
 (section 6.5), and ``READ_ERROR`` counts it once per frame. The exception is

@@ -129,6 +129,9 @@ First              Slot address (descriptor beat)       ``min(16, 1 + SEGMENT/64
 Each later burst   Slot address + 64 x (beats so far)   ``min(16, P - payload beats so far, 16 - n)``
 ================== ==================================== ==================================
 
+A burst of a retransmission can be cut shorter, to no fewer than 8 beats,
+while another frame is the lead frame (section 7.1).
+
 ``P`` is the payload length of the descriptor in beats, rounded up. In the
 data buffer, later bursts are issued only after the descriptor beat has
 returned. When the first burst already covers the payload (``P`` at most the
@@ -378,6 +381,19 @@ taken in the cycle is taken off the registered run, so it never exceeds the
 true run. Only one lead frame exists at a time (``a_one_lead``), so a long
 retransmission of one port waits while the other port's lead frame has
 bursts outstanding.
+
+A retransmit burst that one of these rules would hold is cut to the room
+the rule leaves, ``s - 32 - O`` beats for the lead frame or ``s - 24 - O``
+for a waiting claim, but to no fewer than 8 beats, and is then held or
+loaded as above. A retransmission of the other port, or one behind the lead
+frame in its area, therefore gathers its words while the lead frame streams,
+and a long one is ready to claim when the lead frame's last burst has
+returned. Every burst still meets the rule, so the argument below does not
+change. A cut burst is at least 8 beats long, so with at most 32 beats of
+other frames outstanding under the rule, cut bursts take at most four read
+IDs and the lead frame finds a free one. The
+claiming frame's own bursts are never cut (``a_claim_uncut``), because the
+early rule reads their planned length.
 
 The framer takes the descriptor in the cycle after the start and a 64-byte
 word every two cycles from the cycle after that, so word ``i`` is needed
@@ -669,6 +685,7 @@ Assertion                    Module                  Checks
                                                      room of section 7.1
 ``a_lead_pending``           top                     The lead frame's outstanding beats are part of
                                                      the read queue
+``a_claim_uncut``            top                     The claiming frame's own bursts are not cut
 ``a_one_lead``               top                     At most one lead frame over both ports
 ``a_one_event``              top                     One descriptor, read done and error per cycle
 ``a_parity_to_data``         top                     A parity request goes to the data buffer of its

@@ -757,6 +757,14 @@ module tb_dram_rd;
   // Slave
   // ========================================================================
 
+  // A burst of a retransmission may be cut short while another frame is the
+  // lead, to no fewer than CutBeats beats
+  localparam int unsigned CutBeats = 8;
+
+  function automatic bit retx_span_ok(int unsigned beats, int unsigned span);
+    return (beats == span) || ((beats < span) && (beats >= CutBeats));
+  endfunction
+
   // A later burst of a retransmission continues from the last one. Up to one
   // segment can be asked for before the descriptor has reached the engine,
   // and only the payload after that.
@@ -772,7 +780,8 @@ module tb_dram_rd;
     if (longint'(request.addr) != longint'(f.slot) + longint'(f.next_beat) * BeatBytes) begin
       fail($sformatf(
            "frame %0d: burst at %h, expected beat %0d of its slot", f.serial, request.addr, f.next_beat));
-    end else if (!((plan_open && beats == planned) || (f.desc_returned && beats == needed))) begin
+    end else if (!((plan_open && retx_span_ok(beats, planned))
+                   || (f.desc_returned && retx_span_ok(beats, needed)))) begin
       fail($sformatf(
            "frame %0d: burst of %0d beats at beat %0d, planned %0d, payload %0d, descriptor %s",
            f.serial,
@@ -818,6 +827,9 @@ module tb_dram_rd;
     index = f.bursts_issued;
     if (f.retx && index > 0) begin
       check_retx_burst(f, request);
+    end else if (f.retx && longint'(request.addr) == longint'(f.slot)
+                 && retx_span_ok(int'(request.len) + 1, f.burst_beats[0])) begin
+      // First burst, possibly cut
     end else if (index >= f.burst_addr.size()) begin
       fail($sformatf("frame %0d: burst %0d beyond the reference", f.serial, index));
     end else if (f.burst_addr[index] != longint'(request.addr) || f.burst_beats[index] != int'(request.len) + 1) begin

@@ -290,6 +290,35 @@ module jsn_dram_rd
     else lead_busy_q <= lead_present | lead_stream;
   end
 
+  // A retransmit burst that the room of a lead frame would hold is cut to
+  // that room, down to CutBeats, so that a frame waiting behind a long one
+  // gathers its words while the lead frame streams. Shorter bursts are not
+  // cut, to keep the bursts of other frames few against the read IDs.
+  localparam int unsigned CutBeats = 8;
+
+  logic [ RoomW-1:0] lead_gap[Cfg.num_ports];
+  logic [ RoomW-1:0] gap_need[Cfg.num_ports];
+  logic [BurstW-1:0] retx_cap[Cfg.num_ports];
+
+  always_comb begin
+    for (int port = 0; port < Cfg.num_ports; port++) begin
+      gap_need[port] = RoomW'(other_beats[port]) + RoomW'(lead_margin[port]);
+      lead_gap[port] = '0;
+      if (RoomW'(lead_limit[port]) > gap_need[port])
+        lead_gap[port] = RoomW'(lead_limit[port]) - gap_need[port];
+    end
+    for (int area = 0; area < Cfg.num_ports; area++) begin
+      retx_cap[area] = BurstW'(MaxBurstBeats);
+      for (int port = 0; port < Cfg.num_ports; port++) begin
+        if (lead_short[port] && !((area == port) && lead_own[port])
+            && (lead_gap[port] < RoomW'(retx_cap[area]))) begin
+          retx_cap[area] = BurstW'(lead_gap[port]);
+          if (lead_gap[port] < RoomW'(CutBeats)) retx_cap[area] = BurstW'(CutBeats);
+        end
+      end
+    end
+  end
+
   // A retransmit area yields to an older retransmission of the other port
   // that may be long and has not been presented, so that nothing of its own
   // is outstanding when that frame comes to start. Eight frames at most are
@@ -344,6 +373,7 @@ module jsn_dram_rd
         .burst_first_o        (burst_first[2*port]),
         .burst_ahead_o        (burst_ahead[2*port]),
         .burst_deadline_o     (burst_deadline[2*port]),
+        .burst_cap_i          (BurstW'(MaxBurstBeats)),
         .burst_take_i         (burst_take[2*port]),
         .beat_valid_i         (beat_valid[2*port]),
         .beat_frame_i         (beat_frame),
@@ -418,6 +448,7 @@ module jsn_dram_rd
         .burst_first_o        (burst_first[2*port+1]),
         .burst_ahead_o        (burst_ahead[2*port+1]),
         .burst_deadline_o     (burst_deadline[2*port+1]),
+        .burst_cap_i          (retx_cap[port]),
         .burst_take_i         (burst_take[2*port+1]),
         .beat_valid_i         (beat_valid[2*port+1]),
         .beat_frame_i         (beat_frame),
@@ -870,6 +901,11 @@ module jsn_dram_rd
         <= RoomW'(lead_limit[port]))
     else
       $error("jsn_dram_rd: burst loaded while the lead frame of port %0d is short of data", port);
+
+    a_claim_uncut :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lead_claim[port] && lead_own[port] |-> retx_cap[port] == BurstW'(MaxBurstBeats))
+    else $error("jsn_dram_rd: burst of the claiming frame of port %0d cut short", port);
 
     a_lead_pending :
     assert property (@(posedge clk) disable iff (!rst_n) lead_pending[port] <= queue_q)

@@ -52,6 +52,8 @@ module jsn_dram_rd_buffer
     output logic                 burst_first_o,
     output logic                 burst_ahead_o,
     output logic [DeadlineW-1:0] burst_deadline_o,
+    // Longest burst that the room of a lead frame admits now
+    input  logic [   BurstW-1:0] burst_cap_i,
     input  logic                 burst_take_i,
 
     input logic                beat_valid_i,
@@ -167,6 +169,12 @@ module jsn_dram_rd_buffer
   logic       [      IndexW-1:0] issue_remaining;
   logic       [      BurstW-1:0] issue_to_boundary;
   logic       [      BurstW-1:0] issue_next_beats;
+  logic       [      BurstW-1:0] first_next_beats;
+  // Read only by the early start of the retransmit area
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [      BurstW-1:0] plan_beats;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [      BurstW-1:0] bypass_beats;
   logic       [      BurstW-1:0] issue_reserve;
   logic       [      CountW-1:0] free_beats;
 
@@ -194,11 +202,17 @@ module jsn_dram_rd_buffer
     issue_next_beats  = BurstW'(MaxBurstBeats);
     if (issue_remaining < IndexW'(issue_next_beats)) issue_next_beats = BurstW'(issue_remaining);
     if (issue_to_boundary < issue_next_beats) issue_next_beats = issue_to_boundary;
+    plan_beats = first_issued_q[issue_ptr_q] ? issue_next_beats : first_beats_q[issue_ptr_q];
+    if (burst_cap_i < issue_next_beats) issue_next_beats = burst_cap_i;
+    first_next_beats = first_beats_q[issue_ptr_q];
+    if (burst_cap_i < first_next_beats) first_next_beats = burst_cap_i;
+    bypass_beats = req_first_beats_i;
+    if (burst_cap_i < bypass_beats) bypass_beats = burst_cap_i;
 
     if (!first_issued_q[issue_ptr_q]) begin
       burst_addr_o  = frame_req_q[issue_ptr_q].addr;
-      burst_beats_o = first_beats_q[issue_ptr_q];
-      issue_reserve = first_beats_q[issue_ptr_q] - 1'b1;
+      burst_beats_o = first_next_beats;
+      issue_reserve = first_next_beats - 1'b1;
       burst_index_o = '0;
       burst_first_o = 1'b1;
       issue_ready   = 1'b1;
@@ -217,8 +231,8 @@ module jsn_dram_rd_buffer
 
     if (bypass) begin
       burst_addr_o     = req_i.addr;
-      burst_beats_o    = req_first_beats_i;
-      issue_reserve    = req_first_beats_i - 1'b1;
+      burst_beats_o    = bypass_beats;
+      issue_reserve    = bypass_beats - 1'b1;
       burst_index_o    = '0;
       burst_first_o    = 1'b1;
       burst_deadline_o = req_i.deadline;
@@ -525,7 +539,8 @@ module jsn_dram_rd_buffer
     assign lead_settled_o = (settle_q == SettleW'(SettleCycles));
     assign lead_reach_o   = run_match && reach_q;
     assign lead_room_o    = free_beats;
-    assign lead_next_o    = burst_beats_o;
+    // Uncut, because the early start reads it only while no other frame cuts
+    assign lead_next_o    = plan_beats;
 
     // A head frame that may be longer than Lead and has not been presented
     logic head_long;
