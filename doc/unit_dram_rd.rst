@@ -344,8 +344,8 @@ own beats, including those read beyond its payload. A beat is outstanding
 from the cycle its burst is loaded into the AR register until the beat is
 processed. The frame is ready when ``P`` exceeds 32 and words 0 to 23 of
 its payload have landed. A ready frame claims the lead when no other frame
-of either port is a lead frame (below) and no lower-numbered port has a
-ready frame that could claim. A claiming frame is presented when either
+of either port is a lead frame (below) and the other port has no ready
+frame, requested earlier, that could claim. A claiming frame is presented when either
 start condition in the table below holds.
 
 ============== ==========================================================================
@@ -412,6 +412,12 @@ holds for any order of return.
   retransmissions that read at the same time would fall behind by up to
   25.6 words over the 256 cycles of a frame, so only one frame reads past
   its lead at a time. The one that waits has at most 64 words in its area.
+  The order of return makes this stricter than the word count. While a
+  frame's word ``m`` is missing, its own reader frees up to ``s`` words,
+  and a second streaming frame would load up to 0.5 beats per cycle. Both
+  can come ahead of ``m``, and together they ask for as much as the
+  channel returns, so the wait for ``m`` has no bound unless the second
+  frame's loads are held.
 * Pool. The beats that can return ahead of the first missing word ``m`` of
   the lead frame are the beats of other frames and the frame's own words
   that have not landed. The frame's own words not landed are at most
@@ -466,18 +472,17 @@ is checked in simulation by ``gap_free_90_newest`` (section 13), whose
 memory always returns the burst that became ready last, beats interleaved,
 and by the top-level tests ``gap_retx_both_*`` and ``gap_adv_*``.
 
-Two 8 KB retransmissions requested together cannot both start within the
-block's latency target (64 cycles plus the read latency, 90 cycles with
-26-cycle reads, from the end of the report). The first read of either
-reaches AR about 24 cycles after the end of the report and its first beat
-returns 27 cycles later. The first beat leaves the port about 8 cycles
-after the beat that allows the start has returned, so that beat must
-return by cycle 82, when the channel has carried at most 32 beats. Each
-frame needs its descriptor and 24 words, 25 beats, and under any return
-order the second frame's beats outstanding count in the first one's
-``O``. The older frame is
-therefore served first, and the other port's area loads nothing until it
-has been presented (section 4.3).
+With the block's report path, two 8 KB retransmissions requested together
+do not both start within the block's latency target (64 cycles plus the
+read latency, 90 cycles with 26-cycle reads, from the end of the report).
+The first read of either reaches AR about 28 cycles after the end of the
+report and its first beat returns 27 cycles later. The first beat leaves
+the port about 8 cycles after the beat that allows the start has returned,
+so that beat must return by cycle 82, when the channel has carried at most
+28 beats. Each frame needs its descriptor and 24 words, 25 beats, and under
+any return order the second frame's beats outstanding count in the first
+one's ``O``. The older frame is therefore served first, and the other
+port's area loads nothing until it has been presented (section 4.3).
 
 A second long retransmission waits for the first one's last burst, and a
 new-data burst waits while the lead frame is short of data and too many
@@ -940,9 +945,8 @@ payload beat.
   on a port with nothing else to send waited up to 144 cycles
   (``gap_adv_idle_newest``), beyond the 64 + 25.6 cycles of the latency
   target. How much of these waits the framer's order of frames adds was not
-  traced. Of two ports with a long retransmission ready, the lower-numbered
-  one always goes first, so port 1 can wait for several lead frames of
-  port 0 in a row. A presented lead frame that its framer has not taken yet
+  traced. Of two ports with a long retransmission ready, the one requested
+  first goes first. A presented lead frame that its framer has not taken yet
   holds other reads with the streaming margin, which slows the data frames
   of both ports while it waits.
   New-data reads wait while the lead frame is short of data. A lead frame

@@ -241,12 +241,15 @@ module jsn_dram_rd
   end
 
   // One lead frame at a time over both ports, and of two ports ready in one
-  // cycle the lower goes first. A ready frame claims the lead and starts
-  // once the beats outstanding for other frames leave it room. Until then
-  // other frames load only bursts that keep that room, so the start is not
-  // put off by new reads. The next lead frame waits until the last burst of
-  // the first has returned.
+  // cycle the older request goes first. A ready frame claims the lead and
+  // starts once the beats outstanding for other frames leave it room. Until
+  // then other frames load only bursts that keep that room, so the start is
+  // not put off by new reads. The next lead frame waits until the last burst
+  // of the first has returned.
+  logic [SerialW-1:0] claim_gap;
+
   always_comb begin
+    claim_gap = '0;
     for (int port = 0; port < Cfg.num_ports; port++) begin
       start_run[port] = lead_run[port];
       if (start_run[port] < RunW'(RetxLead)) start_run[port] = RunW'(RetxLead);
@@ -257,8 +260,10 @@ module jsn_dram_rd
     end
     for (int port = 0; port < Cfg.num_ports; port++) begin
       lead_claim[port] = lead_ready[port] && lead_free[port];
-      for (int other = 0; other < port; other++) begin
-        if (lead_ready[other] && lead_free[other]) lead_claim[port] = 1'b0;
+      for (int other = 0; other < Cfg.num_ports; other++) begin
+        claim_gap = waiting_serial[other] - waiting_serial[port];
+        if (other != port && lead_ready[other] && lead_free[other] && claim_gap[SerialW-1])
+          lead_claim[port] = 1'b0;
       end
       lead_allowed[port] = lead_claim[port] && (lead_early[port] || (lead_full[port]
           && (RoomW'(other_beats[port]) + RoomW'(StartMargin) <= RoomW'(start_run[port]))));
