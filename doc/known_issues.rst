@@ -80,13 +80,13 @@ Test                               Reason
 ``dram_rd_short_retx_both_ports``  Two retransmissions of 1 to 2,048 bytes of streams with
                                    ``SEGMENT`` 110 and 100, one per port, requested in
                                    consecutive cycles with 26-cycle reads in order: the later
-                                   one takes its first payload beat up to 96 cycles after its
+                                   one takes its first payload beat up to 102 cycles after its
                                    request against 90 (``make test-dram_rd``). It reads nothing
                                    until the earlier one's descriptor shows it short, and its
                                    words return behind the earlier one's first two bursts.
 ``dram_rd_long_retx_skew``         Two 8 KB retransmissions on idle ports, the second requested
                                    74 to 124 cycles after the first, reads in order: the second
-                                   takes its first payload beat up to 193 cycles after its
+                                   takes its first payload beat up to 184 cycles after its
                                    request against 90 (``make test-dram_rd``), because it starts
                                    only once the first one's last read has returned.
 ``pacer_drift``                    At 90% load with mixed rates and frame sizes, 28 of 104,120
@@ -101,38 +101,33 @@ Test                               Reason
                                    issue 1).
 ``retx_latency_both_idle``         Two 8 KB retransmissions whose reports end in the same cycle
                                    on the two ports, both ports free, 26-cycle reads in order:
-                                   worst 328, median 309 cycles over 40 retransmissions on both
-                                   builds against 90. The first of each pair leaves after 89 to
-                                   97 cycles and the second once the first one's last read has
-                                   returned, because only one retransmission longer than 2 KB
-                                   reads past its lead at a time. The bound of section 7.7
-                                   cannot hold for both frames together with the no-gap rule of
-                                   section 6.8: the first read of either frame reaches the
-                                   memory about 24 cycles after the report and returns 27
-                                   cycles later, and the first beat leaves about 8 cycles after
-                                   the last beat it waits for, so by 90 cycles the read channel
-                                   has carried at most 32 beats, while each frame needs its
-                                   descriptor and 24 payload words (25 beats) before it may
-                                   start, and the other frame's outstanding beats count against
-                                   it under any return order.
+                                   worst 305, median 193 cycles over 40 retransmissions on the
+                                   reduced build against 90. The first of each pair leaves after
+                                   90 to 94 cycles and the second after 292 to 305, once the
+                                   first one's last read has returned, because only one
+                                   retransmission longer than 2 KB reads past its lead at a
+                                   time (``unit_dram_rd.rst`` section 7.1). With the block's
+                                   report path the first frame misses by up to 4 cycles: its
+                                   first read reaches the memory 28 to 31 cycles after the
+                                   report, the read engine presents it once its descriptor and
+                                   25 payload words have returned, and the framer's first beat
+                                   follows about 8 cycles later.
 ``retx_latency_both_loaded``       The same with both ports sending 8 KB data frames at 19 bytes
                                    per cycle and two losses per port in each of 12 rounds: worst
-                                   878, median 554 cycles over 48 retransmissions against 547,
-                                   on both builds. The four long retransmissions of a round
-                                   read past their lead one after another over both ports, each
-                                   about 175 cycles after the one before (an 8 KB frame through
-                                   a 4 KB area), and the second of a port is checked only after
-                                   the first has left.
+                                   858, median 475 cycles over 48 retransmissions on the reduced
+                                   build against 547. The four long retransmissions of a round
+                                   read past their lead one after another over both ports, and
+                                   the first of port 1 in the first round, with its port idle,
+                                   left 434 cycles after its report.
 ``gap_adv_skew60_plain``           Two 8 KB retransmissions on the two ports with both ports idle,
                                    reports 0 to 60 cycles apart in either order, 26-cycle reads
-                                   in order: up to 303 cycles against 90 of section 7.7, with no
-                                   gap. The later one starts about 10 cycles after the other's
-                                   last read has returned.
+                                   in order: up to 278 cycles against 90 of section 7.7, with no
+                                   gap. The later one starts once the other's last read has
+                                   returned and its own lead has landed.
 ``gap_adv_chase_plain``            As above with the second report launched around the issue of
-                                   the first retransmission's last reads: up to 164 cycles
-                                   against 90, with no gap. The second report's first read waits
-                                   until the first retransmission's reads are all back, up to
-                                   104 cycles after the report.
+                                   the first retransmission's last reads: up to 166 cycles
+                                   against 90, with no gap. The second frame starts only once
+                                   the first retransmission's reads are all back.
 ================================== =============================================================
 
 3 Missed or partly measured targets
@@ -251,9 +246,11 @@ fixed.
   nothing. A long retransmission therefore waits for the other port's last
   read, and a short retransmission of a stream whose ``SEGMENT`` exceeds 32
   units holds the other port's later retransmissions until its descriptor
-  has returned (about 28 cycles). In ``gap_adv_back_to_back_both`` a long
-  retransmission waited up to 919 cycles from its report with its port
-  busy. A retransmission whose payload is longer than its stream's current
+  has returned (about 28 cycles). While it waits, its bursts are cut to the
+  room the lead frame leaves, which is 5 to 10 beats with the lead frame
+  streaming, so it gathers only part of its lead before the lead frame's
+  last read returns. In ``gap_adv_back_to_back_both`` a long retransmission
+  waited up to 725 cycles from its report with its port busy. A retransmission whose payload is longer than its stream's current
   segment is not tested at the top level, and the read engine's start and
   claim logic has not been timed.
 * The no-gap rule of a long retransmission rests on the arithmetic of

@@ -851,34 +851,43 @@ need of 2 x 10 Gb/s of payload, which is 39 bytes per cycle at 64 MHz.
 ======================================================== ===================== ===========
 Figure                                                   Measured              Need
 ======================================================== ===================== ===========
-Payload throughput, both ports, 8,192-byte payloads      50.9 to 51.3 B/cycle  39 B/cycle
+Payload throughput, both ports, 8,192-byte payloads      50.8 to 51.1 B/cycle  39 B/cycle
 Retransmit latency, port idle, slot at a page start      30 cycles
 Retransmit latency, port idle, slot at a page end        31 cycles
 Retransmit start, port idle, 8,192 bytes, any slot       61 cycles worst
-Retransmit latency, other port refilling, page start     37 to 44 cycles,
-                                                         mean 31.8 to 33.6
-Retransmit latency, other port refilling, any slot       37 to 44 cycles
+Retransmit latency, other port refilling, page start     33 to 39 cycles,
+                                                         mean 30.4 to 31.8
+Retransmit latency, other port refilling, any slot       43 to 45 cycles
 Retransmit latency, behind a fetched 8 KB data frame     30 cycles
 Retransmit start, port idle, 1 to 2,048 bytes, SEGMENT   1 cycle after the
 102, from the return of the last payload beat            beat
 Retransmit latency, port idle, 1 to 2,048 bytes,         31 cycles worst
 SEGMENT 102
-Second of two retransmissions of 24 and 900 bytes at     93 cycles
+Second of two retransmissions of 24 and 900 bytes at     61 cycles
 once, SEGMENT 102, request to first beat
+Later of two retransmissions of 1 to 2,048 bytes on      97 to 102 cycles      90 cycles
+the two ports, SEGMENT 110 and 100, requested in         worst (missed)
+consecutive cycles, request to first beat taken
+Two 8,192-byte retransmissions on idle ports requested   56 and 260 to 263
+in consecutive cycles, request to start                  cycles worst
+Second of two 8,192-byte retransmissions requested 74    180 to 184 cycles     90 cycles
+to 124 cycles apart, request to first beat taken         worst (missed)
 Retransmission through the retransmit area, 8,192 bytes  32.0 B/cycle          32 B/cycle
-8,192-byte retransmission, port idle, request to last    318 cycles
+8,192-byte retransmission, port idle, request to last    313 cycles
 beat
-8,192-byte retransmission, both ports busy, channel      start 79 to 81
+8,192-byte retransmission, both ports busy, channel      start 69 to 77
 valid 90%, worst                                         cycles, last beat
-                                                         532 to 553
-8,192-byte retransmissions on both ports at once,        start 395 to 461
+                                                         540 to 547
+8,192-byte retransmissions on both ports at once,        start 423 to 458
 random order (``gap_free_90_reorder``), worst            cycles
-8,192-byte retransmissions on both ports, newest first   start 399 to 440
+8,192-byte retransmissions on both ports, newest first   start 352 to 410
 (``gap_free_90_newest``), worst                          cycles
+Long retransmissions against an adversary                start 321 to 353
+(``early_start_adversary``), worst                       cycles
 Payload beats missing inside a frame, ``gap_free_90``,   0                     0
 ``gap_free_90_reorder``, ``gap_free_90_newest``,
-``parity_wire``
-Payload beats on the cycles of port 0, 256-byte frames   0.65 to 0.74
+``early_start_adversary``, ``parity_wire``
+Payload beats on the cycles of port 0, 256-byte frames   0.61 to 0.71
 fetched ahead
 Payload beats on the cycles of port 0, 1,500-byte        0.958
 frames fetched ahead
@@ -886,9 +895,10 @@ frames fetched ahead
 
 Retransmit latency is counted from the cycle the request is presented to the
 first cycle a retransmit payload beat is valid, and retransmit start to the
-first cycle its frame descriptor is presented. The start of two 8 KB
-retransmissions at once is that of the later one, which waits for the
-last burst of the first (section 7.1). A page is the 1 KB that a
+first cycle its frame descriptor is presented. A first beat taken is the
+cycle the wire framer takes the frame's first payload beat. The start of
+two 8 KB retransmissions at once is that of the later one, which waits for
+the last burst of the first (section 7.1). A page is the 1 KB that a
 burst may not cross, and a slot at a page end has its descriptor in the
 page's last beat. With the 16-beat area of the previous release an 8,192-byte
 retransmission took about 460 cycles from request to last beat, with gaps,
@@ -925,7 +935,7 @@ payload beat.
   stream with ``SEGMENT`` over 32 units therefore holds the other port's
   retransmissions until its descriptor has returned, about 28 cycles. Of
   two retransmissions of 1 to 2,048 bytes requested in consecutive cycles
-  (``short_retx_both_ports``), the later one sent its first beat up to 96
+  (``short_retx_both_ports``), the later one sent its first beat up to 102
   cycles after its request, beyond the 90 of the latency target, because
   its words return behind the first two bursts of the earlier frame, which
   were issued before that frame's length was known. Reading the later one
@@ -937,12 +947,14 @@ payload beat.
   formally.
 * While one port's lead frame has bursts outstanding, a long retransmission
   of the other port waits. Of two 8 KB retransmissions requested together,
-  the later one started up to 461 cycles after its request (section 13). At
+  the later one started up to 458 cycles after its request (section 13),
+  and one requested 74 to 124 cycles after the first took its first beat
+  up to 184 cycles after its request (``long_retx_skew``). At
   the top level, in ``make test-top CASE=gap_adv_back_to_back_both``, where
   each port retransmits two adjacent 8 KB packets per round while sending
-  8 KB data frames, a retransmission left up to 825 cycles after the end
-  of its report (522 on average on port 1), and a long retransmission
-  on a port with nothing else to send waited up to 144 cycles
+  8 KB data frames, a retransmission left up to 725 cycles after the end
+  of its report (435 on average on port 1), and a long retransmission
+  on a port with nothing else to send waited up to 105 cycles
   (``gap_adv_idle_newest``), beyond the 64 + 25.6 cycles of the latency
   target. How much of these waits the framer's order of frames adds was not
   traced. Of two ports with a long retransmission ready, the one requested

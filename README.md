@@ -58,7 +58,7 @@ target and feature not yet checked.
 |---|---|
 | Segmentation at a per-stream segment size sampled with the stream's enable at each beat's handshake at the port, checksum partial, sample time, bursts that never cross 1 KB, descriptor written last, commit after every write response, 8 KB single-port staging buffer | `jsn_ingest` |
 | Per-stream ring counters, sequence numbers at the departure grant, initial sequence number, release by ACK point and by age, drop-oldest and backpressure overflow policies, write errors by a rewind of the stream's head with one counted drop event per error and a stop after a repeated failure of one slot, retransmit checks and probes, stale grants after a path change, no slot overwritten while its read is in flight | `jsn_bufmgr` |
-| 16 read bursts outstanding on separate IDs, reorder by ID in 8 KB egress buffers, 4 KB retransmit areas ahead of new data, retransmissions read with one segment of payload before the descriptor returns, aborted frames passed at once, earliest deadline first, a frame starts only when it can finish without a gap, read errors as frame aborts | `jsn_dram_rd` |
+| 16 read bursts outstanding on separate IDs, reorder by ID in 8 KB egress buffers, 4 KB retransmit areas ahead of new data, retransmissions read with one segment of payload before the descriptor returns, paced to the read channel, aborted frames passed at once, earliest deadline first, a frame starts only when it can finish without a gap, read errors as frame aborts | `jsn_dram_rd` |
 | Reciprocal rate unit, ideal times from the previous ideal time, timing wheel, per-path ready lists, up to 8 KB fetched ahead per port, a deadline with every data frame, parity frames in the stream's next slots, two-path split by a signed accumulator of length times the other path's rate | `jsn_pacer` |
 | Per-path token buckets charged at departure, with a retransmit sub-bucket and the retransmit budget claimed at the check until its departure; rate law from the loss fraction and the smoothed RTT of each report, multiplicative decrease, additive increase, hold-off, floor and ceiling | `jsn_pathrate` |
 | Ethernet, optional 802.1Q, IPv4 or IPv6 and UDP headers from templates, IPv4 and UDP checksums, 32-byte application header with the 32-bit release point, probes ahead of data of their own stream, retransmission ahead of a fetched data frame unless that frame would miss a deadline still ahead, abort | `jsn_framer` |
@@ -119,9 +119,9 @@ not every measurement was repeated on the merged design.
 | Report end to the retransmission's first beat, port free, 400 ns reads | 64 cycles plus the DRAM latency (89.6 cycles) | worst 64 cycles over 20 retransmissions | `make measure-retx-latency` | this release |
 | The same over payloads of 64 bytes to 8 KB and slots across 1 KB boundaries | 90 cycles with 26-cycle reads | worst 90 cycles over 112 retransmissions, 76 over 50 with 1 KB payloads in 17-beat slots (reduced build) | `make test` (`retx_latency_sizes`, `retx_latency_stride17`) | this release |
 | The same for 256-byte retransmissions with data at 10 Gb/s on both ports | reported separately | worst 75, mean 62.8 cycles over 18 retransmissions | `make measure-retx-latency` | this release |
-| The same for payloads of 1 byte up to the segment of streams with `SEGMENT` 1, 45, 85 and 128, port free, 26-cycle reads | 90 cycles | worst 88, median 78 cycles over 48 retransmissions; on the full-size build worst 89, median 83 | `make test` (`retx_latency_short_packets`), `make test-retx-latency-full` | this release |
-| Two 8 KB retransmissions reported on both ports in the same cycle, ports free, 26-cycle reads | 90 cycles | first of each pair 89 to 97 cycles, second 309 to 328 on the reduced build; worst 328, median 309 over 40 retransmissions on both builds (missed, known issues) | `make test` (`retx_latency_both_idle`), `make test-retx-latency-full` | this release |
-| The same with 8 KB data at 19 bytes per cycle on both ports, two losses per port in each of 12 rounds | 547 cycles | worst 878, median 554 cycles over 48 retransmissions on both builds (missed) | `make test` (`retx_latency_both_loaded`), `make test-retx-latency-full` | this release |
+| The same for payloads of 1 byte up to the segment of streams with `SEGMENT` 1, 45, 85 and 128, port free, 26-cycle reads | 90 cycles | worst 88, median 77 cycles over 48 retransmissions on the reduced build; on the full-size build worst 89, median 83 before the read engine's pacing of this release | `make test` (`retx_latency_short_packets`), `make test-retx-latency-full` | this release |
+| Two 8 KB retransmissions reported on both ports in the same cycle, ports free, 26-cycle reads | 90 cycles | first of each pair 90 to 94 cycles, second 292 to 305; worst 305, median 193 over 40 retransmissions on the reduced build (missed, known issues) | `make test` (`retx_latency_both_idle`) | this release |
+| The same with 8 KB data at 19 bytes per cycle on both ports, two losses per port in each of 12 rounds | 547 cycles | worst 858, median 475 cycles over 48 retransmissions on the reduced build (missed) | `make test` (`retx_latency_both_loaded`) | this release |
 | Report rate of the retransmit scheduler, reports of streams in turn | one report every 16 cycles | 14.5 cycles per report | `make test-retx` (`rate`) | this release |
 | Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 28 of 104,120, worst +304 (missed); none lies in a cluster that no order could serve | `make test-pacer` (`pacer_drift`), `make check-pacer-feasibility` | this release |
 | Stream mean rate over 10,000 packets, one stream | within 0.01% | +0.00005%, offsets 10.2 to 42.8 cycles | `make measure-pacing` | earlier release |
@@ -133,7 +133,7 @@ not every measurement was repeated on the merged design.
 | Path rule with parity groups whose frames are shorter than their maximum, 5% loss, retransmissions and probes on the path | DEPTH + RATE x W never exceeded in any window | never exceeded, lowest replica level 50.1 bytes | `make test` (`path_parity_short`, `path_parity_full`), `make test-path-parity-128` | this release |
 | 8 KB retransmission, both ports busy, read channel valid on 90% of cycles | no gap inside a frame | no gap | `make test` (`retx_8k_read90`) | this release |
 | 8 KB and 2 to 4 KB retransmissions on both ports, reads returned in any order (newest first, oldest held back), latencies of 1 to 26 cycles, read channel valid on 90% of cycles | no gap inside a frame | no gap in 34 top-level cases and in the gap cases of `make test-dram_rd` | `make test` (`gap_retx_both_*`, `gap_adv_*`, `dram_rd_gap_free_90_*`, `early_start_adversary` of `make test-dram_rd`) | this release |
-| Report end to the first beat when the other port's long retransmission is reading | 89.6 cycles | up to 303 cycles with the port free (missed); up to 919 cycles with the port busy | `make test` (`gap_adv_skew60_plain`, `gap_adv_idle_hold`, `gap_adv_back_to_back_both`) | this release |
+| Report end to the first beat when the other port's long retransmission is reading | 89.6 cycles | up to 278 cycles with the port free (missed); up to 725 cycles with the port busy (reduced build) | `make test` (`gap_adv_skew60_plain`, `gap_adv_idle_hold`, `gap_adv_back_to_back_both`) | this release |
 | Report end to the release of the slots that its ACK point passes | within the bound of interface section 5.2 | every release of the top-level tests within the bound, longest 24 cycles | `make test` (checked in every top-level test) | this release |
 | Frame rate of one stream above its limit, 64-byte payloads, 26-cycle reads | one frame per pick-to-descriptor time | 44 cycles between departures | `make measure-pacing MEASURE_ARGS="+RATE=20000000 +PACKETS=300 +GAPS"` | this release |
 | Line and branch coverage of the RTL over every unit and top-level test, and the test plan's cover points | 90%, every cover point hit | 99.6% of lines, 98.4% of branches, 29 of 29 cover points hit | `make coverage COVERAGE=1` in `make ci` | this release |
@@ -145,7 +145,8 @@ This release cannot be tagged 1.0: `make pnr` has not passed, timing at
 `pacer_drift` and `write_error_bursts_64`, and the retransmit latency bound
 is missed when long retransmissions meet on both ports (`retx_latency_both_idle`,
 `retx_latency_both_loaded`, `gap_adv_skew60_plain`, `gap_adv_chase_plain`,
-`doc/known_issues.rst`).
+`dram_rd_long_retx_skew`) and when short retransmissions of streams with a
+large `SEGMENT` meet (`dram_rd_short_retx_both_ports`, `doc/known_issues.rst`).
 
 The idle state is checked by the top-level test `idle_gates` (`make test`):
 with streams enabled and no traffic, no clock gate passes an edge and no RAM
