@@ -101,21 +101,21 @@ Test                               Reason
                                    issue 1).
 ``retx_latency_both_idle``         Two 8 KB retransmissions whose reports end in the same cycle
                                    on the two ports, both ports free, 26-cycle reads in order:
-                                   worst 305, median 193 cycles over 40 retransmissions on the
-                                   reduced build against 90. The first of each pair leaves after
-                                   90 to 94 cycles and the second after 292 to 305, once the
-                                   first one's last read has returned, because only one
-                                   retransmission longer than 2 KB reads past its lead at a
-                                   time (``unit_dram_rd.rst`` section 7.1). With the block's
-                                   report path the first frame misses by up to 4 cycles: its
-                                   first read reaches the memory 28 to 31 cycles after the
+                                   worst 305, median 292 cycles over 40 retransmissions on both
+                                   builds against 90. On the reduced build the first of each
+                                   pair leaves after 90 to 94 cycles and the second after 292 to
+                                   305, once the first one's last read has returned, because
+                                   only one retransmission longer than 2 KB reads past its lead
+                                   at a time (``unit_dram_rd.rst`` section 7.1). With the
+                                   block's report path the first frame misses by up to 4 cycles:
+                                   its first read reaches the memory 28 to 31 cycles after the
                                    report, the read engine presents it once its descriptor and
                                    25 payload words have returned, and the framer's first beat
                                    follows about 8 cycles later.
 ``retx_latency_both_loaded``       The same with both ports sending 8 KB data frames at 19 bytes
                                    per cycle and two losses per port in each of 12 rounds: worst
-                                   858, median 475 cycles over 48 retransmissions on the reduced
-                                   build against 547. The four long retransmissions of a round
+                                   858, median 516 cycles over 48 retransmissions on both builds
+                                   against 547. The four long retransmissions of a round
                                    read past their lead one after another over both ports, and
                                    the first of port 1 in the first round, with its port idle,
                                    left 434 cycles after its report.
@@ -240,19 +240,20 @@ fixed.
 * The top-level runs turn every assertion off for the first clock edge,
   where Verilator clears a flop whose asynchronous reset net starts low
   from a random value only at that edge. A fault at that edge is not seen.
-* Only one retransmission longer than 2 KB reads past its lead at a time
-  over both ports, and while a retransmission that may be longer than 2 KB
-  waits to start, the other port's retransmissions requested after it read
-  nothing. A long retransmission therefore waits for the other port's last
-  read, and a short retransmission of a stream whose ``SEGMENT`` exceeds 32
-  units holds the other port's later retransmissions until its descriptor
-  has returned (about 28 cycles). While it waits, its bursts are cut to the
-  room the lead frame leaves, which is 5 to 10 beats with the lead frame
-  streaming, so it gathers only part of its lead before the lead frame's
-  last read returns. In ``gap_adv_back_to_back_both`` a long retransmission
-  waited up to 725 cycles from its report with its port busy. A retransmission whose payload is longer than its stream's current
-  segment is not tested at the top level, and the read engine's start and
-  claim logic has not been timed.
+* Only one retransmission longer than 2 KB reads past its lead at a time over
+  both ports, and while a retransmission that may be longer than 2 KB waits to
+  start, the other port's retransmissions requested after it read nothing. A
+  long retransmission therefore waits for the other port's last read, and a
+  short retransmission of a stream whose ``SEGMENT`` exceeds 32 units holds
+  the other port's later retransmissions until its descriptor has returned
+  (about 28 cycles). A long retransmission that waits has its bursts cut to
+  the room the lead frame leaves, 5 to 10 beats while the lead frame streams,
+  so it gathers only part of its lead before the lead frame's last read
+  returns. In
+  ``gap_adv_back_to_back_both`` a long retransmission waited up to 725 cycles
+  from its report with its port busy. A retransmission whose payload is longer
+  than its stream's current segment is not tested at the top level, and the
+  read engine's start and claim logic has not been timed.
 * The no-gap rule of a long retransmission rests on the arithmetic of
   ``unit_dram_rd.rst`` section 7.1, whose margins are a few beats, and on
   simulation with read orders that return the newest burst first or hold
