@@ -367,12 +367,19 @@ most ``1 + B / 64`` beats, where ``B`` is the stream's segment bound in bytes
 (section 8.3). The rest of the payload is read once the descriptor gives the
 length.
 
-A retransmission reads the descriptor and ``B`` bytes of payload at once,
-the ``1 + B / 64`` beats from the descriptor, without waiting for the
+A retransmission reads the descriptor and ``B`` bytes of payload, the
+``1 + B / 64`` beats from the descriptor, without waiting for the
 descriptor. These beats are cut into bursts at 1 KB boundaries and at 16
-beats, and each burst is issued as soon as the port's 4 KB retransmit area
-has room for it. Once the descriptor has returned, the bursts not yet issued
-are cut to its length. Beats read beyond the payload are discarded.
+beats. The first burst is issued as soon as the port's 4 KB retransmit area
+has room for it. A later burst issued before the descriptor has returned
+also waits until a read channel that answers in order, one beat per cycle,
+would return it right behind the reads issued before it. A retransmission
+requested meanwhile on the other port is then not read behind beats that
+may lie beyond a short payload. Once the descriptor has returned, the
+bursts not yet issued are cut to its length. Beats read beyond the payload
+are discarded. While another retransmission longer than 2 KB is sent, the
+bursts of a retransmission can be cut shorter, to no fewer than 8 beats, to
+fit the reads that the no-gap rule of section 6.8 still admits.
 
 A read response other than OKAY aborts the frame that the burst belongs to
 (section 6.5), and ``READ_ERROR`` counts it once per frame. The exception is

@@ -77,6 +77,18 @@ Test                                  Reason
                                       beat of a 1 KB page take 373 cycles to read at a 40-cycle
                                       latency against a limit of 190 (``make test-dram_rd``), the
                                       unit form of the fault above.
+``dram_rd_short_retx_both_ports``     Two retransmissions of 1 to 2,048 bytes of streams with
+                                      ``SEGMENT`` 110 and 100, one per port, requested in
+                                      consecutive cycles with 26-cycle reads in order: the later
+                                      one takes its first payload beat up to 102 cycles after its
+                                      request against 90 (``make test-dram_rd``). It reads nothing
+                                      until the earlier one's descriptor shows it short, and its
+                                      words return behind the earlier one's first two bursts.
+``dram_rd_long_retx_skew``            Two 8 KB retransmissions on idle ports, the second requested
+                                      74 to 124 cycles after the first, reads in order: the second
+                                      takes its first payload beat up to 184 cycles after its
+                                      request against 90 (``make test-dram_rd``), because it starts
+                                      only once the first one's last read has returned.
 ``pacer_drift``                       At 90% load with mixed rates and frame sizes, 28 of 104,120
                                       departures start more than 260 cycles after their ideal slot
                                       (worst +304, ``make test-pacer``). ``make
@@ -125,37 +137,6 @@ Test                                  Reason
                                       against 90, with no gap. The second report's first read waits
                                       until the first retransmission's reads are all back, up to
                                       104 cycles after the report.
-``segment_lowered_reads``             Eight 8,192-byte packets committed at ``SEGMENT`` 128, then
-                                      ``SEGMENT`` lowered on the disabled stream after packet 0 has
-                                      left. A packet picked after the change leaves as an aborted
-                                      frame with ``tuser`` set and ``READ_ERROR`` counts it, unless
-                                      the ``1 + SEGMENT / 64`` beats from its descriptor cross a 1 KB
-                                      page end, against interface sections 4.4 and 8.3. Over seed
-                                      451 of the test list and seeds 1 to 6 (``SEGMENT`` 2 to 12),
-                                      all seven later packets are aborted, except at ``SEGMENT`` 12,
-                                      where packets 1 to 3 are aborted and packets 4 to 7, whose
-                                      first beats cross a page end, leave whole. An aborted frame
-                                      is its 94 bytes of headers.
-``segment_lowered_reads_128``         The same on the full-size build (``make
-                                      test-segment-lowered-128``): at seed 453 (``SEGMENT`` 9)
-                                      packets 1 to 6 are aborted, and seeds 1 to 6 give the
-                                      figures of the reduced build.
-``segment_lowered_path``              The same with ``SEGMENT`` lowered to 16 to 64 units on a path
-                                      of 1 to 4 bytes per cycle with a ``DEPTH`` of 8,306 to 10,306
-                                      bytes. The later data frames and both retransmissions of
-                                      sequence number 0 leave at 8,286 bytes, and the path exceeds
-                                      ``DEPTH`` + ``RATE`` x W of interface section 8.4 by 6,813 to
-                                      14,133 bytes over seed 452 of the test list and seeds 1 to 6
-                                      (at seed 452 by 9,473 bytes, 74,574 bytes in cycles 7,174 to
-                                      33,404). Interface sections 7.7 and 8.4 pick a data frame once
-                                      the bucket holds the maximum frame of the current ``SEGMENT``
-                                      and check and charge a retransmission at that maximum, while
-                                      each sends the whole packet.
-``segment_lowered_path_128``          The same on the full-size build (``make
-                                      test-segment-lowered-128``): 9,445 bytes over the bound at
-                                      seed 454 (``SEGMENT`` 49, 3.2322 bytes per cycle, ``DEPTH``
-                                      9,468, 82,860 bytes in cycles 2,362 to 22,145), and 6,892 to
-                                      14,108 bytes over seeds 1 to 6.
 ===================================== =============================================================
 
 3 Missed or partly measured targets
@@ -270,17 +251,20 @@ fixed.
 * The top-level runs turn every assertion off for the first clock edge,
   where Verilator clears a flop whose asynchronous reset net starts low
   from a random value only at that edge. A fault at that edge is not seen.
-* Only one retransmission longer than 2 KB reads past its lead at a time
-  over both ports, and while a retransmission that may be longer than 2 KB
-  waits to start, the other port's retransmissions requested after it read
-  nothing. A long retransmission therefore waits for the other port's last
-  read, and a short retransmission of a stream whose ``SEGMENT`` exceeds 32
-  units holds the other port's later retransmissions until its descriptor
-  has returned (about 28 cycles). In ``gap_adv_back_to_back_both`` a long
-  retransmission waited up to 919 cycles from its report with its port
-  busy. A retransmission whose payload is longer than its stream's current
-  segment is not tested at the top level, and the read engine's start and
-  claim logic has not been timed.
+* Only one retransmission longer than 2 KB reads past its lead at a time over
+  both ports, and while a retransmission that may be longer than 2 KB waits to
+  start, the other port's retransmissions requested after it read nothing. A
+  long retransmission therefore waits for the other port's last read, and a
+  short retransmission of a stream whose ``SEGMENT`` exceeds 32 units holds
+  the other port's later retransmissions until its descriptor has returned
+  (about 28 cycles). A long retransmission that waits has its bursts cut to
+  the room the lead frame leaves, 5 to 10 beats while the lead frame streams,
+  so it gathers only part of its lead before the lead frame's last read
+  returns. In
+  ``gap_adv_back_to_back_both`` a long retransmission waited up to 725 cycles
+  from its report with its port busy. A retransmission whose payload is longer
+  than its stream's current segment is not tested at the top level, and the
+  read engine's start and claim logic has not been timed.
 * The no-gap rule of a long retransmission rests on the arithmetic of
   ``unit_dram_rd.rst`` section 7.1, whose margins are a few beats, and on
   simulation with read orders that return the newest burst first or hold
@@ -495,14 +479,14 @@ fixed.
   arrival cycle, so the scheduler's input paths start at the report
   receivers' registers. This path has not been timed in a synthesis of
   the whole block.
-* A retransmission reads its descriptor and one segment, up to 64 beats,
-  before its length is known. For a short packet of a stream with a large
-  ``SEGMENT`` most of these beats are discarded, but they still occupy the
-  read channel, so on a channel that returns bursts in order the next
-  retransmission of the same port gets its data only behind them. In ``make
-  test-dram_rd`` (``short_retx_large_segment``) the second of two short
-  retransmissions requested together sent its first beat 93 cycles after
-  its request. The top level has no test of two such reports at once.
+* Before its length is known a retransmission reads its first burst and
+  the later bursts that return before its descriptor on a channel that
+  answers in order, about 32 beats with 26-cycle reads. For a short packet
+  of a stream with a large ``SEGMENT`` the beats beyond the payload are
+  discarded, but they still occupy the read channel, so the next
+  retransmission gets its data only behind them. In ``make test-dram_rd``
+  (``short_retx_large_segment``) the second of two short retransmissions
+  requested together sent its first beat 61 cycles after its request.
 * The lead rule's window of ``jsn_dram_rd_buffer`` checks the landed bits
   of words 0 to 31 from the frame's base even while fewer than 32 words are
   reserved for the frame. With the retransmit area full, the words past its

@@ -131,6 +131,9 @@ First              Slot address (descriptor beat)       ``min(16, 1 + S, 16 - n)
 Each later burst   Slot address + 64 x (beats so far)   ``min(16, P - payload beats so far, 16 - n)``
 ================== ==================================== ==================================
 
+A burst of a retransmission can be cut shorter, to no fewer than 8 beats,
+while another frame is the lead frame (section 7.1).
+
 ``P`` is the payload length of the descriptor in beats, rounded up. In the
 data buffer, later bursts are issued only after the descriptor beat has
 returned. When the first burst already covers the payload (``P`` at most the
@@ -138,10 +141,12 @@ first burst length less one), no later burst is issued. Beats of the first
 burst beyond the payload are read, checked for errors and discarded.
 
 The retransmit area reads ahead. Until the descriptor has returned, ``P`` is
-taken as ``S``, so the descriptor and ``S`` beats of payload are read at
-once in as many bursts as the table gives. Once the descriptor has
-returned, later bursts are cut to its length. Beats read beyond the payload
-are discarded, and an error on one of them aborts the frame only when it
+taken as ``S``, so the descriptor and ``S`` beats of payload are read in
+as many bursts as the table gives. The first burst is issued at once, and a
+later burst issued before the descriptor has returned is paced to the read
+channel (section 4.3). Once the descriptor has returned, later bursts are
+cut to its length. Beats read beyond the payload are discarded, and an
+error on one of them aborts the frame only when it
 returns before the descriptor (section 8).
 
 4.2 Space reservation
@@ -188,8 +193,10 @@ longer than a small buffer never fits.
 ---------------------------
 
 The AR register is loaded in a cycle in which it is empty, a buffer has a
-burst ready and an ID is free. A retransmit burst is taken first, round robin
-between ports. A new-data burst is taken next. Among the ports with a
+burst ready and an ID is free. A retransmit burst is taken first. Of two
+ports with a retransmit burst ready, the one whose issuing frame was
+requested first goes first, by the arrival count described at the end of
+this section. A new-data burst is taken next. Among the ports with a
 new-data burst ready, the one whose issuing frame has the earliest
 ``deadline`` goes first, because that frame starts first. Deadlines compare
 in serial order (the sign of the 32-bit difference), and the round robin
@@ -218,6 +225,18 @@ A burst of any buffer, retransmit bursts included, is also held while a
 lead frame is short of data and the burst would leave it too little room
 (section 7.1). The lead frame's own bursts are never held, and a held burst
 does not keep another buffer's burst from being selected.
+
+A later burst of a retransmission whose descriptor has not returned is
+paced. The unit keeps a horizon, the number of cycles until a read channel
+that returns one beat per cycle, each burst from 28 cycles after its load,
+would have returned every beat asked for. A load raises the horizon to at
+least 28 and adds its beats, and every cycle takes one off. Such a burst is
+loaded only while the horizon is at most 28 (``a_ahead_paced``). On a
+channel that answers in order at one beat per cycle its beats then return
+right behind those asked for before it, so the frame loses no time, while a
+frame of the other port that is requested meanwhile is read ahead of beats
+that may lie beyond a short payload. Bursts issued once the descriptor has
+returned are not paced.
 
 A retransmit burst is also held while the other port's retransmit area has
 an older retransmission at its head that may be longer than 32 words and
@@ -325,8 +344,8 @@ own beats, including those read beyond its payload. A beat is outstanding
 from the cycle its burst is loaded into the AR register until the beat is
 processed. The frame is ready when ``P`` exceeds 32 and words 0 to 23 of
 its payload have landed. A ready frame claims the lead when no other frame
-of either port is a lead frame (below) and no lower-numbered port has a
-ready frame that could claim. A claiming frame is presented when either
+of either port is a lead frame (below) and the other port has no ready
+frame, requested earlier, that could claim. A claiming frame is presented when either
 start condition in the table below holds.
 
 ============== ==========================================================================
@@ -363,6 +382,19 @@ true run. Only one lead frame exists at a time (``a_one_lead``), so a long
 retransmission of one port waits while the other port's lead frame has
 bursts outstanding.
 
+A retransmit burst that one of these rules would hold is cut to the room
+the rule leaves, ``s - 32 - O`` beats for the lead frame or ``s - 24 - O``
+for a waiting claim, but to no fewer than 8 beats, and is then held or
+loaded as above. A retransmission of the other port, or one behind the lead
+frame in its area, therefore gathers its words while the lead frame streams,
+and a long one is ready to claim when the lead frame's last burst has
+returned. Every burst still meets the rule, so the argument below does not
+change. A cut burst is at least 8 beats long, so with at most 32 beats of
+other frames outstanding under the rule, cut bursts take at most four read
+IDs and the lead frame finds a free one. The
+claiming frame's own bursts are never cut (``a_claim_uncut``), because the
+early rule reads their planned length.
+
 The framer takes the descriptor in the cycle after the start and a 64-byte
 word every two cycles from the cycle after that, so word ``i`` is needed
 ``2i + 1`` cycles after the descriptor is presented (``t0``), and a word
@@ -380,6 +412,12 @@ holds for any order of return.
   retransmissions that read at the same time would fall behind by up to
   25.6 words over the 256 cycles of a frame, so only one frame reads past
   its lead at a time. The one that waits has at most 64 words in its area.
+  The order of return makes this stricter than the word count. While a
+  frame's word ``m`` is missing, its own reader frees up to ``s`` words,
+  and a second streaming frame would load up to 0.5 beats per cycle. Both
+  can come ahead of ``m``, and together they ask for as much as the
+  channel returns, so the wait for ``m`` has no bound unless the second
+  frame's loads are held.
 * Pool. The beats that can return ahead of the first missing word ``m`` of
   the lead frame are the beats of other frames and the frame's own words
   that have not landed. The frame's own words not landed are at most
@@ -434,18 +472,17 @@ is checked in simulation by ``gap_free_90_newest`` (section 13), whose
 memory always returns the burst that became ready last, beats interleaved,
 and by the top-level tests ``gap_retx_both_*`` and ``gap_adv_*``.
 
-Two 8 KB retransmissions requested together cannot both start within the
-block's latency target (64 cycles plus the read latency, 90 cycles with
-26-cycle reads, from the end of the report). The first read of either
-reaches AR about 24 cycles after the end of the report and its first beat
-returns 27 cycles later. The first beat leaves the port about 8 cycles
-after the beat that allows the start has returned, so that beat must
-return by cycle 82, when the channel has carried at most 32 beats. Each
-frame needs its descriptor and 24 words, 25 beats, and under any return
-order the second frame's beats outstanding count in the first one's
-``O``. The older frame is
-therefore served first, and the other port's area loads nothing until it
-has been presented (section 4.3).
+With the block's report path, two 8 KB retransmissions requested together
+do not both start within the block's latency target (64 cycles plus the
+read latency, 90 cycles with 26-cycle reads, from the end of the report).
+The first read of either reaches AR about 28 cycles after the end of the
+report and its first beat returns 27 cycles later. The first beat leaves
+the port about 8 cycles after the beat that allows the start has returned,
+so that beat must return by cycle 82, when the channel has carried at most
+28 beats. Each frame needs its descriptor and 24 words, 25 beats, and under
+any return order the second frame's beats outstanding count in the first
+one's ``O``. The older frame is therefore served first, and the other
+port's area loads nothing until it has been presented (section 4.3).
 
 A second long retransmission waits for the first one's last burst, and a
 new-data burst waits while the lead frame is short of data and too many
@@ -645,11 +682,14 @@ Assertion                    Module                  Checks
 ``a_issued_busy``            top                     A matched beat has a live table entry
 ``a_rlast_count``            top                     RLAST comes with the burst's last beat
 ``a_rate_rule``              top                     New-data rate rule
+``a_ahead_paced``            top                     A read-ahead retransmit burst is loaded only
+                                                     while the horizon is at most 28
 ``a_lead_room``              top                     A burst of another frame is loaded while a lead
                                                      frame or claim is short of data only with the
                                                      room of section 7.1
 ``a_lead_pending``           top                     The lead frame's outstanding beats are part of
                                                      the read queue
+``a_claim_uncut``            top                     The claiming frame's own bursts are not cut
 ``a_one_lead``               top                     At most one lead frame over both ports
 ``a_one_event``              top                     One descriptor, read done and error per cycle
 ``a_parity_to_data``         top                     A parity request goes to the data buffer of its
@@ -784,9 +824,21 @@ Test                            Content
 ``both_ports_long``             Wire framer. Two 8 KB retransmissions on idle ports requested in
                                 consecutive cycles, 8 rounds, reads in order. The earlier one
                                 must be presented within 60 cycles of its request
+``short_retx_both_ports``       Wire framer. Retransmissions of 1 to 2,048 bytes of two streams
+                                with SEGMENT 110 and 100, one on each port, requested in
+                                consecutive cycles, 20 rounds, slots at any place in a page,
+                                reads in order. Each first payload beat must be taken within
+                                90 cycles of its request. The later frame of a pair misses
+                                this (section 14), and the test is a known failure
+``long_retx_skew``              Wire framer. Two 8 KB retransmissions on idle ports, the second
+                                requested 74 to 124 cycles after the first, 8 rounds, reads in
+                                order. Each first payload beat must be taken within 90 cycles
+                                of its request. The second one misses this (section 14), and
+                                the test is a known failure
 =============================== ===============================================================
 
-All tests but ``split_fetch_ahead`` pass for seeds 1, 2 and 3, with no
+All tests but ``split_fetch_ahead``, ``short_retx_both_ports`` and
+``long_retx_skew`` pass for seeds 1, 2 and 3, with no
 payload beat missing in any test with the wire framer. With the start rule
 of the previous release (at most 40 beats outstanding at the start, and no
 rule after it) ``gap_free_90_reorder`` missed 16 beats on seed 1 and
@@ -801,34 +853,43 @@ need of 2 x 10 Gb/s of payload, which is 39 bytes per cycle at 64 MHz.
 ======================================================== ===================== ===========
 Figure                                                   Measured              Need
 ======================================================== ===================== ===========
-Payload throughput, both ports, 8,192-byte payloads      50.9 to 51.3 B/cycle  39 B/cycle
+Payload throughput, both ports, 8,192-byte payloads      50.8 to 51.1 B/cycle  39 B/cycle
 Retransmit latency, port idle, slot at a page start      30 cycles
 Retransmit latency, port idle, slot at a page end        31 cycles
 Retransmit start, port idle, 8,192 bytes, any slot       61 cycles worst
-Retransmit latency, other port refilling, page start     37 to 44 cycles,
-                                                         mean 31.8 to 33.6
-Retransmit latency, other port refilling, any slot       37 to 44 cycles
+Retransmit latency, other port refilling, page start     33 to 39 cycles,
+                                                         mean 30.4 to 31.8
+Retransmit latency, other port refilling, any slot       43 to 45 cycles
 Retransmit latency, behind a fetched 8 KB data frame     30 cycles
 Retransmit start, port idle, 1 to 2,048 bytes, SEGMENT   1 cycle after the
 102, from the return of the last payload beat            beat
 Retransmit latency, port idle, 1 to 2,048 bytes,         31 cycles worst
 SEGMENT 102
-Second of two retransmissions of 24 and 900 bytes at     93 cycles
+Second of two retransmissions of 24 and 900 bytes at     61 cycles
 once, SEGMENT 102, request to first beat
+Later of two retransmissions of 1 to 2,048 bytes on      97 to 102 cycles      90 cycles
+the two ports, SEGMENT 110 and 100, requested in         worst (missed)
+consecutive cycles, request to first beat taken
+Two 8,192-byte retransmissions on idle ports requested   56 and 260 to 263
+in consecutive cycles, request to start                  cycles worst
+Second of two 8,192-byte retransmissions requested 74    180 to 184 cycles     90 cycles
+to 124 cycles apart, request to first beat taken         worst (missed)
 Retransmission through the retransmit area, 8,192 bytes  32.0 B/cycle          32 B/cycle
-8,192-byte retransmission, port idle, request to last    318 cycles
+8,192-byte retransmission, port idle, request to last    313 cycles
 beat
-8,192-byte retransmission, both ports busy, channel      start 79 to 81
+8,192-byte retransmission, both ports busy, channel      start 69 to 77
 valid 90%, worst                                         cycles, last beat
-                                                         532 to 553
-8,192-byte retransmissions on both ports at once,        start 395 to 461
+                                                         540 to 547
+8,192-byte retransmissions on both ports at once,        start 423 to 458
 random order (``gap_free_90_reorder``), worst            cycles
-8,192-byte retransmissions on both ports, newest first   start 399 to 440
+8,192-byte retransmissions on both ports, newest first   start 352 to 410
 (``gap_free_90_newest``), worst                          cycles
+Long retransmissions against an adversary                start 321 to 353
+(``early_start_adversary``), worst                       cycles
 Payload beats missing inside a frame, ``gap_free_90``,   0                     0
 ``gap_free_90_reorder``, ``gap_free_90_newest``,
-``parity_wire``
-Payload beats on the cycles of port 0, 256-byte frames   0.65 to 0.74
+``early_start_adversary``, ``parity_wire``
+Payload beats on the cycles of port 0, 256-byte frames   0.61 to 0.71
 fetched ahead
 Payload beats on the cycles of port 0, 1,500-byte        0.958
 frames fetched ahead
@@ -836,9 +897,10 @@ frames fetched ahead
 
 Retransmit latency is counted from the cycle the request is presented to the
 first cycle a retransmit payload beat is valid, and retransmit start to the
-first cycle its frame descriptor is presented. The start of two 8 KB
-retransmissions at once is that of the later one, which waits for the
-last burst of the first (section 7.1). A page is the 1 KB that a
+first cycle its frame descriptor is presented. A first beat taken is the
+cycle the wire framer takes the frame's first payload beat. The start of
+two 8 KB retransmissions at once is that of the later one, which waits for
+the last burst of the first (section 7.1). A page is the 1 KB that a
 burst may not cross, and a slot at a page end has its descriptor in the
 page's last beat. With the 16-beat area of the previous release an 8,192-byte
 retransmission took about 460 cycles from request to last beat, with gaps,
@@ -873,23 +935,32 @@ payload beat.
   of the other port that may be longer than 32 words reads nothing until
   that frame has been presented (section 4.3). A short retransmission of a
   stream with a segment bound over 32 units therefore holds the other port's
-  retransmissions until its descriptor has returned, about 28 cycles.
+  retransmissions until its descriptor has returned, about 28 cycles. Of
+  two retransmissions of 1 to 2,048 bytes requested in consecutive cycles
+  (``short_retx_both_ports``), the later one sent its first beat up to 102
+  cycles after its request, beyond the 90 of the latency target, because
+  its words return behind the first two bursts of the earlier frame, which
+  were issued before that frame's length was known. Reading the later one
+  at once would put its beats among those that the start rules count for
+  the earlier frame, which delays an 8 KB retransmission requested first by
+  about as many cycles as the later one gains.
 * The start rule of the retransmit area rests on an argument with margins
   of a few beats (section 7.1) and on simulation. It has not been proved
   formally.
 * While one port's lead frame has bursts outstanding, a long retransmission
   of the other port waits. Of two 8 KB retransmissions requested together,
-  the later one started up to 461 cycles after its request (section 13). At
+  the later one started up to 458 cycles after its request (section 13),
+  and one requested 74 to 124 cycles after the first took its first beat
+  up to 184 cycles after its request (``long_retx_skew``). At
   the top level, in ``make test-top CASE=gap_adv_back_to_back_both``, where
   each port retransmits two adjacent 8 KB packets per round while sending
-  8 KB data frames, a retransmission left up to 825 cycles after the end
-  of its report (522 on average on port 1), and a long retransmission
-  on a port with nothing else to send waited up to 144 cycles
+  8 KB data frames, a retransmission left up to 725 cycles after the end
+  of its report (435 on average on port 1), and a long retransmission
+  on a port with nothing else to send waited up to 105 cycles
   (``gap_adv_idle_newest``), beyond the 64 + 25.6 cycles of the latency
   target. How much of these waits the framer's order of frames adds was not
-  traced. Of two ports with a long retransmission ready, the lower-numbered
-  one always goes first, so port 1 can wait for several lead frames of
-  port 0 in a row. A presented lead frame that its framer has not taken yet
+  traced. Of two ports with a long retransmission ready, the one requested
+  first goes first. A presented lead frame that its framer has not taken yet
   holds other reads with the streaming margin, which slows the data frames
   of both ports while it waits.
   New-data reads wait while the lead frame is short of data. A lead frame
@@ -907,20 +978,23 @@ payload beat.
   retransmission is cut short at a page end, up to 15 words of the area
   stay unused at the start, and fewer than words 32 to 63 are in flight
   at ``t0``.
-* Only the data buffer orders ports by deadline. Retransmit bursts of the
-  two ports go round robin.
+* Retransmit bursts of the two ports go in request order, not by
+  deadline. A long retransmission that streams through its area is read
+  ahead of a later one of the other port.
 * When the first burst of a data frame's slot starts in the last beat of
   a 1 KB page, it holds the descriptor only and the payload waits for a
   second round trip. Data frames are fetched ahead, so this costs no
   latency at the port. Retransmissions read ahead (section 4.1).
 * A frame that needs a later burst holds back the first bursts of the frames
   behind it in its buffer until its descriptor has returned.
-* A retransmission reads up to 64 beats before its length is known, and a
-  short one of a stream with a large segment bound discards most of them. On
-  a read channel that returns bursts in order, the next retransmission of
-  the area gets its data only behind those beats. Of two short
-  retransmissions requested together in ``short_retx_large_segment``, the
-  second sent its first beat 93 cycles after its request.
+* Before its length is known a retransmission reads its first burst and the
+  later bursts that the pacing of section 4.3 lets through before the
+  descriptor returns, about 32 beats with 26-cycle reads. A short one of a
+  stream with a large segment bound discards those beyond its payload, and
+  on a read channel that returns bursts in order the next retransmission
+  gets its data only behind them. Of two short retransmissions requested
+  together in ``short_retx_large_segment``, the second sent its first beat
+  61 cycles after its request.
 * Read data of a pre-reset burst that arrives after its ID has been reused
   is taken as the new burst's data (section 8).
 * Static timing and synthesis have not been run on this unit yet.

@@ -127,6 +127,7 @@ module jsn_dram_rd
   logic       [   FrameW-1:0] burst_frame       [Buffers];
   logic       [   IndexW-1:0] burst_index       [Buffers];
   logic                       burst_first       [Buffers];
+  logic       [  Buffers-1:0] burst_ahead;
   logic       [DeadlineW-1:0] burst_deadline    [Buffers];
   logic       [  Buffers-1:0] burst_take;
 
@@ -214,12 +215,15 @@ module jsn_dram_rd
   end
 
   // One lead frame at a time over both ports, and of two ports ready in one
-  // cycle the lower goes first. A ready frame claims the lead and starts
-  // once the beats outstanding for other frames leave it room. Until then
-  // other frames load only bursts that keep that room, so the start is not
-  // put off by new reads. The next lead frame waits until the last burst of
-  // the first has returned.
+  // cycle the older request goes first. A ready frame claims the lead and
+  // starts once the beats outstanding for other frames leave it room. Until
+  // then other frames load only bursts that keep that room, so the start is
+  // not put off by new reads. The next lead frame waits until the last burst
+  // of the first has returned.
+  logic [SerialW-1:0] claim_gap;
+
   always_comb begin
+    claim_gap = '0;
     for (int port = 0; port < Cfg.num_ports; port++) begin
       start_run[port] = lead_run[port];
       if (start_run[port] < RunW'(RetxLead)) start_run[port] = RunW'(RetxLead);
@@ -230,8 +234,10 @@ module jsn_dram_rd
     end
     for (int port = 0; port < Cfg.num_ports; port++) begin
       lead_claim[port] = lead_ready[port] && lead_free[port];
-      for (int other = 0; other < port; other++) begin
-        if (lead_ready[other] && lead_free[other]) lead_claim[port] = 1'b0;
+      for (int other = 0; other < Cfg.num_ports; other++) begin
+        claim_gap = waiting_serial[other] - waiting_serial[port];
+        if (other != port && lead_ready[other] && lead_free[other] && claim_gap[SerialW-1])
+          lead_claim[port] = 1'b0;
       end
       lead_allowed[port] = lead_claim[port] && (lead_early[port] || (lead_full[port]
           && (RoomW'(other_beats[port]) + RoomW'(StartMargin) <= RoomW'(start_run[port]))));
@@ -261,6 +267,35 @@ module jsn_dram_rd
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) lead_busy_q <= '0;
     else lead_busy_q <= lead_present | lead_stream;
+  end
+
+  // A retransmit burst that the room of a lead frame would hold is cut to
+  // that room, down to CutBeats, so that a frame waiting behind a long one
+  // gathers its words while the lead frame streams. Shorter bursts are not
+  // cut, to keep the bursts of other frames few against the read IDs.
+  localparam int unsigned CutBeats = 8;
+
+  logic [ RoomW-1:0] lead_gap[Cfg.num_ports];
+  logic [ RoomW-1:0] gap_need[Cfg.num_ports];
+  logic [BurstW-1:0] retx_cap[Cfg.num_ports];
+
+  always_comb begin
+    for (int port = 0; port < Cfg.num_ports; port++) begin
+      gap_need[port] = RoomW'(other_beats[port]) + RoomW'(lead_margin[port]);
+      lead_gap[port] = '0;
+      if (RoomW'(lead_limit[port]) > gap_need[port])
+        lead_gap[port] = RoomW'(lead_limit[port]) - gap_need[port];
+    end
+    for (int area = 0; area < Cfg.num_ports; area++) begin
+      retx_cap[area] = BurstW'(MaxBurstBeats);
+      for (int port = 0; port < Cfg.num_ports; port++) begin
+        if (lead_short[port] && !((area == port) && lead_own[port])
+            && (lead_gap[port] < RoomW'(retx_cap[area]))) begin
+          retx_cap[area] = BurstW'(lead_gap[port]);
+          if (lead_gap[port] < RoomW'(CutBeats)) retx_cap[area] = BurstW'(CutBeats);
+        end
+      end
+    end
   end
 
   // A retransmit area yields to an older retransmission of the other port
@@ -315,7 +350,9 @@ module jsn_dram_rd
         .burst_frame_o        (burst_frame[2*port]),
         .burst_index_o        (burst_index[2*port]),
         .burst_first_o        (burst_first[2*port]),
+        .burst_ahead_o        (burst_ahead[2*port]),
         .burst_deadline_o     (burst_deadline[2*port]),
+        .burst_cap_i          (BurstW'(MaxBurstBeats)),
         .burst_take_i         (burst_take[2*port]),
         .beat_valid_i         (beat_valid[2*port]),
         .beat_frame_i         (beat_frame),
@@ -388,7 +425,9 @@ module jsn_dram_rd
         .burst_frame_o        (burst_frame[2*port+1]),
         .burst_index_o        (burst_index[2*port+1]),
         .burst_first_o        (burst_first[2*port+1]),
+        .burst_ahead_o        (burst_ahead[2*port+1]),
         .burst_deadline_o     (burst_deadline[2*port+1]),
+        .burst_cap_i          (retx_cap[port]),
         .burst_take_i         (burst_take[2*port+1]),
         .beat_valid_i         (beat_valid[2*port+1]),
         .beat_frame_i         (beat_frame),
@@ -459,6 +498,21 @@ module jsn_dram_rd
   // less than one beat left
   assign data_rate_ok = (backlog_q <= BacklogW'(DataSlack));
 
+  // Cycles until a channel that returns one beat per cycle, each burst from
+  // ReturnCycles after its load, has returned every beat asked for. A burst
+  // read ahead of its descriptor waits until its beats would follow those
+  // without a pause, so that it never stands ahead of a burst that another
+  // frame asks for meanwhile. On such a channel this costs the frame nothing.
+  localparam int unsigned ReturnCycles = 28;
+  localparam int unsigned HorizonW = $clog2(ReturnCycles + 2 * Ids * MaxBurstBeats + 1);
+
+  logic [HorizonW-1:0] horizon_q;
+  logic [HorizonW-1:0] horizon_base;
+  logic [  HorizonW:0] horizon_sum;
+  logic                ahead_open;
+
+  assign ahead_open = (horizon_q <= HorizonW'(ReturnCycles));
+
   // While a lead frame is short of data, a burst of any other frame is
   // loaded only if the beats then outstanding for other frames stay a margin
   // below the frame's landed words, whatever order the memory returns them in
@@ -466,6 +520,7 @@ module jsn_dram_rd
     for (int buffer = 0; buffer < Buffers; buffer++) begin
       burst_open[buffer] = burst_valid[buffer];
       if (((buffer & 1) == 1) && retx_yield[buffer>>1]) burst_open[buffer] = 1'b0;
+      if (burst_ahead[buffer] && !ahead_open) burst_open[buffer] = 1'b0;
       for (int port = 0; port < Cfg.num_ports; port++) begin
         if (lead_short[port] && !((buffer == 2 * port + 1) && lead_own[port])
             && (RoomW'(other_beats[port]) + RoomW'(burst_beats[buffer]) + RoomW'(lead_margin[port])
@@ -476,11 +531,13 @@ module jsn_dram_rd
     end
   end
 
-  // Retransmit bursts go round robin. Among new-data bursts the frame with
-  // the earlier deadline starts first and is served first, in serial order,
-  // with the round robin breaking ties.
+  // Among retransmit bursts the older request goes first, and among new-data
+  // bursts the frame with the earlier deadline, which starts first. Both
+  // compare in serial order, with the round robin breaking ties.
   logic [DeadlineW-1:0] best_deadline;
   logic [DeadlineW-1:0] deadline_gap;
+  logic [  SerialW-1:0] best_serial;
+  logic [  SerialW-1:0] retx_gap;
 
   always_comb begin
     retx_found    = 1'b0;
@@ -489,6 +546,8 @@ module jsn_dram_rd
     data_port     = '0;
     best_deadline = '0;
     deadline_gap  = '0;
+    best_serial   = '0;
+    retx_gap      = '0;
     for (int offset = 1; offset <= Cfg.num_ports; offset++) begin
       int unsigned retx_candidate;
       int unsigned data_candidate;
@@ -496,9 +555,11 @@ module jsn_dram_rd
       data_candidate = int'(data_turn_q) + offset;
       if (retx_candidate >= Cfg.num_ports) retx_candidate -= Cfg.num_ports;
       if (data_candidate >= Cfg.num_ports) data_candidate -= Cfg.num_ports;
-      if (burst_open[2*retx_candidate+1] && !retx_found) begin
-        retx_found = 1'b1;
-        retx_port  = PortW'(retx_candidate);
+      retx_gap = issue_serial[retx_candidate] - best_serial;
+      if (burst_open[2*retx_candidate+1] && (!retx_found || retx_gap[SerialW-1])) begin
+        retx_found  = 1'b1;
+        retx_port   = PortW'(retx_candidate);
+        best_serial = issue_serial[retx_candidate];
       end
       deadline_gap = burst_deadline[2*data_candidate] - best_deadline;
       if (burst_open[2*data_candidate] && data_rate_ok
@@ -565,6 +626,19 @@ module jsn_dram_rd
     if (ar_fire)
       backlog_sum = backlog_sum + (BacklogW + 1)'(ar_beats_q) * (BacklogW + 1)'(BeatWeight);
     backlog_next = backlog_sum[BacklogW] ? '1 : backlog_sum[BacklogW-1:0];
+  end
+
+  // Channel horizon, saturating at the top of its range
+  always_comb begin
+    horizon_base = horizon_q;
+    if (horizon_base < HorizonW'(ReturnCycles)) horizon_base = HorizonW'(ReturnCycles);
+    horizon_sum = {1'b0, horizon_base} + (HorizonW + 1)'(burst_beats[pick]) - 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) horizon_q <= '0;
+    else if (ar_load) horizon_q <= horizon_sum[HorizonW] ? '1 : horizon_sum[HorizonW-1:0];
+    else if (horizon_q != '0) horizon_q <= horizon_q - 1'b1;
   end
 
   always_comb begin
@@ -766,6 +840,11 @@ module jsn_dram_rd
       ar_load && !pick[0] |-> backlog_q <= BacklogW'(DataSlack))
   else $error("jsn_dram_rd: new-data burst ahead of the read rate");
 
+  a_ahead_paced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_load && burst_ahead[pick] |-> horizon_q <= HorizonW'(ReturnCycles))
+  else $error("jsn_dram_rd: read-ahead burst loaded before the channel could return it");
+
   a_one_event :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       buffer_desc_valid
@@ -801,6 +880,11 @@ module jsn_dram_rd
         <= RoomW'(lead_limit[port]))
     else
       $error("jsn_dram_rd: burst loaded while the lead frame of port %0d is short of data", port);
+
+    a_claim_uncut :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lead_claim[port] && lead_own[port] |-> retx_cap[port] == BurstW'(MaxBurstBeats))
+    else $error("jsn_dram_rd: burst of the claiming frame of port %0d cut short", port);
 
     a_lead_pending :
     assert property (@(posedge clk) disable iff (!rst_n) lead_pending[port] <= queue_q)

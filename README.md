@@ -58,7 +58,7 @@ target and feature not yet checked.
 |---|---|
 | Segmentation at a per-stream segment size sampled with the stream's enable at each beat's handshake at the port, checksum partial, sample time, bursts that never cross 1 KB, descriptor written last, commit after every write response, 8 KB single-port staging buffer | `jsn_ingest` |
 | Per-stream ring counters, sequence numbers at the departure grant, initial sequence number, release by ACK point and by age, drop-oldest and backpressure overflow policies, write errors by a rewind of the stream's head with one counted drop event per error and a stop after a repeated failure of one slot, retransmit checks and probes, stale grants after a path change, no slot overwritten while its read is in flight | `jsn_bufmgr` |
-| 16 read bursts outstanding on separate IDs, reorder by ID in 8 KB egress buffers, 4 KB retransmit areas ahead of new data, retransmissions read with one segment of payload before the descriptor returns, aborted frames passed at once, earliest deadline first, a frame starts only when it can finish without a gap, read errors as frame aborts | `jsn_dram_rd` |
+| 16 read bursts outstanding on separate IDs, reorder by ID in 8 KB egress buffers, 4 KB retransmit areas ahead of new data, retransmissions read with one segment of payload before the descriptor returns, paced to the read channel, aborted frames passed at once, earliest deadline first, a frame starts only when it can finish without a gap, read errors as frame aborts | `jsn_dram_rd` |
 | Reciprocal rate unit, ideal times from the previous ideal time, timing wheel, per-path ready lists, up to 8 KB fetched ahead per port, a deadline with every data frame, parity frames in the stream's next slots, two-path split by a signed accumulator of length times the other path's rate | `jsn_pacer` |
 | Per-path token buckets charged at departure, with a retransmit sub-bucket and the retransmit budget claimed at the check until its departure; rate law from the loss fraction and the smoothed RTT of each report, multiplicative decrease, additive increase, hold-off, floor and ceiling | `jsn_pathrate` |
 | Ethernet, optional 802.1Q, IPv4 or IPv6 and UDP headers from templates, IPv4 and UDP checksums, 32-byte application header with the 32-bit release point, probes ahead of data of their own stream, retransmission ahead of a fetched data frame unless that frame would miss a deadline still ahead, abort | `jsn_framer` |
@@ -137,7 +137,7 @@ not every measurement was repeated on the merged design.
 | Data frames of packets committed before `SEGMENT` is lowered to 1 to 14 units | every frame whole, `READ_ERROR` 0 | 3 to 7 of 7 packets aborted with `tuser` on 7 seeds of each build (missed, known issues) | `make test` (`segment_lowered_reads`), `make test-segment-lowered-128` | this release |
 | 8 KB retransmission, both ports busy, read channel valid on 90% of cycles | no gap inside a frame | no gap | `make test` (`retx_8k_read90`) | this release |
 | 8 KB and 2 to 4 KB retransmissions on both ports, reads returned in any order (newest first, oldest held back), latencies of 1 to 26 cycles, read channel valid on 90% of cycles | no gap inside a frame | no gap in 34 top-level cases and in the gap cases of `make test-dram_rd` | `make test` (`gap_retx_both_*`, `gap_adv_*`, `dram_rd_gap_free_90_*`, `early_start_adversary` of `make test-dram_rd`) | this release |
-| Report end to the first beat when the other port's long retransmission is reading | 89.6 cycles | up to 303 cycles with the port free (missed); up to 919 cycles with the port busy | `make test` (`gap_adv_skew60_plain`, `gap_adv_idle_hold`, `gap_adv_back_to_back_both`) | this release |
+| Report end to the first beat when the other port's long retransmission is reading | 89.6 cycles | up to 278 cycles with the port free (missed); up to 725 cycles with the port busy (reduced build) | `make test` (`gap_adv_skew60_plain`, `gap_adv_idle_hold`, `gap_adv_back_to_back_both`) | this release |
 | Report end to the release of the slots that its ACK point passes | within the bound of interface section 5.2 | every release of the top-level tests within the bound, longest 24 cycles | `make test` (checked in every top-level test) | this release |
 | Frame rate of one stream above its limit, 64-byte payloads, 26-cycle reads | one frame per pick-to-descriptor time | 44 cycles between departures | `make measure-pacing MEASURE_ARGS="+RATE=20000000 +PACKETS=300 +GAPS"` | this release |
 | Line and branch coverage of the RTL over every unit and top-level test, and the test plan's cover points | 90%, every cover point hit | 99.6% of lines, 98.4% of branches, 29 of 29 cover points hit | `make coverage COVERAGE=1` in `make ci` | this release |
@@ -150,7 +150,8 @@ This release cannot be tagged 1.0: `make pnr` has not passed, timing at
 is missed when retransmissions meet on both ports (`retx_latency_both_idle`,
 `retx_latency_both_skew`, `retx_latency_both_large_segment`,
 `retx_latency_both_loaded`, `gap_adv_skew60_plain`, `gap_adv_chase_plain`,
-`doc/known_issues.rst`).
+`dram_rd_long_retx_skew`) and when short retransmissions of streams with a
+large `SEGMENT` meet (`dram_rd_short_retx_both_ports`, `doc/known_issues.rst`).
 
 The idle state is checked by the top-level test `idle_gates` (`make test`):
 with streams enabled and no traffic, no clock gate passes an edge and no RAM
