@@ -316,7 +316,8 @@ cycle numbers below count from the choice with a hit.
 
 A report is taken when the engine is idle with the report's stream in the
 register, no answer, close or ``NEXT_SEQ`` write waits, and no departure
-stamp waits for the record RAM. The steps are listed in the table below.
+stamp waits for the record RAM. The steps are listed in the table below. The
+engine returns to idle from the write of the last map word.
 
 ===== ====================================================================================
 Cycle Work
@@ -347,7 +348,7 @@ Any other      any      None                   Unchanged
 A close by a map sends no event and is not counted in ``UNRECOVERABLE``.
 
 A map from any base touches at most five words, so a report without a walk
-holds the engine for at most 15 cycles after its handshake. ``N`` is the
+holds the engine for at most 14 cycles after its handshake. ``N`` is the
 value in the register, which is the value before a data grant of the same
 cycle.
 
@@ -473,7 +474,7 @@ Load of the report's stream         3              None when the stream is alrea
 Load started before the report      2              A load for a selection or probe that the report then displaces
 Reports handled first               16 each        ``m`` other reports: the one running at ``T``, those ahead of it
                                                    in the FIFO and later ones of its stream that hold the ACK
-                                                   output back. A report takes at most 15 cycles and a swap one
+                                                   output back. A report takes at most 14 cycles and a swap one
 Walks                               4 each         ``w`` window words that a walk of ``B`` reads, the report's own
                                                    walk and those of the reports and closes counted here
 Other operations first              12 each        ``x`` selections, check answers, closes, ``NEXT_SEQ`` writes
@@ -481,7 +482,7 @@ Other operations first              12 each        ``x`` selections, check answe
                                                    a second load of the report's stream. A departure holds the
                                                    report while its stamp waits, and a selection of the stream
                                                    after the report holds its ACK output back
-Own report                          15             At most five map words
+Own report                          14             At most five map words
 ACK RAM write and output load       1              A change in the last cycle of the operation holds the load
 Output register                     1              None
 Wait in the buffer manager          39             Promotion after 15 cycles, due scans and register requests of
@@ -492,7 +493,7 @@ ACK points taken first              40 each        ``b`` ACK points of other str
 Issue to the table write            4              None
 =================================== ============== ===============================================================
 
-The sum is ``69 + 16 m + 4 w + 12 x + 40 b`` cycles, one cycle inside the
+The sum is ``68 + 16 m + 4 w + 12 x + 40 b`` cycles, two cycles inside the
 bound of the interface specification. Every term is bounded
 by the traffic of the stream and the reports. The round robin of the output
 register serves each other marked stream at most once before the report's
@@ -664,6 +665,7 @@ Assertion                                Property
 ``a_code_legal``                         Code 3 is never written
 ``a_map_record_busy``                    A retransmitted code never refers to a free record
 ``a_report_bound``                       A report ends within 4 + 4 x 16 + 2 x 5 cycles
+``a_map_no_walk``                        No walk is owed when a map word is written
 ``a_seqset_room``, ``a_stamp_room``      No ``NEXT_SEQ`` write or departure stamp is lost
 ``a_active_inputs``                      ``active_o`` is high with every input the unit takes
 ``a_active_rams``                        No RAM enable while ``active_o`` is low

@@ -174,6 +174,7 @@ module jsn_retx_window
   logic walk_start;
   logic walk_end;
   logic map_start;
+  logic map_more;
   logic [WordIndexW-1:0] map_word;
   logic [WordPackets-1:0] map_apply;
   logic [WordPackets-1:0] map_bits;
@@ -457,6 +458,7 @@ module jsn_retx_window
       .walk_start_o      (walk_start),
       .walk_end_o        (walk_end),
       .map_start_o       (map_start),
+      .map_more_o        (map_more),
       .map_word_o        (map_word),
       .map_apply_o       (map_apply),
       .map_bits_o        (map_bits)
@@ -592,8 +594,10 @@ module jsn_retx_window
             state_q <= walk_end ? StIdle : StNext;
           end
         end
+        // The walk flag is always clear here, so with no map word left the
+        // next step would only return to idle
         StMap: begin
-          state_q <= StNext;
+          state_q <= map_more ? StNext : StIdle;
         end
         StSelect: begin
           if (select_done_o) state_q <= StIdle;
@@ -677,6 +681,10 @@ module jsn_retx_window
   assert property (@(posedge clk) disable iff (!rst_n)
                    unrec_valid_o && unrec_ready_i |-> !close_pending_q)
   else $error("jsn_retx_window: event accepted while a close waits");
+
+  a_map_no_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) (state_q == StMap) |-> !walk_q)
+  else $error("jsn_retx_window: walk pending after a map write");
 
   a_report_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
