@@ -80,8 +80,9 @@ E     Execute              Context register, window RAM, record RAM             
                                                                                      RAM, record RAM, wait RAM, and the ACK RAM one cycle later
 P     Prefetch             Context RAM and ``N`` RAM at the stream of the report at  Shadow register and its tag in the next cycle
                            the input, during E of another operation
-S     Swap                 Shadow register                                           Context RAM at the register's stream when changed, the
-                                                                                     context register from the shadow register. Back to C
+S     Swap                 Shadow register, context register                         Context RAM at the register's stream when changed, the
+                                                                                     context register from the shadow register and the shadow
+                                                                                     register from the context register. Back to C
 ===== ==================== ========================================================= ==========================================================
 
 The execute steps of each operation are given in section 5. An operation on
@@ -93,13 +94,15 @@ first.
 While an operation runs (any step other than idle, L1 and L2), the read port is
 free, and the stream of the report at the input is read into a shadow
 register (stage P, read in one cycle and filled in the next) when neither
-register holds it and the shadow register is empty. A choice of the stream
+register holds it and no prefetch is filling. A choice of the stream
 in the shadow register swaps the two registers in one cycle (stage S)
-instead of a load. The swap writes the context register back to its row
-and takes the shadow context as it is, and the operation is chosen again in
-the next cycle. The shadow register follows data grants of its stream in
-the same way as the context register. A choice of a stream whose prefetch is
-filling the shadow register waits one cycle for the fill.
+instead of a load. The swap writes the context register back to its row,
+takes the shadow context as it is and moves the outgoing context into the
+shadow register, and the operation is chosen again in the next cycle. The
+shadow register therefore only ever holds a context equal to its row, and a
+prefetch drops it when it starts. The shadow register follows data grants of
+its stream in the same way as the context register. A choice of a stream
+whose prefetch is filling the shadow register waits one cycle for the fill.
 
 2.2 Context
 -----------
@@ -122,7 +125,8 @@ Field         Bits  Content
 
 The register also holds the stream tag, a valid flag, a changed flag and
 ``N``. The shadow register holds the same fields without the changed flag,
-because nothing changes a context in it. Each stream has two written flags,
+because nothing changes a context in it and it is written back before it
+enters. Each stream has two written flags,
 one for its context row and one for its ``N`` row. A stream whose context flag is clear reads as the reset
 context (every field zero), so the RAMs need no clearing after reset. A
 stream whose ``N`` flag is clear reads ``N`` as its ACK point, because ``A``
@@ -184,6 +188,9 @@ Context of the loaded stream during L1 and L2    Unchanged. Only the context reg
                                                  another stream. No operation runs during L1 and L2.
 Prefetch of the stream being loaded              None. No prefetch starts in C, L1 or L2, and a load waits for a
                                                  prefetch of its stream that is filling the shadow register.
+Stream swapped out in S                          Held in the shadow register, equal to its row, which S wrote. It
+                                                 is swapped back and never read while it is there. A prefetch of
+                                                 another stream drops it in the edge of the read.
 Report or answer of the loaded stream            Waits at its input or queue until the choice after L2 hits.
 Valid bit of a window word and its read data     Registered with the read. No step changes the valid bit of a word
                                                  between its read and the use of the data, because a walk that

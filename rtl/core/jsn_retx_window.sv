@@ -259,10 +259,12 @@ module jsn_retx_window
   assign load_read = (state_q == StFetch);
 
   // The stream of the report at the input is read into the shadow register
-  // while an operation runs, so that the report does not wait for a load
+  // while an operation runs, so that the report does not wait for a load.
+  // The shadow register only ever holds a written-back copy, so the read
+  // may replace the stream it holds.
   assign prefetch = rst_n && (state_q != StIdle) && (state_q != StFetch) && (state_q != StLoad) &&
-      report_valid_i && !(reg_valid && (reg_stream == report_stream)) && !shadow_valid &&
-      !prefetch_busy;
+      report_valid_i && !(reg_valid && (reg_stream == report_stream)) &&
+      !(shadow_valid && (shadow_stream == report_stream)) && !prefetch_busy;
 
   // A close goes before a NEXT_SEQ write, because its packet was closed
   // when the queue took the event, before the write
