@@ -263,10 +263,14 @@ module tb_retx;
 
   // Handshakes of the cycle that ends are applied to the model in the order
   // the scheduler serializes them, then the next inputs are driven
+  // The drivers stop during a reset, so a departure they had presented is
+  // dropped rather than held into the first cycle after it
   always @(posedge clk) begin
     if (rst_n) begin
       monitor();
       drive();
+    end else begin
+      depart_valid <= '0;
     end
   end
 
