@@ -882,11 +882,88 @@ before the fix, or the test that shows the case still open.
      - ``make test-dram_rd`` (``parity_mixed``, seeds 4 and 5).
    * - 71
      - The second of two long retransmissions, on either port, starts only
-       once the first one's last read has returned (up to 328 cycles with
-       the ports free, 878 with data on both ports against 547).
+       once the first one's last read has returned.
      - Target (retransmit latency)
-     - Open after two attempts (known issues). Two 8 KB frames that stream
+     - Open (known issues, section 12). Two 8 KB frames that stream
        together need one word per cycle against 0.9 of the read channel at
        worst, so one of them must wait.
      - ``retx_latency_both_idle``, ``retx_latency_both_loaded``,
        ``gap_adv_skew60_plain``, ``gap_adv_chase_plain``.
+
+12 Findings of the segment bound and both-port latency review
+=============================================================
+
+The cases below were run at the pins on both builds. The first two are
+faults of packets committed before ``SEGMENT`` was lowered on a disabled
+stream, which interface section 8.3 allows. The others are retransmit
+latencies with 26-cycle reads returned in order, one beat per cycle.
+
+.. list-table:: Segment bound and both-port latency findings
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 72
+     - Eight 8 KB packets committed, ``SEGMENT`` lowered to 1 to 14 units.
+       The read engine planned the first burst from the new ``SEGMENT``,
+       took the longer descriptor length as bad and aborted every later
+       data frame, counting it in ``READ_ERROR``.
+     - Correctness
+     - The buffer manager keeps a segment bound per stream, never below
+       the segment of a packet still in the ring, and the read engine
+       plans every frame from it (``unit_bufmgr.rst`` section 3.9).
+     - ``segment_lowered_reads``, ``make test-segment-lowered-128``,
+       ``make test-bufmgr`` (``segment-bound``).
+   * - 73
+     - The same with ``SEGMENT`` lowered to 16 to 64 units on a path of 1
+       to 4 bytes per cycle. Data frames were picked and retransmissions
+       checked and charged at the maximum frame of the new ``SEGMENT``
+       while each sent 8,286 bytes, so the path exceeded
+       ``DEPTH`` + ``RATE`` x W by 6,800 to 14,100 bytes.
+     - Correctness (path rule)
+     - The pacer and the retransmit scheduler size the maximum frame from
+       the segment bound.
+     - ``segment_lowered_path``, ``make test-segment-lowered-128``,
+       ``make test-pacer`` (``segment_bound``), ``make test-retx``
+       (``segmentbound``).
+   * - 74
+     - Two short retransmissions of streams with a segment over 2 KB,
+       reported in the same cycle. The first read its descriptor and a
+       whole segment before its length was known, and the other port's
+       words came back behind those beats (second one 121 to 157 cycles).
+     - Target (retransmit latency)
+     - A retransmission's later read-ahead bursts before its descriptor
+       returns are paced to the read channel, and retransmit bursts are
+       served oldest request first. Still missed (98 to 129 cycles),
+       because the other port's area waits for the first frame's
+       descriptor and the report path leaves about 64 cycles for both
+       frames' reads.
+     - ``retx_latency_both_large_segment``, ``make test-dram_rd``
+       (``short_retx_both_ports``).
+   * - 75
+     - Two 8 KB retransmissions reported on both ports in the same cycle.
+       The report of port 1 displaced port 0's context and the engine
+       loaded it again, so the first check left 28 to 33 cycles after the
+       report and the first frame left after 89 to 97 cycles.
+     - Target (retransmit latency)
+     - The window engine returns to idle from the last map write, and a
+       swap keeps the outgoing context in the shadow register. The first
+       frame now leaves after 85 to 88 cycles.
+     - ``retx_latency_both_idle``, ``make test-retx``.
+   * - 76
+     - The second of two 8 KB retransmissions reported at once, or up to
+       124 cycles apart, on the two ports, and a retransmission whose port
+       stays free while the other port streams 8 KB data and
+       retransmissions.
+     - Target (retransmit latency)
+     - None yet. A second frame that reads past its first words while the
+       first one streams has no gap bound under the read conditions of
+       interface section 6.8 (``unit_dram_rd.rst`` section 7.1). Open in
+       the known issues (286 to 299, 170 to 219 and up to 434 cycles).
+     - ``retx_latency_both_idle``, ``retx_latency_both_skew``,
+       ``retx_latency_both_loaded``, ``make test-dram_rd``
+       (``long_retx_skew``).
