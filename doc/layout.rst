@@ -60,13 +60,13 @@ jsn_template_ram Full    641 and 9 macros       Flow synthesis of the unit
 jsn_timebase     Full    About 470              ``make synth-small``
 jsn_count_merge  Full    About 140              ``make synth-small``
 jsn_report_fifo  Full    9,977 and 12 macros    Flow synthesis of the unit
-jsn_stats        Full    38,921 and 12 macros   Flow synthesis of the unit
+jsn_stats        Full    85,670 and 12 macros   Flow synthesis of the unit
 jsn_regs         Reduced 102,957 and 2 macros   Flow synthesis of the unit
 jsn_pathrate     Reduced 83,299                 ``make synth``, earlier release
 jsn_report_rx    Full    31,161 and 8 macros    Flow synthesis of the unit
 jsn_framer       Reduced 108,935 at reduced     ``make synth-small``
 jsn_port_guard   Full    About 2,600            ``make synth-small``
-jsn_ingest       Full    Not counted            None
+jsn_ingest       Full    83,713                 Flow synthesis of the unit
 jsn_bufmgr       Reduced 59,187 at reduced      ``make synth-small``
 jsn_dram_rd      Reduced 60,700 at reduced      ``make synth-small``
 jsn_pacer        Reduced 101,292                ``make synth``, earlier release
@@ -225,6 +225,8 @@ worst over both corners, and are not results.
 Unit                 State
 ==================== ============================================================
 jsn_template_ram     Third floorplan, on a copy of commit 4685c13: global routing without overflow, then 3 violations left in every detailed routing iteration from the 27th to the 32nd (one Metal2 spacing to ``VDD`` and two Metal5 shorts, all within 30 um of each other), on 2 cores beside other builds.
+jsn_ingest           On a copy of commit de0534c with the incremental repair skipped as for ``jsn_template_ram`` (``syn/config.mk``), die 2000 x 2200 um at 50 % utilization: global routing without overflow, then 69,781 violations after the first detailed routing iteration, on 2 cores beside other builds. The first attempt stopped with GRT-0183 in the incremental global route after the repair of the routed unit.
+jsn_stats            First attempt, on a copy of commit 0d5870b: the macro placer stopped with MPL-0065 (the cells do not fit the placement area), because the unit grew to 85,670 cells and its floorplan of section 4 was sized for about 39,000.
 jsn_report_fifo      First attempt: in detailed routing on a copy of commit 4bd4a7c, with 3 violations left in an iteration, after more than two hours on 3 cores beside other builds. Second attempt, on a copy of commit e3702b7: stopped after the first detailed routing iteration with about 20,000 violations (Metal2 shorts and spacing), while global routing had no overflow.
 ==================== ============================================================
 
@@ -241,8 +243,6 @@ Unit                 Reason
 ==================== ===============================================================
 jsn_retx             Being redesigned for timing and retransmission
 jsn_bufmgr           Being changed
-jsn_ingest           Being changed
-jsn_stats            Not reached, floorplan not tried
 jsn_regs             Not reached, floorplan not tried
 jsn_pathrate         Not reached, floorplan not tried
 jsn_framer           Not reached, floorplan not tried
@@ -323,8 +323,8 @@ Every other unit     Not laid out (section 6)
 9 Known issues
 ==============
 
-* Only ``jsn_timebase`` has been routed. ``make pnr`` over the whole table
-  has not been run (section 5).
+* Four units pass (section 5). ``make pnr`` over the whole table has not
+  been run.
 * The first floorplan of ``jsn_template_ram`` (halo of 20 um, die 1900 x
   1100 um) had horizontal overflow in global routing in the channels between
   facing macro rows. The second floorplan (section 4) still reported a
@@ -337,7 +337,8 @@ Every other unit     Not laid out (section 6)
   the macro placer no tiling. The third floorplan (section 4, 20 x 100 um)
   routes globally without overflow, but the incremental global route after
   the repair of the routed unit stopped with ``GRT-0183`` (heap underflow in
-  the maze route), so ``syn/config.mk`` skips that repair for this unit.
+  the maze route), so ``syn/config.mk`` skips that repair for this unit and for
+  ``jsn_ingest``, which stopped in the same way.
   Detailed routing then held at 3 violations in one spot (section 5).
 * Pin access in detailed routing took about 25 minutes for 425 cell patterns
   of ``jsn_timebase`` on the shared machine.

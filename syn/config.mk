@@ -164,10 +164,11 @@ ifneq ($(JSN_UNIT),)
 endif
 
 # The incremental global route after the repair of the routed template RAM
-# stops with GRT-0183 (heap underflow in the 3D maze route), so that unit
-# skips the repair there. Its timing is repaired after the clock tree and
-# checked on the routed unit as for every other unit.
-ifeq ($(JSN_UNIT),jsn_template_ram)
+# and of the ingest stops with GRT-0183 (heap underflow in the 3D maze
+# route), so those units skip the repair there. Their timing is repaired
+# after the clock tree and checked on the routed unit as for every other
+# unit.
+ifneq ($(filter jsn_template_ram jsn_ingest,$(JSN_UNIT)),)
   export SKIP_INCREMENTAL_REPAIR = 1
 endif
 
