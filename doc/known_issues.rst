@@ -183,7 +183,10 @@ Timing at 64 MHz                  Missed. ``make synth`` at full size on commit 
                                   ns, statistics unit +0.964 ns and register unit +6.007 ns
                                   meet timing. The retransmit scheduler misses after two
                                   attempts, best -1.6 ns from the window RAM through the
-                                  pending search to the check's sequence number. The path
+                                  pending search to the check's sequence number. At full
+                                  size on commit de0534c it gave -99.7 ns before and -50.2
+                                  ns after buffering (167 endpoints, all behind the net of
+                                  the unrecoverable-event pointer). The path
                                   rate controller misses after four attempts, best -2.144 ns
                                   on commit 873d343, from ``retx_claim_i`` through the claim
                                   subtraction to ``path_tokens_o`` (56 endpoints) and to the
