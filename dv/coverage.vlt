@@ -13,3 +13,8 @@ coverage_off -file "*dv/*"
 // leads are seen as a loop. The bits form no loop, and the build without
 // coverage reports none.
 lint_off -rule UNOPTFLAT -file "*rtl/core/jsn_dram_rd.sv" -match "*lead_allowed*"
+
+// The same holds for lead_next, the next burst length of each retransmit
+// area, which the burst cut of the other port's lead reaches through the
+// per-port arrays. Yosys finds no loop in make elab.
+lint_off -rule UNOPTFLAT -file "*rtl/core/jsn_dram_rd.sv" -match "*lead_next*"
