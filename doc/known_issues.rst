@@ -102,7 +102,7 @@ Test                                  Reason
 ``retx_latency_both_idle``            Two 8 KB retransmissions whose reports end in the same cycle
                                       on the two ports, both ports free, 26-cycle reads in order,
                                       20 rounds: the first of each pair leaves after 85 to 88
-                                      cycles and the second after 286 to 299 (reduced build),
+                                      cycles and the second after 286 to 299 on both builds,
                                       against 90 of interface section 7.7. The second frame reads
                                       past its first words only once the first frame's last read
                                       has returned, as the start rule of section 6.8 has it,
@@ -112,14 +112,15 @@ Test                                  Reason
 ``retx_latency_both_skew``            As above with the second report, on a port drawn in each
                                       round, ending 74 to 124 cycles after the first: the earlier
                                       report's retransmission leaves after 80 to 86 cycles and
-                                      the later one's after 170 to 219 (reduced build), against
+                                      the later one's after 170 to 219 (177 to 217 on the
+                                      full-size build), against
                                       90. The later one reads past its first words once the
                                       earlier one's last read has returned.
 ``retx_latency_both_large_segment``   Streams of ``SEGMENT`` 116 and 93 with strides of
                                       ``SEGMENT`` + 1 to + 4 and payloads of 1 byte to 2 KB,
                                       reports in the same cycle, 20 rounds: the retransmission
                                       that leaves first takes 62 to 90 cycles and the second 98
-                                      to 129 (reduced build), against 90. The second one's words
+                                      to 129 on both builds, against 90. The second one's words
                                       return behind the first one's descriptor and the bursts it
                                       read before its length was known, and its area reads
                                       nothing until that descriptor has returned.
@@ -128,7 +129,7 @@ Test                                  Reason
                                       losses per port in each of 12 rounds. Seven of the 48
                                       retransmissions found their port free from the report to
                                       their first beat and left after up to 434 cycles (median
-                                      340, reduced build), against 90. The 41 with their port
+                                      340, both builds), against 90. The 41 with their port
                                       busy are held to no bound (worst 864, median 538 cycles).
 ``gap_adv_skew60_plain``              Two 8 KB retransmissions on the two ports with both ports idle,
                                       reports 0 to 60 cycles apart in either order, 26-cycle reads
