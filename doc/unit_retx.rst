@@ -80,9 +80,8 @@ E     Execute              Context register, window RAM, record RAM             
                                                                                      RAM, record RAM, wait RAM, and the ACK RAM one cycle later
 P     Prefetch             Context RAM and ``N`` RAM at the stream of the report at  Shadow register and its tag in the next cycle
                            the input, during E of another operation
-S     Swap                 Shadow register, context register                         Context RAM at the register's stream when changed, the
-                                                                                     context register from the shadow register and the shadow
-                                                                                     register from the context register. Back to C
+S     Swap                 Shadow register                                           Context RAM at the register's stream when changed, the
+                                                                                     context register from the shadow register. Back to C
 ===== ==================== ========================================================= ==========================================================
 
 The execute steps of each operation are given in section 5. An operation on
@@ -94,15 +93,13 @@ first.
 While an operation runs (any step other than idle, L1 and L2), the read port is
 free, and the stream of the report at the input is read into a shadow
 register (stage P, read in one cycle and filled in the next) when neither
-register holds it and no prefetch is filling. A choice of the stream
+register holds it and the shadow register is empty. A choice of the stream
 in the shadow register swaps the two registers in one cycle (stage S)
-instead of a load. The swap writes the context register back to its row,
-takes the shadow context as it is and moves the outgoing context into the
-shadow register, and the operation is chosen again in the next cycle. The
-shadow register therefore only ever holds a context equal to its row, and a
-prefetch drops it when it starts. The shadow register follows data grants of
-its stream in the same way as the context register. A choice of a stream
-whose prefetch is filling the shadow register waits one cycle for the fill.
+instead of a load. The swap writes the context register back to its row
+and takes the shadow context as it is, and the operation is chosen again in
+the next cycle. The shadow register follows data grants of its stream in
+the same way as the context register. A choice of a stream whose prefetch is
+filling the shadow register waits one cycle for the fill.
 
 2.2 Context
 -----------
@@ -125,8 +122,7 @@ Field         Bits  Content
 
 The register also holds the stream tag, a valid flag, a changed flag and
 ``N``. The shadow register holds the same fields without the changed flag,
-because nothing changes a context in it and it is written back before it
-enters. Each stream has two written flags,
+because nothing changes a context in it. Each stream has two written flags,
 one for its context row and one for its ``N`` row. A stream whose context flag is clear reads as the reset
 context (every field zero), so the RAMs need no clearing after reset. A
 stream whose ``N`` flag is clear reads ``N`` as its ACK point, because ``A``
@@ -188,9 +184,6 @@ Context of the loaded stream during L1 and L2    Unchanged. Only the context reg
                                                  another stream. No operation runs during L1 and L2.
 Prefetch of the stream being loaded              None. No prefetch starts in C, L1 or L2, and a load waits for a
                                                  prefetch of its stream that is filling the shadow register.
-Stream swapped out in S                          Held in the shadow register, equal to its row, which S wrote. It
-                                                 is swapped back and never read while it is there. A prefetch of
-                                                 another stream drops it in the edge of the read.
 Report or answer of the loaded stream            Waits at its input or queue until the choice after L2 hits.
 Valid bit of a window word and its read data     Registered with the read. No step changes the valid bit of a word
                                                  between its read and the use of the data, because a walk that
@@ -323,8 +316,7 @@ cycle numbers below count from the choice with a hit.
 
 A report is taken when the engine is idle with the report's stream in the
 register, no answer, close or ``NEXT_SEQ`` write waits, and no departure
-stamp waits for the record RAM. The steps are listed in the table below. The
-engine returns to idle from the write of the last map word.
+stamp waits for the record RAM. The steps are listed in the table below.
 
 ===== ====================================================================================
 Cycle Work
@@ -355,7 +347,7 @@ Any other      any      None                   Unchanged
 A close by a map sends no event and is not counted in ``UNRECOVERABLE``.
 
 A map from any base touches at most five words, so a report without a walk
-holds the engine for at most 14 cycles after its handshake. ``N`` is the
+holds the engine for at most 15 cycles after its handshake. ``N`` is the
 value in the register, which is the value before a data grant of the same
 cycle.
 
@@ -481,7 +473,7 @@ Load of the report's stream         3              None when the stream is alrea
 Load started before the report      2              A load for a selection or probe that the report then displaces
 Reports handled first               16 each        ``m`` other reports: the one running at ``T``, those ahead of it
                                                    in the FIFO and later ones of its stream that hold the ACK
-                                                   output back. A report takes at most 14 cycles and a swap one
+                                                   output back. A report takes at most 15 cycles and a swap one
 Walks                               4 each         ``w`` window words that a walk of ``B`` reads, the report's own
                                                    walk and those of the reports and closes counted here
 Other operations first              12 each        ``x`` selections, check answers, closes, ``NEXT_SEQ`` writes
@@ -489,7 +481,7 @@ Other operations first              12 each        ``x`` selections, check answe
                                                    a second load of the report's stream. A departure holds the
                                                    report while its stamp waits, and a selection of the stream
                                                    after the report holds its ACK output back
-Own report                          14             At most five map words
+Own report                          15             At most five map words
 ACK RAM write and output load       1              A change in the last cycle of the operation holds the load
 Output register                     1              None
 Wait in the buffer manager          39             Promotion after 15 cycles, due scans and register requests of
@@ -500,7 +492,7 @@ ACK points taken first              40 each        ``b`` ACK points of other str
 Issue to the table write            4              None
 =================================== ============== ===============================================================
 
-The sum is ``68 + 16 m + 4 w + 12 x + 40 b`` cycles, two cycles inside the
+The sum is ``69 + 16 m + 4 w + 12 x + 40 b`` cycles, one cycle inside the
 bound of the interface specification. Every term is bounded
 by the traffic of the stream and the reports. The round robin of the output
 register serves each other marked stream at most once before the report's
@@ -672,7 +664,6 @@ Assertion                                Property
 ``a_code_legal``                         Code 3 is never written
 ``a_map_record_busy``                    A retransmitted code never refers to a free record
 ``a_report_bound``                       A report ends within 4 + 4 x 16 + 2 x 5 cycles
-``a_map_no_walk``                        No walk is owed when a map word is written
 ``a_seqset_room``, ``a_stamp_room``      No ``NEXT_SEQ`` write or departure stamp is lost
 ``a_active_inputs``                      ``active_o`` is high with every input the unit takes
 ``a_active_rams``                        No RAM enable while ``active_o`` is low

@@ -201,16 +201,11 @@ module jsn_retx_context
       end else if (reg_update) begin
         reg_changed_q <= 1'b1;
       end
-      // A swap leaves the outgoing context in the shadow register. It was
-      // written back in the same edge, so a prefetch may drop it at once.
       if (prefetch_q) begin
         shadow_valid_q  <= 1'b1;
         shadow_stream_q <= fetch_stream_q;
-      end else if (prefetch_i) begin
-        shadow_valid_q <= 1'b0;
       end else if (swap_i) begin
-        shadow_valid_q  <= reg_valid_q;
-        shadow_stream_q <= reg_stream_q;
+        shadow_valid_q <= 1'b0;
       end
     end
   end
@@ -241,9 +236,6 @@ module jsn_retx_context
     if (prefetch_q) begin
       shadow_q      <= fill_context;
       shadow_next_q <= fill_next;
-    end else if (swap_i) begin
-      shadow_q      <= reg_q;
-      shadow_next_q <= reg_grant ? grant_seq_i + 1'b1 : reg_next_q;
     end else if (shadow_grant) begin
       shadow_next_q <= grant_seq_i + 1'b1;
     end

@@ -62,7 +62,6 @@ module jsn_retx_step
     output logic                   walk_start_o,
     output logic                   walk_end_o,
     output logic                   map_start_o,
-    output logic                   map_more_o,
     output logic [ WordIndexW-1:0] map_word_o,
     output logic [WordPackets-1:0] map_apply_o,
     output logic [WordPackets-1:0] map_bits_o
@@ -329,7 +328,6 @@ module jsn_retx_step
     end
   end
 
-  assign map_more_o   = (need_q != '0);
   assign ack_new_o    = ack_new_q;
   assign rearm_o      = rearm_q;
   assign zero_word_o  = zero_word_q[0];

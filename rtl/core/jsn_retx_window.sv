@@ -174,7 +174,6 @@ module jsn_retx_window
   logic walk_start;
   logic walk_end;
   logic map_start;
-  logic map_more;
   logic [WordIndexW-1:0] map_word;
   logic [WordPackets-1:0] map_apply;
   logic [WordPackets-1:0] map_bits;
@@ -259,12 +258,10 @@ module jsn_retx_window
   assign load_read = (state_q == StFetch);
 
   // The stream of the report at the input is read into the shadow register
-  // while an operation runs, so that the report does not wait for a load.
-  // The shadow register only ever holds a written-back copy, so the read
-  // may replace the stream it holds.
+  // while an operation runs, so that the report does not wait for a load
   assign prefetch = rst_n && (state_q != StIdle) && (state_q != StFetch) && (state_q != StLoad) &&
-      report_valid_i && !(reg_valid && (reg_stream == report_stream)) &&
-      !(shadow_valid && (shadow_stream == report_stream)) && !prefetch_busy;
+      report_valid_i && !(reg_valid && (reg_stream == report_stream)) && !shadow_valid &&
+      !prefetch_busy;
 
   // A close goes before a NEXT_SEQ write, because its packet was closed
   // when the queue took the event, before the write
@@ -460,7 +457,6 @@ module jsn_retx_window
       .walk_start_o      (walk_start),
       .walk_end_o        (walk_end),
       .map_start_o       (map_start),
-      .map_more_o        (map_more),
       .map_word_o        (map_word),
       .map_apply_o       (map_apply),
       .map_bits_o        (map_bits)
@@ -596,10 +592,8 @@ module jsn_retx_window
             state_q <= walk_end ? StIdle : StNext;
           end
         end
-        // The walk flag is always clear here, so with no map word left the
-        // next step would only return to idle
         StMap: begin
-          state_q <= map_more ? StNext : StIdle;
+          state_q <= StNext;
         end
         StSelect: begin
           if (select_done_o) state_q <= StIdle;
@@ -683,10 +677,6 @@ module jsn_retx_window
   assert property (@(posedge clk) disable iff (!rst_n)
                    unrec_valid_o && unrec_ready_i |-> !close_pending_q)
   else $error("jsn_retx_window: event accepted while a close waits");
-
-  a_map_no_walk :
-  assert property (@(posedge clk) disable iff (!rst_n) (state_q == StMap) |-> !walk_q)
-  else $error("jsn_retx_window: walk pending after a map write");
 
   a_report_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
