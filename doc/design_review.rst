@@ -938,23 +938,13 @@ latencies with 26-cycle reads returned in order, one beat per cycle.
      - Target (retransmit latency)
      - A retransmission's later read-ahead bursts before its descriptor
        returns are paced to the read channel, and retransmit bursts are
-       served oldest request first. Still missed (98 to 129 cycles),
+       served oldest request first. Still missed (104 to 135 cycles),
        because the other port's area waits for the first frame's
        descriptor and the report path leaves about 64 cycles for both
        frames' reads.
      - ``retx_latency_both_large_segment``, ``make test-dram_rd``
        (``short_retx_both_ports``).
    * - 75
-     - Two 8 KB retransmissions reported on both ports in the same cycle.
-       The report of port 1 displaced port 0's context and the engine
-       loaded it again, so the first check left 28 to 33 cycles after the
-       report and the first frame left after 89 to 97 cycles.
-     - Target (retransmit latency)
-     - The window engine returns to idle from the last map write, and a
-       swap keeps the outgoing context in the shadow register. The first
-       frame now leaves after 85 to 88 cycles.
-     - ``retx_latency_both_idle``, ``make test-retx``.
-   * - 76
      - The second of two 8 KB retransmissions reported at once, or up to
        124 cycles apart, on the two ports, and a retransmission whose port
        stays free while the other port streams 8 KB data and
@@ -963,7 +953,7 @@ latencies with 26-cycle reads returned in order, one beat per cycle.
      - None yet. A second frame that reads past its first words while the
        first one streams has no gap bound under the read conditions of
        interface section 6.8 (``unit_dram_rd.rst`` section 7.1). Open in
-       the known issues (286 to 299, 170 to 219 and up to 434 cycles).
+       the known issues (292 to 305, 179 to 220 and up to 434 cycles).
      - ``retx_latency_both_idle``, ``retx_latency_both_skew``,
        ``retx_latency_both_loaded``, ``make test-dram_rd``
        (``long_retx_skew``).

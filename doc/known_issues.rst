@@ -101,8 +101,8 @@ Test                                  Reason
                                       issue 1).
 ``retx_latency_both_idle``            Two 8 KB retransmissions whose reports end in the same cycle
                                       on the two ports, both ports free, 26-cycle reads in order,
-                                      20 rounds: the first of each pair leaves after 85 to 88
-                                      cycles and the second after 286 to 299 on both builds,
+                                      20 rounds: the first of each pair leaves after 90 to 94
+                                      cycles and the second after 292 to 305 (reduced build),
                                       against 90 of interface section 7.7. The second frame reads
                                       past its first words only once the first frame's last read
                                       has returned, as the start rule of section 6.8 has it,
@@ -111,26 +111,25 @@ Test                                  Reason
                                       datasheet, section 7.1).
 ``retx_latency_both_skew``            As above with the second report, on a port drawn in each
                                       round, ending 74 to 124 cycles after the first: the earlier
-                                      report's retransmission leaves after 80 to 86 cycles and
-                                      the later one's after 170 to 219 (177 to 217 on the
-                                      full-size build), against
+                                      report's retransmission leaves after 81 to 87 cycles and
+                                      the later one's after 179 to 220 (reduced build), against
                                       90. The later one reads past its first words once the
                                       earlier one's last read has returned.
 ``retx_latency_both_large_segment``   Streams of ``SEGMENT`` 116 and 93 with strides of
                                       ``SEGMENT`` + 1 to + 4 and payloads of 1 byte to 2 KB,
                                       reports in the same cycle, 20 rounds: the retransmission
-                                      that leaves first takes 62 to 90 cycles and the second 98
-                                      to 129 on both builds, against 90. The second one's words
+                                      that leaves first takes 68 to 96 cycles and the second 104
+                                      to 135 (reduced build), against 90. The second one's words
                                       return behind the first one's descriptor and the bursts it
                                       read before its length was known, and its area reads
                                       nothing until that descriptor has returned.
 ``retx_latency_both_loaded``          The same as ``retx_latency_both_idle`` with both ports
                                       sending 8 KB data frames at 19 bytes per cycle and two
-                                      losses per port in each of 12 rounds. Seven of the 48
+                                      losses per port in each of 12 rounds. Four of the 48
                                       retransmissions found their port free from the report to
                                       their first beat and left after up to 434 cycles (median
-                                      340, both builds), against 90. The 41 with their port
-                                      busy are held to no bound (worst 864, median 538 cycles).
+                                      346, reduced build), against 90. The 44 with their port
+                                      busy are held to no bound (worst 858, median 536 cycles).
 ``gap_adv_skew60_plain``              Two 8 KB retransmissions on the two ports with both ports idle,
                                       reports 0 to 60 cycles apart in either order, 26-cycle reads
                                       in order: up to 278 cycles against 90 of section 7.7, with no
@@ -205,21 +204,20 @@ Timing at 64 MHz                  Missed. ``make synth`` at full size on commit 
                                   the registered inputs.
 Retransmit latency                Met with the port free and one long retransmission at a
                                   time: worst 64 cycles against 89.6 (``make
-                                  measure-retx-latency``), 87 cycles over payloads of 64 bytes
-                                  to 8 KB (``retx_latency_sizes``), 73 with 1 KB payloads
+                                  measure-retx-latency``), 90 cycles over payloads of 64 bytes
+                                  to 8 KB (``retx_latency_sizes``), 76 with 1 KB payloads
                                   across the 1 KB boundaries (``retx_latency_stride17``), 63
-                                  while the other port refills (``dr_other_port_refill``), 87
+                                  while the other port refills (``dr_other_port_refill``), 88
                                   for payloads of 1 byte up to the segment of streams with
                                   ``SEGMENT`` 1, 45, 85 and 128 (``retx_latency_short_packets``),
-                                  and 85 to 88 for the first of two 8 KB retransmissions
-                                  reported on both ports at once (``retx_latency_both_idle``),
                                   all on the reduced build. With data at 10 Gb/s on both
                                   ports: worst 75, mean 62.8 cycles over 18 256-byte
-                                  retransmissions. Missed by the second of two 8 KB
-                                  retransmissions reported on both ports at once (299 cycles,
-                                  ``retx_latency_both_idle``) or up to 124 cycles apart (219,
+                                  retransmissions. Missed by two 8 KB retransmissions reported
+                                  on both ports at once (the first 90 to 94 cycles, the second
+                                  up to 305, ``retx_latency_both_idle``), by the second of two
+                                  reported up to 124 cycles apart (220,
                                   ``retx_latency_both_skew``), by the second of two short
-                                  retransmissions of streams with a segment over 2 KB (129,
+                                  retransmissions of streams with a segment over 2 KB (135,
                                   ``retx_latency_both_large_segment``), with 8 KB data on both
                                   ports (434 with the port free, ``retx_latency_both_loaded``),
                                   and whenever a long retransmission waits for the other

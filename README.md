@@ -117,13 +117,13 @@ not every measurement was repeated on the merged design.
 | Figure | Target | Measured | Make target | RTL |
 |---|---|---|---|---|
 | Report end to the retransmission's first beat, port free, 400 ns reads | 64 cycles plus the DRAM latency (89.6 cycles) | worst 64 cycles over 20 retransmissions | `make measure-retx-latency` | this release |
-| The same over payloads of 64 bytes to 8 KB and slots across 1 KB boundaries | 90 cycles with 26-cycle reads | worst 87 cycles over 112 retransmissions, 73 over 50 with 1 KB payloads in 17-beat slots (reduced build) | `make test` (`retx_latency_sizes`, `retx_latency_stride17`) | this release |
+| The same over payloads of 64 bytes to 8 KB and slots across 1 KB boundaries | 90 cycles with 26-cycle reads | worst 90 cycles over 112 retransmissions, 76 over 50 with 1 KB payloads in 17-beat slots (reduced build) | `make test` (`retx_latency_sizes`, `retx_latency_stride17`) | this release |
 | The same for 256-byte retransmissions with data at 10 Gb/s on both ports | reported separately | worst 75, mean 62.8 cycles over 18 retransmissions | `make measure-retx-latency` | this release |
-| The same for payloads of 1 byte up to the segment of streams with `SEGMENT` 1, 45, 85 and 128, port free, 26-cycle reads | 90 cycles | worst 87, median 77 cycles over 48 retransmissions; on the full-size build worst 88, median 83 | `make test` (`retx_latency_short_packets`), `make test-retx-latency-full` | this release |
-| Two 8 KB retransmissions reported on both ports in the same cycle, ports free, 26-cycle reads | 90 cycles | first of each pair 85 to 88 cycles (median 86), second 286 to 299 (median 296) over 20 pairs on both builds (missed, known issues) | `make test` (`retx_latency_both_idle`), `make test-retx-latency-full` | this release |
-| The same with 8 KB data at 19 bytes per cycle on both ports, two losses per port in each of 12 rounds | 90 cycles for a retransmission whose port stays free (interface 7.7), reported separately otherwise | 7 of 48 with the port free, worst 434, median 340 cycles (missed); 41 with the port busy, worst 864, median 538, on both builds | `make test` (`retx_latency_both_loaded`), `make test-retx-latency-full` | this release |
-| Two 8 KB retransmissions reported on both ports, the second report ending 74 to 124 cycles after the first, ports free, 26-cycle reads | 90 cycles | earlier report 80 to 86 cycles, later 170 to 219 (median 198) over 20 pairs on the reduced build, 177 to 217 on the full-size build (missed) | `make test` (`retx_latency_both_skew`), `make test-retx-latency-full` | this release |
-| Two retransmissions of 1 byte to 2 KB of streams with `SEGMENT` 116 and 93 reported in the same cycle, ports free, 26-cycle reads | 90 cycles | first to leave 62 to 90 cycles (median 71), second 98 to 129 (median 112) over 20 pairs on both builds (missed) | `make test` (`retx_latency_both_large_segment`), `make test-retx-latency-full` | this release |
+| The same for payloads of 1 byte up to the segment of streams with `SEGMENT` 1, 45, 85 and 128, port free, 26-cycle reads | 90 cycles | worst 88, median 79 cycles over 48 retransmissions (reduced build) | `make test` (`retx_latency_short_packets`), `make test-retx-latency-full` | this release |
+| Two 8 KB retransmissions reported on both ports in the same cycle, ports free, 26-cycle reads | 90 cycles | first of each pair 90 to 94 cycles (median 93), second 292 to 305 (median 302) over 20 pairs on the reduced build (missed, known issues) | `make test` (`retx_latency_both_idle`), `make test-retx-latency-full` | this release |
+| The same with 8 KB data at 19 bytes per cycle on both ports, two losses per port in each of 12 rounds | 90 cycles for a retransmission whose port stays free (interface 7.7), reported separately otherwise | 4 of 48 with the port free, worst 434, median 346 cycles (missed); 44 with the port busy, worst 858, median 536 (reduced build) | `make test` (`retx_latency_both_loaded`), `make test-retx-latency-full` | this release |
+| Two 8 KB retransmissions reported on both ports, the second report ending 74 to 124 cycles after the first, ports free, 26-cycle reads | 90 cycles | earlier report 81 to 87 cycles, later 179 to 220 (median 199) over 20 pairs on the reduced build (missed) | `make test` (`retx_latency_both_skew`), `make test-retx-latency-full` | this release |
+| Two retransmissions of 1 byte to 2 KB of streams with `SEGMENT` 116 and 93 reported in the same cycle, ports free, 26-cycle reads | 90 cycles | first to leave 68 to 96 cycles (median 75), second 104 to 135 (median 118) over 20 pairs on the reduced build (missed) | `make test` (`retx_latency_both_large_segment`), `make test-retx-latency-full` | this release |
 | Report rate of the retransmit scheduler, reports of streams in turn | one report every 16 cycles | 14.5 cycles per report | `make test-retx` (`rate`) | this release |
 | Departures beyond 260 cycles, 90% load with mixed rates and sizes | none | 28 of 104,120, worst +304 (missed); none lies in a cluster that no order could serve | `make test-pacer` (`pacer_drift`), `make check-pacer-feasibility` | this release |
 | Stream mean rate over 10,000 packets, one stream | within 0.01% | +0.00005%, offsets 10.2 to 42.8 cycles | `make measure-pacing` | earlier release |
