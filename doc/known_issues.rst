@@ -224,11 +224,12 @@ Retransmit latency                Met with the port free and one long retransmis
                                   port's (up to 278 cycles in ``gap_adv_skew60_plain``, 166 in
                                   ``gap_adv_chase_plain``). Section 2 gives the causes.
 CI time of half an hour           Missed. One ``.ci/run`` from a clean clone on 8 cores took
-                                  2,451 s (40.9 min) with coverage (README). A machine with 2
-                                  cores has not been measured. The run's CPU time of 300
-                                  minutes, shared by two cores, gives about 150 minutes there,
-                                  beyond the two-hour limit. The top-level test list (about
-                                  5,400 s of CPU) and its ``-O0`` build (2,660 s) are the
+                                  3,248 s (54.1 min) with coverage, beside a layout on 2
+                                  cores (README). A machine with 2 cores has not been
+                                  measured. The run's CPU time of 356 minutes, shared by two
+                                  cores, gives about 178 minutes there, beyond the two-hour
+                                  limit. The top-level test list (about 5,400 s of CPU on
+                                  an earlier count) and its ``-O0`` build (2,660 s) are the
                                   largest parts (``doc/verification.rst`` section 7.4). At
                                   ``-O1`` the tests run about 8 times faster, but the build
                                   from an empty cache costs 9,309 s.

@@ -180,27 +180,27 @@ two attempts, and most other units are not laid out, so `make pnr` has not
 passed.
 
 One `.ci/run` from a clean clone with an empty HOME on the machine's 8
-cores passed on commit 9e0a210 in the times of the table below, with
-nothing else running. `make ci` runs two lanes side by side (test and
+cores passed on commit af039dc in the times of the table below, beside a
+layout on 2 cores. `make ci` runs two lanes side by side (test and
 coverage, and lint, elab, formal and mutants), so the total is the wall
-time of the whole run. The test target reported 465 passed and the eight
-known failures, formal passed 12 of 12 tasks, the 29 mutant rows that run
-were all killed, coverage gave 99.6% of lines and 98.3% of branches with
-29 of 29 cover points hit, and the compiler cache served 587 of 1,228
-compilations. The run took 300 minutes of CPU time (292 user, 7.5
-system), which on a machine with 2 cores gives an estimate of about 150
+time of the whole run. The test target reported 470 passed and the 16
+known failures of the list, formal passed 12 of 12 tasks, the 29 mutant
+rows that run were all killed, coverage gave 99.6% of lines and 98.2% of
+branches with 29 of 29 cover points hit, and the compiler cache served 583
+of 1,232 compilations. The run took 356 minutes of CPU time (349 user, 7
+system), which on a machine with 2 cores gives an estimate of about 178
 minutes, beyond the two-hour limit (known issues). No run has been made on
 2 cores.
 
 | CI target | Wall time |
 |---|---|
-| `make lint` | 81 s |
-| `make elab` | 238 s |
-| `make formal` | 472 s |
-| `make mutants` | 1,446 s |
-| `make test` (built with coverage) | 2,407 s |
-| `make coverage` | 14 s |
-| Whole run | 2,451 s (40.9 min) |
+| `make lint` | 87 s |
+| `make elab` | 224 s |
+| `make formal` | 780 s |
+| `make mutants` | 1,521 s |
+| `make test` (built with coverage) | 3,236 s |
+| `make coverage` | 12 s |
+| Whole run | 3,248 s (54.1 min) |
 
 ## Documents
 
