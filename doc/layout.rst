@@ -225,7 +225,7 @@ worst over both corners, and are not results.
 Unit                 State
 ==================== ============================================================
 jsn_template_ram     Third floorplan, on a copy of commit 4685c13: global routing without overflow, then 3 violations left in every detailed routing iteration from the 27th to the 32nd (one Metal2 spacing to ``VDD`` and two Metal5 shorts, all within 30 um of each other), on 2 cores beside other builds.
-jsn_ingest           On a copy of commit de0534c with the incremental repair skipped as for ``jsn_template_ram`` (``syn/config.mk``), die 2000 x 2200 um at 50 % utilization: global routing without overflow, then 69,781 violations after the first detailed routing iteration, on 2 cores beside other builds. The first attempt stopped with GRT-0183 in the incremental global route after the repair of the routed unit.
+jsn_ingest           On a copy of commit de0534c with the incremental repair skipped as for ``jsn_template_ram`` (``syn/config.mk``), die 2000 x 2200 um at 50 % utilization: global routing without overflow, then 69,781, 38,948 and 36,259 violations after the first three detailed routing iterations (about four hours), on 2 cores beside other builds, still running when this was written. The first attempt stopped with GRT-0183 in the incremental global route after the repair of the routed unit.
 jsn_stats            First attempt, on a copy of commit 0d5870b: the macro placer stopped with MPL-0065 (the cells do not fit the placement area), because the unit grew to 85,670 cells and its floorplan of section 4 was sized for about 39,000.
 jsn_report_fifo      First attempt: in detailed routing on a copy of commit 4bd4a7c, with 3 violations left in an iteration, after more than two hours on 3 cores beside other builds. Second attempt, on a copy of commit e3702b7: stopped after the first detailed routing iteration with about 20,000 violations (Metal2 shorts and spacing), while global routing had no overflow.
 ==================== ============================================================
