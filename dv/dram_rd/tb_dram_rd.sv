@@ -2381,6 +2381,49 @@ module tb_dram_rd;
     end_test("long_retx_skew", 40000);
   endtask
 
+  // Two 8 KB retransmissions requested in consecutive cycles, the first on a
+  // port that is sending an 8 KB data frame and the second on an idle port.
+  // Reads in order, channel always valid. The one of the idle port must take
+  // its first beat within LatencyBound of its request, although it is the
+  // younger of the two.
+  localparam int BusyRounds = 8;
+
+  task automatic test_busy_port_order();
+    frame_c data;
+    frame_c retx       [Ports];
+    int     busy;
+    longint latency;
+    longint worst_free;
+    longint worst_busy;
+    begin_test("busy_port_order");
+    wire_framer = 1'b1;
+    retx_cap    = 2;
+    worst_free  = 0;
+    worst_busy  = 0;
+    for (int round = 0; round < BusyRounds; round++) begin
+      busy = round % Ports;
+      data = request(busy, 1'b0, 0, MaxPayload, -1);
+      while (data.first_beat_cycle < 0) @(posedge clk);
+      wait_cycles(int'(random_range(0, 120)));
+      retx[busy]   = request(busy, 1'b1, 0, MaxPayload, -1);
+      retx[1-busy] = request(1 - busy, 1'b1, 0, MaxPayload, -1);
+      wait_frame(data, "busy_port_order");
+      foreach (retx[port]) wait_frame(retx[port], "busy_port_order");
+      latency = retx[1-busy].first_beat_cycle - retx[1-busy].request_cycle;
+      if (latency > worst_free) worst_free = latency;
+      if (latency > LatencyBound)
+        fail($sformatf("frame %0d on the idle port: first beat %0d cycles after the request",
+                       retx[1-busy].serial, latency));
+      latency = retx[busy].first_beat_cycle - data.last_beat_cycle;
+      if (latency > worst_busy) worst_busy = latency;
+      wait_cycles(int'(random_range(20, 60)));
+    end
+    $display(
+        "  8192-byte retransmissions, one port sending a data frame: first beat %0d cycles after the request on the idle port, %0d cycles after the data frame on the other, worst",
+        worst_free, worst_busy);
+    end_test("busy_port_order", 40000);
+  endtask
+
   // ------------------------------------------------------------------------
   // Both ports need data at once: the earlier deadline is served first
   // ------------------------------------------------------------------------
@@ -2651,6 +2694,7 @@ module tb_dram_rd;
     if (selected("both_ports_long")) test_both_ports_long();
     if (selected("short_retx_both_ports")) test_short_retx_both_ports();
     if (selected("long_retx_skew")) test_long_retx_skew();
+    if (selected("busy_port_order")) test_busy_port_order();
 
     $display("tb_dram_rd: %0d passed, %0d failed, seed %0d", tests_passed, tests_failed, seed);
     $finish;

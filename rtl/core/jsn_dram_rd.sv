@@ -214,16 +214,72 @@ module jsn_dram_rd
     end
   end
 
-  // One lead frame at a time over both ports, and of two ports ready in one
-  // cycle the older request goes first. A ready frame claims the lead and
-  // starts once the beats outstanding for other frames leave it room. Until
-  // then other frames load only bursts that keep that room, so the start is
-  // not put off by new reads. The next lead frame waits until the last burst
-  // of the first has returned.
-  logic [SerialW-1:0] claim_gap;
+  // ========================================================================
+  // Frames in progress at the ports
+  // ========================================================================
+
+  // 32-byte payload beats left in the frame that a port's framer has taken
+  // and not finished. Probes and parity frames carry length 0 here and their
+  // beats do not pass this unit, so they leave the port counted as free.
+  localparam int unsigned EgressBytes = EgressDataW / 8;
+  localparam int unsigned EgressLsb = $clog2(EgressBytes);
+  localparam int unsigned LeftW = $clog2(MaxPayload / EgressBytes + 1);
+
+  logic [Cfg.num_ports-1:0] port_fd_fire;
+  logic [        LeftW-1:0] port_fd_beats[Cfg.num_ports];
+  logic [Cfg.num_ports-1:0] port_beat_fire;
+  logic [Cfg.num_ports-1:0] port_beat_last;
+  logic [        LeftW-1:0] port_left_q  [Cfg.num_ports];
 
   always_comb begin
-    claim_gap = '0;
+    for (int port = 0; port < Cfg.num_ports; port++) begin
+      port_fd_fire[port]   = (data_fd_valid_o[port] && data_fd_ready_i[port])
+          || (retx_fd_valid_o[port] && retx_fd_ready_i[port]);
+      port_fd_beats[port]  = LeftW'((32'(retx_fd_o[port].length) + EgressBytes - 1) >> EgressLsb);
+      if (data_fd_valid_o[port] && data_fd_ready_i[port])
+        port_fd_beats[port] = LeftW'((32'(data_fd_o[port].length) + EgressBytes - 1) >> EgressLsb);
+      port_beat_fire[port] = (data_beat_valid_o[port] && data_beat_ready_i[port])
+          || (retx_beat_valid_o[port] && retx_beat_ready_i[port]);
+      port_beat_last[port] = (data_beat_valid_o[port] && data_beat_ready_i[port]
+          && data_beat_o[port].last) || (retx_beat_valid_o[port] && retx_beat_ready_i[port]
+          && retx_beat_o[port].last);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int port = 0; port < Cfg.num_ports; port++) port_left_q[port] <= '0;
+    end else begin
+      for (int port = 0; port < Cfg.num_ports; port++) begin
+        if (port_fd_fire[port]) port_left_q[port] <= port_fd_beats[port];
+        else if (port_beat_last[port]) port_left_q[port] <= '0;
+        else if (port_beat_fire[port] && (port_left_q[port] != '0))
+          port_left_q[port] <= port_left_q[port] - 1'b1;
+      end
+    end
+  end
+
+  // Retransmissions of two ports are served in the order in which they can
+  // start: the port with fewer beats left in its frame goes first, and
+  // between equals the older request. The lead claim, the yield and the
+  // retransmit burst choice all use this order.
+  function automatic logic serve_before(input logic [LeftW-1:0] left_a,
+                                        input logic [SerialW-1:0] serial_a,
+                                        input logic [LeftW-1:0] left_b,
+                                        input logic [SerialW-1:0] serial_b);
+    logic [SerialW-1:0] age_gap;
+    age_gap = serial_a - serial_b;
+    if (left_a != left_b) return left_a < left_b;
+    return age_gap[SerialW-1];
+  endfunction
+
+  // One lead frame at a time over both ports. A ready frame claims the lead
+  // when no waiting frame of another port is served before it, and starts
+  // once the beats outstanding for other frames leave it room. Until then
+  // other frames load only bursts that keep that room, so the start is not
+  // put off by new reads. The next lead frame waits until the last burst of
+  // the first has returned.
+  always_comb begin
     for (int port = 0; port < Cfg.num_ports; port++) begin
       start_run[port] = lead_run[port];
       if (start_run[port] < RunW'(RetxLead)) start_run[port] = RunW'(RetxLead);
@@ -235,8 +291,9 @@ module jsn_dram_rd
     for (int port = 0; port < Cfg.num_ports; port++) begin
       lead_claim[port] = lead_ready[port] && lead_free[port];
       for (int other = 0; other < Cfg.num_ports; other++) begin
-        claim_gap = waiting_serial[other] - waiting_serial[port];
-        if (other != port && lead_ready[other] && lead_free[other] && claim_gap[SerialW-1])
+        if (other != port && lead_waiting[other] && serve_before(
+                port_left_q[other], waiting_serial[other], port_left_q[port], waiting_serial[port]
+            ))
           lead_claim[port] = 1'b0;
       end
       lead_allowed[port] = lead_claim[port] && (lead_early[port] || (lead_full[port]
@@ -298,21 +355,24 @@ module jsn_dram_rd
     end
   end
 
-  // A retransmit area yields to an older retransmission of the other port
-  // that may be long and has not been presented, so that nothing of its own
-  // is outstanding when that frame comes to start. Eight frames at most are
-  // in the areas, so the serial compares in serial order.
-  logic [SerialW-1:0] serial_gap;
+  // A retransmit area yields to a retransmission of the other port that is
+  // served before its own, may be long and has not been presented, so that
+  // nothing of its own is outstanding when that frame comes to start. Eight
+  // frames at most are in the areas, so the serial compares in serial order.
+  logic [Cfg.num_ports-1:0] lead_serving;
 
   always_comb begin
-    serial_gap = '0;
     for (int port = 0; port < Cfg.num_ports; port++) begin
+      lead_serving[port] = lead_own[port]
+          && (lead_present[port] || lead_stream[port] || lead_claim[port]);
       retx_yield[port] = 1'b0;
       for (int other = 0; other < Cfg.num_ports; other++) begin
-        serial_gap = waiting_serial[other] - issue_serial[port];
-        if (other != port && lead_waiting[other] && serial_gap[SerialW-1]) retx_yield[port] = 1'b1;
+        if (other != port && lead_waiting[other] && serve_before(
+                port_left_q[other], waiting_serial[other], port_left_q[port], issue_serial[port]
+            ))
+          retx_yield[port] = 1'b1;
       end
-      if ((lead_present[port] || lead_stream[port]) && lead_own[port]) retx_yield[port] = 1'b0;
+      if (lead_serving[port]) retx_yield[port] = 1'b0;
     end
   end
 
@@ -531,13 +591,16 @@ module jsn_dram_rd
     end
   end
 
-  // Among retransmit bursts the older request goes first, and among new-data
-  // bursts the frame with the earlier deadline, which starts first. Both
-  // compare in serial order, with the round robin breaking ties.
+  // Among retransmit bursts those of a lead frame or claim go first, then
+  // the frame served first by the port order, and among new-data bursts the
+  // frame with the earlier deadline, which starts first. Serials and
+  // deadlines compare in serial order, with the round robin breaking ties.
   logic [DeadlineW-1:0] best_deadline;
   logic [DeadlineW-1:0] deadline_gap;
   logic [  SerialW-1:0] best_serial;
-  logic [  SerialW-1:0] retx_gap;
+  logic [    LeftW-1:0] best_left;
+  logic                 best_serving;
+  logic                 retx_better;
 
   always_comb begin
     retx_found    = 1'b0;
@@ -547,7 +610,9 @@ module jsn_dram_rd
     best_deadline = '0;
     deadline_gap  = '0;
     best_serial   = '0;
-    retx_gap      = '0;
+    best_left     = '0;
+    best_serving  = 1'b0;
+    retx_better   = 1'b0;
     for (int offset = 1; offset <= Cfg.num_ports; offset++) begin
       int unsigned retx_candidate;
       int unsigned data_candidate;
@@ -555,11 +620,16 @@ module jsn_dram_rd
       data_candidate = int'(data_turn_q) + offset;
       if (retx_candidate >= Cfg.num_ports) retx_candidate -= Cfg.num_ports;
       if (data_candidate >= Cfg.num_ports) data_candidate -= Cfg.num_ports;
-      retx_gap = issue_serial[retx_candidate] - best_serial;
-      if (burst_open[2*retx_candidate+1] && (!retx_found || retx_gap[SerialW-1])) begin
-        retx_found  = 1'b1;
-        retx_port   = PortW'(retx_candidate);
-        best_serial = issue_serial[retx_candidate];
+      retx_better = serve_before(port_left_q[retx_candidate], issue_serial[retx_candidate],
+                                 best_left, best_serial);
+      if (lead_serving[retx_candidate] != best_serving)
+        retx_better = lead_serving[retx_candidate];
+      if (burst_open[2*retx_candidate+1] && (!retx_found || retx_better)) begin
+        retx_found   = 1'b1;
+        retx_port    = PortW'(retx_candidate);
+        best_serial  = issue_serial[retx_candidate];
+        best_left    = port_left_q[retx_candidate];
+        best_serving = lead_serving[retx_candidate];
       end
       deadline_gap = burst_deadline[2*data_candidate] - best_deadline;
       if (burst_open[2*data_candidate] && data_rate_ok
