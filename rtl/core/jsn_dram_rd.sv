@@ -168,6 +168,10 @@ module jsn_dram_rd
   logic [      SerialW-1:0] retx_serial_q;
   logic [Cfg.num_ports-1:0] lead_present;
   logic [Cfg.num_ports-1:0] lead_stream;
+  logic [Cfg.num_ports-1:0] lead_issued;
+  logic [Cfg.num_ports-1:0] lead_after_q;
+  logic [Cfg.num_ports-1:0] lead_second;
+  logic [Cfg.num_ports-1:0] lead_pair;
   logic [Cfg.num_ports-1:0] lead_hole;
   logic [Cfg.num_ports-1:0] lead_free;
   logic [Cfg.num_ports-1:0] lead_claim;
@@ -273,19 +277,35 @@ module jsn_dram_rd
     return age_gap[SerialW-1];
   endfunction
 
-  // One lead frame at a time over both ports. A ready frame claims the lead
-  // when no waiting frame of another port is served before it, and starts
-  // once the beats outstanding for other frames leave it room. Until then
-  // other frames load only bursts that keep that room, so the start is not
-  // put off by new reads. The next lead frame waits until the last burst of
-  // the first has returned.
+  // A ready frame claims the lead when no waiting frame of another port is
+  // served before it, and starts once the beats outstanding for other frames
+  // leave it room. Until then other frames load only bursts that keep that
+  // room, so the start is not put off by new reads. A frame of another port
+  // claims only once the lead frame has issued its last burst, and then
+  // starts on either rule while the first frame's run covers every beat
+  // that can come ahead of its missing words: 5 (Q + F + SecondSlack) <= 4 s,
+  // with F the free words of the second frame's area. While two lead frames
+  // read, no other burst is loaded.
+  localparam int unsigned SecondSlack = 14;
+  localparam int unsigned SecondW = RoomW + 3;
+
+  logic [Cfg.num_ports-1:0] second_ok;
+
   always_comb begin
     for (int port = 0; port < Cfg.num_ports; port++) begin
-      start_run[port] = lead_run[port];
+      start_run[port]   = lead_run[port];
       if (start_run[port] < RunW'(RetxLead)) start_run[port] = RunW'(RetxLead);
-      lead_free[port] = !lead_stream[port];
+      lead_free[port]   = !lead_stream[port];
+      lead_second[port] = 1'b0;
+      second_ok[port]   = 1'b1;
       for (int other = 0; other < Cfg.num_ports; other++) begin
-        if (other != port && lead_busy_q[other]) lead_free[port] = 1'b0;
+        if (other != port && lead_busy_q[other]) begin
+          if (lead_after_q[other]) lead_second[port] = 1'b1;
+          else lead_free[port] = 1'b0;
+          if (lead_hole[other] && ((SecondW'(queue_q) + SecondW'(lead_room[port])
+              + SecondW'(SecondSlack)) * SecondW'(5) > SecondW'(lead_run[other]) * SecondW'(4)))
+            second_ok[port] = 1'b0;
+        end
       end
     end
     for (int port = 0; port < Cfg.num_ports; port++) begin
@@ -296,7 +316,8 @@ module jsn_dram_rd
             ))
           lead_claim[port] = 1'b0;
       end
-      lead_allowed[port] = lead_claim[port] && (lead_early[port] || (lead_full[port]
+      lead_allowed[port] = lead_claim[port] && second_ok[port] && (lead_early[port]
+          || (lead_full[port]
           && (RoomW'(other_beats[port]) + RoomW'(StartMargin) <= RoomW'(start_run[port]))));
     end
   end
@@ -322,8 +343,25 @@ module jsn_dram_rd
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) lead_busy_q <= '0;
-    else lead_busy_q <= lead_present | lead_stream;
+    if (!rst_n) begin
+      lead_busy_q  <= '0;
+      lead_after_q <= '0;
+    end else begin
+      lead_busy_q  <= lead_present | lead_stream;
+      lead_after_q <= (lead_present | lead_stream) & lead_issued;
+    end
+  end
+
+  // Two lead frames at once, each seen from its own port
+  always_comb begin
+    for (int port = 0; port < Cfg.num_ports; port++) begin
+      lead_pair[port] = 1'b0;
+      for (int other = 0; other < Cfg.num_ports; other++) begin
+        if (other != port && (lead_present[port] || lead_stream[port])
+            && (lead_present[other] || lead_stream[other]))
+          lead_pair[port] = 1'b1;
+      end
+    end
   end
 
   // A retransmit burst that the room of a lead frame would hold is cut to
@@ -336,6 +374,11 @@ module jsn_dram_rd
   logic [ RoomW-1:0] gap_need[Cfg.num_ports];
   logic [BurstW-1:0] retx_cap[Cfg.num_ports];
 
+  // Bursts of a lead frame that reads beside another one
+  logic [Cfg.num_ports-1:0] pair_own;
+
+  assign pair_own = lead_pair & lead_own;
+
   always_comb begin
     for (int port = 0; port < Cfg.num_ports; port++) begin
       gap_need[port] = RoomW'(other_beats[port]) + RoomW'(lead_margin[port]);
@@ -346,7 +389,7 @@ module jsn_dram_rd
     for (int area = 0; area < Cfg.num_ports; area++) begin
       retx_cap[area] = BurstW'(MaxBurstBeats);
       for (int port = 0; port < Cfg.num_ports; port++) begin
-        if (lead_short[port] && !((area == port) && lead_own[port])
+        if (lead_short[port] && !((area == port) && lead_own[port]) && !pair_own[area]
             && (lead_gap[port] < RoomW'(retx_cap[area]))) begin
           retx_cap[area] = BurstW'(lead_gap[port]);
           if (lead_gap[port] < RoomW'(CutBeats)) retx_cap[area] = BurstW'(CutBeats);
@@ -440,6 +483,7 @@ module jsn_dram_rd
         .lead_issue_serial_o  (),
         .lead_present_o       (),
         .lead_stream_o        (),
+        .lead_issued_o        (),
         .lead_hole_o          (),
         .lead_run_o           (),
         .lead_pending_o       (),
@@ -513,6 +557,7 @@ module jsn_dram_rd
         .lead_issue_serial_o  (issue_serial[port]),
         .lead_present_o       (lead_present[port]),
         .lead_stream_o        (lead_stream[port]),
+        .lead_issued_o        (lead_issued[port]),
         .lead_hole_o          (lead_hole[port]),
         .lead_run_o           (lead_run[port]),
         .lead_pending_o       (lead_pending[port]),
@@ -581,8 +626,11 @@ module jsn_dram_rd
       burst_open[buffer] = burst_valid[buffer];
       if (((buffer & 1) == 1) && retx_yield[buffer>>1]) burst_open[buffer] = 1'b0;
       if (burst_ahead[buffer] && !ahead_open) burst_open[buffer] = 1'b0;
+      if ((lead_pair != '0) && !(((buffer & 1) == 1) && pair_own[buffer>>1]))
+        burst_open[buffer] = 1'b0;
       for (int port = 0; port < Cfg.num_ports; port++) begin
         if (lead_short[port] && !((buffer == 2 * port + 1) && lead_own[port])
+            && !(((buffer & 1) == 1) && pair_own[buffer>>1])
             && (RoomW'(other_beats[port]) + RoomW'(burst_beats[buffer]) + RoomW'(lead_margin[port])
                 > RoomW'(lead_limit[port]))) begin
           burst_open[buffer] = 1'b0;
@@ -683,6 +731,13 @@ module jsn_dram_rd
   logic                   ar_fire;
 
   assign ar_load = !ar_valid_q && pick_valid && id_free_valid;
+
+  // Read only by the assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic pick_pair_own;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pick_pair_own = pick[0] && pair_own[PortW'(pick>>1)];
   assign ar_fire = ar_valid_q && ar_ready_i;
 
   // Backlog, saturating at the top of its range
@@ -946,6 +1001,7 @@ module jsn_dram_rd
     a_lead_room :
     assert property (@(posedge clk) disable iff (!rst_n)
         ar_load && lead_short[port] && !((int'(pick) == 2 * port + 1) && lead_own[port])
+        && !pick_pair_own
         |-> RoomW'(other_beats[port]) + RoomW'(burst_beats[pick]) + RoomW'(lead_margin[port])
         <= RoomW'(lead_limit[port]))
     else
@@ -953,8 +1009,19 @@ module jsn_dram_rd
 
     a_claim_uncut :
     assert property (@(posedge clk) disable iff (!rst_n)
-        lead_claim[port] && lead_own[port] |-> retx_cap[port] == BurstW'(MaxBurstBeats))
+        lead_claim[port] && lead_own[port] && !lead_second[port]
+        |-> retx_cap[port] == BurstW'(MaxBurstBeats))
     else $error("jsn_dram_rd: burst of the claiming frame of port %0d cut short", port);
+
+    a_second_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lead_allowed[port] && lead_second[port] |-> second_ok[port])
+    else $error("jsn_dram_rd: second lead frame of port %0d started without room", port);
+
+    a_pair_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ar_load && lead_pair[port] |-> pick_pair_own)
+    else $error("jsn_dram_rd: burst of another frame loaded beside two lead frames");
 
     a_lead_pending :
     assert property (@(posedge clk) disable iff (!rst_n) lead_pending[port] <= queue_q)
@@ -965,8 +1032,9 @@ module jsn_dram_rd
   end
 
   a_one_lead :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lead_present | lead_stream))
-  else $error("jsn_dram_rd: two lead frames at once");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0((lead_present | lead_stream) & ~lead_issued))
+  else $error("jsn_dram_rd: two lead frames with bursts to issue");
 
   a_port_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -88,6 +88,7 @@ module jsn_dram_rd_buffer
     output logic         [ SerialW-1:0] lead_issue_serial_o,
     output logic                        lead_present_o,
     output logic                        lead_stream_o,
+    output logic                        lead_issued_o,
     output logic                        lead_hole_o,
     output logic         [  CountW-1:0] lead_run_o,
     output logic         [PendingW-1:0] lead_pending_o,
@@ -512,6 +513,7 @@ module jsn_dram_rd_buffer
     assign lead_hole_o    = !aborted_q[lead_frame] && (hole_q || !run_match);
     assign lead_run_o     = run_match ? run_q : '0;
     assign lead_pending_o = pending_q[lead_frame];
+    assign lead_issued_o  = issue_done_q[lead_frame];
     assign lead_own_o     = !bypass && (issue_ptr_q == lead_frame);
 
     // The word after the run has been issued, and no burst of the area was
@@ -555,6 +557,7 @@ module jsn_dram_rd_buffer
     assign lead_waiting_serial_o = '0;
     assign lead_issue_serial_o   = '0;
     assign lead_hole_o           = 1'b0;
+    assign lead_issued_o         = 1'b0;
     assign lead_run_o            = '0;
     assign lead_pending_o        = '0;
     assign lead_own_o            = 1'b0;
