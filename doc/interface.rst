@@ -610,15 +610,21 @@ frame was fetched still goes first if that frame has not started.
 A frame never has a gap. Once its first beat is valid, ``tvalid`` stays high
 until ``tlast``. A data frame starts only when all of its data has arrived,
 so it never has a gap. A retransmission of up to 2 KB starts in the same
-way. A retransmission longer than 2 KB starts once every retransmission
-longer than 2 KB started before it, on either port, has all its reads back,
-and either its first 2 KB have arrived or its first 1.5 KB have arrived and
-the reads still outstanding are few enough to arrive before the frame needs
-them. While such a retransmission waits to start, the other port's
-retransmissions requested after it read nothing. It has no gap while every read can
-return 400 ns after ``arvalid`` rises for it and the read channel is valid
-on at least 90% of the cycles in which a read can return, whatever order
-reads return in. Reads of other frames wait while it is short of data.
+way. A retransmission longer than 2 KB starts once its first 2 KB have
+arrived, or its first 1.5 KB have arrived and the reads still outstanding
+are few enough to arrive before the frame needs them. It also waits until
+every retransmission longer than 2 KB started before it on its own port has
+all its reads back, and until one started before it on the other port has
+issued all its reads and has few enough still outstanding that both frames
+keep their data. When both ports have such a retransmission waiting, the
+one whose port has fewer bytes left of the frame it is sending is served
+first, and of two ports with as many bytes left, idle ports for example,
+the one granted first. While such a retransmission waits to start, the
+other port's retransmissions served after it read nothing. It has no gap
+while every read can return 400 ns after ``arvalid`` rises for it and the
+read channel is valid on at least 90% of the cycles in which a read can
+return, whatever order reads return in. Reads of other frames wait while it
+is short of data.
 
 6.9 Parity groups
 -----------------
