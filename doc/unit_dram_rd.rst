@@ -194,9 +194,10 @@ longer than a small buffer never fits.
 
 The AR register is loaded in a cycle in which it is empty, a buffer has a
 burst ready and an ID is free. A retransmit burst is taken first. Of two
-ports with a retransmit burst ready, the one whose issuing frame was
-requested first goes first, by the arrival count described at the end of
-this section. A new-data burst is taken next. Among the ports with a
+ports with a retransmit burst ready, the burst of a lead frame or of a
+claiming frame (section 7.1) goes first, and otherwise the burst of the
+frame that comes first in the port order described at the end of this
+section. A new-data burst is taken next. Among the ports with a
 new-data burst ready, the one whose issuing frame has the earliest
 ``deadline`` goes first, because that frame starts first. Deadlines compare
 in serial order (the sign of the 32-bit difference), and the round robin
@@ -238,15 +239,32 @@ frame of the other port that is requested meanwhile is read ahead of beats
 that may lie beyond a short payload. Bursts issued once the descriptor has
 returned are not paced.
 
+When both ports need retransmit data, the frame that can start first is
+served first. Each port counts the 32-byte payload beats left in its frame
+in progress, the frame whose descriptor the port's framer has taken and
+whose last beat it has not taken. The count is loaded from the length of a
+frame descriptor when it is taken, falls by one with every payload beat
+taken and is cleared by the last beat. Probes and parity frames carry
+length 0 and none of their beats pass through this unit, so a port that
+sends one counts as free. Of two retransmissions of different ports, the
+one whose port has fewer beats left comes first in the port order, and of
+two with equal counts, both ports free for example, the one requested
+first. Retransmit requests carry a 4-bit arrival count over both ports for
+this, and at most eight of them are held in the two areas, so the counts
+compare in serial order. The order is taken afresh in every cycle. The lead
+claim (section 7.1), the hold below and the choice between retransmit
+bursts all use it.
+
 A retransmit burst is also held while the other port's retransmit area has
-an older retransmission at its head that may be longer than 32 words and
-has not been presented. It may be longer when its descriptor shows a
+a waiting retransmission at its head that comes before the issuing frame
+in the port order. A waiting retransmission may be longer than 32 words
+and has not been presented. It may be longer when its descriptor shows a
 payload over 32 words, or, before the descriptor has returned, when its
-stream's segment bound exceeds 32 units. Retransmit requests carry a 4-bit
-arrival count over both ports for this, and at most eight of them are held
-in the two areas. The older frame therefore finds nothing of the other port
-outstanding when it comes to start, and can start on the early rule. The
-bursts of a lead frame are not held by this rule.
+stream's segment bound exceeds 32 units. The frame served first therefore
+finds nothing of the other port outstanding when it comes to start, and can
+start on the early rule. The bursts of a lead frame or of a claiming frame
+are not held by this rule, so a claim that the order has since passed
+still completes.
 
 5 Read IDs
 ==========
@@ -343,10 +361,13 @@ read beats outstanding for every frame, so ``Q`` is ``O`` plus the frame's
 own beats, including those read beyond its payload. A beat is outstanding
 from the cycle its burst is loaded into the AR register until the beat is
 processed. The frame is ready when ``P`` exceeds 32 and words 0 to 23 of
-its payload have landed. A ready frame claims the lead when no other frame
-of either port is a lead frame (below) and the other port has no ready
-frame, requested earlier, that could claim. A claiming frame is presented when either
-start condition in the table below holds.
+its payload have landed. A ready frame claims the lead when no frame is a
+lead frame (below), or when the only one is a lead frame of the other port
+that has issued its last burst (second lead, below), and when no waiting
+retransmission of the other port comes before it in the port order of
+section 4.3. A claiming frame is presented when either start condition in
+the table below holds, and a second lead frame only when the condition of
+the second lead holds as well.
 
 ============== ==========================================================================
 Start          Conditions
@@ -378,9 +399,22 @@ aborted lead frame holds nothing. The run, the flag that the frame is short
 of data, the count of cycles since the area's last burst load and the flag
 that the word after the run has been issued come from registers, and a word
 taken in the cycle is taken off the registered run, so it never exceeds the
-true run. Only one lead frame exists at a time (``a_one_lead``), so a long
-retransmission of one port waits while the other port's lead frame has
-bursts outstanding.
+true run.
+
+A long retransmission of the other port claims only once the lead frame has
+issued its last burst, so at most one lead frame has bursts left to issue
+(``a_one_lead``). Until it starts, its bursts are held and cut by the first
+frame's room like those of any other frame. It starts on either rule, and
+only while
+
+  ``5 (Q + F + 14) <= 4 s``
+
+holds for the run ``s`` of the first frame, where ``F`` is the number of
+free words of the second frame's area. The condition is not needed once the
+first frame has no payload word left to land. While two lead frames exist,
+no burst is loaded but those of the second frame, which are then neither
+held nor cut by the first frame's room (``a_pair_held``). When the first
+frame's last burst has returned, the second one is the only lead frame.
 
 A retransmit burst that one of these rules would hold is cut to the room
 the rule leaves, ``s - 32 - O`` beats for the lead frame or ``s - 24 - O``
@@ -392,8 +426,9 @@ returned. Every burst still meets the rule, so the argument below does not
 change. A cut burst is at least 8 beats long, so with at most 32 beats of
 other frames outstanding under the rule, cut bursts take at most four read
 IDs and the lead frame finds a free one. The
-claiming frame's own bursts are never cut (``a_claim_uncut``), because the
-early rule reads their planned length.
+claiming frame's own bursts are never cut while no other frame is a lead
+frame (``a_claim_uncut``), because the early rule reads their planned
+length. Those of a second lead frame are uncut from its start.
 
 The framer takes the descriptor in the cycle after the start and a 64-byte
 word every two cycles from the cycle after that, so word ``i`` is needed
@@ -410,8 +445,9 @@ holds for any order of return.
 * Budget. Two ports drain 64 bytes per cycle together (one word per cycle)
   and a read channel valid on 90% of cycles returns 0.9 words. Two 8 KB
   retransmissions that read at the same time would fall behind by up to
-  25.6 words over the 256 cycles of a frame, so only one frame reads past
-  its lead at a time. The one that waits has at most 64 words in its area.
+  25.6 words over the 256 cycles of a frame, so only one frame loads bursts
+  past its lead at a time. The one that waits has at most 64 words in its
+  area.
   The order of return makes this stricter than the word count. While a
   frame's word ``m`` is missing, its own reader frees up to ``s`` words,
   and a second streaming frame would load up to 0.5 beats per cycle. Both
@@ -466,6 +502,24 @@ holds for any order of return.
   needed at least 60 cycles after ``z``. The channel then returns at least
   52 beats against at most 32 of other frames and 16 of the frame's later
   bursts.
+* Second lead. Let the second frame start at ``t``, with ``Q``, ``F`` and
+  the first frame's run ``s`` as in its condition. Up to ``t`` the first
+  frame is covered by the bullets above, because the second frame's bursts
+  kept its room. A missing word of the first frame ``k >= s`` words ahead
+  of its reader is needed at ``t + 2k - 1`` at the earliest. Its burst was
+  loaded by ``t``, so it can return from ``t + 28``, and in the ``2k - 29``
+  cycles from then to its need the channel returns at least ``1.8 k - 27``
+  beats. Ahead of it can come at most the ``Q - 1`` other beats outstanding
+  at ``t`` and the bursts that the second frame loads up to 28 cycles before
+  the need, at most ``F + k - 15`` beats, because its reader frees one word
+  every two cycles and no other frame loads a burst. The word has therefore
+  returned in time when ``Q + F <= 0.8 k - 12``, which the condition gives
+  for ``k = s`` and which then holds for every later word. The second frame
+  sees the first frame's outstanding beats in its own ``O`` and ``Q``, and
+  no frame but itself loads a burst from its claim on while its run is
+  below 32 and from its start until the first frame's last burst has
+  returned, so its own start and streaming are covered by the bullets
+  above.
 
 The margins are a few beats. The argument has not been proved formally. It
 is checked in simulation by ``gap_free_90_newest`` (section 13), whose
@@ -481,13 +535,15 @@ the port about 8 cycles after the beat that allows the start has returned,
 so that beat must return by cycle 82, when the channel has carried at most
 28 beats. Each frame needs its descriptor and 24 words, 25 beats, and under
 any return order the second frame's beats outstanding count in the first
-one's ``O``. The older frame is therefore served first, and the other
-port's area loads nothing until it has been presented (section 4.3).
+one's ``O``. The frame that comes first in the port order is therefore
+served first, and the other port's area loads nothing until it has been
+presented (section 4.3).
 
-A second long retransmission waits for the first one's last burst, and a
-new-data burst waits while the lead frame is short of data and too many
-other beats are outstanding. Holding bursts only shrinks the pool of the
-argument above, so neither wait touches it. Data frames start only once complete, so this
+A second long retransmission waits until the first one has issued its last
+burst and its condition holds, and a new-data burst waits while the lead
+frame is short of data and too many other beats are outstanding. Holding
+bursts only shrinks the pool of the argument above, so neither wait
+touches it. Data frames start only once complete, so this
 costs them time in the data buffer but never a gap. The waits measured are
 in section 13.
 
@@ -598,6 +654,8 @@ ID table                      16 x 21 bits           Flops
 Landed bits                   2 x (128 + 64)         Flops
 Lead rule                     2 x about 50 bits      Flops: landed run, beats
                                                      outstanding per frame
+Port order                    2 x 9 bits             Flops: beats left in the
+                                                     frame in progress
 ============================= ====================== =============================
 
 With ``JSN_SRAM_MACROS`` the wrapper tiles each RAM with the two-port
@@ -613,8 +671,10 @@ selection into the AR register, the ID table and the buffer's issue state,
 and the R port register in ``jsn_top`` through the ID table into the RAM
 write port and the frame entries. The selection also takes the lead rule,
 which compares the burst length with the registered landed run and the read
-queue, and depends on the lower port's lead frame being presented in the
-same cycle. The landed run of a retransmit area is a count of leading ones
+queue, and depends on the lead frames of both ports being presented in the
+same cycle. The port order adds 9-bit compares of the port counts and
+4-bit serial compares of the arrival counts ahead of the claim, the hold
+and the retransmit choice. The landed run of a retransmit area is a count of leading ones
 over its 64 landed bits, rotated to the reader's position, and is
 registered. A framer's ``beat_ready_i`` reaches the RAM read enable of its
 buffer combinationally. Adders are at most 40 bits (the issue address). The
@@ -690,7 +750,13 @@ Assertion                    Module                  Checks
 ``a_lead_pending``           top                     The lead frame's outstanding beats are part of
                                                      the read queue
 ``a_claim_uncut``            top                     The claiming frame's own bursts are not cut
-``a_one_lead``               top                     At most one lead frame over both ports
+                                                     while no other frame is a lead frame
+``a_one_lead``               top                     At most one lead frame over both ports has
+                                                     bursts left to issue
+``a_second_start``           top                     A second lead frame starts only with its
+                                                     condition
+``a_pair_held``              top                     Beside two lead frames only the second one's
+                                                     own bursts are loaded
 ``a_one_event``              top                     One descriptor, read done and error per cycle
 ``a_parity_to_data``         top                     A parity request goes to the data buffer of its
                                                      port only
@@ -835,6 +901,11 @@ Test                            Content
                                 order. Each first payload beat must be taken within 90 cycles
                                 of its request. The second one misses this (section 14), and
                                 the test is a known failure
+``busy_port_order``             Wire framer. An 8 KB data frame in progress on one port, then
+                                an 8 KB retransmission on that port and one on the idle port in
+                                the next cycle, 8 rounds, reads in order. The idle port's frame
+                                must take its first payload beat within 90 cycles of its
+                                request
 =============================== ===============================================================
 
 All tests but ``split_fetch_ahead``, ``short_retx_both_ports`` and
@@ -853,12 +924,12 @@ need of 2 x 10 Gb/s of payload, which is 39 bytes per cycle at 64 MHz.
 ======================================================== ===================== ===========
 Figure                                                   Measured              Need
 ======================================================== ===================== ===========
-Payload throughput, both ports, 8,192-byte payloads      50.8 to 51.1 B/cycle  39 B/cycle
+Payload throughput, both ports, 8,192-byte payloads      50.9 to 51.4 B/cycle  39 B/cycle
 Retransmit latency, port idle, slot at a page start      30 cycles
 Retransmit latency, port idle, slot at a page end        31 cycles
 Retransmit start, port idle, 8,192 bytes, any slot       61 cycles worst
-Retransmit latency, other port refilling, page start     33 to 39 cycles,
-                                                         mean 30.4 to 31.8
+Retransmit latency, other port refilling, page start     43 to 45 cycles,
+                                                         mean 32.6 to 34.5
 Retransmit latency, other port refilling, any slot       43 to 45 cycles
 Retransmit latency, behind a fetched 8 KB data frame     30 cycles
 Retransmit start, port idle, 1 to 2,048 bytes, SEGMENT   1 cycle after the
@@ -867,29 +938,35 @@ Retransmit latency, port idle, 1 to 2,048 bytes,         31 cycles worst
 SEGMENT 102
 Second of two retransmissions of 24 and 900 bytes at     61 cycles
 once, SEGMENT 102, request to first beat
-Later of two retransmissions of 1 to 2,048 bytes on      97 to 102 cycles      90 cycles
+Later of two retransmissions of 1 to 2,048 bytes on      94 to 100 cycles      90 cycles
 the two ports, SEGMENT 110 and 100, requested in         worst (missed)
 consecutive cycles, request to first beat taken
 Two 8,192-byte retransmissions on idle ports requested   56 and 260 to 263
 in consecutive cycles, request to start                  cycles worst
-Second of two 8,192-byte retransmissions requested 74    180 to 184 cycles     90 cycles
+Second of two 8,192-byte retransmissions requested 74    170 to 184 cycles     90 cycles
 to 124 cycles apart, request to first beat taken         worst (missed)
+8,192-byte retransmission of an idle port, requested     70 to 72 cycles       90 cycles
+with one of a port sending an 8 KB data frame, request   worst
+to first beat taken
+8,192-byte retransmission of a port sending an 8 KB      112 to 127 cycles
+data frame, requested with one of an idle port, from     worst
+the data frame's last beat to its first beat taken
 Retransmission through the retransmit area, 8,192 bytes  32.0 B/cycle          32 B/cycle
 8,192-byte retransmission, port idle, request to last    313 cycles
 beat
-8,192-byte retransmission, both ports busy, channel      start 69 to 77
+8,192-byte retransmission, both ports busy, channel      start 72 to 75
 valid 90%, worst                                         cycles, last beat
-                                                         540 to 547
-8,192-byte retransmissions on both ports at once,        start 423 to 458
+                                                         516 to 553
+8,192-byte retransmissions on both ports at once,        start 320 to 405
 random order (``gap_free_90_reorder``), worst            cycles
-8,192-byte retransmissions on both ports, newest first   start 352 to 410
+8,192-byte retransmissions on both ports, newest first   start 362 to 392
 (``gap_free_90_newest``), worst                          cycles
-Long retransmissions against an adversary                start 321 to 353
+Long retransmissions against an adversary                start 342 to 369
 (``early_start_adversary``), worst                       cycles
 Payload beats missing inside a frame, ``gap_free_90``,   0                     0
 ``gap_free_90_reorder``, ``gap_free_90_newest``,
 ``early_start_adversary``, ``parity_wire``
-Payload beats on the cycles of port 0, 256-byte frames   0.61 to 0.71
+Payload beats on the cycles of port 0, 256-byte frames   0.54 to 0.72
 fetched ahead
 Payload beats on the cycles of port 0, 1,500-byte        0.958
 frames fetched ahead
@@ -900,7 +977,11 @@ first cycle a retransmit payload beat is valid, and retransmit start to the
 first cycle its frame descriptor is presented. A first beat taken is the
 cycle the wire framer takes the frame's first payload beat. The start of
 two 8 KB retransmissions at once is that of the later one, which waits for
-the last burst of the first (section 7.1). A page is the 1 KB that a
+the first one's last burst (section 7.1). Tests that draw random waits take
+them from one random sequence per seed, so a change in an earlier test's
+timing changes the sample of a later one. Run alone
+(``+only=retx_latency``, seeds 1 to 6), for example, the retransmit latency
+with the other port refilling is 40 to 45 cycles worst. A page is the 1 KB that a
 burst may not cross, and a slot at a page end has its descriptor in the
 page's last beat. With the 16-beat area of the previous release an 8,192-byte
 retransmission took about 460 cycles from request to last beat, with gaps,
@@ -931,36 +1012,42 @@ payload beat.
   request at the earliest. The early rule counts every outstanding beat,
   also beats read beyond the payload, which cannot come ahead of the first
   missing word when they belong to its own burst.
-* A retransmission of one port that was requested after a retransmission
-  of the other port that may be longer than 32 words reads nothing until
-  that frame has been presented (section 4.3). A short retransmission of a
-  stream with a segment bound over 32 units therefore holds the other port's
-  retransmissions until its descriptor has returned, about 28 cycles. Of
-  two retransmissions of 1 to 2,048 bytes requested in consecutive cycles
-  (``short_retx_both_ports``), the later one sent its first beat up to 102
-  cycles after its request, beyond the 90 of the latency target, because
-  its words return behind the first two bursts of the earlier frame, which
-  were issued before that frame's length was known. Reading the later one
+* A retransmission of one port that comes after a retransmission of the
+  other port in the port order, and that one may be longer than 32 words,
+  reads nothing until that frame has been presented (section 4.3). A short
+  retransmission of a stream with a segment bound over 32 units therefore
+  holds the other port's retransmissions until its descriptor has returned,
+  about 28 cycles. Of two retransmissions of 1 to 2,048 bytes requested in
+  consecutive cycles on idle ports (``short_retx_both_ports``), the later
+  one sent its first beat up to 100 cycles after its request, beyond the 90
+  of the latency target, because its words return behind the first two
+  bursts of the earlier frame, which were issued before that frame's length
+  was known. Reading the later one
   at once would put its beats among those that the start rules count for
   the earlier frame, which delays an 8 KB retransmission requested first by
   about as many cycles as the later one gains.
 * The start rule of the retransmit area rests on an argument with margins
   of a few beats (section 7.1) and on simulation. It has not been proved
   formally.
-* While one port's lead frame has bursts outstanding, a long retransmission
-  of the other port waits. Of two 8 KB retransmissions requested together,
-  the later one started up to 458 cycles after its request (section 13),
-  and one requested 74 to 124 cycles after the first took its first beat
-  up to 184 cycles after its request (``long_retx_skew``). At
+* While one port's lead frame has bursts left to issue, a long
+  retransmission of the other port waits, and once they are issued it
+  starts only under the condition of the second lead (section 7.1). On a
+  channel that answers in order that condition holds only a few cycles
+  before the lead frame's last burst has returned, unless the waiting frame
+  has nearly filled its area, and the room rule lets a waiting frame gather
+  only a few beats at a time while the lead frame streams. Of two 8 KB
+  retransmissions requested together, the later one started up to 405
+  cycles after its request (section 13), and one requested 74 to 124 cycles
+  after the first took its first beat up to 184 cycles after its request
+  (``long_retx_skew``). At
   the top level, in ``make test-top CASE=gap_adv_back_to_back_both``, where
   each port retransmits two adjacent 8 KB packets per round while sending
-  8 KB data frames, a retransmission left up to 725 cycles after the end
-  of its report (435 on average on port 1), and a long retransmission
+  8 KB data frames, a retransmission left up to 787 cycles after the end
+  of its report (416 on average on port 1), and a long retransmission
   on a port with nothing else to send waited up to 105 cycles
   (``gap_adv_idle_newest``), beyond the 64 + 25.6 cycles of the latency
   target. How much of these waits the framer's order of frames adds was not
-  traced. Of two ports with a long retransmission ready, the one requested
-  first goes first. A presented lead frame that its framer has not taken yet
+  traced. A presented lead frame that its framer has not taken yet
   holds other reads with the streaming margin, which slows the data frames
   of both ports while it waits.
   New-data reads wait while the lead frame is short of data. A lead frame
@@ -978,9 +1065,23 @@ payload beat.
   retransmission is cut short at a page end, up to 15 words of the area
   stay unused at the start, and fewer than words 32 to 63 are in flight
   at ``t0``.
-* Retransmit bursts of the two ports go in request order, not by
-  deadline. A long retransmission that streams through its area is read
-  ahead of a later one of the other port.
+* The port order counts only the frame in progress at a port. A port
+  whose framer is between frames counts as free even when a data frame is
+  presented that the framer takes next, and a port sending a parity frame
+  or a probe counts as free. A long retransmission of a port that is
+  sending a data frame waits for the idle port's lead frame, so in
+  ``busy_port_order`` it took its first beat up to 127 cycles after its
+  port's data frame had ended. At the top level, in
+  ``make test-top CASE=retx_latency_both_loaded``, the idle port's
+  retransmission still left 118 cycles after its report, because its read
+  request reached the unit about 15 cycles after the busy port's, whose
+  first bursts were then already on the channel. The order is taken afresh
+  in every cycle, so a
+  port that starts a new frame can pass a claim to the other port before
+  the claiming frame is presented.
+* Retransmit bursts of the two ports go by the port order, a lead or
+  claiming frame first, not by deadline. A long retransmission that streams
+  through its area is read ahead of one of the other port.
 * When the first burst of a data frame's slot starts in the last beat of
   a 1 KB page, it holds the descriptor only and the payload waits for a
   second round trip. Data frames are fetched ahead, so this costs no
