@@ -73,12 +73,17 @@ module jsn_retx_outputs
   logic [StreamIndexW-1:0] ack_stream_q;
 
   // Wait RAM and event register
+  logic [SeqW-1:0] wait_rows_q[Streams];
+  logic wait_write;
   logic [SeqW-1:0] wait_rd_data;
   logic unrec_load;
   logic [Streams-1:0] unrec_ready_streams;
+  logic [2*Streams-1:0] unrec_both;
+  logic [2*Streams-1:0] unrec_lowest;
+  logic [Streams-1:0] unrec_onehot;
   logic [StreamIndexW-1:0] unrec_pick;
   logic unrec_any;
-  logic [StreamIndexW-1:0] unrec_pointer_q;
+  logic [Streams-1:0] unrec_after_q;
   logic [StreamIndexW-1:0] unrec_stream_q;
   logic unrec_held_q;
   logic unrec_hide;
@@ -134,7 +139,7 @@ module jsn_retx_outputs
           shown_q[op_stream_i] <= 1'b0;
         end
       end
-      if (unrec_load) shown_q[unrec_pick] <= 1'b1;
+      if (unrec_load) shown_q <= shown_q | unrec_onehot;
     end
   end
 
@@ -215,25 +220,49 @@ module jsn_retx_outputs
   // Unrecoverable events
   // ========================================================================
 
-  jsn_ram_1r1w #(
-      .WIDTH(SeqW),
-      .DEPTH(Streams)
-  ) u_waits (
-      .clk    (clk),
-      .wr_en  (op_valid_i && upd_wait_set_i && !upd_reset_i && !upd_wait_clear_i),
-      .wr_addr(op_stream_i),
-      .wr_mask('1),
-      .wr_data(upd_wait_seq_i),
-      .rd_en  (unrec_load),
-      .rd_addr(unrec_pick),
-      .rd_data(wait_rd_data)
-  );
+  // Wait RAM
+  //
+  // The rows are read through a one-hot select, so no net of the read fans
+  // out to all 128 rows. A binary read address had to drive about a
+  // thousand multiplexer inputs, a net that the flow left unbuffered.
+  assign wait_write = op_valid_i && upd_wait_set_i && !upd_reset_i && !upd_wait_clear_i;
 
+  always_ff @(posedge clk) begin
+    if (wait_write) wait_rows_q[op_stream_i] <= upd_wait_seq_i;
+  end
+
+  always_ff @(posedge clk) begin
+    if (unrec_load) begin
+      logic [SeqW-1:0] row;
+      row = '0;
+      for (int stream = 0; stream < Streams; stream++) begin
+        row = row | ({SeqW{unrec_onehot[stream]}} & wait_rows_q[stream]);
+      end
+      wait_rd_data <= row;
+    end
+  end
+
+  // Round robin over the streams with an event to send
+  //
+  // The pointer is kept as a mask of the streams after the last pick. The
+  // masked streams sit in the low half of a double-width vector and all
+  // streams in the high half, so the lowest set bit of that vector is the
+  // first stream at or after the pointer, wrapping around, without a
+  // rotation by the pointer.
   assign unrec_ready_streams = wait_q & ~shown_q & ~passed_q;
   assign unrec_any           = (unrec_ready_streams != '0);
-  assign unrec_pick          = pick_from(unrec_ready_streams, unrec_pointer_q);
+  assign unrec_both          = {unrec_ready_streams, unrec_ready_streams & unrec_after_q};
+  assign unrec_lowest        = unrec_both & ~(unrec_both - 1'b1);
+  assign unrec_onehot        = unrec_lowest[Streams-1:0] | unrec_lowest[2*Streams-1:Streams];
   assign unrec_load          = unrec_any && !unrec_held_q && !close_pending_i && !seqset_valid_i;
   assign unrec_stream_o      = unrec_stream_q;
+
+  always_comb begin
+    unrec_pick = '0;
+    for (int stream = 0; stream < Streams; stream++) begin
+      unrec_pick = unrec_pick | ({StreamIndexW{unrec_onehot[stream]}} & StreamIndexW'(stream));
+    end
+  end
 
   // The held event is offered only while the queue has room and no report
   // of its stream is at the input or in the engine, so it is taken in every
@@ -250,14 +279,14 @@ module jsn_retx_outputs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unrec_held_q    <= 1'b0;
-      unrec_pointer_q <= '0;
-      unrec_stream_q  <= '0;
+      unrec_held_q   <= 1'b0;
+      unrec_after_q  <= '1;
+      unrec_stream_q <= '0;
     end else begin
       if (unrec_load) begin
-        unrec_held_q    <= 1'b1;
-        unrec_pointer_q <= unrec_pick + 1'b1;
-        unrec_stream_q  <= unrec_pick;
+        unrec_held_q   <= 1'b1;
+        unrec_after_q  <= ~(unrec_onehot | (unrec_onehot - 1'b1));
+        unrec_stream_q <= unrec_pick;
       end else if (unrec_valid_o || unrec_withdraw) begin
         unrec_held_q <= 1'b0;
       end
@@ -276,8 +305,7 @@ module jsn_retx_outputs
   // Activity
   // ========================================================================
 
-  assign ram_enable_o = pair_q || ack_load || unrec_load ||
-      (op_valid_i && upd_wait_set_i && !upd_reset_i && !upd_wait_clear_i);
+  assign ram_enable_o = pair_q || ack_load || unrec_load || wait_write;
   assign busy_o = pair_q || (dirty_q != '0) || ack_valid_o || unrec_any || unrec_held_q;
 
   // ========================================================================
@@ -312,6 +340,15 @@ module jsn_retx_outputs
   a_wait_read :
   assert property (@(posedge clk) disable iff (!rst_n) unrec_load |-> wait_q[unrec_pick])
   else $error("jsn_retx_outputs: wait RAM read for a stream that does not wait");
+
+  a_unrec_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) unrec_any |-> $onehot(unrec_onehot))
+  else $error("jsn_retx_outputs: round robin picked %0d streams", $countones(unrec_onehot));
+
+  a_wait_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(wait_write && unrec_load && (op_stream_i == unrec_pick)))
+  else $error("jsn_retx_outputs: wait RAM read and write of stream %0d in one cycle", unrec_pick);
 
   a_seqset_hidden :
   assert property (@(posedge clk) disable iff (!rst_n)
