@@ -207,6 +207,8 @@ module tb_retx;
   int unsigned          data_flight       [Streams];
   longint               last_grant        [Streams];
   int                   answer_delay;
+  bit                   req_always;
+  longint               answer_cycle      [Streams] [bit [31:0]];
   longint               gate_cycles;
   longint               gate_open_cycles;
 
@@ -306,6 +308,9 @@ module tb_retx;
     end
 
     // Check answer
+    if (rsp_valid && (rsp.frame.kind == KindRetx) &&
+        !answer_cycle[rsp.frame.stream].exists(rsp.frame.seq))
+      answer_cycle[rsp.frame.stream][rsp.frame.seq] = now;
     if (rsp_valid) begin
       model.answer(rsp.frame.stream, rsp.frame.seq, rsp.status, rsp.frame.kind == KindProbe);
       if (rsp.status == GrantOk) begin
@@ -590,7 +595,7 @@ module tb_retx;
     if (reports.size() != 0) report <= reports[0];
 
     // Ready and budget patterns
-    req_ready <= ($urandom % 100) < 80;
+    req_ready <= req_always || (($urandom % 100) < 80);
     ack_ready <= ($urandom % 100) < 85;
     if (hold_unrec) unrec_ready <= unrec_hold_value;
     else if (now % 64 == 0) unrec_ready <= ($urandom % 100) >= event_stall_percent;
@@ -817,6 +822,7 @@ module tb_retx;
     data_delay = 0;
     depart_fixed = 0;
     answer_delay = 0;
+    req_always = 0;
     interval_ticks = 1024;
     hold_unrec = 1;
     hold_tokens = 0;

@@ -66,6 +66,8 @@ task automatic run_test(string name);
     "probes":      test_probes();
     "probeorder":  test_probe_order();
     "latency":     test_latency();
+    "pair":        test_pair();
+    "meet":        test_meet();
     "edge":        test_edge();
     "rate":        test_rate();
     "present":     test_present();
@@ -644,6 +646,78 @@ task automatic test_latency();
     $display("INFO latency round %0d: %0d cycles", round, now - start);
     settle(40);
   end
+endtask
+
+// Two reports queued together for streams on the two ports, as from both
+// report ports in one cycle. Both checks are timed from the first take.
+task automatic test_pair();
+  longint start;
+  longint seen[2];
+  setup_stream(0, 0, 0, 16);
+  setup_stream(1, 1, 0, 16);
+  grants(0, 600);
+  grants(1, 600);
+  for (int round = 0; round < 8; round++) begin
+    for (int stream = 0; stream < 2; stream++) begin
+      report_t value;
+      value = '0;
+      value.stream    = StreamW'(stream);
+      value.path      = PathW'(stream);
+      value.ack_point = 64 * round + 1;
+      value.base      = 64 * round + 3;
+      value.loss_map  = map_of('{round});
+      value.echo_time = tod_low();
+      reports.push_back(value);
+    end
+    while (reports.size() == 2) @(posedge clk);
+    start = last_report_take;
+    seen  = '{0, 0};
+    while (((seen[0] == 0) || (seen[1] == 0)) && ((now - start) < 200)) begin
+      for (int stream = 0; stream < 2; stream++) begin
+        if ((seen[stream] == 0) && req_valid && (req.stream == StreamW'(stream)) &&
+            (req.seq == 64 * round + 3 + round) && (req.kind == KindRetx))
+          seen[stream] = now;
+      end
+      @(posedge clk);
+    end
+    if ((seen[0] == 0) || (seen[1] == 0)) fail($sformatf("pair: round %0d lacks a check", round));
+    $display("INFO pair round %0d: %0d and %0d cycles", round, seen[0] - start, seen[1] - start);
+    settle(40);
+  end
+endtask
+
+// A report marks one packet, and a second report of the stream, marking it
+// and the next, follows the first by 0 to 40 cycles. With answers five
+// cycles after the check's handshake, as from the buffer manager, some
+// offset must put the second report's take in the cycle of the first
+// check's answer.
+task automatic test_meet();
+  int same_cycle;
+  string distances;
+  setup_stream(0, 0, 0, 16);
+  grants(0, 1200);
+  answer_delay = 5;
+  req_always   = 1;
+  depart_fixed = 90;
+  same_cycle   = 0;
+  distances    = "";
+  for (int offset = 0; offset <= 40; offset++) begin
+    bit [31:0] lost;
+    longint    answered;
+    longint    taken;
+    lost = 24 * offset + 3;
+    send_report(0, lost - 1, lost - 1, map_of('{1}), 0, tod_low());
+    repeat (offset) @(posedge clk);
+    send_report(0, lost - 1, lost - 1, map_of('{1, 2}), 0, tod_low());
+    taken = last_report_take;
+    settle(60);
+    answered = answer_cycle[0].exists(lost) ? answer_cycle[0][lost] : 0;
+    if (answered == 0) fail($sformatf("meet: offset %0d has no answer of seq %0d", offset, lost));
+    distances = {distances, $sformatf(" %0d", taken - answered)};
+    if (taken == answered) same_cycle++;
+  end
+  $display("INFO meet: second take minus first answer, by offset:%s", distances);
+  if (same_cycle == 0) fail("meet: no offset put the second report and the answer in one cycle");
 endtask
 
 task automatic test_edge();

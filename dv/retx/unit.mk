@@ -30,6 +30,8 @@ RETX_RUNS := \
   probes:+TEST=probes,+SEED=10 \
   probeorder:+TEST=probeorder,+SEED=27 \
   latency:+TEST=latency,+SEED=11 \
+  pair:+TEST=pair,+SEED=29 \
+  meet:+TEST=meet,+SEED=30 \
   edge:+TEST=edge,+SEED=12 \
   rate:+TEST=rate,+SEED=14 \
   present:+TEST=present,+SEED=15 \
