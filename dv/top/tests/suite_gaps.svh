@@ -9,6 +9,7 @@
 `include "tests/gap_after_abort.svh"
 `include "tests/gap_retx_both.svh"
 `include "tests/gap_adversary.svh"
+`include "tests/gap_overlap.svh"
 `endif
 
   // Runs the named test of this suite, known is 0 for a name it does not
@@ -34,6 +35,11 @@
           "gap_adv_chase_newest", "gap_adv_chase_random", "gap_adv_chase_plain",
           "gap_adv_lead_busy_hold", "gap_adv_lead_busy_newest":
       tb_top.test_claimed = 1'b1;
+      "gap_ovl_busy_same_hold", "gap_ovl_busy_newest", "gap_ovl_busy_lead_random",
+          "gap_ovl_busy_free_first", "gap_ovl_chase_hold", "gap_ovl_chase_newest",
+          "gap_ovl_skew300_random", "gap_ovl_skew300_newest", "gap_ovl_v6_vlan_busy",
+          "gap_ovl_v6_vlan_chase":
+      tb_top.test_claimed = 1'b1;
 `endif
       default: known = 1'b0;
     endcase
@@ -55,6 +61,11 @@
           "gap_adv_chase_newest", "gap_adv_chase_random", "gap_adv_chase_plain",
           "gap_adv_lead_busy_hold", "gap_adv_lead_busy_newest":
       test_gap_adversary(name);
+      "gap_ovl_busy_same_hold", "gap_ovl_busy_newest", "gap_ovl_busy_lead_random",
+          "gap_ovl_busy_free_first", "gap_ovl_chase_hold", "gap_ovl_chase_newest",
+          "gap_ovl_skew300_random", "gap_ovl_skew300_newest", "gap_ovl_v6_vlan_busy",
+          "gap_ovl_v6_vlan_chase":
+      test_gap_overlap(name);
 `endif
       default: ;
     endcase
