@@ -1479,39 +1479,50 @@ drawn at random unless a row says otherwise. With ``+GAP_BUSY_PORT`` a
 third stream sends 8 KB data on that port at 12 bytes per cycle, and the
 first report of each round is launched 0 to 100 cycles after one of its
 data frames started, so that the retransmission of the busy port waits
-behind it while the other port's is read. ``+GAP_LEAD`` picks the port that
-reports first. The chase is that of the ``gap_adv`` tests with up to 32
-cycles after the read, so the second retransmission waits while the first
-one's last bursts return. A test fails unless the reads of the two ports'
-retransmissions overlapped in some round, and with a busy port unless some
-retransmission of that port found it busy at the end of its report. Each
-round prints the reads and the frame of every retransmission, and the tests
-end with the exactly-once, counter, ``NEXT_SEQ`` and pcap checks. The tests
-are listed in the table below.
+behind it while the other port's is read. With ``+GAP_OTHER_FREE`` the
+reports also wait until the other port has no frame on the wire, and the
+test fails unless some retransmission found that port free. ``+GAP_LEAD``
+picks the port that reports first. The chase is that of the ``gap_adv``
+tests with up to 32 cycles after the read, or 48 where a row says so, so
+the second retransmission waits while the first one's last bursts return,
+and ``+GAP_LEAD_BUSY`` is their lead check. A test fails unless the reads
+of the two ports' retransmissions overlapped in some round, and with a busy
+port unless some retransmission of that port found it busy at the end of
+its report. Each round prints the reads and the frame of every
+retransmission, and the tests end with the exactly-once, counter,
+``NEXT_SEQ`` and pcap checks. The tests are listed in the table below.
 
 =============================== ==== ==============================================================
 Test                            Seed Covers
 =============================== ==== ==============================================================
-``gap_ovl_busy_same_hold``      441  8 KB, port 1 busy, reports in one cycle, hold order, 8 rounds
+``gap_ovl_busy_same_hold``      441  8 KB, port 1 busy and port 0 free, reports in one cycle, hold
+                                     order, 8 rounds
 ``gap_ovl_busy_newest``         442  Port 0 busy, newest first, latency 26 cycles, reports 0 to 300
                                      cycles apart, 8 rounds
-``gap_ovl_busy_lead_random``    443  Port 1 busy and reporting first, 0 to 120 cycles ahead, random
-                                     order, two losses per port, 8 rounds
+``gap_ovl_busy_lead_random``    443  Port 1 busy and reporting first, 0 to 120 cycles ahead of the
+                                     free port 0, random order, two losses per port, 8 rounds
 ``gap_ovl_busy_free_first``     444  Port 0 busy, port 1 reporting first, 0 to 300 cycles ahead,
                                      payloads of 2,049 to 8,192 bytes in 8 KB segments, 8 rounds
-``gap_ovl_chase_hold``          445  8 KB, chase up to 96 beats, two losses per port, 10 rounds
+``gap_ovl_busy_arready``        451  Port 0 busy and port 1 free, ARREADY low 8 cycles in 37,
+                                     reports 0 to 60 cycles apart, two losses per port, 8
+                                     rounds
+``gap_ovl_chase_hold``          445  8 KB, chase up to 96 beats, two losses per port, lead check,
+                                     10 rounds
+``gap_ovl_chase_last``          452  8 KB, chase up to 16 beats and 48 cycles, two losses per port,
+                                     lead check, 10 rounds
 ``gap_ovl_chase_newest``        446  Payloads of 2,049 to 8,192 bytes in 8 KB segments, chase up to
                                      64 beats, newest first, latency 26 cycles, 10 rounds
 ``gap_ovl_skew300_random``      447  Payloads of 2,049 to 8,192 bytes, three losses per port,
-                                     reports 0 to 300 cycles apart, random order, 8 rounds
-``gap_ovl_skew300_newest``      448  8 KB, two losses per port, reports 0 to 300 cycles apart, newest
-                                     first, latency 26 cycles, ``rvalid`` low at a phase drawn in
-                                     each ten cycles, 8 rounds
-``gap_ovl_v6_vlan_busy``        449  IPv6 with 802.1Q, port 1 busy, payloads of 2,049 to 8,192 bytes
-                                     in 8 KB segments, newest first, latency 26 cycles, reports 0 to
-                                     300 cycles apart
-``gap_ovl_v6_vlan_chase``       450  IPv6 with 802.1Q, 8 KB, chase up to 96 beats, random order, two
-                                     losses per port
+                                     reports 0 to 300 cycles apart, random order, lead check, 8
+                                     rounds
+``gap_ovl_skew300_newest``      448  8 KB, two losses per port, reports 0 to 300 cycles apart,
+                                     newest first, latency 26 cycles, ``rvalid`` low at a phase
+                                     drawn in each ten cycles, 8 rounds
+``gap_ovl_v6_vlan_busy``        449  IPv6 with 802.1Q, port 1 busy and port 0 free, payloads of
+                                     2,049 to 8,192 bytes in 8 KB segments, newest first, latency
+                                     26 cycles, reports 0 to 120 cycles apart, 10 rounds
+``gap_ovl_v6_vlan_chase``       450  IPv6 with 802.1Q, 8 KB, chase up to 96 beats, random order,
+                                     two losses per port
 =============================== ==== ==============================================================
 
 4.15 Sampling at the ingest port and APB around an engine reset

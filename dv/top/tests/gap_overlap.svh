@@ -53,20 +53,36 @@ function automatic bit ovl_data_open(input int port, input int stream);
 endfunction
 
 // Waits for a data frame of the busy stream that started after the given
-// cycle, then a drawn 0 to delay cycles. Returns the cycles since its
-// first beat.
+// cycle, then a drawn 0 to delay cycles. With other_free set it also waits
+// until the other port has no frame on the wire, and starts over with the
+// next data frame if that one ends first. Returns the cycles since the
+// data frame's first beat.
 task automatic ovl_wait_busy(input int port, input longint unsigned after, input int delay,
-                             output int into);
-  int waited;
+                             input bit other_free, output int into);
+  longint unsigned frame;
+  int              waited;
+  bit              found;
+
   waited = 0;
-  do begin
-    @(negedge clk);
-    if (++waited > 20_000)
-      tb_fail($sformatf("stimulus: no data frame of stream %0d on port %0d within 20,000 cycles",
-                        ovl_busy_stream, port));
-  end while (!ovl_data_open(port, ovl_busy_stream) || gap_first[port] <= after);
-  repeat ($urandom % (delay + 1)) @(negedge clk);
-  into = int'(cycle - gap_first[port]);
+  found  = 1'b0;
+  frame  = after;
+  while (!found) begin
+    do begin
+      @(negedge clk);
+      if (++waited > 20_000)
+        tb_fail($sformatf("stimulus: no data frame of stream %0d on port %0d within 20,000 cycles",
+                          ovl_busy_stream, port));
+    end while (!ovl_data_open(port, ovl_busy_stream) || gap_first[port] <= frame);
+    frame = gap_first[port];
+    repeat ($urandom % (delay + 1)) @(negedge clk);
+    while (other_free && (gap_open[1-port] || m_egress_tvalid[1-port]) &&
+           gap_open[port] && gap_first[port] == frame) begin
+      @(negedge clk);
+      waited++;
+    end
+    found = gap_open[port] && gap_first[port] == frame;
+  end
+  into = int'(cycle - frame);
 endtask
 
 // First AR handshake and last returned beat of the reads of a packet's
@@ -109,16 +125,21 @@ endfunction
 // are done. Each round then launches its first report 0 to +GAP_BUSY_DELAY
 // cycles (default 100) after a data frame of stream 2 started on port p,
 // so the retransmission of port p waits behind that frame while the other
-// port's is read. +GAP_CHASE=n launches the reports as in gap_adversary.svh
-// instead, the other port's once the first retransmission has issued the
-// read of beat 0 to n from the end of its slot and 0 to +GAP_CHASE_DELAY
-// cycles (default 16) have passed, so the second one waits while the
-// first one's last bursts return.
+// port's is read. With +GAP_OTHER_FREE the reports also wait until the
+// other port has no frame on the wire, and the test fails unless some
+// retransmission of that port found it free.
+//
+// +GAP_CHASE=n launches the reports as in gap_adversary.svh instead, the
+// other port's once the first retransmission has issued the read of beat
+// 0 to n from the end of its slot and 0 to +GAP_CHASE_DELAY cycles
+// (default 16) have passed, so the second one waits while the first one's
+// last bursts return.
 //
 // The test fails unless the reads of a retransmission of each port
 // overlapped in some round, and with the busy stream unless some
 // retransmission of port p found its port busy at the end of its report.
-// Latencies are printed without a bound.
+// +GAP_LEAD_BUSY adds the lead check of gap_adversary.svh. Latencies are
+// printed without a bound.
 task automatic test_gap_overlap(input string name);
   int              streams [$];
   int unsigned     lost    [$];
@@ -146,7 +167,11 @@ task automatic test_gap_overlap(input string name);
   bit              ipv6;
   bit              vlan;
   bit              free;
+  bit              other_free;
+  bit              lead_busy;
   string           mode;
+  string           reads_text;
+  string           wires_text;
   longint unsigned ends    [$];
   int              marked  [$];
   longint unsigned ended   [NumPorts];
@@ -161,13 +186,16 @@ task automatic test_gap_overlap(input string name);
   int unsigned     read_overlaps;
   int unsigned     wire_overlaps;
   int unsigned     busy_found;
+  int unsigned     free_found;
   int              worst      [NumPorts];
 
   start_test(name);
   gap_watch = 1'b1;
   adv_memory();
-  ipv6 = $test$plusargs("GAP_IPV6");
-  vlan = $test$plusargs("GAP_VLAN");
+  ipv6       = $test$plusargs("GAP_IPV6");
+  other_free = $test$plusargs("GAP_OTHER_FREE");
+  lead_busy  = $test$plusargs("GAP_LEAD_BUSY");
+  vlan       = $test$plusargs("GAP_VLAN");
   if (!$value$plusargs("GAP_LOSSES=%d", losses)) losses = 1;
   if (!$value$plusargs("GAP_ROUNDS=%d", rounds)) rounds = 6;
   if (!$value$plusargs("GAP_RATE=%h", rate)) rate = 32'h1000_0000;
@@ -192,7 +220,8 @@ task automatic test_gap_overlap(input string name);
     segment = segment_units;
   end
   if (losses < 1 || losses > 3 || rounds < 1 || rounds > 10 || min_skew > max_skew ||
-      lead > 1 || busy_port > 1 || (chase != 0 && (busy_port >= 0 || max_skew != 0)))
+      lead > 1 || busy_port > 1 || (chase != 0 && (busy_port >= 0 || max_skew != 0)) ||
+      (other_free && busy_port < 0))
     tb_fail($sformatf("%0d losses, %0d rounds, skew %0d to %0d, lead %0d, busy port %0d, chase %0d",
                       losses, rounds, min_skew, max_skew, lead, busy_port, chase));
 
@@ -216,6 +245,7 @@ task automatic test_gap_overlap(input string name);
   g_sink[1].u_sink.drop_data_seqs = lost;
   start_retx(0);
   reports_automatic = 1'b0;
+  if (lead_busy) u_read_trace.enable = 1'b1;
   mode = ipv6 ? "IPv6" : "IPv4";
   if (vlan) mode = {mode, " 802.1Q"};
   $display("NOTE %s: both ports retransmit %0d per round, payloads %0d to %0d bytes in %0d-byte segments at 0x%08h, %s, %0d rounds, %s%s",
@@ -238,6 +268,7 @@ task automatic test_gap_overlap(input string name);
   read_overlaps = 0;
   wire_overlaps = 0;
   busy_found    = 0;
+  free_found    = 0;
   busy_after    = 0;
   foreach (worst[p]) worst[p] = 0;
 
@@ -277,7 +308,7 @@ task automatic test_gap_overlap(input string name);
       foreach (index[1-leader][i]) launch_report(index[1-leader][i]);
     end else begin
       if (busy_port >= 0) begin
-        ovl_wait_busy(busy_port, busy_after, busy_delay, into);
+        ovl_wait_busy(busy_port, busy_after, busy_delay, other_free, into);
         busy_after = gap_first[busy_port];
       end
       foreach (index[leader][i]) launch_report(index[leader][i]);
@@ -320,6 +351,7 @@ task automatic test_gap_overlap(input string name);
         latency = int'(start - ended[p]);
         free    = adv_port_free(p, ended[p], start);
         if (p == busy_port && !free) busy_found++;
+        if (p == 1 - busy_port && free) free_found++;
         if (latency > worst[p]) worst[p] = latency;
         $display("NOTE %s: round %0d, port %0d seq %0d, report ends at cycle %0d, reads at cycles %0d-%0d, retransmission at cycles %0d-%0d (ToD %0d), latency %0d cycles, port %s",
                  current_test, r, p, seq, ended[p], first_read, last_read, start, last, departure,
@@ -342,11 +374,17 @@ task automatic test_gap_overlap(input string name);
         end
       if (reads_met) read_overlaps++;
       if (wires_met) wire_overlaps++;
+
+      // A conditional between string literals of unequal length pads the
+      // shorter one with spaces, so the words go through string variables.
+      reads_text = "apart";
+      wires_text = "apart";
+      if (reads_met) reads_text = "overlap";
+      if (wires_met) wires_text = "overlap";
       $display("NOTE %s: round %0d, port %0d first, skew %0d cycles%s, reads %s, frames %s",
                current_test, r, leader, skew,
                into < 0 ? "" : $sformatf(", %0d cycles into a data frame of port %0d", into,
-                                         busy_port),
-               reads_met ? "overlap" : "apart", wires_met ? "overlap" : "apart");
+                                         busy_port), reads_text, wires_text);
     end
   end
 
@@ -370,6 +408,12 @@ task automatic test_gap_overlap(input string name);
              current_test, busy_found, rounds * losses, busy_port);
     if (busy_found == 0)
       tb_fail($sformatf("stimulus: no retransmission of port %0d found its port busy", busy_port));
+    $display("NOTE %s: %0d of %0d retransmissions of port %0d found the port free",
+             current_test, free_found, rounds * losses, 1 - busy_port);
+    if (other_free && free_found == 0)
+      tb_fail($sformatf("stimulus: no retransmission of port %0d found its port free",
+                        1 - busy_port));
   end
+  if (lead_busy) adv_check_lead_busy();
   end_retx_test(streams, 1'b0, 200_000);
 endtask

@@ -38,7 +38,7 @@
       "gap_ovl_busy_same_hold", "gap_ovl_busy_newest", "gap_ovl_busy_lead_random",
           "gap_ovl_busy_free_first", "gap_ovl_chase_hold", "gap_ovl_chase_newest",
           "gap_ovl_skew300_random", "gap_ovl_skew300_newest", "gap_ovl_v6_vlan_busy",
-          "gap_ovl_v6_vlan_chase":
+          "gap_ovl_v6_vlan_chase", "gap_ovl_busy_arready", "gap_ovl_chase_last":
       tb_top.test_claimed = 1'b1;
 `endif
       default: known = 1'b0;
@@ -64,7 +64,7 @@
       "gap_ovl_busy_same_hold", "gap_ovl_busy_newest", "gap_ovl_busy_lead_random",
           "gap_ovl_busy_free_first", "gap_ovl_chase_hold", "gap_ovl_chase_newest",
           "gap_ovl_skew300_random", "gap_ovl_skew300_newest", "gap_ovl_v6_vlan_busy",
-          "gap_ovl_v6_vlan_chase":
+          "gap_ovl_v6_vlan_chase", "gap_ovl_busy_arready", "gap_ovl_chase_last":
       test_gap_overlap(name);
 `endif
       default: ;
