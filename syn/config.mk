@@ -150,6 +150,15 @@ jsn_floorplan.jsn_dram_rd       = 4000   4000     20     60
 jsn_floorplan.jsn_pacer         = 1500   1500     20     60
 jsn_floorplan.jsn_retx          = 2600   2600     20     60
 
+# Units whose macros are placed by syn/place_macros.tcl instead of the
+# macro placer: x of the left and right columns, y of the lowest row and
+# row pitch in um, then the number of macros in the left column. The
+# macro placer flipped some template RAM macros so that two rows of pins
+# faced each other in one channel, and detailed routing then held at a few
+# violations where that channel met the band between the columns.
+#                          left_x right_x bottom  pitch left
+jsn_macro_grid.jsn_template_ram = 40.26 1075.56 122.68 359.10 5
+
 ifneq ($(JSN_UNIT),)
   jsn_floorplan := $(or $(jsn_floorplan.$(JSN_UNIT)),$(error config.mk: no floorplan for $(JSN_UNIT)))
   jsn_die_width  := $(word 1,$(jsn_floorplan))
@@ -161,6 +170,10 @@ ifneq ($(JSN_UNIT),)
   export PRE_CTS_TCL           = $(SYN_DIR)/pnr_repair.tcl
   export PRE_GLOBAL_ROUTE_TCL  = $(SYN_DIR)/pnr_repair.tcl
   export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_report.tcl
+  ifneq ($(jsn_macro_grid.$(JSN_UNIT)),)
+    export JSN_MACRO_GRID      = $(jsn_macro_grid.$(JSN_UNIT))
+    export MACRO_PLACEMENT_TCL = $(SYN_DIR)/place_macros.tcl
+  endif
 endif
 
 # The incremental global route after the repair of the routed template RAM
