@@ -128,8 +128,9 @@ export PLACE_DENSITY = 0.60
 # SRAM pins sit on one long edge in Metal2, and routing cannot cross a macro
 # on Metal2 to Metal4, so the halo along the rows leaves channels wide enough
 # for the pins of the two macros that face each other. Vertical routes can
-# only pass beside the macros, so the die of jsn_report_fifo and jsn_stats
-# leaves a band of about 600 um next to two columns of macros. The units
+# only pass beside the macros, so the dies of jsn_report_fifo and jsn_stats
+# leave a band of 600 to 700 um beside or between two columns of macros.
+# The halo is not used where a macro grid below places the macros. The units
 # from jsn_regs down are sized from their synthesis area and have not been
 # laid out yet. The port guard's die is set by its 4,067 pins, which need
 # a perimeter of about 3,900 um.
@@ -137,7 +138,7 @@ export PLACE_DENSITY = 0.60
 jsn_floorplan.jsn_template_ram  = 1900   1800     20    100
 jsn_floorplan.jsn_timebase      =  200    200     20     20
 jsn_floorplan.jsn_count_merge   =  160    160     20     20
-jsn_floorplan.jsn_report_fifo   = 2200   1700     20     60
+jsn_floorplan.jsn_report_fifo   = 2200   2000     20     60
 jsn_floorplan.jsn_stats         = 2300   2100     20     60
 jsn_floorplan.jsn_regs          = 1300   1300     20     60
 jsn_floorplan.jsn_pathrate      =  840    840     20     20
@@ -155,9 +156,14 @@ jsn_floorplan.jsn_retx          = 2600   2600     20     60
 # row pitch in um, then the number of macros in the left column. The
 # macro placer flipped some template RAM macros so that two rows of pins
 # faced each other in one channel, and detailed routing then held at a few
-# violations where that channel met the band between the columns.
+# violations where that channel met the band between the columns. The
+# report FIFO's six rows leave 162 um under each row of pins and 168 um
+# above the top row for the routes to the ports. With 1700 um, a channel of
+# 184 um and a top margin of 32 um, global routing overflowed above the
+# top right macro.
 #                          left_x right_x bottom  pitch left
 jsn_macro_grid.jsn_template_ram = 40.26 1075.56 122.68 359.10 5
+jsn_macro_grid.jsn_report_fifo  = 40.26 1457.16 182.32 298.62 6
 
 ifneq ($(JSN_UNIT),)
   jsn_floorplan := $(or $(jsn_floorplan.$(JSN_UNIT)),$(error config.mk: no floorplan for $(JSN_UNIT)))
