@@ -21,15 +21,13 @@ Coverage holes                                  ``make coverage`` passes in CI a
                                                 ``jsn_port_guard`` and ``jsn_report_rx`` are
                                                 routed, and all pass
                                                 (``doc/layout.rst``). ``jsn_template_ram``
-                                                overflowed in global routing in the first two
-                                                floorplans, and in the third held at 3
-                                                detailed routing violations. ``jsn_report_fifo`` has not
-                                                finished detailed routing in two attempts: the
-                                                first was at 3 violations in an iteration after
-                                                more than two hours, the second was stopped
-                                                after its first iteration (about 20,000
-                                                violations, mostly Metal2 shorts and spacing,
-                                                with no global routing overflow).
+                                                is routed without violations on its macro
+                                                grid but fails slow setup by 0.233 ns.
+                                                ``jsn_report_fifo`` on its macro grid had
+                                                18,118 detailed routing violations after
+                                                iteration 0, mostly Metal2, and its route
+                                                stage stopped when the disk filled.
+                                                ``jsn_stats`` does not fit its floorplan.
                                                 ``jsn_port_guard`` passes (slow setup 3.665
                                                 ns, fast hold 0.191 ns). The other units are
                                                 not laid out.

@@ -60,7 +60,7 @@ jsn_template_ram Full    641 and 9 macros       Flow synthesis of the unit
 jsn_timebase     Full    About 470              ``make synth-small``
 jsn_count_merge  Full    About 140              ``make synth-small``
 jsn_report_fifo  Full    9,977 and 12 macros    Flow synthesis of the unit
-jsn_stats        Full    85,670 and 12 macros   Flow synthesis of the unit
+jsn_stats        Full    85,670 and 20 macros   Flow synthesis of the unit
 jsn_regs         Reduced 102,957 and 2 macros   Flow synthesis of the unit
 jsn_pathrate     Reduced 83,299                 ``make synth``, earlier release
 jsn_report_rx    Full    31,161 and 8 macros    Flow synthesis of the unit
@@ -106,28 +106,48 @@ Every port of a unit carries the minimum and maximum delays of
 
 Each unit has a fixed die, with the core 20 um inside it for the power ring.
 The SRAM pins lie along one long edge of the macro in Metal2, and a signal
-cannot cross a macro on Metal2 to Metal4. The halo along the rows therefore
-leaves a channel of 120 um between two rows of macros, which holds the pins
-of both. A first layout of ``jsn_template_ram`` with a halo of 20 um on every
-side had a horizontal overflow in global routing in those channels and was
-stopped.
+cannot cross a macro on Metal2 to Metal4. Over a macro only Metal5 is free
+for signals, and a third of it is taken by the straps of the macro grid.
+Routes can pass a macro vertically only beside it, so the macros stand in
+two columns at the left and right edges of the core with a band between
+them for the logic and the vertical routes.
 
-Routes can pass a macro vertically only beside it, so the dies of
-``jsn_report_fifo`` and ``jsn_stats`` leave a band of about 600 um next to
-two columns of macros. The floorplans of these five units are listed in the
-table below. The other units are sized in ``syn/config.mk`` from the
-synthesis area of the whole design, and their floorplans have not been
-tried.
+The macros of ``jsn_template_ram`` and ``jsn_report_fifo`` are placed by
+``syn/place_macros.tcl`` on a grid given in ``syn/config.mk``
+(``jsn_macro_grid``). Every macro is in R0, with its pins on its lower
+edge, so the channel under a macro holds its own pins only and opens onto
+the band at one end. The flow's macro placer then finds no macro to place.
+For the other units the macro placer places the macros with the halo of
+the floorplan table, and it may flip macros so that two rows of pins face
+each other in one channel.
+
+The floorplans of the units that have been laid out, and of
+``jsn_stats``, are listed in the table below. The other units are sized in
+``syn/config.mk`` from the synthesis area of the whole design, and their
+floorplans have not been tried.
 
 ==================== ============= ============= ===============
 Unit                 Die (um)      Core (um)     Halo (um)
 ==================== ============= ============= ===============
-jsn_template_ram     1900 x 1800   1860 x 1760   20 x 100
+jsn_template_ram     1900 x 1800   1860 x 1760   Not used
 jsn_timebase         200 x 200     160 x 160     20 x 20
 jsn_count_merge      160 x 160     120 x 120     20 x 20
-jsn_report_fifo      2200 x 1700   2160 x 1660   20 x 60
+jsn_report_fifo      2200 x 2000   2160 x 1960   Not used
 jsn_stats            2300 x 2100   2260 x 2060   20 x 60
 ==================== ============= ============= ===============
+
+The macro grids are listed in the table below. The x positions are those
+of the lower left corners of the two columns, and the channel is the space
+under each row of pins. The left column is filled from the bottom first, in
+the order of the macros' column indices, then the right column.
+
+================ ============ =========== ===== ===== ======= ======== =========
+Unit             Macro        Column x    Row y Pitch Channel Left,    Above the
+                              (um)        (um)  (um)  (um)    right    top row
+================ ============ =========== ===== ===== ======= ======== =========
+jsn_template_ram 1P 256x64    40, 1076    123   359.1 240     5, 4     102 um
+jsn_report_fifo  2P 256x32    41, 1457    182   298.6 162     6, 6     168 um
+================ ============ =========== ===== ===== ======= ======== =========
 
 The standard cell grid is that of the platform, with Metal1 rails, TopMetal1
 and TopMetal2 stripes and a ring on both. The macro supply pins ``VDD!`` and
@@ -217,6 +237,39 @@ Every net routed          Yes
 its worst hold path at the fast corner is the cycle counter's own feedback
 (``cycle_q[30]``). The flow added 164 hold buffers at the clock tree step.
 
+``jsn_template_ram`` was laid out by ``make pnr UNITS=jsn_template_ram
+PNR_CORES=2`` on a copy of commit e4de154 with the macro grid of section 4,
+beside other builds, and its figures were read by ``syn/report.py --pnr``.
+It is routed without violations but does not pass, because its worst setup
+slack at the slow corner is negative, as in the table below.
+
+========================= ================
+Figure                    jsn_template_ram
+========================= ================
+Size                      Full
+Cells                     3,766
+Macros                    9
+Area (um2)                871,963
+Utilization               27 %
+Slow setup WNS / TNS      -0.233 / -0.233
+Slow hold WNS / TNS       0.487 / 0.000
+Fast setup WNS / TNS      6.084 / 0.000
+Fast hold WNS / TNS       0.201 / 0.000
+Router DRC violations     0
+Every net routed          Yes (4,379 nets)
+========================= ================
+
+Its first detailed routing had 2,533 violations after iteration 0 and none
+after iteration 7, and the two routings after the flow's antenna repair
+ended without violations. The flow took 35 minutes, 14 of them in detailed
+routing. The failing path runs from the port ``cfg_wr_valid_i`` through the
+write decode and the address multiplexer to ``A_ADDR[6]`` of the macro of
+column 4, the top left one. It holds eight hold delay cells
+(``sg13g2_dlygate4sd3_1``) from the clock tree step, and two of them drive
+the address wires across the die with slews of 1.4 and 1.8 ns. The repair
+after global routing is skipped for this unit (section 9), so nothing
+resized them once the wires were known.
+
 The units in the table below had not finished when this document was
 written. Their figures are the flow's own metrics after the stage named,
 worst over both corners, and are not results.
@@ -224,10 +277,9 @@ worst over both corners, and are not results.
 ==================== ============================================================
 Unit                 State
 ==================== ============================================================
-jsn_template_ram     Third floorplan, on a copy of commit 4685c13: global routing without overflow, then 3 violations left in every detailed routing iteration from the 27th to the 32nd (one Metal2 spacing to ``VDD`` and two Metal5 shorts, all within 30 um of each other), on 2 cores beside other builds.
 jsn_ingest           On a copy of commit de0534c with the incremental repair skipped as for ``jsn_template_ram`` (``syn/config.mk``), die 2000 x 2200 um at 50 % utilization: global routing without overflow, then 69,781, 38,948 and 36,259 violations after the first three detailed routing iterations (about four hours), on 2 cores beside other builds, still running when this was written. The first attempt stopped with GRT-0183 in the incremental global route after the repair of the routed unit.
-jsn_stats            First attempt, on a copy of commit 0d5870b: the macro placer stopped with MPL-0065 (the cells do not fit the placement area), because the unit grew to 85,670 cells and its floorplan of section 4 was sized for about 39,000.
-jsn_report_fifo      First attempt: in detailed routing on a copy of commit 4bd4a7c, with 3 violations left in an iteration, after more than two hours on 3 cores beside other builds. Second attempt, on a copy of commit e3702b7: stopped after the first detailed routing iteration with about 20,000 violations (Metal2 shorts and spacing), while global routing had no overflow.
+jsn_stats            Not run this time. On a copy of commit de0534c the macro placer stopped with MPL-0065 (the cells do not fit the placement area). Its floorplan of section 4 was sized for about 39,000 cells, and the unit has 85,670 cells (1.32 mm2 after the floorplan step, 2.2 mm2 at the density of 0.60) and 20 macros (4 of 2P 512x32 and 16 of 2P 256x32, 2.14 mm2), against a core of 4.66 mm2. A die that fits has not been chosen or tried.
+jsn_report_fifo      Macro grid of section 4, on a copy of commit e4de154, 2 cores beside other builds. Global routing without overflow after 17 extra iterations, then 18,118 detailed routing violations after iteration 0 (Metal2 shorts 7,237 and spacing 5,916, Metal3 shorts 2,362), about 21 minutes an iteration. The machine's disk filled during iteration 1, the stage log could not be written, and the route stage stopped with an error. The violations were not located, because the router writes its first DRC report at iteration 5. A first attempt with 32 um above the top row stopped with GRT-0116 (24 overflows above the top right macro).
 ==================== ============================================================
 
 ``make pnr`` over the whole table has not been run, so the release does not
@@ -314,7 +366,7 @@ Unit                 State
 ==================== ====================================================
 jsn_count_merge      Routed, bind written, no trace recorded
 jsn_timebase         Bind written, no routed layout under ``PNR_RESULTS`` when this was written
-jsn_report_fifo      Being laid out, behind a clock gate (see above)
+jsn_report_fifo      Not routed, behind a clock gate (see above)
 jsn_report_rx        Routed, behind a clock gate, no bind yet
 jsn_port_guard       Routed, no bind yet
 Every other unit     Not laid out (section 6)
@@ -325,23 +377,27 @@ Every other unit     Not laid out (section 6)
 
 * Four units pass (section 5). ``make pnr`` over the whole table has not
   been run.
-* The first floorplan of ``jsn_template_ram`` (halo of 20 um, die 1900 x
-  1100 um) had horizontal overflow in global routing in the channels between
-  facing macro rows. The second floorplan (section 4) still reported a
-  weighted routing congestion of 1.43 in global placement and again needed
-  extra iterations against overflow in global routing. Two columns of
-  macros leave little room for vertical routes between the upper and lower
-  halves, and the unit has 1,166 ports. A wider die with a free band beside
-  the macros, as given to ``jsn_report_fifo`` and ``jsn_stats``, is the next
-  floorplan to try. A die of 1900 x 1500 um with a halo of 20 x 150 um left
-  the macro placer no tiling. The third floorplan (section 4, 20 x 100 um)
-  routes globally without overflow, but the incremental global route after
-  the repair of the routed unit stopped with ``GRT-0183`` (heap underflow in
-  the maze route), so ``syn/config.mk`` skips that repair for this unit and for
-  ``jsn_ingest``, which stopped in the same way.
-  Detailed routing then held at 3 violations in one spot (section 5).
+* ``jsn_template_ram`` is routed without violations but fails setup at the
+  slow corner by 0.233 ns (section 5). Its earlier floorplans, placed by the
+  macro placer, overflowed in global routing (halo of 20 um, die 1900 x
+  1100 um), left no tiling (1900 x 1500 um, halo 20 x 150 um), or routed
+  globally (1900 x 1800 um, halo 20 x 100 um) and then held at 3 detailed
+  routing violations from iteration 21 on a copy of commit e4de154. Those
+  3 sat at the lower left corner of the macro of column 6, a Metal2 short
+  to the via stack of the ``VDD`` TopMetal1 stripe at x = 1054 um and two
+  Metal5 shorts over the macro, where the channel that it shared with the
+  facing pins of column 5 opened onto the band. The macro grid of section
+  4 removes that channel. The incremental global route after the repair of
+  that floorplan stopped with ``GRT-0183``, so ``syn/config.mk`` skips the
+  repair for this unit and for ``jsn_ingest``, and the failing path is one
+  that the repair would resize. Whether ``GRT-0183`` recurs on the macro
+  grid has not been tried.
+* ``jsn_report_fifo`` has not finished detailed routing on the macro grid
+  (section 5). Its 2P macros have pins down to 0.51 um apart on the Metal2
+  pitch of 0.48 um, and 3,192 of its 5,103 tie cells sit within 15 um of a
+  pin edge, which may explain the Metal2 shorts. This has not been checked
+  against a DRC report.
 * Pin access in detailed routing took about 25 minutes for 425 cell patterns
   of ``jsn_timebase`` on the shared machine.
-* The floorplans of every unit except ``jsn_template_ram`` and
-  ``jsn_timebase`` are untried estimates, and the floorplan of
-  ``jsn_report_fifo`` was being tried when this was written.
+* The floorplans of every unit except those that were laid out are untried
+  estimates.
