@@ -123,11 +123,13 @@ Test                                  Reason
                                       nothing until that descriptor has returned.
 ``retx_latency_both_loaded``          The same as ``retx_latency_both_idle`` with both ports
                                       sending 8 KB data frames at 19 bytes per cycle and two
-                                      losses per port in each of 12 rounds. Four of the 48
-                                      retransmissions found their port free from the report to
-                                      their first beat and left after up to 434 cycles (median
-                                      346, reduced build), against 90. The 44 with their port
-                                      busy are held to no bound (worst 858, median 536 cycles).
+                                      losses per port in each of 12 rounds. The retransmissions
+                                      that found their port free from the report to their first
+                                      beat left after up to 118 cycles (reduced build), against
+                                      90, because the other port's retransmission, reported in
+                                      the same cycle, has its first bursts on the read channel
+                                      ahead of them. Those with their port busy are held to no
+                                      bound (worst 758, median 503 cycles).
 ``gap_adv_skew60_plain``              Two 8 KB retransmissions on the two ports with both ports idle,
                                       reports 0 to 60 cycles apart in either order, 26-cycle reads
                                       in order: up to 278 cycles against 90 of section 7.7, with no
@@ -170,7 +172,15 @@ Pacing within 260 cycles          Missed in ``pacer_drift`` (section 2) and in t
 Idle power under 10% of full load Not measured (section 1). The idle state that the target rests
                                   on (every clock gate closed, no RAM enabled) is checked by
                                   ``idle_gates`` (``make test``).
-Timing at 64 MHz                  Missed. ``make synth`` at full size on commit e3702b7, the
+Timing at 64 MHz                  Missed. ``make synth`` at full size on commit e4de154,
+                                  before placement and buffering: 1,213,679 cells, 156,321
+                                  flops, 365 macros, worst -68.6 ns (ingest segmenter, a net
+                                  of high fanout into a RAM macro's bit mask), with the read
+                                  engine (-10.2 ns, 148 levels from a retransmit area's issue
+                                  pointer into the reservations), pacer (-8.3 ns), retransmit
+                                  scheduler (-8.1 ns), path rate controller (-5.2 ns),
+                                  statistics unit (-4.5 ns) and framers (-2.7 and -1.4 ns)
+                                  failing. ``make synth`` at full size on commit e3702b7, the
                                   start of this release: 1,267,347 cells, 152,460 flops, 353
                                   macros, with the ingest segmenter (-73.8 ns), pacer (-27.5
                                   ns), path rate controller (-38.2 ns), retransmit scheduler
@@ -182,9 +192,10 @@ Timing at 64 MHz                  Missed. ``make synth`` at full size on commit 
                                   meet timing. The retransmit scheduler misses after two
                                   attempts, best -1.6 ns from the window RAM through the
                                   pending search to the check's sequence number. At full
-                                  size on commit de0534c it gave -99.7 ns before and -50.2
-                                  ns after buffering (167 endpoints, all behind the net of
-                                  the unrecoverable-event pointer). The path
+                                  size (``make synth-unit UNIT=jsn_retx``) it meets timing
+                                  after buffering, +0.712 ns, since its unrecoverable events
+                                  are picked through a one-hot pointer (-47.0 ns before, 173
+                                  endpoints behind the pointer's net). The path
                                   rate controller misses after four attempts, best -2.144 ns
                                   on commit 873d343, from ``retx_claim_i`` through the claim
                                   subtraction to ``path_tokens_o`` (56 endpoints) and to the
@@ -217,7 +228,7 @@ Retransmit latency                Met with the port free and one long retransmis
                                   ``retx_latency_both_skew``), by the second of two short
                                   retransmissions of streams with a segment over 2 KB (135,
                                   ``retx_latency_both_large_segment``), with 8 KB data on both
-                                  ports (434 with the port free, ``retx_latency_both_loaded``),
+                                  ports (118 with the port free, ``retx_latency_both_loaded``),
                                   and whenever a long retransmission waits for the other
                                   port's (up to 278 cycles in ``gap_adv_skew60_plain``, 166 in
                                   ``gap_adv_chase_plain``). Section 2 gives the causes.
@@ -255,18 +266,22 @@ fixed.
 * The top-level runs turn every assertion off for the first clock edge,
   where Verilator clears a flop whose asynchronous reset net starts low
   from a random value only at that edge. A fault at that edge is not seen.
-* Only one retransmission longer than 2 KB reads past its lead at a time over
-  both ports, and while a retransmission that may be longer than 2 KB waits to
-  start, the other port's retransmissions requested after it read nothing. A
-  long retransmission therefore waits for the other port's last read, and a
-  short retransmission of a stream whose ``SEGMENT`` exceeds 32 units holds
-  the other port's later retransmissions until its descriptor has returned
-  (about 28 cycles). A long retransmission that waits has its bursts cut to
-  the room the lead frame leaves, 5 to 10 beats while the lead frame streams,
-  so it gathers only part of its lead before the lead frame's last read
-  returns. In
-  ``gap_adv_back_to_back_both`` a long retransmission waited up to 725 cycles
-  from its report with its port busy. A retransmission whose payload is longer
+* A second retransmission longer than 2 KB starts, while the other port's
+  lead frame is still being read, only once that frame has issued all its
+  reads and few enough are outstanding (read engine datasheet section 7.1).
+  With reads answered in order this never happens before the lead frame's
+  last read has returned, so the later of two long retransmissions on the two
+  ports still waits for the earlier one's last read. A retransmission whose
+  port is free is served ahead of one whose port is sending a frame, so the
+  busy port's retransmission leaves up to 127 cycles after its port's frame
+  ends (read engine unit case ``busy_port_order``), and in
+  ``gap_adv_back_to_back_both`` a long retransmission waited up to 787 cycles
+  from its report with its port busy. Probes and parity frames count as a
+  free port, and a data frame that the framer takes next is not counted. The
+  no-gap argument of the second lead has a margin of about 3 beats and is not
+  proved formally. A short retransmission of a stream whose ``SEGMENT``
+  exceeds 32 units still holds the other port's later retransmissions until
+  its descriptor has returned (about 28 cycles). A retransmission whose payload is longer
   than its stream's current segment is not tested at the top level, and the
   read engine's start and claim logic has not been timed.
 * The no-gap rule of a long retransmission rests on the arithmetic of

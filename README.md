@@ -121,7 +121,7 @@ not every measurement was repeated on the merged design.
 | The same for 256-byte retransmissions with data at 10 Gb/s on both ports | reported separately | worst 75, mean 62.8 cycles over 18 retransmissions | `make measure-retx-latency` | this release |
 | The same for payloads of 1 byte up to the segment of streams with `SEGMENT` 1, 45, 85 and 128, port free, 26-cycle reads | 90 cycles | worst 88, median 79 cycles over 48 retransmissions (reduced build) | `make test` (`retx_latency_short_packets`), `make test-retx-latency-full` | this release |
 | Two 8 KB retransmissions reported on both ports in the same cycle, ports free, 26-cycle reads | 90 cycles | first of each pair 90 to 94 cycles (median 93), second 292 to 305 (median 302) over 20 pairs on the reduced build (missed, known issues) | `make test` (`retx_latency_both_idle`), `make test-retx-latency-full` | this release |
-| The same with 8 KB data at 19 bytes per cycle on both ports, two losses per port in each of 12 rounds | 90 cycles for a retransmission whose port stays free (interface 7.7), reported separately otherwise | 4 of 48 with the port free, worst 434, median 346 cycles (missed); 44 with the port busy, worst 858, median 536 (reduced build) | `make test` (`retx_latency_both_loaded`), `make test-retx-latency-full` | this release |
+| The same with 8 KB data at 19 bytes per cycle on both ports, two losses per port in each of 12 rounds | 90 cycles for a retransmission whose port stays free (interface 7.7), reported separately otherwise | with the port free worst 118 cycles (missed); with the port busy worst 758, median 503 (reduced build) | `make test` (`retx_latency_both_loaded`), `make test-retx-latency-full` | this release |
 | Two 8 KB retransmissions reported on both ports, the second report ending 74 to 124 cycles after the first, ports free, 26-cycle reads | 90 cycles | earlier report 81 to 87 cycles, later 179 to 220 (median 199) over 20 pairs on the reduced build (missed) | `make test` (`retx_latency_both_skew`), `make test-retx-latency-full` | this release |
 | Two retransmissions of 1 byte to 2 KB of streams with `SEGMENT` 116 and 93 reported in the same cycle, ports free, 26-cycle reads | 90 cycles | first to leave 68 to 96 cycles (median 75), second 104 to 135 (median 118) over 20 pairs on the reduced build (missed) | `make test` (`retx_latency_both_large_segment`), `make test-retx-latency-full` | this release |
 | Report rate of the retransmit scheduler, reports of streams in turn | one report every 16 cycles | 14.5 cycles per report | `make test-retx` (`rate`) | this release |
@@ -137,7 +137,7 @@ not every measurement was repeated on the merged design.
 | Data frames of packets committed before `SEGMENT` is lowered to 1 to 14 units | every frame whole, `READ_ERROR` 0 | every frame whole, `READ_ERROR` 0 on seeds 451 and 1 to 6 of the reduced build and seed 453 of the full-size build | `make test` (`segment_lowered_reads`), `make test-segment-lowered-128` | this release |
 | 8 KB retransmission, both ports busy, read channel valid on 90% of cycles | no gap inside a frame | no gap | `make test` (`retx_8k_read90`) | this release |
 | 8 KB and 2 to 4 KB retransmissions on both ports, reads returned in any order (newest first, oldest held back), latencies of 1 to 26 cycles, read channel valid on 90% of cycles | no gap inside a frame | no gap in 34 top-level cases and in the gap cases of `make test-dram_rd` | `make test` (`gap_retx_both_*`, `gap_adv_*`, `dram_rd_gap_free_90_*`, `early_start_adversary` of `make test-dram_rd`) | this release |
-| Report end to the first beat when the other port's long retransmission is reading | 89.6 cycles | up to 278 cycles with the port free (missed); up to 725 cycles with the port busy (reduced build) | `make test` (`gap_adv_skew60_plain`, `gap_adv_idle_hold`, `gap_adv_back_to_back_both`) | this release |
+| Report end to the first beat when the other port's long retransmission is reading | 89.6 cycles | up to 278 cycles with the port free (missed); up to 787 cycles with the port busy (reduced build) | `make test` (`gap_adv_skew60_plain`, `gap_adv_idle_hold`, `gap_adv_back_to_back_both`) | this release |
 | Report end to the release of the slots that its ACK point passes | within the bound of interface section 5.2 | every release of the top-level tests within the bound, longest 24 cycles | `make test` (checked in every top-level test) | this release |
 | Frame rate of one stream above its limit, 64-byte payloads, 26-cycle reads | one frame per pick-to-descriptor time | 44 cycles between departures | `make measure-pacing MEASURE_ARGS="+RATE=20000000 +PACKETS=300 +GAPS"` | this release |
 | Line and branch coverage of the RTL over every unit and top-level test, and the test plan's cover points | 90%, every cover point hit | 99.6% of lines, 98.4% of branches, 29 of 29 cover points hit | `make coverage COVERAGE=1` in `make ci` | this release |
