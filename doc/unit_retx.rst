@@ -718,9 +718,14 @@ Commit   Worst path after buffering
          select net of 1,096 loads was left unbuffered (50 ns)
 ======== ==========================================================================================
 
-The best figure is that of commit 3800629, 1.6 ns short of meeting 64 MHz
-and 3.6 ns short of the aim of 2 ns of slack. The logic of the event pointer
-and the wait RAM is the same in all three commits. Whether a high-fanout net
+The best figure of these three is that of commit 3800629, 1.6 ns short of
+meeting 64 MHz and 3.6 ns short of the aim of 2 ns of slack. The logic of
+the event pointer and the wait RAM is the same in all three commits. The
+event pointer is now kept as a one-hot mask, and the pick reads the wait
+RAM through one-hot selects (lowest set bit of the doubled request vector),
+in the same order as before. ``make synth-unit UNIT=jsn_retx`` at full size
+then gives +0.712 ns after buffering with no failing endpoint, against
+-47.0 ns and 173 failing endpoints (155 behind the pointer's net) before. Whether a high-fanout net
 is buffered depends on the netlist that ABC produces, and ``repair_design``
 left several such nets unrepaired in every run.
 
